@@ -1,0 +1,170 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in
+it and saw only the requirements and the plan. They worked concrete cases
+through it and reported only faults they could show. A second pass over the
+plan and the requirements added the cases marked R2. Each row gives the
+failing case, its severity, the fix now in the design (or the reason for
+none), and the test or run that covers it. A row whose test has not landed
+says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - ACKs of one flow on paths 1, 0, 1 issue back to back. Forwarding path
+       fields by flow alone hands the third op path 0's row, or lets it read
+       path 1's row before the first op writes it back.
+     - high
+     - Flow fields forward by flow and path fields by flow and path. A read
+       is skipped only when the same row is in flight or waits in the write
+       buffer. Per-path rates live in the flow row.
+     - ``test-ctx`` (alternating paths), ``test-ccu`` (forwarding streams)
+   * - 2
+     - One path with a 4 KB window and two ACKs 6 cycles apart. The second
+       publishes after the grant lane's read and sees no opening against
+       the lagging mirror, so the flow is marked blocked and never wakes.
+     - high
+     - Attention is set from the grant lane's run-state flops. A blocked or
+       in-pipeline flow is woken by any op that advances C, raises a
+       window, changes eligibility or lowers the gap.
+     - ``model`` (grant-lane model), ``test-sched`` (publish racing the
+       blocked decision)
+   * - 3
+     - Flow popped at t, doorbell at t+2, the attention op at t+3 reads
+       stale state and clears the bit, the pop decides idle at t+6 and the
+       backlog is stranded.
+     - high
+     - The attention server skips slots in the pipeline. The pipeline
+       clears the bit at its final decision, and a bit set after its reads
+       sends the flow back to its ready list.
+     - ``model``, ``test-sched`` (doorbell during the pipeline)
+   * - 4
+     - 4,096 coarse-scheduled flows evicted and replaced leave 4,096 stale
+       nodes and an empty pool. Five occupants of one slot in one coarse
+       wait bring the ticket back onto a stale node.
+     - high
+     - Only reschedules bump tickets. Destroy and evict leave the node to be
+       judged when it pops. A per-slot mask of tickets still in the wheel
+       and a pool rule refuse unsafe reschedules (see R2-4).
+     - ``test-wheel`` (ticket wrap, pool rule, churn)
+   * - 5
+     - A lone 800 Gb/s flow after a 2,000-cycle stall gets a due in the
+       past, lands behind the fine pointer and waits a whole revolution.
+     - high
+     - A due at or before the current fine slot goes straight to its ready
+       list.
+     - ``test-wheel`` (past-due insertion), ``test-top`` (stall recovery)
+   * - 6
+     - The producer index write completes before the last record of its
+       batch, so the handler reads last lap's record and skips the new
+       one.
+     - high
+     - The index is written only after every record of the batch has its
+       OKAY, and the interrupt status only after the index write's own
+       response.
+     - not built yet (event ring)
+   * - 7
+     - A spill install leaves the previous occupant's doorbell tables, so
+       the new flow's doorbells fail the generation check and its backlog
+       comes from the old producer count.
+     - high
+     - The doorbell entries travel in the host record and are restored
+       through the doorbell path ahead of held doorbells.
+     - not built yet (spill)
+   * - 8
+     - A fetch error drops held doorbells and parked ACKs. A write-back
+       error lets the next fetch install an old record.
+     - high
+     - Write-back data is kept until OKAY, both directions retry to a
+       register limit, and a failed flow ID is rejected with its own cause
+       and reported with its last producer count.
+     - not built yet (spill)
+   * - 9
+     - With 4,096 flows and eight paths nearly every event is an epoch op
+       that raises a window. Attention then takes one slot in 16 and grants
+       fall to 93.75%.
+     - high
+     - Attention only for blocked or in-pipeline flows, or for a gap that
+       fell by more than a quarter. Attention takes empty slots plus one in
+       64.
+     - ``test-top`` (throughput)
+   * - 10
+     - A pop and a due transfer both read node contents every clock, 1.9
+       reads per clock on a one-read RAM, and cascades add a third.
+     - high
+     - Node contents are copied per reader or carried in link entries.
+       Fine-slot tails and non-empty bits are flops. The port table is in
+       the wheel notes and checked by an assertion per RAM.
+     - ``test-wheel`` (port assertions under load)
+   * - 11
+     - With 8,192-cycle coarse slots cascaded at their own start, a node due
+       in fine slot 0 is cascaded late, and a due near now + 8,191 maps onto
+       the current slot.
+     - high
+     - 4,096-cycle coarse slots, slot k+1 cascaded during period k into the
+       unused half of the fine wheel, guard slots at both horizons.
+     - ``test-wheel`` (horizon edges)
+   * - 12
+     - With every flow scheduled, "free above flows" refuses every
+       reschedule, while at light load unlimited reschedules wrap the
+       ticket.
+     - high
+     - As for 4.
+     - ``test-wheel`` (pool rule)
+   * - 13
+     - 95% of 384 MHz at 260-byte packets is 759 Gb/s, not 800 Gb/s.
+     - medium
+     - None. The clock and the 95% figure are the requirements'.
+     - arithmetic only
+   * - R2-1
+     - Flow 5 with backlog waits in the wheel. A miss on flow 4,101 evicts
+       it and cancels its timer, and nothing ever fetches it back, because
+       only events, doorbells and commands start a fetch.
+     - high
+     - Evicted flows with backlog, inflight or a probing path are recorded
+       on chip and refetched in rotation within a stated bound.
+     - not built yet (spill); in the test plan
+   * - R2-2
+     - With per-event byte counts, each lost or rejected ACK leaks its bytes
+       into G - C for good, and a 64 KB window closes after about 16 losses.
+     - high
+     - Feedback carries a cumulative per-path byte position. C moves to it,
+       never backward and never past G, so the next ACK repairs a lost one.
+     - ``test-top`` (dropped ACKs)
+   * - R2-3
+     - A path quiet for one RTO gets a grant, and the next timer op sees a
+       progress time 2 ms old and declares a timeout 5 us after the send.
+     - high
+     - GRANTED carries the time of the grant that found the path empty, and
+       expiry runs from the later of that time and the last progress.
+     - not built yet (timers); GRANTED already carries the time
+   * - R2-4
+     - Stale nodes are not freed in ticket order, so a stale count of at
+       most three does not protect the oldest ticket, which the fourth
+       reschedule revives.
+     - high
+     - A per-slot mask of tickets held by nodes still in the wheel. A
+       reschedule is refused while the next ticket's bit is set.
+     - ``test-wheel`` (ticket wrap)
+   * - R2-5
+     - After a reset, a late ACK for a spilled flow fetches its old record
+       and revives a flow software never created.
+     - high
+     - An on-chip state table for every flow ID (absent, live, failed),
+       cleared by the init sweep and checked before any fetch.
+     - not built yet (spill); in the test plan
+   * - R2-6
+     - A late doorbell moves the producer count back, and the backlog
+       becomes about 4 GB.
+     - high
+     - The doorbell path keeps its own copy of the count and writes only a
+       count that is ahead as a signed difference.
+     - ``test-db``, ``test-top`` (late doorbell)
