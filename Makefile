@@ -1,0 +1,123 @@
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := all
+
+export TMPDIR := /tmp
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+# BUILDS
+# Every build B has the file list rtl/atr_$(B).f with top $(TOP), and PARAMS_$(B) holds its
+# parameter overrides as NAME=VALUE words. Until the top exists the list is empty and the
+# common blocks are checked on their own.
+BUILDS :=
+TOP := atr_top
+PARAMS_min :=
+PARAMS_default :=
+
+COMMON_F := rtl/atr_common.f
+COMMON_TOPS := atr_sram_sp atr_sram_1r1w atr_fifo atr_skid atr_rr_arb atr_mul atr_recip \
+               atr_rst_sync atr_ffs_rot
+
+# LINT WAIVERS
+# SYNCASYNCNET: the assertion macros disable on rst_ni inside clocked properties, which
+#   Verilator counts as a synchronous use of the asynchronous reset.
+# MULTITOP: the common file list has no top of its own, so each block is a top there.
+# useless-cast: width casts that keep a block general are same-type casts at some parameter
+#   values.
+VERILATOR_LINT := --lint-only -Wall -Wno-SYNCASYNCNET
+SLANG_LINT := -Wextra -Wconversion -Wno-useless-cast -Werror
+
+# SIMULATION
+# Every test is built with assertions on and run from random initial state with a fixed seed.
+VERILATOR_SIM := --binary --assert --timing --x-assign unique --x-initial unique --timescale 1ns/100ps \
+                 -Wno-SYNCASYNCNET -CFLAGS -O1
+
+.PHONY: all lint lint-common test elab elab-common mutants model clean
+
+all: lint test elab
+
+# LINT
+lint: lint-common $(BUILDS:%=lint-%)
+
+lint-common:
+	$(VERILATOR) $(VERILATOR_LINT) -Wno-MULTITOP -f $(COMMON_F)
+	$(SLANG) $(SLANG_LINT) -q -f $(COMMON_F)
+
+lint-%:
+	$(VERILATOR) $(VERILATOR_LINT) -f rtl/atr_$*.f --top-module $(TOP) \
+	  $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) $(SLANG_LINT) -q -f rtl/atr_$*.f --top $(TOP) $(addprefix -G ,$(PARAMS_$*))
+
+# TESTS
+# Each dv/<area>/test.mk or dv/<area>/<unit>/test.mk adds its tests to TESTS and sets, per
+# test T, T_TOP and T_SRCS, and optionally T_FLAGS (Verilator), T_PLUSARGS, T_SEED (default 1)
+# and T_TIMEOUT (seconds, default 300). COMMON_TB is the shared check and report package.
+TESTS :=
+COMMON_TB := dv/unit/common/atr_tb_pkg.sv
+include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
+
+define TEST_RULES
+.PHONY: $(1)
+$(1):
+	@scripts/run_test.sh $(1) $$($(1)_TOP) $$(or $$($(1)_SEED),1) $$(or $$($(1)_TIMEOUT),300) \
+	  '$$($(1)_PLUSARGS)' -- $(VERILATOR_SIM) $$($(1)_FLAGS) $$($(1)_SRCS)
+endef
+$(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
+
+test: $(TESTS)
+	@scripts/test_summary.sh $(TESTS)
+
+# ELABORATION
+elab: elab-common $(BUILDS:%=elab-%)
+
+elab-common: $(COMMON_TOPS:%=build/elab/%.log)
+
+build/elab/%.log: FORCE
+	@scripts/elab.sh $* $(COMMON_F) $@
+
+elab-%: FORCE
+	@scripts/elab.sh $(TOP) rtl/atr_$*.f build/elab/$*.log $(PARAMS_$*)
+
+# MUTANTS AND MODELS
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+model:
+	@scripts/run_models.sh
+
+clean:
+	rm -rf build
+
+FORCE:
+
+# SYNTHESIS AND LAYOUT
+# Both run the OpenROAD flow scripts with syn/config.mk and leave their products under
+# build/syn. SYN_BLOCK, SYN_BUILD, SYN_FLIST, SYN_FILES and SYN_PARAMS choose the block and
+# its sizes. The layout takes the top at the reduced sizes PNR_PARAMS unless SYN_PARAMS is given.
+SYN_BLOCK ?= atr_top
+SYN_CORES ?= 4
+PNR_PARAMS ?= Flows=64 Paths=1 FineSlots=8 CoarseSlots=8
+SYN_WORK = $(CURDIR)/build/syn/$(SYN_BLOCK)
+SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+           SYN_BLOCK=$(SYN_BLOCK) NUM_CORES=$(SYN_CORES)
+SYN_SIZES = $(if $(filter command line,$(origin SYN_PARAMS)),,SYN_PARAMS='$(PNR_PARAMS)')
+
+.PHONY: synth pnr
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	$(SYN_FLOW) WORK_HOME=$(SYN_WORK)/synth synth
+	$(SYN_FLOW) WORK_HOME=$(SYN_WORK)/synth OPENROAD_CMD='sta -exit' \
+	  RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing run >/dev/null
+	@syn/report.sh synth $(SYN_WORK)/synth $(SYN_BLOCK)
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	$(SYN_FLOW) WORK_HOME=$(SYN_WORK)/pnr $(SYN_SIZES) finish
+	$(SYN_FLOW) WORK_HOME=$(SYN_WORK)/pnr $(SYN_SIZES) \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check run >/dev/null
+	@syn/report.sh pnr $(SYN_WORK)/pnr $(SYN_BLOCK)

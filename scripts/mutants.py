@@ -1,0 +1,217 @@
+#!/usr/bin/env python3
+"""Draw and run the mutant table, dv/mutants/table.tsv."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "waiver"]
+HEADER = [
+    "# Deliberate test bugs. Each row is a one-line fault that run applies to a copy of the tree;",
+    "# the named test must fail on it. Rows are only appended, by draw.",
+    "# enabled: ",
+]
+CONTROL_WORDS = re.compile(
+    r"valid|ready|count|ptr|prio|grant|req|rst|sync|push|pop|load|found|en_i|we_i|re_i|any")
+SKIP_LINE = re.compile(
+    r"^\s*(//|`|module|endmodule|input|output|import|localparam|parameter|logic|for |end|begin"
+    r"|always|initial|case|default|\)|\.|atr_)")
+
+# Fixed operator list, tried in this order on every drawn line
+OPERATORS = [
+    ("invert_condition", re.compile(r"\bif \((.*)\) begin"), lambda m: f"if (!({m.group(1)})) begin"),
+    ("and_to_or", re.compile(r"&&"), lambda m: "||"),
+    ("or_to_and", re.compile(r"\|\|"), lambda m: "&&"),
+    ("eq_to_ne", re.compile(r"=="), lambda m: "!="),
+    ("ne_to_eq", re.compile(r"!="), lambda m: "=="),
+    ("lt_to_le", re.compile(r" < "), lambda m: " <= "),
+    ("gt_to_ge", re.compile(r" > "), lambda m: " >= "),
+    ("off_by_one", re.compile(r"(?<!['\w])(\d+)(?![\w'])"), lambda m: str(int(m.group(1)) + 1)),
+    ("drop_term", re.compile(r"\+ ([\w'\[\]\(\)]+)"), lambda m: ""),
+    ("stuck_at_0", re.compile(r"(<?= )(.+);$"), lambda m: f"{m.group(1)}'0;"),
+    ("stuck_at_1", re.compile(r"(<?= )(.+);$"), lambda m: f"{m.group(1)}'1;"),
+]
+
+
+def classify(text):
+    """A condition, or an assignment to a control signal, is control logic."""
+    if re.search(r"\bif \(", text):
+        return "control"
+    target = re.split(r"<?=", text, maxsplit=1)[0]
+    return "control" if CONTROL_WORDS.search(target) else "datapath"
+
+
+def read_table():
+    enabled = []
+    rows = []
+    if not TABLE.exists():
+        return enabled, rows
+    for text in TABLE.read_text().splitlines():
+        if text.startswith("# enabled:"):
+            enabled = text.split(":", 1)[1].split()
+        elif text.startswith("#") or not text.strip():
+            continue
+        elif text.startswith("id\t"):
+            continue
+        else:
+            fields = text.split("\t")
+            if len(fields) != len(COLUMNS):
+                sys.exit(f"mutants: bad row in table: {text}")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return enabled, rows
+
+
+def shuf(items, count):
+    """Pick count items with shuf and its fixed random source."""
+    result = subprocess.run(
+        ["bash", "-c", f"shuf -n {count} --random-source=<(yes)"],
+        input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    enabled, rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    tests = dict(item.split("=") for item in args.test_map.split(",") if item)
+    candidates = []
+    for path in sorted(ROOT.glob(args.glob)):
+        rel = path.relative_to(ROOT).as_posix()
+        if path.read_text().startswith("// Generated"):
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if SKIP_LINE.match(text) or "ATR_" in text or not text.strip():
+                continue
+            if (rel, str(number)) in taken:
+                continue
+            if not any(op[1].search(text) for op in OPERATORS):
+                continue
+            kind = classify(text)
+            if args.cls and kind != args.cls:
+                continue
+            candidates.append(f"{rel}:{number}")
+    picked = shuf(candidates, args.rows)
+
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    new_rows = []
+    for item in picked:
+        rel, number = item.rsplit(":", 1)
+        text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+        names = [op[0] for op in OPERATORS if op[1].search(text)]
+        name = shuf(names, 1)[0]
+        _, pattern, replace = next(op for op in OPERATORS if op[0] == name)
+        mutated = pattern.sub(replace, text, count=1)
+        stem = Path(rel).stem.removeprefix("atr_")
+        new_rows.append({
+            "id": f"M{next_id:03d}", "unit": args.unit, "file": rel, "line": number,
+            "old": text.strip(), "new": mutated.strip(), "operator": name,
+            "class": classify(text),
+            "test": tests.get(stem, f"{args.unit}_{stem}"), "waiver": "-"})
+        next_id += 1
+
+    if not TABLE.exists():
+        TABLE.parent.mkdir(parents=True, exist_ok=True)
+        TABLE.write_text("\n".join(HEADER) + "\n" + "\t".join(COLUMNS) + "\n")
+    with TABLE.open("a") as table:
+        for row in new_rows:
+            table.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+            print(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {row['new']}")
+    return 0
+
+
+def copy_tree(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    shutil.copytree(ROOT, dest, ignore=shutil.ignore_patterns(".git", "build"), symlinks=True)
+
+
+def run_test(tree, test):
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    subprocess.run(["make", "-s", "-C", str(tree), test], env=env, capture_output=True,
+                   text=True, check=False)
+    status = tree / "build" / test / "status"
+    return status.read_text().strip() if status.exists() else "missing"
+
+
+def run_row(row):
+    tree = WORK / row["id"]
+    copy_tree(tree)
+    path = tree / row["file"]
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "stale line"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    status = run_test(tree, row["test"])
+    verdict = {"fail": "killed", "noline": "killed", "pass": "survived", "build": "build error",
+               "timeout": "time-out", "crash": "crashed"}.get(status, status)
+    return row, verdict
+
+
+def run(args):
+    enabled, rows = read_table()
+    active = [row for row in rows if row["unit"] in enabled]
+    if not active:
+        print("mutants: no enabled rows")
+        return 1
+    WORK.mkdir(parents=True, exist_ok=True)
+    jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
+
+    # Baseline first, since a kill means nothing on a test that fails anyway
+    base = WORK / "baseline"
+    copy_tree(base)
+    baseline = {}
+    for test in sorted({row["test"] for row in active}):
+        baseline[test] = run_test(base, test)
+
+    results = []
+    runnable = [row for row in active if baseline[row["test"]] == "pass"]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(run_row, runnable))
+    results += [(row, f"baseline {baseline[row['test']]}") for row in active
+                if baseline[row["test"]] != "pass"]
+
+    killed = waived = missed = 0
+    for row, verdict in sorted(results, key=lambda item: item[0]["id"]):
+        note = ""
+        if verdict == "killed":
+            killed += 1
+        elif row["waiver"] != "-":
+            waived += 1
+            note = f" (waived: {row['waiver']})"
+        else:
+            missed += 1
+        print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['test']}: "
+              f"{verdict}{note}")
+    skipped = len(rows) - len(active)
+    print(f"mutants: {killed} killed, {missed} not killed, {waived} waived, "
+          f"{skipped} rows of units not enabled")
+    return 1 if missed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--unit", required=True)
+    d.add_argument("--glob", required=True, help="RTL files of the unit, relative to the root")
+    d.add_argument("--rows", type=int, required=True)
+    d.add_argument("--class", dest="cls", choices=["control", "datapath"])
+    d.add_argument("--test-map", default="", help="file stem=test, comma separated")
+    r = sub.add_parser("run")
+    r.add_argument("--jobs", type=int, default=0)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

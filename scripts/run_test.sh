@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# Usage: run_test.sh NAME TOP SEED TIMEOUT PLUSARGS -- VERILATOR_ARGS...
+# Writes build/NAME/status as one word: pass, build, timeout, crash, noline or fail.
+set -euo pipefail
+
+name=$1
+top=$2
+seed=$3
+limit=$4
+plusargs=$5
+shift 6
+
+dir=build/$name
+mkdir -p "$dir"
+rm -f "$dir/status"
+
+finish() {
+  echo "$1" > "$dir/status"
+  if [[ $1 == pass ]]; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name ($1, see $dir/$2)"
+  fi
+  exit 0
+}
+
+if ! verilator "$@" --top-module "$top" -Mdir "$dir/obj" -o "V$top" > "$dir/build.log" 2>&1; then
+  finish build build.log
+fi
+
+rc=0
+# shellcheck disable=SC2086
+timeout --kill-after=10 "$limit" "$dir/obj/V$top" +verilator+rand+reset+2 \
+  "+verilator+seed+$seed" $plusargs < /dev/null > "$dir/run.log" 2>&1 || rc=$?
+
+if ((rc == 124 || rc == 137)); then
+  finish timeout run.log
+elif ((rc > 128)); then
+  finish crash run.log
+fi
+
+line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$dir/run.log" | tail -n 1 || true)
+if [[ -z $line ]]; then
+  ((rc != 0)) && finish fail run.log
+  finish noline run.log
+fi
+
+read -r passed _ failed _ <<< "$line"
+if ((rc != 0 || failed != 0 || passed == 0)); then
+  finish fail run.log
+fi
+finish pass run.log
