@@ -396,8 +396,8 @@ is full, commands wait.
      - create or modify naming a profile whose active copy has ``valid`` 0
    * - BAD_ARG
      - 4
-     - opcode 0, flow ID outside the flow space, or paths outside 1 to
-       ``Paths``
+     - opcode 0, flow ID outside the flow space, or (create only) paths
+       outside 1 to ``Paths``
 
 Checks are made in the order of the table from the bottom up: BAD_ARG first,
 then BAD_PROFILE, then EXISTS or NO_FLOW. A failed command changes nothing.
@@ -719,7 +719,8 @@ After the window, every accepted event recomputes:
 
 #. ``inv_srtt``: ``(y, e) = RECIP(srtt)``, ``mant = y[23:8]``, ``exp = e``.
 #. The path rate ``P = cwnd * mant`` and ``sh = mtu_log2 + 4 - exp``;
-   ``rate[p] = sat(P << sh, 32)`` when ``sh >= 0``, else ``P >> -sh``.
+   ``rate[p] = sat(P << sh, 32)`` when ``sh >= 0``, else
+   ``sat(P >> -sh, 32)``.
 #. The flow rate ``R = min(max(sat(sum of rate[q] over eligible paths q, 32),
    rate_min), rate_max)``. Without the path unit a path is eligible when it
    is below the flow's path count.
