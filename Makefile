@@ -87,7 +87,7 @@ mutants:
 	$(PYTHON) scripts/mutants.py run
 
 model:
-	@scripts/run_models.sh
+	@model/run.sh
 
 clean:
 	rm -rf build

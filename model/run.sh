@@ -1,0 +1,90 @@
+#!/usr/bin/env bash
+# Build and check every Murphi model, then check that each design choice is needed.
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+out="$root/build/model"
+mkdir -p "$out"
+status=0
+
+# COMPILE AND RUN
+# run NAME SOURCE EXPECT: EXPECT is pass, or the text the failure report must contain
+run() {
+  local name=$1 source=$2 expect=$3
+  local log="$out/$name.log"
+  if ! rumur --threads 0 "$source" --output "$out/$name.c" > "$out/$name.gen.log" 2>&1; then
+    echo "FAIL $name: rumur could not generate the verifier (see $out/$name.gen.log)"
+    status=1
+    return
+  fi
+  if ! gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread > "$out/$name.cc.log" 2>&1; then
+    echo "FAIL $name: gcc failed (see $out/$name.cc.log)"
+    status=1
+    return
+  fi
+  local start=$SECONDS rc=0
+  timeout 600 "$out/$name" --color=never > "$log" 2>&1 || rc=$?
+  local took=$((SECONDS - start))
+  local states
+  states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$log" | tail -1)
+  if [ "$expect" = pass ]; then
+    if [ $rc -eq 0 ] && grep -q 'No error found' "$log"; then
+      echo "PASS $name: $states, ${took}s"
+    else
+      echo "FAIL $name: exit $rc (see $log)"
+      status=1
+    fi
+  else
+    if [ $rc -ne 0 ] && [ $rc -ne 124 ] && grep -qE "$expect" "$log"; then
+      echo "PASS $name: fails as expected with \"$expect\", ${took}s"
+    else
+      echo "FAIL $name: expected a failure with \"$expect\", exit $rc (see $log)"
+      status=1
+    fi
+  fi
+}
+
+# mutant NAME SOURCE SED-EXPRESSION...: copy of SOURCE with the edits applied
+mutant() {
+  local name=$1 source=$2
+  shift 2
+  local args=()
+  for expression in "$@"; do args+=(-e "$expression"); done
+  sed "${args[@]}" "$source" > "$out/$name.m"
+  if cmp -s "$source" "$out/$name.m"; then
+    echo "FAIL $name: the edit matched nothing"
+    status=1
+    return 1
+  fi
+}
+
+# MODELS AS CHECKED
+for model in "$root"/model/*.m; do
+  run "$(basename "$model" .m)" "$model" pass
+done
+
+# EACH CHOICE IS NEEDED
+event="$root/model/event_lane.m"
+grant="$root/model/grant_lane.m"
+off() { echo "s/^\(  $1 *: \)true;/\1false;/"; }
+
+mutant event_no_snoop "$event" "$(off PUBLISH_SNOOP)" &&
+  run event_no_snoop "$out/event_no_snoop.m" "not left by the previous op|read early is not final"
+mutant event_path_by_flow "$event" "$(off PATH_MATCH_BY_PATH)" &&
+  run event_path_by_flow "$out/event_path_by_flow.m" "path counter not left by the previous op"
+mutant event_no_epoch_stall "$event" "$(off EPOCH_STALL)" &&
+  run event_no_epoch_stall "$out/event_no_epoch_stall.m" "window read early is not final"
+mutant event_occupancy_only "$event" "$(off WB_CLAIM_AT_ISSUE)" \
+  's/^\(  WB_ENTRIES *: \)2;/\11;/' 's/^\(  NOPS *: \)4;/\13;/' &&
+  run event_occupancy_only "$out/event_occupancy_only.m" "path write buffer overflow"
+mutant event_never_issues "$event" '0,/return n <= WB_ENTRIES;/s//return n < 1;/' &&
+  run event_never_issues "$out/event_never_issues.m" "deadlock"
+
+for choice in ATTN_ALIGNED DB_WAKES_IN_PIPELINE ACK_WAKES_IN_PIPELINE CANCEL_ON_ATTENTION \
+              SERVER_SKIPS_PIPELINE SET_WINS ATTN_OP_HOLDS_FLOW; do
+  name=grant_no_$(echo "$choice" | tr 'A-Z' 'a-z')
+  mutant "$name" "$grant" "$(off "$choice")" &&
+    run "$name" "$out/$name.m" 'invariant "no lost wakeup" failed'
+done
+
+exit $status
