@@ -1,0 +1,178 @@
+Calendar wheel
+==============
+
+``atr_wheel`` holds one node for every scheduled flow slot and hands the slot
+back to the grant lane when its due cycle has come. We keep the nodes in linked
+lists in 1R1W RAMs: a fine wheel of ``FineSlots`` slots of 8 cycles, a coarse
+wheel of ``CoarseSlots`` slots of half the fine span, and eight per-class ready
+lists. A pool of ``2 x Flows`` nodes is shared by all of them.
+
+The slot sizes come from the parameters. With the default build (1,024 and
+1,024 slots) a coarse slot is 4,096 cycles, the fine wheel spans 8,192 cycles
+and the coarse horizon is 4.19 M cycles. With the formal build (8 and 8 slots,
+16 flows) a coarse slot is 32 cycles and the horizon 256 cycles.
+
+Operation
+---------
+
+Every list entry carries the node it points to together with that node's
+contents (slot, ticket, class and due), so a reader never needs a second RAM to
+learn what it has just unlinked. Each list has one writer and one reader, and we
+split the lists by writer where two writers would meet:
+
+* every fine slot has an insertion list and a cascade list,
+* every coarse slot has an insertion list and a re-insertion list,
+* every class has a transfer list and an insertion list.
+
+Fine-slot tails and all non-empty bits are flops. Coarse tails are in RAMs,
+read one cycle ahead of the write.
+
+Insertion
+~~~~~~~~~
+
+An insertion is accepted in stage I1 and written in stage I2. In I1 the wheel
+reads the slot's ticket and ticket mask, decides on a refusal, takes a free
+node and classifies the due time against ``now_i`` and both wheel pointers as
+they will stand in I2:
+
+* a due no more than two cycles ahead of ``now_i``, or in a fine slot the
+  transfer has already claimed, goes to the class's insertion ready list;
+* a due whose coarse period has already been cascaded goes to fine slot
+  ``due[12:3]``;
+* any later due goes to coarse slot ``due[21:12]``, clamped to two slots short
+  of the coarse horizon, and the node keeps its true due.
+
+``ins_ready_o`` is low until the init sweep has built the free list, for one
+cycle in every coarse period while the cascade claims its next slot, and for up
+to three cycles after a free while the free list refills its output buffer.
+When the pool holds no free node at all, every slot owns a node, so only
+reschedules can arrive. They are accepted and refused rather than stalled.
+
+Due transfer
+~~~~~~~~~~~~
+
+The transfer pointer claims fine slot ``s`` at ``now_i = 8s + 5``. The claim
+reads both head RAMs and latches the tails and non-empty bits. The walk then
+moves one node per clock: a live node goes to the transfer ready list of its
+class, and a stale node is freed. The first node of a slot is poppable at
+``8s + 8``, so no node is released before its due, and a lone node due at the
+start of its slot is released 8 cycles late.
+
+To rotate the order of nodes that share a slot, the first node of a slot with
+two or more nodes is held back and appended after the others. Flows that keep
+landing in one slot together therefore take turns at the front.
+
+The transfer spends two cycles on an empty or one-node slot and ``n + 2`` on a
+slot of ``n`` nodes, against 8 cycles of time per slot. It falls behind only on
+slots of more than six nodes and catches up by six cycles on every lighter
+slot. The lag is less than the number of nodes moved since the transfer was
+last on time, so it never exceeds ``2 x Flows`` cycles. No node is lost while
+it lags, because insertions compare against the pointer rather than against
+``now_i``.
+
+Cascade
+~~~~~~~
+
+Coarse slot ``k`` is claimed when the transfer pointer has passed the first
+fine slot of period ``k - 1`` (one guard slot), and its two lists are walked
+one node per clock. A live node due in period ``k`` goes to the cascade list of
+its fine slot, or of the slot after the transfer pointer if the cascade is
+late. A live node due later is put back in the coarse wheel, and a stale node
+is freed. A coarse slot of up to about 4,090 nodes is cascaded within its
+period. Beyond that the remaining nodes are late by the excess.
+
+The claim takes the read port of the coarse insertion tail RAM, so insertions
+are held for that one cycle.
+
+Guard slots
+~~~~~~~~~~~
+
+Fine dues in the wheel lie within ``FineSlots - 1`` slots of the transfer
+pointer, so the slot being walked is never written. Coarse dues are clamped to
+two slots short of the horizon, so the coarse slot being cascaded is never
+written either.
+
+Pop
+~~~
+
+A pop of class ``c`` takes the head of the class's transfer list or insertion
+list, alternating when both hold nodes. Heads are flops. The pop reads the next
+entry, which becomes the head in the following cycle, so one class can be
+popped every clock. The result appears two cycles after ``pop_valid_i``. In
+the cycle between, the slot's ticket is compared with the node's and the node
+is freed.
+
+Tickets and the pool
+--------------------
+
+Every slot has a 2-bit ticket and a 4-bit mask of the tickets of its nodes
+still in the wheel, live or stale. A first insertion takes the current ticket.
+A reschedule takes the next ticket on a fresh node, which leaves the old node
+stale, or is refused with a ``resched_refused_o`` pulse. A node is live while
+its ticket equals the slot's.
+
+A reschedule is refused when:
+
+* the next ticket's mask bit is set, because a node holding it is still in the
+  wheel and would become live again, or
+* free nodes are no more than slots without a node.
+
+Stale nodes are not freed in ticket order. A per-slot count of stale nodes
+would therefore let a fourth reschedule bring the ticket back onto the oldest
+node while it is still in the coarse wheel, and the mask refuses that case. The
+pool rule is kept as one counter, the margin ``free + valid - Flows``. It
+starts at ``Flows``, falls by one on every accepted reschedule and rises by one
+on every stale node freed, so a first insertion always finds a free node.
+
+The free list is a FIFO of node numbers in four RAM banks. Frees from the pop,
+the transfer and the cascade take consecutive positions, and so distinct banks.
+After reset the init sweep writes all node numbers in ``2 x Flows / 4`` cycles
+and then raises ``init_done_o``.
+
+Latency
+-------
+
+================================================  ===============================
+Path                                              Cycles
+================================================  ===============================
+``pop_valid_i`` to ``pop_valid_o``                2
+insertion accepted to poppable (due already)      2
+fine slot claim to first node poppable            3
+lone node, due to poppable                        0 to 8
+init sweep after reset (default build)            2,048 plus 2
+================================================  ===============================
+
+RAM ports
+---------
+
+Every RAM below is an ``atr_sram_1r1w``. Each port has the one user shown, or
+users that never meet, and an assertion per RAM checks this in simulation.
+
+==================  ===========  =========  ===============================  ===============================
+RAM                 Entries      Width      Write                            Read
+==================  ===========  =========  ===============================  ===============================
+fine head, ins      FineSlots    entry      insertion into an empty slot     transfer claim
+fine next, ins      2 x Flows    entry      insertion into a busy slot       transfer walk
+fine head, casc     FineSlots    entry      cascade into an empty slot       transfer claim
+fine next, casc     2 x Flows    entry      cascade into a busy slot         transfer walk
+coarse head, ins    CoarseSlots  entry      insertion into an empty slot     cascade claim
+coarse next, ins    2 x Flows    entry      insertion into a busy slot       cascade walk
+coarse tail, ins    CoarseSlots  node       insertion                        insertion (I1) or cascade claim
+coarse head, reins  CoarseSlots  entry      re-insertion into an empty slot  cascade claim
+coarse next, reins  2 x Flows    entry      re-insertion into a busy slot    cascade walk
+coarse tail, reins  CoarseSlots  node       re-insertion                     re-insertion or cascade claim
+ready next, xfer    2 x Flows    entry      transfer                         pop
+ready next, ins     2 x Flows    entry      insertion                        pop
+free bank 0 to 3    Flows / 2    node       init sweep or one free           free list prefetch
+==================  ===========  =========  ===============================  ===============================
+
+An entry is the node number followed by the node's due, class, ticket and slot
+(62 bits in the default build, 42 in the formal build). The two tail RAMs and
+the two ready link RAMs return the new data on a read of the address written in
+the same cycle.
+
+Flops
+-----
+
+The default build keeps these in flops: 4,096 tickets and masks (24,576 bits),
+2,048 fine tails (26,624 bits) and 4,096 non-empty bits.

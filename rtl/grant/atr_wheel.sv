@@ -1,0 +1,498 @@
+// Two-level calendar wheel with a ticketed node pool and per-class ready lists.
+`include "atr_assert.svh"
+
+module atr_wheel
+  import atr_pkg::*;
+  import atr_wheel_pkg::*;
+#(
+    parameter  int unsigned Flows         = 4096,
+    parameter  int unsigned FineSlots     = 1024,
+    parameter  int unsigned CoarseSlots   = 1024,
+    localparam int unsigned FlowSlotWidth = $clog2(Flows)
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic [   CycleWidth-1:0] now_i,
+    input  logic                     ins_valid_i,
+    output logic                     ins_ready_o,
+    input  logic [FlowSlotWidth-1:0] ins_slot_i,
+    input  logic [   CycleWidth-1:0] ins_due_i,
+    input  logic [   ClassWidth-1:0] ins_class_i,
+    input  logic                     ins_resched_i,
+    output logic [   NumClasses-1:0] ready_o,
+    input  logic                     pop_valid_i,
+    input  logic [   ClassWidth-1:0] pop_class_i,
+    output logic                     pop_valid_o,
+    output logic                     pop_live_o,
+    output logic [FlowSlotWidth-1:0] pop_slot_o,
+    output logic [   CycleWidth-1:0] pop_due_o,
+    output logic                     resched_refused_o,
+    output logic                     init_done_o
+);
+
+  localparam int unsigned NodeCount = 2 * Flows;
+  localparam int unsigned NodeWidth = $clog2(NodeCount);
+  localparam int unsigned FineWidth = $clog2(FineSlots);
+  localparam int unsigned CoarseWidth = $clog2(CoarseSlots);
+  localparam int unsigned SlotShift = $clog2(SlotCycles);
+  localparam int unsigned PeriodShift = SlotShift + FineWidth - 1;
+  localparam int unsigned SlotNumWidth = CycleWidth - SlotShift;
+  localparam int unsigned PeriodNumWidth = CycleWidth - PeriodShift;
+  localparam int unsigned MarginWidth = NodeWidth + 1;
+  localparam logic [PeriodNumWidth-1:0] Clamp = PeriodNumWidth'(CoarseSlots - CoarseGuard);
+  localparam logic [CycleWidth-1:0] ClaimOffset = CycleWidth'(SlotCycles - XferLead - 1);
+
+  typedef struct packed {
+    logic [NodeWidth-1:0]     node;
+    logic [CycleWidth-1:0]    due;
+    logic [ClassWidth-1:0]    class_id;
+    logic [TicketWidth-1:0]   ticket;
+    logic [FlowSlotWidth-1:0] slot;
+  } entry_t;
+  localparam int unsigned EntryWidth = $bits(entry_t);
+
+  `ATR_STATIC_ASSERT(FlowsPow2_A, (Flows & (Flows - 1)) == 0 && Flows >= 4)
+  `ATR_STATIC_ASSERT(FineSlotsPow2_A, (FineSlots & (FineSlots - 1)) == 0 && FineSlots >= 8)
+  `ATR_STATIC_ASSERT(CoarseSlotsPow2_A, (CoarseSlots & (CoarseSlots - 1)) == 0 && CoarseSlots >= 8)
+  `ATR_STATIC_ASSERT(SlotCyclesPow2_A,
+                     (SlotCycles & (SlotCycles - 1)) == 0 && SlotCycles > XferLead)
+
+  // STATE
+  logic first_q, run_q;
+  logic [Flows-1:0][TicketWidth-1:0] ticket_q;
+  logic [Flows-1:0][NumTickets-1:0] mask_q;  // tickets of nodes still in the wheel
+  logic [MarginWidth-1:0] margin_q;  // free nodes less slots without a node
+  logic [SlotNumWidth-1:0] fine_ptr_q;  // next fine slot to claim
+  logic xf_due_q;
+  logic [FineSlots-1:0] ne_ins_q, ne_casc_q;
+  logic [NodeWidth-1:0] tail_ins_q [FineSlots];
+  logic [NodeWidth-1:0] tail_casc_q[FineSlots];
+  logic claim_ne_ins_q, claim_ne_casc_q;
+  logic [NodeWidth-1:0] claim_tail_ins_q, claim_tail_casc_q;
+
+  logic i2_valid_q;
+  ins_kind_e i2_kind_q;
+  logic [FineWidth-1:0] i2_fine_idx_q;
+  logic [CoarseWidth-1:0] i2_coarse_idx_q;
+  entry_t i2_entry_q;
+  logic refused_q;
+
+  logic p2_valid_q, p2_live_q;
+  logic [FlowSlotWidth-1:0] p2_slot_q;
+  logic [CycleWidth-1:0] p2_due_q;
+
+  // SUBUNIT SIGNALS
+  logic free_avail, free_empty, free_init_done;
+  logic [NodeWidth-1:0] free_node;
+  logic [FreeSources-1:0] free_push;
+  logic [FreeSources-1:0][NodeWidth-1:0] free_push_node;
+  logic [PeriodNumWidth-1:0] coarse_ptr;
+  logic coarse_claim, coarse_hold;
+  logic casc_fine_valid, casc_drop_valid;
+  logic [FineWidth-1:0] casc_fine_idx;
+  logic [SlotNumWidth-1:0] casc_fine_slot;
+  entry_t casc_entry;
+  logic xf_idle, xf_emit_valid;
+  entry_t xf_emit;
+  logic xf_next_ins_re, xf_next_casc_re;
+  logic [NodeWidth-1:0] xf_next_raddr;
+  entry_t head_ins_rdata, head_casc_rdata, next_ins_rdata, next_casc_rdata;
+  logic   pop1_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t pop1_entry;  // the class of a popped node is not used past the ready lists
+  // verilator lint_on UNUSEDSIGNAL
+
+  // START
+  // The pointers are aligned to now_i in the first cycle after reset, and claims wait one
+  // more cycle for the compare registers to see the new pointers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= 1'b1;
+      run_q   <= 1'b0;
+    end else begin
+      first_q <= 1'b0;
+      run_q   <= !first_q;
+    end
+  end
+
+  // INSERTION, FIRST STAGE
+  logic ins_fire, ins_refuse, ins_take;
+  logic [TicketWidth-1:0] cur_ticket, next_ticket, new_ticket;
+  logic [CycleWidth-1:0] ins_lead;
+  logic [SlotNumWidth-1:0] ins_slot_num, slot_gap0, slot_gap1;
+  logic [PeriodNumWidth-1:0] ins_period, period_gap0, period_gap1, clamp_gap0, clamp_gap1;
+  logic [PeriodNumWidth-1:0] coarse_eff;
+  logic ins_now, ins_passed, ins_near, ins_far;
+  ins_kind_e ins_kind;
+  logic [CoarseWidth-1:0] ins_coarse_idx;
+  logic xf_claim;
+
+  // With no free node at all every slot holds one, so only reschedules can come and all of
+  // them are refused. They are taken rather than stalled.
+  assign ins_ready_o = free_init_done && (free_avail || free_empty) && run_q && !coarse_hold;
+  assign ins_fire = ins_valid_i && ins_ready_o;
+  assign cur_ticket = ticket_q[ins_slot_i];
+  assign next_ticket = cur_ticket + 1'b1;
+  assign ins_refuse = ins_resched_i && (mask_q[ins_slot_i][next_ticket] || margin_q == '0);
+  assign ins_take = ins_fire && !ins_refuse;
+  assign new_ticket = ins_resched_i ? next_ticket : cur_ticket;
+
+  // A due no more than two cycles ahead is poppable in time from the ready list. Otherwise
+  // the pointers decide, as they will stand in the next cycle.
+  assign ins_lead = ins_due_i - now_i - CycleWidth'(2);
+  assign ins_now = ins_lead[CycleWidth-1] || ins_lead == '0;
+  assign ins_slot_num = ins_due_i[CycleWidth-1:SlotShift];
+  assign ins_period = ins_due_i[CycleWidth-1:PeriodShift];
+  assign slot_gap0 = ins_slot_num - fine_ptr_q;
+  assign slot_gap1 = slot_gap0 - 1'b1;
+  assign ins_passed = xf_claim ? slot_gap1[SlotNumWidth-1] : slot_gap0[SlotNumWidth-1];
+  assign period_gap0 = ins_period - coarse_ptr;
+  assign period_gap1 = period_gap0 - 1'b1;
+  assign clamp_gap0 = period_gap0 - Clamp;
+  assign clamp_gap1 = period_gap1 - Clamp;
+  assign ins_near = coarse_claim ? period_gap1[PeriodNumWidth-1] : period_gap0[PeriodNumWidth-1];
+  assign ins_far = coarse_claim ? !clamp_gap1[PeriodNumWidth-1] && clamp_gap1 != '0 :
+                                  !clamp_gap0[PeriodNumWidth-1] && clamp_gap0 != '0;
+  assign coarse_eff = coarse_ptr + PeriodNumWidth'(coarse_claim);
+  assign ins_coarse_idx = ins_far ? CoarseWidth'(coarse_eff + Clamp) : ins_period[CoarseWidth-1:0];
+
+  always_comb begin
+    if (ins_now || ins_passed) begin
+      ins_kind = InsReady;
+    end else if (ins_near) begin
+      ins_kind = InsFine;
+    end else begin
+      ins_kind = InsCoarse;
+    end
+  end
+
+  // TICKETS, MASKS AND POOL MARGIN
+  logic pop1_live;
+  logic xf_live;
+  logic [1:0] stale_frees;
+
+  assign stale_frees = 2'(pop1_valid && !pop1_live) + 2'(xf_emit_valid && !xf_live) + 2'(casc_drop_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned f = 0; f < Flows; f++) begin
+        ticket_q[f] <= '0;
+        mask_q[f]   <= '0;
+      end
+      margin_q <= MarginWidth'(Flows);
+    end else begin
+      // clears before the set, so a slot refilled in the cycle its old node is freed keeps
+      // the new bit
+      if (pop1_valid) begin
+        mask_q[pop1_entry.slot][pop1_entry.ticket] <= 1'b0;
+      end
+      if (xf_emit_valid && !xf_live) begin
+        mask_q[xf_emit.slot][xf_emit.ticket] <= 1'b0;
+      end
+      if (casc_drop_valid) begin
+        mask_q[casc_entry.slot][casc_entry.ticket] <= 1'b0;
+      end
+      if (ins_take) begin
+        mask_q[ins_slot_i][new_ticket] <= 1'b1;
+        ticket_q[ins_slot_i] <= new_ticket;
+      end
+      margin_q <= margin_q + MarginWidth'(stale_frees) - MarginWidth'(ins_take && ins_resched_i);
+    end
+  end
+
+  // INSERTION, SECOND STAGE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      i2_valid_q <= 1'b0;
+      i2_kind_q  <= InsReady;
+      refused_q  <= 1'b0;
+    end else begin
+      i2_valid_q <= ins_take;
+      i2_kind_q  <= ins_kind;
+      refused_q  <= ins_fire && ins_refuse;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    i2_fine_idx_q <= ins_slot_num[FineWidth-1:0];
+    i2_coarse_idx_q <= ins_coarse_idx;
+    i2_entry_q.node <= free_node;
+    i2_entry_q.due <= ins_due_i;
+    i2_entry_q.class_id <= ins_class_i;
+    i2_entry_q.ticket <= new_ticket;
+    i2_entry_q.slot <= ins_slot_i;
+  end
+
+  logic ins_to_ready, ins_to_fine, ins_to_coarse;
+  assign ins_to_ready  = i2_valid_q && i2_kind_q == InsReady;
+  assign ins_to_fine   = i2_valid_q && i2_kind_q == InsFine;
+  assign ins_to_coarse = i2_valid_q && i2_kind_q == InsCoarse;
+
+  // FINE WHEEL
+  // Each fine slot has one list filled by insertions and one filled by the cascade, so each
+  // link RAM takes one write a clock. Tails and non-empty bits are flops.
+  logic [FineWidth-1:0] fine_idx;
+  logic fi_head_we, fi_next_we, fc_head_we, fc_next_we;
+
+  assign fine_idx   = fine_ptr_q[FineWidth-1:0];
+  assign fi_head_we = ins_to_fine && !ne_ins_q[i2_fine_idx_q];
+  assign fi_next_we = ins_to_fine && ne_ins_q[i2_fine_idx_q];
+  assign fc_head_we = casc_fine_valid && !ne_casc_q[casc_fine_idx];
+  assign fc_next_we = casc_fine_valid && ne_casc_q[casc_fine_idx];
+
+  // An insertion into the slot about to be claimed delays the claim by a cycle.
+  assign xf_claim   = run_q && xf_idle && xf_due_q && !(ins_to_fine && i2_fine_idx_q == fine_idx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fine_ptr_q <= '0;
+      xf_due_q <= 1'b0;
+      ne_ins_q <= '0;
+      ne_casc_q <= '0;
+      claim_ne_ins_q <= 1'b0;
+      claim_ne_casc_q <= 1'b0;
+    end else begin
+      if (first_q) begin
+        fine_ptr_q <= now_i[CycleWidth-1:SlotShift];
+      end else if (xf_claim) begin
+        fine_ptr_q <= fine_ptr_q + 1'b1;
+      end
+      // The claim of slot s waits for now >= s * SlotCycles + SlotCycles - XferLead. The
+      // register looks one cycle ahead.
+      xf_due_q <= !(now_i - {fine_ptr_q, SlotShift'(0)} - ClaimOffset >= CycleWidth'(1) << (CycleWidth - 1));
+      if (xf_claim) begin
+        claim_ne_ins_q <= ne_ins_q[fine_idx];
+        claim_ne_casc_q <= ne_casc_q[fine_idx];
+        ne_ins_q[fine_idx] <= 1'b0;
+        ne_casc_q[fine_idx] <= 1'b0;
+      end
+      if (ins_to_fine) begin
+        ne_ins_q[i2_fine_idx_q] <= 1'b1;
+      end
+      if (casc_fine_valid) begin
+        ne_casc_q[casc_fine_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (xf_claim) begin
+      claim_tail_ins_q  <= tail_ins_q[fine_idx];
+      claim_tail_casc_q <= tail_casc_q[fine_idx];
+    end
+    if (ins_to_fine) begin
+      tail_ins_q[i2_fine_idx_q] <= i2_entry_q.node;
+    end
+    if (casc_fine_valid) begin
+      tail_casc_q[casc_fine_idx] <= casc_entry.node;
+    end
+  end
+
+  atr_sram_1r1w #(
+      .DEPTH(FineSlots),
+      .WIDTH(EntryWidth)
+  ) u_fine_head_ins (
+      .clk_i  (clk_i),
+      .re_i   (xf_claim),
+      .raddr_i(fine_idx),
+      .rdata_o(head_ins_rdata),
+      .we_i   (fi_head_we),
+      .waddr_i(i2_fine_idx_q),
+      .wdata_i(i2_entry_q)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH(NodeCount),
+      .WIDTH(EntryWidth)
+  ) u_fine_next_ins (
+      .clk_i  (clk_i),
+      .re_i   (xf_next_ins_re),
+      .raddr_i(xf_next_raddr),
+      .rdata_o(next_ins_rdata),
+      .we_i   (fi_next_we),
+      .waddr_i(tail_ins_q[i2_fine_idx_q]),
+      .wdata_i(i2_entry_q)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH(FineSlots),
+      .WIDTH(EntryWidth)
+  ) u_fine_head_casc (
+      .clk_i  (clk_i),
+      .re_i   (xf_claim),
+      .raddr_i(fine_idx),
+      .rdata_o(head_casc_rdata),
+      .we_i   (fc_head_we),
+      .waddr_i(casc_fine_idx),
+      .wdata_i(casc_entry)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH(NodeCount),
+      .WIDTH(EntryWidth)
+  ) u_fine_next_casc (
+      .clk_i  (clk_i),
+      .re_i   (xf_next_casc_re),
+      .raddr_i(xf_next_raddr),
+      .rdata_o(next_casc_rdata),
+      .we_i   (fc_next_we),
+      .waddr_i(tail_casc_q[casc_fine_idx]),
+      .wdata_i(casc_entry)
+  );
+
+  // DUE TRANSFER
+  atr_wheel_walk #(
+      .EntryWidth(EntryWidth),
+      .NodeWidth (NodeWidth),
+      .DeferHead (1'b1)
+  ) u_xfer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .claim_i     (xf_claim),
+      .idle_o      (xf_idle),
+      .ne_a_i      (claim_ne_ins_q),
+      .ne_b_i      (claim_ne_casc_q),
+      .tail_a_i    (claim_tail_ins_q),
+      .tail_b_i    (claim_tail_casc_q),
+      .head_a_i    (head_ins_rdata),
+      .head_b_i    (head_casc_rdata),
+      .next_a_re_o (xf_next_ins_re),
+      .next_b_re_o (xf_next_casc_re),
+      .next_raddr_o(xf_next_raddr),
+      .next_a_i    (next_ins_rdata),
+      .next_b_i    (next_casc_rdata),
+      .emit_valid_o(xf_emit_valid),
+      .emit_o      (xf_emit)
+  );
+
+  assign xf_live = ticket_q[xf_emit.slot] == xf_emit.ticket;
+
+  // COARSE WHEEL AND CASCADE
+  atr_wheel_coarse #(
+      .Flows      (Flows),
+      .FineSlots  (FineSlots),
+      .CoarseSlots(CoarseSlots)
+  ) u_coarse (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .sync_i        (first_q),
+      .sync_period_i (now_i[CycleWidth-1:PeriodShift]),
+      .run_i         (run_q),
+      .fine_ptr_i    (fine_ptr_q),
+      .ticket_i      (ticket_q),
+      .ptr_o         (coarse_ptr),
+      .claim_o       (coarse_claim),
+      .hold_ins_o    (coarse_hold),
+      .ins_tail_re_i (ins_take && ins_kind == InsCoarse),
+      .ins_tail_idx_i(ins_coarse_idx),
+      .ins_valid_i   (ins_to_coarse),
+      .ins_idx_i     (i2_coarse_idx_q),
+      .ins_entry_i   (i2_entry_q),
+      .fine_valid_o  (casc_fine_valid),
+      .fine_idx_o    (casc_fine_idx),
+      .fine_slot_o   (casc_fine_slot),
+      .fine_entry_o  (casc_entry),
+      .drop_valid_o  (casc_drop_valid)
+  );
+
+  // READY LISTS
+  logic [1:0] ready_app;
+  logic [1:0][EntryWidth-1:0] ready_entry;
+  logic [1:0][ClassWidth-1:0] ready_class;
+
+  assign ready_app = {ins_to_ready, xf_emit_valid && xf_live};
+  assign ready_entry[0] = xf_emit;
+  assign ready_entry[1] = i2_entry_q;
+  assign ready_class[0] = xf_emit.class_id;
+  assign ready_class[1] = i2_entry_q.class_id;
+
+  atr_wheel_ready #(
+      .NodeCount (NodeCount),
+      .EntryWidth(EntryWidth)
+  ) u_ready (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .app_valid_i(ready_app),
+      .app_entry_i(ready_entry),
+      .app_class_i(ready_class),
+      .ready_o    (ready_o),
+      .pop_valid_i(pop_valid_i),
+      .pop_class_i(pop_class_i),
+      .out_valid_o(pop1_valid),
+      .out_entry_o(pop1_entry)
+  );
+
+  // POP RESULT
+  // A reschedule accepted in the same cycle makes the popped node stale.
+  assign pop1_live = ticket_q[pop1_entry.slot] == pop1_entry.ticket &&
+                     !(ins_take && ins_resched_i && ins_slot_i == pop1_entry.slot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q <= 1'b0;
+      p2_live_q  <= 1'b0;
+    end else begin
+      p2_valid_q <= pop1_valid;
+      p2_live_q  <= pop1_valid && pop1_live;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p2_slot_q <= pop1_entry.slot;
+    p2_due_q  <= pop1_entry.due;
+  end
+
+  // FREE LIST
+  assign free_push = {casc_drop_valid, xf_emit_valid && !xf_live, pop1_valid};
+  assign free_push_node = {casc_entry.node, xf_emit.node, pop1_entry.node};
+
+  atr_wheel_free #(
+      .NodeCount(NodeCount)
+  ) u_free (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(free_push),
+      .push_node_i (free_push_node),
+      .alloc_i     (ins_take),
+      .avail_o     (free_avail),
+      .empty_o     (free_empty),
+      .node_o      (free_node),
+      .init_done_o (free_init_done)
+  );
+
+  // OUTPUTS
+  assign pop_valid_o = p2_valid_q;
+  assign pop_live_o = p2_live_q;
+  assign pop_slot_o = p2_slot_q;
+  assign pop_due_o = p2_due_q;
+  assign resched_refused_o = refused_q;
+  assign init_done_o = free_init_done;
+
+  // ASSERTIONS
+  logic [SlotNumWidth-1:0] i2_window, casc_window;
+  assign i2_window   = {i2_entry_q.due[CycleWidth-1:SlotShift]} - fine_ptr_q;
+  assign casc_window = casc_fine_slot - fine_ptr_q;
+
+  // one per RAM, for the port table
+  `ATR_ASSERT(FineHeadInsPorts_A, $countones({xf_claim}) <= 1 && $countones({fi_head_we}) <= 1)
+  `ATR_ASSERT(FineNextInsPorts_A, $countones({xf_next_ins_re}) <= 1 && $countones({fi_next_we})
+              <= 1)
+  `ATR_ASSERT(FineHeadCascPorts_A, $countones({xf_claim}) <= 1 && $countones({fc_head_we}) <= 1)
+  `ATR_ASSERT(FineNextCascPorts_A, $countones({xf_next_casc_re}) <= 1 && $countones({fc_next_we})
+              <= 1)
+
+  `ATR_ASSERT(EmptyPoolRefuses_A, !(ins_fire && !free_avail) || ins_refuse)
+  `ATR_ASSERT(FreshSlotTicketFree_A,
+              !(ins_fire && !ins_resched_i) || !mask_q[ins_slot_i][cur_ticket])
+  `ATR_ASSERT(MarginNeverNegative_A, !margin_q[MarginWidth-1] || margin_q <= MarginWidth'(Flows))
+  `ATR_ASSERT(
+      InsertIntoOpenFineSlot_A,
+      !ins_to_fine || (!i2_window[SlotNumWidth-1] && i2_window < SlotNumWidth'(FineSlots - FineGuard)))
+  `ATR_ASSERT(
+      CascadeIntoOpenFineSlot_A,
+      !casc_fine_valid || (casc_window != '0 && !casc_window[SlotNumWidth-1] && casc_window < SlotNumWidth'(FineSlots - FineGuard)))
+  `ATR_ASSERT(NoClaimOfFilledSlot_A, !(xf_claim && casc_fine_valid && casc_fine_idx == fine_idx))
+  `ATR_ASSERT(InsReadyKnown_A, !$isunknown(ins_ready_o))
+  `ATR_ASSERT(PopResultKnown_A, !pop_valid_o || !$isunknown({pop_live_o, pop_slot_o, pop_due_o}))
+
+endmodule
