@@ -311,7 +311,7 @@ package atr_pkg;
   localparam logic [AxilAddrWidth-1:0] RegCounterClear = 16'h0480;
   localparam logic [AxilAddrWidth-1:0] RegShadowBase = 16'h1000;  // 16 profiles of 64 bytes
   localparam logic [AxilAddrWidth-1:0] RegActiveBase = 16'h2000;
-  localparam int unsigned ProfileWords = 14;  // word offsets 0x00..0x34 are mapped
+  localparam int unsigned ProfileWords = 13;  // word offsets 0x00..0x30 are mapped
   localparam logic [31:0] IdValue = 32'h4154_5243;  // "ATRC"
   localparam logic [31:0] VersionValue = 32'h0001_0000;
 
