@@ -790,6 +790,18 @@ backpressure delay it, within 8 cycles after it. So over many grants a lone
 flow sends ``1/gap`` bytes per cycle exactly, and each grant's spacing from
 the previous one is within 8 cycles of ``budget * gap``.
 
+Latency
+~~~~~~~
+
+An event takes effect in the grant lane within 24 cycles. Without a bank
+conflict, the PARAM values an event publishes are written at most 20 cycles
+after its beat transfers, and the grant lane reads PARAM at most 4 cycles
+before it inserts a flow into the wheel. So every insertion of a flow at
+cycle T uses the values of every event of that flow whose beat transferred
+at T - 24 or earlier. A blocked or idle flow woken by an event needs the
+attention server as well, and its wake latency is measured but has no
+figure of its own.
+
 A gap that falls by more than a quarter while a flow waits in the wheel moves
 its due time earlier, to ``(v_last + budget_last * gap) >> 24`` from the last
 grant's start and budget. A reschedule the wheel refuses leaves the old due
