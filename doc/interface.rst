@@ -238,9 +238,12 @@ Registers
 The AXI4-Lite slave decodes 16 address bits. Accesses must be 32-bit aligned
 with ``wstrb`` = ``4'hF``. A write with any other strobe, a write to a
 read-only register and any access to an unmapped address complete with
-SLVERR and change nothing (a read returns 0). Reads and writes are served one
-at a time. When a read and a write are both pending, the write goes first.
-``awprot`` and ``arprot`` are ignored.
+SLVERR and change nothing (a read returns 0). An address that is not a
+multiple of 4 is unmapped. A read of a write-only register returns 0 with
+OKAY and has no effect. Reads and writes are served one at a time. A write is
+pending from its address handshake, and a read that arrives with or after it
+waits for the write, so the read returns the new value. ``awprot`` and
+``arprot`` are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -749,7 +752,8 @@ Doorbells
 ~~~~~~~~~
 
 A doorbell is rejected for flow range when ``flow >= 2^FlowSpaceLog2`` and
-for generation when the flow is not live or ``gen`` differs. Otherwise its
+for generation when the flow's slot holds no live flow with this ID or
+``gen`` differs. Otherwise its
 count is written only if ``count - P`` read as signed is above 0, and
 ignored (``COUNTER[20]``) if not, so a late or duplicated doorbell is
 harmless. A doorbell that writes the count of an idle flow wakes it.

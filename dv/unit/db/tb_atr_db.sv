@@ -1,0 +1,642 @@
+// Doorbell path against a reference written from the doorbell and command rules of the specification.
+module tb_atr_db #(
+    parameter int unsigned Flows = 64,
+    parameter int unsigned FlowSpaceLog2 = 7,
+    parameter int unsigned RandomCycles = 40000
+);
+  timeunit 1ns; timeprecision 100ps;
+
+  import atr_pkg::*;
+  import atr_tb_pkg::*;
+
+  localparam int unsigned SlotWidth = $clog2(Flows);
+  localparam int unsigned FlowSpace = 1 << FlowSpaceLog2;
+  localparam int unsigned Watchdog = RandomCycles * 4 + 200000;
+  localparam int unsigned DoorbellWaitLimit = 12;  // handshake to count, commands saturating
+  localparam int unsigned CommandWaitLimit = 24;  // handshake to output, output ready
+
+  // DUT
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  logic                         db_valid = 1'b0;
+  logic                         db_ready;
+  db_desc_t                     db_data = '0;
+  logic                         cmd_in_valid = 1'b0;
+  logic                         cmd_in_ready;
+  cmd_pass_t                    cmd_in = '0;
+  logic                         cmd_out_valid;
+  logic                         cmd_out_ready = 1'b0;
+  cmd_pass_t                    cmd_out;
+  logic                         dc_we;
+  logic       [  SlotWidth-1:0] dc_addr;
+  logic       [   PosWidth-1:0] dc_wdata;
+  logic       [  SlotWidth-1:0] rs_slot;
+  run_state_e                   rs_state;
+  logic                         atn_valid;
+  logic       [  SlotWidth-1:0] atn_slot;
+  logic       [NumCounters-1:0] cnt_inc;
+  logic                         init_done;
+
+  always #5 clk = ~clk;
+
+  atr_db #(
+      .Flows(Flows),
+      .FlowSpaceLog2(FlowSpaceLog2)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .s_db_tvalid_i(db_valid),
+      .s_db_tready_o(db_ready),
+      .s_db_tdata_i (db_data),
+      .cmd_valid_i  (cmd_in_valid),
+      .cmd_ready_o  (cmd_in_ready),
+      .cmd_i        (cmd_in),
+      .cmd_valid_o  (cmd_out_valid),
+      .cmd_ready_i  (cmd_out_ready),
+      .cmd_o        (cmd_out),
+      .dc_we_o      (dc_we),
+      .dc_addr_o    (dc_addr),
+      .dc_wdata_o   (dc_wdata),
+      .rs_slot_o    (rs_slot),
+      .rs_state_i   (rs_state),
+      .atn_valid_o  (atn_valid),
+      .atn_slot_o   (atn_slot),
+      .cnt_inc_o    (cnt_inc),
+      .init_done_o  (init_done)
+  );
+
+  // RUN STATE TABLE
+  run_state_e  run_state[Flows];
+  int unsigned in_flight[Flows];  // doorbells between issue and count, per slot
+
+  assign rs_state = run_state[rs_slot];
+
+  // REFERENCE
+  // Per flow ID, from the specification: live, generation and producer count P. A create with
+  // status OK makes the flow live with P = 0, a destroy with status OK makes it not live.
+  bit          ref_live [1 << FlowIdWidth];
+  logic [ 7:0] ref_gen  [1 << FlowIdWidth];
+  logic [31:0] ref_count[1 << FlowIdWidth];
+
+  typedef struct {
+    logic [SlotWidth-1:0] slot;
+    logic [31:0]          value;
+  } dc_write_t;
+
+  int unsigned expect_cnt[$];
+  dc_write_t expect_dc[$];
+  logic [SlotWidth-1:0] expect_atn[$];
+  cmd_pass_t expect_cmd[$];
+  int unsigned count_slots[$];  // slot of each doorbell waiting for its count
+
+  db_desc_t db_sent[$];  // handshaken, not yet issued
+  cmd_pass_t cmd_sent[$];
+  longint unsigned db_sent_cycle[$];
+  longint unsigned cmd_sent_cycle[$];
+  longint unsigned cycle = 0;
+  int unsigned db_wait_max = 0;
+  int unsigned cmd_wait_max = 0;
+  int unsigned tally[NumCounters];
+  int unsigned atn_count = 0;
+  int unsigned cmd_count = 0;
+  int unsigned create_count = 0;
+
+  function automatic int unsigned slot_of(logic [15:0] flow);
+    return int'(flow) % Flows;
+  endfunction
+
+  function automatic void ref_doorbell(db_desc_t db);
+    int unsigned slot = slot_of(db.flow);
+    logic [31:0] step_count;
+    count_slots.push_back(slot);
+    in_flight[slot]++;
+    if (int'(db.flow) >= FlowSpace) begin
+      expect_cnt.push_back(CntDoorbellRange);
+    end else if (!ref_live[db.flow] || ref_gen[db.flow] != db.gen) begin
+      expect_cnt.push_back(CntDoorbellGen);
+    end else begin
+      step_count = db.count - ref_count[db.flow];
+      if ($signed(step_count) <= 0) begin
+        expect_cnt.push_back(CntDoorbellStale);
+      end else begin
+        expect_cnt.push_back(CntDoorbells);
+        ref_count[db.flow] = db.count;
+        expect_dc.push_back('{SlotWidth'(slot), db.count});
+        if (run_state[slot] == RunIdle || run_state[slot] == RunPipeline) begin
+          expect_atn.push_back(SlotWidth'(slot));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void ref_command(cmd_pass_t c);
+    logic [15:0] flow = c.cmd.flow;
+    if (c.status == CplOk && int'(flow) < FlowSpace) begin
+      if (c.cmd.op == CmdCreate) begin
+        ref_live[flow]  = 1'b1;
+        ref_gen[flow]   = c.cmd.gen;
+        ref_count[flow] = '0;
+        expect_dc.push_back('{SlotWidth'(slot_of(flow)), 32'd0});
+        create_count++;
+      end else if (c.cmd.op == CmdDestroy) begin
+        ref_live[flow] = 1'b0;
+      end
+    end
+    expect_cmd.push_back(c);
+  endfunction
+
+  function automatic void ref_reset();
+    for (int f = 0; f < (1 << FlowIdWidth); f++) begin
+      ref_live[f]  = 1'b0;
+      ref_gen[f]   = '0;
+      ref_count[f] = '0;
+    end
+    for (int s = 0; s < Flows; s++) in_flight[s] = 0;
+    expect_cnt.delete();
+    expect_dc.delete();
+    expect_atn.delete();
+    expect_cmd.delete();
+    count_slots.delete();
+    db_sent.delete();
+    cmd_sent.delete();
+    db_sent_cycle.delete();
+    cmd_sent_cycle.delete();
+  endfunction
+
+  // STIMULUS
+  // The generator keeps its own view of which IDs hold a live flow, so that command statuses
+  // look like the event lane's verdicts. Only one ID per slot is live at a time.
+  bit               gen_live  [1 << FlowIdWidth];
+  logic      [ 7:0] gen_gen   [1 << FlowIdWidth];
+  logic      [31:0] gen_count [1 << FlowIdWidth];
+  int               slot_owner[           Flows];  // live ID in the slot, -1 if none
+  logic      [15:0] hot       [               $];
+
+  db_desc_t         db_queue  [               $];
+  cmd_pass_t        cmd_queue [               $];
+
+  function automatic void gen_reset();
+    for (int f = 0; f < (1 << FlowIdWidth); f++) begin
+      gen_live[f]  = 1'b0;
+      gen_count[f] = '0;
+    end
+    for (int s = 0; s < Flows; s++) slot_owner[s] = -1;
+    db_queue.delete();
+    cmd_queue.delete();
+  endfunction
+
+  function automatic logic [15:0] pick_flow();
+    int unsigned r = $urandom_range(0, 99);
+    if (r < 80 && hot.size() > 0) return hot[$urandom_range(0, hot.size()-1)];
+    if (r < 95) return 16'($urandom_range(0, FlowSpace - 1));
+    return 16'($urandom_range(FlowSpace, 65535));
+  endfunction
+
+  function automatic cmd_pass_t make_command(cmd_op_e op, logic [15:0] flow, logic [7:0] gen,
+                                             cpl_status_e status);
+    cmd_pass_t c;
+    c.cmd = '0;
+    c.cmd.op = op;
+    c.cmd.flow = flow;
+    c.cmd.gen = gen;
+    c.cmd.profile = 4'($urandom);
+    c.cmd.class_id = 3'($urandom);
+    c.cmd.npaths = 4'd1;
+    c.cmd.tag = 8'($urandom);
+    c.cmd.entropy = 16'($urandom);
+    c.status = status;
+    return c;
+  endfunction
+
+  function automatic cmd_pass_t random_command();
+    logic [15:0] flow = pick_flow();
+    int unsigned slot = slot_of(flow);
+    cmd_op_e op = cmd_op_e'($urandom_range(1, 3));
+    logic [7:0] gen = gen_live[flow] ? gen_gen[flow] : 8'($urandom);
+    cpl_status_e status;
+    if (int'(flow) >= FlowSpace) begin
+      return make_command(op, flow, gen, CplBadArg);
+    end
+    if ($urandom_range(0, 9) == 0) begin
+      status = cpl_status_e'($urandom_range(3, 4));
+      return make_command(op, flow, gen, status);
+    end
+    case (op)
+      CmdCreate: begin
+        if (slot_owner[slot] >= 0) return make_command(op, flow, gen, CplExists);
+        gen = 8'($urandom);
+        gen_live[flow] = 1'b1;
+        gen_gen[flow] = gen;
+        gen_count[flow] = '0;
+        slot_owner[slot] = int'(flow);
+        return make_command(op, flow, gen, CplOk);
+      end
+      CmdDestroy: begin
+        if (!gen_live[flow] || $urandom_range(0, 3) == 0) begin
+          return make_command(op, flow, gen + 8'd1, CplNoFlow);
+        end
+        gen_live[flow]   = 1'b0;
+        slot_owner[slot] = -1;
+        return make_command(op, flow, gen, CplOk);
+      end
+      default: begin
+        return make_command(op, flow, gen, gen_live[flow] ? CplOk : CplNoFlow);
+      end
+    endcase
+  endfunction
+
+  // Doorbells mostly go to live flows, or almost all of them would fail the generation check.
+  function automatic logic [15:0] pick_doorbell_flow();
+    logic [15:0] flow = pick_flow();
+    for (int i = 0; i < 6 && !gen_live[flow] && $urandom_range(0, 3) != 0; i++) flow = pick_flow();
+    return flow;
+  endfunction
+
+  function automatic db_desc_t random_doorbell(logic [15:0] flow);
+    db_desc_t db;
+    int unsigned r = $urandom_range(0, 99);
+    db.reserved = 8'($urandom);
+    db.flow = flow;
+    db.gen = (gen_live[flow] && $urandom_range(0, 9) != 0) ? gen_gen[flow] : 8'($urandom);
+    if (r < 55) begin
+      db.count = gen_count[flow] + 32'($urandom_range(1, 9000));  // ahead
+    end else if (r < 67) begin
+      db.count = gen_count[flow];  // duplicate
+    end else if (r < 82) begin
+      db.count = gen_count[flow] - 32'($urandom_range(1, 9000));  // late
+    end else if (r < 87) begin
+      db.count = gen_count[flow] + 32'h7FFF_FFFF;  // largest step still ahead
+    end else if (r < 92) begin
+      db.count = gen_count[flow] + 32'h8000_0000;  // half the space is behind
+    end else begin
+      db.count = $urandom;
+    end
+    if (!($signed(db.count - gen_count[flow]) <= 0)) gen_count[flow] = db.count;
+    return db;
+  endfunction
+
+  // Doorbells to one flow in a row, or to two or three flows in turn, so that each forwarding
+  // distance is covered.
+  function automatic void add_burst();
+    int unsigned kind = $urandom_range(0, 3);
+    int unsigned length = $urandom_range(2, 10);
+    logic [15:0] flows[3];
+    for (int i = 0; i < 3; i++) flows[i] = pick_doorbell_flow();
+    if ($urandom_range(0, 1) == 0) begin
+      // same slot, other ID: aliasing must fail the generation check
+      flows[1] = 16'((int'(flows[0]) + Flows) % FlowSpace);
+    end
+    for (int i = 0; i < length; i++) begin
+      db_queue.push_back(random_doorbell(flows[(kind==0)?0 : i%kind]));
+    end
+  endfunction
+
+  // CYCLE LOOP
+  int unsigned db_rate = 100;
+  int unsigned cmd_rate = 10;
+  int unsigned out_rate = 100;
+  bit          change_run_state = 1'b1;
+  bit          db_taken = 1'b0;
+  bit          cmd_taken = 1'b0;
+
+  task automatic monitor();
+    // reference follows the issue order, which the specification leaves free between streams
+    if (rst_n && u_dut.issue_db) begin
+      if (db_sent.size() == 0) begin
+        check(0, "doorbell issued that was never sent");
+      end else begin
+        longint unsigned sent_at = db_sent_cycle.pop_front();
+        ref_doorbell(db_sent.pop_front());
+        if (cycle - sent_at > db_wait_max) db_wait_max = int'(cycle - sent_at);
+      end
+    end
+    if (rst_n && u_dut.issue_cmd) begin
+      if (cmd_sent.size() == 0) begin
+        check(0, "command issued that was never sent");
+      end else begin
+        void'(cmd_sent_cycle.pop_front());
+        ref_command(cmd_sent.pop_front());
+      end
+    end
+
+    // handshakes
+    db_taken  = rst_n && db_valid && db_ready;
+    cmd_taken = rst_n && cmd_in_valid && cmd_in_ready;
+    if (db_taken) begin
+      db_sent.push_back(db_data);
+      db_sent_cycle.push_back(cycle);
+    end
+    if (cmd_taken) begin
+      cmd_sent.push_back(cmd_in);
+      cmd_sent_cycle.push_back(cycle);
+    end
+
+    // outputs
+    if (!rst_n) return;
+    check(
+        init_done || (!db_ready && !cmd_in_ready && !cmd_out_valid && !atn_valid && cnt_inc == '0),
+        "no transfer before init_done");
+    if (cnt_inc != '0) begin
+      check($onehot(cnt_inc), $sformatf("one counter per cycle, %h", cnt_inc));
+      for (int i = 0; i < NumCounters; i++) begin
+        if (cnt_inc[i]) begin
+          tally[i]++;
+          if (expect_cnt.size() == 0) begin
+            check(0, $sformatf("unexpected count %0d", i));
+          end else begin
+            int unsigned expected = expect_cnt.pop_front();
+            int unsigned slot = count_slots.pop_front();
+            check(i == expected, $sformatf("counter %0d, expected %0d", i, expected));
+            in_flight[slot]--;
+          end
+        end
+      end
+    end
+    if (dc_we && init_done) begin
+      if (expect_dc.size() == 0) begin
+        check(0, $sformatf("unexpected DOORBELL_COUNT write %0d = %h", dc_addr, dc_wdata));
+      end else begin
+        dc_write_t w = expect_dc.pop_front();
+        check(dc_addr == w.slot && dc_wdata == w.value, $sformatf(
+              "DOORBELL_COUNT write %0d = %h, expected %0d = %h", dc_addr, dc_wdata, w.slot, w.value
+              ));
+      end
+    end
+    if (atn_valid) begin
+      atn_count++;
+      if (expect_atn.size() == 0) begin
+        check(0, $sformatf("unexpected attention for slot %0d", atn_slot));
+      end else begin
+        logic [SlotWidth-1:0] slot = expect_atn.pop_front();
+        check(atn_slot == slot, $sformatf("attention slot %0d, expected %0d", atn_slot, slot));
+      end
+    end
+    if (cmd_out_valid && cmd_out_ready) begin
+      cmd_count++;
+      if (expect_cmd.size() == 0) begin
+        check(0, "unexpected command out");
+      end else begin
+        check(cmd_out == expect_cmd.pop_front(), "command passes unchanged and in order");
+      end
+    end
+  endtask
+
+  task automatic drive();
+    // run state changes only where no doorbell is between issue and count
+    if (change_run_state && $urandom_range(0, 3) == 0) begin
+      int unsigned slot = $urandom_range(0, Flows - 1);
+      if (in_flight[slot] == 0) run_state[slot] = run_state_e'($urandom_range(0, 3));
+    end
+
+    if (db_taken) db_valid = 1'b0;
+    if (!db_valid && db_queue.size() > 0 && $urandom_range(1, 100) <= db_rate) begin
+      db_valid = 1'b1;
+      db_data  = db_queue.pop_front();
+    end
+    if (cmd_taken) cmd_in_valid = 1'b0;
+    if (!cmd_in_valid && cmd_queue.size() > 0 && $urandom_range(1, 100) <= cmd_rate) begin
+      cmd_in_valid = 1'b1;
+      cmd_in = cmd_queue.pop_front();
+    end
+    cmd_out_ready = ($urandom_range(1, 100) <= out_rate);
+  endtask
+
+  // Handshakes are sampled at the falling edge and drives change 1 ns after the rising edge.
+  task automatic run(int unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      monitor();
+      @(posedge clk);
+      #1;
+      cycle++;
+      drive();
+    end
+  endtask
+
+  task automatic wait_init();
+    int unsigned sweep_writes = 0;
+    bit seen[Flows];
+    int unsigned waited = 0;
+    for (int s = 0; s < Flows; s++) seen[s] = 1'b0;
+    while (!init_done) begin
+      @(negedge clk);
+      check(!db_ready && !cmd_in_ready, "ready low during the sweep");
+      if (dc_we) begin
+        sweep_writes++;
+        check(dc_wdata == 0 && !seen[dc_addr], $sformatf("sweep write %0d = %h", dc_addr, dc_wdata
+              ));
+        seen[dc_addr] = 1'b1;
+      end
+      @(posedge clk);
+      #1;
+      if (++waited > 2 * Flows + 64) begin
+        check(0, "sweep too long");
+        break;
+      end
+    end
+    check(sweep_writes == Flows, $sformatf("%0d sweep writes", sweep_writes));
+    for (int s = 0; s < Flows; s++) check(seen[s], "every slot swept");
+  endtask
+
+  task automatic drain();
+    int unsigned waited = 0;
+    while (db_queue.size() > 0 || cmd_queue.size() > 0 || db_valid || cmd_in_valid ||
+           db_sent.size() > 0 || cmd_sent.size() > 0 || expect_cnt.size() > 0 ||
+           expect_cmd.size() > 0) begin
+      run(1);
+      if (++waited > 20000) begin
+        check(0, "drain timeout");
+        break;
+      end
+    end
+    run(8);
+    check(
+        expect_cnt.size() == 0 && expect_dc.size() == 0 && expect_atn.size() == 0 &&
+          expect_cmd.size() == 0,
+        "every expected output seen");
+  endtask
+
+  task automatic do_reset(int unsigned cycles);
+    rst_n = 1'b0;
+    db_valid = 1'b0;
+    cmd_in_valid = 1'b0;
+    db_taken = 1'b0;
+    cmd_taken = 1'b0;
+    ref_reset();
+    gen_reset();
+    repeat (cycles) begin
+      @(negedge clk);
+      check(!db_ready && !cmd_in_ready && !cmd_out_valid && !atn_valid && !init_done,
+            "outputs low in reset");
+      @(posedge clk);
+      #1;
+    end
+    rst_n = 1'b1;
+    wait_init();
+  endtask
+
+  // DIRECTED
+  task automatic push_db(logic [15:0] flow, logic [7:0] gen, logic [31:0] count);
+    db_desc_t db;
+    db.reserved = 8'hA5;
+    db.flow = flow;
+    db.gen = gen;
+    db.count = count;
+    db_queue.push_back(db);
+  endtask
+
+  task automatic test_directed();
+    int unsigned base[NumCounters];
+    logic [15:0] a = 16'd5;
+    logic [15:0] b = 16'(5 + Flows);  // same slot as a, or out of range when no ID aliases
+    int unsigned aliased = (FlowSpace > Flows) ? 1 : 0;
+    for (int i = 0; i < NumCounters; i++) base[i] = tally[i];
+    for (int s = 0; s < Flows; s++) run_state[s] = RunIdle;
+    change_run_state = 1'b0;
+    db_rate = 100;
+    cmd_rate = 100;
+    out_rate = 100;
+
+    push_db(a, 8'd3, 32'd100);  // not live: generation
+    drain();
+    cmd_queue.push_back(make_command(CmdCreate, a, 8'd3, CplOk));
+    drain();
+    push_db(a, 8'd3, 32'd100);  // accepted
+    push_db(a, 8'd3, 32'd100);  // duplicate
+    push_db(a, 8'd3, 32'd50);  // late
+    push_db(a, 8'd4, 32'd200);  // wrong generation
+    push_db(b, 8'd3, 32'd300);  // other ID in the same slot
+    push_db(16'(FlowSpace), 8'd3, 32'd300);  // out of range
+    push_db(a, 8'd3, 32'd100 + 32'h8000_0000);  // half the space away counts as behind
+    push_db(a, 8'd3, 32'd100 + 32'h7FFF_FFFF);  // accepted
+    push_db(a, 8'd3, 32'd101);  // now behind
+    drain();
+    check(tally[CntDoorbells] - base[CntDoorbells] == 2, "directed accepts");
+    check(tally[CntDoorbellStale] - base[CntDoorbellStale] == 4, "directed stale");
+    check(tally[CntDoorbellGen] - base[CntDoorbellGen] == 2 + aliased, "directed generation");
+    check(tally[CntDoorbellRange] - base[CntDoorbellRange] == 2 - aliased, "directed range");
+
+    // destroy, then a doorbell of the old generation; a new create starts at count 0
+    cmd_queue.push_back(make_command(CmdDestroy, a, 8'd3, CplOk));
+    drain();
+    push_db(a, 8'd3, 32'h9000_0000);
+    drain();
+    cmd_queue.push_back(make_command(CmdCreate, a, 8'd9, CplOk));
+    drain();
+    push_db(a, 8'd9, 32'd1);
+    drain();
+    check(tally[CntDoorbells] - base[CntDoorbells] == 3, "count restarts at create");
+    check(tally[CntDoorbellGen] - base[CntDoorbellGen] == 3 + aliased, "destroyed flow rejected");
+
+    // failed commands change nothing
+    cmd_queue.push_back(make_command(CmdDestroy, a, 8'd9, CplNoFlow));
+    cmd_queue.push_back(make_command(CmdCreate, a, 8'd7, CplExists));
+    cmd_queue.push_back(make_command(CmdModify, a, 8'd9, CplBadProfile));
+    push_db(a, 8'd9, 32'd2);
+    drain();
+    check(tally[CntDoorbells] - base[CntDoorbells] == 4, "failed commands leave the flow");
+
+    // a command and a doorbell pushed together to the same flow
+    cmd_queue.push_back(make_command(CmdDestroy, a, 8'd9, CplOk));
+    push_db(a, 8'd9, 32'd3);
+    drain();
+
+    // attention only for an idle or in-pipeline flow
+    cmd_queue.push_back(make_command(CmdCreate, a, 8'd1, CplOk));
+    drain();
+    for (int st = 0; st < 4; st++) begin
+      int unsigned before_atn = atn_count;
+      run_state[slot_of(a)] = run_state_e'(st);
+      push_db(a, 8'd1, 32'(1000 * (st + 1)));
+      drain();
+      check((atn_count - before_atn) == ((st == RunIdle || st == RunPipeline) ? 1 : 0), $sformatf(
+            "attention in run state %0d", st));
+    end
+    change_run_state = 1'b1;
+  endtask
+
+  // RANDOM
+  task automatic test_random(int unsigned cycles, int unsigned resets);
+    int unsigned reset_at[$];
+    for (int i = 0; i < resets; i++) reset_at.push_back($urandom_range(cycles / 4, cycles - 100));
+    reset_at.sort();
+    for (int unsigned c = 0; c < cycles; c++) begin
+      if (c % 2000 == 0) begin
+        db_rate  = $urandom_range(30, 100);
+        cmd_rate = $urandom_range(0, 3) == 0 ? 100 : $urandom_range(2, 30);
+        out_rate = $urandom_range(0, 3) == 0 ? 100 : $urandom_range(20, 100);
+      end
+      while (db_queue.size() < 16) begin
+        if ($urandom_range(0, 2) == 0) add_burst();
+        else db_queue.push_back(random_doorbell(pick_doorbell_flow()));
+      end
+      while (cmd_queue.size() < 4) cmd_queue.push_back(random_command());
+      if (hot.size() < 12 || $urandom_range(0, 200) == 0) begin
+        if (hot.size() >= 12) void'(hot.pop_front());
+        hot.push_back(16'($urandom_range(0, FlowSpace - 1)));
+      end
+      if (reset_at.size() > 0 && c == reset_at[0]) begin
+        void'(reset_at.pop_front());
+        do_reset($urandom_range(1, 4));
+      end
+      run(1);
+    end
+    db_queue.delete();
+    cmd_queue.delete();
+    drain();
+  endtask
+
+  // Commands offered every cycle with the output always ready: doorbells still get through
+  // within a bound, and so do the commands.
+  task automatic test_bounded_wait();
+    longint unsigned start = cycle;
+    int unsigned commands_before = cmd_count;
+    db_wait_max = 0;
+    db_rate = 100;
+    cmd_rate = 100;
+    out_rate = 100;
+    for (int c = 0; c < 3000; c++) begin
+      while (db_queue.size() < 8) db_queue.push_back(random_doorbell(pick_doorbell_flow()));
+      while (cmd_queue.size() < 8) cmd_queue.push_back(random_command());
+      run(1);
+    end
+    db_queue.delete();
+    cmd_queue.delete();
+    drain();
+    check(db_wait_max <= DoorbellWaitLimit, $sformatf("doorbell wait %0d cycles", db_wait_max));
+    check(cmd_count - commands_before > 300, $sformatf(
+          "%0d commands in %0d cycles", cmd_count - commands_before, cycle - start));
+  endtask
+
+  // MAIN
+  initial begin
+    for (int s = 0; s < Flows; s++) run_state[s] = run_state_e'($urandom_range(0, 3));
+    for (int i = 0; i < NumCounters; i++) tally[i] = 0;
+    ref_reset();
+    gen_reset();
+    repeat (3) @(posedge clk);
+    #1;
+    do_reset(2);
+    test_directed();
+    test_bounded_wait();
+    test_random(RandomCycles, 3);
+    check(tally[CntDoorbells] > RandomCycles / 20, $sformatf(
+          "%0d doorbells accepted", tally[CntDoorbells]));
+    check(
+        tally[CntDoorbellStale] > 100 && tally[CntDoorbellGen] > 100 &&
+          tally[CntDoorbellRange] > 100,
+        "every doorbell outcome seen");
+    check(atn_count > 100 && create_count > 50, "attention and creates seen");
+    $display(
+        "doorbells: %0d accepted, %0d stale, %0d generation, %0d range; %0d attention, %0d commands, %0d creates; longest doorbell wait %0d",
+        tally[CntDoorbells], tally[CntDoorbellStale], tally[CntDoorbellGen],
+        tally[CntDoorbellRange], atn_count, cmd_count, create_count, db_wait_max);
+    report();
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    watchdog_expired("tb_atr_db", Watchdog);
+  end
+
+endmodule

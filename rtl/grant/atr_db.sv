@@ -1,0 +1,390 @@
+// Doorbell path: producer counts and generation checks, ordered with flow commands.
+`include "atr_assert.svh"
+
+module atr_db
+  import atr_pkg::*;
+#(
+    parameter int unsigned Flows = 4096,
+    parameter int unsigned FlowSpaceLog2 = 12,
+    localparam int unsigned FlowSlotWidth = $clog2(Flows)
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           s_db_tvalid_i,
+    output logic                           s_db_tready_o,
+    input  db_desc_t                       s_db_tdata_i,
+    input  logic                           cmd_valid_i,
+    output logic                           cmd_ready_o,
+    input  cmd_pass_t                      cmd_i,
+    output logic                           cmd_valid_o,
+    input  logic                           cmd_ready_i,
+    output cmd_pass_t                      cmd_o,
+    output logic                           dc_we_o,
+    output logic       [FlowSlotWidth-1:0] dc_addr_o,
+    output logic       [     PosWidth-1:0] dc_wdata_o,
+    output logic       [FlowSlotWidth-1:0] rs_slot_o,
+    input  run_state_e                     rs_state_i,
+    output logic                           atn_valid_o,
+    output logic       [FlowSlotWidth-1:0] atn_slot_o,
+    output logic       [  NumCounters-1:0] cnt_inc_o,
+    output logic                           init_done_o
+);
+
+  localparam int unsigned HighWidth = FlowIdWidth - FlowSlotWidth;
+  localparam int unsigned OutDepth = 4;  // command output queue
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned History = 3;  // writes a read can miss
+  localparam logic [FlowSlotWidth-1:0] LastSlot = FlowSlotWidth'(Flows - 1);
+
+  localparam bit SizesOk = Flows >= 2 && (1 << FlowSlotWidth) == Flows &&
+      FlowSlotWidth < FlowIdWidth && FlowSpaceLog2 <= FlowIdWidth && FlowSpaceLog2 >= FlowSlotWidth;
+
+  `ATR_STATIC_ASSERT(SlotWidth_A, SizesOk)
+
+  // DOORBELL_GEN entry, with the flow ID bits above the slot so that an aliased ID fails
+  typedef struct packed {
+    logic                 live;
+    logic [HighWidth-1:0] high;
+    logic [GenWidth-1:0]  gen;
+  } tag_t;
+
+  typedef struct packed {
+    tag_t                tag;
+    logic [PosWidth-1:0] count;
+  } slot_state_t;
+
+  typedef struct packed {
+    logic      is_cmd;
+    db_desc_t  db;
+    cmd_pass_t cmd;
+  } op_t;
+
+  typedef struct packed {
+    logic [FlowSlotWidth-1:0] slot;
+    slot_state_t              state;
+  } write_t;
+
+  // INIT SWEEP
+  logic                            started_q;
+  logic                            init_done_q;
+  logic        [FlowSlotWidth-1:0] sweep_slot_q;
+  logic                            sweeping;
+
+  // INPUT BUFFERS AND ARBITER
+  logic                            db_in_ready;
+  logic                            db_head_valid;
+  db_desc_t                        db_head;
+  logic                            cmd_in_ready;
+  logic                            cmd_head_valid;
+  cmd_pass_t                       cmd_head;
+  logic        [OutCountWidth-1:0] out_count;
+  logic        [              1:0] cmd_in_flight;
+  logic                            cmd_credit;
+  logic                            issue_db;
+  logic                            issue_cmd;
+  op_t                             issue_op;
+  logic        [FlowSlotWidth-1:0] issue_slot;
+
+  // PIPELINE
+  logic                            read_valid_q;
+  op_t                             read_op_q;
+  logic                            decide_valid_q;
+  op_t                             decide_op_q;
+  slot_state_t                     decide_ram_q;
+  tag_t                            tag_rdata;
+  logic        [     PosWidth-1:0] count_rdata;
+
+  // DECISION
+  logic        [  FlowIdWidth-1:0] decide_flow;
+  logic        [FlowSlotWidth-1:0] decide_slot;
+  slot_state_t                     merged;
+  logic                            in_range;
+  logic                            tag_match;
+  logic        [     PosWidth-1:0] count_step;
+  logic                            count_ahead;
+  logic                            db_accept;
+  logic                            cmd_apply;
+  logic                            write_valid_d;
+  write_t                          write_d;
+  logic                            write_dc_d;
+  logic        [  NumCounters-1:0] cnt_inc_d;
+
+  // WRITE STAGE AND HISTORY
+  logic        [      History-1:0] history_valid_q;
+  write_t                          history_q       [History];
+  logic                            write_dc_q;
+  logic                            out_push_q;
+  cmd_pass_t                       out_cmd_q;
+  logic        [  NumCounters-1:0] cnt_inc_q;
+  logic                            out_ready;
+  logic                            ram_we;
+  logic        [FlowSlotWidth-1:0] ram_waddr;
+  slot_state_t                     ram_wdata;
+
+  // INIT SWEEP
+  // Every slot of both own RAMs and of DOORBELL_COUNT is written with zero once after reset.
+  assign sweeping = started_q && !init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q    <= 1'b0;
+      init_done_q  <= 1'b0;
+      sweep_slot_q <= '0;
+    end else begin
+      started_q <= 1'b1;
+      if (sweeping) begin
+        sweep_slot_q <= sweep_slot_q + 1'b1;
+        if (sweep_slot_q == LastSlot) begin
+          init_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign init_done_o   = init_done_q;
+
+  // INPUT BUFFERS
+  assign s_db_tready_o = init_done_q && db_in_ready;
+  assign cmd_ready_o   = init_done_q && cmd_in_ready;
+
+  atr_skid #(
+      .WIDTH($bits(db_desc_t))
+  ) u_db_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_db_tvalid_i && init_done_q),
+      .in_ready_o (db_in_ready),
+      .in_data_i  (s_db_tdata_i),
+      .out_valid_o(db_head_valid),
+      .out_ready_i(issue_db),
+      .out_data_o (db_head)
+  );
+
+  atr_skid #(
+      .WIDTH($bits(cmd_pass_t))
+  ) u_cmd_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cmd_valid_i && init_done_q),
+      .in_ready_o (cmd_in_ready),
+      .in_data_i  (cmd_i),
+      .out_valid_o(cmd_head_valid),
+      .out_ready_i(issue_cmd),
+      .out_data_o (cmd_head)
+  );
+
+  // ARBITER
+  // A command goes first. It issues only when the output queue has room for it and for every
+  // command behind issue, so the pipeline never stalls on the command output. The same credit
+  // bounds the doorbell wait: after OutDepth commands in a row the credit is spent until the
+  // oldest one leaves the queue, and the doorbell takes that cycle.
+  assign cmd_in_flight = 2'(read_valid_q && read_op_q.is_cmd) +
+      2'(decide_valid_q && decide_op_q.is_cmd) + 2'(out_push_q);
+  assign cmd_credit = (32'(out_count) + 32'(cmd_in_flight)) < OutDepth;
+  assign issue_cmd = cmd_head_valid && cmd_credit;
+  assign issue_db = db_head_valid && !issue_cmd;
+
+  always_comb begin
+    issue_op = '0;
+    issue_op.is_cmd = issue_cmd;
+    issue_op.db = db_head;
+    issue_op.cmd = cmd_head;
+    issue_slot = issue_cmd ? cmd_head.cmd.flow[FlowSlotWidth-1:0] : db_head.flow[FlowSlotWidth-1:0];
+  end
+
+  // OWN RAMS
+  atr_sram_1r1w #(
+      .DEPTH(Flows),
+      .WIDTH($bits(tag_t))
+  ) u_gen_ram (
+      .clk_i  (clk_i),
+      .re_i   (issue_db || issue_cmd),
+      .raddr_i(issue_slot),
+      .rdata_o(tag_rdata),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata.tag)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH(Flows),
+      .WIDTH(PosWidth)
+  ) u_count_ram (
+      .clk_i  (clk_i),
+      .re_i   (issue_db || issue_cmd),
+      .raddr_i(issue_slot),
+      .rdata_o(count_rdata),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata.count)
+  );
+
+  // READ AND DECIDE STAGES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q   <= 1'b0;
+      decide_valid_q <= 1'b0;
+    end else begin
+      read_valid_q   <= issue_db || issue_cmd;
+      decide_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_op_q    <= issue_op;
+    decide_op_q  <= read_op_q;
+    decide_ram_q <= '{tag: tag_rdata, count: count_rdata};
+  end
+
+  // FORWARDING
+  // A read misses the writes of the three ops issued just before it: two are still ahead of
+  // their RAM write and one writes in the cycle of the read, which returns the old entry.
+  assign decide_flow = decide_op_q.is_cmd ? decide_op_q.cmd.cmd.flow : decide_op_q.db.flow;
+  assign decide_slot = decide_flow[FlowSlotWidth-1:0];
+
+  always_comb begin
+    merged = decide_ram_q;
+    for (int k = History - 1; k >= 0; k--) begin
+      if (history_valid_q[k] && history_q[k].slot == decide_slot) begin
+        merged = history_q[k].state;
+      end
+    end
+  end
+
+  // DECISION
+  assign in_range = (32'(decide_flow) >> FlowSpaceLog2) == 0;
+  assign tag_match = merged.tag.live && merged.tag.gen == decide_op_q.db.gen &&
+      merged.tag.high == decide_flow[FlowIdWidth-1:FlowSlotWidth];
+  assign count_step = decide_op_q.db.count - merged.count;
+  assign count_ahead = !count_step[PosWidth-1] && count_step != '0;
+  assign db_accept = decide_valid_q && !decide_op_q.is_cmd && in_range && tag_match && count_ahead;
+  assign cmd_apply = decide_valid_q && decide_op_q.is_cmd && in_range &&
+      decide_op_q.cmd.status == CplOk;
+
+  always_comb begin
+    write_valid_d = 1'b0;
+    write_d       = '0;
+    write_d.slot  = decide_slot;
+    write_d.state = merged;
+    write_dc_d    = 1'b0;
+    cnt_inc_d     = '0;
+
+    if (decide_valid_q && !decide_op_q.is_cmd) begin
+      if (!in_range) begin
+        cnt_inc_d[CntDoorbellRange] = 1'b1;
+      end else if (!tag_match) begin
+        cnt_inc_d[CntDoorbellGen] = 1'b1;
+      end else if (!count_ahead) begin
+        cnt_inc_d[CntDoorbellStale] = 1'b1;
+      end else begin
+        cnt_inc_d[CntDoorbells] = 1'b1;
+      end
+    end
+
+    if (db_accept) begin
+      write_valid_d       = 1'b1;
+      write_d.state.count = decide_op_q.db.count;
+      write_dc_d          = 1'b1;
+    end
+
+    if (cmd_apply) begin
+      case (decide_op_q.cmd.cmd.op)
+        CmdCreate: begin
+          write_valid_d          = 1'b1;
+          write_d.state.tag.live = 1'b1;
+          write_d.state.tag.high = decide_flow[FlowIdWidth-1:FlowSlotWidth];
+          write_d.state.tag.gen  = decide_op_q.cmd.cmd.gen;
+          write_d.state.count    = '0;
+          write_dc_d             = 1'b1;
+        end
+        CmdDestroy: begin
+          write_valid_d          = 1'b1;
+          write_d.state.tag.live = 1'b0;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ATTENTION
+  // The run state is read in the decide cycle, so a flow that goes idle after it still gets
+  // the wake.
+  assign rs_slot_o   = decide_slot;
+  assign atn_valid_o = db_accept && (rs_state_i == RunIdle || rs_state_i == RunPipeline);
+  assign atn_slot_o  = decide_slot;
+
+  // WRITE STAGE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q <= '0;
+      write_dc_q <= 1'b0;
+      out_push_q <= 1'b0;
+      cnt_inc_q <= '0;
+    end else begin
+      history_valid_q <= {history_valid_q[History-2:0], write_valid_d};
+      write_dc_q <= write_dc_d;
+      out_push_q <= decide_valid_q && decide_op_q.is_cmd;
+      cnt_inc_q <= cnt_inc_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    history_q[0] <= write_d;
+    for (int unsigned k = 1; k < History; k++) begin
+      history_q[k] <= history_q[k-1];
+    end
+    out_cmd_q <= decide_op_q.cmd;
+  end
+
+  assign ram_we    = sweeping || history_valid_q[0];
+  assign ram_waddr = sweeping ? sweep_slot_q : history_q[0].slot;
+  assign ram_wdata = sweeping ? '0 : history_q[0].state;
+
+  assign dc_we_o    = sweeping || write_dc_q;
+  assign dc_addr_o  = ram_waddr;
+  assign dc_wdata_o = ram_wdata.count;
+  assign cnt_inc_o  = cnt_inc_q;
+
+  // COMMAND OUTPUT
+  atr_fifo #(
+      .DEPTH(OutDepth),
+      .WIDTH($bits(cmd_pass_t))
+  ) u_out_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_push_q),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_cmd_q),
+      .out_valid_o(cmd_valid_o),
+      .out_ready_i(cmd_ready_i),
+      .out_data_o (cmd_o),
+      .count_o    (out_count)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  int unsigned db_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      db_wait_q <= 0;
+    end else begin
+      db_wait_q <= (db_head_valid && !issue_db) ? db_wait_q + 1 : 0;
+    end
+  end
+`endif
+
+  `ATR_ASSERT(DoorbellWaitBound_A, db_wait_q <= OutDepth)
+  `ATR_ASSERT(OutRoom_A, out_push_q |-> out_ready)
+  `ATR_ASSERT(OneIssue_A, !(issue_db && issue_cmd))
+  `ATR_ASSERT(NoInputBeforeInit_A,
+              !init_done_q |-> !s_db_tready_o && !cmd_ready_o && !issue_db && !issue_cmd)
+  `ATR_ASSERT(OneCount_A, $onehot0(cnt_inc_o))
+  `ATR_ASSERT(DoorbellCounted_A, decide_valid_q && !decide_op_q.is_cmd |=> $onehot(cnt_inc_o))
+  `ATR_ASSERT(NoWriteDuringSweep_A, sweeping |-> !history_valid_q[0] && !write_dc_q)
+  `ATR_ASSERT_KNOWN(WriteKnown_A, dc_we_o)
+  `ATR_ASSUME(DbStable_M,
+              s_db_tvalid_i && !s_db_tready_o && init_done_q |=> s_db_tvalid_i && $stable
+              (s_db_tdata_i))
+
+endmodule
