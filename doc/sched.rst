@@ -1,0 +1,302 @@
+Grant lane scheduler
+====================
+
+``atr_sched`` turns due flows into grants. Every clock it can take one op into
+a six-stage decision pipeline: the head of a class ready list popped from
+``atr_wheel``, a flow served from the attention bitmap, or a command. The op
+reads the flow's pacing context (PACE) and the published tables, decides
+whether the flow gets a grant, goes idle or is blocked, and retires by writing
+PACE and GRANTED, pushing the grant and reinserting the flow into the wheel.
+Nothing in the pipeline stalls. The lane holds by not issuing, and every op
+that issues has room reserved in the queues behind it.
+
+The unit is split into four modules:
+
+* ``atr_sched`` holds the issue logic, the decision pipeline, the init sweep
+  and the output queues;
+* ``atr_sched_state`` keeps the run state of every slot, the attention bitmap
+  and its server (``atr_ffs_rot``);
+* ``atr_sched_pace`` keeps PACE in four single-port banks with write buffers;
+* ``atr_sched_drr`` picks the class to pop by deficit round robin.
+
+Operation
+---------
+
+Issue
+~~~~~
+
+Stage S0 takes at most one op per clock, in this order:
+
+#. the held command, when its slot is not in the pipeline;
+#. an attention op, when attention has waited 63 cycles with a candidate;
+#. the oldest pop result (straight from the wheel when the pop queue is
+   empty);
+#. an attention op in a cycle that nothing above uses.
+
+S0 issues the reads of PACE, PARAM_FLOW, PARAM_PATH and DOORBELL_COUNT for the
+op's slot. An op issues only when the bank of its slot can take a read, the
+lane is not held and the grant and insertion queues have room for every op in
+flight plus this one. The lane is held for the cycle after any cycle in which a
+grant waited on ``m_gnt_tready_i``.
+
+Decision pipeline
+~~~~~~~~~~~~~~~~~
+
+=====  ===================================================================
+Stage  Work
+=====  ===================================================================
+S0     op choice, table reads, run state set to in pipeline, ``now`` and
+       ``time_ns[31:0]`` sampled
+S1     PACE merged with the write buffer, profile sampled (quantum,
+       burst allowance), backlog ``P - Gf``, inflight ``G - C`` per path,
+       ``v - now`` on the integer parts
+S2     open paths, backlog against the quantum, the floor of the start
+       time (``now`` on a wake, ``now - burst_cycles`` on a pop), two
+       16x16 partial products of the multiplier operand and the gap
+S3     budget, product (shift for a whole quantum, sum of the partials
+       otherwise), start time, path choice, early-node check
+S4     ``v + budget x gap``, new G and Gf, the final decision, attention
+       bit of the slot cleared
+S5     retire: PACE write, GRANTED write, grant and completion pushed,
+       wheel insertion, run state written, class charged
+=====  ===================================================================
+
+The multiplier operand is the backlog when it is below one quantum and the
+last budget on a reschedule. A budget of a whole quantum, or a last budget of
+64 KB, multiplies by a shift instead.
+
+A decision takes one of these forms:
+
+==================================  ===============================================
+Found                               Result
+==================================  ===============================================
+slot not live                       idle, dropped
+pop with ``v`` ahead of ``now``     reinserted at its own due ``v >> 24``
+backlog 0                           idle
+no open path                        blocked
+otherwise                           grant, reinserted at ``v >> 24`` of the new v
+==================================  ===============================================
+
+An attention op on an idle or blocked flow (a wake) decides the same way
+except that it never finds an early node and starts from ``max(v, now)``.
+Paths are checked lowest first. The weighted choice among open paths is not
+built, so a build with several paths always takes the lowest open one.
+
+Cancel rule
+~~~~~~~~~~~
+
+Every op compares the attention sets of both ports against its slot in every
+stage from S0 to S4. A decision to go idle or blocked that saw a set in that
+window is replaced by an insertion at ``now_i`` into the flow's class ready
+list. The publisher writes its table no later than the cycle in which it sets
+attention, and a 1R1W read in that cycle returns the old data, so a set at S0
+or later may carry data the op did not read. Because the run state stays "in
+pipeline" until the end of S5, a set in S5 finds the bit already cleared and
+stays pending, and the flow is then served from the bitmap.
+
+A command op also treats a bit that was set when it issued as a hit, because a
+command does not evaluate the flow and would otherwise clear a pending wake.
+
+Reschedule
+~~~~~~~~~~
+
+An attention op on a scheduled flow computes ``last_start + last_budget x
+gap``. If its integer part is earlier than the stored due, retire writes the
+new ``v`` to PACE and queues an insertion with ``whl_ins_resched_o`` set. A
+refused reschedule leaves the old node, and the flow pops at its old due with
+the lower ``v``.
+
+Such an op, and a command on a scheduled slot, share the slot with a live node
+in the wheel. Pops are therefore stopped while one of them waits to issue, is
+in the pipeline or has a reschedule in the insertion queue, and the op issues
+only when no pop is in flight. A live node can then never come back while its
+slot is owned by another op, and a reschedule always reaches the wheel before
+the node it replaces can be popped.
+
+Run state and attention
+-----------------------
+
+=================  ===========================================================
+Change             Cause
+=================  ===========================================================
+to in pipeline     a live pop returns, or an attention or command op issues
+to scheduled       retire with an insertion, or retire of an attention or
+                   command op that found the flow scheduled
+to idle            retire with backlog 0, a dead slot or a destroy
+to blocked         retire with no open path
+=================  ===========================================================
+
+The server scans the bitmap from one past the last served slot. Its result is
+three cycles old, so S0 checks that the bit is still set and the slot is not in
+the pipeline. The bit is cleared when an attention op issues and again at S4.
+Clearing at issue lets the next scan move on within the same 64-bit group.
+
+PACE
+----
+
+PACE has one word per slot in bank ``slot[1:0]``. The minimal build word is
+264 bits.
+
+=================  ====  ===========================================
+Field              Bits  Use
+=================  ====  ===========================================
+``live``           1     flow exists
+``flow``           16    flow ID, returned in the grant
+``gen``            8     generation, returned in the grant
+``profile``        4     active profile
+``class_id``       3     ready list
+``npaths``         4     path count
+``granted``        32    Gf, bytes granted to the flow
+``vtime``          56    v, UQ32.24 cycles
+``last_start``     56    start time of the last grant
+``last_budget``    20    budget of the last grant
+G per path         32    bytes granted on the path
+start per path     32    ``time_ns[31:0]`` of the last grant that found
+                         the path empty
+=================  ====  ===========================================
+
+G and the start time are kept here because GRANTED has no read port for this
+unit. Each bank has a two-entry write buffer. Retire writes into the buffer of
+its bank, replacing the entry of the same row if one waits. An entry drains in
+a cycle when its bank is not read. S0 does not read a bank whose buffer is full,
+which bounds the buffer and lets a single bank sustain one op every two cycles.
+A read that finds its row in the buffer takes the buffered word in S1. No other
+forwarding is needed, because a slot is in the pipeline at most once and the
+next op on it issues after the previous one has retired.
+
+Class choice
+------------
+
+Each class has a signed deficit. The current class keeps the turn while its
+ready bit is set and its deficit is positive. Otherwise the next ready class
+with a positive deficit takes it. When no ready class has credit, every ready
+class adds its quantum, every other class drops to 0, and the next ready class
+is popped in the same cycle. A grant charges its budget to its class at retire,
+about 8 cycles after the pop, so a class can overshoot by the grants in flight.
+The overshoot carries into its next round. A quantum of 0 counts as 1.
+
+Commands
+--------
+
+Commands from ``atr_db`` wait in a one-entry hold register and run through the
+pipeline as ops, in order with the flow's decisions. A command with a failed
+status changes nothing and only produces its completion. A create writes a
+fresh PACE word (``v = now << 24``) and clears GRANTED on every path. A modify
+changes the profile and class. A destroy clears ``live`` and leaves a wheel
+node in place, so a destroyed scheduled slot stays scheduled until the node
+pops and is judged. A create on such a slot keeps it scheduled for the same
+reason. Completions leave through a four-entry queue in command order.
+
+Init sweep
+----------
+
+After reset the unit clears PACE (``Flows / 4`` cycles, all banks together)
+and GRANTED (``Flows`` cycles) and raises ``init_done_o`` after ``Flows``
+cycles. The run state and the bitmap are reset flops. ``cmd_ready_o``,
+``m_gnt_tvalid_o`` and ``whl_pop_valid_o`` stay low until then.
+
+Counters
+--------
+
+``cnt_inc_o[21]`` and ``cnt_inc_o[26]`` pulse with each grant transfer on
+``m_gnt``, and ``grant_bytes_o`` carries its budget in that cycle. No probe
+grants are made in this build. Refused reschedules are counted by the wheel.
+
+Latency
+-------
+
+======================================================  ======
+Path                                                    Cycles
+======================================================  ======
+pop result to S0 (pop queue empty)                      0
+S0 to retire and wheel insertion                        5
+retire to grant valid on ``m_gnt``                      1
+same-flow round trip with ``atr_wheel``, pop to pop     9 to 10
+======================================================  ======
+
+The round trip was measured with a lone flow due again at once. With the wheel
+contract model (pop latency 2, insertion to ready 1) it is 8 to 9 cycles.
+
+Assumptions on neighbours
+-------------------------
+
+* A unit that sets attention writes its table (PARAM_FLOW, PARAM_PATH or
+  DOORBELL_COUNT) in the same cycle or earlier.
+* ``atr_db`` sets attention for an idle or in-pipeline flow. The event lane
+  sets it for a blocked or in-pipeline flow, and for a scheduled flow only when
+  the gap fell by more than a quarter.
+* ``atr_wheel`` lowers ``ready_o[c]`` in the cycle after the pop that empties
+  list ``c``, and returns pops in order.
+
+Verification
+------------
+
+The testbench ``dv/unit/sched/tb_atr_sched.sv`` plays the event lane, the
+doorbell path and the register unit around the real 1R1W tables. It checks
+every grant with the reference model (budget, path, entropy, generation and
+window) and the pacing from the spec. The tests run with ``atr_wheel`` or with
+a contract model of the wheel that adds release jitter of up to 7 cycles,
+refuses 20% of reschedules and holds insertions back on 20% of cycles.
+
+========================  ======================================================
+Test                      Checks
+========================  ======================================================
+``sched_rate``            10,000 grants of a lone flow at 1, 10, 100, 400 and
+                          800 Gb/s: rate within 0.1%, every spacing within 8
+                          cycles of budget x gap, round trip at most 12 cycles
+``sched_drr``             byte shares of three classes with quanta 16, 32 and
+                          64 KB within 1% of the quantum ratio, grants on at
+                          least 95% of cycles
+``sched_gating``          doorbell, window and eligibility gating, a doorbell
+                          and an ACK publish raced against the idle and blocked
+                          decisions at 12 offsets behind the pop
+``sched_stall``           random backpressure, then a 2,000-cycle stall of a
+                          lone 800 Gb/s flow: bytes in the next 1,000 cycles
+                          within the rate plus ``burst_cycles`` and two grants,
+                          pacing of the next 2,000 grants
+``sched_commands``        failed commands, destroy and create of a scheduled
+                          slot, destroy of a blocked flow, modify of the class,
+                          grants going on while completions are held back, a
+                          reschedule after an eightfold gap drop
+``sched_mix``             64 flows with random doorbells, ACKs, gap changes,
+                          commands and backpressure, then every backlog drained
+                          and every run state consistent with the wheel nodes
+``sched_reset``           two resets in mid-traffic, each followed by the init
+                          checks, then service of 16 new flows
+``sched_model_*``         the mix with 4,096 flows and pop latency 3, the mix
+                          with pop latency 1, the gating test with pop latency 3
+========================  ======================================================
+
+Concurrent assertions in the RTL cover the AXI4-Stream rules on ``m_gnt``,
+held completions and insertions, a slot in the pipeline at most once, pops
+only of scheduled slots, no pop beside an op that owns a scheduled slot, no
+pop while a reschedule is queued, the budget within the backlog and no grant on
+a closed path.
+
+Not covered: several paths (elaborated and linted with 2 and 8 paths, never
+simulated), a pop that finds an early node after a destroy and create (the
+minimal build cannot reach it, because a create sets ``v`` to the current
+time), and refusals by the real wheel in a directed test.
+
+Results
+~~~~~~~
+
+All tests were run under Verilator 5.052 with ``--assert`` and
+``+verilator+rand+reset+2`` at the seeds in ``dv/unit/sched/test.mk``, and all
+passed. The figures they print:
+
+==================================  ==========================================
+Measure                             Result
+==================================  ==========================================
+lone-flow rate error                at most 0.003% at the five rates
+spacing error against budget x gap  at most 7 cycles
+same-flow round trip                9 to 10 cycles with ``atr_wheel``
+lane use, three saturated classes   39,991 grants in 40,000 cycles
+class shares (1 : 2 : 4)            0.1430, 0.2857, 0.5714
+bytes in 1,000 cycles after stall   331,776 against a bound of 335,278
+==================================  ==========================================
+
+Verilator ``-Wall`` and slang are clean on the unit with 1, 2 and 8 paths,
+except for the unused-parameter warnings that Verilator raises on the shared
+packages. The Yosys elaboration check is clean at 4,096 flows with 1 and 8
+paths. No synthesis or timing run has been made.

@@ -1,0 +1,527 @@
+// Scenarios of tb_atr_sched, included inside the module.
+
+localparam logic [31:0] Rate1G = 32'h0020_0000;
+localparam logic [31:0] Rate10G = 32'h0140_0000;
+localparam logic [31:0] Rate100G = 32'h0C80_0000;
+localparam logic [31:0] Rate400G = 32'h3200_0000;
+localparam logic [31:0] Rate800G = 32'h6400_0000;
+localparam int unsigned BigWindow = 32'h7FFF_FFFF;
+
+// RESET AND INIT SWEEP
+task automatic reset_checks();
+  int unsigned n;
+  n = 0;
+  while (!init_done && n < 4 * FLOWS) begin
+    check(!gnt_valid && !cmd_ready && !pop_req, "lane quiet during the init sweep");
+    tick();
+    n++;
+  end
+  check(init_done, "init_done raised");
+  while (!wheel_init_done) tick();
+  check(n <= 2 * FLOWS + 64, $sformatf("init sweep took %0d cycles", n));
+  for (int s = 0; s < FLOWS; s++) begin
+    check(u_dut.u_state.state_q[s] == RunIdle, "run state idle after init");
+  end
+endtask
+
+// LONE FLOW PACING AND ROUND TRIP
+task automatic lone_rate(string name, int unsigned flow, logic [31:0] rate,
+                         int unsigned quantum_log2, int unsigned count);
+  grant_rec_t  list[$];
+  int unsigned gap;
+  set_profile(flow % NumProfiles, rate_profile(rate, quantum_log2, 256));
+  command(CmdCreate, flow, 1, flow % NumProfiles, 0);
+  gap = model.flows[flow].gap;
+  doorbell(flow, (count + 4) << quantum_log2);
+  wait_grants(flow, count, 64'(count + 10) * ((64'(gap) << quantum_log2) >> 24) + 10000);
+  void'(flow_grants(flow, list));
+  if (list.size() >= count) begin
+    while (list.size() > count) void'(list.pop_back());
+    check_pacing(name, list, 0, gap);
+  end
+  command(CmdDestroy, flow, 1, 0, 0);
+endtask
+
+task automatic scenario_rate();
+  grant_rec_t list[$];
+  lone_rate("800G 4KB", 1, Rate800G, 12, 10000);
+  lone_rate("400G 4KB", 2, Rate400G, 12, 10000);
+  lone_rate("100G 4KB", 3, Rate100G, 12, 10000);
+  lone_rate("10G 1KB", 4, Rate10G, 10, 10000);
+  lone_rate("1G 256B", 5, Rate1G, 8, 10000);
+
+  // A 256-byte quantum at 800 Gb/s is due again at once, so pop-to-pop is the round trip.
+  set_profile(6, rate_profile(Rate800G, 8, 256));
+  command(CmdCreate, 6, 1, 6, 0);
+  watch_slot = 6;
+  round_trip_on = 1'b1;
+  doorbell(6, 2000 * 256);
+  wait_grants(6, 1000, 100000);
+  round_trip_on = 1'b0;
+  if (REAL_WHEEL) begin
+    $display("same-flow round trip: %0d to %0d cycles with atr_wheel", round_trip_min,
+             round_trip_max);
+  end else begin
+    $display("same-flow round trip: %0d to %0d cycles with the wheel model (pop latency %0d)",
+             round_trip_min, round_trip_max, POP_LATENCY);
+  end
+  check(round_trip_max <= 12 && round_trip_max > 0, $sformatf(
+        "round trip %0d cycles", round_trip_max));
+endtask
+
+// CLASS SHARES
+task automatic scenario_drr();
+  longint unsigned total;
+  longint unsigned start_bytes[NumClasses];
+  longint unsigned start_cycle;
+  int unsigned start_grants;
+  int unsigned quantum[3] = '{16384, 32768, 65536};
+  set_profile(0, rate_profile(Rate800G, 12, 256));
+  for (int c = 0; c < 3; c++) begin
+    cfg.class_quantum[c] = 20'(quantum[c]);
+  end
+  model.cfg = cfg;
+  for (int c = 0; c < 3; c++) begin
+    for (int i = 0; i < 16; i++) begin
+      command(CmdCreate, 16 + c * 16 + i, 1, 0, c);
+      doorbell(16 + c * 16 + i, 32'h4000_0000);
+    end
+  end
+  tick(2000);
+  for (int c = 0; c < NumClasses; c++) start_bytes[c] = granted_bytes_class[c];
+  start_cycle  = cycle;
+  start_grants = grant_total;
+  tick(40000);
+  total = 0;
+  for (int c = 0; c < 3; c++) total += granted_bytes_class[c] - start_bytes[c];
+  $display("lane: %0d grants in %0d cycles", grant_total - start_grants, cycle - start_cycle);
+  for (int c = 0; c < 3; c++) begin
+    real share;
+    real expected;
+    share = real'(granted_bytes_class[c] - start_bytes[c]) / real'(total);
+    expected = real'(quantum[c]) / real'(16384 + 32768 + 65536);
+    $display("class %0d: quantum %0d, share %0.4f, expected %0.4f", c, quantum[c], share, expected);
+    check(share > expected - 0.01 && share < expected + 0.01, $sformatf(
+          "class %0d share %f, expected %f", c, share, expected));
+  end
+  check(real'(grant_total - start_grants) >= 0.95 * real'(cycle - start_cycle),
+        "lane issues a grant on at least 95% of cycles");
+endtask
+
+// DOORBELL AND WINDOW GATING
+task automatic scenario_gating();
+  grant_rec_t list[$];
+  int unsigned flow;
+  int unsigned completed;
+
+  // doorbell gating
+  flow = 3;
+  set_profile(1, rate_profile(Rate800G, 12, 256));
+  command(CmdCreate, flow, 1, 1, 0);
+  doorbell(flow, 10000);
+  wait_grants(flow, 3, 2000);
+  wait_state(flow, RunIdle, 2000);
+  tick(500);
+  check(flow_grants(flow, list) == 3, "three grants for 10000 bytes");
+  check(list.size() == 3 && list[0].budget == 4096 && list[2].budget == 1808,
+        "budgets 4096, 4096, 1808");
+  doorbell(flow, 5000);
+  wait_grants(flow, 5, 2000);
+  wait_state(flow, RunIdle, 2000);
+  check(model.backlog(flow) == 0, "backlog drained after the second doorbell");
+
+  // window gating
+  flow = 4;
+  command(CmdCreate, flow, 1, 1, 0);
+  publish_path(flow, 0, 8192);
+  drain_publishers();
+  doorbell(flow, 1 << 20);
+  wait_grants(flow, 2, 2000);
+  wait_state(flow, RunBlocked, 2000);
+  tick(500);
+  check(flow_grants(flow, list) == 2, "two grants into an 8192-byte window");
+  publish_path(flow, 4096, 8192);
+  wait_grants(flow, 3, 2000);
+  wait_state(flow, RunBlocked, 2000);
+  tick(200);
+  check(flow_grants(flow, list) == 3, "one more grant after 4096 bytes complete");
+
+  // eligibility gating
+  begin
+    pub_t item;
+    atr_model_flow f;
+    f = model.flows[flow];
+    f.eligible = '0;
+    publish_path(flow, 3 * 4096, 1 << 20);
+    item = '0;
+    item.slot = slot_t'(flow);
+    item.pf_we = 1'b1;
+    item.pf = model.flow_params(f);
+    pub_queue[0].push_back(item);
+    drain_publishers();
+    tick(300);
+    check(u_dut.u_state.state_q[flow] == RunBlocked, "flow with no eligible path is blocked");
+    f.eligible = 8'h01;
+    item.pf = model.flow_params(f);
+    item.wake = 4'b1100;
+    pub_queue[0].push_back(item);
+    wait_grants(flow, 10, 2000);
+  end
+
+  // Doorbell racing the idle decision, at every offset behind the pop.
+  flow = 5;
+  command(CmdCreate, flow, 1, 1, 0);
+  for (int unsigned offset = 0; offset < 12; offset++) begin
+    int unsigned already;
+    already = flow_grants(flow, list);
+    race_countdown = offset;
+    doorbell(flow, 4096);
+    doorbell(flow, 4096, 1'b1);
+    wait_grants(flow, already + 2, 2000);
+    wait_state(flow, RunIdle, 1000);
+    check(race_fired == offset + 1, $sformatf("doorbell race %0d fired", offset));
+    check(flow_grants(flow, list) == already + 2, "two grants per doorbell pair");
+    check(model.backlog(flow) == 0, $sformatf("doorbell at offset %0d served", offset));
+  end
+
+  $display("doorbell races: %0d of 12 landed while the decision was in the pipeline",
+           race_in_pipeline);
+  check(race_in_pipeline >= 4 && race_in_pipeline < 12,
+        "doorbell races land both inside and behind the pipeline window");
+  race_in_pipeline = 0;
+
+  // ACK publish racing the blocked decision. Each publish is armed once the grant opened by
+  // the one before is seen, so it catches the pop that follows that grant.
+  flow = 6;
+  command(CmdCreate, flow, 1, 1, 0);
+  publish_path(flow, 0, 4096);
+  drain_publishers();
+  race_fired = 0;
+  race_countdown = 0;
+  completed = 4096;
+  publish_path(flow, completed, 4096, 1'b1);
+  doorbell(flow, 1 << 24);
+  for (int unsigned offset = 0; offset < 12; offset++) begin
+    int unsigned n;
+    n = 0;
+    while (race_fired < offset + 1 && n < 2000) begin
+      tick();
+      n++;
+    end
+    check(race_fired == offset + 1, $sformatf("ACK race %0d fired", offset));
+    n = 0;
+    while (flow_grants(
+        flow, list
+    ) < offset + 2 && n < 2000) begin
+      tick();
+      n++;
+    end
+    check(list.size() == offset + 2, $sformatf("grant after ACK race %0d", offset));
+    if (offset < 11) begin
+      race_countdown = offset + 1;
+      completed += 4096;
+      publish_path(flow, completed, 4096, 1'b1);
+    end
+  end
+  wait_grants(flow, 13, 2000);
+  $display("ACK races: %0d of 12 landed while the decision was in the pipeline", race_in_pipeline);
+  check(race_in_pipeline >= 4 && race_in_pipeline < 12,
+        "ACK races land both inside and behind the pipeline window");
+  wait_state(flow, RunBlocked, 1000);
+endtask
+
+// BACKPRESSURE
+task automatic scenario_stall();
+  grant_rec_t list[$];
+  int unsigned gap;
+  int unsigned flow;
+  int unsigned held;
+  longint unsigned stall_end;
+  longint unsigned bytes;
+  real allowed;
+  flow = 7;
+  set_profile(2, rate_profile(Rate800G, 12, 256));
+  command(CmdCreate, flow, 1, 2, 0);
+  gap = model.flows[flow].gap;
+  doorbell(flow, 32'h4000_0000);
+  wait_grants(flow, 500, 20000);
+
+  // random backpressure
+  gnt_ready_percent = 70;
+  tick(5000);
+  gnt_ready_percent = 100;
+  tick(200);
+
+  // long stall
+  held = flow_grants(flow, list);
+  gnt_stall = 1'b1;
+  tick(2000);
+  gnt_stall = 1'b0;
+  stall_end = cycle;
+  tick(1000);
+  void'(flow_grants(flow, list));
+  bytes = 0;
+  foreach (list[i]) begin
+    if (list[i].cycle > stall_end && list[i].cycle <= stall_end + 1000)
+      bytes += 64'(list[i].budget);
+  end
+  allowed = (1000.0 + 256.0) * 16777216.0 / real'(gap) + 2.0 * 4096.0;
+  $display("after a 2000-cycle stall: %0d bytes in 1000 cycles, bound %0.0f", bytes, allowed);
+  check(real'(bytes) <= allowed, "no burst beyond the allowance after a stall");
+  check(real'(bytes) >= 1000.0 * 16777216.0 / real'(gap) - 4096.0, "rate kept after a stall");
+
+  // recovery: pacing holds from here on
+  held = list.size();
+  wait_grants(flow, held + 2000, 60000);
+  void'(flow_grants(flow, list));
+  for (int i = 0; i < int'(held); i++) void'(list.pop_front());
+  check_pacing("800G after stall", list, 0, gap);
+endtask
+
+// COMMANDS, DESTROY AND CREATE OF A SCHEDULED SLOT, RESCHEDULE
+task automatic scenario_commands();
+  grant_rec_t list[$];
+  int unsigned flow;
+  longint unsigned first;
+  longint unsigned expected;
+  int unsigned gap_fast;
+
+  // failed commands pass in order
+  set_profile(3, rate_profile(Rate1G, 12, 256));
+  set_profile(4, rate_profile(Rate800G, 12, 256));
+  command(CmdModify, 9, 1, 3, 0);
+  command(CmdDestroy, 9, 1, 0, 0);
+  command(CmdCreate, 9, 1, 15, 0);
+
+  // destroy of a scheduled flow, then create with a new generation
+  flow = 9;
+  command(CmdCreate, flow, 1, 3, 1);
+  doorbell(flow, 1 << 20);
+  wait_grants(flow, 1, 1000);
+  tick(50);
+  check(u_dut.u_state.state_q[flow] == RunScheduled, "1 Gb/s flow waits in the wheel");
+  command(CmdDestroy, flow, 1, 0, 1);
+  command(CmdCreate, flow, 2, 4, 2);
+  check(u_dut.u_state.state_q[flow] == RunScheduled, "slot keeps its node across the create");
+  doorbell(flow, 64 * 4096);
+  wait_grants(flow, 65, 40000);
+  void'(flow_grants(flow, list));
+  foreach (list[i]) if (i > 0) check(list[i].gen == 2, "grants after the create carry gen 2");
+  wait_state(flow, RunIdle, 5000);
+
+  // destroy of a blocked flow
+  flow = 10;
+  command(CmdCreate, flow, 1, 4, 0);
+  publish_path(flow, 0, 4096);
+  doorbell(flow, 1 << 20);
+  wait_state(flow, RunBlocked, 2000);
+  command(CmdDestroy, flow, 1, 0, 0);
+  check(u_dut.u_state.state_q[flow] == RunIdle, "destroyed blocked flow is idle");
+  command(CmdCreate, flow, 3, 4, 0);
+  doorbell(flow, 8192);
+  wait_grants(flow, 3, 2000);
+  wait_state(flow, RunIdle, 2000);
+
+  // modify moves a flow to another class
+  command(CmdModify, flow, 3, 4, 5);
+  doorbell(flow, 8192);
+  wait_grants(flow, 5, 2000);
+
+  // Completions held back: the commands wait and the grants go on.
+  flow = 12;
+  command(CmdCreate, flow, 1, 4, 0);
+  doorbell(flow, 32'h1000_0000);
+  wait_grants(flow, 10, 2000);
+  cpl_ready_percent = 0;
+  for (int i = 0; i < 8; i++) command(CmdModify, flow, 1, 4, i % 2, 1'b0);
+  tick(500);
+  begin
+    int unsigned held_grants;
+    held_grants = grants_of[flow].size();
+    tick(2000);
+    check(grants_of[flow].size() > held_grants + 100,
+          "grants go on while completions are held back");
+  end
+  check(cpl_expect.size() == 8, "no completion while the register unit is not ready");
+  cpl_ready_percent = 100;
+  wait_cpl();
+  modify_until[flow] = cycle + 64;
+  command(CmdDestroy, flow, 1, 0, 0);
+
+  // reschedule when the gap falls while the flow waits
+  flow = 11;
+  command(CmdCreate, flow, 1, 3, 0);
+  doorbell(flow, 1 << 20);
+  wait_grants(flow, 1, 1000);
+  void'(flow_grants(flow, list));
+  first = list[0].cycle;
+  tick(100);
+  gap_fast = model.flows[flow].gap / 8;
+  publish_gap(flow, gap_fast);
+  expected = first + ((64'(4096) * 64'(gap_fast)) >> 24);
+  wait_grants(flow, 2, 20000);
+  void'(flow_grants(flow, list));
+  $display("reschedule: second grant %0d cycles after the first, expected about %0d",
+           list[1].cycle - first, expected - first);
+  check(list[1].cycle + 2 >= expected && list[1].cycle <= expected + 24,
+        "second grant at the rescheduled due");
+  check(reschedules == 1 && refused == 0, $sformatf("%0d reschedules", reschedules));
+endtask
+
+// RANDOM MIX
+task automatic scenario_mix();
+  int unsigned flows_used;
+  int unsigned gen[256];
+  bit live[256];
+  int unsigned completed[256];
+  flows_used = (FLOWS < 64) ? FLOWS : 64;
+  wheel_jitter = 7;
+  refuse_percent = 20;
+  ins_ready_percent = 80;
+  gnt_ready_percent = 85;
+  cpl_ready_percent = 70;
+  for (int p = 0; p < 4; p++) begin
+    logic [31:0] rates[4] = '{Rate800G, Rate400G, Rate100G, Rate10G};
+    set_profile(p, rate_profile(rates[p], 10 + p, 64 << p));
+  end
+  for (int i = 0; i < int'(flows_used); i++) begin
+    gen[i] = 1;
+    live[i] = 1'b1;
+    completed[i] = 0;
+    command(CmdCreate, i, 1, i % 4, i % 8);
+    publish_path(i, 0, 1 << (12 + i % 4));
+  end
+  for (int step = 0; step < 6000; step++) begin
+    int unsigned f;
+    int unsigned action;
+    f = $urandom_range(flows_used - 1);
+    action = $urandom_range(99);
+    if (action < 40 && live[f]) begin
+      doorbell(f, $urandom_range(1, 20000));
+    end else if (action < 75 && live[f]) begin
+      atr_model_flow mf;
+      int unsigned   outstanding;
+      mf = model.flows[f];
+      outstanding = mf.granted[0] - completed[f];
+      completed[f] += (outstanding == 0) ? 0 : $urandom_range(outstanding);
+      publish_path(f, completed[f], $urandom_range(1, 4) * 4096);
+    end else if (action < 85 && live[f]) begin
+      publish_gap(f, $urandom_range(1 << 14, 1 << 22));
+    end else if (action < 88) begin
+      if (live[f]) begin
+        command(CmdDestroy, f, gen[f], 0, 0);
+        live[f] = 1'b0;
+      end else begin
+        gen[f]++;
+        completed[f] = 0;
+        command(CmdCreate, f, gen[f], $urandom_range(3), $urandom_range(7));
+        publish_path(f, 0, 8192);
+        live[f] = 1'b1;
+      end
+    end else if (action < 90 && live[f]) begin
+      command(CmdModify, f, gen[f], $urandom_range(3), $urandom_range(7));
+    end
+    tick($urandom_range(0, 40));
+  end
+
+  // drain: every live flow gets its window opened and must empty its backlog
+  gnt_ready_percent = 100;
+  for (int i = 0; i < int'(flows_used); i++) begin
+    if (live[i]) begin
+      completed[i] = model.flows[i].granted[0];
+      publish_path(i, completed[i], BigWindow);
+    end
+  end
+  drain_publishers();
+  begin
+    int unsigned n;
+    bit pending;
+    n = 0;
+    do begin
+      tick(100);
+      n += 100;
+      pending = 1'b0;
+      for (int i = 0; i < int'(flows_used); i++) begin
+        if (live[i] && model.backlog(i) != 0) pending = 1'b1;
+      end
+    end while (pending && n < 400000);
+    check(!pending, "every live flow drained its backlog");
+    for (int i = 0; i < int'(flows_used); i++) begin
+      if (live[i] && model.backlog(i) != 0) begin
+        $display("flow %0d: backlog %0d, state %s, granted %0d, completed %0d, window %0d", i,
+                 model.backlog(i), u_dut.u_state.state_q[i].name(), model.flows[i].granted[0],
+                 model.flows[i].completed[0], model.flows[i].window[0]);
+      end
+    end
+  end
+  tick(20000);
+  for (int i = 0; i < int'(flows_used); i++) begin
+    run_state_e s;
+    s = u_dut.u_state.state_q[i];
+    check(s == RunIdle || (s == RunScheduled && !live[i]), $sformatf(
+          "flow %0d settles idle, state %s", i, s.name()));
+    check((current_node[i] != -1) == (s == RunScheduled), $sformatf(
+          "flow %0d: node held %0d, state %s", i, current_node[i], s.name()));
+  end
+  $display("mix: %0d grants, %0d reschedules, %0d refused, %0d completions", grant_total,
+           reschedules, refused, cpl_seen);
+  check(grant_total > 1000, "mix produced grants");
+endtask
+
+// RESET IN MID-TRAFFIC
+task automatic scenario_reset();
+  set_profile(1, rate_profile(Rate800G, 12, 256));
+  for (int round = 0; round < 2; round++) begin
+    for (int i = 0; i < 16; i++) begin
+      command(CmdCreate, 20 + i, 1 + round, 1, i % 8);
+      doorbell(20 + i, 1 << 20);
+    end
+    tick(3000);
+    check(grant_total > 100, "traffic before the reset");
+
+    // Everything in flight is dropped, on both sides.
+    rst_n <= 1'b0;
+    tick(3);
+    pub_queue[0].delete();
+    pub_queue[1].delete();
+    cmd_queue.delete();
+    cpl_expect.delete();
+    race_armed = 1'b0;
+    model.reset();
+    model.cfg = cfg;
+    set_profile(1, rate_profile(Rate800G, 12, 256));
+    grants.delete();
+    for (int s = 0; s < FLOWS; s++) grants_of[s].delete();
+    grant_total = 0;
+    rst_n <= 1'b1;
+    tick();
+    reset_checks();
+    for (int s = 0; s < FLOWS; s++) begin
+      check(current_node[s] == -1, "no wheel node after the reset");
+    end
+  end
+
+  // service after the reset
+  for (int i = 0; i < 16; i++) begin
+    command(CmdCreate, 20 + i, 3, 1, i % 8);
+    doorbell(20 + i, 64 * 4096);
+  end
+  for (int i = 0; i < 16; i++) wait_grants(20 + i, 64, 20000);
+  for (int i = 0; i < 16; i++) begin
+    wait_state(20 + i, RunIdle, 2000);
+    check(model.backlog(20 + i) == 0, "backlog drained after the reset");
+  end
+endtask
+
+task automatic run_scenario(string name);
+  case (name)
+    "rate": scenario_rate();
+    "drr": scenario_drr();
+    "gating": scenario_gating();
+    "stall": scenario_stall();
+    "commands": scenario_commands();
+    "mix": scenario_mix();
+    "reset": scenario_reset();
+    default: check(1'b0, $sformatf("unknown test %s", name));
+  endcase
+endtask

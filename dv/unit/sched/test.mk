@@ -1,0 +1,35 @@
+SCHED_SRCS := -f rtl/atr_common.f rtl/pkg/atr_pkg.sv \
+              rtl/grant/atr_sched_pkg.sv rtl/grant/atr_sched_drr.sv rtl/grant/atr_sched_pace.sv \
+              rtl/grant/atr_sched_state.sv rtl/grant/atr_sched.sv \
+              rtl/grant/atr_wheel_pkg.sv rtl/grant/atr_wheel_walk.sv rtl/grant/atr_wheel_free.sv \
+              rtl/grant/atr_wheel_ready.sv rtl/grant/atr_wheel_coarse.sv rtl/grant/atr_wheel.sv \
+              +incdir+dv/unit/sched dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv \
+              dv/unit/sched/tb_atr_sched.sv
+
+# With the real wheel
+SCHED_WHEEL_TESTS := rate drr gating stall commands mix reset
+TESTS += $(SCHED_WHEEL_TESTS:%=sched_%)
+$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_TOP := tb_atr_sched))
+$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_SRCS := $(SCHED_SRCS)))
+$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_FLAGS := -GREAL_WHEEL=1 -GFLOWS=256))
+$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_PLUSARGS := +test=$(t)))
+sched_rate_TIMEOUT := 900
+sched_mix_SEED := 2
+
+# With the wheel contract model: jitter, refusals, insertion backpressure, other pop latencies
+TESTS += sched_model_mix sched_model_mix_lat1 sched_model_gating_lat3
+sched_model_mix_TOP := tb_atr_sched
+sched_model_mix_SRCS := $(SCHED_SRCS)
+sched_model_mix_FLAGS := -GFLOWS=4096 -GPOP_LATENCY=3
+sched_model_mix_PLUSARGS := +test=mix
+sched_model_mix_SEED := 3
+sched_model_mix_TIMEOUT := 900
+sched_model_mix_lat1_TOP := tb_atr_sched
+sched_model_mix_lat1_SRCS := $(SCHED_SRCS)
+sched_model_mix_lat1_FLAGS := -GFLOWS=256 -GPOP_LATENCY=1
+sched_model_mix_lat1_PLUSARGS := +test=mix
+sched_model_mix_lat1_SEED := 3
+sched_model_gating_lat3_TOP := tb_atr_sched
+sched_model_gating_lat3_SRCS := $(SCHED_SRCS)
+sched_model_gating_lat3_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
+sched_model_gating_lat3_PLUSARGS := +test=gating

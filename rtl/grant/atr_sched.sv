@@ -1,0 +1,971 @@
+// Grant lane scheduler: class choice, pacing decisions, grants and wheel reinsertion.
+`include "atr_assert.svh"
+
+module atr_sched
+  import atr_pkg::*;
+  import atr_sched_pkg::*;
+#(
+    parameter int unsigned Flows = 4096,
+    parameter int unsigned Paths = 1,
+    localparam int unsigned FlowSlotWidth = $clog2(Flows)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Only the low 32 bits of time are stamped into GRANTED.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [             63:0] time_ns_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [   CycleWidth-1:0] now_i,
+    output logic                            m_gnt_tvalid_o,
+    input  logic                            m_gnt_tready_i,
+    output grant_desc_t                     m_gnt_tdata_o,
+    input  logic                            cmd_valid_i,
+    output logic                            cmd_ready_o,
+    input  cmd_pass_t                       cmd_i,
+    output logic                            cpl_valid_o,
+    input  logic                            cpl_ready_i,
+    output cpl_t                            cpl_o,
+    input  profile_t                        profile_i        [NumProfiles],
+    // Only the class quanta concern the grant lane.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  config_t                         config_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            pf_re_o,
+    output logic        [FlowSlotWidth-1:0] pf_addr_o,
+    // Path weights feed a weighted path choice that this build does not have.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  param_flow_t                     pf_rdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            pp_re_o,
+    output logic        [FlowSlotWidth-1:0] pp_addr_o,
+    input  param_path_t                     pp_rdata_i       [      Paths],
+    output logic                            dc_re_o,
+    output logic        [FlowSlotWidth-1:0] dc_addr_o,
+    input  logic        [     PosWidth-1:0] dc_rdata_i,
+    output logic        [        Paths-1:0] gr_we_o,
+    output logic        [FlowSlotWidth-1:0] gr_addr_o,
+    output granted_t                        gr_wdata_o       [      Paths],
+    input  logic        [FlowSlotWidth-1:0] rs_slot_i        [          2],
+    output run_state_e                      rs_state_o       [          2],
+    input  logic        [              1:0] atn_valid_i,
+    input  logic        [FlowSlotWidth-1:0] atn_slot_i       [          2],
+    // wheel
+    output logic                            whl_ins_valid_o,
+    input  logic                            whl_ins_ready_i,
+    output logic        [FlowSlotWidth-1:0] whl_ins_slot_o,
+    output logic        [   CycleWidth-1:0] whl_ins_due_o,
+    output logic        [   ClassWidth-1:0] whl_ins_class_o,
+    output logic                            whl_ins_resched_o,
+    input  logic        [   NumClasses-1:0] whl_ready_i,
+    output logic                            whl_pop_valid_o,
+    output logic        [   ClassWidth-1:0] whl_pop_class_o,
+    input  logic                            whl_pop_valid_i,
+    input  logic                            whl_pop_live_i,
+    input  logic        [FlowSlotWidth-1:0] whl_pop_slot_i,
+    input  logic        [   CycleWidth-1:0] whl_pop_due_i,
+    output logic        [  NumCounters-1:0] cnt_inc_o,
+    output logic        [  BudgetWidth-1:0] grant_bytes_o,
+    output logic                            init_done_o
+);
+
+  localparam int unsigned PopDepth = 8;
+  localparam int unsigned GrantDepth = 8;
+  localparam int unsigned InsertDepth = 8;
+  localparam int unsigned CplDepth = 4;
+  localparam int unsigned AttnForceCycles = 63;
+  localparam int unsigned RowWidth = FlowSlotWidth - 2;
+  localparam int unsigned PathIdxWidth = (Paths > 1) ? $clog2(Paths) : 1;
+  localparam int unsigned ProductWidth = GapWidth + 16;
+  localparam int unsigned DueLsb = FracWidth;
+
+  `ATR_STATIC_ASSERT(PathCount_A, Paths >= 1 && Paths <= MaxPaths)
+  `ATR_STATIC_ASSERT(SlotSpace_A, FlowSlotWidth <= FlowIdWidth && Flows == 2 ** FlowSlotWidth)
+
+  // TYPES
+  typedef struct packed {
+    logic [Paths-1:0][PosWidth-1:0] granted;   // G per path
+    logic [Paths-1:0][TsWidth-1:0]  start_ns;
+    pace_flow_t flow;
+  } pace_t;
+
+  localparam int unsigned PaceWidth = $bits(pace_t);
+
+  typedef struct packed {
+    sched_op_e                kind;
+    logic [FlowSlotWidth-1:0] slot;
+    run_state_e               found;
+    cmd_pass_t                cmd;
+    logic [CycleWidth-1:0]    now;
+    logic [TsWidth-1:0]       time_ns;
+    logic                     attn_hit;
+  } op_t;
+
+  typedef struct packed {
+    pace_t                              pace;
+    logic [GapWidth-1:0]                gap;
+    logic [Paths-1:0]                   eligible;
+    logic [Paths-1:0][PosWidth-1:0]     completed;
+    logic [Paths-1:0][PosWidth-1:0]     window;
+    logic [Paths-1:0][EntropyWidth-1:0] entropy;
+    logic [4:0]                         quantum_log2;
+    logic [23:0]                        burst;
+    logic [PosWidth-1:0]                backlog;
+    logic [Paths-1:0][PosWidth-1:0]     inflight;
+    logic [CycleWidth-1:0]              vdiff;         // v - now, integer parts
+  } read_t;
+
+  typedef struct packed {
+    pace_t                              pace;
+    logic [GapWidth-1:0]                gap;
+    logic [Paths-1:0][EntropyWidth-1:0] entropy;
+    logic [Paths-1:0]                   open;
+    logic [Paths-1:0]                   empty;
+    logic [4:0]                         quantum_log2;
+    logic                               big;           // backlog at least one quantum
+    logic                               zero;
+    logic [PosWidth-1:0]                backlog;
+    logic                               shift;
+    logic [4:0]                         shift_amount;
+    logic [CycleWidth-1:0]              floor;
+    logic [CycleWidth-1:0]              floor_diff;    // v - floor, integer parts
+    logic [CycleWidth-1:0]              vdiff;
+  } gate_t;
+
+  typedef struct packed {
+    pace_t                   pace;
+    logic [EntropyWidth-1:0] entropy;
+    logic [PosWidth-1:0]     backlog;
+    logic [Paths-1:0]        open;
+    logic                    any_open;
+    logic                    empty;
+    logic [PathIdxWidth-1:0] path;
+    logic                    zero;
+    logic                    early;
+    logic [BudgetWidth-1:0]  budget;
+    logic [ProductWidth-1:0] product;
+    logic [VtimeWidth-1:0]   start;
+  } budget_t;
+
+  typedef struct packed {
+    logic                  grant;
+    grant_desc_t           desc;
+    logic                  insert;
+    logic [CycleWidth-1:0] due;
+    logic                  resched;
+    logic [CycleWidth-1:0] due_before;  // stored due, for the reschedule check
+    logic                  pace_we;
+    pace_t                 pace;
+    logic [Paths-1:0]      granted_we;
+    run_state_e            state;
+    logic                  cpl;
+    cpl_t                  cpl_data;
+    logic                  own_attn;
+  } result_t;
+
+  // INIT SWEEP
+  logic [FlowSlotWidth:0] sweep_q;
+  logic                   init_done_q;
+  logic                   sweeping;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q     <= '0;
+      init_done_q <= 1'b0;
+    end else if (!init_done_q) begin
+      sweep_q <= sweep_q + 1'b1;
+      if (32'(sweep_q) == Flows - 1) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign sweeping    = !init_done_q;
+  assign init_done_o = init_done_q;
+
+  // COMMAND HOLD
+  logic      cmd_hold_q;
+  cmd_pass_t cmd_q;
+  logic      take_cmd;
+
+  assign cmd_ready_o = init_done_q && !cmd_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_hold_q <= 1'b0;
+    end else if (cmd_valid_i && cmd_ready_o) begin
+      cmd_hold_q <= 1'b1;
+    end else if (take_cmd) begin
+      cmd_hold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_valid_i && cmd_ready_o) begin
+      cmd_q <= cmd_i;
+    end
+  end
+
+  // PIPELINE REGISTERS
+  logic          s1_valid_q;
+  logic          s2_valid_q;
+  logic          s3_valid_q;
+  logic          s4_valid_q;
+  logic          s5_valid_q;
+  op_t           s1_q;
+  op_t           s2_q;
+  op_t           s3_q;
+  op_t           s4_q;
+  // The op travels whole and the retire stage needs only a few of its fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t           s5_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  read_t         s2_read_q;
+  gate_t         s3_gate_q;
+  budget_t       s4_budget_q;
+  result_t       s5_result_q;
+
+  logic    [2:0] inflight;
+  logic    [2:0] cmd_inflight;
+  logic          owner_inflight;
+
+  assign inflight = 3'(s1_valid_q) + 3'(s2_valid_q) + 3'(s3_valid_q) + 3'(s4_valid_q) +
+                    3'(s5_valid_q);
+
+  assign cmd_inflight = 3'(s1_valid_q && s1_q.kind == SchedCommand) +
+                        3'(s2_valid_q && s2_q.kind == SchedCommand) +
+                        3'(s3_valid_q && s3_q.kind == SchedCommand) +
+                        3'(s4_valid_q && s4_q.kind == SchedCommand) +
+                        3'(s5_valid_q && s5_q.kind == SchedCommand);
+
+  // A scheduled slot taken by an attention or command op keeps its wheel node, so no pop may
+  // be in flight while such an op is in the pipeline.
+  always_comb begin
+    owner_inflight = 1'b0;
+    if (s1_valid_q && s1_q.kind != SchedPop && s1_q.found == RunScheduled) owner_inflight = 1'b1;
+    if (s2_valid_q && s2_q.kind != SchedPop && s2_q.found == RunScheduled) owner_inflight = 1'b1;
+    if (s3_valid_q && s3_q.kind != SchedPop && s3_q.found == RunScheduled) owner_inflight = 1'b1;
+    if (s4_valid_q && s4_q.kind != SchedPop && s4_q.found == RunScheduled) owner_inflight = 1'b1;
+    if (s5_valid_q && s5_q.kind != SchedPop && s5_q.found == RunScheduled) owner_inflight = 1'b1;
+  end
+
+  function automatic logic attn_seen(logic [FlowSlotWidth-1:0] slot, logic [1:0] valid,
+                                     logic [FlowSlotWidth-1:0] slots[2]);
+    return (valid[0] && slots[0] == slot) || (valid[1] && slots[1] == slot);
+  endfunction
+
+  // RUN STATE AND ATTENTION
+  logic       [FlowSlotWidth-1:0] look_slot    [2];
+  run_state_e                     look_state   [2];
+  logic                           look_attn    [2];
+  logic                           attn_found;
+  logic       [FlowSlotWidth-1:0] attn_slot;
+  logic                           take_pop;
+  logic                           take_attn;
+  logic                           s0_valid;
+  op_t                            s0_op;
+  logic                           retire;
+  run_state_e                     retire_state;
+  logic                           own_attn;
+  logic                           pop_live;
+
+  assign pop_live = whl_pop_valid_i && whl_pop_live_i;
+
+  atr_sched_state #(
+      .Flows(Flows)
+  ) u_state (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .rs_slot_i          (rs_slot_i),
+      .rs_state_o         (rs_state_o),
+      .look_slot_i        (look_slot),
+      .look_state_o       (look_state),
+      .look_attn_o        (look_attn),
+      .pop_busy_i         (pop_live),
+      .pop_slot_i         (whl_pop_slot_i),
+      .issue_busy_i       (take_cmd || take_attn),
+      .issue_slot_i       (s0_op.slot),
+      .retire_i           (retire),
+      .retire_slot_i      (s5_q.slot),
+      .retire_state_i     (retire_state),
+      .atn_valid_i        (atn_valid_i),
+      .atn_slot_i         (atn_slot_i),
+      .own_set_i          (own_attn),
+      .own_set_slot_i     (s5_q.slot),
+      .clear_issue_i      (take_attn),
+      .clear_decide_i     (s4_valid_q),
+      .clear_decide_slot_i(s4_q.slot),
+      .scan_i             (init_done_q),
+      .served_i           (take_attn),
+      .served_slot_i      (attn_slot),
+      .found_o            (attn_found),
+      .found_slot_o       (attn_slot)
+  );
+
+  assign look_slot[0] = cmd_q.cmd.flow[FlowSlotWidth-1:0];
+  assign look_slot[1] = attn_slot;
+
+  // POP RESULTS
+  logic [     FlowSlotWidth-1:0] pop_fifo_slot;
+  logic                          pop_fifo_valid;
+  logic [$clog2(PopDepth+1)-1:0] pop_fifo_count;
+  logic                          pop_fifo_ready;
+  logic [$clog2(PopDepth+1)-1:0] pop_outstanding_q;
+  logic                          pop_head_valid;
+  logic [     FlowSlotWidth-1:0] pop_head_slot;
+  logic                          drr_enable;
+
+  assign pop_head_valid = pop_fifo_valid || pop_live;
+  assign pop_head_slot  = pop_fifo_valid ? pop_fifo_slot : whl_pop_slot_i;
+
+  atr_fifo #(
+      .DEPTH(PopDepth),
+      .WIDTH(FlowSlotWidth)
+  ) u_pop_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (pop_live && (pop_fifo_valid || !take_pop)),
+      .in_ready_o (pop_fifo_ready),
+      .in_data_i  (whl_pop_slot_i),
+      .out_valid_o(pop_fifo_valid),
+      .out_ready_i(take_pop && pop_fifo_valid),
+      .out_data_o (pop_fifo_slot),
+      .count_o    (pop_fifo_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_outstanding_q <= '0;
+    end else begin
+      pop_outstanding_q <= pop_outstanding_q + whl_pop_valid_o - whl_pop_valid_i;
+    end
+  end
+
+  // ISSUE
+  logic [NumBanks-1:0] bank_open;
+  logic [$clog2(GrantDepth+1)-1:0] grant_count;
+  logic [$clog2(InsertDepth+1)-1:0] insert_count;
+  logic [$clog2(CplDepth+1)-1:0] cpl_count;
+  logic stall_q;
+  logic lane_open;
+  logic pop_quiet;
+  logic cmd_ready_to_issue;
+  logic attn_ready_to_issue;
+  logic pop_ready_to_issue;
+  logic owner_waiting;
+  logic [5:0] attn_wait_q;
+  logic attn_force;
+
+  assign lane_open = init_done_q && !stall_q &&
+                     (32'(grant_count) + 32'(inflight) < GrantDepth) &&
+                     (32'(insert_count) + 32'(inflight) < InsertDepth);
+
+  assign pop_quiet = (pop_outstanding_q == '0) && !whl_pop_valid_i;
+
+  assign cmd_ready_to_issue = cmd_hold_q && look_state[0] != RunPipeline &&
+                              (32'(cpl_count) + 32'(cmd_inflight) < CplDepth) &&
+                              bank_open[look_slot[0][1:0]] &&
+                              (look_state[0] != RunScheduled || pop_quiet);
+
+  assign attn_ready_to_issue = attn_found && look_attn[1] && look_state[1] != RunPipeline &&
+                               bank_open[attn_slot[1:0]] &&
+                               (look_state[1] != RunScheduled || pop_quiet);
+
+  assign pop_ready_to_issue = pop_head_valid && bank_open[pop_head_slot[1:0]];
+
+  // A command that cannot issue for want of completion room must not hold up the pops.
+  assign owner_waiting = (cmd_hold_q && look_state[0] == RunScheduled &&
+                          (32'(cpl_count) + 32'(cmd_inflight) < CplDepth)) ||
+                         (attn_found && look_attn[1] && look_state[1] == RunScheduled);
+
+  assign attn_force = attn_wait_q == 6'(AttnForceCycles);
+
+  // Commands first, then a forced attention op, then pops, then attention in empty slots.
+  always_comb begin
+    take_cmd  = 1'b0;
+    take_pop  = 1'b0;
+    take_attn = 1'b0;
+    if (lane_open) begin
+      if (cmd_ready_to_issue) begin
+        take_cmd = 1'b1;
+      end else if (attn_force && attn_ready_to_issue) begin
+        take_attn = 1'b1;
+      end else if (pop_ready_to_issue) begin
+        take_pop = 1'b1;
+      end else if (attn_ready_to_issue) begin
+        take_attn = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attn_wait_q <= '0;
+    end else if (take_attn) begin
+      attn_wait_q <= '0;
+    end else if (attn_found && !attn_force) begin
+      attn_wait_q <= attn_wait_q + 1'b1;
+    end
+  end
+
+  assign s0_valid = take_cmd || take_pop || take_attn;
+
+  always_comb begin
+    s0_op         = '0;
+    s0_op.now     = now_i;
+    s0_op.time_ns = time_ns_i[TsWidth-1:0];
+    s0_op.cmd     = cmd_q;
+    if (take_cmd) begin
+      s0_op.kind     = SchedCommand;
+      s0_op.slot     = look_slot[0];
+      s0_op.found    = look_state[0];
+      s0_op.attn_hit = look_attn[0];
+    end else if (take_pop) begin
+      s0_op.kind  = SchedPop;
+      s0_op.slot  = pop_head_slot;
+      s0_op.found = RunScheduled;
+    end else begin
+      s0_op.kind  = (look_state[1] == RunScheduled) ? SchedResched : SchedWake;
+      s0_op.slot  = attn_slot;
+      s0_op.found = look_state[1];
+    end
+    s0_op.attn_hit = s0_op.attn_hit || attn_seen(s0_op.slot, atn_valid_i, atn_slot_i);
+  end
+
+  // TABLE READS
+  logic  [PaceWidth-1:0] pace_rdata;
+  logic                  pace_we;
+  pace_t                 pace_wdata;
+
+  assign pf_re_o   = s0_valid;
+  assign pf_addr_o = s0_op.slot;
+  assign pp_re_o   = s0_valid;
+  assign pp_addr_o = s0_op.slot;
+  assign dc_re_o   = s0_valid;
+  assign dc_addr_o = s0_op.slot;
+
+  atr_sched_pace #(
+      .Flows(Flows),
+      .Width(PaceWidth)
+  ) u_pace (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .sweep_i    (sweeping && 32'(sweep_q) < Flows / NumBanks),
+      .sweep_row_i(sweep_q[RowWidth-1:0]),
+      .rd_valid_i (s0_valid),
+      .rd_slot_i  (s0_op.slot),
+      .rd_data_o  (pace_rdata),
+      .wr_valid_i (pace_we),
+      .wr_slot_i  (s5_q.slot),
+      .wr_data_i  (pace_wdata),
+      .bank_open_o(bank_open)
+  );
+
+  // STAGE SHIFT
+  // Every op moves one stage per clock. Holding is done at issue by credits, so no stage ever
+  // stalls.
+  read_t   s1_read;
+  gate_t   s2_gate;
+  budget_t s3_budget;
+  result_t s4_result;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_q          <= s0_op;
+    s2_q          <= s1_q;
+    s3_q          <= s2_q;
+    s4_q          <= s3_q;
+    s5_q          <= s4_q;
+    s1_q.attn_hit <= s0_op.attn_hit;
+    s2_q.attn_hit <= s1_q.attn_hit || attn_seen(s1_q.slot, atn_valid_i, atn_slot_i);
+    s3_q.attn_hit <= s2_q.attn_hit || attn_seen(s2_q.slot, atn_valid_i, atn_slot_i);
+    s4_q.attn_hit <= s3_q.attn_hit || attn_seen(s3_q.slot, atn_valid_i, atn_slot_i);
+    s5_q.attn_hit <= s4_q.attn_hit || attn_seen(s4_q.slot, atn_valid_i, atn_slot_i);
+    s2_read_q     <= s1_read;
+    s3_gate_q     <= s2_gate;
+    s4_budget_q   <= s3_budget;
+    s5_result_q   <= s4_result;
+  end
+
+  // S1 READ
+  // The profile is sampled here, with the context, and carried down the pipeline.
+  always_comb begin
+    pace_t    pace;
+    // Only the quantum and the burst allowance of the profile are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    profile_t profile;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    pace = pace_t'(pace_rdata);
+    profile = profile_i[pace.flow.profile];
+    s1_read = '0;
+    s1_read.pace = pace;
+    s1_read.gap = pf_rdata_i.gap;
+    s1_read.quantum_log2 = quantum_log2_eff(profile.quantum_log2);
+    s1_read.burst = profile.burst_cycles;
+    s1_read.backlog = dc_rdata_i - pace.flow.granted;
+    s1_read.vdiff = pace.flow.vtime[VtimeWidth-1:DueLsb] - s1_q.now;
+    for (int unsigned p = 0; p < Paths; p++) begin
+      s1_read.eligible[p]  = pf_rdata_i.eligible[p] && (p < 32'(pace.flow.npaths));
+      s1_read.completed[p] = pp_rdata_i[p].completed;
+      s1_read.window[p]    = pp_rdata_i[p].window;
+      s1_read.entropy[p]   = pp_rdata_i[p].entropy;
+      s1_read.inflight[p]  = pace.granted[p] - pp_rdata_i[p].completed;
+    end
+  end
+
+  // S2 GATE
+  logic [15:0] mul_operand;
+  logic [31:0] product_low;
+  logic [31:0] product_high;
+
+  always_comb begin
+    // The path windows and completed counts end in this stage.
+    /* verilator lint_off UNUSEDSIGNAL */
+    read_t r;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    r = s2_read_q;
+    s2_gate = '0;
+    s2_gate.pace = r.pace;
+    s2_gate.gap = r.gap;
+    s2_gate.entropy = r.entropy;
+    s2_gate.quantum_log2 = r.quantum_log2;
+    s2_gate.backlog = r.backlog;
+    s2_gate.vdiff = r.vdiff;
+    for (int unsigned p = 0; p < Paths; p++) begin
+      s2_gate.open[p]  = r.eligible[p] && (r.inflight[p] < r.window[p]);
+      s2_gate.empty[p] = r.inflight[p] == '0;
+    end
+    s2_gate.big  = (r.backlog >> r.quantum_log2) != '0;
+    s2_gate.zero = r.backlog == '0;
+    if (s2_q.kind == SchedResched) begin
+      s2_gate.shift        = r.pace.flow.last_budget[16];
+      s2_gate.shift_amount = 5'd16;
+    end else begin
+      s2_gate.shift        = s2_gate.big;
+      s2_gate.shift_amount = r.quantum_log2;
+    end
+    if (s2_q.kind == SchedWake) begin
+      s2_gate.floor      = s2_q.now;
+      s2_gate.floor_diff = r.vdiff;
+    end else begin
+      s2_gate.floor      = s2_q.now - CycleWidth'(r.burst);
+      s2_gate.floor_diff = r.vdiff + CycleWidth'(r.burst);
+    end
+    mul_operand = (s2_q.kind == SchedResched) ? r.pace.flow.last_budget[15:0] : r.backlog[15:0];
+  end
+
+  // Budget times gap as two 16x32 halves, registered into S3.
+  atr_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(16),
+      .STAGES (1)
+  ) u_mul_low (
+      .clk_i(clk_i),
+      .en_i (s2_valid_q),
+      .a_i  (mul_operand),
+      .b_i  (s2_read_q.gap[15:0]),
+      .p_o  (product_low)
+  );
+
+  atr_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(16),
+      .STAGES (1)
+  ) u_mul_high (
+      .clk_i(clk_i),
+      .en_i (s2_valid_q),
+      .a_i  (mul_operand),
+      .b_i  (s2_read_q.gap[31:16]),
+      .p_o  (product_high)
+  );
+
+  // S3 BUDGET, PRODUCT, START AND PATH
+  always_comb begin
+    gate_t g;
+
+    g = s3_gate_q;
+    s3_budget = '0;
+    s3_budget.pace = g.pace;
+    s3_budget.zero = g.zero;
+    s3_budget.backlog = g.backlog;
+    s3_budget.open = g.open;
+    s3_budget.early = (s3_q.kind == SchedPop) && $signed(g.vdiff) > 0;
+    if (s3_q.kind == SchedResched) begin
+      s3_budget.budget = g.pace.flow.last_budget;
+    end else if (g.big) begin
+      s3_budget.budget = BudgetWidth'(1'b1) << g.quantum_log2;
+    end else begin
+      s3_budget.budget = BudgetWidth'(g.backlog);
+    end
+    if (g.shift) begin
+      s3_budget.product = ProductWidth'(g.gap) << g.shift_amount;
+    end else begin
+      s3_budget.product = ProductWidth'(product_low) + (ProductWidth'(product_high) << 16);
+    end
+    if (s3_q.kind == SchedResched) begin
+      s3_budget.start = g.pace.flow.last_start;
+    end else if ($signed(g.floor_diff) < 0) begin
+      s3_budget.start = {g.floor, FracWidth'(0)};
+    end else begin
+      s3_budget.start = g.pace.flow.vtime;
+    end
+
+    // Lowest open path. Weighted choice among paths is not built.
+    s3_budget.any_open = |g.open;
+    s3_budget.path = '0;
+    for (int unsigned p = Paths; p > 0; p--) begin
+      if (g.open[p-1]) begin
+        s3_budget.path = PathIdxWidth'(p - 1);
+      end
+    end
+    s3_budget.entropy = g.entropy[s3_budget.path];
+    s3_budget.empty   = g.empty[s3_budget.path];
+  end
+
+  // S4 DECIDE
+  // This is the final decision. The slot's attention bit is cleared here, and a bit set since
+  // the reads turns a decision to go idle or blocked into a return to the ready list.
+  logic s4_hit;
+
+  assign s4_hit = s4_q.attn_hit || attn_seen(s4_q.slot, atn_valid_i, atn_slot_i);
+
+  always_comb begin
+    // The open set and backlog stay for the assertions.
+    /* verilator lint_off UNUSEDSIGNAL */
+    budget_t                  b;
+    /* verilator lint_on UNUSEDSIGNAL */
+    pace_t                    pace;
+    logic    [VtimeWidth-1:0] vtime_next;
+    logic    [CycleWidth-1:0] due_stored;
+    // Entropy and weights of a command belong to the event lane.
+    /* verilator lint_off UNUSEDSIGNAL */
+    cmd_t                     cmd;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    b = s4_budget_q;
+    pace = b.pace;
+    cmd = s4_q.cmd.cmd;
+    vtime_next = b.start + VtimeWidth'(b.product);
+    due_stored = pace.flow.vtime[VtimeWidth-1:DueLsb];
+
+    s4_result = '0;
+    s4_result.pace = pace;
+    s4_result.state = s4_q.found;
+    s4_result.due_before = due_stored;
+    s4_result.desc.flow = pace.flow.flow;
+    s4_result.desc.gen = pace.flow.gen;
+    s4_result.desc.path = PathWidth'(b.path);
+    s4_result.desc.entropy = b.entropy;
+    s4_result.desc.probe = 1'b0;
+    s4_result.desc.budget = b.budget;
+
+    unique case (s4_q.kind)
+      SchedPop, SchedWake: begin
+        if (!pace.flow.live) begin
+          s4_result.state = RunIdle;
+        end else if (b.early) begin
+          s4_result.insert = 1'b1;
+          s4_result.due = due_stored;
+          s4_result.state = RunScheduled;
+        end else if (b.zero || !b.any_open) begin
+          if (s4_hit) begin
+            s4_result.insert = 1'b1;
+            s4_result.due = now_i;
+            s4_result.state = RunScheduled;
+          end else begin
+            s4_result.state = b.zero ? RunIdle : RunBlocked;
+          end
+        end else begin
+          s4_result.grant = 1'b1;
+          s4_result.insert = 1'b1;
+          s4_result.due = vtime_next[VtimeWidth-1:DueLsb];
+          s4_result.state = RunScheduled;
+          s4_result.pace_we = 1'b1;
+          s4_result.granted_we[b.path] = 1'b1;
+          s4_result.pace.flow.vtime = vtime_next;
+          s4_result.pace.flow.last_start = b.start;
+          s4_result.pace.flow.last_budget = b.budget;
+          s4_result.pace.flow.granted = pace.flow.granted + PosWidth'(b.budget);
+          s4_result.pace.granted[b.path] = pace.granted[b.path] + PosWidth'(b.budget);
+          if (b.empty) begin
+            s4_result.pace.start_ns[b.path] = s4_q.time_ns;
+          end
+        end
+      end
+
+      SchedResched: begin
+        s4_result.state = RunScheduled;
+        if (pace.flow.live) begin
+          s4_result.resched = 1'b1;
+          s4_result.due = vtime_next[VtimeWidth-1:DueLsb];
+          s4_result.pace.flow.vtime = vtime_next;
+        end
+      end
+
+      SchedCommand: begin
+        s4_result.cpl = 1'b1;
+        s4_result.cpl_data.status = s4_q.cmd.status;
+        s4_result.cpl_data.op = cmd.op;
+        s4_result.cpl_data.tag = cmd.tag;
+        s4_result.cpl_data.flow = cmd.flow;
+        if (s4_q.cmd.status == CplOk) begin
+          s4_result.pace_we = 1'b1;
+          case (cmd.op)
+            CmdCreate: begin
+              s4_result.pace = '0;
+              s4_result.pace.flow.live = 1'b1;
+              s4_result.pace.flow.flow = cmd.flow;
+              s4_result.pace.flow.gen = cmd.gen;
+              s4_result.pace.flow.profile = cmd.profile;
+              s4_result.pace.flow.class_id = cmd.class_id;
+              s4_result.pace.flow.npaths = cmd.npaths;
+              s4_result.pace.flow.vtime = {s4_q.now, FracWidth'(0)};
+              s4_result.pace.flow.last_start = {s4_q.now, FracWidth'(0)};
+              s4_result.granted_we = '1;
+            end
+            CmdModify: begin
+              s4_result.pace.flow.profile  = cmd.profile;
+              s4_result.pace.flow.class_id = cmd.class_id;
+            end
+            CmdDestroy: begin
+              s4_result.pace.flow.live = 1'b0;
+            end
+            default: begin
+              s4_result.pace_we = 1'b0;
+            end
+          endcase
+        end
+
+        // A scheduled slot keeps its node. Any other slot settles as the op found it, except
+        // that a destroy leaves it idle and attention seen on a live flow sends it to its ready
+        // list.
+        if (s4_q.found != RunScheduled) begin
+          if (s4_result.pace.flow.live && s4_hit) begin
+            s4_result.insert = 1'b1;
+            s4_result.due = now_i;
+            s4_result.state = RunScheduled;
+          end else if (!s4_result.pace.flow.live) begin
+            s4_result.state = RunIdle;
+          end else if (s4_q.found == RunBlocked && s4_q.cmd.status == CplOk &&
+                       cmd.op == CmdModify) begin
+            s4_result.own_attn = 1'b1;
+          end
+        end
+      end
+    endcase
+  end
+
+  // S5 RETIRE
+  logic earlier;
+  logic insert_now;
+  logic insert_direct;
+  logic insert_queue;
+  logic [FlowSlotWidth-1:0] insert_slot;
+  logic [CycleWidth-1:0] insert_due;
+  logic [ClassWidth-1:0] insert_class;
+
+  assign earlier = s5_result_q.resched && $signed(s5_result_q.due - s5_result_q.due_before) < 0;
+  assign retire = s5_valid_q;
+  assign retire_state = s5_result_q.state;
+  assign own_attn = s5_valid_q && s5_result_q.own_attn;
+  assign pace_we = s5_valid_q && (s5_result_q.pace_we || earlier);
+  assign pace_wdata = s5_result_q.pace;
+
+  assign insert_now = s5_valid_q && (s5_result_q.insert || earlier);
+  assign insert_slot = s5_q.slot;
+  assign insert_due = s5_result_q.due;
+  assign insert_class = s5_result_q.pace.flow.class_id;
+
+  // WHEEL INSERTION
+  // A reschedule always goes through the queue, so the compare that qualifies it stays off the
+  // wheel's input path.
+  logic                                         ins_fifo_valid;
+  logic                                         ins_fifo_ready;
+  logic [FlowSlotWidth+CycleWidth+ClassWidth:0] ins_fifo_data;
+
+  assign insert_direct = s5_valid_q && s5_result_q.insert && !ins_fifo_valid;
+  assign insert_queue  = insert_now && (ins_fifo_valid || s5_result_q.resched || !whl_ins_ready_i);
+
+  atr_fifo #(
+      .DEPTH(InsertDepth),
+      .WIDTH(FlowSlotWidth + CycleWidth + ClassWidth + 1)
+  ) u_ins_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (insert_queue),
+      .in_ready_o (ins_fifo_ready),
+      .in_data_i  ({insert_slot, insert_due, insert_class, s5_result_q.resched}),
+      .out_valid_o(ins_fifo_valid),
+      .out_ready_i(whl_ins_ready_i),
+      .out_data_o (ins_fifo_data),
+      .count_o    (insert_count)
+  );
+
+  always_comb begin
+    if (ins_fifo_valid) begin
+      whl_ins_valid_o = 1'b1;
+      {whl_ins_slot_o, whl_ins_due_o, whl_ins_class_o, whl_ins_resched_o} = ins_fifo_data;
+    end else begin
+      whl_ins_valid_o   = insert_direct;
+      whl_ins_slot_o    = insert_slot;
+      whl_ins_due_o     = insert_due;
+      whl_ins_class_o   = insert_class;
+      whl_ins_resched_o = 1'b0;
+    end
+  end
+
+  // GRANTED WRITES
+  always_comb begin
+    if (sweeping) begin
+      gr_we_o   = '1;
+      gr_addr_o = sweep_q[FlowSlotWidth-1:0];
+      for (int unsigned p = 0; p < Paths; p++) begin
+        gr_wdata_o[p] = '0;
+      end
+    end else begin
+      gr_we_o   = s5_valid_q ? s5_result_q.granted_we : '0;
+      gr_addr_o = s5_q.slot;
+      for (int unsigned p = 0; p < Paths; p++) begin
+        gr_wdata_o[p].granted  = s5_result_q.pace.granted[p];
+        gr_wdata_o[p].start_ns = s5_result_q.pace.start_ns[p];
+      end
+    end
+  end
+
+  // GRANTS
+  logic grant_fifo_ready;
+  logic grant_fifo_valid;
+  logic grant_accept;
+
+  atr_fifo #(
+      .DEPTH(GrantDepth),
+      .WIDTH($bits(grant_desc_t))
+  ) u_grant_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s5_valid_q && s5_result_q.grant),
+      .in_ready_o (grant_fifo_ready),
+      .in_data_i  (s5_result_q.desc),
+      .out_valid_o(grant_fifo_valid),
+      .out_ready_i(m_gnt_tready_i),
+      .out_data_o (m_gnt_tdata_o),
+      .count_o    (grant_count)
+  );
+
+  assign m_gnt_tvalid_o = grant_fifo_valid;
+  assign grant_accept   = m_gnt_tvalid_o && m_gnt_tready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= 1'b0;
+    end else begin
+      stall_q <= m_gnt_tvalid_o && !m_gnt_tready_i;
+    end
+  end
+
+  // COMPLETIONS
+  logic cpl_fifo_ready;
+
+  atr_fifo #(
+      .DEPTH(CplDepth),
+      .WIDTH($bits(cpl_t))
+  ) u_cpl_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s5_valid_q && s5_result_q.cpl),
+      .in_ready_o (cpl_fifo_ready),
+      .in_data_i  (s5_result_q.cpl_data),
+      .out_valid_o(cpl_valid_o),
+      .out_ready_i(cpl_ready_i),
+      .out_data_o (cpl_o),
+      .count_o    (cpl_count)
+  );
+
+  // A reschedule still queued for the wheel names the old node, so that node must not be popped
+  // before the reschedule arrives.
+  logic [$clog2(InsertDepth+1)-1:0] resched_queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resched_queued_q <= '0;
+    end else begin
+      resched_queued_q <= resched_queued_q + (insert_queue && s5_result_q.resched) -
+                          (whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o);
+    end
+  end
+
+  // CLASS CHOICE
+  assign drr_enable = init_done_q && !owner_inflight && !owner_waiting &&
+                      (resched_queued_q == '0) &&
+                      (32'(pop_fifo_count) + 32'(pop_outstanding_q) < PopDepth);
+
+  atr_sched_drr u_drr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (drr_enable),
+      .ready_i       (whl_ready_i),
+      .quantum_i     (config_i.class_quantum),
+      .charge_i      (s5_valid_q && s5_result_q.grant),
+      .charge_class_i(s5_result_q.pace.flow.class_id),
+      .charge_bytes_i(s5_result_q.desc.budget),
+      .pop_valid_o   (whl_pop_valid_o),
+      .pop_class_o   (whl_pop_class_o)
+  );
+
+  // COUNTERS
+  always_comb begin
+    cnt_inc_o = '0;
+    cnt_inc_o[CntGrants] = grant_accept;
+    cnt_inc_o[CntGrantBytesLow] = grant_accept;
+  end
+
+  assign grant_bytes_o = grant_accept ? m_gnt_tdata_o.budget : '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic s0_slot_in_flight;
+  logic budget_in_backlog;
+
+  assign s0_slot_in_flight = (s1_valid_q && s1_q.slot == s0_op.slot) ||
+      (s2_valid_q && s2_q.slot == s0_op.slot) || (s3_valid_q && s3_q.slot == s0_op.slot) ||
+      (s4_valid_q && s4_q.slot == s0_op.slot) || (s5_valid_q && s5_q.slot == s0_op.slot);
+  assign budget_in_backlog = s4_result.desc.budget != '0 &&
+      PosWidth'(s4_result.desc.budget) <= s4_budget_q.backlog;
+`endif
+
+  `ATR_ASSERT(GrantHeld_A, m_gnt_tvalid_o && !m_gnt_tready_i |=> m_gnt_tvalid_o && $stable
+                           (m_gnt_tdata_o))
+  `ATR_ASSERT(CplHeld_A, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o))
+  `ATR_ASSERT(InsertHeld_A, whl_ins_valid_o && !whl_ins_ready_i |=> whl_ins_valid_o && $stable
+                            ({whl_ins_slot_o, whl_ins_due_o, whl_ins_class_o, whl_ins_resched_o}))
+  `ATR_ASSERT(NoGrantBeforeInit_A,
+              !init_done_q |-> !m_gnt_tvalid_o && !cmd_ready_o && !whl_pop_valid_o)
+  `ATR_ASSERT(GrantQueueRoom_A, s5_valid_q && s5_result_q.grant |-> grant_fifo_ready)
+  `ATR_ASSERT(InsertQueueRoom_A, insert_queue |-> ins_fifo_ready)
+  `ATR_ASSERT(CplQueueRoom_A, s5_valid_q && s5_result_q.cpl |-> cpl_fifo_ready)
+  `ATR_ASSERT(PopQueueRoom_A, pop_live && (pop_fifo_valid || !take_pop) |-> pop_fifo_ready)
+  `ATR_ASSERT(PopNeverEarly_A, pop_live |-> $signed(now_i - whl_pop_due_i) >= 0)
+  `ATR_ASSERT(NoPopBesideOwner_A, owner_inflight |-> !whl_pop_valid_o && !whl_pop_valid_i)
+  `ATR_ASSERT(NoPopBesideReschedule_A, resched_queued_q != '0 |-> !whl_pop_valid_o)
+  `ATR_ASSERT(SlotOncePerPipeline_A, s0_valid |-> !s0_slot_in_flight)
+  `ATR_ASSERT(BudgetWithinBacklog_A, s4_valid_q && s4_result.grant |-> budget_in_backlog)
+  `ATR_ASSERT(GrantOnOpenPath_A,
+              s4_valid_q && s4_result.grant |-> s4_budget_q.open[s4_budget_q.path])
+
+endmodule

@@ -1,0 +1,43 @@
+// Types local to the grant lane scheduler.
+package atr_sched_pkg;
+
+  import atr_pkg::*;
+
+  // OP KINDS
+  typedef enum logic [1:0] {
+    SchedPop = 2'd0,  // head of a class ready list
+    SchedWake = 2'd1,  // attention on an idle or blocked flow
+    SchedResched = 2'd2,  // attention on a scheduled flow
+    SchedCommand = 2'd3
+  } sched_op_e;
+
+  // PACE FLOW FIELDS
+  // Per-path granted bytes and start times sit beside these in the PACE word, sized by Paths.
+  typedef struct packed {
+    logic                         live;
+    logic [FlowIdWidth-1:0] flow;
+    logic [GenWidth-1:0]          gen;
+    logic [ProfileWidth-1:0]      profile;
+    logic [ClassWidth-1:0]        class_id;
+    logic [3:0]                   npaths;
+    logic [PosWidth-1:0]          granted;      // Gf
+    logic [VtimeWidth-1:0]        vtime;
+    logic [VtimeWidth-1:0]        last_start;
+    logic [BudgetWidth-1:0]       last_budget;
+  } pace_flow_t;
+
+  // LIMITS
+  localparam int unsigned QuantumLog2Min = 8;
+  localparam int unsigned QuantumLog2Max = 16;
+  localparam int unsigned DeficitWidth = QuantumWidth + 6;
+
+  function automatic logic [4:0] quantum_log2_eff(logic [4:0] raw);
+    if (raw < 5'(QuantumLog2Min)) begin
+      return 5'(QuantumLog2Min);
+    end else if (raw > 5'(QuantumLog2Max)) begin
+      return 5'(QuantumLog2Max);
+    end
+    return raw;
+  endfunction
+
+endpackage

@@ -1,0 +1,131 @@
+// Run-state flops and the attention bitmap of every flow slot.
+`include "atr_assert.svh"
+
+module atr_sched_state
+  import atr_pkg::*;
+#(
+    parameter int unsigned Flows = 4096,
+    localparam int unsigned FlowSlotWidth = $clog2(Flows)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // lookups, same cycle
+    input logic [FlowSlotWidth-1:0] rs_slot_i[2],
+    output run_state_e rs_state_o[2],
+    input logic [FlowSlotWidth-1:0] look_slot_i[2],
+    output run_state_e look_state_o[2],
+    output logic look_attn_o[2],
+    // run-state writes
+    input logic pop_busy_i,  // live node popped
+    input logic [FlowSlotWidth-1:0] pop_slot_i,
+    input logic issue_busy_i,  // attention or command issued
+    input logic [FlowSlotWidth-1:0] issue_slot_i,
+    input logic retire_i,
+    input logic [FlowSlotWidth-1:0] retire_slot_i,
+    input run_state_e retire_state_i,
+    // attention
+    input logic [1:0] atn_valid_i,
+    input logic [FlowSlotWidth-1:0] atn_slot_i[2],
+    input logic own_set_i,
+    input logic [FlowSlotWidth-1:0] own_set_slot_i,
+    input logic clear_issue_i,
+    input logic clear_decide_i,
+    input logic [FlowSlotWidth-1:0] clear_decide_slot_i,
+    input logic scan_i,
+    input logic served_i,  // pointer moves past served_slot_i
+    input logic [FlowSlotWidth-1:0] served_slot_i,
+    output logic found_o,
+    output logic [FlowSlotWidth-1:0] found_slot_o
+);
+
+  run_state_e [        Flows-1:0] state_q;
+  logic       [        Flows-1:0] attn_q;
+  logic       [FlowSlotWidth-1:0] pointer_q;
+  logic                           scan_valid;
+
+  // LOOKUPS
+  for (genvar k = 0; k < 2; k++) begin : gen_lookup
+    assign rs_state_o[k]   = state_q[rs_slot_i[k]];
+    assign look_state_o[k] = state_q[look_slot_i[k]];
+    assign look_attn_o[k]  = attn_q[look_slot_i[k]];
+  end
+
+  // RUN STATE
+  // A retire and a pop of the same slot never meet, because the node is inserted at retire.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '{default: RunIdle};
+    end else begin
+      if (retire_i) begin
+        state_q[retire_slot_i] <= retire_state_i;
+      end
+      if (issue_busy_i) begin
+        state_q[issue_slot_i] <= RunPipeline;
+      end
+      if (pop_busy_i) begin
+        state_q[pop_slot_i] <= RunPipeline;
+      end
+    end
+  end
+
+  // ATTENTION BITMAP
+  // Clears win over sets of the same slot in one cycle. The op that clears has already taken
+  // that set into account through its own compare.
+  logic [Flows-1:0] attn_d;
+
+  always_comb begin
+    attn_d = attn_q;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (atn_valid_i[k]) begin
+        attn_d[atn_slot_i[k]] = 1'b1;
+      end
+    end
+    if (own_set_i) begin
+      attn_d[own_set_slot_i] = 1'b1;
+    end
+    if (clear_issue_i) begin
+      attn_d[issue_slot_i] = 1'b0;
+    end
+    if (clear_decide_i) begin
+      attn_d[clear_decide_slot_i] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attn_q <= '0;
+    end else begin
+      attn_q <= attn_d;
+    end
+  end
+
+  // SERVER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_q <= '0;
+    end else if (served_i) begin
+      pointer_q <= (32'(served_slot_i) == Flows - 1) ? '0 : served_slot_i + 1'b1;
+    end
+  end
+
+  atr_ffs_rot #(
+      .WIDTH(Flows)
+  ) u_scan (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (attn_q),
+      .valid_i(scan_i),
+      .ptr_i  (pointer_q),
+      .valid_o(scan_valid),
+      .found_o(found_o),
+      .index_o(found_slot_o)
+  );
+
+  // ASSERTIONS
+  `ATR_ASSERT(PopOfScheduled_A, pop_busy_i |-> state_q[pop_slot_i] == RunScheduled)
+  `ATR_ASSERT(IssueNotBusy_A, issue_busy_i |-> state_q[issue_slot_i] != RunPipeline)
+  `ATR_ASSERT(RetireFromPipeline_A, retire_i |-> state_q[retire_slot_i] == RunPipeline)
+  `ATR_ASSERT(RetireNotPipeline_A, retire_i |-> retire_state_i != RunPipeline)
+  `ATR_ASSERT(ScanLatency_A, found_o |-> scan_valid)
+
+endmodule
