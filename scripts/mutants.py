@@ -147,7 +147,11 @@ def run_row(row):
     lines = path.read_text().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "stale line"
+        # the line may have moved since the draw; take it only where its text is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     path.write_text("\n".join(lines))
