@@ -117,11 +117,11 @@ report checks data pins only. The layout checks recovery and removal.
 RAM macros
 ----------
 
-``atr_sram_sp`` places a fakeram7 macro only when its depth and width match
-one exactly. ``atr_sram_1r1w`` has no macro branch, and the fakeram7 macros
-are all single-port. At the full sizes no RAM of the design matches a macro,
-so ``make synth`` of the full top stops at the memory check until the wrappers
-tile. The shapes at full size are listed below.
+Both wrappers tile their array over the platform's macros when
+``ATR_SRAM_MACROS`` is defined (see "RAM tiling" below). ``atr_sram_sp`` uses
+the one-port fakeram7 macros and ``atr_sram_1r1w`` the fakeregfile macros,
+which have separate read and write ports. The shapes at full size are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -147,26 +147,6 @@ tile. The shapes at full size are listed below.
    * - ``atr_sram_1r1w``
      - 1024 x 62, 1024 x 13
      - 4, 2
-
-The wrappers should tile as follows.
-
-* A shape is split into ``ceil(DEPTH / D)`` rows and ``ceil(WIDTH / W)``
-  columns of a macro of D words by W bits. The upper address bits select a
-  row, and only that row gets its chip enable. Write data is split across the
-  columns and padded with zeros. The row number is registered with the read,
-  and it selects the row's read data in the next cycle, so the read latency
-  stays at one cycle.
-* The macros have no write mask, so every column of the row is written at
-  once. The wrappers always write whole words, so this needs no
-  read-modify-write.
-* ``atr_sram_sp`` should use 256 x 256 macros, with a 256 x 32 macro for the
-  bits past 256. Then 1024 x 453 takes 4 rows of two 256 x 256, and 1024 x 259
-  and 1024 x 264 take 4 rows of one 256 x 256 and one 256 x 32.
-* ``atr_sram_1r1w`` needs a macro with a separate read and write port. The
-  fakeregfile 128 x 64 macro has one, so 8192 x 62 takes 64 rows and 4096 x 80
-  takes 32 rows of two columns. A read and a write to one address in one
-  cycle must keep returning the old data, with ``WRITE_FIRST`` forwarding
-  outside the macro as today.
 
 Results
 -------
@@ -240,3 +220,111 @@ on one core, most of it in detailed routing of a 690 um^2 core with 82 pins.
      - 43.8 ps
      - 1,528.4 ps
      - 38.4 ps
+
+RAM tiling
+----------
+
+With ``ATR_SRAM_MACROS`` defined, both RAM wrappers tile any array of more
+than 4,096 bits over the platform macros and keep their ports and their
+one-cycle read latency. The array is split into rows of one macro depth and
+columns of macro width. The upper address bits select a row, and only that
+row sees its enable. Write data is spread over the columns and padded with
+zeros, so a row is always written whole. The row of a read is registered and
+selects that row's outputs in the next cycle.
+
+The macro is chosen at elaboration by a function of ``DEPTH`` and ``WIDTH``.
+Every macro is costed as its LEF outline grown by the 2 um placement halo on
+each side, plus 50 um^2, and the tiling with the lowest total cost wins. The
+fixed part keeps a narrow array from being cut into many thin macros.
+
+* ``atr_sram_sp`` uses the fakeram7 macros. A row may hold whole columns of
+  one shape followed by columns of a narrower shape of the same depth, for
+  example a 256 x 256 and a 256 x 32 macro for 259 bits. Arrays of at most
+  4,096 bits stay in flops unless a macro fits them exactly.
+* ``atr_sram_1r1w`` uses the fakeregfile macros (32 x 46, 64 x 64 and
+  128 x 64), with both clocks on ``clk_i`` and ``wmask_in`` tied high. Arrays
+  of at most 4,096 bits stay in flops. The Liberty views give no rule for a
+  read of the word being written, and we take the macro to return the old
+  word. ``WRITE_FIRST`` forwarding stays outside the macros.
+
+The read data of a tiled wrapper is defined only in the cycle after a read,
+because the macros do not hold their outputs. The flop version of
+``atr_sram_1r1w`` holds its output, so a caller must not rely on that.
+
+The choices for the shapes of the design are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Shape
+     - Macro
+     - Rows x columns
+     - Macros
+   * - ``atr_sram_sp``
+     - 1024 x 453
+     - fakeram7 256 x 256
+     - 4 x 2
+     - 8
+   * - ``atr_sram_sp``
+     - 1024 x 259, 1024 x 264
+     - fakeram7 256 x 256 and 256 x 32
+     - 4 x (1 + 1)
+     - 8
+   * - ``atr_sram_sp``
+     - 16 x 453
+     - fakeram7 64 x 256 and 64 x 25
+     - 1 x (1 + 8)
+     - 9
+   * - ``atr_sram_1r1w``
+     - 8192 x 62
+     - fakeregfile 128 x 64
+     - 64 x 1
+     - 64
+   * - ``atr_sram_1r1w``
+     - 4096 x 80, 4096 x 72
+     - fakeregfile 128 x 64
+     - 32 x 2
+     - 64
+   * - ``atr_sram_1r1w``
+     - 4096 x 64, 4096 x 32, 4096 x 13
+     - fakeregfile 128 x 64
+     - 32 x 1
+     - 32
+   * - ``atr_sram_1r1w``
+     - 2048 x 13
+     - fakeregfile 128 x 64
+     - 16 x 1
+     - 16
+   * - ``atr_sram_1r1w``
+     - 1024 x 62, 1024 x 13
+     - fakeregfile 128 x 64
+     - 8 x 1
+     - 8
+   * - ``atr_sram_1r1w``
+     - 128 x 50
+     - fakeregfile 128 x 64
+     - 1 x 1
+     - 1
+
+The narrowest fakeregfile macro is 46 bits wide, so the 13-bit arrays use a
+fifth of each macro. One path of the full design needs 752 fakeregfile
+128 x 64 macros. The fakeregfile LEF and Liberty files must be listed in
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` next to the fakeram7 files.
+
+The test ``common_sram_tiled`` builds both wrappers with ``ATR_SRAM_MACROS``
+over behavioural models of the macros (``dv/unit/common/macros``), which make
+their outputs unknown after every cycle without a read. Ten shapes, from
+40 x 20 to 8192 x 62 and including depths and widths that are not multiples
+of a macro, are filled and then driven for 20,000 cycles of random traffic.
+Read data is compared with array models in the testbench, including reads of
+the word being written in both ``WRITE_FIRST`` settings, and the number of
+macros in each wrapper is compared with the table above.
+
+``make synth`` of ``atr_sram_1r1w`` at 4096 x 80 passes the memory check when
+the fakeregfile files are added to ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``
+on the command line. It places 64 fakeregfile 128 x 64 macros, with 5,279
+cells and a worst setup slack of 1,683.4 ps, on the path from a macro output
+through the row select to ``rdata_o``. ``atr_sram_sp`` at 1024 x 259 places
+four 256 x 256 and four 256 x 32 macros, with 2,009 cells and 1,780.0 ps. No
+layout with macros has been run.

@@ -34,8 +34,11 @@ export TMPDIR = /tmp
 # These are the shapes atr_sram_sp places when ATR_SRAM_MACROS is defined. The fakeram
 # models have one Liberty view, used at both corners.
 SYN_MACROS = 64x21 64x25 64x28 64x256 128x64 256x32 256x34 256x256 2048x39
-export ADDITIONAL_LEFS = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lef/fakeram7_$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/fakeram7_$(m).lib)
+SYN_REGFILES = 32x46 64x64 128x64
+export ADDITIONAL_LEFS = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lef/fakeram7_$(m).lef) \
+  $(foreach m,$(SYN_REGFILES),$(PLATFORM_DIR)/lef/fakeregfile_$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/fakeram7_$(m).lib) \
+  $(foreach m,$(SYN_REGFILES),$(PLATFORM_DIR)/lib/NLDM/fakeregfile_$(m).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 

@@ -33,3 +33,11 @@ common_ffs_rot_small_TOP := tb_atr_ffs_rot
 common_ffs_rot_small_SRCS := $(common_ffs_rot_SRCS)
 common_ffs_rot_small_FLAGS := -GWIDTH=200
 common_ffs_rot_small_SEED := 3
+
+TESTS += common_sram_tiled
+common_sram_tiled_TOP := tb_atr_sram_tiled
+common_sram_tiled_SRCS := -f rtl/atr_common.f $(COMMON_TB) \
+  $(wildcard dv/unit/common/macros/*.sv) dv/unit/common/tb_atr_sram_tiled_shape.sv \
+  dv/unit/common/tb_atr_sram_tiled.sv
+common_sram_tiled_FLAGS := +define+ATR_SRAM_MACROS
+common_sram_tiled_SEED := 5
