@@ -35,7 +35,7 @@ OPERATORS = [
     ("lt_to_le", re.compile(r" < "), lambda m: " <= "),
     ("gt_to_ge", re.compile(r" > "), lambda m: " >= "),
     ("off_by_one", re.compile(r"(?<!['\w])(\d+)(?![\w'])"), lambda m: str(int(m.group(1)) + 1)),
-    ("drop_term", re.compile(r"\+ ([\w'\[\]\(\)]+)"), lambda m: ""),
+    ("drop_term", re.compile(r"\+ ([\w'.\[\]]+)(?![\w(])"), lambda m: ""),
     ("stuck_at_0", re.compile(r"(<?= )(.+);$"), lambda m: f"{m.group(1)}'0;"),
     ("stuck_at_1", re.compile(r"(<?= )(.+);$"), lambda m: f"{m.group(1)}'1;"),
 ]
@@ -91,7 +91,8 @@ def draw(args):
                 continue
             if (rel, str(number)) in taken:
                 continue
-            if not any(op[1].search(text) for op in OPERATORS):
+            if not any(op[1].search(text) and op[1].sub(op[2], text, count=1) != text
+                       for op in OPERATORS):
                 continue
             kind = classify(text)
             if args.cls and kind != args.cls:
@@ -104,7 +105,8 @@ def draw(args):
     for item in picked:
         rel, number = item.rsplit(":", 1)
         text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
-        names = [op[0] for op in OPERATORS if op[1].search(text)]
+        names = [op[0] for op in OPERATORS
+                 if op[1].search(text) and op[1].sub(op[2], text, count=1) != text]
         name = shuf(names, 1)[0]
         _, pattern, replace = next(op for op in OPERATORS if op[0] == name)
         mutated = pattern.sub(replace, text, count=1)
