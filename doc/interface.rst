@@ -738,7 +738,10 @@ clamp(wnd_init)``, ``srtt = max(init_rtt_ns, 1) << 4``, ``rtt_min =
 above the count get rate 0 and are not eligible. Here ``t32`` is the time the
 command is issued in the event lane, which the model takes as free. A modify
 recomputes ``R`` and ``gap`` from the held rates with the new profile. A
-destroy publishes eligibility 0.
+destroy publishes eligibility 0 and the gap of a flow rate clamped up from 0,
+which the grant lane does not use. A create writes PARAM_PATH for every path
+of the build, and paths at or above the count get the create window and C =
+0 but are not eligible.
 
 Pacing and grants
 -----------------

@@ -249,7 +249,7 @@ package atr_pkg;
   // RATE PATH INTERFACE (atr_ctx modify stage to atr_ccu)
   localparam int unsigned CcuLatency = 12;  // atr_ccu input to output, cycles
   typedef enum logic [2:0] {
-    CcuNone = 3'd0,  // bubble or rejected op, writes nothing
+    CcuNone = 3'd0,  // bubble, writes nothing; the event lane never presents it
     CcuUpdate = 3'd1,  // feedback without epoch
     CcuEpoch = 3'd2,  // feedback with an epoch update
     CcuCreate = 3'd3,

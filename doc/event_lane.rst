@@ -1,0 +1,284 @@
+Event lane
+==========
+
+The event lane applies every change to the congestion-control contexts as an op through one
+in-order pipeline. Feedback events and command micro-ops are issued at up to one per clock.
+Each op reads its flow row from FLOW_CC and its path row from PATH_CC, modifies them in two
+modify stages and the rate path, and writes both back once, at publish. Publish also writes
+PARAM_FLOW and PARAM_PATH for the grant lane, sets attention and counts the verdict.
+
+The unit is ``atr_ctx`` with ``atr_ctx_ingress`` (skid, decode, stateless checks, residency),
+``atr_ctx_issue`` (arbiter, command micro-ops, issue register), ``atr_ctx_track`` (row matches
+between ops in flight), ``atr_ctx_wb`` (one write buffer in front of one single-port SRAM),
+``atr_ctx_modify`` (both modify stages, with ``atr_sanitize`` and ``atr_rtt``), ``atr_ccu`` (rate
+path) and ``atr_ctx_publish`` (PARAM writes, attention, counters, commands out). Row layouts, the
+op record and the field groups are in ``atr_ctx_pkg``.
+
+Stages
+------
+
+Cycle 0 is the ``s_fb`` handshake. A stage takes one cycle unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+     - Register
+     - Work
+   * - ingress
+     - 0 to 1
+     - skid, decode
+     - capture the beat with ``time_ns_i[31:0]``, RTT sample, flow range, kind, path range,
+       future and stale timestamp
+   * - residency
+     - 2
+     - resident
+     - pass-through in this build
+   * - issue
+     - 3
+     - issue
+     - arbiter: commands, then feedback, with feedback taking the slot after each command
+   * - read
+     - 4 to 5
+     - read
+     - SRAM and GRANTED reads in cycle 4, merge with write buffer and ops in flight and profile
+       sample in cycle 5
+   * - modify 1
+     - 6
+     - modify A
+     - verdict, sequence map, rate bucket, completed bytes, command checks
+   * - modify 2
+     - 7
+     - modify B
+     - RTT filters, ECN fraction, epoch decision (``atr_rtt``)
+   * - rate path
+     - 8 to 19
+     - ``atr_ccu`` and the side band
+     - window, reciprocal, rates and gap, ``CcuLatency`` = 12
+   * - publish
+     - 20
+     - none
+     - write buffers, PARAM writes, attention, counters, command out
+
+The PARAM write takes place at the end of cycle 20, so the lane meets the 20-cycle budget with
+the modify work split into two stages and publish taken in the cycle the rate path delivers
+its result. The measured handshake-to-PARAM-write latency is 20 cycles.
+
+The rate path can refuse an op for a cycle behind an epoch op on the same path. The stages
+from issue to modify B then stall together, and the rate path and side band keep moving.
+Rejected events and failed commands never enter the rate path (``in_valid_i`` is low for them)
+and travel in the side band only, so ``out_valid_o`` is high exactly for the published ops that
+passed.
+
+Timing
+------
+
+No stage compares row keys and selects a wide row in the same cycle. ``atr_ctx_track``
+compares the slot and path tags of every op in flight one cycle ahead, for both outcomes of
+the stall, and registers one-hot selects for the read merge (the publishing op first, else the
+youngest), the profile sample and the forwards of modify A and modify B. Each of these is then
+a single AND-OR level over 15 positions. The profile is selected by index in the read stage
+and registered, so modify A starts from a registered profile. The refresh of the rate-path
+input by the publishing op uses a registered match as well.
+
+The profile index of an op is final in the read stage only if no command of its flow is in
+modify A at that time. An event or destroy is therefore held at issue for one cycle when a
+command of its flow sits in the read register. Create and modify carry their own profile and
+are never held, so the micro-ops of a create still issue back to back.
+
+Row layouts
+-----------
+
+FLOW_CC and PATH_CC are four banks each, bank = ``slot[1:0]``. The path row of slot ``s``,
+path ``p`` is at ``(s >> 2) * Paths + p`` in its bank.
+
+.. list-table:: FLOW_CC row (``flow_row_t``)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Set in
+   * - ``live``, ``flow``, ``gen``
+     - 1, 16, 8
+     - modify 1
+   * - ``profile``, ``class_id``, ``npaths``
+     - 4, 3, 4
+     - modify 1
+   * - ``weight``, ``eligible``
+     - 32, 8
+     - modify 1
+   * - ``seq_valid``, ``seq_hi``, ``seq_map``
+     - 1, 16, 32
+     - modify 1
+   * - ``tokens``, ``tb_stamp``
+     - 8, 32
+     - modify 1
+   * - ``gap``
+     - 32
+     - rate path
+   * - ``rate[8]``
+     - 256
+     - rate path
+
+.. list-table:: PATH_CC row (``path_row_t``)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Set in
+   * - ``completed`` (C), ``entropy``
+     - 32, 16
+     - modify 1
+   * - ``rtt`` (``rtt_state_t``)
+     - 133
+     - modify 2
+   * - ``cwnd``, ``inv_srtt``
+     - 24, 22
+     - rate path
+   * - ``window`` (bytes, as published)
+     - 32
+     - rate path
+
+The flow row keeps the published gap and the path row the published window, because publish
+compares the new values with the old ones for attention. The row widths do not depend on
+``Paths``, so the minimal build stores seven unused rates per flow.
+
+Forwarding
+----------
+
+Every field is set in exactly one stage, and that stage takes the field from the youngest
+older op in flight on the same row that has already passed it. This follows the rules of the
+lane pipeline model in ``doc/models.rst``, except that write-buffer space is not claimed at
+issue. Instead a read is held while its buffer is full and a buffer drains in every cycle
+without a read, so a publish always finds an entry (``NoOverflow_A``). Flow fields match on the slot,
+path fields on slot and path. An op carries a full image of both rows from the read stage to
+publish, and the image is kept current in three ways:
+
+* The read stage merges, in order of priority, the youngest older op in flight on the row,
+  the write-buffer copy taken at issue and the SRAM word.
+* Modify 1 and modify 2 forward their own fields from older ops past them (modify B, the
+  rate-path input and the side band).
+* Every publish refreshes the images of younger ops on its row, except the fields those ops
+  have already set. This covers an older op that retires after a younger op's read and
+  before the younger op reaches the stage that sets the field, so no separate history of
+  retired ops is kept.
+
+Rejected ops, command ops and bubbles in the rate path keep their images and take part in
+merging and refreshing like any op, because their rows are current even though they write
+nothing. Ops rejected at ingress carry no image and are skipped. The rate-path input fields
+``cwnd``, ``inv_srtt`` and ``rate`` are taken from the image at the rate-path input with this
+cycle's publish applied, and ``atr_ccu`` forwards from older ops still inside it.
+
+Write buffers and replay
+------------------------
+
+Each bank has a four-entry write buffer for FLOW_CC and another for PATH_CC. Publish writes the
+op's rows into its bank's buffers. A row already waiting is replaced in place, and an entry
+drained in the same cycle counts as free. A buffer drains its oldest entry into the SRAM in
+every cycle in which its SRAM is not read.
+
+An op skips the SRAM read of a row when an older op on the row is in flight, when the row waits
+in the write buffer, or when the row is published in the issue cycle. Otherwise it reads. An op
+that must read a table whose buffer in its bank is full is held in the issue register. A write
+buffer can only be full in a cycle without a read of its SRAM, so it drains and never
+overflows. A held op is counted once in ``COUNTER[23]`` and keeps its place ahead of all newer
+input.
+
+Worst case for one bank: when every op must read its rows (more distinct flows of one bank in
+rotation than the pipeline holds ops), each read adds one entry 17 cycles later and each cycle
+without a read drains one, so the bank sustains one op every two cycles. A single held op
+waits at most until the ops already in flight have published. Flows that repeat within the
+pipeline depth skip their reads and run at one op per clock. The testbench measures 128 ops in
+230 cycles for 32 flows of one bank, and one op per clock for two and four flows and for one
+flow alternating over eight paths.
+
+Commands
+--------
+
+A command from ``atr_csr`` waits until the feedback beats that were already in ingress when it
+reached the head of the queue have issued, so it never overtakes an earlier event. A create
+issues one micro-op per path, path 0 first. Modify and destroy issue one op on path 0. BAD_ARG
+(opcode 0, flow ID outside the flow space, or a create with a path count outside 1 to
+``Paths``) and BAD_PROFILE (inactive profile) are decided at issue. EXISTS and NO_FLOW are
+decided in modify 1 against the forwarded flow row. The later micro-ops of a create follow the
+verdict of the first. A failed command writes nothing.
+
+Only the last micro-op of a create writes PARAM_FLOW. Every micro-op writes its path's
+PARAM_PATH entry. Modify and destroy write PARAM_FLOW only. The last op of each command pushes
+``cmd_o`` with its status into a four-entry queue, and a command only starts when the queue
+has room for it and for every command still in the pipeline.
+
+The create time ``t32`` is the time of the first micro-op's issue. The profile of an op is
+sampled in the read stage, two cycles after issue, because the profile index of an event is a
+forwarded flow field.
+
+Publish
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - When
+   * - ``pf_we_o``
+     - accepted event, passed modify or destroy, last micro-op of a passed create
+   * - ``pp_we_o[p]``
+     - accepted event on path ``p``, every micro-op of a passed create
+   * - ``atn_valid_o``
+     - a written op when ``rs_state_i`` is RunBlocked or RunPipeline and the op advanced C,
+       raised the window, changed eligibility or lowered the gap, or RunScheduled and the gap
+       fell below ``old - old / 4``
+   * - ``cnt_inc_o``
+     - one verdict per published event (cause, accepted, epoch) and one replay per held op
+
+Every verdict is counted at publish, so one event never counts twice and two verdicts never
+meet in one cycle.
+
+After reset the lane clears FLOW_CC, PATH_CC, PARAM_FLOW and PARAM_PATH in
+``max(Flows, Flows / 4 * Paths)`` cycles and then raises ``init_done_o``. ``s_fb_tready_o`` and
+``cmd_ready_o`` are low until then.
+
+Verification
+------------
+
+The unit test (``dv/unit/ctx``) runs the real ``atr_rtt`` and ``atr_ccu`` in two builds, eight
+paths and one path with 128 flows. Every PARAM write, attention bit, counter total and command
+status is compared with the reference model (``atr_model`` in ``dv/model/atr_model_pkg.sv``).
+The bench adds what the model leaves to the lane: one PARAM write per op, the create micro-ops
+(with the gap over the paths created so far and the create window on rows at or above the path
+count) and the attention rule. A destroy is expected to publish the gap of no eligible path,
+which the rate path computes and the model does not. A monitor on the rate-path input checks
+that every held ``cwnd``, ``inv_srtt`` and rate row equals the row left by the ops that have
+already left the rate path, and that no bubble enters it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``ctx_paths8``, ``ctx_paths1``
+     - latency probe, one flow over every path, bank-0 streams of 2, 4 and 32 flows, two
+       events of one path at 0 to 15 idle cycles (E1), paths 0-1 and 1-0-1 back to back (E2),
+       an epoch op followed by its own path and another path (E3), every reject cause except
+       spill failure, a duplicate between two accepted events at 0 to 20 idle cycles, the
+       window refresh case, commands of every status among events, reset with events in
+       flight, and 20,000 random events with completions backpressured
+   * - ``ctx_standin``
+     - the previous bench with a counting stand-in for the rate path, eight paths
+
+The window refresh case sends an epoch ACK that raises the window and, 0 to 14 cycles later
+on the same path, a probe reply without a sample, on a flow whose run state is blocked. The
+second op changes nothing, so it must not raise attention. Without the side band's refresh of
+the window this case fails in both builds. The refresh of ``cwnd`` and ``inv_srtt`` in the side
+band can be removed without a failure because ``atr_ccu`` forwards those fields from its
+history, but it is kept so that the images do not depend on the history depth.
+
+The model's E4 pattern is covered by the stream of 32 flows of bank 0, which fills a buffer
+and holds an op. The reset test asserts ``rst_ni`` for three cycles with events in flight,
+checks that the init sweep clears every PARAM row and that no flow exists afterwards, and then
+runs traffic on new flows.
+
+Not covered: spill failure (cause 11), concurrent events and commands of the same flow (their
+order is free and the bench cannot predict it), and synthesis timing of the restructured
+stages.

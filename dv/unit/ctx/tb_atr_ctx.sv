@@ -1,0 +1,973 @@
+// Event-lane unit test: directed and random feedback and commands against the reference model.
+module tb_atr_ctx #(
+    parameter int unsigned FLOWS = 128,
+    parameter int unsigned SPACE = 8,
+    parameter int unsigned PATHS = 8
+);
+
+  import atr_pkg::*;
+  import atr_tb_pkg::*;
+  import atr_model_pkg::*;
+
+  localparam int unsigned SlotWidth = $clog2(FLOWS);
+  localparam int unsigned Watchdog = 600000;
+  localparam int unsigned NsPerCycle = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [63:0] time_ns = 64'h0000_0000_FFFF_0000;  // wraps t32 early in the run
+  logic time_frozen = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic                          fb_valid = 1'b0;
+  logic                          fb_ready;
+  fb_desc_t                      fb_data = '0;
+  logic                          cmd_valid = 1'b0;
+  logic                          cmd_ready;
+  cmd_t                          cmd = '0;
+  logic                          cmd_out_valid;
+  logic                          cmd_out_ready = 1'b1;
+  cmd_pass_t                     cmd_out;
+  profile_t                      profiles             [NumProfiles];
+  config_t                       cfg;
+  logic                          pf_we;
+  logic        [  SlotWidth-1:0] pf_addr;
+  param_flow_t                   pf_wdata;
+  logic        [      PATHS-1:0] pp_we;
+  logic        [  SlotWidth-1:0] pp_addr;
+  param_path_t                   pp_wdata             [      PATHS];
+  logic                          gr_re;
+  logic        [  SlotWidth-1:0] gr_addr;
+  granted_t                      gr_rdata             [      PATHS];
+  logic        [  SlotWidth-1:0] rs_slot;
+  run_state_e                    rs_state;
+  logic                          atn_valid;
+  logic        [  SlotWidth-1:0] atn_slot;
+  logic        [NumCounters-1:0] cnt_inc;
+  logic                          init_done;
+
+  atr_ctx #(
+      .Flows        (FLOWS),
+      .FlowSpaceLog2(SPACE),
+      .Paths        (PATHS)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .time_ns_i    (time_ns),
+      .s_fb_tvalid_i(fb_valid),
+      .s_fb_tready_o(fb_ready),
+      .s_fb_tdata_i (fb_data),
+      .cmd_valid_i  (cmd_valid),
+      .cmd_ready_o  (cmd_ready),
+      .cmd_i        (cmd),
+      .cmd_valid_o  (cmd_out_valid),
+      .cmd_ready_i  (cmd_out_ready),
+      .cmd_o        (cmd_out),
+      .profile_i    (profiles),
+      .config_i     (cfg),
+      .pf_we_o      (pf_we),
+      .pf_addr_o    (pf_addr),
+      .pf_wdata_o   (pf_wdata),
+      .pp_we_o      (pp_we),
+      .pp_addr_o    (pp_addr),
+      .pp_wdata_o   (pp_wdata),
+      .gr_re_o      (gr_re),
+      .gr_addr_o    (gr_addr),
+      .gr_rdata_i   (gr_rdata),
+      .rs_slot_o    (rs_slot),
+      .rs_state_i   (rs_state),
+      .atn_valid_o  (atn_valid),
+      .atn_slot_o   (atn_slot),
+      .cnt_inc_o    (cnt_inc),
+      .init_done_o  (init_done)
+  );
+
+  // GRANT-LANE SIDE
+  logic       [PosWidth-1:0] granted  [FLOWS] [PATHS];
+  run_state_e                run_state[FLOWS];
+
+  always_ff @(posedge clk) begin
+    if (gr_re) begin
+      for (int unsigned p = 0; p < PATHS; p++) begin
+        gr_rdata[p].granted  <= granted[gr_addr][p];
+        gr_rdata[p].start_ns <= '0;
+      end
+    end
+  end
+
+  assign rs_state = run_state[rs_slot];
+
+  // TIME
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!time_frozen) begin
+      time_ns <= time_ns + 64'(NsPerCycle);
+    end
+  end
+
+  // REFERENCE MODEL
+  // Sanitizing and the control law come from the verifier's model. The bench adds what the model
+  // leaves to the lane: one PARAM write per op, create micro-ops, and the attention rule.
+  typedef struct packed {
+    logic                 pf;
+    param_flow_t flow;
+    logic                 pp;
+    logic [PathWidth-1:0] path;
+    param_path_t          path_data;
+    logic                 window_known;  // rows at or above the path count are not in the model
+    logic                 atn;
+  } expect_t;
+
+  atr_model model;
+  expect_t expected[FLOWS][$];
+  int unsigned expected_counts[NumCounters];
+  int unsigned seen_counts[NumCounters];
+  cpl_status_e expected_status[$];
+  logic [PosWidth-1:0] pub_window[FLOWS][PATHS];  // last window published per row
+  logic [GapWidth-1:0] pub_gap[FLOWS];
+  int unsigned ambiguous = 0;
+
+  function automatic logic attention(int unsigned slot, logic wake, logic [GapWidth-1:0] old_gap,
+                                     logic [GapWidth-1:0] new_gap);
+    unique case (run_state[slot])
+      RunBlocked, RunPipeline: return wake;
+      RunScheduled: return new_gap < old_gap - (old_gap >> 2);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic void model_reset();
+    model = new(SPACE, PATHS, SlotWidth);
+    model.cfg = cfg;
+    for (int unsigned i = 0; i < NumProfiles; i++) begin
+      model.active[i] = profiles[i];
+      model.shadow[i] = profiles[i];
+    end
+    for (int unsigned f = 0; f < FLOWS; f++) begin
+      expected[f].delete();
+      pub_gap[f] = '0;
+      for (int unsigned p = 0; p < PATHS; p++) begin
+        pub_window[f][p] = '0;
+      end
+    end
+    expected_status.delete();
+    for (int unsigned i = 0; i < NumCounters; i++) begin
+      expected_counts[i] = 0;
+      seen_counts[i] = 0;
+    end
+  endfunction
+
+  function automatic void model_event(fb_desc_t d, logic [63:0] t);
+    int unsigned slot;
+    int unsigned p;
+    fb_result_t r;
+    expect_t e;
+    logic [PosWidth-1:0] old_completed;
+    logic wake;
+
+    slot = 32'(d.flow) % FLOWS;
+    p = 32'(d.path);
+    old_completed = '0;
+    if (model.is_live(32'(d.flow)) && p < PATHS) begin
+      old_completed = model.flows[32'(d.flow)].completed[p];
+    end
+    r = model.feedback(d, t);
+    if (r.ambiguous) ambiguous++;
+    if (!r.accepted) begin
+      expected_counts[32'(r.cause)]++;
+      return;
+    end
+    expected_counts[CntEvents]++;
+    if (r.epoch) expected_counts[CntEpochs]++;
+
+    e = '0;
+    e.pf = 1'b1;
+    e.flow = r.pf;
+    e.pp = 1'b1;
+    e.path = d.path;
+    e.path_data = r.pp;
+    e.window_known = 1'b1;
+    wake = (r.pp.completed != old_completed) || (r.pp.window > pub_window[slot][p])
+        || (r.pf.gap < pub_gap[slot]);
+    e.atn = attention(slot, wake, pub_gap[slot], r.pf.gap);
+    pub_window[slot][p] = r.pp.window;
+    pub_gap[slot] = r.pf.gap;
+    expected[slot].push_back(e);
+  endfunction
+
+  // A create issues one micro-op per path of the build. Micro-op p publishes the gap over the
+  // eligible paths below and at p, and rows at or above the path count get the create window.
+  function automatic void model_command(cmd_t c, logic [63:0] t);
+    int unsigned slot;
+    cmd_result_t r;
+    profile_t prof;
+    expect_t e;
+    logic [MaxPaths-1:0] old_eligible;
+    int unsigned rates[8];
+    int unsigned cwnd;
+    int unsigned gap;
+    logic [PosWidth-1:0] window;
+
+    slot = 32'(c.flow) % FLOWS;
+    old_eligible = model.is_live(32'(c.flow)) ? model.flows[32'(c.flow)].eligible : '0;
+    if (c.op == CmdCreate && !model.is_live(32'(c.flow)) && slot_live(slot)) begin
+      // another ID holds the slot, which the model keys by ID
+      expected_status.push_back(CplExists);
+      return;
+    end
+    r = model.command(c, t, t);
+    expected_status.push_back(r.cpl.status);
+    if (r.cpl.status != CplOk) return;
+
+    prof = profiles[c.profile];
+    unique case (c.op)
+      CmdCreate: begin
+        for (int unsigned q = 0; q < 8; q++) begin
+          rates[q] = 0;
+        end
+        cwnd = m_clamp(64'(prof.wnd_init), prof);
+        for (int unsigned p = 0; p < PATHS; p++) begin
+          model.flows[32'(c.flow)].granted[p] = granted[slot][p];
+          rates[p] = m_path_rate(
+              cwnd,
+              m_inv(
+                  32'(SrttWidth'((prof.init_rtt_ns == 0) ? 28'd1 : 28'(prof.init_rtt_ns)) << 4)
+              ),
+              m_mtu_log2_eff(
+                  prof)
+          );
+          gap = m_gap(m_flow_rate(rates, r.pf.eligible, prof), cfg.clock_scale);
+          window = m_window_bytes(cwnd, m_mtu_log2_eff(prof));
+          e = '0;
+          e.pf = p == PATHS - 1;
+          e.flow = r.pf;
+          e.pp = 1'b1;
+          e.path = PathWidth'(p);
+          e.window_known = p < 32'(c.npaths);
+          if (e.window_known) begin
+            e.path_data = r.pp[p];
+            check(r.pp[p].window == window, "model and bench agree on the create window");
+          end else begin
+            e.path_data.completed = '0;
+            e.path_data.entropy = c.entropy + EntropyWidth'(p);
+            e.path_data.window = window;
+          end
+          e.atn = attention(
+              slot,
+              (window > pub_window[slot][p]) || (p == 0 && r.pf.eligible !=
+                            old_eligible) || (gap < pub_gap[slot]),
+              pub_gap[slot],
+              gap
+          );
+          pub_window[slot][p] = window;
+          pub_gap[slot] = gap;
+          expected[slot].push_back(e);
+        end
+        check(gap == r.pf.gap, "model and bench agree on the create gap");
+        return;
+      end
+      CmdModify: begin
+        e = '0;
+        e.flow = r.pf;
+      end
+      default: begin
+        // The rate path recomputes the gap of a destroy over no eligible path, which the model
+        // leaves unchanged. The gap is published but the grant lane never uses it.
+        e = '0;
+        e.flow = r.pf;
+        e.flow.gap = m_gap(
+            m_flow_rate(
+                model.flows[32'(c.flow)].rate, '0, profiles[model.flows[32'(c.flow)].profile]
+            ),
+            cfg.clock_scale
+        );
+      end
+    endcase
+    e.pf = 1'b1;
+    e.atn = attention(
+        slot,
+        (e.flow.eligible != old_eligible) || (e.flow.gap < pub_gap[slot]),
+        pub_gap[slot],
+        e.flow.gap
+    );
+    pub_gap[slot] = e.flow.gap;
+    expected[slot].push_back(e);
+  endfunction
+
+  function automatic logic slot_live(int unsigned slot);
+    foreach (model.flows[id]) begin
+      if (id % FLOWS == slot && model.flows[id].live) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // RATE-PATH OPERANDS
+  // An operand must equal the row as left by every op that has already left the rate path.
+  // Ops still inside are excused, because the rate path forwards from them.
+  typedef struct {
+    int unsigned flow;
+    int unsigned path;
+    ccu_kind_e kind;
+  } ccu_tag_t;
+
+  ccu_tag_t                                   ccu_inside         [    $];
+  logic        [CwndWidth-1:0]                left_cwnd          [FLOWS] [PATHS];
+  inv_t                                       left_inv           [FLOWS] [PATHS];
+  logic        [ MaxPaths-1:0][RateWidth-1:0] left_rate          [FLOWS];
+  int unsigned                                operand_checks = 0;
+  int unsigned                                ccu_stalls = 0;
+
+  function automatic void operands_reset();
+    ccu_inside.delete();
+    for (int unsigned f = 0; f < FLOWS; f++) begin
+      left_rate[f] = '0;
+      for (int unsigned p = 0; p < PATHS; p++) begin
+        left_cwnd[f][p] = '0;
+        left_inv[f][p]  = '0;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ccu_tag_t tag;
+      ccu_in_t in;
+      logic path_busy;
+      logic flow_busy;
+      if (u_dut.u_ccu.out_valid_o) begin
+        if (ccu_inside.size() == 0) begin
+          check(1'b0, "rate-path output without an op inside");
+        end else begin
+          tag = ccu_inside.pop_front();
+          left_rate[tag.flow] = u_dut.u_ccu.out_o.rate;
+          if (tag.kind inside {CcuUpdate, CcuEpoch, CcuCreate}) begin
+            left_cwnd[tag.flow][tag.path] = u_dut.u_ccu.out_o.cwnd;
+            left_inv[tag.flow][tag.path]  = u_dut.u_ccu.out_o.inv_srtt;
+          end
+        end
+      end
+      in = u_dut.u_ccu.in_i;
+      if (u_dut.u_ccu.in_valid_i && !u_dut.u_ccu.in_ready_o) ccu_stalls++;
+      if (u_dut.u_ccu.in_valid_i && u_dut.u_ccu.in_ready_o) begin
+        check(in.kind != CcuNone, "no bubble enters the rate path");
+        tag.flow  = 32'(in.flow) % FLOWS;
+        tag.path  = 32'(in.path);
+        tag.kind  = in.kind;
+        path_busy = 1'b0;
+        flow_busy = 1'b0;
+        foreach (ccu_inside[i]) begin
+          flow_busy |= ccu_inside[i].flow == tag.flow;
+          path_busy |= ccu_inside[i].flow == tag.flow && ccu_inside[i].path == tag.path;
+        end
+        if (in.kind != CcuCreate && !path_busy) begin
+          operand_checks++;
+          check(
+              in.cwnd == left_cwnd[tag.flow][tag.path] && in.inv_srtt == left_inv[tag.flow][tag.path],
+              $sformatf(
+              "slot %0d path %0d rate-path cwnd %h inv %h, row left %h %h",
+              tag.flow,
+              tag.path,
+              in.cwnd,
+              in.inv_srtt,
+              left_cwnd[tag.flow][tag.path],
+              left_inv[tag.flow][tag.path]
+              ));
+        end
+        if (!(in.kind == CcuCreate && in.path == '0) && !flow_busy) begin
+          operand_checks++;
+          check(in.rate == left_rate[tag.flow], $sformatf(
+                "slot %0d rate-path rate row differs from the row left", tag.flow));
+        end
+        ccu_inside.push_back(tag);
+      end
+    end else begin
+      operands_reset();
+    end
+  end
+
+  // MONITORS
+  int unsigned publishes = 0;
+  int unsigned handshakes = 0;
+  int unsigned sweep_writes = 0;
+  longint unsigned last_handshake_cycle = 0;
+  longint unsigned probe_cycle = 0;
+  int unsigned probe_slot = 0;
+  logic probe_armed = 1'b0;
+  longint unsigned latency_min = 1000;
+
+  always @(posedge clk) begin
+    if (rst_n && fb_valid && fb_ready) begin
+      model_event(fb_data, time_ns);
+      handshakes++;
+      last_handshake_cycle = cycle;
+      if (probe_armed && 32'(fb_data.flow) % FLOWS == probe_slot) begin
+        probe_cycle = cycle;
+      end
+    end
+    if (rst_n && !init_done && pf_we) begin
+      sweep_writes++;
+      check(pf_wdata == '0 && pp_we == '1 && pp_wdata[0] == '0 && pp_addr == pf_addr,
+            "init sweep clears PARAM_FLOW and every PARAM_PATH");
+    end
+    if (rst_n && init_done && (pf_we || pp_we != '0)) begin
+      int unsigned slot;
+      expect_t e;
+      slot = 32'(pf_we ? pf_addr : pp_addr);
+      publishes++;
+      check(pf_we ? (pp_we == '0 || pp_addr == pf_addr) : 1'b1, "PARAM writes name one slot");
+      if (expected[slot].size() == 0) begin
+        check(1'b0, $sformatf("unexpected PARAM write, slot %0d", slot));
+      end else begin
+        e = expected[slot].pop_front();
+        check(pf_we == e.pf, $sformatf(
+              "slot %0d PARAM_FLOW write %0b expected %0b", slot, pf_we, e.pf));
+        if (pf_we && e.pf) begin
+          check(pf_wdata == e.flow, $sformatf(
+                "slot %0d PARAM_FLOW %h expected %h", slot, pf_wdata, e.flow));
+        end
+        check((pp_we != '0) == e.pp, $sformatf("slot %0d PARAM_PATH write", slot));
+        if (e.pp) begin
+          check(pp_we == PATHS'(1 << e.path), $sformatf(
+                "slot %0d PARAM_PATH path %b expected %0d", slot, pp_we, e.path));
+          foreach (pp_wdata[q]) begin
+            if (q == 32'(e.path)) begin
+              check(pp_wdata[q] == e.path_data, $sformatf(
+                    "slot %0d path %0d PARAM_PATH %h expected %h", slot, q, pp_wdata[q], e.path_data
+                    ));
+            end
+          end
+        end
+        check(atn_valid == e.atn && (!atn_valid || atn_slot == SlotWidth'(slot)), $sformatf(
+              "slot %0d attention %0b expected %0b", slot, atn_valid, e.atn));
+      end
+      if (probe_armed && slot == probe_slot && pf_we) begin
+        longint unsigned latency;
+        latency = cycle - probe_cycle;
+        if (latency < latency_min) latency_min = latency;
+        probe_armed = 1'b0;
+      end
+    end
+    if (rst_n && init_done) begin
+      for (int unsigned i = 0; i < NumCounters; i++) begin
+        seen_counts[i] += 32'(cnt_inc[i]);
+      end
+    end
+    if (rst_n && cmd_out_valid && cmd_out_ready) begin
+      cpl_status_e want;
+      want = (expected_status.size() != 0) ? expected_status.pop_front() : CplOk;
+      check(cmd_out.status == want, $sformatf(
+            "command flow %0d status %0d expected %0d", cmd_out.cmd.flow, cmd_out.status, want));
+    end
+    if (cycle > 64'(Watchdog)) begin
+      watchdog_expired("tb_atr_ctx", Watchdog);
+    end
+  end
+
+  // DRIVERS
+  logic [SeqWidth-1:0] next_seq[FLOWS];
+  logic [PosWidth-1:0] next_pos[FLOWS] [PATHS];
+  logic [GenWidth-1:0] gen_of  [FLOWS];
+
+  task automatic send(fb_desc_t d);
+    fb_valid <= 1'b1;
+    fb_data  <= d;
+    @(posedge clk);
+    while (!fb_ready) @(posedge clk);
+    fb_valid <= 1'b0;
+  endtask
+
+  function automatic fb_desc_t good(int unsigned flow, int unsigned path, logic [2:0] kind,
+                                    logic ecn_allowed = 1'b1);
+    fb_desc_t d;
+    d      = '0;
+    d.kind = kind;
+    d.flow = FlowIdWidth'(flow);
+    d.path = PathWidth'(path);
+    d.gen  = gen_of[flow%FLOWS];
+    d.seq  = next_seq[flow%FLOWS];
+    next_seq[flow%FLOWS]++;
+    d.ecn = ecn_allowed && ($urandom_range(0, 3) == 0);
+    next_pos[flow%FLOWS][path%PATHS] += 1000;
+    d.pos     = next_pos[flow%FLOWS][path%PATHS];
+    d.ts_echo = time_ns[31:0] - 32'($urandom_range(100, 400));
+    return d;
+  endfunction
+
+  // Streams are sent back to back, one beat offered every cycle.
+  task automatic stream(fb_desc_t beats[$]);
+    foreach (beats[i]) begin
+      fb_valid <= 1'b1;
+      fb_data  <= beats[i];
+      @(posedge clk);
+      while (!fb_ready) @(posedge clk);
+    end
+    fb_valid <= 1'b0;
+  endtask
+
+  task automatic command(cmd_t c);
+    time_frozen = (c.op == CmdCreate);
+    @(posedge clk);
+    model_command(c, time_ns);
+    cmd_valid <= 1'b1;
+    cmd       <= c;
+    @(posedge clk);
+    while (!cmd_ready) @(posedge clk);
+    cmd_valid <= 1'b0;
+    while (expected_status.size() != 0) @(posedge clk);
+    time_frozen = 1'b0;
+  endtask
+
+  task automatic create(int unsigned flow, int unsigned npaths, int unsigned profile);
+    cmd_t c;
+    c = '0;
+    c.op = CmdCreate;
+    c.flow = FlowIdWidth'(flow);
+    gen_of[flow%FLOWS] = gen_of[flow%FLOWS] + 8'd1;
+    c.gen = gen_of[flow%FLOWS];
+    c.profile = ProfileWidth'(profile);
+    c.npaths = 4'(npaths);
+    c.tag = 8'(flow);
+    c.entropy = 16'(flow * 97);
+    c.weight = 32'h1234_5678;
+    for (int unsigned p = 0; p < PATHS; p++) begin
+      next_pos[flow%FLOWS][p] = '0;
+      granted[flow%FLOWS][p]  = 32'h4000_0000;
+    end
+    next_seq[flow%FLOWS] = 16'($urandom_range(0, 65535));
+    command(c);
+  endtask
+
+  task automatic drain();
+    repeat (CcuLatency + 40) @(posedge clk);
+  endtask
+
+  task automatic wait_init();
+    @(posedge clk);
+    check(!fb_ready && !cmd_ready, "no input accepted during the init sweep");
+    while (!init_done) begin
+      check(!fb_ready && !cmd_ready, "s_fb and commands wait for the init sweep");
+      @(posedge clk);
+    end
+    check(sweep_writes == FLOWS, $sformatf("init sweep wrote %0d PARAM rows", sweep_writes));
+    sweep_writes = 0;
+  endtask
+
+  // DIRECTED AND RANDOM PHASES
+  int unsigned replays_before;
+  longint unsigned start_cycle;
+  int unsigned sent;
+  logic random_done = 1'b0;
+
+  task automatic report_rate(string name, int unsigned beats, longint unsigned begin_cycle);
+    $display("%s: %0d beats in %0d cycles, %0d replays", name, beats,
+             last_handshake_cycle - begin_cycle + 1, seen_counts[CntReplays] - replays_before);
+  endtask
+
+  task automatic check_counters(string phase);
+    for (int unsigned i = 0; i < NumCounters; i++) begin
+      if (i == 32'(CntReplays)) continue;
+      check(seen_counts[i] == expected_counts[i], $sformatf(
+            "%s: counter %0d is %0d, model %0d", phase, i, seen_counts[i], expected_counts[i]));
+    end
+  endtask
+
+  task automatic check_published(string phase);
+    for (int unsigned f = 0; f < FLOWS; f++) begin
+      check(expected[f].size() == 0, $sformatf(
+            "%s: slot %0d has %0d PARAM writes missing", phase, f, expected[f].size()));
+    end
+  endtask
+
+  // Window refresh: an epoch op that raises the window and, behind it on the same path, an op
+  // that changes nothing. The second op must not see the first op's raise as its own.
+  task automatic window_refresh(int unsigned flow, int unsigned path);
+    fb_desc_t d;
+    for (int unsigned gap = 0; gap <= CcuLatency + 2; gap++) begin
+      repeat (300) @(posedge clk);
+      d = good(flow, path, FbAck, 1'b0);
+      send(d);
+      repeat (gap) @(posedge clk);
+      d = good(flow, path, FbProbeReply, 1'b0);
+      d.retx = 1'b1;
+      send(d);
+    end
+    drain();
+  endtask
+
+  initial begin
+    fb_desc_t beats[$];
+    fb_desc_t d;
+
+    cfg = '0;
+    cfg.clock_scale = ClockScaleReset;
+    cfg.max_rtt_ns = 24'd100000;
+    cfg.seq_ahead = SeqAheadReset;
+    for (int unsigned i = 0; i < NumProfiles; i++) begin
+      profiles[i] = '0;
+    end
+    profiles[0].valid = 1'b1;
+    profiles[0].mtu_log2 = 4'd12;
+    profiles[0].srtt_shift = 3;
+    profiles[0].clamp_shift = 2;
+    profiles[0].alpha_shift = 4;
+    profiles[0].ai = 16'd256;
+    profiles[0].beta = 8'd128;
+    profiles[0].target_ns = 24'd50;
+    profiles[0].init_rtt_ns = 24'd150;
+    profiles[0].wnd_init = 24'd2560;
+    profiles[0].wnd_floor = 24'd256;
+    profiles[0].wnd_ceil = 24'h02_0000;
+    profiles[0].rate_min = 32'h0003_3333;
+    profiles[0].rate_max = 32'h6400_0000;
+    profiles[0].min_window_ns = 32'd50000;
+    profiles[1] = profiles[0];
+    profiles[1].mtu_log2 = 4'd9;
+    profiles[1].tb_depth = 8'd2;
+    profiles[1].tb_shift = 5'd10;
+    profiles[1].wnd_init = 24'd1024;
+    profiles[1].rate_max = 32'h0100_0000;
+    profiles[2] = profiles[0];
+    profiles[2].target_ns = 24'd1_000_000;
+    profiles[2].ai = 16'd512;
+    for (int unsigned f = 0; f < FLOWS; f++) begin
+      gen_of[f] = 8'(f);
+      run_state[f] = run_state_e'(f % 4);
+      for (int unsigned p = 0; p < PATHS; p++) begin
+        granted[f][p]  = '0;
+        next_pos[f][p] = '0;
+      end
+    end
+    model_reset();
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_init();
+
+    // single event latency
+    create(1, PATHS, 0);
+    drain();
+    probe_slot  = 1;
+    probe_armed = 1'b1;
+    send(good(1, 0, FbAck));
+    drain();
+    check(!probe_armed, "latency probe published");
+    $display("handshake to PARAM write: %0d cycles", latency_min);
+    check(latency_min <= 20, $sformatf("latency %0d above 20 cycles", latency_min));
+
+    // every path of one flow, alternating back to back
+    create(2, PATHS, 0);
+    beats.delete();
+    for (int unsigned i = 0; i < 64; i++) begin
+      beats.push_back(good(2, i % PATHS, FbAck));
+    end
+    for (int unsigned i = 0; i < 16; i++) begin
+      beats.push_back(good(2, (i % 2) * (PATHS - 1), FbAck));
+    end
+    replays_before = seen_counts[CntReplays];
+    start_cycle = cycle;
+    stream(beats);
+    drain();
+    report_rate("one flow, paths alternating", beats.size(), start_cycle + 1);
+    check(last_handshake_cycle - start_cycle <= 64'(beats.size() + 8),
+          "one flow at one op per clock");
+
+    // same-bank streams of two, four and every flow of bank 0
+    for (int unsigned f = 0; f < FLOWS; f += NumBanks) begin
+      if (f != 0) begin
+        create(f, PATHS, 0);
+      end
+    end
+    create(0, PATHS, 0);
+    drain();
+    for (int unsigned n = 2; n <= FLOWS / NumBanks; n = (n == 4) ? FLOWS / NumBanks : n * 2) begin
+      beats.delete();
+      for (int unsigned i = 0; i < 128; i++) begin
+        beats.push_back(good((i % n) * NumBanks, 0, FbAck));
+      end
+      replays_before = seen_counts[CntReplays];
+      start_cycle = cycle;
+      stream(beats);
+      drain();
+      report_rate($sformatf("bank 0 stream of %0d flows", n), beats.size(), start_cycle + 1);
+      if (n == FLOWS / NumBanks) begin
+        check(seen_counts[CntReplays] > replays_before, "write buffer filled and held an op");
+      end
+      if (n <= 4) begin
+        check(last_handshake_cycle - start_cycle <= 64'(beats.size() + 8), $sformatf(
+              "stream of %0d flows at one per clock", n));
+      end
+      if (n == FLOWS / NumBanks) break;
+    end
+
+    // E1: two events of one path with 0 to 15 idle cycles between
+    $display("[%0d] late fields across publish", cycle);
+    for (int unsigned gap = 0; gap <= 15; gap++) begin
+      send(good(2, 0, FbAck));
+      repeat (gap) @(posedge clk);
+      send(good(2, 0, FbAck));
+      repeat (30) @(posedge clk);
+    end
+
+    // E2: paths of one flow back to back
+    if (PATHS > 1) begin
+      beats.delete();
+      beats.push_back(good(2, 0, FbAck));
+      beats.push_back(good(2, 1, FbAck));
+      stream(beats);
+      repeat (30) @(posedge clk);
+      beats.delete();
+      beats.push_back(good(2, 1, FbAck));
+      beats.push_back(good(2, 0, FbAck));
+      beats.push_back(good(2, 1, FbAck));
+      stream(beats);
+      drain();
+    end
+
+    // E3: an epoch op, then its own path and another path of the flow back to back
+    for (int unsigned n = 0; n < 4; n++) begin
+      repeat (300) @(posedge clk);
+      beats.delete();
+      beats.push_back(good(2, 0, FbAck));
+      beats.push_back(good(2, 0, FbAck));
+      beats.push_back(good(2, (PATHS > 1) ? 1 : 0, FbAck));
+      beats.push_back(good(2, 0, FbAck));
+      stream(beats);
+    end
+    drain();
+    check(seen_counts[CntEpochs] > 4, "epoch ops seen");
+
+    // every reject cause, and a reject between two accepted events of one flow
+    $display("[%0d] reject causes", cycle);
+    create(5, (PATHS > 1) ? PATHS - 1 : 1, 0);
+    create(6, 1, 1);
+    drain();
+    d = good(5, 0, FbAck);
+    send(d);
+    d = good(5, 0, FbAck);
+    d.flow = 16'(1 << SPACE);
+    if (SPACE < 16) send(d);
+    d = good(5, 0, 3'd6);
+    send(d);
+    d = good(5, 0, FbAck);
+    d.path = 3'(PATHS % 8);
+    if (PATHS < 8) send(d);
+    d = good(5, 0, FbAck);
+    d.ts_echo = time_ns[31:0] + 32'd1000;
+    send(d);
+    d = good(5, 0, FbAck);
+    d.ts_echo = time_ns[31:0] - 32'd200000;
+    send(d);
+    d = good(7, 0, FbAck);
+    send(d);
+    d = good(5, 0, FbAck);
+    d.gen = d.gen + 8'd1;
+    send(d);
+    if (PATHS > 1) begin
+      d = good(5, PATHS - 1, FbAck);
+      send(d);
+    end
+    d = good(5, 0, FbAck);
+    d.seq = d.seq + 16'd2000;
+    send(d);
+    d = good(5, 0, FbAck);
+    send(d);
+    d.ts_echo = time_ns[31:0] - 32'd300;
+    send(d);
+    d = good(5, 0, FbNack);
+    d.pos = 32'h5000_0000;
+    send(d);
+    d = good(6, 0, FbAck);
+    send(d);
+    d = good(6, 0, FbAck);
+    send(d);
+    d = good(6, 0, FbAck);
+    send(d);
+    d = good(5, 0, FbCnp);
+    send(d);
+    d = good(5, 0, FbProbeReply);
+    d.retx = 1'b1;
+    send(d);
+    drain();
+    // a duplicate between two accepted events, back to back and at every spacing
+    for (int unsigned gap = 0; gap <= 20; gap++) begin
+      beats.delete();
+      beats.push_back(good(5, 0, FbAck));
+      d = beats[0];
+      beats.push_back(d);
+      stream(beats);
+      repeat (gap) @(posedge clk);
+      send(good(5, 0, FbAck));
+    end
+    drain();
+    for (int unsigned c = 0; c < 11; c++) begin
+      if ((c == 32'(RejFlowRange) && SPACE >= 16) || (c == 32'(RejPath) && PATHS == 1)) continue;
+      check(seen_counts[c] != 0, $sformatf("reject cause %0d seen", c));
+    end
+
+    // window published by an older op while the younger one waits beside the rate path
+    $display("[%0d] window refresh", cycle);
+    create(11, PATHS, 2);
+    window_refresh(11, 0);
+    if (PATHS > 1) window_refresh(11, PATHS - 1);
+
+    // commands interleaved with events
+    $display("[%0d] commands", cycle);
+    fork
+      begin
+        cmd_t c;
+        c = '0;
+        c.op = CmdNone;
+        c.flow = 16'd9;
+        command(c);
+        c.op = CmdCreate;
+        c.npaths = 4'(PATHS + 1);
+        command(c);
+        c.npaths  = 4'd1;
+        c.profile = 4'd3;
+        command(c);
+        c.profile = 4'd0;
+        c.flow = 16'd2;
+        command(c);
+        c.op   = CmdModify;
+        c.flow = 16'd9;
+        command(c);
+        c.op = CmdModify;
+        c.flow = 16'd2;
+        c.gen = gen_of[2];
+        c.profile = 4'd1;
+        c.weight = 32'hFFFF_0000;
+        command(c);
+        c.op   = CmdDestroy;
+        c.flow = 16'd1;
+        c.gen  = gen_of[1] + 8'd1;
+        command(c);
+        c.gen = gen_of[1];
+        command(c);
+      end
+      begin
+        for (int unsigned i = 0; i < 200; i++) begin
+          send(good(4 + NumBanks * (i % 3), i % PATHS, FbAck));
+        end
+      end
+    join
+    beats.delete();
+    beats.push_back(good(1, 0, FbAck));
+    stream(beats);
+    create(1, 1, 0);
+    beats.delete();
+    for (int unsigned i = 0; i < 8; i++) beats.push_back(good(1, 0, FbAck));
+    stream(beats);
+    drain();
+    check_published("directed");
+    check_counters("directed");
+
+    // reset with events in flight
+    $display("[%0d] reset in mid-traffic", cycle);
+    for (int unsigned i = 0; i < 40; i++) begin
+      fb_valid <= 1'b1;
+      fb_data  <= good(4 + NumBanks * (i % 3), i % PATHS, FbAck);
+      @(posedge clk);
+      while (!fb_ready) @(posedge clk);
+      if (i == 25) break;
+    end
+    rst_n <= 1'b0;
+    fb_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    model_reset();
+    rst_n <= 1'b1;
+    wait_init();
+    beats.delete();
+    for (int unsigned f = 0; f < 12; f++) begin
+      beats.push_back(good(f, 0, FbAck));
+    end
+    stream(beats);
+    drain();
+    check(seen_counts[32'(RejNoFlow)] == 12 && seen_counts[CntEvents] == 0, $sformatf(
+          "no flow exists after reset: %0d no-flow rejects, %0d accepted, %0d flow range",
+          seen_counts[32'(RejNoFlow)],
+          seen_counts[CntEvents],
+          seen_counts[0]
+          ));
+    create(4, PATHS, 0);
+    create(8, PATHS, 1);
+    beats.delete();
+    for (int unsigned i = 0; i < 64; i++) begin
+      beats.push_back(good(4 + 4 * (i % 2), i % PATHS, FbAck));
+    end
+    stream(beats);
+    drain();
+    check_published("after reset");
+    check_counters("after reset");
+
+    // random traffic on fixed seeds
+    $display("[%0d] random", cycle);
+    for (int unsigned f = 1; f < FLOWS; f++) begin
+      if (f % NumBanks != 0 && !model.is_live(f)) begin
+        create(f, $urandom_range(1, PATHS), $urandom_range(0, 2));
+      end
+    end
+    drain();
+    fork
+      begin
+        // completions back up into the event lane now and then
+        while (!random_done) begin
+          cmd_out_ready <= ($urandom_range(0, 3) != 0);
+          @(posedge clk);
+        end
+        cmd_out_ready <= 1'b1;
+      end
+    join_none
+    sent = 0;
+    start_cycle = cycle;
+    replays_before = seen_counts[CntReplays];
+    for (int unsigned i = 0; i < 20000; i++) begin
+      int unsigned flow;
+      int unsigned path;
+      int unsigned pick;
+      flow = $urandom_range(0, FLOWS - 1);
+      path = $urandom_range(0, PATHS - 1);
+      pick = $urandom_range(0, 99);
+      d = good(flow, path, 3'($urandom_range(1, 4)));
+      if (pick < 3) d.kind = 3'($urandom_range(5, 7));
+      else if (pick < 6) d.ts_echo = time_ns[31:0] - 32'($urandom_range(100001, 500000));
+      else if (pick < 9) d.seq = d.seq - 16'($urandom_range(1, 40));
+      else if (pick < 11) d.gen = d.gen ^ 8'h80;
+      else if (pick < 13) d.pos = d.pos + 32'h4000_0000;
+      else if (pick < 14) d.flow = 16'($urandom_range(0, 65535));
+      else if (pick < 16) d.retx = 1'b1;
+      if ($urandom_range(0, 9) == 0) begin
+        fb_valid <= 1'b0;
+        repeat ($urandom_range(1, 3)) @(posedge clk);
+      end
+      fb_valid <= 1'b1;
+      fb_data  <= d;
+      @(posedge clk);
+      while (!fb_ready) @(posedge clk);
+      sent++;
+      if (i % 5000 == 4999) begin
+        fb_valid <= 1'b0;
+        create(1, PATHS, 1);
+      end
+    end
+    fb_valid <= 1'b0;
+    random_done = 1'b1;
+    drain();
+    report_rate("random", sent, start_cycle + 1);
+
+    // CLOSING CHECKS
+    check_published("random");
+    check_counters("random");
+    check(operand_checks > 1000, "rate-path operand checks made");
+    check(ambiguous == 0, "no event left open by the create time");
+    $display(
+        "events accepted %0d, epochs %0d, replays %0d, rate-path stalls %0d, operand checks %0d",
+        seen_counts[CntEvents], seen_counts[CntEpochs], seen_counts[CntReplays], ccu_stalls,
+        operand_checks);
+    report();
+  end
+
+endmodule

@@ -1,0 +1,148 @@
+// Op arbiter and issue register of the event lane, with the command micro-op sequencer.
+`include "atr_assert.svh"
+
+module atr_ctx_issue
+  import atr_pkg::*;
+  import atr_ctx_pkg::*;
+#(
+    parameter int unsigned FlowSpaceLog2 = 12,
+    parameter int unsigned Paths = 1,
+    parameter int unsigned CmdDepth = 4,
+    localparam int unsigned CmdCountWidth = $clog2(CmdDepth + 1)
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       enable_i,
+    input  logic   [      TsWidth-1:0] t32_i,
+    input  logic   [  NumProfiles-1:0] profile_valid_i,
+    // feedback from ingress
+    input  logic                       fb_beat_i,        // s_fb handshake
+    input  logic                       fb_valid_i,
+    output logic                       fb_ready_o,
+    input  op_t                        fb_op_i,
+    // commands from the register block
+    input  logic                       cmd_valid_i,
+    output logic                       cmd_ready_o,
+    input  cmd_t                       cmd_i,
+    // commands leaving the lane
+    input  logic                       cmd_push_i,
+    input  logic   [CmdCountWidth-1:0] cmd_queued_i,
+    // issue register
+    input  logic                       hold_i,           // the op may not leave this cycle
+    output stage_t                     iss_o,
+    output logic                       iss_go_o
+);
+
+  stage_t                     iss_q;
+  logic                       iss_load;
+  logic   [              3:0] cmd_index_q;
+  logic                       last_cmd_q;
+  logic   [CmdCountWidth-1:0] cmd_inflight_q;
+  logic                       cmd_start_ok;
+  logic                       cmd_last;
+  logic                       cmd_req;
+  logic                       pick_cmd;
+  logic                       pick_fb;
+  op_t                        cmd_op;
+  logic                       cmd_bad_arg;
+  logic   [              2:0] ingress_count_q;
+  logic                       cmd_seen_q;
+  logic   [              2:0] cmd_wait_q;
+  logic                       fb_issue;
+
+  assign iss_o = iss_q;
+  assign iss_go_o = iss_q.valid && !hold_i;
+  assign iss_load = !iss_q.valid || iss_go_o;
+
+  // ARBITER
+  // Held ops wait in the issue register, so they stay ahead of every source below. Commands
+  // go before feedback, except that feedback gets the slot after each command.
+  assign cmd_last = (cmd_i.op != CmdCreate) || (32'(cmd_index_q) == Paths - 1);
+  assign cmd_start_ok = (cmd_index_q != '0) || (32'(cmd_queued_i) + 32'(cmd_inflight_q) < CmdDepth);
+  assign cmd_req = enable_i && cmd_valid_i && cmd_start_ok && cmd_seen_q && (cmd_wait_q == '0);
+  assign pick_cmd = cmd_req && ((cmd_index_q != '0) || !fb_valid_i || !last_cmd_q);
+  assign pick_fb = fb_valid_i && !pick_cmd;
+  assign fb_ready_o = iss_load && pick_fb;
+  assign cmd_ready_o = iss_load && pick_cmd && cmd_last;
+
+  assign cmd_bad_arg = (cmd_i.op == CmdNone) || ((32'(cmd_i.flow) >> FlowSpaceLog2) != 32'd0)
+      || ((cmd_i.op == CmdCreate) && ((cmd_i.npaths == '0) || (32'(cmd_i.npaths) > Paths)));
+
+  always_comb begin
+    cmd_op        = '0;
+    cmd_op.is_cmd = 1'b1;
+    cmd_op.cmd    = cmd_i;
+    cmd_op.last   = cmd_last;
+    cmd_op.path   = PathWidth'(cmd_index_q);
+    cmd_op.flow   = cmd_i.flow;
+    cmd_op.gen    = cmd_i.gen;
+    cmd_op.t32    = t32_i;
+    if (cmd_bad_arg) begin
+      cmd_op.early_status = CplBadArg;
+    end else if ((cmd_i.op inside {CmdCreate, CmdModify}) && !profile_valid_i[cmd_i.profile]) begin
+      cmd_op.early_status = CplBadProfile;
+    end else begin
+      cmd_op.early_status = CplOk;
+    end
+  end
+
+  // COMMAND AFTER EARLIER FEEDBACK
+  // Beats already in ingress when a command reaches the head of the queue go first, so a
+  // command never overtakes an event that transferred before its push.
+  assign fb_issue = fb_valid_i && fb_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ingress_count_q <= '0;
+      cmd_seen_q      <= 1'b0;
+      cmd_wait_q      <= '0;
+    end else begin
+      ingress_count_q <= ingress_count_q + 3'(fb_beat_i) - 3'(fb_issue);
+      if (cmd_ready_o) begin
+        cmd_seen_q <= 1'b0;
+      end else if (cmd_valid_i && !cmd_seen_q) begin
+        cmd_seen_q <= 1'b1;
+        cmd_wait_q <= ingress_count_q - 3'(fb_issue);
+      end else if (fb_issue && cmd_wait_q != '0) begin
+        cmd_wait_q <= cmd_wait_q - 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_index_q    <= '0;
+      last_cmd_q     <= 1'b0;
+      cmd_inflight_q <= '0;
+    end else begin
+      if (iss_load && pick_cmd) begin
+        cmd_index_q <= cmd_last ? '0 : cmd_index_q + 4'd1;
+        if (cmd_last) begin
+          last_cmd_q <= 1'b1;
+        end
+      end else if (iss_load && pick_fb) begin
+        last_cmd_q <= 1'b0;
+      end
+      cmd_inflight_q <= cmd_inflight_q + CmdCountWidth'(iss_load && pick_cmd && cmd_last)
+          - CmdCountWidth'(cmd_push_i);
+    end
+  end
+
+  // ISSUE REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iss_q <= '0;
+    end else begin
+      if (iss_load) begin
+        iss_q.valid <= pick_cmd || pick_fb;
+        iss_q.ctx   <= pick_cmd || !fb_op_i.early_reject;
+        iss_q.op    <= pick_cmd ? cmd_op : fb_op_i;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  `ATR_ASSERT(NoInputDuringInit_A, !enable_i |-> !fb_ready_o && !cmd_ready_o)
+  `ATR_ASSERT(CmdInflightBound_A, 32'(cmd_inflight_q) + 32'(cmd_queued_i) <= CmdDepth)
+
+endmodule

@@ -1,0 +1,182 @@
+// Publish stage of the event lane: final rows, PARAM writes, attention, counters and commands out.
+`include "atr_assert.svh"
+
+module atr_ctx_publish
+  import atr_pkg::*;
+  import atr_ctx_pkg::*;
+#(
+    parameter int unsigned Flows = 4096,
+    parameter int unsigned Paths = 1,
+    parameter int unsigned CmdDepth = 4,
+    parameter int unsigned SweepWidth = 13,
+    localparam int unsigned FlowSlotWidth = $clog2(Flows),
+    localparam int unsigned CmdCountWidth = $clog2(CmdDepth + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+    input logic [SweepWidth-1:0] sweep_i,
+    // op leaving the side band and the rate path
+    // verilator lint_off UNUSEDSIGNAL
+    input stage_t pub_i,  // only the record fields of publish
+    // verilator lint_on UNUSEDSIGNAL
+    input image_t pub_img_i,  // row as it entered the rate path
+    input verdict_t pub_verdict_i,
+    input ccu_kind_e pub_kind_i,
+    input logic ccu_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input ccu_out_t ccu_i,  // the flow rate is not published
+    // verilator lint_on UNUSEDSIGNAL
+    input logic replay_i,
+    output image_t img_o,  // final row
+    output logic flow_write_o,
+    output logic path_write_o,
+    // PARAM tables
+    output logic pf_we_o,
+    output logic [FlowSlotWidth-1:0] pf_addr_o,
+    output param_flow_t pf_wdata_o,
+    output logic [Paths-1:0] pp_we_o,
+    output logic [FlowSlotWidth-1:0] pp_addr_o,
+    output param_path_t pp_wdata_o[Paths],
+    output logic [FlowSlotWidth-1:0] rs_slot_o,
+    input run_state_e rs_state_i,
+    output logic atn_valid_o,
+    output logic [FlowSlotWidth-1:0] atn_slot_o,
+    output logic [NumCounters-1:0] cnt_inc_o,
+    // commands out
+    output logic cmd_push_o,
+    output logic [CmdCountWidth-1:0] cmd_queued_o,
+    output logic cmd_valid_o,
+    input logic cmd_ready_i,
+    output cmd_pass_t cmd_o
+);
+
+  // FINAL ROW
+  logic [FlowSlotWidth-1:0] slot;
+  logic                     live;
+
+  assign slot = pub_i.op.flow[FlowSlotWidth-1:0];
+  assign live = pub_verdict_i.accept && (pub_kind_i != CcuNone);
+
+  always_comb begin
+    img_o = pub_img_i;
+    if (live) begin
+      img_o.flow.gap  = ccu_i.gap;
+      img_o.flow.rate = ccu_i.rate;
+      if (pub_kind_i inside {CcuUpdate, CcuEpoch, CcuCreate}) begin
+        img_o.path.cwnd     = ccu_i.cwnd;
+        img_o.path.inv_srtt = ccu_i.inv_srtt;
+        img_o.path.window   = ccu_i.window;
+      end
+    end
+  end
+
+  assign flow_write_o = pub_i.valid && pub_verdict_i.write_flow;
+  assign path_write_o = pub_i.valid && pub_verdict_i.write_path;
+
+  // ATTENTION
+  // The image still holds the window and gap published by the previous op on the row.
+  logic                raised;
+  logic                lowered;
+  logic                lowered_quarter;
+  logic                wake;
+  logic [GapWidth-1:0] old_gap;
+
+  assign old_gap = pub_img_i.flow.gap;
+  assign raised = path_write_o && (img_o.path.window > pub_img_i.path.window);
+  assign lowered = img_o.flow.gap < old_gap;
+  assign lowered_quarter = img_o.flow.gap < (old_gap - (old_gap >> 2));
+  assign wake = pub_verdict_i.advanced || raised || pub_verdict_i.elig_changed || lowered;
+
+  assign rs_slot_o = slot;
+  assign atn_slot_o = slot;
+
+  always_comb begin
+    atn_valid_o = 1'b0;
+    if (flow_write_o) begin
+      case (rs_state_i)
+        RunBlocked, RunPipeline: atn_valid_o = wake;
+        RunScheduled: atn_valid_o = lowered_quarter;
+        default: atn_valid_o = 1'b0;
+      endcase
+    end
+  end
+
+  // PARAM TABLES
+  // Only the last micro-op of a create writes PARAM_FLOW, whose rate is final.
+  always_comb begin
+    pf_we_o    = 1'b0;
+    pf_addr_o  = slot;
+    pf_wdata_o = '0;
+    pp_we_o    = '0;
+    pp_addr_o  = slot;
+    if (init_i) begin
+      pf_we_o   = 32'(sweep_i) < Flows;
+      pf_addr_o = FlowSlotWidth'(sweep_i);
+      pp_we_o   = {Paths{32'(sweep_i) < Flows}};
+      pp_addr_o = FlowSlotWidth'(sweep_i);
+    end else begin
+      pf_we_o = flow_write_o && (!pub_i.op.is_cmd || pub_i.op.cmd.op != CmdCreate || pub_i.op.last);
+      pf_wdata_o.gap = img_o.flow.gap;
+      pf_wdata_o.eligible = img_o.flow.eligible;
+      pf_wdata_o.weight = img_o.flow.weight;
+      for (int unsigned p = 0; p < Paths; p++) begin
+        pp_we_o[p] = path_write_o && (32'(pub_i.op.path) == p);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < Paths; p++) begin : gen_param_path
+    assign pp_wdata_o[p].completed = init_i ? '0 : img_o.path.completed;
+    assign pp_wdata_o[p].window    = init_i ? '0 : img_o.path.window;
+    assign pp_wdata_o[p].entropy   = init_i ? '0 : img_o.path.entropy;
+  end
+
+  // COMMANDS OUT
+  cmd_pass_t cmd_pass;
+  logic      cmd_fifo_ready;
+
+  assign cmd_push_o      = pub_i.valid && pub_i.op.is_cmd && pub_i.op.last;
+  assign cmd_pass.cmd    = pub_i.op.cmd;
+  assign cmd_pass.status = pub_verdict_i.status;
+
+  atr_fifo #(
+      .DEPTH(CmdDepth),
+      .WIDTH($bits(cmd_pass_t))
+  ) u_cmd_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cmd_push_o),
+      .in_ready_o (cmd_fifo_ready),
+      .in_data_i  (cmd_pass),
+      .out_valid_o(cmd_valid_o),
+      .out_ready_i(cmd_ready_i),
+      .out_data_o (cmd_o),
+      .count_o    (cmd_queued_o)
+  );
+
+  // COUNTERS
+  // Every verdict is counted here, so one event never counts twice.
+  always_comb begin
+    cnt_inc_o = '0;
+    if (pub_i.valid && !pub_i.op.is_cmd) begin
+      if (pub_verdict_i.accept) begin
+        cnt_inc_o[CntEvents] = 1'b1;
+        cnt_inc_o[CntEpochs] = pub_verdict_i.epoch;
+      end else begin
+        cnt_inc_o[5'(pub_verdict_i.cause)] = 1'b1;
+      end
+    end
+    cnt_inc_o[CntReplays] = replay_i;
+  end
+
+  // ASSERTIONS
+  `ATR_ASSERT(
+      RejectWritesNothing_A,
+      pub_i.valid && !pub_verdict_i.accept |-> !pf_we_o && (pp_we_o == '0) && !flow_write_o && !path_write_o)
+  `ATR_ASSERT(CmdFifoRoom_A, cmd_push_o |-> cmd_fifo_ready)
+  `ATR_ASSERT(RatePathInStep_A, ccu_valid_i == (pub_i.valid && live))
+  `ATR_ASSERT(CmdOutHeld_A, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
+  `ATR_ASSERT_KNOWN(CountersKnown_A, cnt_inc_o)
+
+endmodule
