@@ -13,10 +13,10 @@ PYTHON ?= python3
 # Every build B has the file list rtl/atr_$(B).f with top $(TOP), and PARAMS_$(B) holds its
 # parameter overrides as NAME=VALUE words. Until the top exists the list is empty and the
 # common blocks are checked on their own.
-BUILDS :=
+BUILDS := min default
 TOP := atr_top
 PARAMS_min :=
-PARAMS_default :=
+PARAMS_default := Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1 TelEn=1
 
 COMMON_F := rtl/atr_common.f
 COMMON_TOPS := atr_sram_sp atr_sram_1r1w atr_fifo atr_skid atr_rr_arb atr_mul atr_recip \
@@ -28,6 +28,8 @@ COMMON_TOPS := atr_sram_sp atr_sram_1r1w atr_fifo atr_skid atr_rr_arb atr_mul at
 # MULTITOP: the common file list has no top of its own, so each block is a top there.
 # useless-cast: width casts that keep a block general are same-type casts at some parameter
 #   values.
+# UNUSEDPARAM (builds only): atr_pkg holds the constants of every build and of the host-side
+#   formats, so each build leaves some of them unused.
 VERILATOR_LINT := --lint-only -Wall -Wno-SYNCASYNCNET
 SLANG_LINT := -Wextra -Wconversion -Wno-useless-cast -Werror
 
@@ -48,7 +50,7 @@ lint-common:
 	$(SLANG) $(SLANG_LINT) -q -f $(COMMON_F)
 
 lint-%:
-	$(VERILATOR) $(VERILATOR_LINT) -f rtl/atr_$*.f --top-module $(TOP) \
+	$(VERILATOR) $(VERILATOR_LINT) -Wno-UNUSEDPARAM -f rtl/atr_$*.f --top-module $(TOP) \
 	  $(addprefix -G,$(PARAMS_$*))
 	$(SLANG) $(SLANG_LINT) -q -f rtl/atr_$*.f --top $(TOP) $(addprefix -G ,$(PARAMS_$*))
 
@@ -100,7 +102,7 @@ FORCE:
 # its sizes. The layout takes the top at the reduced sizes PNR_PARAMS unless SYN_PARAMS is given.
 SYN_BLOCK ?= atr_top
 SYN_CORES ?= 4
-PNR_PARAMS ?= Flows=64 Paths=1 FineSlots=8 CoarseSlots=8
+PNR_PARAMS ?= Flows=32 Paths=1 FineSlots=8 CoarseSlots=8
 SYN_WORK = $(CURDIR)/build/syn/$(SYN_BLOCK)
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
            SYN_BLOCK=$(SYN_BLOCK) NUM_CORES=$(SYN_CORES)
@@ -121,3 +123,21 @@ pnr:
 	$(SYN_FLOW) WORK_HOME=$(SYN_WORK)/pnr $(SYN_SIZES) \
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check run >/dev/null
 	@syn/report.sh pnr $(SYN_WORK)/pnr $(SYN_BLOCK)
+
+# FORMAL
+# Each word of FORMAL_TASKS is <unit>_<task>, a task of formal/atr_<unit>.sby that runs in
+# build/formal/<unit>_<task>. sby returns non-zero for a failed, undecided or timed-out task,
+# so any of them fails the target. Tasks are independent and can run with -j.
+SBY ?= sby
+FORMAL_TASKS := wheel_safety wheel_progress ccu_bounds ctx_reject
+
+.PHONY: formal
+
+formal: $(FORMAL_TASKS:%=formal-%)
+	@for t in $(FORMAL_TASKS); do printf '%-24s %s\n' $$t "$$(cat build/formal/$$t/status)"; done
+
+formal-%: FORCE
+	@mkdir -p build/formal
+	cd formal && $(SBY) -f -d ../build/formal/$* atr_$(firstword $(subst _, ,$*)).sby \
+	  $(lastword $(subst _, ,$*)) > /dev/null || \
+	  { tail -n 20 $(CURDIR)/build/formal/$*/logfile.txt >&2; exit 1; }

@@ -1,0 +1,1 @@
+-f rtl/atr_min.f

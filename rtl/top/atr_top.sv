@@ -1,0 +1,483 @@
+// Top level of the Atria-CC congestion-control and pacing engine.
+`include "atr_assert.svh"
+
+module atr_top
+  import atr_pkg::*;
+#(
+  parameter int unsigned Flows = 4096,
+  parameter int unsigned FlowSpaceLog2 = 12,
+  parameter int unsigned Paths = 1,
+  parameter int unsigned FineSlots = 1024,
+  parameter int unsigned CoarseSlots = 1024,
+  parameter bit SpillEn = 1'b0,
+  parameter bit PathEn = 1'b0,
+  parameter bit TelEn = 1'b0
+) (
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  logic [63:0]               time_ns_i,
+  output logic                      irq_o,
+
+  // AXI4-Lite slave
+  input  logic                      s_axil_awvalid_i,
+  output logic                      s_axil_awready_o,
+  input  logic [AxilAddrWidth-1:0]  s_axil_awaddr_i,
+  input  logic [2:0]                s_axil_awprot_i,
+  input  logic                      s_axil_wvalid_i,
+  output logic                      s_axil_wready_o,
+  input  logic [AxilDataWidth-1:0]  s_axil_wdata_i,
+  input  logic [3:0]                s_axil_wstrb_i,
+  output logic                      s_axil_bvalid_o,
+  input  logic                      s_axil_bready_i,
+  output logic [1:0]                s_axil_bresp_o,
+  input  logic                      s_axil_arvalid_i,
+  output logic                      s_axil_arready_o,
+  input  logic [AxilAddrWidth-1:0]  s_axil_araddr_i,
+  input  logic [2:0]                s_axil_arprot_i,
+  output logic                      s_axil_rvalid_o,
+  input  logic                      s_axil_rready_i,
+  output logic [AxilDataWidth-1:0]  s_axil_rdata_o,
+  output logic [1:0]                s_axil_rresp_o,
+
+  // feedback, doorbells, grants
+  input  logic                      s_fb_tvalid_i,
+  output logic                      s_fb_tready_o,
+  input  logic [127:0]              s_fb_tdata_i,
+  input  logic                      s_db_tvalid_i,
+  output logic                      s_db_tready_o,
+  input  logic [63:0]               s_db_tdata_i,
+  output logic                      m_gnt_tvalid_o,
+  input  logic                      m_gnt_tready_i,
+  output logic [63:0]               m_gnt_tdata_o,
+
+  // AXI4 master to host memory
+  output logic                      m_axi_awvalid_o,
+  input  logic                      m_axi_awready_i,
+  output logic [AxiIdWidth-1:0]     m_axi_awid_o,
+  output logic [AxiAddrWidth-1:0]   m_axi_awaddr_o,
+  output logic [7:0]                m_axi_awlen_o,
+  output logic [2:0]                m_axi_awsize_o,
+  output logic [1:0]                m_axi_awburst_o,
+  output logic                      m_axi_wvalid_o,
+  input  logic                      m_axi_wready_i,
+  output logic [AxiDataWidth-1:0]   m_axi_wdata_o,
+  output logic [AxiDataWidth/8-1:0] m_axi_wstrb_o,
+  output logic                      m_axi_wlast_o,
+  input  logic                      m_axi_bvalid_i,
+  output logic                      m_axi_bready_o,
+  input  logic [AxiIdWidth-1:0]     m_axi_bid_i,
+  input  logic [1:0]                m_axi_bresp_i,
+  output logic                      m_axi_arvalid_o,
+  input  logic                      m_axi_arready_i,
+  output logic [AxiIdWidth-1:0]     m_axi_arid_o,
+  output logic [AxiAddrWidth-1:0]   m_axi_araddr_o,
+  output logic [7:0]                m_axi_arlen_o,
+  output logic [2:0]                m_axi_arsize_o,
+  output logic [1:0]                m_axi_arburst_o,
+  input  logic                      m_axi_rvalid_i,
+  output logic                      m_axi_rready_o,
+  input  logic [AxiIdWidth-1:0]     m_axi_rid_i,
+  input  logic [AxiDataWidth-1:0]   m_axi_rdata_i,
+  input  logic [1:0]                m_axi_rresp_i,
+  input  logic                      m_axi_rlast_i
+);
+
+  localparam int unsigned FlowSlotWidth = $clog2(Flows);
+  localparam int unsigned ParamFlowWidth = $bits(param_flow_t);
+  localparam int unsigned ParamPathWidth = $bits(param_path_t);
+  localparam int unsigned GrantedWidth = $bits(granted_t);
+
+  // RESET
+  logic rst_n;
+
+  atr_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
+  // CYCLE COUNT
+  logic [CycleWidth-1:0] now_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  // UNIT WIRING
+  profile_t                     profile[NumProfiles];
+  config_t                      config_value;
+  logic                         init_done;
+  logic                         ctx_init_done;
+  logic                         db_init_done;
+  logic                         sched_init_done;
+  logic                         wheel_init_done;
+
+  logic                         csr_cmd_valid;
+  logic                         csr_cmd_ready;
+  cmd_t                         csr_cmd;
+  logic                         ctx_cmd_valid;
+  logic                         ctx_cmd_ready;
+  cmd_pass_t                    ctx_cmd;
+  logic                         db_cmd_valid;
+  logic                         db_cmd_ready;
+  cmd_pass_t                    db_cmd;
+  logic                         cpl_valid;
+  logic                         cpl_ready;
+  cpl_t                         cpl;
+
+  logic                         pf_we;
+  logic [FlowSlotWidth-1:0]     pf_addr;
+  param_flow_t                  pf_wdata;
+  logic                         pf_re;
+  logic [FlowSlotWidth-1:0]     pf_raddr;
+  param_flow_t                  pf_rdata;
+  logic [Paths-1:0]             pp_we;
+  logic [FlowSlotWidth-1:0]     pp_addr;
+  param_path_t                  pp_wdata[Paths];
+  logic                         pp_re;
+  logic [FlowSlotWidth-1:0]     pp_raddr;
+  param_path_t                  pp_rdata[Paths];
+  logic [Paths-1:0]             gr_we;
+  logic [FlowSlotWidth-1:0]     gr_waddr;
+  granted_t                     gr_wdata[Paths];
+  logic                         gr_re;
+  logic [FlowSlotWidth-1:0]     gr_raddr;
+  granted_t                     gr_rdata[Paths];
+  logic                         dc_we;
+  logic [FlowSlotWidth-1:0]     dc_waddr;
+  logic [PosWidth-1:0]          dc_wdata;
+  logic                         dc_re;
+  logic [FlowSlotWidth-1:0]     dc_raddr;
+  logic [PosWidth-1:0]          dc_rdata;
+
+  logic [FlowSlotWidth-1:0]     rs_slot[2];
+  run_state_e                   rs_state[2];
+  logic [1:0]                   atn_valid;
+  logic [FlowSlotWidth-1:0]     atn_slot[2];
+
+  logic                         whl_ins_valid;
+  logic                         whl_ins_ready;
+  logic [FlowSlotWidth-1:0]     whl_ins_slot;
+  logic [CycleWidth-1:0]        whl_ins_due;
+  logic [ClassWidth-1:0]        whl_ins_class;
+  logic                         whl_ins_resched;
+  logic [NumClasses-1:0]        whl_ready;
+  logic                         whl_pop_req;
+  logic [ClassWidth-1:0]        whl_pop_class;
+  logic                         whl_pop_valid;
+  logic                         whl_pop_live;
+  logic [FlowSlotWidth-1:0]     whl_pop_slot;
+  logic [CycleWidth-1:0]        whl_pop_due;
+  logic                         whl_resched_refused;
+
+  logic [NumCounters-1:0]       ctx_cnt_inc;
+  logic [NumCounters-1:0]       db_cnt_inc;
+  logic [NumCounters-1:0]       sched_cnt_inc;
+  logic [NumCounters-1:0]       cnt_inc;
+  logic [BudgetWidth-1:0]       grant_bytes;
+
+  logic                         fb_tready;
+  logic                         db_tready;
+  logic                         gnt_tvalid;
+
+  assign init_done = ctx_init_done && db_init_done && sched_init_done && wheel_init_done;
+
+  // counters of different units never share an index
+  always_comb begin
+    cnt_inc = ctx_cnt_inc | db_cnt_inc | sched_cnt_inc;
+    cnt_inc[CntReschedRefused] = whl_resched_refused;
+    cnt_inc[CntCommands] = cpl_valid && cpl_ready;
+  end
+
+  // STREAM GATING
+  // Each unit already holds its ready or valid low until its own sweep ends. Gating
+  // on the common flag as well keeps every port closed until the whole engine is ready.
+  assign s_fb_tready_o  = fb_tready && init_done;
+  assign s_db_tready_o  = db_tready && init_done;
+  assign m_gnt_tvalid_o = gnt_tvalid && init_done;
+
+  // REGISTERS AND COMMANDS
+  atr_csr #(
+    .Flows        (Flows),
+    .FlowSpaceLog2(FlowSpaceLog2),
+    .Paths        (Paths),
+    .SpillEn      (SpillEn),
+    .PathEn       (PathEn),
+    .TelEn        (TelEn)
+  ) u_csr (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .s_axil_awvalid_i(s_axil_awvalid_i),
+    .s_axil_awready_o(s_axil_awready_o),
+    .s_axil_awaddr_i (s_axil_awaddr_i),
+    .s_axil_awprot_i (s_axil_awprot_i),
+    .s_axil_wvalid_i (s_axil_wvalid_i),
+    .s_axil_wready_o (s_axil_wready_o),
+    .s_axil_wdata_i  (s_axil_wdata_i),
+    .s_axil_wstrb_i  (s_axil_wstrb_i),
+    .s_axil_bvalid_o (s_axil_bvalid_o),
+    .s_axil_bready_i (s_axil_bready_i),
+    .s_axil_bresp_o  (s_axil_bresp_o),
+    .s_axil_arvalid_i(s_axil_arvalid_i),
+    .s_axil_arready_o(s_axil_arready_o),
+    .s_axil_araddr_i (s_axil_araddr_i),
+    .s_axil_arprot_i (s_axil_arprot_i),
+    .s_axil_rvalid_o (s_axil_rvalid_o),
+    .s_axil_rready_i (s_axil_rready_i),
+    .s_axil_rdata_o  (s_axil_rdata_o),
+    .s_axil_rresp_o  (s_axil_rresp_o),
+    .init_done_i     (init_done),
+    .profile_o       (profile),
+    .config_o        (config_value),
+    .cmd_valid_o     (csr_cmd_valid),
+    .cmd_ready_i     (csr_cmd_ready),
+    .cmd_o           (csr_cmd),
+    .cpl_valid_i     (cpl_valid),
+    .cpl_ready_o     (cpl_ready),
+    .cpl_i           (cpl),
+    .cnt_inc_i       (cnt_inc),
+    .grant_bytes_i   (grant_bytes),
+    .irq_set_i       ('0),
+    .irq_o           (irq_o)
+  );
+
+  // EVENT LANE
+  atr_ctx #(
+    .Flows        (Flows),
+    .FlowSpaceLog2(FlowSpaceLog2),
+    .Paths        (Paths)
+  ) u_ctx (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .time_ns_i    (time_ns_i),
+    .s_fb_tvalid_i(s_fb_tvalid_i && init_done),
+    .s_fb_tready_o(fb_tready),
+    .s_fb_tdata_i (fb_desc_t'(s_fb_tdata_i)),
+    .cmd_valid_i  (csr_cmd_valid),
+    .cmd_ready_o  (csr_cmd_ready),
+    .cmd_i        (csr_cmd),
+    .cmd_valid_o  (ctx_cmd_valid),
+    .cmd_ready_i  (ctx_cmd_ready),
+    .cmd_o        (ctx_cmd),
+    .profile_i    (profile),
+    .config_i     (config_value),
+    .pf_we_o      (pf_we),
+    .pf_addr_o    (pf_addr),
+    .pf_wdata_o   (pf_wdata),
+    .pp_we_o      (pp_we),
+    .pp_addr_o    (pp_addr),
+    .pp_wdata_o   (pp_wdata),
+    .gr_re_o      (gr_re),
+    .gr_addr_o    (gr_raddr),
+    .gr_rdata_i   (gr_rdata),
+    .rs_slot_o    (rs_slot[0]),
+    .rs_state_i   (rs_state[0]),
+    .atn_valid_o  (atn_valid[0]),
+    .atn_slot_o   (atn_slot[0]),
+    .cnt_inc_o    (ctx_cnt_inc),
+    .init_done_o  (ctx_init_done)
+  );
+
+  // DOORBELL PATH
+  atr_db #(
+    .Flows        (Flows),
+    .FlowSpaceLog2(FlowSpaceLog2)
+  ) u_db (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .s_db_tvalid_i(s_db_tvalid_i && init_done),
+    .s_db_tready_o(db_tready),
+    .s_db_tdata_i (db_desc_t'(s_db_tdata_i)),
+    .cmd_valid_i  (ctx_cmd_valid),
+    .cmd_ready_o  (ctx_cmd_ready),
+    .cmd_i        (ctx_cmd),
+    .cmd_valid_o  (db_cmd_valid),
+    .cmd_ready_i  (db_cmd_ready),
+    .cmd_o        (db_cmd),
+    .dc_we_o      (dc_we),
+    .dc_addr_o    (dc_waddr),
+    .dc_wdata_o   (dc_wdata),
+    .rs_slot_o    (rs_slot[1]),
+    .rs_state_i   (rs_state[1]),
+    .atn_valid_o  (atn_valid[1]),
+    .atn_slot_o   (atn_slot[1]),
+    .cnt_inc_o    (db_cnt_inc),
+    .init_done_o  (db_init_done)
+  );
+
+  // GRANT LANE
+  atr_sched #(
+    .Flows(Flows),
+    .Paths(Paths)
+  ) u_sched (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .time_ns_i        (time_ns_i),
+    .now_i            (now_q),
+    .m_gnt_tvalid_o   (gnt_tvalid),
+    .m_gnt_tready_i   (m_gnt_tready_i && init_done),
+    .m_gnt_tdata_o    (m_gnt_tdata_o),
+    .cmd_valid_i      (db_cmd_valid),
+    .cmd_ready_o      (db_cmd_ready),
+    .cmd_i            (db_cmd),
+    .cpl_valid_o      (cpl_valid),
+    .cpl_ready_i      (cpl_ready),
+    .cpl_o            (cpl),
+    .profile_i        (profile),
+    .config_i         (config_value),
+    .pf_re_o          (pf_re),
+    .pf_addr_o        (pf_raddr),
+    .pf_rdata_i       (pf_rdata),
+    .pp_re_o          (pp_re),
+    .pp_addr_o        (pp_raddr),
+    .pp_rdata_i       (pp_rdata),
+    .dc_re_o          (dc_re),
+    .dc_addr_o        (dc_raddr),
+    .dc_rdata_i       (dc_rdata),
+    .gr_we_o          (gr_we),
+    .gr_addr_o        (gr_waddr),
+    .gr_wdata_o       (gr_wdata),
+    .rs_slot_i        (rs_slot),
+    .rs_state_o       (rs_state),
+    .atn_valid_i      (atn_valid),
+    .atn_slot_i       (atn_slot),
+    .whl_ins_valid_o  (whl_ins_valid),
+    .whl_ins_ready_i  (whl_ins_ready),
+    .whl_ins_slot_o   (whl_ins_slot),
+    .whl_ins_due_o    (whl_ins_due),
+    .whl_ins_class_o  (whl_ins_class),
+    .whl_ins_resched_o(whl_ins_resched),
+    .whl_ready_i      (whl_ready),
+    .whl_pop_valid_o  (whl_pop_req),
+    .whl_pop_class_o  (whl_pop_class),
+    .whl_pop_valid_i  (whl_pop_valid),
+    .whl_pop_live_i   (whl_pop_live),
+    .whl_pop_slot_i   (whl_pop_slot),
+    .whl_pop_due_i    (whl_pop_due),
+    .cnt_inc_o        (sched_cnt_inc),
+    .grant_bytes_o    (grant_bytes),
+    .init_done_o      (sched_init_done)
+  );
+
+  atr_wheel #(
+    .Flows      (Flows),
+    .FineSlots  (FineSlots),
+    .CoarseSlots(CoarseSlots)
+  ) u_wheel (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .now_i            (now_q),
+    .ins_valid_i      (whl_ins_valid),
+    .ins_ready_o      (whl_ins_ready),
+    .ins_slot_i       (whl_ins_slot),
+    .ins_due_i        (whl_ins_due),
+    .ins_class_i      (whl_ins_class),
+    .ins_resched_i    (whl_ins_resched),
+    .ready_o          (whl_ready),
+    .pop_valid_i      (whl_pop_req),
+    .pop_class_i      (whl_pop_class),
+    .pop_valid_o      (whl_pop_valid),
+    .pop_live_o       (whl_pop_live),
+    .pop_slot_o       (whl_pop_slot),
+    .pop_due_o        (whl_pop_due),
+    .resched_refused_o(whl_resched_refused),
+    .init_done_o      (wheel_init_done)
+  );
+
+  // PUBLISHED TABLES
+  atr_sram_1r1w #(
+    .DEPTH(Flows),
+    .WIDTH(ParamFlowWidth)
+  ) u_param_flow (
+    .clk_i  (clk_i),
+    .re_i   (pf_re),
+    .raddr_i(pf_raddr),
+    .rdata_o(pf_rdata),
+    .we_i   (pf_we),
+    .waddr_i(pf_addr),
+    .wdata_i(pf_wdata)
+  );
+
+  for (genvar p = 0; p < Paths; p++) begin : gen_path_tables
+    atr_sram_1r1w #(
+      .DEPTH(Flows),
+      .WIDTH(ParamPathWidth)
+    ) u_param_path (
+      .clk_i  (clk_i),
+      .re_i   (pp_re),
+      .raddr_i(pp_raddr),
+      .rdata_o(pp_rdata[p]),
+      .we_i   (pp_we[p]),
+      .waddr_i(pp_addr),
+      .wdata_i(pp_wdata[p])
+    );
+
+    atr_sram_1r1w #(
+      .DEPTH(Flows),
+      .WIDTH(GrantedWidth)
+    ) u_granted (
+      .clk_i  (clk_i),
+      .re_i   (gr_re),
+      .raddr_i(gr_raddr),
+      .rdata_o(gr_rdata[p]),
+      .we_i   (gr_we[p]),
+      .waddr_i(gr_waddr),
+      .wdata_i(gr_wdata[p])
+    );
+  end
+
+  atr_sram_1r1w #(
+    .DEPTH(Flows),
+    .WIDTH(PosWidth)
+  ) u_doorbell_count (
+    .clk_i  (clk_i),
+    .re_i   (dc_re),
+    .raddr_i(dc_raddr),
+    .rdata_o(dc_rdata),
+    .we_i   (dc_we),
+    .waddr_i(dc_waddr),
+    .wdata_i(dc_wdata)
+  );
+
+  // HOST MEMORY MASTER
+  // The minimal build has no unit on the master, so every request stays idle.
+  assign m_axi_awvalid_o = 1'b0;
+  assign m_axi_awid_o    = '0;
+  assign m_axi_awaddr_o  = '0;
+  assign m_axi_awlen_o   = '0;
+  assign m_axi_awsize_o  = 3'd5;
+  assign m_axi_awburst_o = 2'b01;
+  assign m_axi_wvalid_o  = 1'b0;
+  assign m_axi_wdata_o   = '0;
+  assign m_axi_wstrb_o   = '0;
+  assign m_axi_wlast_o   = 1'b0;
+  assign m_axi_bready_o  = 1'b1;
+  assign m_axi_arvalid_o = 1'b0;
+  assign m_axi_arid_o    = '0;
+  assign m_axi_araddr_o  = '0;
+  assign m_axi_arlen_o   = '0;
+  assign m_axi_arsize_o  = 3'd5;
+  assign m_axi_arburst_o = 2'b01;
+  assign m_axi_rready_o  = 1'b1;
+
+  // ASSERTIONS
+  `ATR_ASSERT_CLK(NoFeedbackBeforeInit_A, !s_fb_tready_o || init_done, clk_i, 1'b0)
+  `ATR_ASSERT_CLK(NoDoorbellBeforeInit_A, !s_db_tready_o || init_done, clk_i, 1'b0)
+  `ATR_ASSERT_CLK(NoGrantBeforeInit_A, !m_gnt_tvalid_o || init_done, clk_i, 1'b0)
+  `ATR_ASSERT_CLK(NoReadyInReset_A, rst_n || !(s_fb_tready_o || s_db_tready_o || s_axil_awready_o
+                  || s_axil_wready_o || s_axil_arready_o), clk_i, 1'b0)
+  `ATR_ASSERT(GrantStable_A, m_gnt_tvalid_o && !m_gnt_tready_i |=> m_gnt_tvalid_o
+              && $stable(m_gnt_tdata_o))
+  `ATR_ASSERT(HostIdle_A, !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_arvalid_o)
+
+  // the AXI4 master is idle in this build
+  logic unused_host;
+  assign unused_host = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bvalid_i, m_axi_bid_i,
+                         m_axi_bresp_i, m_axi_arready_i, m_axi_rvalid_i, m_axi_rid_i,
+                         m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, SpillEn, PathEn, TelEn};
+
+endmodule
