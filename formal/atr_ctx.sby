@@ -1,0 +1,27 @@
+[tasks]
+reject
+
+[options]
+mode prove
+depth 4
+timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_fifo.sv atr_ctx_pkg.sv atr_sanitize.sv atr_rtt.sv atr_ctx_modify.sv atr_ctx_publish.sv atr_ctx_sva.sv atr_ctx_bind.sv atr_ctx_fv.sv --top atr_ctx_fv
+prep -top atr_ctx_fv
+
+[files]
+../rtl/common/atr_assert.svh
+../rtl/pkg/atr_pkg.sv
+../rtl/common/atr_fifo.sv
+../rtl/event/atr_ctx_pkg.sv
+../rtl/event/atr_sanitize.sv
+../rtl/event/atr_rtt.sv
+../rtl/event/atr_ctx_modify.sv
+../rtl/event/atr_ctx_publish.sv
+atr_ctx_sva.sv
+atr_ctx_bind.sv
+atr_ctx_fv.sv
