@@ -58,15 +58,26 @@ lint-%:
 # Each dv/<area>/test.mk or dv/<area>/<unit>/test.mk adds its tests to TESTS and sets, per
 # test T, T_TOP and T_SRCS, and optionally T_FLAGS (Verilator), T_PLUSARGS, T_SEED (default 1)
 # and T_TIMEOUT (seconds, default 300). COMMON_TB is the shared check and report package.
+# Tests that differ only in run-time arguments can share one build: IMAGES lists the shared
+# builds, each image I sets I_TOP, I_SRCS and I_FLAGS, and a test names its image in T_IMAGE.
 TESTS :=
+IMAGES :=
 COMMON_TB := dv/unit/common/atr_tb_pkg.sv
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
 
+define IMAGE_RULES
+.PHONY: image-$(1)
+image-$(1):
+	@scripts/build_image.sh $(1) $$($(1)_TOP) -- $(VERILATOR_SIM) $$($(1)_FLAGS) $$($(1)_SRCS)
+endef
+$(foreach i,$(IMAGES),$(eval $(call IMAGE_RULES,$(i))))
+
 define TEST_RULES
 .PHONY: $(1)
-$(1):
-	@scripts/run_test.sh $(1) $$($(1)_TOP) $$(or $$($(1)_SEED),1) $$(or $$($(1)_TIMEOUT),300) \
-	  '$$($(1)_PLUSARGS)' -- $(VERILATOR_SIM) $$($(1)_FLAGS) $$($(1)_SRCS)
+$(1): $(if $($(1)_IMAGE),image-$($(1)_IMAGE))
+	@scripts/run_test.sh $(1) $$(or $$($(1)_TOP),$$($$($(1)_IMAGE)_TOP)) $$(or $$($(1)_SEED),1) \
+	  $$(or $$($(1)_TIMEOUT),300) '$$($(1)_PLUSARGS)' '$$($(1)_IMAGE)' -- \
+	  $(VERILATOR_SIM) $$($(1)_FLAGS) $$($(1)_SRCS)
 endef
 $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
 

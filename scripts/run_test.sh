@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Usage: run_test.sh NAME TOP SEED TIMEOUT PLUSARGS -- VERILATOR_ARGS...
-# Writes build/NAME/status as one word: pass, build, timeout, crash, noline or fail.
+# Usage: run_test.sh NAME TOP SEED TIMEOUT PLUSARGS IMAGE -- VERILATOR_ARGS...
+# Writes build/NAME/status as one word: pass, build, timeout, crash, noline or fail. With an
+# IMAGE the binary comes from build/image-IMAGE, built once by build_image.sh.
 set -euo pipefail
 
 name=$1
@@ -8,7 +9,8 @@ top=$2
 seed=$3
 limit=$4
 plusargs=$5
-shift 6
+image=$6
+shift 7
 
 dir=build/$name
 mkdir -p "$dir"
@@ -24,13 +26,20 @@ finish() {
   exit 0
 }
 
-if ! verilator "$@" --top-module "$top" -Mdir "$dir/obj" -o "V$top" > "$dir/build.log" 2>&1; then
+binary=$dir/obj/V$top
+if [[ -n $image ]]; then
+  binary=build/image-$image/obj/V$top
+  if [[ $(cat "build/image-$image/status" 2> /dev/null) != built ]]; then
+    cp "build/image-$image/build.log" "$dir/build.log" 2> /dev/null || true
+    finish build build.log
+  fi
+elif ! verilator "$@" --top-module "$top" -Mdir "$dir/obj" -o "V$top" > "$dir/build.log" 2>&1; then
   finish build build.log
 fi
 
 rc=0
 # shellcheck disable=SC2086
-timeout --kill-after=10 "$limit" "$dir/obj/V$top" +verilator+rand+reset+2 \
+timeout --kill-after=10 "$limit" "$binary" +verilator+rand+reset+2 \
   "+verilator+seed+$seed" $plusargs < /dev/null > "$dir/run.log" 2>&1 || rc=$?
 
 if ((rc == 124 || rc == 137)); then

@@ -1,0 +1,18 @@
+#!/usr/bin/env bash
+# Usage: build_image.sh IMAGE TOP -- VERILATOR_ARGS...
+# Builds one simulation binary shared by several tests; build/image-IMAGE/status says built.
+set -euo pipefail
+
+image=$1
+top=$2
+shift 3
+
+dir=build/image-$image
+mkdir -p "$dir"
+rm -f "$dir/status"
+if verilator "$@" --top-module "$top" -Mdir "$dir/obj" -o "V$top" > "$dir/build.log" 2>&1; then
+  echo built > "$dir/status"
+else
+  echo "FAIL image $image (build, see $dir/build.log)"
+  echo build > "$dir/status"
+fi
