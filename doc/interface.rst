@@ -427,11 +427,12 @@ written by software, and an active copy used by the lanes. A write of
 active copy in one cycle. An op samples every field of its profile when it
 reads its flow context and carries the values with it, so a commit takes effect between
 two ops and an op never sees a mix of old and new fields. An event whose
-beat transfers before the ``PROFILE_COMMIT`` write's address handshake uses
-the old values, one that transfers more than 32 cycles after the write
-response uses the new values, and one in between uses either set whole. The
-grant lane follows the same rule for the quantum and burst allowance of a
-grant.
+beat transfers more than 32 cycles before the ``PROFILE_COMMIT`` write's
+address handshake uses the old values, one that transfers more than 32 cycles
+after the write response uses the new values, and one in between uses either
+set whole, because an event samples its profile several cycles after its beat
+transfers. The grant lane follows the same rule for the quantum and burst
+allowance of a grant.
 
 .. list-table::
    :header-rows: 1

@@ -468,8 +468,21 @@ module atr_top
   `ATR_ASSERT_CLK(NoFeedbackBeforeInit_A, !s_fb_tready_o || init_done, clk_i, 1'b0)
   `ATR_ASSERT_CLK(NoDoorbellBeforeInit_A, !s_db_tready_o || init_done, clk_i, 1'b0)
   `ATR_ASSERT_CLK(NoGrantBeforeInit_A, !m_gnt_tvalid_o || init_done, clk_i, 1'b0)
-  `ATR_ASSERT_CLK(NoReadyInReset_A, rst_n || !(s_fb_tready_o || s_db_tready_o || s_axil_awready_o
-                  || s_axil_wready_o || s_axil_arready_o), clk_i, 1'b0)
+`ifndef SYNTHESIS
+  // Simulation starts from random state, and the asynchronous reset only acts on an edge
+  // there, so the check waits for one clock edge inside reset.
+  // verilator lint_off PROCASSINIT
+  // simulation-only helper, which must start known because it guards the first cycles
+  logic reset_seen_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) begin
+    reset_seen_q <= reset_seen_q || !rst_n;
+  end
+`endif
+
+  `ATR_ASSERT_CLK(NoReadyInReset_A, rst_n || !reset_seen_q || !(s_fb_tready_o || s_db_tready_o
+                  || s_axil_awready_o || s_axil_wready_o || s_axil_arready_o), clk_i, 1'b0)
   `ATR_ASSERT(GrantStable_A, m_gnt_tvalid_o && !m_gnt_tready_i |=> m_gnt_tvalid_o
               && $stable(m_gnt_tdata_o))
   `ATR_ASSERT(HostIdle_A, !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_arvalid_o)

@@ -1,0 +1,448 @@
+Atria-CC verification plan
+==========================
+
+The engine is checked against a transaction-level reference model that was
+written from the interface specification alone, without reading the RTL. The
+top-level testbench drives the engine through bus-functional models of the
+parser, the transport, the fabric and host memory, and a scoreboard compares
+every published table write and every grant with the model. Where the model
+and the RTL disagree, the interface specification decides which one is fixed.
+
+Reference model
+---------------
+
+The model is the package ``atr_model_pkg`` (``dv/model/atr_model_pkg.sv``). Its
+free functions follow the specification's "Control law" bit for bit, with
+64-bit arithmetic throughout so that no intermediate value wraps by accident.
+Unit testbenches call them directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Returns
+   * - ``m_recip(x, y, e)``
+     - RECIP of a value up to 32 bits, 0 taken as 1
+   * - ``m_inv(srtt)``
+     - ``inv_t`` with ``mant = y[23:8]`` and ``exp = e``
+   * - ``m_rtt_update(kind, ecn, sample_valid, sample, t32, st, prof, st_o, epoch, ecn_seen_used)``
+     - the path filter state after one accepted event, the epoch decision and the
+       ``ecn_seen`` value the window update must use
+   * - ``m_window_update(cwnd, epoch, st_after, ecn_seen_used, inv_held, prof)``
+     - the new ``cwnd``, only the clamp when ``epoch`` is 0
+   * - ``m_path_rate(cwnd, inv, mtu_log2_eff)``
+     - the path rate in UQ8.24 bytes per ns
+   * - ``m_flow_rate(rate[8], eligible, prof)``
+     - the clamped sum of eligible path rates
+   * - ``m_gap(flow_rate, clock_scale)``
+     - the gap in UQ8.24 cycles per byte
+   * - ``m_window_bytes(cwnd, mtu_log2_eff)``
+     - the published window in bytes
+   * - ``m_mtu_log2_eff``, ``m_quantum_log2_eff``, ``m_srtt_shift_eff``,
+       ``m_alpha_shift_eff``, ``m_clamp``
+     - the effective profile values and the window clamp
+
+The class ``atr_model`` holds the engine state: the register file that
+software can predict, profiles with shadow and active copies, counters, and per
+flow the command state, the sequence map, the event-rate bucket, the path
+filters, the published values, the producer count, the granted counts and the
+per-path granted count G. ``feedback()`` returns the verdict, the reject cause
+and the expected ``PARAM_FLOW`` and ``PARAM_PATH`` values. ``command()``
+returns the completion and the values a command publishes. ``doorbell()``
+returns the counter the doorbell lands in. ``grant()`` checks a grant seen at
+the port (live flow and generation, path, entropy, budget against quantum and
+backlog, open path) and books it.
+
+The specification leaves the create time free within the command's lifetime.
+The model therefore keeps the epoch start and the bucket stamp of a new flow as
+an interval between the push and the completion, and flags any event whose
+verdict or epoch depends on where in that interval the create took place. A
+flagged event fails the test, because it means the test placed an event too
+close to a create.
+
+We read two points of the specification in a particular way:
+
+* The path rate saturates at 32 bits in both shift directions. The text gives
+  ``P >> -sh`` without a saturation, which wraps for a large window on a short
+  RTT (``cwnd`` 3,393,469, ``srtt`` 13,424, ``mtu_log2`` 8 gives
+  67,857,502,858).
+* The paths field is checked for BAD_ARG on a create only, because a modify and
+  a destroy keep the flow's path count.
+
+A profile has 13 mapped words (offsets 0x00 to 0x30), as the register table
+states. ``ProfileWords`` in ``atr_pkg`` says 14.
+
+Model self-test
+---------------
+
+``make model_selftest`` checks the model against examples worked by hand from
+the specification: RECIP of 0, 1, 2, 3, 2^31 and all ones, the gaps at 1, 10,
+100, 400 and 800 Gb/s (64,424 for 800 Gb/s, which is 0.00384 cycles per byte),
+the effective profile values, one RTT sample, ECN cut, additive increase, outlier
+clamp and delay cut, the sequence map including a wrap of ``seq_hi``, the reject
+order, the bytes check, doorbells, command statuses and a token-bucket run.
+
+It then writes 60,000 random vectors and recomputes them with an independent
+Python implementation of the control law (``dv/model/rate_model.py law``), and
+writes 50,000 random windows and RTTs and compares path rate, flow rate and gap
+with a NumPy double-precision chain (``rate_model.py rate``). The bound is 0.2%
+relative error wherever the result is not saturated. The self-test needs
+``python3`` with NumPy, and fails when either is missing.
+
+Top-level testbench
+-------------------
+
+The testbench (``dv/top/tb_atr_top.sv``) instantiates the minimal build and
+runs one test per ``+TEST=`` value. Every model drives its inputs at the falling
+edge and samples handshakes one time unit later. Time runs at 384 MHz
+(``time_ns_i`` advances by 125/48 ns per cycle).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Behaviour
+   * - AXI4-Lite master
+     - one access at a time, random ``awprot`` and ``arprot``, a response watchdog
+   * - parser
+     - feedback beats from a queue with optional idle cycles; the fabric and the
+       tests fill the queue
+   * - transport
+     - doorbells from a queue; grant sink with random or forced backpressure that
+       checks valid and data stay stable until the transfer
+   * - fabric
+     - one FIFO link per path with a rate, a propagation delay, ECN marking above
+       a queue threshold and random loss; one ACK per packet (a NACK when lost)
+       with the cumulative position and the echoed send time, and a CNP every
+       n-th marked packet; on demand it drops ACKs, inflates RTT samples up to
+       100 times and injects malformed, stale, future and duplicated events
+   * - host memory
+     - in the minimal build it only checks that no request is issued
+
+The scoreboard takes the table writes ``pf_we``, ``pf_addr``, ``pf_wdata``,
+``pp_we``, ``pp_addr``, ``pp_wdata`` and the wheel insertion handshake
+``whl_ins_valid``, ``whl_ins_ready``, ``whl_ins_slot``, ``whl_ins_due`` by
+hierarchical reference. Every accepted event must produce exactly one
+``PARAM_FLOW`` write and one ``PARAM_PATH`` write for its path, equal to the
+model's, in the flow's own order. A create must publish both, a modify and a
+destroy one ``PARAM_FLOW`` write (only the eligibility is compared for a
+destroy). At the end of a test every expected write must have been seen, and
+every counter with a model value must match.
+
+Insertion latency
+~~~~~~~~~~~~~~~~~
+
+The specification's latency rule is that an insertion of a flow at cycle T uses
+the values of every event of that flow whose beat transferred at T - 24 or
+earlier. The gap is the value we can see in an insertion, because the due time
+of a grant's insertion is ``(start + budget x gap) >> 24``. The scoreboard keeps,
+per flow, every gap the model published with the cycle of its event. For each
+insertion it takes the gaps that may be used (the newest one whose event is at
+least 24 cycles old, and every younger one) and requires that one of them gives
+the observed due time.
+
+The start is not visible, so we bound it. It is at least the integer part of
+the last insertion's due (the flow's ``v``) and at least ``now - 10 -
+burst_cycles``, and at most the larger of the last due plus one and ``now +
+2``. ``now`` is the cycle count since ``rst_ni`` rose, less 3 (the two-flop
+synchronizer and the first cycle out of reset), and the margins cover the
+cycles between the grant lane's decision and the insertion. An insertion whose
+due equals the last one (a pop that found its node early), one at or before
+``now + 3`` (a cancelled decision, or a reschedule into the past) and any
+insertion of a flow with less than two quanta of backlog are skipped. A
+reschedule (a due earlier than the last one) is checked against the last
+grant's start and budget. In the throughput test no flow is ever idle, blocked
+or rescheduled, so there every insertion is a pop and the upper bound on the
+start is ``now + 2 - burst_cycles``.
+
+The check prints how many insertions it checked, how many it skipped and in how
+many the gap that the required one superseded would have failed. That last
+figure shows the check can fail. The incast test uses ``burst_cycles`` 0 so that
+a woken flow's start is bounded within 12 cycles. ``+INSERT_BOUND=n`` changes
+the 24 for diagnosis only. No make target sets it.
+
+The older wake-latency measurement (event that opens a window to the next
+insertion, for flows parked in the grant lane) is still printed by
+``top_incast``. It is informational and has no figure of its own, since the
+specification gives none for a flow woken through the attention server.
+
+Tests
+-----
+
+Results are from one run of each make target on the tree as it stood when this
+page was written, with the seeds in ``dv/top/test.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 20 20
+
+   * - Make target
+     - Checks
+     - Covers
+     - Last result
+   * - ``model_selftest``
+     - worked examples, Python cross-check, NumPy bound
+     - control law, sanitizing, the 0.2% rate bound
+     - not rerun
+   * - ``top_regs``
+     - reset value of every register and profile word, read-back with reserved
+       bits, SLVERR for strobes, read-only and unmapped addresses, write before
+       read when both are pending, every completion status in order, interrupt
+       set and clear, command queue overflow, a profile commit between two
+       events, counter clear
+     - registers, commands, profiles
+     - pass
+   * - ``top_reset``
+     - reset in mid-traffic, no ready or valid in reset, beats offered on every
+       port across the reset and in the first cycle after it, an AXI4-Lite read
+       in that cycle, ``STATUS.init_done`` 0 during the sweep, the sweep within
+       2 x ``Flows`` + 64 cycles, no flow and cleared counters and profiles after
+       it, traffic again afterwards
+     - reset requirements
+     - pass
+   * - ``top_reset_first``
+     - six rounds: four resets in mid-traffic with random grant backpressure and
+       commands queued, held low 1, 4, 7 and 10 cycles, then a write and a read
+       of ``CLOCK_SCALE`` together with a feedback beat and a doorbell offered
+       0 to 3 cycles after ``rst_ni`` rises and the grant sink ready; one reset
+       inside the init sweep followed by the same accesses; a create pushed
+       during the sweep. The write must go first and read back, both beats must
+       wait for the sweep and be rejected, no grant follows, counters match
+     - reset requirements (each reset alone, in mid-traffic, first-cycle
+       access)
+     - pass
+   * - ``top_doorbell``
+     - a late, a duplicated and a 2 GB-ahead doorbell never move the count, the
+       granted total equals the producer count exactly, a later doorbell wakes
+       the idle flow
+     - doorbells, review R2-6
+     - fail: ``grants resume after a later doorbell: granted 165536 of
+       200,000``
+   * - ``top_doorbell_dup``
+     - eight flows under traffic, each with 16 increasing counts; 40% of
+       doorbells are sent twice and 40% are followed by an older count, spread
+       over idle, scheduled and in-pipeline states; every flow is granted
+       exactly its last count, the ignored doorbells are counted
+     - review R2-6 (no 4 GB backlog)
+     - pass
+   * - ``top_throughput``
+     - 4,096 flows with random IDs, 800 Gb/s each, a beat offered every cycle;
+       share of cycles with an accepted event and with a grant; insertion rule
+       on every pop (the gap is pinned by ``rate_min`` = ``rate_max``, so only
+       the due arithmetic under load is seen there)
+     - use case 1, 95% of cycles each; review row 9
+     - fail: feedback accepted on 99.94% of cycles, grants on 59.27%;
+       insertion rule 15,823 checked, 0 failed
+   * - ``top_pacing_1g`` to ``top_pacing_800g_4k``
+     - a lone flow with ``rate_min`` = ``rate_max``, 10,000 grants, long-run rate
+       within 0.1%, every spacing within 8 cycles of budget x gap
+     - use case 1, at 1, 10, 100, 400 and 800 Gb/s, 4 KB quantum at 400 and 800
+     - pass, largest rate error 0.00153% (1 and 10 Gb/s), largest spacing
+       error 7.46 cycles (400 Gb/s, 4 KB)
+   * - ``top_incast``
+     - 64 flows into one 800 Gb/s link with ECN, CNPs and 0.2% loss; every table
+       write against the model; the insertion rule above on every insertion;
+       wake latency printed
+     - use case 2, 24 cycles
+     - fail: 8,909 insertions checked, 5,983 where the superseded gap would
+       fail, 8 failed, the oldest missed event 25 cycles old; wake latency
+       informational (max 454 cycles)
+   * - ``top_corner``
+     - an event with the old generation of a reused flow ID, a modify from 10 to
+       800 Gb/s while the flow waits about 20,000 cycles in the coarse wheel, a
+       2,000-cycle grant stall on a lone 800 Gb/s flow (burst after the stall,
+       then rate and spacing), timestamp wrap of ``time_ns_i[31:0]`` under traffic
+     - corner cases, review row 5
+     - pass
+   * - ``top_badfb``
+     - the same 8-flow bottleneck run clean, with 1% of RTT samples inflated up to
+       100 times and 25% extra malformed, stale, future or duplicated events, and
+       with 20% of ACKs dropped; mean published window of each run against the
+       clean one
+     - use case 3, within 10%; review R2-2
+     - fail: assertion ``NoReadyInReset_A`` in ``atr_top`` at 50 ns (seed 3),
+       before any traffic
+   * - ``top_race_db``
+     - one flow per round with a window of one budget at 300 Gb/s (about 42
+       cycles per grant). 32 rounds with a second doorbell 0 to 31 cycles after
+       the first, and 320 rounds with a doorbell 0 to 63 cycles after the first
+       grant followed by the ACK 0, 1, 3, 6 or 10 cycles later (never earlier
+       than 8 cycles after the grant). Every round must grant its whole backlog
+       within 6,000 cycles
+     - review rows 2 and 3, grant-lane cases G1, G2, G3, G5, G6, G7
+     - fail: 17 of 352 rounds stranded
+   * - ``top_race_ack``
+     - 72 rounds with a backlog of two budgets and the ACK 8 to 79 cycles after
+       the first grant, then 60 flows clocked by fabric ACKs, one for each
+       delay from 20 to 197 ns in steps of 3 ns, 20 grants each
+     - review row 2, grant-lane case G4
+     - fail: 4 of 132 rounds stranded (ACK 18 cycles after the grant, and the
+       ACK-clocked flows at 20, 35 and 41 ns)
+   * - ``top_churn``
+     - 16 flows under traffic; eight rounds of destroy and recreate of a paced
+       flow that waits in the wheel with backlog. Its feedback is held back
+       while each command is in flight. An event and a doorbell of the
+       destroyed flow are rejected, no grant after the destroy's completion
+       names the old generation, an event of the old generation after the
+       recreate is rejected, the new flow starts at zero counts and is granted
+       exactly its first doorbell
+     - commands, destroy ordering, review row 4, reused flow ID
+     - pass
+   * - ``top_profile``
+     - 24 commits of profile 8 between events of its flow while up to 24 other flows
+       stream feedback every cycle. The last event before each commit transfers
+       before the write's address handshake (2 cycles before it in round 0) and
+       must use the old values, the first after transfers more than 32 cycles
+       after the response and must use the new ones. The changes alternate
+       ``ai``, ``beta``, ``target_ns``, ``rate_max``, ``wnd_floor``, the
+       shifts, ``mtu_log2`` and ``rate_min``. A create, modify or destroy of
+       another quiet flow runs in every round
+     - profile window rule, commands beside feedback
+     - fail (11,185 passed, 321 failed): the event 2 cycles before the
+       address handshake used the new profile, and every later mismatch follows
+       from that first one
+   * - ``top_event_lane``
+     - every ACK is an epoch op (``init_rtt_ns`` 1, samples of 1 to 40 ns) and
+       every event changes a late field. Two events of one flow with 0 to 15
+       idle cycles between (six times each), runs of three on one flow, 3 to 10
+       new rows of one bank back to back and back again, then 3,000 events over
+       one bank and two others with 0 to 2 idle cycles. Every table write
+       against the model, every event accepted
+     - event-lane cases E1, E3, E4; review row 1 (flow fields)
+     - pass
+
+The grant-lane and event-lane cases are the counterexamples of the lane
+pipeline models. At the ports their cycle alignment cannot be forced, so each
+test sweeps the offsets over the real pipeline depth instead. E2 (path fields
+matched by flow only) needs two paths and cannot be driven in the minimal
+build.
+
+RTL failures
+------------
+
+Each case gives the inputs, the expected result from the specification and
+what the engine did. They stand in the known-issues list until fixed.
+
+* ``top_incast`` (seed 1): flow 2306, an ACK transferred at cycle 7252 moved
+  the gap from 97,344 to 122,053. The insertion at cycle 7276, 24 cycles
+  later, has due 7283, which fits a start 5 cycles before the insertion with
+  the old gap (4096 x 97,344 / 2^24 = 23.8 cycles) and needs a start 12
+  cycles before it with the new one (29.8 cycles). Every miss is an event 24
+  or 25 cycles old, so the engine meets 26 cycles, not 24.
+* ``top_race_ack`` and ``top_race_db`` (review rows 2 and 3): one flow with a
+  window of one budget (4,096 bytes) at 300 Gb/s. After its first grant the
+  window is closed and the flow is reinserted. Two windows of timing strand
+  it for good, although the window is open and backlog remains. In the first,
+  the ACK that reopens the window transfers 17 to 21 cycles after the grant
+  with a budget already waiting, so its publish meets the blocked decision of
+  the next pop. Flow 2010 (seed 1): doorbell of 8,192 bytes, grant at cycle
+  10204, ACK of 4,096 bytes 18 cycles later. In the second, the second
+  doorbell and the ACK transfer 32 to 39 cycles after the grant, near the
+  idle decision of the next pop. Flow 2064: doorbell of 4,096 bytes, grant at
+  34134, doorbell of 8,192 bytes and ACK 32 cycles later. Expected in both a
+  second grant, none seen in 6,000 cycles. Fabric-clocked flows with ACK
+  delays of 20, 35 and 41 ns strand the same way.
+* ``top_profile``: profile 8 active with ``rate_max`` 100 Gb/s and its shadow
+  with 8 B/ns. An ACK of flow 40 transferred at cycle 6817, and the
+  ``PROFILE_COMMIT`` address handshake was at 6819. Expected the old profile
+  (gap 164,533), seen the new one (gap 805,294).
+* ``top_throughput``: 4,096 flows at 800 Gb/s with 4 KB quanta and
+  ``burst_cycles`` 1,024, every flow backlogged. Expected grants on at least
+  95% of cycles, seen 59.27% (feedback 99.94%). An earlier tree gave 99.98% and
+  89.48% with ``burst_cycles`` 0, so the shortfall grows when every due lies in
+  the past.
+* ``top_doorbell``: after the first backlog is granted, a doorbell to 200,000
+  leaves 34,464 bytes never granted.
+* ``top_badfb`` (seed 3): ``NoReadyInReset_A`` fires at 50 ns, while
+  ``rst_ni`` is low from random initial state.
+
+Runtime
+-------
+
+All top-level targets share one build of the testbench (``top_min`` in
+``dv/top/test.mk``), which takes about 2 minutes. ``make -j2`` of every
+top-level target except ``top_throughput`` took 330 s wall and 589 s of CPU
+on a shared 8-core host, build included. The table gives the simulation wall
+time of each target from that run, or from a rerun of the shared binary for
+targets that stop on a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulation (s)
+     - Simulated cycles
+   * - ``top_pacing_1g``
+     - 155
+     - 7.9 M
+   * - ``top_pacing_400g``
+     - 98
+     - 5.1 M
+   * - ``top_pacing_10g``
+     - 61
+     - 3.2 M
+   * - ``top_pacing_800g``
+     - 47
+     - 2.5 M
+   * - ``top_pacing_100g``
+     - 23
+     - 1.3 M
+   * - ``top_corner``
+     - 8.5
+     - 0.4 M
+   * - ``top_throughput``
+     - 7
+     - 0.11 M
+   * - ``top_pacing_400g_4k``, ``top_pacing_800g_4k``
+     - 6.5, 2.9
+     - 0.3 M, 0.2 M
+   * - ``top_race_db``, ``top_incast``
+     - 3.9, 3.7
+     - 0.17 M, 0.16 M
+   * - ``top_churn``, ``top_reset_first``, ``top_race_ack``, ``top_reset``
+     - 2.4, 1.5, 1.2, 1.2
+     -
+   * - ``top_doorbell``, ``top_doorbell_dup``, ``top_profile``,
+       ``top_event_lane``, ``top_regs``
+     - 1.1 or less each
+     -
+
+Before the shared build, every target built its own copy (115 to 130 s of
+CPU each), and the top-level targets alone came to about 2,900 s of CPU. With
+one build they need about 420 s of simulation plus the build, so they fit in
+ten minutes on two cores. ``top_pacing_1g`` is the long pole at 155 s and
+cannot be shortened without weakening the requirement, because 10,000 grants
+at the smallest quantum (256 bytes, the clamp of ``quantum_log2``) are 7.9
+million cycles. The other pacing targets already use the quantum that keeps
+10,000 grants shortest at their rate, except ``top_pacing_400g`` and
+``top_pacing_800g``, whose 64 KB quantum is the point of those two targets
+(the 4 KB variants cover the shorter case).
+
+Not covered
+-----------
+
+* The default build (spill, path unit, telemetry, event ring, eight paths),
+  probe grants, path choice by weight and DRR among classes are not tested at
+  the top. The host memory model does not yet return data or errors.
+* Events of a flow between the ``PROFILE_COMMIT`` address handshake and 32
+  cycles after its response, for the profile being committed, are not sent,
+  because either set whole is allowed there and the model holds one state.
+  The free-order windows around a command and a destroy are kept free of
+  traffic for the flow concerned.
+* The insertion rule is not checked for the first insertion of a flow, for
+  insertions of a flow with less than two quanta of backlog, or where a cancel
+  and a reschedule into the past cannot be told apart. A bank conflict in the
+  event lane, which the rule exempts, is not excluded; none of the misses
+  seen in ``top_incast`` needed it.
+* ``COUNTER[23]`` and ``COUNTER[24]`` have no model value and are not compared.
+  Counter saturation and a clear in the same cycle as an increment are not
+  tested.
+* A grant is checked against the latest published window and any larger window
+  published in the last 400 ns, so a grant made on a slightly stale window is
+  accepted.
+* Grants between a destroy's completion and the read of ``CPL_DATA`` that
+  returns it are accepted with the old generation, because the completion's
+  cycle is only seen through that read.
+* The read of a write-only register and a misaligned address are left
+  unspecified, and are not tested.
+* Coverage collection is not set up yet.

@@ -1,0 +1,882 @@
+// Bus-functional models, fabric and scoreboard of the top-level testbench.
+package atr_top_tb_pkg;
+
+  import atr_pkg::*;
+  import atr_model_pkg::*;
+  import atr_tb_pkg::*;
+
+  // Every model drives its inputs at the falling edge and samples handshakes one time unit
+  // later, so each sampled valid and ready pair is the one the engine sees at the next rising
+  // edge.
+  localparam int unsigned SampleDelay = 1;
+
+  typedef class atr_scoreboard;
+  typedef class atr_fabric;
+
+  // CYCLE AND TIME
+  function automatic longint unsigned cycles_to_ns(longint unsigned cycles);
+    return (cycles * 125) / 48;
+  endfunction
+
+  // AXI4-LITE MASTER
+  class atr_axil_master;
+    virtual atr_top_if vif;
+    int unsigned max_wait = 2000;
+    longint unsigned aw_cycle = 0;  // cycle of the last write's address handshake
+    longint unsigned b_cycle = 0;  // cycle of the last write response
+
+    function new(virtual atr_top_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void idle();
+      vif.awvalid = 1'b0;
+      vif.awaddr = '0;
+      vif.awprot = '0;
+      vif.wvalid = 1'b0;
+      vif.wdata = '0;
+      vif.wstrb = '0;
+      vif.bready = 1'b0;
+      vif.arvalid = 1'b0;
+      vif.araddr = '0;
+      vif.arprot = '0;
+      vif.rready = 1'b0;
+    endfunction
+
+    task automatic write(bit [15:0] addr, bit [31:0] data, output bit [1:0] resp,
+                         input bit [3:0] strb = 4'hF);
+      bit aw_done, w_done;
+      int unsigned waited;
+      aw_done = 1'b0;
+      w_done = 1'b0;
+      waited = 0;
+      resp = 2'b11;
+      @(negedge vif.clk);
+      vif.awvalid = 1'b1;
+      vif.awaddr = addr;
+      vif.awprot = 3'($urandom());
+      vif.wvalid = 1'b1;
+      vif.wdata = data;
+      vif.wstrb = strb;
+      while (!(aw_done && w_done)) begin
+        #(SampleDelay);
+        if (vif.awvalid && vif.awready) begin
+          aw_done = 1'b1;
+          aw_cycle = vif.cycle;
+        end
+        if (vif.wvalid && vif.wready) w_done = 1'b1;
+        @(negedge vif.clk);
+        if (aw_done) vif.awvalid = 1'b0;
+        if (w_done) vif.wvalid = 1'b0;
+        if (++waited > max_wait) begin
+          check(1'b0, $sformatf("AXI4-Lite write %h: no address or data handshake", addr));
+          idle();
+          return;
+        end
+      end
+      vif.bready = 1'b1;
+      waited = 0;
+      forever begin
+        #(SampleDelay);
+        if (vif.bvalid) begin
+          resp = vif.bresp;
+          b_cycle = vif.cycle;
+          @(negedge vif.clk);
+          vif.bready = 1'b0;
+          return;
+        end
+        @(negedge vif.clk);
+        if (++waited > max_wait) begin
+          check(1'b0, $sformatf("AXI4-Lite write %h: no response", addr));
+          idle();
+          return;
+        end
+      end
+    endtask
+
+    // With immediate set the address goes out in the current cycle, for an access in the
+    // first cycle after reset.
+    task automatic read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp,
+                        input bit immediate = 1'b0);
+      int unsigned waited;
+      waited = 0;
+      data = '0;
+      resp = 2'b11;
+      if (!immediate) @(negedge vif.clk);
+      vif.arvalid = 1'b1;
+      vif.araddr = addr;
+      vif.arprot = 3'($urandom());
+      forever begin
+        #(SampleDelay);
+        if (vif.arready) break;
+        @(negedge vif.clk);
+        if (++waited > max_wait) begin
+          check(1'b0, $sformatf("AXI4-Lite read %h: no address handshake", addr));
+          idle();
+          return;
+        end
+      end
+      @(negedge vif.clk);
+      vif.arvalid = 1'b0;
+      vif.rready = 1'b1;
+      waited = 0;
+      forever begin
+        #(SampleDelay);
+        if (vif.rvalid) begin
+          data = vif.rdata;
+          resp = vif.rresp;
+          @(negedge vif.clk);
+          vif.rready = 1'b0;
+          return;
+        end
+        @(negedge vif.clk);
+        if (++waited > max_wait) begin
+          check(1'b0, $sformatf("AXI4-Lite read %h: no data", addr));
+          idle();
+          return;
+        end
+      end
+    endtask
+
+    task automatic write_ok(bit [15:0] addr, bit [31:0] data);
+      bit [1:0] resp;
+      write(addr, data, resp);
+      check(resp == 2'b00, $sformatf("write %h = %h: response %0d", addr, data, resp));
+    endtask
+
+    task automatic read_value(bit [15:0] addr, output bit [31:0] data);
+      bit [1:0] resp;
+      read(addr, data, resp);
+      check(resp == 2'b00, $sformatf("read %h: response %0d", addr, resp));
+    endtask
+  endclass
+
+  // FEEDBACK STREAM (RECEIVE PARSER)
+  class atr_fb_driver;
+    virtual atr_top_if vif;
+    fb_desc_t queue[$];
+    int unsigned idle_percent = 0;  // random idle cycles between beats
+    bit enabled = 1'b1;
+    longint unsigned beats = 0;
+    longint unsigned ready_cycles = 0;
+    longint unsigned offered_cycles = 0;
+    // transfer callback target, set by the environment
+    atr_scoreboard sb;
+
+    function new(virtual atr_top_if vif);
+      this.vif = vif;
+    endfunction
+
+    task automatic run();
+      bit moved;
+      moved = 1'b0;
+      vif.fb_valid = 1'b0;
+      vif.fb_data = '0;
+      forever begin
+        @(negedge vif.clk);
+        if (moved) vif.fb_valid = 1'b0;
+        if (!vif.fb_valid && enabled && queue.size() > 0 && $urandom_range(99) >= idle_percent)
+        begin
+          vif.fb_valid = 1'b1;
+          vif.fb_data = queue.pop_front();
+        end
+        #(SampleDelay);
+        if (vif.fb_valid) offered_cycles++;
+        if (vif.fb_ready) ready_cycles++;
+        moved = vif.fb_valid && vif.fb_ready;
+        if (moved) begin
+          beats++;
+          sb.on_feedback(fb_desc_t'(vif.fb_data), vif.time_ns, vif.cycle);
+        end
+      end
+    endtask
+
+    function void flush();
+      queue.delete();
+    endfunction
+  endclass
+
+  // DOORBELLS (TRANSPORT)
+  class atr_db_driver;
+    virtual atr_top_if vif;
+    db_desc_t queue[$];
+    int unsigned idle_percent = 0;
+    longint unsigned beats = 0;
+    atr_scoreboard sb;
+
+    function new(virtual atr_top_if vif);
+      this.vif = vif;
+    endfunction
+
+    task automatic run();
+      bit moved;
+      moved = 1'b0;
+      vif.db_valid = 1'b0;
+      vif.db_data = '0;
+      forever begin
+        @(negedge vif.clk);
+        if (moved) vif.db_valid = 1'b0;
+        if (!vif.db_valid && queue.size() > 0 && $urandom_range(99) >= idle_percent) begin
+          vif.db_valid = 1'b1;
+          vif.db_data = queue.pop_front();
+        end
+        #(SampleDelay);
+        moved = vif.db_valid && vif.db_ready;
+        if (moved) begin
+          beats++;
+          sb.on_doorbell(db_desc_t'(vif.db_data), vif.cycle);
+        end
+      end
+    endtask
+  endclass
+
+  // GRANT SINK (TRANSPORT)
+  typedef struct {
+    longint unsigned cycle;
+    grant_desc_t g;
+  } grant_rec_t;
+
+  class atr_grant_sink;
+    virtual atr_top_if vif;
+    int unsigned stall_percent = 0;  // random backpressure
+    longint unsigned stall_from = 0;  // forced stall, cycles [from, to)
+    longint unsigned stall_to = 0;
+    longint unsigned grants = 0;
+    longint unsigned bytes = 0;
+    bit record = 1'b0;
+    grant_rec_t log[$];
+    bit held = 1'b0;
+    logic [63:0] held_data;
+    atr_scoreboard sb;
+    atr_fabric fabric;
+
+    function new(virtual atr_top_if vif);
+      this.vif = vif;
+    endfunction
+
+    task automatic run();
+      vif.gnt_ready = 1'b0;
+      forever begin
+        @(negedge vif.clk);
+        vif.gnt_ready = !(vif.cycle >= stall_from && vif.cycle < stall_to) &&
+            ($urandom_range(99) >= stall_percent);
+        #(SampleDelay);
+        if (held) begin
+          check(vif.gnt_valid, "grant valid dropped before the transfer");
+          check(vif.gnt_data == held_data, "grant data changed before the transfer");
+        end
+        held = vif.gnt_valid && !vif.gnt_ready;
+        held_data = vif.gnt_data;
+        if (vif.gnt_valid && vif.gnt_ready) begin
+          grant_desc_t g;
+          g = grant_desc_t'(vif.gnt_data);
+          grants++;
+          bytes += 64'(g.budget);
+          if (record) log.push_back('{cycle: vif.cycle, g: g});
+          sb.on_grant(g, vif.time_ns, vif.cycle);
+          if (fabric != null) fabric.on_grant(g, vif.time_ns);
+        end
+      end
+    endtask
+  endclass
+
+  // HOST MEMORY
+  // The minimal build issues no transfer, so any valid is an error.
+  class atr_host_memory;
+    virtual atr_top_if vif;
+    longint unsigned requests = 0;
+
+    function new(virtual atr_top_if vif);
+      this.vif = vif;
+    endfunction
+
+    task automatic run();
+      vif.m_awready = 1'b1;
+      vif.m_wready = 1'b1;
+      vif.m_bvalid = 1'b0;
+      vif.m_bid = '0;
+      vif.m_bresp = '0;
+      vif.m_arready = 1'b1;
+      vif.m_rvalid = 1'b0;
+      vif.m_rid = '0;
+      vif.m_rdata = '0;
+      vif.m_rresp = '0;
+      vif.m_rlast = 1'b0;
+      forever begin
+        @(negedge vif.clk);
+        #(SampleDelay);
+        if (vif.rst_n && (vif.m_awvalid === 1'b1 || vif.m_wvalid === 1'b1 ||
+                          vif.m_arvalid === 1'b1)) begin
+          requests++;
+          if (requests <= 3) check(1'b0, "host memory request in the minimal build");
+        end
+      end
+    endtask
+  endclass
+
+  // FABRIC
+  // One bottleneck link per path with a FIFO queue, ECN marking above a threshold and random
+  // loss. The receiver returns one ACK per packet (a NACK when lost) with the cumulative
+  // position and the echoed send time.
+  typedef struct {
+    int unsigned     flow;
+    int unsigned     gen;
+    int unsigned     path;
+    int unsigned     end_pos;
+    int unsigned     send_t32;
+    longint unsigned arrive_ns;
+    bit              marked;
+    bit              lost;
+  } packet_t;
+
+  class atr_fabric;
+    real link_bytes_per_ns[8];
+    real link_free_ns[8];
+    longint unsigned delay_ns = 2000;  // propagation there and back
+    real ecn_threshold_bytes = 64000.0;
+    int unsigned loss_per_mille = 0;
+    int unsigned cnp_every = 0;  // one CNP per this many marked packets, 0 for none
+    packet_t flight[$];
+    int unsigned position[int unsigned];  // sender byte position per flow * 8 + path
+    int unsigned acked[int unsigned];  // receiver in-order position per flow * 8 + path
+    bit [15:0] seq[int unsigned];  // receiver event sequence per flow
+    int unsigned marks = 0;
+    bit mute[int unsigned];  // flows whose feedback is dropped at the receiver
+    longint unsigned packets = 0;
+    longint unsigned marked_packets = 0;
+    longint unsigned lost_packets = 0;
+
+    // bad feedback
+    int unsigned drop_percent = 0;
+    int unsigned inflate_per_mille = 0;
+    int unsigned junk_percent = 0;
+    int unsigned max_rtt_ns = 1_000_000;
+    fb_desc_t recent[$];
+    longint unsigned dropped = 0;
+    longint unsigned inflated = 0;
+    longint unsigned junk = 0;
+
+    atr_fb_driver fb;
+
+    function new(atr_fb_driver fb);
+      this.fb = fb;
+      for (int p = 0; p < 8; p++) begin
+        link_bytes_per_ns[p] = 100.0;
+        link_free_ns[p] = 0.0;
+      end
+    endfunction
+
+    function void reset();
+      flight.delete();
+      position.delete();
+      acked.delete();
+      seq.delete();
+      recent.delete();
+      mute.delete();
+      for (int p = 0; p < 8; p++) link_free_ns[p] = 0.0;
+    endfunction
+
+    function int unsigned key(int unsigned flow, int unsigned path);
+      return flow * 8 + path;
+    endfunction
+
+    function void on_grant(grant_desc_t g, longint unsigned t);
+      packet_t pk;
+      real start, backlog_bytes;
+      int unsigned k, p;
+      p = int'(g.path);
+      k = key(int'(g.flow), p);
+      if (!position.exists(k)) position[k] = 0;
+      position[k] += 32'(g.budget);
+      start = (real'(t) > link_free_ns[p]) ? real'(t) : link_free_ns[p];
+      backlog_bytes = (link_free_ns[p] - real'(t)) * link_bytes_per_ns[p];
+      link_free_ns[p] = start + real'(g.budget) / link_bytes_per_ns[p];
+      pk.flow = int'(g.flow);
+      pk.gen = int'(g.gen);
+      pk.path = p;
+      pk.end_pos = position[k];
+      pk.send_t32 = t[31:0];
+      pk.arrive_ns = longint'(link_free_ns[p]) + delay_ns;
+      pk.marked = backlog_bytes > ecn_threshold_bytes;
+      pk.lost = $urandom_range(999) < loss_per_mille;
+      packets++;
+      if (pk.marked) marked_packets++;
+      if (pk.lost) lost_packets++;
+      flight.push_back(pk);
+    endfunction
+
+    function bit [15:0] next_seq(int unsigned flow);
+      if (!seq.exists(flow)) seq[flow] = 16'($urandom());
+      seq[flow]++;
+      return seq[flow];
+    endfunction
+
+    function fb_desc_t junk_event(fb_desc_t d, longint unsigned now);
+      fb_desc_t j;
+      j = d;
+      case ($urandom_range(3))
+        0: j.kind = 3'($urandom_range(1) == 0 ? 0 : $urandom_range(7, 5));
+        1: j.ts_echo = now[31:0] - 32'(max_rtt_ns) - 1 - $urandom_range(100000);
+        2: if (recent.size() > 0) j = recent[$urandom_range(recent.size() - 1)];
+        default: j.ts_echo = now[31:0] + 1 + $urandom_range(1000);
+      endcase
+      return j;
+    endfunction
+
+    // Delivers every packet whose ACK is due by time now.
+    function void step(longint unsigned now);
+      while (flight.size() > 0 && flight[0].arrive_ns <= now) begin
+        packet_t pk;
+        fb_desc_t d;
+        int unsigned k;
+        pk = flight.pop_front();
+        k = key(pk.flow, pk.path);
+        acked[k] = pk.end_pos;
+        if (mute.exists(pk.flow)) continue;
+        d = '0;
+        d.kind = pk.lost ? FbNack : FbAck;
+        d.ecn = pk.marked && !pk.lost;
+        d.path = 3'(pk.path);
+        d.flow = 16'(pk.flow);
+        d.gen = 8'(pk.gen);
+        d.seq = next_seq(pk.flow);
+        d.pos = pk.end_pos;
+        d.ts_echo = pk.send_t32;
+        if (inflate_per_mille > 0 && d.kind == FbAck && $urandom_range(999) < inflate_per_mille)
+        begin
+          d.ts_echo = now[31:0] - (now[31:0] - pk.send_t32) * $urandom_range(100, 2);
+          inflated++;
+        end
+        if (drop_percent > 0 && d.kind == FbAck && $urandom_range(99) < drop_percent) begin
+          dropped++;
+        end else begin
+          fb.queue.push_back(d);
+          recent.push_back(d);
+          if (recent.size() > 64) void'(recent.pop_front());
+        end
+        if (junk_percent > 0 && $urandom_range(99) < junk_percent) begin
+          fb.queue.push_back(junk_event(d, now));
+          junk++;
+        end
+        if (pk.marked && cnp_every != 0 && ++marks % cnp_every == 0) begin
+          d.kind = FbCnp;
+          d.ecn = 1'b0;
+          d.seq = next_seq(pk.flow);
+          fb.queue.push_back(d);
+        end
+      end
+    endfunction
+  endclass
+
+  // SCOREBOARD
+  typedef struct {
+    param_flow_t pf;
+    bit          eligible_only;
+  } pf_expect_t;
+
+  typedef struct {
+    param_path_t pp;
+    bit          optional;
+  } pp_expect_t;
+
+  // One published gap of a flow. An insertion may use it from cycle avail on, and must use it
+  // or a later one from cycle due + 24 on.
+  typedef struct {
+    longint unsigned avail;
+    longint unsigned due;
+    int unsigned     gap;
+  } gap_rec_t;
+
+  // What the last insertions of a flow tell about its virtual time. The integer part of v lies
+  // in [due_lo, due_hi] when an insertion could have been either a cancel or a reschedule.
+  typedef struct {
+    longint signed due_lo;
+    longint signed due_hi;
+    longint signed start_lo;  // integer start of the last grant, bounds
+    longint signed start_hi;
+    int unsigned   budget;
+  } insert_state_t;
+
+  class atr_scoreboard;
+    atr_model m;
+    int unsigned paths;
+    pf_expect_t pf_q[int unsigned][$];
+    pp_expect_t pp_q[int unsigned][$];
+    param_flow_t pf_pend[int unsigned][$];
+    param_path_t pp_pend[int unsigned][$];
+    bit cmd_busy[int unsigned];
+    longint unsigned wake_cycle[int unsigned];
+    longint unsigned last_insert[int unsigned];
+    longint unsigned insert_bound[int unsigned];  // cycle by which that insertion has come due
+    longint unsigned last_grant[int unsigned];
+    int unsigned latency_hist[4];  // up to 24, 100, 1,000 cycles, above
+
+    longint unsigned events = 0;
+    longint unsigned accepted = 0;
+    longint unsigned accepted_cycles = 0;
+    longint unsigned last_accept_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
+    longint unsigned grant_cycles = 0;
+    longint unsigned pf_writes = 0;
+    longint unsigned pp_writes = 0;
+    longint unsigned write_errors = 0;
+    longint unsigned grant_errors = 0;
+    longint unsigned doorbells = 0;
+    int unsigned latency[$];
+    int unsigned latency_max = 0;
+    bit check_latency = 1'b0;
+    int trace_flow = -1;  // prints every transaction of this flow
+
+    // insertion against the 24-cycle rule
+    bit check_insert = 1'b0;
+    longint unsigned now_cycle = 0;  // testbench cycle, kept by the monitor
+    longint unsigned release_cycle = 0;  // cycle in which rst_ni rose
+    int unsigned now_slack = 2;  // uncertainty of the engine's now against the cycle count
+    int unsigned rule_cycles = 24;  // an insertion reflects every event this old
+    bit pops_only = 1'b0;  // no flow is ever idle, blocked or rescheduled
+    longint unsigned insert_oldest_miss = 0;  // age of the oldest event an insertion missed
+    gap_rec_t gap_hist[int unsigned][$];
+    insert_state_t ins_state[int unsigned];
+    longint unsigned cmd_push_cycle[int unsigned];
+    longint unsigned insert_checks = 0;
+    longint unsigned insert_telling = 0;  // checks the superseded gap would have failed
+    longint unsigned insert_fresh = 0;  // checks only a gap younger than 24 cycles fits
+    longint unsigned insert_skipped = 0;
+    longint unsigned insert_errors = 0;
+
+    function new(atr_model m, int unsigned paths);
+      this.m = m;
+      this.paths = paths;
+    endfunction
+
+    function void reset();
+      pf_q.delete();
+      pp_q.delete();
+      pf_pend.delete();
+      pp_pend.delete();
+      cmd_busy.delete();
+      wake_cycle.delete();
+      last_insert.delete();
+      insert_bound.delete();
+      last_grant.delete();
+      gap_hist.delete();
+      ins_state.delete();
+      cmd_push_cycle.delete();
+    endfunction
+
+    function void record_gap(int unsigned flow, longint unsigned avail, longint unsigned due,
+                             int unsigned gap);
+      gap_hist[flow].push_back('{avail: avail, due: due, gap: gap});
+    endfunction
+
+    // The flow waits for its window in the grant lane, not in the wheel: its last insertion
+    // has come due and no grant has followed for a while.
+    function bit parked(int unsigned flow, longint unsigned cycle);
+      if (!last_insert.exists(flow) || !last_grant.exists(flow)) return 1'b0;
+      return cycle > insert_bound[flow] + 48 && cycle > last_grant[flow] + 48;
+    endfunction
+
+    // A flow is blocked when it has backlog and no open path.
+    function bit blocked(int unsigned flow);
+      atr_model_flow f;
+      if (!m.is_live(flow)) return 1'b0;
+      f = m.flows[flow];
+      if (f.prod - f.granted_flow == 0) return 1'b0;
+      for (int p = 0; p < f.npaths; p++) begin
+        if (f.eligible[p] && f.granted[p] - f.completed[p] < f.window[p]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    longint unsigned fb_cycle[int unsigned];  // last transfer per flow
+
+    function void on_feedback(fb_desc_t d, longint unsigned t, longint unsigned cycle);
+      fb_result_t r;
+      bit was_blocked;
+      int unsigned flow;
+      flow = int'(d.flow);
+      fb_cycle[flow] = cycle;
+      was_blocked = blocked(flow);
+      events++;
+      r = m.feedback(d, t);
+      if (int'(flow) == trace_flow) begin
+        $display("trace %0d: event kind %0d seq %0d pos %0d: accepted %0d cause %0d gap %0d W %0d",
+                 cycle, d.kind, d.seq, d.pos, r.accepted, r.cause, r.pf.gap, r.pp.window);
+      end
+      if (r.ambiguous) begin
+        check(1'b0, $sformatf("flow %0d: event at %0d too close to its create for the model",
+                              flow, t));
+      end
+      if (!r.accepted) return;
+      accepted++;
+      if (cycle != last_accept_cycle) accepted_cycles++;
+      last_accept_cycle = cycle;
+      pf_q[flow].push_back('{pf: r.pf, eligible_only: 1'b0});
+      pp_q[flow*8+int'(d.path)].push_back('{pp: r.pp, optional: 1'b0});
+      record_gap(flow, cycle, cycle, r.pf.gap);
+      if (check_latency && was_blocked && !blocked(flow) && parked(flow, cycle) &&
+          !wake_cycle.exists(flow)) begin
+        wake_cycle[flow] = cycle;
+        if (int'(flow) == trace_flow) $display("trace %0d: window opened", cycle);
+      end
+    endfunction
+
+    function void on_doorbell(db_desc_t d, longint unsigned cycle);
+      bit was_idle;
+      doorbells++;
+      if (int'(d.flow) == trace_flow) begin
+        $display("trace %0d: doorbell count %0d: counter %0d", cycle, d.count, m.doorbell(d));
+      end else begin
+        void'(m.doorbell(d));
+      end
+    endfunction
+
+    function void on_grant(grant_desc_t g, longint unsigned t, longint unsigned cycle);
+      string err;
+      grant_cycles++;
+      last_grant[int'(g.flow)] = cycle;
+      if (int'(g.flow) == trace_flow) begin
+        $display("trace %0d: grant gen %0d path %0d budget %0d", cycle, g.gen, g.path, g.budget);
+      end
+      err = m.grant(g, t);
+      if (err != "") begin
+        grant_errors++;
+        check(1'b0, $sformatf("cycle %0d grant flow %0d budget %0d: %s", cycle, g.flow, g.budget,
+                              err));
+      end
+    endfunction
+
+    function void compare_pf(int unsigned flow, param_flow_t got);
+      pf_expect_t e;
+      bit ok;
+      pf_writes++;
+      if (pf_q[flow].size() == 0) begin
+        write_errors++;
+        check(1'b0, $sformatf("PARAM_FLOW write to flow %0d with no op due", flow));
+        return;
+      end
+      e = pf_q[flow].pop_front();
+      ok = e.eligible_only ? (got.eligible == e.pf.eligible) : (got == e.pf);
+      if (!ok) write_errors++;
+      check(ok, $sformatf("PARAM_FLOW flow %0d: gap %0d eligible %h weight %h, model gap %0d eligible %h weight %h",
+                          flow, got.gap, got.eligible, got.weight, e.pf.gap, e.pf.eligible,
+                          e.pf.weight));
+    endfunction
+
+    function void compare_pp(int unsigned key, param_path_t got);
+      pp_expect_t e;
+      pp_writes++;
+      while (pp_q[key].size() > 0) begin
+        e = pp_q[key].pop_front();
+        if (got == e.pp) begin
+          check(1'b1, "PARAM_PATH write");
+          return;
+        end
+        if (!e.optional) begin
+          write_errors++;
+          check(1'b0, $sformatf("PARAM_PATH flow %0d path %0d: C %0d W %0d entropy %h, model C %0d W %0d entropy %h",
+                                key / 8, key % 8, got.completed, got.window, got.entropy,
+                                e.pp.completed, e.pp.window, e.pp.entropy));
+          return;
+        end
+      end
+      write_errors++;
+      check(1'b0, $sformatf("PARAM_PATH write to flow %0d path %0d with no op due", key / 8,
+                            key % 8));
+    endfunction
+
+    function void on_pf_write(int unsigned slot, param_flow_t data);
+      if (int'(slot) == trace_flow) $display("trace: PARAM_FLOW write gap %0d", data.gap);
+      if (cmd_busy.exists(slot)) pf_pend[slot].push_back(data);
+      else compare_pf(slot, data);
+    endfunction
+
+    function void on_pp_write(int unsigned path, int unsigned slot, param_path_t data);
+      if (cmd_busy.exists(slot)) pp_pend[slot*8+path].push_back(data);
+      else compare_pp(slot * 8 + path, data);
+    endfunction
+
+    // Checks one insertion of a flow that holds more than a quantum of backlog. The due time
+    // of a grant's insertion is (start + budget x gap) >> 24, and the start lies between the
+    // last v and the engine's now, so budget x gap is bounded by the two dues. Some gap
+    // published no later than 24 cycles before the insertion, or a younger one, must fit.
+    function void check_insert_gap(int unsigned flow, longint unsigned cycle,
+                                   longint unsigned due_cycle);
+      insert_state_t st;
+      profile_t prof;
+      longint signed now, due, lo, hi, burst, start_lo, start_hi;
+      int unsigned quantum, required, budget;
+      bit fits, stale_fits, fresh_only;
+      real product;
+      string gaps;
+
+      if (!m.is_live(flow) || !gap_hist.exists(flow) || gap_hist[flow].size() == 0) return;
+      prof = m.active[m.flows[flow].profile];
+      quantum = 32'd1 << m_quantum_log2_eff(prof);
+      burst = longint'(prof.burst_cycles);
+      now = longint'(cycle) - longint'(release_cycle) - 3;
+      due = longint'(due_cycle);
+
+      // kind of insertion
+      if (!ins_state.exists(flow)) begin
+        if (due > now + 3) ins_state[flow] = '{due_lo: due, due_hi: due, start_lo: now - 10,
+                                               start_hi: now + 2, budget: quantum};
+        insert_skipped++;
+        return;
+      end
+      st = ins_state[flow];
+      if (due == st.due_hi || m.backlog(flow) < 2 * quantum) begin
+        insert_skipped++;
+        return;
+      end
+      if (!pops_only && due <= now + 3) begin
+        // a cancel at now keeps v, a reschedule into the past lowers it
+        if (due < st.due_lo) ins_state[flow].due_lo = due;
+        insert_skipped++;
+        return;
+      end
+      if (!pops_only && due < st.due_hi) begin
+        if (st.due_lo != st.due_hi) begin
+          insert_skipped++;
+          ins_state[flow].due_lo = due;
+          ins_state[flow].due_hi = due;
+          return;
+        end
+        // reschedule from the last grant's start and budget
+        budget = st.budget;
+        start_lo = st.start_lo;
+        start_hi = st.start_hi;
+      end else begin
+        budget = quantum;
+        start_lo = (st.due_lo > now - 10 - burst) ? st.due_lo : now - 10 - burst;
+        if (pops_only) start_hi = now + longint'(now_slack) - burst;
+        else start_hi = now + longint'(now_slack);
+        if (st.due_hi + 1 > start_hi) start_hi = st.due_hi + 1;
+      end
+      lo = due - start_hi - 1;
+      hi = due + 1 - start_lo;
+      ins_state[flow] = '{due_lo: due, due_hi: due, start_lo: start_lo, start_hi: start_hi,
+                          budget: budget};
+
+      // gaps the insertion may use
+      required = 0;
+      foreach (gap_hist[flow][i]) begin
+        if (gap_hist[flow][i].due + longint'(rule_cycles) <= cycle) required = i;
+      end
+      fits = 1'b0;
+      fresh_only = 1'b1;
+      gaps = "";
+      foreach (gap_hist[flow][i]) begin
+        if (i < required || gap_hist[flow][i].avail > cycle) continue;
+        product = real'(budget) * real'(gap_hist[flow][i].gap) / 16777216.0;
+        gaps = {gaps, $sformatf(" %0d@%0d%s", gap_hist[flow][i].gap, gap_hist[flow][i].due,
+                                i == required ? "*" : "")};
+        if (product >= real'(lo) && product <= real'(hi)) begin
+          fits = 1'b1;
+          if (i == required) fresh_only = 1'b0;
+        end
+      end
+      stale_fits = 1'b1;
+      if (required > 0) begin
+        product = real'(budget) * real'(gap_hist[flow][required-1].gap) / 16777216.0;
+        stale_fits = product >= real'(lo) && product <= real'(hi);
+      end
+      insert_checks++;
+      if (fits && !stale_fits) insert_telling++;
+      if (fits && fresh_only) insert_fresh++;
+      if (!fits) begin
+        insert_errors++;
+        if (cycle - gap_hist[flow][required].due > insert_oldest_miss) begin
+          insert_oldest_miss = cycle - gap_hist[flow][required].due;
+        end
+        if (insert_errors <= 40) begin
+          check(1'b0, $sformatf(
+                "cycle %0d flow %0d: insertion due %0d (now about %0d, last due %0d, last grant %0d) needs budget x gap in [%0d, %0d] for budget %0d; allowed gaps%s, superseded %0d",
+                cycle, flow, due, now, st.due_hi, last_grant.exists(flow) ? last_grant[flow] : 0,
+                lo, hi, budget, gaps, required > 0 ? gap_hist[flow][required-1].gap : 0));
+        end
+      end
+      if (required > 1) gap_hist[flow] = gap_hist[flow][required-1:$];
+    endfunction
+
+    function void on_insert(int unsigned slot, longint unsigned cycle, longint unsigned due);
+      int unsigned l;
+      real spacing;
+      if (check_insert) check_insert_gap(slot, cycle, due);
+      last_insert[slot] = cycle;
+      if (int'(slot) == trace_flow) $display("trace %0d: insert due %0d", cycle, due);
+      spacing = 0.0;
+      if (m.flows.exists(slot)) begin
+        spacing = real'(m.flows[slot].gap) / 16777216.0 *
+            real'(32'd1 << m_quantum_log2_eff(m.active[m.flows[slot].profile]));
+      end
+      insert_bound[slot] = cycle + longint'(spacing) + 16;
+      if (!wake_cycle.exists(slot)) return;
+      l = int'(cycle - wake_cycle[slot]);
+      if (int'(slot) == trace_flow) $display("trace %0d: wake-up latency %0d", cycle, l);
+      latency.push_back(l);
+      if (l > latency_max) latency_max = l;
+      latency_hist[l <= 24 ? 0 : l <= 100 ? 1 : l <= 1000 ? 2 : 3]++;
+      wake_cycle.delete(slot);
+    endfunction
+
+    // COMMANDS
+    function void command_start(int unsigned flow);
+      cmd_busy[flow] = 1'b1;
+      cmd_push_cycle[flow] = now_cycle;
+    endfunction
+
+    function cmd_result_t command_end(cmd_t c, longint unsigned t_lo, longint unsigned t_hi);
+      cmd_result_t r;
+      int unsigned flow;
+      atr_model_flow f;
+      flow = int'(c.flow);
+      r = m.command(c, t_lo, t_hi);
+      if (r.writes) begin
+        if (c.op == CmdCreate) begin
+          gap_hist.delete(flow);
+          ins_state.delete(flow);
+        end
+        if (c.op != CmdDestroy) begin
+          record_gap(flow, cmd_push_cycle.exists(flow) ? cmd_push_cycle[flow] : now_cycle,
+                     now_cycle, r.pf.gap);
+        end
+        pf_q[flow].push_back('{pf: r.pf, eligible_only: c.op == CmdDestroy});
+        f = m.flows[flow];
+        for (int p = 0; p < int'(paths); p++) begin
+          if (c.op == CmdCreate && r.pp_valid[p]) begin
+            pp_q[flow*8+p].push_back('{pp: r.pp[p], optional: 1'b0});
+          end else begin
+            pp_q[flow*8+p].push_back('{pp: m.path_params(f, p), optional: 1'b1});
+          end
+        end
+      end
+      cmd_busy.delete(flow);
+      if (pf_pend.exists(flow)) begin
+        foreach (pf_pend[flow][i]) compare_pf(flow, pf_pend[flow][i]);
+        pf_pend.delete(flow);
+      end
+      for (int p = 0; p < int'(paths); p++) begin
+        if (pp_pend.exists(flow * 8 + p)) begin
+          foreach (pp_pend[flow*8+p][i]) compare_pp(flow * 8 + p, pp_pend[flow*8+p][i]);
+          pp_pend.delete(flow * 8 + p);
+        end
+      end
+      return r;
+    endfunction
+
+    // Every op's writes must have been seen once the engine is quiet.
+    function void final_check();
+      int unsigned missing_pf, missing_pp;
+      missing_pf = 0;
+      missing_pp = 0;
+      foreach (pf_q[k]) missing_pf += pf_q[k].size();
+      foreach (pp_q[k]) begin
+        foreach (pp_q[k][i]) if (!pp_q[k][i].optional) missing_pp++;
+      end
+      check(missing_pf == 0, $sformatf("%0d PARAM_FLOW writes never seen", missing_pf));
+      check(missing_pp == 0, $sformatf("%0d PARAM_PATH writes never seen", missing_pp));
+      check(cmd_busy.size() == 0, "commands left without completion");
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1775 @@
+// Top-level tests of the engine against the reference model, one test per +TEST= name.
+module tb_atr_top;
+
+  import atr_pkg::*;
+  import atr_model_pkg::*;
+  import atr_tb_pkg::*;
+  import atr_top_tb_pkg::*;
+
+  parameter int unsigned Flows = 4096;
+  parameter int unsigned FlowSpaceLog2 = 12;
+  parameter int unsigned Paths = 1;
+  parameter int unsigned FineSlots = 1024;
+  parameter int unsigned CoarseSlots = 1024;
+
+  localparam longint unsigned InitBound = 2 * Flows + 64;
+  localparam logic [31:0] Rate1G = 32'h0020_0000;
+  localparam logic [31:0] Rate100M = 32'h0003_3333;
+  localparam logic [31:0] Rate800G = 32'h6400_0000;
+
+  // CLOCK, TIME AND RESET
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  atr_top_if bus (.clk(clk));
+
+  longint unsigned time_base = 64'd1_000_000;
+  longint unsigned cycle = 0;
+  longint unsigned reset_release_cycle = 0;
+
+  // Time and the cycle count advance at the falling edge for the next rising edge.
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    bus.cycle <= cycle + 1;
+    bus.time_ns <= time_base + cycles_to_ns(cycle + 1);
+  end
+
+  // DEVICE UNDER TEST
+  atr_top #(
+      .Flows        (Flows),
+      .FlowSpaceLog2(FlowSpaceLog2),
+      .Paths        (Paths),
+      .FineSlots    (FineSlots),
+      .CoarseSlots  (CoarseSlots),
+      .SpillEn      (1'b0),
+      .PathEn       (1'b0),
+      .TelEn        (1'b0)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (bus.rst_n),
+      .time_ns_i       (bus.time_ns),
+      .irq_o           (bus.irq),
+      .s_axil_awvalid_i(bus.awvalid),
+      .s_axil_awready_o(bus.awready),
+      .s_axil_awaddr_i (bus.awaddr),
+      .s_axil_awprot_i (bus.awprot),
+      .s_axil_wvalid_i (bus.wvalid),
+      .s_axil_wready_o (bus.wready),
+      .s_axil_wdata_i  (bus.wdata),
+      .s_axil_wstrb_i  (bus.wstrb),
+      .s_axil_bvalid_o (bus.bvalid),
+      .s_axil_bready_i (bus.bready),
+      .s_axil_bresp_o  (bus.bresp),
+      .s_axil_arvalid_i(bus.arvalid),
+      .s_axil_arready_o(bus.arready),
+      .s_axil_araddr_i (bus.araddr),
+      .s_axil_arprot_i (bus.arprot),
+      .s_axil_rvalid_o (bus.rvalid),
+      .s_axil_rready_i (bus.rready),
+      .s_axil_rdata_o  (bus.rdata),
+      .s_axil_rresp_o  (bus.rresp),
+      .s_fb_tvalid_i   (bus.fb_valid),
+      .s_fb_tready_o   (bus.fb_ready),
+      .s_fb_tdata_i    (bus.fb_data),
+      .s_db_tvalid_i   (bus.db_valid),
+      .s_db_tready_o   (bus.db_ready),
+      .s_db_tdata_i    (bus.db_data),
+      .m_gnt_tvalid_o  (bus.gnt_valid),
+      .m_gnt_tready_i  (bus.gnt_ready),
+      .m_gnt_tdata_o   (bus.gnt_data),
+      .m_axi_awvalid_o (bus.m_awvalid),
+      .m_axi_awready_i (bus.m_awready),
+      .m_axi_awid_o    (bus.m_awid),
+      .m_axi_awaddr_o  (bus.m_awaddr),
+      .m_axi_awlen_o   (bus.m_awlen),
+      .m_axi_awsize_o  (bus.m_awsize),
+      .m_axi_awburst_o (bus.m_awburst),
+      .m_axi_wvalid_o  (bus.m_wvalid),
+      .m_axi_wready_i  (bus.m_wready),
+      .m_axi_wdata_o   (bus.m_wdata),
+      .m_axi_wstrb_o   (bus.m_wstrb),
+      .m_axi_wlast_o   (bus.m_wlast),
+      .m_axi_bvalid_i  (bus.m_bvalid),
+      .m_axi_bready_o  (bus.m_bready),
+      .m_axi_bid_i     (bus.m_bid),
+      .m_axi_bresp_i   (bus.m_bresp),
+      .m_axi_arvalid_o (bus.m_arvalid),
+      .m_axi_arready_i (bus.m_arready),
+      .m_axi_arid_o    (bus.m_arid),
+      .m_axi_araddr_o  (bus.m_araddr),
+      .m_axi_arlen_o   (bus.m_arlen),
+      .m_axi_arsize_o  (bus.m_arsize),
+      .m_axi_arburst_o (bus.m_arburst),
+      .m_axi_rvalid_i  (bus.m_rvalid),
+      .m_axi_rready_o  (bus.m_rready),
+      .m_axi_rid_i     (bus.m_rid),
+      .m_axi_rdata_i   (bus.m_rdata),
+      .m_axi_rresp_i   (bus.m_rresp),
+      .m_axi_rlast_i   (bus.m_rlast)
+  );
+
+  // ENVIRONMENT
+  atr_model model;
+  atr_scoreboard sb;
+  atr_axil_master axil;
+  atr_fb_driver fb;
+  atr_db_driver db;
+  atr_grant_sink sink;
+  atr_host_memory host;
+  atr_fabric fabric;
+
+  typedef struct {
+    cmd_t            cmd;
+    longint unsigned t_push;
+  } pending_cmd_t;
+  pending_cmd_t cmd_pending[$];
+  bit [7:0] flow_gen[int unsigned];
+  bit fabric_on = 1'b0;
+  bit filler_on = 1'b0;
+  int unsigned filler_flows[$];
+
+  // PUBLISHED TABLE AND WHEEL MONITORS
+  // Writes are sampled after the falling edge, so each one is the write at the next rising edge.
+  always @(negedge clk) begin
+    #(SampleDelay);
+    if (sb != null) sb.now_cycle = cycle;
+    if (bus.rst_n && sb != null && first_fb_ready != 0 && first_db_ready != 0) begin
+      if (u_dut.pf_we) sb.on_pf_write(32'(u_dut.pf_addr), u_dut.pf_wdata);
+      for (int p = 0; p < int'(Paths); p++) begin
+        if (u_dut.pp_we[p]) sb.on_pp_write(p, 32'(u_dut.pp_addr), u_dut.pp_wdata[p]);
+      end
+      if (u_dut.whl_ins_valid && u_dut.whl_ins_ready) begin
+        sb.on_insert(32'(u_dut.whl_ins_slot), cycle, 64'(u_dut.whl_ins_due));
+      end
+    end
+  end
+
+  // RESET AND INIT SWEEP MONITOR
+  bit in_reset_check = 1'b0;
+  longint unsigned first_fb_ready = 0;
+  longint unsigned first_db_ready = 0;
+  int unsigned reset_violations = 0;
+
+  always @(negedge clk) begin
+    #(SampleDelay);
+    if (!bus.rst_n) begin
+      if (bus.fb_ready !== 1'b0 || bus.db_ready !== 1'b0 || bus.gnt_valid !== 1'b0 ||
+          bus.awready !== 1'b0 || bus.wready !== 1'b0 || bus.arready !== 1'b0 ||
+          bus.bvalid !== 1'b0 || bus.rvalid !== 1'b0 || bus.m_awvalid !== 1'b0 ||
+          bus.m_wvalid !== 1'b0 || bus.m_arvalid !== 1'b0) begin
+        reset_violations++;
+        if (reset_violations <= 5) check(1'b0, $sformatf("cycle %0d: output ready or valid in reset", cycle));
+      end
+    end else if (first_fb_ready == 0 || first_db_ready == 0) begin
+      if (bus.gnt_valid !== 1'b0 || bus.m_awvalid !== 1'b0 || bus.m_wvalid !== 1'b0 ||
+          bus.m_arvalid !== 1'b0) begin
+        reset_violations++;
+        if (reset_violations <= 5) check(1'b0, $sformatf("cycle %0d: valid during the init sweep", cycle));
+      end
+      if (first_fb_ready == 0 && bus.fb_ready === 1'b1) first_fb_ready = cycle;
+      if (first_db_ready == 0 && bus.db_ready === 1'b1) first_db_ready = cycle;
+    end
+  end
+
+  // FABRIC AND FILLER
+  // The filler keeps a beat on the feedback stream every cycle with probe replies for random
+  // flows, so the event lane sees one offer per clock.
+  always @(negedge clk) begin
+    if (bus.rst_n && fabric != null) begin
+      if (fabric_on) fabric.step(bus.time_ns);
+      if (filler_on && fb.queue.size() < 2 && filler_flows.size() > 0) begin
+        fb_desc_t d;
+        int unsigned f;
+        f = filler_flows[$urandom_range(filler_flows.size() - 1)];
+        d = '0;
+        d.kind = FbProbeReply;
+        d.flow = 16'(f);
+        d.gen = flow_gen[f];
+        d.seq = fabric.next_seq(f);
+        d.ts_echo = bus.time_ns[31:0] - 32'd1500;
+        fb.queue.push_back(d);
+      end
+    end
+  end
+
+  // HELPERS
+  task automatic wait_cycles(longint unsigned n);
+    for (longint unsigned i = 0; i < n; i++) @(negedge clk);
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    @(negedge clk);
+    bus.rst_n = 1'b0;
+    fb.flush();
+    db.queue.delete();
+    fabric.reset();
+    fabric_on = 1'b0;
+    filler_on = 1'b0;
+    filler_flows.delete();
+    flow_gen.delete();
+    cmd_pending.delete();
+    sink.stall_from = 0;
+    sink.stall_to = 0;
+    sink.stall_percent = 0;
+    repeat (cycles) @(negedge clk);
+    model.reset();
+    sb.reset();
+    first_fb_ready = 0;
+    first_db_ready = 0;
+    bus.rst_n = 1'b1;
+    reset_release_cycle = cycle;
+    sb.release_cycle = cycle;
+  endtask
+
+  task automatic wait_init();
+    bit [31:0] status;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      axil.read_value(RegStatus, status);
+      if (cycle - start > 4 * InitBound + 1000) begin
+        check(1'b0, "STATUS.init_done never set");
+        return;
+      end
+    end while (!status[0]);
+    check(first_fb_ready != 0 && first_fb_ready - reset_release_cycle <= InitBound,
+          $sformatf("feedback ready %0d cycles after reset, bound %0d",
+                    first_fb_ready - reset_release_cycle, InitBound));
+    check(first_db_ready != 0 && first_db_ready - reset_release_cycle <= InitBound,
+          $sformatf("doorbell ready %0d cycles after reset, bound %0d",
+                    first_db_ready - reset_release_cycle, InitBound));
+  endtask
+
+  task automatic reg_write(bit [15:0] addr, bit [31:0] data);
+    bit [1:0] resp, want;
+    axil.write(addr, data, resp);
+    want = model.reg_write(addr, data, 4'hF);
+    check(resp == want, $sformatf("write %h: response %0d, expected %0d", addr, resp, want));
+  endtask
+
+  function automatic profile_t make_profile(int unsigned rate_min, int unsigned rate_max,
+                                            int unsigned quantum_log2);
+    profile_t p;
+    p = '0;
+    p.valid = 1'b1;
+    p.mtu_log2 = 4'd12;
+    p.quantum_log2 = 5'(quantum_log2);
+    p.srtt_shift = 3'd3;
+    p.clamp_shift = 3'd2;
+    p.alpha_shift = 4'd4;
+    p.ai = 16'd256;
+    p.beta = 8'd128;
+    p.target_ns = 24'd2000;
+    p.wnd_init = 24'd4096;
+    p.wnd_floor = 24'd256;
+    p.wnd_ceil = 24'd1_048_576;
+    p.init_rtt_ns = 24'd1500;
+    p.rate_min = rate_min;
+    p.rate_max = rate_max;
+    p.min_window_ns = 32'd1_000_000;
+    p.burst_cycles = 24'd1024;
+    p.tb_depth = 8'd0;
+    p.tb_shift = 5'd0;
+    p.rto_ns = 32'd1_000_000;
+    return p;
+  endfunction
+
+  task automatic load_profile(int unsigned index, profile_t p, bit commit = 1'b1);
+    for (int w = 0; w < int'(ProfileWordsMapped); w++) begin
+      reg_write(16'(32'(RegShadowBase) + 64 * index + 4 * w), m_profile_word(p, w));
+    end
+    if (commit) reg_write(RegProfileCommit, 32'd1 << index);
+  endtask
+
+  function automatic cmd_t make_cmd(cmd_op_e op, int unsigned flow, int unsigned gen,
+                                    int unsigned profile, int unsigned npaths = 1);
+    cmd_t c;
+    c = '0;
+    c.op = op;
+    c.flow = 16'(flow);
+    c.gen = 8'(gen);
+    c.profile = 4'(profile);
+    c.class_id = 3'(flow % 8);
+    c.npaths = 4'(npaths);
+    c.tag = 8'(flow * 7 + gen);
+    c.entropy = 16'(flow * 131);
+    c.weight = '0;
+    return c;
+  endfunction
+
+  // Pushes one command; returns the push response.
+  task automatic push_command(cmd_t c, output bit [1:0] resp);
+    bit [1:0] r;
+    axil.write(RegCmdArg0, {1'b0, c.class_id, c.profile, c.gen, c.flow}, r);
+    axil.write(RegCmdArg1, {c.entropy, c.tag, 4'b0, c.npaths}, r);
+    axil.write(RegCmdArg2, c.weight, r);
+    sb.command_start(int'(c.flow));
+    cmd_pending.push_back('{cmd: c, t_push: bus.time_ns});
+    axil.write(RegCmdPush, 32'(c.op), resp);
+    if (resp != 2'b00) begin
+      void'(cmd_pending.pop_back());
+      if (cmd_pending.size() == 0 || !(cmd_pending[$].cmd.flow == c.flow)) begin
+        sb.cmd_busy.delete(int'(c.flow));
+      end
+    end
+  endtask
+
+  // Reads completions until n have been matched against the model, in push order.
+  task automatic collect(int unsigned n);
+    bit [31:0] data;
+    longint unsigned start;
+    pending_cmd_t pc;
+    cmd_result_t r;
+    start = cycle;
+    while (n > 0) begin
+      axil.read_value(RegCplData, data);
+      if (!data[0]) begin
+        if (cycle - start > 20000 + 4 * InitBound) begin
+          check(1'b0, $sformatf("%0d completions missing", n));
+          return;
+        end
+        continue;
+      end
+      if (cmd_pending.size() == 0) begin
+        check(1'b0, $sformatf("completion %h with no command pending", data));
+        continue;
+      end
+      pc = cmd_pending.pop_front();
+      r = sb.command_end(pc.cmd, pc.t_push, bus.time_ns);
+      check(data[3:1] == r.cpl.status && data[5:4] == r.cpl.op && data[15:8] == r.cpl.tag &&
+            data[31:16] == r.cpl.flow,
+            $sformatf("completion %h, model status %0d op %0d tag %0d flow %0d", data,
+                      r.cpl.status, r.cpl.op, r.cpl.tag, r.cpl.flow));
+      if (r.cpl.status == CplOk && pc.cmd.op == CmdCreate) flow_gen[int'(pc.cmd.flow)] = pc.cmd.gen;
+      if (pc.cmd.op == CmdDestroy) model.command_done(int'(pc.cmd.flow));
+      n--;
+    end
+  endtask
+
+  task automatic run_command(cmd_t c);
+    bit [1:0] resp;
+    push_command(c, resp);
+    check(resp == 2'b00, "command push accepted");
+    collect(1);
+  endtask
+
+  // Creates flows in batches of 16.
+  task automatic create_flows(int unsigned ids[$], int unsigned profile, int unsigned gen);
+    int unsigned done;
+    bit [1:0] resp;
+    done = 0;
+    while (done < ids.size()) begin
+      int unsigned batch;
+      batch = 0;
+      while (batch < 16 && done + batch < ids.size()) begin
+        push_command(make_cmd(CmdCreate, ids[done+batch], gen, profile), resp);
+        check(resp == 2'b00, "create push");
+        batch++;
+      end
+      collect(batch);
+      done += batch;
+    end
+  endtask
+
+  function automatic void ring(int unsigned flow, int unsigned count);
+    db_desc_t d;
+    d = '0;
+    d.flow = 16'(flow);
+    d.gen = flow_gen.exists(flow) ? flow_gen[flow] : 8'd0;
+    d.count = count;
+    db.queue.push_back(d);
+  endfunction
+
+  // Stops the fabric and waits until no beat is queued and grants have stopped, either for
+  // closed windows or for an empty backlog.
+  task automatic drain(longint unsigned limit, bit wait_grants = 1'b1);
+    longint unsigned start, last_grant, grants;
+    fabric_on = 1'b0;
+    filler_on = 1'b0;
+    start = cycle;
+    while ((fb.queue.size() > 0 || db.queue.size() > 0) && cycle - start < limit) begin
+      @(negedge clk);
+    end
+    grants = sink.grants;
+    last_grant = cycle;
+    while (wait_grants && cycle - last_grant < 4000 && cycle - start < limit) begin
+      @(negedge clk);
+      if (sink.grants != grants) begin
+        grants = sink.grants;
+        last_grant = cycle;
+      end
+    end
+    check(cycle - start < limit, $sformatf("traffic drained within %0d cycles", limit));
+    wait_cycles(100);
+  endtask
+
+  // Reads every counter with a model value and compares.
+  task automatic compare_counters(bit skip_grants = 1'b0);
+    bit [31:0] value;
+    for (int i = 0; i < 28; i++) begin
+      if (i == 23 || i == 24 || (i >= 12 && i < 16)) continue;
+      if (skip_grants && (i == 21 || i == 26)) continue;
+      axil.read_value(16'(32'(RegCounterBase) + 4 * i), value);
+      check(value == model.counter_value(i),
+            $sformatf("COUNTER[%0d] = %0d, model %0d", i, value, model.counter_value(i)));
+    end
+  endtask
+
+  task automatic finish_test();
+    sb.final_check();
+    check(host.requests == 0, "no host memory request");
+    $display("events %0d accepted %0d, grants %0d, PARAM_FLOW writes %0d, PARAM_PATH writes %0d",
+             sb.events, sb.accepted, sink.grants, sb.pf_writes, sb.pp_writes);
+    report();
+  endtask
+
+  function automatic int unsigned rand_ids(int unsigned n, ref int unsigned ids[$]);
+    bit used[int unsigned];
+    ids.delete();
+    while (ids.size() < n) begin
+      int unsigned f;
+      f = $urandom_range((1 << FlowSpaceLog2) - 1);
+      if (!used.exists(f)) begin
+        used[f] = 1'b1;
+        ids.push_back(f);
+      end
+    end
+    return n;
+  endfunction
+
+  // INSERTION LATENCY
+  task automatic report_insertions(string label, bit need_telling);
+    $display("%s: %0d insertions checked against the %0d-cycle rule, %0d where the superseded gap would fail, %0d fitting only a younger gap, %0d skipped, %0d failed, oldest event missed %0d cycles",
+             label, sb.insert_checks, sb.rule_cycles, sb.insert_telling, sb.insert_fresh,
+             sb.insert_skipped, sb.insert_errors, sb.insert_oldest_miss);
+    check(sb.insert_checks >= 100, $sformatf("%s: %0d insertions checked", label,
+                                              sb.insert_checks));
+    if (need_telling) begin
+      check(sb.insert_telling > 0, $sformatf("%s: no insertion where a stale gap would show",
+                                             label));
+    end
+    check(sb.insert_errors == 0, $sformatf("%s: %0d insertions missed an event %0d or more cycles old",
+                                           label, sb.insert_errors, sb.rule_cycles));
+  endtask
+
+  // THROUGHPUT
+  task automatic test_throughput();
+    int unsigned ids[$];
+    longint unsigned acc0, gnt0, offered0, ready0, window;
+    real fb_share, gnt_share;
+    profile_t p;
+    window = 20000;
+    p = make_profile(Rate800G, Rate800G, 12);
+    p.wnd_init = 24'd262144;
+    load_profile(0, p);
+    void'(rand_ids(Flows, ids));
+    create_flows(ids, 0, 1);
+    foreach (ids[i]) ring(ids[i], 32'h4000_0000);
+    fabric.link_bytes_per_ns[0] = 1000.0;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric.delay_ns = 1500;
+    fabric_on = 1'b1;
+    filler_flows = ids;
+    filler_on = 1'b1;
+    sb.check_insert = 1'b1;
+    sb.pops_only = 1'b1;
+    wait_cycles(8000);
+    acc0 = sb.accepted_cycles;
+    gnt0 = sb.grant_cycles;
+    offered0 = fb.offered_cycles;
+    ready0 = fb.ready_cycles;
+    wait_cycles(window);
+    fb_share = real'(sb.accepted_cycles - acc0) / real'(window);
+    gnt_share = real'(sb.grant_cycles - gnt0) / real'(window);
+    $display("throughput: feedback accepted on %0.2f%% of cycles, grants on %0.2f%%",
+             100.0 * fb_share, 100.0 * gnt_share);
+    $display("throughput: feedback offered on %0.2f%% of cycles, ready on %0.2f%%, doorbells left %0d",
+             100.0 * real'(fb.offered_cycles - offered0) / real'(window),
+             100.0 * real'(fb.ready_cycles - ready0) / real'(window), db.queue.size());
+    check(fb_share >= 0.95, $sformatf("feedback accepted on %0.4f of cycles", fb_share));
+    check(gnt_share >= 0.95, $sformatf("grants on %0.4f of cycles", gnt_share));
+    sb.check_insert = 1'b0;
+    report_insertions("throughput", 1'b0);
+    filler_on = 1'b0;
+    drain(200000, 1'b0);
+    compare_counters(1'b1);
+  endtask
+
+  // LONE-FLOW PACING
+  // Checks the long-run rate over the recorded grants and every spacing against budget x gap.
+  task automatic pacing_check(int unsigned flow, int unsigned first, int unsigned last,
+                              int unsigned rate, string label);
+    real ideal, spacing, worst, bytes, cycles, measured, programmed, err, gap;
+    int unsigned bad;
+    gap = real'(model.flows[flow].gap) / 16777216.0;
+    worst = 0.0;
+    bad = 0;
+    bytes = 0.0;
+    for (int unsigned k = first + 1; k <= last; k++) begin
+      ideal = real'(sink.log[k-1].g.budget) * gap;
+      spacing = real'(sink.log[k].cycle - sink.log[k-1].cycle);
+      if (spacing - ideal > worst || ideal - spacing > worst) begin
+        worst = (spacing > ideal) ? spacing - ideal : ideal - spacing;
+      end
+      if (spacing - ideal > 8.0 || ideal - spacing > 8.0) begin
+        bad++;
+        if (bad <= 5) begin
+          check(1'b0, $sformatf("%s grant %0d: spacing %0.0f cycles, budget x gap %0.2f", label,
+                                k, spacing, ideal));
+        end
+      end
+      bytes += real'(sink.log[k-1].g.budget);
+    end
+    cycles = real'(sink.log[last].cycle - sink.log[first].cycle);
+    measured = bytes / cycles;
+    programmed = (real'(rate) / 16777216.0) / (real'(model.cfg.clock_scale) / 16777216.0);
+    err = (measured - programmed) / programmed;
+    $display("%s: %0d grants, rate %0.6f bytes per cycle, programmed %0.6f, error %0.5f%%, worst spacing error %0.2f cycles, %0d spacings out of bound",
+             label, last - first, measured, programmed, 100.0 * err, worst, bad);
+    check(bad == 0, $sformatf("%s: %0d spacings beyond 8 cycles", label, bad));
+    check(err <= 0.001 && err >= -0.001, $sformatf("%s: long-run rate error %0.5f%%", label,
+                                                    100.0 * err));
+  endtask
+
+  task automatic test_pacing();
+    int unsigned gbps, qlog, grants, rate, flow, count, init_rtt;
+    longint unsigned start, limit;
+    real per_grant;
+    profile_t p;
+    if (!$value$plusargs("RATE=%d", gbps)) gbps = 800;
+    if (!$value$plusargs("QLOG=%d", qlog)) qlog = 16;
+    if (!$value$plusargs("GRANTS=%d", grants)) grants = 10000;
+    rate = int'(longint'(gbps) * 64'h0020_0000);
+    p = make_profile(rate, rate, qlog);
+    p.wnd_init = 24'hFF_FFFF;
+    p.wnd_ceil = 24'hFF_FFFF;
+    p.burst_cycles = 24'd64;
+    if (!$value$plusargs("DELAY=%d", fabric.delay_ns)) fabric.delay_ns = 2000;
+    if (!$value$plusargs("INIT_RTT=%d", init_rtt)) init_rtt = int'(fabric.delay_ns / 2);
+    p.init_rtt_ns = 24'(init_rtt);
+    load_profile(3, p);
+    flow = 1 + $urandom_range(Flows - 2);
+    create_flows('{flow}, 3, 9);
+    count = (grants + 20) << qlog;
+    fabric.link_bytes_per_ns[0] = 400.0;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric_on = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    ring(flow, count);
+    per_grant = real'(model.flows[flow].gap) / 16777216.0 * real'(1 << qlog);
+    limit = longint'(per_grant * real'(grants + 40)) + 100000;
+    start = cycle;
+    while (sink.log.size() < grants + 2 && cycle - start < limit) wait_cycles(100);
+    check(sink.log.size() >= grants + 2, $sformatf("%0d of %0d grants in %0d cycles",
+                                                  sink.log.size(), grants + 2, cycle - start));
+    if (sink.log.size() >= grants + 2) begin
+      pacing_check(flow, 1, grants + 1, rate, $sformatf("%0d Gb/s quantum %0d", gbps,
+                                                        1 << qlog));
+    end
+    sink.record = 1'b0;
+    drain(100000);
+    compare_counters();
+  endtask
+
+  // INCAST
+  task automatic test_incast();
+    int unsigned ids[$];
+    profile_t p;
+    longint unsigned run;
+    if (!$value$plusargs("CYCLES=%d", run)) run = 150000;
+    p = make_profile(Rate100M, Rate800G, 12);
+    p.wnd_init = 24'd8192;
+    p.wnd_ceil = 24'd65536;
+    p.burst_cycles = 24'd0;
+    load_profile(1, p);
+    void'(rand_ids(64, ids));
+    $display("incast: first flow %0d", ids[0]);
+    create_flows(ids, 1, 3);
+    fabric.link_bytes_per_ns[0] = 100.0;
+    fabric.ecn_threshold_bytes = 65536.0;
+    fabric.delay_ns = 2000;
+    fabric.cnp_every = 16;
+    fabric.loss_per_mille = 2;
+    fabric_on = 1'b1;
+    sb.check_latency = 1'b1;
+    sb.check_insert = 1'b1;
+    foreach (ids[i]) ring(ids[i], 32'h7000_0000);
+    wait_cycles(run);
+    $display("incast: %0d packets, %0d marked, %0d lost; %0d wake-ups, wake latency max %0d cycles (informational)",
+             fabric.packets, fabric.marked_packets, fabric.lost_packets, sb.latency.size(),
+             sb.latency_max);
+    $display("incast: wake-up latency up to 24 cycles %0d, to 100 %0d, to 1,000 %0d, above %0d",
+             sb.latency_hist[0], sb.latency_hist[1], sb.latency_hist[2], sb.latency_hist[3]);
+    check(fabric.marked_packets > 0, "the incast congested the link");
+    sb.check_latency = 1'b0;
+    sb.check_insert = 1'b0;
+    report_insertions("incast", 1'b1);
+    check(sb.write_errors == 0, $sformatf("%0d PARAM writes differ from the model",
+                                          sb.write_errors));
+    drain(400000);
+    compare_counters();
+  endtask
+
+  // CORNER CASES
+  task automatic corner_wrap();
+    int unsigned ids[$];
+    profile_t p;
+    p = make_profile(Rate100M, Rate800G, 12);
+    p.wnd_init = 24'd8192;
+    load_profile(1, p);
+    void'(rand_ids(8, ids));
+    create_flows(ids, 1, 2);
+    fabric.link_bytes_per_ns[0] = 50.0;
+    fabric.ecn_threshold_bytes = 32768.0;
+    fabric.delay_ns = 3000;
+    fabric_on = 1'b1;
+    foreach (ids[i]) ring(ids[i], 32'h1000_0000);
+    check(bus.time_ns[31:0] > 32'h8000_0000, "time starts below the wrap");
+    while (bus.time_ns[31:0] > 32'h8000_0000) wait_cycles(1000);
+    wait_cycles(20000);
+    check(model.counter[32'(RejTsFuture)] == 0 && model.counter[32'(RejTsStale)] == 0,
+          "no timestamp rejects across the wrap");
+    check(sb.accepted > 1000, $sformatf("%0d events accepted across the wrap", sb.accepted));
+  endtask
+
+  task automatic corner_reuse();
+    fb_desc_t d;
+    int unsigned flow;
+    longint unsigned gen_rejects;
+    flow = 77;
+    load_profile(2, make_profile(Rate1G, Rate1G, 12));
+    create_flows('{flow}, 2, 4);
+    run_command(make_cmd(CmdDestroy, flow, 4, 2));
+    create_flows('{flow}, 2, 5);
+    gen_rejects = model.counter[32'(RejGen)];
+    d = '0;
+    d.kind = FbCnp;
+    d.flow = 16'(flow);
+    d.gen = 8'd4;
+    d.seq = 16'd1;
+    fb.queue.push_back(d);
+    d.gen = 8'd5;
+    d.seq = 16'd2;
+    fb.queue.push_back(d);
+    wait_cycles(200);
+    check(model.counter[32'(RejGen)] == gen_rejects + 1, "old generation rejected");
+  endtask
+
+  // The flow waits about 20,000 cycles at 10 Gb/s; the modify to 800 Gb/s moves it up.
+  task automatic corner_rate_change();
+    int unsigned flow, first;
+    real expected, got;
+    bit [1:0] resp;
+    profile_t slow, fast;
+    slow = make_profile(32'h0140_0000, 32'h0140_0000, 16);
+    fast = make_profile(Rate800G, Rate800G, 16);
+    slow.wnd_init = 24'hFF_FFFF;
+    slow.wnd_ceil = 24'hFF_FFFF;
+    fast.wnd_init = 24'hFF_FFFF;
+    fast.wnd_ceil = 24'hFF_FFFF;
+    load_profile(4, slow);
+    load_profile(5, fast);
+    flow = 300;
+    create_flows('{flow}, 4, 1);
+    sink.record = 1'b1;
+    sink.log.delete();
+    ring(flow, 32'd10_000_000);
+    while (sink.log.size() == 0) @(negedge clk);
+    first = 0;
+    wait_cycles(20);
+    check(sink.log.size() == 1, "one grant before the modify");
+    push_command(make_cmd(CmdModify, flow, 1, 5), resp);
+    collect(1);
+    while (sink.log.size() < 3 && sink.log[0].cycle + 30000 > cycle) @(negedge clk);
+    check(sink.log.size() >= 3, "grants after the rate change");
+    if (sink.log.size() >= 2) begin
+      expected = 65536.0 * real'(model.flows[flow].gap) / 16777216.0;
+      got = real'(sink.log[1].cycle - sink.log[0].cycle);
+      $display("rate change: second grant after %0.0f cycles, expected %0.1f at the new gap",
+               got, expected);
+      check(got <= expected + 8.0 && got >= expected - 8.0,
+            $sformatf("second grant after %0.0f cycles, new due %0.1f", got, expected));
+    end
+    sink.record = 1'b0;
+    run_command(make_cmd(CmdDestroy, flow, 1, 5));
+  endtask
+
+  task automatic corner_stall();
+    int unsigned flow, n0, burst_grants;
+    longint unsigned stall_end;
+    profile_t p;
+    p = make_profile(Rate800G, Rate800G, 16);
+    p.wnd_init = 24'hFF_FFFF;
+    p.wnd_ceil = 24'hFF_FFFF;
+    p.burst_cycles = 24'd1024;
+    load_profile(6, p);
+    flow = 1234;
+    create_flows('{flow}, 6, 2);
+    fabric.link_bytes_per_ns[0] = 400.0;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric.delay_ns = 2000;
+    fabric_on = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    ring(flow, 32'd1300 << 16);
+    while (sink.log.size() < 200) @(negedge clk);
+    sink.stall_from = cycle + 2;
+    sink.stall_to = cycle + 2002;
+    stall_end = sink.stall_to;
+    n0 = sink.log.size();
+    while (cycle < stall_end + 60) @(negedge clk);
+    burst_grants = 0;
+    foreach (sink.log[i]) if (sink.log[i].cycle >= stall_end && sink.log[i].cycle < stall_end + 60) burst_grants++;
+    $display("stall: %0d grants in the 60 cycles after a 2,000-cycle stall", burst_grants);
+    check(burst_grants <= 1024 / 251 + 3, $sformatf("%0d grants released after the stall",
+                                                   burst_grants));
+    n0 = sink.log.size() + 10;
+    while (sink.log.size() < n0 + 1001) @(negedge clk);
+    pacing_check(flow, n0, n0 + 1000, Rate800G, "800 Gb/s after a stall");
+    sink.record = 1'b0;
+  endtask
+
+  task automatic test_corner();
+    string which;
+    if (!$value$plusargs("CASE=%s", which)) which = "all";
+    if (which == "all" || which == "reuse") corner_reuse();
+    if (which == "all" || which == "rate") corner_rate_change();
+    if (which == "all" || which == "stall") corner_stall();
+    if (which == "all" || which == "wrap") begin
+      fabric_on = 1'b0;
+      drain(100000);
+      compare_counters();
+      // restart with the time base just below the 32-bit wrap
+      time_base = 64'h1_0000_0000 - 64'd200_000 - cycles_to_ns(cycle + 20);
+      apply_reset(8);
+      wait_init();
+      corner_wrap();
+    end
+    fabric_on = 1'b1;
+    drain(400000);
+    compare_counters();
+  endtask
+
+  // BAD FEEDBACK
+  // Returns the mean published window of the flows over the second half of the run.
+  task automatic bad_phase(int unsigned ids[$], int unsigned mode, longint unsigned run,
+                           output real mean);
+    real sum;
+    longint unsigned samples;
+    profile_t p;
+    apply_reset(8);
+    wait_init();
+    p = make_profile(Rate100M, Rate800G, 12);
+    p.wnd_init = 24'd8192;
+    p.wnd_ceil = 24'd65536;
+    load_profile(1, p);
+    create_flows(ids, 1, 6);
+    fabric.link_bytes_per_ns[0] = 50.0;
+    fabric.ecn_threshold_bytes = 65536.0;
+    fabric.delay_ns = 3000;
+    fabric.cnp_every = 0;
+    fabric.drop_percent = (mode == 2) ? 20 : 0;
+    fabric.inflate_per_mille = (mode == 1) ? 10 : 0;
+    fabric.junk_percent = (mode == 1) ? 25 : 0;
+    fabric.max_rtt_ns = int'(model.cfg.max_rtt_ns);
+    fabric_on = 1'b1;
+    foreach (ids[i]) ring(ids[i], 32'h7000_0000);
+    wait_cycles(run / 2);
+    sum = 0.0;
+    samples = 0;
+    for (longint unsigned c = 0; c < run / 2; c += 100) begin
+      wait_cycles(100);
+      foreach (ids[i]) begin
+        sum += real'(model.flows[ids[i]].window[0]);
+        samples++;
+      end
+    end
+    mean = sum / real'(samples);
+    check(sb.write_errors == 0, $sformatf("phase %0d: %0d PARAM writes differ from the model",
+                                          mode, sb.write_errors));
+    drain(400000);
+    compare_counters();
+    $display("bad feedback phase %0d: mean window %0.0f bytes, %0d dropped, %0d inflated, %0d junk, rejects %0d",
+             mode, mean, fabric.dropped, fabric.inflated, fabric.junk,
+             sb.events - sb.accepted);
+    fabric.drop_percent = 0;
+    fabric.inflate_per_mille = 0;
+    fabric.junk_percent = 0;
+  endtask
+
+  task automatic test_badfb();
+    int unsigned ids[$];
+    real clean, noisy, dropped;
+    longint unsigned run;
+    if (!$value$plusargs("CYCLES=%d", run)) run = 200000;
+    void'(rand_ids(8, ids));
+    bad_phase(ids, 0, run, clean);
+    bad_phase(ids, 1, run, noisy);
+    bad_phase(ids, 2, run, dropped);
+    check(noisy >= 0.9 * clean && noisy <= 1.1 * clean,
+          $sformatf("window with bad feedback %0.0f, clean %0.0f", noisy, clean));
+    check(dropped >= 0.9 * clean && dropped <= 1.1 * clean,
+          $sformatf("window with 20%% of ACKs dropped %0.0f, clean %0.0f", dropped, clean));
+  endtask
+
+  // DOORBELLS
+  task automatic test_doorbell();
+    int unsigned flow;
+    longint unsigned start;
+    profile_t p;
+    p = make_profile(32'h0C80_0000, 32'h0C80_0000, 12);
+    p.wnd_init = 24'hFF_FFFF;
+    p.wnd_ceil = 24'hFF_FFFF;
+    load_profile(2, p);
+    flow = 4000;
+    create_flows('{flow}, 2, 3);
+    fabric.link_bytes_per_ns[0] = 400.0;
+    fabric.delay_ns = 2000;
+    fabric_on = 1'b1;
+    ring(flow, 100_000);
+    ring(flow, 50_000);
+    ring(flow, 100_000);
+    ring(flow, 100_000 + 32'h8000_0000);
+    start = cycle;
+    while (db.queue.size() > 0) @(negedge clk);
+    while (model.backlog(flow) != 0 && cycle - start < 100000) @(negedge clk);
+    wait_cycles(20000);
+    check(model.flows[flow].granted_flow == 100_000,
+          $sformatf("granted %0d bytes for a count of 100,000", model.flows[flow].granted_flow));
+    check(model.counter[CntDoorbellStale] == 3, "late, duplicated and far doorbells ignored");
+    $display("doorbell: granted %0d, window %0d, outstanding %0d", model.flows[flow].granted_flow,
+             model.flows[flow].window[0], model.flows[flow].granted[0] - model.flows[flow].completed[0]);
+    ring(flow, 200_000);
+    start = cycle;
+    while (db.queue.size() > 0) @(negedge clk);
+    while (model.backlog(flow) != 0 && cycle - start < 100000) @(negedge clk);
+    wait_cycles(2000);
+    check(model.flows[flow].granted_flow == 200_000,
+          $sformatf("grants resume after a later doorbell: granted %0d of 200,000",
+                    model.flows[flow].granted_flow));
+    drain(100000);
+    compare_counters();
+  endtask
+
+  // RESET
+  task automatic test_reset();
+    int unsigned ids[$];
+    bit [31:0] value;
+    bit [1:0] resp;
+    fb_desc_t d;
+    db_desc_t b;
+    profile_t p;
+    // traffic, then a reset in the middle of it
+    p = make_profile(Rate100M, Rate800G, 12);
+    load_profile(1, p);
+    void'(rand_ids(32, ids));
+    create_flows(ids, 1, 1);
+    fabric.link_bytes_per_ns[0] = 50.0;
+    fabric.delay_ns = 2000;
+    fabric_on = 1'b1;
+    foreach (ids[i]) ring(ids[i], 32'h1000_0000);
+    wait_cycles(64'(20000 + $urandom_range(1000)));
+    check(sink.grants > 0 && sb.accepted > 0, "traffic before the reset");
+
+    // offer a beat on every port in the first cycle after the reset ends
+    @(negedge clk);
+    bus.rst_n = 1'b0;
+    fb.flush();
+    db.queue.delete();
+    fabric.reset();
+    fabric_on = 1'b0;
+    cmd_pending.delete();
+    repeat (5) @(negedge clk);
+    model.reset();
+    sb.reset();
+    first_fb_ready = 0;
+    first_db_ready = 0;
+    d = '0;
+    d.kind = FbCnp;
+    d.flow = 16'(ids[0]);
+    d.gen = 8'd1;
+    fb.queue.push_back(d);
+    b = '0;
+    b.flow = 16'(ids[0]);
+    b.gen = 8'd1;
+    b.count = 32'd1000;
+    db.queue.push_back(b);
+    sink.stall_percent = 0;
+    @(negedge clk);
+    bus.rst_n = 1'b1;
+    reset_release_cycle = cycle;
+    sb.release_cycle = cycle;
+    axil.read(RegId, value, resp, 1'b1);
+    check(resp == 2'b00 && value == IdValue, $sformatf("ID right after reset: %h", value));
+    axil.read(RegStatus, value, resp);
+    check(resp == 2'b00 && !value[0], "STATUS.init_done is 0 during the sweep");
+    axil.read(RegCounterBase + 16'(4 * 16), value, resp);
+    check(value == 0, "event counter cleared by reset");
+    wait_init();
+    wait_cycles(100);
+    check(model.counter[32'(RejNoFlow)] == 1 && model.counter[CntDoorbellGen] == 1,
+          "beats offered across the reset are taken after the sweep and rejected");
+    compare_counters();
+    axil.read(RegActiveBase + 16'(64 * 1), value, resp);
+    check(value == 0, "active profile cleared by reset");
+    check(reset_violations == 0, $sformatf("%0d outputs active in reset or the sweep",
+                                           reset_violations));
+
+    // the flows are gone: build again and run
+    load_profile(1, p);
+    create_flows(ids, 1, 2);
+    fabric_on = 1'b1;
+    foreach (ids[i]) ring(ids[i], 32'h0100_0000);
+    wait_cycles(20000);
+    check(sb.accepted > 0, "traffic after the reset");
+    drain(400000);
+    compare_counters();
+  endtask
+
+  // REGISTERS
+  task automatic check_read(bit [15:0] addr, string what);
+    bit [31:0] value, want;
+    bit [1:0] resp;
+    bit ok;
+    want = model.reg_read(addr, ok);
+    axil.read(addr, value, resp);
+    check(resp == (ok ? 2'b00 : 2'b10) && value == want,
+          $sformatf("%s %h: %h resp %0d, expected %h resp %0d", what, addr, value, resp, want,
+                    ok ? 0 : 2));
+  endtask
+
+  task automatic test_regs();
+    bit [31:0] value;
+    bit [1:0] resp;
+    bit [15:0] unmapped[10] = '{16'h000C, 16'h0030, 16'h0060, 16'h0300, 16'h1034, 16'h1038,
+                                16'h103C, 16'h2034, 16'h3000, 16'hFFFC};
+    bit [15:0] readonly[9] = '{RegId, RegVersion, RegBuild, RegStatus, RegCmdStatus,
+                               RegCplStatus, 16'h0400, 16'h046C, 16'h2000};
+    int unsigned flow, pushed;
+
+    // reset values
+    foreach (readonly[i]) if (readonly[i] != RegStatus && readonly[i] != RegCmdStatus) check_read(readonly[i], "reset value");
+    axil.read_value(RegStatus, value);
+    check(value == 32'd1, $sformatf("STATUS after the sweep %h", value));
+    foreach (unmapped[i]) check_read(unmapped[i], "unmapped read");
+    for (int a = 'h20; a <= 'h28; a += 4) check_read(16'(a), "reset value");
+    for (int a = 'h40; a < 'h60; a += 4) check_read(16'(a), "reset value");
+    for (int a = 'h80; a <= 'h84; a += 4) check_read(16'(a), "reset value");
+    for (int a = 'h100; a <= 'h108; a += 4) check_read(16'(a), "reset value");
+    check_read(RegCplData, "reset value");
+    for (int a = 'h400; a < 'h480; a += 4) check_read(16'(a), "reset value");
+    for (int p = 0; p < 16; p++) begin
+      for (int w = 0; w < 16; w++) begin
+        check_read(16'('h1000 + 64 * p + 4 * w), "shadow");
+        check_read(16'('h2000 + 64 * p + 4 * w), "active");
+      end
+    end
+
+    // read and write back, with reserved bits
+    for (int i = 0; i < 40; i++) begin
+      bit [15:0] addrs[9] = '{RegClockScale, RegMaxRtt, RegSeqAhead, RegClassQuantum + 16'(4 * (i % 8)),
+                              RegIrqEnable, RegCmdArg0, RegCmdArg1, RegCmdArg2,
+                              16'('h1000 + 64 * (i % 16) + 4 * (i % 13))};
+      foreach (addrs[k]) begin
+        reg_write(addrs[k], $urandom());
+        check_read(addrs[k], "read back");
+      end
+    end
+    reg_write(RegClockScale, ClockScaleReset);
+    reg_write(RegMaxRtt, 32'(MaxRttReset));
+    reg_write(RegSeqAhead, 32'(SeqAheadReset));
+    reg_write(RegIrqEnable, 32'd0);
+
+    // SLVERR
+    foreach (unmapped[i]) begin
+      axil.write(unmapped[i], 32'hFFFF_FFFF, resp);
+      check(resp == 2'b10, $sformatf("unmapped write %h: response %0d", unmapped[i], resp));
+    end
+    foreach (readonly[i]) begin
+      axil.write(readonly[i], 32'hFFFF_FFFF, resp);
+      check(resp == 2'b10, $sformatf("read-only write %h: response %0d", readonly[i], resp));
+    end
+    axil.write(RegCplData, 32'hFFFF_FFFF, resp);
+    check(resp == 2'b10, "write to CPL_DATA");
+    axil.write(RegMaxRtt, 32'h0000_1234, resp, 4'h3);
+    check(resp == 2'b10, "partial strobe");
+    axil.write(16'h1004, 32'h0000_1234, resp, 4'h0);
+    check(resp == 2'b10, "empty strobe");
+    foreach (readonly[i]) if (readonly[i] != RegStatus && readonly[i] != RegCmdStatus) check_read(readonly[i], "after SLVERR");
+    check_read(RegMaxRtt, "after a partial strobe");
+    check_read(16'h1004, "after an empty strobe");
+
+    // write and read pending together: the write goes first
+    fork
+      axil.write(RegClockScale, 32'h0055_5555, resp);
+      begin
+        bit [1:0] r;
+        axil.read(RegClockScale, value, r);
+      end
+    join
+    void'(model.reg_write(RegClockScale, 32'h0055_5555, 4'hF));
+    check(value == 32'h0055_5555, $sformatf("read beside a write returned %h", value));
+    reg_write(RegClockScale, ClockScaleReset);
+
+    // command statuses
+    load_profile(1, make_profile(Rate100M, Rate800G, 12));
+    reg_write(RegIrqEnable, 32'h1F);
+    flow = 12;
+    begin
+      cmd_t list[10];
+      list[0] = make_cmd(CmdCreate, flow, 1, 1);
+      list[1] = make_cmd(CmdCreate, flow, 2, 1);  // EXISTS
+      list[2] = make_cmd(CmdModify, flow, 2, 1);  // NO_FLOW
+      list[3] = make_cmd(CmdModify, flow, 1, 7);  // BAD_PROFILE
+      list[4] = make_cmd(CmdCreate, flow + 1, 1, 1, 0);  // BAD_ARG paths 0
+      list[5] = make_cmd(CmdCreate, flow + 1, 1, 7, 2);  // BAD_ARG before BAD_PROFILE
+      list[6] = make_cmd(CmdNone, flow + 1, 1, 1);  // BAD_ARG opcode
+      list[7] = make_cmd(CmdCreate, 1 << FlowSpaceLog2, 1, 1);  // BAD_ARG flow range
+      list[8] = make_cmd(CmdDestroy, flow, 1, 1);
+      list[9] = make_cmd(CmdDestroy, flow, 1, 1);  // NO_FLOW
+      foreach (list[i]) begin
+        push_command(list[i], resp);
+        check(resp == 2'b00, "push");
+        collect(1);
+      end
+    end
+    axil.read_value(RegIrqStatus, value);
+    check(value[0] == 1'b1 && bus.irq == 1'b1, "completion interrupt raised");
+    reg_write(RegIrqStatus, 32'h1);
+    wait_cycles(2);
+    check(bus.irq == 1'b0, "interrupt cleared by write-one");
+
+    // command overflow: 16 completions unread and 16 commands waiting fill both queues
+    // Commands taken from the queue by the lanes wait in flight, so more than 32 pushes can
+    // pass before the queue itself is full.
+    pushed = 0;
+    for (int i = 0; i < 120; i++) begin
+      push_command(make_cmd(CmdCreate, 100 + i, 1, 1), resp);
+      if (resp != 2'b00) break;
+      pushed++;
+    end
+    axil.read_value(RegCmdStatus, value);
+    check(value[8] == 1'b1 && value[4:0] == 5'd16, $sformatf("CMD_STATUS after SLVERR %h", value));
+    axil.read_value(RegCplStatus, value);
+    check(value[4:0] == 5'd16, $sformatf("CPL_STATUS %h", value));
+    $display("command overflow after %0d pushes", pushed);
+    check(pushed >= 32 && pushed < 120, $sformatf("%0d pushes accepted before SLVERR", pushed));
+    axil.read_value(RegIrqStatus, value);
+    check(value[1] == 1'b1, "overflow interrupt");
+    model.irq_status[IrqCmdOverflow] = 1'b1;
+    collect(pushed);
+    axil.read_value(RegCplData, value);
+    check(value == 0, "completion queue empty");
+
+    // profile commit between events
+    begin
+      profile_t a, b;
+      fb_desc_t d;
+      a = make_profile(Rate100M, Rate800G, 12);
+      b = a;
+      b.rate_min = 32'h0A00_0000;
+      b.rate_max = 32'h0A00_0000;
+      load_profile(8, a);
+      create_flows('{500}, 8, 1);
+      d = '0;
+      d.kind = FbCnp;
+      d.flow = 16'd500;
+      d.gen = 8'd1;
+      d.seq = 16'd10;
+      fb.queue.push_back(d);
+      wait_cycles(100);
+      load_profile(8, b, 1'b0);
+      reg_write(RegProfileCommit, 32'h100);
+      wait_cycles(40);
+      d.seq = 16'd11;
+      fb.queue.push_back(d);
+      wait_cycles(100);
+    end
+    reg_write(RegCounterClear, 32'd1);
+    compare_counters();
+  endtask
+
+  // DIRECTED HELPERS
+  // Each call takes one cycle and offers its beat in the next one, so consecutive calls give
+  // back-to-back beats.
+  task automatic fb_send(fb_desc_t d);
+    @(negedge clk);
+    #(SampleDelay + 2);
+    fb.queue.push_back(d);
+  endtask
+
+  task automatic db_send(int unsigned flow, int unsigned count);
+    @(negedge clk);
+    #(SampleDelay + 2);
+    ring(flow, count);
+  endtask
+
+  // An ACK of every byte granted on path 0 so far, with an RTT sample of sample_ns.
+  function automatic fb_desc_t make_ack(int unsigned flow, int unsigned sample_ns);
+    fb_desc_t d;
+    d = '0;
+    d.kind = FbAck;
+    d.flow = 16'(flow);
+    d.gen = flow_gen[flow];
+    d.seq = fabric.next_seq(flow);
+    d.pos = model.flows[flow].granted[0];
+    d.ts_echo = bus.time_ns[31:0] - 32'(sample_ns);
+    return d;
+  endfunction
+
+  task automatic wait_granted(int unsigned flow, int unsigned bytes, longint unsigned limit,
+                              output bit ok);
+    longint unsigned start;
+    start = cycle;
+    while (model.flows[flow].granted_flow != bytes && cycle - start < limit) @(negedge clk);
+    ok = model.flows[flow].granted_flow == bytes;
+  endtask
+
+  // GRANT LANE RACES
+  // One flow with a window of one budget at a fixed 300 Gb/s, so a grant closes the path and
+  // the next pop comes about 42 cycles later. Every round starts idle with nothing in flight.
+  localparam int unsigned RaceBudget = 4096;
+
+  // A fresh flow for every round, so one lost wakeup does not strand the rounds after it.
+  task automatic race_setup(int unsigned first, int unsigned count, ref int unsigned ids[$]);
+    profile_t p;
+    p = make_profile(300 * 32'h0020_0000, 300 * 32'h0020_0000, 12);
+    p.wnd_init = 24'd256;
+    p.wnd_floor = 24'd256;
+    p.wnd_ceil = 24'd256;
+    load_profile(10, p);
+    ids.delete();
+    for (int unsigned i = 0; i < count; i++) ids.push_back(first + i);
+    create_flows(ids, 10, 7);
+    wait_cycles(2000);
+  endtask
+
+  // kind 0: second doorbell offset cycles after the first, ACK after the first grant
+  // kind 1: backlog of two budgets, ACK offset cycles after the first grant
+  // kind 2: second doorbell offset cycles after the first grant, ACK delay cycles later
+  task automatic race_round(int unsigned flow, int unsigned kind, int unsigned offset,
+                            int unsigned delay, ref int unsigned stranded);
+    bit ok;
+    longint unsigned g1;
+    case (kind)
+      0: begin
+        db_send(flow, RaceBudget);
+        wait_cycles(64'(offset));
+        db_send(flow, 2 * RaceBudget);
+      end
+      default: db_send(flow, RaceBudget * (kind == 1 ? 2 : 1));
+    endcase
+    wait_granted(flow, RaceBudget, 4000, ok);
+    check(ok, $sformatf("race kind %0d offset %0d: first grant", kind, offset));
+    g1 = cycle;
+    case (kind)
+      0: begin
+        wait_cycles(64'(offset) % 8 + 8);
+        fb_send(make_ack(flow, 1500));
+      end
+      1: begin
+        wait_cycles(64'(offset));
+        fb_send(make_ack(flow, 1500));
+      end
+      default: begin
+        wait_cycles(64'(offset));
+        db_send(flow, 2 * RaceBudget);
+        wait_cycles(64'(delay));
+        while (cycle < g1 + 8) @(negedge clk);
+        fb_send(make_ack(flow, 1500));
+      end
+    endcase
+    wait_granted(flow, 2 * RaceBudget, 6000, ok);
+    if (!ok) begin
+      stranded++;
+      if (stranded <= 10) begin
+        check(1'b0, $sformatf("race kind %0d offset %0d delay %0d flow %0d: first grant at %0d, backlog %0d stranded, window %0d, outstanding %0d",
+                              kind, offset, delay, flow, g1, model.backlog(flow),
+                              model.flows[flow].window[0],
+                              model.flows[flow].granted[0] - model.flows[flow].completed[0]));
+      end
+    end else begin
+      wait_cycles(12);
+      fb_send(make_ack(flow, 1500));
+    end
+    wait_cycles(60);
+    fabric.flight.delete();
+  endtask
+
+  task automatic test_race_db();
+    int unsigned ids[$], stranded, rounds;
+    int unsigned delays[5] = '{0, 1, 3, 6, 10};
+    race_setup(2000, 32 + 5 * 64, ids);
+    stranded = 0;
+    rounds = 0;
+    for (int unsigned k = 0; k < 32; k++) race_round(ids[rounds++], 0, k, 0, stranded);
+    foreach (delays[d]) begin
+      for (int unsigned k = 0; k < 64; k++) race_round(ids[rounds++], 2, k, delays[d], stranded);
+    end
+    $display("race_db: %0d rounds, %0d with stranded backlog", rounds, stranded);
+    check(stranded == 0, $sformatf("%0d of %0d rounds left backlog stranded", stranded, rounds));
+    wait_cycles(200);
+    compare_counters();
+  endtask
+
+  task automatic test_race_ack();
+    int unsigned ids[$], stranded, rounds, flow;
+    bit ok;
+    race_setup(2000, 72 + 60, ids);
+    stranded = 0;
+    rounds = 0;
+    for (int unsigned k = 8; k < 80; k++) race_round(ids[rounds++], 1, k, 0, stranded);
+
+    // ACK-clocked: each ACK from the fabric reopens the window near a blocked decision
+    fabric.link_bytes_per_ns[0] = 400.0;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric.flight.delete();
+    fabric_on = 1'b1;
+    for (int unsigned delay = 20; delay < 200; delay += 3) begin
+      flow = ids[rounds++];
+      fabric.delay_ns = 64'(delay);
+      ring(flow, 20 * RaceBudget);
+      wait_granted(flow, 20 * RaceBudget, 40000, ok);
+      if (!ok) begin
+        stranded++;
+        if (stranded <= 10) begin
+          check(1'b0, $sformatf("ACK delay %0d ns flow %0d: backlog %0d stranded", delay, flow,
+                                model.backlog(flow)));
+        end
+      end
+      wait_cycles(400);
+    end
+    $display("race_ack: %0d rounds, %0d with stranded backlog", rounds, stranded);
+    check(stranded == 0, $sformatf("%0d of %0d rounds left backlog stranded", stranded, rounds));
+    drain(100000, 1'b0);
+    compare_counters(1'b1);
+  endtask
+
+  // DESTROY AND RECREATE UNDER TRAFFIC
+  task automatic test_churn();
+    int unsigned ids[$];
+    profile_t p;
+    bit ok;
+    p = make_profile(Rate100M, 10 * 32'h0020_0000, 12);
+    p.wnd_init = 24'd65536;
+    p.wnd_ceil = 24'hFF_FFFF;
+    load_profile(1, p);
+    void'(rand_ids(16, ids));
+    create_flows(ids, 1, 1);
+    fabric.link_bytes_per_ns[0] = 100.0;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric.delay_ns = 2000;
+    fabric_on = 1'b1;
+    foreach (ids[i]) ring(ids[i], 32'h1000_0000);
+    wait_cycles(20000);
+    for (int round = 0; round < 8; round++) begin
+      int unsigned x, old_gen, gen_rejects, db_rejects, noflow_rejects;
+      fb_desc_t d;
+      x = ids[round];
+      old_gen = 32'(flow_gen[x]);
+
+      // quiet the flow's feedback, then destroy it while it waits in the wheel
+      fabric.mute[x] = 1'b1;
+      while (fb_queued(x)) @(negedge clk);
+      wait_cycles(30);
+      check(model.backlog(x) > 0, $sformatf("flow %0d has backlog at its destroy", x));
+      run_command(make_cmd(CmdDestroy, x, old_gen, 1));
+      noflow_rejects = int'(model.counter[32'(RejNoFlow)]);
+      db_rejects = int'(model.counter[CntDoorbellGen]);
+      d = '0;
+      d.kind = FbCnp;
+      d.flow = 16'(x);
+      d.gen = 8'(old_gen);
+      d.seq = fabric.next_seq(x);
+      fb.queue.push_back(d);
+      ring(x, 32'h2000_0000);
+      wait_cycles(64'(50 + $urandom_range(400)));
+      check(int'(model.counter[32'(RejNoFlow)]) == noflow_rejects + 1,
+            "event for a destroyed flow rejected");
+      check(int'(model.counter[CntDoorbellGen]) == db_rejects + 1,
+            "doorbell for a destroyed flow rejected");
+
+      // recreate under the next generation, which starts from zero counts
+      create_flows('{x}, 1, (old_gen + 1) % 256);
+      for (int k = 0; k < 8; k++) fabric.position.delete(fabric.key(x, k));
+      check(model.flows[x].granted_flow == 0 && model.flows[x].prod == 0,
+            "recreated flow starts at zero");
+      gen_rejects = int'(model.counter[32'(RejGen)]);
+      d.gen = 8'(old_gen);
+      d.seq = fabric.next_seq(x);
+      fb.queue.push_back(d);
+      fabric.mute.delete(x);
+      ring(x, 3 * 4096 + 1000);
+      wait_granted(x, 3 * 4096 + 1000, 20000, ok);
+      check(ok, $sformatf("recreated flow %0d granted %0d of %0d bytes", x,
+                          model.flows[x].granted_flow, 3 * 4096 + 1000));
+      check(int'(model.counter[32'(RejGen)]) >= gen_rejects + 1,
+            "event with the old generation rejected");
+      ring(x, 32'h1000_0000);
+      wait_cycles(3000);
+    end
+    check(sb.write_errors == 0 && sb.grant_errors == 0,
+          $sformatf("%0d PARAM writes and %0d grants differ from the model", sb.write_errors,
+                    sb.grant_errors));
+    drain(400000, 1'b0);
+    compare_counters(1'b1);
+  endtask
+
+  function automatic bit fb_queued(int unsigned flow);
+    foreach (fb.queue[i]) if (int'(fb.queue[i].flow) == int'(flow)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // LATE AND DUPLICATED DOORBELLS
+  task automatic test_doorbell_dup();
+    int unsigned ids[$];
+    int unsigned counts[int unsigned][$];
+    db_desc_t stream[$];
+    profile_t p;
+    longint unsigned start;
+    int unsigned late, dup;
+    p = make_profile(100 * 32'h0020_0000, 100 * 32'h0020_0000, 12);
+    p.wnd_init = 24'hFF_FFFF;
+    p.wnd_ceil = 24'hFF_FFFF;
+    load_profile(2, p);
+    void'(rand_ids(8, ids));
+    create_flows(ids, 2, 5);
+    wait_cycles(2000);
+    fabric.link_bytes_per_ns[0] = 400.0;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric.delay_ns = 1000;
+    fabric_on = 1'b1;
+    late = 0;
+    dup = 0;
+    foreach (ids[i]) begin
+      int unsigned c;
+      c = 0;
+      for (int s = 0; s < 16; s++) begin
+        c += 1 + $urandom_range(30000);
+        counts[ids[i]].push_back(c);
+      end
+    end
+
+    // each count in order, with duplicates and late copies of older counts mixed in
+    for (int s = 0; s < 16; s++) begin
+      foreach (ids[i]) begin
+        db_desc_t d;
+        d = '0;
+        d.flow = 16'(ids[i]);
+        d.gen = 8'd5;
+        d.count = counts[ids[i]][s];
+        stream.push_back(d);
+        if ($urandom_range(99) < 40) begin
+          stream.push_back(d);
+          dup++;
+        end
+        if (s > 0 && $urandom_range(99) < 40) begin
+          d.count = counts[ids[i]][$urandom_range(s - 1)];
+          stream.push_back(d);
+          late++;
+        end
+      end
+    end
+    db.idle_percent = 97;
+    foreach (stream[i]) db.queue.push_back(stream[i]);
+    start = cycle;
+    while (db.queue.size() > 0 && cycle - start < 2_000_000) @(negedge clk);
+    foreach (ids[i]) begin
+      bit ok;
+      wait_granted(ids[i], counts[ids[i]][15], 100000, ok);
+      check(ok, $sformatf("flow %0d granted %0d, last count %0d", ids[i],
+                          model.flows[ids[i]].granted_flow, counts[ids[i]][15]));
+    end
+    db.idle_percent = 0;
+    wait_cycles(5000);
+    foreach (ids[i]) begin
+      check(model.flows[ids[i]].granted_flow == counts[ids[i]][15],
+            $sformatf("flow %0d: granted %0d after its last count %0d", ids[i],
+                      model.flows[ids[i]].granted_flow, counts[ids[i]][15]));
+    end
+    $display("doorbell_dup: %0d doorbells, %0d duplicated, %0d late, %0d ignored", stream.size(),
+             dup, late, model.counter[CntDoorbellStale]);
+    check(model.counter[CntDoorbellStale] >= 64'(dup + late), "every duplicate and late doorbell ignored");
+    drain(100000);
+    compare_counters();
+  endtask
+
+  // PROFILE COMMIT AND COMMANDS BESIDE FEEDBACK
+  bit background_on = 1'b0;
+  int unsigned background_flows[$];
+
+  // ACKs and CNPs of other flows in every cycle, none for the flows under test.
+  task automatic background();
+    forever begin
+      @(negedge clk);
+      #(SampleDelay + 2);
+      if (background_on && fb.queue.size() < 2 && background_flows.size() > 0) begin
+        fb_desc_t d;
+        int unsigned f;
+        f = background_flows[$urandom_range(background_flows.size() - 1)];
+        d = '0;
+        d.kind = ($urandom_range(3) == 0) ? FbCnp : FbAck;
+        d.ecn = 1'($urandom_range(1));
+        d.flow = 16'(f);
+        d.gen = flow_gen[f];
+        d.seq = fabric.next_seq(f);
+        d.pos = model.flows[f].completed[0];
+        d.ts_echo = bus.time_ns[31:0] - 32'(200 + $urandom_range(3000));
+        fb.queue.push_back(d);
+      end
+    end
+  endtask
+
+  function automatic fb_desc_t profile_event(int unsigned flow);
+    fb_desc_t d;
+    d = '0;
+    d.kind = ($urandom_range(2) == 0) ? FbCnp : FbAck;
+    d.ecn = 1'($urandom_range(1));
+    d.flow = 16'(flow);
+    d.gen = flow_gen[flow];
+    d.seq = fabric.next_seq(flow);
+    d.ts_echo = bus.time_ns[31:0] - 32'(500 + $urandom_range(5000));
+    return d;
+  endfunction
+
+  task automatic test_profile();
+    int unsigned others[$], flow, cmd_flow;
+    profile_t a, b, set[4];
+    bit live;
+    int unsigned cmd_gen;
+    a = make_profile(Rate100M, Rate800G, 12);
+    a.min_window_ns = 32'd2000;
+    set[0] = a;
+    set[1] = a;
+    set[1].ai = 16'd1024;
+    set[1].beta = 8'd255;
+    set[1].target_ns = 24'd100;
+    set[1].rate_max = 32'h0800_0000;
+    set[2] = a;
+    set[2].wnd_floor = 24'd8192;
+    set[2].clamp_shift = 3'd1;
+    set[2].srtt_shift = 3'd1;
+    set[2].alpha_shift = 4'd1;
+    set[3] = a;
+    set[3].rate_min = 32'h0100_0000;
+    set[3].mtu_log2 = 4'd10;
+    set[3].init_rtt_ns = 24'd100;
+    load_profile(8, a);
+    load_profile(9, a);
+    flow = 40;
+    cmd_flow = 44;
+    create_flows('{flow}, 8, 1);
+    void'(rand_ids(24, others));
+    foreach (others[i]) begin
+      if (others[i] == flow || others[i] % 64 == cmd_flow % 64) continue;
+      background_flows.push_back(others[i]);
+    end
+    create_flows(background_flows, 9, 2);
+    wait_cycles(2000);
+    fork
+      background();
+    join_none
+    background_on = 1'b1;
+    live = 1'b0;
+    cmd_gen = 1;
+    for (int round = 0; round < 24; round++) begin
+      longint unsigned early, late;
+      // shadow written ahead, so the commit is one write
+      load_profile(8, set[(round + 1) % 4], 1'b0);
+      for (int k = 0; k < 3; k++) begin
+        fb_send(profile_event(flow));
+        wait_cycles(64'(k));
+      end
+      while (fb_queued(flow) || (bus.fb_valid && int'(bus.fb_data[23:8]) == int'(flow)))
+        @(negedge clk);
+      early = sb.fb_cycle[flow];
+      reg_write(RegProfileCommit, 32'h100);
+      check(early < axil.aw_cycle, $sformatf("event at %0d before the commit address at %0d",
+                                              early, axil.aw_cycle));
+      while (sb.now_cycle < axil.b_cycle + 32) @(negedge clk);
+      fb_send(profile_event(flow));
+      while (fb_queued(flow)) @(negedge clk);
+      wait_cycles(2);
+      late = sb.fb_cycle[flow];
+      check(late > axil.b_cycle + 32, $sformatf("event at %0d, commit response at %0d", late,
+                                                 axil.b_cycle));
+      if (round == 0) $display("profile: event %0d cycles before the commit address, %0d after the response",
+                               axil.aw_cycle - early, late - axil.b_cycle);
+
+      // a command on a quiet flow while the other flows stream
+      if (!live) begin
+        cmd_gen = (cmd_gen + 1) % 256;
+        create_flows('{cmd_flow}, 9, 32'(cmd_gen));
+        live = 1'b1;
+      end else if (round % 3 == 1) begin
+        run_command(make_cmd(CmdModify, cmd_flow, cmd_gen, 8));
+      end else begin
+        run_command(make_cmd(CmdDestroy, cmd_flow, cmd_gen, 9));
+        live = 1'b0;
+      end
+      for (int k = 0; k < 20; k++) begin
+        fb_send(profile_event(flow));
+        wait_cycles(64'($urandom_range(3)));
+      end
+    end
+    background_on = 1'b0;
+    wait_cycles(200);
+    check(sb.write_errors == 0, $sformatf("%0d PARAM writes differ from the model",
+                                          sb.write_errors));
+    compare_counters();
+  endtask
+
+  // EVENT LANE PIPELINE CASES
+  task automatic test_event_lane();
+    int unsigned a, bank[$], other[$];
+    fb_desc_t d;
+    profile_t p;
+    p = make_profile(Rate100M, Rate800G, 12);
+    p.init_rtt_ns = 24'd1;
+    p.target_ns = 24'd2;
+    p.min_window_ns = 32'd200;
+    p.wnd_floor = 24'd64;
+    p.wnd_ceil = 24'd200000;
+    load_profile(11, p);
+    a = 1000;
+    for (int k = 0; k < 10; k++) bank.push_back(1028 + 4 * k);
+    other.push_back(1001);
+    other.push_back(1006);
+    create_flows('{a}, 11, 3);
+    create_flows(bank, 11, 3);
+    create_flows(other, 11, 3);
+
+    // two events of one flow with 0 to 15 idle cycles between; every ACK is an epoch op
+    for (int gap = 0; gap < 16; gap++) begin
+      for (int r = 0; r < 6; r++) begin
+        fb_send(lane_event(a));
+        wait_cycles(64'(gap));
+        fb_send(lane_event(a));
+        wait_cycles(40);
+      end
+    end
+
+    // runs of three on one flow, the first an epoch op
+    for (int r = 0; r < 16; r++) begin
+      repeat (3) fb_send(lane_event(a));
+      wait_cycles(40);
+    end
+
+    // three and more new rows of one bank back to back, then more new rows of that bank
+    for (int n = 3; n <= 10; n++) begin
+      for (int r = 0; r < 4; r++) begin
+        for (int k = 0; k < n; k++) fb_send(lane_event(bank[k]));
+        for (int k = 0; k < n; k++) fb_send(lane_event(bank[n-1-k]));
+        wait_cycles(40);
+      end
+    end
+
+    // random mix over one bank and two flows of others
+    for (int i = 0; i < 3000; i++) begin
+      int unsigned f;
+      case ($urandom_range(5))
+        0: f = a;
+        1: f = other[$urandom_range(1)];
+        default: f = bank[$urandom_range(bank.size() - 1)];
+      endcase
+      fb_send(lane_event(f));
+      if ($urandom_range(3) == 0) wait_cycles(64'($urandom_range(2)));
+    end
+    wait_cycles(300);
+    check(model.counter[CntEvents] == sb.events, $sformatf("%0d of %0d events accepted",
+                                                           model.counter[CntEvents], sb.events));
+    check(sb.write_errors == 0, $sformatf("%0d PARAM writes differ from the model",
+                                          sb.write_errors));
+    compare_counters();
+  endtask
+
+  // ACK with a sample of 1 to 40 ns, CNP or NACK; pos never moves because nothing is granted.
+  function automatic fb_desc_t lane_event(int unsigned flow);
+    fb_desc_t d;
+    d = '0;
+    case ($urandom_range(7))
+      0: d.kind = FbCnp;
+      1: d.kind = FbNack;
+      default: d.kind = FbAck;
+    endcase
+    d.ecn = (d.kind == FbAck) && ($urandom_range(3) == 0);
+    d.flow = 16'(flow);
+    d.gen = flow_gen[flow];
+    d.seq = fabric.next_seq(flow);
+    d.ts_echo = bus.time_ns[31:0] - 32'(1 + $urandom_range(39));
+    return d;
+  endfunction
+
+  // RESET IN MID-TRAFFIC, FIRST-CYCLE ACCESS
+  // After each reset a write and a read, a feedback beat and a doorbell are offered in the
+  // same cycle, offset cycles after rst_ni rises, with the grant sink ready.
+  task automatic reset_round(int unsigned ids[$], int unsigned low_cycles, int unsigned offset,
+                             bit in_sweep);
+    bit [31:0] value, scale;
+    bit [1:0] wresp, rresp;
+    fb_desc_t d;
+    profile_t p;
+    p = make_profile(Rate100M, Rate800G, 12);
+    if (!in_sweep) begin
+      load_profile(1, p);
+      create_flows(ids, 1, 1);
+      fabric.link_bytes_per_ns[0] = 50.0;
+      fabric.delay_ns = 2000;
+      fabric_on = 1'b1;
+      sink.stall_percent = 30;
+      foreach (ids[i]) ring(ids[i], 32'h1000_0000);
+      wait_cycles(64'(6000 + $urandom_range(3000)));
+      check(sink.grants > 0, "grants before the reset");
+      // commands left in the queue by the reset
+      for (int i = 0; i < 4; i++) begin
+        bit [1:0] r;
+        push_command(make_cmd(CmdModify, ids[i], 1, 1), r);
+      end
+    end
+
+    apply_reset_hold(low_cycles);
+    repeat (offset) @(negedge clk);
+    #(SampleDelay + 2);
+    d = '0;
+    d.kind = FbCnp;
+    d.flow = 16'(ids[0]);
+    d.gen = 8'd1;
+    fb.queue.push_back(d);
+    ring(ids[1], 1000);
+    scale = 32'h0050_0000 + offset;
+    fork
+      axil.write(RegClockScale, scale, wresp);
+      begin
+        @(negedge clk);
+        axil.read(RegClockScale, value, rresp, 1'b1);
+      end
+    join
+    void'(model.reg_write(RegClockScale, scale, 4'hF));
+    check(wresp == 2'b00 && rresp == 2'b00 && value == scale,
+          $sformatf("offset %0d: write %0d and read %0d (%h) in the first cycles", offset, wresp,
+                    rresp, value));
+    if (in_sweep) begin
+      // a second reset while the init sweep runs
+      wait_cycles(64'(50 + $urandom_range(Flows)));
+      apply_reset_hold(2);
+      fb.queue.push_back(d);
+      ring(ids[1], 1000);
+      axil.read(RegStatus, value, rresp, 1'b1);
+      check(rresp == 2'b00 && !value[0], "STATUS.init_done 0 after a reset in the sweep");
+    end
+    begin
+      bit [1:0] r;
+      push_command(make_cmd(CmdCreate, ids[2], 1, 0), r);
+      check(r == 2'b00, "create pushed during the sweep");
+    end
+    wait_init();
+    collect(1);
+    wait_cycles(100);
+    check(model.counter[32'(RejNoFlow)] == 1 && model.counter[CntDoorbellGen] == 1,
+          $sformatf("offset %0d: beats offered in the first cycle are taken after the sweep and rejected", offset));
+    check(sink.grants == grants_at_reset, "no grant after the reset");
+    compare_counters();
+    check(reset_violations == 0, $sformatf("%0d outputs active in reset or the sweep",
+                                           reset_violations));
+  endtask
+
+  longint unsigned grants_at_reset = 0;
+
+  task automatic apply_reset_hold(int unsigned low_cycles);
+    @(negedge clk);
+    bus.rst_n = 1'b0;
+    #(SampleDelay + 2);
+    bus.fb_valid = 1'b0;
+    bus.db_valid = 1'b0;
+    fb.flush();
+    db.queue.delete();
+    fabric.reset();
+    fabric_on = 1'b0;
+    cmd_pending.delete();
+    flow_gen.delete();
+    sink.stall_percent = 0;
+    repeat (low_cycles) @(negedge clk);
+    model.reset();
+    sb.reset();
+    first_fb_ready = 0;
+    first_db_ready = 0;
+    grants_at_reset = sink.grants;
+    bus.rst_n = 1'b1;
+    reset_release_cycle = cycle;
+    sb.release_cycle = cycle;
+  endtask
+
+  task automatic test_reset_first();
+    int unsigned ids[$];
+    void'(rand_ids(32, ids));
+    for (int offset = 0; offset < 4; offset++) reset_round(ids, 1 + 3 * offset, offset, 1'b0);
+    reset_round(ids, 1, 0, 1'b1);
+    reset_round(ids, 5, 1, 1'b0);
+  endtask
+
+  // WATCHDOG
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 4_000_000;
+    wait (cycle >= limit);
+    watchdog_expired("tb_atr_top", int'(limit));
+  end
+
+  // MAIN
+  initial begin
+    string test;
+    // Reset falls at 2 ns instead of starting low. With rst_ni low from time 0 the reset
+    // synchronizer's own assertions fail in the first cycles.
+    bus.rst_n = 1'b1;
+    #2;
+    bus.rst_n = 1'b0;
+    bus.time_ns = time_base;
+    bus.cycle = 0;
+    model = new(FlowSpaceLog2, Paths, $clog2(Flows));
+    sb = new(model, Paths);
+    axil = new(bus);
+    fb = new(bus);
+    db = new(bus);
+    sink = new(bus);
+    host = new(bus);
+    fabric = new(fb);
+    fb.sb = sb;
+    db.sb = sb;
+    sink.sb = sb;
+    sink.fabric = fabric;
+    void'($value$plusargs("TRACE_FLOW=%d", sb.trace_flow));
+    void'($value$plusargs("INSERT_BOUND=%d", sb.rule_cycles));
+    axil.idle();
+    fork
+      fb.run();
+      db.run();
+      sink.run();
+      host.run();
+    join_none
+    if (!$value$plusargs("TEST=%s", test)) test = "regs";
+    repeat (4) @(negedge clk);
+    apply_reset(4);
+    wait_init();
+    case (test)
+      "throughput": test_throughput();
+      "pacing": test_pacing();
+      "incast": test_incast();
+      "corner": test_corner();
+      "badfb": test_badfb();
+      "doorbell": test_doorbell();
+      "reset": test_reset();
+      "regs": test_regs();
+      "race_db": test_race_db();
+      "race_ack": test_race_ack();
+      "churn": test_churn();
+      "doorbell_dup": test_doorbell_dup();
+      "profile": test_profile();
+      "event_lane": test_event_lane();
+      "reset_first": test_reset_first();
+      default: check(1'b0, $sformatf("unknown test %s", test));
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,53 @@
+TOP_TB_SRCS := -f rtl/atr_min.f dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv \
+               dv/top/atr_top_if.sv dv/top/atr_top_tb_pkg.sv dv/top/tb_atr_top.sv
+
+# MINIMAL BUILD TESTS
+# Each runs one +TEST= of one shared build. WATCHDOG is in cycles, TIMEOUT in seconds.
+TOP_TESTS := top_regs top_reset top_doorbell top_throughput top_incast top_corner top_badfb \
+             top_race_db top_race_ack top_churn top_doorbell_dup top_profile top_event_lane \
+             top_reset_first \
+             top_pacing_1g top_pacing_10g top_pacing_100g top_pacing_400g top_pacing_400g_4k \
+             top_pacing_800g top_pacing_800g_4k
+TESTS += $(TOP_TESTS)
+IMAGES += top_min
+top_min_TOP := tb_atr_top
+top_min_SRCS := $(TOP_TB_SRCS)
+$(foreach t,$(TOP_TESTS),$(eval $(t)_IMAGE := top_min))
+
+top_regs_PLUSARGS := +TEST=regs
+top_reset_PLUSARGS := +TEST=reset
+top_doorbell_PLUSARGS := +TEST=doorbell
+top_throughput_PLUSARGS := +TEST=throughput
+top_throughput_TIMEOUT := 600
+top_incast_PLUSARGS := +TEST=incast
+top_incast_TIMEOUT := 600
+top_corner_PLUSARGS := +TEST=corner
+top_corner_TIMEOUT := 600
+top_badfb_PLUSARGS := +TEST=badfb
+top_badfb_TIMEOUT := 900
+top_badfb_SEED := 3
+
+# Quanta are chosen so that 10,000 grants fit the run time: 256 bytes at 1 Gb/s is already
+# 7.9 million cycles.
+top_pacing_1g_PLUSARGS := +TEST=pacing +RATE=1 +QLOG=8 +WATCHDOG=9000000
+top_pacing_1g_TIMEOUT := 1800
+top_pacing_10g_PLUSARGS := +TEST=pacing +RATE=10 +QLOG=10
+top_pacing_10g_TIMEOUT := 900
+top_pacing_100g_PLUSARGS := +TEST=pacing +RATE=100 +QLOG=12
+top_pacing_100g_TIMEOUT := 900
+top_pacing_400g_PLUSARGS := +TEST=pacing +RATE=400 +QLOG=16 +WATCHDOG=6000000
+top_pacing_400g_TIMEOUT := 1200
+top_pacing_400g_4k_PLUSARGS := +TEST=pacing +RATE=400 +QLOG=12
+top_pacing_800g_PLUSARGS := +TEST=pacing +RATE=800 +QLOG=16
+top_pacing_800g_TIMEOUT := 900
+top_pacing_800g_4k_PLUSARGS := +TEST=pacing +RATE=800 +QLOG=12
+
+# DIRECTED TESTS
+top_race_db_PLUSARGS := +TEST=race_db
+top_race_ack_PLUSARGS := +TEST=race_ack
+top_churn_PLUSARGS := +TEST=churn
+top_churn_TIMEOUT := 600
+top_doorbell_dup_PLUSARGS := +TEST=doorbell_dup
+top_profile_PLUSARGS := +TEST=profile
+top_event_lane_PLUSARGS := +TEST=event_lane
+top_reset_first_PLUSARGS := +TEST=reset_first
