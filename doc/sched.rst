@@ -10,10 +10,12 @@ PACE and GRANTED, pushing the grant and reinserting the flow into the wheel.
 Nothing in the pipeline stalls. The lane holds by not issuing, and every op
 that issues has room reserved in the queues behind it.
 
-The unit is split into four modules:
+The unit is split into five modules:
 
-* ``atr_sched`` holds the issue logic, the decision pipeline, the init sweep
-  and the output queues;
+* ``atr_sched`` holds the issue logic, the op registers of the pipeline, the
+  init sweep, retire and the output queues;
+* ``atr_sched_decide`` holds the data of stages S1 to S4 and makes the
+  decision;
 * ``atr_sched_state`` keeps the run state of every slot, the attention bitmap
   and its server (``atr_ffs_rot``);
 * ``atr_sched_pace`` keeps PACE in four single-port banks with write buffers;
@@ -47,16 +49,18 @@ Stage  Work
 =====  ===================================================================
 S0     op choice, table reads, run state set to in pipeline, ``now`` and
        ``time_ns[31:0]`` sampled
-S1     PACE merged with the write buffer, profile sampled (quantum,
-       burst allowance), backlog ``P - Gf``, inflight ``G - C`` per path,
-       ``v - now`` on the integer parts
-S2     open paths, backlog against the quantum, the floor of the start
-       time (``now`` on a wake, ``now - burst_cycles`` on a pop), two
-       16x16 partial products of the multiplier operand and the gap
-S3     budget, product (shift for a whole quantum, sum of the partials
-       otherwise), start time, path choice, early-node check
-S4     ``v + budget x gap``, new G and Gf, the final decision, attention
-       bit of the slot cleared
+S1     PACE merged with the write buffer, profile index taken, backlog
+       ``P - Gf``, inflight ``G - C`` per path, ``v - now`` on the
+       integer parts
+S2     profile sampled (quantum, burst allowance), open paths, backlog
+       against the quantum, the floor of the start time (``now`` on a
+       wake, ``now - burst_cycles`` on a pop), two 16x16 partial products
+       of the multiplier operand and the gap
+S3     budget, start time, path choice, early-node check, start time and
+       product (a shift for a whole quantum, the two partials otherwise)
+       reduced to two words, low 28 bits of ``v + budget x gap``
+S4     high 28 bits of ``v + budget x gap``, new G and Gf, the final
+       decision, attention bit of the slot cleared
 S5     retire: PACE write, GRANTED write, grant and completion pushed,
        wheel insertion, run state written, class charged
 =====  ===================================================================
@@ -134,8 +138,12 @@ Clearing at issue lets the next scan move on within the same 64-bit group.
 PACE
 ----
 
-PACE has one word per slot in bank ``slot[1:0]``. The minimal build word is
-264 bits.
+PACE has one word per slot in four banks. The row is ``slot >> 2`` and the bank
+is the XOR of all 2-bit fields of the slot. Slots that share their low bits,
+for example when the class is taken from the flow ID, are then still spread over
+the banks. A run of ops on one bank is served at one op every two cycles, so a
+plain ``slot[1:0]`` would let such a class halve the lane. The minimal build
+word is 264 bits.
 
 =================  ====  ===========================================
 Field              Bits  Use
@@ -174,6 +182,11 @@ class adds its quantum, every other class drops to 0, and the next ready class
 is popped in the same cycle. A grant charges its budget to its class at retire,
 about 8 cycles after the pop, so a class can overshoot by the grants in flight.
 The overshoot carries into its next round. A quantum of 0 counts as 1.
+
+The ready bits reach the choice late in the cycle, so the rest of its inputs are
+registered: a credit flag per class and masks of the classes from and after the
+current one. Two priority encoders over the masked and the full ready set take
+the place of a rotation.
 
 Commands
 --------
@@ -291,8 +304,8 @@ Measure                             Result
 lone-flow rate error                at most 0.003% at the five rates
 spacing error against budget x gap  at most 7 cycles
 same-flow round trip                9 to 10 cycles with ``atr_wheel``
-lane use, three saturated classes   39,991 grants in 40,000 cycles
-class shares (1 : 2 : 4)            0.1430, 0.2857, 0.5714
+lane use, three saturated classes   39,298 grants in 40,000 cycles
+class shares (1 : 2 : 4)            0.1427, 0.2858, 0.5715
 bytes in 1,000 cycles after stall   331,776 against a bound of 335,278
 ==================================  ==========================================
 

@@ -62,13 +62,19 @@ To rotate the order of nodes that share a slot, the first node of a slot with
 two or more nodes is held back and appended after the others. Flows that keep
 landing in one slot together therefore take turns at the front.
 
-The transfer spends two cycles on an empty or one-node slot and ``n + 2`` on a
-slot of ``n`` nodes, against 8 cycles of time per slot. It falls behind only on
-slots of more than six nodes and catches up by six cycles on every lighter
-slot. The lag is less than the number of nodes moved since the transfer was
-last on time, so it never exceeds ``2 x Flows`` cycles. No node is lost while
-it lags, because insertions compare against the pointer rather than against
-``now_i``.
+A claim may come in the last cycle of the walk before it. A first node that is
+still held at that point is carried into the next walk, whose first cycle moves
+it out while holding the new slot's first node, even a lone one. A transfer
+that is behind therefore moves one node every clock and spends one cycle on an
+empty slot. It falls behind only while nodes reach the fine wheel faster than
+one per clock on average, and catches up in every cycle without one. The lag is
+less than the number of nodes moved since the transfer was last on time, so it
+never exceeds ``2 x Flows`` cycles. No node is lost while it lags, because
+insertions compare against the pointer rather than against ``now_i``.
+
+The claim register compares ``now_i`` with the pointer as it will stand after a
+claim in the same cycle, because a claim can follow the previous one at once
+when that slot was empty.
 
 Cascade
 ~~~~~~~

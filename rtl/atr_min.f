@@ -36,5 +36,6 @@ rtl/grant/atr_sched_pkg.sv
 rtl/grant/atr_sched_drr.sv
 rtl/grant/atr_sched_pace.sv
 rtl/grant/atr_sched_state.sv
+rtl/grant/atr_sched_decide.sv
 rtl/grant/atr_sched.sv
 rtl/top/atr_top.sv

@@ -32,10 +32,7 @@ module atr_sched
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                            pf_re_o,
     output logic        [FlowSlotWidth-1:0] pf_addr_o,
-    // Path weights feed a weighted path choice that this build does not have.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  param_flow_t                     pf_rdata_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                            pp_re_o,
     output logic        [FlowSlotWidth-1:0] pp_addr_o,
     input  param_path_t                     pp_rdata_i       [      Paths],
@@ -74,9 +71,6 @@ module atr_sched
   localparam int unsigned CplDepth = 4;
   localparam int unsigned AttnForceCycles = 63;
   localparam int unsigned RowWidth = FlowSlotWidth - 2;
-  localparam int unsigned PathIdxWidth = (Paths > 1) ? $clog2(Paths) : 1;
-  localparam int unsigned ProductWidth = GapWidth + 16;
-  localparam int unsigned DueLsb = FracWidth;
 
   `ATR_STATIC_ASSERT(PathCount_A, Paths >= 1 && Paths <= MaxPaths)
   `ATR_STATIC_ASSERT(SlotSpace_A, FlowSlotWidth <= FlowIdWidth && Flows == 2 ** FlowSlotWidth)
@@ -99,52 +93,6 @@ module atr_sched
     logic [TsWidth-1:0]       time_ns;
     logic                     attn_hit;
   } op_t;
-
-  typedef struct packed {
-    pace_t                              pace;
-    logic [GapWidth-1:0]                gap;
-    logic [Paths-1:0]                   eligible;
-    logic [Paths-1:0][PosWidth-1:0]     completed;
-    logic [Paths-1:0][PosWidth-1:0]     window;
-    logic [Paths-1:0][EntropyWidth-1:0] entropy;
-    logic [4:0]                         quantum_log2;
-    logic [23:0]                        burst;
-    logic [PosWidth-1:0]                backlog;
-    logic [Paths-1:0][PosWidth-1:0]     inflight;
-    logic [CycleWidth-1:0]              vdiff;         // v - now, integer parts
-  } read_t;
-
-  typedef struct packed {
-    pace_t                              pace;
-    logic [GapWidth-1:0]                gap;
-    logic [Paths-1:0][EntropyWidth-1:0] entropy;
-    logic [Paths-1:0]                   open;
-    logic [Paths-1:0]                   empty;
-    logic [4:0]                         quantum_log2;
-    logic                               big;           // backlog at least one quantum
-    logic                               zero;
-    logic [PosWidth-1:0]                backlog;
-    logic                               shift;
-    logic [4:0]                         shift_amount;
-    logic [CycleWidth-1:0]              floor;
-    logic [CycleWidth-1:0]              floor_diff;    // v - floor, integer parts
-    logic [CycleWidth-1:0]              vdiff;
-  } gate_t;
-
-  typedef struct packed {
-    pace_t                   pace;
-    logic [EntropyWidth-1:0] entropy;
-    logic [PosWidth-1:0]     backlog;
-    logic [Paths-1:0]        open;
-    logic                    any_open;
-    logic                    empty;
-    logic [PathIdxWidth-1:0] path;
-    logic                    zero;
-    logic                    early;
-    logic [BudgetWidth-1:0]  budget;
-    logic [ProductWidth-1:0] product;
-    logic [VtimeWidth-1:0]   start;
-  } budget_t;
 
   typedef struct packed {
     logic                  grant;
@@ -219,9 +167,6 @@ module atr_sched
   /* verilator lint_off UNUSEDSIGNAL */
   op_t           s5_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  read_t         s2_read_q;
-  gate_t         s3_gate_q;
-  budget_t       s4_budget_q;
   result_t       s5_result_q;
 
   logic    [2:0] inflight;
@@ -342,6 +287,9 @@ module atr_sched
 
   // ISSUE
   logic [NumBanks-1:0] bank_open;
+  logic [1:0] cmd_bank;
+  logic [1:0] attn_bank;
+  logic [1:0] pop_bank;
   logic [$clog2(GrantDepth+1)-1:0] grant_count;
   logic [$clog2(InsertDepth+1)-1:0] insert_count;
   logic [$clog2(CplDepth+1)-1:0] cpl_count;
@@ -361,16 +309,20 @@ module atr_sched
 
   assign pop_quiet = (pop_outstanding_q == '0) && !whl_pop_valid_i;
 
+  assign cmd_bank = pace_bank(FlowIdWidth'(look_slot[0]));
+  assign attn_bank = pace_bank(FlowIdWidth'(attn_slot));
+  assign pop_bank = pace_bank(FlowIdWidth'(pop_head_slot));
+
   assign cmd_ready_to_issue = cmd_hold_q && look_state[0] != RunPipeline &&
                               (32'(cpl_count) + 32'(cmd_inflight) < CplDepth) &&
-                              bank_open[look_slot[0][1:0]] &&
+                              bank_open[cmd_bank] &&
                               (look_state[0] != RunScheduled || pop_quiet);
 
   assign attn_ready_to_issue = attn_found && look_attn[1] && look_state[1] != RunPipeline &&
-                               bank_open[attn_slot[1:0]] &&
+                               bank_open[attn_bank] &&
                                (look_state[1] != RunScheduled || pop_quiet);
 
-  assign pop_ready_to_issue = pop_head_valid && bank_open[pop_head_slot[1:0]];
+  assign pop_ready_to_issue = pop_head_valid && bank_open[pop_bank];
 
   // A command that cannot issue for want of completion room must not hold up the pops.
   assign owner_waiting = (cmd_hold_q && look_state[0] == RunScheduled &&
@@ -463,11 +415,6 @@ module atr_sched
   // STAGE SHIFT
   // Every op moves one stage per clock. Holding is done at issue by credits, so no stage ever
   // stalls.
-  read_t   s1_read;
-  gate_t   s2_gate;
-  budget_t s3_budget;
-  result_t s4_result;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
@@ -495,281 +442,34 @@ module atr_sched
     s3_q.attn_hit <= s2_q.attn_hit || attn_seen(s2_q.slot, atn_valid_i, atn_slot_i);
     s4_q.attn_hit <= s3_q.attn_hit || attn_seen(s3_q.slot, atn_valid_i, atn_slot_i);
     s5_q.attn_hit <= s4_q.attn_hit || attn_seen(s4_q.slot, atn_valid_i, atn_slot_i);
-    s2_read_q     <= s1_read;
-    s3_gate_q     <= s2_gate;
-    s4_budget_q   <= s3_budget;
-    s5_result_q   <= s4_result;
   end
 
-  // S1 READ
-  // The profile is sampled here, with the context, and carried down the pipeline.
-  always_comb begin
-    pace_t    pace;
-    // Only the quantum and the burst allowance of the profile are used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    profile_t profile;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    pace = pace_t'(pace_rdata);
-    profile = profile_i[pace.flow.profile];
-    s1_read = '0;
-    s1_read.pace = pace;
-    s1_read.gap = pf_rdata_i.gap;
-    s1_read.quantum_log2 = quantum_log2_eff(profile.quantum_log2);
-    s1_read.burst = profile.burst_cycles;
-    s1_read.backlog = dc_rdata_i - pace.flow.granted;
-    s1_read.vdiff = pace.flow.vtime[VtimeWidth-1:DueLsb] - s1_q.now;
-    for (int unsigned p = 0; p < Paths; p++) begin
-      s1_read.eligible[p]  = pf_rdata_i.eligible[p] && (p < 32'(pace.flow.npaths));
-      s1_read.completed[p] = pp_rdata_i[p].completed;
-      s1_read.window[p]    = pp_rdata_i[p].window;
-      s1_read.entropy[p]   = pp_rdata_i[p].entropy;
-      s1_read.inflight[p]  = pace.granted[p] - pp_rdata_i[p].completed;
-    end
-  end
-
-  // S2 GATE
-  logic [15:0] mul_operand;
-  logic [31:0] product_low;
-  logic [31:0] product_high;
-
-  always_comb begin
-    // The path windows and completed counts end in this stage.
-    /* verilator lint_off UNUSEDSIGNAL */
-    read_t r;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    r = s2_read_q;
-    s2_gate = '0;
-    s2_gate.pace = r.pace;
-    s2_gate.gap = r.gap;
-    s2_gate.entropy = r.entropy;
-    s2_gate.quantum_log2 = r.quantum_log2;
-    s2_gate.backlog = r.backlog;
-    s2_gate.vdiff = r.vdiff;
-    for (int unsigned p = 0; p < Paths; p++) begin
-      s2_gate.open[p]  = r.eligible[p] && (r.inflight[p] < r.window[p]);
-      s2_gate.empty[p] = r.inflight[p] == '0;
-    end
-    s2_gate.big  = (r.backlog >> r.quantum_log2) != '0;
-    s2_gate.zero = r.backlog == '0;
-    if (s2_q.kind == SchedResched) begin
-      s2_gate.shift        = r.pace.flow.last_budget[16];
-      s2_gate.shift_amount = 5'd16;
-    end else begin
-      s2_gate.shift        = s2_gate.big;
-      s2_gate.shift_amount = r.quantum_log2;
-    end
-    if (s2_q.kind == SchedWake) begin
-      s2_gate.floor      = s2_q.now;
-      s2_gate.floor_diff = r.vdiff;
-    end else begin
-      s2_gate.floor      = s2_q.now - CycleWidth'(r.burst);
-      s2_gate.floor_diff = r.vdiff + CycleWidth'(r.burst);
-    end
-    mul_operand = (s2_q.kind == SchedResched) ? r.pace.flow.last_budget[15:0] : r.backlog[15:0];
-  end
-
-  // Budget times gap as two 16x32 halves, registered into S3.
-  atr_mul #(
-      .A_WIDTH(16),
-      .B_WIDTH(16),
-      .STAGES (1)
-  ) u_mul_low (
-      .clk_i(clk_i),
-      .en_i (s2_valid_q),
-      .a_i  (mul_operand),
-      .b_i  (s2_read_q.gap[15:0]),
-      .p_o  (product_low)
+  // S1 TO S4
+  atr_sched_decide #(
+      .Flows   (Flows),
+      .Paths   (Paths),
+      .pace_t  (pace_t),
+      .op_t    (op_t),
+      .result_t(result_t)
+  ) u_decide (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .now_i      (now_i),
+      .atn_valid_i(atn_valid_i),
+      .atn_slot_i (atn_slot_i),
+      .s2_valid_i (s2_valid_q),
+      .s4_valid_i (s4_valid_q),
+      .s1_op_i    (s1_q),
+      .s2_op_i    (s2_q),
+      .s3_op_i    (s3_q),
+      .s4_op_i    (s4_q),
+      .pace_i     (pace_t'(pace_rdata)),
+      .pf_rdata_i (pf_rdata_i),
+      .pp_rdata_i (pp_rdata_i),
+      .dc_rdata_i (dc_rdata_i),
+      .profile_i  (profile_i),
+      .result_o   (s5_result_q)
   );
-
-  atr_mul #(
-      .A_WIDTH(16),
-      .B_WIDTH(16),
-      .STAGES (1)
-  ) u_mul_high (
-      .clk_i(clk_i),
-      .en_i (s2_valid_q),
-      .a_i  (mul_operand),
-      .b_i  (s2_read_q.gap[31:16]),
-      .p_o  (product_high)
-  );
-
-  // S3 BUDGET, PRODUCT, START AND PATH
-  always_comb begin
-    gate_t g;
-
-    g = s3_gate_q;
-    s3_budget = '0;
-    s3_budget.pace = g.pace;
-    s3_budget.zero = g.zero;
-    s3_budget.backlog = g.backlog;
-    s3_budget.open = g.open;
-    s3_budget.early = (s3_q.kind == SchedPop) && $signed(g.vdiff) > 0;
-    if (s3_q.kind == SchedResched) begin
-      s3_budget.budget = g.pace.flow.last_budget;
-    end else if (g.big) begin
-      s3_budget.budget = BudgetWidth'(1'b1) << g.quantum_log2;
-    end else begin
-      s3_budget.budget = BudgetWidth'(g.backlog);
-    end
-    if (g.shift) begin
-      s3_budget.product = ProductWidth'(g.gap) << g.shift_amount;
-    end else begin
-      s3_budget.product = ProductWidth'(product_low) + (ProductWidth'(product_high) << 16);
-    end
-    if (s3_q.kind == SchedResched) begin
-      s3_budget.start = g.pace.flow.last_start;
-    end else if ($signed(g.floor_diff) < 0) begin
-      s3_budget.start = {g.floor, FracWidth'(0)};
-    end else begin
-      s3_budget.start = g.pace.flow.vtime;
-    end
-
-    // Lowest open path. Weighted choice among paths is not built.
-    s3_budget.any_open = |g.open;
-    s3_budget.path = '0;
-    for (int unsigned p = Paths; p > 0; p--) begin
-      if (g.open[p-1]) begin
-        s3_budget.path = PathIdxWidth'(p - 1);
-      end
-    end
-    s3_budget.entropy = g.entropy[s3_budget.path];
-    s3_budget.empty   = g.empty[s3_budget.path];
-  end
-
-  // S4 DECIDE
-  // This is the final decision. The slot's attention bit is cleared here, and a bit set since
-  // the reads turns a decision to go idle or blocked into a return to the ready list.
-  logic s4_hit;
-
-  assign s4_hit = s4_q.attn_hit || attn_seen(s4_q.slot, atn_valid_i, atn_slot_i);
-
-  always_comb begin
-    // The open set and backlog stay for the assertions.
-    /* verilator lint_off UNUSEDSIGNAL */
-    budget_t                  b;
-    /* verilator lint_on UNUSEDSIGNAL */
-    pace_t                    pace;
-    logic    [VtimeWidth-1:0] vtime_next;
-    logic    [CycleWidth-1:0] due_stored;
-    // Entropy and weights of a command belong to the event lane.
-    /* verilator lint_off UNUSEDSIGNAL */
-    cmd_t                     cmd;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    b = s4_budget_q;
-    pace = b.pace;
-    cmd = s4_q.cmd.cmd;
-    vtime_next = b.start + VtimeWidth'(b.product);
-    due_stored = pace.flow.vtime[VtimeWidth-1:DueLsb];
-
-    s4_result = '0;
-    s4_result.pace = pace;
-    s4_result.state = s4_q.found;
-    s4_result.due_before = due_stored;
-    s4_result.desc.flow = pace.flow.flow;
-    s4_result.desc.gen = pace.flow.gen;
-    s4_result.desc.path = PathWidth'(b.path);
-    s4_result.desc.entropy = b.entropy;
-    s4_result.desc.probe = 1'b0;
-    s4_result.desc.budget = b.budget;
-
-    unique case (s4_q.kind)
-      SchedPop, SchedWake: begin
-        if (!pace.flow.live) begin
-          s4_result.state = RunIdle;
-        end else if (b.early) begin
-          s4_result.insert = 1'b1;
-          s4_result.due = due_stored;
-          s4_result.state = RunScheduled;
-        end else if (b.zero || !b.any_open) begin
-          if (s4_hit) begin
-            s4_result.insert = 1'b1;
-            s4_result.due = now_i;
-            s4_result.state = RunScheduled;
-          end else begin
-            s4_result.state = b.zero ? RunIdle : RunBlocked;
-          end
-        end else begin
-          s4_result.grant = 1'b1;
-          s4_result.insert = 1'b1;
-          s4_result.due = vtime_next[VtimeWidth-1:DueLsb];
-          s4_result.state = RunScheduled;
-          s4_result.pace_we = 1'b1;
-          s4_result.granted_we[b.path] = 1'b1;
-          s4_result.pace.flow.vtime = vtime_next;
-          s4_result.pace.flow.last_start = b.start;
-          s4_result.pace.flow.last_budget = b.budget;
-          s4_result.pace.flow.granted = pace.flow.granted + PosWidth'(b.budget);
-          s4_result.pace.granted[b.path] = pace.granted[b.path] + PosWidth'(b.budget);
-          if (b.empty) begin
-            s4_result.pace.start_ns[b.path] = s4_q.time_ns;
-          end
-        end
-      end
-
-      SchedResched: begin
-        s4_result.state = RunScheduled;
-        if (pace.flow.live) begin
-          s4_result.resched = 1'b1;
-          s4_result.due = vtime_next[VtimeWidth-1:DueLsb];
-          s4_result.pace.flow.vtime = vtime_next;
-        end
-      end
-
-      SchedCommand: begin
-        s4_result.cpl = 1'b1;
-        s4_result.cpl_data.status = s4_q.cmd.status;
-        s4_result.cpl_data.op = cmd.op;
-        s4_result.cpl_data.tag = cmd.tag;
-        s4_result.cpl_data.flow = cmd.flow;
-        if (s4_q.cmd.status == CplOk) begin
-          s4_result.pace_we = 1'b1;
-          case (cmd.op)
-            CmdCreate: begin
-              s4_result.pace = '0;
-              s4_result.pace.flow.live = 1'b1;
-              s4_result.pace.flow.flow = cmd.flow;
-              s4_result.pace.flow.gen = cmd.gen;
-              s4_result.pace.flow.profile = cmd.profile;
-              s4_result.pace.flow.class_id = cmd.class_id;
-              s4_result.pace.flow.npaths = cmd.npaths;
-              s4_result.pace.flow.vtime = {s4_q.now, FracWidth'(0)};
-              s4_result.pace.flow.last_start = {s4_q.now, FracWidth'(0)};
-              s4_result.granted_we = '1;
-            end
-            CmdModify: begin
-              s4_result.pace.flow.profile  = cmd.profile;
-              s4_result.pace.flow.class_id = cmd.class_id;
-            end
-            CmdDestroy: begin
-              s4_result.pace.flow.live = 1'b0;
-            end
-            default: begin
-              s4_result.pace_we = 1'b0;
-            end
-          endcase
-        end
-
-        // A scheduled slot keeps its node. Any other slot settles as the op found it, except
-        // that a destroy leaves it idle and attention seen on a live flow sends it to its ready
-        // list.
-        if (s4_q.found != RunScheduled) begin
-          if (s4_result.pace.flow.live && s4_hit) begin
-            s4_result.insert = 1'b1;
-            s4_result.due = now_i;
-            s4_result.state = RunScheduled;
-          end else if (!s4_result.pace.flow.live) begin
-            s4_result.state = RunIdle;
-          end else if (s4_q.found == RunBlocked && s4_q.cmd.status == CplOk &&
-                       cmd.op == CmdModify) begin
-            s4_result.own_attn = 1'b1;
-          end
-        end
-      end
-    endcase
-  end
 
   // S5 RETIRE
   logic earlier;
@@ -940,13 +640,10 @@ module atr_sched
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic s0_slot_in_flight;
-  logic budget_in_backlog;
 
   assign s0_slot_in_flight = (s1_valid_q && s1_q.slot == s0_op.slot) ||
       (s2_valid_q && s2_q.slot == s0_op.slot) || (s3_valid_q && s3_q.slot == s0_op.slot) ||
       (s4_valid_q && s4_q.slot == s0_op.slot) || (s5_valid_q && s5_q.slot == s0_op.slot);
-  assign budget_in_backlog = s4_result.desc.budget != '0 &&
-      PosWidth'(s4_result.desc.budget) <= s4_budget_q.backlog;
 `endif
 
   `ATR_ASSERT(GrantHeld_A, m_gnt_tvalid_o && !m_gnt_tready_i |=> m_gnt_tvalid_o && $stable
@@ -964,8 +661,5 @@ module atr_sched
   `ATR_ASSERT(NoPopBesideOwner_A, owner_inflight |-> !whl_pop_valid_o && !whl_pop_valid_i)
   `ATR_ASSERT(NoPopBesideReschedule_A, resched_queued_q != '0 |-> !whl_pop_valid_o)
   `ATR_ASSERT(SlotOncePerPipeline_A, s0_valid |-> !s0_slot_in_flight)
-  `ATR_ASSERT(BudgetWithinBacklog_A, s4_valid_q && s4_result.grant |-> budget_in_backlog)
-  `ATR_ASSERT(GrantOnOpenPath_A,
-              s4_valid_q && s4_result.grant |-> s4_budget_q.open[s4_budget_q.path])
 
 endmodule

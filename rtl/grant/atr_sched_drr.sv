@@ -21,6 +21,9 @@ module atr_sched_drr
   logic signed [DeficitWidth-1:0] deficit_d[NumClasses];
   logic [ClassWidth-1:0] current_q;
   logic [ClassWidth-1:0] current_d;
+  logic [NumClasses-1:0] credit_q;  // deficit above 0
+  logic [NumClasses-1:0] from_current_q;  // classes at or after the current one
+  logic [NumClasses-1:0] past_current_q;  // classes after the current one
   logic [NumClasses-1:0] eligible;
   logic [ClassWidth-1:0] next_class;
   logic [ClassWidth-1:0] refill_class;
@@ -31,27 +34,33 @@ module atr_sched_drr
   // ELIGIBLE CLASSES
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      eligible[c] = ready_i[c] && (deficit_q[c] > 0);
+      eligible[c] = ready_i[c] && credit_q[c];
     end
   end
 
-  // NEXT CLASS AFTER THE CURRENT ONE
-  function automatic logic [ClassWidth:0] next_after(logic [NumClasses-1:0] bits,
-                                                     logic [ClassWidth-1:0] current);
-    logic [NumClasses-1:0] rotated;
-    logic [ClassWidth-1:0] offset;
-    rotated = (bits >> current) | (bits << (NumClasses - 32'(current)));
-    offset  = '0;
+  // NEXT CLASS IN ROUND-ROBIN ORDER
+  // The ready bits arrive late, so the rotation is done with masks registered from the
+  // current class, and two priority encoders run side by side instead of a rotate and add.
+  function automatic logic [ClassWidth-1:0] lowest(logic [NumClasses-1:0] bits);
+    logic [ClassWidth-1:0] index;
+    index = '0;
     for (int unsigned c = NumClasses; c > 0; c--) begin
-      if (rotated[c-1]) begin
-        offset = ClassWidth'(c - 1);
+      if (bits[c-1]) begin
+        index = ClassWidth'(c - 1);
       end
     end
-    return {|bits, current + offset};
+    return index;
   endfunction
 
-  assign {next_any, next_class} = next_after(eligible, current_q);
-  assign {ready_any, refill_class} = next_after(ready_i, current_q + 1'b1);
+  function automatic logic [ClassWidth:0] first_from(logic [NumClasses-1:0] bits,
+                                                     logic [NumClasses-1:0] from);
+    logic [NumClasses-1:0] upper;
+    upper = bits & from;
+    return {|bits, (|upper) ? lowest(upper) : lowest(bits)};
+  endfunction
+
+  assign {next_any, next_class} = first_from(eligible, from_current_q);
+  assign {ready_any, refill_class} = first_from(ready_i, past_current_q);
 
   // CHOICE
   // A class keeps the turn while it is ready and in credit. When no ready class has credit,
@@ -102,19 +111,37 @@ module atr_sched_drr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       current_q <= '0;
+      credit_q <= '0;
+      from_current_q <= '1;
+      past_current_q <= '1 << 1;
       for (int unsigned c = 0; c < NumClasses; c++) begin
         deficit_q[c] <= '0;
       end
     end else begin
       current_q <= current_d;
+      from_current_q <= '1 << current_d;
+      past_current_q <= '1 << (32'(current_d) + 1);
       for (int unsigned c = 0; c < NumClasses; c++) begin
         deficit_q[c] <= deficit_d[c];
+        credit_q[c]  <= deficit_d[c] > 0;
       end
     end
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NumClasses-1:0] positive;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      positive[c] = deficit_q[c] > 0;
+    end
+  end
+`endif
+
   `ATR_ASSERT(PopReady_A, pop_valid_o |-> ready_i[pop_class_o])
+  `ATR_ASSERT(CreditMatchesDeficit_A, credit_q == positive)
+  `ATR_ASSERT(MasksMatchCurrent_A, from_current_q == NumClasses'('1 << current_q))
   `ATR_ASSERT(DeficitBounded_A, deficit_q[current_q] > -(2 ** (DeficitWidth - 2)))
 
 endmodule

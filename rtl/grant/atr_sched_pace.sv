@@ -3,6 +3,7 @@
 
 module atr_sched_pace
   import atr_pkg::*;
+  import atr_sched_pkg::*;
 #(
     parameter int unsigned Flows = 4096,
     parameter int unsigned Width = 256,
@@ -35,9 +36,9 @@ module atr_sched_pace
   logic [RowWidth-1:0] rd_row;
   logic [RowWidth-1:0] wr_row;
 
-  assign rd_bank = rd_slot_i[1:0];
+  assign rd_bank = pace_bank(FlowIdWidth'(rd_slot_i));
   assign rd_row  = rd_slot_i[FlowSlotWidth-1:2];
-  assign wr_bank = wr_slot_i[1:0];
+  assign wr_bank = pace_bank(FlowIdWidth'(wr_slot_i));
   assign wr_row  = wr_slot_i[FlowSlotWidth-1:2];
 
   // FORWARDING STATE

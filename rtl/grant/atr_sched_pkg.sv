@@ -40,4 +40,17 @@ package atr_sched_pkg;
     return raw;
   endfunction
 
+  // PACE BANK
+  // The bank is the XOR of every 2-bit field of the slot, so slots that share their low bits
+  // (a class taken from the flow ID, for example) still spread over the banks. The row is the
+  // slot without its low two bits, which keeps the mapping one to one.
+  function automatic logic [1:0] pace_bank(logic [FlowIdWidth-1:0] slot);
+    logic [1:0] bank;
+    bank = '0;
+    for (int unsigned k = 0; k < FlowIdWidth / 2; k++) begin
+      bank ^= slot[2*k+:2];
+    end
+    return bank;
+  endfunction
+
 endpackage

@@ -60,7 +60,7 @@ module atr_wheel
   // STATE
   logic first_q, run_q;
   logic [Flows-1:0][TicketWidth-1:0] ticket_q;
-  logic [Flows-1:0][NumTickets-1:0] mask_q;  // tickets of nodes still in the wheel
+  logic [NumTickets-1:0] mask_q[Flows];  // tickets of nodes still in the wheel
   logic [MarginWidth-1:0] margin_q;  // free nodes less slots without a node
   logic [SlotNumWidth-1:0] fine_ptr_q;  // next fine slot to claim
   logic xf_due_q;
@@ -92,7 +92,7 @@ module atr_wheel
   logic [FineWidth-1:0] casc_fine_idx;
   logic [SlotNumWidth-1:0] casc_fine_slot;
   entry_t casc_entry;
-  logic xf_idle, xf_emit_valid;
+  logic xf_ready, xf_emit_valid;
   entry_t xf_emit;
   logic xf_next_ins_re, xf_next_casc_re;
   logic [NodeWidth-1:0] xf_next_raddr;
@@ -175,10 +175,8 @@ module atr_wheel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned f = 0; f < Flows; f++) begin
-        ticket_q[f] <= '0;
-        mask_q[f]   <= '0;
-      end
+      ticket_q <= '0;
+      mask_q   <= '{default: '0};
       margin_q <= MarginWidth'(Flows);
     end else begin
       // clears before the set, so a slot refilled in the cycle its old node is freed keeps
@@ -240,8 +238,13 @@ module atr_wheel
   assign fc_head_we = casc_fine_valid && !ne_casc_q[casc_fine_idx];
   assign fc_next_we = casc_fine_valid && ne_casc_q[casc_fine_idx];
 
+  logic [CycleWidth-1:0] xf_gap0, xf_gap1;
+
+  assign xf_gap0  = now_i - {fine_ptr_q, SlotShift'(0)} - ClaimOffset;
+  assign xf_gap1  = now_i - {fine_ptr_q, SlotShift'(0)} - ClaimOffset - CycleWidth'(SlotCycles);
+
   // An insertion into the slot about to be claimed delays the claim by a cycle.
-  assign xf_claim   = run_q && xf_idle && xf_due_q && !(ins_to_fine && i2_fine_idx_q == fine_idx);
+  assign xf_claim = run_q && xf_ready && xf_due_q && !(ins_to_fine && i2_fine_idx_q == fine_idx);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,8 +261,9 @@ module atr_wheel
         fine_ptr_q <= fine_ptr_q + 1'b1;
       end
       // The claim of slot s waits for now >= s * SlotCycles + SlotCycles - XferLead. The
-      // register looks one cycle ahead.
-      xf_due_q <= !(now_i - {fine_ptr_q, SlotShift'(0)} - ClaimOffset >= CycleWidth'(1) << (CycleWidth - 1));
+      // register looks one cycle ahead, so it is taken for the pointer as it will stand.
+      // A claim can follow the previous one at once, when that slot was empty.
+      xf_due_q <= xf_claim ? !xf_gap1[CycleWidth-1] : !xf_gap0[CycleWidth-1];
       if (xf_claim) begin
         claim_ne_ins_q <= ne_ins_q[fine_idx];
         claim_ne_casc_q <= ne_casc_q[fine_idx];
@@ -344,25 +348,26 @@ module atr_wheel
   atr_wheel_walk #(
       .EntryWidth(EntryWidth),
       .NodeWidth (NodeWidth),
-      .DeferHead (1'b1)
+      .DeferHead (1'b1),
+      .Overlap   (1'b1)
   ) u_xfer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .claim_i     (xf_claim),
-      .idle_o      (xf_idle),
-      .ne_a_i      (claim_ne_ins_q),
-      .ne_b_i      (claim_ne_casc_q),
-      .tail_a_i    (claim_tail_ins_q),
-      .tail_b_i    (claim_tail_casc_q),
-      .head_a_i    (head_ins_rdata),
-      .head_b_i    (head_casc_rdata),
-      .next_a_re_o (xf_next_ins_re),
-      .next_b_re_o (xf_next_casc_re),
-      .next_raddr_o(xf_next_raddr),
-      .next_a_i    (next_ins_rdata),
-      .next_b_i    (next_casc_rdata),
-      .emit_valid_o(xf_emit_valid),
-      .emit_o      (xf_emit)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .claim_i      (xf_claim),
+      .claim_ready_o(xf_ready),
+      .ne_a_i       (claim_ne_ins_q),
+      .ne_b_i       (claim_ne_casc_q),
+      .tail_a_i     (claim_tail_ins_q),
+      .tail_b_i     (claim_tail_casc_q),
+      .head_a_i     (head_ins_rdata),
+      .head_b_i     (head_casc_rdata),
+      .next_a_re_o  (xf_next_ins_re),
+      .next_b_re_o  (xf_next_casc_re),
+      .next_raddr_o (xf_next_raddr),
+      .next_a_i     (next_ins_rdata),
+      .next_b_i     (next_casc_rdata),
+      .emit_valid_o (xf_emit_valid),
+      .emit_o       (xf_emit)
   );
 
   assign xf_live = ticket_q[xf_emit.slot] == xf_emit.ticket;

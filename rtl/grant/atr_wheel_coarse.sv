@@ -111,23 +111,23 @@ module atr_wheel_coarse
       .NodeWidth (NodeWidth),
       .DeferHead (1'b0)
   ) u_walk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .claim_i     (claim),
-      .idle_o      (walk_free),
-      .ne_a_i      (claim_ne_ins_q),
-      .ne_b_i      (claim_ne_casc_q),
-      .tail_a_i    (tail_ins_rdata),
-      .tail_b_i    (tail_casc_rdata),
-      .head_a_i    (head_ins_rdata),
-      .head_b_i    (head_casc_rdata),
-      .next_a_re_o (next_ins_re),
-      .next_b_re_o (next_casc_re),
-      .next_raddr_o(next_raddr),
-      .next_a_i    (next_ins_rdata),
-      .next_b_i    (next_casc_rdata),
-      .emit_valid_o(emit_valid),
-      .emit_o      (emit)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .claim_i      (claim),
+      .claim_ready_o(walk_free),
+      .ne_a_i       (claim_ne_ins_q),
+      .ne_b_i       (claim_ne_casc_q),
+      .tail_a_i     (tail_ins_rdata),
+      .tail_b_i     (tail_casc_rdata),
+      .head_a_i     (head_ins_rdata),
+      .head_b_i     (head_casc_rdata),
+      .next_a_re_o  (next_ins_re),
+      .next_b_re_o  (next_casc_re),
+      .next_raddr_o (next_raddr),
+      .next_a_i     (next_ins_rdata),
+      .next_b_i     (next_casc_rdata),
+      .emit_valid_o (emit_valid),
+      .emit_o       (emit)
   );
 
   // CASCADE STEP

@@ -6,13 +6,14 @@ module atr_wheel_walk
 #(
     parameter int unsigned EntryWidth = 64,
     parameter int unsigned NodeWidth = 13,
-    parameter bit DeferHead = 1'b0
+    parameter bit DeferHead = 1'b0,
+    parameter bit Overlap = 1'b0  // next claim may come in the last cycle of a walk
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  claim_i,
-    output logic                  idle_o,
-    input  logic                  ne_a_i,        // slot state, the cycle after the claim
+    output logic                  claim_ready_o,
+    input  logic                  ne_a_i,         // slot state, the cycle after the claim
     input  logic                  ne_b_i,
     input  logic [ NodeWidth-1:0] tail_a_i,
     input  logic [ NodeWidth-1:0] tail_b_i,
@@ -46,6 +47,9 @@ module atr_wheel_walk
   logic [NodeWidth-1:0] cur_node;
   logic moving;
   logic last;
+  logic more;
+  logic carry;
+  logic finish;
   logic hold;
 
   // CURRENT NODE
@@ -72,10 +76,16 @@ module atr_wheel_walk
   assign cur_tail = cur_list ? tail_b : tail_a;
   assign last = cur_node == cur_tail;
   assign moving = (heads && (ne_a_i || ne_b_i)) || state_q == WalkNext;
+  assign more = !last || (!cur_list && ne_b);
 
   // The first node of a slot with two or more nodes is emitted last, which rotates the
   // order of nodes that stay together from slot to slot.
-  assign hold = DeferHead && heads && (!last || (!cur_list && ne_b_i));
+  // A held node may be carried into the walk of the next slot when that claim overlaps the
+  // last cycle. Its heads cycle then emits the carried node and holds its own first node
+  // even when alone, so every cycle of a busy transfer moves one node.
+  assign carry = heads && defer_valid_q;
+  assign hold = DeferHead && heads && moving && (more || carry);
+  assign finish = state_q == WalkLast || ((heads || state_q == WalkNext) && (!moving || !more));
 
   // NEXT STATE
   always_comb begin
@@ -97,6 +107,11 @@ module atr_wheel_walk
         end
       end
       WalkHeads, WalkNext: begin
+        if (carry) begin
+          emit_valid_d = 1'b1;
+          emit_d = defer_q;
+          defer_valid_d = 1'b0;
+        end
         if (!moving) begin
           state_d = WalkIdle;
         end else begin
@@ -118,7 +133,7 @@ module atr_wheel_walk
             state_d = WalkNext;
             list_d = 1'b1;
             from_ram_d = 1'b0;
-          end else if (defer_valid_q || hold) begin
+          end else if (defer_valid_d) begin
             state_d = WalkLast;
           end else begin
             state_d = WalkIdle;
@@ -133,6 +148,11 @@ module atr_wheel_walk
       end
       default: state_d = WalkIdle;
     endcase
+
+    // A claim in the last cycle starts the next walk at once, with any held node carried.
+    if (claim_i) begin
+      state_d = WalkHeads;
+    end
   end
 
   // REGISTERS
@@ -166,13 +186,13 @@ module atr_wheel_walk
     emit_q  <= emit_d;
   end
 
-  assign idle_o = state_q == WalkIdle;
+  assign claim_ready_o = state_q == WalkIdle || (Overlap && finish);
   assign emit_valid_o = emit_valid_q;
   assign emit_o = emit_q;
 
   // ASSERTIONS
-  `ATR_ASSERT(ClaimWhenIdle_A, !claim_i || state_q == WalkIdle)
+  `ATR_ASSERT(ClaimWhenReady_A, !claim_i || claim_ready_o)
   `ATR_ASSERT(OneLinkRead_A, !(next_a_re_o && next_b_re_o))
-  `ATR_ASSERT(DeferOnlyInHeads_A, !(hold && defer_valid_q))
+  `ATR_ASSERT(CarryOnlyWithOverlap_A, Overlap || !carry)
 
 endmodule

@@ -1,0 +1,417 @@
+// Decision stages S1 to S4 of the grant lane scheduler, registered into retire.
+`include "atr_assert.svh"
+
+module atr_sched_decide
+  import atr_pkg::*;
+  import atr_sched_pkg::*;
+#(
+    parameter int unsigned Flows = 4096,
+    parameter int unsigned Paths = 1,
+    parameter type pace_t = logic,
+    parameter type op_t = logic,
+    parameter type result_t = logic,
+    localparam int unsigned FlowSlotWidth = $clog2(Flows)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic        [   CycleWidth-1:0] now_i,
+    input  logic        [              1:0] atn_valid_i,
+    input  logic        [FlowSlotWidth-1:0] atn_slot_i [          2],
+    // ops in S1 to S4
+    input  logic                            s2_valid_i,
+    input  logic                            s4_valid_i,
+    // The ops travel whole and the early stages read only a few of their fields.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  op_t                             s1_op_i,
+    input  op_t                             s2_op_i,
+    input  op_t                             s3_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  op_t                             s4_op_i,
+    // table reads, S1
+    input  pace_t                           pace_i,
+    // Path weights feed a weighted path choice that this build does not have.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  param_flow_t                     pf_rdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  param_path_t                     pp_rdata_i [      Paths],
+    input  logic        [     PosWidth-1:0] dc_rdata_i,
+    input  profile_t                        profile_i  [NumProfiles],
+    output result_t                         result_o                   // S5
+);
+
+  localparam int unsigned PathIdxWidth = (Paths > 1) ? $clog2(Paths) : 1;
+  localparam int unsigned ProductWidth = GapWidth + 16;
+  localparam int unsigned DueLsb = FracWidth;
+  localparam int unsigned LowWidth = VtimeWidth / 2;  // v + budget x gap, first half in S3
+  localparam int unsigned HighWidth = VtimeWidth - LowWidth;
+
+  // TYPES
+  typedef struct packed {
+    pace_t                              pace;
+    logic [GapWidth-1:0]                gap;
+    logic [Paths-1:0]                   eligible;
+    logic [Paths-1:0][PosWidth-1:0]     completed;
+    logic [Paths-1:0][PosWidth-1:0]     window;
+    logic [Paths-1:0][EntropyWidth-1:0] entropy;
+    logic [ProfileWidth-1:0]            profile;
+    logic [PosWidth-1:0]                backlog;
+    logic [Paths-1:0][PosWidth-1:0]     inflight;
+    logic [CycleWidth-1:0]              vdiff;      // v - now, integer parts
+  } read_t;
+
+  typedef struct packed {
+    pace_t                              pace;
+    logic [GapWidth-1:0]                gap;
+    logic [Paths-1:0][EntropyWidth-1:0] entropy;
+    logic [Paths-1:0]                   open;
+    logic [Paths-1:0]                   empty;
+    logic [4:0]                         quantum_log2;
+    logic                               big;           // backlog at least one quantum
+    logic                               zero;
+    logic [PosWidth-1:0]                backlog;
+    logic                               shift;
+    logic [4:0]                         shift_amount;
+    logic [CycleWidth-1:0]              floor;
+    logic [CycleWidth-1:0]              floor_diff;    // v - floor, integer parts
+    logic [CycleWidth-1:0]              vdiff;
+  } gate_t;
+
+  typedef struct packed {
+    pace_t                   pace;
+    logic [EntropyWidth-1:0] entropy;
+    logic [PosWidth-1:0]     backlog;
+    logic [Paths-1:0]        open;
+    logic                    any_open;
+    logic                    empty;
+    logic [PathIdxWidth-1:0] path;
+    logic                    zero;
+    logic                    early;
+    logic [BudgetWidth-1:0]  budget;
+    logic [VtimeWidth-1:0]   start;
+    logic [LowWidth-1:0]     vtime_low;   // v + budget x gap, low half done
+    logic                    carry_low;
+    logic [HighWidth-1:0]    sum_high;    // high half still in carry-save form
+    logic [HighWidth-1:0]    carry_high;
+  } budget_t;
+
+  // STAGE REGISTERS
+  read_t   s1_read;
+  gate_t   s2_gate;
+  budget_t s3_budget;
+  result_t s4_result;
+  read_t   s2_read_q;
+  gate_t   s3_gate_q;
+  budget_t s4_budget_q;
+  result_t s5_result_q;
+
+  always_ff @(posedge clk_i) begin
+    s2_read_q   <= s1_read;
+    s3_gate_q   <= s2_gate;
+    s4_budget_q <= s3_budget;
+    s5_result_q <= s4_result;
+  end
+
+  assign result_o = s5_result_q;
+
+  // S1 READ
+  // Only the profile index is taken here. The profile itself is selected in S2, off the path
+  // from the RAM output.
+  always_comb begin
+    pace_t pace;
+
+    pace = pace_i;
+    s1_read = '0;
+    s1_read.pace = pace;
+    s1_read.gap = pf_rdata_i.gap;
+    s1_read.profile = pace.flow.profile;
+    s1_read.backlog = dc_rdata_i - pace.flow.granted;
+    s1_read.vdiff = pace.flow.vtime[VtimeWidth-1:DueLsb] - s1_op_i.now;
+    for (int unsigned p = 0; p < Paths; p++) begin
+      s1_read.eligible[p]  = pf_rdata_i.eligible[p] && (p < 32'(pace.flow.npaths));
+      s1_read.completed[p] = pp_rdata_i[p].completed;
+      s1_read.window[p]    = pp_rdata_i[p].window;
+      s1_read.entropy[p]   = pp_rdata_i[p].entropy;
+      s1_read.inflight[p]  = pace.granted[p] - pp_rdata_i[p].completed;
+    end
+  end
+
+  // S2 GATE
+  logic [15:0] mul_operand;
+  logic [31:0] product_low;
+  logic [31:0] product_high;
+
+  always_comb begin
+    // The path windows and completed counts end in this stage.
+    /* verilator lint_off UNUSEDSIGNAL */
+    read_t    r;
+    // Only the quantum and the burst allowance of the profile are used here.
+    profile_t profile;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    r = s2_read_q;
+    profile = profile_i[r.profile];
+    s2_gate = '0;
+    s2_gate.pace = r.pace;
+    s2_gate.gap = r.gap;
+    s2_gate.entropy = r.entropy;
+    s2_gate.quantum_log2 = quantum_log2_eff(profile.quantum_log2);
+    s2_gate.backlog = r.backlog;
+    s2_gate.vdiff = r.vdiff;
+    for (int unsigned p = 0; p < Paths; p++) begin
+      s2_gate.open[p]  = r.eligible[p] && (r.inflight[p] < r.window[p]);
+      s2_gate.empty[p] = r.inflight[p] == '0;
+    end
+    s2_gate.big  = (r.backlog >> s2_gate.quantum_log2) != '0;
+    s2_gate.zero = r.backlog == '0;
+    if (s2_op_i.kind == SchedResched) begin
+      s2_gate.shift        = r.pace.flow.last_budget[16];
+      s2_gate.shift_amount = 5'd16;
+    end else begin
+      s2_gate.shift        = s2_gate.big;
+      s2_gate.shift_amount = s2_gate.quantum_log2;
+    end
+    if (s2_op_i.kind == SchedWake) begin
+      s2_gate.floor      = s2_op_i.now;
+      s2_gate.floor_diff = r.vdiff;
+    end else begin
+      s2_gate.floor      = s2_op_i.now - CycleWidth'(profile.burst_cycles);
+      s2_gate.floor_diff = r.vdiff + CycleWidth'(profile.burst_cycles);
+    end
+    mul_operand = (s2_op_i.kind == SchedResched) ? r.pace.flow.last_budget[15:0] : r.backlog[15:0];
+  end
+
+  // Budget times gap as two 16x16 halves, registered into S3.
+  atr_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(16),
+      .STAGES (1)
+  ) u_mul_low (
+      .clk_i(clk_i),
+      .en_i (s2_valid_i),
+      .a_i  (mul_operand),
+      .b_i  (s2_read_q.gap[15:0]),
+      .p_o  (product_low)
+  );
+
+  atr_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(16),
+      .STAGES (1)
+  ) u_mul_high (
+      .clk_i(clk_i),
+      .en_i (s2_valid_i),
+      .a_i  (mul_operand),
+      .b_i  (s2_read_q.gap[31:16]),
+      .p_o  (product_high)
+  );
+
+  // S3 BUDGET, START, PATH AND FIRST HALF OF THE NEW V
+  always_comb begin
+    gate_t                  g;
+    logic  [VtimeWidth-1:0] addend_start;
+    logic  [VtimeWidth-1:0] addend_low;
+    logic  [VtimeWidth-1:0] addend_high;
+    logic  [VtimeWidth-1:0] save_sum;
+    logic  [VtimeWidth-1:0] save_carry;
+    logic  [    LowWidth:0] low_sum;
+
+    g = s3_gate_q;
+    s3_budget = '0;
+    s3_budget.pace = g.pace;
+    s3_budget.zero = g.zero;
+    s3_budget.backlog = g.backlog;
+    s3_budget.open = g.open;
+    s3_budget.early = (s3_op_i.kind == SchedPop) && $signed(g.vdiff) > 0;
+    if (s3_op_i.kind == SchedResched) begin
+      s3_budget.budget = g.pace.flow.last_budget;
+    end else if (g.big) begin
+      s3_budget.budget = BudgetWidth'(1'b1) << g.quantum_log2;
+    end else begin
+      s3_budget.budget = BudgetWidth'(g.backlog);
+    end
+    if (s3_op_i.kind == SchedResched) begin
+      s3_budget.start = g.pace.flow.last_start;
+    end else if ($signed(g.floor_diff) < 0) begin
+      s3_budget.start = {g.floor, FracWidth'(0)};
+    end else begin
+      s3_budget.start = g.pace.flow.vtime;
+    end
+
+    // The product is a shift for a whole quantum, else the sum of the two partials. Start and
+    // product are added in carry-save form, and only the low half is carried through here.
+    addend_start = s3_budget.start;
+    if (g.shift) begin
+      addend_low  = VtimeWidth'(ProductWidth'(g.gap) << g.shift_amount);
+      addend_high = '0;
+    end else begin
+      addend_low  = VtimeWidth'(product_low);
+      addend_high = VtimeWidth'(product_high) << 16;
+    end
+    save_sum = addend_start ^ addend_low ^ addend_high;
+    save_carry = ((addend_start & addend_low) | (addend_start & addend_high) |
+                  (addend_low & addend_high)) << 1;
+    low_sum = (LowWidth + 1)'(save_sum[LowWidth-1:0]) + (LowWidth + 1)'(save_carry[LowWidth-1:0]);
+    s3_budget.vtime_low = low_sum[LowWidth-1:0];
+    s3_budget.carry_low = low_sum[LowWidth];
+    s3_budget.sum_high = save_sum[VtimeWidth-1:LowWidth];
+    s3_budget.carry_high = save_carry[VtimeWidth-1:LowWidth];
+
+    // Lowest open path. Weighted choice among paths is not built.
+    s3_budget.any_open = |g.open;
+    s3_budget.path = '0;
+    for (int unsigned p = Paths; p > 0; p--) begin
+      if (g.open[p-1]) begin
+        s3_budget.path = PathIdxWidth'(p - 1);
+      end
+    end
+    s3_budget.entropy = g.entropy[s3_budget.path];
+    s3_budget.empty   = g.empty[s3_budget.path];
+  end
+
+  // S4 DECIDE
+  // This is the final decision. A set of the slot's attention bit since the reads turns a
+  // decision to go idle or blocked into a return to the ready list.
+  logic s4_hit;
+
+  assign s4_hit = s4_op_i.attn_hit || (atn_valid_i[0] && atn_slot_i[0] == s4_op_i.slot) ||
+                  (atn_valid_i[1] && atn_slot_i[1] == s4_op_i.slot);
+
+  always_comb begin
+    // The open set and backlog stay for the assertions.
+    /* verilator lint_off UNUSEDSIGNAL */
+    budget_t                  b;
+    /* verilator lint_on UNUSEDSIGNAL */
+    pace_t                    pace;
+    logic    [VtimeWidth-1:0] vtime_next;
+    logic    [CycleWidth-1:0] due_stored;
+    // Entropy and weights of a command belong to the event lane.
+    /* verilator lint_off UNUSEDSIGNAL */
+    cmd_t                     cmd;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    b = s4_budget_q;
+    pace = b.pace;
+    cmd = s4_op_i.cmd.cmd;
+    vtime_next = {b.sum_high + b.carry_high + HighWidth'(b.carry_low), b.vtime_low};
+    due_stored = pace.flow.vtime[VtimeWidth-1:DueLsb];
+
+    s4_result = '0;
+    s4_result.pace = pace;
+    s4_result.state = s4_op_i.found;
+    s4_result.due_before = due_stored;
+    s4_result.desc.flow = pace.flow.flow;
+    s4_result.desc.gen = pace.flow.gen;
+    s4_result.desc.path = PathWidth'(b.path);
+    s4_result.desc.entropy = b.entropy;
+    s4_result.desc.probe = 1'b0;
+    s4_result.desc.budget = b.budget;
+
+    unique case (s4_op_i.kind)
+      SchedPop, SchedWake: begin
+        if (!pace.flow.live) begin
+          s4_result.state = RunIdle;
+        end else if (b.early) begin
+          s4_result.insert = 1'b1;
+          s4_result.due = due_stored;
+          s4_result.state = RunScheduled;
+        end else if (b.zero || !b.any_open) begin
+          if (s4_hit) begin
+            s4_result.insert = 1'b1;
+            s4_result.due = now_i;
+            s4_result.state = RunScheduled;
+          end else begin
+            s4_result.state = b.zero ? RunIdle : RunBlocked;
+          end
+        end else begin
+          s4_result.grant = 1'b1;
+          s4_result.insert = 1'b1;
+          s4_result.due = vtime_next[VtimeWidth-1:DueLsb];
+          s4_result.state = RunScheduled;
+          s4_result.pace_we = 1'b1;
+          s4_result.granted_we[b.path] = 1'b1;
+          s4_result.pace.flow.vtime = vtime_next;
+          s4_result.pace.flow.last_start = b.start;
+          s4_result.pace.flow.last_budget = b.budget;
+          s4_result.pace.flow.granted = pace.flow.granted + PosWidth'(b.budget);
+          s4_result.pace.granted[b.path] = pace.granted[b.path] + PosWidth'(b.budget);
+          if (b.empty) begin
+            s4_result.pace.start_ns[b.path] = s4_op_i.time_ns;
+          end
+        end
+      end
+
+      SchedResched: begin
+        s4_result.state = RunScheduled;
+        if (pace.flow.live) begin
+          s4_result.resched = 1'b1;
+          s4_result.due = vtime_next[VtimeWidth-1:DueLsb];
+          s4_result.pace.flow.vtime = vtime_next;
+        end
+      end
+
+      SchedCommand: begin
+        s4_result.cpl = 1'b1;
+        s4_result.cpl_data.status = s4_op_i.cmd.status;
+        s4_result.cpl_data.op = cmd.op;
+        s4_result.cpl_data.tag = cmd.tag;
+        s4_result.cpl_data.flow = cmd.flow;
+        if (s4_op_i.cmd.status == CplOk) begin
+          s4_result.pace_we = 1'b1;
+          case (cmd.op)
+            CmdCreate: begin
+              s4_result.pace = '0;
+              s4_result.pace.flow.live = 1'b1;
+              s4_result.pace.flow.flow = cmd.flow;
+              s4_result.pace.flow.gen = cmd.gen;
+              s4_result.pace.flow.profile = cmd.profile;
+              s4_result.pace.flow.class_id = cmd.class_id;
+              s4_result.pace.flow.npaths = cmd.npaths;
+              s4_result.pace.flow.vtime = {s4_op_i.now, FracWidth'(0)};
+              s4_result.pace.flow.last_start = {s4_op_i.now, FracWidth'(0)};
+              s4_result.granted_we = '1;
+            end
+            CmdModify: begin
+              s4_result.pace.flow.profile  = cmd.profile;
+              s4_result.pace.flow.class_id = cmd.class_id;
+            end
+            CmdDestroy: begin
+              s4_result.pace.flow.live = 1'b0;
+            end
+            default: begin
+              s4_result.pace_we = 1'b0;
+            end
+          endcase
+        end
+
+        // A scheduled slot keeps its node. Any other slot settles as the op found it, except
+        // that a destroy leaves it idle and attention seen on a live flow sends it to its ready
+        // list.
+        if (s4_op_i.found != RunScheduled) begin
+          if (s4_result.pace.flow.live && s4_hit) begin
+            s4_result.insert = 1'b1;
+            s4_result.due = now_i;
+            s4_result.state = RunScheduled;
+          end else if (!s4_result.pace.flow.live) begin
+            s4_result.state = RunIdle;
+          end else if (s4_op_i.found == RunBlocked && s4_op_i.cmd.status == CplOk &&
+                       cmd.op == CmdModify) begin
+            s4_result.own_attn = 1'b1;
+          end
+        end
+      end
+    endcase
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic budget_in_backlog;
+
+  assign budget_in_backlog = s4_result.desc.budget != '0 &&
+      PosWidth'(s4_result.desc.budget) <= s4_budget_q.backlog;
+`endif
+
+  `ATR_ASSERT(BudgetWithinBacklog_A, s4_valid_i && s4_result.grant |-> budget_in_backlog)
+  `ATR_ASSERT(GrantOnOpenPath_A,
+              s4_valid_i && s4_result.grant |-> s4_budget_q.open[s4_budget_q.path])
+
+endmodule
