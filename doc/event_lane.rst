@@ -90,8 +90,16 @@ are never held, so the micro-ops of a create still issue back to back.
 Row layouts
 -----------
 
-FLOW_CC and PATH_CC are four banks each, bank = ``slot[1:0]``. The path row of slot ``s``,
-path ``p`` is at ``(s >> 2) * Paths + p`` in its bank.
+FLOW_CC and PATH_CC are four banks each. The bank of slot ``s`` is the XOR of all its bit pairs
+(``s[1:0] ^ s[3:2] ^ ...``), and the row is ``s >> 2``, which is unique within a bank. The path
+row of slot ``s``, path ``p`` is at ``(s >> 2) * Paths + p`` in the same bank. The bank is
+computed when an op loads into the issue register and travels with the op.
+
+The fold is there for acknowledgements, which return in grant order. The grant lane serves
+flows in groups that share their low slot bits, and with the bank taken from ``slot[1:0]``
+these groups fill one bank's write buffer. In the top-level throughput test (4,096 flows)
+81% of consecutive acknowledgements fell in one bank and the lane lost 7.5% of its cycles to
+held reads. With the fold the same traffic spreads over the banks like random traffic.
 
 .. list-table:: FLOW_CC row (``flow_row_t``)
    :header-rows: 1
@@ -186,12 +194,20 @@ overflows. A held op is counted once in ``COUNTER[23]`` and keeps its place ahea
 input.
 
 Worst case for one bank: when every op must read its rows (more distinct flows of one bank in
-rotation than the pipeline holds ops), each read adds one entry 17 cycles later and each cycle
+rotation than the pipeline holds ops), each read adds one entry 16 cycles later and each cycle
 without a read drains one, so the bank sustains one op every two cycles. A single held op
 waits at most until the ops already in flight have published. Flows that repeat within the
 pipeline depth skip their reads and run at one op per clock. The testbench measures 128 ops in
-230 cycles for 32 flows of one bank, and one op per clock for two and four flows and for one
-flow alternating over eight paths.
+230 cycles for 29 flows of one bank, and one op per clock for two and four flows, for 32 flows
+that share ``slot[1:0]`` and for one flow alternating over eight paths.
+
+With random flows each bank takes a read in a quarter of the cycles and drains in the other
+three quarters, so a buffer is rarely full. A queue model of the lane (one op offered per
+clock, 4,096 random flows, write-back 16 cycles after the read) holds an op in 0.04% of cycles with
+four entries and 2.9% with two. The same model fed with the acknowledgement order of the
+throughput test, which clusters on ``slot[1:0]``, holds 7.5% of cycles with four entries and
+``slot[1:0]`` banks, under 0.03% with eight entries, and under 0.03% with four entries and the
+folded bank.
 
 Commands
 --------
@@ -258,7 +274,8 @@ already left the rate path, and that no bubble enters it.
    * - Test
      - Contents
    * - ``ctx_paths8``, ``ctx_paths1``
-     - latency probe, one flow over every path, bank-0 streams of 2, 4 and 32 flows, two
+     - latency probe, one flow over every path, bank-0 streams of 2, 4 and 29 flows, a stream
+       of 32 flows with ``slot[1:0] = 0``, two
        events of one path at 0 to 15 idle cycles (E1), paths 0-1 and 1-0-1 back to back (E2),
        an epoch op followed by its own path and another path (E3), every reject cause except
        spill failure, a duplicate between two accepted events at 0 to 20 idle cycles, the
@@ -274,8 +291,12 @@ the window this case fails in both builds. The refresh of ``cwnd`` and ``inv_srt
 band can be removed without a failure because ``atr_ccu`` forwards those fields from its
 history, but it is kept so that the images do not depend on the history depth.
 
-The model's E4 pattern is covered by the stream of 32 flows of bank 0, which fills a buffer
-and holds an op. The reset test asserts ``rst_ni`` for three cycles with events in flight,
+The model's E4 pattern is covered by the stream of 29 flows of bank 0, which fills a buffer
+and holds an op. Bank 0 is chosen with the folded bank of the RTL, leaving out the slots below
+16 that the directed cases use. Each stream reports the cycles in which ``s_fb_tready`` was low
+while a beat was offered, and the lost issue cycles by cause (write buffer, rate path, command
+order, command slot). A cycle is lost when a feedback op waits at the issue input and is not
+taken. The reset test asserts ``rst_ni`` for three cycles with events in flight,
 checks that the init sweep clears every PARAM row and that no flow exists afterwards, and then
 runs traffic on new flows.
 

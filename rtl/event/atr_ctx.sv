@@ -66,7 +66,7 @@ module atr_ctx
   endfunction
 
   function automatic logic [1:0] bank_of(stage_t s);
-    return s.op.flow[1:0];
+    return s.bank;
   endfunction
 
   function automatic logic [RowWidth-1:0] flow_index(stage_t s);
@@ -223,6 +223,7 @@ module atr_ctx
 
   atr_ctx_issue #(
       .FlowSpaceLog2(FlowSpaceLog2),
+      .SlotWidth    (FlowSlotWidth),
       .Paths        (Paths),
       .CmdDepth     (CmdDepth)
   ) u_issue (

@@ -6,6 +6,7 @@ module atr_ctx_issue
   import atr_ctx_pkg::*;
 #(
     parameter int unsigned FlowSpaceLog2 = 12,
+    parameter int unsigned SlotWidth = 12,
     parameter int unsigned Paths = 1,
     parameter int unsigned CmdDepth = 4,
     localparam int unsigned CmdCountWidth = $clog2(CmdDepth + 1)
@@ -49,6 +50,7 @@ module atr_ctx_issue
   logic                       cmd_seen_q;
   logic   [              2:0] cmd_wait_q;
   logic                       fb_issue;
+  logic   [              1:0] iss_bank;
 
   assign iss_o = iss_q;
   assign iss_go_o = iss_q.valid && !hold_i;
@@ -128,6 +130,21 @@ module atr_ctx_issue
     end
   end
 
+  // BANK OF THE SLOT
+  // The bank folds every pair of slot bits, not just slot[1:0]. Acknowledgements come back in
+  // grant order, which clusters on the low slot bits, and with bank = slot[1:0] they fill one
+  // bank's write buffer. The row index stays slot >> 2, which is unique within each bank.
+  function automatic logic [1:0] bank_fold(logic [SlotWidth-1:0] slot);
+    logic [1:0] bank;
+    bank = '0;
+    for (int unsigned k = 0; k < SlotWidth; k += 2) begin
+      bank ^= 2'(slot >> k);
+    end
+    return bank;
+  endfunction
+
+  assign iss_bank = bank_fold(SlotWidth'(pick_cmd ? cmd_i.flow : fb_op_i.flow));
+
   // ISSUE REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,6 +153,7 @@ module atr_ctx_issue
       if (iss_load) begin
         iss_q.valid <= pick_cmd || pick_fb;
         iss_q.ctx   <= pick_cmd || !fb_op_i.early_reject;
+        iss_q.bank  <= iss_bank;
         iss_q.op    <= pick_cmd ? cmd_op : fb_op_i;
       end
     end
@@ -143,6 +161,7 @@ module atr_ctx_issue
 
   // ASSERTIONS
   `ATR_ASSERT(NoInputDuringInit_A, !enable_i |-> !fb_ready_o && !cmd_ready_o)
+  `ATR_ASSERT(BankOfSlot_A, iss_q.valid |-> iss_q.bank == bank_fold(SlotWidth'(iss_q.op.flow)))
   `ATR_ASSERT(CmdInflightBound_A, 32'(cmd_inflight_q) + 32'(cmd_queued_i) <= CmdDepth)
 
 endmodule

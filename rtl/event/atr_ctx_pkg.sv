@@ -77,9 +77,10 @@ package atr_ctx_pkg;
 
   // PIPELINE STAGE
   typedef struct packed {
-    logic valid;
-    logic ctx;    // carries a context image
-    op_t  op;
+    logic       valid;
+    logic       ctx;    // carries a context image
+    logic [1:0] bank;   // FLOW_CC and PATH_CC bank of the slot
+    op_t        op;
   } stage_t;
 
   // FIELD GROUPS

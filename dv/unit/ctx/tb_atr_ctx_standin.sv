@@ -585,11 +585,65 @@ module tb_atr_ctx_standin #(
   int unsigned replays_before;
   longint unsigned start_cycle;
   int unsigned sent;
+  int unsigned bank0[$];
   logic random_done = 1'b0;
+
+  // BANKS AND LOST CYCLES
+  // The bank of a slot folds every pair of slot bits, as the issue stage does.
+  function automatic int unsigned bank_of_slot(int unsigned slot);
+    int unsigned bank;
+    bank = 0;
+    for (int unsigned k = 0; k < SlotWidth; k += 2) begin
+      bank ^= (slot >> k) & 32'd3;
+    end
+    return bank;
+  endfunction
+
+  // A cycle is lost when a feedback op waits at the issue input and is not taken. The cause is
+  // read from the issue register in that cycle.
+  typedef enum int unsigned {
+    LostBuffer,
+    LostRatePath,
+    LostOrder,
+    LostCommand,
+    LostCauses
+  } lost_e;
+
+  longint unsigned lost[LostCauses];
+  longint unsigned lost_before[LostCauses];
+  longint unsigned offered_low = 0;
+  longint unsigned offered_low_before = 0;
+
+  initial begin
+    foreach (lost[i]) lost[i] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      if (fb_valid && !fb_ready) offered_low++;
+      if (u_dut.fb_valid && !u_dut.fb_ready) begin
+        if (u_dut.iss.valid && u_dut.front_stall) lost[LostRatePath]++;
+        else if (u_dut.iss.valid && u_dut.wb_hold) lost[LostBuffer]++;
+        else if (u_dut.iss.valid && u_dut.order_hold) lost[LostOrder]++;
+        else lost[LostCommand]++;
+      end
+    end
+  end
+
+  task automatic mark_rate();
+    replays_before = seen_counts[CntReplays];
+    lost_before = lost;
+    offered_low_before = offered_low;
+  endtask
 
   task automatic report_rate(string name, int unsigned beats, longint unsigned begin_cycle);
     $display("%s: %0d beats in %0d cycles, %0d replays", name, beats,
              last_handshake_cycle - begin_cycle + 1, seen_counts[CntReplays] - replays_before);
+    $display(
+        "%s: s_fb_tready low on %0d offered cycles, lost cycles %0d write buffer, %0d rate path, %0d order, %0d command",
+        name, offered_low - offered_low_before, lost[LostBuffer] - lost_before[LostBuffer],
+        lost[LostRatePath] - lost_before[LostRatePath], lost[LostOrder] - lost_before[LostOrder],
+        lost[LostCommand] - lost_before[LostCommand]);
   endtask
 
   initial begin
@@ -660,40 +714,57 @@ module tb_atr_ctx_standin #(
     for (int unsigned i = 0; i < 16; i++) begin
       beats.push_back(good(2, (i % 2) * (PATHS - 1), FbAck));
     end
-    replays_before = seen_counts[CntReplays];
+    mark_rate();
     start_cycle = cycle;
     stream(beats);
     drain();
     report_rate("one flow, paths alternating", beats.size(), start_cycle + 1);
 
-    // same-bank streams of two, four and every flow of bank 0
-    for (int unsigned f = 0; f < FLOWS; f += NumBanks) begin
-      if (f != 0) begin
+    // same-bank streams of two, four and every flow of bank 0 outside the directed flows, and a
+    // stream over the slots that share slot[1:0], which acknowledgements in grant order resemble
+    bank0.delete();
+    for (int unsigned f = 0; f < FLOWS; f++) begin
+      if (bank_of_slot(f) == 0 && (f == 0 || f >= 16)) bank0.push_back(f);
+    end
+    for (int unsigned f = 1; f < FLOWS; f++) begin
+      if (f % NumBanks == 0 || (bank_of_slot(f) == 0 && f >= 16)) begin
         create(f, PATHS, 0);
       end
     end
     create(0, PATHS, 0);
     drain();
     foreach (beats[i]) beats.delete(i);
-    for (int unsigned n = 2; n <= FLOWS / NumBanks; n = (n == 4) ? FLOWS / NumBanks : n * 2) begin
+    for (int unsigned n = 2; n <= bank0.size(); n = (n == 4) ? bank0.size() : n * 2) begin
       beats.delete();
       for (int unsigned i = 0; i < 128; i++) begin
-        beats.push_back(good((i % n) * NumBanks, 0, FbAck));
+        beats.push_back(good(bank0[i%n], 0, FbAck));
       end
-      replays_before = seen_counts[CntReplays];
+      mark_rate();
       start_cycle = cycle;
       stream(beats);
       drain();
       report_rate($sformatf("bank 0 stream of %0d flows", n), beats.size(), start_cycle + 1);
-      if (n == FLOWS / NumBanks) begin
+      if (n == bank0.size()) begin
         check(seen_counts[CntReplays] > replays_before, "write buffer filled and held an op");
       end
       if (n <= 4) begin
         check(last_handshake_cycle - start_cycle <= beats.size() + 8, $sformatf(
               "stream of %0d flows at one per clock", n));
       end
-      if (n == FLOWS / NumBanks) break;
+      if (n == bank0.size()) break;
     end
+    beats.delete();
+    for (int unsigned i = 0; i < 128; i++) begin
+      beats.push_back(good((i % (FLOWS / NumBanks)) * NumBanks, 0, FbAck));
+    end
+    mark_rate();
+    start_cycle = cycle;
+    stream(beats);
+    drain();
+    report_rate($sformatf("slot[1:0] = 0 stream of %0d flows", FLOWS / NumBanks), beats.size(),
+                start_cycle + 1);
+    check(last_handshake_cycle - start_cycle <= 64'(beats.size() + 8),
+          "flows sharing slot[1:0] at one per clock");
 
     // every reject cause, and a reject between two accepted events of one flow
     $display("[%0d] reject causes", cycle);
@@ -838,7 +909,7 @@ module tb_atr_ctx_standin #(
     join_none
     sent = 0;
     start_cycle = cycle;
-    replays_before = seen_counts[CntReplays];
+    mark_rate();
     for (int unsigned i = 0; i < 20000; i++) begin
       int unsigned flow;
       int unsigned path;
