@@ -820,9 +820,10 @@ Ordering where requests meet
 
 * Events of one flow take effect in the order their beats transfer. Order
   across flows is free: a bank conflict can delay one flow's event behind a
-  later event of another flow. Events of three or more flows of one bank
-  issued back to back can fill the bank's write buffer, and the lane then
-  takes at least one event every two cycles.
+  later event of another flow. The event lane keeps its contexts in four
+  banks, and the bank of flow slot s is the XOR of the 2-bit fields of s.
+  Events of many flows of one bank issued back to back can fill the bank's
+  write buffer, and the lane then takes at least one event every two cycles.
 * A command and events of the same flow are ordered at the event lane's
   arbiter. For events whose beats transfer between the ``CMD_PUSH`` write and
   the command's completion, the order is free. Events before the push and
