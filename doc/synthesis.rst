@@ -196,6 +196,111 @@ at the register input (clock to output included), from the same netlist.
      - 1,829 ps
      - 750 ps
 
+``make synth`` of ``atr_top`` at the default sizes of ``rtl/atr_min.f``
+(4,096 flows, one path, 1,024 fine and 1,024 coarse slots) stops at the memory
+check. The fine-slot tail arrays of ``u_wheel`` (``tail_ins_q`` and
+``tail_casc_q``, 1,024 x 13 each) are indexed by a signal and hold 13,312 bits
+each, so the flow takes them for RAMs. They are the only arrays of the top over
+4,096 bits. The run took 13 minutes, with a peak of 2.3 GB in Yosys. At the
+check the flat netlist holds 848 macros, as the tiling table below gives: 752
+fakeregfile 128 x 64, 64 fakeram7 256 x 256 and 32 fakeram7 256 x 32.
+
+The top at the layout sizes was synthesized by ``make pnr`` with the default
+``PNR_PARAMS`` and timed at the slow corner with the script of ``make synth``.
+No macro is placed at these sizes. Synthesis took 37 minutes on one core, with
+a peak of 2.0 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Flops
+     - Area (um^2)
+     - Sequential area
+     - Worst setup slack
+   * - ``atr_top`` (32 flows, one path, 8 + 8 slots)
+     - 489,034
+     - 87,651
+     - 69,546
+     - 32,172 um^2 (46%)
+     - 572.4 ps
+
+The flops of each unit are listed below. Combinational cells lose their
+hierarchy in the flat netlist and are not split by unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flops
+   * - ``u_ctx``
+     - 39,306
+   * - ``u_sched``
+     - 13,917
+   * - ``u_csr``
+     - 13,460
+   * - ``u_wheel``
+     - 12,464
+   * - ``gen_path_tables``
+     - 3,696
+   * - ``u_db``
+     - 2,629
+   * - ``u_param_flow`` and ``u_doorbell_count``
+     - 2,145
+   * - top level (``now_q``, reset synchronizer)
+     - 34
+
+Nine of the ten worst endpoints are bits of ``s5_result_q.due`` in ``u_sched``
+(572.4 ps to 574.7 ps), and the tenth is in ``u_ccu`` (573.9 ps). The worst
+path of each unit is listed below. Arrival times include clock to output and,
+from a port, the 520 ps input delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit of the endpoint
+     - Start
+     - Logic
+     - Arrival
+     - Slack
+   * - ``u_sched``
+     - ``u_db.decide_op_q`` (``is_cmd``)
+     - flow select, history merge, ``count_step`` subtraction, ``db_accept``
+       and ``atn_valid_o`` in ``u_db``, then the stage 4 attention check and
+       due select into ``s5_result_q.due``
+     - 2,018 ps
+     - 572.4 ps
+   * - ``u_ctx``
+     - ``u_ccu.epoch_select_q``
+     - ``epoch_cwnd`` select and the one-stage multiply ``u_mul_delay``
+     - 2,018 ps
+     - 573.9 ps
+   * - ``u_wheel``
+     - ``u_ready.count_q``
+     - class count compare and link address select, then the read of the
+       ``gen_link[0]`` flop array
+     - 1,992 ps
+     - 588.8 ps
+   * - ``u_csr``
+     - ``m_gnt_tready_i``
+     - grant handshake into the 32-bit byte counter add of ``counter_q``
+     - 1,876 ps
+     - 690.4 ps
+   * - ``u_db``
+     - ``decide_op_q``
+     - decision logic into ``history_q``
+     - 1,840 ps
+     - 751.9 ps
+   * - outputs
+     - ``u_sched.u_grant_fifo.rd_ptr_q``
+     - FIFO read mux to ``m_gnt_tdata_o``
+     - 1,132 ps (520 ps output delay)
+     - 948.5 ps
+
+At 489,034 cells the top is far past what the layout can take at these sizes,
+and ``make pnr`` was not carried past floorplanning.
+
 The flow was checked end to end on ``atr_mul`` (24 x 16, one stage) with
 ``make pnr SYN_BLOCK=atr_mul SYN_FLIST=rtl/atr_common.f
 SYN_PARAMS="A_WIDTH=24 B_WIDTH=16 STAGES=1" SYN_CORES=1``. It took 20 minutes
