@@ -48,7 +48,11 @@ flow the command state, the sequence map, the event-rate bucket, the path
 filters, the published values, the producer count, the granted counts and the
 per-path granted count G. ``feedback()`` returns the verdict, the reject cause
 and the expected ``PARAM_FLOW`` and ``PARAM_PATH`` values. ``command()``
-returns the completion and the values a command publishes. ``doorbell()``
+returns the completion and the values a command publishes. A create publishes
+``PARAM_PATH`` for every path of the build, and paths at or above the flow's
+count get the create window, C = 0 and rate 0 and are not eligible. A destroy
+publishes eligibility 0 and the gap of the flow rate clamped up from 0 with the
+flow's own profile (``rate_min`` unless ``rate_max`` is below it). ``doorbell()``
 returns the counter the doorbell lands in. ``grant()`` checks a grant seen at
 the port (live flow and generation, path, entropy, budget against quantum and
 backlog, open path) and books it.
@@ -68,6 +72,10 @@ We read two points of the specification in a particular way:
   67,857,502,858).
 * The paths field is checked for BAD_ARG on a create only, because a modify and
   a destroy keep the flow's path count.
+* The gap a destroy publishes is clamped with the profile the flow holds at
+  the destroy, not with the profile field of ``CMD_ARG0``, which the
+  specification names for a create and a modify only. The weights a destroy
+  publishes are not defined and are not compared.
 
 A profile has 13 mapped words (offsets 0x00 to 0x30), as the register table
 states. ``ProfileWords`` in ``atr_pkg`` says 14.
@@ -80,7 +88,10 @@ the specification: RECIP of 0, 1, 2, 3, 2^31 and all ones, the gaps at 1, 10,
 100, 400 and 800 Gb/s (64,424 for 800 Gb/s, which is 0.00384 cycles per byte),
 the effective profile values, one RTT sample, ECN cut, additive increase, outlier
 clamp and delay cut, the sequence map including a wrap of ``seq_hi``, the reject
-order, the bytes check, doorbells, command statuses and a token-bucket run.
+order, the bytes check, doorbells, command statuses, a create of two paths on
+a build of eight (every path published with the 65,536-byte create window and
+C = 0, only two eligible), the destroy gap against 30.72 cycles per byte for
+``rate_min`` 100 Mb/s within 0.2%, and a token-bucket run.
 
 It then writes 60,000 random vectors and recomputes them with an independent
 Python implementation of the control law (``dv/model/rate_model.py law``), and
@@ -125,9 +136,34 @@ The scoreboard takes the table writes ``pf_we``, ``pf_addr``, ``pf_wdata``,
 hierarchical reference. Every accepted event must produce exactly one
 ``PARAM_FLOW`` write and one ``PARAM_PATH`` write for its path, equal to the
 model's, in the flow's own order. A create must publish both, a modify and a
-destroy one ``PARAM_FLOW`` write (only the eligibility is compared for a
-destroy). At the end of a test every expected write must have been seen, and
-every counter with a model value must match.
+destroy one ``PARAM_FLOW`` write (the eligibility and the gap are compared for
+a destroy). A ``PARAM_PATH`` write after a modify or a destroy is allowed but
+not required. Such an allowance is dropped when the next command of the flow
+completes, because a create publishes the same path values and would otherwise
+be taken for it. At the end of a test every expected write must have been
+seen, and every counter with a model value must match.
+
+Profile commit window
+~~~~~~~~~~~~~~~~~~~~~
+
+An event whose beat transfers within 32 cycles before the ``PROFILE_COMMIT``
+address handshake, or within 32 cycles after the write response, may use either
+the old or the new set of the profile, but never a mix. The scoreboard
+therefore keeps several histories of a flow while a commit window is open. Each
+history holds a copy of the flow's model state, its expected table writes and
+the epoch ops it has not yet booked. An event of the flow in the window is run
+on every history once with each set, so the number of histories doubles. Two
+histories that reach the same state with the same pending writes are merged,
+and the event is then counted as "either". Every table write of the flow drops
+the histories it does not fit, and it fails only when no history fits. After
+the window closes, events run on every history left with the active set, and
+the flow returns to the single model state once one history is left. The
+verdict and reject cause of an event must not depend on the set, and a
+history left open at the end of a test fails it.
+
+Events outside the window are compared strictly: one more than 32 cycles before
+the address handshake must use the old set and one more than 32 cycles after
+the response the new set.
 
 Insertion latency
 ~~~~~~~~~~~~~~~~~
@@ -169,8 +205,13 @@ specification gives none for a flow woken through the attention server.
 Tests
 -----
 
-Results are from one run of each make target on the tree as it stood when this
-page was written, with the seeds in ``dv/top/test.mk``.
+Results are from one run of each make target with the seeds in
+``dv/top/test.mk``. ``model_selftest``, ``top_regs``, ``top_profile``,
+``top_churn``, ``top_reset``, ``top_reset_first``, ``top_corner`` and
+``top_badfb`` were run again after the specification fixed the profile window,
+the values a create and a destroy publish, and the AXI4-Lite rules for
+misaligned addresses, write-only reads and a read beside a pending write. The
+other rows are from the earlier run and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -183,15 +224,28 @@ page was written, with the seeds in ``dv/top/test.mk``.
    * - ``model_selftest``
      - worked examples, Python cross-check, NumPy bound
      - control law, sanitizing, the 0.2% rate bound
-     - not rerun
+     - pass (90 passed, 0 failed)
    * - ``top_regs``
      - reset value of every register and profile word, read-back with reserved
-       bits, SLVERR for strobes, read-only and unmapped addresses, write before
-       read when both are pending, every completion status in order, interrupt
-       set and clear, command queue overflow, a profile commit between two
-       events, counter clear
+       bits, SLVERR for strobes, read-only and unmapped addresses, every
+       completion status in order, interrupt set and clear, command queue
+       overflow. Then twelve addresses that are not a multiple of 4 (in
+       ``CLOCK_SCALE``, ``MAX_RTT``, ``CMD_ARG0``, ``CMD_PUSH``,
+       ``CMD_STATUS``, ``PROFILE_COMMIT``, a counter, ``COUNTER_CLEAR``, a
+       shadow and an active word) must read 0 with SLVERR and take a write with
+       SLVERR and no effect: the aligned registers keep their values, no
+       command is queued or completed, no profile is committed although the
+       shadows differ from the active copies, and the counters are not
+       cleared. Reads of ``CMD_PUSH``, ``PROFILE_COMMIT`` and
+       ``COUNTER_CLEAR`` must return 0 with OKAY and have none of those
+       effects. A read of ``CLOCK_SCALE`` offered with a write's address or
+       after its handshake must return the written value in four cases: the
+       read with the address and the data 3 cycles late, the read after the
+       address handshake with the data 4 and 6 cycles late and ``bready`` held
+       2 and 5 cycles, and address and data together with ``bready`` held 8
+       cycles. A profile commit between two events, counter clear
      - registers, commands, profiles
-     - pass
+     - pass (2,897 passed, 0 failed)
    * - ``top_reset``
      - reset in mid-traffic, no ready or valid in reset, beats offered on every
        port across the reset and in the first cycle after it, an AXI4-Lite read
@@ -199,7 +253,7 @@ page was written, with the seeds in ``dv/top/test.mk``.
        2 x ``Flows`` + 64 cycles, no flow and cleared counters and profiles after
        it, traffic again afterwards
      - reset requirements
-     - pass
+     - pass (4,991 passed, 0 failed)
    * - ``top_reset_first``
      - six rounds: four resets in mid-traffic with random grant backpressure and
        commands queued, held low 1, 4, 7 and 10 cycles, then a write and a read
@@ -210,7 +264,7 @@ page was written, with the seeds in ``dv/top/test.mk``.
        wait for the sweep and be rejected, no grant follows, counters match
      - reset requirements (each reset alone, in mid-traffic, first-cycle
        access)
-     - pass
+     - pass (13,045 passed, 0 failed)
    * - ``top_doorbell``
      - a late, a duplicated and a 2 GB-ahead doorbell never move the count, the
        granted total equals the producer count exactly, a later doorbell wakes
@@ -253,15 +307,15 @@ page was written, with the seeds in ``dv/top/test.mk``.
        2,000-cycle grant stall on a lone 800 Gb/s flow (burst after the stall,
        then rate and spacing), timestamp wrap of ``time_ns_i[31:0]`` under traffic
      - corner cases, review row 5
-     - pass
+     - pass (13,341 passed, 0 failed)
    * - ``top_badfb``
      - the same 8-flow bottleneck run clean, with 1% of RTT samples inflated up to
        100 times and 25% extra malformed, stale, future or duplicated events, and
        with 20% of ACKs dropped; mean published window of each run against the
        clean one
      - use case 3, within 10%; review R2-2
-     - fail: assertion ``NoReadyInReset_A`` in ``atr_top`` at 50 ns (seed 3),
-       before any traffic
+     - fail (35,775 passed, 1 failed): mean window 24,236 bytes clean, 24,342
+       with bad feedback, 26,925 with 20% of ACKs dropped (11.1% above)
    * - ``top_race_db``
      - one flow per round with a window of one budget at 300 Gb/s (about 42
        cycles per grant). 32 rounds with a second doorbell 0 to 31 cycles after
@@ -287,20 +341,24 @@ page was written, with the seeds in ``dv/top/test.mk``.
        recreate is rejected, the new flow starts at zero counts and is granted
        exactly its first doorbell
      - commands, destroy ordering, review row 4, reused flow ID
-     - pass
+     - pass (3,378 passed, 0 failed)
    * - ``top_profile``
-     - 24 commits of profile 8 between events of its flow while up to 24 other flows
-       stream feedback every cycle. The last event before each commit transfers
-       before the write's address handshake (2 cycles before it in round 0) and
-       must use the old values, the first after transfers more than 32 cycles
-       after the response and must use the new ones. The changes alternate
-       ``ai``, ``beta``, ``target_ns``, ``rate_max``, ``wnd_floor``, the
-       shifts, ``mtu_log2`` and ``rate_min``. A create, modify or destroy of
-       another quiet flow runs in every round
-     - profile window rule, commands beside feedback
-     - fail (11,185 passed, 321 failed): the event 2 cycles before the
-       address handshake used the new profile, and every later mismatch follows
-       from that first one
+     - 24 commits of profile 8 between events of its flow while up to 24 other
+       flows stream feedback every cycle. In each round three events transfer
+       more than 32 cycles before the write's address handshake and must use
+       the old set, events 6 to 16 cycles apart run through the window and may
+       use either set whole, and the first event after the window transfers
+       more than 32 cycles after the response and must use the new set,
+       followed by 20 more. The changes alternate ``ai``, ``beta``,
+       ``target_ns``, ``rate_max``, ``wnd_floor``, the shifts, ``mtu_log2``
+       and ``rate_min``. A create, modify or destroy of another quiet flow runs
+       in every round. Every window event must resolve to one set, and window
+       events must fall on both sides of the address handshake
+     - profile window rule, commands beside feedback, destroy gap
+     - pass (13,414 passed, 0 failed): 122 window events (71 before the
+       address handshake, 3 up to the response, 48 after), 62 resolved to the
+       old set and 60 to the new, none where the old set followed the new,
+       at most 8 histories at once
    * - ``top_event_lane``
      - every ACK is an epoch op (``init_rtt_ns`` 1, samples of 1 to 40 ns) and
        every event changes a late field. Two events of one flow with 0 to 15
@@ -342,10 +400,6 @@ what the engine did. They stand in the known-issues list until fixed.
   34134, doorbell of 8,192 bytes and ACK 32 cycles later. Expected in both a
   second grant, none seen in 6,000 cycles. Fabric-clocked flows with ACK
   delays of 20, 35 and 41 ns strand the same way.
-* ``top_profile``: profile 8 active with ``rate_max`` 100 Gb/s and its shadow
-  with 8 B/ns. An ACK of flow 40 transferred at cycle 6817, and the
-  ``PROFILE_COMMIT`` address handshake was at 6819. Expected the old profile
-  (gap 164,533), seen the new one (gap 805,294).
 * ``top_throughput``: 4,096 flows at 800 Gb/s with 4 KB quanta and
   ``burst_cycles`` 1,024, every flow backlogged. Expected grants on at least
   95% of cycles, seen 59.27% (feedback 99.94%). An earlier tree gave 99.98% and
@@ -353,8 +407,14 @@ what the engine did. They stand in the known-issues list until fixed.
   the past.
 * ``top_doorbell``: after the first backlog is granted, a doorbell to 200,000
   leaves 34,464 bytes never granted.
-* ``top_badfb`` (seed 3): ``NoReadyInReset_A`` fires at 50 ns, while
-  ``rst_ni`` is low from random initial state.
+* ``top_badfb`` (seed 3): eight flows on one 50 B/ns link with 3 us delay,
+  profile with ``wnd_init`` 8,192 and ``wnd_ceil`` 65,536, each run 200,000
+  cycles. Expected the mean published window with 20% of ACKs dropped within
+  10% of the clean run, seen 26,925 bytes against 24,236 (11.1% above). Every
+  table write matched the model in all three runs, so the engine follows the
+  control law and the figure is that of the law under this loss, not a
+  deviation of the RTL. The assertion ``NoReadyInReset_A`` of the earlier run
+  no longer fires.
 
 Runtime
 -------
@@ -424,11 +484,15 @@ Not covered
 * The default build (spill, path unit, telemetry, event ring, eight paths),
   probe grants, path choice by weight and DRR among classes are not tested at
   the top. The host memory model does not yet return data or errors.
-* Events of a flow between the ``PROFILE_COMMIT`` address handshake and 32
-  cycles after its response, for the profile being committed, are not sent,
-  because either set whole is allowed there and the model holds one state.
-  The free-order windows around a command and a destroy are kept free of
-  traffic for the flow concerned.
+* Inside a profile commit window, the events of the flow under test are sent
+  6 to 16 cycles apart, so that few histories are open at once. A command on a
+  flow while it has more than one history is not supported, and a grant of
+  such a flow would be checked against the first history only (the flow under
+  test in ``top_profile`` has no backlog). The free-order windows around a
+  command and a destroy are kept free of traffic for the flow concerned.
+* Whether the switch to the new set is monotonic in the flow's event order is
+  counted but not required, since the specification allows either set for
+  every event in the window.
 * The insertion rule is not checked for the first insertion of a flow, for
   insertions of a flow with less than two quanta of backlog, or where a cancel
   and a reschedule into the past cannot be told apart. A bank conflict in the
@@ -443,6 +507,8 @@ Not covered
 * Grants between a destroy's completion and the read of ``CPL_DATA`` that
   returns it are accepted with the old generation, because the completion's
   cycle is only seen through that read.
-* The read of a write-only register and a misaligned address are left
-  unspecified, and are not tested.
+* A read that arrives before a write's address handshake may return either
+  value and is not checked. Paths at or above a flow's count cannot be
+  created in the minimal build (one path), so the ``PARAM_PATH`` writes for
+  them are checked only by the model self-test.
 * Coverage collection is not set up yet.

@@ -321,6 +321,24 @@ package atr_model_pkg;
     int unsigned granted[8];
     bit destroy_pending;
     bit [7:0] destroyed_gen;
+
+    function atr_model_flow copy();
+      atr_model_flow c;
+      c = new this;
+      return c;
+    endfunction
+
+    // Equal in every field that a later event, doorbell or grant can read.
+    function bit same(atr_model_flow o);
+      return live == o.live && gen == o.gen && profile == o.profile && npaths == o.npaths &&
+          weight == o.weight && seed == o.seed && seq_valid == o.seq_valid &&
+          seq_hi == o.seq_hi && seq_map == o.seq_map && tokens == o.tokens &&
+          tb_stamp_lo == o.tb_stamp_lo && tb_stamp_hi == o.tb_stamp_hi &&
+          eligible == o.eligible && flow_rate == o.flow_rate && gap == o.gap &&
+          cwnd == o.cwnd && rtt == o.rtt && epoch_lo == o.epoch_lo && inv == o.inv &&
+          rate == o.rate && completed == o.completed && window == o.window &&
+          prod == o.prod && granted_flow == o.granted_flow && granted == o.granted;
+    endfunction
   endclass
 
   // ENGINE
@@ -338,6 +356,8 @@ package atr_model_pkg;
     bit [31:0] cmd_arg[3];
     bit [31:0] build_value;
     int unsigned window_grace_ns = 400;  // the grant lane may act on a window this old
+    bit profile_forced = 1'b0;  // events use forced_profile instead of the active copy
+    profile_t forced_profile;
 
     function new(int unsigned flow_space_log2 = 12, int unsigned paths = 1,
                  int unsigned flows_log2 = 12, bit spill = 1'b0, bit path_unit = 1'b0,
@@ -502,7 +522,12 @@ package atr_model_pkg;
               f.epoch_lo[p] = t_lo[31:0];
               f.inv[p] = m_inv(int'(f.rtt[p].srtt));
               f.rate[p] = m_path_rate(f.cwnd[p], f.inv[p], m_mtu_log2_eff(prof));
-              f.window[p] = m_window_bytes(f.cwnd[p], m_mtu_log2_eff(prof));
+            end
+
+            // every path of the build publishes the create window
+            if (p < int'(paths)) begin
+              f.window[p] = m_window_bytes(m_clamp(64'(prof.wnd_init), prof),
+                                           m_mtu_log2_eff(prof));
               r.pp_valid[p] = 1'b1;
               r.pp[p] = path_params(f, p);
             end
@@ -520,6 +545,8 @@ package atr_model_pkg;
           f.live = 1'b0;
           f.destroy_pending = 1'b1;
           f.destroyed_gen = f.gen;
+          f.eligible = '0;
+          recompute_flow(f, active[f.profile]);
         end
       endcase
       r.pf = flow_params(f);
@@ -648,7 +675,7 @@ package atr_model_pkg;
         cause = RejPath;
       end else begin
         f = flows[int'(d.flow)];
-        prof = active[f.profile];
+        prof = profile_forced ? forced_profile : active[f.profile];
         dpos = d.pos - f.completed[p];
         gpos = f.granted[p] - f.completed[p];
         if (!seq_check(f, d.seq, cause)) begin
@@ -853,6 +880,7 @@ package atr_model_pkg;
         RegCmdArg1: return cmd_arg[1];
         RegCmdArg2: return cmd_arg[2];
         RegStatus, RegCmdStatus, RegCplData, RegCplStatus: return 0;
+        RegCmdPush, RegProfileCommit, RegCounterClear: return 0;
         default: begin
           ok = 1'b0;
           return 0;

@@ -299,6 +299,33 @@ module tb_atr_model;
     check(!r.accepted && r.cause == RejGen, "old generation of a reused ID");
   endtask
 
+  // CREATE AND DESTROY ON A BUILD OF EIGHT PATHS
+  // wnd_init 4096 is 16 packets of 4 KB, so every path publishes a window of 65,536 bytes. The
+  // destroy gap is that of rate_min, 0.384 / 0.0125 = 30.72 cycles per byte.
+  task automatic path_examples();
+    atr_model m;
+    cmd_result_t c;
+    real ideal;
+    bit ok;
+    m = new(16, 8);
+    m.shadow[0] = base_profile();
+    m.commit(16'h1);
+    c = m.command(make_cmd(CmdCreate, 3, 1, 0, 2), 64'd0, 64'd100);
+    check(c.cpl.status == CplOk && c.pf.eligible == 8'h03, "create of two paths");
+    ok = c.pp_valid == 8'hFF;
+    for (int p = 0; p < 8; p++) begin
+      ok &= c.pp[p].window == 65536 && c.pp[p].completed == 0 &&
+          c.pp[p].entropy == 16'h1000 + 16'(p);
+    end
+    check(ok, "create writes every path of the build with the create window");
+
+    c = m.command(make_cmd(CmdDestroy, 3, 1, 0, 2), 64'd200, 64'd300);
+    ideal = 0.384 / 0.0125 * 16777216.0;
+    check(c.cpl.status == CplOk && c.pf.eligible == 0, "destroy publishes eligibility 0");
+    check(real'(c.pf.gap) > 0.998 * ideal && real'(c.pf.gap) < 1.002 * ideal,
+          $sformatf("destroy gap %0d, rate_min gives %0.0f", c.pf.gap, ideal));
+  endtask
+
   // TOKEN BUCKET
   // depth 2, one token per 1024 ns, create at 0..100 ns.
   task automatic bucket_examples();
@@ -438,6 +465,7 @@ module tb_atr_model;
     law_example();
     seq_examples();
     sanitize_examples();
+    path_examples();
     bucket_examples();
 
     void'($system("mkdir -p build/dv/model"));

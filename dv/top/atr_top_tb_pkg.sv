@@ -24,6 +24,8 @@ package atr_top_tb_pkg;
     int unsigned max_wait = 2000;
     longint unsigned aw_cycle = 0;  // cycle of the last write's address handshake
     longint unsigned b_cycle = 0;  // cycle of the last write response
+    longint unsigned w_cycle = 0;  // cycle of the last split write's data handshake
+    longint unsigned aw_count = 0;  // address handshakes of split writes
 
     function new(virtual atr_top_if vif);
       this.vif = vif;
@@ -92,6 +94,67 @@ package atr_top_tb_pkg;
           return;
         end
       end
+    endtask
+
+    // The data goes out w_delay cycles after the address and bready b_delay cycles after
+    // bvalid, so the slave sees the address alone and holds its response.
+    task automatic write_split(bit [15:0] addr, bit [31:0] data, int unsigned w_delay,
+                               int unsigned b_delay, output bit [1:0] resp);
+      bit aw_done, w_done;
+      int unsigned n, waited;
+      aw_done = 1'b0;
+      w_done = 1'b0;
+      resp = 2'b11;
+      n = 0;
+      @(negedge vif.clk);
+      vif.awvalid = 1'b1;
+      vif.awaddr = addr;
+      vif.awprot = 3'($urandom());
+      vif.wdata = data;
+      vif.wstrb = 4'hF;
+      vif.wvalid = w_delay == 0;
+      while (!(aw_done && w_done)) begin
+        #(SampleDelay);
+        if (vif.awvalid && vif.awready) begin
+          aw_done = 1'b1;
+          aw_cycle = vif.cycle;
+          aw_count++;
+        end
+        if (vif.wvalid && vif.wready) begin
+          w_done = 1'b1;
+          w_cycle = vif.cycle;
+        end
+        @(negedge vif.clk);
+        if (aw_done) vif.awvalid = 1'b0;
+        if (w_done) vif.wvalid = 1'b0;
+        if (++n == w_delay) vif.wvalid = 1'b1;
+        if (n > max_wait) begin
+          check(1'b0, $sformatf("AXI4-Lite write %h: no address or data handshake", addr));
+          idle();
+          return;
+        end
+      end
+
+      // hold the response
+      waited = 0;
+      forever begin
+        #(SampleDelay);
+        if (vif.bvalid) break;
+        @(negedge vif.clk);
+        if (++waited > max_wait) begin
+          check(1'b0, $sformatf("AXI4-Lite write %h: no response", addr));
+          idle();
+          return;
+        end
+      end
+      repeat (b_delay) @(negedge vif.clk);
+      vif.bready = 1'b1;
+      #(SampleDelay);
+      check(vif.bvalid, $sformatf("AXI4-Lite write %h: bvalid dropped before bready", addr));
+      resp = vif.bresp;
+      b_cycle = vif.cycle;
+      @(negedge vif.clk);
+      vif.bready = 1'b0;
     endtask
 
     // With immediate set the address goes out in the current cycle, for an access in the
@@ -471,7 +534,7 @@ package atr_top_tb_pkg;
   // SCOREBOARD
   typedef struct {
     param_flow_t pf;
-    bit          eligible_only;
+    bit          skip_weight;  // a destroy publishes no defined weight
   } pf_expect_t;
 
   typedef struct {
@@ -486,6 +549,38 @@ package atr_top_tb_pkg;
     longint unsigned due;
     int unsigned     gap;
   } gap_rec_t;
+
+  // One history of a flow across a profile commit: the state the model reaches when each event
+  // in the commit window takes the old (o) or the new (n) set, and the writes it expects.
+  class atr_profile_branch;
+    atr_model_flow   state;
+    pf_expect_t      pf_q[$];
+    pp_expect_t      pp_q[8][$];
+    longint unsigned epochs = 0;  // epoch ops not yet booked in the model counters
+    string           choices = "";
+
+    function atr_profile_branch copy();
+      atr_profile_branch c;
+      c = new this;
+      c.state = state.copy();
+      return c;
+    endfunction
+
+    function bit same(atr_profile_branch o);
+      if (!state.same(o.state) || epochs != o.epochs || pf_q.size() != o.pf_q.size()) return 1'b0;
+      foreach (pf_q[i]) begin
+        if (pf_q[i].pf != o.pf_q[i].pf || pf_q[i].skip_weight != o.pf_q[i].skip_weight) return 1'b0;
+      end
+      for (int p = 0; p < 8; p++) begin
+        if (pp_q[p].size() != o.pp_q[p].size()) return 1'b0;
+        foreach (pp_q[p][i]) begin
+          if (pp_q[p][i].pp != o.pp_q[p][i].pp || pp_q[p][i].optional != o.pp_q[p][i].optional)
+            return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+  endclass
 
   // What the last insertions of a flow tell about its virtual time. The integer part of v lies
   // in [due_lo, due_hi] when an insertion could have been either a cancel or a reschedule.
@@ -543,6 +638,20 @@ package atr_top_tb_pkg;
     longint unsigned insert_skipped = 0;
     longint unsigned insert_errors = 0;
 
+    // profile commit windows
+    atr_profile_branch branches[int unsigned][$];
+    bit window_open[int unsigned];
+    profile_t window_old[int unsigned];
+    profile_t window_new[int unsigned];
+    longint unsigned window_cycles[$];  // transfer cycles of the events in the last window
+    longint unsigned window_events = 0;
+    longint unsigned window_old_used = 0;
+    longint unsigned window_new_used = 0;
+    longint unsigned window_either = 0;  // both sets lead to the same state
+    longint unsigned window_back = 0;  // old set after the new one in one history
+    int unsigned branch_max = 0;
+    int unsigned branch_limit = 4096;
+
     function new(atr_model m, int unsigned paths);
       this.m = m;
       this.paths = paths;
@@ -561,6 +670,9 @@ package atr_top_tb_pkg;
       gap_hist.delete();
       ins_state.delete();
       cmd_push_cycle.delete();
+      branches.delete();
+      window_open.delete();
+      window_cycles.delete();
     endfunction
 
     function void record_gap(int unsigned flow, longint unsigned avail, longint unsigned due,
@@ -595,8 +707,12 @@ package atr_top_tb_pkg;
       int unsigned flow;
       flow = int'(d.flow);
       fb_cycle[flow] = cycle;
-      was_blocked = blocked(flow);
       events++;
+      if (branches.exists(flow)) begin
+        branch_feedback(d, t, cycle);
+        return;
+      end
+      was_blocked = blocked(flow);
       r = m.feedback(d, t);
       if (int'(flow) == trace_flow) begin
         $display("trace %0d: event kind %0d seq %0d pos %0d: accepted %0d cause %0d gap %0d W %0d",
@@ -610,7 +726,7 @@ package atr_top_tb_pkg;
       accepted++;
       if (cycle != last_accept_cycle) accepted_cycles++;
       last_accept_cycle = cycle;
-      pf_q[flow].push_back('{pf: r.pf, eligible_only: 1'b0});
+      pf_q[flow].push_back('{pf: r.pf, skip_weight: 1'b0});
       pp_q[flow*8+int'(d.path)].push_back('{pp: r.pp, optional: 1'b0});
       record_gap(flow, cycle, cycle, r.pf.gap);
       if (check_latency && was_blocked && !blocked(flow) && parked(flow, cycle) &&
@@ -655,7 +771,8 @@ package atr_top_tb_pkg;
         return;
       end
       e = pf_q[flow].pop_front();
-      ok = e.eligible_only ? (got.eligible == e.pf.eligible) : (got == e.pf);
+      if (e.skip_weight) ok = got.eligible == e.pf.eligible && got.gap == e.pf.gap;
+      else ok = got == e.pf;
       if (!ok) write_errors++;
       check(ok, $sformatf("PARAM_FLOW flow %0d: gap %0d eligible %h weight %h, model gap %0d eligible %h weight %h",
                           flow, got.gap, got.eligible, got.weight, e.pf.gap, e.pf.eligible,
@@ -686,13 +803,232 @@ package atr_top_tb_pkg;
 
     function void on_pf_write(int unsigned slot, param_flow_t data);
       if (int'(slot) == trace_flow) $display("trace: PARAM_FLOW write gap %0d", data.gap);
-      if (cmd_busy.exists(slot)) pf_pend[slot].push_back(data);
+      if (branches.exists(slot)) branch_pf(slot, data);
+      else if (cmd_busy.exists(slot)) pf_pend[slot].push_back(data);
       else compare_pf(slot, data);
     endfunction
 
     function void on_pp_write(int unsigned path, int unsigned slot, param_path_t data);
-      if (cmd_busy.exists(slot)) pp_pend[slot*8+path].push_back(data);
+      if (int'(slot) == trace_flow) begin
+        $display("trace: PARAM_PATH write path %0d C %0d W %0d entropy %h", path, data.completed,
+                 data.window, data.entropy);
+      end
+      if (branches.exists(slot)) branch_pp(path, slot, data);
+      else if (cmd_busy.exists(slot)) pp_pend[slot*8+path].push_back(data);
       else compare_pp(slot * 8 + path, data);
+    endfunction
+
+    // PROFILE COMMIT WINDOW
+    // From the open until the close, every event of the flow is run once with each set and
+    // both outcomes are kept. Table writes drop the histories they do not fit. Events after the
+    // close take the active set on every history left. Commands on the flow are not allowed
+    // while histories are kept.
+    function void profile_window_open(int unsigned flow, profile_t old_set, profile_t new_set);
+      atr_profile_branch b;
+      if (!branches.exists(flow)) begin
+        b = new();
+        b.state = m.flows[flow];
+        if (pf_q.exists(flow)) begin
+          b.pf_q = pf_q[flow];
+          pf_q.delete(flow);
+        end
+        for (int p = 0; p < int'(paths); p++) begin
+          if (pp_q.exists(flow * 8 + p)) begin
+            b.pp_q[p] = pp_q[flow*8+p];
+            pp_q.delete(flow * 8 + p);
+          end
+        end
+        branches[flow].push_back(b);
+      end
+      window_open[flow] = 1'b1;
+      window_old[flow] = old_set;
+      window_new[flow] = new_set;
+      window_cycles.delete();
+    endfunction
+
+    function void profile_window_close(int unsigned flow);
+      window_open[flow] = 1'b0;
+      collapse(flow);
+    endfunction
+
+    // Returns the flow to the single model state once one history is left.
+    function void collapse(int unsigned flow);
+      atr_profile_branch b;
+      bit seen_new;
+      if (!branches.exists(flow) || branches[flow].size() != 1) return;
+      if (window_open.exists(flow) && window_open[flow]) return;
+      b = branches[flow][0];
+      m.flows[flow] = b.state;
+      if (b.pf_q.size() > 0) pf_q[flow] = b.pf_q;
+      for (int p = 0; p < int'(paths); p++) begin
+        if (b.pp_q[p].size() > 0) pp_q[flow*8+p] = b.pp_q[p];
+      end
+      m.counter[CntEpochs] += b.epochs;
+      if (m.counter[CntEpochs] > 64'hFFFF_FFFF) m.counter[CntEpochs] = 64'hFFFF_FFFF;
+      seen_new = 1'b0;
+      for (int i = 0; i < b.choices.len(); i++) begin
+        case (b.choices[i])
+          "o": begin
+            window_old_used++;
+            if (seen_new) window_back++;
+          end
+          "n": begin
+            window_new_used++;
+            seen_new = 1'b1;
+          end
+          default: window_either++;
+        endcase
+      end
+      branches.delete(flow);
+    endfunction
+
+    function void branch_feedback(fb_desc_t d, longint unsigned t, longint unsigned cycle);
+      atr_profile_branch next[$], b;
+      longint unsigned saved[NumCounters];
+      fb_result_t r, first;
+      int unsigned flow, path, ways, last;
+      string choices;
+      bit open, dup, differs;
+      flow = int'(d.flow);
+      path = int'(d.path);
+      open = window_open.exists(flow) && window_open[flow];
+      ways = open ? 2 : 1;
+      if (open) begin
+        window_events++;
+        window_cycles.push_back(cycle);
+      end
+      saved = m.counter;
+      differs = 1'b0;
+      first = '0;
+      foreach (branches[flow][i]) begin
+        for (int k = 0; k < int'(ways); k++) begin
+          b = branches[flow][i].copy();
+          m.flows[flow] = b.state;
+          m.profile_forced = 1'b1;
+          if (!open) m.forced_profile = m.active[b.state.profile];
+          else if (k == 0) m.forced_profile = window_old[flow];
+          else m.forced_profile = window_new[flow];
+          m.counter = saved;
+          r = m.feedback(d, t);
+          b.epochs += m.counter[CntEpochs] - saved[CntEpochs];
+          if (r.ambiguous) begin
+            check(1'b0, $sformatf("flow %0d: event at %0d too close to its create for the model",
+                                  flow, t));
+          end
+          if (i == 0 && k == 0) first = r;
+          else if (r.accepted != first.accepted || r.cause != first.cause) differs = 1'b1;
+          if (r.accepted) begin
+            b.pf_q.push_back('{pf: r.pf, skip_weight: 1'b0});
+            b.pp_q[path].push_back('{pp: r.pp, optional: 1'b0});
+          end
+          if (open) b.choices = {b.choices, (k == 0) ? "o" : "n"};
+          dup = 1'b0;
+          foreach (next[j]) begin
+            if (!dup && next[j].same(b)) begin
+              dup = 1'b1;
+              choices = next[j].choices;
+              last = choices.len() - 1;
+              if (open && choices[last] != b.choices[last]) begin
+                choices.putc(last, "*");
+                next[j].choices = choices;
+              end
+            end
+          end
+          if (!dup) next.push_back(b);
+        end
+      end
+      m.profile_forced = 1'b0;
+      m.counter = saved;
+      check(!differs, $sformatf("flow %0d: the verdict of an event at %0d depends on the profile set",
+                                flow, cycle));
+      if (first.accepted) begin
+        m.count(CntEvents);
+        accepted++;
+        if (cycle != last_accept_cycle) accepted_cycles++;
+        last_accept_cycle = cycle;
+      end else begin
+        m.count_index(32'(first.cause));
+      end
+      if (next.size() > branch_limit) begin
+        check(1'b0, $sformatf("flow %0d: more than %0d profile histories", flow, branch_limit));
+        next = next[0:branch_limit-1];
+      end
+      if (next.size() > branch_max) branch_max = next.size();
+      if (int'(flow) == trace_flow) begin
+        $display("trace %0d: event kind %0d seq %0d in %s: accepted %0d, %0d histories", cycle,
+                 d.kind, d.seq, open ? "the window" : "a history", first.accepted, next.size());
+      end
+      branches[flow] = next;
+      m.flows[flow] = next[0].state;
+    endfunction
+
+    function void branch_pf(int unsigned flow, param_flow_t got);
+      atr_profile_branch keep[$];
+      pf_expect_t e;
+      bit ok;
+      pf_writes++;
+      foreach (branches[flow][i]) begin
+        if (branches[flow][i].pf_q.size() == 0) continue;
+        e = branches[flow][i].pf_q[0];
+        if (e.skip_weight) ok = got.eligible == e.pf.eligible && got.gap == e.pf.gap;
+        else ok = got == e.pf;
+        if (ok) begin
+          void'(branches[flow][i].pf_q.pop_front());
+          keep.push_back(branches[flow][i]);
+        end
+      end
+      if (keep.size() == 0) begin
+        // every history consumes the write, so later writes are still compared
+        write_errors++;
+        e = '{pf: '0, skip_weight: 1'b0};
+        foreach (branches[flow][i]) begin
+          if (branches[flow][i].pf_q.size() > 0) e = branches[flow][i].pf_q.pop_front();
+        end
+        check(1'b0, $sformatf("PARAM_FLOW flow %0d: gap %0d eligible %h weight %h fits none of %0d profile histories (last gap %0d eligible %h weight %h)",
+                              flow, got.gap, got.eligible, got.weight, branches[flow].size(),
+                              e.pf.gap, e.pf.eligible, e.pf.weight));
+        return;
+      end
+      check(1'b1, "PARAM_FLOW write");
+      if (int'(flow) == trace_flow) $display("trace: %0d histories fit the PARAM_FLOW write", keep.size());
+      branches[flow] = keep;
+      m.flows[flow] = keep[0].state;
+      collapse(flow);
+    endfunction
+
+    function void branch_pp(int unsigned path, int unsigned flow, param_path_t got);
+      atr_profile_branch keep[$];
+      pp_expect_t e;
+      bit matched;
+      pp_writes++;
+      e = '{pp: '0, optional: 1'b0};
+      foreach (branches[flow][i]) begin
+        matched = 1'b0;
+        while (branches[flow][i].pp_q[path].size() > 0) begin
+          e = branches[flow][i].pp_q[path].pop_front();
+          if (got == e.pp) begin
+            matched = 1'b1;
+            break;
+          end
+          if (!e.optional) break;
+        end
+        if (matched) keep.push_back(branches[flow][i]);
+      end
+      if (keep.size() == 0) begin
+        write_errors++;
+        check(1'b0, $sformatf("PARAM_PATH flow %0d path %0d: C %0d W %0d entropy %h fits none of %0d profile histories (last C %0d W %0d)",
+                              flow, path, got.completed, got.window, got.entropy,
+                              branches[flow].size(), e.pp.completed, e.pp.window));
+        return;
+      end
+      check(1'b1, "PARAM_PATH write");
+      if (int'(flow) == trace_flow) begin
+        $display("trace: PARAM_PATH write C %0d W %0d, %0d histories fit", got.completed,
+                 got.window, keep.size());
+      end
+      branches[flow] = keep;
+      m.flows[flow] = keep[0].state;
+      collapse(flow);
     endfunction
 
     // Checks one insertion of a flow that holds more than a quantum of backlog. The due time
@@ -831,6 +1167,20 @@ package atr_top_tb_pkg;
       atr_model_flow f;
       flow = int'(c.flow);
       r = m.command(c, t_lo, t_hi);
+      if (int'(flow) == trace_flow) begin
+        $display("trace %0d: command %0d gen %0d: status %0d gap %0d", now_cycle, c.op, c.gen,
+                 r.cpl.status, r.pf.gap);
+      end
+
+      // Drop the optional writes of earlier commands that never came. A create publishes the
+      // same path values as a modify or destroy before it, and would otherwise be taken for one.
+      for (int p = 0; p < int'(paths); p++) begin
+        while (pp_q.exists(flow * 8 + p) && pp_q[flow*8+p].size() > 0 &&
+               pp_q[flow*8+p][0].optional) begin
+          void'(pp_q[flow*8+p].pop_front());
+        end
+      end
+
       if (r.writes) begin
         if (c.op == CmdCreate) begin
           gap_hist.delete(flow);
@@ -840,7 +1190,7 @@ package atr_top_tb_pkg;
           record_gap(flow, cmd_push_cycle.exists(flow) ? cmd_push_cycle[flow] : now_cycle,
                      now_cycle, r.pf.gap);
         end
-        pf_q[flow].push_back('{pf: r.pf, eligible_only: c.op == CmdDestroy});
+        pf_q[flow].push_back('{pf: r.pf, skip_weight: c.op == CmdDestroy});
         f = m.flows[flow];
         for (int p = 0; p < int'(paths); p++) begin
           if (c.op == CmdCreate && r.pp_valid[p]) begin
@@ -866,16 +1216,30 @@ package atr_top_tb_pkg;
 
     // Every op's writes must have been seen once the engine is quiet.
     function void final_check();
-      int unsigned missing_pf, missing_pp;
+      int unsigned missing_pf, missing_pp, pf_key, pp_key;
       missing_pf = 0;
       missing_pp = 0;
-      foreach (pf_q[k]) missing_pf += pf_q[k].size();
-      foreach (pp_q[k]) begin
-        foreach (pp_q[k][i]) if (!pp_q[k][i].optional) missing_pp++;
+      pf_key = 0;
+      pp_key = 0;
+      foreach (pf_q[k]) begin
+        if (pf_q[k].size() > 0) pf_key = k;
+        missing_pf += pf_q[k].size();
       end
-      check(missing_pf == 0, $sformatf("%0d PARAM_FLOW writes never seen", missing_pf));
-      check(missing_pp == 0, $sformatf("%0d PARAM_PATH writes never seen", missing_pp));
+      foreach (pp_q[k]) begin
+        foreach (pp_q[k][i]) begin
+          if (!pp_q[k][i].optional) begin
+            missing_pp++;
+            pp_key = k;
+          end
+        end
+      end
+      check(missing_pf == 0, $sformatf("%0d PARAM_FLOW writes never seen (flow %0d among them)",
+                                       missing_pf, pf_key));
+      check(missing_pp == 0, $sformatf("%0d PARAM_PATH writes never seen (flow %0d path %0d among them)",
+                                       missing_pp, pp_key / 8, pp_key % 8));
       check(cmd_busy.size() == 0, "commands left without completion");
+      check(branches.size() == 0, $sformatf("%0d flows left with more than one profile history",
+                                            branches.size()));
     endfunction
   endclass
 

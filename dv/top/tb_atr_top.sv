@@ -300,9 +300,14 @@ module tb_atr_top;
   // Pushes one command; returns the push response.
   task automatic push_command(cmd_t c, output bit [1:0] resp);
     bit [1:0] r;
-    axil.write(RegCmdArg0, {1'b0, c.class_id, c.profile, c.gen, c.flow}, r);
-    axil.write(RegCmdArg1, {c.entropy, c.tag, 4'b0, c.npaths}, r);
-    axil.write(RegCmdArg2, c.weight, r);
+    bit [31:0] args[3];
+    args[0] = {1'b0, c.class_id, c.profile, c.gen, c.flow};
+    args[1] = {c.entropy, c.tag, 4'b0, c.npaths};
+    args[2] = c.weight;
+    for (int k = 0; k < 3; k++) begin
+      axil.write(RegCmdArg0 + 16'(4 * k), args[k], r);
+      void'(model.reg_write(RegCmdArg0 + 16'(4 * k), args[k], 4'hF));
+    end
     sb.command_start(int'(c.flow));
     cmd_pending.push_back('{cmd: c, t_push: bus.time_ns});
     axil.write(RegCmdPush, 32'(c.op), resp);
@@ -1062,6 +1067,66 @@ module tb_atr_top;
     axil.read_value(RegCplData, value);
     check(value == 0, "completion queue empty");
 
+    // misaligned addresses are unmapped
+    reg_write(16'h1008 + 16'(64 * 5), 32'h0012_3456);
+    begin
+      bit [15:0] misaligned[12] = '{16'h0001, 16'h0022, 16'h0023, 16'h0025, 16'h0102, 16'h010D,
+                                    16'h0111, 16'h0201, 16'h0403, 16'h0482, 16'h1009, 16'h2002};
+      foreach (misaligned[i]) check_read(misaligned[i], "misaligned read");
+      foreach (misaligned[i]) reg_write(misaligned[i], 32'hFFFF_FFFF);
+    end
+    check_read(RegClockScale, "after a misaligned write");
+    check_read(RegMaxRtt, "after a misaligned write");
+    check_read(RegCmdArg0, "after a misaligned write");
+    check_read(16'h1008, "after a misaligned write");
+    for (int p = 0; p < 16; p++) check_read(16'('h2000 + 64 * p), "active after a misaligned commit");
+    check_read(16'h2008 + 16'(64 * 5), "active after a misaligned commit");
+
+    // write-only registers read as 0 and do nothing
+    check_read(RegCmdPush, "write-only read");
+    check_read(RegProfileCommit, "write-only read");
+    check_read(RegCounterClear, "write-only read");
+    wait_cycles(300);
+    axil.read_value(RegCmdStatus, value);
+    check(value == 0, $sformatf("CMD_STATUS %h after a misaligned push and a read of CMD_PUSH",
+                                value));
+    axil.read_value(RegCplStatus, value);
+    check(value == 0, $sformatf("CPL_STATUS %h after a misaligned push and a read of CMD_PUSH",
+                                value));
+    check_read(RegCplData, "no completion");
+    check_read(16'h2008 + 16'(64 * 5), "active after a read of PROFILE_COMMIT");
+    check(model.counter[CntCommands] > 0, "a counter is nonzero before the reads");
+    compare_counters();
+
+    // a read that arrives with or after a write's address waits for the write
+    begin
+      bit [31:0] values[4] = '{32'h0011_1111, 32'h0022_2222, 32'h0033_3333, 32'h0044_4444};
+      int unsigned w_delays[4] = '{3, 4, 0, 6};
+      int unsigned b_delays[4] = '{0, 2, 8, 5};
+      for (int k = 0; k < 4; k++) begin
+        bit [1:0] wresp, rresp;
+        bit [31:0] got;
+        longint unsigned aw_before;
+        aw_before = axil.aw_count;
+        fork
+          axil.write_split(RegClockScale, values[k], w_delays[k], b_delays[k], wresp);
+          begin
+            // case 0 offers the read with the address, the others after its handshake
+            if (k != 0) begin
+              while (axil.aw_count == aw_before) @(negedge clk);
+            end
+            axil.read(RegClockScale, got, rresp);
+          end
+        join
+        void'(model.reg_write(RegClockScale, values[k], 4'hF));
+        check(wresp == 2'b00 && rresp == 2'b00 && got == values[k],
+              $sformatf("read %s the address of a write with data %0d cycles late and bready %0d: %h resp %0d, written %h",
+                        k == 0 ? "with" : "after", w_delays[k], b_delays[k], got, rresp,
+                        values[k]));
+      end
+    end
+    reg_write(RegClockScale, ClockScaleReset);
+
     // profile commit between events
     begin
       profile_t a, b;
@@ -1437,7 +1502,7 @@ module tb_atr_top;
     int unsigned others[$], flow, cmd_flow;
     profile_t a, b, set[4];
     bit live;
-    int unsigned cmd_gen;
+    int unsigned cmd_gen, before_aw, between, after_b;
     a = make_profile(Rate100M, Rate800G, 12);
     a.min_window_ns = 32'd2000;
     set[0] = a;
@@ -1473,10 +1538,16 @@ module tb_atr_top;
     background_on = 1'b1;
     live = 1'b0;
     cmd_gen = 1;
+    before_aw = 0;
+    between = 0;
+    after_b = 0;
     for (int round = 0; round < 24; round++) begin
-      longint unsigned early, late;
+      longint unsigned early, late, aw, resp_cycle;
+      bit committed;
       // shadow written ahead, so the commit is one write
       load_profile(8, set[(round + 1) % 4], 1'b0);
+
+      // strictly before the window
       for (int k = 0; k < 3; k++) begin
         fb_send(profile_event(flow));
         wait_cycles(64'(k));
@@ -1484,18 +1555,55 @@ module tb_atr_top;
       while (fb_queued(flow) || (bus.fb_valid && int'(bus.fb_data[23:8]) == int'(flow)))
         @(negedge clk);
       early = sb.fb_cycle[flow];
-      reg_write(RegProfileCommit, 32'h100);
-      check(early < axil.aw_cycle, $sformatf("event at %0d before the commit address at %0d",
-                                              early, axil.aw_cycle));
-      while (sb.now_cycle < axil.b_cycle + 32) @(negedge clk);
+      wait_cycles(4);
+
+      // through the window, either set
+      // Events are spaced by more than half the publish latency, so few histories are open at
+      // once. Back-to-back events would double them with every event until the writes catch up.
+      sb.profile_window_open(flow, model.active[8], model.shadow[8]);
+      committed = 1'b0;
+      fork
+        begin
+          wait_cycles(64'(28 + $urandom_range(4)));
+          reg_write(RegProfileCommit, 32'h100);
+          committed = 1'b1;
+        end
+        begin
+          while (!committed || cycle + 12 < axil.b_cycle + 32) begin
+            fb_send(profile_event(flow));
+            wait_cycles(64'(6 + $urandom_range(10)));
+          end
+        end
+      join
+      while (fb_queued(flow) || (bus.fb_valid && int'(bus.fb_data[23:8]) == int'(flow)))
+        @(negedge clk);
+      aw = axil.aw_cycle;
+      resp_cycle = axil.b_cycle;
+      check(early + 32 < aw, $sformatf("event at %0d more than 32 cycles before the commit address at %0d",
+                                       early, aw));
+      check(sb.window_cycles.size() > 0 && sb.window_cycles[0] + 32 >= aw &&
+            sb.window_cycles[$] <= resp_cycle + 32,
+            $sformatf("round %0d: window events from %0d to %0d, address %0d, response %0d",
+                      round, sb.window_cycles[0], sb.window_cycles[$], aw, resp_cycle));
+      foreach (sb.window_cycles[i]) begin
+        if (sb.window_cycles[i] < aw) before_aw++;
+        else if (sb.window_cycles[i] <= resp_cycle) between++;
+        else after_b++;
+      end
+
+      // strictly after the window
+      while (sb.now_cycle <= resp_cycle + 32) @(negedge clk);
+      sb.profile_window_close(flow);
       fb_send(profile_event(flow));
       while (fb_queued(flow)) @(negedge clk);
       wait_cycles(2);
       late = sb.fb_cycle[flow];
-      check(late > axil.b_cycle + 32, $sformatf("event at %0d, commit response at %0d", late,
-                                                 axil.b_cycle));
-      if (round == 0) $display("profile: event %0d cycles before the commit address, %0d after the response",
-                               axil.aw_cycle - early, late - axil.b_cycle);
+      check(late > resp_cycle + 32, $sformatf("event at %0d, commit response at %0d", late,
+                                               resp_cycle));
+      if (round == 0) begin
+        $display("profile: last event %0d cycles before the commit address, first after %0d cycles after the response",
+                 aw - early, late - resp_cycle);
+      end
 
       // a command on a quiet flow while the other flows stream
       if (!live) begin
@@ -1515,6 +1623,12 @@ module tb_atr_top;
     end
     background_on = 1'b0;
     wait_cycles(200);
+    $display("profile: %0d window events (%0d before the address, %0d up to the response, %0d after), resolved old %0d, new %0d, either %0d, old after new %0d, most histories %0d",
+             sb.window_events, before_aw, between, after_b, sb.window_old_used,
+             sb.window_new_used, sb.window_either, sb.window_back, sb.branch_max);
+    check(sb.branches.size() == 0 && sb.window_old_used + sb.window_new_used +
+          sb.window_either == sb.window_events, "every window event resolved to one set");
+    check(before_aw > 0 && between + after_b > 0, "window events on both sides of the address");
     check(sb.write_errors == 0, $sformatf("%0d PARAM writes differ from the model",
                                           sb.write_errors));
     compare_counters();
