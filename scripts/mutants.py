@@ -36,8 +36,9 @@ OPERATORS = [
     ("gt_to_ge", re.compile(r" > "), lambda m: " >= "),
     ("off_by_one", re.compile(r"(?<!['\w])(\d+)(?![\w'])"), lambda m: str(int(m.group(1)) + 1)),
     ("drop_term", re.compile(r"\+ ([\w'.\[\]]+)(?![\w(])"), lambda m: ""),
-    ("stuck_at_0", re.compile(r"(<?= )(.+);$"), lambda m: f"{m.group(1)}'0;"),
-    ("stuck_at_1", re.compile(r"(<?= )(.+);$"), lambda m: f"{m.group(1)}'1;"),
+    # a bare constant on the right is an enum or parameter, which '0 cannot replace
+    ("stuck_at_0", re.compile(r"(<?= )(?![A-Z]\w*;$)(.+);$"), lambda m: f"{m.group(1)}'0;"),
+    ("stuck_at_1", re.compile(r"(<?= )(?![A-Z]\w*;$)(.+);$"), lambda m: f"{m.group(1)}'1;"),
 ]
 
 
@@ -47,6 +48,14 @@ def classify(text):
         return "control"
     target = re.split(r"<?=", text, maxsplit=1)[0]
     return "control" if CONTROL_WORDS.search(target) else "datapath"
+
+
+def dropped_lines():
+    """Lines whose rows left the table because they did not build, never drawn again."""
+    if not TABLE.exists():
+        return set()
+    return {tuple(text.split(":", 1)[1].strip().rsplit(":", 1))
+            for text in TABLE.read_text().splitlines() if text.startswith("# dropped:")}
 
 
 def read_table():
@@ -79,15 +88,19 @@ def shuf(items, count):
 
 def draw(args):
     enabled, rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = {(row["file"], row["line"]) for row in rows} | dropped_lines()
     tests = dict(item.split("=") for item in args.test_map.split(",") if item)
     candidates = []
     for path in sorted(ROOT.glob(args.glob)):
         rel = path.relative_to(ROOT).as_posix()
         if path.read_text().startswith("// Generated"):
             continue
+        depth = 0  # open parentheses of an assertion macro, whose lines are no RTL
         for number, text in enumerate(path.read_text().splitlines(), start=1):
-            if SKIP_LINE.match(text) or "ATR_" in text or not text.strip():
+            if "`ATR_" in text or depth > 0:
+                depth = max(0, depth + text.count("(") - text.count(")"))
+                continue
+            if SKIP_LINE.match(text) or not text.strip():
                 continue
             if (rel, str(number)) in taken:
                 continue
