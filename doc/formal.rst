@@ -168,10 +168,176 @@ not pop in every cycle.
 Not covered
 -----------
 
-* ``atr_sched`` with ``atr_wheel``. Both units run an init sweep before the
-  first command, and the wheel alone reaches only 16 steps, so a proof of
-  granted-within-a-bound is out of reach at these sizes. Binding
-  ``atr_wheel_sva`` with ``CheckContract`` set into the top-level tests checks
-  in simulation that the scheduler never inserts a flow twice, never
-  reschedules a flow that has no node and pops only ready classes.
+* The grant lane is proved only to the depths given in "Grant lane" below,
+  and its progress bound only in a narrowed environment.
 * The whole of ``atr_ctx``, as described above.
+
+Grant lane
+----------
+
+The grant lane is proved with ``atr_sched`` and ``atr_wheel`` wired as in
+``atr_top``, at 16 flows, 2 paths and 8 fine and 8 coarse slots. The harness
+(``atr_grant_fv.sv``) holds PARAM_FLOW, PARAM_PATH, GRANTED and DOORBELL_COUNT
+as behavioural arrays with a one-cycle read that returns the old word on a
+same-entry write. The arrays start at zero, which is the state their writers'
+init sweeps leave, and ``now_i`` is 0 in the first cycle after reset, as in the
+top level. Every input of the harness is masked until both units have raised
+``init_done_o``.
+
+The harness plays the event lane, the doorbell path and the register unit
+within the rules of their own documents:
+
+* A command names a flow below 16. A create passes only for a slot with no
+  flow and a modify or destroy only for a slot with one, and a command is held
+  while it waits.
+* A doorbell names an existing flow and moves its count ahead by less than
+  2\ :sup:`17` bytes. A create clears the count.
+* The event lane writes the gap, the eligible paths and C and the window of both
+  paths of one flow in a cycle. C moves ahead by less than 2\ :sup:`17` and
+  never passes the G in GRANTED. Windows are free, and gaps are free below
+  2\ :sup:`16` (UQ8.24), which keeps the upper multiplier half at zero.
+* Attention follows the writers' rules. The doorbell path sets it for an idle
+  or in-pipeline flow and the event lane for a blocked or in-pipeline flow, and
+  for a scheduled flow when it chooses to, each looked up through its own
+  run-state port in the cycle of the write.
+* Profiles and class quanta are free and held for the whole run.
+
+The checker (``atr_grant_sva.sv``) follows every slot from the scheduler's
+wheel ports. A slot owns a node from the retire that queues its first
+insertion. The node is pending until the wheel takes the insertion and
+outstanding until a live pop returns it. A reschedule leaves the slot with one
+live node whether or not the wheel refuses it. For the flow conditions the
+checker keeps a copy of the PACE fields it needs (live, npaths, Gf, G per path
+and the integer part of v), taken from the PACE writes at retire.
+
+The checker reads these internal signals of ``atr_sched``: ``u_state.state_q``,
+``u_state.attn_q``, ``s5_valid_q``, ``s5_q.slot``, ``s5_result_q.insert``,
+``pace_we`` and ``pace_wdata``. With ``WheelChecks`` the harness also gives
+the wheel's checker the signals listed for it under Calendar wheel.
+
+=========================  ===================================================================
+Property                   Meaning
+=========================  ===================================================================
+``RetireFreshSlotFree_A``  A retire that queues a first insertion names a slot with no
+                           pending or outstanding node.
+``TakeFromRetire_A``       Every first insertion the wheel takes was queued by a retire.
+``LivePopOfNode_A``        A live pop returns a slot that is scheduled and has an
+                           outstanding node.
+``ScheduledOwned_A``       A scheduled slot has a pending or outstanding node.
+``OwnedScheduled_A``       A slot with a node is scheduled or in the pipeline.
+``SingleOwner_A``          No slot has a pending and an outstanding node at once.
+``WayBack_A``              A live flow with backlog that is idle, or blocked while one of its
+                           paths is open, has its attention bit set.
+``Progress_A``             A healthy flow is granted within ``ProgressBound`` cycles.
+=========================  ===================================================================
+
+A flow is healthy when it is live, its backlog ``P - Gf`` is above 0, one of its
+first ``npaths`` paths is eligible with ``G - C`` below the window, its v has
+come (``now - v`` not negative) and ``m_gnt_tready_i`` is high. The count
+restarts when the flow stops being healthy or a grant for it is taken on
+``m_gnt``.
+
+Tasks
+~~~~~
+
+The scheduler's init sweep takes 16 cycles, and the first command is accepted
+in step 17. Because the inputs are masked until then, the steps before 17 hold
+no free choice and abc solves them by propagation alone (about 6 s of the
+ownership run). We therefore start every task from reset rather than from a
+post-init state, and every depth below counts from reset. A create retires in
+step 23 at the earliest, so a depth of ``d`` covers ``d - 23`` cycles of
+traffic after the first flow exists.
+
+Every task uses ``abc bmc3``. The wall times are from one run with up to six
+tasks at a time on an eight-core host.
+
+===============  ===============================================  =====  =========================  =========
+Task             Environment                                      Depth  Result                     Wall time
+===============  ===============================================  =====  =========================  =========
+``ownership``    all slots, without ``WayBack_A`` and progress    31     pass                       4.2 min
+``wayback``      slots 0 and 1, every property but progress       32     fails in step 30 (case 1)  9.2 min
+``publish``      slots 0 and 1, creates only                      32     fails in step 31 (case 2)  11.1 min
+``doorbell``     as ``publish``, paths published before create    34     fails in step 33 (case 3)  11.9 min
+``progress``     slot 0, creates only, paths published before     43     pass, bound 16             7.4 min
+                 create, doorbells only where they wake
+``tight``        as ``progress`` with a bound of 13               38     fails in step 37           7.8 min
+===============  ===============================================  =====  =========================  =========
+
+The solver itself took between 27 s (``wayback``) and 311 s (``progress``). The
+rest of each wall time is the model build and, for a failure, the replay of
+the trace, both slowed by the other tasks running beside them.
+
+``make formal`` runs ``ownership``, ``wayback``, ``progress`` and ``tight``.
+``tight`` is expected to fail, and sby counts that as success although its
+status reads FAIL. ``publish`` and ``doorbell`` keep the two other failures
+reproducible and are run by hand (``make formal-grant_publish``).
+The ``ownership`` task also runs the wheel's own checker (``WheelChecks``), with
+the scheduler side of the wheel contract asserted. It reached step 31 in 95 s
+of solver time, and step 32 was not tried.
+
+Failures
+~~~~~~~~
+
+``WayBack_A`` fails in three ways. Each leaves a live flow with backlog idle or
+blocked with no attention bit, so it is not served again until its next
+doorbell or event.
+
+#. An op that finds its slot dead clears an attention bit meant for the flow
+   that is created next. A create for flow 0 fails (``CplBadArg``) and a
+   second create for flow 0 passes and waits in the hold register. While the
+   failed create is in the pipeline a doorbell of 4,096 bytes arrives for flow
+   0. The doorbell path sees the slot in the pipeline and sets attention. The
+   failed create sees the hit at S4 but finds the flow dead, goes idle and
+   clears the bit. The second create then retires with the flow idle. Expected:
+   flow 0 scheduled or its bit set. Seen: idle from step 30 with backlog 4,096
+   and no bit.
+#. The event lane writes a path table in the cycle a wake issues. Flow 0 is
+   idle with its bit set and no eligible path. In the cycle its wake issues
+   (step 25) the event lane makes path 0 eligible. The run state still reads
+   idle in that cycle, so no attention is set, and the wake reads the old row
+   and blocks the flow. Expected: a grant on path 0. Seen: blocked from step
+   31 with path 0 open, backlog 131,136 and no bit.
+#. A doorbell arrives in the cycle a live pop of its flow issues. Flow 1 is
+   scheduled with backlog 0. Its node pops and issues in step 27, and in the
+   same cycle a doorbell of 8 bytes is written. The run state still reads
+   scheduled, so the doorbell path sets no attention, and the pop reads the
+   old count and sends the flow idle. Expected: flow 1 woken. Seen: idle from
+   step 33 with backlog 8 and no bit.
+
+Cases 2 and 3 have one cause. A publisher looks up the run state in the same
+cycle as its write, and the flop does not yet show an op that issues in that
+cycle, while the op's 1R1W read in that cycle returns the old word.
+
+Grant latency
+~~~~~~~~~~~~~
+
+The progress environment keeps away from the three cases above: one flow,
+creates that pass, paths published before the create and doorbells only where
+they set attention. ``m_gnt_tready_i`` is held high. A flow is live from step
+24 at the earliest, so a bound of ``b`` can fail no earlier than step
+``24 + b``.
+
+With bounds of 8, 10 and 13 the check fails in steps 32, 34 and 37. In the
+longest trace the doorbell sets attention in the create's S5, the create is
+inserted at once, and the pending bit then issues a reschedule op on the
+scheduled flow. Pops stop until that op retires, so the first grant is taken
+15 cycles after the flow became healthy. A bound of 14 fails in step 38 for the
+same reason.
+
+With a bound of 16 the check passes to a depth of 43 (311 s of solver time). A
+wait of 16 cycles can first be seen in step 40, so this depth covers only a
+flow that became healthy in steps 24 to 26, that is, the first grant of a flow
+created as early as possible. A depth of 41 passed as well.
+Later grants, nodes that pass through the fine or coarse wheel, contention
+between flows and backpressure on ``m_gnt`` are not covered, and neither is any
+environment in which the three failures above can occur.
+
+Simulation of the grant lane checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``atr_grant_bind.sv`` binds the checker into every ``atr_sched`` with
+``CheckTables`` off, because the unit has no view of the published tables. The
+ownership properties then run in any test of the scheduler. They were run with
+``sched_commands`` and ``sched_mix`` (real wheel, 256 flows) and
+``sched_model_mix`` (contract model, 4,096 flows), and all three passed with the
+checks bound.

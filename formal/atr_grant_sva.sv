@@ -1,0 +1,214 @@
+// Flow ownership, wake and grant latency checks of the grant lane, bound into atr_sched.
+module atr_grant_sva
+  import atr_pkg::*;
+  import atr_sched_pkg::*;
+#(
+    parameter  int unsigned Flows         = 16,
+    parameter  int unsigned Paths         = 2,
+    parameter  bit          CheckTables   = 1'b0,  // table contents are connected
+    parameter  int unsigned ProgressBound = 0,  // 0 leaves the grant latency check out
+    localparam int unsigned FlowSlotWidth = $clog2(Flows),
+    localparam int unsigned TableFlows    = CheckTables ? Flows : 1,
+    localparam int unsigned WaitWidth     = 8
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic        [         CycleWidth-1:0] now_i,
+    input logic                                  m_gnt_tvalid_o,
+    input logic                                  m_gnt_tready_i,
+    input grant_desc_t                           m_gnt_tdata_o,
+    input logic                                  whl_ins_valid_o,
+    input logic                                  whl_ins_ready_i,
+    input logic        [      FlowSlotWidth-1:0] whl_ins_slot_o,
+    input logic                                  whl_ins_resched_o,
+    input logic                                  whl_pop_valid_i,
+    input logic                                  whl_pop_live_i,
+    input logic        [      FlowSlotWidth-1:0] whl_pop_slot_i,
+    // internal
+    input run_state_e  [              Flows-1:0] state_i,           // run state flops
+    input logic        [              Flows-1:0] attn_i,            // attention bitmap
+    input logic                                  retire_i,
+    input logic        [      FlowSlotWidth-1:0] retire_slot_i,
+    input logic                                  retire_insert_i,   // first insertion at retire
+    input logic                                  pace_we_i,
+    input pace_flow_t                            pace_flow_i,
+    input logic        [Paths-1:0][PosWidth-1:0] pace_granted_i,    // G per path
+    // published tables, read straight from their arrays
+    input logic        [TableFlows-1:0][PosWidth-1:0] doorbell_i,
+    input logic        [TableFlows-1:0][   Paths-1:0] eligible_i,
+    input logic        [TableFlows-1:0][Paths-1:0][PosWidth-1:0] completed_i,
+    input logic        [TableFlows-1:0][Paths-1:0][PosWidth-1:0] window_i
+);
+
+  // NODE TRACKING
+  // A slot owns a node from the retire that queues its first insertion. The node is pending
+  // until the wheel takes the insertion and outstanding until a live pop returns it. A
+  // reschedule keeps the slot at one live node whether the wheel takes it or refuses it.
+  logic fresh_take, live_pop, retire_fresh;
+  logic [Flows-1:0] node_q, pend_q;
+
+  assign fresh_take   = whl_ins_valid_o && whl_ins_ready_i && !whl_ins_resched_o;
+  assign live_pop     = whl_pop_valid_i && whl_pop_live_i;
+  assign retire_fresh = retire_i && retire_insert_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_q <= '0;
+      pend_q <= '0;
+    end else begin
+      if (retire_fresh) begin
+        pend_q[retire_slot_i] <= 1'b1;
+      end
+      if (fresh_take) begin
+        pend_q[whl_ins_slot_o] <= 1'b0;
+      end
+      if (live_pop) begin
+        node_q[whl_pop_slot_i] <= 1'b0;
+      end
+      if (fresh_take) begin
+        node_q[whl_ins_slot_o] <= 1'b1;
+      end
+    end
+  end
+
+  logic [Flows-1:0] scheduled, owned, in_pipeline;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Flows; s++) begin
+      scheduled[s]   = state_i[s] == RunScheduled;
+      in_pipeline[s] = state_i[s] == RunPipeline;
+    end
+  end
+
+  assign owned = node_q | pend_q;
+
+  // TABLE CHECKS
+  // Only a harness that holds the published tables can tell whether a flow has backlog and
+  // an open path, so these checks are left out otherwise.
+  logic [Flows-1:0] stuck, overdue;
+
+  if (CheckTables) begin : gen_tables
+    // PACE SHADOW
+    // The checker keeps its own copy of the PACE fields it needs, taken from the writes.
+    logic [Flows-1:0] live_q;
+    logic [Flows-1:0][3:0] npaths_q;
+    logic [Flows-1:0][PosWidth-1:0] flow_granted_q;
+    logic [Flows-1:0][Paths-1:0][PosWidth-1:0] path_granted_q;
+    logic [Flows-1:0][CycleWidth-1:0] due_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_q         <= '0;
+        npaths_q       <= '0;
+        flow_granted_q <= '0;
+        path_granted_q <= '0;
+        due_q          <= '0;
+      end else if (pace_we_i) begin
+        live_q[retire_slot_i]         <= pace_flow_i.live;
+        npaths_q[retire_slot_i]       <= pace_flow_i.npaths;
+        flow_granted_q[retire_slot_i] <= pace_flow_i.granted;
+        path_granted_q[retire_slot_i] <= pace_granted_i;
+        due_q[retire_slot_i]          <= pace_flow_i.vtime[VtimeWidth-1:FracWidth];
+      end
+    end
+
+    // FLOW CONDITIONS
+    logic [Flows-1:0] backlogged, path_open, due_reached, healthy, granted_now;
+
+    always_comb begin
+      for (int unsigned s = 0; s < Flows; s++) begin
+        logic [PosWidth-1:0] backlog;
+        logic [CycleWidth-1:0] lag;
+
+        backlog = doorbell_i[s] - flow_granted_q[s];
+        backlogged[s] = live_q[s] && backlog != '0 && !backlog[PosWidth-1];
+        path_open[s] = 1'b0;
+        for (int unsigned p = 0; p < Paths; p++) begin
+          if (eligible_i[s][p] && p < 32'(npaths_q[s]) &&
+              path_granted_q[s][p] - completed_i[s][p] < window_i[s][p]) begin
+            path_open[s] = 1'b1;
+          end
+        end
+        stuck[s] = backlogged[s] && !attn_i[s] &&
+                   (state_i[s] == RunIdle || (state_i[s] == RunBlocked && path_open[s]));
+        lag = now_i - due_q[s];
+        due_reached[s] = !lag[CycleWidth-1];
+        healthy[s] = backlogged[s] && path_open[s] && due_reached[s] && m_gnt_tready_i;
+        granted_now[s] = m_gnt_tvalid_o && m_gnt_tready_i &&
+                         m_gnt_tdata_o.flow[FlowSlotWidth-1:0] == FlowSlotWidth'(s);
+      end
+    end
+
+    // GRANT LATENCY
+    // Every healthy flow counts the cycles since it became healthy or was last granted.
+    if (ProgressBound != 0) begin : gen_progress
+      logic [Flows-1:0][WaitWidth-1:0] wait_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          wait_q <= '0;
+        end else begin
+          for (int unsigned s = 0; s < Flows; s++) begin
+            if (!healthy[s] || granted_now[s]) begin
+              wait_q[s] <= '0;
+            end else if (wait_q[s] != '1) begin
+              wait_q[s] <= wait_q[s] + 1'b1;
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        for (int unsigned s = 0; s < Flows; s++) begin
+          overdue[s] = 32'(wait_q[s]) >= ProgressBound;
+        end
+      end
+    end else begin : gen_no_progress
+      assign overdue = '0;
+    end
+  end else begin : gen_no_tables
+    assign stuck   = '0;
+    assign overdue = '0;
+  end
+
+  // PROPERTIES
+  logic retire_fresh_slot_free, take_from_retire, live_pop_of_node;
+  logic scheduled_owned, owned_scheduled, single_owner, way_back;
+
+  assign retire_fresh_slot_free = !owned[retire_slot_i];
+  assign take_from_retire = pend_q[whl_ins_slot_o] ||
+                            (retire_fresh && retire_slot_i == whl_ins_slot_o);
+  assign live_pop_of_node = node_q[whl_pop_slot_i] && scheduled[whl_pop_slot_i];
+  assign scheduled_owned = (scheduled & ~owned) == '0;
+  assign owned_scheduled = (owned & ~(scheduled | in_pipeline)) == '0;
+  assign single_owner = (node_q & pend_q) == '0;
+  assign way_back = stuck == '0;
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      RetireFreshSlotFree_A : assert (!retire_fresh || retire_fresh_slot_free);
+      TakeFromRetire_A : assert (!fresh_take || take_from_retire);
+      LivePopOfNode_A : assert (!live_pop || live_pop_of_node);
+      ScheduledOwned_A : assert (scheduled_owned);
+      OwnedScheduled_A : assert (owned_scheduled);
+      SingleOwner_A : assert (single_owner);
+      WayBack_A : assert (way_back);
+      Progress_A : assert (overdue == '0);
+    end
+  end
+`else
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_ni);
+
+  RetireFreshSlotFree_A : assert property (retire_fresh |-> retire_fresh_slot_free);
+  TakeFromRetire_A : assert property (fresh_take |-> take_from_retire);
+  LivePopOfNode_A : assert property (live_pop |-> live_pop_of_node);
+  ScheduledOwned_A : assert property (scheduled_owned);
+  OwnedScheduled_A : assert property (owned_scheduled);
+  SingleOwner_A : assert property (single_owner);
+  WayBack_A : assert property (way_back);
+  Progress_A : assert property (overdue == '0);
+`endif
+
+endmodule
