@@ -65,6 +65,10 @@ The PARAM write takes place at the end of cycle 20, so the lane meets the 20-cyc
 the modify work split into two stages and publish taken in the cycle the rate path delivers
 its result. The measured handshake-to-PARAM-write latency is 20 cycles.
 
+After a whole command, a waiting feedback beat takes the next issue slot. A run of modify or
+destroy commands therefore leaves a beat waiting at ``s_fb`` for at most one cycle, plus any
+cycles the issue register is held.
+
 The rate path can refuse an op for a cycle behind an epoch op on the same path. The stages
 from issue to modify B then stall together, and the rate path and side band keep moving.
 Rejected events and failed commands never enter the rate path (``in_valid_i`` is low for them)

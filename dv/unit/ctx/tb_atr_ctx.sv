@@ -12,6 +12,9 @@ module tb_atr_ctx #(
   localparam int unsigned SlotWidth = $clog2(FLOWS);
   localparam int unsigned Watchdog = 600000;
   localparam int unsigned NsPerCycle = 3;
+  // A failing modify or destroy takes one issue slot and a waiting beat takes the next, so
+  // without holds ingress drains at least every second cycle and a beat waits one cycle at most.
+  localparam int unsigned CommandRunWait = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -521,6 +524,19 @@ module tb_atr_ctx #(
     time_frozen = 1'b0;
   endtask
 
+  // Commands queued back to back, the next one offered in the cycle after each handshake.
+  task automatic command_run(cmd_t run[$]);
+    foreach (run[i]) begin
+      model_command(run[i], time_ns);
+      cmd_valid <= 1'b1;
+      cmd       <= run[i];
+      @(posedge clk);
+      while (!cmd_ready) @(posedge clk);
+    end
+    cmd_valid <= 1'b0;
+    while (expected_status.size() != 0) @(posedge clk);
+  endtask
+
   task automatic create(int unsigned flow, int unsigned npaths, int unsigned profile);
     cmd_t c;
     c = '0;
@@ -562,6 +578,9 @@ module tb_atr_ctx #(
   int unsigned sent;
   int unsigned bank0[$];
   logic random_done = 1'b0;
+  int unsigned absent[$];
+  cmd_t run[$];
+  logic run_done = 1'b0;
 
   // BANKS AND LOST CYCLES
   // The bank of a slot folds every pair of slot bits, as the issue stage does.
@@ -602,6 +621,64 @@ module tb_atr_ctx #(
         else if (u_dut.iss.valid && u_dut.order_hold) lost[LostOrder]++;
         else lost[LostCommand]++;
       end
+    end
+  end
+
+  // COMMAND RUNS
+  // After a whole command the next op loaded into the issue register is a waiting feedback
+  // beat. A contest is a load in which such a beat and a ready command both wait.
+  logic            run_active = 1'b0;
+  logic            after_command = 1'b0;
+  logic            command_seen = 1'b0;
+  int unsigned     fb_wait = 0;
+  int unsigned     fb_wait_max = 0;
+  int unsigned     fb_between = 0;
+  int unsigned     fb_between_min = 0;
+  int unsigned     run_commands = 0;
+  int unsigned     contests = 0;
+  int unsigned     skipped_beats = 0;
+
+  task automatic run_reset();
+    fb_wait = 0;
+    fb_wait_max = 0;
+    fb_between_min = 1000;
+    run_commands = 0;
+    contests = 0;
+    skipped_beats = 0;
+    command_seen = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && init_done && run_active) begin
+      logic cmd_load;
+      logic fb_load;
+      cmd_load = u_dut.u_issue.iss_load && u_dut.u_issue.pick_cmd;
+      fb_load  = u_dut.fb_valid && u_dut.fb_ready;
+
+      if (fb_valid && !fb_ready) begin
+        fb_wait++;
+        if (fb_wait > fb_wait_max) fb_wait_max = fb_wait;
+      end else begin
+        fb_wait = 0;
+      end
+
+      if (cmd_load || fb_load) begin
+        if (after_command && u_dut.fb_valid) begin
+          if (u_dut.u_issue.cmd_req) contests++;
+          if (cmd_load) skipped_beats++;
+        end
+        after_command = cmd_load && u_dut.u_issue.cmd_last;
+      end
+      if (fb_load) fb_between++;
+      if (cmd_load && u_dut.u_issue.cmd_last) begin
+        if (command_seen && fb_between < fb_between_min) fb_between_min = fb_between;
+        command_seen = 1'b1;
+        fb_between = 0;
+        run_commands++;
+      end
+    end else begin
+      after_command = 1'b0;
+      fb_between = 0;
     end
   end
 
@@ -933,6 +1010,87 @@ module tb_atr_ctx #(
     for (int unsigned i = 0; i < 8; i++) beats.push_back(good(1, 0, FbAck));
     stream(beats);
     drain();
+
+    // runs of 16 failing commands with feedback waiting, first offered every cycle on flows
+    // that skip their reads, then in bursts on bank 0 so that commands are held at issue
+    $display("[%0d] command runs", cycle);
+    absent.delete();
+    for (int unsigned f = 0; f < 16; f++) begin
+      if (bank_of_slot(f) == 0 && !slot_live(f)) absent.push_back(f);
+    end
+    check(absent.size() != 0, "an absent flow of bank 0 for the command runs");
+    for (int unsigned i = 0; i < 16; i++) begin
+      cmd_t c;
+      c = '0;
+      c.op = (i % 2 == 0) ? CmdModify : CmdDestroy;
+      c.flow = 16'(absent[i%absent.size()]);
+      c.gen = 8'(i);
+      c.tag = 8'(i);
+      run.push_back(c);
+    end
+
+    run_reset();
+    run_done = 1'b0;
+    run_active = 1'b1;
+    fork
+      begin
+        command_run(run);
+        run_done = 1'b1;
+      end
+      begin
+        for (int unsigned i = 0; !run_done; i++) begin
+          fb_valid <= 1'b1;
+          fb_data  <= good(4 + NumBanks * (i % 3), i % PATHS, FbAck);
+          @(posedge clk);
+          while (!fb_ready) @(posedge clk);
+        end
+        fb_valid <= 1'b0;
+      end
+    join
+    run_active = 1'b0;
+    drain();
+    $display("command run, feedback every cycle: %0d commands, s_fb wait %0d cycles at most, %0d beats at least between commands",
+             run_commands, fb_wait_max, fb_between_min);
+    check(run_commands == 16, "every command of the run issued");
+    check(fb_between_min >= 1, $sformatf(
+          "a feedback beat issued between every two commands, least %0d", fb_between_min));
+    check(skipped_beats == 0, $sformatf(
+          "%0d commands issued while a beat waited after a whole command", skipped_beats));
+    check(fb_wait_max <= CommandRunWait, $sformatf(
+          "s_fb wait %0d cycles during the command run, bound %0d", fb_wait_max, CommandRunWait));
+
+    run_reset();
+    for (int unsigned n = 0; n < 16; n++) begin
+      run_done = 1'b0;
+      run_active = 1'b1;
+      fork
+        begin
+          command_run(run);
+          run_done = 1'b1;
+        end
+        begin
+          repeat (n) @(posedge clk);
+          while (!run_done) begin
+            repeat ($urandom_range(4, 24)) begin
+              fb_valid <= 1'b1;
+              fb_data  <= good(bank0[$urandom_range(0, bank0.size() - 1)], 0, FbAck);
+              @(posedge clk);
+              while (!fb_ready) @(posedge clk);
+            end
+            fb_valid <= 1'b0;
+            repeat ($urandom_range(1, 6)) @(posedge clk);
+          end
+        end
+      join
+      run_active = 1'b0;
+      drain();
+    end
+    $display("command runs, bank 0 bursts: %0d commands, %0d contests after a command, %0d lost by feedback",
+             run_commands, contests, skipped_beats);
+    check(contests != 0, "a command and a waiting beat met after a whole command");
+    check(skipped_beats == 0, $sformatf(
+          "%0d commands issued while a beat waited after a whole command", skipped_beats));
+
     check_published("directed");
     check_counters("directed");
 
