@@ -1,5 +1,5 @@
 Register block and doorbell path
-===============================
+================================
 
 Two units sit on the software side of the engine. ``atr_csr`` is the AXI4-Lite
 register block with the command and completion queues, the profiles, the
@@ -129,18 +129,24 @@ Pipeline
    * - read
      - RAM data registered
    * - decide
-     - forwarding, range, generation and count checks, run-state lookup,
-       attention
+     - forwarding, range, generation and count checks
    * - write
-     - both own RAMs and DOORBELL_COUNT written, counter pulse, command pushed
-       to the output queue
+     - both own RAMs and DOORBELL_COUNT written, run-state lookup, attention,
+       counter pulse, command pushed to the output queue
 
 A doorbell in decide is rejected for range when ``flow >= 2^FlowSpaceLog2``,
 for generation when the merged entry is not live or its generation or upper ID
 bits differ, and ignored when ``count - P`` is not above 0 as a signed
-difference. Otherwise P becomes the doorbell's count, and ``atn_valid_o`` is
-raised in the decide cycle when ``rs_state_i`` is RunIdle or RunPipeline. Each
-doorbell pulses exactly one of counters 17 to 20, one cycle after decide.
+difference. Otherwise P becomes the doorbell's count. Each doorbell pulses
+exactly one of counters 17 to 20, one cycle after decide.
+
+An accepted doorbell raises ``atn_valid_o`` in its write cycle, together with
+the DOORBELL_COUNT write, when ``rs_state_i`` is RunIdle or RunPipeline in that
+cycle. DOORBELL_COUNT is write-first, so a grant-lane op issued in the write
+cycle reads the new count, and an op issued earlier still reads as in the
+pipeline. A lookup one cycle earlier, in decide, misses a flow that is popped
+in the write cycle: the flow still reads as scheduled, and the pop reads the
+old count.
 
 A command is applied in decide when its status is CplOk. A create sets the live
 bit, the generation, the upper ID bits and P = 0, and writes 0 to
@@ -187,10 +193,10 @@ pass under Verilator 5.052 with assertions on and random initial state.
      - 7,517
    * - ``db_alias``
      - 64 slots, 128 flow IDs, 40,000 random cycles
-     - 113,043
+     - 116,904
    * - ``db_direct``
      - 256 slots, 256 flow IDs, 20,000 random cycles
-     - 65,687
+     - 68,068
 
 The register test covers every register's reset value, read and write masks,
 read-only and write-only behaviour, unmapped offsets, partial strobes, profile
@@ -212,6 +218,8 @@ Some timing references come from the design, and we record them here:
   checks that each stream keeps its own order.
 * The run state of a slot is changed only while no doorbell of that slot is
   between issue and count, so the reference can evaluate attention at issue.
+  The testbench checks that every attention comes in the cycle of the
+  DOORBELL_COUNT write of its slot.
 * Counter saturation is reached by a hierarchical deposit of 0xFFFFFFFC into
   the counter flops followed by increments, because 2^32 pulses do not fit a
   unit test.

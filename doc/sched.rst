@@ -35,8 +35,8 @@ Stage S0 takes at most one op per clock, in this order:
    empty);
 #. an attention op in a cycle that nothing above uses.
 
-S0 issues the reads of PACE, PARAM_FLOW, PARAM_PATH and DOORBELL_COUNT for the
-op's slot. An op issues only when the bank of its slot can take a read, the
+S0 issues the reads of PACE and DOORBELL_COUNT for the op's slot, and S1 those
+of PARAM_FLOW and PARAM_PATH. An op issues only when the bank of its slot can take a read, the
 lane is not held and the grant and insertion queues have room for every op in
 flight plus this one. The lane is held for the cycle after any cycle in which a
 grant waited on ``m_gnt_tready_i``.
@@ -47,15 +47,16 @@ Decision pipeline
 =====  ===================================================================
 Stage  Work
 =====  ===================================================================
-S0     op choice, table reads, run state set to in pipeline, ``now`` and
-       ``time_ns[31:0]`` sampled
+S0     op choice, PACE and DOORBELL_COUNT reads, run state set to in
+       pipeline, ``now`` and ``time_ns[31:0]`` sampled
 S1     PACE merged with the write buffer, profile index taken, backlog
-       ``P - Gf``, inflight ``G - C`` per path, ``v - now`` on the
-       integer parts
-S2     profile sampled (quantum, burst allowance), open paths, backlog
-       against the quantum, the floor of the start time (``now`` on a
-       wake, ``now - burst_cycles`` on a pop), two 16x16 partial products
-       of the multiplier operand and the gap
+       ``P - Gf``, ``v - now`` on the integer parts, PARAM_FLOW and
+       PARAM_PATH reads
+S2     profile sampled (quantum, burst allowance), open paths (inflight
+       ``G - C`` below the window), backlog against the quantum, the floor
+       of the start time (``now`` on a wake, ``now - burst_cycles`` on a
+       pop), two 16x16 partial products of the multiplier operand and the
+       gap
 S3     budget, start time, path choice, early-node check, start time and
        product (a shift for a whole quantum, the two partials otherwise)
        reduced to two words, low 28 bits of ``v + budget x gap``
@@ -67,7 +68,13 @@ S5     retire: PACE write, GRANTED write, grant and completion pushed,
 
 The multiplier operand is the backlog when it is below one quantum and the
 last budget on a reschedule. A budget of a whole quantum, or a last budget of
-64 KB, multiplies by a shift instead.
+64 KB, multiplies by a shift instead. The gap enters the multiplier straight
+from the PARAM_FLOW output, which makes it the first path to check in S2.
+
+S2 forms the open test without a subtract ahead of the compare. It takes the
+excess ``G - C - W`` exactly in 34 bits, and when C is ahead of G (the inflight
+count has wrapped) the path is open only if the excess is below ``-2^32``. The
+result equals ``(G - C) mod 2^32 < W``.
 
 A decision takes one of these forms:
 
@@ -92,11 +99,18 @@ Cancel rule
 Every op compares the attention sets of both ports against its slot in every
 stage from S0 to S4. A decision to go idle or blocked that saw a set in that
 window is replaced by an insertion at ``now_i`` into the flow's class ready
-list. The publisher writes its table no later than the cycle in which it sets
-attention, and a 1R1W read in that cycle returns the old data, so a set at S0
-or later may carry data the op did not read. Because the run state stays "in
-pipeline" until the end of S5, a set in S5 finds the bit already cleared and
-stays pending, and the flow is then served from the bitmap.
+list. Because the run state stays "in pipeline" until the end of S5, a set in
+S5 finds the bit already cleared and stays pending, and the flow is then served
+from the bitmap.
+
+A publisher sets attention in the cycle of its table write, from the run state
+it looks up in that cycle. An op that issued earlier reads as in the pipeline
+and is reached by the compare above. An op that issues in the write cycle
+still reads as scheduled, because the run state changes one cycle after issue,
+so it gets no attention and must read the new entry. The published tables are
+therefore write-first (the read in the cycle of a write returns the new data).
+With read-first tables a pop in the write cycle reads the old window or count
+and goes blocked or idle with no wake behind it.
 
 A command op also treats a bit that was set when it issued as a hit, because a
 command does not evaluate the flow and would otherwise clear a pending wake.
@@ -134,6 +148,36 @@ The server scans the bitmap from one past the last served slot. Its result is
 three cycles old, so S0 checks that the bit is still set and the slot is not in
 the pipeline. The bit is cleared when an attention op issues and again at S4.
 Clearing at issue lets the next scan move on within the same 64-bit group.
+
+Lane model rules
+~~~~~~~~~~~~~~~~
+
+The grant lane model in ``doc/models.rst`` gives seven rules, each with the
+counterexample that breaks it. We meet them as follows.
+
+====  ==========================================================================
+Rule  Where it is met
+====  ==========================================================================
+G1    ``atr_db`` sets attention for an idle or in-pipeline flow, and the op in
+      the pipeline sees the set through its S0 to S4 compare (``attn_hit`` in
+      ``atr_sched``, ``s4_hit`` in ``atr_sched_decide``).
+G2    The S4 decision turns idle or blocked into an insertion at ``now_i`` when
+      the compare saw a set. A set before S0 comes with a table write that the
+      op reads, so the S4 clear never drops a wake the op has not read.
+G3    The bitmap lets a clear win over a set in the same cycle, but the op that
+      clears (at issue or in S4) counts that set in its own compare. The wake
+      is then carried by the op's return to the ready list instead of the bit.
+G4    The event lane sets attention for a blocked or in-pipeline flow, and the
+      compare of G1 applies.
+G5    An attention op issues only when its slot is not in the pipeline. The
+      server waits on such a slot instead of clearing it. A scheduled slot
+      gets a reschedule op, which moves the node only to an earlier due.
+G6    Each publisher looks up the run state in its write cycle, and the tables
+      are write-first (see "Cancel rule"). ``atr_db`` does so since its
+      attention moved from decide to the write cycle.
+G7    A wake decides like a pop: blocked when there is backlog but no open
+      path, idle only with no backlog, and the same cancel rule.
+====  ==========================================================================
 
 PACE
 ----
@@ -223,6 +267,7 @@ Path                                                    Cycles
 ======================================================  ======
 pop result to S0 (pop queue empty)                      0
 S0 to retire and wheel insertion                        5
+PARAM_FLOW and PARAM_PATH read (S1) to wheel insertion  4
 retire to grant valid on ``m_gnt``                      1
 same-flow round trip with ``atr_wheel``, pop to pop     9 to 10
 ======================================================  ======
@@ -230,11 +275,18 @@ same-flow round trip with ``atr_wheel``, pop to pop     9 to 10
 The round trip was measured with a lone flow due again at once. With the wheel
 contract model (pop latency 2, insertion to ready 1) it is 8 to 9 cycles.
 
+The event lane writes PARAM at most 20 cycles after an event's beat, and an S1
+read in the write cycle returns the new entry, so an insertion at cycle T
+reflects every event whose beat transferred at T - 24 or earlier.
+
 Assumptions on neighbours
 -------------------------
 
 * A unit that sets attention writes its table (PARAM_FLOW, PARAM_PATH or
-  DOORBELL_COUNT) in the same cycle or earlier.
+  DOORBELL_COUNT) in the same cycle, and looks up the run state in that cycle.
+  A lookup in an earlier cycle can miss a pop that issues in between.
+* PARAM_FLOW, PARAM_PATH and DOORBELL_COUNT are write-first
+  (``WRITE_FIRST`` on their ``atr_sram_1r1w`` instances in ``atr_top``).
 * ``atr_db`` sets attention for an idle or in-pipeline flow. The event lane
   sets it for a blocked or in-pipeline flow, and for a scheduled flow only when
   the gap fell by more than a quarter.
@@ -245,7 +297,8 @@ Verification
 ------------
 
 The testbench ``dv/unit/sched/tb_atr_sched.sv`` plays the event lane, the
-doorbell path and the register unit around the real 1R1W tables. It checks
+doorbell path and the register unit around the real 1R1W tables, write-first
+as in ``atr_top``. It checks
 every grant with the reference model (budget, path, entropy, generation and
 window) and the pacing from the spec. The tests run with ``atr_wheel`` or with
 a contract model of the wheel that adds release jitter of up to 7 cycles,
@@ -262,7 +315,9 @@ Test                      Checks
                           least 95% of cycles
 ``sched_gating``          doorbell, window and eligibility gating, a doorbell
                           and an ACK publish raced against the idle and blocked
-                          decisions at 12 offsets behind the pop
+                          decisions at 12 offsets behind the pop, and at 12
+                          offsets from two cycles before the due time, so that
+                          a publish lands in the pop's issue cycle
 ``sched_stall``           random backpressure, then a 2,000-cycle stall of a
                           lone 800 Gb/s flow: bytes in the next 1,000 cycles
                           within the rate plus ``burst_cycles`` and two grants,

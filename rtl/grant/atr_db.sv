@@ -113,6 +113,7 @@ module atr_db
   logic        [      History-1:0] history_valid_q;
   write_t                          history_q       [History];
   logic                            write_dc_q;
+  logic                            wake_q;
   logic                            out_push_q;
   cmd_pass_t                       out_cmd_q;
   logic        [  NumCounters-1:0] cnt_inc_q;
@@ -307,22 +308,25 @@ module atr_db
   end
 
   // ATTENTION
-  // The run state is read in the decide cycle, so a flow that goes idle after it still gets
-  // the wake.
-  assign rs_slot_o   = decide_slot;
-  assign atn_valid_o = db_accept && (rs_state_i == RunIdle || rs_state_i == RunPipeline);
-  assign atn_slot_o  = decide_slot;
+  // The run state is sampled in the cycle of the DOORBELL_COUNT write. A grant-lane op issued
+  // in that cycle reads the new count through the write-first table, and one issued earlier is
+  // still in its pipeline. Sampled a cycle earlier, a pop in the write cycle would be missed.
+  assign rs_slot_o   = history_q[0].slot;
+  assign atn_valid_o = wake_q && (rs_state_i == RunIdle || rs_state_i == RunPipeline);
+  assign atn_slot_o  = history_q[0].slot;
 
   // WRITE STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_valid_q <= '0;
       write_dc_q <= 1'b0;
+      wake_q <= 1'b0;
       out_push_q <= 1'b0;
       cnt_inc_q <= '0;
     end else begin
       history_valid_q <= {history_valid_q[History-2:0], write_valid_d};
       write_dc_q <= write_dc_d;
+      wake_q <= db_accept;
       out_push_q <= decide_valid_q && decide_op_q.is_cmd;
       cnt_inc_q <= cnt_inc_d;
     end
@@ -381,6 +385,7 @@ module atr_db
               !init_done_q |-> !s_db_tready_o && !cmd_ready_o && !issue_db && !issue_cmd)
   `ATR_ASSERT(OneCount_A, $onehot0(cnt_inc_o))
   `ATR_ASSERT(DoorbellCounted_A, decide_valid_q && !decide_op_q.is_cmd |=> $onehot(cnt_inc_o))
+  `ATR_ASSERT(WakeWithWrite_A, atn_valid_o |-> dc_we_o && dc_addr_o == atn_slot_o)
   `ATR_ASSERT(NoWriteDuringSweep_A, sweeping |-> !history_valid_q[0] && !write_dc_q)
   `ATR_ASSERT_KNOWN(WriteKnown_A, dc_we_o)
   `ATR_ASSUME(DbStable_M,

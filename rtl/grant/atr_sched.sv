@@ -388,10 +388,12 @@ module atr_sched
   logic                  pace_we;
   pace_t                 pace_wdata;
 
-  assign pf_re_o   = s0_valid;
-  assign pf_addr_o = s0_op.slot;
-  assign pp_re_o   = s0_valid;
-  assign pp_addr_o = s0_op.slot;
+  // PARAM_FLOW and PARAM_PATH are read a stage after the rest, four cycles before retire, so
+  // that every insertion reflects the events published up to that read.
+  assign pf_re_o   = s1_valid_q;
+  assign pf_addr_o = s1_q.slot;
+  assign pp_re_o   = s1_valid_q;
+  assign pp_addr_o = s1_q.slot;
   assign dc_re_o   = s0_valid;
   assign dc_addr_o = s0_op.slot;
 

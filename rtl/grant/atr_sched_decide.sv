@@ -29,12 +29,13 @@ module atr_sched_decide
     input  op_t                             s4_op_i,
     // table reads, S1
     input  pace_t                           pace_i,
+    input  logic        [     PosWidth-1:0] dc_rdata_i,
+    // table reads, S2
     // Path weights feed a weighted path choice that this build does not have.
     /* verilator lint_off UNUSEDSIGNAL */
     input  param_flow_t                     pf_rdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  param_path_t                     pp_rdata_i [      Paths],
-    input  logic        [     PosWidth-1:0] dc_rdata_i,
     input  profile_t                        profile_i  [NumProfiles],
     output result_t                         result_o                   // S5
 );
@@ -44,19 +45,15 @@ module atr_sched_decide
   localparam int unsigned DueLsb = FracWidth;
   localparam int unsigned LowWidth = VtimeWidth / 2;  // v + budget x gap, first half in S3
   localparam int unsigned HighWidth = VtimeWidth - LowWidth;
+  localparam logic [PosWidth+1:0] Wrap = (PosWidth + 2)'(1) << PosWidth;
 
   // TYPES
   typedef struct packed {
-    pace_t                              pace;
-    logic [GapWidth-1:0]                gap;
-    logic [Paths-1:0]                   eligible;
-    logic [Paths-1:0][PosWidth-1:0]     completed;
-    logic [Paths-1:0][PosWidth-1:0]     window;
-    logic [Paths-1:0][EntropyWidth-1:0] entropy;
-    logic [ProfileWidth-1:0]            profile;
-    logic [PosWidth-1:0]                backlog;
-    logic [Paths-1:0][PosWidth-1:0]     inflight;
-    logic [CycleWidth-1:0]              vdiff;      // v - now, integer parts
+    pace_t                   pace;
+    logic [Paths-1:0]        enabled;  // path below npaths
+    logic [ProfileWidth-1:0] profile;
+    logic [PosWidth-1:0]     backlog;
+    logic [CycleWidth-1:0]   vdiff;    // v - now, integer parts
   } read_t;
 
   typedef struct packed {
@@ -122,16 +119,11 @@ module atr_sched_decide
     pace = pace_i;
     s1_read = '0;
     s1_read.pace = pace;
-    s1_read.gap = pf_rdata_i.gap;
     s1_read.profile = pace.flow.profile;
     s1_read.backlog = dc_rdata_i - pace.flow.granted;
     s1_read.vdiff = pace.flow.vtime[VtimeWidth-1:DueLsb] - s1_op_i.now;
     for (int unsigned p = 0; p < Paths; p++) begin
-      s1_read.eligible[p]  = pf_rdata_i.eligible[p] && (p < 32'(pace.flow.npaths));
-      s1_read.completed[p] = pp_rdata_i[p].completed;
-      s1_read.window[p]    = pp_rdata_i[p].window;
-      s1_read.entropy[p]   = pp_rdata_i[p].entropy;
-      s1_read.inflight[p]  = pace.granted[p] - pp_rdata_i[p].completed;
+      s1_read.enabled[p] = p < 32'(pace.flow.npaths);
     end
   end
 
@@ -141,10 +133,10 @@ module atr_sched_decide
   logic [31:0] product_high;
 
   always_comb begin
-    // The path windows and completed counts end in this stage.
+    // Only part of PACE, and of the profile only the quantum and the burst allowance, are used
+    // here.
     /* verilator lint_off UNUSEDSIGNAL */
     read_t    r;
-    // Only the quantum and the burst allowance of the profile are used here.
     profile_t profile;
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -152,14 +144,26 @@ module atr_sched_decide
     profile = profile_i[r.profile];
     s2_gate = '0;
     s2_gate.pace = r.pace;
-    s2_gate.gap = r.gap;
-    s2_gate.entropy = r.entropy;
+    s2_gate.gap = pf_rdata_i.gap;
+    for (int unsigned p = 0; p < Paths; p++) begin
+      s2_gate.entropy[p] = pp_rdata_i[p].entropy;
+    end
     s2_gate.quantum_log2 = quantum_log2_eff(profile.quantum_log2);
     s2_gate.backlog = r.backlog;
     s2_gate.vdiff = r.vdiff;
+    // Inflight G - C below the window W, without a subtract ahead of the compare. The excess
+    // G - C - W is exact in 34 bits, and when C is ahead of G the inflight count has wrapped
+    // by 2^32.
     for (int unsigned p = 0; p < Paths; p++) begin
-      s2_gate.open[p]  = r.eligible[p] && (r.inflight[p] < r.window[p]);
-      s2_gate.empty[p] = r.inflight[p] == '0;
+      logic                granted_behind;
+      logic [PosWidth+1:0] excess;
+
+      granted_behind = r.pace.granted[p] < pp_rdata_i[p].completed;
+      excess = (PosWidth + 2)'(r.pace.granted[p]) - (PosWidth + 2)'(pp_rdata_i[p].completed) -
+               (PosWidth + 2)'(pp_rdata_i[p].window);
+      s2_gate.open[p] = pf_rdata_i.eligible[p] && r.enabled[p] &&
+          (granted_behind ? $signed(excess) < -$signed(Wrap) : excess[PosWidth+1]);
+      s2_gate.empty[p] = r.pace.granted[p] == pp_rdata_i[p].completed;
     end
     s2_gate.big  = (r.backlog >> s2_gate.quantum_log2) != '0;
     s2_gate.zero = r.backlog == '0;
@@ -181,6 +185,8 @@ module atr_sched_decide
   end
 
   // Budget times gap as two 16x16 halves, registered into S3.
+  // The gap comes straight from the PARAM_FLOW output and its write-first bypass, so this input
+  // is the first path to check in S2.
   atr_mul #(
       .A_WIDTH(16),
       .B_WIDTH(16),
@@ -189,7 +195,7 @@ module atr_sched_decide
       .clk_i(clk_i),
       .en_i (s2_valid_i),
       .a_i  (mul_operand),
-      .b_i  (s2_read_q.gap[15:0]),
+      .b_i  (pf_rdata_i.gap[15:0]),
       .p_o  (product_low)
   );
 
@@ -201,7 +207,7 @@ module atr_sched_decide
       .clk_i(clk_i),
       .en_i (s2_valid_i),
       .a_i  (mul_operand),
-      .b_i  (s2_read_q.gap[31:16]),
+      .b_i  (pf_rdata_i.gap[31:16]),
       .p_o  (product_high)
   );
 

@@ -389,9 +389,13 @@ module atr_top
   );
 
   // PUBLISHED TABLES
+  // The tables read by the grant lane are write-first. Their writers set attention from the
+  // run state seen in the write cycle, and a grant-lane read in that cycle must not miss the
+  // write.
   atr_sram_1r1w #(
     .DEPTH(Flows),
-    .WIDTH(ParamFlowWidth)
+    .WIDTH(ParamFlowWidth),
+    .WRITE_FIRST(1'b1)
   ) u_param_flow (
     .clk_i  (clk_i),
     .re_i   (pf_re),
@@ -405,7 +409,8 @@ module atr_top
   for (genvar p = 0; p < Paths; p++) begin : gen_path_tables
     atr_sram_1r1w #(
       .DEPTH(Flows),
-      .WIDTH(ParamPathWidth)
+      .WIDTH(ParamPathWidth),
+      .WRITE_FIRST(1'b1)
     ) u_param_path (
       .clk_i  (clk_i),
       .re_i   (pp_re),
@@ -432,7 +437,8 @@ module atr_top
 
   atr_sram_1r1w #(
     .DEPTH(Flows),
-    .WIDTH(PosWidth)
+    .WIDTH(PosWidth),
+    .WRITE_FIRST(1'b1)
   ) u_doorbell_count (
     .clk_i  (clk_i),
     .re_i   (dc_re),

@@ -364,6 +364,7 @@ module tb_atr_db #(
     end
     if (atn_valid) begin
       atn_count++;
+      check(dc_we && dc_addr == atn_slot, "attention in the cycle of the DOORBELL_COUNT write");
       if (expect_atn.size() == 0) begin
         check(0, $sformatf("unexpected attention for slot %0d", atn_slot));
       end else begin

@@ -228,6 +228,69 @@ task automatic scenario_gating();
   check(race_in_pipeline >= 4 && race_in_pipeline < 12,
         "ACK races land both inside and behind the pipeline window");
   wait_state(flow, RunBlocked, 1000);
+
+  // Publishes landing before, in and after the cycle the pop issues. The publisher samples the
+  // run state in its write cycle, where the popped flow still reads as scheduled, so the pop
+  // must see the new table entry. Flow 4 is destroyed first, so that no other pop moves the
+  // issue cycle of the raced flow.
+  command(CmdDestroy, 4, 1, 1, 0);
+  wait_state(4, RunIdle, 2000);
+  flow = 7;
+  command(CmdCreate, flow, 1, 1, 0);
+  race_on_due = 1'b1;
+  race_at_issue = 0;
+  for (int unsigned offset = 0; offset < 12; offset++) begin
+    int unsigned already;
+    already = flow_grants(flow, list);
+    race_fired = 0;
+    race_countdown = offset;
+    doorbell(flow, 4096);
+    doorbell(flow, 4096, 1'b1);
+    wait_grants(flow, already + 2, 2000);
+    wait_state(flow, RunIdle, 1000);
+    check(race_fired == 1, $sformatf("doorbell race at the pop, offset %0d, fired", offset));
+    check(model.backlog(flow) == 0, $sformatf("doorbell race at the pop, offset %0d, served",
+                                              offset));
+  end
+  $display("doorbell races around the pop: %0d written in the pop's issue cycle", race_at_issue);
+  check(race_at_issue >= 1, "a doorbell race lands in the pop's issue cycle");
+
+  flow = 8;
+  command(CmdCreate, flow, 1, 1, 0);
+  publish_path(flow, 0, 4096);
+  drain_publishers();
+  race_at_issue = 0;
+  race_fired = 0;
+  race_countdown = 0;
+  completed = 4096;
+  publish_path(flow, completed, 4096, 1'b1);
+  doorbell(flow, 1 << 24);
+  for (int unsigned offset = 0; offset < 12; offset++) begin
+    int unsigned n;
+    n = 0;
+    while (race_fired < offset + 1 && n < 2000) begin
+      tick();
+      n++;
+    end
+    check(race_fired == offset + 1, $sformatf("ACK race at the pop, offset %0d, fired", offset));
+    n = 0;
+    while (flow_grants(flow, list) < offset + 2 && n < 2000) begin
+      tick();
+      n++;
+    end
+    check(list.size() == offset + 2, $sformatf("grant after the ACK race at the pop, offset %0d",
+                                               offset));
+    if (offset < 11) begin
+      race_countdown = offset + 1;
+      completed += 4096;
+      publish_path(flow, completed, 4096, 1'b1);
+    end
+  end
+  wait_grants(flow, 13, 2000);
+  $display("ACK races around the pop: %0d written in the pop's issue cycle", race_at_issue);
+  check(race_at_issue >= 1, "an ACK race lands in the pop's issue cycle");
+  wait_state(flow, RunBlocked, 1000);
+  race_on_due = 1'b0;
 endtask
 
 // BACKPRESSURE

@@ -131,6 +131,7 @@ module tb_atr_sched #(
   // PUBLISHED TABLES
   // The testbench plays the event lane on port 0 and the doorbell path on port 1. An item
   // writes its table and sets attention in the same cycle, from the run state looked up then.
+  // The tables are write-first, as in the top level.
   typedef struct packed {
     logic        pf_we;
     param_flow_t pf;
@@ -168,7 +169,8 @@ module tb_atr_sched #(
 
   atr_sram_1r1w #(
       .DEPTH(FLOWS),
-      .WIDTH($bits(param_flow_t))
+      .WIDTH($bits(param_flow_t)),
+      .WRITE_FIRST(1'b1)
   ) u_param_flow (
       .clk_i  (clk),
       .re_i   (pf_re),
@@ -181,7 +183,8 @@ module tb_atr_sched #(
 
   atr_sram_1r1w #(
       .DEPTH(FLOWS),
-      .WIDTH($bits(param_path_t))
+      .WIDTH($bits(param_path_t)),
+      .WRITE_FIRST(1'b1)
   ) u_param_path (
       .clk_i  (clk),
       .re_i   (pp_re),
@@ -194,7 +197,8 @@ module tb_atr_sched #(
 
   atr_sram_1r1w #(
       .DEPTH(FLOWS),
-      .WIDTH(32)
+      .WIDTH(32),
+      .WRITE_FIRST(1'b1)
   ) u_doorbell (
       .clk_i  (clk),
       .re_i   (dc_re),
@@ -475,7 +479,12 @@ module tb_atr_sched #(
 
   // RACE TRIGGER
   // An armed item is published a set number of cycles after the next live pop of its slot, so
-  // it lands while the decision on that pop is in the pipeline.
+  // it lands while the decision on that pop is in the pipeline. With race_on_due the count
+  // starts two cycles before the due time of the slot's last insertion instead, so the publish
+  // can also land before or in the cycle the pop issues.
+  bit race_on_due = 1'b0;
+  logic [31:0] race_due = '0;
+  int unsigned race_at_issue = 0;  // publishes written in the issue cycle of their own slot
   bit race_armed = 1'b0;
   int unsigned race_countdown = 0;
   bit race_counting = 1'b0;
@@ -489,8 +498,17 @@ module tb_atr_sched #(
   int unsigned race_window;
 
   always @(posedge clk) begin
-    if (race_armed && !race_counting && pop_valid && pop_live && pop_slot == race_item.slot) begin
+    if (ins_valid && ins_ready && ins_slot == race_item.slot) race_due <= ins_due;
+    if (race_armed && !race_counting &&
+        (race_on_due ? $signed(now - race_due) >= -2 && u_dut.u_state.state_q[race_item.slot] ==
+         RunScheduled : pop_valid && pop_live && pop_slot == race_item.slot)) begin
       race_counting <= 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (pub_valid_q[k] && u_dut.s0_valid && u_dut.s0_op.slot == pub_q[k].slot &&
+          pub_q[k].slot == race_item.slot) begin
+        race_at_issue++;
+      end
     end
     if (race_counting) begin
       if (race_countdown == 0) begin
