@@ -847,7 +847,8 @@ module tb_atr_top;
              model.flows[flow].window[0], model.flows[flow].granted[0] - model.flows[flow].completed[0]);
     ring(flow, 200_000);
     start = cycle;
-    while (db.queue.size() > 0) @(negedge clk);
+    // the driver empties its queue before the beat transfers, so wait for the model's count
+    while (db.queue.size() > 0 || model.flows[flow].prod != 200_000) @(negedge clk);
     while (model.backlog(flow) != 0 && cycle - start < 100000) @(negedge clk);
     wait_cycles(2000);
     check(model.flows[flow].granted_flow == 200_000,
