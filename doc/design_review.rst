@@ -26,7 +26,8 @@ says so.
      - Flow fields forward by flow and path fields by flow and path. A read
        is skipped only when the same row is in flight or waits in the write
        buffer. Per-path rates live in the flow row.
-     - ``test-ctx`` (alternating paths), ``test-ccu`` (forwarding streams)
+     - ``ctx_paths8`` (alternating paths), ``ccu_fwd`` (forwarding streams),
+       ``model`` (event-lane model, case E2)
    * - 2
      - One path with a 4 KB window and two ACKs 6 cycles apart. The second
        publishes after the grant lane's read and sees no opening against
@@ -35,8 +36,7 @@ says so.
      - Attention is set from the grant lane's run-state flops. A blocked or
        in-pipeline flow is woken by any op that advances C, raises a
        window, changes eligibility or lowers the gap.
-     - ``model`` (grant-lane model), ``test-sched`` (publish racing the
-       blocked decision)
+     - ``model`` (grant-lane model), ``sched_gating``, ``top_race_ack``
    * - 3
      - Flow popped at t, doorbell at t+2, the attention op at t+3 reads
        stale state and clears the bit, the pop decides idle at t+6 and the
@@ -45,7 +45,7 @@ says so.
      - The attention server skips slots in the pipeline. The pipeline
        clears the bit at its final decision, and a bit set after its reads
        sends the flow back to its ready list.
-     - ``model``, ``test-sched`` (doorbell during the pipeline)
+     - ``model``, ``sched_gating``, ``top_race_db``
    * - 4
      - 4,096 coarse-scheduled flows evicted and replaced leave 4,096 stale
        nodes and an empty pool. Five occupants of one slot in one coarse
@@ -54,14 +54,15 @@ says so.
      - Only reschedules bump tickets. Destroy and evict leave the node to be
        judged when it pops. A per-slot mask of tickets still in the wheel
        and a pool rule refuse unsafe reschedules (see R2-4).
-     - ``test-wheel`` (ticket wrap, pool rule, churn)
+     - ``wheel_directed`` (ticket wrap, pool rule, churn), ``top_churn``
    * - 5
      - A lone 800 Gb/s flow after a 2,000-cycle stall gets a due in the
        past, lands behind the fine pointer and waits a whole revolution.
      - high
      - A due at or before the current fine slot goes straight to its ready
        list.
-     - ``test-wheel`` (past-due insertion), ``test-top`` (stall recovery)
+     - ``wheel_directed`` (past-due insertion), ``sched_stall`` and
+       ``top_corner`` (stall recovery)
    * - 6
      - The producer index write completes before the last record of its
        batch, so the handler reads last lap's record and skips the new
@@ -95,7 +96,7 @@ says so.
      - Attention only for blocked or in-pipeline flows, or for a gap that
        fell by more than a quarter. Attention takes empty slots plus one in
        64.
-     - ``test-top`` (throughput)
+     - ``top_throughput``
    * - 10
      - A pop and a due transfer both read node contents every clock, 1.9
        reads per clock on a one-read RAM, and cascades add a third.
@@ -103,7 +104,7 @@ says so.
      - Node contents are copied per reader or carried in link entries.
        Fine-slot tails and non-empty bits are flops. The port table is in
        the wheel notes and checked by an assertion per RAM.
-     - ``test-wheel`` (port assertions under load)
+     - ``wheel_random`` (port assertions under load)
    * - 11
      - With 8,192-cycle coarse slots cascaded at their own start, a node due
        in fine slot 0 is cascaded late, and a due near now + 8,191 maps onto
@@ -111,14 +112,14 @@ says so.
      - high
      - 4,096-cycle coarse slots, slot k+1 cascaded during period k into the
        unused half of the fine wheel, guard slots at both horizons.
-     - ``test-wheel`` (horizon edges)
+     - ``wheel_directed`` (horizon edges)
    * - 12
      - With every flow scheduled, "free above flows" refuses every
        reschedule, while at light load unlimited reschedules wrap the
        ticket.
      - high
      - As for 4.
-     - ``test-wheel`` (pool rule)
+     - ``wheel_directed`` (pool rule)
    * - 13
      - 95% of 384 MHz at 260-byte packets is 759 Gb/s, not 800 Gb/s.
      - medium
@@ -138,7 +139,8 @@ says so.
      - high
      - Feedback carries a cumulative per-path byte position. C moves to it,
        never backward and never past G, so the next ACK repairs a lost one.
-     - ``test-top`` (dropped ACKs)
+     - ``top_badfb`` (20% of ACKs dropped: the window stays open, but ends
+       11.1% above the clean run, a known issue)
    * - R2-3
      - A path quiet for one RTO gets a grant, and the next timer op sees a
        progress time 2 ms old and declares a timeout 5 us after the send.
@@ -153,7 +155,7 @@ says so.
      - high
      - A per-slot mask of tickets held by nodes still in the wheel. A
        reschedule is refused while the next ticket's bit is set.
-     - ``test-wheel`` (ticket wrap)
+     - ``wheel_directed`` (ticket wrap)
    * - R2-5
      - After a reset, a late ACK for a spilled flow fetches its old record
        and revives a flow software never created.
@@ -167,4 +169,4 @@ says so.
      - high
      - The doorbell path keeps its own copy of the count and writes only a
        count that is ahead as a signed difference.
-     - ``test-db``, ``test-top`` (late doorbell)
+     - ``db_alias``, ``db_direct``, ``top_doorbell_dup``

@@ -1,0 +1,128 @@
+# Atria-CC
+
+Atria-CC is a multipath congestion-control and pacing engine for an 800 Gb/s
+RDMA NIC. It takes one feedback event and issues one paced transmit grant per
+clock at a 384 MHz target, holds 4,096 flows on chip with up to eight paths
+each, and sees only descriptors, never packet data. Everything seen at the
+ports and registers is specified in `doc/interface.rst`.
+
+```
+                +----------------- atr_csr -----------------+
+ s_axil <-----> | registers, profiles, command queue,       | ---> irq_o
+                | completion queue, counters                |
+                +----+------------------------------^-------+
+                     | commands                     | completions
+                     v                              |
+ s_fb ---> atr_ctx (event lane) -- commands --> atr_db (doorbell path) <--- s_db
+           ingress, sanitize, issue,                 |  DOORBELL_COUNT
+           read/modify/write, atr_rtt,               v
+           atr_ccu (rate path)          +---- atr_sched (grant lane) -----> m_gnt
+               |  PARAM_FLOW            |  DRR, PACE, gating, virtual time,
+               |  PARAM_PATH ---------> |  run state, attention bitmap
+               |  <--------- GRANTED -- |       pop ^       | insert
+               +------ attention -----> |       atr_wheel (calendar)
+                                        +-----------------------------------+
+```
+
+## Features
+
+- Feedback descriptors carry a cumulative per-path byte position, so a lost
+  or rejected ACK is repaired by the next accepted one.
+- Sanitizing by flow range, kind, path, future and stale timestamps, live
+  flow, generation, sequence window and duplicates, bytes past the granted
+  count and a per-flow event-rate bucket. Each reject is counted by cause and
+  changes no other state.
+- A read-modify-write pipeline over four banks of single-port SRAM with
+  forwarding by flow and by path, so one flow takes an event every clock.
+- Delay-target window control: additive increase, a decrease proportional to
+  the smoothed RTT above target at most once per RTT, and an ECN-fraction
+  decrease. The rate is window over smoothed RTT and sets the pacing gap
+  through a table-and-Newton reciprocal. Every result saturates and the
+  window and rate are clamped to the profile.
+- A two-level calendar wheel (1,024 fine slots of 8 cycles, 1,024 coarse
+  slots) with a 24-bit fractional carry for an exact long-run rate, deficit
+  round robin over eight classes, and an attention bitmap that wakes blocked
+  and idle flows.
+- Sixteen congestion profiles with shadow copies, a create, modify and destroy
+  command queue with completions, saturating counters and a level interrupt.
+
+## Builds
+
+| Build | File list | Flows | Paths | Optional units |
+|---|---|---|---|---|
+| minimal | `rtl/atr_min.f` | 4,096 | 1 | none |
+| default | `rtl/atr_default.f` | 4,096 on chip, 65,536 IDs | 8 | spill, path, telemetry (not built yet) |
+
+The layout runs at reduced sizes (Flows 32, Paths 1, 8 fine and 8 coarse
+slots), set by `PNR_PARAMS` in the Makefile.
+
+## Running
+
+The test command, which CI runs, is:
+
+```
+make lint test elab mutants
+```
+
+Other targets: `make formal` (SymbiYosys proofs), `make model` (Murphi models of
+the lane pipelines, Debian package rumur), `make synth` and `make pnr` (the
+OpenROAD flow on ASAP7, with `FLOW_HOME` set). A single test runs by its name,
+for example `make top_pacing_800g`.
+
+## Measured results
+
+Figures come from the minimal build in simulation (Verilator, fixed seeds) unless
+the target says otherwise.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| feedback accepted, 4,096 random flows | at least 95% of cycles | 100.00% | `top_throughput` |
+| grants issued, same run | at least 95% of cycles | 99.59% | `top_throughput` |
+| lone-flow long-run rate error, 1 to 800 Gb/s, 10,000 grants each | within 0.1% | at most 0.0016% | `top_pacing_*` |
+| lone-flow grant spacing against budget x gap | within 8 cycles | at most 7.5 cycles | `top_pacing_*` |
+| event to the insertion that uses it, 64-to-1 incast | at most 24 cycles | 0 misses at 24 cycles | `top_incast` |
+| feedback handshake to PARAM write | at most 20 cycles | 20 cycles | `ctx_paths8` |
+| same-flow grant round trip | at most 12 cycles | 9 to 10 cycles | `sched_rate` |
+| RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
+| steady window, 1% RTT inflated and 20% bad events, against clean | within 10% | 0.3% | `top_badfb` |
+| steady window, 20% of ACKs dropped, against clean | within 10% | 11.1% (miss) | `top_badfb` |
+| worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
+| worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
+
+## Known issues
+
+Each line gives the issue and its reason. Failing tests listed in
+`dv/known_failures.txt` run in `make test` and are reported there as known
+failures.
+
+- `top_badfb` fails one check: with 20% of ACKs dropped, the steady window is
+  11.1% above the clean run (limit 10%). Every table write matches the
+  reference model, so the control law itself overshoots under this loss; the
+  stated bad-feedback case (inflated RTTs and malformed, stale or duplicated
+  events) stays within 0.3%.
+- The default build is not built. `atr_spill`, `atr_path` and `atr_tel`, the
+  retransmit and probe timers of `atr_rto` and the event ring of `atr_evt`
+  have not been written, so the AXI4 master stays idle and `rtl/atr_default.f`
+  holds the core only. Lint and elaboration run it with 8 paths and a 16-bit
+  flow space, where flow IDs alias onto slots by their low bits.
+- Path choice takes the lowest open path. Smooth weighted round robin and the
+  path health states come with `atr_path`.
+- Full-size synthesis stops at the flow's memory check on the wheel's fine-slot
+  tail arrays (1,024 x 13 bits, held in flops by design), and a run with the
+  check raised ran out of memory. No full-size timing exists.
+- `make pnr` has not passed. At the reduced layout sizes the design is still
+  489,034 cells, too large to lay out here, so the layout has to go unit by
+  unit. Only `atr_mul` has been laid out (no violations, positive slack at both
+  corners).
+- The event lane stalls an epoch op for one cycle when it directly follows an
+  op on the same path, rather than the op behind an epoch op.
+- `rs_state_o` of the scheduler is a combinational 4,096:1 select read by the
+  event lane and the doorbell path in the same cycle. It met timing only at
+  the reduced size.
+- Formal proofs are bounded and shallow for the wheel (16 and 20 steps) and
+  the grant lane (31 steps for ownership, progress only in a narrowed
+  environment). See `doc/formal.rst`.
+- `make formal`, coverage and `make pnr` do not run in CI yet.
+- The spill rules for evicted flows with work, the on-chip flow state table
+  and the timer expiry from the time of the grant that found a path empty are
+  in the specification but not built.
