@@ -199,11 +199,14 @@ def run(args):
     results += [(row, f"baseline {baseline[row['test']]}") for row in active
                 if baseline[row["test"]] != "pass"]
 
-    killed = waived = missed = 0
+    killed = waived = equivalent = missed = 0
     for row, verdict in sorted(results, key=lambda item: item[0]["id"]):
         note = ""
         if verdict == "killed":
             killed += 1
+        elif row["waiver"].startswith("equivalent"):
+            equivalent += 1
+            note = f" ({row['waiver']})"
         elif row["waiver"] != "-":
             waived += 1
             note = f" (waived: {row['waiver']})"
@@ -212,9 +215,9 @@ def run(args):
         print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['test']}: "
               f"{verdict}{note}")
     skipped = len(rows) - len(active)
-    print(f"mutants: {killed} killed, {missed} not killed, {waived} waived, "
-          f"{skipped} rows of units not enabled")
-    return 1 if missed else 0
+    print(f"mutants: {killed} killed, {missed} not killed, {equivalent} equivalent, "
+          f"{waived} waived, {skipped} rows of units not enabled")
+    return 1 if missed or waived > 2 else 0
 
 
 def main():
