@@ -141,7 +141,8 @@ pnr:
 # so any of them fails the target. Tasks are independent and can run with -j.
 SBY ?= sby
 FORMAL_TASKS := wheel_safety wheel_progress ccu_bounds ctx_reject \
-                grant_ownership grant_wayback grant_progress grant_tight
+                grant_ownership grant_wayback grant_publish grant_doorbell grant_progress \
+                grant_tight
 
 .PHONY: formal
 

@@ -178,11 +178,13 @@ Grant lane
 The grant lane is proved with ``atr_sched`` and ``atr_wheel`` wired as in
 ``atr_top``, at 16 flows, 2 paths and 8 fine and 8 coarse slots. The harness
 (``atr_grant_fv.sv``) holds PARAM_FLOW, PARAM_PATH, GRANTED and DOORBELL_COUNT
-as behavioural arrays with a one-cycle read that returns the old word on a
-same-entry write. The arrays start at zero, which is the state their writers'
-init sweeps leave, and ``now_i`` is 0 in the first cycle after reset, as in the
-top level. Every input of the harness is masked until both units have raised
-``init_done_o``.
+as behavioural arrays with a one-cycle read. PARAM_FLOW, PARAM_PATH and
+DOORBELL_COUNT are write-first, as in ``atr_top``, so a read in the cycle of a
+write returns the new word. The scheduler reads DOORBELL_COUNT in S0 and
+PARAM_FLOW and PARAM_PATH in S1. The arrays start at zero, which is the state
+their writers' init sweeps leave, and ``now_i`` is 0 in the first cycle after
+reset, as in the top level. Every input of the harness is masked until both
+units have raised ``init_done_o``.
 
 The harness plays the event lane, the doorbell path and the register unit
 within the rules of their own documents:
@@ -191,15 +193,17 @@ within the rules of their own documents:
   flow and a modify or destroy only for a slot with one, and a command is held
   while it waits.
 * A doorbell names an existing flow and moves its count ahead by less than
-  2\ :sup:`17` bytes. A create clears the count.
+  2\ :sup:`17` bytes. A create clears the count in the cycle the scheduler
+  takes it, and a read in that cycle returns 0.
 * The event lane writes the gap, the eligible paths and C and the window of both
   paths of one flow in a cycle. C moves ahead by less than 2\ :sup:`17` and
   never passes the G in GRANTED. Windows are free, and gaps are free below
   2\ :sup:`16` (UQ8.24), which keeps the upper multiplier half at zero.
-* Attention follows the writers' rules. The doorbell path sets it for an idle
-  or in-pipeline flow and the event lane for a blocked or in-pipeline flow, and
-  for a scheduled flow when it chooses to, each looked up through its own
-  run-state port in the cycle of the write.
+* Attention follows the writers' rules. Each writer sets it in the cycle of
+  its table write, from the run state it looks up through its own run-state
+  port in that cycle. The doorbell path sets it for an idle or in-pipeline flow
+  and the event lane for a blocked or in-pipeline flow, and for a scheduled
+  flow when it chooses to.
 * Profiles and class quanta are free and held for the whole run.
 
 The checker (``atr_grant_sva.sv``) follows every slot from the scheduler's
@@ -248,89 +252,93 @@ post-init state, and every depth below counts from reset. A create retires in
 step 23 at the earliest, so a depth of ``d`` covers ``d - 23`` cycles of
 traffic after the first flow exists.
 
-Every task uses ``abc bmc3``. The wall times are from one run with up to six
-tasks at a time on an eight-core host.
+Every task uses ``abc bmc3``. The wall and solver times are from one run with
+up to four tasks at a time on an eight-core host. A pass is bounded to the
+depth given.
 
-===============  ===============================================  =====  =========================  =========
-Task             Environment                                      Depth  Result                     Wall time
-===============  ===============================================  =====  =========================  =========
-``ownership``    all slots, without ``WayBack_A`` and progress    31     pass                       4.2 min
-``wayback``      slots 0 and 1, every property but progress       32     fails in step 30 (case 1)  9.2 min
-``publish``      slots 0 and 1, creates only                      32     fails in step 31 (case 2)  11.1 min
-``doorbell``     as ``publish``, paths published before create    34     fails in step 33 (case 3)  11.9 min
-``progress``     slot 0, creates only, paths published before     43     pass, bound 16             7.4 min
+===============  ===============================================  =====  =========================  =========  ======
+Task             Environment                                      Depth  Result                     Wall time  Solver
+===============  ===============================================  =====  =========================  =========  ======
+``ownership``    all slots, without ``WayBack_A`` and progress    31     pass                       3.9 min    106 s
+``wayback``      slots 0 and 1, every property but progress       32     pass                       see below  see below
+``publish``      slots 0 and 1, creates only                      32     pass                       2.8 min    37 s
+``doorbell``     as ``publish``, paths published before create    34     pass                       3.6 min    83 s
+``progress``     slot 0, creates only, paths published before     43     pass, bound 16             6.8 min    296 s
                  create, doorbells only where they wake
-``tight``        as ``progress`` with a bound of 13               38     fails in step 37           7.8 min
-===============  ===============================================  =====  =========================  =========
+``tight``        as ``progress`` with a bound of 13               38     fails in step 37           5.2 min    56 s
+===============  ===============================================  =====  =========================  =========  ======
 
-The solver itself took between 27 s (``wayback``) and 311 s (``progress``). The
-rest of each wall time is the model build and, for a failure, the replay of
-the trace, both slowed by the other tasks running beside them.
+The rest of each wall time is the model build and, for a failure, the replay
+of the trace.
 
-``make formal`` runs ``ownership``, ``wayback``, ``progress`` and ``tight``.
-``tight`` is expected to fail, and sby counts that as success although its
-status reads FAIL. ``publish`` and ``doorbell`` keep the two other failures
-reproducible and are run by hand (``make formal-grant_publish``).
+``make formal`` runs every task above. ``tight`` is expected to fail, and sby
+counts that as success although its status reads FAIL.
 The ``ownership`` task also runs the wheel's own checker (``WheelChecks``), with
-the scheduler side of the wheel contract asserted. It reached step 31 in 95 s
-of solver time, and step 32 was not tried.
+the scheduler side of the wheel contract asserted. It passed to depth 31 in
+106 s of solver time, and depth 32 was not tried.
 
-Failures
-~~~~~~~~
+Failures found and closed
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``WayBack_A`` fails in three ways. Each leaves a live flow with backlog idle or
-blocked with no attention bit, so it is not served again until its next
-doorbell or event.
+``WayBack_A`` first failed in the ``wayback`` task at step 30. The flow was
+left live with backlog, idle and with no attention bit, because an op that
+found its slot dead cleared an attention bit meant for the flow created next:
 
-#. An op that finds its slot dead clears an attention bit meant for the flow
-   that is created next. A create for flow 0 fails (``CplBadArg``) and a
-   second create for flow 0 passes and waits in the hold register. While the
-   failed create is in the pipeline a doorbell of 4,096 bytes arrives for flow
-   0. The doorbell path sees the slot in the pipeline and sets attention. The
-   failed create sees the hit at S4 but finds the flow dead, goes idle and
-   clears the bit. The second create then retires with the flow idle. Expected:
-   flow 0 scheduled or its bit set. Seen: idle from step 30 with backlog 4,096
-   and no bit.
-#. The event lane writes a path table in the cycle a wake issues. Flow 0 is
-   idle with its bit set and no eligible path. In the cycle its wake issues
-   (step 25) the event lane makes path 0 eligible. The run state still reads
-   idle in that cycle, so no attention is set, and the wake reads the old row
-   and blocks the flow. Expected: a grant on path 0. Seen: blocked from step
-   31 with path 0 open, backlog 131,136 and no bit.
-#. A doorbell arrives in the cycle a live pop of its flow issues. Flow 1 is
-   scheduled with backlog 0. Its node pops and issues in step 27, and in the
-   same cycle a doorbell of 8 bytes is written. The run state still reads
-   scheduled, so the doorbell path sets no attention, and the pop reads the
-   old count and sends the flow idle. Expected: flow 1 woken. Seen: idle from
-   step 33 with backlog 8 and no bit.
+#. A create for flow 0 that fails (``CplNoFlow``) is taken in step 17 and
+   issues in step 18. A second create for flow 0 passes and is taken in step
+   19, and it waits in the scheduler because the slot is in the pipeline.
+#. In step 20 a doorbell of 2,048 bytes is written for flow 0. The doorbell
+   path sees the slot in the pipeline and sets attention.
+#. The failed create finds the flow dead at S4, goes idle and clears the bit,
+   which reads clear from step 23.
+#. The second create issues in step 24 and retires in step 29 with the flow
+   idle.
 
-Cases 2 and 3 have one cause. A publisher looks up the run state in the same
-cycle as its write, and the flop does not yet show an op that issues in that
-cycle, while the op's 1R1W read in that cycle returns the old word.
+Expected: flow 0 scheduled or its bit set. Seen: idle from step 30 with
+backlog 2,048 and no bit. Command ops no longer clear attention bits at S4,
+so the wake stays pending for the attention server, and ``wayback`` now passes
+to depth 32 (``make formal-grant_wayback``).
+
+Two further cases failed before the tables were made write-first and PARAM
+was read in S1, and both are now closed. An event-lane publish in the cycle a wake issued set no
+attention (the run state still read idle) while the wake read the old row and
+blocked the flow. A doorbell in the cycle a live pop issued set no attention
+(the run state still read scheduled) while the pop read the old count and sent
+the flow idle. ``publish`` (depth 32) and ``doorbell`` (depth 34) were their
+failing tasks, and both now pass to those depths. The dead-slot case needs a
+command that fails, which the environment of these two tasks does not allow.
+
+As a check on the harness we also ran both tasks once with its tables
+switched back to read-first. ``doorbell`` then fails in step 33 as before.
+``publish`` passes to depth 32, because PARAM is now read in S1, when the run
+state already reads in the pipeline and a publish in that cycle sets
+attention.
 
 Grant latency
 ~~~~~~~~~~~~~
 
-The progress environment keeps away from the three cases above: one flow,
-creates that pass, paths published before the create and doorbells only where
-they set attention. ``m_gnt_tready_i`` is held high. A flow is live from step
-24 at the earliest, so a bound of ``b`` can fail no earlier than step
-``24 + b``.
+The progress environment was narrowed while the lane still had the two
+read-first failures, and it keeps away from all three cases: one flow, creates
+that pass, paths published before the create and doorbells only where they set
+attention. It has not been widened since. ``m_gnt_tready_i`` is held high. A
+flow is live from step 24 at the earliest, so a bound of ``b`` can fail no
+earlier than step ``24 + b``.
 
-With bounds of 8, 10 and 13 the check fails in steps 32, 34 and 37. In the
-longest trace the doorbell sets attention in the create's S5, the create is
-inserted at once, and the pending bit then issues a reschedule op on the
-scheduled flow. Pops stop until that op retires, so the first grant is taken
-15 cycles after the flow became healthy. A bound of 14 fails in step 38 for the
-same reason.
+With a bound of 13 the check fails in step 37. In that trace a doorbell sets
+attention in the create's S5 (step 23), the create is inserted at once, and
+the pending bit then issues a reschedule op on the scheduled flow in step 25.
+Pops stop until that op retires in step 30, the node pops in step 33, and the
+flow, healthy since step 24, has no grant by step 37. Bounds of 8, 10 and 14
+failed in steps 32, 34 and 38 with the read-first tables and the PARAM reads
+in S0, and they have not been run on the current design.
 
-With a bound of 16 the check passes to a depth of 43 (311 s of solver time). A
+With a bound of 16 the check passes to a depth of 43 (296 s of solver time). A
 wait of 16 cycles can first be seen in step 40, so this depth covers only a
 flow that became healthy in steps 24 to 26, that is, the first grant of a flow
-created as early as possible. A depth of 41 passed as well.
-Later grants, nodes that pass through the fine or coarse wheel, contention
-between flows and backpressure on ``m_gnt`` are not covered, and neither is any
-environment in which the three failures above can occur.
+created as early as possible. Later grants, nodes that pass through the fine or
+coarse wheel, contention between flows, backpressure on ``m_gnt``, failing
+commands and publishes or doorbells outside the narrowed environment are not
+covered.
 
 Simulation of the grant lane checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

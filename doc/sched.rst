@@ -146,7 +146,10 @@ to blocked         retire with no open path
 
 The server scans the bitmap from one past the last served slot. Its result is
 three cycles old, so S0 checks that the bit is still set and the slot is not in
-the pipeline. The bit is cleared when an attention op issues and again at S4.
+the pipeline. The bit is cleared when an attention op issues and again at S4
+by a pop or attention op. A command op never clears it, because a command does
+not decide whether the flow should run, and a wake set while a failed command
+was in the pipeline must survive for the flow created next.
 Clearing at issue lets the next scan move on within the same 64-bit group.
 
 Lane model rules

@@ -237,7 +237,7 @@ module atr_sched
       .own_set_i          (own_attn),
       .own_set_slot_i     (s5_q.slot),
       .clear_issue_i      (take_attn),
-      .clear_decide_i     (s4_valid_q),
+      .clear_decide_i     (s4_valid_q && s4_q.kind != SchedCommand),
       .clear_decide_slot_i(s4_q.slot),
       .scan_i             (init_done_q),
       .served_i           (take_attn),
