@@ -152,15 +152,10 @@ the proof.
 Simulation
 ----------
 
-A unit test takes the checks by adding the checker and its bind file to its
-sources, for example::
-
-  wheel_small_random_SRCS := $(WHEEL_SRCS) formal/atr_wheel_sva.sv formal/atr_wheel_bind.sv
-  ccu_ops_SRCS := ... formal/atr_ccu_sva.sv formal/atr_ccu_bind.sv
-  ctx_paths8_SRCS := ... formal/atr_ccu_sva.sv formal/atr_ccu_bind.sv \
-                     formal/atr_ctx_sva.sv formal/atr_ctx_bind.sv
-
-The bind files use names that exist in every build, so the same files serve
+Every property also runs as concurrent SVA in Verilator. The checkers and
+their bind files are part of the sources of the wheel tests, the rate-path
+tests, the event-lane tests (``ctx_paths8``, ``ctx_paths1``) and the scheduler
+tests, which all pass with them. The bind files use names that exist in every build, so the same files serve
 the default and the small builds and the top-level tests. The wheel progress
 check is off in the bind file (``ProgressBound`` 0) because the unit tests do
 not pop in every cycle.

@@ -5,7 +5,8 @@ SCHED_SRCS := -f rtl/atr_common.f rtl/pkg/atr_pkg.sv \
               rtl/grant/atr_wheel_pkg.sv rtl/grant/atr_wheel_walk.sv rtl/grant/atr_wheel_free.sv \
               rtl/grant/atr_wheel_ready.sv rtl/grant/atr_wheel_coarse.sv rtl/grant/atr_wheel.sv \
               +incdir+dv/unit/sched dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv \
-              dv/unit/sched/tb_atr_sched.sv
+              dv/unit/sched/tb_atr_sched.sv \
+              formal/atr_grant_sva.sv formal/atr_grant_bind.sv
 
 # With the real wheel
 SCHED_WHEEL_TESTS := rate drr gating stall commands mix reset

@@ -1,7 +1,8 @@
 WHEEL_SRCS := +incdir+rtl/common rtl/pkg/atr_pkg.sv rtl/common/atr_sram_1r1w.sv \
               rtl/grant/atr_wheel_pkg.sv rtl/grant/atr_wheel_walk.sv rtl/grant/atr_wheel_free.sv \
               rtl/grant/atr_wheel_ready.sv rtl/grant/atr_wheel_coarse.sv rtl/grant/atr_wheel.sv \
-              dv/unit/common/atr_tb_pkg.sv dv/unit/wheel/tb_atr_wheel.sv
+              dv/unit/common/atr_tb_pkg.sv dv/unit/wheel/tb_atr_wheel.sv \
+              formal/atr_wheel_sva.sv formal/atr_wheel_bind.sv
 WHEEL_SMALL := -GFlows=16 -GFineSlots=8 -GCoarseSlots=8
 
 TESTS += wheel_directed wheel_full wheel_random wheel_random_wrap
