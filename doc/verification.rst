@@ -478,6 +478,23 @@ million cycles. The other pacing targets already use the quantum that keeps
 ``top_pacing_800g``, whose 64 KB quantum is the point of those two targets
 (the 4 KB variants cover the shorter case).
 
+Planned for the default build
+-----------------------------
+
+These cases come from the design review and wait for the units they need.
+Each becomes a top-level test when its unit lands.
+
+* Review R2-1: flow 5 with 1 MB of backlog at 100 Mb/s and nothing in flight
+  is evicted by a miss on flow 4,101. With no event or doorbell for flow 5,
+  it must be fetched back and granted again within 65,536 cycles. The same
+  with all of flow 5's packets lost and its timer cancelled.
+* Review R2-3: path 3 of a flow quiet for 2 ms while path 0 keeps the timer
+  armed gets a grant at 1,995 us, and a timer op at 2,000 us must not time
+  it out, because expiry runs from the grant that found the path empty.
+* Review R2-5: after a reset with the same spill base, a late ACK for a flow
+  spilled before the reset (generation 7) must be rejected without a fetch,
+  and no grant may name it.
+
 Not covered
 -----------
 
