@@ -84,7 +84,7 @@ the target says otherwise.
 | feedback handshake to PARAM write | at most 20 cycles | 20 cycles | `ctx_paths8` |
 | same-flow grant round trip | at most 12 cycles | 9 to 10 cycles | `sched_rate` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
-| steady window, 1% RTT inflated and 20% bad events, against clean | within 10% | 0.3% | `top_badfb` |
+| steady window, 1% RTT inflated and 20% bad events, against clean | within 10% | 0.1% | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 11.1% (miss) | `top_badfb` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
@@ -99,7 +99,7 @@ failures.
   11.1% above the clean run (limit 10%). Every table write matches the
   reference model, so the control law itself overshoots under this loss; the
   stated bad-feedback case (inflated RTTs and malformed, stale or duplicated
-  events) stays within 0.3%.
+  events) stays within 0.1%.
 - The default build is not built. `atr_spill`, `atr_path` and `atr_tel`, the
   retransmit and probe timers of `atr_rto` and the event ring of `atr_evt`
   have not been written, so the AXI4 master stays idle and `rtl/atr_default.f`
