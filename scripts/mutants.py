@@ -188,9 +188,9 @@ def run(args):
     # Baseline first, since a kill means nothing on a test that fails anyway
     base = WORK / "baseline"
     copy_tree(base)
-    baseline = {}
-    for test in sorted({row["test"] for row in active}):
-        baseline[test] = run_test(base, test)
+    tests = sorted({row["test"] for row in active})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        baseline = dict(zip(tests, pool.map(lambda test: run_test(base, test), tests)))
 
     results = []
     runnable = [row for row in active if baseline[row["test"]] == "pass"]
