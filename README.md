@@ -122,7 +122,9 @@ failures.
 - Formal proofs are bounded and shallow for the wheel (16 and 20 steps) and
   the grant lane (31 steps for ownership, progress only in a narrowed
   environment). See `doc/formal.rst`.
-- `make formal`, coverage and `make pnr` do not run in CI yet.
+- `make formal`, coverage and `make pnr` do not run in CI yet. CI itself takes
+  about 40 minutes on this machine, over its ten-minute aim, most of it in the
+  30 mutant builds.
 - The spill rules for evicted flows with work, the on-chip flow state table
   and the timer expiry from the time of the grant that found a path empty are
   in the specification but not built.
