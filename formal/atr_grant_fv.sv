@@ -130,17 +130,20 @@ module atr_grant_fv
 
   // PUBLISHED TABLES
   // Every writer clears its table in its own sweep before the lane starts, so the arrays
-  // start at zero. A read returns the old word when the same entry is written in its cycle.
+  // start at zero. PARAM_FLOW, PARAM_PATH and DOORBELL_COUNT are write-first, as in the top
+  // level, so a read in the cycle of a write returns the new word.
   logic [Flows-1:0][GapWidth-1:0] gap_q;
   logic [Flows-1:0][Paths-1:0] eligible_q;
   logic [Flows-1:0][Paths-1:0][PosWidth-1:0] completed_q, window_q, granted_q;
   logic [Flows-1:0][PosWidth-1:0] doorbell_q;
   logic [Paths-1:0][PosWidth-1:0] completed_next;
+  logic [PosWidth-1:0] doorbell_next;
 
   always_comb begin
     for (int unsigned p = 0; p < Paths; p++) begin
       completed_next[p] = completed_q[ev_slot][p] + PosWidth'(ev_acked_i[p]);
     end
+    doorbell_next = doorbell_q[db_slot] + PosWidth'(db_step_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -159,7 +162,7 @@ module atr_grant_fv
         window_q[ev_slot]    <= ev_window_i;
       end
       if (db_we) begin
-        doorbell_q[db_slot] <= doorbell_q[db_slot] + PosWidth'(db_step_i);
+        doorbell_q[db_slot] <= doorbell_next;
       end
       if (cmd_take && cmd_create) begin
         doorbell_q[cmd_slot] <= '0;
@@ -172,27 +175,47 @@ module atr_grant_fv
     end
   end
 
+  // READS
+  // A doorbell and a create never name the same slot in one cycle, because a doorbell needs
+  // the flow to exist and a create needs it not to.
+  logic pf_bypass, pp_bypass;
+  logic [PosWidth-1:0] dc_word;
+
+  assign pf_bypass = ev_we && ev_slot == pf_addr;
+  assign pp_bypass = ev_we && ev_slot == pp_addr;
+
+  always_comb begin
+    dc_word = doorbell_q[dc_addr];
+    if (db_we && db_slot == dc_addr) begin
+      dc_word = doorbell_next;
+    end
+    if (cmd_take && cmd_create && cmd_slot == dc_addr) begin
+      dc_word = '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (pf_re) begin
       pf_rdata          <= '0;
-      pf_rdata.gap      <= gap_q[pf_addr];
-      pf_rdata.eligible <= MaxPaths'(eligible_q[pf_addr]);
+      pf_rdata.gap      <= pf_bypass ? GapWidth'(ev_gap_i) : gap_q[pf_addr];
+      pf_rdata.eligible <= MaxPaths'(pf_bypass ? ev_eligible_i : eligible_q[pf_addr]);
     end
     for (int unsigned p = 0; p < Paths; p++) begin
       if (pp_re) begin
         pp_rdata[p]           <= '0;
-        pp_rdata[p].completed <= completed_q[pp_addr][p];
-        pp_rdata[p].window    <= window_q[pp_addr][p];
+        pp_rdata[p].completed <= pp_bypass ? completed_next[p] : completed_q[pp_addr][p];
+        pp_rdata[p].window    <= pp_bypass ? ev_window_i[p] : window_q[pp_addr][p];
       end
     end
     if (dc_re) begin
-      dc_rdata <= doorbell_q[dc_addr];
+      dc_rdata <= dc_word;
     end
   end
 
   // WRITERS AND ATTENTION
-  // The doorbell path wakes an idle or in-pipeline flow. The event lane wakes a blocked or
-  // in-pipeline flow, and a scheduled one when its gap fell far enough.
+  // Each writer sets attention in the cycle of its table write, from the run state it looks
+  // up in that cycle. The doorbell path wakes an idle or in-pipeline flow. The event lane
+  // wakes a blocked or in-pipeline flow, and a scheduled one when its gap fell far enough.
   assign rs_slot[0] = ev_slot;
   assign rs_slot[1] = db_slot;
   assign atn_slot[0] = ev_slot;
