@@ -350,6 +350,11 @@ waits for the write, so the read returns the new value. ``awprot`` and
      - RO
      - 0
      - 32-bit saturating counters, i = 0..31
+   * - 0x0500 + 4(i - 32)
+     - ``COUNTER[i]``
+     - RO
+     - 0
+     - 32-bit saturating counters, i = 32..63
    * - 0x0480
      - ``COUNTER_CLEAR``
      - WO
@@ -465,9 +470,11 @@ allowance of a grant.
    * - 0x2C
      - [7:0] ``tb_depth``, [12:8] ``tb_shift``
    * - 0x30
-     - ``rto_ns``
+     - ``rto_ns``, 0 disables timeouts
+   * - 0x34
+     - ``probe_ns``, 0 means ``rto_ns``
 
-Word offsets 0x34 to 0x3C of a profile are unmapped. Bits not listed read 0
+Word offsets 0x38 to 0x3C of a profile are unmapped. Bits not listed read 0
 and ignore writes. The lanes use effective values: ``mtu_log2`` is clamped to
 8..13, ``quantum_log2`` to 8..16, ``srtt_shift`` and ``alpha_shift`` of 0 act
 as 1. A rate of 100 Mb/s is 0.0125 bytes per ns (0x00033333) and 800 Gb/s is
@@ -476,7 +483,7 @@ as 1. A rate of 100 Mb/s is 0.0125 bytes per ns (0x00033333) and 800 Gb/s is
 Counters
 ~~~~~~~~
 
-Counters saturate at 2^32 - 1. A clear and an increment of the same counter
+Counters saturate at 2^32 - 1, except those marked as wrapping. A clear and an increment of the same counter
 in the same cycle leave it at 0.
 
 .. list-table::
@@ -510,6 +517,34 @@ in the same cycle leave it at 0.
      - granted bytes (wraps instead of saturating)
    * - 27
      - epoch updates
+   * - 28
+     - retransmit timeouts
+   * - 29
+     - path failures (path unit)
+   * - 30
+     - bytes reported lost by NACKs (wraps)
+   * - 31
+     - path recoveries by probe reply (path unit)
+   * - 32
+     - timer checks
+   * - 33
+     - bytes marked lost by timeouts (wraps)
+   * - 34
+     - event-ring records delivered
+   * - 35
+     - records that entered the overflow queue
+   * - 36
+     - records folded into a sticky flag
+   * - 37
+     - host write errors of the event ring
+   * - 38
+     - settings of ``IRQ_STATUS[2]``
+   * - 39
+     - trace records dropped (telemetry)
+   * - 40 to 47
+     - spill (see "Spill")
+   * - 48 to 63
+     - reserved, read 0
 
 Sanitizing
 ----------
@@ -726,8 +761,8 @@ After the window, every accepted event recomputes:
    ``rate[p] = sat(P << sh, 32)`` when ``sh >= 0``, else
    ``sat(P >> -sh, 32)``.
 #. The flow rate ``R = min(max(sat(sum of rate[q] over eligible paths q, 32),
-   rate_min), rate_max)``. Without the path unit a path is eligible when it
-   is below the flow's path count.
+   rate_min), rate_max)``. A path is eligible when it is below the flow's
+   path count and, with the path unit, neither failed nor probing.
 #. The gap ``(y, e) = RECIP(R)``, ``Q = CLOCK_SCALE * y[23:8]`` and ``gap =
    sat(Q >> (e - 8), 32)`` when ``e >= 8``, else ``sat(Q << (8 - e), 32)``.
 #. The published window ``W[p] = (cwnd << mtu_log2) >> 8`` bytes.
@@ -777,8 +812,9 @@ Gf``. Path p is open when it is eligible and ``G[p] - C[p] < W[p]``
   min(2^quantum_log2, B)``. A grant may overshoot the window by less than one
   budget. Then ``G[p] += budget`` and ``Gf += budget``.
 
-Path choice among open paths is by smooth weighted round robin with weight
-``w + 1`` for a weight field ``w``; the minimal build always uses path 0.
+Path choice among open paths follows "Path choice (path unit)"; without the
+path unit every grant uses path 0. A pending probe request takes the place of
+a data grant ("Probe grants").
 
 Virtual time
 ~~~~~~~~~~~~
@@ -847,29 +883,168 @@ Interrupt
 sticky until written with 1, so an event that arrives while the handler runs
 keeps the line high.
 
-Default-build units
--------------------
+Timers, loss and paths
+----------------------
 
-The rules below belong to units of the default build that are not in the
-minimal build. They are fixed here so that the shared formats do not change
-when the units arrive. Their registers sit at 0x0300 to 0x03FC and read as
-unmapped (SLVERR) in the minimal build.
+The rules of this section hold in both builds unless they name the path unit
+(``PathEn``, default build only). The registers of the optional units sit at
+0x0300 to 0x03FC and read as unmapped (SLVERR) in a build without the unit.
 
-Timers
-~~~~~~
+Per-path state
+~~~~~~~~~~~~~~
 
-A path times out when it has inflight (``G - C`` above 0) and ``t32 -
-max(progress, start)`` exceeds the profile's ``rto_ns``, where ``progress`` is
-the time of the last ACK or NACK that advanced C on the path and ``start`` is
-the ``start_ns`` of the GRANTED entry, the time of the last grant that found
-the path empty. "Max" compares as a signed difference. So a path that was
-quiet for a long time and is granted again is measured from that grant, not
-from its last ACK. A timeout sets ``C = G``, the window to the floor and
-counts the path's consecutive timeouts. With the path unit, the third
-consecutive timeout fails the path and a probe reply makes it active again.
+Besides the control-law state, every path of a flow keeps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Meaning
+   * - ``progress``
+     - 32
+     - ``t32`` of the last ACK or NACK that advanced C, of the failure, or
+       of the last probe request (see below)
+   * - ``timeouts``
+     - 2
+     - consecutive timeouts, saturating at 3
+   * - ``health``
+     - 2
+     - 0 active, 1 suspect, 2 failed, 3 probing (path unit only; always
+       active without it)
+   * - ``probe_seq``
+     - 2
+     - probe requests made, modulo 4 (path unit only)
+
+A create sets ``progress = t32``, ``timeouts = 0``, ``health`` active and
+``probe_seq = 0`` on every path. An ACK or NACK that advances C sets
+``progress = t32``. An ACK (not a NACK) that advances C also sets
+``timeouts = 0`` and turns a suspect path active. It leaves a failed or
+probing path as it is.
+
+Selective NACK
+~~~~~~~~~~~~~~
+
+A NACK carries in ``pos`` the path position up to which every byte is
+acknowledged or known lost, and in ``aux`` the number of bytes it reports
+lost. An accepted NACK that advances C sets ``C = pos`` like an ACK, so the
+lost bytes leave inflight and the transport resends them under new grants.
+Every accepted NACK also updates the ECN fraction as a marked event
+(``mark`` 1 in "Per-event update") and sets ``ecn_seen``, so the next epoch
+op of the path decreases the window by at least ``cwnd * alpha / 2``. It adds
+``aux`` to ``COUNTER[30]``, which wraps. A NACK takes no RTT sample and is
+never an epoch op.
+
+Retransmit timeout
+~~~~~~~~~~~~~~~~~~
+
+Path p of a flow has timed out at time ``t32`` when all of the following
+hold, with ``start`` the ``start_ns`` of the GRANTED entry (the time of the
+last grant that found the path empty) and ``rto_ns`` from the flow's profile:
+
+* ``rto_ns`` is not 0 (0 disables timeouts for the profile);
+* the path is not failed or probing;
+* ``G - C`` is above 0;
+* ``t32 - m > rto_ns``, with ``m = max(progress, start)`` compared as a
+  signed difference.
+
+So a path that was quiet for a long time and is granted again is measured
+from that grant, not from its last ACK.
+
+The engine keeps one timer per flow, armed while the flow has a path with
+``G - C`` above 0 or a failed or probing path. The grant lane arms it when a
+grant finds a path empty. A timer check of the flow is made no earlier than
+the flow's earliest deadline (``m + rto_ns`` over its paths with inflight,
+``progress + probe_ns`` over its failed and probing paths) and no later than
+``TimerSlack`` = 8,192 cycles after it while the event lane is not stalled by
+the grant port. A check that finds nothing due re-arms the timer at the
+earliest deadline it sees, or disarms it. Timer checks take at most one
+event-lane slot in 16 while timer ops wait, so feedback is never starved
+and a check is never starved.
+
+A timed-out path, in one op ordered with the flow's events:
+
+* sets ``C = G``, so its inflight is marked lost, and adds ``G - C`` to
+  ``COUNTER[33]`` (wraps);
+* sets ``cwnd = clamp(wnd_floor)`` and recomputes ``inv_srtt``, the rates and
+  the gap as an accepted event does ("Rate and gap");
+* sets ``timeouts = min(timeouts + 1, 3)`` and counts in ``COUNTER[28]``;
+* with the path unit, turns an active path suspect, and fails the path when
+  ``timeouts`` reaches 3 (below);
+* wakes the flow (it advanced C), as in "Grant decision".
+
+A late ACK after a timeout never moves C past G: its ``pos`` is at or below
+the new C, or it is rejected by the bytes check.
+
+Path health (path unit)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A path fails at its third consecutive timeout. In the op of that timeout the
+path becomes failed, leaves the eligible set (its rate leaves R, and the
+grant lane gives it no data grant), takes a new entropy value, sets
+``progress = t32`` and counts in ``COUNTER[29]``, and the engine makes a
+"path failed" record for the event ring. The new entropy value is the value
+of a free-running 16-bit LFSR (x^16 + x^14 + x^13 + x^11 + 1), XOR 1 when
+that equals the old value, so it always changes and is never 0 when the old
+value is not 1.
+
+A timer check that finds a failed or probing path with ``t32 - progress >
+probe_ns`` (``probe_ns`` from the profile, word 0x34; 0 means ``rto_ns``)
+makes a probe request: the path becomes probing, ``probe_seq`` is
+incremented, ``progress = t32``, and the flow gets attention. The grant lane
+then sends one probe grant on the path. So the first probe leaves one probe
+interval after the failure, and a probe with no reply within a probe
+interval is requested again.
+
+An accepted probe reply on a failed or probing path makes it active with
+``timeouts = 0``, puts it back in the eligible set if it is below the flow's
+path count, counts in ``COUNTER[31]``, makes a "path recovered" record and
+wakes the flow. Its window is the floor the failure left, and it grows from
+there. A probe reply on an active or suspect path is an ordinary event.
+
+With every path failed the flow has no open path, so it receives probe grants
+only and nothing hangs. Data resumes on the first path whose probe is
+answered.
+
+Path choice (path unit)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The event lane publishes with the flow's rate a 2-bit score per path. Let
+``msb(x)`` be the index of the most significant set bit of x (-1 for 0) and
+``top`` the largest ``msb(rate[q])`` over eligible paths q. Then ``score[p] =
+max(0, 3 - (top - msb(rate[p])))`` for an eligible path with a non-zero rate,
+and 0 otherwise. The effective weight of path p is ``e[p] = (w[p] + 1) <<
+score[p]`` (1 to 128), with ``w`` the weight field of the flow, so a path at
+half the rate of the fastest gets about half the share.
+
+The grant lane keeps per flow a signed credit ``k[p]`` per path (12 bits,
+0 at create). For every data grant, with O the set of open paths at the
+decision: ``k[p] += e[p]`` for every p in O, the grant goes to the p in O with
+the largest ``k[p]`` (the lowest index on a tie), and ``k[p] -= sum of e[q]
+over O`` for that p. Credits of paths outside O are kept. Without the path
+unit every grant uses path 0.
+
+Probe grants
+~~~~~~~~~~~~
+
+A probe grant has ``probe`` 1, budget 0, the path's current entropy value, and
+no effect on G, on the granted count of the flow or on its virtual time. The
+grant lane sends one probe grant for each probe request: at a decision of the
+flow, a probing path whose published ``probe_seq`` differs from the value the
+grant lane last sent on it gets a probe grant (the lowest such path), in place
+of the data grant of that decision, and the flow is put back in its ready list
+if it has work left. The grant lane counts probe grants in ``COUNTER[22]``.
+A destroyed flow sends no probes.
+
+Records for the event ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The event lane sends a notification to ``atr_evt`` for every path failure,
+path recovery and (with spill) flow failure, in the publish cycle of the op.
+Notifications never backpressure the lane.
 
 Spill
-~~~~~
+-----
 
 With spill, the slot of flow ID ``f`` is ``f[11:0]`` and each of the 65,536
 IDs has a state held on chip (absent, live, failed), cleared by the init
@@ -882,12 +1057,261 @@ within 65,536 cycles of their eviction even when no event or doorbell comes
 for them.
 
 Event ring
-~~~~~~~~~~
+----------
 
-Records are 32 bytes: word 0 holds the record type in [7:0], the coalesced
-flag in [8] and the flow ID in [31:16], word 1 the generation in [7:0] and the
-path in [10:8], words 2 and 3 the 64-bit time, and words 4 to 7 the payload
-(for a host error, the last producer count in word 4). After each batch the
-engine writes the 32-bit producer index to a host address, only once every
-record of the batch has its OKAY response, and sets ``IRQ_STATUS[2]`` only
-after the index write's own response.
+The engine reports to the host through a ring of 32-byte records in host
+memory, written over the AXI4 master. Software polls nothing: it reads records
+up to the producer index that the engine writes to a host address, and returns
+space by writing ``RING_CONS``.
+
+Records
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [7:0], [8], [31:16]
+     - record type, coalesced flag, flow ID
+   * - 1
+     - [7:0], [10:8]
+     - generation, path
+   * - 2, 3
+     - 64
+     - ``time_ns_i`` when the record was made
+   * - 4 to 7
+     - 128
+     - payload, by type (below)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Record
+     - Payload
+   * - 1
+     - path failed
+     - word 4 new entropy value, word 5 ``G - C`` marked lost by the timeout
+   * - 2
+     - path recovered
+     - word 4 entropy value
+   * - 3
+     - flow failed (spill)
+     - word 4 cause (1 fetch, 2 write-back), word 5 last producer count
+   * - 4
+     - host error
+     - word 4 [1:0] AXI response, [7:4] source, word 5 low address
+   * - 5
+     - trace
+     - telemetry sample (see "Telemetry")
+
+A coalesced record (flag 1) stands for one or more records of one flow that
+found the ring and the overflow queue full. Its type is 1 and word 4 [7:0]
+holds the paths whose latest lost record was a failure, [15:8] the paths
+whose latest lost record was a recovery. Its time is the time it was made.
+
+Ring, batches and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Record i of the ring sits at ``RING_BASE + 32 * (i mod 2^RING_SIZE)``. The
+ring holds ``2^RING_SIZE`` records and is full when ``RING_PROD - RING_CONS``
+equals that. The engine writes records in batches of up to 16 consecutive
+records. Only once every record of a batch has its OKAY write response does it
+write the new producer index (32 bits, modulo 2^32) to ``RING_INDEX_ADDR``,
+and only after that write's own OKAY response does ``RING_PROD`` advance and
+the records count as delivered to the coalescing below.
+
+The interrupt is coalesced. ``IRQ_STATUS[2]`` is set when at least
+``COAL_COUNT`` delivered records are not yet signaled, or when the oldest of
+them was delivered ``COAL_TIME_NS`` or more ago, and never within
+``COAL_MIN_NS`` of the previous setting. Setting it signals every delivered
+record. Because ``irq_o`` is a level held by the sticky status bit, a record
+delivered while software clears the bit sets it again once the rule above
+holds for it, so the handler never misses records. ``COAL_COUNT`` 0 acts as 1.
+
+The choices follow the account of DMA completion in "Embedded System Design",
+lecture 5 (Bus architectures and DMA), section "DMA". Polling a status
+register costs a bus read per poll and keeps the CPU busy, and polling less
+often delays the next transfer, so the engine writes its producer index to
+host memory, where the handler reads it from its cache. Interrupts bring an
+interrupt latency, a service-routine latency and a repetition rate, and a
+handler that is still running when the next interrupt comes can miss it. The
+count threshold lowers the repetition rate under load, the timer bounds the
+latency of a lone record, the minimum interval caps the rate that the handler
+must sustain, and the sticky level keeps an interrupt that arrives during the
+handler from being missed.
+
+Full ring and overflow
+~~~~~~~~~~~~~~~~~~~~~~
+
+Records are never dropped and the event lane never waits. A record that finds
+the ring full goes to a 64-entry overflow queue. A record that finds that full
+as well sets its flow slot's sticky flag, remembers the path bits of the
+coalesced record above, and counts in ``COUNTER[36]``. As space returns, the
+queue drains first, in order, and then every flagged flow yields one coalesced
+record, in rotation over the slots, and its flag clears. ``COUNTER[35]``
+counts records that entered the overflow queue.
+
+Host errors
+~~~~~~~~~~~
+
+A write response other than OKAY on a record or on the producer index write
+disables the ring: ``RING_CTRL.enable`` reads 0, ``RING_STATUS.error`` reads
+1, ``IRQ_STATUS[3]`` is set and ``COUNTER[37]`` counts the response. The
+producer index does not advance past the failed batch. New records go to the
+overflow queue and the flags meanwhile. When software writes
+``RING_CTRL.enable`` 1 again, the engine writes the failed batch again from
+its first record and then goes on.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0340, 0x0344
+     - ``RING_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - byte address of record 0, bits [4:0] ignored
+   * - 0x0348
+     - ``RING_SIZE``
+     - RW
+     - 4
+     - [4:0] log2 of the record count, 4 to 16 (other values act as the
+       nearest)
+   * - 0x034C
+     - ``RING_CTRL``
+     - RW
+     - 0
+     - [0] enable. Writing 1 from 0 after reset or after writing new base
+       and size starts at index 0
+   * - 0x0350
+     - ``RING_PROD``
+     - RO
+     - 0
+     - records delivered
+   * - 0x0354
+     - ``RING_CONS``
+     - RW
+     - 0
+     - records consumed by software
+   * - 0x0358, 0x035C
+     - ``RING_INDEX_ADDR_LO``, ``_HI``
+     - RW
+     - 0
+     - byte address of the producer index, bits [1:0] ignored
+   * - 0x0360
+     - ``COAL_COUNT``
+     - RW
+     - 1
+     - [15:0] records per interrupt
+   * - 0x0364
+     - ``COAL_TIME_NS``
+     - RW
+     - 10,000
+     - oldest unsignaled record age in ns
+   * - 0x0368
+     - ``COAL_MIN_NS``
+     - RW
+     - 0
+     - minimum ns between two settings of ``IRQ_STATUS[2]``
+   * - 0x036C
+     - ``RING_STATUS``
+     - RO
+     - 0
+     - [0] enabled, [1] error, [8:2] overflow queue entries, [9] a flag is
+       set
+
+Telemetry
+---------
+
+With the telemetry unit (default build) the engine keeps RTT and ECN
+histograms for a selected flow set and sends sampled trace records to the
+event ring as records of type 5. A flow is selected when ``(flow &
+TEL_MASK) == TEL_MATCH``. Every accepted event of a selected flow adds one to
+bin ``min(15, max(0, msb(s) - 6))`` of the RTT histogram of its path index
+when it takes an RTT sample ``s`` (ns), and one to bin ``alpha[15:12]`` of the
+ECN histogram of its path index, with ``alpha`` after the event. Bins are 32
+bits and saturate. One in ``TEL_SAMPLE`` accepted events (counted over all
+flows; 0 disables) makes a trace record: word 4 the event's ``pos``, word 5
+[27:0] ``srtt`` after it, word 6 [23:0] ``cwnd``, word 7 the flow rate.
+Trace records take the overflow path like other records but never use the
+sticky flags: a trace record that finds the ring and the queue full is dropped
+and counted in ``COUNTER[39]``, so telemetry never backpressures the lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x03C0
+     - ``TEL_MATCH``
+     - RW
+     - [15:0] flow ID to match
+   * - 0x03C4
+     - ``TEL_MASK``
+     - RW
+     - [15:0] bits compared
+   * - 0x03C8
+     - ``TEL_SAMPLE``
+     - RW
+     - one trace record per N accepted events, 0 off
+   * - 0x03CC
+     - ``TEL_HIST_SEL``
+     - RW
+     - [3:0] bin, [4] 0 RTT 1 ECN, [7:5] path index
+   * - 0x03D0
+     - ``TEL_HIST_DATA``
+     - RO
+     - the selected bin
+   * - 0x03D4
+     - ``TEL_CLEAR``
+     - WO
+     - any write clears every bin
+
+Host memory master
+------------------
+
+All host traffic shares the AXI4 master: spill fetches on the read channel,
+and spill write-backs, event-ring records, producer-index writes and trace
+records on the write channel. Transfers are 256 bits (``size`` 5, ``burst``
+INCR). A record is one beat and a flow record one burst. Each source uses its
+own IDs, and the master sends the address and every data beat of one burst
+before the next burst's data, so bursts never interleave. Responses with
+different IDs may return in any order, and the engine waits for the responses
+it needs by ID. Responses with one ID return in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Channel
+     - IDs
+   * - spill fetch
+     - read
+     - 0 to 15, the fetch slot
+   * - spill write-back
+     - write
+     - 0
+   * - ring records and producer index
+     - write
+     - 1
+   * - reserved (trace records use the ring)
+     - write
+     - 2 to 15
+
+A reset drops every burst in flight. The master's valids stay low from reset
+until the init sweep ends, and responses to bursts issued before a reset are
+not expected.
+

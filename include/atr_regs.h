@@ -20,7 +20,8 @@
 #define ATR_REG_CPL_DATA         0x0120u
 #define ATR_REG_CPL_STATUS       0x0124u
 #define ATR_REG_PROFILE_COMMIT   0x0200u
-#define ATR_REG_COUNTER(i)       (0x0400u + 4u * (unsigned)(i))
+#define ATR_REG_COUNTER(i)       ((unsigned)(i) < 32u ? 0x0400u + 4u * (unsigned)(i) \
+                                  : 0x0500u + 4u * ((unsigned)(i) - 32u))
 #define ATR_REG_COUNTER_CLEAR    0x0480u
 #define ATR_REG_SHADOW(p, w)     (0x1000u + 64u * (unsigned)(p) + (unsigned)(w))
 #define ATR_REG_ACTIVE(p, w)     (0x2000u + 64u * (unsigned)(p) + (unsigned)(w))
@@ -28,7 +29,7 @@
 #define ATR_ID_VALUE             0x41545243u
 #define ATR_VERSION_VALUE        0x00010000u
 #define ATR_NUM_CLASSES          8u
-#define ATR_NUM_COUNTERS         32u
+#define ATR_NUM_COUNTERS         64u
 #define ATR_NUM_PROFILES         16u
 #define ATR_QUEUE_DEPTH          16u
 
@@ -115,7 +116,8 @@
 #define ATR_PROF_BURST_CYCLES          0x28u
 #define ATR_PROF_TOKEN_BUCKET          0x2Cu
 #define ATR_PROF_RTO_NS                0x30u
-#define ATR_PROF_WORDS                 13u
+#define ATR_PROF_PROBE_NS              0x34u
+#define ATR_PROF_WORDS                 14u
 
 #define ATR_PROF_MTU_LOG2_SHIFT        0u
 #define ATR_PROF_MTU_LOG2_MASK         0x0000000Fu
@@ -164,5 +166,17 @@
 #define ATR_CNT_COMMANDS               25u
 #define ATR_CNT_GRANT_BYTES            26u
 #define ATR_CNT_EPOCHS                 27u
+#define ATR_CNT_TIMEOUTS               28u
+#define ATR_CNT_PATH_FAILURES          29u
+#define ATR_CNT_NACK_BYTES             30u
+#define ATR_CNT_PATH_RECOVERIES        31u
+#define ATR_CNT_TIMER_CHECKS           32u
+#define ATR_CNT_TIMEOUT_BYTES          33u
+#define ATR_CNT_RING_RECORDS           34u
+#define ATR_CNT_RING_OVERFLOW          35u
+#define ATR_CNT_RING_FLAGGED           36u
+#define ATR_CNT_RING_ERRORS            37u
+#define ATR_CNT_RING_IRQS              38u
+#define ATR_CNT_TRACE_DROPPED          39u
 
 #endif

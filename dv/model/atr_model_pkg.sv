@@ -425,6 +425,7 @@ package atr_model_pkg;
       r.gap = f.gap;
       r.eligible = f.live ? f.eligible : '0;
       r.weight = f.weight;
+      r.score = '0;
       return r;
     endfunction
 
@@ -433,6 +434,8 @@ package atr_model_pkg;
       r.completed = f.completed[p];
       r.window = f.window[p];
       r.entropy = f.seed + 16'(p);
+      r.probing = 1'b0;
+      r.probe_seq = '0;
       return r;
     endfunction
 

@@ -49,6 +49,8 @@ module atr_csr
     input  cpl_t                       cpl_i,
     input  logic     [NumCounters-1:0] cnt_inc_i,
     input  logic     [BudgetWidth-1:0] grant_bytes_i,
+    input  logic     [           15:0] nack_bytes_i,
+    input  logic     [   PosWidth-1:0] timeout_bytes_i,
     input  logic     [            4:0] irq_set_i,
     output logic                       irq_o
 );
@@ -245,7 +247,7 @@ module atr_csr
         RegCounterClear:  write_clear = 1'b1;
         default: begin
           write_quantum = (aw_addr_q[15:5] == RegClassQuantum[15:5]);
-          write_shadow  = (aw_addr_q[15:10] == RegShadowBase[15:10]) && (aw_addr_q[5:2] <= 4'd12);
+          write_shadow  = (aw_addr_q[15:10] == RegShadowBase[15:10]) && (aw_addr_q[5:2] <= 4'(ProfileWords - 1));
         end
       endcase
     end
@@ -405,6 +407,10 @@ module atr_csr
         end else if (cnt_inc_i[i]) begin
           if (i == int'(CntGrantBytesLow)) begin
             counter_q[i] <= counter_q[i] + 32'(grant_bytes_i);
+          end else if (i == int'(CntNackBytes)) begin
+            counter_q[i] <= counter_q[i] + 32'(nack_bytes_i);
+          end else if (i == int'(CntTimeoutBytes)) begin
+            counter_q[i] <= counter_q[i] + timeout_bytes_i;
           end else if (counter_q[i] != '1) begin
             counter_q[i] <= counter_q[i] + 32'd1;
           end
@@ -452,10 +458,12 @@ module atr_csr
           if (ar_addr_q[15:5] == RegClassQuantum[15:5]) begin
             read_data[QuantumWidth-1:0] = config_q.class_quantum[ar_addr_q[4:2]];
           end else if (ar_addr_q[15:7] == RegCounterBase[15:7]) begin
-            read_data = counter_q[ar_addr_q[6:2]];
-          end else if (ar_addr_q[15:10] == RegShadowBase[15:10] && ar_addr_q[5:2] <= 4'd12) begin
+            read_data = counter_q[{1'b0, ar_addr_q[6:2]}];
+          end else if (ar_addr_q[15:7] == RegCounterBase2[15:7]) begin
+            read_data = counter_q[{1'b1, ar_addr_q[6:2]}];
+          end else if (ar_addr_q[15:10] == RegShadowBase[15:10] && ar_addr_q[5:2] <= 4'(ProfileWords - 1)) begin
             read_data = shadow_rdata;
-          end else if (ar_addr_q[15:10] == RegActiveBase[15:10] && ar_addr_q[5:2] <= 4'd12) begin
+          end else if (ar_addr_q[15:10] == RegActiveBase[15:10] && ar_addr_q[5:2] <= 4'(ProfileWords - 1)) begin
             read_data = active_rdata;
           end else begin
             read_hit = 1'b0;

@@ -32,6 +32,7 @@ module atr_csr_profiles
   localparam logic [3:0] WordBurst = 4'd10;
   localparam logic [3:0] WordTokens = 4'd11;
   localparam logic [3:0] WordRto = 4'd12;
+  localparam logic [3:0] WordProbe = 4'd13;
 
   profile_t shadow_q[NumProfiles];
   profile_t active_q[NumProfiles];
@@ -67,6 +68,7 @@ module atr_csr_profiles
         value[7:0]  = profile.tb_depth;
       end
       WordRto:       value = profile.rto_ns;
+      WordProbe:     value = profile.probe_ns;
       default:       value = '0;
     endcase
     return value;
@@ -102,6 +104,7 @@ module atr_csr_profiles
         result.tb_depth = data[7:0];
       end
       WordRto:       result.rto_ns = data;
+      WordProbe:     result.probe_ns = data;
       default:       result = profile;
     endcase
     return result;
@@ -138,7 +141,7 @@ module atr_csr_profiles
   end
 
   // ASSERTIONS
-  `ATR_ASSERT(WriteWordMapped_A, write_i |-> write_word_i <= WordRto)
+  `ATR_ASSERT(WriteWordMapped_A, write_i |-> write_word_i <= WordProbe)
   `ATR_ASSERT(NoWriteWithCommit_A, !(write_i && commit_i != '0))
 
 endmodule

@@ -164,7 +164,7 @@ module atr_ctx_publish
         cnt_inc_o[CntEvents] = 1'b1;
         cnt_inc_o[CntEpochs] = pub_verdict_i.epoch;
       end else begin
-        cnt_inc_o[5'(pub_verdict_i.cause)] = 1'b1;
+        cnt_inc_o[6'(pub_verdict_i.cause)] = 1'b1;
       end
     end
     cnt_inc_o[CntReplays] = replay_i;

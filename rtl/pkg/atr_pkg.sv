@@ -37,6 +37,9 @@ package atr_pkg;
   localparam int unsigned AxiAddrWidth = 64;
   localparam int unsigned AxiDataWidth = 256;
   localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned ScoreWidth = 2;  // path score, effective weight (w + 1) << score
+  localparam int unsigned ProbeSeqWidth = 2;
+  localparam int unsigned TimeoutCountWidth = 2;
 
   // DEFAULT BUILD SIZES
   localparam int unsigned DefaultFlows = 4096;
@@ -109,22 +112,35 @@ package atr_pkg;
   localparam int unsigned NumRejectCauses = 12;
 
   // COUNTERS
-  typedef enum logic [4:0] {
-    CntRejectBase = 5'd0,  // 0..15 event rejects by reject_e
-    CntEvents = 5'd16,
-    CntDoorbells = 5'd17,
-    CntDoorbellGen = 5'd18,
-    CntDoorbellRange = 5'd19,
-    CntDoorbellStale = 5'd20,
-    CntGrants = 5'd21,
-    CntProbeGrants = 5'd22,
-    CntReplays = 5'd23,
-    CntReschedRefused = 5'd24,
-    CntCommands = 5'd25,
-    CntGrantBytesLow = 5'd26,  // granted bytes, wraps
-    CntEpochs = 5'd27
+  typedef enum logic [5:0] {
+    CntRejectBase = 6'd0,  // 0..15 event rejects by reject_e
+    CntEvents = 6'd16,
+    CntDoorbells = 6'd17,
+    CntDoorbellGen = 6'd18,
+    CntDoorbellRange = 6'd19,
+    CntDoorbellStale = 6'd20,
+    CntGrants = 6'd21,
+    CntProbeGrants = 6'd22,
+    CntReplays = 6'd23,
+    CntReschedRefused = 6'd24,
+    CntCommands = 6'd25,
+    CntGrantBytesLow = 6'd26,  // granted bytes, wraps
+    CntEpochs = 6'd27,
+    CntTimeouts = 6'd28,
+    CntPathFailures = 6'd29,
+    CntNackBytes = 6'd30,  // bytes reported lost by NACKs, wraps
+    CntPathRecoveries = 6'd31,
+    CntTimerChecks = 6'd32,  // second bank from here
+    CntTimeoutBytes = 6'd33,  // bytes marked lost by timeouts, wraps
+    CntRingRecords = 6'd34,
+    CntRingOverflow = 6'd35,
+    CntRingFlagged = 6'd36,
+    CntRingErrors = 6'd37,
+    CntRingIrqs = 6'd38,
+    CntTraceDropped = 6'd39,
+    CntSpillBase = 6'd40  // 40 to 47
   } counter_e;
-  localparam int unsigned NumCounters = 32;
+  localparam int unsigned NumCounters = 64;
 
   // PROFILES
   typedef struct packed {
@@ -147,7 +163,8 @@ package atr_pkg;
     logic [23:0]            burst_cycles;
     logic [TokenWidth-1:0]  tb_depth;  // 0 disables the event-rate limit
     logic [4:0]             tb_shift;  // one token per 2^tb_shift ns
-    logic [31:0]            rto_ns;
+    logic [31:0]            rto_ns;  // 0 disables timeouts
+    logic [31:0]            probe_ns;  // 0 means rto_ns
   } profile_t;
 
   // GLOBAL CONFIGURATION
@@ -204,12 +221,15 @@ package atr_pkg;
     logic [GapWidth-1:0]                  gap;  // cycles per byte
     logic [MaxPaths-1:0]                  eligible;
     logic [MaxPaths-1:0][WeightWidth-1:0] weight;
+    logic [MaxPaths-1:0][ScoreWidth-1:0]  score;  // path unit, 0 without it
   } param_flow_t;
 
   typedef struct packed {
     logic [PosWidth-1:0]     completed;  // C
     logic [PosWidth-1:0]     window;  // bytes
     logic [EntropyWidth-1:0] entropy;
+    logic                    probing;  // path unit: a probe may be requested
+    logic [ProbeSeqWidth-1:0] probe_seq;  // probe requests, modulo 4
   } param_path_t;
 
   // grant lane writes, event lane reads
@@ -225,6 +245,37 @@ package atr_pkg;
     RunPipeline = 2'd2,
     RunBlocked = 2'd3
   } run_state_e;
+
+  // PATH HEALTH (path unit)
+  typedef enum logic [1:0] {
+    HealthActive = 2'd0,
+    HealthSuspect = 2'd1,
+    HealthFailed = 2'd2,
+    HealthProbing = 2'd3
+  } health_e;
+
+  localparam int unsigned TimerSlack = 8192;  // cycles a timer check may follow its deadline
+
+  // NOTIFICATIONS TO THE EVENT RING
+  typedef enum logic [7:0] {
+    RecNone = 8'd0,
+    RecPathFailed = 8'd1,
+    RecPathRecovered = 8'd2,
+    RecFlowFailed = 8'd3,
+    RecHostError = 8'd4,
+    RecTrace = 8'd5
+  } record_e;
+
+  typedef struct packed {
+    record_e                kind;
+    logic [FlowIdWidth-1:0] flow;
+    logic [GenWidth-1:0]    gen;
+    logic [PathWidth-1:0]   path;
+    logic [31:0]            word4;
+    logic [31:0]            word5;
+    logic [31:0]            word6;
+    logic [31:0]            word7;
+  } note_t;
 
   // EVENT-LANE OPS
   typedef enum logic [2:0] {
@@ -309,9 +360,30 @@ package atr_pkg;
   localparam logic [AxilAddrWidth-1:0] RegProfileCommit = 16'h0200;
   localparam logic [AxilAddrWidth-1:0] RegCounterBase = 16'h0400;  // 32 words
   localparam logic [AxilAddrWidth-1:0] RegCounterClear = 16'h0480;
+  localparam logic [AxilAddrWidth-1:0] RegCounterBase2 = 16'h0500;  // counters 32 to 63
   localparam logic [AxilAddrWidth-1:0] RegShadowBase = 16'h1000;  // 16 profiles of 64 bytes
   localparam logic [AxilAddrWidth-1:0] RegActiveBase = 16'h2000;
-  localparam int unsigned ProfileWords = 13;  // word offsets 0x00..0x30 are mapped
+  localparam int unsigned ProfileWords = 14;  // word offsets 0x00..0x34 are mapped
+
+  // optional units
+  localparam logic [AxilAddrWidth-1:0] RegRingBaseLo = 16'h0340;
+  localparam logic [AxilAddrWidth-1:0] RegRingBaseHi = 16'h0344;
+  localparam logic [AxilAddrWidth-1:0] RegRingSize = 16'h0348;
+  localparam logic [AxilAddrWidth-1:0] RegRingCtrl = 16'h034C;
+  localparam logic [AxilAddrWidth-1:0] RegRingProd = 16'h0350;
+  localparam logic [AxilAddrWidth-1:0] RegRingCons = 16'h0354;
+  localparam logic [AxilAddrWidth-1:0] RegRingIndexLo = 16'h0358;
+  localparam logic [AxilAddrWidth-1:0] RegRingIndexHi = 16'h035C;
+  localparam logic [AxilAddrWidth-1:0] RegCoalCount = 16'h0360;
+  localparam logic [AxilAddrWidth-1:0] RegCoalTime = 16'h0364;
+  localparam logic [AxilAddrWidth-1:0] RegCoalMin = 16'h0368;
+  localparam logic [AxilAddrWidth-1:0] RegRingStatus = 16'h036C;
+  localparam logic [AxilAddrWidth-1:0] RegTelMatch = 16'h03C0;
+  localparam logic [AxilAddrWidth-1:0] RegTelMask = 16'h03C4;
+  localparam logic [AxilAddrWidth-1:0] RegTelSample = 16'h03C8;
+  localparam logic [AxilAddrWidth-1:0] RegTelHistSel = 16'h03CC;
+  localparam logic [AxilAddrWidth-1:0] RegTelHistData = 16'h03D0;
+  localparam logic [AxilAddrWidth-1:0] RegTelClear = 16'h03D4;
   localparam logic [31:0] IdValue = 32'h4154_5243;  // "ATRC"
   localparam logic [31:0] VersionValue = 32'h0001_0000;
 

@@ -241,6 +241,8 @@ module atr_top
     .cpl_i           (cpl),
     .cnt_inc_i       (cnt_inc),
     .grant_bytes_i   (grant_bytes),
+    .nack_bytes_i    ('0),
+    .timeout_bytes_i ('0),
     .irq_set_i       ('0),
     .irq_o           (irq_o)
   );

@@ -27,7 +27,8 @@ module tb_atr_csr #(
   localparam logic [31:0] SpecBuild = 32'(Paths) | (32'(FlowSpaceLog2) << 4) | (32'($clog2(
       Flows
   )) << 9) | (32'(SpillEn) << 16) | (32'(PathEn) << 17) | (32'(TelEn) << 18);
-  localparam logic [31:0] ProfileMask[13] = '{
+  localparam int unsigned SpecProfileWords = 14;
+  localparam logic [31:0] ProfileMask[SpecProfileWords] = '{
       32'h8007_FFFF,
       32'h00FF_FFFF,
       32'h00FF_FFFF,
@@ -40,8 +41,31 @@ module tb_atr_csr #(
       32'hFFFF_FFFF,
       32'h00FF_FFFF,
       32'h0000_1FFF,
+      32'hFFFF_FFFF,
       32'hFFFF_FFFF
   };
+
+  // COUNTERS
+  // Counters 26, 30 and 33 add byte amounts and wrap, the others count and saturate.
+  localparam int SpecCounters = 64;
+
+  function automatic logic [15:0] counter_addr(int i);
+    return (i < 32) ? 16'(16'h0400 + 4 * i) : 16'(16'h0500 + 4 * (i - 32));
+  endfunction
+
+  function automatic bit counter_wraps(int i);
+    return i == 26 || i == 30 || i == 33;
+  endfunction
+
+  // amount one increment adds, from the byte inputs driven in that cycle
+  function automatic logic [31:0] counter_step(int i, logic [31:0] unit_step);
+    case (i)
+      26: return 32'(grant_bytes);
+      30: return 32'(nack_bytes);
+      33: return timeout_bytes;
+      default: return unit_step;
+    endcase
+  endfunction
 
   // DPI
   import "DPI-C" function int atr_regs_const(
@@ -93,6 +117,8 @@ module tb_atr_csr #(
   cpl_t cpl = '0;
   logic [NumCounters-1:0] cnt_inc = '0;
   logic [BudgetWidth-1:0] grant_bytes = '0;
+  logic [15:0] nack_bytes = '0;
+  logic [31:0] timeout_bytes = '0;
   logic [4:0] irq_set = '0;
   logic irq;
 
@@ -138,6 +164,8 @@ module tb_atr_csr #(
       .cpl_i           (cpl),
       .cnt_inc_i       (cnt_inc),
       .grant_bytes_i   (grant_bytes),
+      .nack_bytes_i    (nack_bytes),
+      .timeout_bytes_i (timeout_bytes),
       .irq_set_i       (irq_set),
       .irq_o           (irq)
   );
@@ -422,7 +450,7 @@ module tb_atr_csr #(
     rd_check(16'h0124, 32'd0, "CPL_STATUS");
     for (int i = 0; i < 32; i++) rd_check(16'(16'h0400 + 4 * i), 32'd0, "COUNTER");
     for (int p = 0; p < 16; p++) begin
-      for (int w = 0; w < 13; w++) begin
+      for (int w = 0; w < int'(SpecProfileWords); w++) begin
         rd_check(shadow_addr(p, w), 32'd0, "SHADOW reset");
         rd_check(active_addr(p, w), 32'd0, "ACTIVE reset");
       end
@@ -557,7 +585,7 @@ module tb_atr_csr #(
     snapshot(values_now);
     check(values_then == values_now, "unmapped writes change nothing");
     for (int p = 0; p < 16; p += 5) begin
-      for (int w = 0; w < 13; w++) rd_check(shadow_addr(p, w), 32'd0, "shadow untouched");
+      for (int w = 0; w < int'(SpecProfileWords); w++) rd_check(shadow_addr(p, w), 32'd0, "shadow untouched");
     end
   endtask
 
@@ -594,14 +622,14 @@ module tb_atr_csr #(
   endtask
 
   task automatic test_profiles();
-    logic [31:0] shadow[16][13];
-    logic [31:0] active[16][13];
+    logic [31:0] shadow[16][SpecProfileWords];
+    logic [31:0] active[16][SpecProfileWords];
     logic [15:0] mask;
     int change_cycle[16];
     int cycle;
     for (int round = 0; round < 3; round++) begin
       for (int p = 0; p < 16; p++) begin
-        for (int w = 0; w < 13; w++) begin
+        for (int w = 0; w < int'(SpecProfileWords); w++) begin
           if (round == 0) active[p][w] = 0;
           shadow[p][w] = $urandom;
           wr(shadow_addr(p, w), shadow[p][w]);
@@ -609,7 +637,7 @@ module tb_atr_csr #(
         end
       end
       for (int p = 0; p < 16; p++) begin
-        for (int w = 0; w < 13; w++) begin
+        for (int w = 0; w < int'(SpecProfileWords); w++) begin
           rd_check(shadow_addr(p, w), shadow[p][w], "shadow read back");
           rd_check(active_addr(p, w), active[p][w], "active before commit");
         end
@@ -634,9 +662,9 @@ module tb_atr_csr #(
       join
       for (int p = 0; p < 16; p++) begin
         if (mask[p]) begin
-          for (int w = 0; w < 13; w++) active[p][w] = shadow[p][w];
+          for (int w = 0; w < int'(SpecProfileWords); w++) active[p][w] = shadow[p][w];
         end
-        for (int w = 0; w < 13; w++) begin
+        for (int w = 0; w < int'(SpecProfileWords); w++) begin
           rd_check(active_addr(p, w), active[p][w], "active after commit");
           check(profile_word(profile[p], w) == active[p][w], $sformatf(
                 "profile_o[%0d] word %0d", p, w));
@@ -649,7 +677,7 @@ module tb_atr_csr #(
       end
     end
     for (int p = 0; p < 16; p++) begin
-      for (int w = 13; w < 16; w++) begin
+      for (int w = int'(SpecProfileWords); w < 16; w++) begin
         logic [31:0] data;
         rd(16'(16'h1000 + 64 * p + 4 * w), data, Slverr);
         rd(16'(16'h2000 + 64 * p + 4 * w), data, Slverr);
@@ -777,45 +805,49 @@ module tb_atr_csr #(
   endtask
 
   task automatic test_counters();
-    logic [31:0] model[32];
+    logic [31:0] model[SpecCounters];
     logic [31:0] data;
-    for (int i = 0; i < 32; i++) model[i] = 0;
+    for (int i = 0; i < SpecCounters; i++) model[i] = 0;
     wr(16'h0480, 32'h0);
     for (int cycle = 0; cycle < 500; cycle++) begin
       cnt_inc = NumCounters'({$urandom, $urandom} & {$urandom, $urandom});
       grant_bytes = BudgetWidth'($urandom);
-      for (int i = 0; i < 32; i++) begin
-        if (cnt_inc[i]) model[i] += (i == 26) ? 32'(grant_bytes) : 32'd1;
+      nack_bytes = 16'($urandom);
+      timeout_bytes = $urandom;
+      for (int i = 0; i < SpecCounters; i++) begin
+        if (cnt_inc[i]) model[i] += counter_step(i, 32'd1);
       end
       step();
     end
     cnt_inc = '0;
-    for (int i = 0; i < 32; i++) rd_check(16'(16'h0400 + 4 * i), model[i], "counter value");
+    for (int i = 0; i < SpecCounters; i++) rd_check(counter_addr(i), model[i], "counter value");
 
     // Saturation cannot be reached by pulses in a short test, so the counters are deposited
     // near the top by a hierarchical write into the block and then pulsed past it.
     sample ();
-    for (int i = 0; i < 32; i++) u_dut.counter_q[i] = 32'hFFFF_FFFC;
+    for (int i = 0; i < SpecCounters; i++) u_dut.counter_q[i] = 32'hFFFF_FFFC;
     step();
     for (int n = 0; n < 6; n++) begin
       cnt_inc = '1;
       grant_bytes = 20'h0000A;
+      nack_bytes = 16'h000A;
+      timeout_bytes = 32'h0000_000A;
       step();
     end
     cnt_inc = '0;
-    for (int i = 0; i < 32; i++) begin
-      rd_check(16'(16'h0400 + 4 * i), (i == 26) ? 32'hFFFF_FFFC + 32'd60 : 32'hFFFF_FFFF,
-               (i == 26) ? "granted bytes wrap" : "saturation");
+    for (int i = 0; i < SpecCounters; i++) begin
+      rd_check(counter_addr(i), counter_wraps(i) ? 32'hFFFF_FFFC + 32'd60 : 32'hFFFF_FFFF,
+               counter_wraps(i) ? "byte counter wraps" : "saturation");
     end
     wr(16'h0480, 32'hFFFF_FFFF);
-    for (int i = 0; i < 32; i++) rd_check(16'(16'h0400 + 4 * i), 32'd0, "cleared");
+    for (int i = 0; i < SpecCounters; i++) rd_check(counter_addr(i), 32'd0, "cleared");
   endtask
 
   // The clear's execution cycle is internal, so the testbench watches the block's clear strobe
   // and raises every increment in that cycle and, for odd counters, in the next one too.
   task automatic test_clear_race();
     logic seen = 1'b0;
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < SpecCounters; i++) begin
       cnt_inc[i] = 1'b1;
       step();
       cnt_inc[i] = 1'b0;
@@ -829,8 +861,10 @@ module tb_atr_csr #(
             seen = 1'b1;
             cnt_inc = '1;
             grant_bytes = 20'd100;
+            nack_bytes = 16'd7;
+            timeout_bytes = 32'd9;
             step();
-            cnt_inc = 32'hAAAA_AAAA;
+            cnt_inc = {(SpecCounters / 2) {2'b10}};
             step();
             cnt_inc = '0;
           end
@@ -839,8 +873,8 @@ module tb_atr_csr #(
       end
     join
     check(seen, "clear strobe observed");
-    for (int i = 0; i < 32; i++) begin
-      rd_check(16'(16'h0400 + 4 * i), (i % 2 == 0) ? 32'd0 : ((i == 26) ? 32'd0 : 32'd1),
+    for (int i = 0; i < SpecCounters; i++) begin
+      rd_check(counter_addr(i), (i % 2 == 0) ? 32'd0 : counter_step(i, 32'd1),
                "clear wins over a same-cycle increment");
     end
   endtask
@@ -1043,8 +1077,8 @@ module tb_atr_csr #(
     for (int i = 0; i < 8; i++) begin
       check(atr_regs_class_quantum(i) == int'(RegClassQuantum) + 4 * i, "CLASS_QUANTUM offset");
     end
-    for (int i = 0; i < 32; i++) begin
-      check(atr_regs_counter(i) == int'(RegCounterBase) + 4 * i, "COUNTER offset");
+    for (int i = 0; i < SpecCounters; i++) begin
+      check(atr_regs_counter(i) == int'(counter_addr(i)), "COUNTER offset");
     end
     for (int p = 0; p < 16; p++) begin
       check(atr_regs_shadow(p, 8) == int'(RegShadowBase) + 64 * p + 8, "SHADOW offset");
@@ -1078,7 +1112,11 @@ module tb_atr_csr #(
           ) == RejSpillFailed && atr_regs_cnt_reject(RejDuplicate) == RejDuplicate,
           "reject counter indices");
     // the specification lists 13 profile words, 0x00 to 0x30
-    check(hdr("ATR_PROF_WORDS") == 13, "profile word count");
+    check(hdr("ATR_PROF_WORDS") == SpecProfileWords, "profile word count");
+    check(hdr("ATR_PROF_PROBE_NS") == 32'h34, "probe interval word");
+    check(hdr("ATR_CNT_TIMEOUTS") == CntTimeouts && hdr("ATR_CNT_PATH_RECOVERIES") == CntPathRecoveries
+          && hdr("ATR_CNT_TIMEOUT_BYTES") == CntTimeoutBytes && hdr("ATR_CNT_TRACE_DROPPED")
+          == CntTraceDropped, "timer and ring counter indices");
     check(hdr("ATR_PROF_RTO_NS") == 32'h30 && hdr("ATR_PROF_TOKEN_BUCKET") == 32'h2C && hdr(
           "ATR_PROF_RATE_MIN") == 32'h1C, "profile word offsets");
 
