@@ -219,6 +219,7 @@ package atr_model_pkg;
         d[12:8] = prof.tb_shift;
       end
       12: d = prof.rto_ns;
+      13: d = prof.probe_ns;
       default: d = '0;
     endcase
     return d;
@@ -255,13 +256,14 @@ package atr_model_pkg;
         r.tb_shift = d[12:8];
       end
       12: r.rto_ns = d;
+      13: r.probe_ns = d;
       default: ;
     endcase
     return r;
   endfunction
 
-  // Word offsets 0x00 to 0x30 of a profile are mapped.
-  localparam int unsigned ProfileWordsMapped = 13;
+  // Word offsets 0x00 to 0x34 of a profile are mapped.
+  localparam int unsigned ProfileWordsMapped = 14;
 
   // RESULTS
   typedef struct packed {
@@ -870,6 +872,8 @@ package atr_model_pkg;
         return 32'(cfg.class_quantum[(a - 32'(RegClassQuantum)) / 4]);
       if (a >= 32'(RegCounterBase) && a < 32'(RegCounterBase) + 32'h80)
         return counter[(a - 32'(RegCounterBase)) / 4][31:0];
+      if (a >= 32'(RegCounterBase2) && a < 32'(RegCounterBase2) + 32'h80)
+        return counter[32 + (a - 32'(RegCounterBase2)) / 4][31:0];
       case (addr)
         RegId: return IdValue;
         RegVersion: return VersionValue;

@@ -790,9 +790,8 @@ package atr_top_tb_pkg;
         end
         if (!e.optional) begin
           write_errors++;
-          check(1'b0, $sformatf("PARAM_PATH flow %0d path %0d: C %0d W %0d entropy %h, model C %0d W %0d entropy %h",
-                                key / 8, key % 8, got.completed, got.window, got.entropy,
-                                e.pp.completed, e.pp.window, e.pp.entropy));
+          check(1'b0, $sformatf("PARAM_PATH flow %0d path %0d: %h, model %h", key / 8, key % 8,
+                                got, e.pp));
           return;
         end
       end

@@ -948,8 +948,8 @@ module tb_atr_top;
   task automatic test_regs();
     bit [31:0] value;
     bit [1:0] resp;
-    bit [15:0] unmapped[10] = '{16'h000C, 16'h0030, 16'h0060, 16'h0300, 16'h1034, 16'h1038,
-                                16'h103C, 16'h2034, 16'h3000, 16'hFFFC};
+    bit [15:0] unmapped[10] = '{16'h000C, 16'h0030, 16'h0060, 16'h0300, 16'h0580, 16'h1038,
+                                16'h103C, 16'h2038, 16'h3000, 16'hFFFC};
     bit [15:0] readonly[9] = '{RegId, RegVersion, RegBuild, RegStatus, RegCmdStatus,
                                RegCplStatus, 16'h0400, 16'h046C, 16'h2000};
     int unsigned flow, pushed;
@@ -976,7 +976,7 @@ module tb_atr_top;
     for (int i = 0; i < 40; i++) begin
       bit [15:0] addrs[9] = '{RegClockScale, RegMaxRtt, RegSeqAhead, RegClassQuantum + 16'(4 * (i % 8)),
                               RegIrqEnable, RegCmdArg0, RegCmdArg1, RegCmdArg2,
-                              16'('h1000 + 64 * (i % 16) + 4 * (i % 13))};
+                              16'('h1000 + 64 * (i % 16) + 4 * (i % 14))};
       foreach (addrs[k]) begin
         reg_write(addrs[k], $urandom());
         check_read(addrs[k], "read back");

@@ -130,6 +130,8 @@ module atr_ctx_publish
     assign pp_wdata_o[p].completed = init_i ? '0 : img_o.path.completed;
     assign pp_wdata_o[p].window    = init_i ? '0 : img_o.path.window;
     assign pp_wdata_o[p].entropy   = init_i ? '0 : img_o.path.entropy;
+    assign pp_wdata_o[p].probing   = 1'b0;
+    assign pp_wdata_o[p].probe_seq = '0;
   end
 
   // COMMANDS OUT

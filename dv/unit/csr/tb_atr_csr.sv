@@ -392,6 +392,7 @@ module tb_atr_csr #(
       10: return {8'd0, pr.burst_cycles};
       11: return {19'd0, pr.tb_shift, pr.tb_depth};
       12: return pr.rto_ns;
+      13: return pr.probe_ns;
       default: return 'x;
     endcase
   endfunction
@@ -557,15 +558,14 @@ module tb_atr_csr #(
         16'h0300,
         16'h03FC,
         16'h0484,
-        16'h0500,
+        16'h0580,
         16'h0800,
         16'h0FFC,
-        16'h1034,
         16'h1038,
         16'h103C,
-        16'h13F4,
+        16'h13F8,
         16'h1400,
-        16'h2034,
+        16'h2038,
         16'h23FC,
         16'h2400,
         16'h3000,
@@ -1111,7 +1111,7 @@ module tb_atr_csr #(
           ) == RejRate && hdr("ATR_CNT_REJECT_SPILL_FAILED"
           ) == RejSpillFailed && atr_regs_cnt_reject(RejDuplicate) == RejDuplicate,
           "reject counter indices");
-    // the specification lists 13 profile words, 0x00 to 0x30
+    // the specification lists 14 profile words, 0x00 to 0x34
     check(hdr("ATR_PROF_WORDS") == SpecProfileWords, "profile word count");
     check(hdr("ATR_PROF_PROBE_NS") == 32'h34, "probe interval word");
     check(hdr("ATR_CNT_TIMEOUTS") == CntTimeouts && hdr("ATR_CNT_PATH_RECOVERIES") == CntPathRecoveries
@@ -1151,6 +1151,7 @@ module tb_atr_csr #(
     pr.tb_depth = 8'd200;
     pr.tb_shift = 5'd17;
     pr.rto_ns = 32'd1_000_000;
+    pr.probe_ns = 32'd250_000;
     wr(16'(atr_regs_shadow(7, hdr("ATR_PROF_CONTROL"))), hdr("ATR_PROF_VALID") | field(
        "ATR_PROF_MTU_LOG2", 12) | field("ATR_PROF_QUANTUM_LOG2", 14) | field(
        "ATR_PROF_SRTT_SHIFT", 3) | field("ATR_PROF_CLAMP_SHIFT", 5) | field(
@@ -1170,6 +1171,7 @@ module tb_atr_csr #(
     wr(16'(atr_regs_shadow(7, hdr("ATR_PROF_TOKEN_BUCKET"))), field("ATR_PROF_TB_DEPTH", 200
        ) | field("ATR_PROF_TB_SHIFT", 17));
     wr(16'(atr_regs_shadow(7, hdr("ATR_PROF_RTO_NS"))), 1_000_000);
+    wr(16'(atr_regs_shadow(7, hdr("ATR_PROF_PROBE_NS"))), 250_000);
     wr(16'(hdr("ATR_REG_PROFILE_COMMIT")), 32'h80);
     check(profile[7] == pr, "profile written through the header layout");
     rd_check(16'(atr_regs_active(7, hdr("ATR_PROF_CONTROL"))), profile_word(pr, 0),
