@@ -12,7 +12,7 @@ status=0
 run() {
   local name=$1 source=$2 expect=$3
   local log="$out/$name.log"
-  if ! rumur --threads 0 "$source" --output "$out/$name.c" > "$out/$name.gen.log" 2>&1; then
+  if ! rumur --threads 3 "$source" --output "$out/$name.c" > "$out/$name.gen.log" 2>&1; then
     echo "FAIL $name: rumur could not generate the verifier (see $out/$name.gen.log)"
     status=1
     return
@@ -58,10 +58,20 @@ mutant() {
   fi
 }
 
+# budget NAME EVENTS DOORBELLS COMMANDS ERRORS RESETS: copy of the spill model with these budgets per run
+spill="$root/model/spill.m"
+budget() {
+  mutant "$1" "$spill" "s/^\(  EVENT_BUDGET *: \)[0-9]*;/\1$2;/" \
+    "s/^\(  DOORBELL_BUDGET *: \)[0-9]*;/\1$3;/" "s/^\(  COMMAND_BUDGET *: \)[0-9]*;/\1$4;/" \
+    "s/^\(  ERROR_BUDGET *: \)[0-9]*;/\1$5;/" "s/^\(  RESET_BUDGET *: \)[0-9]*;/\1$6;/"
+}
+
 # MODELS AS CHECKED
 for model in "$root"/model/*.m; do
   run "$(basename "$model" .m)" "$model" pass
 done
+budget spill_errors 2 2 0 2 0; run spill_errors "$out/spill_errors.m" pass
+budget spill_churn 2 1 2 0 1; run spill_churn "$out/spill_churn.m" pass
 
 # EACH CHOICE IS NEEDED
 event="$root/model/event_lane.m"
@@ -86,5 +96,29 @@ for choice in ATTN_ALIGNED DB_WAKES_IN_PIPELINE ACK_WAKES_IN_PIPELINE CANCEL_ON_
   mutant "$name" "$grant" "$(off "$choice")" &&
     run "$name" "$out/$name.m" 'invariant "no lost wakeup" failed'
 done
+
+# spill: each choice cleared on the smallest budgets that show its counterexample
+spill_off() {
+  local name=$1 choice=$2 expect=$3
+  shift 3
+  budget "${name}_budget" "$@" && mutant "$name" "$out/${name}_budget.m" "$(off "$choice")" &&
+    run "$name" "$out/$name.m" "$expect"
+}
+spill_off spill_no_write_wait FETCH_WAITS_FOR_WRITE "older than the last write-back|authoritative" 2 0 0 0 0
+spill_off spill_no_replay_order PARK_DURING_REPLAY "out of arrival order" 2 0 0 0 0
+spill_off spill_held_first RESTORE_BEFORE_HELD "latest producer count" 1 1 0 0 0
+spill_off spill_held_overwrite HELD_MERGE_LATEST "latest producer count" 1 2 0 0 0
+spill_off spill_write_dropped WRITE_KEPT_UNTIL_OKAY "authoritative" 2 0 0 1 0
+spill_off spill_fetch_not_cancelled FAILURE_CANCELS_FETCH "install of a flow that is not live" 2 0 0 2 0
+spill_off spill_parked_kept FAILURE_DROPS_PARKED "parked event belongs" 1 0 0 2 0
+spill_off spill_not_recorded RECORD_ON_EVICT "with work off chip" 1 1 0 0 0
+spill_off spill_destroy_early DESTROY_WAITS_FOR_FETCH "neither applied nor counted|not live" 1 0 1 0 0
+spill_off spill_create_early CREATE_WAITS_FOR_WRITE "authoritative|older than the last write-back" 2 0 2 0 0
+spill_off spill_channels_kept RESET_CLEARS_CHANNELS "no write-back waits|no fetch waits" 1 0 0 0 1
+spill_off spill_ports_in_sweep PORTS_WAIT_FOR_SWEEP "passed the ID table" 1 0 0 0 1
+spill_off spill_no_id_table TABLE_GATES_FETCH "passed the ID table" 1 0 1 0 0
+budget spill_never_reads_budget 1 0 0 0 0 && mutant spill_never_reads "$out/spill_never_reads_budget.m" \
+  's/^\(    fetches\[f\].state = F_WAIT\) & .*$/\1 \& false/' &&
+  run spill_never_reads "$out/spill_never_reads.m" "deadlock"
 
 exit $status
