@@ -54,7 +54,8 @@ says so.
      - Only reschedules bump tickets. Destroy and evict leave the node to be
        judged when it pops. A per-slot mask of tickets still in the wheel
        and a pool rule refuse unsafe reschedules (see R2-4).
-     - ``wheel_directed`` (ticket wrap, pool rule, churn), ``top_churn``
+     - ``wheel_directed`` (ticket wrap, pool rule, churn), ``top_churn``;
+       the evict part waits for spill (test plan, review row 4 evict)
    * - 5
      - A lone 800 Gb/s flow after a 2,000-cycle stall gets a due in the
        past, lands behind the fine pointer and waits a whole revolution.
@@ -78,16 +79,21 @@ says so.
        comes from the old producer count.
      - high
      - The doorbell entries travel in the host record and are restored
-       through the doorbell path ahead of held doorbells.
-     - not built yet (spill)
+       through the doorbell path as plain writes, then the held count is
+       applied as a doorbell.
+     - ``model`` (spill model, S3 and S4); spill not built yet, cases S3
+       and S4 in the test plan
    * - 8
      - A fetch error drops held doorbells and parked ACKs. A write-back
        error lets the next fetch install an old record.
      - high
      - Write-back data is kept until OKAY, both directions retry to a
        register limit, and a failed flow ID is rejected with its own cause
-       and reported with its last producer count.
-     - not built yet (spill)
+       and reported with its last producer count. A failure also cancels a
+       fetch that waits for the failed write-back and drops and counts the
+       parked events.
+     - ``model`` (spill model, S5 to S7); spill not built yet, cases S5 to
+       S7 in the test plan
    * - 9
      - With 4,096 flows and eight paths nearly every event is an epoch op
        that raises a window. Attention then takes one slot in 16 and grants
@@ -131,8 +137,10 @@ says so.
        only events, doorbells and commands start a fetch.
      - high
      - Evicted flows with backlog, inflight or a probing path are recorded
-       on chip and refetched in rotation within a stated bound.
-     - not built yet (spill); in the test plan
+       in a bitmap of one bit per ID and fetched back in rotation within
+       the bound the specification states.
+     - ``model`` (spill model, S8, without the time bound); spill not built
+       yet, in the test plan
    * - R2-2
      - With per-event byte counts, each lost or rejected ACK leaks its bytes
        into G - C for good, and a 64 KB window closes after about 16 losses.
@@ -161,8 +169,11 @@ says so.
        and revives a flow software never created.
      - high
      - An on-chip state table for every flow ID (absent, live, failed),
-       cleared by the init sweep and checked before any fetch.
-     - not built yet (spill); in the test plan
+       cleared by the init sweep and checked before any fetch. No port
+       accepts a transfer before the sweep ends, and the host port is
+       reset with the engine.
+     - ``model`` (spill model, S11 to S13); spill not built yet, in the
+       test plan
    * - R2-6
      - A late doorbell moves the producer count back, and the backlog
        becomes about 4 GB.

@@ -871,15 +871,262 @@ consecutive timeout fails the path and a probe reply makes it active again.
 Spill
 ~~~~~
 
-With spill, the slot of flow ID ``f`` is ``f[11:0]`` and each of the 65,536
-IDs has a state held on chip (absent, live, failed), cleared by the init
-sweep and written by create, destroy and host failure. An event or doorbell
-for an ID whose state is not live is rejected (no flow, or spill failed) and
-never starts a fetch, so stale records in host memory are never installed
-after a reset. An evicted flow that still has backlog, inflight or a probing
-path is recorded on chip, and recorded flows are fetched back in rotation
-within 65,536 cycles of their eviction even when no event or doorbell comes
-for them.
+With spill, the engine accepts flow IDs below 65,536 and holds 4,096 of them
+on chip. The slot of flow ID ``f`` is ``f[11:0]`` (direct mapped, 4-bit tag),
+and every flow that is not on chip keeps its state in a record in host
+memory. An on-chip ID state table holds one of three states for each of the
+65,536 IDs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Set by
+   * - absent
+     - no flow with this ID exists
+     - the init sweep, a destroy
+   * - live
+     - the flow exists, on chip or in host memory
+     - a create
+   * - failed
+     - the flow's record was lost to a host error
+     - a final host error
+
+An event or doorbell for an ID that is not live is rejected and never starts
+a fetch. Events are rejected with cause 5 (no flow) for an absent ID and cause
+11 (spill failed) for a failed one, and doorbells for either count in
+``COUNTER[18]``.
+
+Records
+^^^^^^^
+
+Each ID owns a 512-byte record at ``SPILL_BASE + 512 x f``. A fetch is one
+INCR read burst of 16 beats of 32 bytes (``arlen`` 15, ``arsize`` 5), and a
+write-back is one INCR write burst of the same shape with every strobe set.
+The first 16 bytes of a record form its header. The rest holds the flow's
+contexts (FLOW_CC, PACE, the PATH_CC rows and the GRANTED entries of every
+path) in a layout private to the engine, and a fetch must return exactly the
+bytes the last write-back wrote.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 1:0
+     - flow ID
+   * - 2
+     - generation (DOORBELL_GEN)
+   * - 3
+     - [0] record written by the engine; other bits 0
+   * - 7:4
+     - producer count (DOORBELL_COUNT)
+   * - 11:8
+     - granted byte count of the flow
+   * - 15:12
+     - number of write-backs of this flow since its create
+
+Software must not write a record while its ID is live. The engine reads a
+record only for a live ID that it has written back since the ID's create, so
+records left from an earlier flow or from before a reset are never read. The
+AXI IDs of fetches and write-backs are those of the host port, and the rules
+below do not depend on the order in which responses return.
+
+Misses and parking
+^^^^^^^^^^^^^^^^^^
+
+An event for a live flow that is not on chip is a miss. The event is parked,
+and the flow gets a fetch entry (16 in all) unless it has one already. Parked
+events (256 entries) are kept in one list per fetch entry in arrival order.
+A doorbell for a flow that is not on chip is held in the flow's fetch entry,
+starting a fetch if there is none. Held doorbells merge into one count per
+flow, the later of the two as a signed difference, so a late or duplicated
+doorbell cannot move the held count back. A slot has at most one fetch entry
+at a time.
+
+Nothing is dropped when an entry is missing. ``s_fb_tready_o`` stays low while
+the event at the head of the stream needs a park entry or a fetch entry and
+none is free, or needs a fetch entry while its slot is being fetched for
+another ID. ``s_db_tready_o`` stays low on the same conditions for a doorbell
+that needs a fetch entry. Events and doorbells of other flows behind the held
+beat wait with it, and the cycles are counted in ``COUNTER[46]`` and
+``COUNTER[47]``. Back-pressure always ends, because a fetch needs nothing from
+either stream to finish.
+
+Fetch, evict and install
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A fetch entry moves through these steps in order:
+
+#. If the flow has a write-back without its response, the fetch waits for
+   that response. AXI does not order a read after a write, so a read issued
+   earlier could return the record as it was before the write-back.
+#. The read is issued, and the slot's occupant, if any, is evicted. An evict
+   is an op in the event lane, the grant lane and the doorbell path, placed
+   behind every earlier op of the occupant. It takes the occupant's contexts
+   and both DOORBELL entries into a write-back buffer entry (8 in all, one
+   record each), cancels its timer and issues the write-back. An evict waits
+   for a free write-back entry. The occupant of a slot whose own parked events
+   are still replaying is not evicted until they are done.
+#. When the read data has arrived and the slot is free, the flow is
+   installed, in this order: its contexts and both DOORBELL entries are written
+   from the record (plain writes, whatever the previous occupant left), then
+   the held doorbell count is applied as an ordinary doorbell (written only if
+   ahead of the restored count), then the parked events replay in arrival
+   order, and the flow gets attention.
+
+Replays go ahead of new events in the event lane. Until the last parked event
+of the flow has replayed, a new event for it is parked behind the others, so
+the flow's events take effect in arrival order. Doorbells for the flow go
+straight to the doorbell tables from the install on. Order between different
+flows is free, and a miss delays one flow's events behind later events of
+other flows.
+
+An evicted flow that still has work (backlog, inflight on any path, or a
+probing path) is recorded in a bitmap with one bit per ID, so the record store
+cannot be full. The bit is cleared when the flow gets a fetch entry for any
+reason, and when it is destroyed or fails.
+
+Fetch-back
+^^^^^^^^^^
+
+A scanner walks the bitmap in rotation, skipping empty 256-bit words in one
+cycle, and gives each recorded flow it reaches a fetch entry, using at most 8
+of the 16 entries at a time and leaving the rest to misses. A fetch-back of a
+flow whose slot is being fetched for another ID is skipped until the next
+pass. So every recorded flow is fetched back within one pass of the scanner.
+While at most 1,024 flows are recorded and the host answers every read within
+448 cycles, a recorded flow is fetched back within 65,536 cycles of its
+eviction. With more recorded flows the pass grows by 1/8 of the read latency
+per flow, and nothing is lost.
+
+Commands with spill
+^^^^^^^^^^^^^^^^^^^
+
+The command rules of "Commands" apply by ID rather than by slot:
+
+* Create of a live or failed ID completes with EXISTS. A failed ID must be
+  destroyed first.
+* Create of an absent ID whose slot holds another flow evicts that flow
+  first. A create waits while its slot has a fetch entry and while its own ID
+  has a write-back without its response, so two write-backs of one ID are
+  never in flight together.
+* Destroy of a live or failed ID completes with OK. It waits until the flow's
+  fetch entry, if any, has installed and replayed its parked events. A destroy
+  of a flow that is not on chip touches no host memory, and a write-back still
+  in flight for it completes on its own.
+
+Host errors
+^^^^^^^^^^^
+
+A read or write response other than OKAY is an error and counts in
+``COUNTER[43]``. The transfer is issued again, up to ``SPILL_RETRY.limit``
+times after the first. Write-back data stays in its buffer entry until an
+OKAY response, so a retry writes the same record. When the last try fails:
+
+* the ID becomes failed, and its fetch entry is cancelled, including a fetch
+  that was waiting for the failed write-back;
+* its parked events are dropped and counted in ``COUNTER[45]``;
+* its held doorbell count is discarded;
+* an error record (type host error) goes to the event ring with the ID, the
+  generation and the last producer count the engine holds (the held count for
+  a failed fetch, the record's count for a failed write-back), and
+  ``IRQ_STATUS[4]`` is set;
+* the ID and the direction are kept in ``SPILL_ERROR`` and ``COUNTER[44]``
+  counts the flow.
+
+A write-back that fails for an ID destroyed meanwhile is counted in
+``COUNTER[43]`` only, and changes no ID state.
+
+Reset
+^^^^^
+
+A reset drops every fetch, write-back, parked event and held doorbell. The
+host port must be reset with the engine, as AXI requires of both sides of an
+interface, so no response to a transfer issued before the reset arrives after
+it. A write-back in flight at the reset may or may not have reached host
+memory. The init sweep clears the ID state table and the record bitmap, and
+until it ends no stream or master valid is asserted and the scanner is
+stopped. Both are cleared within the sweep's bound of 2 x ``Flows`` + 64
+cycles. After the sweep every ID is absent, so no record written before the
+reset is read again.
+
+Registers
+^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0380
+     - ``SPILL_BASE_LO``
+     - RW
+     - 0
+     - [31:9] bits 31:9 of the record base; [8:0] read 0
+   * - 0x0384
+     - ``SPILL_BASE_HI``
+     - RW
+     - 0
+     - bits 63:32 of the record base
+   * - 0x0388
+     - ``SPILL_RETRY``
+     - RW
+     - 3
+     - [3:0] ``limit``, retries after the first try
+   * - 0x038C
+     - ``SPILL_STATUS``
+     - RO
+     - 0
+     - [4:0] fetch entries in use, [11:8] write-back entries in use, [24:16]
+       parked events
+   * - 0x0390
+     - ``SPILL_RECORDED``
+     - RO
+     - 0
+     - [16:0] flows recorded for fetch-back
+   * - 0x0394
+     - ``SPILL_ERROR``
+     - RO
+     - 0
+     - [15:0] ID of the last failed flow, [16] 1 for a write-back, 0 for a
+       fetch, [31] valid
+
+A write to ``SPILL_BASE_LO`` or ``SPILL_BASE_HI`` while any ID is live, or any
+fetch or write-back is in flight, completes with SLVERR and changes nothing.
+Offsets 0x0398 to 0x03BC are unmapped.
+
+Counters
+^^^^^^^^
+
+Counters 32 to 63 sit at ``0x0500 + 4(i - 32)`` and follow the rules of
+"Counters". Spill uses 40 to 47.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Counts
+   * - 40
+     - fetches started by a miss (event or doorbell)
+   * - 41
+     - fetches started by the fetch-back scanner
+   * - 42
+     - write-backs (evicts)
+   * - 43
+     - host error responses, tries included
+   * - 44
+     - flows failed
+   * - 45
+     - parked events dropped by a failure
+   * - 46
+     - cycles ``s_fb_tready_o`` was held low by spill
+   * - 47
+     - cycles ``s_db_tready_o`` was held low by spill
 
 Event ring
 ~~~~~~~~~~

@@ -1,10 +1,12 @@
-Lane pipeline models
-====================
+Protocol models
+===============
 
-We check the two lane pipelines cycle by cycle with Murphi (Rumur) before the
-RTL is written. ``model/event_lane.m`` covers the event lane's context
-pipeline, and ``model/grant_lane.m`` covers the grant lane's run state and
-attention bitmap. Each model has a block of design choices (boolean constants).
+We check the two lane pipelines cycle by cycle and the spill protocol message
+by message with Murphi (Rumur) before the RTL is written. ``model/event_lane.m``
+covers the event lane's context pipeline, ``model/grant_lane.m`` covers the
+grant lane's run state and attention bitmap, and ``model/spill.m`` covers the
+messages between ``atr_spill``, the lanes and host memory. Each model has a
+block of design choices (boolean constants).
 The checked configuration sets all of them, and the rules below are what the
 RTL must do to match it. Clearing one choice gives a plain reading of the plan,
 and every such reading fails with the counterexample given in the directed
@@ -15,7 +17,8 @@ Running
 
 ``make model`` calls ``model/run.sh``. It generates each verifier with
 ``rumur``, compiles it with ``gcc -O2 -mcx16 -lpthread`` under
-``build/model/``, and runs it. It then builds one mutant per design choice and
+``build/model/``, and runs it. The spill model runs three times with different input budgets
+(see its size below). The script then builds one mutant per design choice and
 requires that mutant to fail with the expected message, so every check is shown
 to be able to fail. The script exits non-zero if a model reports an error or a
 deadlock, if a mutant passes, or if a tool is missing. It is not run in CI.
@@ -310,3 +313,225 @@ G7, attention op leaves a flow idle with backlog and no room
   op serves it at cycle 14 and reads backlog but no room, and the ACK arrives
   at cycle 15, after that read. The attention op leaves the flow idle, and
   ACKs do not wake idle flows.
+
+Spill protocol model
+--------------------
+
+``model/spill.m`` checks the messages of ``atr_spill``: misses, fetch, read
+data, evict, write-back and its response, install, parked events and their
+replay, held doorbells, fetch-back of recorded flows, host errors with retries,
+create and destroy of an aliasing ID, and a reset with transfers in flight.
+Unlike the lane models it is not cycle by cycle. Each rule is one message or
+one op, taken atomically, and any interleaving of them is explored. A message
+that the receiving state does not expect fails an assertion.
+
+Size
+~~~~
+
+The model uses the smallest size at which requests collide:
+
+* three IDs on two slots (IDs 0 and 2 share slot 0);
+* two fetch entries, of which the fetch-back may hold one;
+* two park entries and two write-back entries;
+* one retry, so a second error on a transfer is final;
+* at most two events per flow lifetime.
+
+Each run starts with IDs 0 and 1 on chip and ID 2 in host memory, all live
+and idle. Inputs are bounded per run, and a "next run" rule starts over once
+everything has settled. The budgets are split over three runs. A single run
+with all of them passed 10 million states in ten minutes without finishing,
+and two events, two doorbells and two commands together did not finish in
+four minutes on one thread:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Events
+     - Doorbells
+     - Commands
+     - Host errors
+     - Resets
+   * - ``spill`` (traffic)
+     - 3
+     - 2
+     - 0
+     - 0
+     - 0
+   * - ``spill_errors``
+     - 2
+     - 2
+     - 0
+     - 2
+     - 0
+   * - ``spill_churn``
+     - 2
+     - 1
+     - 2
+     - 0
+     - 1
+
+Commands name ID 2 only, so after a reset only ID 2 can be created again.
+A doorbell carries a count of 1 or 2 chosen freely, so late and duplicated
+counts are covered.
+
+What it checks
+~~~~~~~~~~~~~~
+
+The flow's data is a version counter (events applied) and a lifetime bit that
+toggles at every create, so a record of an earlier flow with the same ID never
+looks current. The record also carries the producer count and the granted
+count, and a flow has work while the first is ahead of the second.
+
+* Ownership: a live flow has exactly one authoritative copy, on chip, in a
+  write-back buffer entry without its response, or (when neither) in host
+  memory, and that copy holds the flow's latest data.
+* Data: an install takes the record the last write-back wrote.
+* Order: every event is applied in arrival order, parked ones before later
+  ones, and an accepted event is either applied or dropped and counted.
+* Doorbells: an installed flow holds the latest producer count accepted for
+  it, whatever order held doorbells came in.
+* No stranded flow: a live flow with work that is off chip has a fetch entry
+  or is recorded for fetch-back.
+* IDs: an ID that is not live never passes the ID table, never starts a fetch
+  and is never installed.
+* Nothing is in flight during the init sweep, and a parked event always
+  belongs to a flow being fetched.
+* No deadlock, as for the lane models. The event and doorbell streams are
+  modelled with a head beat that holds the stream while it cannot be taken,
+  so back-pressure that never ends shows up as a deadlock.
+
+Decisions
+~~~~~~~~~
+
+The plan left these open, and the model fixes them as follows:
+
+* One fetch entry per slot. A miss on a slot that is being fetched for
+  another ID holds its stream. A second fetch for the slot would have to evict
+  a flow that was installed but had not yet replayed, and with 4,096 slots the
+  wait is rare.
+* A doorbell for a flow that is off chip starts a fetch and is held in the
+  flow's fetch entry as one count, the later of old and new. A doorbell means
+  backlog, so the flow must come back to be granted, and the fetch entry bounds
+  the storage to 16 counts.
+* Install writes the saved DOORBELL entries as plain writes, then applies the
+  held count as an ordinary doorbell. The slot's old entry belongs to another
+  flow, so a signed compare against it means nothing.
+* A fetch, and a create, wait for any write-back of the same ID to get its
+  response. A destroy waits for the flow's fetch and replays. With these, one
+  ID has at most one write-back in flight and never has a copy on chip at the
+  same time.
+* The occupant of a slot is evicted only once its own replays are done, and
+  an evict waits for a free write-back entry.
+* Write-back data stays in its entry until OKAY, and a failure cancels the
+  flow's fetch, including one that waits for the failed write-back.
+* A failed ID answers a create with EXISTS and a destroy with OK.
+* The host port is reset with the engine, so no response crosses a reset.
+  A write-back in flight at the reset lands or not, chosen freely. The ID
+  table and the record store are RAMs, which hold stale contents until the
+  init sweep clears them.
+* The record store is a bitmap of one bit per ID, so it cannot be full.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+* Timing. The lanes are atomic here: an evict, an install and a replay are
+  one step each, and the evict ops in the three lanes are one step. Their
+  order inside the pipelines is the lane models' job.
+* Generations and DOORBELL_GEN. An event with an old generation for a live ID
+  behaves as any other event here, and its rejection happens after install.
+* Inflight, timers and probing paths. Work is backlog only.
+* The fetch-back scanner's rotation and its time bound. A recorded flow may be
+  fetched back at any step, and a flow that never is would show up as a
+  deadlock only once the inputs have run out.
+* Livelock. Two flows with work on one slot may evict each other without end,
+  which the rotation allows by design. Deadlock detection does not see this.
+* Partial writes. A write that fails leaves the record either fully written
+  or untouched.
+* The error record's content and the counters.
+* A write-back that lands after the reset has ended. The decision above rules
+  it out, and no check covers a host port that breaks it.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+``model/run.sh`` clears one choice at a time, on the smallest budgets that
+show its counterexample, and requires the failure. Each trace below is the
+shortest the model found. In each one the checked model keeps the rule named.
+
+S1, fetch does not wait for the write-back response
+  An event for ID 2 evicts ID 0 and installs ID 2. An event for ID 0 then
+  fetches it while its write-back still has no response. The read returns,
+  ID 2 is evicted, and ID 0 is installed while its write-back is still in
+  flight, so two copies exist, and with an event applied before the evict the
+  read returns the old record. Rule: a fetch reads only after the flow's
+  write-back has its response.
+
+S2, new events bypass the replay
+  An event for ID 2 parks and is fetched. Right after the install a second
+  event for ID 2 is applied before the parked one replays. Rule: until the
+  last parked event has replayed, new events of the flow park behind it.
+
+S3, held doorbell applied before the restore
+  A doorbell with count 1 for ID 2, which is off chip, is held. At install the
+  held count is applied to the slot's old entry and then overwritten by the
+  saved count 0, so the flow's backlog is lost. Rule: the saved entries are
+  written first, then the held count.
+
+S4, held doorbell overwritten by a late one
+  Doorbells with counts 2 and then 1 arrive for ID 2 while it is off chip. A
+  held count that takes the last doorbell installs 1. Rule: held doorbells
+  merge to the later count as a signed difference.
+
+S5, write-back data dropped on an error
+  An event is applied to ID 0, then a miss on ID 2 evicts it, and the
+  write-back's response is an error without the write having landed. With the
+  buffer entry freed, host memory holds the record from before the event and
+  no copy holds the latest one. Rule: write-back data stays until OKAY and is
+  retried.
+
+S6, failed write-back leaves the waiting fetch
+  ID 0 is evicted for ID 2, and an event for ID 0 starts a fetch that waits for
+  the write-back. Two error responses fail ID 0. The fetch, no longer waiting,
+  reads the old record and installs a failed flow. Rule: a failure cancels the
+  flow's fetch entry.
+
+S7, parked events kept after a failed fetch
+  An event for ID 2 parks and the fetch gets two error responses. Without the
+  drop, the parked event stays with no fetch to replay it, and the park entry
+  leaks. Rule: a failure drops and counts the flow's parked events.
+
+S8, evicted flow with backlog not recorded
+  A doorbell gives ID 0 backlog, and a miss on ID 2 evicts ID 0. Nothing will
+  bring ID 0 back (review case R2-1). Rule: an evicted flow with work is
+  recorded for fetch-back.
+
+S9, destroy during a fetch
+  An event for ID 2 parks and a destroy of ID 2 runs before the install. The
+  parked event is neither applied nor dropped, and the install would bring
+  back a destroyed flow. Rule: a destroy waits for the flow's fetch and
+  replays.
+
+S10, create while the ID's write-back is in flight
+  ID 2 is evicted for ID 0, destroyed and created again while its old
+  write-back has no response. The new flow is on chip while a write-back of the
+  old one is in flight, and a later fetch could read either. Rule: a create
+  waits for the ID's write-back response.
+
+S11, responses across a reset
+  An event for ID 2 issues a read, and a reset follows. If the host port is not
+  reset with the engine, the read data arrives for a fetch entry that is idle.
+  Rule: the host port is reset with the engine.
+
+S12, ports open during the init sweep
+  Right after a reset an event for ID 0 is taken before the sweep has cleared
+  ID 0's entry, which still says live, and it starts a fetch of a record from
+  before the reset (review case R2-5). Rule: no port accepts a transfer until
+  the sweep ends.
+
+S13, no ID table
+  ID 2 is destroyed, and a late event for it starts a fetch. Rule: only a live
+  ID starts a fetch.
+
+A fourteenth mutant never issues a fetch read and must deadlock, which shows
+that a fetch that never completes is caught.

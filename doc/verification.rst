@@ -495,6 +495,76 @@ Each becomes a top-level test when its unit lands.
   spilled before the reset (generation 7) must be rejected without a fetch,
   and no grant may name it.
 
+The spill cases below are the counterexamples of the spill protocol model
+(S1 to S13 in the model notes). Each runs on the default build with a host
+memory model that returns data and error responses on command and can delay
+any response. Flows 5 and 4,101 share slot 5. "Granted exactly" means the
+granted total equals the last producer count.
+
+* S1, read after write: flow 5 takes an ACK and is evicted by a miss on flow
+  4,101, with the write-back's response held for 2,000 cycles. An ACK for flow
+  5 then misses. Expected: no read of flow 5's record is issued until the
+  write response has returned, the read returns the record as written, and
+  every table write of flow 5 matches the model (the ACK before the evict
+  counted once).
+* S2, replay order: an event for flow 5 misses and parks. In the cycle the
+  install completes and in each of the next 8 cycles, a further event of flow
+  5 is offered. Expected: the table writes of flow 5 follow arrival order.
+* S3, restore before held doorbell: flow 5 has producer count 4,096 when
+  flow 4,101 evicts it. A doorbell of 8,192 for flow 5 arrives while it is
+  off chip, and an ACK brings it back. Expected: flow 5 is granted exactly
+  8,192 bytes, and flow 4,101's count does not leak into it.
+* S4, held doorbells merged: as S3, with doorbells of 12,288 and then 8,192
+  (a late one) while flow 5 is off chip. Expected: granted exactly 12,288, and
+  the late doorbell counts as ignored.
+* S5, write-back kept until OKAY: flow 5 takes an ACK and is evicted, and the
+  write-back gets one SLVERR with ``SPILL_RETRY`` 3. Expected: the same
+  record is written again, and the next fetch installs the state after the
+  ACK.
+* S6, failed write-back cancels the waiting fetch: as S5, with an ACK for
+  flow 5 waiting on the write-back and every try failing (``SPILL_RETRY`` 1).
+  Expected: flow 5 fails, no read of its record is issued, the parked ACK is
+  dropped and counted in ``COUNTER[45]``, one error record with flow 5's
+  last producer count goes to the ring, and later events are rejected with
+  cause 11.
+* S7, failed fetch drops parked events: two events for an evicted flow park,
+  and both tries of the read fail. Expected: ``COUNTER[45]`` rises by 2,
+  ``SPILL_STATUS`` shows no parked event, flow 5 fails as in S6, and other
+  flows keep running.
+* S8, fetch-back (review R2-1): see "Review R2-1" above. Also with the
+  doorbell as the only work. Expected: flow 5 is fetched back within 65,536
+  cycles and granted exactly its producer count, with no event or doorbell
+  after the evict.
+* S9, destroy during a fetch: an event for flow 5 misses, and a destroy of
+  flow 5 is pushed while the read is held. Expected: the destroy completes
+  only after the install and the replay, the parked event's table writes are
+  seen before it, and events after the completion are rejected with cause 5.
+* S10, create after a write-back: flow 5 is evicted with its write response
+  held, destroyed and created again. Expected: the create completes only after
+  the write response, and a later evict and fetch of the new flow installs
+  the new flow's state (counts from zero), not the old record.
+* S11, reset with transfers in flight: a reset while a fetch and a
+  write-back are outstanding, with the host memory model reset at the same
+  time. Expected: no master valid and no ready until ``STATUS.init_done``, no
+  flow exists afterwards, and a create of flow 5 followed by traffic and an
+  evict works from a clean state.
+* S12, first cycle after the sweep (review R2-5): see "Review R2-5" above.
+  Also an event and a doorbell for flow 5 offered in every cycle from the
+  release of ``rst_ni``. Expected: neither is taken before ``init_done``, both
+  are rejected after it, and no read is issued.
+* S13, destroyed ID: flow 5 spilled and destroyed, then an event and a
+  doorbell for it. Expected: rejected with cause 5 and in ``COUNTER[18]``,
+  and no read is issued.
+* Review row 4, evict: 4,096 flows with backlog wait in the coarse wheel and
+  are evicted by misses on their 4,096 aliasing IDs, which are then evicted in
+  turn so the first set is fetched back. Expected: no grant names an evicted
+  flow's old node, no reschedule is refused beyond the pool rule, and every
+  flow is granted exactly its producer count.
+* Back-pressure: 300 events for 20 flows that are all off chip, offered back
+  to back. Expected: ``s_fb_tready_o`` goes low while fetch or park entries
+  are exhausted, no event is lost (every table write matches the model), and
+  ``COUNTER[46]`` counts the held cycles.
+
 Not covered
 -----------
 
