@@ -14,11 +14,12 @@ const
   CHURN_ID     : 2;                -- the ID that commands destroy and create
 
 -- BUDGET PER RUN
+-- model/run.sh also runs an error set and a command and reset set.
   EVENT_BUDGET    : 3;
   DOORBELL_BUDGET : 2;
-  COMMAND_BUDGET  : 2;
-  ERROR_BUDGET    : 2;
-  RESET_BUDGET    : 1;
+  COMMAND_BUDGET  : 0;
+  ERROR_BUDGET    : 0;
+  RESET_BUDGET    : 0;
 
 -- DESIGN CHOICES
 -- The checked configuration has all of them set. Clearing one gives the
