@@ -957,18 +957,18 @@ either stream to finish.
 Fetch, evict and install
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-A fetch entry moves through these steps in order:
+A fetch entry moves through these steps:
 
-#. If the flow has a write-back without its response, the fetch waits for
-   that response. AXI does not order a read after a write, so a read issued
-   earlier could return the record as it was before the write-back.
-#. The read is issued, and the slot's occupant, if any, is evicted. An evict
-   is an op in the event lane, the grant lane and the doorbell path, placed
-   behind every earlier op of the occupant. It takes the occupant's contexts
-   and both DOORBELL entries into a write-back buffer entry (8 in all, one
-   record each), cancels its timer and issues the write-back. An evict waits
-   for a free write-back entry. The occupant of a slot whose own parked events
-   are still replaying is not evicted until they are done.
+#. As soon as the entry is taken, the slot's occupant, if any, is evicted. An
+   evict is an op in the event lane, the grant lane and the doorbell path,
+   placed behind every earlier op of the occupant. It takes the occupant's
+   contexts and both DOORBELL entries into a write-back buffer entry (8 in
+   all, one record each), cancels its timer and issues the write-back. An
+   evict waits for a free write-back entry. The occupant of a slot whose own
+   parked events are still replaying is not evicted until they are done.
+#. The read is issued once the flow has no write-back without its response.
+   AXI does not order a read after a write, so a read issued earlier could
+   return the record as it was before the write-back.
 #. When the read data has arrived and the slot is free, the flow is
    installed, in this order: its contexts and both DOORBELL entries are written
    from the record (plain writes, whatever the previous occupant left), then
@@ -1103,8 +1103,8 @@ Offsets 0x0398 to 0x03BC are unmapped.
 Counters
 ^^^^^^^^
 
-Counters 32 to 63 sit at ``0x0500 + 4(i - 32)`` and follow the rules of
-"Counters". Spill uses 40 to 47.
+Counters 32 to 63 sit at ``0x0500 + 4(i - 32)``, follow the rules of
+"Counters" and are cleared by ``COUNTER_CLEAR``. Spill uses 40 to 47.
 
 .. list-table::
    :header-rows: 1
