@@ -30,9 +30,13 @@ from reset once a run has finished cleanly, so only a stuck state counts.
 Results
 -------
 
-Figures are from one run of ``model/run.sh`` on a shared 8-core host under a
-load average of about 15, so times will be shorter on an idle host. The whole
-script took 4 min 47 s, most of it compiling the event-lane verifiers.
+Figures are from two runs of ``model/run.sh`` (``make model``) with three
+verifier threads each on a shared 8-core host. In the first, under a load
+average of about 30, ``event_lane`` passed in 256 s. In the second, under a
+load average near 50, it was stopped by the script's 600 s limit after 830,000
+states, which the script reports as a failure. Every other row is from the
+second run, which took 19 minutes in all. Most of the wall time goes to
+compiling the 31 verifiers, about 20 s each under that load.
 
 .. list-table::
    :header-rows: 1
@@ -43,20 +47,40 @@ script took 4 min 47 s, most of it compiling the event-lane verifiers.
      - Rules fired
      - Time
    * - ``event_lane``
-     - no error
+     - no error (first run), time-out (second run)
      - 1,470,680
      - 2,591,564
-     - 171 s
+     - 256 s
    * - ``grant_lane``
      - no error
      - 123,603
      - 492,209
+     - 8 s
+   * - ``spill``
+     - no error
+     - 366,220
+     - 1,214,742
+     - 29 s
+   * - ``spill_errors``
+     - no error
+     - 827,083
+     - 2,969,148
+     - 61 s
+   * - ``spill_churn``
+     - no error
+     - 74,285
+     - 441,456
      - 6 s
-   * - 12 mutants
+   * - 12 lane mutants
      - each fails with its expected message
      -
      -
-     - 3 s or less each
+     - 17 s or less each
+   * - 14 spill mutants
+     - each fails with its expected message
+     -
+     -
+     - 1 s or less each
 
 Event lane model
 ----------------
