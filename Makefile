@@ -38,6 +38,15 @@ SLANG_LINT := -Wextra -Wconversion -Wno-useless-cast -Werror
 VERILATOR_SIM := --binary --assert --timing --x-assign unique --x-initial unique --timescale 1ns/100ps \
                  -Wno-SYNCASYNCNET -CFLAGS -O1
 
+# With ccache on the path, every C++ compile goes through one cache under build/, so the
+# Verilator runtime and the files a mutant leaves unchanged compile once. The sloppiness lets
+# it cache the precompiled headers and the headers Verilator has just written.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 .PHONY: all lint lint-common test elab elab-common mutants model clean
 
 all: lint test elab
@@ -96,8 +105,20 @@ elab-%: FORCE
 	@scripts/elab.sh $(TOP) rtl/atr_$*.f build/elab/$*.log $(PARAMS_$*)
 
 # MUTANTS AND MODELS
-mutants:
-	$(PYTHON) scripts/mutants.py run
+# Every enabled fault of dv/mutants/table.tsv is a target mutant-<id>. Its test runs first in
+# this tree, as the baseline, and then on a copy of the tree with the fault applied.
+MUTANTS := $(shell $(PYTHON) scripts/mutants.py list)
+mutant_id = $(word 1,$(subst :, ,$(1)))
+
+define MUTANT_RULES
+.PHONY: mutant-$(call mutant_id,$(1))
+mutant-$(call mutant_id,$(1)): $(word 2,$(subst :, ,$(1)))
+	@$(PYTHON) scripts/mutants.py apply $(call mutant_id,$(1))
+endef
+$(foreach m,$(MUTANTS),$(eval $(call MUTANT_RULES,$(m))))
+
+mutants: $(foreach m,$(MUTANTS),mutant-$(call mutant_id,$(m)))
+	@$(PYTHON) scripts/mutants.py report
 
 model:
 	@model/run.sh

@@ -2,8 +2,6 @@
 """Draw and run the mutant table, dv/mutants/table.tsv."""
 
 import argparse
-import concurrent.futures
-import os
 import re
 import shutil
 import subprocess
@@ -16,11 +14,17 @@ WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "waiver"]
 HEADER = [
     "# Deliberate test bugs. Each row is a one-line fault that run applies to a copy of the tree;",
-    "# the named test must fail on it. Rows are only appended, by draw.",
+    "# the named test must fail on it. Rows are only appended, by draw. A row whose waiver starts",
+    "# with 'no fault:' changes no design logic; it is kept, not run and not counted.",
     "# enabled: ",
 ]
-CONTROL_WORDS = re.compile(
-    r"valid|ready|count|ptr|prio|grant|req|rst|sync|push|pop|load|found|en_i|we_i|re_i|any")
+# A waiver that starts with this marks a row whose drawn fault changes no design logic. It
+# stays in the table, is not run and does not count towards the faults.
+NO_FAULT = "no fault:"
+MIN_FAULTS = 30
+MAX_WAIVED = 2
+CONTROL_WORDS = {"valid", "ready", "count", "ptr", "prio", "grant", "req", "rst", "sync", "push",
+                 "pop", "load", "found", "en", "we", "re", "any"}
 SKIP_LINE = re.compile(
     r"^\s*(//|`|module|endmodule|input|output|import|localparam|parameter|logic|for |end|begin"
     r"|always|initial|case|default|\)|\.|atr_)")
@@ -43,11 +47,16 @@ OPERATORS = [
 
 
 def classify(text):
-    """A condition, or an assignment to a control signal, is control logic."""
+    """A condition, or an assignment to a control signal, is control logic.
+
+    The signal is the last field of the target, and a control word must be a whole word of its
+    name, so that cmd_push_data.gen is data and pf_we_o is control.
+    """
     if re.search(r"\bif \(", text):
         return "control"
     target = re.split(r"<?=", text, maxsplit=1)[0]
-    return "control" if CONTROL_WORDS.search(target) else "datapath"
+    name = re.sub(r"\[[^\]]*\]", "", target).replace("assign ", "").strip().split(".")[-1]
+    return "control" if CONTROL_WORDS & set(name.split("_")) else "datapath"
 
 
 def dropped_lines():
@@ -90,9 +99,15 @@ def draw(args):
     enabled, rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows} | dropped_lines()
     tests = dict(item.split("=") for item in args.test_map.split(",") if item)
+    if len(args.unit) != len(args.glob):
+        sys.exit("mutants: give one --glob for every --unit")
+    units = {}
+    for unit, glob in zip(args.unit, args.glob):
+        for path in ROOT.glob(glob):
+            units.setdefault(path.relative_to(ROOT).as_posix(), unit)
     candidates = []
-    for path in sorted(ROOT.glob(args.glob)):
-        rel = path.relative_to(ROOT).as_posix()
+    for rel in sorted(units):
+        path = ROOT / rel
         if path.read_text().startswith("// Generated"):
             continue
         depth = 0  # open parentheses of an assertion macro, whose lines are no RTL
@@ -124,11 +139,12 @@ def draw(args):
         _, pattern, replace = next(op for op in OPERATORS if op[0] == name)
         mutated = pattern.sub(replace, text, count=1)
         stem = Path(rel).stem.removeprefix("atr_")
+        unit = units[rel]
         new_rows.append({
-            "id": f"M{next_id:03d}", "unit": args.unit, "file": rel, "line": number,
+            "id": f"M{next_id:03d}", "unit": unit, "file": rel, "line": number,
             "old": text.strip(), "new": mutated.strip(), "operator": name,
             "class": classify(text),
-            "test": tests.get(stem, f"{args.unit}_{stem}"), "waiver": "-"})
+            "test": tests.get(stem, f"{unit}_{stem}"), "waiver": "-"})
         next_id += 1
 
     if not TABLE.exists():
@@ -147,12 +163,48 @@ def copy_tree(dest):
     shutil.copytree(ROOT, dest, ignore=shutil.ignore_patterns(".git", "build"), symlinks=True)
 
 
-def run_test(tree, test):
-    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    subprocess.run(["make", "-s", "-C", str(tree), test], env=env, capture_output=True,
-                   text=True, check=False)
+def is_fault(row):
+    return not row["waiver"].startswith(NO_FAULT)
+
+
+def enabled_rows():
+    enabled, rows = read_table()
+    return rows, [row for row in rows if row["unit"] in enabled]
+
+
+def status_of(tree, test):
     status = tree / "build" / test / "status"
     return status.read_text().strip() if status.exists() else "missing"
+
+
+def list_rows(args):
+    """One ID:TEST word for every enabled fault, for the Makefile."""
+    _, active = enabled_rows()
+    print(" ".join(f"{row['id']}:{row['test']}" for row in active if is_fault(row)))
+    return 0
+
+
+def apply_row(args):
+    """Run one row's test on a copy of the tree with the fault applied.
+
+    The Makefile runs the row's test in this tree first, which is the baseline: a kill means
+    nothing on a test that fails anyway. The copy's make joins the caller's job server.
+    """
+    _, active = enabled_rows()
+    row = next((row for row in active if row["id"] == args.id), None)
+    if row is None:
+        sys.exit(f"mutants: no enabled row {args.id}")
+    WORK.mkdir(parents=True, exist_ok=True)
+    verdict_file = WORK / f"{row['id']}.verdict"
+    verdict_file.unlink(missing_ok=True)
+    baseline = status_of(ROOT, row["test"])
+    if baseline != "pass":
+        verdict = f"baseline {baseline}"
+    else:
+        verdict = run_row(row)
+    verdict_file.write_text(verdict + "\n")
+    print(f"mutant {row['id']} -> {row['test']}: {verdict}")
+    return 0
 
 
 def run_row(row):
@@ -165,43 +217,37 @@ def run_row(row):
         # the line may have moved since the draw; take it only where its text is unique
         matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row, "line gone"
+            return "line gone"
         index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     path.write_text("\n".join(lines))
-    status = run_test(tree, row["test"])
-    verdict = {"fail": "killed", "noline": "killed", "pass": "survived", "build": "build error",
-               "timeout": "time-out", "crash": "crashed"}.get(status, status)
-    return row, verdict
+    subprocess.run(["make", "-s", "-C", str(tree), row["test"]], capture_output=True,
+                   text=True, check=False)
+    status = status_of(tree, row["test"])
+
+    # keep the logs, drop the binaries
+    for obj in (tree / "build").glob("*/obj"):
+        shutil.rmtree(obj, ignore_errors=True)
+    return {"fail": "killed", "noline": "killed", "pass": "survived", "build": "build error",
+            "timeout": "time-out", "crash": "crashed"}.get(status, status)
 
 
-def run(args):
-    enabled, rows = read_table()
-    active = [row for row in rows if row["unit"] in enabled]
-    if not active:
+def report(args):
+    rows, active = enabled_rows()
+    faults = [row for row in active if is_fault(row)]
+    if not faults:
         print("mutants: no enabled rows")
         return 1
-    WORK.mkdir(parents=True, exist_ok=True)
-    jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
-
-    # Baseline first, since a kill means nothing on a test that fails anyway
-    base = WORK / "baseline"
-    copy_tree(base)
-    tests = sorted({row["test"] for row in active})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = dict(zip(tests, pool.map(lambda test: run_test(base, test), tests)))
-
-    results = []
-    runnable = [row for row in active if baseline[row["test"]] == "pass"]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(run_row, runnable))
-    results += [(row, f"baseline {baseline[row['test']]}") for row in active
-                if baseline[row["test"]] != "pass"]
 
     killed = waived = equivalent = missed = 0
-    for row, verdict in sorted(results, key=lambda item: item[0]["id"]):
+    for row in active:
         note = ""
+        if not is_fault(row):
+            print(f"{row['id']} {row['file']}:{row['line']}: not run ({row['waiver']})")
+            continue
+        verdict_file = WORK / f"{row['id']}.verdict"
+        verdict = verdict_file.read_text().strip() if verdict_file.exists() else "not run"
         if verdict == "killed":
             killed += 1
         elif row["waiver"].startswith("equivalent"):
@@ -214,25 +260,37 @@ def run(args):
             missed += 1
         print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['test']}: "
               f"{verdict}{note}")
+    control = sum(row["class"] == "control" for row in faults)
     skipped = len(rows) - len(active)
-    print(f"mutants: {killed} killed, {missed} not killed, {equivalent} equivalent, "
-          f"{waived} waived, {skipped} rows of units not enabled")
-    return 1 if missed or waived > 2 else 0
+    print(f"mutants: {len(faults)} faults ({control} in control logic), {killed} killed, "
+          f"{missed} not killed, {equivalent} equivalent, {waived} waived, "
+          f"{len(active) - len(faults)} rows that are no fault, "
+          f"{skipped} rows of units not enabled")
+    if len(faults) < MIN_FAULTS or 2 * control < MIN_FAULTS:
+        print(f"mutants: fewer than {MIN_FAULTS} faults, or fewer than half of them in control "
+              "logic")
+        return 1
+    return 1 if missed or waived > MAX_WAIVED else 0
 
 
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     d = sub.add_parser("draw")
-    d.add_argument("--unit", required=True)
-    d.add_argument("--glob", required=True, help="RTL files of the unit, relative to the root")
+    d.add_argument("--unit", required=True, action="append",
+                   help="unit name, repeated with its --glob to draw over several units")
+    d.add_argument("--glob", required=True, action="append",
+                   help="RTL files of the unit, relative to the root")
     d.add_argument("--rows", type=int, required=True)
     d.add_argument("--class", dest="cls", choices=["control", "datapath"])
     d.add_argument("--test-map", default="", help="file stem=test, comma separated")
-    r = sub.add_parser("run")
-    r.add_argument("--jobs", type=int, default=0)
+    sub.add_parser("list")
+    a = sub.add_parser("apply")
+    a.add_argument("id")
+    sub.add_parser("report")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "list": list_rows, "apply": apply_row, "report": report}[args.command](
+        args)
 
 
 if __name__ == "__main__":
