@@ -35,8 +35,9 @@ SLANG_LINT := -Wextra -Wconversion -Wno-useless-cast -Werror
 
 # SIMULATION
 # Every test is built with assertions on and run from random initial state with a fixed seed.
+# scripts/sim.mk sets the C++ optimization.
 VERILATOR_SIM := --binary --assert --timing --x-assign unique --x-initial unique --timescale 1ns/100ps \
-                 -Wno-SYNCASYNCNET -CFLAGS -O1
+                 -Wno-SYNCASYNCNET -MAKEFLAGS '-f $(CURDIR)/scripts/sim.mk'
 
 # With ccache on the path, every C++ compile goes through one cache under build/, so the
 # Verilator runtime and the files a mutant leaves unchanged compile once. The sloppiness lets
@@ -49,10 +50,14 @@ endif
 
 .PHONY: all lint lint-common test elab elab-common mutants model clean
 
+# CI sets CI_START, and each of its targets then reports when it finished
+FINISHED = $(if $(CI_START),@echo "$@ finished $$(($$(date +%s) - $(CI_START))) s into the run")
+
 all: lint test elab
 
 # LINT
 lint: lint-common $(BUILDS:%=lint-%)
+	$(FINISHED)
 
 lint-common:
 	$(VERILATOR) $(VERILATOR_LINT) -Wno-MULTITOP -f $(COMMON_F)
@@ -69,10 +74,27 @@ lint-%:
 # and T_TIMEOUT (seconds, default 300). COMMON_TB is the shared check and report package.
 # Tests that differ only in run-time arguments can share one build: IMAGES lists the shared
 # builds, each image I sets I_TOP, I_SRCS and I_FLAGS, and a test names its image in T_IMAGE.
+# $(call RERUN_TESTS,I,FROM,TO,LIST) reruns the tests of LIST, all named FROM_*, on image I as
+# TO_*, with the same plusargs, seeds and time limits.
 TESTS :=
 IMAGES :=
 COMMON_TB := dv/unit/common/atr_tb_pkg.sv
+
+define RERUN_TEST
+TESTS += $(3)
+$(3)_IMAGE := $(1)
+$(3)_PLUSARGS = $$($(2)_PLUSARGS)
+$(3)_SEED = $$($(2)_SEED)
+$(3)_TIMEOUT = $$($(2)_TIMEOUT)
+endef
+RERUN_TESTS = $(foreach t,$(4),$(eval $(call RERUN_TEST,$(1),$(t),$(patsubst $(2)_%,$(3)_%,$(t)))))
+
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
+
+# Tests start in the order of their time limits, longest first, so that a long run does not
+# start last. A test on an image waits for it, which then starts with the first of its tests.
+TEST_ORDER := $(shell printf '%s\n' $(foreach t,$(TESTS),$(or $($(t)_TIMEOUT),300):$(t)) | \
+                sort -s -t: -k1,1nr | cut -d: -f2)
 
 define IMAGE_RULES
 .PHONY: image-$(1)
@@ -90,11 +112,13 @@ $(1): $(if $($(1)_IMAGE),image-$($(1)_IMAGE))
 endef
 $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
 
-test: $(TESTS)
+test: $(TEST_ORDER)
 	@scripts/test_summary.sh $(TESTS)
+	$(FINISHED)
 
 # ELABORATION
 elab: elab-common $(BUILDS:%=elab-%)
+	$(FINISHED)
 
 elab-common: $(COMMON_TOPS:%=build/elab/%.log)
 
@@ -119,6 +143,7 @@ $(foreach m,$(MUTANTS),$(eval $(call MUTANT_RULES,$(m))))
 
 mutants: $(foreach m,$(MUTANTS),mutant-$(call mutant_id,$(m)))
 	@$(PYTHON) scripts/mutants.py report
+	$(FINISHED)
 
 model:
 	@model/run.sh

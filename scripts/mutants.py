@@ -6,6 +6,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -198,12 +199,13 @@ def apply_row(args):
     verdict_file = WORK / f"{row['id']}.verdict"
     verdict_file.unlink(missing_ok=True)
     baseline = status_of(ROOT, row["test"])
+    start = time.monotonic()
     if baseline != "pass":
         verdict = f"baseline {baseline}"
     else:
         verdict = run_row(row)
     verdict_file.write_text(verdict + "\n")
-    print(f"mutant {row['id']} -> {row['test']}: {verdict}")
+    print(f"mutant {row['id']} -> {row['test']}: {verdict} ({time.monotonic() - start:.0f} s)")
     return 0
 
 

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Usage: run_test.sh NAME TOP SEED TIMEOUT PLUSARGS IMAGE -- VERILATOR_ARGS...
-# Writes build/NAME/status as one word: pass, build, timeout, crash, noline or fail. With an
-# IMAGE the binary comes from build/image-IMAGE, built once by build_image.sh.
+# Writes build/NAME/status as one word: pass, build, timeout, crash, noline or fail, and
+# build/NAME/time as the build and run wall times in seconds. With an IMAGE the binary comes
+# from build/image-IMAGE, built once by build_image.sh.
 set -euo pipefail
 
 name=$1
@@ -14,9 +15,12 @@ shift 7
 
 dir=build/$name
 mkdir -p "$dir"
-rm -f "$dir/status"
+rm -f "$dir/status" "$dir/time"
+start=$SECONDS
+built=$start
 
 finish() {
+  echo "$((built - start)) $((SECONDS - built))" > "$dir/time"
   echo "$1" > "$dir/status"
   if [[ $1 == pass ]]; then
     echo "PASS $name"
@@ -34,8 +38,10 @@ if [[ -n $image ]]; then
     finish build build.log
   fi
 elif ! verilator "$@" --top-module "$top" -Mdir "$dir/obj" -o "V$top" > "$dir/build.log" 2>&1; then
+  built=$SECONDS
   finish build build.log
 fi
+built=$SECONDS
 
 rc=0
 # shellcheck disable=SC2086

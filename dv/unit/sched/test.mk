@@ -8,12 +8,14 @@ SCHED_SRCS := -f rtl/atr_common.f rtl/pkg/atr_pkg.sv \
               dv/unit/sched/tb_atr_sched.sv \
               formal/atr_grant_sva.sv formal/atr_grant_bind.sv
 
-# With the real wheel
+# With the real wheel, one shared build
 SCHED_WHEEL_TESTS := rate drr gating stall commands mix reset
 TESTS += $(SCHED_WHEEL_TESTS:%=sched_%)
-$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_TOP := tb_atr_sched))
-$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_SRCS := $(SCHED_SRCS)))
-$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_FLAGS := -GREAL_WHEEL=1 -GFLOWS=256))
+IMAGES += sched_wheel
+sched_wheel_TOP := tb_atr_sched
+sched_wheel_SRCS := $(SCHED_SRCS)
+sched_wheel_FLAGS := -GREAL_WHEEL=1 -GFLOWS=256
+$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_IMAGE := sched_wheel))
 $(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_PLUSARGS := +test=$(t)))
 sched_rate_TIMEOUT := 900
 sched_mix_SEED := 2

@@ -8,37 +8,35 @@ WHEEL_SMALL := -GFlows=16 -GFineSlots=8 -GCoarseSlots=8
 TESTS += wheel_directed wheel_full wheel_random wheel_random_wrap
 TESTS += wheel_small_directed wheel_small_full wheel_small_random
 
-wheel_directed_TOP := tb_atr_wheel
-wheel_directed_SRCS := $(WHEEL_SRCS)
+# One build for each size, 4,096 and 16 flows
+IMAGES += wheel_4k wheel_16
+wheel_4k_TOP := tb_atr_wheel
+wheel_4k_SRCS := $(WHEEL_SRCS)
+wheel_16_TOP := tb_atr_wheel
+wheel_16_SRCS := $(WHEEL_SRCS)
+wheel_16_FLAGS := $(WHEEL_SMALL)
+
+wheel_directed_IMAGE := wheel_4k
 wheel_directed_PLUSARGS := +test=directed
 
-wheel_full_TOP := tb_atr_wheel
-wheel_full_SRCS := $(WHEEL_SRCS)
+wheel_full_IMAGE := wheel_4k
 wheel_full_PLUSARGS := +test=full
 
-wheel_random_TOP := tb_atr_wheel
-wheel_random_SRCS := $(WHEEL_SRCS)
+wheel_random_IMAGE := wheel_4k
 wheel_random_PLUSARGS := +test=random +rounds=40
 
-wheel_random_wrap_TOP := tb_atr_wheel
-wheel_random_wrap_SRCS := $(WHEEL_SRCS)
+wheel_random_wrap_IMAGE := wheel_4k
 wheel_random_wrap_PLUSARGS := +test=random +rounds=30 +start=fff00000
 wheel_random_wrap_SEED := 3
 
-wheel_small_directed_TOP := tb_atr_wheel
-wheel_small_directed_SRCS := $(WHEEL_SRCS)
-wheel_small_directed_FLAGS := $(WHEEL_SMALL)
+wheel_small_directed_IMAGE := wheel_16
 wheel_small_directed_PLUSARGS := +test=directed
 
-wheel_small_full_TOP := tb_atr_wheel
-wheel_small_full_SRCS := $(WHEEL_SRCS)
-wheel_small_full_FLAGS := $(WHEEL_SMALL)
+wheel_small_full_IMAGE := wheel_16
 wheel_small_full_PLUSARGS := +test=full +start=ffffff00
 wheel_small_full_SEED := 4
 
-wheel_small_random_TOP := tb_atr_wheel
-wheel_small_random_SRCS := $(WHEEL_SRCS)
-wheel_small_random_FLAGS := $(WHEEL_SMALL)
+wheel_small_random_IMAGE := wheel_16
 wheel_small_random_PLUSARGS := +test=random +rounds=200
 wheel_small_random_SEED := 2
 
