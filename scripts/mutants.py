@@ -248,8 +248,13 @@ def report(args):
         if not is_fault(row):
             print(f"{row['id']} {row['file']}:{row['line']}: not run ({row['waiver']})")
             continue
+        # a verdict older than this run's baseline is left from an earlier run
         verdict_file = WORK / f"{row['id']}.verdict"
-        verdict = verdict_file.read_text().strip() if verdict_file.exists() else "not run"
+        baseline = ROOT / "build" / row["test"] / "status"
+        verdict = "not run"
+        if verdict_file.exists() and baseline.exists() and \
+                verdict_file.stat().st_mtime >= baseline.stat().st_mtime:
+            verdict = verdict_file.read_text().strip()
         if verdict == "killed":
             killed += 1
         elif row["waiver"].startswith("equivalent"):
