@@ -67,7 +67,34 @@ make lint test elab mutants
 Other targets: `make formal` (SymbiYosys proofs), `make model` (Murphi models of
 the lane pipelines, Debian package rumur), `make synth` and `make pnr` (the
 OpenROAD flow on ASAP7, with `FLOW_HOME` set). A single test runs by its name,
-for example `make top_pacing_800g`.
+for example `make top_pacing_800g`, and a single mutant by its row, for example
+`make mutant-M012`.
+
+`make mutants` applies each fault of `dv/mutants/table.tsv` to a copy of the
+tree and runs the test named in its row, once that test has passed on the
+unchanged tree. The faults are deliberate test bugs and never a switch in the
+design. The table holds 30 faults, 15 of them in control logic. Rows M004 and
+M007 drew a fault that left the line unchanged, and M016 drew an assertion
+line, so these three are kept as no fault and are not run. M033 is waived, with
+its reason in the row. A later unit adds its rows with `scripts/mutants.py
+draw`, which takes a `--unit` and `--glob` pair for each unit and draws over all
+of them with one shuf.
+
+CI runs the test command with `make -j` on every core. Tests that differ only
+in plusargs share one build (the top-level suite, the scheduler with the wheel,
+and each wheel size), every C++ compile goes through ccache under `build/`, and
+tests start in the order of their time limits, longest first. A testbench's
+initial block becomes one long coroutine in Verilator's output, and gcc takes
+many minutes to optimize it, so `scripts/sim.mk` builds only that file at -O0.
+A second top-level image reruns the suite with one line in its `test.mk`, for
+example `$(call RERUN_TESTS,top_default,top,top8,$(TOP_TESTS))`. Each test
+writes its build and run wall times to `build/<test>/time`, and CI prints when
+each target finished and the slowest jobs.
+
+| Targets | Finished, minutes into a clean run | Measured with |
+|---|---|---|
+| lint, test, elab | not yet timed (12 before these changes) | `.ci/run` |
+| mutants | not yet timed (21 to 23 before these changes) | `.ci/run` |
 
 ## Measured results
 
@@ -122,9 +149,11 @@ failures.
 - Formal proofs are bounded and shallow for the wheel (16 and 20 steps) and
   the grant lane (31 steps for ownership, progress only in a narrowed
   environment). See `doc/formal.rst`.
-- `make formal`, coverage and `make pnr` do not run in CI yet. CI itself takes
-  about 40 minutes on this machine, over its ten-minute aim, most of it in the
-  30 mutant builds.
+- `make formal`, coverage and `make pnr` do not run in CI yet. Before the
+  shared builds, the compile cache and the -O0 coroutine build, a clean CI run
+  took 21 to 23 minutes on eight cores, 12 of them for lint, test and elab
+  against the ten-minute aim. The run since then has not been timed, because
+  the machine was short of memory and stalled every job.
 - The spill rules for evicted flows with work, the on-chip flow state table
   and the timer expiry from the time of the grant that found a path empty are
   in the specification but not built.
