@@ -10,7 +10,7 @@ block of design choices (boolean constants).
 The checked configuration sets all of them, and the rules below are what the
 RTL must do to match it. Clearing one choice gives a plain reading of the plan,
 and every such reading fails with the counterexample given in the directed
-tests at the end.
+tests (for the lane models) or in the spill model's own section.
 
 Running
 -------
