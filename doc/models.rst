@@ -30,13 +30,16 @@ from reset once a run has finished cleanly, so only a stuck state counts.
 Results
 -------
 
-Figures are from two runs of ``model/run.sh`` (``make model``) with three
-verifier threads each on a shared 8-core host. In the first, under a load
-average of about 30, ``event_lane`` passed in 256 s. In the second, under a
-load average near 50, it was stopped by the script's 600 s limit after 830,000
-states, which the script reports as a failure. Every other row is from the
-second run, which took 19 minutes in all. Most of the wall time goes to
-compiling the 31 verifiers, about 20 s each under that load.
+Figures are from ``make model`` on a shared 8-core host under a load average
+of 30 to 50, so times will be shorter on an idle host. The whole run took 19
+minutes, most of it compiling the 31 verifiers (about 20 s each under that
+load). That run generated the verifiers with three threads, and in it
+``event_lane`` was stopped by the script's 600 s limit, which the script
+reports as a failure. It failed the same way when run again alone, after
+passing once with three threads in 256 s. The script therefore keeps Rumur's
+default of one thread per core, with which ``event_lane`` passed alone in
+189 s (the figure below). Every other row is from the full run with three
+threads.
 
 .. list-table::
    :header-rows: 1
@@ -47,10 +50,10 @@ compiling the 31 verifiers, about 20 s each under that load.
      - Rules fired
      - Time
    * - ``event_lane``
-     - no error (first run), time-out (second run)
+     - no error
      - 1,470,680
      - 2,591,564
-     - 256 s
+     - 189 s
    * - ``grant_lane``
      - no error
      - 123,603

@@ -12,7 +12,7 @@ status=0
 run() {
   local name=$1 source=$2 expect=$3
   local log="$out/$name.log"
-  if ! rumur --threads 3 "$source" --output "$out/$name.c" > "$out/$name.gen.log" 2>&1; then
+  if ! rumur --threads 0 "$source" --output "$out/$name.c" > "$out/$name.gen.log" 2>&1; then
     echo "FAIL $name: rumur could not generate the verifier (see $out/$name.gen.log)"
     status=1
     return
