@@ -38,4 +38,8 @@ rtl/grant/atr_sched_pace.sv
 rtl/grant/atr_sched_state.sv
 rtl/grant/atr_sched_decide.sv
 rtl/grant/atr_sched.sv
+rtl/host/atr_host_pkg.sv
+rtl/host/atr_hmem.sv
+rtl/host/atr_evt_intake.sv
+rtl/host/atr_evt.sv
 rtl/top/atr_top.sv

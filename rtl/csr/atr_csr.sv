@@ -52,7 +52,15 @@ module atr_csr
     input  logic     [           15:0] nack_bytes_i,
     input  logic     [   PosWidth-1:0] timeout_bytes_i,
     input  logic     [            4:0] irq_set_i,
-    output logic                       irq_o
+    output logic                       irq_o,
+    // registers of the optional units at 0x0300 to 0x03FC
+    output logic                       ext_write_o,
+    output logic     [           15:0] ext_write_addr_o,
+    output logic     [           31:0] ext_wdata_o,
+    input  logic                       ext_write_hit_i,
+    output logic     [           15:0] ext_read_addr_o,
+    input  logic                       ext_read_hit_i,
+    input  logic     [           31:0] ext_rdata_i
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -60,6 +68,7 @@ module atr_csr
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned IrqBits = 5;
+  localparam logic [7:0] ExtPage = 8'h03;  // address bits [15:8] of the optional units
 
   // writable bits
   localparam logic [31:0] Arg0Mask = 32'h7FFF_FFFF;
@@ -114,6 +123,7 @@ module atr_csr
   logic write_commit;
   logic write_clear;
   logic write_shadow;
+  logic write_ext;
   logic push_refused;
 
   // QUEUES
@@ -231,6 +241,7 @@ module atr_csr
     write_commit      = 1'b0;
     write_clear       = 1'b0;
     write_shadow      = 1'b0;
+    write_ext         = 1'b0;
 
     if (aw_addr_q[1:0] == 2'b00) begin
       case (aw_addr_q)
@@ -248,6 +259,7 @@ module atr_csr
         default: begin
           write_quantum = (aw_addr_q[15:5] == RegClassQuantum[15:5]);
           write_shadow  = (aw_addr_q[15:10] == RegShadowBase[15:10]) && (aw_addr_q[5:2] <= 4'(ProfileWords - 1));
+          write_ext = (aw_addr_q[15:8] == ExtPage) && ext_write_hit_i;
         end
       endcase
     end
@@ -255,10 +267,18 @@ module atr_csr
 
   assign write_hit = write_clock_scale || write_max_rtt || write_seq_ahead || write_quantum ||
       write_irq_status || write_irq_enable || write_arg0 || write_arg1 || write_arg2 ||
-      write_push || write_commit || write_clear || write_shadow;
+      write_push || write_commit || write_clear || write_shadow || write_ext;
   assign write_strobe_ok = (w_strb_q == 4'hF);
   assign write_apply = write_exec && write_hit && write_strobe_ok;
   assign push_refused = write_push && !cmd_push_ready;
+
+  // OPTIONAL UNITS
+  // A unit claims only its own addresses, so the page of a unit left out of the build reads
+  // as unmapped.
+  assign ext_write_o = write_apply && write_ext;
+  assign ext_write_addr_o = aw_addr_q;
+  assign ext_wdata_o = w_data_q;
+  assign ext_read_addr_o = ar_addr_q;
 
   // GLOBAL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -465,6 +485,8 @@ module atr_csr
             read_data = shadow_rdata;
           end else if (ar_addr_q[15:10] == RegActiveBase[15:10] && ar_addr_q[5:2] <= 4'(ProfileWords - 1)) begin
             read_data = active_rdata;
+          end else if (ar_addr_q[15:8] == ExtPage && ext_read_hit_i) begin
+            read_data = ext_rdata_i;
           end else begin
             read_hit = 1'b0;
           end
@@ -486,7 +508,7 @@ module atr_csr
   `ATR_ASSERT(OneDecode_A, $onehot0({write_clock_scale, write_max_rtt, write_seq_ahead,
                                      write_quantum, write_irq_status, write_irq_enable, write_arg0,
                                      write_arg1, write_arg2, write_push, write_commit, write_clear,
-                                     write_shadow}))
+                                     write_shadow, write_ext}))
   `ATR_ASSERT_KNOWN(IrqKnown_A, irq_o)
   `ATR_ASSUME(AwStable_M, s_axil_awvalid_i && !s_axil_awready_o |=> s_axil_awvalid_i && $stable
                           (s_axil_awaddr_i))

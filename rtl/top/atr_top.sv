@@ -3,6 +3,7 @@
 
 module atr_top
   import atr_pkg::*;
+  import atr_host_pkg::*;
 #(
   parameter int unsigned Flows = 4096,
   parameter int unsigned FlowSpaceLog2 = 12,
@@ -177,10 +178,22 @@ module atr_top
   logic [NumCounters-1:0]       ctx_cnt_inc;
   logic [NumCounters-1:0]       db_cnt_inc;
   logic [NumCounters-1:0]       sched_cnt_inc;
+  logic [NumCounters-1:0]       evt_cnt_inc;
   logic [NumCounters-1:0]       cnt_inc;
   logic [BudgetWidth-1:0]       grant_bytes;
 
   logic                         fb_tready;
+
+  logic                         ext_write;
+  logic [AxilAddrWidth-1:0]     ext_write_addr;
+  logic [AxilDataWidth-1:0]     ext_wdata;
+  logic [AxilAddrWidth-1:0]     ext_read_addr;
+  logic                         evt_write_hit;
+  logic                         evt_read_hit;
+  logic [AxilDataWidth-1:0]     evt_rdata;
+  logic                         evt_irq_ring;
+  logic                         evt_irq_error;
+
   logic                         db_tready;
   logic                         gnt_tvalid;
 
@@ -188,7 +201,7 @@ module atr_top
 
   // counters of different units never share an index
   always_comb begin
-    cnt_inc = ctx_cnt_inc | db_cnt_inc | sched_cnt_inc;
+    cnt_inc = ctx_cnt_inc | db_cnt_inc | sched_cnt_inc | evt_cnt_inc;
     cnt_inc[CntReschedRefused] = whl_resched_refused;
     cnt_inc[CntCommands] = cpl_valid && cpl_ready;
   end
@@ -243,8 +256,15 @@ module atr_top
     .grant_bytes_i   (grant_bytes),
     .nack_bytes_i    ('0),
     .timeout_bytes_i ('0),
-    .irq_set_i       ('0),
-    .irq_o           (irq_o)
+    .irq_set_i       ({2'b00, evt_irq_error, evt_irq_ring, 1'b0}),
+    .irq_o           (irq_o),
+    .ext_write_o     (ext_write),
+    .ext_write_addr_o(ext_write_addr),
+    .ext_wdata_o     (ext_wdata),
+    .ext_write_hit_i (evt_write_hit),
+    .ext_read_addr_o (ext_read_addr),
+    .ext_read_hit_i  (evt_read_hit),
+    .ext_rdata_i     (evt_rdata)
   );
 
   // EVENT LANE
@@ -451,26 +471,115 @@ module atr_top
     .wdata_i(dc_wdata)
   );
 
+  // EVENT RING
+  // The event lane's notification port is not connected yet, so the nets are held at zero
+  // here and the ring only carries what the lane will send once it is.
+  logic                         ctx_note_valid;
+  note_t                        ctx_note;
+
+  assign ctx_note_valid = 1'b0;
+  assign ctx_note       = '0;
+
+  logic [WriteSources-1:0]      hm_wr_req_valid;
+  logic [WriteSources-1:0]      hm_wr_req_ready;
+  host_req_t                    hm_wr_req[WriteSources];
+  logic [WriteSources-1:0]      hm_wr_data_valid;
+  logic [WriteSources-1:0]      hm_wr_data_ready;
+  host_wbeat_t                  hm_wr_data[WriteSources];
+  logic [WriteSources-1:0]      hm_wr_resp_valid;
+  logic [WriteSources-1:0]      hm_wr_resp_ready;
+  logic [AxiRespWidth-1:0]      hm_wr_resp;
+  logic                         hm_rd_req_ready;
+  logic                         hm_rd_data_valid;
+  host_rbeat_t                  hm_rd_data;
+
+  atr_evt #(
+    .Flows(Flows)
+  ) u_evt (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .time_ns_i       (time_ns_i),
+    .init_done_i     (init_done),
+    .note_valid_i    (ctx_note_valid),
+    .note_i          (ctx_note),
+    .reg_write_i     (ext_write),
+    .reg_write_addr_i(ext_write_addr),
+    .reg_wdata_i     (ext_wdata),
+    .reg_write_hit_o (evt_write_hit),
+    .reg_read_addr_i (ext_read_addr),
+    .reg_read_hit_o  (evt_read_hit),
+    .reg_rdata_o     (evt_rdata),
+    .req_valid_o     (hm_wr_req_valid[SourceRing]),
+    .req_ready_i     (hm_wr_req_ready[SourceRing]),
+    .req_o           (hm_wr_req[SourceRing]),
+    .data_valid_o    (hm_wr_data_valid[SourceRing]),
+    .data_ready_i    (hm_wr_data_ready[SourceRing]),
+    .data_o          (hm_wr_data[SourceRing]),
+    .resp_valid_i    (hm_wr_resp_valid[SourceRing]),
+    .resp_ready_o    (hm_wr_resp_ready[SourceRing]),
+    .resp_i          (hm_wr_resp),
+    .irq_ring_o      (evt_irq_ring),
+    .irq_error_o     (evt_irq_error),
+    .cnt_inc_o       (evt_cnt_inc)
+  );
+
   // HOST MEMORY MASTER
-  // The minimal build has no unit on the master, so every request stays idle.
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_awid_o    = '0;
-  assign m_axi_awaddr_o  = '0;
-  assign m_axi_awlen_o   = '0;
-  assign m_axi_awsize_o  = 3'd5;
-  assign m_axi_awburst_o = 2'b01;
-  assign m_axi_wvalid_o  = 1'b0;
-  assign m_axi_wdata_o   = '0;
-  assign m_axi_wstrb_o   = '0;
-  assign m_axi_wlast_o   = 1'b0;
-  assign m_axi_bready_o  = 1'b1;
-  assign m_axi_arvalid_o = 1'b0;
-  assign m_axi_arid_o    = '0;
-  assign m_axi_araddr_o  = '0;
-  assign m_axi_arlen_o   = '0;
-  assign m_axi_arsize_o  = 3'd5;
-  assign m_axi_arburst_o = 2'b01;
-  assign m_axi_rready_o  = 1'b1;
+  // Spill write-backs and fetches have no unit yet, so their ports are idle.
+  assign hm_wr_req_valid[SourceSpillWrite]  = 1'b0;
+  assign hm_wr_req[SourceSpillWrite]        = '0;
+  assign hm_wr_data_valid[SourceSpillWrite] = 1'b0;
+  assign hm_wr_data[SourceSpillWrite]       = '0;
+  assign hm_wr_resp_ready[SourceSpillWrite] = 1'b1;
+
+  atr_hmem u_hmem (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .init_done_i    (init_done),
+    .wr_req_valid_i (hm_wr_req_valid),
+    .wr_req_ready_o (hm_wr_req_ready),
+    .wr_req_i       (hm_wr_req),
+    .wr_data_valid_i(hm_wr_data_valid),
+    .wr_data_ready_o(hm_wr_data_ready),
+    .wr_data_i      (hm_wr_data),
+    .wr_resp_valid_o(hm_wr_resp_valid),
+    .wr_resp_ready_i(hm_wr_resp_ready),
+    .wr_resp_o      (hm_wr_resp),
+    .rd_req_valid_i (1'b0),
+    .rd_req_ready_o (hm_rd_req_ready),
+    .rd_req_i       ('0),
+    .rd_data_valid_o(hm_rd_data_valid),
+    .rd_data_ready_i(1'b1),
+    .rd_data_o      (hm_rd_data),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_awid_o   (m_axi_awid_o),
+    .m_axi_awaddr_o (m_axi_awaddr_o),
+    .m_axi_awlen_o  (m_axi_awlen_o),
+    .m_axi_awsize_o (m_axi_awsize_o),
+    .m_axi_awburst_o(m_axi_awburst_o),
+    .m_axi_wvalid_o (m_axi_wvalid_o),
+    .m_axi_wready_i (m_axi_wready_i),
+    .m_axi_wdata_o  (m_axi_wdata_o),
+    .m_axi_wstrb_o  (m_axi_wstrb_o),
+    .m_axi_wlast_o  (m_axi_wlast_o),
+    .m_axi_bvalid_i (m_axi_bvalid_i),
+    .m_axi_bready_o (m_axi_bready_o),
+    .m_axi_bid_i    (m_axi_bid_i),
+    .m_axi_bresp_i  (m_axi_bresp_i),
+    .m_axi_arvalid_o(m_axi_arvalid_o),
+    .m_axi_arready_i(m_axi_arready_i),
+    .m_axi_arid_o   (m_axi_arid_o),
+    .m_axi_araddr_o (m_axi_araddr_o),
+    .m_axi_arlen_o  (m_axi_arlen_o),
+    .m_axi_arsize_o (m_axi_arsize_o),
+    .m_axi_arburst_o(m_axi_arburst_o),
+    .m_axi_rvalid_i (m_axi_rvalid_i),
+    .m_axi_rready_o (m_axi_rready_o),
+    .m_axi_rid_i    (m_axi_rid_i),
+    .m_axi_rdata_i  (m_axi_rdata_i),
+    .m_axi_rresp_i  (m_axi_rresp_i),
+    .m_axi_rlast_i  (m_axi_rlast_i)
+  );
 
   // ASSERTIONS
   `ATR_ASSERT_CLK(NoFeedbackBeforeInit_A, !s_fb_tready_o || init_done, clk_i, 1'b0)
@@ -493,12 +602,9 @@ module atr_top
                   || s_axil_awready_o || s_axil_wready_o || s_axil_arready_o), clk_i, 1'b0)
   `ATR_ASSERT(GrantStable_A, m_gnt_tvalid_o && !m_gnt_tready_i |=> m_gnt_tvalid_o
               && $stable(m_gnt_tdata_o))
-  `ATR_ASSERT(HostIdle_A, !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_arvalid_o)
 
-  // the AXI4 master is idle in this build
+  // the read source has no unit yet
   logic unused_host;
-  assign unused_host = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bvalid_i, m_axi_bid_i,
-                         m_axi_bresp_i, m_axi_arready_i, m_axi_rvalid_i, m_axi_rid_i,
-                         m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, SpillEn, PathEn, TelEn};
+  assign unused_host = ^{hm_rd_req_ready, hm_rd_data_valid, hm_rd_data, SpillEn, PathEn, TelEn};
 
 endmodule
