@@ -1108,10 +1108,18 @@ Records
      - trace
      - telemetry sample (see "Telemetry")
 
+A record made from a notification carries ``time_ns_i`` of the cycle in which
+the notification was presented.
+
 A coalesced record (flag 1) stands for one or more records of one flow that
 found the ring and the overflow queue full. Its type is 1 and word 4 [7:0]
 holds the paths whose latest lost record was a failure, [15:8] the paths
-whose latest lost record was a recovery. Its time is the time it was made.
+whose latest lost record was a recovery. Word 4 [16] is set when a flow-failed
+record was among them and [17] when a host-error record was, and words 5 to 7
+are 0. Its time is the time it was made, and it stands for exactly the records
+of its flow slot that were folded into the flag before that time. Flow slots
+are shared with spill, so the record names the flow ID and generation of the
+latest record folded into its slot, and path is 0.
 
 Ring, batches and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1124,6 +1132,18 @@ write the new producer index (32 bits, modulo 2^32) to ``RING_INDEX_ADDR``,
 and only after that write's own OKAY response does ``RING_PROD`` advance and
 the records count as delivered to the coalescing below.
 
+One batch is in flight at a time. A batch starts when the ring is enabled
+without error, the queue holds records that are not yet in a batch and the
+ring has a free slot. It takes ``min(16, records waiting, free slots)``
+records from the head of the queue, where the free slots are ``2^RING_SIZE -
+(RING_PROD - RING_CONS)``, or 0 when that difference is larger. Each record is
+a burst of one beat with ID 1. The producer index write is a burst of one beat
+with ID 1 to ``RING_INDEX_ADDR`` with bits [4:0] cleared. Its strobes select
+the four bytes of the 32-bit lane ``RING_INDEX_ADDR[4:2]``, and the value
+``RING_PROD`` plus the batch length is placed in every lane. ``COUNTER[34]``
+takes the records of a delivered batch at one per cycle, so it follows a
+delivery within 16 cycles.
+
 The interrupt is coalesced. ``IRQ_STATUS[2]`` is set when at least
 ``COAL_COUNT`` delivered records are not yet signaled, or when the oldest of
 them was delivered ``COAL_TIME_NS`` or more ago, and never within
@@ -1131,6 +1151,13 @@ them was delivered ``COAL_TIME_NS`` or more ago, and never within
 record. Because ``irq_o`` is a level held by the sticky status bit, a record
 delivered while software clears the bit sets it again once the rule above
 holds for it, so the handler never misses records. ``COAL_COUNT`` 0 acts as 1.
+
+The setting follows within 4 cycles of the first cycle in which the rule
+holds, with ``time_ns_i`` of that cycle, and "delivered" means the cycle of the
+index write's response. ``COAL_COUNT`` applies at once. A new ``COAL_TIME_NS``
+applies from the next delivery that finds no unsignaled record, and a new
+``COAL_MIN_NS`` from the next setting, because both are added to a time when
+that event happens.
 
 The choices follow the account of DMA completion in "Embedded System Design",
 lecture 5 (Bus architectures and DMA), section "DMA". Polling a status
@@ -1155,6 +1182,23 @@ queue drains first, in order, and then every flagged flow yields one coalesced
 record, in rotation over the slots, and its flag clears. ``COUNTER[35]``
 counts records that entered the overflow queue.
 
+In the engine every record passes through the 64-entry queue in the order it
+was made, and stays there until its batch is delivered, so the queue also
+holds the batch in flight. The queue is full when it holds 64 records.
+``COUNTER[35]`` counts the records that enter it while the ring is not enabled,
+has an error, or has no free slot beyond the records already held, judged with
+``RING_PROD`` and ``RING_CONS`` as they were two cycles earlier. Trace records
+count there too but never in ``COUNTER[36]``.
+
+A record whose flow slot has its flag set is folded into the flag even when
+the queue has room, so that the records of one slot reach the ring in the order
+they were made. The flags drain only while the ring is enabled without error,
+every record in the queue is in the batch in flight and the ring has a free
+slot beyond the records held. A draining flag puts its coalesced record at the
+tail of the queue, which takes one flag about every five cycles, and the
+rotation restarts after the last slot drained. ``RING_STATUS[9]`` follows the
+flags one cycle late.
+
 Host errors
 ~~~~~~~~~~~
 
@@ -1165,6 +1209,14 @@ producer index does not advance past the failed batch. New records go to the
 overflow queue and the flags meanwhile. When software writes
 ``RING_CTRL.enable`` 1 again, the engine writes the failed batch again from
 its first record and then goes on.
+
+The records of a failed batch that were not yet written are still written, and
+its producer index is not, so that every response of the batch is taken before
+the ring stops. Each response other than OKAY counts in ``COUNTER[37]`` and
+sets ``IRQ_STATUS[3]``. Writing ``RING_CTRL.enable`` 1 clears
+``RING_STATUS.error``. The next batch starts again at the failed batch's first
+record and ring index, and is built by the rule above, so it can hold more
+records than the failed one.
 
 Registers
 ~~~~~~~~~
@@ -1193,7 +1245,7 @@ Registers
      - RW
      - 0
      - [0] enable. Writing 1 from 0 after reset or after writing new base
-       and size starts at index 0
+       and size starts at index 0 (see below)
    * - 0x0350
      - ``RING_PROD``
      - RO
@@ -1229,7 +1281,15 @@ Registers
      - RO
      - 0
      - [0] enabled, [1] error, [8:2] overflow queue entries, [9] a flag is
-       set
+       set, [10] a batch is in flight
+
+A start at index 0 sets both ``RING_PROD`` and ``RING_CONS`` to 0. It happens
+on a write of ``RING_CTRL.enable`` 1 to a disabled ring after reset or after a
+write of ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE``. Writing 0 stops
+new batches, and a batch in flight still completes with its index write.
+Software changes the base, size and index address only while the ring is
+disabled and ``RING_STATUS[10]`` reads 0. ``RING_STATUS[8:2]`` counts the
+records held in the queue, those of the batch in flight included, from 0 to 64.
 
 Telemetry
 ---------
@@ -1247,6 +1307,15 @@ flows; 0 disables) makes a trace record: word 4 the event's ``pos``, word 5
 Trace records take the overflow path like other records but never use the
 sticky flags: a trace record that finds the ring and the queue full is dropped
 and counted in ``COUNTER[39]``, so telemetry never backpressures the lane.
+
+A sample of 0 ns falls in bin 0. The sample count restarts at every write of
+``TEL_SAMPLE``, and the Nth accepted event after it makes the first trace
+record. A trace record waits in a one-entry register for a cycle in which the
+event lane sends no notification to the ring, and its time is that cycle's. A
+sample that finds the register still full is dropped and counted in
+``COUNTER[39]`` as well. A ``TEL_CLEAR`` write clears every bin in its execute
+cycle, and events accepted in the three cycles before it may or may not count.
+Every telemetry register resets to 0.
 
 .. list-table::
    :header-rows: 1
@@ -1310,6 +1379,11 @@ it needs by ID. Responses with one ID return in order.
    * - reserved (trace records use the ring)
      - write
      - 2 to 15
+
+The write sources are served in round robin, a whole burst at a time. A data
+beat is presented only after the address of its burst has been accepted, so
+the slave never sees a data beat before the address of its burst. A write
+response with an ID that no source uses is accepted and dropped.
 
 A reset drops every burst in flight. The master's valids stay low from reset
 until the init sweep ends, and responses to bursts issued before a reset are

@@ -1,1 +1,2 @@
 -f rtl/atr_min.f
+rtl/host/atr_tel.sv

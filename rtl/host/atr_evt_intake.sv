@@ -306,7 +306,7 @@ module atr_evt_intake
   end
 
   assign flag_any_o = flag_any_q;
-  assign cnt_overflow_o = s1_queue && !s0_trace &&
+  assign cnt_overflow_o = s1_queue &&
       (!ring_open_i || {{(RingSizeMax + 1 - QueuePtrWidth) {1'b0}}, held} >= free_i);
   assign cnt_flagged_o = s1_fold;
   assign cnt_trace_drop_o = s1_drop;

@@ -184,15 +184,31 @@ module atr_top
 
   logic                         fb_tready;
 
+  logic                         ctx_note_valid;
+  note_t                        ctx_note;
+  logic                         ctx_tap_valid;
+  tel_tap_t                     ctx_tap;
+  logic                         tel_write_hit;
+  logic                         tel_read_hit;
+  logic [AxilDataWidth-1:0]     tel_rdata;
+  logic                         tel_trace_valid;
+  note_t                        tel_trace;
+  logic                         tel_trace_drop;
+  logic                         note_valid;
+  note_t                        note;
   logic                         ext_write;
   logic [AxilAddrWidth-1:0]     ext_write_addr;
   logic [AxilDataWidth-1:0]     ext_wdata;
   logic [AxilAddrWidth-1:0]     ext_read_addr;
+  logic                         ext_write_hit;
+  logic                         ext_read_hit;
+  logic [AxilDataWidth-1:0]     ext_rdata;
   logic                         evt_write_hit;
   logic                         evt_read_hit;
   logic [AxilDataWidth-1:0]     evt_rdata;
   logic                         evt_irq_ring;
   logic                         evt_irq_error;
+  logic [4:0]                   irq_set;
 
   logic                         db_tready;
   logic                         gnt_tvalid;
@@ -204,6 +220,13 @@ module atr_top
     cnt_inc = ctx_cnt_inc | db_cnt_inc | sched_cnt_inc | evt_cnt_inc;
     cnt_inc[CntReschedRefused] = whl_resched_refused;
     cnt_inc[CntCommands] = cpl_valid && cpl_ready;
+    cnt_inc[CntTraceDropped] = evt_cnt_inc[CntTraceDropped] || tel_trace_drop;
+  end
+
+  always_comb begin
+    irq_set               = '0;
+    irq_set[IrqRing]      = evt_irq_ring;
+    irq_set[IrqRingError] = evt_irq_error;
   end
 
   // STREAM GATING
@@ -256,15 +279,15 @@ module atr_top
     .grant_bytes_i   (grant_bytes),
     .nack_bytes_i    ('0),
     .timeout_bytes_i ('0),
-    .irq_set_i       ({2'b00, evt_irq_error, evt_irq_ring, 1'b0}),
+    .irq_set_i       (irq_set),
     .irq_o           (irq_o),
     .ext_write_o     (ext_write),
     .ext_write_addr_o(ext_write_addr),
     .ext_wdata_o     (ext_wdata),
-    .ext_write_hit_i (evt_write_hit),
+    .ext_write_hit_i (ext_write_hit),
     .ext_read_addr_o (ext_read_addr),
-    .ext_read_hit_i  (evt_read_hit),
-    .ext_rdata_i     (evt_rdata)
+    .ext_read_hit_i  (ext_read_hit),
+    .ext_rdata_i     (ext_rdata)
   );
 
   // EVENT LANE
@@ -474,11 +497,53 @@ module atr_top
   // EVENT RING
   // The event lane's notification port is not connected yet, so the nets are held at zero
   // here and the ring only carries what the lane will send once it is.
-  logic                         ctx_note_valid;
-  note_t                        ctx_note;
 
   assign ctx_note_valid = 1'b0;
   assign ctx_note       = '0;
+
+  // TELEMETRY
+  // The event lane's tap of accepted events is not connected yet either, so it is held at
+  // zero like the notifications.
+
+  assign ctx_tap_valid = 1'b0;
+  assign ctx_tap       = '0;
+
+  if (TelEn) begin : gen_tel
+    atr_tel u_tel (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .tap_valid_i     (ctx_tap_valid),
+      .tap_i           (ctx_tap),
+      .reg_write_i     (ext_write),
+      .reg_write_addr_i(ext_write_addr),
+      .reg_wdata_i     (ext_wdata),
+      .reg_write_hit_o (tel_write_hit),
+      .reg_read_addr_i (ext_read_addr),
+      .reg_read_hit_o  (tel_read_hit),
+      .reg_rdata_o     (tel_rdata),
+      .trace_valid_o   (tel_trace_valid),
+      .trace_ready_i   (!ctx_note_valid),
+      .trace_o         (tel_trace),
+      .trace_drop_o    (tel_trace_drop)
+    );
+  end else begin : gen_no_tel
+    assign tel_write_hit   = 1'b0;
+    assign tel_read_hit    = 1'b0;
+    assign tel_rdata       = '0;
+    assign tel_trace_valid = 1'b0;
+    assign tel_trace       = '0;
+    assign tel_trace_drop  = 1'b0;
+
+    logic unused_tap;
+    assign unused_tap = ^{ctx_tap_valid, ctx_tap};
+  end
+
+  // A trace record takes the ring's notification port in a cycle without a lane notification.
+  assign note_valid     = ctx_note_valid || tel_trace_valid;
+  assign note           = ctx_note_valid ? ctx_note : tel_trace;
+  assign ext_write_hit  = evt_write_hit || tel_write_hit;
+  assign ext_read_hit   = evt_read_hit || tel_read_hit;
+  assign ext_rdata      = evt_read_hit ? evt_rdata : tel_rdata;
 
   logic [WriteSources-1:0]      hm_wr_req_valid;
   logic [WriteSources-1:0]      hm_wr_req_ready;
@@ -500,8 +565,8 @@ module atr_top
     .rst_ni          (rst_n),
     .time_ns_i       (time_ns_i),
     .init_done_i     (init_done),
-    .note_valid_i    (ctx_note_valid),
-    .note_i          (ctx_note),
+    .note_valid_i    (note_valid),
+    .note_i          (note),
     .reg_write_i     (ext_write),
     .reg_write_addr_i(ext_write_addr),
     .reg_wdata_i     (ext_wdata),

@@ -1,0 +1,257 @@
+// Telemetry: per-path RTT and ECN histograms of selected flows and sampled trace records.
+`include "atr_assert.svh"
+
+module atr_tel
+  import atr_pkg::*;
+  import atr_host_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // accepted events of the event lane, one per clock
+    input logic     tap_valid_i,
+    input tel_tap_t tap_i,
+
+    // registers 0x03C0 to 0x03D4
+    input  logic                     reg_write_i,
+    input  logic [AxilAddrWidth-1:0] reg_write_addr_i,
+    input  logic [AxilDataWidth-1:0] reg_wdata_i,
+    output logic                     reg_write_hit_o,
+    input  logic [AxilAddrWidth-1:0] reg_read_addr_i,
+    output logic                     reg_read_hit_o,
+    output logic [AxilDataWidth-1:0] reg_rdata_o,
+
+    // trace records, taken in a cycle without a notification of the lane
+    output logic  trace_valid_o,
+    input  logic  trace_ready_i,
+    output note_t trace_o,
+    output logic  trace_drop_o
+);
+
+  localparam int unsigned Bins = 16;
+  localparam int unsigned BinWidth = 4;
+  localparam int unsigned Cells = MaxPaths * Bins;
+  localparam int unsigned CellWidth = PathWidth + BinWidth;
+  localparam int unsigned RttBinBase = 6;  // bin 0 holds samples below 128 ns
+
+  // REGISTERS
+  logic [FlowIdWidth-1:0] match_q;
+  logic [FlowIdWidth-1:0] mask_q;
+  logic [           31:0] sample_q;
+  logic [            7:0] hist_sel_q;
+
+  logic                   write_match;
+  logic                   write_mask;
+  logic                   write_sample;
+  logic                   write_hist_sel;
+  logic                   write_clear;
+
+  always_comb begin
+    write_match    = 1'b0;
+    write_mask     = 1'b0;
+    write_sample   = 1'b0;
+    write_hist_sel = 1'b0;
+    write_clear    = 1'b0;
+    case (reg_write_addr_i)
+      RegTelMatch:   write_match = 1'b1;
+      RegTelMask:    write_mask = 1'b1;
+      RegTelSample:  write_sample = 1'b1;
+      RegTelHistSel: write_hist_sel = 1'b1;
+      RegTelClear:   write_clear = 1'b1;
+      default: ;
+    endcase
+  end
+
+  assign reg_write_hit_o = write_match || write_mask || write_sample || write_hist_sel ||
+      write_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q    <= '0;
+      mask_q     <= '0;
+      sample_q   <= '0;
+      hist_sel_q <= '0;
+    end else if (reg_write_i) begin
+      if (write_match) begin
+        match_q <= reg_wdata_i[FlowIdWidth-1:0];
+      end
+      if (write_mask) begin
+        mask_q <= reg_wdata_i[FlowIdWidth-1:0];
+      end
+      if (write_sample) begin
+        sample_q <= reg_wdata_i;
+      end
+      if (write_hist_sel) begin
+        hist_sel_q <= reg_wdata_i[7:0];
+      end
+    end
+  end
+
+  // INPUT REGISTER
+  logic     in_valid_q;
+  tel_tap_t in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= tap_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tap_valid_i) begin
+      in_q <= tap_i;
+    end
+  end
+
+  // BIN SELECTION
+  logic                        selected;
+  logic [        BinWidth-1:0] rtt_bin;
+  logic [        BinWidth-1:0] ecn_bin;
+  logic [$clog2(RttWidth)-1:0] rtt_msb;
+
+  assign selected = (in_q.flow & mask_q) == match_q;
+  assign ecn_bin  = in_q.alpha[AlphaWidth-1-:BinWidth];
+
+  always_comb begin
+    rtt_msb = '0;
+    for (int unsigned b = 0; b < RttWidth; b++) begin
+      if (in_q.rtt[b]) begin
+        rtt_msb = $clog2(RttWidth)'(b);
+      end
+    end
+    if (32'(rtt_msb) <= RttBinBase) begin
+      rtt_bin = '0;
+    end else if (32'(rtt_msb) - RttBinBase >= Bins - 1) begin
+      rtt_bin = BinWidth'(Bins - 1);
+    end else begin
+      rtt_bin = BinWidth'(32'(rtt_msb) - RttBinBase);
+    end
+  end
+
+  // HISTOGRAMS
+  // Each histogram is 128 cells of 32 bits in flops, updated in place, so one event per clock
+  // needs no forwarding. Cells saturate and a clear wins over the increments of its cycle.
+  logic                 rtt_inc_q;
+  logic                 ecn_inc_q;
+  logic [CellWidth-1:0] rtt_cell_q;
+  logic [CellWidth-1:0] ecn_cell_q;
+  logic [         31:0] rtt_hist_q [Cells];
+  logic [         31:0] ecn_hist_q [Cells];
+  logic                 clear;
+
+  assign clear = reg_write_i && write_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rtt_inc_q <= 1'b0;
+      ecn_inc_q <= 1'b0;
+    end else begin
+      rtt_inc_q <= in_valid_q && selected && in_q.rtt_valid;
+      ecn_inc_q <= in_valid_q && selected;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rtt_cell_q <= {in_q.path, rtt_bin};
+    ecn_cell_q <= {in_q.path, ecn_bin};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < Cells; c++) begin
+        rtt_hist_q[c] <= '0;
+        ecn_hist_q[c] <= '0;
+      end
+    end else if (clear) begin
+      for (int unsigned c = 0; c < Cells; c++) begin
+        rtt_hist_q[c] <= '0;
+        ecn_hist_q[c] <= '0;
+      end
+    end else begin
+      if (rtt_inc_q && rtt_hist_q[rtt_cell_q] != '1) begin
+        rtt_hist_q[rtt_cell_q] <= rtt_hist_q[rtt_cell_q] + 32'd1;
+      end
+      if (ecn_inc_q && ecn_hist_q[ecn_cell_q] != '1) begin
+        ecn_hist_q[ecn_cell_q] <= ecn_hist_q[ecn_cell_q] + 32'd1;
+      end
+    end
+  end
+
+  // REGISTER READS
+  logic [CellWidth-1:0] read_cell;
+
+  assign read_cell = {hist_sel_q[7:5], hist_sel_q[3:0]};
+
+  always_comb begin
+    reg_read_hit_o = 1'b1;
+    reg_rdata_o    = '0;
+    case (reg_read_addr_i)
+      RegTelMatch:    reg_rdata_o[FlowIdWidth-1:0] = match_q;
+      RegTelMask:     reg_rdata_o[FlowIdWidth-1:0] = mask_q;
+      RegTelSample:   reg_rdata_o = sample_q;
+      RegTelHistSel:  reg_rdata_o[7:0] = hist_sel_q;
+      RegTelHistData: reg_rdata_o = hist_sel_q[4] ? ecn_hist_q[read_cell] : rtt_hist_q[read_cell];
+      RegTelClear:    reg_rdata_o = '0;
+      default:        reg_read_hit_o = 1'b0;
+    endcase
+  end
+
+  // SAMPLING
+  // The count runs over every accepted event. A sample that finds the previous trace record
+  // still waiting for a free notification cycle is dropped.
+  logic  [31:0] sample_count_q;
+  logic         sample_hit;
+  logic         trace_valid_q;
+  note_t        trace_q;
+
+  assign sample_hit = in_valid_q && sample_q != '0 && sample_count_q + 32'd1 >= sample_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_count_q <= '0;
+      trace_valid_q  <= 1'b0;
+    end else begin
+      if (sample_q == '0 || sample_hit || (reg_write_i && write_sample)) begin
+        sample_count_q <= '0;
+      end else if (in_valid_q) begin
+        sample_count_q <= sample_count_q + 32'd1;
+      end
+
+      if (sample_hit) begin
+        trace_valid_q <= 1'b1;
+      end else if (trace_ready_i) begin
+        trace_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sample_hit && !(trace_valid_q && !trace_ready_i)) begin
+      trace_q       <= '0;
+      trace_q.kind  <= RecTrace;
+      trace_q.flow  <= in_q.flow;
+      trace_q.gen   <= in_q.gen;
+      trace_q.path  <= in_q.path;
+      trace_q.word4 <= in_q.pos;
+      trace_q.word5 <= 32'(in_q.srtt);
+      trace_q.word6 <= 32'(in_q.cwnd);
+      trace_q.word7 <= in_q.rate;
+    end
+  end
+
+  assign trace_valid_o = trace_valid_q;
+  assign trace_o       = trace_q;
+  assign trace_drop_o  = sample_hit && trace_valid_q && !trace_ready_i;
+
+  // ASSERTIONS
+  `ATR_ASSERT(TraceHeld_A,
+              trace_valid_o && !trace_ready_i && !trace_drop_o |=> trace_valid_o && $stable(trace_o
+                                                                                               ))
+  `ATR_ASSERT(SampleCountBound_A, sample_q != '0 |-> sample_count_q < sample_q || $past
+                                  (reg_write_i && write_sample))
+  `ATR_ASSERT(TraceKind_A, trace_valid_o |-> trace_o.kind == RecTrace)
+  `ATR_COVER(TraceDropped_C, trace_drop_o)
+
+endmodule

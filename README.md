@@ -21,7 +21,9 @@ ports and registers is specified in `doc/interface.rst`.
                |  PARAM_PATH ---------> |  run state, attention bitmap
                |  <--------- GRANTED -- |       pop ^       | insert
                +------ attention -----> |       atr_wheel (calendar)
-                                        +-----------------------------------+
+               |                        +-----------------------------------+
+               +-- notifications --> atr_evt (event ring) --> atr_hmem ---> m_axi
+                                     atr_tel (telemetry)  -->  (AXI4 master)
 ```
 
 ## Features
@@ -45,13 +47,23 @@ ports and registers is specified in `doc/interface.rst`.
   and idle flows.
 - Sixteen congestion profiles with shadow copies, a create, modify and destroy
   command queue with completions, saturating counters and a level interrupt.
+- An event ring of 32-byte records in host memory, written in batches of up to
+  16 with the producer index written only after every record's OKAY. The
+  interrupt is coalesced by count and by time with a minimum interval. A
+  64-entry overflow queue and per-slot sticky flags take over when the ring is
+  full, so notifications never wait, and a host write error stops the ring
+  until software starts the failed batch again.
+- One AXI4 master (256-bit data, 4-bit ID) shared by its write sources a
+  whole burst at a time in round robin, with responses routed back by ID.
+- Telemetry (default build): per-path RTT and ECN histograms of a selected
+  flow set and sampled trace records through the ring.
 
 ## Builds
 
 | Build | File list | Flows | Paths | Optional units |
 |---|---|---|---|---|
 | minimal | `rtl/atr_min.f` | 4,096 | 1 | none |
-| default | `rtl/atr_default.f` | 4,096 on chip, 65,536 IDs | 8 | spill, path, telemetry (not built yet) |
+| default | `rtl/atr_default.f` | 4,096 on chip, 65,536 IDs | 8 | telemetry; spill and path not built yet |
 
 The layout runs at reduced sizes (Flows 32, Paths 1, 8 fine and 8 coarse
 slots), set by `PNR_PARAMS` in the Makefile.
@@ -100,11 +112,21 @@ failures.
   reference model, so the control law itself overshoots under this loss; the
   stated bad-feedback case (inflated RTTs and malformed, stale or duplicated
   events) stays within 0.1%.
-- The default build is not built. `atr_spill`, `atr_path` and `atr_tel`, the
-  retransmit and probe timers of `atr_rto` and the event ring of `atr_evt`
-  have not been written, so the AXI4 master stays idle and `rtl/atr_default.f`
-  holds the core only. Lint and elaboration run it with 8 paths and a 16-bit
-  flow space, where flow IDs alias onto slots by their low bits.
+- The default build is not complete. `atr_spill`, `atr_path` and the
+  retransmit and probe timers of `atr_rto` have not been written, so
+  `rtl/atr_default.f` holds the core, the event ring and telemetry only. Lint
+  and elaboration run it with 8 paths and a 16-bit flow space, where flow IDs
+  alias onto slots by their low bits.
+- The event lane has no notification port and no telemetry tap yet. `atr_top`
+  holds `ctx_note_valid`, `ctx_note`, `ctx_tap_valid` and `ctx_tap` at zero, so
+  at the top level the ring writes no record and the histograms stay empty.
+  The ring, the host master and telemetry are tested on their own
+  (`evt_small`, `evt_full`, `tel`).
+- The read side of the host master (spill fetches) has no source and no test.
+- A trace record dropped by telemetry and one dropped by a full ring queue in
+  the same cycle count once in `COUNTER[39]`.
+- Sticky flags drain at about one flag every five cycles, so 4,096 flagged
+  slots take about 20,000 cycles to yield their coalesced records.
 - Path choice takes the lowest open path. Smooth weighted round robin and the
   path health states come with `atr_path`.
 - Full-size synthesis stops at the flow's memory check on the wheel's fine-slot
