@@ -127,6 +127,6 @@ stand for the records of its slot made before it, and traces may be dropped
 only with a count. The interrupt is checked against the coalescing rule every
 cycle, and the counters at the end of each phase. The phases are basic
 delivery, count, timer and minimum-interval coalescing with software clearing
-``IRQ_STATUS``, a full ring for 30,000 cycles, host errors with re-enable, and
+``IRQ_STATUS``, a full ring for 100,000 cycles, host errors with re-enable, and
 a reset in mid-batch with a notification and register accesses in the first
 cycle after it.

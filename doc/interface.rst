@@ -1186,8 +1186,9 @@ In the engine every record passes through the 64-entry queue in the order it
 was made, and stays there until its batch is delivered, so the queue also
 holds the batch in flight. The queue is full when it holds 64 records.
 ``COUNTER[35]`` counts the records that enter it while the ring is not enabled,
-has an error, or has no free slot beyond the records already held, judged with
-``RING_PROD`` and ``RING_CONS`` as they were two cycles earlier. Trace records
+has an error, or has no free slot beyond the records already held. This is
+judged in the cycle after the notification is presented, with ``RING_PROD``
+and ``RING_CONS`` as they were in the cycle it was presented. Trace records
 count there too but never in ``COUNTER[36]``.
 
 A record whose flow slot has its flag set is folded into the flag even when

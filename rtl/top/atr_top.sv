@@ -183,6 +183,8 @@ module atr_top
   logic [BudgetWidth-1:0]       grant_bytes;
 
   logic                         fb_tready;
+  logic                         db_tready;
+  logic                         gnt_tvalid;
 
   logic                         ctx_note_valid;
   note_t                        ctx_note;
@@ -209,9 +211,6 @@ module atr_top
   logic                         evt_irq_ring;
   logic                         evt_irq_error;
   logic [4:0]                   irq_set;
-
-  logic                         db_tready;
-  logic                         gnt_tvalid;
 
   assign init_done = ctx_init_done && db_init_done && sched_init_done && wheel_init_done;
 
@@ -495,16 +494,13 @@ module atr_top
   );
 
   // EVENT RING
-  // The event lane's notification port is not connected yet, so the nets are held at zero
-  // here and the ring only carries what the lane will send once it is.
-
+  // The event lane has no notification port yet, so these nets are held at zero until it is
+  // connected.
   assign ctx_note_valid = 1'b0;
   assign ctx_note       = '0;
 
   // TELEMETRY
-  // The event lane's tap of accepted events is not connected yet either, so it is held at
-  // zero like the notifications.
-
+  // The tap of accepted events waits for the event lane in the same way.
   assign ctx_tap_valid = 1'b0;
   assign ctx_tap       = '0;
 
