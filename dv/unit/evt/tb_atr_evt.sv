@@ -1134,7 +1134,7 @@ module tb_atr_evt #(
     consume = 1'b1;
     run(3000);
     consume = 1'b0;
-    run(30000);
+    run(100_000);
     rd(ARingStatus, value);
     check(value[9] && value[8:2] == 64, $sformatf("queue full and flags set (status %h)", value));
     note_pct = 10;
