@@ -26,6 +26,26 @@
 #define ATR_REG_SHADOW(p, w)     (0x1000u + 64u * (unsigned)(p) + (unsigned)(w))
 #define ATR_REG_ACTIVE(p, w)     (0x2000u + 64u * (unsigned)(p) + (unsigned)(w))
 
+/* EVENT RING AND TELEMETRY */
+#define ATR_REG_RING_BASE_LO     0x0340u
+#define ATR_REG_RING_BASE_HI     0x0344u
+#define ATR_REG_RING_SIZE        0x0348u
+#define ATR_REG_RING_CTRL        0x034Cu
+#define ATR_REG_RING_PROD        0x0350u
+#define ATR_REG_RING_CONS        0x0354u
+#define ATR_REG_RING_INDEX_LO    0x0358u
+#define ATR_REG_RING_INDEX_HI    0x035Cu
+#define ATR_REG_COAL_COUNT       0x0360u
+#define ATR_REG_COAL_TIME_NS     0x0364u
+#define ATR_REG_COAL_MIN_NS      0x0368u
+#define ATR_REG_RING_STATUS      0x036Cu
+#define ATR_REG_TEL_MATCH        0x03C0u
+#define ATR_REG_TEL_MASK         0x03C4u
+#define ATR_REG_TEL_SAMPLE       0x03C8u
+#define ATR_REG_TEL_HIST_SEL     0x03CCu
+#define ATR_REG_TEL_HIST_DATA    0x03D0u
+#define ATR_REG_TEL_CLEAR        0x03D4u
+
 #define ATR_ID_VALUE             0x41545243u
 #define ATR_VERSION_VALUE        0x00010000u
 #define ATR_NUM_CLASSES          8u
@@ -89,6 +109,45 @@
 #define ATR_CPL_DATA_FLOW_SHIFT        16u
 #define ATR_CPL_DATA_FLOW_MASK         0xFFFF0000u
 #define ATR_CPL_STATUS_COUNT_MASK      0x0000001Fu
+
+#define ATR_RING_BASE_LO_MASK          0xFFFFFFE0u
+#define ATR_RING_INDEX_LO_MASK         0xFFFFFFFCu
+#define ATR_RING_SIZE_MASK             0x0000001Fu
+#define ATR_RING_SIZE_MIN              4u
+#define ATR_RING_SIZE_MAX              16u
+#define ATR_RING_SIZE_RESET            4u
+#define ATR_RING_CTRL_ENABLE           0x00000001u
+#define ATR_RING_STATUS_ENABLED        0x00000001u
+#define ATR_RING_STATUS_ERROR          0x00000002u
+#define ATR_RING_STATUS_QUEUE_SHIFT    2u
+#define ATR_RING_STATUS_QUEUE_MASK     0x000001FCu
+#define ATR_RING_STATUS_FLAGGED        0x00000200u
+#define ATR_RING_STATUS_BUSY           0x00000400u
+#define ATR_COAL_COUNT_MASK            0x0000FFFFu
+#define ATR_COAL_COUNT_RESET           1u
+#define ATR_COAL_TIME_NS_RESET         10000u
+#define ATR_RING_BATCH_MAX             16u
+#define ATR_RING_QUEUE_DEPTH           64u
+
+/* RING RECORDS (32 bytes, word w at byte 4w) */
+#define ATR_REC_BYTES                  32u
+#define ATR_REC_PATH_FAILED            1u
+#define ATR_REC_PATH_RECOVERED         2u
+#define ATR_REC_FLOW_FAILED            3u
+#define ATR_REC_HOST_ERROR             4u
+#define ATR_REC_TRACE                  5u
+#define ATR_REC_W0_TYPE_MASK           0x000000FFu
+#define ATR_REC_W0_COALESCED           0x00000100u
+#define ATR_REC_W0_FLOW_SHIFT          16u
+#define ATR_REC_W0_FLOW_MASK           0xFFFF0000u
+#define ATR_REC_W1_GEN_MASK            0x000000FFu
+#define ATR_REC_W1_PATH_SHIFT          8u
+#define ATR_REC_W1_PATH_MASK           0x00000700u
+#define ATR_REC_COAL_FAILED_MASK       0x000000FFu
+#define ATR_REC_COAL_RECOVERED_SHIFT   8u
+#define ATR_REC_COAL_RECOVERED_MASK    0x0000FF00u
+#define ATR_REC_COAL_FLOW_FAILED       0x00010000u
+#define ATR_REC_COAL_HOST_ERROR        0x00020000u
 
 /* COMMAND OPCODES */
 #define ATR_CMD_CREATE                 1u

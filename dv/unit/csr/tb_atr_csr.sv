@@ -85,6 +85,7 @@ module tb_atr_csr #(
   import "DPI-C" function int atr_regs_weight_shift(input int p);
   import "DPI-C" function int atr_regs_weight_mask(input int p);
   import "DPI-C" function int atr_regs_cnt_reject(input int cause);
+  import "DPI-C" function int atr_regs_ring(input int i);
 
   // DUT
   logic clk = 1'b0;
@@ -121,6 +122,24 @@ module tb_atr_csr #(
   logic [31:0] timeout_bytes = '0;
   logic [4:0] irq_set = '0;
   logic irq;
+
+  // EVENT RING
+  // The ring is present in both builds and answers the ring registers through the hook.
+  logic ext_write;
+  logic [15:0] ext_write_addr;
+  logic [31:0] ext_wdata;
+  logic ext_write_hit;
+  logic [15:0] ext_read_addr;
+  logic ext_read_hit;
+  logic [31:0] ext_rdata;
+  logic ring_req_valid;
+  atr_host_pkg::host_req_t ring_req;
+  logic ring_data_valid;
+  atr_host_pkg::host_wbeat_t ring_data;
+  logic ring_resp_ready;
+  logic ring_irq;
+  logic ring_irq_error;
+  logic [NumCounters-1:0] ring_cnt_inc;
 
   always #5 clk = ~clk;
 
@@ -167,7 +186,44 @@ module tb_atr_csr #(
       .nack_bytes_i    (nack_bytes),
       .timeout_bytes_i (timeout_bytes),
       .irq_set_i       (irq_set),
-      .irq_o           (irq)
+      .irq_o           (irq),
+      .ext_write_o     (ext_write),
+      .ext_write_addr_o(ext_write_addr),
+      .ext_wdata_o     (ext_wdata),
+      .ext_write_hit_i (ext_write_hit),
+      .ext_read_addr_o (ext_read_addr),
+      .ext_read_hit_i  (ext_read_hit),
+      .ext_rdata_i     (ext_rdata)
+  );
+
+  atr_evt #(
+      .Flows(Flows)
+  ) u_evt (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .time_ns_i       (64'd0),
+      .init_done_i     (init_done),
+      .note_valid_i    (1'b0),
+      .note_i          ('0),
+      .reg_write_i     (ext_write),
+      .reg_write_addr_i(ext_write_addr),
+      .reg_wdata_i     (ext_wdata),
+      .reg_write_hit_o (ext_write_hit),
+      .reg_read_addr_i (ext_read_addr),
+      .reg_read_hit_o  (ext_read_hit),
+      .reg_rdata_o     (ext_rdata),
+      .req_valid_o     (ring_req_valid),
+      .req_ready_i     (1'b0),
+      .req_o           (ring_req),
+      .data_valid_o    (ring_data_valid),
+      .data_ready_i    (1'b0),
+      .data_o          (ring_data),
+      .resp_valid_i    (1'b0),
+      .resp_ready_o    (ring_resp_ready),
+      .resp_i          (2'b00),
+      .irq_ring_o      (ring_irq),
+      .irq_error_o     (ring_irq_error),
+      .cnt_inc_o       (ring_cnt_inc)
   );
 
   // CLOCKING
@@ -392,6 +448,7 @@ module tb_atr_csr #(
       10: return {8'd0, pr.burst_cycles};
       11: return {19'd0, pr.tb_shift, pr.tb_depth};
       12: return pr.rto_ns;
+      13: return pr.probe_ns;
       default: return 'x;
     endcase
   endfunction
@@ -557,15 +614,14 @@ module tb_atr_csr #(
         16'h0300,
         16'h03FC,
         16'h0484,
-        16'h0500,
+        16'h0580,
         16'h0800,
         16'h0FFC,
-        16'h1034,
         16'h1038,
         16'h103C,
-        16'h13F4,
+        16'h13F8,
         16'h1400,
-        16'h2034,
+        16'h2038,
         16'h23FC,
         16'h2400,
         16'h3000,
@@ -1151,6 +1207,7 @@ module tb_atr_csr #(
     pr.tb_depth = 8'd200;
     pr.tb_shift = 5'd17;
     pr.rto_ns = 32'd1_000_000;
+    pr.probe_ns = 32'd250_000;
     wr(16'(atr_regs_shadow(7, hdr("ATR_PROF_CONTROL"))), hdr("ATR_PROF_VALID") | field(
        "ATR_PROF_MTU_LOG2", 12) | field("ATR_PROF_QUANTUM_LOG2", 14) | field(
        "ATR_PROF_SRTT_SHIFT", 3) | field("ATR_PROF_CLAMP_SHIFT", 5) | field(
@@ -1170,6 +1227,7 @@ module tb_atr_csr #(
     wr(16'(atr_regs_shadow(7, hdr("ATR_PROF_TOKEN_BUCKET"))), field("ATR_PROF_TB_DEPTH", 200
        ) | field("ATR_PROF_TB_SHIFT", 17));
     wr(16'(atr_regs_shadow(7, hdr("ATR_PROF_RTO_NS"))), 1_000_000);
+    wr(16'(atr_regs_shadow(7, hdr("ATR_PROF_PROBE_NS"))), 250_000);
     wr(16'(hdr("ATR_REG_PROFILE_COMMIT")), 32'h80);
     check(profile[7] == pr, "profile written through the header layout");
     rd_check(16'(atr_regs_active(7, hdr("ATR_PROF_CONTROL"))), profile_word(pr, 0),
@@ -1238,6 +1296,109 @@ module tb_atr_csr #(
     wr(16'(hdr("ATR_REG_COUNTER_CLEAR")), 0);
   endtask
 
+  // RING REGISTERS
+  // Offsets, reset values and writable bits as the specification gives them. The telemetry
+  // registers are checked as unmapped only in a build without telemetry.
+  task automatic test_ring_regs();
+    logic [31:0] data;
+    logic [15:0] ring_addr[12] = '{
+        16'h0340,
+        16'h0344,
+        16'h0348,
+        16'h034C,
+        16'h0350,
+        16'h0354,
+        16'h0358,
+        16'h035C,
+        16'h0360,
+        16'h0364,
+        16'h0368,
+        16'h036C
+    };
+    logic [31:0] ring_reset[12] = '{0, 0, 4, 0, 0, 0, 0, 0, 1, 10_000, 0, 0};
+    logic [31:0] ring_mask[12] = '{
+        32'hFFFF_FFE0,
+        32'hFFFF_FFFF,
+        32'h0000_001F,
+        32'h0000_0001,
+        32'h0,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFC,
+        32'hFFFF_FFFF,
+        32'h0000_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'h0
+    };
+    logic [15:0] page_holes[$] = '{16'h0300, 16'h033C, 16'h0370, 16'h0380, 16'h03BC, 16'h03D8,
+                                   16'h03FC, 16'h0342, 16'h034D};
+    logic [15:0] tel_addr[6] = '{16'h03C0, 16'h03C4, 16'h03C8, 16'h03CC, 16'h03D0, 16'h03D4};
+
+    foreach (ring_addr[i]) begin
+      rd_check(ring_addr[i], ring_reset[i], "ring register reset value");
+    end
+    foreach (ring_addr[i]) begin
+      if (ring_mask[i] == 0) begin
+        wr(ring_addr[i], 32'hFFFF_FFFF, Slverr);
+        rd_check(ring_addr[i], ring_reset[i], "read-only ring register unchanged");
+      end else if (ring_addr[i] != 16'h034C) begin
+        wr(ring_addr[i], 32'hFFFF_FFFF);
+        rd_check(ring_addr[i], ring_mask[i], "ring register writable bits");
+        wr(ring_addr[i], 32'hA5A5_5A5A);
+        rd_check(ring_addr[i], 32'hA5A5_5A5A & ring_mask[i], "ring register pattern");
+        wr(ring_addr[i], ring_reset[i]);
+      end
+    end
+
+    // enable with an empty queue sends nothing
+    wr(16'h034C, 32'hFFFF_FFFF);
+    rd_check(16'h034C, 32'd1, "RING_CTRL.enable");
+    rd(16'h036C, data);
+    check(data[0] && !data[1] && data[10:2] == 0, $sformatf("RING_STATUS enabled, idle (%h)", data));
+    wr(16'h034C, 32'd0);
+    rd_check(16'h036C, 32'd0, "RING_STATUS disabled");
+    check(!ring_req_valid && !ring_data_valid, "no host traffic without records");
+
+    wr(16'h034E, 32'd1, Slverr);
+    foreach (page_holes[i]) begin
+      rd(page_holes[i], data, Slverr);
+      check(data == 0, $sformatf("unmapped read %h returns 0", page_holes[i]));
+      wr(page_holes[i], 32'hFFFF_FFFF, Slverr);
+    end
+    if (!TelEn) begin
+      foreach (tel_addr[i]) begin
+        rd(tel_addr[i], data, Slverr);
+        wr(tel_addr[i], 32'd1, Slverr);
+      end
+    end
+
+    // header against the specification's offsets and fields
+    foreach (ring_addr[i]) begin
+      check(atr_regs_ring(i) == int'(ring_addr[i]), $sformatf("header ring offset %h",
+                                                               ring_addr[i]));
+    end
+    check(hdr("ATR_REG_TEL_MATCH") == 32'h03C0 && hdr("ATR_REG_TEL_MASK") == 32'h03C4 && hdr(
+          "ATR_REG_TEL_SAMPLE") == 32'h03C8 && hdr("ATR_REG_TEL_HIST_SEL") == 32'h03CC && hdr(
+          "ATR_REG_TEL_HIST_DATA") == 32'h03D0 && hdr("ATR_REG_TEL_CLEAR") == 32'h03D4,
+          "telemetry offsets");
+    check(hdr("ATR_RING_BASE_LO_MASK") == ring_mask[0] && hdr("ATR_RING_INDEX_LO_MASK"
+          ) == ring_mask[6] && hdr("ATR_RING_SIZE_MASK") == ring_mask[2] && hdr(
+          "ATR_COAL_COUNT_MASK") == ring_mask[8] && hdr("ATR_RING_SIZE_RESET") == 4 && hdr(
+          "ATR_COAL_COUNT_RESET") == 1 && hdr("ATR_COAL_TIME_NS_RESET") == 10_000 && hdr(
+          "ATR_RING_SIZE_MIN") == 4 && hdr("ATR_RING_SIZE_MAX") == 16, "ring register fields");
+    check(hdr("ATR_RING_CTRL_ENABLE") == 1 && hdr("ATR_RING_STATUS_ENABLED") == 1 && hdr(
+          "ATR_RING_STATUS_ERROR") == 2 && field("ATR_RING_STATUS_QUEUE", 64) == (64 << 2) && hdr(
+          "ATR_RING_STATUS_FLAGGED") == (1 << 9) && hdr("ATR_RING_BATCH_MAX") == 16 && hdr(
+          "ATR_RING_QUEUE_DEPTH") == 64, "ring status fields");
+    check(hdr("ATR_REC_BYTES") == 32 && hdr("ATR_REC_PATH_FAILED") == 1 && hdr(
+          "ATR_REC_PATH_RECOVERED") == 2 && hdr("ATR_REC_FLOW_FAILED") == 3 && hdr(
+          "ATR_REC_HOST_ERROR") == 4 && hdr("ATR_REC_TRACE") == 5, "record types");
+    check(field("ATR_REC_W0_FLOW", 16'hBEEF) == 32'hBEEF_0000 && hdr("ATR_REC_W0_TYPE_MASK"
+          ) == 32'hFF && hdr("ATR_REC_W0_COALESCED") == 32'h100 && hdr("ATR_REC_W1_GEN_MASK"
+          ) == 32'hFF && field("ATR_REC_W1_PATH", 7) == 32'h700 && hdr("ATR_REC_COAL_FAILED_MASK"
+          ) == 32'hFF && field("ATR_REC_COAL_RECOVERED", 8'hFF) == 32'hFF00, "record fields");
+  endtask
+
   // MAIN
   initial begin
     build_lists();
@@ -1250,6 +1411,8 @@ module tb_atr_csr #(
     test_read_only();
     $display("%0t test_unmapped", $time);
     test_unmapped();
+    $display("%0t test_ring_regs", $time);
+    test_ring_regs();
     $display("%0t test_strobes", $time);
     test_strobes();
     $display("%0t test_profiles", $time);

@@ -1,4 +1,5 @@
 CSR_SRCS := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/csr/atr_csr_profiles.sv rtl/csr/atr_csr.sv \
+            rtl/host/atr_host_pkg.sv rtl/host/atr_evt_intake.sv rtl/host/atr_evt.sv \
             dv/unit/common/atr_tb_pkg.sv dv/unit/csr/atr_regs_dpi.c dv/unit/csr/tb_atr_csr.sv
 # The testbench compares package constants of 16 bits with 32-bit header values, so width
 # warnings are off for it. The RTL is linted on its own with -Wall.
