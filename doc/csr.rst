@@ -38,6 +38,22 @@ other write responds SLVERR and changes nothing. Reads of the write-only
 registers (``CMD_PUSH``, ``PROFILE_COMMIT``, ``COUNTER_CLEAR``) return 0 with
 OKAY and have no effect.
 
+Optional units
+~~~~~~~~~~~~~~
+
+The page 0x0300 to 0x03FC belongs to the optional units, and ``atr_csr``
+decodes none of it. It passes the held write address and data
+(``ext_write_addr_o``, ``ext_wdata_o``) and the held read address
+(``ext_read_addr_o``) to ``atr_top``, where every unit answers with a hit
+for its own writable or readable offsets (``ext_write_hit_i``,
+``ext_read_hit_i``) and its read data (``ext_rdata_i``). A write in the page
+applies only on a write hit, with the usual strobe rule, and ``ext_write_o``
+is then high for its execute cycle. A read returns ``ext_rdata_i`` on a read
+hit. Anything else in the page is unmapped, so the registers of a unit that
+is not in the build read as SLVERR. The hits and read data must depend on
+nothing but the addresses and the unit's own flops. The event ring answers
+0x0340 to 0x036C in both builds.
+
 Queues
 ~~~~~~
 
@@ -187,10 +203,10 @@ pass under Verilator 5.052 with assertions on and random initial state.
      - Checks
    * - ``csr_min``
      - minimal parameters
-     - 7,516
+     - 8,430
    * - ``csr_default``
      - default parameters (BUILD value)
-     - 7,517
+     - 8,425
    * - ``db_alias``
      - 64 slots, 128 flow IDs, 40,000 random cycles
      - 116,904
@@ -201,7 +217,11 @@ pass under Verilator 5.052 with assertions on and random initial state.
 The register test covers every register's reset value, read and write masks,
 read-only and write-only behaviour, unmapped offsets, partial strobes, profile
 commit, both queues, counters, the interrupt, the write-first rule, an access
-in the first cycle after reset and a reset in mid-access. A small C file
+in the first cycle after reset and a reset in mid-access. The testbench also
+holds an ``atr_evt`` on the register hook, and checks the ring registers'
+reset values, writable bits and read-only offsets, and the unmapped offsets of
+page 0x0300. The telemetry offsets are checked as unmapped in the minimal
+build only, because the testbench has no ``atr_tel``. A small C file
 includes ``include/atr_regs.h`` through DPI-C. Its offsets, fields, counter
 indices and codes are compared with ``atr_pkg`` and used for bus accesses.
 
