@@ -24,8 +24,9 @@ split the lists by writer where two writers would meet:
 * every coarse slot has an insertion list and a re-insertion list,
 * every class has a transfer list and an insertion list.
 
-Fine-slot tails and all non-empty bits are flops. Coarse tails are in RAMs,
-read one cycle ahead of the write.
+All non-empty bits are flops. Every tail is in a RAM that is read one cycle
+ahead of the write. A fine tail has two readers, the append and the transfer
+claim, so each fine tail RAM is kept twice, with both copies written alike.
 
 Insertion
 ~~~~~~~~~
@@ -84,7 +85,9 @@ fine slot of period ``k - 1`` (one guard slot), and its two lists are walked
 one node per clock. A live node due in period ``k`` goes to the cascade list of
 its fine slot, or of the slot after the transfer pointer if the cascade is
 late. A live node due later is put back in the coarse wheel, and a stale node
-is freed. A coarse slot of up to about 4,090 nodes is cascaded within its
+is freed. The fine slot is chosen in stage C1, when the cascade tail is read,
+and the node is linked in stage C2. A claim of the fine slot that C2 writes
+waits one cycle, as it does for an insertion in I2. A coarse slot of up to about 4,090 nodes is cascaded within its
 period. Beyond that the remaining nodes are late by the excess.
 
 The claim takes the read port of the coarse insertion tail RAM, so insertions
@@ -159,8 +162,10 @@ RAM                 Entries      Width      Write                            Rea
 ==================  ===========  =========  ===============================  ===============================
 fine head, ins      FineSlots    entry      insertion into an empty slot     transfer claim
 fine next, ins      2 x Flows    entry      insertion into a busy slot       transfer walk
+fine tail, ins (2)  FineSlots    node       insertion                        insertion (I1), transfer claim
 fine head, casc     FineSlots    entry      cascade into an empty slot       transfer claim
 fine next, casc     2 x Flows    entry      cascade into a busy slot         transfer walk
+fine tail, casc (2) FineSlots    node       cascade (C2)                     cascade (C1), transfer claim
 coarse head, ins    CoarseSlots  entry      insertion into an empty slot     cascade claim
 coarse next, ins    2 x Flows    entry      insertion into a busy slot       cascade walk
 coarse tail, ins    CoarseSlots  node       insertion                        insertion (I1) or cascade claim
@@ -173,12 +178,14 @@ free bank 0 to 3    Flows / 2    node       init sweep or one free           fre
 ==================  ===========  =========  ===============================  ===============================
 
 An entry is the node number followed by the node's due, class, ticket and slot
-(62 bits in the default build, 42 in the formal build). The two tail RAMs and
-the two ready link RAMs return the new data on a read of the address written in
-the same cycle.
+(62 bits in the default build, 42 in the formal build). The two coarse tail
+RAMs, the two fine tail RAMs read by the append and the two ready link RAMs
+return the new data on a read of the address written in the same cycle. The
+copies read by the transfer claim never see that collision, because the claim
+waits while its slot is written.
 
 Flops
 -----
 
-The default build keeps these in flops: 4,096 tickets and masks (24,576 bits),
-2,048 fine tails (26,624 bits) and 4,096 non-empty bits.
+The default build keeps these in flops: 4,096 tickets and masks (24,576 bits)
+and 4,096 non-empty bits.

@@ -65,10 +65,10 @@ module atr_wheel
   logic [SlotNumWidth-1:0] fine_ptr_q;  // next fine slot to claim
   logic xf_due_q;
   logic [FineSlots-1:0] ne_ins_q, ne_casc_q;
-  logic [NodeWidth-1:0] tail_ins_q [FineSlots];
-  logic [NodeWidth-1:0] tail_casc_q[FineSlots];
   logic claim_ne_ins_q, claim_ne_casc_q;
-  logic [NodeWidth-1:0] claim_tail_ins_q, claim_tail_casc_q;
+  logic c2_valid_q;  // cascade into the fine wheel, second stage
+  logic [FineWidth-1:0] c2_fine_idx_q;
+  entry_t c2_entry_q;
 
   logic i2_valid_q;
   ins_kind_e i2_kind_q;
@@ -97,6 +97,7 @@ module atr_wheel
   logic xf_next_ins_re, xf_next_casc_re;
   logic [NodeWidth-1:0] xf_next_raddr;
   entry_t head_ins_rdata, head_casc_rdata, next_ins_rdata, next_casc_rdata;
+  logic [NodeWidth-1:0] claim_tail_ins, claim_tail_casc, append_tail_ins, append_tail_casc;
   logic   pop1_valid;
   // verilator lint_off UNUSEDSIGNAL
   entry_t pop1_entry;  // the class of a popped node is not used past the ready lists
@@ -228,23 +229,26 @@ module atr_wheel
 
   // FINE WHEEL
   // Each fine slot has one list filled by insertions and one filled by the cascade, so each
-  // link RAM takes one write a clock. Tails and non-empty bits are flops.
+  // link RAM takes one write a clock. Non-empty bits are flops. The tails are in RAMs read a
+  // stage ahead of the append, with one copy for the append and one for the claim.
   logic [FineWidth-1:0] fine_idx;
   logic fi_head_we, fi_next_we, fc_head_we, fc_next_we;
 
   assign fine_idx   = fine_ptr_q[FineWidth-1:0];
   assign fi_head_we = ins_to_fine && !ne_ins_q[i2_fine_idx_q];
   assign fi_next_we = ins_to_fine && ne_ins_q[i2_fine_idx_q];
-  assign fc_head_we = casc_fine_valid && !ne_casc_q[casc_fine_idx];
-  assign fc_next_we = casc_fine_valid && ne_casc_q[casc_fine_idx];
+  assign fc_head_we = c2_valid_q && !ne_casc_q[c2_fine_idx_q];
+  assign fc_next_we = c2_valid_q && ne_casc_q[c2_fine_idx_q];
 
   logic [CycleWidth-1:0] xf_gap0, xf_gap1;
 
-  assign xf_gap0  = now_i - {fine_ptr_q, SlotShift'(0)} - ClaimOffset;
-  assign xf_gap1  = now_i - {fine_ptr_q, SlotShift'(0)} - ClaimOffset - CycleWidth'(SlotCycles);
+  assign xf_gap0 = now_i - {fine_ptr_q, SlotShift'(0)} - ClaimOffset;
+  assign xf_gap1 = now_i - {fine_ptr_q, SlotShift'(0)} - ClaimOffset - CycleWidth'(SlotCycles);
 
-  // An insertion into the slot about to be claimed delays the claim by a cycle.
-  assign xf_claim = run_q && xf_ready && xf_due_q && !(ins_to_fine && i2_fine_idx_q == fine_idx);
+  // An insertion or a cascade into the slot about to be claimed delays the claim by a cycle.
+  assign xf_claim = run_q && xf_ready && xf_due_q &&
+                    !(ins_to_fine && i2_fine_idx_q == fine_idx) &&
+                    !(c2_valid_q && c2_fine_idx_q == fine_idx);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,24 +277,81 @@ module atr_wheel
       if (ins_to_fine) begin
         ne_ins_q[i2_fine_idx_q] <= 1'b1;
       end
-      if (casc_fine_valid) begin
-        ne_casc_q[casc_fine_idx] <= 1'b1;
+      if (c2_valid_q) begin
+        ne_casc_q[c2_fine_idx_q] <= 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (xf_claim) begin
-      claim_tail_ins_q  <= tail_ins_q[fine_idx];
-      claim_tail_casc_q <= tail_casc_q[fine_idx];
-    end
-    if (ins_to_fine) begin
-      tail_ins_q[i2_fine_idx_q] <= i2_entry_q.node;
-    end
-    if (casc_fine_valid) begin
-      tail_casc_q[casc_fine_idx] <= casc_entry.node;
+  // CASCADE, SECOND STAGE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c2_valid_q <= 1'b0;
+    end else begin
+      c2_valid_q <= casc_fine_valid;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    c2_fine_idx_q <= casc_fine_idx;
+    c2_entry_q <= casc_entry;
+  end
+
+  // TAIL RAMS
+  // Back-to-back appends to one slot read the tail the previous one writes.
+  atr_sram_1r1w #(
+      .DEPTH(FineSlots),
+      .WIDTH(NodeWidth),
+      .WRITE_FIRST(1'b1)
+  ) u_tail_ins_append (
+      .clk_i  (clk_i),
+      .re_i   (ins_fire),
+      .raddr_i(ins_slot_num[FineWidth-1:0]),
+      .rdata_o(append_tail_ins),
+      .we_i   (ins_to_fine),
+      .waddr_i(i2_fine_idx_q),
+      .wdata_i(i2_entry_q.node)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH(FineSlots),
+      .WIDTH(NodeWidth)
+  ) u_tail_ins_claim (
+      .clk_i  (clk_i),
+      .re_i   (xf_claim),
+      .raddr_i(fine_idx),
+      .rdata_o(claim_tail_ins),
+      .we_i   (ins_to_fine),
+      .waddr_i(i2_fine_idx_q),
+      .wdata_i(i2_entry_q.node)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH(FineSlots),
+      .WIDTH(NodeWidth),
+      .WRITE_FIRST(1'b1)
+  ) u_tail_casc_append (
+      .clk_i  (clk_i),
+      .re_i   (casc_fine_valid),
+      .raddr_i(casc_fine_idx),
+      .rdata_o(append_tail_casc),
+      .we_i   (c2_valid_q),
+      .waddr_i(c2_fine_idx_q),
+      .wdata_i(c2_entry_q.node)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH(FineSlots),
+      .WIDTH(NodeWidth)
+  ) u_tail_casc_claim (
+      .clk_i  (clk_i),
+      .re_i   (xf_claim),
+      .raddr_i(fine_idx),
+      .rdata_o(claim_tail_casc),
+      .we_i   (c2_valid_q),
+      .waddr_i(c2_fine_idx_q),
+      .wdata_i(c2_entry_q.node)
+  );
 
   atr_sram_1r1w #(
       .DEPTH(FineSlots),
@@ -314,7 +375,7 @@ module atr_wheel
       .raddr_i(xf_next_raddr),
       .rdata_o(next_ins_rdata),
       .we_i   (fi_next_we),
-      .waddr_i(tail_ins_q[i2_fine_idx_q]),
+      .waddr_i(append_tail_ins),
       .wdata_i(i2_entry_q)
   );
 
@@ -327,8 +388,8 @@ module atr_wheel
       .raddr_i(fine_idx),
       .rdata_o(head_casc_rdata),
       .we_i   (fc_head_we),
-      .waddr_i(casc_fine_idx),
-      .wdata_i(casc_entry)
+      .waddr_i(c2_fine_idx_q),
+      .wdata_i(c2_entry_q)
   );
 
   atr_sram_1r1w #(
@@ -340,8 +401,8 @@ module atr_wheel
       .raddr_i(xf_next_raddr),
       .rdata_o(next_casc_rdata),
       .we_i   (fc_next_we),
-      .waddr_i(tail_casc_q[casc_fine_idx]),
-      .wdata_i(casc_entry)
+      .waddr_i(append_tail_casc),
+      .wdata_i(c2_entry_q)
   );
 
   // DUE TRANSFER
@@ -357,8 +418,8 @@ module atr_wheel
       .claim_ready_o(xf_ready),
       .ne_a_i       (claim_ne_ins_q),
       .ne_b_i       (claim_ne_casc_q),
-      .tail_a_i     (claim_tail_ins_q),
-      .tail_b_i     (claim_tail_casc_q),
+      .tail_a_i     (claim_tail_ins),
+      .tail_b_i     (claim_tail_casc),
       .head_a_i     (head_ins_rdata),
       .head_b_i     (head_casc_rdata),
       .next_a_re_o  (xf_next_ins_re),
@@ -479,6 +540,9 @@ module atr_wheel
   assign casc_window = casc_fine_slot - fine_ptr_q;
 
   // one per RAM, for the port table
+  `ATR_ASSERT(TailInsAppendPorts_A, $countones({ins_fire}) <= 1 && $countones({ins_to_fine}) <= 1)
+  `ATR_ASSERT(TailCascAppendPorts_A, $countones({casc_fine_valid}) <= 1 && $countones({c2_valid_q})
+              <= 1)
   `ATR_ASSERT(FineHeadInsPorts_A, $countones({xf_claim}) <= 1 && $countones({fi_head_we}) <= 1)
   `ATR_ASSERT(FineNextInsPorts_A, $countones({xf_next_ins_re}) <= 1 && $countones({fi_next_we})
               <= 1)
@@ -496,7 +560,10 @@ module atr_wheel
   `ATR_ASSERT(
       CascadeIntoOpenFineSlot_A,
       !casc_fine_valid || (casc_window != '0 && !casc_window[SlotNumWidth-1] && casc_window < SlotNumWidth'(FineSlots - FineGuard)))
-  `ATR_ASSERT(NoClaimOfFilledSlot_A, !(xf_claim && casc_fine_valid && casc_fine_idx == fine_idx))
+  `ATR_ASSERT(
+      CascadeStillOpen_A,
+      !c2_valid_q || FineWidth'(c2_fine_idx_q - fine_idx) < FineWidth'(FineSlots - FineGuard))
+  `ATR_ASSERT(NoClaimOfFilledSlot_A, !(xf_claim && c2_valid_q && c2_fine_idx_q == fine_idx))
   `ATR_ASSERT(InsReadyKnown_A, !$isunknown(ins_ready_o))
   `ATR_ASSERT(PopResultKnown_A, !pop_valid_o || !$isunknown({pop_live_o, pop_slot_o, pop_due_o}))
 
