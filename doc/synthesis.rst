@@ -44,11 +44,18 @@ slack are not negative at both corners.
    * - ``SYN_CORES``
      - 4
      - cores given to the flow
+   * - ``SYN_THROUGH``
+     - empty
+     - port patterns whose worst paths go to ``synth_ports.rpt``
 
 A unit is built from the common list and its own sources, for example::
 
    make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f \
      SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu.sv"
+
+A unit built alone sees the 20% port budgets of ``syn/constraint.sdc``. When
+``syn/ports/<block>.sdc`` exists it is read after them and replaces the delays
+of ports that reach another unit without a register in between.
 
 Layout sizes
 ------------
@@ -146,7 +153,7 @@ below.
      - 4
    * - ``atr_sram_1r1w``
      - 1024 x 62, 1024 x 13
-     - 4, 2
+     - 4, 6
 
 Results
 -------
@@ -196,14 +203,39 @@ at the register input (clock to output included), from the same netlist.
      - 1,829 ps
      - 750 ps
 
-``make synth`` of ``atr_top`` at the default sizes of ``rtl/atr_min.f``
-(4,096 flows, one path, 1,024 fine and 1,024 coarse slots) stops at the memory
-check. The fine-slot tail arrays of ``u_wheel`` (``tail_ins_q`` and
-``tail_casc_q``, 1,024 x 13 each) are indexed by a signal and hold 13,312 bits
-each, so the flow takes them for RAMs. They are the only arrays of the top over
-4,096 bits. The run took 13 minutes, with a peak of 2.3 GB in Yosys. At the
-check the flat netlist holds 848 macros, as the tiling table below gives: 752
-fakeregfile 128 x 64, 64 fakeram7 256 x 256 and 32 fakeram7 256 x 32.
+The full-size top is not synthesized as one block. An earlier run of
+``atr_top`` at the sizes of ``rtl/atr_min.f`` (4,096 flows, one path, 1,024
+fine and 1,024 coarse slots) with the memory check raised ran out of memory,
+so the full size is built unit by unit from the same configuration and
+constraints. That run stopped first at the memory check, on the fine-slot tail
+arrays of the wheel (1,024 x 13, two read addresses each). The tails are now
+RAM wrappers, one copy per read port (see the wheel notes). The arrays over
+4,096 bits that stay in flops are reset and written by several sources in one
+cycle, so the flow does not take them for RAMs: the ticket masks of the wheel
+(4,096 x 4), its tickets (4,096 x 2) and the run states of the scheduler
+(4,096 x 2). The tiling
+table below gives 880 macros for the full top: 784 fakeregfile 128 x 64, 64
+fakeram7 256 x 256 and 32 fakeram7 256 x 32.
+
+The units are run with the commands below, one at a time with
+``SYN_CORES=2``. The run-state block is built alone as well, because it holds
+the 4,096:1 run-state selects and the attention scan that the scheduler, the
+event lane and the doorbell path share::
+
+   make synth SYN_BLOCK=atr_sched_state SYN_FLIST=rtl/atr_common.f SYN_CORES=2 \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/grant/atr_sched_state.sv" \
+     SYN_THROUGH="rs_slot_i* rs_state_o* look_slot_i* atn_valid_i* atn_slot_i*"
+   make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_common.f SYN_CORES=2 \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/grant/atr_wheel_pkg.sv rtl/grant/atr_wheel_walk.sv
+     rtl/grant/atr_wheel_free.sv rtl/grant/atr_wheel_ready.sv rtl/grant/atr_wheel_coarse.sv
+     rtl/grant/atr_wheel.sv"
+
+No full-size unit has finished yet. ``atr_sched`` was stopped in technology
+mapping after about an hour, and ``atr_sched_state`` was still in technology
+mapping after 40 minutes, on a machine shared with other runs. The full-size
+figures (cells, flops, macros, worst setup slack and path per unit) are
+therefore still missing for every unit, and so is the timing of the run-state
+lookups at 4,096 flows.
 
 The top at the layout sizes was synthesized by ``make pnr`` with the default
 ``PNR_PARAMS`` and timed at the slow corner with the script of ``make synth``.
@@ -326,6 +358,85 @@ on one core, most of it in detailed routing of a 690 um^2 core with 82 pins.
      - 1,528.4 ps
      - 38.4 ps
 
+Flops by unit
+-------------
+
+The layout goes unit by unit, so the flops of each unit decide its size.
+``syn/flops.sh`` counts them at the layout sizes: Yosys reads the top,
+flattens it, maps every array to flops as the flow does below its macro limit,
+drops unused and constant bits, and names each flop by the register it drives.
+The census counts flop bits before technology mapping, so its totals are above
+the netlist counts given earlier, but it names every register::
+
+   syn/flops.sh build/flops/min Flows=32 Paths=1 FineSlots=8 CoarseSlots=8
+
+The counts below are at the layout sizes, before (the commit ahead of the
+fine tail RAMs) and after the changes of this section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+     - Largest registers (bits)
+   * - ``u_ctx``
+     - 59,876
+     - 59,876
+     - flow banks ``gen_bank[*].u_flow`` 14,496, side band ``sb_img_q``
+       8,544, path banks 8,288, flow write buffers ``u_flow.data_q`` 7,248,
+       path write buffers 4,144, ``u_ccu.rate_in_q`` 1,536, position
+       images ``pos`` 1,416
+   * - ``u_wheel``
+     - 22,958
+     - 22,988
+     - ready link RAMs 6,144, fine and coarse next RAMs 4 x 3,072, ready
+       heads 768, head RAMs 4 x 384, free banks 384
+   * - ``u_sched``
+     - 15,580
+     - 15,580
+     - PACE banks 8,448, PACE write buffers 2,112, PACE read registers
+       1,056, grant queue 480, ``u_decide.s4_budget_q`` 417
+   * - ``u_csr``
+     - 13,933
+     - 13,933
+     - profile shadows 5,264, active profiles 5,264, command queue 1,488,
+       counters 1,024, completion queue 464
+   * - ``gen_path_tables``
+     - 4,839
+     - 4,839
+     - PARAM_PATH and GRANTED at 32 flows
+   * - ``u_db``
+     - 3,073
+     - 3,073
+     - DOORBELL count and tag RAMs 1,664, command queue 384, history 171
+
+Most of these flops are RAM contents. At 32 flows every RAM of the top holds
+fewer than 4,096 bits, so the wrappers keep it in flops, and 61,376 of the
+123,865 bits are rows of RAM wrappers. The registers that do not scale with the flow
+count are the write buffers, the side band and the position images of the
+event lane, the PACE write buffers and the decision stages of the scheduler,
+and the profiles, queues and counters of the register block.
+
+We found no field in the wheel or the register block that no later stage reads
+or forwards. Every field of a wheel entry is written to a list RAM or compared
+on the way out, and every register bit of ``atr_csr`` is readable over the bus
+or drives a lane. The wheel grew by 30 bits for the second cascade stage and
+the read registers of the fine tail RAMs. The due of a node rides through the
+ready lists only to reach ``pop_due_o``, which only assertions read; dropping it
+would remove 32 bits from each ready list entry but also the checks of pop
+times in the wheel proofs, so it stays.
+
+The event lane and the scheduler's decision and PACE stages were not changed
+here. Their candidates are listed for their owners, unchecked against the
+forwarding rules:
+
+* the side band holds the whole row (712 bits) for each of 12 cycles, although
+  the rate path changes only the gap, rate, window, ``cwnd`` and ``inv_srtt``
+  fields,
+* each bank's write buffer holds four whole rows (453 + 259 bits),
+* the PACE write buffer and read registers hold whole 264-bit rows.
+
 RAM tiling
 ----------
 
@@ -413,8 +524,8 @@ The choices for the shapes of the design are listed below.
      - 1
 
 The narrowest fakeregfile macro is 46 bits wide, so the 13-bit arrays use a
-fifth of each macro. One path of the full design needs 752 fakeregfile
-128 x 64 macros. The fakeregfile LEF and Liberty files must be listed in
+fifth of each macro. One path of the full design needs 784 fakeregfile
+128 x 64 macros, 32 of them for the four fine tail RAMs of the wheel. The fakeregfile LEF and Liberty files must be listed in
 ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` next to the fakeram7 files.
 
 The test ``common_sram_tiled`` builds both wrappers with ``ATR_SRAM_MACROS``

@@ -19,6 +19,11 @@ export VERILOG_DEFINES = -DATR_SRAM_MACROS
 export VERILOG_TOP_PARAMS = $(subst =, ,$(SYN_PARAMS))
 export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 
+# A unit built alone takes the port budgets of syn/ports/<block>.sdc when that file exists.
+# SYN_THROUGH names ports whose worst paths the timing report adds.
+export SYN_PORT_SDC = $(wildcard $(SYN_ROOT)/syn/ports/$(SYN_BLOCK).sdc)
+export SYN_THROUGH ?=
+
 # SYNTHESIS
 # Arrays over SYNTH_MEMORY_MAX_BITS stop synthesis instead of being shrunk to one row, so a
 # RAM that missed its macro cannot pass as a small block.

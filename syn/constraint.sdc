@@ -22,3 +22,10 @@ set_input_delay -max $input_delay_max -clock clk $inputs
 set_input_delay -min $input_delay_min -clock clk $inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+# UNIT BUDGETS
+# Ports that reach another unit without a register in between get the delays of the other
+# side instead of the 20% budget.
+if {[info exists ::env(SYN_PORT_SDC)] && $::env(SYN_PORT_SDC) ne ""} {
+  source $::env(SYN_PORT_SDC)
+}

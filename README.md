@@ -107,9 +107,12 @@ failures.
   flow space, where flow IDs alias onto slots by their low bits.
 - Path choice takes the lowest open path. Smooth weighted round robin and the
   path health states come with `atr_path`.
-- Full-size synthesis stops at the flow's memory check on the wheel's fine-slot
-  tail arrays (1,024 x 13 bits, held in flops by design), and a run with the
-  check raised ran out of memory. No full-size timing exists.
+- The full-size top is not synthesized as one block, because a run of it ran
+  out of memory, so full-size synthesis goes unit by unit (`make synth
+  SYN_BLOCK=<unit>`, see `doc/synthesis.rst`). The wheel's fine-slot tails are
+  now RAMs, so no array stops the memory check. Only the run-state block
+  (`atr_sched_state`) has full-size results so far. The wheel, scheduler, doorbell path,
+  register block and event lane have no full-size timing yet.
 - `make pnr` has not passed. At the reduced layout sizes the design is still
   489,034 cells, too large to lay out here, so the layout has to go unit by
   unit. Only `atr_mul` has been laid out (no violations, positive slack at both
