@@ -110,18 +110,16 @@ failures.
 - The full-size top is not synthesized as one block, because a run of it ran
   out of memory, so full-size synthesis goes unit by unit (`make synth
   SYN_BLOCK=<unit>`, see `doc/synthesis.rst`). The wheel's fine-slot tails are
-  now RAMs, so no array stops the memory check. Only the run-state block
-  (`atr_sched_state`) has full-size results so far. The wheel, scheduler, doorbell path,
-  register block and event lane have no full-size timing yet.
+  now RAMs, so no array stops the memory check. No full-size unit run has
+  finished yet, so there is still no full-size timing, and the run-state
+  lookups (`rs_state_o`, a 4,096:1 select read by the event lane and the
+  doorbell path in the same cycle) have been timed only at the reduced size.
 - `make pnr` has not passed. At the reduced layout sizes the design is still
   489,034 cells, too large to lay out here, so the layout has to go unit by
   unit. Only `atr_mul` has been laid out (no violations, positive slack at both
   corners).
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
-- `rs_state_o` of the scheduler is a combinational 4,096:1 select read by the
-  event lane and the doorbell path in the same cycle. It met timing only at
-  the reduced size.
 - Formal proofs are bounded and shallow for the wheel (16 and 20 steps) and
   the grant lane (31 steps for ownership, progress only in a narrowed
   environment). See `doc/formal.rst`.
