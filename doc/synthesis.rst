@@ -230,12 +230,67 @@ event lane and the doorbell path share::
      rtl/grant/atr_wheel_free.sv rtl/grant/atr_wheel_ready.sv rtl/grant/atr_wheel_coarse.sv
      rtl/grant/atr_wheel.sv"
 
-No full-size unit has finished yet. ``atr_sched`` was stopped in technology
-mapping after about an hour, and ``atr_sched_state`` was still in technology
-mapping after 40 minutes, on a machine shared with other runs. The full-size
-figures (cells, flops, macros, worst setup slack and path per unit) are
-therefore still missing for every unit, and so is the timing of the run-state
-lookups at 4,096 flows.
+The run-state block finished. ``atr_sched`` as a whole was stopped in
+technology mapping after about an hour, and the wheel run had not finished
+when these notes were written. Each run shares this machine with other jobs,
+and ``atr_sched_state`` alone took 55 minutes (39 of them in ABC) with a peak
+of 2.2 GB. The scheduler, wheel, doorbell path, register block and event
+lane therefore still have no full-size figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block (4,096 flows)
+     - Cells
+     - Flops
+     - Macros
+     - Area (um^2)
+     - Worst setup slack
+   * - ``atr_sched_state``
+     - 167,394
+     - 12,406
+     - 0
+     - 19,374
+     - 850.5 ps
+
+The worst path runs from ``look_slot_i`` through the 4,096:1 select of the
+attention bitmap to ``look_attn_o``, port to port under the 520 ps budgets on
+both sides. Every path that starts and ends on a flop, the 4,096-bit attention
+scan included, has more slack. The paths of the shared run state are listed
+below (``SYN_THROUGH``). The delay is the arrival less the 520 ps input delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Delay
+     - Slack
+   * - ``rs_slot_i`` to ``rs_state_o`` (run-state select for the event lane
+       and the doorbell path)
+     - 694.8 ps
+     - 865.2 ps
+   * - ``look_slot_i`` to ``look_attn_o`` (the scheduler's own lookup)
+     - 709.5 ps
+     - 850.5 ps
+   * - ``atn_valid_i`` to ``attn_q``
+     - 415.7 ps
+     - 1,630.0 ps
+   * - ``atn_slot_i`` to ``attn_q``
+     - 445.9 ps
+     - 1,599.8 ps
+
+The doorbell path's lookup is a round trip through three units: the slot
+leaves a flop of ``atr_db``, the run state is selected in the scheduler, one
+gate in ``atr_db`` forms ``atn_valid_o``, and the scheduler sets the attention
+bit. The two scheduler segments take 1,110.5 ps together, which leaves about
+1,450 ps for the clock-to-output of the slot flop and the gate. The event
+lane's lookup has the same shape. The same ``atn_valid_i`` also reaches the
+attention checks of the decision stages in ``atr_sched``, which are not timed
+at full size yet. At 32 flows the worst path of the top ended in those checks
+with 572.4 ps of slack, so they are the first paths to look at when the
+scheduler run completes. The run-state lookup is not
+registered a cycle earlier, because no full-size path through it has been
+shown to fail.
 
 The top at the layout sizes was synthesized by ``make pnr`` with the default
 ``PNR_PARAMS`` and timed at the slow corner with the script of ``make synth``.
