@@ -88,6 +88,7 @@ the target says otherwise.
 | steady window, 20% of ACKs dropped, against clean | within 10% | 11.1% (miss) | `top_badfb` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
+| worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
 
 ## Known issues
 
@@ -110,10 +111,11 @@ failures.
 - The full-size top is not synthesized as one block, because a run of it ran
   out of memory, so full-size synthesis goes unit by unit (`make synth
   SYN_BLOCK=<unit>`, see `doc/synthesis.rst`). The wheel's fine-slot tails are
-  now RAMs, so no array stops the memory check. No full-size unit run has
-  finished yet, so there is still no full-size timing, and the run-state
-  lookups (`rs_state_o`, a 4,096:1 select read by the event lane and the
-  doorbell path in the same cycle) have been timed only at the reduced size.
+  now RAMs, so no array stops the memory check. Of the full-size runs only
+  the run-state block (`atr_sched_state`) has finished. Its 4,096:1 run-state
+  select takes 695 ps and passes, but the scheduler, wheel, doorbell path,
+  register block and event lane have no full-size timing yet, so the
+  cross-unit paths through `rs_state_o` and `atn_valid_i` are not fully timed.
 - `make pnr` has not passed. At the reduced layout sizes the design is still
   489,034 cells, too large to lay out here, so the layout has to go unit by
   unit. Only `atr_mul` has been laid out (no violations, positive slack at both
