@@ -232,7 +232,10 @@ event lane and the doorbell path share::
 
 The run-state block finished. ``atr_sched`` as a whole was stopped in
 technology mapping after about an hour, and the wheel run had not finished
-when these notes were written. Each run shares this machine with other jobs,
+when these notes were written. The wheel at full size passes the flow's
+memory check: its netlist holds 528 fakeregfile 128 x 64 macros, as the tiling
+table gives, and the only array left to the flow is the 992-bit ready-list head
+register, which is under the limit. Each run shares this machine with other jobs,
 and ``atr_sched_state`` alone took 55 minutes (39 of them in ABC) with a peak
 of 2.2 GB. The scheduler, wheel, doorbell path, register block and event
 lane therefore still have no full-size figures.
