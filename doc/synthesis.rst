@@ -55,7 +55,8 @@ A unit is built from the common list and its own sources, for example::
 
 A unit built alone sees the 20% port budgets of ``syn/constraint.sdc``. When
 ``syn/ports/<block>.sdc`` exists it is read after them and replaces the delays
-of ports that reach another unit without a register in between.
+of ports that reach another unit without a register in between. No unit has
+such a file yet.
 
 Layout sizes
 ------------
@@ -203,19 +204,18 @@ at the register input (clock to output included), from the same netlist.
      - 1,829 ps
      - 750 ps
 
-The full-size top is not synthesized as one block. An earlier run of
+The full-size top is not synthesized as one block. Earlier runs of
 ``atr_top`` at the sizes of ``rtl/atr_min.f`` (4,096 flows, one path, 1,024
-fine and 1,024 coarse slots) with the memory check raised ran out of memory,
-so the full size is built unit by unit from the same configuration and
-constraints. That run stopped first at the memory check, on the fine-slot tail
-arrays of the wheel (1,024 x 13, two read addresses each). The tails are now
+fine and 1,024 coarse slots) stopped at the memory check on the fine-slot tail
+arrays of the wheel (1,024 x 13, two read addresses each), and a run with the
+check raised ran out of memory. The full size is therefore built unit by unit
+from the same configuration and constraints. The tails are now
 RAM wrappers, one copy per read port (see the wheel notes). The arrays over
 4,096 bits that stay in flops are reset and written by several sources in one
 cycle, so the flow does not take them for RAMs: the ticket masks of the wheel
 (4,096 x 4), its tickets (4,096 x 2) and the run states of the scheduler
-(4,096 x 2). The tiling
-table below gives 880 macros for the full top: 784 fakeregfile 128 x 64, 64
-fakeram7 256 x 256 and 32 fakeram7 256 x 32.
+(4,096 x 2). The tiling table below gives 880 macros for the full top: 784
+fakeregfile 128 x 64, 64 fakeram7 256 x 256 and 32 fakeram7 256 x 32.
 
 The units are run with the commands below, one at a time with
 ``SYN_CORES=2``. The run-state block is built alone as well, because it holds
@@ -230,13 +230,13 @@ event lane and the doorbell path share::
      rtl/grant/atr_wheel_free.sv rtl/grant/atr_wheel_ready.sv rtl/grant/atr_wheel_coarse.sv
      rtl/grant/atr_wheel.sv"
 
-The run-state block finished. ``atr_sched`` as a whole was stopped in
-technology mapping after about an hour, and the wheel run had not finished
-when these notes were written. The wheel at full size passes the flow's
+Only the run-state block finished. ``atr_sched`` as a whole was stopped in
+technology mapping after about an hour, and the wheel was stopped in
+technology mapping as well. The wheel at full size passes the flow's
 memory check: its netlist holds 528 fakeregfile 128 x 64 macros, as the tiling
 table gives, and the only array left to the flow is the 992-bit ready-list head
-register, which is under the limit. Each run shares this machine with other jobs,
-and ``atr_sched_state`` alone took 55 minutes (39 of them in ABC) with a peak
+register, which is under the limit. Each run shared this machine with other
+jobs, and ``atr_sched_state`` alone took 55 minutes (39 of them in ABC) with a peak
 of 2.2 GB. The scheduler, wheel, doorbell path, register block and event
 lane therefore still have no full-size figures.
 
@@ -291,9 +291,8 @@ lane's lookup has the same shape. The same ``atn_valid_i`` also reaches the
 attention checks of the decision stages in ``atr_sched``, which are not timed
 at full size yet. At 32 flows the worst path of the top ended in those checks
 with 572.4 ps of slack, so they are the first paths to look at when the
-scheduler run completes. The run-state lookup is not
-registered a cycle earlier, because no full-size path through it has been
-shown to fail.
+scheduler run completes. The run-state lookup is not registered a cycle
+earlier, because no full-size path through it has been shown to fail.
 
 The top at the layout sizes was synthesized by ``make pnr`` with the default
 ``PNR_PARAMS`` and timed at the slow corner with the script of ``make synth``.
