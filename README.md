@@ -128,6 +128,7 @@ the target says otherwise.
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,157 notifications, 1,975 delivered alone, 28,989 in 32 coalesced records, 12,193 trace records dropped and counted | `evt_small` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
+| worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
 
 ## Known issues
 
@@ -157,18 +158,21 @@ failures.
   slots take about 20,000 cycles to yield their coalesced records.
 - Path choice takes the lowest open path. Smooth weighted round robin and the
   path health states come with `atr_path`.
-- Full-size synthesis stops at the flow's memory check on the wheel's fine-slot
-  tail arrays (1,024 x 13 bits, held in flops by design), and a run with the
-  check raised ran out of memory. No full-size timing exists.
+- The full-size top is not synthesized as one block, because a run of it ran
+  out of memory, so full-size synthesis goes unit by unit (`make synth
+  SYN_BLOCK=<unit>`, see `doc/synthesis.rst`). The wheel's fine-slot tails are
+  now RAMs, and the full-size wheel passes the memory check with 528 macros.
+  Of the full-size runs only
+  the run-state block (`atr_sched_state`) has finished. Its 4,096:1 run-state
+  select takes 695 ps and passes, but the scheduler, wheel, doorbell path,
+  register block and event lane have no full-size timing yet, so the
+  cross-unit paths through `rs_state_o` and `atn_valid_i` are not fully timed.
 - `make pnr` has not passed. At the reduced layout sizes the design is still
   489,034 cells, too large to lay out here, so the layout has to go unit by
   unit. Only `atr_mul` has been laid out (no violations, positive slack at both
   corners).
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
-- `rs_state_o` of the scheduler is a combinational 4,096:1 select read by the
-  event lane and the doorbell path in the same cycle. It met timing only at
-  the reduced size.
 - Formal proofs are bounded and shallow for the wheel (16 and 20 steps) and
   the grant lane (31 steps for ownership, progress only in a narrowed
   environment). See `doc/formal.rst`.
