@@ -714,7 +714,16 @@ RTT and ECN updates and the ``inv_srtt`` held before this event:
 #. ``v = (u * beta) >> 8``.
 #. ``d1 = (cwnd * v) >> 16``, and ``d2 = (cwnd * alpha) >> 17`` when
    ``ecn_seen`` is 1, else 0. ``dec = max(d1, d2)``.
-#. ``cwnd = clamp(dec > 0 ? cwnd - dec : sat(cwnd + ai, 24))``.
+#. ``cwnd = clamp(sat(cwnd + ai, 24) - dec)``. Both decreases are below
+   ``cwnd``, so the difference is never negative.
+
+Every epoch op applies the increase and takes the decrease from the increased
+window, so the window settles where the mean decrease per epoch equals ``ai``.
+Lost ACKs and rejected events leave fewer events in an epoch, and a smaller
+share ``p`` of epochs sees a mark. The settling point moves in proportion to
+``p``, where a rule that applied either the increase or the decrease would move
+it with ``p / (1 - p)``. The ``alpha`` and ``srtt`` averages settle to the same
+values whatever the number of events, and only their response time changes.
 
 Rate and gap
 ~~~~~~~~~~~~

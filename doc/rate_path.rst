@@ -41,7 +41,7 @@ stage k during cycle t + k - 1 and its output is valid in cycle t + 12.
      - held ``cwnd`` (epoch), ``alpha``, ``ecn_seen``
      -
    * - 5
-     - decrease or increase, clamp
+     - larger decrease taken from ``cwnd + ai``, clamp
      - held ``cwnd`` and ``inv_srtt`` (other kinds)
      - ``cwnd``, and ``inv_srtt`` of modify and destroy
    * - 6

@@ -143,7 +143,7 @@ package atr_model_pkg;
     d1 = (64'(cwnd) * v) >> 16;
     d2 = ecn_seen_used ? ((64'(cwnd) * 64'(st_after.alpha)) >> 17) : 64'd0;
     dec = (d1 > d2) ? d1 : d2;
-    next = (dec > 0) ? 64'(cwnd) - dec : m_sat(64'(cwnd) + 64'(prof.ai), CwndWidth);
+    next = m_sat(64'(cwnd) + 64'(prof.ai), CwndWidth) - dec;
     return m_clamp(next, prof);
   endfunction
 

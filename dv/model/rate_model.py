@@ -127,7 +127,7 @@ def law_step(f):
         d1 = (cwnd * v) >> 16
         d2 = (cwnd * alpha) >> 17 if ecn_seen else 0
         dec = max(d1, d2)
-        cwnd = clamp(cwnd - dec if dec > 0 else min(cwnd + ai, (1 << 24) - 1))
+        cwnd = clamp(min(cwnd + ai, (1 << 24) - 1) - dec)
         epoch_start = t32
         ecn_seen = 0
     else:

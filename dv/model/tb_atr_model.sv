@@ -127,10 +127,11 @@ module tb_atr_model;
     check(epoch && ecn_used && !st_o.ecn_seen && st_o.epoch_start == 32'd12000,
           "epoch after 11 us, ecn used then cleared");
 
-    // excess = 164000 - 14000 * 16 < 0, so only the ECN cut applies: 4096 * 4095 >> 17 = 127
+    // excess = 164000 - 14000 * 16 < 0, so only the ECN cut applies: 4096 * 4095 >> 17 = 127,
+    // taken from the window after the increase of ai
     inv = m_inv(160000);
     cwnd = m_window_update(4096, epoch, st_o, ecn_used, inv, prof);
-    check(cwnd == 4096 - 127, $sformatf("cwnd after ECN cut %0d", cwnd));
+    check(cwnd == 4096 + 256 - 127, $sformatf("cwnd after ECN cut %0d", cwnd));
 
     // no mark: additive increase of ai
     m_rtt_update(FbAck, 1'b0, 1'b1, 12000, 32'd12000, st, prof, st_o, epoch, ecn_used);
@@ -152,7 +153,7 @@ module tb_atr_model;
     inv = m_inv(400000);
     // u = 208000 * mant >> exp, mant/2^exp close to 1/400000, so u = 34078 (0.52 in UQ0.16)
     cwnd = m_window_update(40960, 1'b1, st_o, 1'b0, inv, prof);
-    check(cwnd == 40960 - ((40960 * ((34078 * 128) >> 8)) >> 16),
+    check(cwnd == 40960 + 256 - ((40960 * ((34078 * 128) >> 8)) >> 16),
           $sformatf("cwnd after delay cut %0d (inv %h/%0d)", cwnd, inv.mant, inv.exp));
 
     // path rate: 16 packets of 4 KB over 10 us is 6.5536 bytes per ns

@@ -333,7 +333,6 @@ module atr_ccu
 
   // STAGE 4 DECREASES AND INCREASE
   logic [ CwndWidth-1:0] epoch_cwnd;
-  logic [ CwndWidth-1:0] epoch_cwnd_q;
   logic [ CwndWidth-1:0] increased_q;
   logic [   CwndWidth:0] increase_sum;
   logic [CwndProdWidth-1:0] delay_prod;
@@ -375,8 +374,7 @@ module atr_ccu
   );
 
   always_ff @(posedge clk_i) begin
-    epoch_cwnd_q <= epoch_cwnd;
-    increased_q  <= increase_sum[CwndWidth] ? '1 : increase_sum[CwndWidth-1:0];
+    increased_q <= increase_sum[CwndWidth] ? '1 : increase_sum[CwndWidth-1:0];
   end
 
   // Held window and reciprocal for the other kinds.
@@ -406,6 +404,7 @@ module atr_ccu
   // STAGE 5 WINDOW
   logic [CwndWidth-1:0] delay_dec;
   logic [CwndWidth-1:0] ecn_dec;
+  logic [CwndWidth-1:0] epoch_dec;
   logic [CwndWidth-1:0] epoch_next;
   logic [CwndWidth-1:0] late_cwnd;
   inv_t                 late_inv;
@@ -413,17 +412,11 @@ module atr_ccu
   logic                 cwnd_clamped;
 
   assign delay_dec = delay_prod[CwndProdWidth-1:InvMantWidth];
-  assign ecn_dec   = ecn_seen_q[4] ? CwndWidth'(ecn_prod[CwndProdWidth-1:AlphaWidth+1]) : '0;
+  assign ecn_dec = ecn_seen_q[4] ? CwndWidth'(ecn_prod[CwndProdWidth-1:AlphaWidth+1]) : '0;
 
-  always_comb begin
-    if (delay_dec == '0 && ecn_dec == '0) begin
-      epoch_next = increased_q;
-    end else if (delay_dec >= ecn_dec) begin
-      epoch_next = epoch_cwnd_q - delay_dec;
-    end else begin
-      epoch_next = epoch_cwnd_q - ecn_dec;
-    end
-  end
+  // Both decreases stay below the held window, so the difference never wraps.
+  assign epoch_dec = (delay_dec >= ecn_dec) ? delay_dec : ecn_dec;
+  assign epoch_next = increased_q - epoch_dec;
 
   always_comb begin
     late_cwnd = (late_select_q == '0) ? cwnd_in_q[4] : '0;
@@ -758,6 +751,10 @@ module atr_ccu
   `ATR_ASSERT(EpochCwndFinal_A, !(tag_q[3].valid && tag_q[3].kind == CcuEpoch && sets_path(
               tag_q[4].valid, tag_q[4].kind
               ) && tag_q[4].flow == tag_q[3].flow && tag_q[4].path == tag_q[3].path))
+
+  // the epoch decrease never passes the increased window
+  `ATR_ASSERT(EpochNoWrap_A,
+              !(tag_q[4].valid && tag_q[4].kind == CcuEpoch) || epoch_dec <= increased_q)
 
   // window bounds, the ceiling winning over the floor
   `ATR_ASSERT(WindowCeil_A, !(tag_q[4].valid && cwnd_clamped) || cwnd_next <= ceil_q[4])
