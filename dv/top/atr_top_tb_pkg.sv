@@ -413,10 +413,12 @@ package atr_top_tb_pkg;
     int unsigned drop_percent = 0;
     int unsigned inflate_per_mille = 0;
     int unsigned junk_percent = 0;
+    bit junk_replace = 1'b0;  // a bad event takes the place of the good one
     int unsigned max_rtt_ns = 1_000_000;
     fb_desc_t recent[$];
     longint unsigned dropped = 0;
     longint unsigned inflated = 0;
+    longint unsigned inflated_stale = 0;  // inflated past MAX_RTT, so rejected as stale
     longint unsigned junk = 0;
 
     atr_fb_driver fb;
@@ -481,7 +483,9 @@ package atr_top_tb_pkg;
         0: j.kind = 3'($urandom_range(1) == 0 ? 0 : $urandom_range(7, 5));
         1: j.ts_echo = now[31:0] - 32'(max_rtt_ns) - 1 - $urandom_range(100000);
         2: if (recent.size() > 0) j = recent[$urandom_range(recent.size() - 1)];
-        default: j.ts_echo = now[31:0] + 1 + $urandom_range(1000);
+        // The lead covers the queueing before the beat transfers, so the stamp is still ahead
+        // of the engine's time when it is checked.
+        default: j.ts_echo = now[31:0] + 100 + $urandom_range(1000);
       endcase
       return j;
     endfunction
@@ -492,6 +496,7 @@ package atr_top_tb_pkg;
         packet_t pk;
         fb_desc_t d;
         int unsigned k;
+        bit stale;
         pk = flight.pop_front();
         k = key(pk.flow, pk.path);
         acked[k] = pk.end_pos;
@@ -505,19 +510,25 @@ package atr_top_tb_pkg;
         d.seq = next_seq(pk.flow);
         d.pos = pk.end_pos;
         d.ts_echo = pk.send_t32;
+        stale = 1'b0;
         if (inflate_per_mille > 0 && d.kind == FbAck && $urandom_range(999) < inflate_per_mille)
         begin
           d.ts_echo = now[31:0] - (now[31:0] - pk.send_t32) * $urandom_range(100, 2);
           inflated++;
+          stale = now[31:0] - d.ts_echo > 32'(max_rtt_ns);
         end
         if (drop_percent > 0 && d.kind == FbAck && $urandom_range(99) < drop_percent) begin
           dropped++;
+        end else if (junk_replace && junk_percent > 0 && $urandom_range(99) < junk_percent) begin
+          fb.queue.push_back(junk_event(d, now));
+          junk++;
         end else begin
+          if (stale) inflated_stale++;
           fb.queue.push_back(d);
           recent.push_back(d);
           if (recent.size() > 64) void'(recent.pop_front());
         end
-        if (junk_percent > 0 && $urandom_range(99) < junk_percent) begin
+        if (!junk_replace && junk_percent > 0 && $urandom_range(99) < junk_percent) begin
           fb.queue.push_back(junk_event(d, now));
           junk++;
         end

@@ -757,11 +757,22 @@ module tb_atr_top;
   endtask
 
   // BAD FEEDBACK
+  // The forms of a phase: clean, bad events added beside the clean stream (25 per 100 good
+  // ones, so 20% of all events), 20% of ACKs dropped, and 20% of events replaced by bad ones.
+  // Both forms with bad events also inflate 1% of RTT samples.
+  typedef enum int unsigned {
+    BadClean,
+    BadAdded,
+    BadDropped,
+    BadReplaced
+  } bad_form_e;
+
   // Returns the mean published window of the flows over the second half of the run.
-  task automatic bad_phase(int unsigned ids[$], int unsigned mode, longint unsigned run,
+  task automatic bad_phase(int unsigned ids[$], bad_form_e form, longint unsigned run,
                            output real mean);
     real sum;
-    longint unsigned samples;
+    longint unsigned samples, events0, accepted0, rejects;
+    int unsigned half_completed[$], stalled;
     profile_t p;
     apply_reset(8);
     wait_init();
@@ -774,13 +785,21 @@ module tb_atr_top;
     fabric.ecn_threshold_bytes = 65536.0;
     fabric.delay_ns = 3000;
     fabric.cnp_every = 0;
-    fabric.drop_percent = (mode == 2) ? 20 : 0;
-    fabric.inflate_per_mille = (mode == 1) ? 10 : 0;
-    fabric.junk_percent = (mode == 1) ? 25 : 0;
+    fabric.drop_percent = (form == BadDropped) ? 20 : 0;
+    fabric.inflate_per_mille = (form inside {BadAdded, BadReplaced}) ? 10 : 0;
+    fabric.junk_percent = (form == BadAdded) ? 25 : (form == BadReplaced) ? 20 : 0;
+    fabric.junk_replace = form == BadReplaced;
     fabric.max_rtt_ns = int'(model.cfg.max_rtt_ns);
+    fabric.dropped = 0;
+    fabric.inflated = 0;
+    fabric.inflated_stale = 0;
+    fabric.junk = 0;
+    events0 = sb.events;
+    accepted0 = sb.accepted;
     fabric_on = 1'b1;
     foreach (ids[i]) ring(ids[i], 32'h7000_0000);
     wait_cycles(run / 2);
+    foreach (ids[i]) half_completed.push_back(model.flows[ids[i]].completed[0]);
     sum = 0.0;
     samples = 0;
     for (longint unsigned c = 0; c < run / 2; c += 100) begin
@@ -791,31 +810,52 @@ module tb_atr_top;
       end
     end
     mean = sum / real'(samples);
-    check(sb.write_errors == 0, $sformatf("phase %0d: %0d PARAM writes differ from the model",
-                                          mode, sb.write_errors));
+
+    // A flow that took no accepted ACK in the second half while bytes were in flight has
+    // stalled, and the other flows share its bandwidth.
+    stalled = 0;
+    foreach (ids[i]) begin
+      if (model.flows[ids[i]].completed[0] == half_completed[i] &&
+          model.flows[ids[i]].granted[0] != model.flows[ids[i]].completed[0])
+        stalled++;
+    end
+    check(stalled == 0, $sformatf("%s: %0d flows stalled with bytes in flight", form.name(),
+                                  stalled));
+    check(sb.write_errors == 0, $sformatf("%s: %0d PARAM writes differ from the model",
+                                          form.name(), sb.write_errors));
     drain(400000);
     compare_counters();
-    $display("bad feedback phase %0d: mean window %0.0f bytes, %0d dropped, %0d inflated, %0d junk, rejects %0d",
-             mode, mean, fabric.dropped, fabric.inflated, fabric.junk,
-             sb.events - sb.accepted);
+    rejects = (sb.events - events0) - (sb.accepted - accepted0);
+    check(rejects == fabric.junk + fabric.inflated_stale,
+          $sformatf("%s: %0d events rejected, %0d bad events and %0d stale samples sent",
+                    form.name(), rejects, fabric.junk, fabric.inflated_stale));
+    $display("bad feedback %s: mean window %0.0f bytes", form.name(), mean);
+    $display("bad feedback %s: %0d dropped, %0d inflated (%0d stale), %0d bad, %0d rejected",
+             form.name(), fabric.dropped, fabric.inflated, fabric.inflated_stale, fabric.junk,
+             rejects);
     fabric.drop_percent = 0;
     fabric.inflate_per_mille = 0;
     fabric.junk_percent = 0;
+    fabric.junk_replace = 1'b0;
   endtask
 
   task automatic test_badfb();
     int unsigned ids[$];
-    real clean, noisy, dropped;
+    real clean, added, dropped, replaced;
     longint unsigned run;
     if (!$value$plusargs("CYCLES=%d", run)) run = 200000;
     void'(rand_ids(8, ids));
-    bad_phase(ids, 0, run, clean);
-    bad_phase(ids, 1, run, noisy);
-    bad_phase(ids, 2, run, dropped);
-    check(noisy >= 0.9 * clean && noisy <= 1.1 * clean,
-          $sformatf("window with bad feedback %0.0f, clean %0.0f", noisy, clean));
+    bad_phase(ids, BadClean, run, clean);
+    bad_phase(ids, BadAdded, run, added);
+    bad_phase(ids, BadDropped, run, dropped);
+    bad_phase(ids, BadReplaced, run, replaced);
+    check(added >= 0.9 * clean && added <= 1.1 * clean,
+          $sformatf("window with bad events added %0.0f, clean %0.0f", added, clean));
     check(dropped >= 0.9 * clean && dropped <= 1.1 * clean,
           $sformatf("window with 20%% of ACKs dropped %0.0f, clean %0.0f", dropped, clean));
+    check(replaced >= 0.9 * clean && replaced <= 1.1 * clean,
+          $sformatf("window with 20%% of events replaced by bad ones %0.0f, clean %0.0f", replaced,
+                    clean));
   endtask
 
   // DOORBELLS
