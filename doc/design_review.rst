@@ -139,8 +139,9 @@ says so.
      - high
      - Feedback carries a cumulative per-path byte position. C moves to it,
        never backward and never past G, so the next ACK repairs a lost one.
-     - ``top_badfb`` (20% of ACKs dropped: the window stays open, but ends
-       11.1% above the clean run, a known issue)
+     - ``top_badfb`` (20% of ACKs dropped: the window stays open and ends
+       4.5% above the clean run; a lost tail of ACKs still needs the timers, a
+       known issue)
    * - R2-3
      - A path quiet for one RTO gets a grant, and the next timer op sees a
        progress time 2 ms old and declares a timeout 5 us after the send.

@@ -310,12 +310,15 @@ other rows are from the earlier run and were not repeated.
      - pass (13,341 passed, 0 failed)
    * - ``top_badfb``
      - the same 8-flow bottleneck run clean, with 1% of RTT samples inflated up to
-       100 times and 25% extra malformed, stale, future or duplicated events, and
-       with 20% of ACKs dropped; mean published window of each run against the
-       clean one
+       100 times and 25 extra malformed, stale, future or duplicated events per
+       100 good ones, with 20% of ACKs dropped, and with 1% of samples inflated
+       and 20% of events replaced by bad ones; mean published window of each run
+       against the clean one, no flow stalled with bytes in flight, and every bad
+       event rejected
      - use case 3, within 10%; review R2-2
-     - fail (35,775 passed, 1 failed): mean window 24,236 bytes clean, 24,342
-       with bad feedback, 26,925 with 20% of ACKs dropped (11.1% above)
+     - pass (48,853 passed, 0 failed): mean window 27,944 bytes clean, 27,912
+       with bad events added, 29,203 with 20% of ACKs dropped (4.5% above),
+       29,466 with 20% of events replaced (5.4% above)
    * - ``top_race_db``
      - one flow per round with a window of one budget at 300 Gb/s (about 42
        cycles per grant). 32 rounds with a second doorbell 0 to 31 cycles after
@@ -407,14 +410,6 @@ what the engine did. They stand in the known-issues list until fixed.
   the past.
 * ``top_doorbell``: after the first backlog is granted, a doorbell to 200,000
   leaves 34,464 bytes never granted.
-* ``top_badfb`` (seed 3): eight flows on one 50 B/ns link with 3 us delay,
-  profile with ``wnd_init`` 8,192 and ``wnd_ceil`` 65,536, each run 200,000
-  cycles. Expected the mean published window with 20% of ACKs dropped within
-  10% of the clean run, seen 26,925 bytes against 24,236 (11.1% above). Every
-  table write matched the model in all three runs, so the engine follows the
-  control law and the figure is that of the law under this loss, not a
-  deviation of the RTL. The assertion ``NoReadyInReset_A`` of the earlier run
-  no longer fires.
 
 Runtime
 -------

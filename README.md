@@ -34,11 +34,11 @@ ports and registers is specified in `doc/interface.rst`.
   changes no other state.
 - A read-modify-write pipeline over four banks of single-port SRAM with
   forwarding by flow and by path, so one flow takes an event every clock.
-- Delay-target window control: additive increase, a decrease proportional to
-  the smoothed RTT above target at most once per RTT, and an ECN-fraction
-  decrease. The rate is window over smoothed RTT and sets the pacing gap
-  through a table-and-Newton reciprocal. Every result saturates and the
-  window and rate are clamped to the profile.
+- Delay-target window control once per RTT: an additive increase less the
+  larger of a decrease proportional to the smoothed RTT above target and an
+  ECN-fraction decrease. The rate is window over smoothed RTT and sets the
+  pacing gap through a table-and-Newton reciprocal. Every result saturates
+  and the window and rate are clamped to the profile.
 - A two-level calendar wheel (1,024 fine slots of 8 cycles, 1,024 coarse
   slots) with a 24-bit fractional carry for an exact long-run rate, deficit
   round robin over eight classes, and an attention bitmap that wakes blocked
@@ -84,8 +84,9 @@ the target says otherwise.
 | feedback handshake to PARAM write | at most 20 cycles | 20 cycles | `ctx_paths8` |
 | same-flow grant round trip | at most 12 cycles | 9 to 10 cycles | `sched_rate` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
-| steady window, 1% RTT inflated and 20% bad events, against clean | within 10% | 0.1% | `top_badfb` |
-| steady window, 20% of ACKs dropped, against clean | within 10% | 11.1% (miss) | `top_badfb` |
+| steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.1% | `top_badfb` |
+| steady window, 20% of ACKs dropped, against clean | within 10% | 4.5% | `top_badfb` |
+| steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% | `top_badfb` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 
@@ -95,11 +96,13 @@ Each line gives the issue and its reason. Failing tests listed in
 `dv/known_failures.txt` run in `make test` and are reported there as known
 failures.
 
-- `top_badfb` fails one check: with 20% of ACKs dropped, the steady window is
-  11.1% above the clean run (limit 10%). Every table write matches the
-  reference model, so the control law itself overshoots under this loss; the
-  stated bad-feedback case (inflated RTTs and malformed, stale or duplicated
-  events) stays within 0.1%.
+- With ACKs lost or replaced by bad events, a path whose remaining ACKs after
+  a window cut are all lost stays blocked with a window's worth of bytes in
+  flight, because the minimal build has no retransmit timer to set C to G. The
+  other flows then take its share. `top_badfb` checks for such a stall and its
+  seed has none, but a run of the same test with seed 1 stalls one flow of
+  eight in the replaced form and ends 12.8% above the clean run. That test's
+  `rto_ns` (1 ms) is also longer than its 200,000-cycle runs.
 - The default build is not built. `atr_spill`, `atr_path` and `atr_tel`, the
   retransmit and probe timers of `atr_rto` and the event ring of `atr_evt`
   have not been written, so the AXI4 master stays idle and `rtl/atr_default.f`
