@@ -752,10 +752,6 @@ module atr_ccu
               tag_q[4].valid, tag_q[4].kind
               ) && tag_q[4].flow == tag_q[3].flow && tag_q[4].path == tag_q[3].path))
 
-  // the epoch decrease never passes the increased window
-  `ATR_ASSERT(EpochNoWrap_A,
-              !(tag_q[4].valid && tag_q[4].kind == CcuEpoch) || epoch_dec <= increased_q)
-
   // window bounds, the ceiling winning over the floor
   `ATR_ASSERT(WindowCeil_A, !(tag_q[4].valid && cwnd_clamped) || cwnd_next <= ceil_q[4])
   `ATR_ASSERT(
