@@ -306,9 +306,16 @@ module atr_grant_fv
   end
 
   // UNITS
+  // With the path unit a data grant may take any open path, as the checks expect. Its
+  // weights, scores and probe requests stay 0 here.
+  logic arm_valid;
+  logic [FlowSlotWidth-1:0] arm_slot;
+  logic [TsWidth-1:0] arm_time;
+
   atr_sched #(
-      .Flows(Flows),
-      .Paths(Paths)
+      .Flows (Flows),
+      .Paths (Paths),
+      .PathEn(1'b1)
   ) u_sched (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -356,6 +363,9 @@ module atr_grant_fv
       .whl_pop_due_i    (whl_pop_due),
       .cnt_inc_o        (cnt_inc),
       .grant_bytes_o    (grant_bytes),
+      .arm_valid_o      (arm_valid),
+      .arm_slot_o       (arm_slot),
+      .arm_time_o       (arm_time),
       .init_done_o      (sched_init_done)
   );
 

@@ -7,6 +7,7 @@ module atr_sched
 #(
     parameter int unsigned Flows = 4096,
     parameter int unsigned Paths = 1,
+    parameter bit PathEn = 1'b0,
     localparam int unsigned FlowSlotWidth = $clog2(Flows)
 ) (
     input  logic                            clk_i,
@@ -62,6 +63,10 @@ module atr_sched
     input  logic        [   CycleWidth-1:0] whl_pop_due_i,
     output logic        [  NumCounters-1:0] cnt_inc_o,
     output logic        [  BudgetWidth-1:0] grant_bytes_o,
+    // timer arming, a grant that found its path empty
+    output logic                            arm_valid_o,
+    output logic        [FlowSlotWidth-1:0] arm_slot_o,
+    output logic        [      TsWidth-1:0] arm_time_o,
     output logic                            init_done_o
 );
 
@@ -73,6 +78,7 @@ module atr_sched
   localparam int unsigned RowWidth = FlowSlotWidth - 2;
 
   `ATR_STATIC_ASSERT(PathCount_A, Paths >= 1 && Paths <= MaxPaths)
+  `ATR_STATIC_ASSERT(PathUnit_A, !PathEn || Paths >= 2)
   `ATR_STATIC_ASSERT(SlotSpace_A, FlowSlotWidth <= FlowIdWidth && Flows == 2 ** FlowSlotWidth)
 
   // TYPES
@@ -104,6 +110,7 @@ module atr_sched
     logic                  pace_we;
     pace_t                 pace;
     logic [Paths-1:0]      granted_we;
+    logic                  arm;
     run_state_e            state;
     logic                  cpl;
     cpl_t                  cpl_data;
@@ -450,6 +457,7 @@ module atr_sched
   atr_sched_decide #(
       .Flows   (Flows),
       .Paths   (Paths),
+      .PathEn  (PathEn),
       .pace_t  (pace_t),
       .op_t    (op_t),
       .result_t(result_t)
@@ -459,8 +467,10 @@ module atr_sched
       .now_i      (now_i),
       .atn_valid_i(atn_valid_i),
       .atn_slot_i (atn_slot_i),
+      .s1_valid_i (s1_valid_q),
       .s2_valid_i (s2_valid_q),
       .s4_valid_i (s4_valid_q),
+      .s5_valid_i (s5_valid_q),
       .s1_op_i    (s1_q),
       .s2_op_i    (s2_q),
       .s3_op_i    (s3_q),
@@ -550,6 +560,12 @@ module atr_sched
     end
   end
 
+  // TIMER ARMING
+  // The start time written to GRANTED is the op's own time stamp.
+  assign arm_valid_o = s5_valid_q && s5_result_q.arm;
+  assign arm_slot_o  = s5_q.slot;
+  assign arm_time_o  = s5_q.time_ns;
+
   // GRANTS
   logic grant_fifo_ready;
   logic grant_fifo_valid;
@@ -633,8 +649,9 @@ module atr_sched
   // COUNTERS
   always_comb begin
     cnt_inc_o = '0;
-    cnt_inc_o[CntGrants] = grant_accept;
-    cnt_inc_o[CntGrantBytesLow] = grant_accept;
+    cnt_inc_o[CntGrants] = grant_accept && !m_gnt_tdata_o.probe;
+    cnt_inc_o[CntProbeGrants] = grant_accept && m_gnt_tdata_o.probe;
+    cnt_inc_o[CntGrantBytesLow] = grant_accept && !m_gnt_tdata_o.probe;
   end
 
   assign grant_bytes_o = grant_accept ? m_gnt_tdata_o.budget : '0;
@@ -646,6 +663,18 @@ module atr_sched
   assign s0_slot_in_flight = (s1_valid_q && s1_q.slot == s0_op.slot) ||
       (s2_valid_q && s2_q.slot == s0_op.slot) || (s3_valid_q && s3_q.slot == s0_op.slot) ||
       (s4_valid_q && s4_q.slot == s0_op.slot) || (s5_valid_q && s5_q.slot == s0_op.slot);
+
+  logic arm_written;
+
+  always_comb begin
+    arm_written = 1'b0;
+    for (int unsigned p = 0; p < Paths; p++) begin
+      if (32'(s5_result_q.desc.path) == p && gr_we_o[p] && gr_addr_o == arm_slot_o &&
+          gr_wdata_o[p].start_ns == arm_time_o) begin
+        arm_written = 1'b1;
+      end
+    end
+  end
 `endif
 
   `ATR_ASSERT(GrantHeld_A, m_gnt_tvalid_o && !m_gnt_tready_i |=> m_gnt_tvalid_o && $stable
@@ -663,5 +692,12 @@ module atr_sched
   `ATR_ASSERT(NoPopBesideOwner_A, owner_inflight |-> !whl_pop_valid_o && !whl_pop_valid_i)
   `ATR_ASSERT(NoPopBesideReschedule_A, resched_queued_q != '0 |-> !whl_pop_valid_o)
   `ATR_ASSERT(SlotOncePerPipeline_A, s0_valid |-> !s0_slot_in_flight)
+  `ATR_ASSERT(ArmWithGranted_A, arm_valid_o |-> arm_written)
+  `ATR_ASSERT(ProbeBudgetZero_A,
+              m_gnt_tvalid_o && m_gnt_tdata_o.probe |-> m_gnt_tdata_o.budget == '0)
+
+  if (!PathEn) begin : gen_no_probe
+    `ATR_ASSERT(NoProbeWithoutPathUnit_A, !(m_gnt_tvalid_o && m_gnt_tdata_o.probe))
+  end
 
 endmodule

@@ -7,6 +7,7 @@ module atr_sched_decide
 #(
     parameter int unsigned Flows = 4096,
     parameter int unsigned Paths = 1,
+    parameter bit PathEn = 1'b0,
     parameter type pace_t = logic,
     parameter type op_t = logic,
     parameter type result_t = logic,
@@ -17,9 +18,11 @@ module atr_sched_decide
     input  logic        [   CycleWidth-1:0] now_i,
     input  logic        [              1:0] atn_valid_i,
     input  logic        [FlowSlotWidth-1:0] atn_slot_i [          2],
-    // ops in S1 to S4
+    // ops in S1 to S5
+    input  logic                            s1_valid_i,
     input  logic                            s2_valid_i,
     input  logic                            s4_valid_i,
+    input  logic                            s5_valid_i,
     // The ops travel whole and the early stages read only a few of their fields.
     /* verilator lint_off UNUSEDSIGNAL */
     input  op_t                             s1_op_i,
@@ -31,11 +34,12 @@ module atr_sched_decide
     input  pace_t                           pace_i,
     input  logic        [     PosWidth-1:0] dc_rdata_i,
     // table reads, S2
-    // Path weights feed a weighted path choice that this build does not have.
+    // Weights, scores and probe requests are read only with the path unit, and weights and
+    // scores only for the paths of the build.
     /* verilator lint_off UNUSEDSIGNAL */
     input  param_flow_t                     pf_rdata_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  param_path_t                     pp_rdata_i [      Paths],
+    /* verilator lint_on UNUSEDSIGNAL */
     input  profile_t                        profile_i  [NumProfiles],
     output result_t                         result_o                   // S5
 );
@@ -48,6 +52,33 @@ module atr_sched_decide
   localparam logic [PosWidth+1:0] Wrap = (PosWidth + 2)'(1) << PosWidth;
 
   // TYPES
+  // Path-choice row of a slot: credits and the probe sequence last sent, per path.
+  typedef struct packed {
+    logic [Paths-1:0][CreditWidth-1:0]   credit;
+    logic [Paths-1:0][ProbeSeqWidth-1:0] sent;
+  } choice_t;
+
+  typedef struct packed {
+    logic [Paths-1:0][ShareWidth-1:0]    share;      // effective weight e
+    logic [Paths-1:0][CreditWidth-1:0]   credit;
+    logic [Paths-1:0][CreditWidth-1:0]   raised;     // credit + e
+    logic [Paths-1:0][ProbeSeqWidth-1:0] sent;
+    logic [Paths-1:0][ProbeSeqWidth-1:0] probe_seq;
+    logic [Paths-1:0]                    pending;    // probe request not yet sent
+  } path_gate_t;
+
+  typedef struct packed {
+    choice_t                             row;
+    logic [Paths-1:0][CreditWidth-1:0]   raised;
+    logic [Paths-1:0][ProbeSeqWidth-1:0] probe_seq;
+    logic [Paths-1:0]                    pick;           // one-hot data path
+    logic [ShareSumWidth-1:0]            share_sum;
+    logic                                probe;
+    logic                                probe_more;
+    logic [PathIdxWidth-1:0]             probe_path;
+    logic [EntropyWidth-1:0]             probe_entropy;
+  } path_budget_t;
+
   typedef struct packed {
     pace_t                   pace;
     logic [Paths-1:0]        enabled;  // path below npaths
@@ -71,6 +102,7 @@ module atr_sched_decide
     logic [CycleWidth-1:0]              floor;
     logic [CycleWidth-1:0]              floor_diff;    // v - floor, integer parts
     logic [CycleWidth-1:0]              vdiff;
+    path_gate_t                         paths;
   } gate_t;
 
   typedef struct packed {
@@ -89,6 +121,7 @@ module atr_sched_decide
     logic                    carry_low;
     logic [HighWidth-1:0]    sum_high;    // high half still in carry-save form
     logic [HighWidth-1:0]    carry_high;
+    path_budget_t            paths;
   } budget_t;
 
   // STAGE REGISTERS
@@ -109,6 +142,43 @@ module atr_sched_decide
   end
 
   assign result_o = s5_result_q;
+
+  // PATH-CHOICE TABLE
+  // Read in S1 beside PARAM and written at retire. A slot is in the pipeline at most once, so
+  // a read never meets the write of its own slot.
+  choice_t                     choice_rdata;
+  logic                        s4_choice_we;
+  choice_t                     s4_choice;
+  logic                        s5_choice_we_q;
+  choice_t                     s5_choice_q;
+  logic    [FlowSlotWidth-1:0] s5_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    s5_choice_we_q <= s4_choice_we;
+    s5_choice_q    <= s4_choice;
+    s5_slot_q      <= s4_op_i.slot;
+  end
+
+  if (PathEn) begin : gen_choice
+    atr_sram_1r1w #(
+        .DEPTH(Flows),
+        .WIDTH($bits(choice_t))
+    ) u_choice (
+        .clk_i  (clk_i),
+        .re_i   (s1_valid_i),
+        .raddr_i(s1_op_i.slot),
+        .rdata_o(choice_rdata),
+        .we_i   (s5_valid_i && s5_choice_we_q),
+        .waddr_i(s5_slot_q),
+        .wdata_i(s5_choice_q)
+    );
+  end else begin : gen_no_choice
+    // Without the path unit every grant takes path 0 and no probe is sent.
+    logic unused_choice;
+
+    assign choice_rdata  = '0;
+    assign unused_choice = ^{s1_valid_i, s5_valid_i, s5_choice_we_q, s5_choice_q, s5_slot_q};
+  end
 
   // S1 READ
   // Only the profile index is taken here. The profile itself is selected in S2, off the path
@@ -164,6 +234,19 @@ module atr_sched_decide
       s2_gate.open[p] = pf_rdata_i.eligible[p] && r.enabled[p] &&
           (granted_behind ? $signed(excess) < -$signed(Wrap) : excess[PosWidth+1]);
       s2_gate.empty[p] = r.pace.granted[p] == pp_rdata_i[p].completed;
+    end
+    // Credits are raised by the effective weights of every path here, and only the open ones
+    // keep the raise in S4.
+    if (PathEn) begin
+      for (int unsigned p = 0; p < Paths; p++) begin
+        s2_gate.paths.share[p] = path_share(pf_rdata_i.weight[p], pf_rdata_i.score[p]);
+        s2_gate.paths.credit[p] = choice_rdata.credit[p];
+        s2_gate.paths.raised[p] = credit_add(choice_rdata.credit[p], s2_gate.paths.share[p]);
+        s2_gate.paths.sent[p] = choice_rdata.sent[p];
+        s2_gate.paths.probe_seq[p] = pp_rdata_i[p].probe_seq;
+        s2_gate.paths.pending[p] = pp_rdata_i[p].probing &&
+            pp_rdata_i[p].probe_seq != choice_rdata.sent[p];
+      end
     end
     s2_gate.big  = (r.backlog >> s2_gate.quantum_log2) != '0;
     s2_gate.zero = r.backlog == '0;
@@ -262,22 +345,61 @@ module atr_sched_decide
     s3_budget.sum_high = save_sum[VtimeWidth-1:LowWidth];
     s3_budget.carry_high = save_carry[VtimeWidth-1:LowWidth];
 
-    // Lowest open path. Weighted choice among paths is not built.
-    s3_budget.any_open = |g.open;
+    s3_budget.paths.row.credit = g.paths.credit;
+    s3_budget.paths.row.sent = g.paths.sent;
+    s3_budget.paths.raised = g.paths.raised;
+    s3_budget.paths.probe_seq = g.paths.probe_seq;
+
+    // Data path: the open path with the largest raised credit, the lower index on a tie. Every
+    // pair is compared at once, so the choice is one compare deep.
+    if (PathEn) begin
+      for (int unsigned p = 0; p < Paths; p++) begin
+        logic wins;
+        wins = g.open[p];
+        for (int unsigned q = 0; q < Paths; q++) begin
+          if (q < p && g.open[q] && $signed(g.paths.raised[p]) <= $signed(g.paths.raised[q])) begin
+            wins = 1'b0;
+          end
+          if (q > p && g.open[q] && $signed(g.paths.raised[p]) < $signed(g.paths.raised[q])) begin
+            wins = 1'b0;
+          end
+        end
+        s3_budget.paths.pick[p] = wins;
+        if (g.open[p]) begin
+          s3_budget.paths.share_sum += ShareSumWidth'(g.paths.share[p]);
+        end
+      end
+    end else begin
+      s3_budget.paths.pick = Paths'(g.open[0]);
+    end
+    s3_budget.any_open = |s3_budget.paths.pick;
     s3_budget.path = '0;
-    for (int unsigned p = Paths; p > 0; p--) begin
-      if (g.open[p-1]) begin
-        s3_budget.path = PathIdxWidth'(p - 1);
+    s3_budget.entropy = '0;
+    for (int unsigned p = 0; p < Paths; p++) begin
+      if (s3_budget.paths.pick[p]) begin
+        s3_budget.path    = s3_budget.path | PathIdxWidth'(p);
+        s3_budget.entropy = s3_budget.entropy | g.entropy[p];
       end
     end
-    s3_budget.entropy = g.entropy[s3_budget.path];
-    s3_budget.empty   = g.empty[s3_budget.path];
+    s3_budget.empty = |(s3_budget.paths.pick & g.empty);
+
+    // Probe path: the lowest with a request not yet sent.
+    s3_budget.paths.probe = |g.paths.pending;
+    s3_budget.paths.probe_more = (g.paths.pending & (g.paths.pending - 1'b1)) != '0;
+    for (int unsigned p = Paths; p > 0; p--) begin
+      if (g.paths.pending[p-1]) begin
+        s3_budget.paths.probe_path = PathIdxWidth'(p - 1);
+      end
+    end
+    s3_budget.paths.probe_entropy = g.entropy[s3_budget.paths.probe_path];
   end
 
   // S4 DECIDE
   // This is the final decision. A set of the slot's attention bit since the reads turns a
   // decision to go idle or blocked into a return to the ready list.
-  logic s4_hit;
+  logic                              s4_hit;
+  logic                              probe_grant;
+  logic [Paths-1:0][CreditWidth-1:0] credit_next;
 
   assign s4_hit = s4_op_i.attn_hit || (atn_valid_i[0] && atn_slot_i[0] == s4_op_i.slot) ||
                   (atn_valid_i[1] && atn_slot_i[1] == s4_op_i.slot);
@@ -297,6 +419,7 @@ module atr_sched_decide
 
     b = s4_budget_q;
     pace = b.pace;
+    probe_grant = 1'b0;
     cmd = s4_op_i.cmd.cmd;
     vtime_next = {b.sum_high + b.carry_high + HighWidth'(b.carry_low), b.vtime_low};
     due_stored = pace.flow.vtime[VtimeWidth-1:DueLsb];
@@ -311,6 +434,18 @@ module atr_sched_decide
     s4_result.desc.entropy = b.entropy;
     s4_result.desc.probe = 1'b0;
     s4_result.desc.budget = b.budget;
+    s4_choice_we = 1'b0;
+    s4_choice = b.paths.row;
+
+    // New credits of a data grant: open paths keep their raise and the chosen one gives back
+    // the sum.
+    for (int unsigned p = 0; p < Paths; p++) begin
+      credit_next[p] = b.paths.row.credit[p];
+      if (b.open[p]) begin
+        credit_next[p] = b.paths.pick[p] ? credit_sub(b.paths.raised[p], b.paths.share_sum) :
+            b.paths.raised[p];
+      end
+    end
 
     unique case (s4_op_i.kind)
       SchedPop, SchedWake: begin
@@ -320,6 +455,17 @@ module atr_sched_decide
           s4_result.insert = 1'b1;
           s4_result.due = due_stored;
           s4_result.state = RunScheduled;
+        end else if (b.paths.probe) begin
+          // A probe takes the place of the data grant and leaves G, Gf and v alone. The flow
+          // is back in its ready list at once if data or another probe waits.
+          probe_grant = 1'b1;
+          if ((!b.zero && b.any_open) || b.paths.probe_more || s4_hit) begin
+            s4_result.insert = 1'b1;
+            s4_result.due = now_i;
+            s4_result.state = RunScheduled;
+          end else begin
+            s4_result.state = b.zero ? RunIdle : RunBlocked;
+          end
         end else if (b.zero || !b.any_open) begin
           if (s4_hit) begin
             s4_result.insert = 1'b1;
@@ -342,16 +488,24 @@ module atr_sched_decide
           s4_result.pace.granted[b.path] = pace.granted[b.path] + PosWidth'(b.budget);
           if (b.empty) begin
             s4_result.pace.start_ns[b.path] = s4_op_i.time_ns;
+            s4_result.arm = 1'b1;
+          end
+          if (PathEn) begin
+            s4_choice_we = 1'b1;
+            s4_choice.credit = credit_next;
           end
         end
       end
 
+      // A probe request on a scheduled flow goes out here rather than wait for the pop, and the
+      // node in the wheel stays as it is.
       SchedResched: begin
         s4_result.state = RunScheduled;
         if (pace.flow.live) begin
           s4_result.resched = 1'b1;
           s4_result.due = vtime_next[VtimeWidth-1:DueLsb];
           s4_result.pace.flow.vtime = vtime_next;
+          probe_grant = b.paths.probe;
         end
       end
 
@@ -375,6 +529,8 @@ module atr_sched_decide
               s4_result.pace.flow.vtime = {s4_op_i.now, FracWidth'(0)};
               s4_result.pace.flow.last_start = {s4_op_i.now, FracWidth'(0)};
               s4_result.granted_we = '1;
+              s4_choice_we = PathEn;
+              s4_choice = '0;
             end
             CmdModify: begin
               s4_result.pace.flow.profile  = cmd.profile;
@@ -406,18 +562,56 @@ module atr_sched_decide
         end
       end
     endcase
+
+    if (probe_grant) begin
+      s4_result.grant = 1'b1;
+      s4_result.desc.probe = 1'b1;
+      s4_result.desc.budget = '0;
+      s4_result.desc.path = PathWidth'(b.paths.probe_path);
+      s4_result.desc.entropy = b.paths.probe_entropy;
+      s4_choice_we = 1'b1;
+      s4_choice.sent[b.paths.probe_path] = b.paths.probe_seq[b.paths.probe_path];
+    end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic budget_in_backlog;
+  logic                    budget_in_backlog;
 
+  logic                    data_grant;
+  logic                    data_path_open;
+  logic [PathIdxWidth-1:0] probe_path;
+  logic                    probe_requested;
+  logic                    probe_recorded;
+  logic                    probe_leaves_pace;
+  logic                    arm_on_empty;
+
+  assign data_grant = s4_result.grant && !s4_result.desc.probe;
   assign budget_in_backlog = s4_result.desc.budget != '0 &&
       PosWidth'(s4_result.desc.budget) <= s4_budget_q.backlog;
+  assign data_path_open = s4_budget_q.open[s4_budget_q.path] &&
+      s4_budget_q.paths.pick[s4_budget_q.path] &&
+      32'(s4_result.desc.path) == 32'(s4_budget_q.path);
+  assign probe_path = s4_budget_q.paths.probe_path;
+  assign probe_requested = s4_budget_q.pace.flow.live && s4_op_i.kind != SchedCommand &&
+      s4_budget_q.paths.row.sent[probe_path] != s4_budget_q.paths.probe_seq[probe_path];
+  assign probe_recorded = s4_choice_we &&
+      s4_choice.sent[probe_path] == s4_budget_q.paths.probe_seq[probe_path];
+  assign probe_leaves_pace = s4_result.granted_we == '0 && !s4_result.arm &&
+      (s4_op_i.kind == SchedResched || !s4_result.pace_we);
+  assign arm_on_empty = s4_result.grant && s4_result.granted_we[s4_budget_q.path] &&
+      s4_budget_q.empty;
 `endif
 
-  `ATR_ASSERT(BudgetWithinBacklog_A, s4_valid_i && s4_result.grant |-> budget_in_backlog)
-  `ATR_ASSERT(GrantOnOpenPath_A,
-              s4_valid_i && s4_result.grant |-> s4_budget_q.open[s4_budget_q.path])
+  `ATR_ASSERT(BudgetWithinBacklog_A, s4_valid_i && data_grant |-> budget_in_backlog)
+  `ATR_ASSERT(GrantOnOpenPath_A, s4_valid_i && data_grant |-> data_path_open)
+  `ATR_ASSERT(OnePathPicked_A, s4_valid_i |-> $onehot0(s4_budget_q.paths.pick))
+  `ATR_ASSERT(PickIsOpen_A, s4_valid_i |-> (s4_budget_q.paths.pick & ~s4_budget_q.open) == '0)
+  `ATR_ASSERT(ProbeBudgetZero_A,
+              s4_valid_i && s4_result.desc.probe |-> s4_result.grant && s4_result.desc.budget == '0)
+  `ATR_ASSERT(ProbeOnRequest_A, s4_valid_i && s4_result.desc.probe |-> probe_requested)
+  `ATR_ASSERT(ProbeRecorded_A, s4_valid_i && s4_result.desc.probe |-> probe_recorded)
+  `ATR_ASSERT(ProbeLeavesPace_A, s4_valid_i && s4_result.desc.probe |-> probe_leaves_pace)
+  `ATR_ASSERT(ArmOnEmptyPath_A, s4_valid_i && s4_result.arm |-> arm_on_empty)
 
 endmodule

@@ -31,6 +31,41 @@ package atr_sched_pkg;
   localparam int unsigned QuantumLog2Max = 16;
   localparam int unsigned DeficitWidth = QuantumWidth + 6;
 
+  // PATH CHOICE
+  // Effective weights are (w + 1) << score, 1 to 128, and their sum over eight paths is at
+  // most 1,024.
+  localparam int unsigned CreditWidth = 12;
+  localparam int unsigned ShareWidth = 8;
+  localparam int unsigned ShareSumWidth = ShareWidth + 3;
+  localparam logic [CreditWidth-1:0] CreditMax = {1'b0, {(CreditWidth - 1) {1'b1}}};
+  localparam logic [CreditWidth-1:0] CreditMin = {1'b1, {(CreditWidth - 1) {1'b0}}};
+
+  function automatic logic [ShareWidth-1:0] path_share(logic [WeightWidth-1:0] weight,
+                                                       logic [ScoreWidth-1:0] score);
+    return ShareWidth'(ShareWidth'(weight) + 1'b1) << score;
+  endfunction
+
+  // Credits saturate at the ends of their signed range.
+  function automatic logic [CreditWidth-1:0] credit_add(logic [CreditWidth-1:0] credit,
+                                                        logic [ShareWidth-1:0] share);
+    logic signed [CreditWidth:0] sum;
+    sum = $signed({credit[CreditWidth-1], credit}) + $signed((CreditWidth + 1)'(share));
+    if (sum > $signed((CreditWidth + 1)'(CreditMax))) begin
+      return CreditMax;
+    end
+    return sum[CreditWidth-1:0];
+  endfunction
+
+  function automatic logic [CreditWidth-1:0] credit_sub(logic [CreditWidth-1:0] credit,
+                                                        logic [ShareSumWidth-1:0] total);
+    logic signed [CreditWidth:0] diff;
+    diff = $signed({credit[CreditWidth-1], credit}) - $signed((CreditWidth + 1)'(total));
+    if (diff < $signed({CreditMin[CreditWidth-1], CreditMin})) begin
+      return CreditMin;
+    end
+    return diff[CreditWidth-1:0];
+  endfunction
+
   function automatic logic [4:0] quantum_log2_eff(logic [4:0] raw);
     if (raw < 5'(QuantumLog2Min)) begin
       return 5'(QuantumLog2Min);

@@ -177,6 +177,12 @@ module atr_top
   logic [NumCounters-1:0]       ctx_cnt_inc;
   logic [NumCounters-1:0]       db_cnt_inc;
   logic [NumCounters-1:0]       sched_cnt_inc;
+  // Timer arming from the grant lane. The timer unit that takes it is not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         sched_arm_valid;
+  logic [FlowSlotWidth-1:0]     sched_arm_slot;
+  logic [TsWidth-1:0]           sched_arm_time;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumCounters-1:0]       cnt_inc;
   logic [BudgetWidth-1:0]       grant_bytes;
 
@@ -313,8 +319,9 @@ module atr_top
 
   // GRANT LANE
   atr_sched #(
-    .Flows(Flows),
-    .Paths(Paths)
+    .Flows (Flows),
+    .Paths (Paths),
+    .PathEn(PathEn)
   ) u_sched (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -362,6 +369,9 @@ module atr_top
     .whl_pop_due_i    (whl_pop_due),
     .cnt_inc_o        (sched_cnt_inc),
     .grant_bytes_o    (grant_bytes),
+    .arm_valid_o      (sched_arm_valid),
+    .arm_slot_o       (sched_arm_slot),
+    .arm_time_o       (sched_arm_time),
     .init_done_o      (sched_init_done)
   );
 
