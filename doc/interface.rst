@@ -1021,8 +1021,10 @@ The grant lane keeps per flow a signed credit ``k[p]`` per path (12 bits,
 0 at create). For every data grant, with O the set of open paths at the
 decision: ``k[p] += e[p]`` for every p in O, the grant goes to the p in O with
 the largest ``k[p]`` (the lowest index on a tie), and ``k[p] -= sum of e[q]
-over O`` for that p. Credits of paths outside O are kept. Without the path
-unit every grant uses path 0.
+over O`` for that p. Credits of paths outside O are kept. Both steps saturate
+to the range -2,048 to 2,047. A probe grant leaves the credits as they are.
+Without the path unit every grant uses path 0, and a flow whose path 0 is not
+open is blocked.
 
 Probe grants
 ~~~~~~~~~~~~
@@ -1031,10 +1033,23 @@ A probe grant has ``probe`` 1, budget 0, the path's current entropy value, and
 no effect on G, on the granted count of the flow or on its virtual time. The
 grant lane sends one probe grant for each probe request: at a decision of the
 flow, a probing path whose published ``probe_seq`` differs from the value the
-grant lane last sent on it gets a probe grant (the lowest such path), in place
-of the data grant of that decision, and the flow is put back in its ready list
-if it has work left. The grant lane counts probe grants in ``COUNTER[22]``.
-A destroyed flow sends no probes.
+grant lane last sent on it gets a probe grant (the lowest such path), and that
+value becomes ``probe_seq``. The value last sent is 0 at create on every path.
+Requests that reach the grant lane before the first of them is sent make one
+probe grant.
+
+A decision is made when a live flow comes due from the wheel and is not early,
+when an idle or blocked flow is woken, and when a flow waiting in the wheel
+receives attention. In the first two the probe grant takes the place of the
+data grant of the decision, and the flow returns to its class ready list, due
+at once, if it has work left (backlog with an open path, or another pending
+probe). Otherwise it goes idle with no backlog and blocked with backlog. A flow
+waiting in the wheel sends the probe and keeps its due time. The event lane
+gives the flow attention with every probe request, whatever the flow's run
+state, so a flow with no open path, or with no backlog, gets its probes too.
+
+Probe grants are counted in ``COUNTER[22]`` when they transfer, and not in
+``COUNTER[21]`` or ``COUNTER[26]``. A destroyed flow sends no probes.
 
 Records for the event ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -14,8 +14,8 @@ The unit is split into five modules:
 
 * ``atr_sched`` holds the issue logic, the op registers of the pipeline, the
   init sweep, retire and the output queues;
-* ``atr_sched_decide`` holds the data of stages S1 to S4 and makes the
-  decision;
+* ``atr_sched_decide`` holds the data of stages S1 to S4, makes the decision
+  and, with the path unit, keeps the path-choice table;
 * ``atr_sched_state`` keeps the run state of every slot, the attention bitmap
   and its server (``atr_ffs_rot``);
 * ``atr_sched_pace`` keeps PACE in four single-port banks with write buffers;
@@ -50,18 +50,19 @@ Stage  Work
 S0     op choice, PACE and DOORBELL_COUNT reads, run state set to in
        pipeline, ``now`` and ``time_ns[31:0]`` sampled
 S1     PACE merged with the write buffer, profile index taken, backlog
-       ``P - Gf``, ``v - now`` on the integer parts, PARAM_FLOW and
-       PARAM_PATH reads
+       ``P - Gf``, ``v - now`` on the integer parts, PARAM_FLOW,
+       PARAM_PATH and path-choice reads
 S2     profile sampled (quantum, burst allowance), open paths (inflight
        ``G - C`` below the window), backlog against the quantum, the floor
        of the start time (``now`` on a wake, ``now - burst_cycles`` on a
        pop), two 16x16 partial products of the multiplier operand and the
-       gap
-S3     budget, start time, path choice, early-node check, start time and
-       product (a shift for a whole quantum, the two partials otherwise)
-       reduced to two words, low 28 bits of ``v + budget x gap``
-S4     high 28 bits of ``v + budget x gap``, new G and Gf, the final
-       decision, attention bit of the slot cleared
+       gap, credits raised by the effective weights, pending probes
+S3     budget, start time, path choice, probe path, early-node check,
+       start time and product (a shift for a whole quantum, the two
+       partials otherwise) reduced to two words, low 28 bits of
+       ``v + budget x gap``
+S4     high 28 bits of ``v + budget x gap``, new G, Gf and credits, the
+       final decision, attention bit of the slot cleared
 S5     retire: PACE write, GRANTED write, grant and completion pushed,
        wheel insertion, run state written, class charged
 =====  ===================================================================
@@ -83,6 +84,9 @@ Found                               Result
 ==================================  ===============================================
 slot not live                       idle, dropped
 pop with ``v`` ahead of ``now``     reinserted at its own due ``v >> 24``
+probe request not yet sent          probe grant, then reinserted at ``now`` if
+                                    data or another probe waits, else idle or
+                                    blocked as below
 backlog 0                           idle
 no open path                        blocked
 otherwise                           grant, reinserted at ``v >> 24`` of the new v
@@ -90,8 +94,44 @@ otherwise                           grant, reinserted at ``v >> 24`` of the new 
 
 An attention op on an idle or blocked flow (a wake) decides the same way
 except that it never finds an early node and starts from ``max(v, now)``.
-Paths are checked lowest first. The weighted choice among open paths is not
-built, so a build with several paths always takes the lowest open one.
+
+Path choice
+~~~~~~~~~~~
+
+Without the path unit (``PathEn`` 0) a data grant always takes path 0, and the
+flow is blocked when path 0 is closed. With it, the path is chosen by smooth
+weighted round robin over the open paths, with the credits in the path-choice
+table:
+
+* S2 adds the effective weight ``(w + 1) << score`` (1 to 128) from PARAM_FLOW
+  to the credit of every path, saturating at 2,047. The add does not wait for
+  the open test, which is the long path of S2.
+* S3 compares the raised credits of every pair of open paths at once. A path
+  wins when it is open and no other open path has a larger credit, or an equal
+  one at a lower index, so the choice is one 12-bit compare and an AND deep. The
+  sum of the effective weights over the open paths is formed beside it.
+* S4 keeps the raise on the open paths, takes the sum off the chosen one
+  (saturating at -2,048) and leaves the credits of closed paths unchanged.
+
+The entropy and the empty flag of the chosen path are selected with the one-hot
+result, so the choice adds no stage and the round trip stays as it was.
+
+Probe grants
+~~~~~~~~~~~~
+
+A path has a pending probe when its PARAM_PATH entry has ``probing`` set and a
+``probe_seq`` that differs from the value last sent on it, kept in the
+path-choice table. S3 takes the lowest pending path. The probe grant carries
+budget 0 and the path's entropy, writes neither PACE nor GRANTED, leaves the
+credits alone and records ``probe_seq`` as sent.
+
+A pop or a wake that finds a pending probe sends it instead of the data grant.
+The flow then returns to its ready list at ``now_i`` when it has backlog with an
+open path or a second pending probe, so the data grant follows one round trip
+later. An attention op on a scheduled flow sends a pending probe too, beside its
+reschedule check, and the node in the wheel stays. A probe therefore leaves
+within the attention latency whatever the run state, and a flow with every path
+failed is woken for each request and returns to blocked or idle after it.
 
 Cancel rule
 ~~~~~~~~~~~
@@ -211,13 +251,32 @@ start per path     32    ``time_ns[31:0]`` of the last grant that found
 =================  ====  ===========================================
 
 G and the start time are kept here because GRANTED has no read port for this
-unit. Each bank has a two-entry write buffer. Retire writes into the buffer of
+unit. Credits and probe state live in a table of their own (below), so the
+minimal build carries none of them. Each bank has a two-entry write buffer. Retire writes into the buffer of
 its bank, replacing the entry of the same row if one waits. An entry drains in
 a cycle when its bank is not read. S0 does not read a bank whose buffer is full,
 which bounds the buffer and lets a single bank sustain one op every two cycles.
 A read that finds its row in the buffer takes the buffered word in S1. No other
 forwarding is needed, because a slot is in the pipeline at most once and the
 next op on it issues after the previous one has retired.
+
+Path-choice table
+-----------------
+
+With the path unit the scheduler keeps one row per slot in an ``atr_sram_1r1w``
+(4,096 x 112 bits with eight paths). It is read in S1 with PARAM and written at
+retire by data grants (new credits), probe grants (the sent ``probe_seq``) and
+creates (all 0). A slot is in the pipeline at most once, and the next op of a
+slot reads at least two cycles after the previous one wrote, so the table needs
+neither a write buffer nor forwarding. It is not swept at reset, because a row
+is read only for a live flow and every create writes it.
+
+=============  =========  ===========================================
+Field          Bits       Use
+=============  =========  ===========================================
+``credit``     12 x path  signed credit of the weighted round robin
+``sent``       2 x path   ``probe_seq`` of the last probe grant
+=============  =========  ===========================================
 
 Class choice
 ------------
@@ -258,9 +317,28 @@ cycles. The run state and the bitmap are reset flops. ``cmd_ready_o``,
 Counters
 --------
 
-``cnt_inc_o[21]`` and ``cnt_inc_o[26]`` pulse with each grant transfer on
-``m_gnt``, and ``grant_bytes_o`` carries its budget in that cycle. No probe
-grants are made in this build. Refused reschedules are counted by the wheel.
+``cnt_inc_o[21]`` and ``cnt_inc_o[26]`` pulse with each data grant transfer on
+``m_gnt``, and ``grant_bytes_o`` carries its budget in that cycle.
+``cnt_inc_o[22]`` pulses with each probe grant transfer. Refused reschedules
+are counted by the wheel.
+
+Timer arming
+------------
+
+A data grant that finds its path empty (``G = C``) stamps the op's
+``time_ns[31:0]`` into the path's GRANTED start time at retire. In that cycle
+the scheduler asks the timer unit to arm the flow.
+
+=================  ===  =====  ==============================================
+Port               Dir  Width  Meaning
+=================  ===  =====  ==============================================
+``arm_valid_o``    out  1      a grant found its path empty, one per clock
+``arm_slot_o``     out  12     flow slot
+``arm_time_o``     out  32     the start time written to GRANTED
+=================  ===  =====  ==============================================
+
+The request has no ready. It is made at most once per clock, and the receiver
+must take it in that cycle.
 
 Latency
 -------
@@ -291,8 +369,9 @@ Assumptions on neighbours
 * PARAM_FLOW, PARAM_PATH and DOORBELL_COUNT are write-first
   (``WRITE_FIRST`` on their ``atr_sram_1r1w`` instances in ``atr_top``).
 * ``atr_db`` sets attention for an idle or in-pipeline flow. The event lane
-  sets it for a blocked or in-pipeline flow, and for a scheduled flow only when
-  the gap fell by more than a quarter.
+  sets it for a blocked or in-pipeline flow, for a scheduled flow when the gap
+  fell by more than a quarter, and for a flow in any run state with a probe
+  request.
 * ``atr_wheel`` lowers ``ready_o[c]`` in the cycle after the pop that empties
   list ``c``, and returns pops in order.
 

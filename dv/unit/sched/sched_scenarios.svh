@@ -576,6 +576,303 @@ task automatic scenario_reset();
   end
 endtask
 
+// PATH CHOICE, PROBES AND TIMER ARMING
+function automatic void path_ref_clear(int unsigned flow);
+  path_ref[flow].on = 1'b0;
+  path_ref[flow].npaths = 0;
+  path_ref[flow].eligible = '0;
+  for (int p = 0; p < 8; p++) begin
+    path_ref[flow].credit[p] = 0;
+    path_ref[flow].share[p] = 0;
+    path_ref[flow].score[p] = '0;
+    path_ref[flow].granted[p] = 0;
+    path_ref[flow].completed[p] = 0;
+    path_ref[flow].window[p] = 0;
+    path_ref[flow].probing[p] = 1'b0;
+    path_ref[flow].probe_seq[p] = '0;
+    path_ref[flow].sent[p] = '0;
+    path_ref[flow].data_grants[p] = 0;
+    path_ref[flow].probe_grants[p] = 0;
+  end
+  arm_queue[flow].delete();
+endfunction
+
+task automatic ref_create(int unsigned flow, int unsigned npaths, int unsigned profile,
+                          logic [MaxPaths-1:0][WeightWidth-1:0] weight);
+  path_ref_clear(flow);
+  cmd_npaths = npaths;
+  cmd_weight = weight;
+  command(CmdCreate, flow, 1, profile, 0);
+  cmd_npaths = 1;
+  cmd_weight = '0;
+  path_ref[flow].on = 1'b1;
+  path_ref[flow].npaths = npaths;
+  path_ref[flow].eligible = model.flows[flow].eligible;
+  for (int unsigned p = 0; p < Paths; p++) begin
+    path_ref[flow].window[p] = model.flows[flow].window[p];
+    path_ref[flow].share[p] = (32'(weight[p]) + 1) << path_ref[flow].score[p];
+  end
+endtask
+
+// Publishes the reference's view of the flow to PARAM_FLOW and every PARAM_PATH entry in one
+// write, with attention for the run states set in wake.
+task automatic publish_ref(int unsigned flow, logic [3:0] wake);
+  pub_t item;
+  atr_model_flow f;
+  f = model.flows[flow];
+  item = '0;
+  item.slot = slot_t'(flow);
+  if (f.live) f.eligible = path_ref[flow].eligible;
+  item.pf_we = 1'b1;
+  item.pf = model.flow_params(f);
+  for (int unsigned p = 0; p < Paths; p++) begin
+    item.pf.score[p] = path_ref[flow].score[p];
+    path_ref[flow].share[p] = (32'(f.weight[p]) + 1) << path_ref[flow].score[p];
+    f.completed[p] = path_ref[flow].completed[p];
+    model.set_window(f, p, path_ref[flow].window[p], time_ns);
+    item.pp_we[p] = 1'b1;
+    item.pp[p] = model.path_params(f, p);
+    item.pp[p].probing = path_ref[flow].probing[p];
+    item.pp[p].probe_seq = path_ref[flow].probe_seq[p];
+  end
+  item.wake = wake;
+  pub_queue[0].push_back(item);
+  drain_publishers();
+endtask
+
+// Waits until the flow is idle or blocked with nothing left in the grant queue.
+task automatic settle(int unsigned flow);
+  int unsigned n;
+  n = 0;
+  while (n < 200000 && (gnt_valid || !(u_dut.u_state.state_q[flow] inside {RunIdle, RunBlocked})))
+  begin
+    tick();
+    n++;
+  end
+  tick(20);
+  check(!gnt_valid && u_dut.u_state.state_q[flow] inside {RunIdle, RunBlocked}, $sformatf(
+        "flow %0d settles", flow));
+endtask
+
+function automatic int unsigned data_total(int unsigned flow);
+  int unsigned n;
+  n = 0;
+  for (int unsigned p = 0; p < Paths; p++) n += path_ref[flow].data_grants[p];
+  return n;
+endfunction
+
+function automatic int unsigned probe_total(int unsigned flow);
+  int unsigned n;
+  n = 0;
+  for (int unsigned p = 0; p < Paths; p++) n += path_ref[flow].probe_grants[p];
+  return n;
+endfunction
+
+// Data grants in batches of whole quanta, then the flow settles.
+task automatic grant_batch(int unsigned flow, int unsigned count);
+  int unsigned start;
+  start = data_total(flow);
+  doorbell(flow, count * 4096);
+  wait_grants(flow, grants_of[flow].size() + count, 64'(count) * 64 + 5000);
+  settle(flow);
+  check(data_total(flow) == start + count, $sformatf("flow %0d: %0d of %0d grants", flow,
+                                                     data_total(flow) - start, count));
+endtask
+
+task automatic scenario_paths();
+  logic [MaxPaths-1:0][WeightWidth-1:0] weight;
+  int unsigned flow;
+  int unsigned share_sum;
+  int unsigned held[8];
+  bit [7:0] all_paths;
+
+  flow = 20;
+  all_paths = 8'((1 << Paths) - 1);
+  set_profile(1, rate_profile(Rate800G, 12, 256));
+  for (int p = 0; p < 8; p++) weight[p] = 4'(2 * p + 1);
+  ref_create(flow, Paths, 1, weight);
+  for (int unsigned p = 0; p < Paths; p++) path_ref[flow].score[p] = 2'(3 - p % 4);
+  publish_ref(flow, 4'b0000);
+
+  // shares over many grants
+  grant_batch(flow, 4000);
+  share_sum = 0;
+  for (int unsigned p = 0; p < Paths; p++) share_sum += path_ref[flow].share[p];
+  for (int unsigned p = 0; p < Paths; p++) begin
+    real share;
+    real expected;
+    share = real'(path_ref[flow].data_grants[p]) / 4000.0;
+    expected = PATH_EN ? real'(path_ref[flow].share[p]) / real'(share_sum) : (p == 0 ? 1.0 : 0.0);
+    $display("path %0d: weight %0d, score %0d, share %0.4f, expected %0.4f", p, weight[p],
+             path_ref[flow].score[p], share, expected);
+    check(share > expected - 0.005 && share < expected + 0.005, $sformatf(
+          "path %0d share %f, expected %f", p, share, expected));
+  end
+
+  // Every path acknowledged in full, so the next grant on each path arms the timer.
+  for (int unsigned p = 0; p < Paths; p++) begin
+    path_ref[flow].completed[p] = path_ref[flow].granted[p];
+  end
+  publish_ref(flow, 4'b0000);
+  grant_batch(flow, 64);
+
+  if (Paths > 1) begin
+    // Two paths leave the eligible set and keep their credits for later.
+    path_ref[flow].eligible = all_paths & ~8'b0000_1010;
+    publish_ref(flow, 4'b0000);
+    for (int p = 0; p < 8; p++) held[p] = path_ref[flow].data_grants[p];
+    grant_batch(flow, 600);
+    check(path_ref[flow].data_grants[1] == held[1] && path_ref[flow].data_grants[3] == held[3],
+          "no grant on paths outside the eligible set");
+    path_ref[flow].eligible = all_paths;
+    publish_ref(flow, 4'b0000);
+    grant_batch(flow, 600);
+  end
+
+  // Path 0 with room for two grants.
+  path_ref[flow].completed[0] = path_ref[flow].granted[0];
+  path_ref[flow].window[0] = 8192;
+  publish_ref(flow, 4'b0000);
+  held[0] = path_ref[flow].data_grants[0];
+  if (Paths > 1) begin
+    grant_batch(flow, 600);
+    check(path_ref[flow].data_grants[0] == held[0] + 2, $sformatf(
+          "path 0 took %0d grants into two quanta of window", path_ref[flow].data_grants[0] -
+          held[0]));
+  end else begin
+    grant_batch(flow, 2);
+  end
+
+  // Every path closed: the flow blocks, and a window opened by the event lane wakes it.
+  for (int unsigned p = 0; p < Paths; p++) begin
+    path_ref[flow].completed[p] = path_ref[flow].granted[p];
+    path_ref[flow].window[p] = 0;
+  end
+  publish_ref(flow, 4'b0000);
+  doorbell(flow, 100 * 4096);
+  wait_state(flow, RunBlocked, 2000);
+  for (int unsigned p = 0; p < Paths; p++) path_ref[flow].window[p] = BigWindow;
+  publish_ref(flow, 4'b1100);
+  wait_grants(flow, grants_of[flow].size() + 100, 10000);
+  settle(flow);
+  $display("paths: %0d data grants, %0d timer arms checked", data_total(flow), arms_checked);
+  check(arms_checked >= 2 * Paths, "grants that found a path empty armed the timer");
+endtask
+
+task automatic scenario_probe();
+  logic [MaxPaths-1:0][WeightWidth-1:0] weight;
+  int unsigned flow;
+  int unsigned npaths;
+  int unsigned seen;
+
+  npaths = (Paths < 4) ? Paths : 4;
+  weight = '0;
+  set_profile(1, rate_profile(Rate800G, 8, 256));
+  set_profile(2, rate_profile(Rate800G, 12, 256));
+
+  // Requests on a flow that is due again at once, one at a time.
+  flow = 30;
+  ref_create(flow, npaths, 1, weight);
+  publish_ref(flow, 4'b0000);
+  doorbell(flow, 32'h1000_0000);
+  tick(200);
+  for (int unsigned r = 0; r < 12; r++) begin
+    int unsigned p;
+    p = r % npaths;
+    path_ref[flow].probing[p] = 1'b1;
+    path_ref[flow].probe_seq[p] = path_ref[flow].probe_seq[p] + 1'b1;
+    publish_ref(flow, 4'b1111);
+    tick(300);
+    check(probe_total(flow) == (PATH_EN ? r + 1 : 0), $sformatf(
+          "%0d probe grants after %0d requests", probe_total(flow), r + 1));
+  end
+  seen = data_total(flow);
+  tick(500);
+  check(data_total(flow) > seen + 20, "data grants go on around the probes");
+  command(CmdDestroy, flow, 1, 0, 0);
+  settle(flow);
+  path_ref[flow].on = 1'b0;
+  $display("probes of a busy flow: %0d from pops, %0d from wakes, %0d from reschedules",
+           probes_from_pop, probes_from_wake, probes_from_resched);
+  if (PATH_EN) check(probes_from_pop > 0, "a probe takes the place of a popped data grant");
+
+  // Every path failed: probes only, and no hang.
+  flow = 31;
+  ref_create(flow, npaths, 2, weight);
+  publish_ref(flow, 4'b0000);
+  path_ref[flow].eligible = '0;
+  for (int unsigned p = 0; p < npaths; p++) begin
+    path_ref[flow].probing[p] = 1'b1;
+    path_ref[flow].probe_seq[p] = 2'd1;
+  end
+  publish_ref(flow, 4'b1111);
+  tick(500);
+  settle(flow);
+  check(probe_total(flow) == (PATH_EN ? npaths : 0), $sformatf(
+        "idle flow with every path failed: %0d probes", probe_total(flow)));
+  check(u_dut.u_state.state_q[flow] == RunIdle, "idle flow stays idle after its probes");
+  doorbell(flow, 64 * 4096);
+  wait_state(flow, RunBlocked, 2000);
+  tick(1000);
+  check(data_total(flow) == 0, "no data grant with every path failed");
+  seen = probe_total(flow);
+  path_ref[flow].probe_seq[0] = 2'd2;
+  path_ref[flow].probe_seq[npaths-1] = 2'd2;
+  publish_ref(flow, 4'b1111);
+  tick(2000);
+  check(probe_total(flow) == (PATH_EN ? seen + ((npaths > 1) ? 2 : 1) : 0), $sformatf(
+        "blocked flow: %0d probes for the second requests", probe_total(flow) - seen));
+  check(u_dut.u_state.state_q[flow] == RunBlocked, "blocked flow stays blocked after its probes");
+  check(data_total(flow) == 0, "still no data grant with every path failed");
+
+  // The answered path takes the data.
+  path_ref[flow].probing[npaths-1] = 1'b0;
+  path_ref[flow].eligible[npaths-1] = 1'b1;
+  publish_ref(flow, 4'b1100);
+  wait_grants(flow, grants_of[flow].size() + 64 - data_total(flow), 20000);
+  settle(flow);
+  check(data_total(flow) == 64 && path_ref[flow].data_grants[npaths-1] == 64,
+        "data resumes on the recovered path only");
+
+  check(probes_from_wake >= (PATH_EN ? npaths : 0), "probes from wakes of idle and blocked flows");
+
+  // A flow waiting in the wheel sends its probe at once and keeps its due time.
+  flow = 32;
+  set_profile(3, rate_profile(Rate1G, 12, 256));
+  ref_create(flow, npaths, 3, weight);
+  publish_ref(flow, 4'b0000);
+  doorbell(flow, 8 * 4096);
+  wait_grants(flow, 1, 2000);
+  tick(100);
+  check(u_dut.u_state.state_q[flow] == RunScheduled, "1 Gb/s flow waits in the wheel");
+  seen = probe_total(flow);
+  path_ref[flow].probing[npaths-1] = 1'b1;
+  path_ref[flow].probe_seq[npaths-1] = 2'd1;
+  publish_ref(flow, 4'b1111);
+  tick(300);
+  check(probe_total(flow) == (PATH_EN ? seen + 1 : 0), "probe of a flow waiting in the wheel");
+  check(grants_of[flow].size() == 1, "its next data grant still waits");
+  check(PATH_EN == 0 || probes_from_resched == 1, "probe sent by the attention op");
+  command(CmdDestroy, flow, 1, 0, 0);
+  path_ref[flow].on = 1'b0;
+
+  // A destroyed flow sends no probe.
+  flow = 31;
+  command(CmdDestroy, flow, 1, 0, 0);
+  path_ref[flow].on = 1'b0;
+  for (int unsigned p = 0; p < npaths; p++) begin
+    path_ref[flow].probing[p] = 1'b1;
+    path_ref[flow].probe_seq[p] = 2'd3;
+  end
+  seen = probes_total;
+  publish_ref(flow, 4'b1111);
+  tick(1000);
+  check(probes_total == seen, "no probe grant after destroy");
+  check(probe_counts == probes_total, "every probe grant counted once");
+  $display("probe: %0d probe grants (%0d from pops, %0d from wakes, %0d from reschedules), %0d timer arms checked",
+           probes_total, probes_from_pop, probes_from_wake, probes_from_resched, arms_checked);
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "rate": scenario_rate();
@@ -585,6 +882,8 @@ task automatic run_scenario(string name);
     "commands": scenario_commands();
     "mix": scenario_mix();
     "reset": scenario_reset();
+    "paths": scenario_paths();
+    "probe": scenario_probe();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask

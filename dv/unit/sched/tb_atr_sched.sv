@@ -2,7 +2,9 @@
 module tb_atr_sched #(
     parameter int unsigned FLOWS = 256,
     parameter int unsigned POP_LATENCY = 2,
-    parameter bit REAL_WHEEL = 1'b0
+    parameter bit REAL_WHEEL = 1'b0,
+    parameter int unsigned PATHS = 1,
+    parameter bit PATH_EN = 1'b0
 );
 
   import atr_pkg::*;
@@ -10,7 +12,7 @@ module tb_atr_sched #(
   import atr_tb_pkg::*;
 
   localparam int unsigned SlotWidth = $clog2(FLOWS);
-  localparam int unsigned Paths = 1;
+  localparam int unsigned Paths = PATHS;
   localparam longint unsigned Watchdog = 64'd40_000_000;
 
   typedef logic [SlotWidth-1:0] slot_t;
@@ -74,10 +76,14 @@ module tb_atr_sched #(
   logic        [NumCounters-1:0] cnt_inc;
   logic        [BudgetWidth-1:0] grant_bytes;
   logic                          init_done;
+  logic                          arm_valid;
+  slot_t                         arm_slot;
+  logic        [           31:0] arm_time;
 
   atr_sched #(
-      .Flows(FLOWS),
-      .Paths(Paths)
+      .Flows (FLOWS),
+      .Paths (Paths),
+      .PathEn(PATH_EN)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -125,6 +131,9 @@ module tb_atr_sched #(
       .whl_pop_due_i    (pop_due),
       .cnt_inc_o        (cnt_inc),
       .grant_bytes_o    (grant_bytes),
+      .arm_valid_o      (arm_valid),
+      .arm_slot_o       (arm_slot),
+      .arm_time_o       (arm_time),
       .init_done_o      (init_done)
   );
 
@@ -135,8 +144,8 @@ module tb_atr_sched #(
   typedef struct packed {
     logic        pf_we;
     param_flow_t pf;
-    logic        pp_we;
-    param_path_t pp;
+    logic [Paths-1:0] pp_we;
+    param_path_t [Paths-1:0] pp;
     logic        dc_we;
     logic [31:0] dc;
     slot_t       slot;
@@ -181,19 +190,21 @@ module tb_atr_sched #(
       .wdata_i(pub_q[0].pf)
   );
 
-  atr_sram_1r1w #(
-      .DEPTH(FLOWS),
-      .WIDTH($bits(param_path_t)),
-      .WRITE_FIRST(1'b1)
-  ) u_param_path (
-      .clk_i  (clk),
-      .re_i   (pp_re),
-      .raddr_i(pp_addr),
-      .rdata_o(pp_rdata[0]),
-      .we_i   (pub_valid_q[0] && pub_q[0].pp_we),
-      .waddr_i(pub_q[0].slot),
-      .wdata_i(pub_q[0].pp)
-  );
+  for (genvar p = 0; p < Paths; p++) begin : gen_param_path
+    atr_sram_1r1w #(
+        .DEPTH(FLOWS),
+        .WIDTH($bits(param_path_t)),
+        .WRITE_FIRST(1'b1)
+    ) u_param_path (
+        .clk_i  (clk),
+        .re_i   (pp_re),
+        .raddr_i(pp_addr),
+        .rdata_o(pp_rdata[p]),
+        .we_i   (pub_valid_q[0] && pub_q[0].pp_we[p]),
+        .waddr_i(pub_q[0].slot),
+        .wdata_i(pub_q[0].pp[p])
+    );
+  end
 
   atr_sram_1r1w #(
       .DEPTH(FLOWS),
@@ -431,9 +442,166 @@ module tb_atr_sched #(
   int unsigned round_trip_max = 0;
   bit round_trip_on = 1'b0;
 
+  // PATH REFERENCE
+  // Path choice, probe grants and timer arming of the flows under test, written from the
+  // specification. The scenarios change the published values of such a flow only while it is
+  // settled, so every decision sees the values held here.
+  typedef struct {
+    bit on;
+    int unsigned npaths;
+    bit [7:0] eligible;
+    int credit[8];
+    int unsigned share[8];
+    bit [1:0] score[8];
+    int unsigned granted[8];
+    int unsigned completed[8];
+    int unsigned window[8];
+    bit probing[8];
+    bit [1:0] probe_seq[8];
+    bit [1:0] sent[8];
+    int unsigned data_grants[8];
+    int unsigned probe_grants[8];
+  } path_ref_t;
+
+  typedef struct {
+    int unsigned slot;
+    int unsigned path;
+    logic [31:0] time_ns;
+  } arm_rec_t;
+
+  path_ref_t path_ref[FLOWS];
+  arm_rec_t arm_queue[FLOWS][$];
+  int unsigned arms_checked = 0;
+  int unsigned probes_total = 0;
+  int unsigned probe_counts = 0;
+  int unsigned probes_from_pop = 0;
+  int unsigned probes_from_wake = 0;
+  int unsigned probes_from_resched = 0;
+
+  function automatic bit path_open(int unsigned flow, int unsigned p);
+    return path_ref[flow].eligible[p] && p < path_ref[flow].npaths &&
+        path_ref[flow].granted[p] - path_ref[flow].completed[p] < path_ref[flow].window[p];
+  endfunction
+
+  function automatic int credit_clamp(int x);
+    if (x > 2047) return 2047;
+    if (x < -2048) return -2048;
+    return x;
+  endfunction
+
+  function automatic void ref_data_grant(grant_desc_t g);
+    int unsigned flow;
+    int unsigned want;
+    int unsigned total;
+    bit found;
+    flow = 32'(g.flow);
+    if (flow >= FLOWS || !path_ref[flow].on) return;
+    want = 0;
+    if (PATH_EN) begin
+      int best;
+      found = 1'b0;
+      total = 0;
+      best  = 0;
+      for (int unsigned p = 0; p < Paths; p++) begin
+        if (path_open(flow, p)) begin
+          path_ref[flow].credit[p] = credit_clamp(path_ref[flow].credit[p] +
+                                                  int'(path_ref[flow].share[p]));
+          total += path_ref[flow].share[p];
+          if (!found || path_ref[flow].credit[p] > best) begin
+            best  = path_ref[flow].credit[p];
+            want  = p;
+            found = 1'b1;
+          end
+        end
+      end
+      check(found, $sformatf("flow %0d: data grant with no open path", flow));
+      path_ref[flow].credit[want] = credit_clamp(path_ref[flow].credit[want] - int'(total));
+    end else begin
+      check(path_open(flow, 0), $sformatf("flow %0d: data grant with path 0 closed", flow));
+    end
+    check(32'(g.path) == want, $sformatf("flow %0d: data grant on path %0d, expected %0d", flow,
+                                         g.path, want));
+
+    // A grant that finds its path empty arms the timer, and was retired before it left.
+    if (path_ref[flow].granted[want] == path_ref[flow].completed[want]) begin
+      if (arm_queue[flow].size() == 0) begin
+        check(1'b0, $sformatf("flow %0d: grant on empty path %0d without arming", flow, want));
+      end else begin
+        arm_rec_t a;
+        a = arm_queue[flow].pop_front();
+        check(a.path == want, $sformatf("flow %0d: armed for path %0d, granted on %0d", flow,
+                                        a.path, want));
+        arms_checked++;
+      end
+    end else begin
+      check(arm_queue[flow].size() == 0, $sformatf(
+            "flow %0d: timer armed by a grant on path %0d with bytes in flight", flow, want));
+    end
+    path_ref[flow].granted[want] += 32'(g.budget);
+    path_ref[flow].data_grants[want]++;
+  endfunction
+
+  function automatic void ref_probe_grant(grant_desc_t g);
+    int unsigned flow;
+    int want;
+    flow = 32'(g.flow);
+    want = -1;
+    check(PATH_EN, "probe grant without the path unit");
+    if (flow >= FLOWS || !path_ref[flow].on) begin
+      check(1'b0, $sformatf("probe grant for flow %0d, which has no probe request", flow));
+      return;
+    end
+    for (int p = int'(Paths) - 1; p >= 0; p--) begin
+      if (path_ref[flow].probing[p] && path_ref[flow].probe_seq[p] != path_ref[flow].sent[p]) begin
+        want = p;
+      end
+    end
+    check(want >= 0 && 32'(g.path) == 32'(want), $sformatf(
+          "flow %0d: probe grant on path %0d, expected %0d", flow, g.path, want));
+    check(g.budget == '0, "probe grant has budget 0");
+    check(g.entropy == model.flows[flow].seed + 16'(g.path), "probe grant carries the entropy");
+    check(g.gen == model.flows[flow].gen, "probe grant carries the generation");
+    path_ref[flow].sent[g.path] = path_ref[flow].probe_seq[g.path];
+    path_ref[flow].probe_grants[g.path]++;
+    probes_total++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && arm_valid) begin
+      arm_rec_t a;
+      int unsigned paths_written;
+      paths_written = 0;
+      a.slot = 32'(arm_slot);
+      a.time_ns = arm_time;
+      a.path = 0;
+      for (int unsigned p = 0; p < Paths; p++) begin
+        if (gr_we[p] && gr_wdata[p].start_ns == arm_time) begin
+          a.path = p;
+          paths_written++;
+        end
+      end
+      check(paths_written == 1 && gr_addr == arm_slot, "arming with the GRANTED start write");
+      check(arm_time <= time_ns[31:0] && arm_time + 32'd20 >= time_ns[31:0],
+            $sformatf("arm time %0d at time %0d", arm_time, time_ns[31:0]));
+      if (path_ref[a.slot].on) arm_queue[a.slot].push_back(a);
+    end
+    if (rst_n && u_dut.s5_valid_q && u_dut.s5_result_q.desc.probe) begin
+      case (u_dut.s5_q.kind)
+        atr_sched_pkg::SchedPop: probes_from_pop++;
+        atr_sched_pkg::SchedWake: probes_from_wake++;
+        default: probes_from_resched++;
+      endcase
+    end
+  end
+
   always @(posedge clk) begin
     gnt_ready <= rst_n && !gnt_stall && ($urandom_range(99) < gnt_ready_percent);
-    if (rst_n && gnt_valid && gnt_ready) begin
+    if (rst_n && gnt_valid && gnt_ready && gnt_data.probe) begin
+      ref_probe_grant(gnt_data);
+      check(cnt_inc[CntProbeGrants] && !cnt_inc[CntGrants] && !cnt_inc[CntGrantBytesLow] &&
+                grant_bytes == '0, "probe grant counters");
+      probe_counts++;
+    end else if (rst_n && gnt_valid && gnt_ready) begin
       string err;
       grant_rec_t r;
       err = model.grant(gnt_data, time_ns);
@@ -461,9 +629,11 @@ module tb_atr_sched #(
       if (model.flows.exists(r.flow)) begin
         granted_bytes_class[model.flows[r.flow].class_id] += 64'(r.budget);
       end
-      check(cnt_inc[CntGrants] && cnt_inc[CntGrantBytesLow] && grant_bytes == gnt_data.budget,
-            "grant counters");
-    end else if (rst_n && (cnt_inc[CntGrants] || grant_bytes != '0)) begin
+      check(cnt_inc[CntGrants] && cnt_inc[CntGrantBytesLow] && !cnt_inc[CntProbeGrants] &&
+                grant_bytes == gnt_data.budget, "grant counters");
+      ref_data_grant(gnt_data);
+    end else if (rst_n && (cnt_inc[CntGrants] || cnt_inc[CntProbeGrants] || grant_bytes != '0))
+    begin
       check(1'b0, "grant counter without a grant");
     end
     if (rst_n && pop_valid && pop_live && round_trip_on && 32'(pop_slot) == watch_slot) begin
@@ -529,6 +699,8 @@ module tb_atr_sched #(
   end
 
   // COMMANDS AND COMPLETIONS
+  int unsigned cmd_npaths = 1;
+  logic [MaxPaths-1:0][WeightWidth-1:0] cmd_weight = '0;
   cmd_pass_t cmd_queue[$];
   cpl_t cpl_expect[$];
   int unsigned cpl_seen = 0;
@@ -620,7 +792,8 @@ module tb_atr_sched #(
     c.gen = 8'(gen);
     c.profile = 4'(profile);
     c.class_id = 3'(class_id);
-    c.npaths = 4'd1;
+    c.npaths = 4'(cmd_npaths);
+    c.weight = cmd_weight;
     c.tag = 8'(flow + gen);
     c.entropy = 16'(flow * 7);
     if (op == CmdModify && model.is_live(flow)) begin
@@ -633,8 +806,10 @@ module tb_atr_sched #(
       item.slot = slot_t'(flow);
       item.pf_we = 1'b1;
       item.pf = r.pf;
-      item.pp_we = r.pp_valid[0];
-      item.pp = r.pp[0];
+      for (int p = 0; p < int'(Paths); p++) begin
+        item.pp_we[p] = r.pp_valid[p];
+        item.pp[p] = r.pp[p];
+      end
       pub_queue[0].push_back(item);
       if (op == CmdCreate) begin
         item = '0;
@@ -689,10 +864,10 @@ module tb_atr_sched #(
     f = model.flows[flow];
     item = '0;
     item.slot = slot_t'(flow);
-    item.pp_we = 1'b1;
-    item.pp = model.path_params(f, 0);
-    item.pp.completed = completed;
-    item.pp.window = window;
+    item.pp_we[0] = 1'b1;
+    item.pp[0] = model.path_params(f, 0);
+    item.pp[0].completed = completed;
+    item.pp[0].window = window;
     item.wake = 4'b1100;  // blocked and in pipeline
     race_path = race;
     if (race) begin

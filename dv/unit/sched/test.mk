@@ -8,12 +8,14 @@ SCHED_SRCS := -f rtl/atr_common.f rtl/pkg/atr_pkg.sv \
               dv/unit/sched/tb_atr_sched.sv \
               formal/atr_grant_sva.sv formal/atr_grant_bind.sv
 
-# With the real wheel
-SCHED_WHEEL_TESTS := rate drr gating stall commands mix reset
+# With the real wheel, from one image
+SCHED_WHEEL_TESTS := rate drr gating stall commands mix reset paths probe
+IMAGES += sched_min
+sched_min_TOP := tb_atr_sched
+sched_min_SRCS := $(SCHED_SRCS)
+sched_min_FLAGS := -GREAL_WHEEL=1 -GFLOWS=256
 TESTS += $(SCHED_WHEEL_TESTS:%=sched_%)
-$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_TOP := tb_atr_sched))
-$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_SRCS := $(SCHED_SRCS)))
-$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_FLAGS := -GREAL_WHEEL=1 -GFLOWS=256))
+$(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_IMAGE := sched_min))
 $(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_PLUSARGS := +test=$(t)))
 sched_rate_TIMEOUT := 900
 sched_mix_SEED := 2
@@ -35,3 +37,15 @@ sched_model_gating_lat3_TOP := tb_atr_sched
 sched_model_gating_lat3_SRCS := $(SCHED_SRCS)
 sched_model_gating_lat3_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
 sched_model_gating_lat3_PLUSARGS := +test=gating
+
+# Default build: eight paths with the path unit, from one image
+SCHED_PATH_TESTS := rate gating commands mix paths probe
+IMAGES += sched_path8
+sched_path8_TOP := tb_atr_sched
+sched_path8_SRCS := $(SCHED_SRCS)
+sched_path8_FLAGS := -GREAL_WHEEL=1 -GFLOWS=256 -GPATHS=8 -GPATH_EN=1
+TESTS += $(SCHED_PATH_TESTS:%=sched_path8_%)
+$(foreach t,$(SCHED_PATH_TESTS),$(eval sched_path8_$(t)_IMAGE := sched_path8))
+$(foreach t,$(SCHED_PATH_TESTS),$(eval sched_path8_$(t)_PLUSARGS := +test=$(t)))
+sched_path8_rate_TIMEOUT := 900
+sched_path8_mix_SEED := 2
