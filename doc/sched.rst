@@ -413,18 +413,41 @@ Test                      Checks
                           and every run state consistent with the wheel nodes
 ``sched_reset``           two resets in mid-traffic, each followed by the init
                           checks, then service of 16 new flows
+``sched_paths``           4,000 grants of one flow with eight weights and scores:
+                          every path against the weighted round robin of the
+                          testbench, shares within 0.005 of ``e / sum(e)``, then
+                          two paths leaving and rejoining the eligible set, a
+                          window with room for two grants, every path closed
+                          and reopened by a wake
+``sched_probe``           twelve requests on a flow due again at once, each
+                          answered by exactly one probe grant, every path failed
+                          on an idle and on a blocked flow (probes only, the
+                          flow settles and data resumes on the recovered path),
+                          a request on a flow waiting in the wheel, a request
+                          after destroy
 ``sched_model_*``         the mix with 4,096 flows and pop latency 3, the mix
                           with pop latency 1, the gating test with pop latency 3
+``sched_path8_*``         rate, gating, commands, mix, paths and probe with eight
+                          paths and the path unit
 ========================  ======================================================
+
+The path reference in the testbench is written from the specification. It
+holds the credits, G, C, windows and eligibility of each flow under test and
+predicts the path of every data grant, the path of every probe grant and which
+grants arm the timer. Without the path unit it expects path 0 and no probe
+grant, so ``sched_probe`` checks there that a probe request is ignored.
 
 Concurrent assertions in the RTL cover the AXI4-Stream rules on ``m_gnt``,
 held completions and insertions, a slot in the pipeline at most once, pops
 only of scheduled slots, no pop beside an op that owns a scheduled slot, no
-pop while a reschedule is queued, the budget within the backlog and no grant on
-a closed path.
+pop while a reschedule is queued, the budget within the backlog, no data grant on
+a closed path, exactly one path chosen among the open ones, a probe grant only
+for a request not yet sent, with budget 0, recorded as sent and leaving PACE and
+GRANTED alone, and an arm request only with the GRANTED start-time write of an
+empty path.
 
-Not covered: several paths (elaborated and linted with 2 and 8 paths, never
-simulated), a pop that finds an early node after a destroy and create (the
+Not covered: credit saturation (the tests never drive a credit near its
+bounds), a pop that finds an early node after a destroy and create (the
 minimal build cannot reach it, because a create sets ``v`` to the current
 time), and refusals by the real wheel in a directed test.
 
@@ -446,7 +469,20 @@ class shares (1 : 2 : 4)            0.1427, 0.2858, 0.5715
 bytes in 1,000 cycles after stall   331,776 against a bound of 335,278
 ==================================  ==========================================
 
+With eight paths and the path unit, ``sched_path8_probe``, ``sched_path8_paths``,
+``sched_path8_rate``, ``sched_path8_gating``, ``sched_path8_commands`` and
+``sched_path8_mix`` passed. Every data grant of ``sched_path8_paths`` took the
+path the testbench predicted, and the eight path shares over 4,000 grants were
+within 0.0002 of ``e / sum(e)``. The lone-flow rate error stayed at most 0.003%,
+every spacing within 7 cycles and the same-flow round trip 9 to 10 cycles
+(``sched_path8_rate``), as before, because the path choice adds no stage.
+``sched_path8_probe`` saw 19 probe grants, 16 of them in place of a popped
+data grant, 2 from wakes and 1 from an attention op on a scheduled flow.
+
 Verilator ``-Wall`` and slang are clean on the unit with 1, 2 and 8 paths,
 except for the unused-parameter warnings that Verilator raises on the shared
-packages. The Yosys elaboration check is clean at 4,096 flows with 1 and 8
-paths. No synthesis or timing run has been made.
+packages. The Yosys elaboration check was clean at 4,096 flows with 1 and 8
+paths before the path choice was added and has not been repeated on the unit
+since. No synthesis or timing run has been made, so the 2.60 ns budget of the
+new S2 to S4 logic rests on its depth (a 12-bit add in S2, one 12-bit compare
+and an eight-input AND in S3, a 12-bit subtract in S4), not on a timing report.
