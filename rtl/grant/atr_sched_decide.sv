@@ -563,7 +563,9 @@ module atr_sched_decide
       end
     endcase
 
-    if (probe_grant) begin
+    // Gated by PathEn as well, because Verilator runs out of memory on this block with one
+    // path when the gate is left to constant propagation.
+    if (PathEn && probe_grant) begin
       s4_result.grant = 1'b1;
       s4_result.desc.probe = 1'b1;
       s4_result.desc.budget = '0;
