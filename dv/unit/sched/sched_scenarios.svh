@@ -834,7 +834,7 @@ task automatic scenario_probe();
   check(data_total(flow) == 64 && path_ref[flow].data_grants[npaths-1] == 64,
         "data resumes on the recovered path only");
 
-  check(probes_from_wake >= (PATH_EN ? 2 : 0), "the wakes of an idle and a blocked flow send probes");
+  check(!PATH_EN || probes_from_wake >= 2, "the wakes of an idle and a blocked flow send probes");
 
   // A flow waiting in the wheel sends its probe at once and keeps its due time.
   flow = 32;
