@@ -188,6 +188,48 @@ package atr_model_pkg;
     return int'((64'(cwnd) << mtu_log2_eff) >> 8);
   endfunction
 
+  // PATH SCORES
+  function automatic int m_msb(input int unsigned x);
+    for (int b = 31; b >= 0; b--) begin
+      if (x[b]) return b;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [MaxPaths-1:0][ScoreWidth-1:0] m_scores(input int unsigned rate[8],
+                                                                   input bit [7:0] eligible);
+    logic [MaxPaths-1:0][ScoreWidth-1:0] r;
+    int top, s;
+    r = '0;
+    top = -1;
+    for (int p = 0; p < 8; p++) begin
+      if (eligible[p] && m_msb(rate[p]) > top) top = m_msb(rate[p]);
+    end
+    for (int p = 0; p < 8; p++) begin
+      if (eligible[p] && rate[p] != 0) begin
+        s = 3 - (top - m_msb(rate[p]));
+        r[p] = ScoreWidth'((s < 0) ? 0 : s);
+      end
+    end
+    return r;
+  endfunction
+
+  function automatic int unsigned m_probe_ns(input profile_t prof);
+    return (prof.probe_ns == 0) ? prof.rto_ns : prof.probe_ns;
+  endfunction
+
+  // NACK loss mark: the ECN fraction moves as for a marked event and ecn_seen is set.
+  function automatic rtt_state_t m_nack_mark(input rtt_state_t st, input profile_t prof);
+    rtt_state_t r;
+    longint signed step, next;
+    r = st;
+    step = (64'sd65535 - longint'(st.alpha)) >>> m_alpha_shift_eff(prof);
+    next = longint'(st.alpha) + step;
+    r.alpha = next[AlphaWidth-1:0];
+    r.ecn_seen = 1'b1;
+    return r;
+  endfunction
+
   // PROFILE WORDS
   function automatic logic [31:0] m_profile_word(input profile_t prof, input int unsigned w);
     logic [31:0] d;
@@ -219,6 +261,7 @@ package atr_model_pkg;
         d[12:8] = prof.tb_shift;
       end
       12: d = prof.rto_ns;
+      13: d = prof.probe_ns;
       default: d = '0;
     endcase
     return d;
@@ -255,13 +298,14 @@ package atr_model_pkg;
         r.tb_shift = d[12:8];
       end
       12: r.rto_ns = d;
+      13: r.probe_ns = d;
       default: ;
     endcase
     return r;
   endfunction
 
-  // Word offsets 0x00 to 0x30 of a profile are mapped.
-  localparam int unsigned ProfileWordsMapped = 13;
+  // Word offsets 0x00 to 0x34 of a profile are mapped.
+  localparam int unsigned ProfileWordsMapped = 14;
 
   // RESULTS
   typedef struct packed {
@@ -322,6 +366,32 @@ package atr_model_pkg;
     bit destroy_pending;
     bit [7:0] destroyed_gen;
 
+    // timers and path health
+    int unsigned progress[8];
+    int unsigned timeouts[8];
+    health_e health[8];
+    bit [ProbeSeqWidth-1:0] probe_seq[8];
+    bit [EntropyWidth-1:0] entropy[8];
+    bit entropy_open[8];  // a failure drew an LFSR value that the model takes from the engine
+    bit [EntropyWidth-1:0] entropy_old[8];
+    longint unsigned health_ns[8];  // time of the last health or probe_seq change
+    longint unsigned completed_ns[8];  // time of the last change of C
+    int unsigned completed_prev[8];
+    logic [MaxPaths-1:0][ScoreWidth-1:0] score;
+    logic [MaxPaths-1:0][ScoreWidth-1:0] score_prev;
+    bit [7:0] eligible_pub;
+    bit [7:0] eligible_prev;
+    longint unsigned publish_ns;  // time of the last change of score or eligibility
+
+    // grant lane path state
+    int unsigned start_lo[8];  // start_ns of GRANTED lies in [start_lo, start_hi]
+    int unsigned start_hi[8];
+    bit start_valid[8];
+    int signed credit[8];
+    bit [ProbeSeqWidth-1:0] probe_sent[8];
+    int unsigned granted_hist[8][$];  // G before each recent grant
+    longint unsigned granted_hist_ns[8][$];
+
     function atr_model_flow copy();
       atr_model_flow c;
       c = new this;
@@ -337,7 +407,9 @@ package atr_model_pkg;
           eligible == o.eligible && flow_rate == o.flow_rate && gap == o.gap &&
           cwnd == o.cwnd && rtt == o.rtt && epoch_lo == o.epoch_lo && inv == o.inv &&
           rate == o.rate && completed == o.completed && window == o.window &&
-          prod == o.prod && granted_flow == o.granted_flow && granted == o.granted;
+          prod == o.prod && granted_flow == o.granted_flow && granted == o.granted &&
+          progress == o.progress && timeouts == o.timeouts && health == o.health &&
+          probe_seq == o.probe_seq && entropy == o.entropy && credit == o.credit;
     endfunction
   endclass
 
@@ -355,6 +427,12 @@ package atr_model_pkg;
     bit [4:0] irq_enable;
     bit [31:0] cmd_arg[3];
     bit [31:0] build_value;
+    bit path_unit;
+    int unsigned publish_grace_ns = 100;  // the grant lane may act on path state this old
+    bit swrr_strict = 1'b1;  // a path choice that no uncertain open set explains fails
+    longint unsigned choice_checked = 0;  // data grants whose path choice was predicted
+    longint unsigned choice_uncertain = 0;  // grants checked against several open sets
+    longint unsigned probe_grants = 0;
     int unsigned window_grace_ns = 400;  // the grant lane may act on a window this old
     bit profile_forced = 1'b0;  // events use forced_profile instead of the active copy
     profile_t forced_profile;
@@ -371,6 +449,7 @@ package atr_model_pkg;
       build_value[16] = spill;
       build_value[17] = path_unit;
       build_value[18] = telemetry;
+      this.path_unit = path_unit;
       reset();
     endfunction
 
@@ -425,7 +504,7 @@ package atr_model_pkg;
       r.gap = f.gap;
       r.eligible = f.live ? f.eligible : '0;
       r.weight = f.weight;
-      r.score = '0;
+      r.score = (path_unit && f.live) ? m_scores(f.rate, f.eligible) : '0;
       return r;
     endfunction
 
@@ -433,9 +512,9 @@ package atr_model_pkg;
       param_path_t r;
       r.completed = f.completed[p];
       r.window = f.window[p];
-      r.entropy = f.seed + 16'(p);
-      r.probing = 1'b0;
-      r.probe_seq = '0;
+      r.entropy = f.entropy[p];
+      r.probing = path_unit && f.health[p] == HealthProbing;
+      r.probe_seq = f.probe_seq[p];
       return r;
     endfunction
 
@@ -515,6 +594,7 @@ package atr_model_pkg;
             f.window_prev[p] = 0;
             f.window_ns[p] = 0;
             f.granted[p] = 0;
+            path_create(f, p, t_lo);
             if (p < f.npaths) begin
               f.eligible[p] = 1'b1;
               f.cwnd[p] = m_clamp(64'(prof.wnd_init), prof);
@@ -536,6 +616,7 @@ package atr_model_pkg;
             end
           end
           recompute_flow(f, prof);
+          track_publish(f, t_hi);
         end
         CmdModify: begin
           prof = active[c.profile];
@@ -543,6 +624,7 @@ package atr_model_pkg;
           f.class_id = c.class_id;
           f.weight = c.weight;
           recompute_flow(f, prof);
+          track_publish(f, t_hi);
         end
         default: begin
           f.live = 1'b0;
@@ -550,6 +632,7 @@ package atr_model_pkg;
           f.destroyed_gen = f.gen;
           f.eligible = '0;
           recompute_flow(f, active[f.profile]);
+          track_publish(f, t_hi);
         end
       endcase
       r.pf = flow_params(f);
@@ -708,6 +791,7 @@ package atr_model_pkg;
       inv_held = f.inv[p];
       m_rtt_update(fb_kind_e'(d.kind), d.ecn, sample_valid, s, t32, f.rtt[p], prof, st_o, epoch,
                    ecn_used);
+      if (d.kind == FbNack) st_o = m_nack_mark(st_o, prof);
 
       // the epoch test against the earliest possible create stamp
       if (d.kind == FbAck && f.epoch_lo[p] != f.rtt[p].epoch_start) begin
@@ -717,6 +801,7 @@ package atr_model_pkg;
       end
       if (epoch) f.epoch_lo[p] = t32;
 
+      path_event(f, d, p, t);
       if (d.kind == FbAck || d.kind == FbNack) begin
         if ($signed(dpos) > 0) f.completed[p] = d.pos;
       end
@@ -729,6 +814,7 @@ package atr_model_pkg;
       f.rate[p] = m_path_rate(f.cwnd[p], f.inv[p], m_mtu_log2_eff(prof));
       recompute_flow(f, prof);
       set_window(f, p, m_window_bytes(f.cwnd[p], m_mtu_log2_eff(prof)), t);
+      track_publish(f, t);
 
       r.epoch = epoch;
       r.ambiguous = amb;
@@ -769,6 +855,343 @@ package atr_model_pkg;
       return flows[flow].prod - flows[flow].granted_flow;
     endfunction
 
+    // TIMERS, LOSS AND PATHS
+    function void count_add(counter_e c, longint unsigned v);
+      counter[c] = (counter[c] + v) & 64'hFFFF_FFFF;
+    endfunction
+
+    function bit after(int unsigned a, int unsigned b);
+      return $signed(a - b) > 0;
+    endfunction
+
+    function void path_create(atr_model_flow f, int unsigned p, longint unsigned t);
+      f.progress[p] = t[31:0];
+      f.timeouts[p] = 0;
+      f.health[p] = HealthActive;
+      f.probe_seq[p] = '0;
+      f.probe_sent[p] = '0;
+      f.entropy[p] = f.seed + 16'(p);
+      f.entropy_open[p] = 1'b0;
+      f.entropy_old[p] = f.entropy[p];
+      f.health_ns[p] = 0;
+      f.completed_ns[p] = 0;
+      f.completed_prev[p] = 0;
+      f.start_lo[p] = t[31:0];
+      f.start_hi[p] = t[31:0];
+      f.start_valid[p] = 1'b0;
+      f.credit[p] = 0;
+      f.granted_hist[p].delete();
+      f.granted_hist_ns[p].delete();
+    endfunction
+
+    // Path state of an accepted event, before C moves.
+    function void path_event(atr_model_flow f, fb_desc_t d, int unsigned p, longint unsigned t);
+      bit advances;
+      advances = (d.kind == FbAck || d.kind == FbNack) && $signed(d.pos - f.completed[p]) > 0;
+      if (d.kind == FbNack) count_add(CntNackBytes, 64'(d.aux));
+      if (advances) begin
+        f.completed_prev[p] = f.completed[p];
+        f.completed_ns[p] = t;
+        f.progress[p] = t[31:0];
+      end
+      if (advances && d.kind == FbAck) begin
+        if (f.health[p] == HealthActive || f.health[p] == HealthSuspect) begin
+          f.timeouts[p] = 0;
+          if (f.health[p] == HealthSuspect) begin
+            f.health[p] = HealthActive;
+            f.health_ns[p] = t;
+          end
+        end
+      end
+      if (path_unit && d.kind == FbProbeReply &&
+          (f.health[p] == HealthFailed || f.health[p] == HealthProbing)) begin
+        f.health[p] = HealthActive;
+        f.health_ns[p] = t;
+        f.timeouts[p] = 0;
+        f.eligible[p] = (p < f.npaths);
+        count(CntPathRecoveries);
+      end
+    endfunction
+
+    // Keeps the previous score and eligibility for the grant lane's read lag.
+    function void track_publish(atr_model_flow f, longint unsigned t);
+      logic [MaxPaths-1:0][ScoreWidth-1:0] sc;
+      sc = path_unit ? m_scores(f.rate, f.eligible) : '0;
+      if (sc != f.score || f.eligible != f.eligible_pub) begin
+        f.score_prev = f.score;
+        f.eligible_prev = f.eligible_pub;
+        f.publish_ns = t;
+      end
+      f.score = sc;
+      f.eligible_pub = f.eligible;
+    endfunction
+
+    function bit path_failed(atr_model_flow f, int unsigned p);
+      return f.health[p] == HealthFailed || f.health[p] == HealthProbing;
+    endfunction
+
+    // Later of progress and the grant start, the start taken at its early or late end.
+    function int unsigned timer_mark(atr_model_flow f, int unsigned p, bit late);
+      int unsigned start;
+      start = late ? f.start_hi[p] : f.start_lo[p];
+      if (!f.start_valid[p]) return f.progress[p];
+      return after(start, f.progress[p]) ? start : f.progress[p];
+    endfunction
+
+    // The timeout condition at time t32 against the earliest possible grant start.
+    function bit timeout_possible(atr_model_flow f, int unsigned p, int unsigned t32);
+      profile_t prof;
+      prof = active[f.profile];
+      if (!f.live || prof.rto_ns == 0 || p >= f.npaths || path_failed(f, p)) return 1'b0;
+      if (f.granted[p] - f.completed[p] == 0) return 1'b0;
+      return $signed(t32 - timer_mark(f, p, 1'b0)) > $signed(prof.rto_ns);
+    endfunction
+
+    function bit probe_possible(atr_model_flow f, int unsigned p, int unsigned t32);
+      profile_t prof;
+      prof = active[f.profile];
+      if (!f.live || !path_unit || p >= f.npaths || !path_failed(f, p)) return 1'b0;
+      return $signed(t32 - f.progress[p]) > $signed(m_probe_ns(prof));
+    endfunction
+
+    // A timeout of path p at time t. g is the granted count the op read, which may trail the
+    // grant lane by a few grants.
+    function void timeout_op(atr_model_flow f, int unsigned p, longint unsigned t,
+                             int unsigned g);
+      profile_t prof;
+      prof = active[f.profile];
+      count(CntTimeouts);
+      count_add(CntTimeoutBytes, 64'(g - f.completed[p]));
+      if (g != f.completed[p]) begin
+        f.completed_prev[p] = f.completed[p];
+        f.completed_ns[p] = t;
+      end
+      f.completed[p] = g;
+      f.cwnd[p] = m_clamp(64'(prof.wnd_floor), prof);
+      f.timeouts[p] = (f.timeouts[p] >= 2) ? 3 : f.timeouts[p] + 1;
+      if (path_unit) begin
+        if (f.health[p] == HealthActive) f.health[p] = HealthSuspect;
+        if (f.timeouts[p] == 3) begin
+          f.health[p] = HealthFailed;
+          f.eligible[p] = 1'b0;
+          f.entropy_old[p] = f.entropy[p];
+          f.entropy_open[p] = 1'b1;
+          f.progress[p] = t[31:0];
+          count(CntPathFailures);
+        end
+        f.health_ns[p] = t;
+      end
+      f.inv[p] = m_inv(int'(f.rtt[p].srtt));
+      f.rate[p] = m_path_rate(f.cwnd[p], f.inv[p], m_mtu_log2_eff(prof));
+      recompute_flow(f, prof);
+      set_window(f, p, m_window_bytes(f.cwnd[p], m_mtu_log2_eff(prof)), t);
+      track_publish(f, t);
+    endfunction
+
+    function void probe_request_op(atr_model_flow f, int unsigned p, longint unsigned t);
+      f.health[p] = HealthProbing;
+      f.probe_seq[p] = f.probe_seq[p] + 1'b1;
+      f.progress[p] = t[31:0];
+      f.health_ns[p] = t;
+    endfunction
+
+    // The entropy a failure drew, seen in the engine's first write after it.
+    function string take_entropy(atr_model_flow f, int unsigned p, bit [EntropyWidth-1:0] e);
+      bit [EntropyWidth-1:0] old;
+      if (!f.entropy_open[p]) return "";
+      old = f.entropy_old[p];
+      f.entropy_open[p] = 1'b0;
+      f.entropy[p] = e;
+      if (e == old) return $sformatf("path %0d kept entropy %h after its failure", p, e);
+      if (e == 0 && old != 1) return $sformatf("path %0d took entropy 0 after %h", p, old);
+      return "";
+    endfunction
+
+    // A timer op or probe request that the engine should have made by time t and has not.
+    function string timer_overdue(longint unsigned t, longint unsigned slack_ns);
+      profile_t prof;
+      int unsigned t32, mark;
+      t32 = t[31:0];
+      foreach (flows[i]) begin
+        atr_model_flow f;
+        f = flows[i];
+        if (!f.live) continue;
+        prof = active[f.profile];
+        if (prof.rto_ns == 0) continue;
+        for (int p = 0; p < int'(f.npaths); p++) begin
+          if (path_failed(f, p)) begin
+            if (!path_unit) continue;
+            mark = f.progress[p];
+            if ($signed(t32 - mark) > $signed(32'(m_probe_ns(prof)) + 32'(slack_ns)))
+              return $sformatf("flow %0d path %0d: no probe request %0d ns after its deadline",
+                               i, p, t32 - mark - m_probe_ns(prof));
+          end else if (f.granted[p] - f.completed[p] != 0) begin
+            mark = timer_mark(f, p, 1'b1);
+            if ($signed(t32 - mark) > $signed(prof.rto_ns + 32'(slack_ns)))
+              return $sformatf("flow %0d path %0d: no timeout %0d ns after its deadline (%0d bytes inflight)",
+                               i, p, t32 - mark - prof.rto_ns, f.granted[p] - f.completed[p]);
+          end
+        end
+      end
+      return "";
+    endfunction
+
+    // SWRR step over the open set o. Returns the chosen path and updates k.
+    function int swrr_step(ref int signed k[8], input bit [7:0] o,
+                           input logic [MaxPaths-1:0][ScoreWidth-1:0] sc,
+                           input bit [MaxPaths-1:0][WeightWidth-1:0] w);
+      int signed e[8];
+      int signed total;
+      int pick;
+      total = 0;
+      pick = -1;
+      for (int q = 0; q < 8; q++) begin
+        e[q] = (int'(w[q]) + 1) << sc[q];
+        if (o[q]) begin
+          k[q] = m_wrap12(k[q] + e[q]);
+          total += e[q];
+        end
+      end
+      for (int q = 0; q < 8; q++) begin
+        if (o[q] && (pick < 0 || k[q] > k[pick])) pick = q;
+      end
+      if (pick >= 0) k[pick] = m_wrap12(k[pick] - total);
+      return pick;
+    endfunction
+
+    function int signed m_wrap12(int signed x);
+      int signed r;
+      r = x & 32'hFFF;
+      return (r >= 2048) ? r - 4096 : r;
+    endfunction
+
+    // Open set of the flow as the grant lane may see it at t: paths whose window, C or
+    // eligibility changed within the grace time can be either way.
+    function void open_sets(atr_model_flow f, longint unsigned t, output bit [7:0] sure,
+                            output bit [7:0] unsure);
+      bit open_now, open_alt;
+      int unsigned used, w, c;
+      sure = '0;
+      unsure = '0;
+      for (int q = 0; q < int'(f.npaths); q++) begin
+        used = f.granted[q] - f.completed[q];
+        open_now = f.eligible[q] && used < f.window[q];
+        open_alt = open_now;
+        w = (t - f.window_ns[q] < 64'(window_grace_ns)) ? f.window_prev[q] : f.window[q];
+        c = (t - f.completed_ns[q] < 64'(publish_grace_ns)) ? f.completed_prev[q] :
+            f.completed[q];
+        if ((f.granted[q] - c < w) != open_now || (f.granted[q] - c < f.window[q]) != open_now ||
+            (used < w) != open_now)
+          open_alt = !open_now;
+        if (t - f.publish_ns < 64'(publish_grace_ns) && f.eligible_prev[q] != f.eligible[q])
+          open_alt = !open_now;
+        if (t - f.health_ns[q] < 64'(publish_grace_ns) && path_failed(f, q) != !f.eligible[q])
+          open_alt = !open_now;
+        if (open_now && open_alt) sure[q] = 1'b1;
+        else if (open_now != open_alt) unsure[q] = 1'b1;
+      end
+    endfunction
+
+    // Checks the path of a data grant against smooth weighted round robin and books credits.
+    function string path_choice(atr_model_flow f, int unsigned p, longint unsigned t);
+      bit [7:0] sure, unsure, o;
+      int unsure_idx[$];
+      int signed k[8], k_pick[8];
+      int pick, hits;
+      logic [MaxPaths-1:0][ScoreWidth-1:0] sc[2];
+      int nsc;
+      open_sets(f, t, sure, unsure);
+      for (int q = 0; q < 8; q++) begin
+        if (unsure[q]) unsure_idx.push_back(q);
+      end
+      sc[0] = f.score;
+      sc[1] = f.score_prev;
+      nsc = (t - f.publish_ns < 64'(publish_grace_ns) && f.score_prev != f.score) ? 2 : 1;
+      if (unsure_idx.size() > 0 || nsc > 1) choice_uncertain++;
+      choice_checked++;
+      hits = 0;
+      for (int v = 0; v < nsc; v++) begin
+        for (int m = 0; m < (1 << unsure_idx.size()); m++) begin
+          o = sure;
+          foreach (unsure_idx[j]) if (m[j]) o[unsure_idx[j]] = 1'b1;
+          if (o == '0) continue;
+          k = f.credit;
+          pick = swrr_step(k, o, sc[v], f.weight);
+          if (pick == int'(p)) begin
+            if (hits == 0) k_pick = k;
+            hits++;
+          end
+        end
+      end
+      if (hits == 0) begin
+        k = f.credit;
+        pick = (sure != 0) ? swrr_step(k, sure, f.score, f.weight) : -1;
+        if (!swrr_strict) return "";
+        return $sformatf("path %0d chosen, SWRR gives %0d (open %b, uncertain %b, credits %0d %0d %0d %0d %0d %0d %0d %0d)",
+                         p, pick, sure, unsure, f.credit[0], f.credit[1], f.credit[2],
+                         f.credit[3], f.credit[4], f.credit[5], f.credit[6], f.credit[7]);
+      end
+      f.credit = k_pick;
+      return "";
+    endfunction
+
+    // A probe grant: one per probe request, on the lowest probing path with a request not
+    // yet sent.
+    function string probe_grant(atr_model_flow f, grant_desc_t g, longint unsigned t);
+      int unsigned p;
+      p = int'(g.path);
+      if (!path_unit) return "probe grant without a path unit";
+      if (g.budget != 0) return $sformatf("probe grant with budget %0d", g.budget);
+      if (f.health[p] != HealthProbing || f.probe_seq[p] == f.probe_sent[p])
+        return $sformatf("probe grant on path %0d with health %0d, probe_seq %0d, last sent %0d",
+                         p, f.health[p], f.probe_seq[p], f.probe_sent[p]);
+      for (int q = 0; q < int'(p); q++) begin
+        if (f.health[q] == HealthProbing && f.probe_seq[q] != f.probe_sent[q] &&
+            t - f.health_ns[q] >= 64'(publish_grace_ns))
+          return $sformatf("probe grant on path %0d while path %0d also waits", p, q);
+      end
+      if (g.entropy != f.entropy[p])
+        return $sformatf("probe entropy %h, expected %h", g.entropy, f.entropy[p]);
+      f.probe_sent[p] = f.probe_seq[p];
+      count(CntProbeGrants);
+      probe_grants++;
+      return "";
+    endfunction
+
+    // A data grant must not go out while a probe request of the flow waits.
+    function string probe_waiting(atr_model_flow f, longint unsigned t);
+      if (!path_unit) return "";
+      for (int q = 0; q < int'(f.npaths); q++) begin
+        if (f.health[q] == HealthProbing && f.probe_seq[q] != f.probe_sent[q] &&
+            t - f.health_ns[q] >= 64'(publish_grace_ns))
+          return $sformatf("data grant while the probe request of path %0d waits", q);
+      end
+      return "";
+    endfunction
+
+    // Books the GRANTED start of a grant that finds its path empty.
+    function void grant_start(atr_model_flow f, int unsigned p, longint unsigned t);
+      bit empty_now, empty_alt;
+      empty_now = f.granted[p] == f.completed[p];
+      empty_alt = (t - f.completed_ns[p] < 64'(publish_grace_ns)) ?
+          f.granted[p] == f.completed_prev[p] : empty_now;
+      if (empty_now && empty_alt) begin
+        f.start_lo[p] = t[31:0];
+        f.start_hi[p] = t[31:0];
+        f.start_valid[p] = 1'b1;
+      end else if (empty_now || empty_alt) begin
+        if (!f.start_valid[p]) f.start_lo[p] = f.progress[p];
+        f.start_hi[p] = t[31:0];
+        f.start_valid[p] = 1'b1;
+      end
+      f.granted_hist[p].push_back(f.granted[p]);
+      f.granted_hist_ns[p].push_back(t);
+      if (f.granted_hist[p].size() > 8) begin
+        void'(f.granted_hist[p].pop_front());
+        void'(f.granted_hist_ns[p].pop_front());
+      end
+    endfunction
+
     // GRANTS
     // Checks a grant seen at the port at time t and books it. Returns "" when it is legal.
     function string grant(grant_desc_t g, longint unsigned t);
@@ -781,11 +1204,14 @@ package atr_model_pkg;
       if (!f.live && !(f.destroy_pending && f.destroyed_gen == g.gen))
         return "grant for a flow that is not live";
       if (f.live && f.gen != g.gen) return $sformatf("grant gen %0d, flow gen %0d", g.gen, f.gen);
-      if (g.probe) return "probe grant without a path unit";
       p = int'(g.path);
       if (p >= f.npaths) return $sformatf("grant on path %0d of %0d", p, f.npaths);
-      if (g.entropy != f.seed + 16'(p))
-        return $sformatf("entropy %h, expected %h", g.entropy, f.seed + 16'(p));
+      if (g.probe) return probe_grant(f, g, t);
+      if (!path_unit && p != 0) return $sformatf("grant on path %0d without the path unit", p);
+      if (g.entropy != f.entropy[p] &&
+          !(f.entropy_open[p] || (t - f.health_ns[p] < 64'(publish_grace_ns) &&
+                                  g.entropy == f.entropy_old[p])))
+        return $sformatf("entropy %h, expected %h", g.entropy, f.entropy[p]);
       prof = active[f.profile];
       quantum = 32'd1 << m_quantum_log2_eff(prof);
       budget = int'(g.budget);
@@ -805,6 +1231,16 @@ package atr_model_pkg;
         window = f.window_prev[p];
       if (used >= window)
         return $sformatf("grant on a closed path: outstanding %0d, window %0d", used, window);
+      if (path_unit) begin
+        string err;
+        if (path_failed(f, p) && t - f.health_ns[p] >= 64'(publish_grace_ns))
+          return $sformatf("data grant on path %0d with health %0d", p, f.health[p]);
+        err = probe_waiting(f, t);
+        if (err != "") return err;
+        err = path_choice(f, p, t);
+        if (err != "") return err;
+      end
+      grant_start(f, p, t);
       f.granted[p] += budget;
       f.granted_flow += budget;
       count(CntGrants);
@@ -870,6 +1306,8 @@ package atr_model_pkg;
         return 32'(cfg.class_quantum[(a - 32'(RegClassQuantum)) / 4]);
       if (a >= 32'(RegCounterBase) && a < 32'(RegCounterBase) + 32'h80)
         return counter[(a - 32'(RegCounterBase)) / 4][31:0];
+      if (a >= 32'(RegCounterBase2) && a < 32'(RegCounterBase2) + 32'h80)
+        return counter[32 + (a - 32'(RegCounterBase2)) / 4][31:0];
       case (addr)
         RegId: return IdValue;
         RegVersion: return VersionValue;

@@ -582,6 +582,16 @@ package atr_top_tb_pkg;
     endfunction
   endclass
 
+  // An accepted event whose table writes may still be ahead, with the flow state before it, so
+  // that a timer op published ahead of it can be placed before it in the model.
+  typedef struct {
+    fb_desc_t        d;
+    longint unsigned t;
+    longint unsigned cycle;
+    atr_model_flow   prior;
+    bit              command;
+  } pend_op_t;
+
   // What the last insertions of a flow tell about its virtual time. The integer part of v lies
   // in [due_lo, due_hi] when an insertion could have been either a cancel or a reschedule.
   typedef struct {
@@ -652,6 +662,17 @@ package atr_top_tb_pkg;
     int unsigned branch_max = 0;
     int unsigned branch_limit = 4096;
 
+    // timer ops
+    pend_op_t pend[int unsigned][$];
+    longint unsigned timer_ops = 0;
+    longint unsigned timeout_ops = 0;
+    longint unsigned probe_ops = 0;
+    longint unsigned timer_rewinds = 0;
+    longint unsigned timer_errors = 0;
+    int unsigned g_lag_ns = 64;  // the event lane's view of G may trail the grant lane this long
+    longint unsigned timeout_ns[int unsigned][$];  // per flow * 8 + path, times of timeouts
+    longint unsigned probe_req_ns[int unsigned][$];
+
     function new(atr_model m, int unsigned paths);
       this.m = m;
       this.paths = paths;
@@ -673,6 +694,9 @@ package atr_top_tb_pkg;
       branches.delete();
       window_open.delete();
       window_cycles.delete();
+      pend.delete();
+      timeout_ns.delete();
+      probe_req_ns.delete();
     endfunction
 
     function void record_gap(int unsigned flow, longint unsigned avail, longint unsigned due,
@@ -705,6 +729,7 @@ package atr_top_tb_pkg;
       fb_result_t r;
       bit was_blocked;
       int unsigned flow;
+      atr_model_flow prior;
       flow = int'(d.flow);
       fb_cycle[flow] = cycle;
       events++;
@@ -713,6 +738,7 @@ package atr_top_tb_pkg;
         return;
       end
       was_blocked = blocked(flow);
+      prior = m.is_live(flow) ? m.flows[flow].copy() : null;
       r = m.feedback(d, t);
       if (int'(flow) == trace_flow) begin
         $display("trace %0d: event kind %0d seq %0d pos %0d: accepted %0d cause %0d gap %0d W %0d",
@@ -723,6 +749,8 @@ package atr_top_tb_pkg;
                               flow, t));
       end
       if (!r.accepted) return;
+      pend[flow].push_back('{d: d, t: t, cycle: cycle, prior: prior, command: 1'b0});
+      if (pend[flow].size() > 64) void'(pend[flow].pop_front());
       accepted++;
       if (cycle != last_accept_cycle) accepted_cycles++;
       last_accept_cycle = cycle;
@@ -1191,6 +1219,7 @@ package atr_top_tb_pkg;
                      now_cycle, r.pf.gap);
         end
         pf_q[flow].push_back('{pf: r.pf, skip_weight: c.op == CmdDestroy});
+        pend[flow].push_back('{d: '0, t: t_hi, cycle: now_cycle, prior: null, command: 1'b1});
         f = m.flows[flow];
         for (int p = 0; p < int'(paths); p++) begin
           if (c.op == CmdCreate && r.pp_valid[p]) begin
@@ -1212,6 +1241,201 @@ package atr_top_tb_pkg;
         end
       end
       return r;
+    endfunction
+
+    // TIMER OPS
+    // A timer op publishes like an event but has no beat, so it shows up as table writes that
+    // no queued op explains. The writes of one op land in one cycle. The op is placed before
+    // every event of the flow whose writes are still due, which the lane issued after it.
+    function bit pp_explained(int unsigned key, param_path_t got);
+      atr_model_flow f;
+      param_path_t e;
+      if (!pp_q.exists(key)) return 1'b0;
+      foreach (pp_q[key][i]) begin
+        e = pp_q[key][i].pp;
+        if (m.flows.exists(key / 8)) begin
+          f = m.flows[key/8];
+          if (f.entropy_open[key%8]) e.entropy = got.entropy;
+        end
+        if (e == got) return 1'b1;
+        if (!pp_q[key][i].optional) return 1'b0;
+      end
+      return 1'b0;
+    endfunction
+
+    function void on_table_writes(bit pf_we, int unsigned pf_slot, param_flow_t pf_data,
+                                  bit [7:0] pp_we, int unsigned pp_slot,
+                                  param_path_t pp_data[8], longint unsigned t);
+      bit [7:0] timer_paths;
+      bit pf_taken;
+      timer_paths = '0;
+      for (int p = 0; p < int'(paths); p++) begin
+        if (pp_we[p] && !branches.exists(pp_slot) && !cmd_busy.exists(pp_slot) &&
+            m.is_live(pp_slot) && !pp_explained(pp_slot * 8 + p, pp_data[p])) begin
+          timer_paths[p] = 1'b1;
+        end
+      end
+      pf_taken = 1'b0;
+      if (timer_paths != '0) timer_op(pp_slot, timer_paths, pf_we && pf_slot == pp_slot, pf_data,
+                                      pp_data, t, pf_taken);
+      if (pf_we && !pf_taken) on_pf_write(pf_slot, pf_data);
+      for (int p = 0; p < int'(paths); p++) begin
+        if (pp_we[p] && !timer_paths[p]) begin
+          if (m.flows.exists(pp_slot) && m.flows[pp_slot].entropy_open[p]) begin
+            string err;
+            err = m.take_entropy(m.flows[pp_slot], p, pp_data[p].entropy);
+            check(err == "", $sformatf("flow %0d: %s", pp_slot, err));
+          end
+          on_pp_write(p, pp_slot, pp_data[p]);
+        end
+      end
+    endfunction
+
+    function void timer_op(int unsigned flow, bit [7:0] written, bit pf_we, param_flow_t pf_data,
+                           param_path_t pp_data[8], longint unsigned t, output bit pf_taken);
+      atr_model_flow f;
+      pend_op_t replay[$];
+      int unsigned n, per_path[8], g;
+      longint unsigned saved[NumCounters];
+      param_flow_t pf_op;
+      param_path_t pp_op;
+      string what, err;
+      pf_taken = 1'b0;
+      f = m.flows[flow];
+
+      // rewind to the oldest event whose writes are still due
+      n = pf_q.exists(flow) ? pf_q[flow].size() : 0;
+      while (pend.exists(flow) && pend[flow].size() > n) void'(pend[flow].pop_front());
+      if (pend.exists(flow)) replay = pend[flow];
+      if (replay.size() != n) begin
+        timer_errors++;
+        check(1'b0, $sformatf("flow %0d: timer op behind %0d queued writes that the model cannot place",
+                              flow, n));
+        return;
+      end
+      foreach (replay[i]) begin
+        if (replay[i].command) begin
+          timer_errors++;
+          check(1'b0, $sformatf("flow %0d: timer op while a command's writes are due", flow));
+          return;
+        end
+      end
+      if (replay.size() > 0) begin
+        timer_rewinds++;
+        restore_lane(f, replay[0].prior);
+      end
+
+      // the op itself
+      for (int p = 0; p < int'(paths); p++) begin
+        if (!written[p]) continue;
+        if (m.probe_possible(f, p, t[31:0])) begin
+          m.probe_request_op(f, p, t);
+          probe_ops++;
+          probe_req_ns[flow*8+p].push_back(t);
+          what = "probe request";
+        end else if (m.timeout_possible(f, p, t[31:0])) begin
+          g = f.granted[p];
+          for (int i = f.granted_hist[p].size() - 1; i >= 0; i--) begin
+            if (t - f.granted_hist_ns[p][i] < 64'(g_lag_ns) &&
+                pp_data[p].completed == f.granted_hist[p][i]) begin
+              g = f.granted_hist[p][i];
+            end
+          end
+          m.timeout_op(f, p, t, g);
+          timeout_ops++;
+          timeout_ns[flow*8+p].push_back(t);
+          what = "timeout";
+          err = m.take_entropy(f, p, pp_data[p].entropy);
+          check(err == "", $sformatf("flow %0d: %s", flow, err));
+        end else begin
+          timer_errors++;
+          write_errors++;
+          check(1'b0, $sformatf("flow %0d path %0d: PARAM_PATH write C %0d W %0d health probing %0d probe_seq %0d entropy %h with no op due (model C %0d G %0d W %0d, health %0d, timeouts %0d, progress %0d, start %0d..%0d, t32 %0d)",
+                                flow, p, pp_data[p].completed, pp_data[p].window,
+                                pp_data[p].probing, pp_data[p].probe_seq, pp_data[p].entropy,
+                                f.completed[p], f.granted[p], f.window[p], f.health[p],
+                                f.timeouts[p], f.progress[p], f.start_lo[p], f.start_hi[p],
+                                t[31:0]));
+          continue;
+        end
+        timer_ops++;
+        pp_op = m.path_params(f, p);
+        pp_writes++;
+        if (pp_op != pp_data[p]) write_errors++;
+        check(pp_op == pp_data[p],
+              $sformatf("flow %0d path %0d %s: PARAM_PATH C %0d W %0d entropy %h probing %0d probe_seq %0d, model C %0d W %0d entropy %h probing %0d probe_seq %0d",
+                        flow, p, what, pp_data[p].completed, pp_data[p].window,
+                        pp_data[p].entropy, pp_data[p].probing, pp_data[p].probe_seq,
+                        pp_op.completed, pp_op.window, pp_op.entropy, pp_op.probing,
+                        pp_op.probe_seq));
+      end
+      if (pf_we) begin
+        pf_op = m.flow_params(f);
+        pf_taken = 1'b1;
+        pf_writes++;
+        if (pf_op != pf_data) write_errors++;
+        check(pf_op == pf_data,
+              $sformatf("flow %0d timer op: PARAM_FLOW gap %0d eligible %h score %h, model gap %0d eligible %h score %h",
+                        flow, pf_data.gap, pf_data.eligible, pf_data.score, pf_op.gap,
+                        pf_op.eligible, pf_op.score));
+        record_gap(flow, now_cycle, now_cycle, pf_op.gap);
+      end
+
+      // replay the later events, whose counters are already booked
+      if (replay.size() == 0) return;
+      saved = m.counter;
+      pend[flow].delete();
+      for (int p = 0; p < 8; p++) per_path[p] = 0;
+      foreach (replay[i]) per_path[replay[i].d.path]++;
+      repeat (n) void'(pf_q[flow].pop_back());
+      for (int p = 0; p < 8; p++) repeat (per_path[p]) void'(pp_q[flow*8+p].pop_back());
+      foreach (replay[i]) begin
+        fb_result_t r;
+        atr_model_flow prior;
+        prior = f.copy();
+        r = m.feedback(replay[i].d, replay[i].t);
+        check(r.accepted, $sformatf("flow %0d: event replayed after a timer op is rejected", flow));
+        pend[flow].push_back('{d: replay[i].d, t: replay[i].t, cycle: replay[i].cycle,
+                               prior: prior, command: 1'b0});
+        pf_q[flow].push_back('{pf: r.pf, skip_weight: 1'b0});
+        pp_q[flow*8+int'(replay[i].d.path)].push_back('{pp: r.pp, optional: 1'b0});
+        record_gap(flow, replay[i].cycle, replay[i].cycle, r.pf.gap);
+      end
+      m.counter = saved;
+    endfunction
+
+    // Puts back the event-lane state of a flow and keeps its grant-lane state.
+    function void restore_lane(atr_model_flow f, atr_model_flow b);
+      f.seq_valid = b.seq_valid;
+      f.seq_hi = b.seq_hi;
+      f.seq_map = b.seq_map;
+      f.tokens = b.tokens;
+      f.tb_stamp_lo = b.tb_stamp_lo;
+      f.tb_stamp_hi = b.tb_stamp_hi;
+      f.eligible = b.eligible;
+      f.flow_rate = b.flow_rate;
+      f.gap = b.gap;
+      f.cwnd = b.cwnd;
+      f.rtt = b.rtt;
+      f.epoch_lo = b.epoch_lo;
+      f.inv = b.inv;
+      f.rate = b.rate;
+      f.completed = b.completed;
+      f.completed_prev = b.completed_prev;
+      f.completed_ns = b.completed_ns;
+      f.window = b.window;
+      f.window_prev = b.window_prev;
+      f.window_ns = b.window_ns;
+      f.progress = b.progress;
+      f.timeouts = b.timeouts;
+      f.health = b.health;
+      f.health_ns = b.health_ns;
+      f.probe_seq = b.probe_seq;
+      f.score = b.score;
+      f.score_prev = b.score_prev;
+      f.eligible_pub = b.eligible_pub;
+      f.eligible_prev = b.eligible_prev;
+      f.publish_ns = b.publish_ns;
     endfunction
 
     // Every op's writes must have been seen once the engine is quiet.

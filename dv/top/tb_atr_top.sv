@@ -11,11 +11,15 @@ module tb_atr_top;
   parameter int unsigned Paths = 1;
   parameter int unsigned FineSlots = 1024;
   parameter int unsigned CoarseSlots = 1024;
+  parameter bit SpillEn = 1'b0;
+  parameter bit PathEn = 1'b0;
+  parameter bit TelEn = 1'b0;
 
   localparam longint unsigned InitBound = 2 * Flows + 64;
   localparam logic [31:0] Rate1G = 32'h0020_0000;
   localparam logic [31:0] Rate100M = 32'h0003_3333;
   localparam logic [31:0] Rate800G = 32'h6400_0000;
+  localparam int unsigned TimerCounters[5] = '{28, 29, 30, 31, 33};
 
   // CLOCK, TIME AND RESET
   logic clk = 1'b0;
@@ -41,9 +45,9 @@ module tb_atr_top;
       .Paths        (Paths),
       .FineSlots    (FineSlots),
       .CoarseSlots  (CoarseSlots),
-      .SpillEn      (1'b0),
-      .PathEn       (1'b0),
-      .TelEn        (1'b0)
+      .SpillEn      (SpillEn),
+      .PathEn       (PathEn),
+      .TelEn        (TelEn)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (bus.rst_n),
@@ -134,10 +138,15 @@ module tb_atr_top;
     #(SampleDelay);
     if (sb != null) sb.now_cycle = cycle;
     if (bus.rst_n && sb != null && first_fb_ready != 0 && first_db_ready != 0) begin
-      if (u_dut.pf_we) sb.on_pf_write(32'(u_dut.pf_addr), u_dut.pf_wdata);
+      param_path_t pp_data[8];
+      bit [7:0] pp_we;
+      pp_we = '0;
       for (int p = 0; p < int'(Paths); p++) begin
-        if (u_dut.pp_we[p]) sb.on_pp_write(p, 32'(u_dut.pp_addr), u_dut.pp_wdata[p]);
+        pp_we[p] = u_dut.pp_we[p];
+        pp_data[p] = u_dut.pp_wdata[p];
       end
+      sb.on_table_writes(u_dut.pf_we, 32'(u_dut.pf_addr), u_dut.pf_wdata, pp_we,
+                         32'(u_dut.pp_addr), pp_data, bus.time_ns);
       if (u_dut.whl_ins_valid && u_dut.whl_ins_ready) begin
         sb.on_insert(32'(u_dut.whl_ins_slot), cycle, 64'(u_dut.whl_ins_due));
       end
@@ -415,6 +424,16 @@ module tb_atr_top;
       if (i == 23 || i == 24 || (i >= 12 && i < 16)) continue;
       if (skip_grants && (i == 21 || i == 26)) continue;
       axil.read_value(16'(32'(RegCounterBase) + 4 * i), value);
+      check(value == model.counter_value(i),
+            $sformatf("COUNTER[%0d] = %0d, model %0d", i, value, model.counter_value(i)));
+    end
+
+    // timers, loss and paths; timer checks (32) are the engine's choice
+    foreach (TimerCounters[k]) begin
+      int unsigned i;
+      i = TimerCounters[k];
+      axil.read_value((i < 32) ? 16'(32'(RegCounterBase) + 4 * i) :
+                                 16'(32'(RegCounterBase2) + 4 * (i - 32)), value);
       check(value == model.counter_value(i),
             $sformatf("COUNTER[%0d] = %0d, model %0d", i, value, model.counter_value(i)));
     end
@@ -1841,7 +1860,7 @@ module tb_atr_top;
     bus.rst_n = 1'b0;
     bus.time_ns = time_base;
     bus.cycle = 0;
-    model = new(FlowSpaceLog2, Paths, $clog2(Flows));
+    model = new(FlowSpaceLog2, Paths, $clog2(Flows), SpillEn, PathEn, TelEn);
     sb = new(model, Paths);
     axil = new(bus);
     fb = new(bus);

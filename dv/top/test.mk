@@ -1,5 +1,6 @@
-TOP_TB_SRCS := -f rtl/atr_min.f dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv \
-               dv/top/atr_top_if.sv dv/top/atr_top_tb_pkg.sv dv/top/tb_atr_top.sv
+TOP_TB_FILES := dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv dv/top/atr_top_if.sv \
+                dv/top/atr_top_tb_pkg.sv dv/top/tb_atr_top.sv
+TOP_TB_SRCS := -f rtl/atr_min.f $(TOP_TB_FILES)
 
 # MINIMAL BUILD TESTS
 # Each runs one +TEST= of one shared build. WATCHDOG is in cycles, TIMEOUT in seconds.
@@ -51,3 +52,11 @@ top_doorbell_dup_PLUSARGS := +TEST=doorbell_dup
 top_profile_PLUSARGS := +TEST=profile
 top_event_lane_PLUSARGS := +TEST=event_lane
 top_reset_first_PLUSARGS := +TEST=reset_first
+
+# DEFAULT BUILD TESTS
+# The same testbench on the default build's parameters. Spill, the event ring and telemetry are
+# not built yet, so flow IDs stay below 4,096, where each ID is its own slot.
+IMAGES += top_default
+top_default_TOP := tb_atr_top
+top_default_SRCS := -f rtl/atr_default.f $(TOP_TB_FILES)
+top_default_FLAGS := -GPaths=8 -GFlowSpaceLog2=16 -GSpillEn=1 -GPathEn=1 -GTelEn=1
