@@ -390,6 +390,8 @@ package atr_top_tb_pkg;
     longint unsigned arrive_ns;
     bit              marked;
     bit              lost;
+    bit              dropped;  // the path is down: no ACK and no NACK
+    bit              probe;
   } packet_t;
 
   class atr_fabric;
@@ -399,6 +401,11 @@ package atr_top_tb_pkg;
     real ecn_threshold_bytes = 64000.0;
     int unsigned loss_per_mille = 0;
     int unsigned cnp_every = 0;  // one CNP per this many marked packets, 0 for none
+    bit down[8];  // the path drops every packet and probe
+    longint unsigned path_delay_ns[8];  // added to delay_ns on the path
+    longint unsigned probes = 0;
+    longint unsigned probes_answered = 0;
+    longint unsigned path_packets[8];
     packet_t flight[$];
     int unsigned position[int unsigned];  // sender byte position per flow * 8 + path
     int unsigned acked[int unsigned];  // receiver in-order position per flow * 8 + path
@@ -426,6 +433,9 @@ package atr_top_tb_pkg;
       for (int p = 0; p < 8; p++) begin
         link_bytes_per_ns[p] = 100.0;
         link_free_ns[p] = 0.0;
+        down[p] = 1'b0;
+        path_delay_ns[p] = 0;
+        path_packets[p] = 0;
       end
     endfunction
 
@@ -436,7 +446,10 @@ package atr_top_tb_pkg;
       seq.delete();
       recent.delete();
       mute.delete();
-      for (int p = 0; p < 8; p++) link_free_ns[p] = 0.0;
+      for (int p = 0; p < 8; p++) begin
+        link_free_ns[p] = 0.0;
+        down[p] = 1'b0;
+      end
     endfunction
 
     function int unsigned key(int unsigned flow, int unsigned path);
@@ -449,6 +462,15 @@ package atr_top_tb_pkg;
       int unsigned k, p;
       p = int'(g.path);
       k = key(int'(g.flow), p);
+      if (g.probe) begin
+        probes++;
+        if (down[p]) return;
+        pk = '{flow: int'(g.flow), gen: int'(g.gen), path: p, end_pos: 0, send_t32: t[31:0],
+               arrive_ns: t + delay_ns + path_delay_ns[p], marked: 1'b0, lost: 1'b0,
+               dropped: 1'b0, probe: 1'b1};
+        flight.push_back(pk);
+        return;
+      end
       if (!position.exists(k)) position[k] = 0;
       position[k] += 32'(g.budget);
       start = (real'(t) > link_free_ns[p]) ? real'(t) : link_free_ns[p];
@@ -459,10 +481,13 @@ package atr_top_tb_pkg;
       pk.path = p;
       pk.end_pos = position[k];
       pk.send_t32 = t[31:0];
-      pk.arrive_ns = longint'(link_free_ns[p]) + delay_ns;
+      pk.arrive_ns = longint'(link_free_ns[p]) + delay_ns + path_delay_ns[p];
       pk.marked = backlog_bytes > ecn_threshold_bytes;
       pk.lost = $urandom_range(999) < loss_per_mille;
+      pk.dropped = down[p];
+      pk.probe = 1'b0;
       packets++;
+      path_packets[p]++;
       if (pk.marked) marked_packets++;
       if (pk.lost) lost_packets++;
       flight.push_back(pk);
@@ -494,6 +519,19 @@ package atr_top_tb_pkg;
         int unsigned k;
         pk = flight.pop_front();
         k = key(pk.flow, pk.path);
+        if (pk.dropped || (pk.probe && mute.exists(pk.flow))) continue;
+        if (pk.probe) begin
+          d = '0;
+          d.kind = FbProbeReply;
+          d.path = 3'(pk.path);
+          d.flow = 16'(pk.flow);
+          d.gen = 8'(pk.gen);
+          d.seq = next_seq(pk.flow);
+          d.ts_echo = pk.send_t32;
+          fb.queue.push_back(d);
+          probes_answered++;
+          continue;
+        end
         acked[k] = pk.end_pos;
         if (mute.exists(pk.flow)) continue;
         d = '0;

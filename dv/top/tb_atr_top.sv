@@ -130,6 +130,7 @@ module tb_atr_top;
   bit [7:0] flow_gen[int unsigned];
   bit fabric_on = 1'b0;
   bit filler_on = 1'b0;
+  int unsigned filler_paths = 1;
   int unsigned filler_flows[$];
 
   // PUBLISHED TABLE AND WHEEL MONITORS
@@ -192,6 +193,7 @@ module tb_atr_top;
         f = filler_flows[$urandom_range(filler_flows.size() - 1)];
         d = '0;
         d.kind = FbProbeReply;
+        d.path = 3'($urandom_range(filler_paths - 1));
         d.flow = 16'(f);
         d.gen = flow_gen[f];
         d.seq = fabric.next_seq(f);
@@ -368,7 +370,8 @@ module tb_atr_top;
   endtask
 
   // Creates flows in batches of 16.
-  task automatic create_flows(int unsigned ids[$], int unsigned profile, int unsigned gen);
+  task automatic create_flows(int unsigned ids[$], int unsigned profile, int unsigned gen,
+                              int unsigned npaths = 1);
     int unsigned done;
     bit [1:0] resp;
     done = 0;
@@ -376,7 +379,7 @@ module tb_atr_top;
       int unsigned batch;
       batch = 0;
       while (batch < 16 && done + batch < ids.size()) begin
-        push_command(make_cmd(CmdCreate, ids[done+batch], gen, profile), resp);
+        push_command(make_cmd(CmdCreate, ids[done+batch], gen, profile, npaths), resp);
         check(resp == 2'b00, "create push");
         batch++;
       end
@@ -452,7 +455,7 @@ module tb_atr_top;
     ids.delete();
     while (ids.size() < n) begin
       int unsigned f;
-      f = $urandom_range((1 << FlowSpaceLog2) - 1);
+      f = $urandom_range(Flows - 1);
       if (!used.exists(f)) begin
         used[f] = 1'b1;
         ids.push_back(f);
@@ -479,17 +482,21 @@ module tb_atr_top;
   // THROUGHPUT
   task automatic test_throughput();
     int unsigned ids[$];
+    int unsigned npaths;
     longint unsigned acc0, gnt0, offered0, ready0, window;
     real fb_share, gnt_share;
     profile_t p;
     window = 20000;
+    if (!$value$plusargs("PATHS=%d", npaths)) npaths = 1;
     p = make_profile(Rate800G, Rate800G, 12);
     p.wnd_init = 24'd262144;
     load_profile(0, p);
     void'(rand_ids(Flows, ids));
-    create_flows(ids, 0, 1);
+    create_flows(ids, 0, 1, npaths);
+    filler_paths = npaths;
     foreach (ids[i]) ring(ids[i], 32'h4000_0000);
-    fabric.link_bytes_per_ns[0] = 1000.0;
+    for (int k = 0; k < 8; k++) fabric.link_bytes_per_ns[k] = 1000.0;
+    check_timers = 1'b1;
     fabric.ecn_threshold_bytes = 1.0e12;
     fabric.delay_ns = 1500;
     fabric_on = 1'b1;
@@ -505,8 +512,8 @@ module tb_atr_top;
     wait_cycles(window);
     fb_share = real'(sb.accepted_cycles - acc0) / real'(window);
     gnt_share = real'(sb.grant_cycles - gnt0) / real'(window);
-    $display("throughput: feedback accepted on %0.2f%% of cycles, grants on %0.2f%%",
-             100.0 * fb_share, 100.0 * gnt_share);
+    $display("throughput: %0d flows on %0d paths, feedback accepted on %0.2f%% of cycles, grants on %0.2f%%",
+             ids.size(), npaths, 100.0 * fb_share, 100.0 * gnt_share);
     $display("throughput: feedback offered on %0.2f%% of cycles, ready on %0.2f%%, doorbells left %0d",
              100.0 * real'(fb.offered_cycles - offered0) / real'(window),
              100.0 * real'(fb.ready_cycles - ready0) / real'(window), db.queue.size());
@@ -514,6 +521,7 @@ module tb_atr_top;
     check(gnt_share >= 0.95, $sformatf("grants on %0.4f of cycles", gnt_share));
     sb.check_insert = 1'b0;
     report_insertions("throughput", 1'b0);
+    check_timers = 1'b0;
     filler_on = 1'b0;
     drain(200000, 1'b0);
     compare_counters(1'b1);
@@ -967,8 +975,8 @@ module tb_atr_top;
   task automatic test_regs();
     bit [31:0] value;
     bit [1:0] resp;
-    bit [15:0] unmapped[10] = '{16'h000C, 16'h0030, 16'h0060, 16'h0300, 16'h1034, 16'h1038,
-                                16'h103C, 16'h2034, 16'h3000, 16'hFFFC};
+    bit [15:0] unmapped[10] = '{16'h000C, 16'h0030, 16'h0060, 16'h0300, 16'h1078, 16'h1038,
+                                16'h103C, 16'h2038, 16'h3000, 16'hFFFC};
     bit [15:0] readonly[9] = '{RegId, RegVersion, RegBuild, RegStatus, RegCmdStatus,
                                RegCplStatus, 16'h0400, 16'h046C, 16'h2000};
     int unsigned flow, pushed;
@@ -1739,21 +1747,33 @@ module tb_atr_top;
   // After each reset a write and a read, a feedback beat and a doorbell are offered in the
   // same cycle, offset cycles after rst_ni rises, with the grant sink ready.
   task automatic reset_round(int unsigned ids[$], int unsigned low_cycles, int unsigned offset,
-                             bit in_sweep);
+                             bit in_sweep, bit timers = 1'b0);
     bit [31:0] value, scale;
     bit [1:0] wresp, rresp;
     fb_desc_t d;
     profile_t p;
     p = make_profile(Rate100M, Rate800G, 12);
+    if (timers) p = timer_profile(20000, 20000);
     if (!in_sweep) begin
       load_profile(1, p);
-      create_flows(ids, 1, 1);
-      fabric.link_bytes_per_ns[0] = 50.0;
+      create_flows(ids, 1, 1, timers ? ((Paths >= 4) ? 4 : 1) : 1);
+      for (int k = 0; k < 8; k++) fabric.link_bytes_per_ns[k] = 50.0;
       fabric.delay_ns = 2000;
       fabric_on = 1'b1;
       sink.stall_percent = 30;
       foreach (ids[i]) ring(ids[i], 32'h1000_0000);
-      wait_cycles(64'(6000 + $urandom_range(3000)));
+      if (timers) begin
+        // half the flows lose their feedback and one path drops everything, so timers fire
+        // and paths fail under traffic
+        for (int i = 0; i < ids.size(); i += 2) fabric.mute[ids[i]] = 1'b1;
+        fabric.down[1] = 1'b1;
+        wait_cycles(64'(60000 + $urandom_range(3000)));
+        $display("reset_timers: %0d timeouts and %0d probe requests before the reset",
+                 sb.timeout_ops, sb.probe_ops);
+        check(sb.timeout_ops > 0, "timeouts before the reset");
+      end else begin
+        wait_cycles(64'(6000 + $urandom_range(3000)));
+      end
       check(sink.grants > 0, "grants before the reset");
       // commands left in the queue by the reset
       for (int i = 0; i < 4; i++) begin
@@ -1803,6 +1823,12 @@ module tb_atr_top;
     check(model.counter[32'(RejNoFlow)] == 1 && model.counter[CntDoorbellGen] == 1,
           $sformatf("offset %0d: beats offered in the first cycle are taken after the sweep and rejected", offset));
     check(sink.grants == grants_at_reset, "no grant after the reset");
+    if (timers) begin
+      longint unsigned timeouts;
+      timeouts = sb.timeout_ops;
+      wait_cycles(64'(2 * 20000 * 48 / 125 + TimerSlack));
+      check(sb.timeout_ops == timeouts, "no timer op of a flow from before the reset");
+    end
     compare_counters();
     check(reset_violations == 0, $sformatf("%0d outputs active in reset or the sweep",
                                            reset_violations));
@@ -1840,6 +1866,374 @@ module tb_atr_top;
     for (int offset = 0; offset < 4; offset++) reset_round(ids, 1 + 3 * offset, offset, 1'b0);
     reset_round(ids, 1, 0, 1'b1);
     reset_round(ids, 5, 1, 1'b0);
+  endtask
+
+  // TIMERS AND PATHS
+  // Every 256 cycles the model is asked for a path whose timeout or probe request is more than
+  // TimerSlack cycles past its deadline. The margin covers the sampling period and the publish.
+  bit check_timers = 1'b0;
+  int unsigned timers_late = 0;
+
+  always @(negedge clk) begin
+    if (check_timers && bus.rst_n && model != null && cycle % 256 == 0) begin
+      string err;
+      err = model.timer_overdue(bus.time_ns, cycles_to_ns(64'(TimerSlack) + 512));
+      if (err != "") begin
+        timers_late++;
+        if (timers_late <= 3) check(1'b0, $sformatf("cycle %0d: %s", cycle, err));
+      end
+    end
+  end
+
+  function automatic profile_t timer_profile(int unsigned rto_ns, int unsigned probe_ns);
+    profile_t p;
+    p = make_profile(Rate100M, Rate800G, 12);
+    p.rto_ns = rto_ns;
+    p.probe_ns = probe_ns;
+    return p;
+  endfunction
+
+  task automatic create_paths(int unsigned flow, int unsigned gen, int unsigned profile,
+                              int unsigned npaths, bit [MaxPaths-1:0][WeightWidth-1:0] weight);
+    cmd_t c;
+    c = make_cmd(CmdCreate, flow, gen, profile, npaths);
+    c.weight = weight;
+    run_command(c);
+  endtask
+
+  task automatic wait_until(longint unsigned t_ns);
+    while (bus.time_ns < t_ns) @(negedge clk);
+  endtask
+
+  // Data and probe grants of one flow on one path in [from, to) from the sink's log.
+  function automatic int unsigned grants_on(int unsigned flow, int unsigned path, bit probe,
+                                            longint unsigned from, longint unsigned to);
+    int unsigned n;
+    n = 0;
+    foreach (sink.log[i]) begin
+      if (int'(sink.log[i].g.flow) == flow && int'(sink.log[i].g.path) == path &&
+          sink.log[i].g.probe == probe && sink.log[i].cycle >= from && sink.log[i].cycle < to)
+        n++;
+    end
+    return n;
+  endfunction
+
+  task automatic wait_health(int unsigned flow, int unsigned path, health_e h,
+                             longint unsigned limit, output bit ok);
+    longint unsigned start;
+    start = cycle;
+    while (model.flows[flow].health[path] != h && cycle - start < limit) @(negedge clk);
+    ok = model.flows[flow].health[path] == h;
+  endtask
+
+  task automatic destroy_and_compare(int unsigned flow, int unsigned gen);
+    run_command(make_cmd(CmdDestroy, flow, gen, 0));
+    fabric_on = 1'b0;
+    wait_cycles(3000);
+    check(timers_late == 0, $sformatf("%0d timer deadlines missed by more than TimerSlack",
+                                      timers_late));
+    check_timers = 1'b0;
+    check(sb.write_errors == 0, $sformatf("%0d PARAM writes differ from the model",
+                                          sb.write_errors));
+    compare_counters();
+  endtask
+
+  // Use case 4: one path of a four-path flow drops everything, then heals.
+  task automatic test_paths_fail();
+    profile_t p;
+    int unsigned flow, dead, quarantine, data_failed, probes_failed, probe_reqs, resumed;
+    longint unsigned t_fail, c_fail, c_heal, c_active, c_probe, t_probe, t_active, t_heal;
+    bit ok;
+    p = timer_profile(20000, 20000);
+    load_profile(2, p);
+    flow = 16 + $urandom_range(Flows - 17);
+    dead = 2;
+    create_paths(flow, 5, 2, 4, '0);
+    for (int k = 0; k < 4; k++) fabric.link_bytes_per_ns[k] = 25.0;
+    fabric.delay_ns = 3000;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric.down[dead] = 1'b1;
+    fabric_on = 1'b1;
+    check_timers = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    ring(flow, 32'h4000_0000);
+
+    // quarantine
+    wait_health(flow, dead, HealthFailed, 400000, ok);
+    check(ok, $sformatf("path %0d of flow %0d never failed", dead, flow));
+    c_fail = cycle;
+    t_fail = model.flows[flow].health_ns[dead];
+    quarantine = sb.timeout_ns[flow*8+dead].size();
+    $display("paths_fail: flow %0d path %0d failed at %0d ns after %0d timeouts (limit 3)", flow,
+             dead, t_fail, quarantine);
+    foreach (sb.timeout_ns[flow*8+dead][i]) begin
+      $display("paths_fail: timeout %0d at %0d ns", i + 1, sb.timeout_ns[flow*8+dead][i]);
+    end
+    check(ok && quarantine <= 3, $sformatf("path quarantined after %0d timeouts", quarantine));
+
+    // probes go unanswered while the path is down
+    wait_cycles(64'(3 * 20000 * 48 / 125 + 2 * TimerSlack));
+    c_heal = cycle;
+    data_failed = grants_on(flow, dead, 1'b0, c_fail + 64, c_heal);
+    probes_failed = grants_on(flow, dead, 1'b1, c_fail, c_heal);
+    probe_reqs = sb.probe_req_ns[flow*8+dead].size();
+    $display("paths_fail: while down, %0d probe requests, %0d probe grants, %0d data grants on the path",
+             probe_reqs, probes_failed, data_failed);
+    check(data_failed == 0, $sformatf("%0d data grants on the failed path", data_failed));
+    check(probes_failed >= 2 && probe_reqs >= 2,
+          $sformatf("%0d probe requests and %0d probe grants on the failed path", probe_reqs,
+                    probes_failed));
+
+    // the fabric heals and the next probe brings the path back
+    t_heal = bus.time_ns;
+    fabric.down[dead] = 1'b0;
+    wait_health(flow, dead, HealthActive, 200000, ok);
+    c_active = cycle;
+    t_active = bus.time_ns;
+    check(ok, "the path came back after the fabric healed");
+    c_probe = 0;
+    t_probe = 0;
+    foreach (sink.log[i]) begin
+      if (int'(sink.log[i].g.flow) == flow && int'(sink.log[i].g.path) == dead &&
+          sink.log[i].g.probe && sink.log[i].cycle < c_active)
+        c_probe = sink.log[i].cycle;
+    end
+    if (ok && c_probe != 0) begin
+      $display("paths_fail: probe to active %0d cycles (%0d ns), fabric heal to active %0d ns",
+               c_active - c_probe, cycles_to_ns(c_active - c_probe), t_active - t_heal);
+    end
+    check(grants_on(flow, dead, 1'b0, c_heal, c_active) == 0,
+          "no data grant on the path before its probe reply");
+    wait_cycles(40000);
+    resumed = grants_on(flow, dead, 1'b0, c_active, cycle);
+    $display("paths_fail: %0d data grants on the path in 40,000 cycles after recovery", resumed);
+    check(resumed > 0, "data grants resume on the recovered path");
+    sink.record = 1'b0;
+    destroy_and_compare(flow, 5);
+  endtask
+
+  // Every path of an eight-path flow drops everything, then path 5 heals.
+  task automatic test_paths_all_fail();
+    profile_t p;
+    int unsigned flow, data_all, probes_all, healed;
+    longint unsigned c_all, c_end, c_active;
+    bit ok, all;
+    p = timer_profile(20000, 20000);
+    load_profile(2, p);
+    flow = 16 + $urandom_range(Flows - 17);
+    healed = 5;
+    create_paths(flow, 6, 2, Paths, '0);
+    for (int k = 0; k < 8; k++) begin
+      fabric.link_bytes_per_ns[k] = 25.0;
+      fabric.down[k] = 1'b1;
+    end
+    fabric.delay_ns = 3000;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric_on = 1'b1;
+    check_timers = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    ring(flow, 32'h4000_0000);
+
+    all = 1'b0;
+    for (longint unsigned n = 0; n < 600000 && !all; n += 64) begin
+      wait_cycles(64);
+      all = 1'b1;
+      for (int k = 0; k < int'(Paths); k++) begin
+        if (!model.path_failed(model.flows[flow], k)) all = 1'b0;
+      end
+    end
+    check(all, "every path failed");
+    c_all = cycle;
+    $display("paths_all_fail: all %0d paths failed by cycle %0d, %0d timeouts", Paths, c_all,
+             model.counter[CntTimeouts]);
+
+    // probe grants only, and no hang
+    wait_cycles(64'(4 * 20000 * 48 / 125 + 2 * TimerSlack));
+    c_end = cycle;
+    data_all = 0;
+    probes_all = 0;
+    for (int k = 0; k < int'(Paths); k++) begin
+      data_all += grants_on(flow, k, 1'b0, c_all + 64, c_end);
+      probes_all += grants_on(flow, k, 1'b1, c_all, c_end);
+    end
+    $display("paths_all_fail: %0d probe grants and %0d data grants in %0d cycles with every path failed",
+             probes_all, data_all, c_end - c_all);
+    check(data_all == 0, $sformatf("%0d data grants with every path failed", data_all));
+    check(probes_all >= 2 * Paths, $sformatf("%0d probe grants over %0d paths", probes_all,
+                                             Paths));
+
+    fabric.down[healed] = 1'b0;
+    wait_health(flow, healed, HealthActive, 200000, ok);
+    c_active = cycle;
+    check(ok, "the healed path came back");
+    wait_cycles(40000);
+    $display("paths_all_fail: %0d data grants on path %0d after recovery, %0d on the others",
+             grants_on(flow, healed, 1'b0, c_active, cycle), healed,
+             sink.log.size() - grants_on(flow, healed, 1'b0, c_active, cycle));
+    check(grants_on(flow, healed, 1'b0, c_active, cycle) > 0, "data resumes on the healed path");
+    sink.record = 1'b0;
+    destroy_and_compare(flow, 6);
+  endtask
+
+  // An ECN-marked ACK and a NACK of one flow on every cycle around the moment its path times
+  // out, so the timer op lands between them in the event lane.
+  task automatic test_triple();
+    profile_t p;
+    int unsigned flow, sent;
+    longint unsigned timeouts0, rewinds0, deadline, c_start, limit;
+    fb_desc_t d;
+    bit ok;
+    p = timer_profile(20000, 20000);
+    load_profile(2, p);
+    flow = 16 + $urandom_range(Flows - 17);
+    create_paths(flow, 7, 2, 1, '0);
+    ring(flow, 8192);
+    wait_granted(flow, 8192, 20000, ok);
+    check(ok, "two grants before the stream");
+    deadline = 64'(model.flows[flow].start_hi[0] - bus.time_ns[31:0]) + bus.time_ns +
+        64'(p.rto_ns);
+    wait_until(deadline - 200);
+    timeouts0 = sb.timeout_ops;
+    rewinds0 = sb.timer_rewinds;
+    c_start = cycle;
+    limit = 64'(TimerSlack) + 2000;
+    sent = 0;
+    while (sb.timeout_ops == timeouts0 && cycle - c_start < limit) begin
+      if (fb.queue.size() < 2) begin
+        d = '0;
+        d.kind = (sent % 2 == 0) ? FbAck : FbNack;
+        d.ecn = (sent % 2 == 0);
+        d.aux = 16'd1500;
+        d.flow = 16'(flow);
+        d.gen = 8'd7;
+        d.seq = fabric.next_seq(flow);
+        d.pos = model.flows[flow].completed[0];
+        d.ts_echo = bus.time_ns[31:0] - 32'd1000;
+        fb.queue.push_back(d);
+        sent++;
+      end
+      @(negedge clk);
+    end
+    wait_cycles(64);
+    fb.flush();
+    wait_cycles(200);
+    $display("triple: %0d ECN ACKs and NACKs around the deadline, timeout seen %0d cycles after the stream began, placed ahead of %0d events in flight",
+             sent, cycle - c_start - 264, sb.timer_rewinds - rewinds0);
+    check(sb.timeout_ops == timeouts0 + 1, $sformatf("%0d timeouts during the stream",
+                                                     sb.timeout_ops - timeouts0));
+    check(sb.timer_rewinds > rewinds0, "the timer op met events of the flow in the lane");
+    destroy_and_compare(flow, 7);
+  endtask
+
+  // Review R2-3: path 3 is quiet from the create on, path 0 holds the timer armed from 1 ms,
+  // and path 3 is granted at 1,995 us. Times count from the create.
+  task automatic test_quiet_path();
+    profile_t p;
+    int unsigned flow, n0, n3;
+    longint unsigned t0, t_g3, t_ack, t_to;
+    bit ok;
+    p = timer_profile(1_000_000, 0);
+    p.init_rtt_ns = 24'd20000;
+    p.wnd_init = 24'd65536;
+    load_profile(2, p);
+    flow = 16 + $urandom_range(Flows - 17);
+    for (int k = 0; k < 8; k++) fabric.link_bytes_per_ns[k] = 100.0;
+    fabric.delay_ns = 15000;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric.down[0] = 1'b1;
+    fabric_on = 1'b1;
+    check_timers = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    // weights 15, 0, 0, 15: the first grant takes path 0 and the second path 3
+    create_paths(flow, 8, 2, 4, 32'h0000_F00F);
+    t0 = bus.time_ns;
+    wait_until(t0 + 1_000_000);
+    ring(flow, 4096);
+    wait_granted(flow, 4096, 2000, ok);
+    check(ok && sink.log.size() == 1 && sink.log[0].g.path == 0, "first grant on path 0");
+    wait_until(t0 + 1_995_000 - 100);
+    ring(flow, 8192);
+    wait_granted(flow, 8192, 2000, ok);
+    check(ok && sink.log.size() == 2 && sink.log[$].g.path == 3, "second grant on path 3");
+    t_g3 = bus.time_ns;
+    wait_until(t0 + 2_000_000 + cycles_to_ns(64'(TimerSlack)) + 20000);
+    n0 = sb.timeout_ns[flow*8+0].size();
+    n3 = sb.timeout_ns.exists(flow * 8 + 3) ? sb.timeout_ns[flow*8+3].size() : 0;
+    t_to = (n0 > 0) ? sb.timeout_ns[flow*8+0][0] - t0 : 0;
+    t_ack = sb.fb_cycle.exists(flow) ? sb.fb_cycle[flow] : 0;
+    $display("quiet_path: path 3 granted at %0d ns, path 0 timed out at %0d ns, path 3 C %0d after its ACK, %0d path 3 timeouts",
+             t_g3 - t0, t_to, model.flows[flow].completed[3], n3);
+    check(n0 == 1, $sformatf("%0d timeouts of path 0", n0));
+    check(n3 == 0, $sformatf("%0d timeouts of path 3", n3));
+    check(model.flows[flow].completed[3] == 4096 && model.counter[32'(RejBytes)] == 0,
+          "the ACK of path 3 accepted");
+    sink.record = 1'b0;
+    destroy_and_compare(flow, 8);
+  endtask
+
+  // Smooth weighted round robin over four open paths of equal rate. The flow's feedback is
+  // dropped, so rates and scores stay as the create set them, and the window never closes.
+  task automatic test_swrr();
+    profile_t p;
+    int unsigned flow, grants, total;
+    int unsigned count[8];
+    int unsigned e[8];
+    bit [MaxPaths-1:0][WeightWidth-1:0] w;
+    real ideal, worst;
+    longint unsigned start;
+    if (!$value$plusargs("GRANTS=%d", grants)) grants = 10000;
+    p = make_profile(32'h3200_0000, 32'h3200_0000, 12);
+    p.wnd_init = 24'hFF_FFFF;
+    p.wnd_ceil = 24'hFF_FFFF;
+    p.rto_ns = 0;
+    load_profile(2, p);
+    flow = 16 + $urandom_range(Flows - 17);
+    w = '0;
+    w[0] = 4'd0;
+    w[1] = 4'd2;
+    w[2] = 4'd5;
+    w[3] = 4'd11;
+    fabric.mute[flow] = 1'b1;
+    fabric_on = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    create_paths(flow, 9, 2, 4, w);
+    ring(flow, (grants + 16) * 4096);
+    start = cycle;
+    while (sink.log.size() < grants && cycle - start < 64'(grants) * 64 + 20000) wait_cycles(64);
+    check(sink.log.size() >= grants, $sformatf("%0d of %0d grants", sink.log.size(), grants));
+    for (int k = 0; k < 8; k++) count[k] = 0;
+    for (int i = 0; i < int'(grants) && i < sink.log.size(); i++) count[sink.log[i].g.path]++;
+    total = 0;
+    for (int k = 0; k < 4; k++) begin
+      e[k] = (int'(w[k]) + 1) << model.flows[flow].score[k];
+      total += e[k];
+    end
+    worst = 0.0;
+    for (int k = 0; k < 4; k++) begin
+      ideal = real'(grants) * real'(e[k]) / real'(total);
+      $display("swrr: path %0d weight %0d score %0d: %0d grants, share %0.2f expected", k, w[k],
+               model.flows[flow].score[k], count[k], ideal);
+      if (real'(count[k]) - ideal > worst) worst = real'(count[k]) - ideal;
+      if (ideal - real'(count[k]) > worst) worst = ideal - real'(count[k]);
+    end
+    $display("swrr: %0d grants checked one by one against the model, largest share error %0.2f grants",
+             model.choice_checked, worst);
+    check(worst < 1.0, $sformatf("share error %0.2f grants", worst));
+    check(model.choice_checked >= 64'(grants), $sformatf("%0d path choices checked",
+                                                    model.choice_checked));
+    sink.record = 1'b0;
+    destroy_and_compare(flow, 9);
+  endtask
+
+  task automatic test_reset_timers();
+    int unsigned ids[$];
+    void'(rand_ids(32, ids));
+    reset_round(ids, 3, 0, 1'b0, 1'b1);
+    reset_round(ids, 1, 1, 1'b0, 1'b1);
   endtask
 
   // WATCHDOG
@@ -1901,6 +2295,12 @@ module tb_atr_top;
       "profile": test_profile();
       "event_lane": test_event_lane();
       "reset_first": test_reset_first();
+      "paths_fail": test_paths_fail();
+      "paths_all_fail": test_paths_all_fail();
+      "triple": test_triple();
+      "quiet_path": test_quiet_path();
+      "swrr": test_swrr();
+      "reset_timers": test_reset_timers();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
