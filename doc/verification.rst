@@ -77,8 +77,60 @@ We read two points of the specification in a particular way:
   specification names for a create and a modify only. The weights a destroy
   publishes are not defined and are not compared.
 
-A profile has 13 mapped words (offsets 0x00 to 0x30), as the register table
-states. ``ProfileWords`` in ``atr_pkg`` says 14.
+A profile has 14 mapped words (offsets 0x00 to 0x34, the last one
+``probe_ns``), as the register table states.
+
+Timers, loss and paths
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each path of a flow in the model also holds ``progress``, ``timeouts``,
+``health``, ``probe_seq`` and its entropy value, and the grant lane's side
+holds the GRANTED start time, the SWRR credits and the ``probe_seq`` last
+sent as a probe grant. These live in their own members and functions
+(``path_create``, ``path_event``, ``timeout_op``, ``probe_request_op``,
+``path_choice``, ``probe_grant``), apart from the control-law functions.
+
+* An accepted NACK moves the ECN fraction as a marked event and sets
+  ``ecn_seen`` (``m_nack_mark``), and adds ``aux`` to ``COUNTER[30]``.
+* An ACK or NACK that advances C sets ``progress``. An ACK that advances C
+  clears ``timeouts`` and turns a suspect path active.
+* A probe reply on a failed or probing path makes it active and eligible
+  again and counts in ``COUNTER[31]``.
+* ``timeout_possible`` and ``probe_possible`` give the condition of a timeout
+  and of a probe request at a given time. The engine picks the op time, so the
+  scoreboard passes the time of the op's table write. ``timeout_op`` applies
+  the effects (C = G, the floor window, the rates and gap, ``timeouts``,
+  suspect and failure, ``COUNTER[28]``, ``[29]`` and ``[33]``).
+* The new entropy of a failed path comes from a free-running LFSR whose phase
+  the model cannot know. The model takes the value from the engine's write
+  and checks only that it differs from the old one and is 0 only when the
+  old one was 1.
+* ``m_scores`` gives the published 2-bit scores. A data grant is checked
+  against smooth weighted round robin over the open set, and the credits are
+  booked.
+* ``timer_overdue`` names a path whose timeout or probe request is more than a
+  given time past its deadline.
+
+The grant lane acts on published values that trail the model by the publish
+latency. Where a path's window, C, eligibility or score changed within the
+last 100 ns (400 ns for a window), the model tries every open set and both
+score sets that the grant lane may have seen, and the grant fails only when
+none of them gives its path. The GRANTED start is kept as an interval for the
+same reason: the early end decides whether a timeout is allowed and the late
+end whether one is overdue.
+
+We read these points of the specification in a particular way:
+
+* The published ``probing`` bit of ``PARAM_PATH`` is 1 exactly while the
+  path is probing (health 3), and a failed path publishes 0.
+* A timer op writes ``PARAM_PATH`` of every path it changes and, in the same
+  cycle, ``PARAM_FLOW`` if it writes that at all. The specification does not
+  say which tables a probe request writes. The scoreboard takes a
+  ``PARAM_FLOW`` write in the same cycle as part of the op and compares it,
+  and does not require one.
+* The timeout takes C up to the G that the event lane read, which may trail
+  the grant lane by a few grants. The scoreboard accepts any G of the last
+  64 ns.
 
 Model self-test
 ---------------
@@ -103,8 +155,14 @@ relative error wherever the result is not saturated. The self-test needs
 Top-level testbench
 -------------------
 
-The testbench (``dv/top/tb_atr_top.sv``) instantiates the minimal build and
-runs one test per ``+TEST=`` value. Every model drives its inputs at the falling
+The testbench (``dv/top/tb_atr_top.sv``) takes the build parameters of the
+engine and runs one test per ``+TEST=`` value. ``dv/top/test.mk`` builds it
+twice: ``top_min`` for the minimal build and ``top_default`` for the default
+build (``Paths`` 8, ``FlowSpaceLog2`` 16, spill, path unit and telemetry on,
+``rtl/atr_default.f``). Spill, the event ring and telemetry are not built yet,
+so flow IDs alias onto slots by their low 12 bits and the tests keep every flow
+ID below 4,096. Every test of the minimal build that applies also runs on the
+default build under its own name with ``_default`` appended. Every model drives its inputs at the falling
 edge and samples handshakes one time unit later. Time runs at 384 MHz
 (``time_ns_i`` advances by 125/48 ns per cycle).
 
@@ -122,13 +180,18 @@ edge and samples handshakes one time unit later. Time runs at 384 MHz
      - doorbells from a queue; grant sink with random or forced backpressure that
        checks valid and data stay stable until the transfer
    * - fabric
-     - one FIFO link per path with a rate, a propagation delay, ECN marking above
-       a queue threshold and random loss; one ACK per packet (a NACK when lost)
+     - one FIFO link per path (all eight in the default build) with a rate, a
+       propagation delay (global plus a per-path extra), ECN marking above
+       a queue threshold, random loss and a down switch per path that drops
+       every packet and probe silently; a probe reply for every probe grant on a
+       path that is up; one ACK per packet (a NACK when lost)
        with the cumulative position and the echoed send time, and a CNP every
        n-th marked packet; on demand it drops ACKs, inflates RTT samples up to
        100 times and injects malformed, stale, future and duplicated events
    * - host memory
-     - in the minimal build it only checks that no request is issued
+     - checks that no request is issued. The default build issues none until
+       spill and the event ring are built, and the model does not serve
+       requests yet
 
 The scoreboard takes the table writes ``pf_we``, ``pf_addr``, ``pf_wdata``,
 ``pp_we``, ``pp_addr``, ``pp_wdata`` and the wheel insertion handshake
@@ -141,7 +204,25 @@ a destroy). A ``PARAM_PATH`` write after a modify or a destroy is allowed but
 not required. Such an allowance is dropped when the next command of the flow
 completes, because a create publishes the same path values and would otherwise
 be taken for it. At the end of a test every expected write must have been
-seen, and every counter with a model value must match.
+seen, and every counter with a model value must match (``COUNTER[32]``, the
+timer checks, has none, because the engine chooses when to check).
+
+Timer ops have no beat at a port. The scoreboard gathers the table writes of
+each cycle, and a ``PARAM_PATH`` write that no queued op of the flow explains
+is taken as a timer op: a probe request where ``probe_possible`` holds at the
+write's time, else a timeout where ``timeout_possible`` holds, else an
+error. The op was issued ahead of every event of the flow whose writes are
+still due, so the scoreboard puts back the flow's event-lane state from before
+the oldest of them, applies the op, compares its writes, and runs those events
+again to rebuild their expected writes (their counters are booked once). A
+timer op while a command's writes are due is reported as an error, since the
+model cannot place it. Because the op is tested against the time of its write,
+a timeout issued up to the publish latency (about 20 cycles) before its
+deadline is not caught. Every 256 cycles, while a test sets ``check_timers``,
+the model is asked for a timeout or probe request more than ``TimerSlack`` +
+512 cycles past its deadline, and any such path fails the test. Tests that
+set it never hold the grant port, under which the specification lets a check
+wait longer.
 
 Profile commit window
 ~~~~~~~~~~~~~~~~~~~~~

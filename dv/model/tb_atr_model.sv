@@ -326,6 +326,135 @@ module tb_atr_model;
           $sformatf("destroy gap %0d, rate_min gives %0.0f", c.pf.gap, ideal));
   endtask
 
+  // TIMERS, LOSS AND PATHS
+  // Default build, rto 20 us, probe interval 30 us, two paths with weights 0 and 2.
+  task automatic timer_examples();
+    atr_model m;
+    atr_model_flow f;
+    cmd_result_t c;
+    cmd_t cmd;
+    fb_result_t r;
+    fb_desc_t d;
+    grant_desc_t g;
+    profile_t prof;
+    string err;
+    int unsigned rates[8];
+    int unsigned picks[4] = '{1, 0, 1, 1};
+    logic [MaxPaths-1:0][ScoreWidth-1:0] sc;
+    bit ok;
+
+    // scores: msb 24, 23, 20 and 4, a zero rate, and a fast path that is not eligible
+    rates = '{32'h0100_0000, 32'h0080_0000, 32'h0010_0000, 32'h10, 0, 32'h4000_0000, 0, 0};
+    sc = m_scores(rates, 8'h1F);
+    check(sc[0] == 3 && sc[1] == 2 && sc[2] == 0 && sc[3] == 0 && sc[4] == 0 && sc[5] == 0,
+          $sformatf("scores %h", sc));
+
+    m = new(16, 8, 12, 1'b1, 1'b1, 1'b1);
+    prof = base_profile();
+    prof.quantum_log2 = 5'd12;
+    prof.rto_ns = 32'd20000;
+    prof.probe_ns = 32'd30000;
+    m.shadow[1] = prof;
+    m.commit(16'h2);
+    cmd = make_cmd(CmdCreate, 7, 1, 1, 2);
+    cmd.weight = 32'h0000_0020;
+    c = m.command(cmd, 64'd0, 64'd0);
+    f = m.flows[7];
+    check(c.cpl.status == CplOk && c.pf.score == 16'h000F, $sformatf("create scores %h",
+                                                                  c.pf.score));
+    db_check(m, 7, 1, 32'd65536);
+
+    // 1:3 path choice from zero credits, lowest index on a tie
+    g = '0;
+    g.flow = 16'd7;
+    g.gen = 8'd1;
+    g.budget = 20'd4096;
+    ok = 1'b1;
+    foreach (picks[i]) begin
+      g.path = 3'(picks[i]);
+      g.entropy = 16'h1000 + 16'(picks[i]);
+      err = m.grant(g, 64'd1000 + 64'(i));
+      if (err != "") begin
+        ok = 1'b0;
+        $display("grant %0d: %s", i, err);
+      end
+    end
+    check(ok, "SWRR picks 1, 0, 1, 1 for effective weights 8 and 24");
+    g.path = 3'd0;
+    g.entropy = 16'h1000;
+    check(m.grant(g, 64'd1010) != "", "a fifth grant on path 0 breaks SWRR");
+    check(f.start_lo[0] == 1001 && f.start_hi[0] == 1001, "GRANTED start of path 0");
+
+    // timeouts of path 0: condition, effects, suspect, failure at the third
+    check(!m.timeout_possible(f, 0, 32'd21001), "no timeout at exactly rto");
+    check(m.timeout_possible(f, 0, 32'd21002), "timeout just past rto");
+    m.timeout_op(f, 0, 64'd21002, f.granted[0]);
+    check(f.completed[0] == 4096 && f.cwnd[0] == 256 && f.timeouts[0] == 1 &&
+          f.health[0] == HealthSuspect && f.eligible == 8'h03,
+          "first timeout marks inflight lost, floors the window, path suspect");
+    check(m.counter[CntTimeouts] == 1 && m.counter[CntTimeoutBytes] == 4096,
+          "timeout counters");
+    check(!m.timeout_possible(f, 0, 32'd90000), "no timeout without inflight");
+    for (int k = 2; k <= 3; k++) begin
+      g.path = 3'd0;
+      void'(m.grant(g, 64'd100000 * k));
+      check(!m.timeout_possible(f, 0, 32'(100000 * k + 20000)), "timeout measured from the grant");
+      m.timeout_op(f, 0, 64'(100000 * k + 20001), f.granted[0]);
+    end
+    check(f.timeouts[0] == 3 && f.health[0] == HealthFailed && f.eligible == 8'h02 &&
+          f.progress[0] == 320001 && m.counter[CntPathFailures] == 1,
+          "third timeout fails the path");
+    check(m.flow_params(f).score == 16'h000C, "a failed path has score 0");
+    check(m.take_entropy(f, 0, 16'h1000) != "", "a failure must change the entropy");
+    f.entropy_open[0] = 1'b1;
+    check(m.take_entropy(f, 0, 16'hBEEF) == "" && f.entropy[0] == 16'hBEEF, "new entropy taken");
+    g.entropy = 16'hBEEF;
+    check(m.grant(g, 64'd300500) != "", "no data grant on a failed path");
+
+    // probe request one probe interval after the failure, probe grant, reply
+    check(!m.probe_possible(f, 0, 32'd350001), "no probe request at exactly probe_ns");
+    check(m.probe_possible(f, 0, 32'd350002), "probe request past probe_ns");
+    m.probe_request_op(f, 0, 64'd350002);
+    check(m.path_params(f, 0).probing && m.path_params(f, 0).probe_seq == 1,
+          "probe request publishes probing and probe_seq");
+    g.path = 3'd1;
+    g.entropy = 16'h1001;
+    check(m.grant(g, 64'd350500) != "", "no data grant while a probe request waits");
+    g.path = 3'd0;
+    g.probe = 1'b1;
+    g.budget = '0;
+    g.entropy = 16'hBEEF;
+    check(m.grant(g, 64'd350600) == "" && m.counter[CntProbeGrants] == 1, "probe grant");
+    check(m.grant(g, 64'd350700) != "", "one probe grant per request");
+    r = m.feedback(make_fb(FbProbeReply, 7, 1, 1, 0, 350600), 64'd354000);
+    check(r.accepted && f.health[0] == HealthActive && f.timeouts[0] == 0 &&
+          r.pf.eligible == 8'h03 && m.counter[CntPathRecoveries] == 1,
+          "probe reply recovers the path");
+
+    // NACK: marked event for the ECN fraction, lost bytes counted
+    d = make_fb(FbNack, 7, 1, 2, 4096, 0);
+    d.path = 3'd1;
+    d.aux = 16'd1500;
+    r = m.feedback(d, 64'd355000);
+    check(r.accepted && f.rtt[1].alpha == 16'd4095 && f.rtt[1].ecn_seen &&
+          m.counter[CntNackBytes] == 1500,
+          $sformatf("NACK marks the ECN fraction: accepted %0d cause %0d alpha %0d", r.accepted,
+                    r.cause, f.rtt[1].alpha));
+    d.seq = 16'd3;
+    d.pos = 32'd8192;
+    r = m.feedback(d, 64'd356000);
+    check(f.progress[1] == 356000 && f.completed[1] == 8192, "NACK advances C and progress");
+  endtask
+
+  task automatic db_check(atr_model m, int unsigned flow, int unsigned gen, int unsigned count);
+    db_desc_t d;
+    d = '0;
+    d.flow = 16'(flow);
+    d.gen = 8'(gen);
+    d.count = count;
+    check(m.doorbell(d) == 32'(CntDoorbells), "doorbell");
+  endtask
+
   // TOKEN BUCKET
   // depth 2, one token per 1024 ns, create at 0..100 ns.
   task automatic bucket_examples();
@@ -466,6 +595,7 @@ module tb_atr_model;
     seq_examples();
     sanitize_examples();
     path_examples();
+    timer_examples();
     bucket_examples();
 
     void'($system("mkdir -p build/dv/model"));

@@ -6,7 +6,7 @@ TOP_TB_SRCS := -f rtl/atr_min.f $(TOP_TB_FILES)
 # Each runs one +TEST= of one shared build. WATCHDOG is in cycles, TIMEOUT in seconds.
 TOP_TESTS := top_regs top_reset top_doorbell top_throughput top_incast top_corner top_badfb \
              top_race_db top_race_ack top_churn top_doorbell_dup top_profile top_event_lane \
-             top_reset_first \
+             top_reset_first top_triple top_reset_timers \
              top_pacing_1g top_pacing_10g top_pacing_100g top_pacing_400g top_pacing_400g_4k \
              top_pacing_800g top_pacing_800g_4k
 TESTS += $(TOP_TESTS)
@@ -53,6 +53,10 @@ top_profile_PLUSARGS := +TEST=profile
 top_event_lane_PLUSARGS := +TEST=event_lane
 top_reset_first_PLUSARGS := +TEST=reset_first
 
+# TIMERS
+top_triple_PLUSARGS := +TEST=triple
+top_reset_timers_PLUSARGS := +TEST=reset_timers
+
 # DEFAULT BUILD TESTS
 # The same testbench on the default build's parameters. Spill, the event ring and telemetry are
 # not built yet, so flow IDs stay below 4,096, where each ID is its own slot.
@@ -60,3 +64,27 @@ IMAGES += top_default
 top_default_TOP := tb_atr_top
 top_default_SRCS := -f rtl/atr_default.f $(TOP_TB_FILES)
 top_default_FLAGS := -GPaths=8 -GFlowSpaceLog2=16 -GSpillEn=1 -GPathEn=1 -GTelEn=1
+
+# Every minimal-build test that applies runs here under the same name with _default.
+DEFAULT_SUITE := top_regs top_reset top_doorbell top_throughput top_incast top_corner top_badfb \
+                 top_race_db top_race_ack top_churn top_doorbell_dup top_profile top_event_lane \
+                 top_reset_first top_triple top_reset_timers top_pacing_100g top_pacing_800g
+DEFAULT_TESTS := $(DEFAULT_SUITE:%=%_default) top_paths_fail top_paths_all_fail top_quiet_path \
+                 top_paths_throughput top_swrr
+TESTS += $(DEFAULT_TESTS)
+$(foreach t,$(DEFAULT_TESTS),$(eval $(t)_IMAGE := top_default))
+$(foreach t,$(DEFAULT_SUITE),$(eval $(t)_default_PLUSARGS := $$($(t)_PLUSARGS)))
+$(foreach t,$(DEFAULT_SUITE),$(eval $(t)_default_TIMEOUT := $$($(t)_TIMEOUT)))
+$(foreach t,$(DEFAULT_SUITE),$(eval $(t)_default_SEED := $$($(t)_SEED)))
+
+# PATHS
+top_paths_fail_PLUSARGS := +TEST=paths_fail +WATCHDOG=1500000
+top_paths_fail_TIMEOUT := 600
+top_paths_all_fail_PLUSARGS := +TEST=paths_all_fail +WATCHDOG=1500000
+top_paths_all_fail_TIMEOUT := 600
+top_quiet_path_PLUSARGS := +TEST=quiet_path +WATCHDOG=1200000
+top_quiet_path_TIMEOUT := 600
+top_paths_throughput_PLUSARGS := +TEST=throughput +PATHS=8
+top_paths_throughput_TIMEOUT := 900
+top_swrr_PLUSARGS := +TEST=swrr +WATCHDOG=1500000
+top_swrr_TIMEOUT := 600
