@@ -449,6 +449,73 @@ other rows are from the earlier run and were not repeated.
        against the model, every event accepted
      - event-lane cases E1, E3, E4; review row 1 (flow fields)
      - pass
+   * - ``top_triple``, ``top_triple_default``
+     - one flow, 1 path, ``rto_ns`` 20 us. Two grants, then from 200 ns
+       before the path's deadline an ECN-marked ACK and a NACK of the flow on
+       alternate cycles (neither advances C) until the timeout's writes are
+       seen, at most ``TimerSlack`` + 2,000 cycles. Exactly one timeout, placed
+       among events of the flow still in the lane, every write and counter
+       against the model
+     - corner case: ECN, NACK and timeout on one flow in one cycle
+     - @TRIPLE@
+   * - ``top_reset_timers``, ``top_reset_timers_default``
+     - 32 flows (4 paths in the default build) with ``rto_ns`` and
+       ``probe_ns`` 20 us under traffic with 30% grant backpressure, the
+       feedback of half of them dropped and path 1 down, so timeouts and
+       failures occur. Two resets in mid-traffic, then the first-cycle
+       accesses of ``top_reset_first``. No timer op of an old flow after the
+       reset, counters against the model
+     - reset with timers armed, first-cycle access
+     - @RESET_TIMERS@
+   * - ``top_paths_fail``
+     - default build, one flow with 4 paths at 25 B/ns each, 3 us delay,
+       ``rto_ns`` and ``probe_ns`` 20 us, path 2 down. The path must fail
+       within three timeouts, get no data grant while down, get at least two
+       probe requests and probe grants, come back on the first answered probe
+       after the fabric heals, and take data grants again. Prints the
+       timeouts to quarantine, the probe-to-active time and the heal-to-active
+       time
+     - use case 4
+     - @PATHS_FAIL@
+   * - ``top_paths_all_fail``
+     - default build, one flow with 8 paths, every path down. Every path must
+       fail, then over four probe intervals the flow gets probe grants only (at
+       least two per path), so nothing hangs. Path 5 heals, comes back, and
+       takes data grants
+     - corner case: all eight paths failed
+     - @ALL_FAIL@
+   * - ``top_quiet_path``
+     - default build, ``rto_ns`` 1 ms, ``init_rtt_ns`` 20 us, 4 paths with
+       weights 15, 0, 0, 15 so that the first grant takes path 0 and the
+       second path 3. Path 0 is down and granted 4 KB at 1 ms, path 3 is
+       quiet from the create and granted 4 KB at 1,995 us with a 15 us ACK
+       delay. Path 0 must time out once, path 3 never, and the ACK of path 3
+       must be accepted
+     - review R2-3
+     - @QUIET@
+   * - ``top_paths_throughput``
+     - ``top_throughput`` on the default build with every flow on 8 paths,
+       fabric ACKs on all of them and timers armed (``rto_ns`` 1 ms), with the
+       timer deadline watch on
+     - use case 1 with 8 paths, review row 9
+     - @PATHS_TPUT@
+   * - ``top_swrr``
+     - default build, one flow with 4 paths of weights 0, 2, 5, 11 at equal
+       rates (feedback dropped, so the rates stay as created), window at the
+       ceiling, timeouts off, 10,000 grants at 400 Gb/s. Every grant's path
+       against the model's SWRR, and each path's count within one grant of
+       its share ``(w + 1) << score`` over the sum, which SWRR's credit bound
+       gives
+     - path choice
+     - @SWRR@
+   * - ``top_*_default``
+     - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
+       ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,
+       ``top_race_ack``, ``top_churn``, ``top_doorbell_dup``, ``top_profile``,
+       ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
+       ``top_pacing_800g`` on the default build, flows on one path
+     - both builds
+     - @DEFAULT_SUITE@
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each

@@ -1141,6 +1141,7 @@ package atr_model_pkg;
       int unsigned p;
       p = int'(g.path);
       if (!path_unit) return "probe grant without a path unit";
+      if (!f.live) return "probe grant for a flow that is not live";
       if (g.budget != 0) return $sformatf("probe grant with budget %0d", g.budget);
       if (f.health[p] != HealthProbing || f.probe_seq[p] == f.probe_sent[p])
         return $sformatf("probe grant on path %0d with health %0d, probe_seq %0d, last sent %0d",

@@ -840,9 +840,9 @@ package atr_top_tb_pkg;
       if (e.skip_weight) ok = got.eligible == e.pf.eligible && got.gap == e.pf.gap;
       else ok = got == e.pf;
       if (!ok) write_errors++;
-      check(ok, $sformatf("PARAM_FLOW flow %0d: gap %0d eligible %h weight %h, model gap %0d eligible %h weight %h",
-                          flow, got.gap, got.eligible, got.weight, e.pf.gap, e.pf.eligible,
-                          e.pf.weight));
+      check(ok, $sformatf("PARAM_FLOW flow %0d: gap %0d eligible %h weight %h score %h, model gap %0d eligible %h weight %h score %h",
+                          flow, got.gap, got.eligible, got.weight, got.score, e.pf.gap,
+                          e.pf.eligible, e.pf.weight, e.pf.score));
     endfunction
 
     function void compare_pp(int unsigned key, param_path_t got);
@@ -856,9 +856,10 @@ package atr_top_tb_pkg;
         end
         if (!e.optional) begin
           write_errors++;
-          check(1'b0, $sformatf("PARAM_PATH flow %0d path %0d: C %0d W %0d entropy %h, model C %0d W %0d entropy %h",
+          check(1'b0, $sformatf("PARAM_PATH flow %0d path %0d: C %0d W %0d entropy %h probing %0d probe_seq %0d, model C %0d W %0d entropy %h probing %0d probe_seq %0d",
                                 key / 8, key % 8, got.completed, got.window, got.entropy,
-                                e.pp.completed, e.pp.window, e.pp.entropy));
+                                got.probing, got.probe_seq, e.pp.completed, e.pp.window,
+                                e.pp.entropy, e.pp.probing, e.pp.probe_seq));
           return;
         end
       end
@@ -1309,7 +1310,8 @@ package atr_top_tb_pkg;
       timer_paths = '0;
       for (int p = 0; p < int'(paths); p++) begin
         if (pp_we[p] && !branches.exists(pp_slot) && !cmd_busy.exists(pp_slot) &&
-            m.is_live(pp_slot) && !pp_explained(pp_slot * 8 + p, pp_data[p])) begin
+            m.is_live(pp_slot) && !pp_explained(pp_slot * 8 + p, pp_data[p]) &&
+            timer_candidate(pp_slot, p, t)) begin
           timer_paths[p] = 1'b1;
         end
       end
@@ -1327,6 +1329,21 @@ package atr_top_tb_pkg;
           on_pp_write(p, pp_slot, pp_data[p]);
         end
       end
+    endfunction
+
+    // Whether a timer op of the path is possible at t, in the state before the flow's events
+    // whose writes are still due.
+    function bit timer_candidate(int unsigned flow, int unsigned p, longint unsigned t);
+      atr_model_flow f;
+      int unsigned n;
+      f = m.flows[flow];
+      n = pf_q.exists(flow) ? pf_q[flow].size() : 0;
+      if (n > 0 && pend.exists(flow) && pend[flow].size() >= n &&
+          pend[flow][pend[flow].size()-n].prior != null) begin
+        f = f.copy();
+        restore_lane(f, pend[flow][pend[flow].size()-n].prior);
+      end
+      return m.probe_possible(f, p, t[31:0]) || m.timeout_possible(f, p, t[31:0]);
     endfunction
 
     function void timer_op(int unsigned flow, bit [7:0] written, bit pf_we, param_flow_t pf_data,

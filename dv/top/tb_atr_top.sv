@@ -2082,7 +2082,7 @@ module tb_atr_top;
   task automatic test_triple();
     profile_t p;
     int unsigned flow, sent;
-    longint unsigned timeouts0, rewinds0, deadline, c_start, limit;
+    longint unsigned timeouts0, rewinds0, deadline, c_start, c_seen, limit;
     fb_desc_t d;
     bit ok;
     p = timer_profile(20000, 20000);
@@ -2092,7 +2092,7 @@ module tb_atr_top;
     ring(flow, 8192);
     wait_granted(flow, 8192, 20000, ok);
     check(ok, "two grants before the stream");
-    deadline = 64'(model.flows[flow].start_hi[0] - bus.time_ns[31:0]) + bus.time_ns +
+    deadline = bus.time_ns - 64'(bus.time_ns[31:0] - model.flows[flow].start_hi[0]) +
         64'(p.rto_ns);
     wait_until(deadline - 200);
     timeouts0 = sb.timeout_ops;
@@ -2116,11 +2116,12 @@ module tb_atr_top;
       end
       @(negedge clk);
     end
+    c_seen = cycle;
     wait_cycles(64);
     fb.flush();
     wait_cycles(200);
-    $display("triple: %0d ECN ACKs and NACKs around the deadline, timeout seen %0d cycles after the stream began, placed ahead of %0d events in flight",
-             sent, cycle - c_start - 264, sb.timer_rewinds - rewinds0);
+    $display("triple: %0d ECN ACKs and NACKs from 200 ns before the deadline, timeout written %0d cycles after the stream began, %0d timer ops placed ahead of events in flight",
+             sent, c_seen - c_start, sb.timer_rewinds - rewinds0);
     check(sb.timeout_ops == timeouts0 + 1, $sformatf("%0d timeouts during the stream",
                                                      sb.timeout_ops - timeouts0));
     check(sb.timer_rewinds > rewinds0, "the timer op met events of the flow in the lane");
@@ -2163,9 +2164,9 @@ module tb_atr_top;
     n0 = sb.timeout_ns[flow*8+0].size();
     n3 = sb.timeout_ns.exists(flow * 8 + 3) ? sb.timeout_ns[flow*8+3].size() : 0;
     t_to = (n0 > 0) ? sb.timeout_ns[flow*8+0][0] - t0 : 0;
-    t_ack = sb.fb_cycle.exists(flow) ? sb.fb_cycle[flow] : 0;
-    $display("quiet_path: path 3 granted at %0d ns, path 0 timed out at %0d ns, path 3 C %0d after its ACK, %0d path 3 timeouts",
-             t_g3 - t0, t_to, model.flows[flow].completed[3], n3);
+    t_ack = sb.fb_cycle.exists(flow) ? time_base + cycles_to_ns(sb.fb_cycle[flow]) - t0 : 0;
+    $display("quiet_path: path 3 granted at %0d ns, path 0 timed out at %0d ns, last ACK at %0d ns, path 3 C %0d, %0d path 3 timeouts",
+             t_g3 - t0, t_to, t_ack, model.flows[flow].completed[3], n3);
     check(n0 == 1, $sformatf("%0d timeouts of path 0", n0));
     check(n3 == 0, $sformatf("%0d timeouts of path 3", n3));
     check(model.flows[flow].completed[3] == 4096 && model.counter[32'(RejBytes)] == 0,
