@@ -96,7 +96,8 @@ says so.
      - Attention only for blocked or in-pipeline flows, or for a gap that
        fell by more than a quarter. Attention takes empty slots plus one in
        64.
-     - ``top_throughput``
+     - ``top_throughput`` (one path), ``top_paths_throughput`` (the stated
+       case: 4,096 flows on eight paths, default build)
    * - 10
      - A pop and a due transfer both read node contents every clock, 1.9
        reads per clock on a one-read RAM, and cascades add a third.
@@ -147,7 +148,7 @@ says so.
      - high
      - GRANTED carries the time of the grant that found the path empty, and
        expiry runs from the later of that time and the last progress.
-     - not built yet (timers); GRANTED already carries the time
+     - ``top_quiet_path`` (fails until the timers are built)
    * - R2-4
      - Stale nodes are not freed in ticket order, so a stale count of at
        most three does not protect the oldest ticket, which the fourth

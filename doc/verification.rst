@@ -636,9 +636,6 @@ Each becomes a top-level test when its unit lands.
   is evicted by a miss on flow 4,101. With no event or doorbell for flow 5,
   it must be fetched back and granted again within 65,536 cycles. The same
   with all of flow 5's packets lost and its timer cancelled.
-* Review R2-3: path 3 of a flow quiet for 2 ms while path 0 keeps the timer
-  armed gets a grant at 1,995 us, and a timer op at 2,000 us must not time
-  it out, because expiry runs from the grant that found the path empty.
 * Review R2-5: after a reset with the same spill base, a late ACK for a flow
   spilled before the reset (generation 7) must be rejected without a fetch,
   and no grant may name it.
@@ -646,9 +643,17 @@ Each becomes a top-level test when its unit lands.
 Not covered
 -----------
 
-* The default build (spill, path unit, telemetry, event ring, eight paths),
-  probe grants, path choice by weight and DRR among classes are not tested at
-  the top. The host memory model does not yet return data or errors.
+* Spill, telemetry and the event ring are not tested at the top, and neither
+  is DRR among classes. The host memory model does not yet return data or
+  errors, and the path-failed and path-recovered notifications for the event
+  ring are not modeled.
+* The op time of a timer op is taken as the time of its table write, so a
+  timeout or probe request made up to the publish latency before its deadline
+  passes. ``COUNTER[32]`` (timer checks) has no model value.
+* The published values that a grant was decided on are not visible, so the
+  path choice, the open set and the GRANTED start are checked against the
+  values of the last 100 ns (400 ns for a window). Where more than one open
+  set fits a grant, the credits of the first one are kept.
 * Inside a profile commit window, the events of the flow under test are sent
   6 to 16 cycles apart, so that few histories are open at once. A command on a
   flow while it has more than one history is not supported, and a grant of

@@ -1311,7 +1311,7 @@ package atr_top_tb_pkg;
       for (int p = 0; p < int'(paths); p++) begin
         if (pp_we[p] && !branches.exists(pp_slot) && !cmd_busy.exists(pp_slot) &&
             m.is_live(pp_slot) && !pp_explained(pp_slot * 8 + p, pp_data[p]) &&
-            timer_candidate(pp_slot, p, t)) begin
+            timer_candidate(pp_slot, p, pp_data[p], t)) begin
           timer_paths[p] = 1'b1;
         end
       end
@@ -1331,9 +1331,12 @@ package atr_top_tb_pkg;
       end
     endfunction
 
-    // Whether a timer op of the path is possible at t, in the state before the flow's events
-    // whose writes are still due.
-    function bit timer_candidate(int unsigned flow, int unsigned p, longint unsigned t);
+    // Whether the write can be a timer op of the path at t, in the state before the flow's
+    // events whose writes are still due: a probe request publishes the next probe_seq, and a
+    // timeout a C at the granted count of the last g_lag_ns.
+    function bit timer_candidate(int unsigned flow, int unsigned p, param_path_t got,
+                                 longint unsigned t);
+      bit g_fits;
       atr_model_flow f;
       int unsigned n;
       f = m.flows[flow];
@@ -1343,7 +1346,15 @@ package atr_top_tb_pkg;
         f = f.copy();
         restore_lane(f, pend[flow][pend[flow].size()-n].prior);
       end
-      return m.probe_possible(f, p, t[31:0]) || m.timeout_possible(f, p, t[31:0]);
+      if (m.probe_possible(f, p, t[31:0]))
+        return got.probing && got.probe_seq == f.probe_seq[p] + 1'b1;
+      if (!m.timeout_possible(f, p, t[31:0])) return 1'b0;
+      g_fits = got.completed == f.granted[p];
+      foreach (f.granted_hist[p][i]) begin
+        if (t - f.granted_hist_ns[p][i] < 64'(g_lag_ns) && got.completed == f.granted_hist[p][i])
+          g_fits = 1'b1;
+      end
+      return g_fits;
     endfunction
 
     function void timer_op(int unsigned flow, bit [7:0] written, bit pf_we, param_flow_t pf_data,

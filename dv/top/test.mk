@@ -83,7 +83,7 @@ top_paths_fail_TIMEOUT := 600
 top_paths_all_fail_PLUSARGS := +TEST=paths_all_fail +WATCHDOG=1500000
 top_paths_all_fail_TIMEOUT := 600
 top_quiet_path_PLUSARGS := +TEST=quiet_path +WATCHDOG=1200000
-top_quiet_path_TIMEOUT := 600
+top_quiet_path_TIMEOUT := 1800
 top_paths_throughput_PLUSARGS := +TEST=throughput +PATHS=8
 top_paths_throughput_TIMEOUT := 900
 top_swrr_PLUSARGS := +TEST=swrr +WATCHDOG=1500000
