@@ -1126,6 +1126,7 @@ package atr_model_pkg;
       if (hits == 0) begin
         k = f.credit;
         pick = (sure != 0) ? swrr_step(k, sure, f.score, f.weight) : -1;
+        follow_pick(f, sure | unsure, p);
         if (!swrr_strict) return "";
         return $sformatf("path %0d chosen, SWRR gives %0d (open %b, uncertain %b, credits %0d %0d %0d %0d %0d %0d %0d %0d)",
                          p, pick, sure, unsure, f.credit[0], f.credit[1], f.credit[2],
@@ -1133,6 +1134,22 @@ package atr_model_pkg;
       end
       f.credit = k_pick;
       return "";
+    endfunction
+
+    // Books the credits of a grant whose path the model did not predict, as if the engine's
+    // pick had come out of the open set o.
+    function void follow_pick(atr_model_flow f, bit [7:0] o, int unsigned p);
+      int signed total, e;
+      o[p] = 1'b1;
+      total = 0;
+      for (int q = 0; q < 8; q++) begin
+        e = (int'(f.weight[q]) + 1) << f.score[q];
+        if (o[q]) begin
+          f.credit[q] = m_wrap12(f.credit[q] + e);
+          total += e;
+        end
+      end
+      f.credit[p] = m_wrap12(f.credit[p] - total);
     endfunction
 
     // A probe grant: one per probe request, on the lowest probing path with a request not
@@ -1196,6 +1213,7 @@ package atr_model_pkg;
     // GRANTS
     // Checks a grant seen at the port at time t and books it. Returns "" when it is legal.
     function string grant(grant_desc_t g, longint unsigned t);
+      string path_err;
       atr_model_flow f;
       profile_t prof;
       int unsigned p, budget, quantum, b, used, window;
@@ -1232,21 +1250,20 @@ package atr_model_pkg;
         window = f.window_prev[p];
       if (used >= window)
         return $sformatf("grant on a closed path: outstanding %0d, window %0d", used, window);
+      // A wrong path choice is reported and the grant still booked, so that the model keeps
+      // following the engine's counts.
       if (path_unit) begin
-        string err;
         if (path_failed(f, p) && t - f.health_ns[p] >= 64'(publish_grace_ns))
-          return $sformatf("data grant on path %0d with health %0d", p, f.health[p]);
-        err = probe_waiting(f, t);
-        if (err != "") return err;
-        err = path_choice(f, p, t);
-        if (err != "") return err;
+          path_err = $sformatf("data grant on path %0d with health %0d", p, f.health[p]);
+        if (path_err == "") path_err = probe_waiting(f, t);
+        if (path_err == "") path_err = path_choice(f, p, t);
       end
       grant_start(f, p, t);
       f.granted[p] += budget;
       f.granted_flow += budget;
       count(CntGrants);
       counter[CntGrantBytesLow] = (counter[CntGrantBytesLow] + 64'(budget)) & 64'hFFFF_FFFF;
-      return "";
+      return path_err;
     endfunction
 
     // REGISTERS

@@ -382,17 +382,18 @@ module tb_atr_model;
     check(ok, "SWRR picks 1, 0, 1, 1 for effective weights 8 and 24");
     g.path = 3'd0;
     g.entropy = 16'h1000;
-    check(m.grant(g, 64'd1010) != "", "a fifth grant on path 0 breaks SWRR");
+    check(m.grant(g, 64'd1010) != "" && f.granted[0] == 8192,
+          "a fifth grant on path 0 breaks SWRR and is booked");
     check(f.start_lo[0] == 1001 && f.start_hi[0] == 1001, "GRANTED start of path 0");
 
     // timeouts of path 0: condition, effects, suspect, failure at the third
     check(!m.timeout_possible(f, 0, 32'd21001), "no timeout at exactly rto");
     check(m.timeout_possible(f, 0, 32'd21002), "timeout just past rto");
     m.timeout_op(f, 0, 64'd21002, f.granted[0]);
-    check(f.completed[0] == 4096 && f.cwnd[0] == 256 && f.timeouts[0] == 1 &&
+    check(f.completed[0] == 8192 && f.cwnd[0] == 256 && f.timeouts[0] == 1 &&
           f.health[0] == HealthSuspect && f.eligible == 8'h03,
           "first timeout marks inflight lost, floors the window, path suspect");
-    check(m.counter[CntTimeouts] == 1 && m.counter[CntTimeoutBytes] == 4096,
+    check(m.counter[CntTimeouts] == 1 && m.counter[CntTimeoutBytes] == 8192,
           "timeout counters");
     check(!m.timeout_possible(f, 0, 32'd90000), "no timeout without inflight");
     for (int k = 2; k <= 3; k++) begin

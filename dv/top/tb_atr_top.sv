@@ -2046,8 +2046,8 @@ module tb_atr_top;
     end
     check(all, "every path failed");
     c_all = cycle;
-    $display("paths_all_fail: all %0d paths failed by cycle %0d, %0d timeouts", Paths, c_all,
-             model.counter[CntTimeouts]);
+    $display("paths_all_fail: every path failed %0d, at cycle %0d, after %0d timeouts", all,
+             c_all, model.counter[CntTimeouts]);
 
     // probe grants only, and no hang
     wait_cycles(64'(4 * 20000 * 48 / 125 + 2 * TimerSlack));
