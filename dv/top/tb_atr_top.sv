@@ -2269,6 +2269,7 @@ module tb_atr_top;
     sink.fabric = fabric;
     void'($value$plusargs("TRACE_FLOW=%d", sb.trace_flow));
     void'($value$plusargs("INSERT_BOUND=%d", sb.rule_cycles));
+    void'($value$plusargs("MAX_MESSAGES=%d", max_messages));
     axil.idle();
     fork
       fb.run();
