@@ -1307,6 +1307,10 @@ package atr_top_tb_pkg;
                                   param_path_t pp_data[8], longint unsigned t);
       bit [7:0] timer_paths;
       bit pf_taken;
+      // Without the path unit probe_seq has no defined value, and the model publishes 0.
+      if (!m.path_unit) begin
+        for (int p = 0; p < 8; p++) pp_data[p].probe_seq = '0;
+      end
       timer_paths = '0;
       for (int p = 0; p < int'(paths); p++) begin
         if (pp_we[p] && !branches.exists(pp_slot) && !cmd_busy.exists(pp_slot) &&
