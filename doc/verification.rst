@@ -457,7 +457,7 @@ other rows are from the earlier run and were not repeated.
        among events of the flow still in the lane, every write and counter
        against the model
      - corner case: ECN, NACK and timeout on one flow in one cycle
-     - @TRIPLE@
+     - fail in both builds: no timeout within ``TimerSlack`` + 2,000 cycles of the stream (10,167 events), and ``COUNTER[30]`` reads 0 where the NACKs reported 7,624,500 lost bytes
    * - ``top_reset_timers``, ``top_reset_timers_default``
      - 32 flows (4 paths in the default build) with ``rto_ns`` and
        ``probe_ns`` 20 us under traffic with 30% grant backpressure, the
@@ -466,7 +466,7 @@ other rows are from the earlier run and were not repeated.
        accesses of ``top_reset_first``. No timer op of an old flow after the
        reset, counters against the model
      - reset with timers armed, first-cycle access
-     - @RESET_TIMERS@
+     - fail in both builds: no timeout before the reset. The resets and first-cycle accesses pass
    * - ``top_paths_fail``
      - default build, one flow with 4 paths at 25 B/ns each, 3 us delay,
        ``rto_ns`` and ``probe_ns`` 20 us, path 2 down. The path must fail
@@ -476,14 +476,14 @@ other rows are from the earlier run and were not repeated.
        timeouts to quarantine, the probe-to-active time and the heal-to-active
        time
      - use case 4
-     - @PATHS_FAIL@
+     - fail: no timeout in 400,000 cycles, so the path never fails, and every data grant takes path 0 where SWRR gives path 1 first
    * - ``top_paths_all_fail``
      - default build, one flow with 8 paths, every path down. Every path must
        fail, then over four probe intervals the flow gets probe grants only (at
        least two per path), so nothing hangs. Path 5 heals, comes back, and
        takes data grants
      - corner case: all eight paths failed
-     - @ALL_FAIL@
+     - fail: no path fails in 600,000 cycles and no probe grant is sent
    * - ``top_quiet_path``
      - default build, ``rto_ns`` 1 ms, ``init_rtt_ns`` 20 us, 4 paths with
        weights 15, 0, 0, 15 so that the first grant takes path 0 and the
@@ -492,13 +492,13 @@ other rows are from the earlier run and were not repeated.
        delay. Path 0 must time out once, path 3 never, and the ACK of path 3
        must be accepted
      - review R2-3
-     - @QUIET@
+     - fail: the second grant takes path 0, not 3, and path 0 has no timeout 22.9 us past its deadline
    * - ``top_paths_throughput``
      - ``top_throughput`` on the default build with every flow on 8 paths,
        fabric ACKs on all of them and timers armed (``rto_ns`` 1 ms), with the
        timer deadline watch on
      - use case 1 with 8 paths, review row 9
-     - @PATHS_TPUT@
+     - fail (table writes): feedback accepted on 99.98% of cycles, grants on 98.92%, 27,095 insertions checked, 0 failed
    * - ``top_swrr``
      - default build, one flow with 4 paths of weights 0, 2, 5, 11 at equal
        rates (feedback dropped, so the rates stay as created), window at the
@@ -507,7 +507,7 @@ other rows are from the earlier run and were not repeated.
        its share ``(w + 1) << score`` over the sum, which SWRR's credit bound
        gives
      - path choice
-     - @SWRR@
+     - fail: 10,000 of 10,000 grants on path 0, expected 455, 1,364, 2,727 and 5,455
    * - ``top_*_default``
      - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
        ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,
@@ -515,7 +515,7 @@ other rows are from the earlier run and were not repeated.
        ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
        ``top_pacing_800g`` on the default build, flows on one path
      - both builds
-     - @DEFAULT_SUITE@
+     - fail, every write of a create and most later writes differ in score (0) and ``probe_seq`` (3). The other checks pass: ``top_throughput_default`` 100.00% feedback and 98.92% grants, ``top_pacing_100g_default`` rate error 0.00026% and largest spacing error 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. ``top_badfb_default`` was not run
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each
@@ -563,6 +563,33 @@ what the engine did. They stand in the known-issues list until fixed.
   control law and the figure is that of the law under this loss, not a
   deviation of the RTL. The assertion ``NoReadyInReset_A`` of the earlier run
   no longer fires.
+
+* Both builds, path state after a create: every create of ``top_regs`` and
+  the default-build suite publishes ``PARAM_PATH.probe_seq`` 3 on every path
+  (flow 12 of ``top_regs_default``, expected 0, because a create sets
+  ``probe_seq`` to 0). In ``top_badfb`` (minimal build, seed 3) flows 303,
+  653 and 1007 publish ``probing`` 1 on path 0 right after their create,
+  expected 0, because without the path unit a path is always active. The
+  values look like context bits that the create leaves as they were from the
+  random initial state. The scoreboard ignores ``probe_seq`` in the minimal
+  build, where it has no defined value.
+* Default build, path unit not built: every ``PARAM_FLOW`` write has score 0
+  (``top_swrr``, four paths of equal rate, expected ``score`` 3 on each path,
+  0x00FF). The path choice takes the lowest open path: ``top_swrr`` with
+  weights 0, 2, 5 and 11 got 10,000 of 10,000 grants on path 0, expected
+  455, 1,364, 2,727 and 5,455 (the first grant on path 3).
+* Both builds, NACK loss marking: ``top_incast`` (seed 1) flow 1906 publishes
+  W 66,368 and gap 3,429,040 where the model has 66,144 and 3,440,640 (C
+  86,016), and ``top_event_lane`` flow 1000 publishes W 74,288 where the model
+  has 62,656. Both tests send NACKs, and the model marks the ECN fraction and
+  ``ecn_seen`` for every accepted NACK ("Selective NACK"), so the next epoch
+  cuts the window further. We did not trace which NACK comes first in these
+  two flows. ``COUNTER[30]`` stays 0 in ``top_triple``.
+* Both builds, timers not built: ``top_paths_fail`` (path 2 of flow 1462
+  down, 64 KB in flight on it, ``rto_ns`` 20 us) sees no timeout in 400,000
+  cycles, expected the first one within 20 us plus ``TimerSlack`` of the
+  grant that found the path empty. ``top_quiet_path``, ``top_triple``,
+  ``top_paths_all_fail`` and ``top_reset_timers`` fail for the same reason.
 
 Runtime
 -------
