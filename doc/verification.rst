@@ -287,7 +287,12 @@ Tests
 -----
 
 Results are from one run of each make target with the seeds in
-``dv/top/test.mk``. ``model_selftest``, ``top_regs``, ``top_profile``,
+``dv/top/test.mk``. The rows of ``top_doorbell``, ``top_throughput``,
+``top_incast``, ``top_race_db``, ``top_race_ack``, ``top_event_lane`` and
+every new row were run again after the model took up timers, NACK marking
+and the path unit; ``top_regs``, ``top_reset``, ``top_reset_first``,
+``top_churn``, ``top_profile``, ``top_corner``, ``top_doorbell_dup`` and
+``top_pacing_400g_4k`` and ``_800g_4k`` passed in the same run. ``model_selftest``, ``top_regs``, ``top_profile``,
 ``top_churn``, ``top_reset``, ``top_reset_first``, ``top_corner`` and
 ``top_badfb`` were run again after the specification fixed the profile window,
 the values a create and a destroy publish, and the AXI4-Lite rules for
@@ -351,8 +356,7 @@ other rows are from the earlier run and were not repeated.
        granted total equals the producer count exactly, a later doorbell wakes
        the idle flow
      - doorbells, review R2-6
-     - fail: ``grants resume after a later doorbell: granted 165536 of
-       200,000``
+     - pass (1,218 passed, 0 failed)
    * - ``top_doorbell_dup``
      - eight flows under traffic, each with 16 increasing counts; 40% of
        doorbells are sent twice and 40% are followed by an older count, spread
@@ -366,8 +370,7 @@ other rows are from the earlier run and were not repeated.
        on every pop (the gap is pinned by ``rate_min`` = ``rate_max``, so only
        the due arithmetic under load is seen there)
      - use case 1, 95% of cycles each; review row 9
-     - fail: feedback accepted on 99.94% of cycles, grants on 59.27%;
-       insertion rule 15,823 checked, 0 failed
+     - pass: feedback accepted on 100.00% of cycles, grants on 99.36%
    * - ``top_pacing_1g`` to ``top_pacing_800g_4k``
      - a lone flow with ``rate_min`` = ``rate_max``, 10,000 grants, long-run rate
        within 0.1%, every spacing within 8 cycles of budget x gap
@@ -379,9 +382,9 @@ other rows are from the earlier run and were not repeated.
        write against the model; the insertion rule above on every insertion;
        wake latency printed
      - use case 2, 24 cycles
-     - fail: 8,909 insertions checked, 5,983 where the superseded gap would
-       fail, 8 failed, the oldest missed event 25 cycles old; wake latency
-       informational (max 454 cycles)
+     - fail: table writes after NACKs differ from the model (NACK loss
+       marking, see below); 8,988 insertions checked, 144 failed against the
+       model's gaps
    * - ``top_corner``
      - an event with the old generation of a reused flow ID, a modify from 10 to
        800 Gb/s while the flow waits about 20,000 cycles in the coarse wheel, a
@@ -405,14 +408,13 @@ other rows are from the earlier run and were not repeated.
        than 8 cycles after the grant). Every round must grant its whole backlog
        within 6,000 cycles
      - review rows 2 and 3, grant-lane cases G1, G2, G3, G5, G6, G7
-     - fail: 17 of 352 rounds stranded
+     - pass: 352 rounds, none stranded
    * - ``top_race_ack``
      - 72 rounds with a backlog of two budgets and the ACK 8 to 79 cycles after
        the first grant, then 60 flows clocked by fabric ACKs, one for each
        delay from 20 to 197 ns in steps of 3 ns, 20 grants each
      - review row 2, grant-lane case G4
-     - fail: 4 of 132 rounds stranded (ACK 18 cycles after the grant, and the
-       ACK-clocked flows at 20, 35 and 41 ns)
+     - pass: 132 rounds, none stranded
    * - ``top_churn``
      - 16 flows under traffic; eight rounds of destroy and recreate of a paced
        flow that waits in the wheel with backlog. Its feedback is held back
@@ -448,7 +450,7 @@ other rows are from the earlier run and were not repeated.
        one bank and two others with 0 to 2 idle cycles. Every table write
        against the model, every event accepted
      - event-lane cases E1, E3, E4; review row 1 (flow fields)
-     - pass
+     - fail: windows after NACKs differ from the model (NACK loss marking)
    * - ``top_triple``, ``top_triple_default``
      - one flow, 1 path, ``rto_ns`` 20 us. Two grants, then from 200 ns
        before the path's deadline an ECN-marked ACK and a NACK of the flow on
@@ -529,32 +531,6 @@ RTL failures
 Each case gives the inputs, the expected result from the specification and
 what the engine did. They stand in the known-issues list until fixed.
 
-* ``top_incast`` (seed 1): flow 2306, an ACK transferred at cycle 7252 moved
-  the gap from 97,344 to 122,053. The insertion at cycle 7276, 24 cycles
-  later, has due 7283, which fits a start 5 cycles before the insertion with
-  the old gap (4096 x 97,344 / 2^24 = 23.8 cycles) and needs a start 12
-  cycles before it with the new one (29.8 cycles). Every miss is an event 24
-  or 25 cycles old, so the engine meets 26 cycles, not 24.
-* ``top_race_ack`` and ``top_race_db`` (review rows 2 and 3): one flow with a
-  window of one budget (4,096 bytes) at 300 Gb/s. After its first grant the
-  window is closed and the flow is reinserted. Two windows of timing strand
-  it for good, although the window is open and backlog remains. In the first,
-  the ACK that reopens the window transfers 17 to 21 cycles after the grant
-  with a budget already waiting, so its publish meets the blocked decision of
-  the next pop. Flow 2010 (seed 1): doorbell of 8,192 bytes, grant at cycle
-  10204, ACK of 4,096 bytes 18 cycles later. In the second, the second
-  doorbell and the ACK transfer 32 to 39 cycles after the grant, near the
-  idle decision of the next pop. Flow 2064: doorbell of 4,096 bytes, grant at
-  34134, doorbell of 8,192 bytes and ACK 32 cycles later. Expected in both a
-  second grant, none seen in 6,000 cycles. Fabric-clocked flows with ACK
-  delays of 20, 35 and 41 ns strand the same way.
-* ``top_throughput``: 4,096 flows at 800 Gb/s with 4 KB quanta and
-  ``burst_cycles`` 1,024, every flow backlogged. Expected grants on at least
-  95% of cycles, seen 59.27% (feedback 99.94%). An earlier tree gave 99.98% and
-  89.48% with ``burst_cycles`` 0, so the shortfall grows when every due lies in
-  the past.
-* ``top_doorbell``: after the first backlog is granted, a doorbell to 200,000
-  leaves 34,464 bytes never granted.
 * ``top_badfb`` (seed 3): eight flows on one 50 B/ns link with 3 us delay,
   profile with ``wnd_init`` 8,192 and ``wnd_ceil`` 65,536, each run 200,000
   cycles. Expected the mean published window with 20% of ACKs dropped within
@@ -562,10 +538,9 @@ what the engine did. They stand in the known-issues list until fixed.
   table write matched the model in all three runs, so the engine follows the
   control law and the figure is that of the law under this loss, not a
   deviation of the RTL. The assertion ``NoReadyInReset_A`` of the earlier run
-  no longer fires.
-
-* Both builds, path state after a create: every create of ``top_regs`` and
-  the default-build suite publishes ``PARAM_PATH.probe_seq`` 3 on every path
+  no longer fires. The last run also differs from the model in table writes
+  (see below).
+* Both builds, path state after a create: every create of the default-build suite publishes ``PARAM_PATH.probe_seq`` 3 on every path
   (flow 12 of ``top_regs_default``, expected 0, because a create sets
   ``probe_seq`` to 0). In ``top_badfb`` (minimal build, seed 3) flows 303,
   653 and 1007 publish ``probing`` 1 on path 0 right after their create,
