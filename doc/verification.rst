@@ -143,7 +143,13 @@ clamp and delay cut, the sequence map including a wrap of ``seq_hi``, the reject
 order, the bytes check, doorbells, command statuses, a create of two paths on
 a build of eight (every path published with the 65,536-byte create window and
 C = 0, only two eligible), the destroy gap against 30.72 cycles per byte for
-``rate_min`` 100 Mb/s within 0.2%, and a token-bucket run.
+``rate_min`` 100 Mb/s within 0.2%, and a token-bucket run. A two-path flow of
+the default build then takes the scores of four rates, the SWRR picks 1, 0, 1,
+1 for effective weights 8 and 24, three timeouts to its failure (each
+measured from the grant that found the path empty), the entropy rule, a
+probe request one probe interval later, one probe grant, the probe reply
+that brings the path back, and a NACK that marks the ECN fraction and counts
+its lost bytes.
 
 It then writes 60,000 random vectors and recomputes them with an independent
 Python implementation of the control law (``dv/model/rate_model.py law``), and
@@ -310,7 +316,7 @@ other rows are from the earlier run and were not repeated.
    * - ``model_selftest``
      - worked examples, Python cross-check, NumPy bound
      - control law, sanitizing, the 0.2% rate bound
-     - pass (90 passed, 0 failed)
+     - pass (117 passed, 0 failed)
    * - ``top_regs``
      - reset value of every register and profile word, read-back with reserved
        bits, SLVERR for strobes, read-only and unmapped addresses, every
