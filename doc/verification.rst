@@ -523,7 +523,7 @@ other rows are from the earlier run and were not repeated.
        ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
        ``top_pacing_800g`` on the default build, flows on one path
      - both builds
-     - fail, every write of a create and most later writes differ in score (0) and ``probe_seq`` (3). The other checks pass: ``top_throughput_default`` 100.00% feedback and 98.92% grants, ``top_pacing_100g_default`` rate error 0.00026% and largest spacing error 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. ``top_badfb_default`` was not run
+     - fail, every write of a create and most later writes differ in score (0) and ``probe_seq`` (3). The other checks pass: ``top_throughput_default`` 100.00% feedback and 98.92% grants, ``top_pacing_100g_default`` rate error 0.00026% and largest spacing error 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles, ``top_badfb_default`` mean windows 24,330, 24,226 and 26,330 bytes (8.2% above clean with 20% of ACKs dropped)
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each
