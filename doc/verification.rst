@@ -77,8 +77,60 @@ We read two points of the specification in a particular way:
   specification names for a create and a modify only. The weights a destroy
   publishes are not defined and are not compared.
 
-A profile has 13 mapped words (offsets 0x00 to 0x30), as the register table
-states. ``ProfileWords`` in ``atr_pkg`` says 14.
+A profile has 14 mapped words (offsets 0x00 to 0x34, the last one
+``probe_ns``), as the register table states.
+
+Timers, loss and paths
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each path of a flow in the model also holds ``progress``, ``timeouts``,
+``health``, ``probe_seq`` and its entropy value, and the grant lane's side
+holds the GRANTED start time, the SWRR credits and the ``probe_seq`` last
+sent as a probe grant. These live in their own members and functions
+(``path_create``, ``path_event``, ``timeout_op``, ``probe_request_op``,
+``path_choice``, ``probe_grant``), apart from the control-law functions.
+
+* An accepted NACK moves the ECN fraction as a marked event and sets
+  ``ecn_seen`` (``m_nack_mark``), and adds ``aux`` to ``COUNTER[30]``.
+* An ACK or NACK that advances C sets ``progress``. An ACK that advances C
+  clears ``timeouts`` and turns a suspect path active.
+* A probe reply on a failed or probing path makes it active and eligible
+  again and counts in ``COUNTER[31]``.
+* ``timeout_possible`` and ``probe_possible`` give the condition of a timeout
+  and of a probe request at a given time. The engine picks the op time, so the
+  scoreboard passes the time of the op's table write. ``timeout_op`` applies
+  the effects (C = G, the floor window, the rates and gap, ``timeouts``,
+  suspect and failure, ``COUNTER[28]``, ``[29]`` and ``[33]``).
+* The new entropy of a failed path comes from a free-running LFSR whose phase
+  the model cannot know. The model takes the value from the engine's write
+  and checks only that it differs from the old one and is 0 only when the
+  old one was 1.
+* ``m_scores`` gives the published 2-bit scores. A data grant is checked
+  against smooth weighted round robin over the open set, and the credits are
+  booked.
+* ``timer_overdue`` names a path whose timeout or probe request is more than a
+  given time past its deadline.
+
+The grant lane acts on published values that trail the model by the publish
+latency. Where a path's window, C, eligibility or score changed within the
+last 100 ns (400 ns for a window), the model tries every open set and both
+score sets that the grant lane may have seen, and the grant fails only when
+none of them gives its path. The GRANTED start is kept as an interval for the
+same reason: the early end decides whether a timeout is allowed and the late
+end whether one is overdue.
+
+We read these points of the specification in a particular way:
+
+* The published ``probing`` bit of ``PARAM_PATH`` is 1 exactly while the
+  path is probing (health 3), and a failed path publishes 0.
+* A timer op writes ``PARAM_PATH`` of every path it changes and, in the same
+  cycle, ``PARAM_FLOW`` if it writes that at all. The specification does not
+  say which tables a probe request writes. The scoreboard takes a
+  ``PARAM_FLOW`` write in the same cycle as part of the op and compares it,
+  and does not require one.
+* The timeout takes C up to the G that the event lane read, which may trail
+  the grant lane by a few grants. The scoreboard accepts any G of the last
+  64 ns.
 
 Model self-test
 ---------------
@@ -91,7 +143,13 @@ clamp and delay cut, the sequence map including a wrap of ``seq_hi``, the reject
 order, the bytes check, doorbells, command statuses, a create of two paths on
 a build of eight (every path published with the 65,536-byte create window and
 C = 0, only two eligible), the destroy gap against 30.72 cycles per byte for
-``rate_min`` 100 Mb/s within 0.2%, and a token-bucket run.
+``rate_min`` 100 Mb/s within 0.2%, and a token-bucket run. A two-path flow of
+the default build then takes the scores of four rates, the SWRR picks 1, 0, 1,
+1 for effective weights 8 and 24, three timeouts to its failure (each
+measured from the grant that found the path empty), the entropy rule, a
+probe request one probe interval later, one probe grant, the probe reply
+that brings the path back, and a NACK that marks the ECN fraction and counts
+its lost bytes.
 
 It then writes 60,000 random vectors and recomputes them with an independent
 Python implementation of the control law (``dv/model/rate_model.py law``), and
@@ -103,8 +161,14 @@ relative error wherever the result is not saturated. The self-test needs
 Top-level testbench
 -------------------
 
-The testbench (``dv/top/tb_atr_top.sv``) instantiates the minimal build and
-runs one test per ``+TEST=`` value. Every model drives its inputs at the falling
+The testbench (``dv/top/tb_atr_top.sv``) takes the build parameters of the
+engine and runs one test per ``+TEST=`` value. ``dv/top/test.mk`` builds it
+twice: ``top_min`` for the minimal build and ``top_default`` for the default
+build (``Paths`` 8, ``FlowSpaceLog2`` 16, spill, path unit and telemetry on,
+``rtl/atr_default.f``). Spill, the event ring and telemetry are not built yet,
+so flow IDs alias onto slots by their low 12 bits and the tests keep every flow
+ID below 4,096. Every test of the minimal build that applies also runs on the
+default build under its own name with ``_default`` appended. Every model drives its inputs at the falling
 edge and samples handshakes one time unit later. Time runs at 384 MHz
 (``time_ns_i`` advances by 125/48 ns per cycle).
 
@@ -122,13 +186,18 @@ edge and samples handshakes one time unit later. Time runs at 384 MHz
      - doorbells from a queue; grant sink with random or forced backpressure that
        checks valid and data stay stable until the transfer
    * - fabric
-     - one FIFO link per path with a rate, a propagation delay, ECN marking above
-       a queue threshold and random loss; one ACK per packet (a NACK when lost)
+     - one FIFO link per path (all eight in the default build) with a rate, a
+       propagation delay (global plus a per-path extra), ECN marking above
+       a queue threshold, random loss and a down switch per path that drops
+       every packet and probe silently; a probe reply for every probe grant on a
+       path that is up; one ACK per packet (a NACK when lost)
        with the cumulative position and the echoed send time, and a CNP every
        n-th marked packet; on demand it drops ACKs, inflates RTT samples up to
        100 times and injects malformed, stale, future and duplicated events
    * - host memory
-     - in the minimal build it only checks that no request is issued
+     - checks that no request is issued. The default build issues none until
+       spill and the event ring are built, and the model does not serve
+       requests yet
 
 The scoreboard takes the table writes ``pf_we``, ``pf_addr``, ``pf_wdata``,
 ``pp_we``, ``pp_addr``, ``pp_wdata`` and the wheel insertion handshake
@@ -141,7 +210,25 @@ a destroy). A ``PARAM_PATH`` write after a modify or a destroy is allowed but
 not required. Such an allowance is dropped when the next command of the flow
 completes, because a create publishes the same path values and would otherwise
 be taken for it. At the end of a test every expected write must have been
-seen, and every counter with a model value must match.
+seen, and every counter with a model value must match (``COUNTER[32]``, the
+timer checks, has none, because the engine chooses when to check).
+
+Timer ops have no beat at a port. The scoreboard gathers the table writes of
+each cycle, and a ``PARAM_PATH`` write that no queued op of the flow explains
+is taken as a timer op: a probe request where ``probe_possible`` holds at the
+write's time, else a timeout where ``timeout_possible`` holds, else an
+error. The op was issued ahead of every event of the flow whose writes are
+still due, so the scoreboard puts back the flow's event-lane state from before
+the oldest of them, applies the op, compares its writes, and runs those events
+again to rebuild their expected writes (their counters are booked once). A
+timer op while a command's writes are due is reported as an error, since the
+model cannot place it. Because the op is tested against the time of its write,
+a timeout issued up to the publish latency (about 20 cycles) before its
+deadline is not caught. Every 256 cycles, while a test sets ``check_timers``,
+the model is asked for a timeout or probe request more than ``TimerSlack`` +
+512 cycles past its deadline, and any such path fails the test. Tests that
+set it never hold the grant port, under which the specification lets a check
+wait longer.
 
 Profile commit window
 ~~~~~~~~~~~~~~~~~~~~~
@@ -206,7 +293,12 @@ Tests
 -----
 
 Results are from one run of each make target with the seeds in
-``dv/top/test.mk``. ``model_selftest``, ``top_regs``, ``top_profile``,
+``dv/top/test.mk``. The rows of ``top_doorbell``, ``top_throughput``,
+``top_incast``, ``top_race_db``, ``top_race_ack``, ``top_event_lane`` and
+every new row were run again after the model took up timers, NACK marking
+and the path unit; ``top_regs``, ``top_reset``, ``top_reset_first``,
+``top_churn``, ``top_profile``, ``top_corner``, ``top_doorbell_dup`` and
+``top_pacing_400g_4k`` and ``_800g_4k`` passed in the same run. ``model_selftest``, ``top_regs``, ``top_profile``,
 ``top_churn``, ``top_reset``, ``top_reset_first``, ``top_corner`` and
 ``top_badfb`` were run again after the specification fixed the profile window,
 the values a create and a destroy publish, and the AXI4-Lite rules for
@@ -224,7 +316,7 @@ other rows are from the earlier run and were not repeated.
    * - ``model_selftest``
      - worked examples, Python cross-check, NumPy bound
      - control law, sanitizing, the 0.2% rate bound
-     - pass (90 passed, 0 failed)
+     - pass (117 passed, 0 failed)
    * - ``top_regs``
      - reset value of every register and profile word, read-back with reserved
        bits, SLVERR for strobes, read-only and unmapped addresses, every
@@ -270,8 +362,7 @@ other rows are from the earlier run and were not repeated.
        granted total equals the producer count exactly, a later doorbell wakes
        the idle flow
      - doorbells, review R2-6
-     - fail: ``grants resume after a later doorbell: granted 165536 of
-       200,000``
+     - pass (1,218 passed, 0 failed)
    * - ``top_doorbell_dup``
      - eight flows under traffic, each with 16 increasing counts; 40% of
        doorbells are sent twice and 40% are followed by an older count, spread
@@ -285,8 +376,7 @@ other rows are from the earlier run and were not repeated.
        on every pop (the gap is pinned by ``rate_min`` = ``rate_max``, so only
        the due arithmetic under load is seen there)
      - use case 1, 95% of cycles each; review row 9
-     - fail: feedback accepted on 99.94% of cycles, grants on 59.27%;
-       insertion rule 15,823 checked, 0 failed
+     - pass: feedback accepted on 100.00% of cycles, grants on 99.36%
    * - ``top_pacing_1g`` to ``top_pacing_800g_4k``
      - a lone flow with ``rate_min`` = ``rate_max``, 10,000 grants, long-run rate
        within 0.1%, every spacing within 8 cycles of budget x gap
@@ -298,9 +388,9 @@ other rows are from the earlier run and were not repeated.
        write against the model; the insertion rule above on every insertion;
        wake latency printed
      - use case 2, 24 cycles
-     - fail: 8,909 insertions checked, 5,983 where the superseded gap would
-       fail, 8 failed, the oldest missed event 25 cycles old; wake latency
-       informational (max 454 cycles)
+     - fail: table writes after NACKs differ from the model (NACK loss
+       marking, see below); 8,988 insertions checked, 144 failed against the
+       model's gaps
    * - ``top_corner``
      - an event with the old generation of a reused flow ID, a modify from 10 to
        800 Gb/s while the flow waits about 20,000 cycles in the coarse wheel, a
@@ -327,14 +417,13 @@ other rows are from the earlier run and were not repeated.
        than 8 cycles after the grant). Every round must grant its whole backlog
        within 6,000 cycles
      - review rows 2 and 3, grant-lane cases G1, G2, G3, G5, G6, G7
-     - fail: 17 of 352 rounds stranded
+     - pass: 352 rounds, none stranded
    * - ``top_race_ack``
      - 72 rounds with a backlog of two budgets and the ACK 8 to 79 cycles after
        the first grant, then 60 flows clocked by fabric ACKs, one for each
        delay from 20 to 197 ns in steps of 3 ns, 20 grants each
      - review row 2, grant-lane case G4
-     - fail: 4 of 132 rounds stranded (ACK 18 cycles after the grant, and the
-       ACK-clocked flows at 20, 35 and 41 ns)
+     - pass: 132 rounds, none stranded
    * - ``top_churn``
      - 16 flows under traffic; eight rounds of destroy and recreate of a paced
        flow that waits in the wheel with backlog. Its feedback is held back
@@ -370,7 +459,74 @@ other rows are from the earlier run and were not repeated.
        one bank and two others with 0 to 2 idle cycles. Every table write
        against the model, every event accepted
      - event-lane cases E1, E3, E4; review row 1 (flow fields)
-     - pass
+     - fail: windows after NACKs differ from the model (NACK loss marking)
+   * - ``top_triple``, ``top_triple_default``
+     - one flow, 1 path, ``rto_ns`` 20 us. Two grants, then from 200 ns
+       before the path's deadline an ECN-marked ACK and a NACK of the flow on
+       alternate cycles (neither advances C) until the timeout's writes are
+       seen, at most ``TimerSlack`` + 2,000 cycles. Exactly one timeout, placed
+       among events of the flow still in the lane, every write and counter
+       against the model
+     - corner case: ECN, NACK and timeout on one flow in one cycle
+     - fail in both builds: no timeout within ``TimerSlack`` + 2,000 cycles of the stream (10,167 events), and ``COUNTER[30]`` reads 0 where the NACKs reported 7,624,500 lost bytes
+   * - ``top_reset_timers``, ``top_reset_timers_default``
+     - 32 flows (4 paths in the default build) with ``rto_ns`` and
+       ``probe_ns`` 20 us under traffic with 30% grant backpressure, the
+       feedback of half of them dropped and path 1 down, so timeouts and
+       failures occur. Two resets in mid-traffic, then the first-cycle
+       accesses of ``top_reset_first``. No timer op of an old flow after the
+       reset, counters against the model
+     - reset with timers armed, first-cycle access
+     - fail in both builds: no timeout before the reset. The resets and first-cycle accesses pass
+   * - ``top_paths_fail``
+     - default build, one flow with 4 paths at 25 B/ns each, 3 us delay,
+       ``rto_ns`` and ``probe_ns`` 20 us, path 2 down. The path must fail
+       within three timeouts, get no data grant while down, get at least two
+       probe requests and probe grants, come back on the first answered probe
+       after the fabric heals, and take data grants again. Prints the
+       timeouts to quarantine, the probe-to-active time and the heal-to-active
+       time
+     - use case 4
+     - fail: no timeout in 400,000 cycles, so the path never fails, and every data grant takes path 0 where SWRR gives path 1 first
+   * - ``top_paths_all_fail``
+     - default build, one flow with 8 paths, every path down. Every path must
+       fail, then over four probe intervals the flow gets probe grants only (at
+       least two per path), so nothing hangs. Path 5 heals, comes back, and
+       takes data grants
+     - corner case: all eight paths failed
+     - fail: no path fails in 600,000 cycles and no probe grant is sent
+   * - ``top_quiet_path``
+     - default build, ``rto_ns`` 1 ms, ``init_rtt_ns`` 20 us, 4 paths with
+       weights 15, 0, 0, 15 so that the first grant takes path 0 and the
+       second path 3. Path 0 is down and granted 4 KB at 1 ms, path 3 is
+       quiet from the create and granted 4 KB at 1,995 us with a 15 us ACK
+       delay. Path 0 must time out once, path 3 never, and the ACK of path 3
+       must be accepted
+     - review R2-3
+     - fail: the second grant takes path 0, not 3, and path 0 has no timeout 22.9 us past its deadline
+   * - ``top_paths_throughput``
+     - ``top_throughput`` on the default build with every flow on 8 paths,
+       fabric ACKs on all of them and timers armed (``rto_ns`` 1 ms), with the
+       timer deadline watch on
+     - use case 1 with 8 paths, review row 9
+     - fail (table writes): feedback accepted on 99.98% of cycles, grants on 98.92%, 27,095 insertions checked, 0 failed
+   * - ``top_swrr``
+     - default build, one flow with 4 paths of weights 0, 2, 5, 11 at equal
+       rates (feedback dropped, so the rates stay as created), window at the
+       ceiling, timeouts off, 10,000 grants at 400 Gb/s. Every grant's path
+       against the model's SWRR, and each path's count within one grant of
+       its share ``(w + 1) << score`` over the sum, which SWRR's credit bound
+       gives
+     - path choice
+     - fail: 10,000 of 10,000 grants on path 0, expected 455, 1,364, 2,727 and 5,455
+   * - ``top_*_default``
+     - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
+       ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,
+       ``top_race_ack``, ``top_churn``, ``top_doorbell_dup``, ``top_profile``,
+       ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
+       ``top_pacing_800g`` on the default build, flows on one path
+     - both builds
+     - fail, every write of a create and most later writes differ in score (0) and ``probe_seq`` (3). The other checks pass: ``top_throughput_default`` 100.00% feedback and 98.92% grants, ``top_pacing_100g_default`` rate error 0.00026% and largest spacing error 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles, ``top_badfb_default`` mean windows 24,330, 24,226 and 26,330 bytes (8.2% above clean with 20% of ACKs dropped)
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each
@@ -384,32 +540,23 @@ RTL failures
 Each case gives the inputs, the expected result from the specification and
 what the engine did. They stand in the known-issues list until fixed.
 
-* ``top_incast`` (seed 1): flow 2306, an ACK transferred at cycle 7252 moved
-  the gap from 97,344 to 122,053. The insertion at cycle 7276, 24 cycles
-  later, has due 7283, which fits a start 5 cycles before the insertion with
-  the old gap (4096 x 97,344 / 2^24 = 23.8 cycles) and needs a start 12
-  cycles before it with the new one (29.8 cycles). Every miss is an event 24
-  or 25 cycles old, so the engine meets 26 cycles, not 24.
-* ``top_race_ack`` and ``top_race_db`` (review rows 2 and 3): one flow with a
-  window of one budget (4,096 bytes) at 300 Gb/s. After its first grant the
-  window is closed and the flow is reinserted. Two windows of timing strand
-  it for good, although the window is open and backlog remains. In the first,
-  the ACK that reopens the window transfers 17 to 21 cycles after the grant
-  with a budget already waiting, so its publish meets the blocked decision of
-  the next pop. Flow 2010 (seed 1): doorbell of 8,192 bytes, grant at cycle
-  10204, ACK of 4,096 bytes 18 cycles later. In the second, the second
-  doorbell and the ACK transfer 32 to 39 cycles after the grant, near the
-  idle decision of the next pop. Flow 2064: doorbell of 4,096 bytes, grant at
-  34134, doorbell of 8,192 bytes and ACK 32 cycles later. Expected in both a
-  second grant, none seen in 6,000 cycles. Fabric-clocked flows with ACK
-  delays of 20, 35 and 41 ns strand the same way.
-* ``top_throughput``: 4,096 flows at 800 Gb/s with 4 KB quanta and
-  ``burst_cycles`` 1,024, every flow backlogged. Expected grants on at least
-  95% of cycles, seen 59.27% (feedback 99.94%). An earlier tree gave 99.98% and
-  89.48% with ``burst_cycles`` 0, so the shortfall grows when every due lies in
-  the past.
-* ``top_doorbell``: after the first backlog is granted, a doorbell to 200,000
-  leaves 34,464 bytes never granted.
+* Default build, path unit not built: every ``PARAM_FLOW`` write has score 0
+  (``top_swrr``, four paths of equal rate, expected ``score`` 3 on each path,
+  0x00FF). The path choice takes the lowest open path: ``top_swrr`` with
+  weights 0, 2, 5 and 11 got 10,000 of 10,000 grants on path 0, expected
+  455, 1,364, 2,727 and 5,455 (the first grant on path 3).
+* Both builds, NACK loss marking: ``top_incast`` (seed 1) flow 1906 publishes
+  W 66,368 and gap 3,429,040 where the model has 66,144 and 3,440,640 (C
+  86,016), and ``top_event_lane`` flow 1000 publishes W 74,288 where the model
+  has 62,656. Both tests send NACKs, and the model marks the ECN fraction and
+  ``ecn_seen`` for every accepted NACK ("Selective NACK"), so the next epoch
+  cuts the window further. We did not trace which NACK comes first in these
+  two flows. ``COUNTER[30]`` stays 0 in ``top_triple``.
+* Both builds, timers not built: ``top_paths_fail`` (path 2 of flow 1462
+  down, 64 KB in flight on it, ``rto_ns`` 20 us) sees no timeout in 400,000
+  cycles, expected the first one within 20 us plus ``TimerSlack`` of the
+  grant that found the path empty. ``top_quiet_path``, ``top_triple``,
+  ``top_paths_all_fail`` and ``top_reset_timers`` fail for the same reason.
 
 Runtime
 -------
@@ -483,9 +630,6 @@ Each becomes a top-level test when its unit lands.
   is evicted by a miss on flow 4,101. With no event or doorbell for flow 5,
   it must be fetched back and granted again within 65,536 cycles. The same
   with all of flow 5's packets lost and its timer cancelled.
-* Review R2-3: path 3 of a flow quiet for 2 ms while path 0 keeps the timer
-  armed gets a grant at 1,995 us, and a timer op at 2,000 us must not time
-  it out, because expiry runs from the grant that found the path empty.
 * Review R2-5: after a reset with the same spill base, a late ACK for a flow
   spilled before the reset (generation 7) must be rejected without a fetch,
   and no grant may name it.
@@ -563,9 +707,17 @@ granted total equals the last producer count.
 Not covered
 -----------
 
-* The default build (spill, path unit, telemetry, event ring, eight paths),
-  probe grants, path choice by weight and DRR among classes are not tested at
-  the top. The host memory model does not yet return data or errors.
+* Spill, telemetry and the event ring are not tested at the top, and neither
+  is DRR among classes. The host memory model does not yet return data or
+  errors, and the path-failed and path-recovered notifications for the event
+  ring are not modeled.
+* The op time of a timer op is taken as the time of its table write, so a
+  timeout or probe request made up to the publish latency before its deadline
+  passes. ``COUNTER[32]`` (timer checks) has no model value.
+* The published values that a grant was decided on are not visible, so the
+  path choice, the open set and the GRANTED start are checked against the
+  values of the last 100 ns (400 ns for a window). Where more than one open
+  set fits a grant, the credits of the first one are kept.
 * Inside a profile commit window, the events of the flow under test are sent
   6 to 16 cycles apart, so that few histories are open at once. A command on a
   flow while it has more than one history is not supported, and a grant of

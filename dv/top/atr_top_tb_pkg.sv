@@ -390,6 +390,8 @@ package atr_top_tb_pkg;
     longint unsigned arrive_ns;
     bit              marked;
     bit              lost;
+    bit              dropped;  // the path is down: no ACK and no NACK
+    bit              probe;
   } packet_t;
 
   class atr_fabric;
@@ -399,6 +401,11 @@ package atr_top_tb_pkg;
     real ecn_threshold_bytes = 64000.0;
     int unsigned loss_per_mille = 0;
     int unsigned cnp_every = 0;  // one CNP per this many marked packets, 0 for none
+    bit down[8];  // the path drops every packet and probe
+    longint unsigned path_delay_ns[8];  // added to delay_ns on the path
+    longint unsigned probes = 0;
+    longint unsigned probes_answered = 0;
+    longint unsigned path_packets[8];
     packet_t flight[$];
     int unsigned position[int unsigned];  // sender byte position per flow * 8 + path
     int unsigned acked[int unsigned];  // receiver in-order position per flow * 8 + path
@@ -428,6 +435,9 @@ package atr_top_tb_pkg;
       for (int p = 0; p < 8; p++) begin
         link_bytes_per_ns[p] = 100.0;
         link_free_ns[p] = 0.0;
+        down[p] = 1'b0;
+        path_delay_ns[p] = 0;
+        path_packets[p] = 0;
       end
     endfunction
 
@@ -438,7 +448,10 @@ package atr_top_tb_pkg;
       seq.delete();
       recent.delete();
       mute.delete();
-      for (int p = 0; p < 8; p++) link_free_ns[p] = 0.0;
+      for (int p = 0; p < 8; p++) begin
+        link_free_ns[p] = 0.0;
+        down[p] = 1'b0;
+      end
     endfunction
 
     function int unsigned key(int unsigned flow, int unsigned path);
@@ -451,6 +464,15 @@ package atr_top_tb_pkg;
       int unsigned k, p;
       p = int'(g.path);
       k = key(int'(g.flow), p);
+      if (g.probe) begin
+        probes++;
+        if (down[p]) return;
+        pk = '{flow: int'(g.flow), gen: int'(g.gen), path: p, end_pos: 0, send_t32: t[31:0],
+               arrive_ns: t + delay_ns + path_delay_ns[p], marked: 1'b0, lost: 1'b0,
+               dropped: 1'b0, probe: 1'b1};
+        flight.push_back(pk);
+        return;
+      end
       if (!position.exists(k)) position[k] = 0;
       position[k] += 32'(g.budget);
       start = (real'(t) > link_free_ns[p]) ? real'(t) : link_free_ns[p];
@@ -461,10 +483,13 @@ package atr_top_tb_pkg;
       pk.path = p;
       pk.end_pos = position[k];
       pk.send_t32 = t[31:0];
-      pk.arrive_ns = longint'(link_free_ns[p]) + delay_ns;
+      pk.arrive_ns = longint'(link_free_ns[p]) + delay_ns + path_delay_ns[p];
       pk.marked = backlog_bytes > ecn_threshold_bytes;
       pk.lost = $urandom_range(999) < loss_per_mille;
+      pk.dropped = down[p];
+      pk.probe = 1'b0;
       packets++;
+      path_packets[p]++;
       if (pk.marked) marked_packets++;
       if (pk.lost) lost_packets++;
       flight.push_back(pk);
@@ -499,6 +524,19 @@ package atr_top_tb_pkg;
         bit stale;
         pk = flight.pop_front();
         k = key(pk.flow, pk.path);
+        if (pk.dropped || (pk.probe && mute.exists(pk.flow))) continue;
+        if (pk.probe) begin
+          d = '0;
+          d.kind = FbProbeReply;
+          d.path = 3'(pk.path);
+          d.flow = 16'(pk.flow);
+          d.gen = 8'(pk.gen);
+          d.seq = next_seq(pk.flow);
+          d.ts_echo = pk.send_t32;
+          fb.queue.push_back(d);
+          probes_answered++;
+          continue;
+        end
         acked[k] = pk.end_pos;
         if (mute.exists(pk.flow)) continue;
         d = '0;
@@ -593,6 +631,16 @@ package atr_top_tb_pkg;
     endfunction
   endclass
 
+  // An accepted event whose table writes may still be ahead, with the flow state before it, so
+  // that a timer op published ahead of it can be placed before it in the model.
+  typedef struct {
+    fb_desc_t        d;
+    longint unsigned t;
+    longint unsigned cycle;
+    atr_model_flow   prior;
+    bit              command;
+  } pend_op_t;
+
   // What the last insertions of a flow tell about its virtual time. The integer part of v lies
   // in [due_lo, due_hi] when an insertion could have been either a cancel or a reschedule.
   typedef struct {
@@ -663,6 +711,17 @@ package atr_top_tb_pkg;
     int unsigned branch_max = 0;
     int unsigned branch_limit = 4096;
 
+    // timer ops
+    pend_op_t pend[int unsigned][$];
+    longint unsigned timer_ops = 0;
+    longint unsigned timeout_ops = 0;
+    longint unsigned probe_ops = 0;
+    longint unsigned timer_rewinds = 0;
+    longint unsigned timer_errors = 0;
+    int unsigned g_lag_ns = 64;  // the event lane's view of G may trail the grant lane this long
+    longint unsigned timeout_ns[int unsigned][$];  // per flow * 8 + path, times of timeouts
+    longint unsigned probe_req_ns[int unsigned][$];
+
     function new(atr_model m, int unsigned paths);
       this.m = m;
       this.paths = paths;
@@ -684,6 +743,9 @@ package atr_top_tb_pkg;
       branches.delete();
       window_open.delete();
       window_cycles.delete();
+      pend.delete();
+      timeout_ns.delete();
+      probe_req_ns.delete();
     endfunction
 
     function void record_gap(int unsigned flow, longint unsigned avail, longint unsigned due,
@@ -716,6 +778,7 @@ package atr_top_tb_pkg;
       fb_result_t r;
       bit was_blocked;
       int unsigned flow;
+      atr_model_flow prior;
       flow = int'(d.flow);
       fb_cycle[flow] = cycle;
       events++;
@@ -724,6 +787,7 @@ package atr_top_tb_pkg;
         return;
       end
       was_blocked = blocked(flow);
+      prior = m.is_live(flow) ? m.flows[flow].copy() : null;
       r = m.feedback(d, t);
       if (int'(flow) == trace_flow) begin
         $display("trace %0d: event kind %0d seq %0d pos %0d: accepted %0d cause %0d gap %0d W %0d",
@@ -734,6 +798,8 @@ package atr_top_tb_pkg;
                               flow, t));
       end
       if (!r.accepted) return;
+      pend[flow].push_back('{d: d, t: t, cycle: cycle, prior: prior, command: 1'b0});
+      if (pend[flow].size() > 64) void'(pend[flow].pop_front());
       accepted++;
       if (cycle != last_accept_cycle) accepted_cycles++;
       last_accept_cycle = cycle;
@@ -785,9 +851,9 @@ package atr_top_tb_pkg;
       if (e.skip_weight) ok = got.eligible == e.pf.eligible && got.gap == e.pf.gap;
       else ok = got == e.pf;
       if (!ok) write_errors++;
-      check(ok, $sformatf("PARAM_FLOW flow %0d: gap %0d eligible %h weight %h, model gap %0d eligible %h weight %h",
-                          flow, got.gap, got.eligible, got.weight, e.pf.gap, e.pf.eligible,
-                          e.pf.weight));
+      check(ok, $sformatf("PARAM_FLOW flow %0d: gap %0d eligible %h weight %h score %h, model gap %0d eligible %h weight %h score %h",
+                          flow, got.gap, got.eligible, got.weight, got.score, e.pf.gap,
+                          e.pf.eligible, e.pf.weight, e.pf.score));
     endfunction
 
     function void compare_pp(int unsigned key, param_path_t got);
@@ -801,8 +867,10 @@ package atr_top_tb_pkg;
         end
         if (!e.optional) begin
           write_errors++;
-          check(1'b0, $sformatf("PARAM_PATH flow %0d path %0d: %h, model %h", key / 8, key % 8,
-                                got, e.pp));
+          check(1'b0, $sformatf("PARAM_PATH flow %0d path %0d: C %0d W %0d entropy %h probing %0d probe_seq %0d, model C %0d W %0d entropy %h probing %0d probe_seq %0d",
+                                key / 8, key % 8, got.completed, got.window, got.entropy,
+                                got.probing, got.probe_seq, e.pp.completed, e.pp.window,
+                                e.pp.entropy, e.pp.probing, e.pp.probe_seq));
           return;
         end
       end
@@ -1201,6 +1269,7 @@ package atr_top_tb_pkg;
                      now_cycle, r.pf.gap);
         end
         pf_q[flow].push_back('{pf: r.pf, skip_weight: c.op == CmdDestroy});
+        pend[flow].push_back('{d: '0, t: t_hi, cycle: now_cycle, prior: null, command: 1'b1});
         f = m.flows[flow];
         for (int p = 0; p < int'(paths); p++) begin
           if (c.op == CmdCreate && r.pp_valid[p]) begin
@@ -1222,6 +1291,232 @@ package atr_top_tb_pkg;
         end
       end
       return r;
+    endfunction
+
+    // TIMER OPS
+    // A timer op publishes like an event but has no beat, so it shows up as table writes that
+    // no queued op explains. The writes of one op land in one cycle. The op is placed before
+    // every event of the flow whose writes are still due, which the lane issued after it.
+    function bit pp_explained(int unsigned key, param_path_t got);
+      atr_model_flow f;
+      param_path_t e;
+      if (!pp_q.exists(key)) return 1'b0;
+      foreach (pp_q[key][i]) begin
+        e = pp_q[key][i].pp;
+        if (m.flows.exists(key / 8)) begin
+          f = m.flows[key/8];
+          if (f.entropy_open[key%8]) e.entropy = got.entropy;
+        end
+        if (e == got) return 1'b1;
+        if (!pp_q[key][i].optional) return 1'b0;
+      end
+      return 1'b0;
+    endfunction
+
+    function void on_table_writes(bit pf_we, int unsigned pf_slot, param_flow_t pf_data,
+                                  bit [7:0] pp_we, int unsigned pp_slot,
+                                  param_path_t pp_data[8], longint unsigned t);
+      bit [7:0] timer_paths;
+      bit pf_taken;
+      // Without the path unit probe_seq has no defined value, and the model publishes 0.
+      if (!m.path_unit) begin
+        for (int p = 0; p < 8; p++) pp_data[p].probe_seq = '0;
+      end
+      timer_paths = '0;
+      for (int p = 0; p < int'(paths); p++) begin
+        if (pp_we[p] && !branches.exists(pp_slot) && !cmd_busy.exists(pp_slot) &&
+            m.is_live(pp_slot) && !pp_explained(pp_slot * 8 + p, pp_data[p]) &&
+            timer_candidate(pp_slot, p, pp_data[p], t)) begin
+          timer_paths[p] = 1'b1;
+        end
+      end
+      pf_taken = 1'b0;
+      if (timer_paths != '0) timer_op(pp_slot, timer_paths, pf_we && pf_slot == pp_slot, pf_data,
+                                      pp_data, t, pf_taken);
+      if (pf_we && !pf_taken) on_pf_write(pf_slot, pf_data);
+      for (int p = 0; p < int'(paths); p++) begin
+        if (pp_we[p] && !timer_paths[p]) begin
+          if (m.flows.exists(pp_slot) && m.flows[pp_slot].entropy_open[p]) begin
+            string err;
+            err = m.take_entropy(m.flows[pp_slot], p, pp_data[p].entropy);
+            check(err == "", $sformatf("flow %0d: %s", pp_slot, err));
+          end
+          on_pp_write(p, pp_slot, pp_data[p]);
+        end
+      end
+    endfunction
+
+    // Whether the write can be a timer op of the path at t, in the state before the flow's
+    // events whose writes are still due: a probe request publishes the next probe_seq, and a
+    // timeout a C at the granted count of the last g_lag_ns.
+    function bit timer_candidate(int unsigned flow, int unsigned p, param_path_t got,
+                                 longint unsigned t);
+      bit g_fits;
+      atr_model_flow f;
+      int unsigned n;
+      f = m.flows[flow];
+      n = pf_q.exists(flow) ? pf_q[flow].size() : 0;
+      if (n > 0 && pend.exists(flow) && pend[flow].size() >= n &&
+          pend[flow][pend[flow].size()-n].prior != null) begin
+        f = f.copy();
+        restore_lane(f, pend[flow][pend[flow].size()-n].prior);
+      end
+      if (m.probe_possible(f, p, t[31:0]))
+        return got.probing && got.probe_seq == f.probe_seq[p] + 1'b1;
+      if (!m.timeout_possible(f, p, t[31:0])) return 1'b0;
+      g_fits = got.completed == f.granted[p];
+      foreach (f.granted_hist[p][i]) begin
+        if (t - f.granted_hist_ns[p][i] < 64'(g_lag_ns) && got.completed == f.granted_hist[p][i])
+          g_fits = 1'b1;
+      end
+      return g_fits;
+    endfunction
+
+    function void timer_op(int unsigned flow, bit [7:0] written, bit pf_we, param_flow_t pf_data,
+                           param_path_t pp_data[8], longint unsigned t, output bit pf_taken);
+      atr_model_flow f;
+      pend_op_t replay[$];
+      int unsigned n, per_path[8], g;
+      longint unsigned saved[NumCounters];
+      param_flow_t pf_op;
+      param_path_t pp_op;
+      string what, err;
+      pf_taken = 1'b0;
+      f = m.flows[flow];
+
+      // rewind to the oldest event whose writes are still due
+      n = pf_q.exists(flow) ? pf_q[flow].size() : 0;
+      while (pend.exists(flow) && pend[flow].size() > n) void'(pend[flow].pop_front());
+      if (pend.exists(flow)) replay = pend[flow];
+      if (replay.size() != n) begin
+        timer_errors++;
+        check(1'b0, $sformatf("flow %0d: timer op behind %0d queued writes that the model cannot place",
+                              flow, n));
+        return;
+      end
+      foreach (replay[i]) begin
+        if (replay[i].command) begin
+          timer_errors++;
+          check(1'b0, $sformatf("flow %0d: timer op while a command's writes are due", flow));
+          return;
+        end
+      end
+      if (replay.size() > 0) begin
+        timer_rewinds++;
+        restore_lane(f, replay[0].prior);
+      end
+
+      // the op itself
+      for (int p = 0; p < int'(paths); p++) begin
+        if (!written[p]) continue;
+        if (m.probe_possible(f, p, t[31:0])) begin
+          m.probe_request_op(f, p, t);
+          probe_ops++;
+          probe_req_ns[flow*8+p].push_back(t);
+          what = "probe request";
+        end else if (m.timeout_possible(f, p, t[31:0])) begin
+          g = f.granted[p];
+          for (int i = f.granted_hist[p].size() - 1; i >= 0; i--) begin
+            if (t - f.granted_hist_ns[p][i] < 64'(g_lag_ns) &&
+                pp_data[p].completed == f.granted_hist[p][i]) begin
+              g = f.granted_hist[p][i];
+            end
+          end
+          m.timeout_op(f, p, t, g);
+          timeout_ops++;
+          timeout_ns[flow*8+p].push_back(t);
+          what = "timeout";
+          err = m.take_entropy(f, p, pp_data[p].entropy);
+          check(err == "", $sformatf("flow %0d: %s", flow, err));
+        end else begin
+          timer_errors++;
+          write_errors++;
+          check(1'b0, $sformatf("flow %0d path %0d: PARAM_PATH write C %0d W %0d health probing %0d probe_seq %0d entropy %h with no op due (model C %0d G %0d W %0d, health %0d, timeouts %0d, progress %0d, start %0d..%0d, t32 %0d)",
+                                flow, p, pp_data[p].completed, pp_data[p].window,
+                                pp_data[p].probing, pp_data[p].probe_seq, pp_data[p].entropy,
+                                f.completed[p], f.granted[p], f.window[p], f.health[p],
+                                f.timeouts[p], f.progress[p], f.start_lo[p], f.start_hi[p],
+                                t[31:0]));
+          continue;
+        end
+        timer_ops++;
+        pp_op = m.path_params(f, p);
+        pp_writes++;
+        if (pp_op != pp_data[p]) write_errors++;
+        check(pp_op == pp_data[p],
+              $sformatf("flow %0d path %0d %s: PARAM_PATH C %0d W %0d entropy %h probing %0d probe_seq %0d, model C %0d W %0d entropy %h probing %0d probe_seq %0d",
+                        flow, p, what, pp_data[p].completed, pp_data[p].window,
+                        pp_data[p].entropy, pp_data[p].probing, pp_data[p].probe_seq,
+                        pp_op.completed, pp_op.window, pp_op.entropy, pp_op.probing,
+                        pp_op.probe_seq));
+      end
+      if (pf_we) begin
+        pf_op = m.flow_params(f);
+        pf_taken = 1'b1;
+        pf_writes++;
+        if (pf_op != pf_data) write_errors++;
+        check(pf_op == pf_data,
+              $sformatf("flow %0d timer op: PARAM_FLOW gap %0d eligible %h score %h, model gap %0d eligible %h score %h",
+                        flow, pf_data.gap, pf_data.eligible, pf_data.score, pf_op.gap,
+                        pf_op.eligible, pf_op.score));
+        record_gap(flow, now_cycle, now_cycle, pf_op.gap);
+      end
+
+      // replay the later events, whose counters are already booked
+      if (replay.size() == 0) return;
+      saved = m.counter;
+      pend[flow].delete();
+      for (int p = 0; p < 8; p++) per_path[p] = 0;
+      foreach (replay[i]) per_path[replay[i].d.path]++;
+      repeat (n) void'(pf_q[flow].pop_back());
+      for (int p = 0; p < 8; p++) repeat (per_path[p]) void'(pp_q[flow*8+p].pop_back());
+      foreach (replay[i]) begin
+        fb_result_t r;
+        atr_model_flow prior;
+        prior = f.copy();
+        r = m.feedback(replay[i].d, replay[i].t);
+        check(r.accepted, $sformatf("flow %0d: event replayed after a timer op is rejected", flow));
+        pend[flow].push_back('{d: replay[i].d, t: replay[i].t, cycle: replay[i].cycle,
+                               prior: prior, command: 1'b0});
+        pf_q[flow].push_back('{pf: r.pf, skip_weight: 1'b0});
+        pp_q[flow*8+int'(replay[i].d.path)].push_back('{pp: r.pp, optional: 1'b0});
+        record_gap(flow, replay[i].cycle, replay[i].cycle, r.pf.gap);
+      end
+      m.counter = saved;
+    endfunction
+
+    // Puts back the event-lane state of a flow and keeps its grant-lane state.
+    function void restore_lane(atr_model_flow f, atr_model_flow b);
+      f.seq_valid = b.seq_valid;
+      f.seq_hi = b.seq_hi;
+      f.seq_map = b.seq_map;
+      f.tokens = b.tokens;
+      f.tb_stamp_lo = b.tb_stamp_lo;
+      f.tb_stamp_hi = b.tb_stamp_hi;
+      f.eligible = b.eligible;
+      f.flow_rate = b.flow_rate;
+      f.gap = b.gap;
+      f.cwnd = b.cwnd;
+      f.rtt = b.rtt;
+      f.epoch_lo = b.epoch_lo;
+      f.inv = b.inv;
+      f.rate = b.rate;
+      f.completed = b.completed;
+      f.completed_prev = b.completed_prev;
+      f.completed_ns = b.completed_ns;
+      f.window = b.window;
+      f.window_prev = b.window_prev;
+      f.window_ns = b.window_ns;
+      f.progress = b.progress;
+      f.timeouts = b.timeouts;
+      f.health = b.health;
+      f.health_ns = b.health_ns;
+      f.probe_seq = b.probe_seq;
+      f.score = b.score;
+      f.score_prev = b.score_prev;
+      f.eligible_pub = b.eligible_pub;
+      f.eligible_prev = b.eligible_prev;
+      f.publish_ns = b.publish_ns;
     endfunction
 
     // Every op's writes must have been seen once the engine is quiet.
