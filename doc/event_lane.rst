@@ -11,7 +11,9 @@ The unit is ``atr_ctx`` with ``atr_ctx_ingress`` (skid, decode, stateless checks
 ``atr_ctx_issue`` (arbiter, command micro-ops, issue register), ``atr_ctx_track`` (row matches
 between ops in flight), ``atr_ctx_wb`` (one write buffer in front of one single-port SRAM),
 ``atr_ctx_modify`` (both modify stages, with ``atr_sanitize`` and ``atr_rtt``), ``atr_ccu`` (rate
-path) and ``atr_ctx_publish`` (PARAM writes, attention, counters, commands out). Row layouts, the
+path), ``atr_ctx_timer`` (the timer check beside the rate path) and ``atr_ctx_publish`` (PARAM
+writes, attention, counters, notifications, commands out). The flow timers are ``atr_rto``,
+which feeds timer ops to the arbiter and takes back the results of timer checks. Row layouts, the
 op record and the field groups are in ``atr_ctx_pkg``.
 
 Stages
@@ -38,7 +40,8 @@ Cycle 0 is the ``s_fb`` handshake. A stage takes one cycle unless the table says
    * - issue
      - 3
      - issue
-     - arbiter: commands, then feedback, with feedback taking the slot after each command
+     - arbiter: commands, then feedback, with feedback taking the slot after each command, and
+       timer ops in free slots and one slot in 16
    * - read
      - 4 to 5
      - read
@@ -126,6 +129,12 @@ held reads. With the fold the same traffic spreads over the banks like random tr
    * - ``tokens``, ``tb_stamp``
      - 8, 32
      - modify 1
+   * - ``completed[8]`` (C), ``progress[8]``
+     - 256, 256
+     - modify 1
+   * - ``timeouts[8]``, ``health[8]``, ``probe_seq[8]``
+     - 16, 16, 16
+     - modify 1
    * - ``gap``
      - 32
      - rate path
@@ -139,8 +148,8 @@ held reads. With the fold the same traffic spreads over the banks like random tr
    * - Field
      - Bits
      - Set in
-   * - ``completed`` (C), ``entropy``
-     - 32, 16
+   * - ``entropy``
+     - 16
      - modify 1
    * - ``rtt`` (``rtt_state_t``)
      - 133
@@ -153,8 +162,40 @@ held reads. With the fold the same traffic spreads over the banks like random tr
      - rate path
 
 The flow row keeps the published gap and the path row the published window, because publish
-compares the new values with the old ones for attention. The row widths do not depend on
-``Paths``, so the minimal build stores seven unused rates per flow.
+compares the new values with the old ones for attention. The completed bytes and the timer
+state of every path sit in the flow row, so a timer check reads one row, and they are flow
+fields for forwarding. The row widths do not depend on ``Paths``, so the minimal build stores
+seven unused rates and seven unused sets of path timer state per flow.
+
+Moving the path timer state into the flow row grew the rows that every op carries, and no
+field was removed. The widths that set the flop count are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Bits before
+     - Bits now
+     - Held in
+   * - ``flow_row_t``
+     - 452
+     - 1,012
+     - 15 pipeline positions, read base, 16 flow write-buffer entries
+   * - ``path_row_t``
+     - 259
+     - 227
+     - 15 pipeline positions, read base, 16 path write-buffer entries
+   * - ``op_t``
+     - as before
+     - plus 18 (timer kind, NACK ``aux``)
+     - every stage
+   * - GRANTED read
+     - 32
+     - 64 per path in the read and both modify stages
+     - read, modify A, modify B
+
+So the images alone grew by about 17,000 flops at every size. Removing fields that no later
+stage reads is still open.
 
 Forwarding
 ----------
@@ -212,6 +253,40 @@ four entries and 2.9% with two. The same model fed with the acknowledgement orde
 throughput test, which clusters on ``slot[1:0]``, holds 7.5% of cycles with four entries and
 ``slot[1:0]`` banks, under 0.03% with eight entries, and under 0.03% with four entries and the
 folded bank.
+
+Timer ops
+---------
+
+``atr_rto`` keeps one timer per flow slot. Every flow has an armed bit and a source bit in
+flops and two deadline stores of ``Flows`` words (1R1W): one written by arms from the grant
+lane and one by the results of timer checks. The two writers never meet on one port, and an
+arm of an armed flow is ignored, so no arm needs a read. A sweep reads both stores at one slot
+per cycle and, in the next cycle, queues a check of an armed slot whose deadline has passed
+(``t32 - deadline`` not negative) and clears its armed bit. A slot written in the compare cycle
+is left to the next sweep. Every slot is therefore compared at least once in ``Flows`` cycles
+while the four-entry check queue has room.
+
+Timer ops enter the arbiter with the slot as their flow. A check (``TimerCheck``) reads the flow
+row, path row 0 and GRANTED of every path. ``atr_ctx_timer`` computes every path's state from
+the modify-B image in one stage and reduces the next deadline over three side-band stages. At
+publish the check writes nothing, counts in ``COUNTER[32]``, and returns the armed bit, the due
+paths and the next deadline to ``atr_rto``, which queues one path op per due path. A check
+issues only while the due queue has room for its result, so results are never refused. A path
+op (``TimerPath``) checks its path again in modify A with the forwarded rows and applies the
+timeout or the probe request there. A timeout enters the rate path as an update whose floor
+and ceiling are both the clamped floor, which sets the window and recomputes the rates
+without a new kind in ``atr_ccu``. A probe request travels in the side band only.
+
+A failed path draws its new entropy from a free-running LFSR in ``atr_ctx``. Notifications
+(``note_valid_o``, ``note_o``) leave at publish, one per path failure or recovery, and are never
+held.
+
+The unit test ``rto_paths8`` (4,096 flows, eight paths) runs the timers against a stand-in of
+the lane that takes a timer op every 16 cycles. With every path of every flow in flight and
+making progress, timer ops took 1.02% of the lane's issue slots, and no check came early. The
+worst check came 4,132 cycles after its deadline when the flows started over one timeout
+interval. When all 4,096 flows start within 32,768 cycles and stay in step, the checks fall due
+faster than one in 16 slots serves them and come up to 34,000 cycles late.
 
 Commands
 --------

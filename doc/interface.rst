@@ -957,15 +957,35 @@ grant finds a path empty. A timer check of the flow is made no earlier than
 the flow's earliest deadline (``m + rto_ns`` over its paths with inflight,
 ``progress + probe_ns`` over its failed and probing paths) and no later than
 ``TimerSlack`` = 8,192 cycles after it while the event lane is not stalled by
-the grant port. A check that finds nothing due re-arms the timer at the
-earliest deadline it sees, or disarms it. Timer checks take at most one
-event-lane slot in 16 while timer ops wait, so feedback is never starved
-and a check is never starved.
+the grant port. Timer ops take at most one event-lane slot in 16 while
+feedback or commands wait, and any slot that neither takes. A waiting timer
+op is issued within 16 issue slots, so feedback is never starved and a check
+is never starved. Under a full feedback load the lane therefore makes at most
+one check per 16 cycles, and the slack holds while no more than 256 checks
+fall due within any 8,192 cycles. Beyond that, checks are late by the
+backlog.
+
+Let ``cap`` be the smallest ``rto_ns`` + 1 over the valid active profiles
+with ``rto_ns`` not 0 (2^30 when there is none). The deadline of an arm is
+the arm's ``start_ns`` + ``cap``, and an arm of a flow whose timer is already
+armed is ignored. A check that finds no path due re-arms the timer at the
+earliest deadline it sees, but no later than its own ``t32`` + ``cap``, or
+disarms it when no path has inflight and none is failed or probing. A check
+that finds a path due re-arms at ``t32`` + ``cap`` as well, so a path whose
+timer op finds it no longer due is still watched. With one profile these
+rules give no extra check. With several, or with ``probe_ns`` above
+``rto_ns``, a flow can be checked before its own deadline, and such a check
+changes nothing but ``COUNTER[32]``.
+
+A check changes no state. For every path it finds due it queues a timer op
+of that path, which checks the path again against the state left by every
+earlier op of the flow and then applies a timeout or a probe request, or
+does nothing. A timer op of a flow that is not live does nothing.
 
 A timed-out path, in one op ordered with the flow's events:
 
-* sets ``C = G``, so its inflight is marked lost, and adds ``G - C`` to
-  ``COUNTER[33]`` (wraps);
+* sets ``C = G``, with G read from the mirror by the op, so its inflight is
+  marked lost, and adds ``G - C`` to ``COUNTER[33]`` (wraps);
 * sets ``cwnd = clamp(wnd_floor)`` and recomputes ``inv_srtt``, the rates and
   the gap as an accepted event does ("Rate and gap");
 * sets ``timeouts = min(timeouts + 1, 3)`` and counts in ``COUNTER[28]``;
@@ -991,7 +1011,8 @@ value is not 1.
 A timer check that finds a failed or probing path with ``t32 - progress >
 probe_ns`` (``probe_ns`` from the profile, word 0x34; 0 means ``rto_ns``)
 makes a probe request: the path becomes probing, ``probe_seq`` is
-incremented, ``progress = t32``, and the flow gets attention. The grant lane
+incremented, ``progress = t32``, and the flow gets attention whatever its
+run state. PARAM_PATH then carries ``probing`` 1 and the new ``probe_seq``. The grant lane
 then sends one probe grant on the path. So the first probe leaves one probe
 interval after the failure, and a probe with no reply within a probe
 interval is requested again.

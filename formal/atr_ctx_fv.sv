@@ -17,6 +17,8 @@ module atr_ctx_fv
     input stage_t                   ma_i,
     input image_t                   ma_img_i,
     input logic      [PosWidth-1:0] ma_granted_i,
+    input logic      [ TsWidth-1:0] ma_start_i,
+    input logic  [EntropyWidth-1:0] lfsr_i,
     input profile_t                 ma_profile_i,
     input logic     [Positions-1:0] m1_flow_sel_i,
     input logic     [Positions-1:0] m1_path_sel_i,
@@ -35,6 +37,7 @@ module atr_ctx_fv
     input logic                     ccu_valid_i,
     input ccu_out_t                 ccu_i,
     input logic                     replay_i,
+    input timer_result_t            timer_i,
     input run_state_e               rs_state_i,
     input logic                     cmd_ready_i
 );
@@ -76,6 +79,13 @@ module atr_ctx_fv
   logic [NumCounters-1:0] cnt_inc;
   logic [2:0] cmd_queued;
   cmd_pass_t cmd;
+  logic [15:0] nack_bytes;
+  logic [PosWidth-1:0] timeout_bytes;
+  logic note_valid, res_valid;
+  note_t note;
+  logic [FlowSlotWidth-1:0] res_slot;
+  logic [TsWidth-1:0] res_time;
+  timer_result_t res;
 
   atr_ctx_modify #(
       .Paths    (Paths),
@@ -89,6 +99,8 @@ module atr_ctx_fv
       .ma_i         (ma_i),
       .ma_img_i     (ma_img_i),
       .ma_granted_i (ma_granted_i),
+      .ma_start_i   (ma_start_i),
+      .lfsr_i       (lfsr_i),
       .ma_profile_i (ma_profile_i),
       .m1_flow_sel_i(m1_flow_sel_i),
       .m1_path_sel_i(m1_path_sel_i),
@@ -136,6 +148,15 @@ module atr_ctx_fv
       .atn_valid_o  (atn_valid),
       .atn_slot_o   (atn_slot),
       .cnt_inc_o    (cnt_inc),
+      .nack_bytes_o (nack_bytes),
+      .timeout_bytes_o(timeout_bytes),
+      .note_valid_o (note_valid),
+      .note_o       (note),
+      .timer_i      (timer_i),
+      .res_valid_o  (res_valid),
+      .res_slot_o   (res_slot),
+      .res_time_o   (res_time),
+      .res_o        (res),
       .cmd_push_o   (cmd_push),
       .cmd_queued_o (cmd_queued),
       .cmd_valid_o  (cmd_valid),

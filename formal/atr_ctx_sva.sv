@@ -47,8 +47,8 @@ module atr_ctx_modify_sva
 
   assign ack_nack = ma_i.valid && !ma_i.op.is_cmd && m1_verdict_o.accept &&
                     (ma_i.op.kind == FbAck || ma_i.op.kind == FbNack);
-  assign c_before_gap = m1_path.completed - ma_granted_i;
-  assign c_after_gap = m1_path_o.completed - ma_granted_i;
+  assign c_before_gap = m1_flow.completed[ma_i.op.path] - ma_granted_i;
+  assign c_after_gap = m1_flow_o.completed[ma_i.op.path] - ma_granted_i;
   assign c_before_ok = c_before_gap[PosWidth-1] || c_before_gap == '0;
   assign c_after_ok = c_after_gap[PosWidth-1] || c_after_gap == '0;
 

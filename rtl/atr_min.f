@@ -22,9 +22,11 @@ rtl/event/atr_ctx_ingress.sv
 rtl/event/atr_ctx_issue.sv
 rtl/event/atr_ctx_track.sv
 rtl/event/atr_ctx_modify.sv
+rtl/event/atr_ctx_timer.sv
 rtl/event/atr_ctx_publish.sv
 rtl/event/atr_ctx_wb.sv
 rtl/event/atr_ctx.sv
+rtl/event/atr_rto.sv
 rtl/grant/atr_db.sv
 rtl/grant/atr_wheel_pkg.sv
 rtl/grant/atr_wheel_walk.sv

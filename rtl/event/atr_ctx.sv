@@ -8,6 +8,7 @@ module atr_ctx
     parameter int unsigned Flows = 4096,
     parameter int unsigned FlowSpaceLog2 = 12,
     parameter int unsigned Paths = 1,
+    parameter bit PathEn = 1'b0,
     localparam int unsigned FlowSlotWidth = $clog2(Flows)
 ) (
     input logic clk_i,
@@ -24,6 +25,16 @@ module atr_ctx
     output logic cmd_valid_o,
     input logic cmd_ready_i,
     output cmd_pass_t cmd_o,
+    // timer ops and the results of timer checks
+    input logic tmr_valid_i,
+    output logic tmr_ready_o,
+    input logic tmr_check_i,
+    input logic [FlowSlotWidth-1:0] tmr_slot_i,
+    input logic [PathWidth-1:0] tmr_path_i,
+    output logic res_valid_o,
+    output logic [FlowSlotWidth-1:0] res_slot_o,
+    output logic [TsWidth-1:0] res_time_o,
+    output timer_result_t res_o,
     input profile_t profile_i[NumProfiles],
     // verilator lint_off UNUSEDSIGNAL
     input config_t config_i,  // class quanta belong to the grant lane
@@ -42,6 +53,10 @@ module atr_ctx
     output logic atn_valid_o,
     output logic [FlowSlotWidth-1:0] atn_slot_o,
     output logic [NumCounters-1:0] cnt_inc_o,
+    output logic [15:0] nack_bytes_o,
+    output logic [PosWidth-1:0] timeout_bytes_o,
+    output logic note_valid_o,
+    output note_t note_o,
     output logic init_done_o
 );
 
@@ -122,12 +137,15 @@ module atr_ctx
   logic                     rd_flow_read_q;
   logic                     rd_path_read_q;
   logic                     rd_fresh_q;
-  logic      [PosWidth-1:0] rd_granted_q;
+  granted_t                 rd_gr_q        [Paths];
   stage_t                   ma_q;
   image_t                   ma_img_q;
   logic      [PosWidth-1:0] ma_granted_q;
+  logic      [ TsWidth-1:0] ma_start_q;
+  granted_t                 ma_gr_q        [Paths];
   profile_t                 ma_profile_q;
   stage_t                   mb_q;
+  granted_t                 mb_gr_q        [Paths];
   image_t                   mb_img_q;
   verdict_t                 mb_verdict_q;
   profile_t                 mb_profile_q;
@@ -239,6 +257,11 @@ module atr_ctx
       .cmd_valid_i    (cmd_valid_i),
       .cmd_ready_o    (cmd_ready_o),
       .cmd_i          (cmd_i),
+      .tmr_valid_i    (tmr_valid_i),
+      .tmr_ready_o    (tmr_ready_o),
+      .tmr_check_i    (tmr_check_i),
+      .tmr_slot_i     (tmr_slot_i),
+      .tmr_path_i     (tmr_path_i),
       .cmd_push_i     (cmd_push),
       .cmd_queued_i   (cmd_queued),
       .hold_i         (front_stall || wb_hold || order_hold),
@@ -394,11 +417,12 @@ module atr_ctx
   // READ STAGE MERGE
   // The selects name the op in flight that holds the row (the publishing op first, else the
   // youngest), so the merge is one AND-OR level over the positions, the buffer copy and the SRAM.
-  image_t                    merged;
-  logic                      merged_flow_found;
-  logic                      merged_path_found;
-  logic   [    PosWidth-1:0] rd_granted;
-  logic   [PathSelWidth-1:0] rd_path_sel_index;
+  image_t                      merged;
+  logic                        merged_flow_found;
+  logic                        merged_path_found;
+  granted_t                    rd_gr             [Paths];
+  granted_t                    rd_own;
+  logic     [PathSelWidth-1:0] rd_path_sel_index;
 
   always_comb begin
     merged = '0;
@@ -427,7 +451,8 @@ module atr_ctx
   end
 
   assign rd_path_sel_index = (Paths > 1) ? PathSelWidth'(rd_q.op.path) : '0;
-  assign rd_granted = rd_fresh_q ? gr_rdata_i[rd_path_sel_index].granted : rd_granted_q;
+  assign rd_gr = rd_fresh_q ? gr_rdata_i : rd_gr_q;
+  assign rd_own = rd_gr[rd_path_sel_index];
 
   // PROFILE SAMPLE
   // Taken from the youngest older op past modify A, else from the merged row.
@@ -479,22 +504,35 @@ module atr_ctx
       rd_base_q.flow <= pub_flow ? pub_img.flow : flow_hit_data[bank_of(iss)];
       rd_base_q.path <= pub_path ? pub_img.path : path_hit_data[bank_of(iss)];
     end else begin
-      rd_base_q    <= merged;
-      rd_granted_q <= rd_granted;
+      rd_base_q <= merged;
+      rd_gr_q   <= rd_gr;
     end
   end
 
   // MODIFY STAGES
-  flow_row_t m1_flow_out;
-  path_row_t m1_path_out;
-  verdict_t  m1_verdict;
-  image_t    m2_img;
-  verdict_t  m2_verdict;
-  ccu_kind_e m2_kind;
-  logic      m2_ecn_seen;
+  flow_row_t                    m1_flow_out;
+  path_row_t                    m1_path_out;
+  verdict_t                     m1_verdict;
+  image_t                       m2_img;
+  verdict_t                     m2_verdict;
+  ccu_kind_e                    m2_kind;
+  logic                         m2_ecn_seen;
+
+  // ENTROPY SOURCE
+  // A free-running LFSR (x^16 + x^14 + x^13 + x^11 + 1) gives a failed path its new entropy.
+  logic      [EntropyWidth-1:0] lfsr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfsr_q <= EntropyWidth'(16'hACE1);
+    end else begin
+      lfsr_q <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
+    end
+  end
 
   atr_ctx_modify #(
       .Paths    (Paths),
+      .PathEn   (PathEn),
       .Positions(Positions)
   ) u_modify (
       .clk_i        (clk_i),
@@ -505,6 +543,8 @@ module atr_ctx
       .ma_i         (ma_q),
       .ma_img_i     (ma_img_q),
       .ma_granted_i (ma_granted_q),
+      .ma_start_i   (ma_start_q),
+      .lfsr_i       (lfsr_q),
       .ma_profile_i (ma_profile_q),
       .m1_flow_sel_i(m1_flow_sel),
       .m1_path_sel_i(m1_path_sel),
@@ -539,7 +579,10 @@ module atr_ctx
   always_ff @(posedge clk_i) begin
     if (!front_stall) begin
       ma_img_q <= merged;
-      ma_granted_q <= rd_granted;
+      ma_granted_q <= rd_own.granted;
+      ma_start_q <= rd_own.start_ns;
+      ma_gr_q <= rd_gr;
+      mb_gr_q <= ma_gr_q;
       ma_profile_q <= rd_profile;
       mb_img_q.flow <= same_flow(pub, ma_q) ? flow_late(m1_flow_out, pub_img.flow) : m1_flow_out;
       mb_img_q.path <= same_path(
@@ -608,6 +651,13 @@ module atr_ctx
     ccu_in.eligible    = cc_current.flow.eligible;
     ccu_in.profile     = cc_profile_q;
     ccu_in.clock_scale = config_i.clock_scale;
+    // A timeout enters as an update whose floor and ceiling are both the clamped floor, so
+    // the rate path sets the window to the floor and recomputes the rates.
+    if (cc_q.op.timer == TimerPath) begin
+      ccu_in.profile.wnd_ceil = (cc_profile_q.wnd_floor > cc_profile_q.wnd_ceil) ?
+          cc_profile_q.wnd_ceil : cc_profile_q.wnd_floor;
+      ccu_in.profile.wnd_floor = ccu_in.profile.wnd_ceil;
+    end
   end
 
   assign ccu_valid = cc_q.valid && (cc_kind_q != CcuNone);
@@ -656,43 +706,71 @@ module atr_ctx
     end
   end
 
+  // TIMER CHECK
+  timer_result_t pub_timer;
+
+  atr_ctx_timer #(
+      .Paths (Paths),
+      .PathEn(PathEn),
+      .Depth (Depth)
+  ) u_timer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .stall_i  (front_stall),
+      .flow_i   (mb_img_q.flow),
+      .profile_i(mb_profile_q),
+      .granted_i(mb_gr_q),
+      .t32_i    (mb_q.op.t32),
+      .result_o (pub_timer)
+  );
+
   // PUBLISH
   atr_ctx_publish #(
       .Flows     (Flows),
       .Paths     (Paths),
+      .PathEn    (PathEn),
       .CmdDepth  (CmdDepth),
       .SweepWidth(SweepWidth)
   ) u_publish (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_i       (init_q),
-      .sweep_i      (sweep_q),
-      .pub_i        (pub),
-      .pub_img_i    (sb_img_q[Depth-1]),
-      .pub_verdict_i(sb_verdict_q[Depth-1]),
-      .pub_kind_i   (sb_kind_q[Depth-1]),
-      .ccu_valid_i  (ccu_out_valid),
-      .ccu_i        (ccu_out),
-      .replay_i     (wb_hold && !wb_held_q),
-      .img_o        (pub_img),
-      .flow_write_o (flow_write),
-      .path_write_o (path_write),
-      .pf_we_o      (pf_we_o),
-      .pf_addr_o    (pf_addr_o),
-      .pf_wdata_o   (pf_wdata_o),
-      .pp_we_o      (pp_we_o),
-      .pp_addr_o    (pp_addr_o),
-      .pp_wdata_o   (pp_wdata_o),
-      .rs_slot_o    (rs_slot_o),
-      .rs_state_i   (rs_state_i),
-      .atn_valid_o  (atn_valid_o),
-      .atn_slot_o   (atn_slot_o),
-      .cnt_inc_o    (cnt_inc_o),
-      .cmd_push_o   (cmd_push),
-      .cmd_queued_o (cmd_queued),
-      .cmd_valid_o  (cmd_valid_o),
-      .cmd_ready_i  (cmd_ready_i),
-      .cmd_o        (cmd_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_i         (init_q),
+      .sweep_i        (sweep_q),
+      .pub_i          (pub),
+      .pub_img_i      (sb_img_q[Depth-1]),
+      .pub_verdict_i  (sb_verdict_q[Depth-1]),
+      .pub_kind_i     (sb_kind_q[Depth-1]),
+      .ccu_valid_i    (ccu_out_valid),
+      .ccu_i          (ccu_out),
+      .replay_i       (wb_hold && !wb_held_q),
+      .img_o          (pub_img),
+      .flow_write_o   (flow_write),
+      .path_write_o   (path_write),
+      .pf_we_o        (pf_we_o),
+      .pf_addr_o      (pf_addr_o),
+      .pf_wdata_o     (pf_wdata_o),
+      .pp_we_o        (pp_we_o),
+      .pp_addr_o      (pp_addr_o),
+      .pp_wdata_o     (pp_wdata_o),
+      .rs_slot_o      (rs_slot_o),
+      .rs_state_i     (rs_state_i),
+      .atn_valid_o    (atn_valid_o),
+      .atn_slot_o     (atn_slot_o),
+      .cnt_inc_o      (cnt_inc_o),
+      .nack_bytes_o   (nack_bytes_o),
+      .timeout_bytes_o(timeout_bytes_o),
+      .note_valid_o   (note_valid_o),
+      .note_o         (note_o),
+      .timer_i        (pub_timer),
+      .res_valid_o    (res_valid_o),
+      .res_slot_o     (res_slot_o),
+      .res_time_o     (res_time_o),
+      .res_o          (res_o),
+      .cmd_push_o     (cmd_push),
+      .cmd_queued_o   (cmd_queued),
+      .cmd_valid_o    (cmd_valid_o),
+      .cmd_ready_i    (cmd_ready_i),
+      .cmd_o          (cmd_o)
   );
 
   // ASSERTIONS

@@ -80,6 +80,7 @@ module atr_ctx_ingress
     decoded.flow         = beat.desc.flow;
     decoded.gen          = beat.desc.gen;
     decoded.seq          = beat.desc.seq;
+    decoded.aux          = beat.desc.aux;
     decoded.pos          = beat.desc.pos;
     decoded.t32          = beat.t32;
     decoded.sample_valid = sample_taken && !future && !stale;

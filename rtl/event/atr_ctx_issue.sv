@@ -9,7 +9,8 @@ module atr_ctx_issue
     parameter int unsigned SlotWidth = 12,
     parameter int unsigned Paths = 1,
     parameter int unsigned CmdDepth = 4,
-    localparam int unsigned CmdCountWidth = $clog2(CmdDepth + 1)
+    localparam int unsigned CmdCountWidth = $clog2(CmdDepth + 1),
+    localparam int unsigned TimerAgeWidth = $clog2(TimerShare)
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -25,6 +26,12 @@ module atr_ctx_issue
     input  logic                       cmd_valid_i,
     output logic                       cmd_ready_o,
     input  cmd_t                       cmd_i,
+    // timer ops
+    input  logic                       tmr_valid_i,
+    output logic                       tmr_ready_o,
+    input  logic                       tmr_check_i,
+    input  logic   [    SlotWidth-1:0] tmr_slot_i,
+    input  logic   [    PathWidth-1:0] tmr_path_i,
     // commands leaving the lane
     input  logic                       cmd_push_i,
     input  logic   [CmdCountWidth-1:0] cmd_queued_i,
@@ -51,6 +58,11 @@ module atr_ctx_issue
   logic   [              2:0] cmd_wait_q;
   logic                       fb_issue;
   logic   [              1:0] iss_bank;
+  logic                       pick_tmr;
+  logic                       tmr_due;
+  logic   [TimerAgeWidth-1:0] tmr_age_q;
+  logic   [    SlotWidth-1:0] pick_slot;
+  op_t                        tmr_op;
 
   assign iss_o = iss_q;
   assign iss_go_o = iss_q.valid && !hold_i;
@@ -58,14 +70,38 @@ module atr_ctx_issue
 
   // ARBITER
   // Held ops wait in the issue register, so they stay ahead of every source below. Commands
-  // go before feedback, except that feedback gets the slot after each command.
+  // go before feedback, except that feedback gets the slot after each command. A timer op
+  // takes any slot that neither wants and, while they wait, one slot in TimerShare, so
+  // neither side starves. The micro-ops of a create are not split.
   assign cmd_last = (cmd_i.op != CmdCreate) || (32'(cmd_index_q) == Paths - 1);
   assign cmd_start_ok = (cmd_index_q != '0) || (32'(cmd_queued_i) + 32'(cmd_inflight_q) < CmdDepth);
   assign cmd_req = enable_i && cmd_valid_i && cmd_start_ok && cmd_seen_q && (cmd_wait_q == '0);
-  assign pick_cmd = cmd_req && ((cmd_index_q != '0) || !fb_valid_i || !last_cmd_q);
-  assign pick_fb = fb_valid_i && !pick_cmd;
+  assign tmr_due = tmr_age_q == TimerAgeWidth'(TimerShare - 1);
+  assign pick_tmr = enable_i && tmr_valid_i && (cmd_index_q == '0) &&
+      (tmr_due || (!cmd_req && !fb_valid_i));
+  assign pick_cmd = !pick_tmr && cmd_req && ((cmd_index_q != '0) || !fb_valid_i || !last_cmd_q);
+  assign pick_fb = fb_valid_i && !pick_cmd && !pick_tmr;
   assign fb_ready_o = iss_load && pick_fb;
   assign cmd_ready_o = iss_load && pick_cmd && cmd_last;
+  assign tmr_ready_o = iss_load && pick_tmr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmr_age_q <= '0;
+    end else if (tmr_ready_o) begin
+      tmr_age_q <= '0;
+    end else if (iss_load && !tmr_due) begin
+      tmr_age_q <= tmr_age_q + TimerAgeWidth'(1);
+    end
+  end
+
+  always_comb begin
+    tmr_op       = '0;
+    tmr_op.timer = tmr_check_i ? TimerCheck : TimerPath;
+    tmr_op.flow  = FlowIdWidth'(tmr_slot_i);
+    tmr_op.path  = tmr_check_i ? '0 : tmr_path_i;
+    tmr_op.t32   = t32_i;
+  end
 
   assign cmd_bad_arg = (cmd_i.op == CmdNone) || ((32'(cmd_i.flow) >> FlowSpaceLog2) != 32'd0)
       || ((cmd_i.op == CmdCreate) && ((cmd_i.npaths == '0) || (32'(cmd_i.npaths) > Paths)));
@@ -143,7 +179,8 @@ module atr_ctx_issue
     return bank;
   endfunction
 
-  assign iss_bank = bank_fold(SlotWidth'(pick_cmd ? cmd_i.flow : fb_op_i.flow));
+  assign pick_slot = pick_tmr ? tmr_slot_i : SlotWidth'(pick_cmd ? cmd_i.flow : fb_op_i.flow);
+  assign iss_bank  = bank_fold(pick_slot);
 
   // ISSUE REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -151,10 +188,10 @@ module atr_ctx_issue
       iss_q <= '0;
     end else begin
       if (iss_load) begin
-        iss_q.valid <= pick_cmd || pick_fb;
-        iss_q.ctx   <= pick_cmd || !fb_op_i.early_reject;
+        iss_q.valid <= pick_cmd || pick_fb || pick_tmr;
+        iss_q.ctx   <= pick_cmd || pick_tmr || !fb_op_i.early_reject;
         iss_q.bank  <= iss_bank;
-        iss_q.op    <= pick_cmd ? cmd_op : fb_op_i;
+        iss_q.op    <= pick_tmr ? tmr_op : (pick_cmd ? cmd_op : fb_op_i);
       end
     end
   end
@@ -162,6 +199,10 @@ module atr_ctx_issue
   // ASSERTIONS
   `ATR_ASSERT(NoInputDuringInit_A, !enable_i |-> !fb_ready_o && !cmd_ready_o)
   `ATR_ASSERT(BankOfSlot_A, iss_q.valid |-> iss_q.bank == bank_fold(SlotWidth'(iss_q.op.flow)))
+  `ATR_ASSERT(OnePick_A, $onehot0({pick_tmr, pick_cmd, pick_fb}))
+  `ATR_ASSERT(TimerShare_A, tmr_ready_o && fb_valid_i |-> tmr_due)
+  `ATR_ASSERT(TimerNotStarved_A,
+              enable_i && tmr_valid_i && iss_load && tmr_due && cmd_index_q == '0 |-> tmr_ready_o)
   `ATR_ASSERT(CmdInflightBound_A, 32'(cmd_inflight_q) + 32'(cmd_queued_i) <= CmdDepth)
 
 endmodule

@@ -6,37 +6,40 @@ module atr_ctx_modify
   import atr_ctx_pkg::*;
 #(
     parameter int unsigned Paths = 1,
+    parameter bit PathEn = 1'b0,
     parameter int unsigned Positions = 15
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      stall_i,
-    input  logic      [ SeqWidth-1:0] seq_ahead_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         stall_i,
+    input  logic      [    SeqWidth-1:0] seq_ahead_i,
     // images of the ops from modify A (0) to publish, youngest first
-    input  image_t                    source_i     [Positions],
+    input  image_t                       source_i     [Positions],
     // Whole records come in, and each stage uses some of their fields.
     // verilator lint_off UNUSEDSIGNAL
     // modify A
-    input  stage_t                    ma_i,
-    input  image_t                    ma_img_i,
-    input  logic      [ PosWidth-1:0] ma_granted_i,
-    input  profile_t                  ma_profile_i,
-    input  logic      [Positions-1:0] m1_flow_sel_i,
-    input  logic      [Positions-1:0] m1_path_sel_i,
-    output flow_row_t                 m1_flow_o,
-    output path_row_t                 m1_path_o,
-    output verdict_t                  m1_verdict_o,
+    input  stage_t                       ma_i,
+    input  image_t                       ma_img_i,
+    input  logic      [    PosWidth-1:0] ma_granted_i,
+    input  logic      [     TsWidth-1:0] ma_start_i,
+    input  logic      [EntropyWidth-1:0] lfsr_i,
+    input  profile_t                     ma_profile_i,
+    input  logic      [   Positions-1:0] m1_flow_sel_i,
+    input  logic      [   Positions-1:0] m1_path_sel_i,
+    output flow_row_t                    m1_flow_o,
+    output path_row_t                    m1_path_o,
+    output verdict_t                     m1_verdict_o,
     // modify B
-    input  stage_t                    mb_i,
-    input  image_t                    mb_img_i,
-    input  verdict_t                  mb_verdict_i,
-    input  profile_t                  mb_profile_i,
+    input  stage_t                       mb_i,
+    input  image_t                       mb_img_i,
+    input  verdict_t                     mb_verdict_i,
+    input  profile_t                     mb_profile_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic      [Positions-1:0] m2_path_sel_i,
-    output image_t                    m2_img_o,
-    output verdict_t                  m2_verdict_o,
-    output ccu_kind_e                 m2_kind_o,
-    output logic                      m2_ecn_seen_o
+    input  logic      [   Positions-1:0] m2_path_sel_i,
+    output image_t                       m2_img_o,
+    output verdict_t                     m2_verdict_o,
+    output ccu_kind_e                    m2_kind_o,
+    output logic                         m2_ecn_seen_o
 );
 
   // MODIFY A FORWARD
@@ -72,7 +75,7 @@ module atr_ctx_modify
   ) u_sanitize (
       .op_i       (ma_i.op),
       .flow_i     (m1_flow),
-      .completed_i(m1_path.completed),
+      .completed_i(m1_flow.completed[ma_i.op.path]),
       .granted_i  (ma_granted_i),
       .seq_ahead_i(seq_ahead_i),
       .tb_depth_i (ma_profile_i.tb_depth),
@@ -121,6 +124,35 @@ module atr_ctx_modify
     end
   end
 
+  // TIMER PATH OP
+  // The op checks its path again with the state forwarded to it, so a timeout or probe found
+  // by a check applies only if no event in between has made it void.
+  path_timer_t                         path_state;
+  logic        [        PathWidth-1:0] path;
+  logic        [TimeoutCountWidth-1:0] timeouts_next;
+  logic        [     EntropyWidth-1:0] entropy_next;
+
+  assign path = ma_i.op.path;
+  assign path_state = path_timer(
+      m1_flow.live,
+      PathEn,
+      m1_flow.health[path],
+      m1_flow.completed[path],
+      ma_granted_i,
+      m1_flow.progress[path],
+      ma_start_i,
+      ma_i.op.t32,
+      ma_profile_i.rto_ns,
+      ma_profile_i.probe_ns
+  );
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_timer;
+  assign unused_timer = ^{path_state.pending, path_state.rel};  // deadlines are the check's
+  // verilator lint_on UNUSEDSIGNAL
+  assign timeouts_next = (m1_flow.timeouts[path] == '1) ? m1_flow.timeouts[path] :
+      m1_flow.timeouts[path] + TimeoutCountWidth'(1);
+  assign entropy_next = (lfsr_i == m1_path.entropy) ? lfsr_i ^ EntropyWidth'(1) : lfsr_i;
+
   // MODIFY A RESULT
   always_comb begin
     m1_flow_o = m1_flow;
@@ -128,7 +160,35 @@ module atr_ctx_modify
     m1_verdict_o = '0;
     m1_verdict_o.cause = san_cause;
     m1_verdict_o.status = m1_status;
-    if (!ma_i.op.is_cmd) begin
+    if (ma_i.op.timer == TimerPath) begin
+      if (path_state.timeout) begin
+        m1_verdict_o.accept       = 1'b1;
+        m1_verdict_o.advanced     = 1'b1;
+        m1_verdict_o.timeout      = 1'b1;
+        m1_verdict_o.lost         = ma_granted_i - m1_flow.completed[path];
+        m1_flow_o.completed[path] = ma_granted_i;
+        m1_flow_o.timeouts[path]  = timeouts_next;
+        if (PathEn) begin
+          if (timeouts_next == '1) begin
+            m1_verdict_o.failed      = 1'b1;
+            m1_flow_o.health[path]   = HealthFailed;
+            m1_flow_o.eligible[path] = 1'b0;
+            m1_flow_o.progress[path] = ma_i.op.t32;
+            m1_path_o.entropy        = entropy_next;
+          end else begin
+            m1_flow_o.health[path] = HealthSuspect;
+          end
+        end
+      end else if (path_state.probe) begin
+        m1_verdict_o.accept       = 1'b1;
+        m1_verdict_o.probe        = 1'b1;
+        m1_flow_o.health[path]    = HealthProbing;
+        m1_flow_o.probe_seq[path] = m1_flow.probe_seq[path] + ProbeSeqWidth'(1);
+        m1_flow_o.progress[path]  = ma_i.op.t32;
+      end
+    end else if (ma_i.op.timer == TimerCheck) begin
+      m1_verdict_o.cause = RejFlowRange;
+    end else if (!ma_i.op.is_cmd) begin
       m1_verdict_o.accept = san_accept;
       if (san_accept) begin
         m1_flow_o.seq_valid   = san_seq_valid;
@@ -138,28 +198,46 @@ module atr_ctx_modify
         m1_flow_o.tb_stamp    = san_tb_stamp;
         m1_verdict_o.advanced = san_advanced;
         if (san_advanced) begin
-          m1_path_o.completed = ma_i.op.pos;
+          m1_flow_o.completed[path] = ma_i.op.pos;
+          m1_flow_o.progress[path]  = ma_i.op.t32;
+          if (ma_i.op.kind == FbAck) begin
+            m1_flow_o.timeouts[path] = '0;
+            if (m1_flow.health[path] == HealthSuspect) begin
+              m1_flow_o.health[path] = HealthActive;
+            end
+          end
+        end
+        if (PathEn && ma_i.op.kind == FbProbeReply &&
+            (m1_flow.health[path] inside {HealthFailed, HealthProbing})) begin
+          m1_verdict_o.recovered   = 1'b1;
+          m1_flow_o.health[path]   = HealthActive;
+          m1_flow_o.timeouts[path] = '0;
+          m1_flow_o.eligible[path] = {1'b0, path} < m1_flow.npaths;
         end
       end
     end else if (m1_status == CplOk) begin
       m1_verdict_o.accept = 1'b1;
       case (ma_i.op.cmd.op)
         CmdCreate: begin
-          m1_flow_o.live      = 1'b1;
-          m1_flow_o.flow      = ma_i.op.flow;
-          m1_flow_o.gen       = ma_i.op.gen;
-          m1_flow_o.profile   = ma_i.op.cmd.profile;
-          m1_flow_o.class_id  = ma_i.op.cmd.class_id;
-          m1_flow_o.npaths    = ma_i.op.cmd.npaths;
-          m1_flow_o.weight    = ma_i.op.cmd.weight;
-          m1_flow_o.eligible  = path_mask;
-          m1_flow_o.seq_valid = 1'b0;
-          m1_flow_o.seq_hi    = '0;
-          m1_flow_o.seq_map   = '0;
-          m1_flow_o.tokens    = ma_profile_i.tb_depth;
-          m1_flow_o.tb_stamp  = ma_i.op.t32;
-          m1_path_o.completed = '0;
-          m1_path_o.entropy   = ma_i.op.cmd.entropy + EntropyWidth'(ma_i.op.path);
+          m1_flow_o.live            = 1'b1;
+          m1_flow_o.flow            = ma_i.op.flow;
+          m1_flow_o.gen             = ma_i.op.gen;
+          m1_flow_o.profile         = ma_i.op.cmd.profile;
+          m1_flow_o.class_id        = ma_i.op.cmd.class_id;
+          m1_flow_o.npaths          = ma_i.op.cmd.npaths;
+          m1_flow_o.weight          = ma_i.op.cmd.weight;
+          m1_flow_o.eligible        = path_mask;
+          m1_flow_o.seq_valid       = 1'b0;
+          m1_flow_o.seq_hi          = '0;
+          m1_flow_o.seq_map         = '0;
+          m1_flow_o.tokens          = ma_profile_i.tb_depth;
+          m1_flow_o.tb_stamp        = ma_i.op.t32;
+          m1_flow_o.completed[path] = '0;
+          m1_flow_o.progress[path]  = ma_i.op.t32;
+          m1_flow_o.timeouts[path]  = '0;
+          m1_flow_o.health[path]    = HealthActive;
+          m1_flow_o.probe_seq[path] = '0;
+          m1_path_o.entropy         = ma_i.op.cmd.entropy + EntropyWidth'(ma_i.op.path);
         end
         CmdModify: begin
           m1_flow_o.profile  = ma_i.op.cmd.profile;
@@ -190,12 +268,18 @@ module atr_ctx_modify
   end
 
   // FILTERS
-  rtt_state_t rtt_next;
-  logic       rtt_epoch;
-  logic       rtt_ecn_seen;
+  rtt_state_t       rtt_next;
+  logic             rtt_epoch;
+  logic             rtt_ecn_seen;
+
+  // A NACK updates the ECN fraction as a marked event and takes no sample, which is exactly
+  // what the filters do for a congestion notification.
+  logic       [2:0] rtt_kind;
+
+  assign rtt_kind = (mb_i.op.kind == FbNack) ? FbCnp : mb_i.op.kind;
 
   atr_rtt u_rtt (
-      .kind_i        (mb_i.op.kind),
+      .kind_i        (rtt_kind),
       .ecn_i         (mb_i.op.ecn),
       .sample_valid_i(mb_i.op.sample_valid),
       .sample_i      (mb_i.op.sample),
@@ -214,7 +298,9 @@ module atr_ctx_modify
     m2_verdict_o      = mb_verdict_i;
     m2_kind_o         = CcuNone;
     m2_ecn_seen_o     = m2_rtt.ecn_seen;
-    if (mb_verdict_i.accept) begin
+    if (mb_i.op.timer != TimerNone) begin
+      m2_kind_o = (mb_verdict_i.accept && mb_verdict_i.timeout) ? CcuUpdate : CcuNone;
+    end else if (mb_verdict_i.accept) begin
       if (!mb_i.op.is_cmd) begin
         m2_img_o.path.rtt  = rtt_next;
         m2_verdict_o.epoch = rtt_epoch;
@@ -243,6 +329,9 @@ module atr_ctx_modify
   // ASSERTIONS
   `ATR_ASSERT(ForwardOneHot_A, $onehot0(m1_flow_sel_i) && $onehot0(m1_path_sel_i) && $onehot0
               (m2_path_sel_i))
+  `ATR_ASSERT(
+      CompletedWithinGranted_A,
+      ma_i.valid && ma_i.ctx && m1_verdict_o.accept && !ma_i.op.is_cmd |-> (m1_flow_o.completed[path] - m1_flow.completed[path]) <= (ma_granted_i - m1_flow.completed[path]))
   `ATR_ASSERT(ForwardPastStage_A,
               m1_flow_sel_i[0] == 1'b0 && m1_path_sel_i[0] == 1'b0 && m2_path_sel_i[1:0] == '0)
 

@@ -4,32 +4,40 @@ package atr_ctx_pkg;
   import atr_pkg::*;
 
   localparam int unsigned WbEntries = 4;  // write-buffer rows per bank and table
+  localparam int unsigned TimerShare = 16;  // timer ops take one issue slot in this many
+  localparam int unsigned TimerRelWidth = 31;  // time from a check to its next deadline, ns
+  localparam int unsigned TimerRelMax = 1 << 30;  // longest re-arm, keeps deadlines comparable
 
   // FLOW_CC ROW
   // Fields above gap are modified in the first modify stage, gap and rate in the rate path.
+  // The completed bytes and timer state of every path sit here, so a timer check reads one row.
   typedef struct packed {
-    logic                                 live;
+    logic                                       live;
     logic [FlowIdWidth-1:0] flow;
-    logic [GenWidth-1:0]                  gen;
-    logic [ProfileWidth-1:0]              profile;
-    logic [ClassWidth-1:0]                class_id;
-    logic [3:0]                           npaths;
-    logic [MaxPaths-1:0][WeightWidth-1:0] weight;
-    logic [MaxPaths-1:0]                  eligible;
-    logic                                 seq_valid;
-    logic [SeqWidth-1:0]                  seq_hi;
-    logic [SeqMapWidth-1:0]               seq_map;
-    logic [TokenWidth-1:0]                tokens;
-    logic [TsWidth-1:0]                   tb_stamp;
-    logic [GapWidth-1:0]                  gap;
-    logic [MaxPaths-1:0][RateWidth-1:0]   rate;
+    logic [GenWidth-1:0]                        gen;
+    logic [ProfileWidth-1:0]                    profile;
+    logic [ClassWidth-1:0]                      class_id;
+    logic [3:0]                                 npaths;
+    logic [MaxPaths-1:0][WeightWidth-1:0]       weight;
+    logic [MaxPaths-1:0]                        eligible;
+    logic                                       seq_valid;
+    logic [SeqWidth-1:0]                        seq_hi;
+    logic [SeqMapWidth-1:0]                     seq_map;
+    logic [TokenWidth-1:0]                      tokens;
+    logic [TsWidth-1:0]                         tb_stamp;
+    logic [MaxPaths-1:0][PosWidth-1:0]          completed;
+    logic [MaxPaths-1:0][TsWidth-1:0]           progress;
+    logic [MaxPaths-1:0][TimeoutCountWidth-1:0] timeouts;
+    health_e [MaxPaths-1:0]                     health;
+    logic [MaxPaths-1:0][ProbeSeqWidth-1:0]     probe_seq;
+    logic [GapWidth-1:0]                        gap;
+    logic [MaxPaths-1:0][RateWidth-1:0]         rate;
   } flow_row_t;
 
   // PATH_CC ROW
-  // completed and entropy are modified in the first modify stage, rtt in the second,
-  // cwnd, inv_srtt and window in the rate path.
+  // entropy is modified in the first modify stage, rtt in the second, cwnd, inv_srtt and
+  // window in the rate path.
   typedef struct packed {
-    logic [PosWidth-1:0]     completed;
     logic [EntropyWidth-1:0] entropy;
     rtt_state_t              rtt;
     logic [CwndWidth-1:0]    cwnd;
@@ -43,7 +51,14 @@ package atr_ctx_pkg;
   } image_t;
 
   // OP RECORD
+  typedef enum logic [1:0] {
+    TimerNone  = 2'd0,
+    TimerCheck = 2'd1,  // flow op: finds the paths that are due
+    TimerPath  = 2'd2   // path op: timeout or probe request of one path
+  } timer_op_e;
+
   typedef struct packed {
+    timer_op_e                    timer;
     logic                         is_cmd;
     cmd_t                         cmd;
     logic                         last;          // last micro-op of its command
@@ -54,6 +69,7 @@ package atr_ctx_pkg;
     logic [FlowIdWidth-1:0] flow;
     logic [GenWidth-1:0]          gen;
     logic [SeqWidth-1:0]          seq;
+    logic [15:0]                  aux;           // NACK lost bytes
     logic [PosWidth-1:0]          pos;
     logic [TsWidth-1:0]           t32;
     logic                         sample_valid;
@@ -65,15 +81,27 @@ package atr_ctx_pkg;
 
   // VERDICT OF THE MODIFY STAGES
   typedef struct packed {
-    logic        accept;        // event accepted or command passed its checks
-    reject_e     cause;
-    cpl_status_e status;
-    logic        advanced;      // C moved forward
-    logic        elig_changed;
-    logic        epoch;
-    logic        write_flow;
-    logic        write_path;
+    logic                accept;        // event accepted or command passed its checks
+    reject_e             cause;
+    cpl_status_e         status;
+    logic                advanced;      // C moved forward
+    logic                elig_changed;
+    logic                epoch;
+    logic                write_flow;
+    logic                write_path;
+    logic                timeout;       // a path op applied a timeout
+    logic                failed;
+    logic                recovered;
+    logic                probe;         // a path op made a probe request
+    logic [PosWidth-1:0] lost;          // bytes marked lost by the timeout
   } verdict_t;
+
+  // RESULT OF A TIMER CHECK
+  typedef struct packed {
+    logic                     armed;
+    logic [MaxPaths-1:0]      due;
+    logic [TimerRelWidth-1:0] rel;    // next deadline after the check's t32
+  } timer_result_t;
 
   // PIPELINE STAGE
   typedef struct packed {
@@ -82,6 +110,59 @@ package atr_ctx_pkg;
     logic [1:0] bank;   // FLOW_CC and PATH_CC bank of the slot
     op_t        op;
   } stage_t;
+
+  // TIMER STATE OF ONE PATH
+  typedef struct packed {
+    logic                     pending;  // the path holds the flow timer armed
+    logic                     timeout;  // timed out at t32
+    logic                     probe;    // failed or probing and a probe is due
+    logic [TimerRelWidth-1:0] rel;      // time from t32 to the path's deadline when not due
+  } path_timer_t;
+
+  // The timeout is measured from m = max(progress, start), compared as a signed difference,
+  // and its deadline is the first t32 with t32 - m > rto_ns.
+  function automatic path_timer_t path_timer(
+      logic live, logic path_unit, health_e health, logic [PosWidth-1:0] completed,
+      logic [PosWidth-1:0] granted, logic [TsWidth-1:0] progress, logic [TsWidth-1:0] start,
+      logic [TsWidth-1:0] t32, logic [TsWidth-1:0] rto_ns, logic [TsWidth-1:0] probe_ns);
+    path_timer_t               result;
+    logic                      quarantined;
+    logic        [TsWidth-1:0] probe_interval;
+    logic        [TsWidth-1:0] start_lead;
+    logic        [TsWidth-1:0] progress_age;
+    logic        [TsWidth-1:0] start_age;
+    logic        [TsWidth-1:0] age;
+    logic        [TsWidth-1:0] interval;
+    logic        [TsWidth+1:0] rel;
+
+    quarantined    = path_unit && (health inside {HealthFailed, HealthProbing});
+    probe_interval = (probe_ns == '0) ? rto_ns : probe_ns;
+    start_lead     = start - progress;
+    progress_age   = t32 - progress;
+    start_age      = t32 - start;
+    age            = (!start_lead[TsWidth-1] && start_lead != '0) ? start_age : progress_age;
+
+    result         = '0;
+    if (quarantined) begin
+      result.pending = live;
+      age            = progress_age;
+      interval       = probe_interval;
+    end else begin
+      result.pending = live && (rto_ns != '0) && (granted != completed);
+      interval       = rto_ns;
+    end
+    rel = (TsWidth + 2)'(interval) + (TsWidth + 2)'(1) - {{2{age[TsWidth-1]}}, age};
+    if (result.pending && !age[TsWidth-1] && age > interval) begin
+      result.timeout = !quarantined;
+      result.probe   = quarantined;
+      result.rel     = TimerRelWidth'(TimerRelMax);
+    end else if (!result.pending || rel > (TsWidth + 2)'(TimerRelMax)) begin
+      result.rel = TimerRelWidth'(TimerRelMax);
+    end else begin
+      result.rel = TimerRelWidth'(rel);
+    end
+    return result;
+  endfunction
 
   // FIELD GROUPS
   // A publish refreshes the rows of younger ops except the fields they have already set, and
@@ -121,9 +202,8 @@ package atr_ctx_pkg;
 
   function automatic path_row_t path_early(path_row_t row, path_row_t source);
     path_row_t result;
-    result           = row;
-    result.completed = source.completed;
-    result.entropy   = source.entropy;
+    result         = row;
+    result.entropy = source.entropy;
     return result;
   endfunction
   // verilator lint_on UNUSEDSIGNAL

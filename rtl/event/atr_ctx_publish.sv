@@ -7,6 +7,7 @@ module atr_ctx_publish
 #(
     parameter int unsigned Flows = 4096,
     parameter int unsigned Paths = 1,
+    parameter bit PathEn = 1'b0,
     parameter int unsigned CmdDepth = 4,
     parameter int unsigned SweepWidth = 13,
     localparam int unsigned FlowSlotWidth = $clog2(Flows),
@@ -43,6 +44,17 @@ module atr_ctx_publish
     output logic atn_valid_o,
     output logic [FlowSlotWidth-1:0] atn_slot_o,
     output logic [NumCounters-1:0] cnt_inc_o,
+    output logic [15:0] nack_bytes_o,
+    output logic [PosWidth-1:0] timeout_bytes_o,
+    // notifications to the event ring, never held
+    output logic note_valid_o,
+    output note_t note_o,
+    // timer checks
+    input timer_result_t timer_i,
+    output logic res_valid_o,
+    output logic [FlowSlotWidth-1:0] res_slot_o,
+    output logic [TsWidth-1:0] res_time_o,
+    output timer_result_t res_o,
     // commands out
     output logic cmd_push_o,
     output logic [CmdCountWidth-1:0] cmd_queued_o,
@@ -54,8 +66,12 @@ module atr_ctx_publish
   // FINAL ROW
   logic [FlowSlotWidth-1:0] slot;
   logic                     live;
+  logic                     event_op;
+  logic [    PathWidth-1:0] path;
 
   assign slot = pub_i.op.flow[FlowSlotWidth-1:0];
+  assign path = pub_i.op.path;
+  assign event_op = pub_i.valid && !pub_i.op.is_cmd && (pub_i.op.timer == TimerNone);
   assign live = pub_verdict_i.accept && (pub_kind_i != CcuNone);
 
   always_comb begin
@@ -91,14 +107,49 @@ module atr_ctx_publish
   assign rs_slot_o = slot;
   assign atn_slot_o = slot;
 
+  // A probe request needs a decision of the grant lane whatever the run state.
   always_comb begin
     atn_valid_o = 1'b0;
-    if (flow_write_o) begin
+    if (flow_write_o && pub_verdict_i.probe) begin
+      atn_valid_o = 1'b1;
+    end else if (flow_write_o) begin
       case (rs_state_i)
         RunBlocked, RunPipeline: atn_valid_o = wake;
         RunScheduled: atn_valid_o = lowered_quarter;
         default: atn_valid_o = 1'b0;
       endcase
+    end
+  end
+
+  // PATH SCORES
+  // score = max(0, 3 - (top - msb(rate))) over eligible paths with a rate, where top is the
+  // largest msb among them.
+  localparam int unsigned MsbWidth = $clog2(RateWidth);
+
+  logic [MaxPaths-1:0]                 scored;
+  logic [MaxPaths-1:0][  MsbWidth-1:0] msb;
+  logic [MsbWidth-1:0]                 top;
+  logic [MaxPaths-1:0][ScoreWidth-1:0] score;
+
+  always_comb begin
+    top = '0;
+    for (int unsigned p = 0; p < MaxPaths; p++) begin
+      scored[p] = PathEn && img_o.flow.eligible[p] && (img_o.flow.rate[p] != '0);
+      msb[p] = '0;
+      for (int unsigned b = 0; b < RateWidth; b++) begin
+        if (img_o.flow.rate[p][b]) begin
+          msb[p] = MsbWidth'(b);
+        end
+      end
+      if (scored[p] && msb[p] > top) begin
+        top = msb[p];
+      end
+    end
+    for (int unsigned p = 0; p < MaxPaths; p++) begin
+      score[p] = '0;
+      if (scored[p] && (top - msb[p]) < MsbWidth'(3)) begin
+        score[p] = ScoreWidth'(MsbWidth'(3) - (top - msb[p]));
+      end
     end
   end
 
@@ -120,6 +171,7 @@ module atr_ctx_publish
       pf_wdata_o.gap = img_o.flow.gap;
       pf_wdata_o.eligible = img_o.flow.eligible;
       pf_wdata_o.weight = img_o.flow.weight;
+      pf_wdata_o.score = score;
       for (int unsigned p = 0; p < Paths; p++) begin
         pp_we_o[p] = path_write_o && (32'(pub_i.op.path) == p);
       end
@@ -127,9 +179,11 @@ module atr_ctx_publish
   end
 
   for (genvar p = 0; p < Paths; p++) begin : gen_param_path
-    assign pp_wdata_o[p].completed = init_i ? '0 : img_o.path.completed;
+    assign pp_wdata_o[p].completed = init_i ? '0 : img_o.flow.completed[p];
     assign pp_wdata_o[p].window    = init_i ? '0 : img_o.path.window;
     assign pp_wdata_o[p].entropy   = init_i ? '0 : img_o.path.entropy;
+    assign pp_wdata_o[p].probing   = !init_i && (img_o.flow.health[p] == HealthProbing);
+    assign pp_wdata_o[p].probe_seq = init_i ? '0 : img_o.flow.probe_seq[p];
   end
 
   // COMMANDS OUT
@@ -157,18 +211,54 @@ module atr_ctx_publish
 
   // COUNTERS
   // Every verdict is counted here, so one event never counts twice.
+  logic nack;
+
+  assign nack = event_op && pub_verdict_i.accept && (pub_i.op.kind == FbNack);
+
   always_comb begin
     cnt_inc_o = '0;
-    if (pub_i.valid && !pub_i.op.is_cmd) begin
+    if (event_op) begin
       if (pub_verdict_i.accept) begin
         cnt_inc_o[CntEvents] = 1'b1;
         cnt_inc_o[CntEpochs] = pub_verdict_i.epoch;
+        cnt_inc_o[CntPathRecoveries] = pub_verdict_i.recovered;
+        cnt_inc_o[CntNackBytes] = nack;
       end else begin
         cnt_inc_o[6'(pub_verdict_i.cause)] = 1'b1;
       end
     end
+    if (pub_i.valid && pub_i.op.timer == TimerCheck) begin
+      cnt_inc_o[CntTimerChecks] = 1'b1;
+    end
+    if (pub_i.valid && pub_i.op.timer == TimerPath) begin
+      cnt_inc_o[CntTimeouts] = pub_verdict_i.timeout;
+      cnt_inc_o[CntTimeoutBytes] = pub_verdict_i.timeout;
+      cnt_inc_o[CntPathFailures] = pub_verdict_i.failed;
+    end
     cnt_inc_o[CntReplays] = replay_i;
   end
+
+  assign nack_bytes_o    = nack ? pub_i.op.aux : '0;
+  assign timeout_bytes_o = pub_verdict_i.timeout ? pub_verdict_i.lost : '0;
+
+  // NOTIFICATIONS
+  assign note_valid_o = pub_i.valid && (pub_verdict_i.failed || pub_verdict_i.recovered);
+
+  always_comb begin
+    note_o       = '0;
+    note_o.kind  = pub_verdict_i.failed ? RecPathFailed : RecPathRecovered;
+    note_o.flow  = img_o.flow.flow;
+    note_o.gen   = img_o.flow.gen;
+    note_o.path  = path;
+    note_o.word4 = 32'(img_o.path.entropy);
+    note_o.word5 = pub_verdict_i.failed ? pub_verdict_i.lost : '0;
+  end
+
+  // TIMER CHECK RESULTS
+  assign res_valid_o = pub_i.valid && (pub_i.op.timer == TimerCheck);
+  assign res_slot_o  = slot;
+  assign res_time_o  = pub_i.op.t32;
+  assign res_o       = timer_i;
 
   // ASSERTIONS
   `ATR_ASSERT(
@@ -178,5 +268,10 @@ module atr_ctx_publish
   `ATR_ASSERT(RatePathInStep_A, ccu_valid_i == (pub_i.valid && live))
   `ATR_ASSERT(CmdOutHeld_A, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
   `ATR_ASSERT_KNOWN(CountersKnown_A, cnt_inc_o)
+  `ATR_ASSERT(
+      NoteNeverDropped_A,
+      pub_i.valid && (pub_verdict_i.failed || pub_verdict_i.recovered) |-> note_valid_o && path_write_o)
+  `ATR_ASSERT(NoteOnlyWithState_A, note_valid_o |-> pub_verdict_i.accept)
+  `ATR_ASSERT(CheckWritesNothing_A, res_valid_o |-> !flow_write_o && !path_write_o)
 
 endmodule

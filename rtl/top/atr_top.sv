@@ -175,6 +175,28 @@ module atr_top
   logic                         whl_resched_refused;
 
   logic [NumCounters-1:0]       ctx_cnt_inc;
+  logic [15:0]                  ctx_nack_bytes;
+  logic [PosWidth-1:0]          ctx_timeout_bytes;
+
+  logic                         arm_valid;
+  logic [FlowSlotWidth-1:0]     arm_slot;
+  logic [TsWidth-1:0]           arm_time;
+  logic                         tmr_valid;
+  logic                         tmr_ready;
+  logic                         tmr_check;
+  logic [FlowSlotWidth-1:0]     tmr_slot;
+  logic [PathWidth-1:0]         tmr_path;
+  logic                         tmr_res_valid;
+  logic [FlowSlotWidth-1:0]     tmr_res_slot;
+  logic [TsWidth-1:0]           tmr_res_time;
+  atr_ctx_pkg::timer_result_t   tmr_res;
+
+  // Path-failure and recovery notifications for the event ring, which has no consumer in
+  // this version of the top level.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                         ctx_note_valid;
+  note_t                        ctx_note;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NumCounters-1:0]       db_cnt_inc;
   logic [NumCounters-1:0]       sched_cnt_inc;
   logic [NumCounters-1:0]       cnt_inc;
@@ -241,8 +263,8 @@ module atr_top
     .cpl_i           (cpl),
     .cnt_inc_i       (cnt_inc),
     .grant_bytes_i   (grant_bytes),
-    .nack_bytes_i    ('0),
-    .timeout_bytes_i ('0),
+    .nack_bytes_i    (ctx_nack_bytes),
+    .timeout_bytes_i (ctx_timeout_bytes),
     .irq_set_i       ('0),
     .irq_o           (irq_o)
   );
@@ -251,7 +273,8 @@ module atr_top
   atr_ctx #(
     .Flows        (Flows),
     .FlowSpaceLog2(FlowSpaceLog2),
-    .Paths        (Paths)
+    .Paths        (Paths),
+    .PathEn       (PathEn)
   ) u_ctx (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
@@ -265,6 +288,15 @@ module atr_top
     .cmd_valid_o  (ctx_cmd_valid),
     .cmd_ready_i  (ctx_cmd_ready),
     .cmd_o        (ctx_cmd),
+    .tmr_valid_i  (tmr_valid),
+    .tmr_ready_o  (tmr_ready),
+    .tmr_check_i  (tmr_check),
+    .tmr_slot_i   (tmr_slot),
+    .tmr_path_i   (tmr_path),
+    .res_valid_o  (tmr_res_valid),
+    .res_slot_o   (tmr_res_slot),
+    .res_time_o   (tmr_res_time),
+    .res_o        (tmr_res),
     .profile_i    (profile),
     .config_i     (config_value),
     .pf_we_o      (pf_we),
@@ -281,7 +313,42 @@ module atr_top
     .atn_valid_o  (atn_valid[0]),
     .atn_slot_o   (atn_slot[0]),
     .cnt_inc_o    (ctx_cnt_inc),
+    .nack_bytes_o (ctx_nack_bytes),
+    .timeout_bytes_o(ctx_timeout_bytes),
+    .note_valid_o (ctx_note_valid),
+    .note_o       (ctx_note),
     .init_done_o  (ctx_init_done)
+  );
+
+  // FLOW TIMERS
+  // The grant lane does not send arm requests in this version, so no flow timer starts.
+  assign arm_valid = 1'b0;
+  assign arm_slot  = '0;
+  assign arm_time  = '0;
+
+  atr_rto #(
+    .Flows(Flows),
+    .Paths(Paths)
+  ) u_rto (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .enable_i   (ctx_init_done),
+    .t32_i      (time_ns_i[TsWidth-1:0]),
+    .profile_i  (profile),
+    .arm_valid_i(arm_valid),
+    .arm_slot_i (arm_slot),
+    .arm_time_i (arm_time),
+    .op_valid_o (tmr_valid),
+    .op_ready_i (tmr_ready),
+    .op_check_o (tmr_check),
+    .op_slot_o  (tmr_slot),
+    .op_path_o  (tmr_path),
+    .res_valid_i(tmr_res_valid),
+    .res_slot_i (tmr_res_slot),
+    .res_armed_i(tmr_res.armed),
+    .res_time_i (tmr_res_time),
+    .res_rel_i  (tmr_res.rel),
+    .res_due_i  (tmr_res.due[Paths-1:0])
   );
 
   // DOORBELL PATH

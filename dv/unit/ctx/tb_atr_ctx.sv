@@ -2,7 +2,8 @@
 module tb_atr_ctx #(
     parameter int unsigned FLOWS = 128,
     parameter int unsigned SPACE = 8,
-    parameter int unsigned PATHS = 8
+    parameter int unsigned PATHS = 8,
+    parameter bit PATHEN = PATHS > 1
 );
 
   import atr_pkg::*;
@@ -10,6 +11,7 @@ module tb_atr_ctx #(
   import atr_model_pkg::*;
 
   localparam int unsigned SlotWidth = $clog2(FLOWS);
+  localparam int unsigned FlowSlotWidthTb = SlotWidth;
   localparam int unsigned Watchdog = 600000;
   localparam int unsigned NsPerCycle = 3;
   // A failing modify or destroy takes one issue slot and a waiting beat takes the next, so
@@ -50,11 +52,25 @@ module tb_atr_ctx #(
   logic        [  SlotWidth-1:0] atn_slot;
   logic        [NumCounters-1:0] cnt_inc;
   logic                          init_done;
+  logic                          tmr_valid = 1'b0;
+  logic                          tmr_ready;
+  logic                          tmr_check = 1'b0;
+  logic        [  SlotWidth-1:0] tmr_slot = '0;
+  logic        [  PathWidth-1:0] tmr_path = '0;
+  logic                          res_valid;
+  logic        [  SlotWidth-1:0] res_slot;
+  logic        [    TsWidth-1:0] res_time;
+  atr_ctx_pkg::timer_result_t    res;
+  logic        [           15:0] nack_bytes;
+  logic        [   PosWidth-1:0] timeout_bytes;
+  logic                          note_valid;
+  note_t                         note;
 
   atr_ctx #(
       .Flows        (FLOWS),
       .FlowSpaceLog2(SPACE),
-      .Paths        (PATHS)
+      .Paths        (PATHS),
+      .PathEn       (PATHEN)
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -68,6 +84,15 @@ module tb_atr_ctx #(
       .cmd_valid_o  (cmd_out_valid),
       .cmd_ready_i  (cmd_out_ready),
       .cmd_o        (cmd_out),
+      .tmr_valid_i  (tmr_valid),
+      .tmr_ready_o  (tmr_ready),
+      .tmr_check_i  (tmr_check),
+      .tmr_slot_i   (tmr_slot),
+      .tmr_path_i   (tmr_path),
+      .res_valid_o  (res_valid),
+      .res_slot_o   (res_slot),
+      .res_time_o   (res_time),
+      .res_o        (res),
       .profile_i    (profiles),
       .config_i     (cfg),
       .pf_we_o      (pf_we),
@@ -84,18 +109,23 @@ module tb_atr_ctx #(
       .atn_valid_o  (atn_valid),
       .atn_slot_o   (atn_slot),
       .cnt_inc_o    (cnt_inc),
+      .nack_bytes_o (nack_bytes),
+      .timeout_bytes_o(timeout_bytes),
+      .note_valid_o (note_valid),
+      .note_o       (note),
       .init_done_o  (init_done)
   );
 
   // GRANT-LANE SIDE
   logic       [PosWidth-1:0] granted  [FLOWS] [PATHS];
+  logic       [ TsWidth-1:0] grant_start[FLOWS] [PATHS];
   run_state_e                run_state[FLOWS];
 
   always_ff @(posedge clk) begin
     if (gr_re) begin
       for (int unsigned p = 0; p < PATHS; p++) begin
         gr_rdata[p].granted  <= granted[gr_addr][p];
-        gr_rdata[p].start_ns <= '0;
+        gr_rdata[p].start_ns <= grant_start[gr_addr][p];
       end
     end
   end
@@ -123,7 +153,22 @@ module tb_atr_ctx #(
     param_path_t          path_data;
     logic                 window_known;  // rows at or above the path count are not in the model
     logic                 atn;
+    logic                 new_entropy;  // a failure draws an entropy value the bench learns
   } expect_t;
+
+  // PATH TIMER STATE
+  // The model has no timers, so the bench keeps the timer state of every path from the
+  // specification and applies timeouts, probes and recoveries to the model's rows itself.
+  logic [TsWidth-1:0] t_progress[FLOWS][PATHS];
+  logic [1:0] t_timeouts[FLOWS][PATHS];
+  health_e t_health[FLOWS][PATHS];
+  logic [1:0] t_probe_seq[FLOWS][PATHS];
+  logic [EntropyWidth-1:0] t_entropy[FLOWS][PATHS];
+  atr_ctx_pkg::timer_result_t expected_results[$];
+  logic [FlowSlotWidthTb-1:0] expected_result_slots[$];
+  note_t expected_notes[$];
+  longint unsigned expected_timeout_bytes = 0;
+  longint unsigned seen_timeout_bytes = 0;
 
   atr_model model;
   expect_t expected[FLOWS][$];
@@ -133,6 +178,8 @@ module tb_atr_ctx #(
   logic [PosWidth-1:0] pub_window[FLOWS][PATHS];  // last window published per row
   logic [GapWidth-1:0] pub_gap[FLOWS];
   int unsigned ambiguous = 0;
+  int unsigned expected_nack_bytes = 0;
+  int unsigned seen_nack_bytes = 0;
 
   function automatic logic attention(int unsigned slot, logic wake, logic [GapWidth-1:0] old_gap,
                                      logic [GapWidth-1:0] new_gap);
@@ -161,6 +208,10 @@ module tb_atr_ctx #(
     for (int unsigned i = 0; i < NumCounters; i++) begin
       expected_counts[i] = 0;
       seen_counts[i] = 0;
+      expected_nack_bytes = 0;
+      seen_nack_bytes = 0;
+      expected_timeout_bytes = 0;
+      seen_timeout_bytes = 0;
     end
   endfunction
 
@@ -170,13 +221,16 @@ module tb_atr_ctx #(
     fb_result_t r;
     expect_t e;
     logic [PosWidth-1:0] old_completed;
+    logic [MaxPaths-1:0] old_eligible;
     logic wake;
 
     slot = 32'(d.flow) % FLOWS;
     p = 32'(d.path);
     old_completed = '0;
+    old_eligible = '0;
     if (model.is_live(32'(d.flow)) && p < PATHS) begin
       old_completed = model.flows[32'(d.flow)].completed[p];
+      old_eligible = model.flows[32'(d.flow)].eligible;
     end
     r = model.feedback(d, t);
     if (r.ambiguous) ambiguous++;
@@ -185,21 +239,222 @@ module tb_atr_ctx #(
       return;
     end
     expected_counts[CntEvents]++;
+    if (r.pp.completed != old_completed) begin
+      t_progress[slot][p] = t[31:0];
+      if (d.kind == FbAck) begin
+        t_timeouts[slot][p] = '0;
+        if (t_health[slot][p] == HealthSuspect) t_health[slot][p] = HealthActive;
+      end
+    end
+    if (PATHEN && d.kind == FbProbeReply && t_health[slot][p] inside {HealthFailed, HealthProbing})
+    begin
+      atr_model_flow f;
+      note_t n;
+      f = model.flows[32'(d.flow)];
+      t_health[slot][p] = HealthActive;
+      t_timeouts[slot][p] = '0;
+      f.eligible[p] = p < f.npaths;
+      model.recompute_flow(f, model.active[f.profile]);
+      r.pf = model.flow_params(f);
+      expected_counts[CntPathRecoveries]++;
+      n = '0;
+      n.kind = RecPathRecovered;
+      n.flow = d.flow;
+      n.gen = d.gen;
+      n.path = d.path;
+      n.word4 = 32'(t_entropy[slot][p]);
+      expected_notes.push_back(n);
+    end
+    r.pp.entropy = t_entropy[slot][p];
+    r.pp.probing = t_health[slot][p] == HealthProbing;
+    r.pp.probe_seq = t_probe_seq[slot][p];
+    if (d.kind == FbNack) begin
+      nack_marked(d, t);
+      expected_counts[CntNackBytes]++;
+      expected_nack_bytes += 32'(d.aux);
+    end
     if (r.epoch) expected_counts[CntEpochs]++;
 
     e = '0;
     e.pf = 1'b1;
-    e.flow = r.pf;
+    e.flow = scored(r.pf, 32'(d.flow));
     e.pp = 1'b1;
     e.path = d.path;
     e.path_data = r.pp;
     e.window_known = 1'b1;
     wake = (r.pp.completed != old_completed) || (r.pp.window > pub_window[slot][p])
-        || (r.pf.gap < pub_gap[slot]);
+        || (r.pf.gap < pub_gap[slot]) || (r.pf.eligible != old_eligible);
     e.atn = attention(slot, wake, pub_gap[slot], r.pf.gap);
     pub_window[slot][p] = r.pp.window;
     pub_gap[slot] = r.pf.gap;
     expected[slot].push_back(e);
+  endfunction
+
+  // A NACK updates the ECN fraction as a marked event and sets ecn_seen, with no sample and no
+  // epoch, which the filters do for a congestion notification.
+  function automatic void nack_marked(fb_desc_t d, logic [63:0] t);
+    atr_model_flow f;
+    rtt_state_t st;
+    logic epoch;
+    logic used;
+    f = model.flows[32'(d.flow)];
+    m_rtt_update(FbCnp, 1'b0, 1'b0, 0, t[31:0], f.rtt[d.path], model.active[f.profile], st, epoch,
+                 used);
+    f.rtt[d.path] = st;
+  endfunction
+
+  // PATH SCORES
+  // With the path unit every eligible path with a rate scores max(0, 3 - (top - msb(rate))),
+  // with top the largest msb over those paths.
+  function automatic param_flow_t scored(param_flow_t pf, int unsigned flow);
+    int msb[MaxPaths];
+    int top;
+    pf.score = '0;
+    if (!PATHEN || !model.flows.exists(flow)) return pf;
+    top = -1;
+    for (int unsigned p = 0; p < MaxPaths; p++) begin
+      msb[p] = -1;
+      for (int b = 0; b < 32; b++) begin
+        if (model.flows[flow].rate[p][b]) msb[p] = b;
+      end
+      if (pf.eligible[p] && msb[p] > top) top = msb[p];
+    end
+    for (int unsigned p = 0; p < MaxPaths; p++) begin
+      if (pf.eligible[p] && msb[p] >= 0 && 3 - (top - msb[p]) > 0) begin
+        pf.score[p] = 2'(3 - (top - msb[p]));
+      end
+    end
+    return pf;
+  endfunction
+
+  // TIMER OPS
+  // A check finds the paths due at t and the next deadline, and a path op re-checks its path
+  // and applies a timeout or a probe request, as the specification's timer rules give them.
+  function automatic void path_due(int unsigned slot, int unsigned p, logic [31:0] t,
+                                   output logic pending, output logic timeout,
+                                   output logic probe, output longint unsigned rel);
+    atr_model_flow f;
+    profile_t prof;
+    logic [31:0] m;
+    logic [31:0] age;
+    logic [31:0] interval;
+    logic quarantined;
+    pending = 1'b0;
+    timeout = 1'b0;
+    probe = 1'b0;
+    rel = 64'(atr_ctx_pkg::TimerRelMax);
+    if (!model.is_live(slot)) return;
+    f = model.flows[slot];
+    prof = model.active[f.profile];
+    quarantined = PATHEN && (t_health[slot][p] inside {HealthFailed, HealthProbing});
+    if (quarantined) begin
+      pending = 1'b1;
+      age = t - t_progress[slot][p];
+      interval = (prof.probe_ns == 0) ? prof.rto_ns : prof.probe_ns;
+    end else begin
+      pending = prof.rto_ns != 0 && granted[slot][p] != f.completed[p];
+      m = ($signed(grant_start[slot][p] - t_progress[slot][p]) > 0) ? grant_start[slot][p] :
+          t_progress[slot][p];
+      age = t - m;
+      interval = prof.rto_ns;
+    end
+    if (!pending) return;
+    if ($signed(age) >= 0 && age > interval) begin
+      timeout = !quarantined;
+      probe = quarantined;
+    end else begin
+      rel = 64'(interval) + 1 - 64'($signed(age));
+      if (rel > 64'(atr_ctx_pkg::TimerRelMax)) rel = 64'(atr_ctx_pkg::TimerRelMax);
+    end
+  endfunction
+
+  function automatic void model_timer(int unsigned slot, logic check_op, int unsigned p,
+                                      logic [63:0] t);
+    logic pending;
+    logic timeout;
+    logic probe;
+    longint unsigned rel;
+    if (check_op) begin
+      atr_ctx_pkg::timer_result_t res_expect;
+      res_expect = '0;
+      res_expect.rel = atr_ctx_pkg::TimerRelWidth'(atr_ctx_pkg::TimerRelMax);
+      for (int unsigned q = 0; q < PATHS; q++) begin
+        path_due(slot, q, t[31:0], pending, timeout, probe, rel);
+        res_expect.armed |= pending;
+        res_expect.due[q] = timeout || probe;
+        if (rel < 64'(res_expect.rel)) res_expect.rel = atr_ctx_pkg::TimerRelWidth'(rel);
+      end
+      expected_results.push_back(res_expect);
+      expected_result_slots.push_back(SlotWidth'(slot));
+      expected_counts[CntTimerChecks]++;
+      return;
+    end
+    path_due(slot, p, t[31:0], pending, timeout, probe, rel);
+    if (timeout || probe) begin
+      atr_model_flow f;
+      profile_t prof;
+      expect_t e;
+      logic [MaxPaths-1:0] old_eligible;
+      logic advanced;
+      f = model.flows[slot];
+      prof = model.active[f.profile];
+      old_eligible = f.eligible;
+      advanced = 1'b0;
+      e = '0;
+      if (timeout) begin
+        logic [31:0] lost;
+        lost = granted[slot][p] - f.completed[p];
+        advanced = 1'b1;
+        f.completed[p] = granted[slot][p];
+        t_timeouts[slot][p] = (t_timeouts[slot][p] == 2'd3) ? 2'd3 : t_timeouts[slot][p] + 2'd1;
+        expected_counts[CntTimeouts]++;
+        expected_counts[CntTimeoutBytes]++;
+        expected_timeout_bytes += 64'(lost);
+        if (PATHEN) begin
+          if (t_timeouts[slot][p] == 2'd3) begin
+            note_t n;
+            t_health[slot][p] = HealthFailed;
+            f.eligible[p] = 1'b0;
+            t_progress[slot][p] = t[31:0];
+            e.new_entropy = 1'b1;
+            expected_counts[CntPathFailures]++;
+            n = '0;
+            n.kind = RecPathFailed;
+            n.flow = FlowIdWidth'(slot);
+            n.gen = f.gen;
+            n.path = PathWidth'(p);
+            n.word5 = lost;
+            expected_notes.push_back(n);
+          end else begin
+            t_health[slot][p] = HealthSuspect;
+          end
+        end
+        f.cwnd[p] = m_clamp(64'(prof.wnd_floor), prof);
+        f.inv[p] = m_inv(int'(f.rtt[p].srtt));
+        f.rate[p] = m_path_rate(f.cwnd[p], f.inv[p], m_mtu_log2_eff(prof));
+        model.recompute_flow(f, prof);
+        model.set_window(f, p, m_window_bytes(f.cwnd[p], m_mtu_log2_eff(prof)), t);
+      end else begin
+        t_health[slot][p] = HealthProbing;
+        t_probe_seq[slot][p] = t_probe_seq[slot][p] + 2'd1;
+        t_progress[slot][p] = t[31:0];
+      end
+      e.pf = 1'b1;
+      e.flow = scored(model.flow_params(f), slot);
+      e.pp = 1'b1;
+      e.path = PathWidth'(p);
+      e.path_data = model.path_params(f, p);
+      e.path_data.entropy = t_entropy[slot][p];
+      e.path_data.probing = t_health[slot][p] == HealthProbing;
+      e.path_data.probe_seq = t_probe_seq[slot][p];
+      e.window_known = 1'b1;
+      e.atn = probe || attention(slot, advanced || (f.eligible != old_eligible) ||
+                                 (e.path_data.window > pub_window[slot][p]) ||
+                                 (e.flow.gap < pub_gap[slot]), pub_gap[slot], e.flow.gap);
+      pub_window[slot][p] = e.path_data.window;
+      pub_gap[slot] = e.flow.gap;
+      expected[slot].push_back(e);
+    end
   endfunction
 
   // A create issues one micro-op per path of the build. Micro-op p publishes the gap over the
@@ -234,6 +489,11 @@ module tb_atr_ctx #(
         end
         cwnd = m_clamp(64'(prof.wnd_init), prof);
         for (int unsigned p = 0; p < PATHS; p++) begin
+          t_progress[slot][p] = t[31:0];
+          t_timeouts[slot][p] = '0;
+          t_health[slot][p] = HealthActive;
+          t_probe_seq[slot][p] = '0;
+          t_entropy[slot][p] = c.entropy + EntropyWidth'(p);
           model.flows[32'(c.flow)].granted[p] = granted[slot][p];
           rates[p] = m_path_rate(
               cwnd,
@@ -247,7 +507,7 @@ module tb_atr_ctx #(
           window = m_window_bytes(cwnd, m_mtu_log2_eff(prof));
           e = '0;
           e.pf = p == PATHS - 1;
-          e.flow = r.pf;
+          e.flow = scored(r.pf, 32'(c.flow));
           e.pp = 1'b1;
           e.path = PathWidth'(p);
           e.window_known = p < 32'(c.npaths);
@@ -275,13 +535,13 @@ module tb_atr_ctx #(
       end
       CmdModify: begin
         e = '0;
-        e.flow = r.pf;
+        e.flow = scored(r.pf, 32'(c.flow));
       end
       default: begin
         // The rate path recomputes the gap of a destroy over no eligible path, which the model
         // leaves unchanged. The gap is published but the grant lane never uses it.
         e = '0;
-        e.flow = r.pf;
+        e.flow = scored(r.pf, 32'(c.flow));
         e.flow.gap = m_gap(
             m_flow_rate(
                 model.flows[32'(c.flow)].rate, '0, profiles[model.flows[32'(c.flow)].profile]
@@ -402,8 +662,108 @@ module tb_atr_ctx #(
   logic probe_armed = 1'b0;
   longint unsigned latency_min = 1000;
 
+  // ISSUE ORDER
+  // A timer op is applied to the model when it leaves the issue register. While defer_events
+  // is set, feedback is applied there too, so ops that meet at the arbiter are modelled in the
+  // order the lane took them.
+  typedef struct {
+    fb_desc_t d;
+    logic [63:0] t;
+  } beat_t;
+  typedef struct {
+    int unsigned slot;
+    logic check_op;
+    int unsigned path;
+    logic [63:0] t;
+  } timer_t;
+
+  logic defer_events = 1'b0;
+  beat_t deferred[$];
+  timer_t timer_sent[$];
+  int unsigned timer_ops = 0;
+
   always @(posedge clk) begin
-    if (rst_n && fb_valid && fb_ready) begin
+    if (rst_n && tmr_valid && tmr_ready) begin
+      timer_t op;
+      op.slot = 32'(tmr_slot);
+      op.check_op = tmr_check;
+      op.path = 32'(tmr_path);
+      op.t = time_ns;
+      timer_sent.push_back(op);
+      timer_ops++;
+    end
+    if (rst_n && u_dut.iss_go && u_dut.iss.valid && !u_dut.iss.op.is_cmd) begin
+      if (u_dut.iss.op.timer != atr_ctx_pkg::TimerNone) begin
+        if (timer_sent.size() == 0) begin
+          check(1'b0, "timer op issued that the bench did not send");
+        end else begin
+          timer_t op;
+          op = timer_sent.pop_front();
+          model_timer(op.slot, op.check_op, op.path, op.t);
+        end
+      end else if (defer_events) begin
+        if (deferred.size() == 0) begin
+          check(1'b0, "feedback op issued that the bench did not send");
+        end else begin
+          beat_t b;
+          b = deferred.pop_front();
+          model_event(b.d, b.t);
+        end
+      end
+    end
+    if (!rst_n) begin
+      timer_sent.delete();
+      deferred.delete();
+    end
+  end
+
+  // TIMER RESULTS, NOTIFICATIONS AND LOST BYTES
+  always @(posedge clk) begin
+    if (rst_n && res_valid) begin
+      if (expected_results.size() == 0) begin
+        check(1'b0, "timer check result that no check asked for");
+      end else begin
+        atr_ctx_pkg::timer_result_t want;
+        logic [SlotWidth-1:0] want_slot;
+        want = expected_results.pop_front();
+        want_slot = expected_result_slots.pop_front();
+        check(res_slot == want_slot && res.armed == want.armed &&
+              res.due[PATHS-1:0] == want.due[PATHS-1:0] && res.rel == want.rel, $sformatf(
+              "timer check of slot %0d: armed %0b due %b rel %0d, expected slot %0d %0b %b %0d",
+              res_slot, res.armed, res.due[PATHS-1:0], res.rel, want_slot, want.armed,
+              want.due[PATHS-1:0], want.rel));
+      end
+    end
+    if (rst_n && note_valid) begin
+      if (expected_notes.size() == 0) begin
+        check(1'b0, "notification that the bench did not expect");
+      end else begin
+        note_t want;
+        want = expected_notes.pop_front();
+        if (want.kind == RecPathFailed) begin
+          want.word4 = 32'(pp_wdata[32'(want.path)%PATHS].entropy);
+        end
+        check(note == want, $sformatf("notification %h expected %h", note, want));
+      end
+    end
+    if (rst_n && init_done && cnt_inc[CntTimeoutBytes]) begin
+      seen_timeout_bytes += 64'(timeout_bytes);
+    end
+    if (!rst_n) begin
+      expected_results.delete();
+      expected_result_slots.delete();
+      expected_notes.delete();
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && fb_valid && fb_ready && defer_events) begin
+      beat_t b;
+      b.d = fb_data;
+      b.t = time_ns;
+      deferred.push_back(b);
+    end
+    if (rst_n && fb_valid && fb_ready && !defer_events) begin
       model_event(fb_data, time_ns);
       handshakes++;
       last_handshake_cycle = cycle;
@@ -438,7 +798,17 @@ module tb_atr_ctx #(
                 "slot %0d PARAM_PATH path %b expected %0d", slot, pp_we, e.path));
           foreach (pp_wdata[q]) begin
             if (q == 32'(e.path)) begin
-              check(pp_wdata[q] == e.path_data, $sformatf(
+              param_path_t got;
+              got = pp_wdata[q];
+              if (e.new_entropy) begin
+                check(got.entropy != e.path_data.entropy &&
+                      (got.entropy != '0 || e.path_data.entropy == 16'd1), $sformatf(
+                      "slot %0d path %0d new entropy %h after %h", slot, q, got.entropy,
+                      e.path_data.entropy));
+                t_entropy[slot][q] = got.entropy;
+                got.entropy = e.path_data.entropy;
+              end
+              check(got == e.path_data, $sformatf(
                     "slot %0d path %0d PARAM_PATH %h expected %h", slot, q, pp_wdata[q], e.path_data
                     ));
             end
@@ -458,6 +828,7 @@ module tb_atr_ctx #(
       for (int unsigned i = 0; i < NumCounters; i++) begin
         seen_counts[i] += 32'(cnt_inc[i]);
       end
+      if (cnt_inc[CntNackBytes]) seen_nack_bytes += 32'(nack_bytes);
     end
     if (rst_n && cmd_out_valid && cmd_out_ready) begin
       cpl_status_e want;
@@ -496,6 +867,7 @@ module tb_atr_ctx #(
     d.ecn = ecn_allowed && ($urandom_range(0, 3) == 0);
     next_pos[flow%FLOWS][path%PATHS] += 1000;
     d.pos     = next_pos[flow%FLOWS][path%PATHS];
+    d.aux     = (kind == FbNack) ? d.seq ^ 16'h5A5A : '0;
     d.ts_echo = time_ns[31:0] - 32'($urandom_range(100, 400));
     return d;
   endfunction
@@ -556,6 +928,72 @@ module tb_atr_ctx #(
     next_seq[flow%FLOWS] = 16'($urandom_range(0, 65535));
     command(c);
   endtask
+
+  // TIMER DRIVERS
+  task automatic timer_op(int unsigned slot, logic check_op, int unsigned path);
+    tmr_valid <= 1'b1;
+    tmr_check <= check_op;
+    tmr_slot  <= SlotWidth'(slot);
+    tmr_path  <= PathWidth'(path);
+    @(posedge clk);
+    while (!tmr_ready) @(posedge clk);
+    tmr_valid <= 1'b0;
+  endtask
+
+  // The op is offered with time held at t, so its t32 is exactly t. Time stays held until a
+  // timer_op_at releases it.
+  task automatic timer_op_hold(int unsigned slot, logic check_op, int unsigned path,
+                               logic [63:0] t);
+    check(t >= time_ns, "bench time never decreases");
+    time_frozen = 1'b1;
+    time_ns = t;
+    timer_op(slot, check_op, path);
+  endtask
+
+  task automatic timer_op_at(int unsigned slot, logic check_op, int unsigned path,
+                             logic [63:0] t);
+    timer_op_hold(slot, check_op, path, t);
+    time_frozen = 1'b0;
+    drain();
+  endtask
+
+  task automatic send_at(fb_desc_t d, logic [63:0] t);
+    time_frozen = 1'b1;
+    time_ns = t;
+    send(d);
+    time_frozen = 1'b0;
+  endtask
+
+  task automatic jump_to(logic [63:0] t);
+    @(posedge clk);
+    time_ns = t;
+  endtask
+
+  task automatic grant_bytes(int unsigned slot, int unsigned path, int unsigned bytes);
+    granted[slot][path] = granted[slot][path] + bytes;
+    grant_start[slot][path] = time_ns[31:0];
+    model.flows[slot].granted[path] = granted[slot][path];
+  endtask
+
+  // A flow whose paths start empty, on the timer profile.
+  task automatic create_timed(int unsigned slot);
+    create(slot, PATHS, 3);
+    drain();
+    for (int unsigned p = 0; p < PATHS; p++) begin
+      granted[slot][p] = '0;
+      grant_start[slot][p] = '0;
+      model.flows[slot].granted[p] = '0;
+    end
+  endtask
+
+  function automatic fb_desc_t ack_to(int unsigned slot, int unsigned path, logic [2:0] kind,
+                                      logic [31:0] pos);
+    fb_desc_t d;
+    d = good(slot, path, kind, 1'b0);
+    d.pos = pos;
+    next_pos[slot][path] = pos;
+    return d;
+  endfunction
 
   task automatic drain();
     repeat (CcuLatency + 40) @(posedge clk);
@@ -704,6 +1142,14 @@ module tb_atr_ctx #(
       check(seen_counts[i] == expected_counts[i], $sformatf(
             "%s: counter %0d is %0d, model %0d", phase, i, seen_counts[i], expected_counts[i]));
     end
+    check(seen_nack_bytes == expected_nack_bytes, $sformatf(
+          "%s: NACK bytes %0d, expected %0d", phase, seen_nack_bytes, expected_nack_bytes));
+    check(seen_timeout_bytes == expected_timeout_bytes, $sformatf(
+          "%s: timeout bytes %0d, expected %0d", phase, seen_timeout_bytes,
+          expected_timeout_bytes));
+    check(expected_results.size() == 0 && expected_notes.size() == 0, $sformatf(
+          "%s: %0d timer results and %0d notifications missing", phase, expected_results.size(),
+          expected_notes.size()));
   endtask
 
   task automatic check_published(string phase);
@@ -727,6 +1173,123 @@ module tb_atr_ctx #(
       send(d);
     end
     drain();
+  endtask
+
+  // TIMER CASES
+  localparam logic [31:0] Rto = 32'd1_000_000;
+
+  task automatic timer_cases();
+    logic [63:0] t0;
+    logic [63:0] t;
+    fb_desc_t beats[$];
+    longint unsigned offered;
+    longint unsigned worst_wait;
+    int unsigned slot;
+    int unsigned second;
+
+    $display("[%0d] timers", cycle);
+    second = (PATHS > 1) ? 1 : 0;
+
+    // quiet path: quiet since the create, granted 4 KB at 1,995 us, checked at 2,000 us
+    slot = 127;
+    create_timed(slot);
+    t0 = time_ns;
+    jump_to(t0 + 64'd1_995_000);
+    grant_bytes(slot, 0, 4096);
+    timer_op_hold(slot, 1'b1, 0, t0 + 64'd2_000_000);
+    timer_op_at(slot, 1'b0, 0, t0 + 64'd2_000_000);
+    jump_to(t0 + 64'd2_010_000);
+    send(ack_to(slot, 0, FbAck, granted[slot][0]));
+    drain();
+    timer_op_at(slot, 1'b1, 0, t0 + 64'd2_020_000);
+
+    // timeout, then a late ACK and one past G
+    slot = 126;
+    create_timed(slot);
+    t0 = time_ns;
+    grant_bytes(slot, 0, 8192);
+    t = t0 + 64'd10_000;
+    send_at(ack_to(slot, 0, FbAck, 4096), t);
+    drain();
+    timer_op_hold(slot, 1'b1, 0, t + 64'(Rto) - 64'd50);
+    timer_op_hold(slot, 1'b1, 0, t + 64'(Rto) + 64'd100);
+    timer_op_at(slot, 1'b0, 0, t + 64'(Rto) + 64'd100);
+    send(ack_to(slot, 0, FbAck, 8192));
+    send(ack_to(slot, 0, FbAck, 9000));
+    drain();
+    timer_op_at(slot, 1'b1, 0, time_ns);
+
+    // three timeouts in a row fail the path, and a probe follows one interval later
+    slot = 123;
+    create_timed(slot);
+    for (int unsigned i = 0; i < 3; i++) begin
+      grant_bytes(slot, second, 4096);
+      t = time_ns;
+      timer_op_hold(slot, 1'b0, second, t + 64'(Rto));
+      timer_op_at(slot, 1'b0, second, t + 64'(Rto) + 64'd1);
+    end
+    t = t + 64'(Rto) + 64'd1;
+    timer_op_hold(slot, 1'b1, 0, t + 64'(Rto));
+    timer_op_hold(slot, 1'b0, second, t + 64'(Rto));
+    timer_op_hold(slot, 1'b0, second, t + 64'(Rto) + 64'd1);
+    timer_op_at(slot, 1'b1, 0, t + 64'(Rto) + 64'd2);
+    send(good(slot, second, FbProbeReply, 1'b0));
+    drain();
+    timer_op_at(slot, 1'b1, 0, time_ns);
+
+    // ECN mark, NACK and timeout of one flow issued together, in the order the lane takes them
+    slot = 122;
+    create_timed(slot);
+    grant_bytes(slot, 0, 4096);
+    jump_to(time_ns + 64'(Rto) + 64'd100);
+    defer_events = 1'b1;
+    beats.delete();
+    beats.push_back(ack_to(slot, 0, FbCnp, 0));
+    beats.push_back(ack_to(slot, 0, FbNack, 0));
+    fork
+      stream(beats);
+      begin
+        @(posedge clk);
+        timer_op(slot, 1'b0, 0);
+      end
+    join
+    drain();
+    defer_events = 1'b0;
+
+    // back-to-back events of one flow around a timeout op, and a second timer op that waits for
+    // its share of a full feedback stream
+    slot = 127;
+    grant_bytes(slot, second, 2048);
+    jump_to(time_ns + 64'(Rto) + 64'd100);
+    defer_events = 1'b1;
+    beats.delete();
+    for (int unsigned i = 0; i < 64; i++) begin
+      int unsigned q;
+      q = (i / 2) % PATHS;
+      if (i % 2 == 1 || q == second) begin
+        beats.push_back(ack_to(slot, second, FbCnp, 0));
+      end else begin
+        beats.push_back(ack_to(slot, q, FbAck, model.flows[slot].completed[q]));
+      end
+    end
+    worst_wait = 0;
+    fork
+      stream(beats);
+      begin
+        repeat (4) @(posedge clk);
+        timer_op(slot, 1'b1, 0);
+        offered = cycle;
+        timer_op(slot, 1'b0, second);
+        worst_wait = cycle - offered;
+      end
+    join
+    drain();
+    defer_events = 1'b0;
+    $display("second timer op under a full feedback stream waited %0d cycles", worst_wait);
+    check(worst_wait <= 64'(atr_ctx_pkg::TimerShare) + 2, "timer op issued within its share");
+    send(ack_to(slot, second, FbAck, granted[slot][second]));
+    drain();
+    timer_op_at(slot, 1'b1, 0, time_ns);
   endtask
 
   initial begin
@@ -764,11 +1327,16 @@ module tb_atr_ctx #(
     profiles[2] = profiles[0];
     profiles[2].target_ns = 24'd1_000_000;
     profiles[2].ai = 16'd512;
+    profiles[3] = profiles[0];
+    profiles[3].init_rtt_ns = 24'd20_000;
+    profiles[3].target_ns = 24'd5_000;
+    profiles[3].rto_ns = Rto;
     for (int unsigned f = 0; f < FLOWS; f++) begin
       gen_of[f] = 8'(f);
       run_state[f] = run_state_e'(f % 4);
       for (int unsigned p = 0; p < PATHS; p++) begin
         granted[f][p]  = '0;
+        grant_start[f][p] = '0;
         next_pos[f][p] = '0;
       end
     end
@@ -1131,6 +1699,11 @@ module tb_atr_ctx #(
     drain();
     check_published("after reset");
     check_counters("after reset");
+
+    // timers, loss marking and path health
+    timer_cases();
+    check_published("timers");
+    check_counters("timers");
 
     // random traffic on fixed seeds
     $display("[%0d] random", cycle);

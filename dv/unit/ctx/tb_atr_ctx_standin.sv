@@ -47,6 +47,19 @@ module tb_atr_ctx_standin #(
   logic        [  SlotWidth-1:0] atn_slot;
   logic        [NumCounters-1:0] cnt_inc;
   logic                          init_done;
+  logic                          tmr_valid = 1'b0;
+  logic                          tmr_ready;
+  logic                          tmr_check = 1'b0;
+  logic        [  SlotWidth-1:0] tmr_slot = '0;
+  logic        [  PathWidth-1:0] tmr_path = '0;
+  logic                          res_valid;
+  logic        [  SlotWidth-1:0] res_slot;
+  logic        [    TsWidth-1:0] res_time;
+  atr_ctx_pkg::timer_result_t    res;
+  logic        [           15:0] nack_bytes;
+  logic        [   PosWidth-1:0] timeout_bytes;
+  logic                          note_valid;
+  note_t                         note;
 
   atr_ctx #(
       .Flows        (FLOWS),
@@ -65,6 +78,15 @@ module tb_atr_ctx_standin #(
       .cmd_valid_o  (cmd_out_valid),
       .cmd_ready_i  (cmd_out_ready),
       .cmd_o        (cmd_out),
+      .tmr_valid_i  (tmr_valid),
+      .tmr_ready_o  (tmr_ready),
+      .tmr_check_i  (tmr_check),
+      .tmr_slot_i   (tmr_slot),
+      .tmr_path_i   (tmr_path),
+      .res_valid_o  (res_valid),
+      .res_slot_o   (res_slot),
+      .res_time_o   (res_time),
+      .res_o        (res),
       .profile_i    (profiles),
       .config_i     (cfg),
       .pf_we_o      (pf_we),
@@ -81,6 +103,10 @@ module tb_atr_ctx_standin #(
       .atn_valid_o  (atn_valid),
       .atn_slot_o   (atn_slot),
       .cnt_inc_o    (cnt_inc),
+      .nack_bytes_o (nack_bytes),
+      .timeout_bytes_o(timeout_bytes),
+      .note_valid_o (note_valid),
+      .note_o       (note),
       .init_done_o  (init_done)
   );
 
@@ -229,6 +255,7 @@ module tb_atr_ctx_standin #(
       return;
     end
     expected_counts[CntEvents]++;
+    if (d.kind == FbNack) expected_counts[CntNackBytes]++;
     slot = d.flow % FLOWS;
     prof = profiles[model[slot].profile];
 
@@ -265,7 +292,9 @@ module tb_atr_ctx_standin #(
     // filters and stand-in rate path
     s     = t32 - d.ts_echo;
     taken = (d.kind == FbAck || d.kind == FbProbeReply) && !d.retx;
-    atr_model_pkg::m_rtt_update(fb_kind_e'(d.kind), d.ecn, taken, 32'(s[23:0]), t32,
+    // A NACK updates the ECN fraction as a marked event, with no sample and no epoch.
+    atr_model_pkg::m_rtt_update((d.kind == FbNack) ? FbCnp : fb_kind_e'(d.kind), d.ecn, taken,
+                                32'(s[23:0]), t32,
                                 model[slot].rtt[d.path], prof, r.state, r.epoch, r.ecn_seen);
     model[slot].rtt[d.path] = r.state;
     if (r.epoch) expected_counts[CntEpochs]++;
