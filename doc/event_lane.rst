@@ -281,12 +281,14 @@ A failed path draws its new entropy from a free-running LFSR in ``atr_ctx``. Not
 (``note_valid_o``, ``note_o``) leave at publish, one per path failure or recovery, and are never
 held.
 
-The unit test ``rto_paths8`` (4,096 flows, eight paths) runs the timers against a stand-in of
-the lane that takes a timer op every 16 cycles. With every path of every flow in flight and
-making progress, timer ops took 1.02% of the lane's issue slots, and no check came early. The
-worst check came 4,132 cycles after its deadline when the flows started over one timeout
-interval. When all 4,096 flows start within 32,768 cycles and stay in step, the checks fall due
-faster than one in 16 slots serves them and come up to 34,000 cycles late.
+The unit test ``rto_paths8`` (4,096 flows, eight paths, ``make rto_paths8``) runs the timers
+against a stand-in of the lane. With every path of every flow in flight and making progress,
+flows started over one timeout interval of 1 ms and the lane taking a timer op every 16
+cycles, timer ops took 1.05% of the issue slots. No check came before its deadline, and the
+latest came 5,705 cycles after it (the slack is 8,192). The sweep alone accounts for up to
+``Flows`` cycles of that. When more timer ops fall due than one slot in 16 serves, as when
+thousands of flows start in the same few microseconds and stay in step, checks wait their turn
+and can exceed the slack.
 
 Commands
 --------
@@ -323,7 +325,11 @@ Publish
    * - ``atn_valid_o``
      - a written op when ``rs_state_i`` is RunBlocked or RunPipeline and the op advanced C,
        raised the window, changed eligibility or lowered the gap, or RunScheduled and the gap
-       fell below ``old - old / 4``
+       fell below ``old - old / 4``, and every probe request
+   * - ``note_valid_o``
+     - a timeout that failed its path, an accepted probe reply that recovered one
+   * - ``res_valid_o``
+     - every timer check, with its armed bit, due paths and next deadline
    * - ``cnt_inc_o``
      - one verdict per published event (cause, accepted, epoch) and one replay per held op
 
@@ -362,6 +368,22 @@ already left the rate path, and that no bubble enters it.
        flight, and 20,000 random events with completions backpressured
    * - ``ctx_standin``
      - the previous bench with a counting stand-in for the rate path, eight paths
+   * - ``rto_paths8``, ``rto_paths1``
+     - ``atr_rto`` alone with a stand-in of the lane: sparse and dense arms, a reset with
+       timers armed, and every path of 4,096 flows in flight (``rto_paths8``)
+
+``ctx_paths8`` runs with the path unit and ``ctx_paths1`` without it. Both add timer cases,
+whose expected values come from the bench's own timer rules applied to the model's rows: a
+path quiet since its create and granted 4 KB at 1,995 us, checked at 2,000 us (not due) and
+acknowledged at 2,010 us, a timeout followed by a late ACK and one past G, three timeouts in a
+row (with the path unit the third fails the path, and the probe request is checked one ns
+before and at its deadline), a probe reply, a congestion notification, a NACK and a timeout of
+one flow issued together, and a timeout op inside a stream of events of its flow followed by a
+second timer op that must get its slot within 16 cycles. NACKs carry lost bytes in the random
+phase, and the bench checks ``COUNTER[30]`` and ``COUNTER[33]`` by their byte totals. With the
+path unit the bench computes the path scores of every PARAM_FLOW write. The bench applies timer
+ops, and in the cases where they meet events, the events as well, to the model in the order the
+issue register takes them.
 
 The window refresh case sends an epoch ACK that raises the window and, 0 to 14 cycles later
 on the same path, a probe reply without a sample, on a flow whose run state is blocked. The

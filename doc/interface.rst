@@ -865,6 +865,11 @@ Ordering where requests meet
   the command's completion, the order is free. Events before the push and
   after the completion are ordered before and after the command.
 * Doorbells and commands meet in the doorbell path with the same rule.
+* A timer op and an event of the same flow meet at the event lane's arbiter
+  in either order. The timer op works on the state that every op issued
+  before it left.
+* An arm from the grant lane and the re-arm of a timer check of the same flow
+  in one cycle: the re-arm is kept.
 * Grants issued after a destroy's completion never name the destroyed
   generation. Grants between the push and the completion may.
 * A profile commit and ops in flight: an op uses the active profile as it was
@@ -961,9 +966,9 @@ the grant port. Timer ops take at most one event-lane slot in 16 while
 feedback or commands wait, and any slot that neither takes. A waiting timer
 op is issued within 16 issue slots, so feedback is never starved and a check
 is never starved. Under a full feedback load the lane therefore makes at most
-one check per 16 cycles, and the slack holds while no more than 256 checks
-fall due within any 8,192 cycles. Beyond that, checks are late by the
-backlog.
+one timer op per 16 cycles, and the slack holds while no more than 256
+timer ops (checks and the path ops below) fall due within any 8,192 cycles.
+Beyond that, checks are late by the backlog.
 
 Let ``cap`` be the smallest ``rto_ns`` + 1 over the valid active profiles
 with ``rto_ns`` not 0 (2^30 when there is none). The deadline of an arm is
@@ -984,8 +989,9 @@ does nothing. A timer op of a flow that is not live does nothing.
 
 A timed-out path, in one op ordered with the flow's events:
 
-* sets ``C = G``, with G read from the mirror by the op, so its inflight is
-  marked lost, and adds ``G - C`` to ``COUNTER[33]`` (wraps);
+* sets ``C = G``, with G read from the mirror by the timer op and ``t32``
+  the time of the timer op, so its inflight is marked lost, and adds
+  ``G - C`` to ``COUNTER[33]`` (wraps);
 * sets ``cwnd = clamp(wnd_floor)`` and recomputes ``inv_srtt``, the rates and
   the gap as an accepted event does ("Rate and gap");
 * sets ``timeouts = min(timeouts + 1, 3)`` and counts in ``COUNTER[28]``;
@@ -1010,10 +1016,11 @@ value is not 1.
 
 A timer check that finds a failed or probing path with ``t32 - progress >
 probe_ns`` (``probe_ns`` from the profile, word 0x34; 0 means ``rto_ns``)
-makes a probe request: the path becomes probing, ``probe_seq`` is
-incremented, ``progress = t32``, and the flow gets attention whatever its
-run state. PARAM_PATH then carries ``probing`` 1 and the new ``probe_seq``. The grant lane
-then sends one probe grant on the path. So the first probe leaves one probe
+makes a probe request through the timer op of the path: the path becomes
+probing, ``probe_seq`` is incremented, ``progress`` is set to the ``t32`` of
+the timer op, and the flow gets attention whatever its run state. PARAM_PATH
+then carries ``probing`` 1 and the new ``probe_seq``. The grant lane then
+sends one probe grant on the path. So the first probe leaves one probe
 interval after the failure, and a probe with no reply within a probe
 interval is requested again.
 

@@ -79,7 +79,6 @@ module tb_atr_rto #(
   int unsigned path_ops = 0;
   longint unsigned worst_late = 0;
   int unsigned early = 0;
-  int unsigned dbg = 0;
   bit steady = 1'b0;  // paths make progress between checks
   int unsigned ready_gap = 16;  // cycles between timer ops the lane takes
   longint unsigned last_take = 0;
@@ -146,10 +145,6 @@ module tb_atr_rto #(
           longint unsigned late;
           late = ((now_ns - e) * 1000) / 2604;
           if (late > worst_late) worst_late = late;
-          if (late > 64'(TimerSlack) && dbg < 20) begin
-            dbg++;
-            $display("DBG late %0d cycle %0d slot %0d now %0d e %0d rearm %0d drained %0d steady %0d", late, cycle, s, now_ns, e, rearm[s], drained[s], steady);
-          end
         end
         r.at = cycle + 64'(ResultLatency);
         r.slot = op_slot;
@@ -307,7 +302,9 @@ module tb_atr_rto #(
       longint unsigned first_cycle;
       int unsigned first_ops;
       ready_gap = 16;
-      // The flows start over one timeout interval, so their checks do not fall due together.
+      // The flows start over one timeout interval, so their checks do not fall due together,
+      // and from here on every check finds progress.
+      steady = 1'b1;
       for (int unsigned s = 0; s < FLOWS; s++) begin
         for (int unsigned p = 0; p < PATHS; p++) begin
           @(posedge clk);
@@ -320,8 +317,6 @@ module tb_atr_rto #(
       end
       @(posedge clk);
       arm_valid <= 1'b0;
-      $display("armed after the grants: %0d", $countones(u_dut.armed_q));
-      steady = 1'b1;
       run_random(400_000, 0, 0);
       first_cycle = cycle;
       first_ops = checks + path_ops;
