@@ -176,15 +176,25 @@ module atr_top
   logic                         whl_resched_refused;
 
   logic [NumCounters-1:0]       ctx_cnt_inc;
+  logic [15:0]                  ctx_nack_bytes;
+  logic [PosWidth-1:0]          ctx_timeout_bytes;
+
+  logic                         tmr_valid;
+  logic                         tmr_ready;
+  logic                         tmr_check;
+  logic [FlowSlotWidth-1:0]     tmr_slot;
+  logic [PathWidth-1:0]         tmr_path;
+  logic                         tmr_res_valid;
+  logic [FlowSlotWidth-1:0]     tmr_res_slot;
+  logic [TsWidth-1:0]           tmr_res_time;
+  atr_ctx_pkg::timer_result_t   tmr_res;
+
   logic [NumCounters-1:0]       db_cnt_inc;
   logic [NumCounters-1:0]       sched_cnt_inc;
   logic [NumCounters-1:0]       evt_cnt_inc;
-  // Timer arming from the grant lane. The timer unit that takes it is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                         sched_arm_valid;
   logic [FlowSlotWidth-1:0]     sched_arm_slot;
   logic [TsWidth-1:0]           sched_arm_time;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumCounters-1:0]       cnt_inc;
   logic [BudgetWidth-1:0]       grant_bytes;
 
@@ -282,8 +292,8 @@ module atr_top
     .cpl_i           (cpl),
     .cnt_inc_i       (cnt_inc),
     .grant_bytes_i   (grant_bytes),
-    .nack_bytes_i    ('0),
-    .timeout_bytes_i ('0),
+    .nack_bytes_i    (ctx_nack_bytes),
+    .timeout_bytes_i (ctx_timeout_bytes),
     .irq_set_i       (irq_set),
     .irq_o           (irq_o),
     .ext_write_o     (ext_write),
@@ -299,7 +309,8 @@ module atr_top
   atr_ctx #(
     .Flows        (Flows),
     .FlowSpaceLog2(FlowSpaceLog2),
-    .Paths        (Paths)
+    .Paths        (Paths),
+    .PathEn       (PathEn)
   ) u_ctx (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
@@ -313,6 +324,15 @@ module atr_top
     .cmd_valid_o  (ctx_cmd_valid),
     .cmd_ready_i  (ctx_cmd_ready),
     .cmd_o        (ctx_cmd),
+    .tmr_valid_i  (tmr_valid),
+    .tmr_ready_o  (tmr_ready),
+    .tmr_check_i  (tmr_check),
+    .tmr_slot_i   (tmr_slot),
+    .tmr_path_i   (tmr_path),
+    .res_valid_o  (tmr_res_valid),
+    .res_slot_o   (tmr_res_slot),
+    .res_time_o   (tmr_res_time),
+    .res_o        (tmr_res),
     .profile_i    (profile),
     .config_i     (config_value),
     .pf_we_o      (pf_we),
@@ -329,7 +349,37 @@ module atr_top
     .atn_valid_o  (atn_valid[0]),
     .atn_slot_o   (atn_slot[0]),
     .cnt_inc_o    (ctx_cnt_inc),
+    .nack_bytes_o (ctx_nack_bytes),
+    .timeout_bytes_o(ctx_timeout_bytes),
+    .note_valid_o (ctx_note_valid),
+    .note_o       (ctx_note),
     .init_done_o  (ctx_init_done)
+  );
+
+  // FLOW TIMERS
+  atr_rto #(
+    .Flows(Flows),
+    .Paths(Paths)
+  ) u_rto (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .enable_i   (ctx_init_done),
+    .t32_i      (time_ns_i[TsWidth-1:0]),
+    .profile_i  (profile),
+    .arm_valid_i(sched_arm_valid),
+    .arm_slot_i (sched_arm_slot),
+    .arm_time_i (sched_arm_time),
+    .op_valid_o (tmr_valid),
+    .op_ready_i (tmr_ready),
+    .op_check_o (tmr_check),
+    .op_slot_o  (tmr_slot),
+    .op_path_o  (tmr_path),
+    .res_valid_i(tmr_res_valid),
+    .res_slot_i (tmr_res_slot),
+    .res_armed_i(tmr_res.armed),
+    .res_time_i (tmr_res_time),
+    .res_rel_i  (tmr_res.rel),
+    .res_due_i  (tmr_res.due[Paths-1:0])
   );
 
   // DOORBELL PATH
@@ -503,14 +553,9 @@ module atr_top
     .wdata_i(dc_wdata)
   );
 
-  // EVENT RING
-  // The event lane has no notification port yet, so these nets are held at zero until it is
-  // connected.
-  assign ctx_note_valid = 1'b0;
-  assign ctx_note       = '0;
-
   // TELEMETRY
-  // The tap of accepted events waits for the event lane in the same way.
+  // The event lane has no tap of accepted events yet, so the histograms and trace records
+  // stay empty at the top level.
   assign ctx_tap_valid = 1'b0;
   assign ctx_tap       = '0;
 
