@@ -469,10 +469,12 @@ class shares (1 : 2 : 4)            0.1427, 0.2858, 0.5715
 bytes in 1,000 cycles after stall   331,776 against a bound of 335,278
 ==================================  ==========================================
 
-In the minimal build ``sched_paths`` (4,166 data grants, all on path 0, every
+After the path choice was added, every test above was run again except the
+three ``sched_model_*`` tests. In the minimal build ``sched_paths`` (4,166 data grants, all on path 0, every
 arm request predicted) and ``sched_probe`` (probe requests ignored, no probe
-grant) passed, and ``sched_rate``, ``sched_gating``, ``sched_commands`` and
-``sched_mix`` passed again with the same rate, spacing and round-trip figures.
+grant) passed, and ``sched_rate``, ``sched_gating``, ``sched_commands``, ``sched_mix``,
+``sched_drr``, ``sched_stall`` and ``sched_reset`` passed again, with the same
+rate, spacing and round-trip figures.
 
 With eight paths and the path unit, ``sched_path8_probe``, ``sched_path8_paths``,
 ``sched_path8_rate``, ``sched_path8_gating``, ``sched_path8_commands`` and
