@@ -49,6 +49,8 @@ module atr_ctx_publish
     // notifications to the event ring, never held
     output logic note_valid_o,
     output note_t note_o,
+    output logic tap_valid_o,
+    output tel_tap_t tap_o,
     // timer checks
     input timer_result_t timer_i,
     output logic res_valid_o,
@@ -252,6 +254,23 @@ module atr_ctx_publish
     note_o.path  = path;
     note_o.word4 = 32'(img_o.path.entropy);
     note_o.word5 = pub_verdict_i.failed ? pub_verdict_i.lost : '0;
+  end
+
+  // TELEMETRY TAP
+  assign tap_valid_o = event_op && live;
+
+  always_comb begin
+    tap_o           = '0;
+    tap_o.flow      = img_o.flow.flow;
+    tap_o.gen       = img_o.flow.gen;
+    tap_o.path      = path;
+    tap_o.rtt_valid = pub_i.op.sample_valid;
+    tap_o.rtt       = pub_i.op.sample;
+    tap_o.alpha     = img_o.path.rtt.alpha;
+    tap_o.pos       = pub_i.op.pos;
+    tap_o.srtt      = img_o.path.rtt.srtt;
+    tap_o.cwnd      = img_o.path.cwnd;
+    tap_o.rate      = ccu_i.flow_rate;
   end
 
   // TIMER CHECK RESULTS

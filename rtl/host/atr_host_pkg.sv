@@ -70,20 +70,6 @@ package atr_host_pkg;
     logic                         host_error;
   } flag_entry_t;
 
-  // TELEMETRY TAP: one accepted event, with its state after the event
-  typedef struct packed {
-    logic [FlowIdWidth-1:0] flow;
-    logic [GenWidth-1:0]          gen;
-    logic [PathWidth-1:0]         path;
-    logic                         rtt_valid;  // the event took an RTT sample
-    logic [RttWidth-1:0]          rtt;        // the sample, ns
-    logic [AlphaWidth-1:0]        alpha;
-    logic [PosWidth-1:0]          pos;
-    logic [SrttWidth-1:0]         srtt;
-    logic [CwndWidth-1:0]         cwnd;
-    logic [RateWidth-1:0]         rate;       // flow rate
-  } tel_tap_t;
-
   // word 0 sits in the lowest 32 bits of the beat
   function automatic logic [AxiDataWidth-1:0] record_beat(ring_record_t record);
     return {

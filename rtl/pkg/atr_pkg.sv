@@ -277,6 +277,20 @@ package atr_pkg;
     logic [31:0]            word7;
   } note_t;
 
+  // TELEMETRY TAP (event lane to atr_tel): one accepted event and its state after it
+  typedef struct packed {
+    logic [FlowIdWidth-1:0] flow;
+    logic [GenWidth-1:0]          gen;
+    logic [PathWidth-1:0]         path;
+    logic                         rtt_valid;  // the event took an RTT sample
+    logic [RttWidth-1:0]          rtt;        // the sample, ns
+    logic [AlphaWidth-1:0]        alpha;
+    logic [PosWidth-1:0]          pos;
+    logic [SrttWidth-1:0]         srtt;
+    logic [CwndWidth-1:0]         cwnd;
+    logic [RateWidth-1:0]         rate;       // flow rate
+  } tel_tap_t;
+
   // EVENT-LANE OPS
   typedef enum logic [2:0] {
     OpFeedback = 3'd0,

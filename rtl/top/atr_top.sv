@@ -353,6 +353,8 @@ module atr_top
     .timeout_bytes_o(ctx_timeout_bytes),
     .note_valid_o (ctx_note_valid),
     .note_o       (ctx_note),
+    .tap_valid_o  (ctx_tap_valid),
+    .tap_o        (ctx_tap),
     .init_done_o  (ctx_init_done)
   );
 
@@ -554,11 +556,6 @@ module atr_top
   );
 
   // TELEMETRY
-  // The event lane has no tap of accepted events yet, so the histograms and trace records
-  // stay empty at the top level.
-  assign ctx_tap_valid = 1'b0;
-  assign ctx_tap       = '0;
-
   if (TelEn) begin : gen_tel
     atr_tel u_tel (
       .clk_i           (clk_i),
