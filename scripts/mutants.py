@@ -47,6 +47,21 @@ OPERATORS = [
 ]
 
 
+ZERO = re.compile(r"^(\d*'[bdh]0+|'0|0)$")
+ONES = re.compile(r"^'1$")
+
+
+def changes_logic(name, text):
+    """A stuck-at fault on a line that already assigns that constant changes nothing."""
+    match = re.search(r"<?= (.+);$", text)
+    value = match.group(1).strip() if match else ""
+    if name == "stuck_at_0":
+        return not ZERO.match(value)
+    if name == "stuck_at_1":
+        return not ONES.match(value)
+    return True
+
+
 def classify(text):
     """A condition, or an assignment to a control signal, is control logic.
 
@@ -121,7 +136,7 @@ def draw(args):
             if (rel, str(number)) in taken:
                 continue
             if not any(op[1].search(text) and op[1].sub(op[2], text, count=1) != text
-                       for op in OPERATORS):
+                       and changes_logic(op[0], text) for op in OPERATORS):
                 continue
             kind = classify(text)
             if args.cls and kind != args.cls:
@@ -135,7 +150,8 @@ def draw(args):
         rel, number = item.rsplit(":", 1)
         text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
         names = [op[0] for op in OPERATORS
-                 if op[1].search(text) and op[1].sub(op[2], text, count=1) != text]
+                 if op[1].search(text) and op[1].sub(op[2], text, count=1) != text
+                 and changes_logic(op[0], text)]
         name = shuf(names, 1)[0]
         _, pattern, replace = next(op for op in OPERATORS if op[0] == name)
         mutated = pattern.sub(replace, text, count=1)
