@@ -269,7 +269,6 @@ module tb_atr_ctx #(
     r.pp.probing = t_health[slot][p] == HealthProbing;
     r.pp.probe_seq = t_probe_seq[slot][p];
     if (d.kind == FbNack) begin
-      nack_marked(d, t);
       expected_counts[CntNackBytes]++;
       expected_nack_bytes += 32'(d.aux);
     end
@@ -288,19 +287,6 @@ module tb_atr_ctx #(
     pub_window[slot][p] = r.pp.window;
     pub_gap[slot] = r.pf.gap;
     expected[slot].push_back(e);
-  endfunction
-
-  // A NACK updates the ECN fraction as a marked event and sets ecn_seen, with no sample and no
-  // epoch, which the filters do for a congestion notification.
-  function automatic void nack_marked(fb_desc_t d, logic [63:0] t);
-    atr_model_flow f;
-    rtt_state_t st;
-    logic epoch;
-    logic used;
-    f = model.flows[32'(d.flow)];
-    m_rtt_update(FbCnp, 1'b0, 1'b0, 0, t[31:0], f.rtt[d.path], model.active[f.profile], st, epoch,
-                 used);
-    f.rtt[d.path] = st;
   endfunction
 
   // PATH SCORES

@@ -963,7 +963,7 @@ module tb_atr_sched #(
   // MAIN
   initial begin
     string name;
-    model = new(SlotWidth, Paths, SlotWidth);
+    model = new(SlotWidth, Paths, SlotWidth, 1'b0, PATH_EN);
     for (int p = 0; p < NumProfiles; p++) profiles[p] = '0;
     cfg = '0;
     cfg.clock_scale = ClockScaleReset;
