@@ -109,8 +109,9 @@ says so.
        reads per clock on a one-read RAM, and cascades add a third.
      - high
      - Node contents are copied per reader or carried in link entries.
-       Fine-slot tails and non-empty bits are flops. The port table is in
-       the wheel notes and checked by an assertion per RAM.
+       Fine-slot tails are RAMs with one copy per reader, and non-empty
+       bits are flops. The port table is in the wheel notes and checked by
+       an assertion per RAM.
      - ``wheel_random`` (port assertions under load)
    * - 11
      - With 8,192-cycle coarse slots cascaded at their own start, a node due
