@@ -1167,7 +1167,7 @@ module tb_atr_csr #(
           ) == RejRate && hdr("ATR_CNT_REJECT_SPILL_FAILED"
           ) == RejSpillFailed && atr_regs_cnt_reject(RejDuplicate) == RejDuplicate,
           "reject counter indices");
-    // the specification lists 13 profile words, 0x00 to 0x30
+    // the specification lists 14 profile words, 0x00 to 0x34
     check(hdr("ATR_PROF_WORDS") == SpecProfileWords, "profile word count");
     check(hdr("ATR_PROF_PROBE_NS") == 32'h34, "probe interval word");
     check(hdr("ATR_CNT_TIMEOUTS") == CntTimeouts && hdr("ATR_CNT_PATH_RECOVERIES") == CntPathRecoveries
