@@ -1,0 +1,387 @@
+// Host memory slave, ring consumer and ring reference model of the host-side tests.
+package atr_host_tb_pkg;
+
+  import atr_pkg::*;
+  import atr_tb_pkg::*;
+  import atr_top_tb_pkg::*;
+
+  localparam int unsigned RecordBytes = 32;
+
+  // HOST MEMORY SLAVE
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+  } region_t;
+
+  typedef struct {
+    bit [3:0]        id;
+    longint unsigned addr;
+    int unsigned     beats;
+    int unsigned     seen;
+    longint unsigned aw_cycle;
+  } burst_t;
+
+  typedef struct {
+    bit [3:0]        id;
+    bit [1:0]        resp;
+    longint unsigned addr;
+    longint unsigned due;
+    bit              index;  // the producer index write
+    longint unsigned aw_cycle;
+  } response_t;
+
+  typedef struct {
+    longint unsigned addr;
+    bit [1:0]        resp;
+    longint unsigned aw_cycle;
+    longint unsigned b_cycle;
+  } done_t;
+
+  class atr_host_bfm;
+    virtual atr_top_if vif;
+    region_t regions[$];
+    bit [255:0] mem[longint unsigned];  // 32-byte lines by address / 32
+    int unsigned ready_percent = 70;  // awready, wready and bvalid offers
+    int unsigned latency_min = 2;
+    int unsigned latency_max = 40;
+    longint unsigned index_addr = 0;  // line address of the producer index
+    longint unsigned ring_base = 0;
+    longint unsigned ring_bytes = 0;
+
+    // error injection, counted down per matching burst
+    int unsigned fail_records = 0;
+    int unsigned fail_index = 0;
+    bit [1:0] fail_resp = 2'b10;
+
+    burst_t bursts[$];
+    response_t pending[$];
+    done_t done_records[$];  // record writes since the last index write
+    longint unsigned index_b_cycles[$];  // B handshakes of OKAY index writes
+    bit [31:0] index_values[$];
+    longint unsigned requests = 0;
+    longint unsigned record_writes = 0;
+    longint unsigned index_writes = 0;
+    longint unsigned errors_sent = 0;
+    longint unsigned reordered = 0;
+    longint unsigned violations = 0;
+    bit b_moved = 1'b0;
+
+    function new(virtual atr_top_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void reset();
+      bursts.delete();
+      pending.delete();
+      done_records.delete();
+    endfunction
+
+    function void fail(string what);
+      violations++;
+      if (violations <= 10) check(1'b0, $sformatf("cycle %0d: %s", vif.cycle, what));
+    endfunction
+
+    function bit in_region(longint unsigned addr, longint unsigned bytes);
+      foreach (regions[i]) begin
+        if (addr >= regions[i].base && addr + bytes <= regions[i].base + regions[i].size) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit is_record(longint unsigned addr);
+      return ring_bytes != 0 && addr >= ring_base && addr < ring_base + ring_bytes;
+    endfunction
+
+    function bit [31:0] read_word(longint unsigned addr);
+      bit [255:0] line;
+      line = mem.exists(addr >> 5) ? mem[addr>>5] : '0;
+      return line[32*((addr>>2)%8)+:32];
+    endfunction
+
+    // Accepts one write burst address, one data beat and offers one response per cycle.
+    task automatic run();
+      vif.m_awready = 1'b0;
+      vif.m_wready = 1'b0;
+      vif.m_bvalid = 1'b0;
+      vif.m_bid = '0;
+      vif.m_bresp = '0;
+      vif.m_arready = 1'b0;
+      vif.m_rvalid = 1'b0;
+      vif.m_rid = '0;
+      vif.m_rdata = '0;
+      vif.m_rresp = '0;
+      vif.m_rlast = 1'b0;
+      forever begin
+        @(negedge vif.clk);
+        if (!vif.rst_n) begin
+          reset();
+          b_moved = 1'b0;
+          vif.m_awready = 1'b0;
+          vif.m_wready = 1'b0;
+          vif.m_bvalid = 1'b0;
+          continue;
+        end
+        vif.m_awready = $urandom_range(99) < ready_percent;
+        vif.m_wready = $urandom_range(99) < ready_percent;
+        vif.m_arready = $urandom_range(99) < ready_percent;
+        if (b_moved) vif.m_bvalid = 1'b0;
+        if (!vif.m_bvalid) offer_response();
+        #(SampleDelay);
+        sample();
+      end
+    endtask
+
+    // Offers the oldest due response of a random ID, so IDs overtake each other.
+    function void offer_response();
+      int unsigned candidates[$];
+      bit [15:0] blocked;
+      blocked = '0;
+      foreach (pending[i]) begin
+        if (!blocked[pending[i].id] && pending[i].due <= vif.cycle) candidates.push_back(i);
+        blocked[pending[i].id] = 1'b1;
+      end
+      if (candidates.size() == 0 || $urandom_range(99) >= ready_percent) return;
+      begin
+        int unsigned pick;
+        pick = candidates[$urandom_range(candidates.size() - 1)];
+        if (pick != 0) reordered++;
+        vif.m_bvalid = 1'b1;
+        vif.m_bid = pending[pick].id;
+        vif.m_bresp = pending[pick].resp;
+      end
+    endfunction
+
+    function void sample();
+      if (vif.m_arvalid === 1'b1) fail("read request, no source of this build reads here");
+      if (vif.m_awvalid === 1'b1 && vif.m_awready) begin
+        burst_t b;
+        requests++;
+        b.id = vif.m_awid;
+        b.addr = vif.m_awaddr;
+        b.beats = int'(vif.m_awlen) + 1;
+        b.seen = 0;
+        b.aw_cycle = vif.cycle;
+        if (vif.m_awsize != 3'd5 || vif.m_awburst != 2'b01) begin
+          fail($sformatf("burst size %0d type %0d", vif.m_awsize, vif.m_awburst));
+        end
+        if (!in_region(b.addr, longint'(b.beats) * RecordBytes)) begin
+          fail($sformatf("write of %0d beats at %h outside every region", b.beats, b.addr));
+        end
+        if (b.addr % RecordBytes != 0) fail($sformatf("write at %h not 32-byte aligned", b.addr));
+        if ((b.addr >> 5) == index_addr >> 5 && !is_record(b.addr)) begin
+          foreach (pending[i]) begin
+            if (!pending[i].index && is_record(pending[i].addr)) begin
+              fail($sformatf("index write at %h before the response of the record at %h",
+                             b.addr, pending[i].addr));
+            end
+          end
+          foreach (bursts[i]) begin
+            if (is_record(bursts[i].addr)) fail("index write before a record's data");
+          end
+          foreach (done_records[i]) begin
+            if (done_records[i].resp != 2'b00) begin
+              fail($sformatf("index write after the error response of the record at %h",
+                             done_records[i].addr));
+            end
+          end
+          done_records.delete();
+        end
+        bursts.push_back(b);
+      end
+      if (vif.m_wvalid === 1'b1 && vif.m_wready) begin
+        if (bursts.size() == 0) begin
+          fail("write data before its address");
+        end else begin
+          longint unsigned line;
+          bit [255:0] old;
+          line = (bursts[0].addr >> 5) + longint'(bursts[0].seen);
+          old = mem.exists(line) ? mem[line] : '0;
+          for (int k = 0; k < 32; k++) begin
+            if (vif.m_wstrb[k]) old[8*k+:8] = vif.m_wdata[8*k+:8];
+          end
+          mem[line] = old;
+          bursts[0].seen++;
+          if (vif.m_wlast !== (bursts[0].seen == bursts[0].beats)) fail("wlast misplaced");
+          if (bursts[0].seen == bursts[0].beats) finish_burst(bursts.pop_front());
+        end
+      end
+      if (vif.m_bvalid && vif.m_bready === 1'b1) begin
+        foreach (pending[i]) begin
+          if (pending[i].id == vif.m_bid) begin
+            response_t r;
+            r = pending[i];
+            pending.delete(i);
+            if (r.index) begin
+              if (r.resp == 2'b00) begin
+                index_b_cycles.push_back(vif.cycle);
+                index_values.push_back(read_word(index_addr));
+              end
+            end else if (is_record(r.addr)) begin
+              done_records.push_back('{addr: r.addr, resp: r.resp, aw_cycle: r.aw_cycle,
+                                       b_cycle: vif.cycle});
+            end
+            break;
+          end
+        end
+      end
+      b_moved = vif.m_bvalid && vif.m_bready === 1'b1;
+    endfunction
+
+    function void finish_burst(burst_t b);
+      response_t r;
+      r.id = b.id;
+      r.addr = b.addr;
+      r.aw_cycle = b.aw_cycle;
+      r.index = (b.addr >> 5) == (index_addr >> 5) && !is_record(b.addr);
+      r.due = vif.cycle + longint'($urandom_range(latency_max, latency_min));
+      r.resp = 2'b00;
+      if (r.index) begin
+        index_writes++;
+        if (fail_index > 0) begin
+          fail_index--;
+          r.resp = fail_resp;
+          errors_sent++;
+        end
+      end else if (is_record(b.addr)) begin
+        record_writes++;
+        if (b.beats != 1 || b.id != 4'd1) fail($sformatf("record burst of %0d beats ID %0d", b.beats, b.id));
+        if (fail_records > 0) begin
+          fail_records--;
+          r.resp = fail_resp;
+          errors_sent++;
+        end
+      end
+      pending.push_back(r);
+    endfunction
+  endclass
+
+  // RING REFERENCE MODEL
+  // Records are expected in the order they were made. Trace records may be missing from the
+  // ring only where the engine counted a drop.
+  typedef struct {
+    bit [7:0]        kind;
+    bit [15:0]       flow;
+    bit [7:0]        gen;
+    bit [2:0]        path;
+    longint unsigned t_lo;  // record time bounds in ns
+    longint unsigned t_hi;
+    bit [31:0]       payload[4];
+    bit [31:0]       payload_mask[4];
+  } ring_expect_t;
+
+  class atr_ring_model;
+    ring_expect_t expected[$];
+    longint unsigned received = 0;
+    longint unsigned skipped = 0;  // expected trace records not in the ring
+    longint unsigned mismatches = 0;
+    bit [255:0] path_log[$];  // path and coalesced records in ring order
+
+    function bit fits(ring_expect_t e, bit [255:0] rec);
+      bit [31:0] w[8];
+      longint unsigned t;
+      for (int i = 0; i < 8; i++) w[i] = rec[32*i+:32];
+      t = {w[3], w[2]};
+      if (w[0][7:0] != e.kind || w[0][8] || w[0][31:16] != e.flow) return 0;
+      if (w[1][7:0] != e.gen || w[1][10:8] != e.path) return 0;
+      if (t < e.t_lo || t > e.t_hi) return 0;
+      for (int i = 0; i < 4; i++) begin
+        if ((w[4+i] & e.payload_mask[i]) != (e.payload[i] & e.payload_mask[i])) return 0;
+      end
+      return 1;
+    endfunction
+
+    function string show(bit [255:0] rec);
+      return $sformatf("type %0d flag %0d flow %0d gen %0d path %0d time %0d payload %h %h %h %h",
+                       rec[7:0], rec[8], rec[31:16], rec[39:32], rec[42:40], rec[127:64],
+                       rec[159:128], rec[191:160], rec[223:192], rec[255:224]);
+    endfunction
+
+    // Takes one record read from the ring.
+    function void take(bit [255:0] rec);
+      int unsigned k;
+      received++;
+      if (rec[7:0] != 8'd5) begin
+        path_log.push_back(rec);
+        return;
+      end
+      k = 0;
+      while (k < expected.size() && !fits(expected[k], rec)) begin
+        if (expected[k].kind != 8'd5) break;
+        k++;
+      end
+      if (k >= expected.size() || !fits(expected[k], rec)) begin
+        mismatches++;
+        if (mismatches <= 10) begin
+          check(1'b0, $sformatf("ring record %0d: %s, expected %s", received - 1, show(rec),
+                                expected.size() == 0 ? "none" : $sformatf(
+                                "type %0d flow %0d time %0d..%0d payload %h",
+                                expected[0].kind, expected[0].flow, expected[0].t_lo,
+                                expected[0].t_hi, expected[0].payload[0])));
+        end
+        return;
+      end
+      skipped += k;
+      for (int i = 0; i <= int'(k); i++) void'(expected.pop_front());
+    endfunction
+  endclass
+
+  // RING CONSUMER
+  // Behaves as a driver: waits for the interrupt, reads IRQ_STATUS, the producer index from
+  // host memory and the records, returns them with RING_CONS and clears the status bit.
+  class atr_ring_consumer;
+    virtual atr_top_if vif;
+    atr_axil_master axil;
+    atr_host_bfm bfm;
+    atr_ring_model model;
+    semaphore lock;  // shared with the test's own register accesses
+    bit enabled = 1'b1;
+    bit [31:0] cons = 0;
+    int unsigned size_log2 = 4;
+    longint unsigned interrupts = 0;
+    longint unsigned empty_interrupts = 0;
+    longint unsigned records = 0;
+    longint unsigned stall_until = 0;
+    longint unsigned index_reads = 0;  // consumption stops before this cycle
+
+    function new(virtual atr_top_if vif, atr_axil_master axil, atr_host_bfm bfm,
+                 atr_ring_model model);
+      this.vif = vif;
+      this.axil = axil;
+      this.bfm = bfm;
+      this.model = model;
+      lock = new(1);
+    endfunction
+
+    task automatic service();
+      bit [31:0] status, prod;
+      lock.get(1);
+      interrupts++;
+      index_reads++;
+      axil.read_value(RegIrqStatus, status);
+      check(status[2], $sformatf("interrupt with IRQ_STATUS %h", status));
+      prod = bfm.read_word(bfm.index_addr);
+      check(prod - cons <= (32'd1 << size_log2),
+            $sformatf("producer index %0d, consumer %0d, ring of %0d", prod, cons,
+                      1 << size_log2));
+      if (prod == cons) empty_interrupts++;
+      while (cons != prod) begin
+        longint unsigned addr;
+        addr = bfm.ring_base + RecordBytes * longint'(cons % (32'd1 << size_log2));
+        model.take(bfm.mem.exists(addr >> 5) ? bfm.mem[addr>>5] : '0);
+        records++;
+        cons++;
+      end
+      axil.write_ok(RegRingCons, cons);
+      axil.write_ok(RegIrqStatus, 32'd1 << 2);
+      lock.put(1);
+    endtask
+
+    task automatic run();
+      forever begin
+        @(negedge vif.clk);
+        if (enabled && vif.rst_n && vif.irq === 1'b1 && vif.cycle >= stall_until) service();
+      end
+    endtask
+  endclass
+
+endpackage

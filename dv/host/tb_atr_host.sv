@@ -1,0 +1,1085 @@
+// Host memory, event ring and telemetry tests of the engine top, one test per +TEST= name.
+module tb_atr_host;
+
+  import atr_pkg::*;
+  import atr_model_pkg::*;
+  import atr_tb_pkg::*;
+  import atr_top_tb_pkg::*;
+  import atr_host_tb_pkg::*;
+
+  parameter int unsigned Flows = 4096;
+  parameter int unsigned FlowSpaceLog2 = 12;
+  parameter int unsigned Paths = 1;
+  parameter int unsigned FineSlots = 1024;
+  parameter int unsigned CoarseSlots = 1024;
+  parameter bit SpillEn = 1'b0;
+  parameter bit PathEn = 1'b0;
+  parameter bit TelEn = 1'b0;
+
+  localparam longint unsigned InitBound = 2 * Flows + 64;
+  localparam logic [31:0] Rate1G = 32'h0020_0000;
+  localparam logic [31:0] Rate100M = 32'h0003_3333;
+  localparam logic [31:0] Rate800G = 32'h6400_0000;
+
+  // CLOCK, TIME AND RESET
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  atr_top_if bus (.clk(clk));
+
+  longint unsigned time_base = 64'd1_000_000;
+  longint unsigned cycle = 0;
+  longint unsigned reset_release_cycle = 0;
+
+  // Time and the cycle count advance at the falling edge for the next rising edge.
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    bus.cycle <= cycle + 1;
+    bus.time_ns <= time_base + cycles_to_ns(cycle + 1);
+  end
+
+  // DEVICE UNDER TEST
+  atr_top #(
+      .Flows        (Flows),
+      .FlowSpaceLog2(FlowSpaceLog2),
+      .Paths        (Paths),
+      .FineSlots    (FineSlots),
+      .CoarseSlots  (CoarseSlots),
+      .SpillEn      (SpillEn),
+      .PathEn       (PathEn),
+      .TelEn        (TelEn)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (bus.rst_n),
+      .time_ns_i       (bus.time_ns),
+      .irq_o           (bus.irq),
+      .s_axil_awvalid_i(bus.awvalid),
+      .s_axil_awready_o(bus.awready),
+      .s_axil_awaddr_i (bus.awaddr),
+      .s_axil_awprot_i (bus.awprot),
+      .s_axil_wvalid_i (bus.wvalid),
+      .s_axil_wready_o (bus.wready),
+      .s_axil_wdata_i  (bus.wdata),
+      .s_axil_wstrb_i  (bus.wstrb),
+      .s_axil_bvalid_o (bus.bvalid),
+      .s_axil_bready_i (bus.bready),
+      .s_axil_bresp_o  (bus.bresp),
+      .s_axil_arvalid_i(bus.arvalid),
+      .s_axil_arready_o(bus.arready),
+      .s_axil_araddr_i (bus.araddr),
+      .s_axil_arprot_i (bus.arprot),
+      .s_axil_rvalid_o (bus.rvalid),
+      .s_axil_rready_i (bus.rready),
+      .s_axil_rdata_o  (bus.rdata),
+      .s_axil_rresp_o  (bus.rresp),
+      .s_fb_tvalid_i   (bus.fb_valid),
+      .s_fb_tready_o   (bus.fb_ready),
+      .s_fb_tdata_i    (bus.fb_data),
+      .s_db_tvalid_i   (bus.db_valid),
+      .s_db_tready_o   (bus.db_ready),
+      .s_db_tdata_i    (bus.db_data),
+      .m_gnt_tvalid_o  (bus.gnt_valid),
+      .m_gnt_tready_i  (bus.gnt_ready),
+      .m_gnt_tdata_o   (bus.gnt_data),
+      .m_axi_awvalid_o (bus.m_awvalid),
+      .m_axi_awready_i (bus.m_awready),
+      .m_axi_awid_o    (bus.m_awid),
+      .m_axi_awaddr_o  (bus.m_awaddr),
+      .m_axi_awlen_o   (bus.m_awlen),
+      .m_axi_awsize_o  (bus.m_awsize),
+      .m_axi_awburst_o (bus.m_awburst),
+      .m_axi_wvalid_o  (bus.m_wvalid),
+      .m_axi_wready_i  (bus.m_wready),
+      .m_axi_wdata_o   (bus.m_wdata),
+      .m_axi_wstrb_o   (bus.m_wstrb),
+      .m_axi_wlast_o   (bus.m_wlast),
+      .m_axi_bvalid_i  (bus.m_bvalid),
+      .m_axi_bready_o  (bus.m_bready),
+      .m_axi_bid_i     (bus.m_bid),
+      .m_axi_bresp_i   (bus.m_bresp),
+      .m_axi_arvalid_o (bus.m_arvalid),
+      .m_axi_arready_i (bus.m_arready),
+      .m_axi_arid_o    (bus.m_arid),
+      .m_axi_araddr_o  (bus.m_araddr),
+      .m_axi_arlen_o   (bus.m_arlen),
+      .m_axi_arsize_o  (bus.m_arsize),
+      .m_axi_arburst_o (bus.m_arburst),
+      .m_axi_rvalid_i  (bus.m_rvalid),
+      .m_axi_rready_o  (bus.m_rready),
+      .m_axi_rid_i     (bus.m_rid),
+      .m_axi_rdata_i   (bus.m_rdata),
+      .m_axi_rresp_i   (bus.m_rresp),
+      .m_axi_rlast_i   (bus.m_rlast)
+  );
+
+  // ENVIRONMENT
+  atr_model model;
+  atr_scoreboard sb;
+  atr_axil_master axil;
+  atr_fb_driver fb;
+  atr_db_driver db;
+  atr_grant_sink sink;
+  atr_fabric fabric;
+  atr_host_bfm host;
+  atr_ring_model ring;
+  atr_ring_consumer consumer;
+
+  typedef struct {
+    cmd_t            cmd;
+    longint unsigned t_push;
+  } pending_cmd_t;
+  pending_cmd_t cmd_pending[$];
+  bit [7:0] flow_gen[int unsigned];
+  bit fabric_on = 1'b0;
+  bit filler_on = 1'b0;
+  int unsigned filler_flows[$];
+
+  localparam longint unsigned RingBase = 64'h0000_0040_0000_0000;
+  localparam longint unsigned IndexAddr = 64'h0000_0040_1000_0008;
+
+  // RESET AND INIT SWEEP MONITOR
+  longint unsigned first_fb_ready = 0;
+  int unsigned reset_violations = 0;
+  bit check_reset_ready = 1'b0;  // the ready outputs of the master, in the reset test only
+  always @(negedge clk) begin
+    #(SampleDelay);
+    if (!bus.rst_n) begin
+      if (bus.m_awvalid !== 1'b0 || bus.m_wvalid !== 1'b0 || bus.m_arvalid !== 1'b0 ||
+          (check_reset_ready && (bus.m_bready !== 1'b0 || bus.m_rready !== 1'b0))) begin
+        reset_violations++;
+        if (reset_violations <= 5) begin
+          check(1'b0, $sformatf("cycle %0d: host master active in reset: awvalid %b wvalid %b arvalid %b bready %b rready %b",
+                                cycle, bus.m_awvalid, bus.m_wvalid, bus.m_arvalid, bus.m_bready,
+                                bus.m_rready));
+        end
+      end
+    end else if (first_fb_ready == 0) begin
+      if (bus.m_awvalid !== 1'b0 || bus.m_wvalid !== 1'b0 || bus.m_arvalid !== 1'b0) begin
+        reset_violations++;
+        if (reset_violations <= 5) check(1'b0, $sformatf("cycle %0d: host valid during the init sweep", cycle));
+      end
+      if (bus.fb_ready === 1'b1) first_fb_ready = cycle;
+    end
+  end
+
+  // FABRIC AND FILLER
+  always @(negedge clk) begin
+    if (bus.rst_n && fabric != null) begin
+      if (fabric_on) fabric.step(bus.time_ns);
+      if (filler_on && fb.queue.size() < 2 && filler_flows.size() > 0) begin
+        fb_desc_t d;
+        int unsigned f;
+        f = filler_flows[$urandom_range(filler_flows.size() - 1)];
+        d = '0;
+        d.kind = FbProbeReply;
+        d.flow = 16'(f);
+        d.gen = flow_gen[f];
+        d.seq = fabric.next_seq(f);
+        d.ts_echo = bus.time_ns[31:0] - 32'($urandom_range(3000));
+        fb.queue.push_back(d);
+      end
+    end
+  end
+
+  // TELEMETRY MODEL
+  // An event is accepted when the scoreboard's model counted it in the cycle of its transfer.
+  bit muted[int unsigned];  // flows the fabric does not answer
+  bit [15:0] tel_match = '0;
+  bit [15:0] tel_mask = '0;
+  int unsigned tel_sample = 0;
+  int unsigned tel_count = 0;
+  longint unsigned rtt_bins[8][16];
+  longint unsigned ecn_bins[8][16];
+  longint unsigned tel_records = 0;
+  longint unsigned last_beats = 0;
+  longint unsigned last_accepted = 0;
+  localparam longint unsigned TraceSlackNs = 200;
+
+  function automatic int unsigned rtt_bin(int unsigned s);
+    int msb;
+    msb = -1;
+    for (int i = 0; i < 32; i++) if (s[i]) msb = i;
+    if (msb - 6 < 0) return 0;
+    return (msb - 6 > 15) ? 15 : msb - 6;
+  endfunction
+
+  function automatic void tel_clear();
+    for (int p = 0; p < 8; p++) begin
+      for (int b = 0; b < 16; b++) begin
+        rtt_bins[p][b] = 0;
+        ecn_bins[p][b] = 0;
+      end
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    #(SampleDelay + 1);
+    if (bus.rst_n && sb != null && fb.beats != last_beats) begin
+      fb_desc_t d;
+      atr_model_flow f;
+      int unsigned p;
+      d = fb_desc_t'(bus.fb_data);
+      p = int'(d.path);
+      if (sb.accepted != last_accepted && TelEn) begin
+        f = model.flows[int'(d.flow)];
+        if ((d.flow & tel_mask) == tel_match) begin
+          if ((d.kind == FbAck || d.kind == FbProbeReply) && !d.retx) begin
+            rtt_bins[p][rtt_bin(bus.time_ns[31:0] - d.ts_echo)]++;
+          end
+          ecn_bins[p][f.rtt[p].alpha[15:12]]++;
+        end
+        if (tel_sample != 0 && ++tel_count == tel_sample) begin
+          ring_expect_t e;
+          tel_count = 0;
+          tel_records++;
+          e.kind = 8'd5;
+          e.flow = d.flow;
+          e.gen = d.gen;
+          e.path = d.path;
+          e.t_lo = bus.time_ns;
+          e.t_hi = bus.time_ns + TraceSlackNs;
+          e.payload = '{d.pos, 32'(f.rtt[p].srtt), 32'(f.cwnd[p]), f.flow_rate};
+          e.payload_mask = '{32'hFFFF_FFFF, 32'h0FFF_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF};
+          if (muted.exists(int'(d.flow))) e.payload_mask = '{32'hFFFF_FFFF, 0, 0, 0};
+          ring.expected.push_back(e);
+        end
+      end
+    end
+    last_beats = fb.beats;
+    last_accepted = (sb != null) ? sb.accepted : 0;
+  end
+
+  // INTERRUPT ORDER AND COALESCING MONITOR
+  // IRQ_ENABLE holds bit 2 only, so a rise of irq_o is a setting of IRQ_STATUS[2] that software
+  // can see. Deliveries are the OKAY responses of producer index writes.
+  int unsigned coal_count = 1;
+  longint unsigned coal_time_ns = 10_000;
+  longint unsigned coal_min_ns = 0;
+  bit coal_check = 1'b0;
+  longint unsigned delivered_ns[$];  // delivery times of records not yet signaled
+  longint unsigned seen_index_b = 0;
+  bit [31:0] last_index = 0;
+  longint unsigned last_set_ns = 0;
+  bit any_set = 1'b0;
+  longint unsigned rule_since = 0;  // first cycle of the current spell of the rule, 0 if none
+  longint unsigned irq_rises = 0;
+  longint unsigned late_settings = 0;
+  longint unsigned early_settings = 0;
+  longint unsigned rises_without_delivery = 0;
+  longint unsigned index_b_at_rise = 0;
+  localparam int unsigned SetSlack = 6;  // 4 cycles of the rule plus the sampling offsets
+  logic irq_q = 1'b0;
+
+  function automatic bit coal_rule(longint unsigned now_ns);
+    int unsigned need;
+    need = (coal_count == 0) ? 1 : coal_count;
+    if (delivered_ns.size() == 0) return 0;
+    if (any_set && now_ns < last_set_ns + coal_min_ns) return 0;
+    return delivered_ns.size() >= need || now_ns >= delivered_ns[0] + coal_time_ns;
+  endfunction
+
+  function automatic void coal_reset();
+    delivered_ns.delete();
+    seen_index_b = 0;
+    last_index = 0;
+    any_set = 1'b0;
+    rule_since = 0;
+    irq_q = 1'b0;
+    index_b_at_rise = 0;
+  endfunction
+
+  always @(negedge clk) begin
+    #(SampleDelay + 1);
+    if (!bus.rst_n || host == null) begin
+      irq_q = 1'b0;
+    end else begin
+      bit rose;
+      rose = bus.irq === 1'b1 && !irq_q;
+      if (rose) begin
+        irq_rises++;
+        if (host.index_b_cycles.size() == index_b_at_rise) begin
+          rises_without_delivery++;
+          check(1'b0, $sformatf("cycle %0d: IRQ_STATUS[2] set with no producer index response since the last setting",
+                                cycle));
+        end
+        index_b_at_rise = host.index_b_cycles.size();
+      end
+      if (coal_check) begin
+        if (rose) begin
+          if (rule_since == 0) begin
+            early_settings++;
+            if (early_settings <= 5) begin
+              check(1'b0, $sformatf("cycle %0d: IRQ_STATUS[2] set with %0d unsignaled records, oldest %0d ns, %0d ns after the last setting",
+                                    cycle, delivered_ns.size(),
+                                    delivered_ns.size() > 0 ? bus.time_ns - delivered_ns[0] : 0,
+                                    bus.time_ns - last_set_ns));
+            end
+          end
+          delivered_ns.delete();
+          last_set_ns = bus.time_ns;
+          any_set = 1'b1;
+          rule_since = 0;
+        end else if (rule_since != 0 && cycle - rule_since > SetSlack) begin
+          // a setting not seen because the bit is still set, or a missed one
+          if (bus.irq !== 1'b1) begin
+            late_settings++;
+            if (late_settings <= 5) begin
+              check(1'b0, $sformatf("cycle %0d: IRQ_STATUS[2] not set %0d cycles after the rule held (%0d records)",
+                                    cycle, cycle - rule_since, delivered_ns.size()));
+            end
+          end
+          delivered_ns.delete();
+          last_set_ns = bus.time_ns;
+          any_set = 1'b1;
+          rule_since = 0;
+        end
+      end
+      while (seen_index_b < host.index_b_cycles.size()) begin
+        bit [31:0] value;
+        value = host.index_values[seen_index_b];
+        for (bit [31:0] i = last_index; i != value; i++) delivered_ns.push_back(bus.time_ns);
+        last_index = value;
+        seen_index_b++;
+      end
+      if (coal_check && rule_since == 0 && coal_rule(bus.time_ns)) rule_since = cycle;
+      irq_q = bus.irq === 1'b1;
+    end
+  end
+
+
+  // PATH RECORDS
+  // The reference model has no timeouts, so this test takes grants with its own sink and
+  // checks the path records against the grants seen at the port and the counters.
+  typedef struct {
+    longint unsigned t;
+    bit              probe;
+    bit [15:0]       entropy;
+    int unsigned     budget;
+  } grant_seen_t;
+  grant_seen_t grant_log[int unsigned][$];
+  bit own_sink = 1'b0;
+  longint unsigned probe_grants = 0;
+  longint unsigned data_grants = 0;
+
+  always @(negedge clk) begin
+    if (own_sink) begin
+      bus.gnt_ready = $urandom_range(99) < 90;
+      #(SampleDelay);
+      if (bus.rst_n && bus.gnt_valid && bus.gnt_ready) begin
+        grant_desc_t g;
+        g = grant_desc_t'(bus.gnt_data);
+        grant_log[int'(g.flow)].push_back('{t: bus.time_ns, probe: g.probe, entropy: g.entropy,
+                                            budget: int'(g.budget)});
+        if (g.probe) probe_grants++;
+        else begin
+          data_grants++;
+          if (!muted.exists(int'(g.flow))) fabric.on_grant(g, bus.time_ns);
+        end
+      end
+    end
+  end
+
+  // Entropy of the first grant of the flow at or after time t of the given kind, 0 if none.
+  function automatic bit [16:0] entropy_after(int unsigned flow, longint unsigned t, bit probe);
+    foreach (grant_log[flow][i]) begin
+      if (grant_log[flow][i].t >= t && grant_log[flow][i].probe == probe) begin
+        return {1'b1, grant_log[flow][i].entropy};
+      end
+    end
+    return '0;
+  endfunction
+
+  // HELPERS
+  task automatic wait_cycles(longint unsigned n);
+    for (longint unsigned i = 0; i < n; i++) @(negedge clk);
+  endtask
+
+  task automatic rd(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    consumer.lock.get(1);
+    axil.read(addr, data, resp);
+    consumer.lock.put(1);
+  endtask
+
+  task automatic wr(bit [15:0] addr, bit [31:0] data, output bit [1:0] resp);
+    consumer.lock.get(1);
+    axil.write(addr, data, resp);
+    consumer.lock.put(1);
+  endtask
+
+  task automatic wr_ok(bit [15:0] addr, bit [31:0] data);
+    bit [1:0] resp;
+    wr(addr, data, resp);
+    check(resp == 2'b00, $sformatf("write %h = %h: response %0d", addr, data, resp));
+  endtask
+
+  task automatic rd_value(bit [15:0] addr, output bit [31:0] data);
+    bit [1:0] resp;
+    rd(addr, data, resp);
+    check(resp == 2'b00, $sformatf("read %h: response %0d", addr, resp));
+  endtask
+
+  task automatic reg_write(bit [15:0] addr, bit [31:0] data);
+    bit [1:0] resp, want;
+    wr(addr, data, resp);
+    want = model.reg_write(addr, data, 4'hF);
+    check(resp == want, $sformatf("write %h: response %0d, expected %0d", addr, resp, want));
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    @(negedge clk);
+    bus.rst_n = 1'b0;
+    fb.flush();
+    db.queue.delete();
+    fabric.reset();
+    fabric_on = 1'b0;
+    filler_on = 1'b0;
+    filler_flows.delete();
+    flow_gen.delete();
+    cmd_pending.delete();
+    repeat (cycles) @(negedge clk);
+    model.reset();
+    sb.reset();
+    ring.expected.delete();
+    consumer.cons = 0;
+    tel_sample = 0;
+    tel_count = 0;
+    tel_match = '0;
+    tel_mask = '0;
+    tel_clear();
+    coal_reset();
+    host.index_b_cycles.delete();
+    host.index_values.delete();
+    first_fb_ready = 0;
+    bus.rst_n = 1'b1;
+    reset_release_cycle = cycle;
+    sb.release_cycle = cycle;
+  endtask
+
+  task automatic wait_init();
+    bit [31:0] status;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      rd_value(RegStatus, status);
+      if (cycle - start > 4 * InitBound + 1000) begin
+        check(1'b0, "STATUS.init_done never set");
+        return;
+      end
+    end while (!status[0]);
+  endtask
+
+  function automatic profile_t make_profile(int unsigned rate_min, int unsigned rate_max,
+                                            int unsigned quantum_log2);
+    profile_t p;
+    p = '0;
+    p.valid = 1'b1;
+    p.mtu_log2 = 4'd12;
+    p.quantum_log2 = 5'(quantum_log2);
+    p.srtt_shift = 3'd3;
+    p.clamp_shift = 3'd2;
+    p.alpha_shift = 4'd4;
+    p.ai = 16'd256;
+    p.beta = 8'd128;
+    p.target_ns = 24'd2000;
+    p.wnd_init = 24'd262144;
+    p.wnd_floor = 24'd256;
+    p.wnd_ceil = 24'd1_048_576;
+    p.init_rtt_ns = 24'd1500;
+    p.rate_min = rate_min;
+    p.rate_max = rate_max;
+    p.min_window_ns = 32'd1_000_000;
+    p.burst_cycles = 24'd1024;
+    p.rto_ns = 32'd1_000_000;
+    return p;
+  endfunction
+
+  task automatic load_profile(int unsigned index, profile_t p);
+    for (int w = 0; w < int'(ProfileWordsMapped); w++) begin
+      reg_write(16'(32'(RegShadowBase) + 64 * index + 4 * w), m_profile_word(p, w));
+    end
+    reg_write(RegProfileCommit, 32'd1 << index);
+  endtask
+
+  function automatic cmd_t make_cmd(cmd_op_e op, int unsigned flow, int unsigned gen,
+                                    int unsigned profile);
+    cmd_t c;
+    c = '0;
+    c.op = op;
+    c.flow = 16'(flow);
+    c.gen = 8'(gen);
+    c.profile = 4'(profile);
+    c.class_id = 3'(flow % 8);
+    c.npaths = 4'd1;
+    c.tag = 8'(flow * 7 + gen);
+    c.entropy = 16'(flow * 131);
+    return c;
+  endfunction
+
+  task automatic push_command(cmd_t c, output bit [1:0] resp);
+    bit [1:0] r;
+    bit [31:0] args[3];
+    args[0] = {1'b0, c.class_id, c.profile, c.gen, c.flow};
+    args[1] = {c.entropy, c.tag, 4'b0, c.npaths};
+    args[2] = c.weight;
+    for (int k = 0; k < 3; k++) begin
+      wr(RegCmdArg0 + 16'(4 * k), args[k], r);
+      void'(model.reg_write(RegCmdArg0 + 16'(4 * k), args[k], 4'hF));
+    end
+    sb.command_start(int'(c.flow));
+    cmd_pending.push_back('{cmd: c, t_push: bus.time_ns});
+    wr(RegCmdPush, 32'(c.op), resp);
+  endtask
+
+  task automatic collect(int unsigned n);
+    bit [31:0] data;
+    longint unsigned start;
+    pending_cmd_t pc;
+    cmd_result_t r;
+    start = cycle;
+    while (n > 0) begin
+      rd_value(RegCplData, data);
+      if (!data[0]) begin
+        if (cycle - start > 20000 + 4 * InitBound) begin
+          check(1'b0, $sformatf("%0d completions missing", n));
+          return;
+        end
+        continue;
+      end
+      pc = cmd_pending.pop_front();
+      r = sb.command_end(pc.cmd, pc.t_push, bus.time_ns);
+      check(data[3:1] == r.cpl.status && data[31:16] == r.cpl.flow,
+            $sformatf("completion %h, model status %0d flow %0d", data, r.cpl.status, r.cpl.flow));
+      if (r.cpl.status == CplOk && pc.cmd.op == CmdCreate) flow_gen[int'(pc.cmd.flow)] = pc.cmd.gen;
+      n--;
+    end
+  endtask
+
+  task automatic create_flows(int unsigned ids[$], int unsigned profile, int unsigned gen);
+    int unsigned done;
+    bit [1:0] resp;
+    done = 0;
+    while (done < ids.size()) begin
+      int unsigned batch;
+      batch = 0;
+      while (batch < 16 && done + batch < ids.size()) begin
+        push_command(make_cmd(CmdCreate, ids[done+batch], gen, profile), resp);
+        check(resp == 2'b00, "create push");
+        batch++;
+      end
+      collect(batch);
+      done += batch;
+    end
+  endtask
+
+  function automatic void ring_doorbell(int unsigned flow, int unsigned count);
+    db_desc_t d;
+    d = '0;
+    d.flow = 16'(flow);
+    d.gen = flow_gen[flow];
+    d.count = count;
+    db.queue.push_back(d);
+  endfunction
+
+  // Flow IDs below 4,096 in random order, so spill never evicts.
+  function automatic void pick_ids(int unsigned n, ref int unsigned ids[$]);
+    int unsigned all[$];
+    for (int unsigned f = 0; f < 4096; f++) all.push_back(f);
+    all.shuffle();
+    ids.delete();
+    for (int unsigned i = 0; i < n; i++) ids.push_back(all[i]);
+  endfunction
+
+  task automatic read_counter(int unsigned i, output bit [31:0] value);
+    rd_value(16'(i < 32 ? 32'(RegCounterBase) + 4 * i : 32'h500 + 4 * (i - 32)), value);
+  endtask
+
+  // RING SETUP AND TRAFFIC
+  task automatic ring_setup(int unsigned size_log2, int unsigned count, longint unsigned time_ns,
+                            longint unsigned min_ns);
+    host.regions.delete();
+    host.regions.push_back('{base: RingBase, size: RecordBytes * (64'd1 << size_log2)});
+    host.regions.push_back('{base: IndexAddr & ~64'h1F, size: RecordBytes});
+    host.ring_base = RingBase;
+    host.ring_bytes = RecordBytes * (64'd1 << size_log2);
+    host.index_addr = IndexAddr;
+    consumer.size_log2 = size_log2;
+    consumer.cons = 0;
+    wr_ok(RegRingBaseLo, RingBase[31:0]);
+    wr_ok(RegRingBaseHi, RingBase[63:32]);
+    wr_ok(RegRingSize, size_log2);
+    wr_ok(RegRingIndexLo, IndexAddr[31:0]);
+    wr_ok(RegRingIndexHi, IndexAddr[63:32]);
+    wr_ok(RegCoalCount, count);
+    wr_ok(RegCoalTime, 32'(time_ns));
+    wr_ok(RegCoalMin, 32'(min_ns));
+    coal_count = count;
+    coal_time_ns = time_ns;
+    coal_min_ns = min_ns;
+    wr_ok(RegIrqEnable, 32'd1 << 2);
+    wr_ok(RegRingCtrl, 32'd1);
+  endtask
+
+  task automatic traffic_start(int unsigned n, int unsigned sample);
+    int unsigned ids[$];
+    pick_ids(n, ids);
+    load_profile(0, make_profile(Rate800G, Rate800G, 12));
+    create_flows(ids, 0, 1);
+    wait_cycles(2000);
+    foreach (ids[i]) ring_doorbell(ids[i], 32'h4000_0000);
+    fabric.link_bytes_per_ns[0] = 1000.0;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric.delay_ns = 1500;
+    filler_flows = ids;
+    fabric_on = 1'b1;
+    filler_on = 1'b1;
+    if (TelEn) wr_ok(RegTelSample, sample);
+    tel_sample = TelEn ? sample : 0;
+    tel_count = 0;
+  endtask
+
+  // Stops the traffic and waits until the ring is empty and every record is consumed.
+  task automatic traffic_stop_and_drain(longint unsigned limit);
+    bit [31:0] value;
+    longint unsigned start;
+    filler_on = 1'b0;
+    fabric_on = 1'b0;
+    if (TelEn) wr_ok(RegTelSample, 0);
+    tel_sample = 0;
+    start = cycle;
+    while ((fb.queue.size() > 0) && cycle - start < limit) @(negedge clk);
+    wait_cycles(200);
+    do begin
+      wait_cycles(500);
+      rd_value(RegRingStatus, value);
+    end while ((value[8:2] != 0 || value[10] ||
+                host.read_word(IndexAddr) != consumer.cons) && cycle - start < limit);
+    check(cycle - start < limit,
+          $sformatf("ring drained and consumed within %0d cycles: status %h, index %0d, consumed %0d",
+                    limit, value, host.read_word(IndexAddr), consumer.cons));
+  endtask
+
+  // Every made record was read once, or is a trace record the engine counted as dropped.
+  task automatic ring_final(string label);
+    bit [31:0] dropped, records, errors, overflow, accepted, status, prod;
+    read_counter(CntTraceDropped, dropped);
+    read_counter(CntRingRecords, records);
+    read_counter(CntRingErrors, errors);
+    read_counter(CntRingOverflow, overflow);
+    read_counter(16, accepted);
+    rd_value(RegRingStatus, status);
+    rd_value(RegRingProd, prod);
+    $display("%s: RING_STATUS %h, RING_PROD %0d, COUNTER[35] %0d, COUNTER[16] %0d (model %0d)", label,
+             status, prod, overflow, accepted, model.counter_value(16));
+    $display("%s: %0d records made, %0d read, %0d missing, COUNTER[39] %0d, COUNTER[34] %0d, COUNTER[37] %0d, %0d left unmatched",
+             label, tel_records, ring.received, ring.skipped, dropped, records, errors,
+             ring.expected.size());
+    $display("%s: host %0d record writes, %0d index writes, %0d errors sent, %0d responses reordered, %0d interrupts (%0d empty)",
+             label, host.record_writes, host.index_writes, host.errors_sent, host.reordered,
+             consumer.interrupts, consumer.empty_interrupts);
+    check(ring.mismatches == 0, $sformatf("%s: %0d records out of order or wrong", label,
+                                          ring.mismatches));
+    check(ring.skipped + ring.expected.size() == longint'(dropped),
+          $sformatf("%s: %0d records missing, %0d counted as dropped", label,
+                    ring.skipped + ring.expected.size(), dropped));
+    check(longint'(records) == ring.received,
+          $sformatf("%s: COUNTER[34] %0d, %0d records delivered", label, records, ring.received));
+    check(host.violations == 0, $sformatf("%s: %0d host protocol violations", label,
+                                          host.violations));
+    check(tel_records > 0 && ring.received > 0, $sformatf("%s: records made", label));
+  endtask
+
+  // Reads the histograms and compares them with the model.
+  task automatic check_histograms(string label);
+    bit [31:0] value;
+    int unsigned bad;
+    longint unsigned total;
+    bad = 0;
+    total = 0;
+    for (int p = 0; p < int'(Paths); p++) begin
+      for (int b = 0; b < 16; b++) begin
+        for (int e = 0; e < 2; e++) begin
+          longint unsigned want;
+          want = e ? ecn_bins[p][b] : rtt_bins[p][b];
+          if (want > 64'hFFFF_FFFF) want = 64'hFFFF_FFFF;
+          wr_ok(RegTelHistSel, 32'(b) | (32'(e) << 4) | (32'(p) << 5));
+          rd_value(RegTelHistData, value);
+          total += value;
+          if (value != want) begin
+            bad++;
+            if (bad <= 8) check(1'b0, $sformatf("%s: %s bin %0d of path %0d is %0d, model %0d",
+                                                 label, e ? "ECN" : "RTT", b, p, value, want));
+          end
+        end
+      end
+    end
+    $display("%s: histograms hold %0d counts, %0d bins differ", label, total, bad);
+    check(bad == 0 && total > 0, $sformatf("%s: histograms", label));
+  endtask
+
+  // MINIMAL BUILD: RING REGISTERS AND A SILENT MASTER
+  typedef struct {
+    bit [15:0] addr;
+    bit [31:0] reset;
+  } reg_reset_t;
+
+  task automatic test_idle();
+    bit [31:0] value;
+    bit [1:0] resp;
+    reg_reset_t resets[$];
+    resets = '{'{RegRingBaseLo, 0}, '{RegRingBaseHi, 0}, '{RegRingSize, 4}, '{RegRingCtrl, 0},
+               '{RegRingProd, 0}, '{RegRingCons, 0}, '{RegRingIndexLo, 0}, '{RegRingIndexHi, 0},
+               '{RegCoalCount, 1}, '{RegCoalTime, 10000}, '{RegCoalMin, 0}, '{RegRingStatus, 0}};
+    foreach (resets[i]) begin
+      rd(resets[i].addr, value, resp);
+      check(resp == 2'b00 && value == resets[i].reset,
+            $sformatf("ring register %h after reset: %h response %0d, expected %h", resets[i].addr,
+                      value, resp, resets[i].reset));
+    end
+    wr(RegRingProd, 32'd5, resp);
+    check(resp == 2'b10, $sformatf("write of RING_PROD: response %0d", resp));
+    wr(RegRingStatus, 32'd5, resp);
+    check(resp == 2'b10, $sformatf("write of RING_STATUS: response %0d", resp));
+    wr_ok(RegCoalCount, 32'h0012_3456);
+    rd_value(RegCoalCount, value);
+    check(value == 32'h3456, $sformatf("COAL_COUNT keeps [15:0]: %h", value));
+    ring_setup(6, 1, 10_000, 0);
+    rd_value(RegRingCtrl, value);
+    check(value == 1, $sformatf("RING_CTRL %h after enable", value));
+    rd_value(RegRingStatus, value);
+    check(value == 1, $sformatf("RING_STATUS %h with an empty ring", value));
+    wr_ok(RegRingCons, 32'd0);
+    traffic_start(64, 0);
+    wait_cycles(30000);
+    filler_on = 1'b0;
+    fabric_on = 1'b0;
+    wait_cycles(2000);
+    rd_value(RegRingProd, value);
+    check(value == 0, $sformatf("RING_PROD %0d with no record made", value));
+    rd_value(RegIrqStatus, value);
+    check(value[3:2] == 0, $sformatf("IRQ_STATUS %h with no record made", value));
+    $display("idle: %0d feedback beats, %0d accepted, %0d grants, %0d host requests", fb.beats,
+             sb.accepted, sink.grants, host.requests);
+    check(sb.accepted > 1000 && sink.grants > 1000, "traffic ran");
+    check(host.requests == 0 && host.violations == 0,
+          $sformatf("%0d host requests with no record made", host.requests));
+  endtask
+
+  // RECORD ORDER, HOST ORDERING AND HISTOGRAMS
+  task automatic test_order();
+    wr_ok(RegTelMask, 32'h0003);
+    wr_ok(RegTelMatch, 32'h0001);
+    tel_mask = 16'h0003;
+    tel_match = 16'h0001;
+    ring_setup(8, 4, 5_000, 0);
+    traffic_start(256, 16);
+    wait_cycles(60000);
+    traffic_stop_and_drain(200000);
+    ring_final("order");
+    check(ring.skipped == 0, $sformatf("order: %0d trace records dropped with room in the ring",
+                                       ring.skipped));
+    check_histograms("order");
+  endtask
+
+  // USE CASE 5: SOFTWARE STOPS CONSUMING UNDER TRAFFIC
+  task automatic test_stall();
+    longint unsigned acc0, gnt0, window;
+    bit [31:0] overflow;
+    real fb_share, gnt_share;
+    ring_setup(6, 1, 5_000, 0);
+    traffic_start(512, 50);
+    wait_cycles(5000);
+    window = 100000;
+    consumer.stall_until = cycle + window;
+    acc0 = sb.accepted_cycles;
+    gnt0 = sb.grant_cycles;
+    wait_cycles(window);
+    fb_share = real'(sb.accepted_cycles - acc0) / real'(window);
+    gnt_share = real'(sb.grant_cycles - gnt0) / real'(window);
+    $display("stall: over %0d cycles without consumption, feedback accepted on %0.2f%% of cycles, grants on %0.2f%%",
+             window, 100.0 * fb_share, 100.0 * gnt_share);
+    check(fb_share >= 0.95, $sformatf("stall: feedback accepted on %0.4f of cycles", fb_share));
+    check(gnt_share >= 0.95, $sformatf("stall: grants on %0.4f of cycles", gnt_share));
+    wait_cycles(20000);
+    traffic_stop_and_drain(400000);
+    read_counter(CntRingOverflow, overflow);
+    $display("stall: COUNTER[35] %0d", overflow);
+    check(overflow > 0, "stall: records entered the overflow queue");
+    ring_final("stall");
+  endtask
+
+  // HOST WRITE ERRORS AND RE-ENABLE
+  task automatic error_round(string what, bit index, bit [1:0] resp);
+    bit [31:0] value, errors0;
+    longint unsigned start;
+    read_counter(CntRingErrors, errors0);
+    host.fail_resp = resp;
+    if (index) host.fail_index = 1;
+    else host.fail_records = 1;
+    start = cycle;
+    do begin
+      wait_cycles(50);
+      rd_value(RegIrqStatus, value);
+    end while (!value[3] && cycle - start < 100000);
+    check(value[3], $sformatf("%s: IRQ_STATUS[3] set", what));
+    wait_cycles(200);
+    rd_value(RegRingCtrl, value);
+    check(value[0] == 1'b0, $sformatf("%s: RING_CTRL.enable reads %0d", what, value[0]));
+    rd_value(RegRingStatus, value);
+    check(value[1:0] == 2'b10 && !value[10],
+          $sformatf("%s: RING_STATUS %h, expected error, disabled and no batch in flight", what,
+                    value));
+    read_counter(CntRingErrors, value);
+    check(value - errors0 == 1, $sformatf("%s: COUNTER[37] rose by %0d", what, value - errors0));
+    wait_cycles(2000);
+    host.done_records.delete();
+    wr_ok(RegIrqStatus, 32'd1 << 3);
+    wr_ok(RegRingCtrl, 32'd1);
+    rd_value(RegRingStatus, value);
+    check(value[1:0] == 2'b01, $sformatf("%s: RING_STATUS %h after re-enable", what, value));
+  endtask
+
+  task automatic test_error();
+    ring_setup(8, 2, 5_000, 0);
+    traffic_start(256, 24);
+    wait_cycles(10000);
+    error_round("record SLVERR", 1'b0, 2'b10);
+    wait_cycles(10000);
+    error_round("index SLVERR", 1'b1, 2'b10);
+    wait_cycles(10000);
+    error_round("record DECERR", 1'b0, 2'b11);
+    wait_cycles(10000);
+    error_round("index DECERR", 1'b1, 2'b11);
+    wait_cycles(10000);
+    traffic_stop_and_drain(200000);
+    ring_final("error");
+  endtask
+
+  // INTERRUPT COALESCING
+  task automatic test_coal();
+    string mode;
+    if (!$value$plusargs("COAL=%s", mode)) mode = "count";
+    coal_check = 1'b1;
+    case (mode)
+      "count": ring_setup(10, 8, 1_000_000, 0);
+      "timer": ring_setup(10, 1000, 20_000, 0);
+      default: ring_setup(10, 1, 10_000, 40_000);
+    endcase
+    traffic_start(64, (mode == "timer") ? 400 : 97);
+    wait_cycles(150000);
+    traffic_stop_and_drain(400000);
+    $display("coal %s: %0d settings seen, %0d early, %0d late, %0d consumer passes", mode,
+             irq_rises, early_settings, late_settings, consumer.interrupts);
+    check(irq_rises >= 5, $sformatf("coal %s: %0d settings seen", mode, irq_rises));
+    ring_final({"coal ", mode});
+  endtask
+
+
+  // PATH FAILED, PATH RECOVERED AND COALESCED RECORDS
+  task automatic test_paths();
+    int unsigned ids[$];
+    profile_t p;
+    bit [31:0] failures, recoveries, folded, lost_bytes;
+    longint unsigned single[2], coalesced, bad;
+    bit failed_state[int unsigned];
+    ring_setup(4, 1, 5_000, 0);
+    p = make_profile(Rate1G * 10, Rate1G * 10, 12);
+    p.wnd_init = 24'd16384;
+    p.rto_ns = 32'd20_000;
+    p.probe_ns = 32'd20_000;
+    load_profile(1, p);
+    pick_ids(32, ids);
+    create_flows(ids, 1, 3);
+    wait_cycles(2000);
+    foreach (ids[i]) begin
+      ring_doorbell(ids[i], 32'h4000_0000);
+      if (i < 16) muted[ids[i]] = 1'b1;
+      if (i < 16) fabric.mute[ids[i]] = 1'b1;
+    end
+    fabric.link_bytes_per_ns[0] = 100.0;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric.delay_ns = 2000;
+    fabric_on = 1'b1;
+    filler_flows = ids;
+    filler_on = 1'b1;
+    // the model has no timeouts, so trace payloads of muted flows are not compared
+    wr_ok(RegTelSample, 3);
+    tel_sample = 3;
+    tel_count = 0;
+    wait_cycles(150000);
+    consumer.stall_until = cycle + 150000;
+    wait_cycles(300000);
+    traffic_stop_and_drain(400000);
+    read_counter(CntPathFailures, failures);
+    read_counter(CntPathRecoveries, recoveries);
+    read_counter(CntRingFlagged, folded);
+    read_counter(CntTimeoutBytes, lost_bytes);
+    single = '{0, 0};
+    coalesced = 0;
+    bad = 0;
+    foreach (ring.path_log[i]) begin
+      bit [255:0] r;
+      int unsigned flow;
+      bit [16:0] next;
+      longint unsigned t;
+      r = ring.path_log[i];
+      flow = int'(r[31:16]);
+      t = r[127:64];
+      if (r[8]) begin
+        coalesced++;
+        if (r[7:0] != 8'd1 || r[42:40] != 0 || r[39:32] != 8'd3 || r[255:160] != 0 ||
+            r[159:144] != 0 || r[143:137] != 0 || r[135:129] != 0) begin
+          bad++;
+          if (bad <= 5) check(1'b0, $sformatf("paths: coalesced record %s", ring.show(r)));
+        end
+        // a flag stands for any number of lost records, so only the latest state is known
+        if (r[128] || r[136]) failed_state[flow] = r[128];
+        continue;
+      end
+      if (!(r[7:0] inside {8'd1, 8'd2}) || !muted.exists(flow) || r[42:40] != 0 ||
+          r[39:32] != 8'd3) begin
+        bad++;
+        if (bad <= 5) check(1'b0, $sformatf("paths: unexpected record %s", ring.show(r)));
+        continue;
+      end
+      single[r[7:0] - 1]++;
+      if (failed_state.exists(flow) && failed_state[flow] == (r[7:0] == 8'd1)) begin
+        bad++;
+        if (bad <= 5) check(1'b0, $sformatf("paths: record %s repeats the path state", ring.show(r)));
+      end
+      failed_state[flow] = r[7:0] == 8'd1;
+      next = entropy_after(flow, t, r[7:0] == 8'd1);
+      if (r[143:128] == 0 || (next[16] && next[15:0] != r[143:128])) begin
+        bad++;
+        if (bad <= 5) check(1'b0, $sformatf("paths: record %s, next %s grant has entropy %h", ring.show(r),
+                                            r[7:0] == 8'd1 ? "probe" : "data", next[15:0]));
+      end
+    end
+    $display("paths: %0d failed and %0d recovered records, %0d coalesced; COUNTER[29] %0d, COUNTER[31] %0d, COUNTER[36] %0d, COUNTER[33] %0d; %0d probe and %0d data grants",
+             single[0], single[1], coalesced, failures, recoveries, folded, lost_bytes,
+             probe_grants, data_grants);
+    check(bad == 0, $sformatf("paths: %0d bad path records", bad));
+    check(single[0] > 0 && single[1] > 0 && coalesced > 0,
+          "paths: failed, recovered and coalesced records seen");
+    check(single[0] + single[1] + longint'(folded) == longint'(failures) + longint'(recoveries),
+          $sformatf("paths: %0d records delivered and %0d folded, %0d failures and %0d recoveries counted",
+                    single[0] + single[1], folded, failures, recoveries));
+    check(coalesced <= longint'(folded), $sformatf("paths: %0d coalesced records for %0d folded",
+                                                   coalesced, folded));
+    ring_final("paths");
+  endtask
+
+  // RESET IN MID-BATCH
+  task automatic test_reset();
+    bit [31:0] value;
+    bit [1:0] resp;
+    longint unsigned start;
+    ring_setup(8, 1, 5_000, 0);
+    host.latency_min = 20;
+    host.latency_max = 200;
+    traffic_start(128, 8);
+    wait_cycles(20000);
+    start = cycle;
+    while (!(host.pending.size() > 1 && host.bursts.size() == 0) && cycle - start < 50000) begin
+      @(negedge clk);
+    end
+    check(host.pending.size() > 1, "reset: a batch in flight at the reset");
+    $display("reset: reset with %0d responses outstanding, %0d records read so far",
+             host.pending.size(), ring.received);
+    consumer.enabled = 1'b0;
+    @(negedge clk);
+    bus.rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    bus.rst_n = 1'b1;
+    // first cycle after reset: two flops of synchronizer, then the register is served
+    @(negedge clk);
+    @(negedge clk);
+    consumer.lock.get(1);
+    axil.read(RegRingProd, value, resp, 1'b1);
+    consumer.lock.put(1);
+    check(resp == 2'b00 && value == 0,
+          $sformatf("reset: RING_PROD read in the first cycle after reset: %h response %0d", value,
+                    resp));
+    rd(RegRingCtrl, value, resp);
+    check(resp == 2'b00 && value == 0, $sformatf("reset: RING_CTRL %h after reset", value));
+    apply_reset(4);
+    wait_init();
+    ring = new();
+    consumer.model = ring;
+    consumer.enabled = 1'b1;
+    tel_records = 0;
+    host.latency_min = 2;
+    host.latency_max = 40;
+    host.record_writes = 0;
+    host.index_writes = 0;
+    for (longint unsigned a = 0; a < 256; a++) host.mem.delete((RingBase >> 5) + a);
+    host.mem.delete(IndexAddr >> 5);
+    ring_setup(8, 1, 5_000, 0);
+    traffic_start(128, 8);
+    wait_cycles(20000);
+    traffic_stop_and_drain(200000);
+    ring_final("reset");
+  endtask
+
+  // WATCHDOG
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 2_000_000;
+    wait (cycle >= limit);
+    watchdog_expired("tb_atr_host", int'(limit));
+  end
+
+  // MAIN
+  initial begin
+    string test;
+    bus.rst_n = 1'b1;
+    #2;
+    bus.rst_n = 1'b0;
+    bus.time_ns = time_base;
+    bus.cycle = 0;
+    model = new(FlowSpaceLog2, Paths, $clog2(Flows), SpillEn, PathEn, TelEn);
+    sb = new(model, Paths);
+    axil = new(bus);
+    fb = new(bus);
+    db = new(bus);
+    sink = new(bus);
+    fabric = new(fb);
+    host = new(bus);
+    ring = new();
+    consumer = new(bus, axil, host, ring);
+    fb.sb = sb;
+    db.sb = sb;
+    sink.sb = sb;
+    sink.fabric = fabric;
+    axil.idle();
+    if (!$value$plusargs("TEST=%s", test)) test = "idle";
+    own_sink = test == "paths";
+    check_reset_ready = test == "reset";
+    fork
+      fb.run();
+      db.run();
+      host.run();
+      consumer.run();
+    join_none
+    if (!own_sink) begin
+      fork
+        sink.run();
+      join_none
+    end
+    repeat (4) @(negedge clk);
+    apply_reset(4);
+    wait_init();
+    case (test)
+      "idle": test_idle();
+      "order": test_order();
+      "stall": test_stall();
+      "error": test_error();
+      "coal": test_coal();
+      "reset": test_reset();
+      "paths": test_paths();
+      default: check(1'b0, {"unknown test ", test});
+    endcase
+    check(reset_violations == 0, $sformatf("%0d reset or init violations", reset_violations));
+    report();
+  end
+
+endmodule
