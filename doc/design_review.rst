@@ -72,7 +72,10 @@ says so.
      - The index is written only after every record of the batch has its
        OKAY, and the interrupt status only after the index write's own
        response.
-     - not built yet (event ring)
+     - ``host_order``, ``host_error`` and ``host_stall`` check both orders
+       in the host memory model by handshake cycle. At the top they fail
+       for want of records (see "Host memory and event ring" in the
+       verification plan)
    * - 7
      - A spill install leaves the previous occupant's doorbell tables, so
        the new flow's doorbells fail the generation check and its backlog

@@ -478,6 +478,136 @@ million cycles. The other pacing targets already use the quantum that keeps
 ``top_pacing_800g``, whose 64 KB quantum is the point of those two targets
 (the 4 KB variants cover the shorter case).
 
+Host memory and event ring
+--------------------------
+
+The host tests (``dv/host/tb_atr_host.sv``) instantiate the engine with a host
+memory model on the AXI4 master and reuse the AXI4-Lite master, the parser,
+transport and fabric models, the scoreboard and the reference model of the
+top-level testbench. One build serves each build variant: ``host_min`` for the
+minimal build and ``host_default`` for the default build (8 paths, 16-bit flow
+space, spill, path unit and telemetry). Flow IDs stay below 4,096, so spill
+never evicts. Every test has a cycle watchdog (2,000,000 cycles).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Behaviour
+   * - host memory
+     - AXI4 slave with random ``awready``, ``wready`` and ``arready`` (70% of
+       cycles), response latency of 2 to 40 cycles, and write responses
+       offered from the head of a random ID, so IDs overtake each other. It
+       injects SLVERR or DECERR on the next record or producer index write on
+       request, and checks size 5, INCR bursts, ``wlast``, 32-byte alignment,
+       data only after its address, one-beat records with ID 1, and that every
+       burst lies inside a programmed region (the ring and the index line)
+   * - ordering
+     - at the address of a producer index write, every record written since
+       the previous index write must have its response, and all of them OKAY.
+       A rise of ``irq_o`` (``IRQ_ENABLE`` holds bit 2 only) must follow an
+       OKAY index response taken since the previous rise
+   * - ring consumer
+     - follows ``irq_o`` as a driver does: reads ``IRQ_STATUS``, reads the
+       producer index from host memory, reads the records up to it, writes
+       ``RING_CONS`` and clears ``IRQ_STATUS[2]``. It can be held off for a
+       number of cycles
+   * - ring model
+     - trace records are expected in the order of the accepted events that
+       make them (every ``TEL_SAMPLE``-th, counted from the ``TEL_SAMPLE``
+       write), with the event's flow, generation, path and ``pos``, the
+       model's ``srtt``, ``cwnd`` and flow rate after the event, and a time
+       within 200 ns after the event's transfer. Trace records missing from
+       the ring must equal ``COUNTER[39]``, and ``COUNTER[34]`` must equal the
+       records read
+   * - path records
+     - failed and recovered records must alternate per flow, carry a non-zero
+       entropy that the next probe grant (after a failure) or data grant
+       (after a recovery) of the path carries, and together with
+       ``COUNTER[36]`` account for ``COUNTER[29]`` plus ``COUNTER[31]``. A
+       coalesced record must have type 1, path 0 and only path bits set
+   * - coalescing
+     - the rule of "Ring, batches and interrupt" evaluated every cycle on the
+       deliveries seen by the host memory model. A setting seen while the rule
+       has not held fails, and so does the rule holding 6 cycles (4 plus the
+       sampling offsets) with ``irq_o`` low
+   * - histograms
+     - RTT bin ``min(15, max(0, msb(s) - 6))`` and ECN bin ``alpha[15:12]``
+       per path for accepted events of the selected flows, with ``alpha``
+       from the reference model
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 20 20
+
+   * - Make target
+     - Checks
+     - Covers
+     - Last result
+   * - ``host_idle``
+     - minimal build: reset values of the ring registers, SLVERR on writes of
+       ``RING_PROD`` and ``RING_STATUS``, ``COAL_COUNT`` keeps [15:0], enable
+       of an empty ring, then 30,000 cycles of feedback and grants on 64 flows
+       with the ring enabled: no host request, ``RING_PROD`` 0, no ring
+       interrupt
+     - master silent without records, ring registers
+     - pass (1,271 passed, 0 failed; 29,987 events accepted, 20,432 grants)
+   * - ``host_order``
+     - 256 flows, ring of 256, ``COAL_COUNT`` 4, ``TEL_SAMPLE`` 16, TEL_MASK 3
+       and TEL_MATCH 1, 60,000 cycles: every trace record once and in order,
+       none dropped, the host ordering checks, then every histogram bin of
+       every path against the model
+     - trace sampling, histograms, index after records, status after index
+       (review finding 6)
+     - RESULT_ORDER
+   * - ``host_stall``
+     - use case 5: 512 flows at 800 Gb/s, ring of 64, ``TEL_SAMPLE`` 50, the
+       consumer held off for 100,000 cycles. Feedback accepted and grants
+       issued on at least 95% of those cycles, records entered the overflow
+       queue, and afterwards every record read once or counted as dropped
+     - full ring, overflow queue, trace drops
+     - RESULT_STALL
+   * - ``host_error``
+     - SLVERR and then DECERR on a record write and on a producer index write:
+       ``IRQ_STATUS[3]``, ``RING_CTRL.enable`` 0, ``RING_STATUS`` error with
+       no batch in flight, ``COUNTER[37]`` up by one, no index write after a
+       failed record; then re-enable, and at the end every record read once
+     - host write errors, re-enable
+     - RESULT_ERROR
+   * - ``host_coal_count``, ``host_coal_timer``, ``host_coal_min``
+     - the coalescing rule with ``COAL_COUNT`` 8 (``COAL_TIME_NS`` 1 ms),
+       with ``COAL_COUNT`` 1,000 and ``COAL_TIME_NS`` 20 us, and with
+       ``COAL_MIN_NS`` 40 us. Records keep arriving while the consumer
+       clears the status, and at the end every record must have been read
+       through an interrupt
+     - coalescing by count, timer and minimum interval, a record during the
+       clear
+     - RESULT_COAL
+   * - ``host_reset``
+     - reset asserted with ring responses outstanding, a read of
+       ``RING_PROD`` in the first cycle after reset (0, OKAY), ``RING_CTRL``
+       0, ready and valid outputs of the master low in reset and valids low
+       during the init sweep, then a new ring whose records must all arrive
+       once
+     - reset in mid-batch, access in the first cycle after reset
+     - RESULT_RESET
+   * - ``host_paths``
+     - 32 flows with ``rto_ns`` and ``probe_ns`` of 20 us, 16 of them never
+       answered by the fabric, filler probe replies on all 32,
+       ``TEL_SAMPLE`` 3, the consumer held off for 150,000 cycles: failed,
+       recovered and coalesced records checked as above
+     - path failed, path recovered, sticky flags
+     - RESULT_PATHS
+
+In ``host_paths`` the grants are taken by the test's own sink, because the
+reference model has no timeouts or probe grants. Data grants are booked in the
+model for its bytes check but not checked, and the trace payload words 5 to 7
+of the unanswered flows are not compared. The ECN histogram takes ``alpha``
+from the model, which is exact only while the model follows the engine. Coverage
+of reordered write responses is thin in these tests, because the ring is the
+only write source and uses one ID. Read responses and spill records are not
+modelled.
+
 Planned for the default build
 -----------------------------
 

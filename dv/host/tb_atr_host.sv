@@ -373,6 +373,9 @@ module tb_atr_host;
         if (g.probe) probe_grants++;
         else begin
           data_grants++;
+          // books G in the model for its bytes check; the model has no timeouts, so the grant
+          // itself is not checked here
+          void'(model.grant(g, bus.time_ns));
           if (!muted.exists(int'(g.flow))) fabric.on_grant(g, bus.time_ns);
         end
       end
@@ -766,12 +769,20 @@ module tb_atr_host;
 
   // RECORD ORDER, HOST ORDERING AND HISTOGRAMS
   task automatic test_order();
+    bit [31:0] value;
     wr_ok(RegTelMask, 32'h0003);
     wr_ok(RegTelMatch, 32'h0001);
     tel_mask = 16'h0003;
     tel_match = 16'h0001;
     ring_setup(8, 4, 5_000, 0);
     traffic_start(256, 16);
+    rd_value(RegTelSample, value);
+    check(value == 16, $sformatf("order: TEL_SAMPLE reads %0d after a write of 16", value));
+    rd_value(RegTelMask, value);
+    check(value == 3, $sformatf("order: TEL_MASK reads %0d after a write of 3", value));
+    rd_value(RegBuild, value);
+    check(value[18:16] == 3'b111 && value[3:0] == 4'(Paths),
+          $sformatf("order: BUILD %h in the default build", value));
     wait_cycles(60000);
     traffic_stop_and_drain(200000);
     ring_final("order");
@@ -878,7 +889,7 @@ module tb_atr_host;
   task automatic test_paths();
     int unsigned ids[$];
     profile_t p;
-    bit [31:0] failures, recoveries, folded, lost_bytes;
+    bit [31:0] failures, recoveries, folded, lost_bytes, timeouts, timer_checks;
     longint unsigned single[2], coalesced, bad;
     bit failed_state[int unsigned];
     ring_setup(4, 1, 5_000, 0);
@@ -913,6 +924,9 @@ module tb_atr_host;
     read_counter(CntPathRecoveries, recoveries);
     read_counter(CntRingFlagged, folded);
     read_counter(CntTimeoutBytes, lost_bytes);
+    read_counter(CntTimeouts, timeouts);
+    read_counter(CntTimerChecks, timer_checks);
+    $display("paths: COUNTER[28] %0d timeouts, COUNTER[32] %0d timer checks", timeouts, timer_checks);
     single = '{0, 0};
     coalesced = 0;
     bad = 0;

@@ -151,6 +151,14 @@ failures.
   The ring, the host master and telemetry are tested on their own
   (`evt_small`, `evt_full`, `tel`).
 - The read side of the host master (spill fetches) has no source and no test.
+- The host tests `host_order`, `host_stall`, `host_error`, `host_coal_count`,
+  `host_coal_timer`, `host_coal_min`, `host_reset` and `host_paths` fail at the
+  top for want of records (no notification port, telemetry tap or timers), so
+  the host memory model, ring consumer and ring model have not yet seen a
+  record from the engine. `host_stall` also measures grants on 73.53% of
+  cycles with 512 flows (target 95%).
+- `m_axi_bready_o` and `m_axi_rready_o` are high while `rst_ni` is low, where
+  every ready output must be held low (`host_reset`).
 - A trace record dropped by telemetry and one dropped by a full ring queue in
   the same cycle count once in `COUNTER[39]`.
 - Sticky flags drain at about one flag every five cycles, so 4,096 flagged
