@@ -559,21 +559,21 @@ never evicts. Every test has a cycle watchdog (2,000,000 cycles).
        every path against the model
      - trace sampling, histograms, index after records, status after index
        (review finding 6)
-     - RESULT_ORDER
+     - fail (3,378 passed, 11 failed): 3,749 trace records expected, none written, every histogram bin 0 against 59,994 accepted events
    * - ``host_stall``
      - use case 5: 512 flows at 800 Gb/s, ring of 64, ``TEL_SAMPLE`` 50, the
        consumer held off for 100,000 cycles. Feedback accepted and grants
        issued on at least 95% of those cycles, records entered the overflow
        queue, and afterwards every record read once or counted as dropped
      - full ring, overflow queue, trace drops
-     - RESULT_STALL
+     - fail (3,627 passed, 4 failed): feedback on 99.98% and grants on 73.53% of cycles, no record written
    * - ``host_error``
      - SLVERR and then DECERR on a record write and on a producer index write:
        ``IRQ_STATUS[3]``, ``RING_CTRL.enable`` 0, ``RING_STATUS`` error with
        no batch in flight, ``COUNTER[37]`` up by one, no index write after a
        failed record; then re-enable, and at the end every record read once
      - host write errors, re-enable
-     - RESULT_ERROR
+     - fail (10,297 passed, 18 failed): no record written, so no error could be injected
    * - ``host_coal_count``, ``host_coal_timer``, ``host_coal_min``
      - the coalescing rule with ``COAL_COUNT`` 8 (``COAL_TIME_NS`` 1 ms),
        with ``COAL_COUNT`` 1,000 and ``COAL_TIME_NS`` 20 us, and with
@@ -582,7 +582,7 @@ never evicts. Every test has a cycle watchdog (2,000,000 cycles).
        through an interrupt
      - coalescing by count, timer and minimum interval, a record during the
        clear
-     - RESULT_COAL
+     - fail (2,281 passed, 3 failed each): no record, no setting
    * - ``host_reset``
      - reset asserted with ring responses outstanding, a read of
        ``RING_PROD`` in the first cycle after reset (0, OKAY), ``RING_CTRL``
@@ -590,14 +590,33 @@ never evicts. Every test has a cycle watchdog (2,000,000 cycles).
        during the init sweep, then a new ring whose records must all arrive
        once
      - reset in mid-batch, access in the first cycle after reset
-     - RESULT_RESET
+     - fail (4,933 passed, 9 failed): ``m_axi_bready_o`` and ``m_axi_rready_o`` high in reset, no batch in flight; the first-cycle read passed
    * - ``host_paths``
      - 32 flows with ``rto_ns`` and ``probe_ns`` of 20 us, 16 of them never
        answered by the fabric, filler probe replies on all 32,
        ``TEL_SAMPLE`` 3, the consumer held off for 150,000 cycles: failed,
        recovered and coalesced records checked as above
      - path failed, path recovered, sticky flags
-     - RESULT_PATHS
+     - fail (2,194 passed, 3 failed): no timer check, timeout or path record in 460,000 cycles
+
+Results are from one run of each test with seed 1 on the shared binaries of
+``make image-host_min`` and ``make image-host_default``, and ``make host_idle``
+through the runner. At the top the event lane has no notification port or
+telemetry tap and the timers are not written, so the default-build tests fail
+for want of records. The host memory model, the consumer, the ring model and
+the coalescing monitor have therefore not yet checked a single record from the
+engine. What they did check is that the master stays silent, that the ring
+registers hold their reset values and that the telemetry registers read back.
+
+Two cases for the designer:
+
+* ``host_reset``: with ``rst_ni`` low, ``m_axi_bready_o`` and
+  ``m_axi_rready_o`` read 1 in every reset cycle, in both builds. Expected 0,
+  because reset holds every ready and valid output low.
+* ``host_stall``: 512 flows at 800 Gb/s with 4 KB quanta and every flow
+  backlogged, filler probe replies on every cycle. Expected grants on at least
+  95% of cycles, seen 73.53% over 100,000 cycles (feedback 99.98%). This is the
+  shortfall of ``top_throughput`` with fewer flows, not an effect of the ring.
 
 In ``host_paths`` the grants are taken by the test's own sink, because the
 reference model has no timeouts or probe grants. Data grants are booked in the
