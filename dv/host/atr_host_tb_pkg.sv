@@ -65,6 +65,7 @@ package atr_host_tb_pkg;
     longint unsigned reordered = 0;
     longint unsigned violations = 0;
     bit b_moved = 1'b0;
+    bit quiet = 1'b0;  // counts violations without failing, for the self-test
 
     function new(virtual atr_top_if vif);
       this.vif = vif;
@@ -78,6 +79,7 @@ package atr_host_tb_pkg;
 
     function void fail(string what);
       violations++;
+      if (quiet) return;
       if (violations <= 10) check(1'b0, $sformatf("cycle %0d: %s", vif.cycle, what));
     endfunction
 
@@ -275,6 +277,7 @@ package atr_host_tb_pkg;
     longint unsigned skipped = 0;  // expected trace records not in the ring
     longint unsigned mismatches = 0;
     bit [255:0] path_log[$];  // path and coalesced records in ring order
+    bit quiet = 1'b0;
 
     function bit fits(ring_expect_t e, bit [255:0] rec);
       bit [31:0] w[8];
@@ -311,7 +314,7 @@ package atr_host_tb_pkg;
       end
       if (k >= expected.size() || !fits(expected[k], rec)) begin
         mismatches++;
-        if (mismatches <= 10) begin
+        if (mismatches <= 10 && !quiet) begin
           check(1'b0, $sformatf("ring record %0d: %s, expected %s", received - 1, show(rec),
                                 expected.size() == 0 ? "none" : $sformatf(
                                 "type %0d flow %0d time %0d..%0d payload %h",

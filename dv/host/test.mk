@@ -36,3 +36,11 @@ host_reset_PLUSARGS := +TEST=reset
 host_reset_TIMEOUT := 900
 host_paths_PLUSARGS := +TEST=paths
 host_paths_TIMEOUT := 1800
+
+# The host memory and ring models against a scripted master, without the engine.
+TESTS += host_selftest
+host_selftest_TOP := tb_host_selftest
+host_selftest_SRCS := rtl/pkg/atr_pkg.sv dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv \
+                      dv/top/atr_top_if.sv dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv \
+                      dv/host/tb_host_selftest.sv
+host_selftest_FLAGS := -Wno-WIDTH

@@ -1,0 +1,165 @@
+// Self-test of the host memory model and the ring model with a scripted master in place of the engine.
+module tb_host_selftest;
+  import atr_pkg::*;
+  import atr_tb_pkg::*;
+  import atr_top_tb_pkg::*;
+  import atr_host_tb_pkg::*;
+
+  localparam longint unsigned RingBase = 64'h0000_0040_0000_0000;
+  localparam longint unsigned IndexAddr = 64'h0000_0040_1000_0008;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+  atr_top_if bus (.clk(clk));
+  longint unsigned cycle = 0;
+
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    bus.cycle <= cycle + 1;
+    bus.time_ns <= 64'd1000 + cycle + 1;
+  end
+
+  atr_host_bfm host;
+  atr_ring_model ring;
+
+  // SCRIPTED MASTER
+  task automatic write_burst(longint unsigned addr, bit [255:0] data, bit [31:0] strb,
+                             bit wait_response, output bit [1:0] resp);
+    @(negedge clk);
+    bus.m_awvalid = 1'b1;
+    bus.m_awid = 4'd1;
+    bus.m_awaddr = addr;
+    bus.m_awlen = 8'd0;
+    bus.m_awsize = 3'd5;
+    bus.m_awburst = 2'b01;
+    do begin
+      #(SampleDelay + 1);
+      if (bus.m_awready) break;
+      @(negedge clk);
+    end while (1);
+    @(negedge clk);
+    bus.m_awvalid = 1'b0;
+    bus.m_wvalid = 1'b1;
+    bus.m_wdata = data;
+    bus.m_wstrb = strb;
+    bus.m_wlast = 1'b1;
+    do begin
+      #(SampleDelay + 1);
+      if (bus.m_wready) break;
+      @(negedge clk);
+    end while (1);
+    @(negedge clk);
+    bus.m_wvalid = 1'b0;
+    resp = 2'b00;
+    if (!wait_response) return;
+    bus.m_bready = 1'b1;
+    do begin
+      #(SampleDelay + 1);
+      if (bus.m_bvalid) break;
+      @(negedge clk);
+    end while (1);
+    resp = bus.m_bresp;
+    @(negedge clk);
+  endtask
+
+  function automatic bit [255:0] trace_record(int unsigned flow, longint unsigned t,
+                                              int unsigned pos);
+    bit [255:0] r;
+    r = '0;
+    r[7:0] = 8'd5;
+    r[31:16] = 16'(flow);
+    r[39:32] = 8'd2;
+    r[127:64] = t;
+    r[159:128] = pos;
+    return r;
+  endfunction
+
+  function automatic ring_expect_t trace_expect(int unsigned flow, longint unsigned t,
+                                                int unsigned pos);
+    ring_expect_t e;
+    e.kind = 8'd5;
+    e.flow = 16'(flow);
+    e.gen = 8'd2;
+    e.path = 3'd0;
+    e.t_lo = t;
+    e.t_hi = t + 10;
+    e.payload = '{pos, 0, 0, 0};
+    e.payload_mask = '{32'hFFFF_FFFF, 32'h0FFF_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF};
+    return e;
+  endfunction
+
+  initial begin
+    bit [1:0] resp;
+    longint unsigned v;
+    bus.rst_n = 1'b1;
+    bus.m_awvalid = 1'b0;
+    bus.m_wvalid = 1'b0;
+    bus.m_bready = 1'b0;
+    bus.m_arvalid = 1'b0;
+    host = new(bus);
+    ring = new();
+    host.regions.push_back('{base: RingBase, size: 16 * RecordBytes});
+    host.regions.push_back('{base: IndexAddr & ~64'h1F, size: RecordBytes});
+    host.ring_base = RingBase;
+    host.ring_bytes = 16 * RecordBytes;
+    host.index_addr = IndexAddr;
+    host.quiet = 1'b1;
+    fork
+      host.run();
+    join_none
+    repeat (3) @(negedge clk);
+
+    // records, their responses, then the index: no violation
+    for (int i = 0; i < 3; i++) begin
+      write_burst(RingBase + 32 * i, trace_record(7, 100 + i, i), '1, 1'b1, resp);
+      check(resp == 2'b00, "self-test: record OKAY");
+    end
+    write_burst(IndexAddr & ~64'h1F, {8{32'd3}}, 32'hF << 8, 1'b1, resp);
+    check(host.violations == 0, $sformatf("self-test: ordered batch gave %0d violations",
+                                          host.violations));
+    check(host.read_word(IndexAddr) == 3 && host.index_b_cycles.size() == 1,
+          "self-test: index value and response seen");
+
+    // index issued before the record's response: caught
+    write_burst(RingBase + 32 * 3, trace_record(7, 103, 3), '1, 1'b0, resp);
+    v = host.violations;
+    write_burst(IndexAddr & ~64'h1F, {8{32'd4}}, 32'hF << 8, 1'b0, resp);
+    check(host.violations > v, "self-test: index before a record response caught");
+    bus.m_bready = 1'b1;
+    repeat (100) @(negedge clk);
+    bus.m_bready = 1'b0;
+
+    // injected error, then an index write after it: caught
+    host.fail_records = 1;
+    write_burst(RingBase + 32 * 4, trace_record(7, 104, 4), '1, 1'b1, resp);
+    check(resp == 2'b10, $sformatf("self-test: injected SLVERR seen as %0d", resp));
+    v = host.violations;
+    write_burst(IndexAddr & ~64'h1F, {8{32'd5}}, 32'hF << 8, 1'b1, resp);
+    check(host.violations > v, "self-test: index after a failed record caught");
+
+    // outside every region: caught
+    v = host.violations;
+    write_burst(RingBase + 32 * 16, '0, '1, 1'b1, resp);
+    check(host.violations > v, "self-test: write outside the regions caught");
+
+    // ring model: in order, a dropped trace record, a wrong record
+    ring.quiet = 1'b1;
+    for (int i = 0; i < 4; i++) ring.expected.push_back(trace_expect(9, 200 + 20 * i, i));
+    ring.take(trace_record(9, 201, 0));
+    ring.take(trace_record(9, 245, 2));
+    check(ring.mismatches == 0 && ring.skipped == 1,
+          $sformatf("self-test: ring model %0d mismatches, %0d skipped", ring.mismatches,
+                    ring.skipped));
+    ring.take(trace_record(9, 262, 7));
+    check(ring.mismatches == 1, "self-test: wrong payload caught");
+    ring.take(trace_record(9, 400, 3));
+    check(ring.mismatches == 2, "self-test: time outside the window caught");
+    report();
+  end
+
+  initial begin
+    wait (cycle >= 100000);
+    watchdog_expired("tb_host_selftest", 100000);
+  end
+
+endmodule
