@@ -544,6 +544,15 @@ never evicts. Every test has a cycle watchdog (2,000,000 cycles).
      - Checks
      - Covers
      - Last result
+   * - ``host_selftest``
+     - the host memory and ring models against a scripted master, without the
+       engine: an ordered batch passes; an index write before a record's
+       response, an index write after a record's SLVERR and a write outside the
+       regions are each caught; the ring model takes records in order, counts
+       a missing trace record and catches a wrong payload and a time outside
+       the window
+     - the checkers themselves
+     - pass (12 passed, 0 failed)
    * - ``host_idle``
      - minimal build: reset values of the ring registers, SLVERR on writes of
        ``RING_PROD`` and ``RING_STATUS``, ``COAL_COUNT`` keeps [15:0], enable
@@ -605,7 +614,8 @@ through the runner. At the top the event lane has no notification port or
 telemetry tap and the timers are not written, so the default-build tests fail
 for want of records. The host memory model, the consumer, the ring model and
 the coalescing monitor have therefore not yet checked a single record from the
-engine. What they did check is that the master stays silent, that the ring
+engine, apart from the scripted checks of ``host_selftest``. What they did
+check at the top is that the master stays silent, that the ring
 registers hold their reset values and that the telemetry registers read back.
 
 Two cases for the designer:
