@@ -487,7 +487,8 @@ transport and fabric models, the scoreboard and the reference model of the
 top-level testbench. One build serves each build variant: ``host_min`` for the
 minimal build and ``host_default`` for the default build (8 paths, 16-bit flow
 space, spill, path unit and telemetry). Flow IDs stay below 4,096, so spill
-never evicts. Every test has a cycle watchdog (2,000,000 cycles).
+never evicts. Every test has a cycle watchdog (2,000,000 cycles, 100,000 in
+the self-test).
 
 .. list-table::
    :header-rows: 1
@@ -610,13 +611,14 @@ never evicts. Every test has a cycle watchdog (2,000,000 cycles).
 
 Results are from one run of each test with seed 1 on the shared binaries of
 ``make image-host_min`` and ``make image-host_default``, and ``make host_idle``
-through the runner. At the top the event lane has no notification port or
+and ``make host_selftest`` through the runner. At the top the event lane has no notification port or
 telemetry tap and the timers are not written, so the default-build tests fail
 for want of records. The host memory model, the consumer, the ring model and
 the coalescing monitor have therefore not yet checked a single record from the
 engine, apart from the scripted checks of ``host_selftest``. What they did
-check at the top is that the master stays silent, that the ring
-registers hold their reset values and that the telemetry registers read back.
+check at the top is that the master stays silent, that the ring registers of
+the minimal build hold their reset values and that the telemetry registers of
+the default build read back.
 
 Two cases for the designer:
 
@@ -625,8 +627,9 @@ Two cases for the designer:
   because reset holds every ready and valid output low.
 * ``host_stall``: 512 flows at 800 Gb/s with 4 KB quanta and every flow
   backlogged, filler probe replies on every cycle. Expected grants on at least
-  95% of cycles, seen 73.53% over 100,000 cycles (feedback 99.98%). This is the
-  shortfall of ``top_throughput`` with fewer flows, not an effect of the ring.
+  95% of cycles, seen 73.53% over 100,000 cycles (feedback 99.98%). The ring
+  made no record in this run, so this is the shortfall of ``top_throughput``
+  with fewer flows.
 
 In ``host_paths`` the grants are taken by the test's own sink, because the
 reference model has no timeouts or probe grants. Data grants are booked in the
