@@ -208,12 +208,15 @@ module atr_hmem
   always_comb begin
     wr_resp_valid_o = '0;
     if (b_known) begin
-      wr_resp_valid_o[SourceIdxWidth'(m_axi_bid_i)] = m_axi_bvalid_i;
+      wr_resp_valid_o[SourceIdxWidth'(m_axi_bid_i)] = m_axi_bvalid_i && init_done_i;
     end
   end
 
   assign wr_resp_o = m_axi_bresp_i;
-  assign m_axi_bready_o = b_known ? wr_resp_ready_i[SourceIdxWidth'(m_axi_bid_i)] : 1'b1;
+  // Responses are taken only once the engine is out of reset and swept, so the master accepts
+  // nothing while the logic behind it is in reset.
+  assign m_axi_bready_o = init_done_i && (b_known ? wr_resp_ready_i[SourceIdxWidth'(m_axi_bid_i)]
+                                                   : 1'b1);
 
   // READ ADDRESS AND DATA
   host_req_t ar_out;
@@ -241,8 +244,8 @@ module atr_hmem
   assign m_axi_arsize_o = AxiSizeBeat;
   assign m_axi_arburst_o = AxiBurstIncr;
 
-  assign rd_data_valid_o = m_axi_rvalid_i;
-  assign m_axi_rready_o = rd_data_ready_i;
+  assign rd_data_valid_o = m_axi_rvalid_i && init_done_i;
+  assign m_axi_rready_o = rd_data_ready_i && init_done_i;
   assign rd_data_o = '{
           id: m_axi_rid_i,
           data: m_axi_rdata_i,

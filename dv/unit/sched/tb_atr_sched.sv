@@ -964,6 +964,9 @@ module tb_atr_sched #(
   initial begin
     string name;
     model = new(SlotWidth, Paths, SlotWidth, 1'b0, PATH_EN);
+    // The bench writes PARAM_FLOW scores the model does not compute, and checks the path of
+    // every data grant with its own reference, so the model only books the credits.
+    model.swrr_strict = 1'b0;
     for (int p = 0; p < NumProfiles; p++) profiles[p] = '0;
     cfg = '0;
     cfg.clock_scale = ClockScaleReset;
