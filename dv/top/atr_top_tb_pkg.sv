@@ -507,7 +507,12 @@ package atr_top_tb_pkg;
       case ($urandom_range(3))
         0: j.kind = 3'($urandom_range(1) == 0 ? 0 : $urandom_range(7, 5));
         1: j.ts_echo = now[31:0] - 32'(max_rtt_ns) - 1 - $urandom_range(100000);
-        2: if (recent.size() > 0) j = recent[$urandom_range(recent.size() - 1)];
+        // Before the first good event of a phase there is nothing to repeat, and a copy of this
+        // event would be accepted, so a bad kind is sent instead.
+        2: begin
+          if (recent.size() > 0) j = recent[$urandom_range(recent.size() - 1)];
+          else j.kind = 3'd0;
+        end
         // The lead covers the queueing before the beat transfers, so the stamp is still ahead
         // of the engine's time when it is checked.
         default: j.ts_echo = now[31:0] + 100 + $urandom_range(1000);
