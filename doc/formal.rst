@@ -171,7 +171,10 @@ Grant lane
 ----------
 
 The grant lane is proved with ``atr_sched`` and ``atr_wheel`` wired as in
-``atr_top``, at 16 flows, 2 paths and 8 fine and 8 coarse slots. The harness
+``atr_top``, at 16 flows, 2 paths and 8 fine and 8 coarse slots, with the
+path unit's choice and probe grants built in (``PathEn`` 1). Without the path
+unit a flow whose path 0 is closed is blocked, which the proofs' check of "any
+open path" does not allow. The harness
 (``atr_grant_fv.sv``) holds PARAM_FLOW, PARAM_PATH, GRANTED and DOORBELL_COUNT
 as behavioural arrays with a one-cycle read. PARAM_FLOW, PARAM_PATH and
 DOORBELL_COUNT are write-first, as in ``atr_top``, so a read in the cycle of a

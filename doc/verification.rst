@@ -406,9 +406,13 @@ other rows are from the earlier run and were not repeated.
        against the clean one, no flow stalled with bytes in flight, and every bad
        event rejected
      - use case 3, within 10%; review R2-2
-     - pass (48,853 passed, 0 failed): mean window 27,944 bytes clean, 27,912
-       with bad events added, 29,203 with 20% of ACKs dropped (4.5% above),
-       29,466 with 20% of events replaced (5.4% above)
+     - pass (48,901 passed, 0 failed): mean window 27,994 bytes clean, 27,770
+       with bad events added (0.8% below), 29,013 with 20% of ACKs dropped
+       (3.6% above), 29,494 with 20% of events replaced (5.4% above). Seeds 1,
+       2 and 4 of the same image also pass, 3.5% to 6.0% above clean in the
+       replaced form. A repeat-type bad event that finds no earlier event to
+       repeat is sent as a malformed kind, because a copy of the event it
+       replaces would be that flow's first event and rightly accepted
    * - ``top_race_db``
      - one flow per round with a window of one budget at 300 Gb/s (about 42
        cycles per grant). 32 rounds with a second doorbell 0 to 31 cycles after

@@ -16,14 +16,15 @@ ports and registers is specified in `doc/interface.rst`.
  s_fb ---> atr_ctx (event lane) -- commands --> atr_db (doorbell path) <--- s_db
            ingress, sanitize, issue,                 |  DOORBELL_COUNT
            read/modify/write, atr_rtt,               v
-           atr_ccu (rate path)          +---- atr_sched (grant lane) -----> m_gnt
-               |  PARAM_FLOW            |  DRR, PACE, gating, virtual time,
-               |  PARAM_PATH ---------> |  run state, attention bitmap
-               |  <--------- GRANTED -- |       pop ^       | insert
-               +------ attention -----> |       atr_wheel (calendar)
-               |                        +-----------------------------------+
-               +-- notifications --> atr_evt (event ring) --> atr_hmem ---> m_axi
-                                     atr_tel (telemetry)  -->  (AXI4 master)
+           atr_ccu (rate path), health  +---- atr_sched (grant lane) -----> m_gnt
+               ^   |  PARAM_FLOW        |  DRR, PACE, gating, virtual time,
+     timer ops |   |  PARAM_PATH -----> |  path choice, probes, run state,
+               |   |  <----- GRANTED -- |  attention bitmap
+           atr_rto |  --- attention --> |       pop ^       | insert
+  (flow timers) <--|------------ arm -- |       atr_wheel (calendar)
+                   |                    +-----------------------------------+
+                   +-- notifications, tap --> atr_evt (event ring) --> atr_hmem --> m_axi
+                                              atr_tel (telemetry)     (AXI4 master)
 ```
 
 ## Features
@@ -36,6 +37,15 @@ ports and registers is specified in `doc/interface.rst`.
   changes no other state.
 - A read-modify-write pipeline over four banks of single-port SRAM with
   forwarding by flow and by path, so one flow takes an event every clock.
+- Retransmit timers per flow (`atr_rto`), checked as ops of the event lane in
+  order with the flow's events and within 8,192 cycles of a deadline. A
+  timeout marks the path's inflight lost, cuts its window to the floor and
+  wakes the flow. Selective NACKs mark loss and count as congestion marks.
+- Path health (default build): suspect after a timeout, failed with a new
+  entropy value at the third in a row, probe grants at the profile's probe
+  interval, and recovery on a probe reply. Data grants choose among open
+  paths by smooth weighted round robin with weights scaled by each path's
+  share of the flow rate.
 - Delay-target window control once per RTT: an additive increase less the
   larger of a decrease proportional to the smoothed RTT above target and an
   ECN-fraction decrease. The rate is window over smoothed RTT and sets the
@@ -63,7 +73,7 @@ ports and registers is specified in `doc/interface.rst`.
 | Build | File list | Flows | Paths | Optional units |
 |---|---|---|---|---|
 | minimal | `rtl/atr_min.f` | 4,096 | 1 | none |
-| default | `rtl/atr_default.f` | 4,096 on chip, 65,536 IDs | 8 | telemetry; spill and path not built yet |
+| default | `rtl/atr_default.f` | 4,096 on chip, 65,536 IDs | 8 | path unit, telemetry; spill not built yet |
 
 The layout runs at reduced sizes (Flows 32, Paths 1, 8 fine and 8 coarse
 slots), set by `PNR_PARAMS` in the Makefile.
@@ -77,7 +87,7 @@ make lint test elab mutants
 ```
 
 Other targets: `make formal` (SymbiYosys proofs), `make model` (Murphi models of
-the lane pipelines, Debian package rumur), `make synth` and `make pnr` (the
+the lane pipelines and the spill protocol, Debian package rumur), `make synth` and `make pnr` (the
 OpenROAD flow on ASAP7, with `FLOW_HOME` set). A single test runs by its name,
 for example `make top_pacing_800g`, and a single mutant by its row, for example
 `make mutant-M012`.
@@ -85,10 +95,13 @@ for example `make top_pacing_800g`, and a single mutant by its row, for example
 `make mutants` applies each fault of `dv/mutants/table.tsv` to a copy of the
 tree and runs the test named in its row, once that test has passed on the
 unchanged tree. The faults are deliberate test bugs and never a switch in the
-design. The table holds 30 faults, 15 of them in control logic. Rows M004 and
-M007 drew a fault that left the line unchanged, and M016 drew an assertion
-line, so these three are kept as no fault and are not run. M033 is waived, with
-its reason in the row. A later unit adds its rows with `scripts/mutants.py
+design. The table holds 37 faults, 19 of them in control logic: 30 from the
+core units, four from the event ring, host master and telemetry, two from the
+flow timers and one from the path choice. Rows M004 and M007 drew a fault that
+left the line unchanged, M016 drew an assertion line, and M039 and M042 drew a
+stuck-at fault equal to the constant already assigned, so these five are kept
+as no fault and are not run. The draw now skips such stuck-at faults. M033 is
+waived, with its reason in the row. A later unit adds its rows with `scripts/mutants.py
 draw`, which takes a `--unit` and `--glob` pair for each unit and draws over all
 of them with one shuf.
 
@@ -123,9 +136,9 @@ the target says otherwise.
 | feedback handshake to PARAM write | at most 20 cycles | 20 cycles | `ctx_paths8` |
 | same-flow grant round trip | at most 12 cycles | 9 to 10 cycles | `sched_rate` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
-| steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.1% | `top_badfb` |
-| steady window, 20% of ACKs dropped, against clean | within 10% | 4.5% | `top_badfb` |
-| steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% | `top_badfb` |
+| steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
+| steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
+| steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% above | `top_badfb` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,157 notifications, 1,975 delivered alone, 28,989 in 32 coalesced records, 12,193 trace records dropped and counted | `evt_small` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
