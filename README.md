@@ -150,61 +150,66 @@ Each line gives the issue and its reason. Failing tests listed in
 `dv/known_failures.txt` run in `make test` and are reported there as known
 failures.
 
-- With ACKs lost or replaced by bad events, a path whose remaining ACKs after
-  a window cut are all lost stays blocked with a window's worth of bytes in
-  flight, because the minimal build has no retransmit timer to set C to G. The
-  other flows then take its share. `top_badfb` checks for such a stall and its
-  seed has none, but a run of the same test with seed 1 stalls one flow of
-  eight in the replaced form and ends 12.8% above the clean run. That test's
-  `rto_ns` (1 ms) is also longer than its 200,000-cycle runs.
-- The default build is not complete. `atr_spill`, `atr_path` and the
-  retransmit and probe timers of `atr_rto` have not been written, so
-  `rtl/atr_default.f` holds the core, the event ring and telemetry only. Lint
-  and elaboration run it with 8 paths and a 16-bit flow space, where flow IDs
-  alias onto slots by their low bits.
-- The event lane has no notification port and no telemetry tap yet. `atr_top`
-  holds `ctx_note_valid`, `ctx_note`, `ctx_tap_valid` and `ctx_tap` at zero, so
-  at the top level the ring writes no record and the histograms stay empty.
-  The ring, the host master and telemetry are tested on their own
-  (`evt_small`, `evt_full`, `tel`).
-- The read side of the host master (spill fetches) has no source and no test.
-- The host tests `host_order`, `host_stall`, `host_error`, `host_coal_count`,
-  `host_coal_timer`, `host_coal_min`, `host_reset` and `host_paths` fail at the
-  top for want of records (no notification port, telemetry tap or timers), so
-  the host memory model, ring consumer and ring model have not yet seen a
-  record from the engine. `host_stall` also measures grants on 73.53% of
-  cycles with 512 flows (target 95%).
-- `m_axi_bready_o` and `m_axi_rready_o` are high while `rst_ni` is low, where
-  every ready output must be held low (`host_reset`).
-- A trace record dropped by telemetry and one dropped by a full ring queue in
-  the same cycle count once in `COUNTER[39]`.
-- Sticky flags drain at about one flag every five cycles, so 4,096 flagged
-  slots take about 20,000 cycles to yield their coalesced records.
-- Path choice takes the lowest open path. Smooth weighted round robin and the
-  path health states come with `atr_path`.
+- Weighted path choice at the top level: in `top_swrr`, `top_paths_fail`,
+  `top_paths_all_fail` and `top_reset_timers_default` the engine's data grants
+  take other paths than the reference model's smooth weighted round robin
+  (for example path 2 where the model gives 3, with four open paths). The
+  scheduler's unit tests check the same rule against their own reference and
+  pass (`sched_path8_paths`, shares within 0.0002 of `e/sum(e)`), so the two
+  references or the published scores differ. Which side departs from the
+  specification is not yet settled, and the failure and recovery checks of
+  those tests are not reached.
+- Trace records at the top level: in every `host_*` test that makes records,
+  the sampled events name other flows than the model expects. The model takes
+  one in `TEL_SAMPLE` accepted events in beat order, while the engine counts
+  in publish order, which the specification leaves free across flows. Until
+  that is settled the ring, coalescing, error and reset checks of those tests
+  run on records that already failed the first comparison. `host_paths` also
+  reports 111,564 path records missing against 111,558 counted as dropped.
+  The ring, the master and telemetry pass their unit tests (`evt_small`,
+  `evt_full`, `tel`), and `host_idle` and `host_selftest` pass.
+- Spill is not built. `atr_spill` and the read source of the host master are
+  missing, so the default build aliases its 16-bit flow IDs onto slots by
+  their low 12 bits and the master's read side has no source and no test. The
+  spill protocol is specified from its Murphi model (`make model`), and its
+  cases wait in the test plan.
+- The timer lateness bound (8,192 cycles after a deadline) holds only while at
+  most 256 timer ops fall due in any 8,192 cycles under a full feedback load.
+  A unit test in which all 4,096 flows started together measured a check
+  33,824 cycles late.
+- A stalled path in `top_badfb` would be cleared by a timeout, but the test
+  profile's `rto_ns` (1 ms) is longer than its 200,000-cycle runs. Seeds 1 to
+  4 show no stall.
+- The flow row of the event lane grew from 452 to 1,012 bits when the per-path
+  completed bytes, progress times, timeout counts and health moved into it,
+  and `atr_rto` adds 8,192 flops. No unread field has been removed yet from
+  the event lane's side band, write buffers or PACE rows, which hold whole
+  rows (`doc/synthesis.rst` lists the candidates).
 - The full-size top is not synthesized as one block, because a run of it ran
   out of memory, so full-size synthesis goes unit by unit (`make synth
   SYN_BLOCK=<unit>`, see `doc/synthesis.rst`). The wheel's fine-slot tails are
   now RAMs, and the full-size wheel passes the memory check with 528 macros.
-  Of the full-size runs only
-  the run-state block (`atr_sched_state`) has finished. Its 4,096:1 run-state
-  select takes 695 ps and passes, but the scheduler, wheel, doorbell path,
-  register block and event lane have no full-size timing yet, so the
-  cross-unit paths through `rs_state_o` and `atn_valid_i` are not fully timed.
+  Of the full-size runs only the run-state block (`atr_sched_state`) has
+  finished. Its 4,096:1 run-state select takes 695 ps and passes, but the
+  scheduler, wheel, doorbell path, register block, event lane and the new
+  units have no full-size timing yet.
 - `make pnr` has not passed. At the reduced layout sizes the design is still
-  489,034 cells, too large to lay out here, so the layout has to go unit by
-  unit. Only `atr_mul` has been laid out (no violations, positive slack at both
-  corners).
+  489,034 cells, too large to lay out here, so the layout goes unit by unit.
+  `atr_mul` has been laid out (no violations, positive slack at both corners).
+  A layout of `atr_db` at 32 flows (14,566 instances) reached detailed routing,
+  with 1,603 violations left at 70% of the first pass, when the run was ended.
+- The proofs "inflight never underflows" and "a flow with a healthy path is
+  granted within a bound" have not been extended to timeouts, path failure
+  and probes. Formal proofs are bounded and shallow for the wheel (16 and 20
+  steps) and the grant lane (31 steps for ownership, progress only in a
+  narrowed environment). `formal-ctx_reject` passed its induction step but
+  its base case ran past 600 s twice on the loaded machine, and
+  `formal-ccu_bounds` now takes about 8 minutes. See `doc/formal.rst`.
+- A trace record dropped by telemetry and one dropped by a full ring queue in
+  the same cycle count once in `COUNTER[39]`.
+- Sticky flags drain at about one flag every five cycles, so 4,096 flagged
+  slots take about 20,000 cycles to yield their coalesced records.
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
-- Formal proofs are bounded and shallow for the wheel (16 and 20 steps) and
-  the grant lane (31 steps for ownership, progress only in a narrowed
-  environment). See `doc/formal.rst`.
-- `make formal`, coverage and `make pnr` do not run in CI yet. Before the
-  shared builds, the compile cache and the -O0 coroutine build, a clean CI run
-  took 21 to 23 minutes on eight cores, 12 of them for lint, test and elab
-  against the ten-minute aim. The run since then has not been timed, because
-  the machine was short of memory and stalled every job.
-- The spill rules for evicted flows with work, the on-chip flow state table
-  and the timer expiry from the time of the grant that found a path empty are
-  in the specification but not built.
+- `make formal`, coverage and `make pnr` do not run in CI yet.
+@@CI@@
