@@ -494,6 +494,37 @@ forwarding rules:
 * each bank's write buffer holds four whole rows (453 + 259 bits),
 * the PACE write buffer and read registers hold whole 264-bit rows.
 
+The doorbell path was laid out at 32 flows with::
+
+   make pnr SYN_BLOCK=atr_db SYN_FLIST=rtl/atr_common.f \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/grant/atr_db.sv" \
+     SYN_PARAMS="Flows=32 FlowSpaceLog2=12" SYN_CORES=2
+
+It took about three hours on two cores on a machine that was running
+simulations at the same time. The run used ``atr_db`` as it stands, with the
+package of the time, whose counter vector was 32 bits wide instead of 64 (the
+unit sets none of the upper 32 bits).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Unrouted nets
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``atr_db`` at 32 flows
+     - 15,188
+     - 0
+     - 0
+     - 960.1 ps
+     - 47.5 ps
+     - 1,529.4 ps
+     - 21.5 ps
+
 RAM tiling
 ----------
 

@@ -143,6 +143,7 @@ the target says otherwise.
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
+| layout of the doorbell path at 32 flows: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +960.1 / +1,529.4 ps, hold +47.5 / +21.5 ps (WC / BC), 15,188 cells | `make pnr SYN_BLOCK=atr_db` (see `doc/synthesis.rst`) |
 
 ## Known issues
 
@@ -193,11 +194,11 @@ failures.
   finished. Its 4,096:1 run-state select takes 695 ps and passes, but the
   scheduler, wheel, doorbell path, register block, event lane and the new
   units have no full-size timing yet.
-- `make pnr` has not passed. At the reduced layout sizes the design is still
-  489,034 cells, too large to lay out here, so the layout goes unit by unit.
-  `atr_mul` has been laid out (no violations, positive slack at both corners).
-  A layout of `atr_db` at 32 flows (14,566 instances) reached detailed routing,
-  with 1,603 violations left at 70% of the first pass, when the run was ended.
+- `make pnr` has not passed for the top. At the reduced layout sizes the
+  design is still 489,034 cells, too large to lay out here, so the layout goes
+  unit by unit. `atr_mul` and the doorbell path `atr_db` (at 32 flows) have
+  been laid out with every net routed, no DRC violation and positive setup and
+  hold slack at both corners. The other units have not been laid out.
 - The proofs "inflight never underflows" and "a flow with a healthy path is
   granted within a bound" have not been extended to timeouts, path failure
   and probes. Formal proofs are bounded and shallow for the wheel (16 and 20
