@@ -500,8 +500,9 @@ The doorbell path was laid out at 32 flows with::
      SYN_FILES="rtl/pkg/atr_pkg.sv rtl/grant/atr_db.sv" \
      SYN_PARAMS="Flows=32 FlowSpaceLog2=12" SYN_CORES=2
 
-It took about three hours on two cores on a machine that was running
-simulations at the same time. The run used ``atr_db`` as it stands, with the
+It took about two hours on two cores, in two runs, on a machine that was
+running simulations at the same time. The first run was cut off in global
+routing, and the second resumed from there. The run used ``atr_db`` as it stands, with the
 package of the time, whose counter vector was 32 bits wide instead of 64 (the
 unit sets none of the upper 32 bits).
 
