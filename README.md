@@ -118,8 +118,15 @@ each target finished and the slowest jobs.
 
 | Targets | Finished, minutes into a clean run | Measured with |
 |---|---|---|
-| lint, test, elab | not yet timed (12 before these changes) | `.ci/run` |
-| mutants | not yet timed (21 to 23 before these changes) | `.ci/run` |
+| lint | 27 | `.ci/run` |
+| elab | 34 | `.ci/run` |
+| mutants (37 faults) | 34 | `.ci/run` |
+| test, and the whole run | 36 | `.ci/run` |
+
+These times come from one clean run in a fresh clone on eight cores while a
+two-core layout ran beside it. Make interleaves the targets, so lint and elab
+finish late only because they wait for job slots. The three top-level images
+take about 12 minutes each to build, and `top_pacing_1g` runs for 8.5 minutes.
 
 ## Measured results
 
@@ -212,5 +219,8 @@ failures.
   slots take about 20,000 cycles to yield their coalesced records.
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
-- `make formal`, coverage and `make pnr` do not run in CI yet.
-@@CI@@
+- `make formal`, coverage and `make pnr` do not run in CI yet. A clean CI run
+  takes 36 minutes on eight cores, over the ten-minute aim for lint, test and
+  elab and over the half hour that the whole run will aim at once coverage and
+  formal join it. Most of it goes to the three top-level images and the long
+  top-level tests.
