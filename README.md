@@ -136,7 +136,12 @@ the target says otherwise.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | feedback accepted, 4,096 random flows | at least 95% of cycles | 100.00% | `top_throughput` |
-| grants issued, same run | at least 95% of cycles | 99.59% | `top_throughput` |
+| grants issued, same run | at least 95% of cycles | 99.36% | `top_throughput` |
+| feedback accepted, 4,096 random flows on 8 paths, timers armed (default build) | at least 95% of cycles | 99.99% | `top_paths_throughput` |
+| grants issued, same run | at least 95% of cycles | 98.92% | `top_paths_throughput` |
+| lone-flow rate error and spacing, default build, 100 and 800 Gb/s | within 0.1%, within 8 cycles | at most 0.00089%, at most 5.83 cycles | `top_pacing_100g_default`, `top_pacing_800g_default` |
+| timer ops' share of event-lane slots, 4,096 flows, 8 paths, all armed | fits the 5% slack | 1.05% | `rto_paths8` |
+| quiet path granted at 1,995 us, RTO 1 ms, checked near 2,000 us | no timeout, ACK at 2,010 us accepted | 0 timeouts of path 3, ACK accepted | `top_quiet_path` |
 | lone-flow long-run rate error, 1 to 800 Gb/s, 10,000 grants each | within 0.1% | at most 0.0016% | `top_pacing_*` |
 | lone-flow grant spacing against budget x gap | within 8 cycles | at most 7.5 cycles | `top_pacing_*` |
 | event to the insertion that uses it, 64-to-1 incast | at most 24 cycles | 0 misses at 24 cycles | `top_incast` |
