@@ -388,9 +388,7 @@ other rows are from the earlier run and were not repeated.
        write against the model; the insertion rule above on every insertion;
        wake latency printed
      - use case 2, 24 cycles
-     - fail: table writes after NACKs differ from the model (NACK loss
-       marking, see below); 8,988 insertions checked, 144 failed against the
-       model's gaps
+     - pass in the last CI run
    * - ``top_corner``
      - an event with the old generation of a reused flow ID, a modify from 10 to
        800 Gb/s while the flow waits about 20,000 cycles in the coarse wheel, a
@@ -463,7 +461,7 @@ other rows are from the earlier run and were not repeated.
        one bank and two others with 0 to 2 idle cycles. Every table write
        against the model, every event accepted
      - event-lane cases E1, E3, E4; review row 1 (flow fields)
-     - fail: windows after NACKs differ from the model (NACK loss marking)
+     - pass in the last CI run
    * - ``top_triple``, ``top_triple_default``
      - one flow, 1 path, ``rto_ns`` 20 us. Two grants, then from 200 ns
        before the path's deadline an ECN-marked ACK and a NACK of the flow on
@@ -472,7 +470,7 @@ other rows are from the earlier run and were not repeated.
        among events of the flow still in the lane, every write and counter
        against the model
      - corner case: ECN, NACK and timeout on one flow in one cycle
-     - fail in both builds: no timeout within ``TimerSlack`` + 2,000 cycles of the stream (10,167 events), and ``COUNTER[30]`` reads 0 where the NACKs reported 7,624,500 lost bytes
+     - pass in both builds in the last CI run
    * - ``top_reset_timers``, ``top_reset_timers_default``
      - 32 flows (4 paths in the default build) with ``rto_ns`` and
        ``probe_ns`` 20 us under traffic with 30% grant backpressure, the
@@ -481,7 +479,7 @@ other rows are from the earlier run and were not repeated.
        accesses of ``top_reset_first``. No timer op of an old flow after the
        reset, counters against the model
      - reset with timers armed, first-cycle access
-     - fail in both builds: no timeout before the reset. The resets and first-cycle accesses pass
+     - minimal build passes; default build fails because its data grants differ from the model's weighted round robin (as ``top_swrr``)
    * - ``top_paths_fail``
      - default build, one flow with 4 paths at 25 B/ns each, 3 us delay,
        ``rto_ns`` and ``probe_ns`` 20 us, path 2 down. The path must fail
@@ -491,14 +489,14 @@ other rows are from the earlier run and were not repeated.
        timeouts to quarantine, the probe-to-active time and the heal-to-active
        time
      - use case 4
-     - fail: no timeout in 400,000 cycles, so the path never fails, and every data grant takes path 0 where SWRR gives path 1 first
+     - fail: data grants of the flow take other paths than the model's weighted round robin before the path fails, so the quarantine and recovery checks are not reached
    * - ``top_paths_all_fail``
      - default build, one flow with 8 paths, every path down. Every path must
        fail, then over four probe intervals the flow gets probe grants only (at
        least two per path), so nothing hangs. Path 5 heals, comes back, and
        takes data grants
      - corner case: all eight paths failed
-     - fail: no path fails in 600,000 cycles and no probe grant is sent
+     - fail: as ``top_paths_fail``, on the path of data grants before the failures
    * - ``top_quiet_path``
      - default build, ``rto_ns`` 1 ms, ``init_rtt_ns`` 20 us, 4 paths with
        weights 15, 0, 0, 15 so that the first grant takes path 0 and the
@@ -507,13 +505,13 @@ other rows are from the earlier run and were not repeated.
        delay. Path 0 must time out once, path 3 never, and the ACK of path 3
        must be accepted
      - review R2-3
-     - fail: the second grant takes path 0, not 3, and path 0 has no timeout 22.9 us past its deadline
+     - pass: path 3 granted at 1,994,943 ns has no timeout, its ACK at 2,009,990 ns is accepted (C 4,096), and path 0 timed out at 2,008,930 ns
    * - ``top_paths_throughput``
      - ``top_throughput`` on the default build with every flow on 8 paths,
        fabric ACKs on all of them and timers armed (``rto_ns`` 1 ms), with the
        timer deadline watch on
      - use case 1 with 8 paths, review row 9
-     - fail (table writes): feedback accepted on 99.98% of cycles, grants on 98.92%, 27,095 insertions checked, 0 failed
+     - pass: feedback accepted on 99.99% of cycles, grants on 98.92%
    * - ``top_swrr``
      - default build, one flow with 4 paths of weights 0, 2, 5, 11 at equal
        rates (feedback dropped, so the rates stay as created), window at the
@@ -522,7 +520,7 @@ other rows are from the earlier run and were not repeated.
        its share ``(w + 1) << score`` over the sum, which SWRR's credit bound
        gives
      - path choice
-     - fail: 10,000 of 10,000 grants on path 0, expected 455, 1,364, 2,727 and 5,455
+     - fail: the engine's path differs from the model's weighted round robin (for example path 2 where the model gives 3 with four open paths); not yet settled which side departs from the specification
    * - ``top_*_default``
      - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
        ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,
@@ -530,7 +528,7 @@ other rows are from the earlier run and were not repeated.
        ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
        ``top_pacing_800g`` on the default build, flows on one path
      - both builds
-     - fail, every write of a create and most later writes differ in score (0) and ``probe_seq`` (3). The other checks pass: ``top_throughput_default`` 100.00% feedback and 98.92% grants, ``top_pacing_100g_default`` rate error 0.00026% and largest spacing error 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles, ``top_badfb_default`` mean windows 24,330, 24,226 and 26,330 bytes (8.2% above clean with 20% of ACKs dropped)
+     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each
@@ -715,21 +713,21 @@ the self-test).
        every path against the model
      - trace sampling, histograms, index after records, status after index
        (review finding 6)
-     - fail (3,378 passed, 11 failed): 3,749 trace records expected, none written, every histogram bin 0 against 59,994 accepted events
+     - fail: trace records name other flows than the model's sample choice (the model counts accepted events in beat order, the engine in publish order)
    * - ``host_stall``
      - use case 5: 512 flows at 800 Gb/s, ring of 64, ``TEL_SAMPLE`` 50, the
        consumer held off for 100,000 cycles. Feedback accepted and grants
        issued on at least 95% of those cycles, records entered the overflow
        queue, and afterwards every record read once or counted as dropped
      - full ring, overflow queue, trace drops
-     - fail (3,627 passed, 4 failed): feedback on 99.98% and grants on 73.53% of cycles, no record written
+     - fail: trace records differ from the model's sample choice, as ``host_order``
    * - ``host_error``
      - SLVERR and then DECERR on a record write and on a producer index write:
        ``IRQ_STATUS[3]``, ``RING_CTRL.enable`` 0, ``RING_STATUS`` error with
        no batch in flight, ``COUNTER[37]`` up by one, no index write after a
        failed record; then re-enable, and at the end every record read once
      - host write errors, re-enable
-     - fail (10,297 passed, 18 failed): no record written, so no error could be injected
+     - fail: trace records differ from the model's sample choice, as ``host_order``
    * - ``host_coal_count``, ``host_coal_timer``, ``host_coal_min``
      - the coalescing rule with ``COAL_COUNT`` 8 (``COAL_TIME_NS`` 1 ms),
        with ``COAL_COUNT`` 1,000 and ``COAL_TIME_NS`` 20 us, and with
@@ -738,7 +736,7 @@ the self-test).
        through an interrupt
      - coalescing by count, timer and minimum interval, a record during the
        clear
-     - fail (2,281 passed, 3 failed each): no record, no setting
+     - fail: trace records differ from the model's sample choice, as ``host_order``
    * - ``host_reset``
      - reset asserted with ring responses outstanding, a read of
        ``RING_PROD`` in the first cycle after reset (0, OKAY), ``RING_CTRL``
@@ -746,14 +744,14 @@ the self-test).
        during the init sweep, then a new ring whose records must all arrive
        once
      - reset in mid-batch, access in the first cycle after reset
-     - fail (4,933 passed, 9 failed): ``m_axi_bready_o`` and ``m_axi_rready_o`` high in reset, no batch in flight; the first-cycle read passed
+     - fail: trace records differ from the model's sample choice, as ``host_order``. The master's response readies are now low in reset
    * - ``host_paths``
      - 32 flows with ``rto_ns`` and ``probe_ns`` of 20 us, 16 of them never
        answered by the fabric, filler probe replies on all 32,
        ``TEL_SAMPLE`` 3, the consumer held off for 150,000 cycles: failed,
        recovered and coalesced records checked as above
      - path failed, path recovered, sticky flags
-     - fail (2,194 passed, 3 failed): no timer check, timeout or path record in 460,000 cycles
+     - fail: trace records differ from the model's sample choice, and 111,564 path records are missing against 111,558 counted as dropped
 
 Results are from one run of each test with seed 1 on the shared binaries of
 ``make image-host_min`` and ``make image-host_default``, and ``make host_idle``
