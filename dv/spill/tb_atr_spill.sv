@@ -1,0 +1,1248 @@
+// Spill tests of the default build against the reference and spill models, one per +TEST= name.
+module tb_atr_spill;
+
+  import atr_pkg::*;
+  import atr_model_pkg::*;
+  import atr_tb_pkg::*;
+  import atr_top_tb_pkg::*;
+  import atr_spill_model_pkg::*;
+  import atr_spill_host_pkg::*;
+
+  parameter int unsigned Flows = 4096;
+  parameter int unsigned FlowSpaceLog2 = 16;
+  parameter int unsigned Paths = 8;
+  parameter int unsigned FineSlots = 1024;
+  parameter int unsigned CoarseSlots = 1024;
+  parameter bit SpillEn = 1'b1;
+  parameter bit PathEn = 1'b1;
+  parameter bit TelEn = 1'b1;
+
+  localparam longint unsigned InitBound = 2 * Flows + 64;
+  localparam logic [31:0] Rate100M = 32'h0003_3333;
+  localparam logic [31:0] Rate1G = 32'h0020_0000;
+  localparam logic [31:0] Rate800G = 32'h6400_0000;
+  localparam longint unsigned SpillBase = 64'h0000_0040_0000_0000;
+  localparam longint unsigned RingBase = 64'h0000_0010_0000_0000;
+  localparam longint unsigned IndexAddr = 64'h0000_0010_0010_0000;
+  localparam int unsigned RingLog2 = 8;
+  localparam int unsigned MaxFailures = 400;  // a test stops after this many failed checks
+
+  // CLOCK, TIME AND RESET
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  atr_top_if bus (.clk(clk));
+
+  longint unsigned time_base = 64'd1_000_000;
+  longint unsigned cycle = 0;
+  longint unsigned reset_release_cycle = 0;
+
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    bus.cycle <= cycle + 1;
+    bus.time_ns <= time_base + cycles_to_ns(cycle + 1);
+  end
+
+  // DEVICE UNDER TEST
+  atr_top #(
+      .Flows        (Flows),
+      .FlowSpaceLog2(FlowSpaceLog2),
+      .Paths        (Paths),
+      .FineSlots    (FineSlots),
+      .CoarseSlots  (CoarseSlots),
+      .SpillEn      (SpillEn),
+      .PathEn       (PathEn),
+      .TelEn        (TelEn)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (bus.rst_n),
+      .time_ns_i       (bus.time_ns),
+      .irq_o           (bus.irq),
+      .s_axil_awvalid_i(bus.awvalid),
+      .s_axil_awready_o(bus.awready),
+      .s_axil_awaddr_i (bus.awaddr),
+      .s_axil_awprot_i (bus.awprot),
+      .s_axil_wvalid_i (bus.wvalid),
+      .s_axil_wready_o (bus.wready),
+      .s_axil_wdata_i  (bus.wdata),
+      .s_axil_wstrb_i  (bus.wstrb),
+      .s_axil_bvalid_o (bus.bvalid),
+      .s_axil_bready_i (bus.bready),
+      .s_axil_bresp_o  (bus.bresp),
+      .s_axil_arvalid_i(bus.arvalid),
+      .s_axil_arready_o(bus.arready),
+      .s_axil_araddr_i (bus.araddr),
+      .s_axil_arprot_i (bus.arprot),
+      .s_axil_rvalid_o (bus.rvalid),
+      .s_axil_rready_i (bus.rready),
+      .s_axil_rdata_o  (bus.rdata),
+      .s_axil_rresp_o  (bus.rresp),
+      .s_fb_tvalid_i   (bus.fb_valid),
+      .s_fb_tready_o   (bus.fb_ready),
+      .s_fb_tdata_i    (bus.fb_data),
+      .s_db_tvalid_i   (bus.db_valid),
+      .s_db_tready_o   (bus.db_ready),
+      .s_db_tdata_i    (bus.db_data),
+      .m_gnt_tvalid_o  (bus.gnt_valid),
+      .m_gnt_tready_i  (bus.gnt_ready),
+      .m_gnt_tdata_o   (bus.gnt_data),
+      .m_axi_awvalid_o (bus.m_awvalid),
+      .m_axi_awready_i (bus.m_awready),
+      .m_axi_awid_o    (bus.m_awid),
+      .m_axi_awaddr_o  (bus.m_awaddr),
+      .m_axi_awlen_o   (bus.m_awlen),
+      .m_axi_awsize_o  (bus.m_awsize),
+      .m_axi_awburst_o (bus.m_awburst),
+      .m_axi_wvalid_o  (bus.m_wvalid),
+      .m_axi_wready_i  (bus.m_wready),
+      .m_axi_wdata_o   (bus.m_wdata),
+      .m_axi_wstrb_o   (bus.m_wstrb),
+      .m_axi_wlast_o   (bus.m_wlast),
+      .m_axi_bvalid_i  (bus.m_bvalid),
+      .m_axi_bready_o  (bus.m_bready),
+      .m_axi_bid_i     (bus.m_bid),
+      .m_axi_bresp_i   (bus.m_bresp),
+      .m_axi_arvalid_o (bus.m_arvalid),
+      .m_axi_arready_i (bus.m_arready),
+      .m_axi_arid_o    (bus.m_arid),
+      .m_axi_araddr_o  (bus.m_araddr),
+      .m_axi_arlen_o   (bus.m_arlen),
+      .m_axi_arsize_o  (bus.m_arsize),
+      .m_axi_arburst_o (bus.m_arburst),
+      .m_axi_rvalid_i  (bus.m_rvalid),
+      .m_axi_rready_o  (bus.m_rready),
+      .m_axi_rid_i     (bus.m_rid),
+      .m_axi_rdata_i   (bus.m_rdata),
+      .m_axi_rresp_i   (bus.m_rresp),
+      .m_axi_rlast_i   (bus.m_rlast)
+  );
+
+  // ENVIRONMENT
+  atr_model law;
+  atr_spill_model spill;
+  atr_spill_host host;
+  atr_axil_master axil;
+
+  typedef struct {
+    cmd_t            cmd;
+    longint unsigned t_push;
+  } pending_cmd_t;
+  pending_cmd_t cmd_pending[$];
+  bit [7:0] flow_gen[int unsigned];
+  bit cmd_busy[int unsigned];  // a command of the flow is between push and completion
+  longint unsigned last_cpl_cycle = 0;
+
+  // statistics
+  longint unsigned fb_beats = 0;
+  longint unsigned fb_offered = 0;
+  longint unsigned fb_taken_cycles = 0;
+  longint unsigned fb_misses = 0;
+  longint unsigned db_beats = 0;
+  longint unsigned grants = 0;
+  longint unsigned grants_off_chip = 0;
+  longint unsigned granted_bytes[int unsigned];
+  longint unsigned last_grant_cycle[int unsigned];
+  longint unsigned first_grant_after[int unsigned];
+  longint unsigned grant_watch_from = 0;
+  int unsigned acks_for[int unsigned];  // flows answered by the acker
+  bit ack_all = 1'b0;
+  int unsigned ack_delay_cycles = 600;
+
+  // FEEDBACK AND DOORBELL DRIVERS
+  fb_desc_t fb_queue[$];
+  db_desc_t db_queue[$];
+  bit fb_hold = 1'b0;
+  bit fb_moved = 1'b0;
+  bit db_moved = 1'b0;
+  fb_desc_t fb_taken[$];
+  longint unsigned fb_taken_cycle[$];
+
+  always @(negedge clk) begin
+    if (!bus.rst_n) begin
+      bus.fb_valid = 1'b0;
+      bus.db_valid = 1'b0;
+      fb_moved = 1'b0;
+      db_moved = 1'b0;
+    end else begin
+      if (fb_moved) bus.fb_valid = 1'b0;
+      if (!bus.fb_valid && !fb_hold && fb_queue.size() > 0) begin
+        bus.fb_valid = 1'b1;
+        bus.fb_data = fb_queue.pop_front();
+      end
+      if (db_moved) bus.db_valid = 1'b0;
+      if (!bus.db_valid && db_queue.size() > 0) begin
+        bus.db_valid = 1'b1;
+        bus.db_data = db_queue.pop_front();
+      end
+      #(SampleDelay);
+      if (bus.fb_valid) fb_offered++;
+      fb_moved = bus.fb_valid && bus.fb_ready;
+      db_moved = bus.db_valid && bus.db_ready;
+      if (fb_moved) on_feedback(fb_desc_t'(bus.fb_data));
+      if (db_moved) on_doorbell(db_desc_t'(bus.db_data));
+    end
+  end
+
+  function automatic void on_feedback(fb_desc_t d);
+    fb_result_t r;
+    fb_beats++;
+    fb_taken_cycles++;
+    if (spill.misses(int'(d.flow))) fb_misses++;
+    r = spill.feedback(d, bus.time_ns);
+    if (r.ambiguous) check(1'b0, $sformatf("event of flow %0d too close to its create", d.flow));
+    fb_taken.push_back(d);
+    fb_taken_cycle.push_back(cycle);
+    if (fb_taken.size() > 64) begin
+      void'(fb_taken.pop_front());
+      void'(fb_taken_cycle.pop_front());
+    end
+  endfunction
+
+  function automatic void on_doorbell(db_desc_t d);
+    db_beats++;
+    void'(spill.doorbell(d));
+  endfunction
+
+  // GRANT SINK AND ACKER
+  // Grants are checked against the model. The acker answers every data grant of an answered
+  // flow with an ACK of the path's granted bytes after ack_delay_cycles.
+  int unsigned sink_stall_percent = 0;
+  bit gnt_held = 1'b0;
+  logic [63:0] gnt_held_data;
+  typedef struct {
+    longint unsigned due;
+    fb_desc_t d;
+  } ack_t;
+  ack_t acks[$];
+  bit [15:0] ack_seq[int unsigned];
+
+  always @(negedge clk) begin
+    bus.gnt_ready = bus.rst_n && ($urandom_range(99) >= sink_stall_percent);
+    #(SampleDelay);
+    if (gnt_held && bus.rst_n) begin
+      check(bus.gnt_valid && bus.gnt_data == gnt_held_data, "grant held stable until transfer");
+    end
+    gnt_held = bus.rst_n && bus.gnt_valid && !bus.gnt_ready;
+    gnt_held_data = bus.gnt_data;
+    if (bus.rst_n && bus.gnt_valid && bus.gnt_ready) on_grant(grant_desc_t'(bus.gnt_data));
+    while (acks.size() > 0 && acks[0].due <= cycle) begin
+      fb_desc_t d;
+      d = acks.pop_front().d;
+      d.ts_echo = bus.time_ns[31:0] - 32'(cycles_to_ns(ack_delay_cycles));
+      if (flow_gen.exists(int'(d.flow)) && flow_gen[int'(d.flow)] == d.gen &&
+          !cmd_busy.exists(int'(d.flow))) begin
+        fb_queue.push_back(d);
+      end
+    end
+  end
+
+  function automatic void on_grant(grant_desc_t g);
+    string err;
+    int unsigned f;
+    f = int'(g.flow);
+    grants++;
+    err = law.grant(g, bus.time_ns);
+    check(err == "", $sformatf("cycle %0d grant flow %0d gen %0d path %0d budget %0d: %s", cycle,
+                               g.flow, g.gen, g.path, g.budget, err));
+    if (!spill.get(f).on_chip && spill.get(f).write_backs > 0 &&
+        cycle > spill.get(f).evict_cycle + 64) begin
+      grants_off_chip++;
+      check(1'b0, $sformatf("cycle %0d: grant of flow %0d, written back at %0d and not fetched",
+                            cycle, f, spill.get(f).evict_cycle));
+    end
+    if (!granted_bytes.exists(f)) granted_bytes[f] = 0;
+    if (!g.probe) granted_bytes[f] += 64'(g.budget);
+    last_grant_cycle[f] = cycle;
+    if (!first_grant_after.exists(f) && cycle >= grant_watch_from) first_grant_after[f] = cycle;
+    if (!g.probe && (ack_all || acks_for.exists(f)) && law.flows.exists(f)) begin
+      ack_t a;
+      a.due = cycle + 64'(ack_delay_cycles);
+      a.d = '0;
+      a.d.kind = FbAck;
+      a.d.flow = g.flow;
+      a.d.gen = g.gen;
+      a.d.path = g.path;
+      if (!ack_seq.exists(f)) ack_seq[f] = 0;
+      ack_seq[f]++;
+      a.d.seq = ack_seq[f];
+      a.d.pos = law.flows[f].granted[g.path];
+      acks.push_back(a);
+    end
+  endfunction
+
+  // RESET, SWEEP AND HOST PORT MONITOR
+  longint unsigned first_fb_ready = 0;
+  longint unsigned first_db_ready = 0;
+  longint unsigned init_done_cycle = 0;
+  int unsigned reset_violations = 0;
+  longint unsigned reads_seen = 0;
+
+  always @(negedge clk) begin
+    #(SampleDelay);
+    if (bus.m_arvalid === 1'b1 && bus.m_arready) reads_seen++;
+    if (!bus.rst_n) begin
+      if (bus.fb_ready !== 1'b0 || bus.db_ready !== 1'b0 || bus.gnt_valid !== 1'b0 ||
+          bus.m_awvalid !== 1'b0 || bus.m_wvalid !== 1'b0 || bus.m_arvalid !== 1'b0 ||
+          bus.m_bready !== 1'b0 || bus.m_rready !== 1'b0) begin
+        reset_violations++;
+        if (reset_violations <= 5) check(1'b0, $sformatf("cycle %0d: ready or valid in reset", cycle));
+      end
+    end else if (first_fb_ready == 0 || first_db_ready == 0) begin
+      if (bus.gnt_valid !== 1'b0 || bus.m_awvalid !== 1'b0 || bus.m_wvalid !== 1'b0 ||
+          bus.m_arvalid !== 1'b0) begin
+        reset_violations++;
+        if (reset_violations <= 5) check(1'b0, $sformatf("cycle %0d: valid during the init sweep", cycle));
+      end
+      if (first_fb_ready == 0 && bus.fb_ready === 1'b1) first_fb_ready = cycle;
+      if (first_db_ready == 0 && bus.db_ready === 1'b1) first_db_ready = cycle;
+    end
+    if (failed >= MaxFailures) begin
+      $display("stopping after %0d failed checks", failed);
+      report();
+    end
+  end
+
+  // HOST FAILURES
+  // The host model reports a transfer whose last try failed, and the model takes it.
+  always @(negedge clk) begin
+    #(SampleDelay + 1);
+    while (host != null && host.failures.size() > 0) begin
+      int unsigned f;
+      bit wb;
+      f = host.failures.pop_front();
+      wb = host.failure_write.pop_front();
+      void'(spill.host_failure(f, wb));
+    end
+  end
+
+  // HELPERS
+  task automatic wait_cycles(longint unsigned n);
+    for (longint unsigned i = 0; i < n; i++) @(negedge clk);
+  endtask
+
+  task automatic apply_reset(int unsigned low_cycles);
+    @(negedge clk);
+    bus.rst_n = 1'b0;
+    fb_queue.delete();
+    db_queue.delete();
+    acks.delete();
+    flow_gen.delete();
+    cmd_pending.delete();
+    cmd_busy.delete();
+    acks_for.delete();
+    ack_seq.delete();
+    repeat (low_cycles) @(negedge clk);
+    law.reset();
+    spill.reset();
+    first_fb_ready = 0;
+    first_db_ready = 0;
+    bus.rst_n = 1'b1;
+    reset_release_cycle = cycle;
+  endtask
+
+  task automatic wait_init();
+    bit [31:0] status;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      axil.read_value(RegStatus, status);
+      if (cycle - start > 4 * InitBound + 1000) begin
+        check(1'b0, "STATUS.init_done never set");
+        return;
+      end
+    end while (!status[0]);
+    init_done_cycle = cycle;
+    check(first_fb_ready != 0 && first_fb_ready - reset_release_cycle <= InitBound,
+          $sformatf("feedback ready %0d cycles after reset, bound %0d",
+                    first_fb_ready - reset_release_cycle, InitBound));
+  endtask
+
+  task automatic reg_write(bit [15:0] addr, bit [31:0] data);
+    bit [1:0] resp, want;
+    axil.write(addr, data, resp);
+    want = law.reg_write(addr, data, 4'hF);
+    check(resp == want, $sformatf("write %h: response %0d, expected %0d", addr, resp, want));
+  endtask
+
+  task automatic spill_setup(int unsigned retry_limit = 3);
+    axil.write_ok(RegSpillBaseLo, SpillBase[31:0]);
+    axil.write_ok(RegSpillBaseHi, SpillBase[63:32]);
+    axil.write_ok(RegSpillRetry, 32'(retry_limit));
+    spill.base = SpillBase;
+    spill.retry_limit = retry_limit;
+  endtask
+
+  task automatic ring_setup();
+    axil.write_ok(RegRingBaseLo, RingBase[31:0]);
+    axil.write_ok(RegRingBaseHi, RingBase[63:32]);
+    axil.write_ok(RegRingSize, 32'(RingLog2));
+    axil.write_ok(RegRingIndexLo, IndexAddr[31:0]);
+    axil.write_ok(RegRingIndexHi, IndexAddr[63:32]);
+    axil.write_ok(RegRingCtrl, 32'd1);
+  endtask
+
+  function automatic profile_t make_profile(int unsigned rate_min, int unsigned rate_max,
+                                            int unsigned quantum_log2);
+    profile_t p;
+    p = '0;
+    p.valid = 1'b1;
+    p.mtu_log2 = 4'd12;
+    p.quantum_log2 = 5'(quantum_log2);
+    p.srtt_shift = 3'd3;
+    p.clamp_shift = 3'd2;
+    p.alpha_shift = 4'd4;
+    p.ai = 16'd256;
+    p.beta = 8'd128;
+    p.target_ns = 24'd2000;
+    p.wnd_init = 24'd4096;
+    p.wnd_floor = 24'd256;
+    p.wnd_ceil = 24'd1_048_576;
+    p.init_rtt_ns = 24'd1500;
+    p.rate_min = rate_min;
+    p.rate_max = rate_max;
+    p.min_window_ns = 32'd1_000_000;
+    p.burst_cycles = 24'd1024;
+    p.rto_ns = 32'd0;
+    return p;
+  endfunction
+
+  task automatic load_profile(int unsigned index, profile_t p, bit commit = 1'b1);
+    for (int w = 0; w < int'(ProfileWordsMapped); w++) begin
+      reg_write(16'(32'(RegShadowBase) + 64 * index + 4 * w), m_profile_word(p, w));
+    end
+    if (commit) reg_write(RegProfileCommit, 32'd1 << index);
+  endtask
+
+  function automatic cmd_t make_cmd(cmd_op_e op, int unsigned flow, int unsigned gen,
+                                    int unsigned profile);
+    cmd_t c;
+    c = '0;
+    c.op = op;
+    c.flow = 16'(flow);
+    c.gen = 8'(gen);
+    c.profile = 4'(profile);
+    c.class_id = 3'(flow % 8);
+    c.npaths = 4'd1;
+    c.tag = 8'h5A;
+    c.entropy = 16'h1234;
+    c.weight = '0;
+    return c;
+  endfunction
+
+  // Only CMD_ARG0 changes between the commands of one test, so the others are written once.
+  bit [31:0] args_written[3] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+
+  task automatic push_command(cmd_t c, output bit [1:0] resp);
+    bit [1:0] r;
+    bit [31:0] args[3];
+    args[0] = {1'b0, c.class_id, c.profile, c.gen, c.flow};
+    args[1] = {c.entropy, c.tag, 4'b0, c.npaths};
+    args[2] = c.weight;
+    for (int k = 0; k < 3; k++) begin
+      if (k > 0 && args_written[k] == args[k]) continue;
+      axil.write(RegCmdArg0 + 16'(4 * k), args[k], r);
+      void'(law.reg_write(RegCmdArg0 + 16'(4 * k), args[k], 4'hF));
+      args_written[k] = args[k];
+    end
+    cmd_busy[int'(c.flow)] = 1'b1;
+    cmd_pending.push_back('{cmd: c, t_push: bus.time_ns});
+    axil.write(RegCmdPush, 32'(c.op), resp);
+    if (resp != 2'b00) void'(cmd_pending.pop_back());
+  endtask
+
+  // Reads completions until n have been matched against the model, in push order.
+  task automatic collect(int unsigned n, longint unsigned limit = 200000);
+    bit [31:0] data;
+    longint unsigned start;
+    pending_cmd_t pc;
+    cmd_result_t r;
+    start = cycle;
+    while (n > 0) begin
+      axil.read_value(RegCplData, data);
+      if (!data[0]) begin
+        if (cycle - start > limit) begin
+          check(1'b0, $sformatf("%0d completions missing after %0d cycles", n, limit));
+          return;
+        end
+        continue;
+      end
+      last_cpl_cycle = cycle;
+      if (cmd_pending.size() == 0) begin
+        check(1'b0, $sformatf("completion %h with no command pending", data));
+        continue;
+      end
+      pc = cmd_pending.pop_front();
+      r = spill.command(pc.cmd, pc.t_push, bus.time_ns);
+      check(data[3:1] == r.cpl.status && data[5:4] == r.cpl.op && data[31:16] == r.cpl.flow,
+            $sformatf("completion %h, model status %0d op %0d flow %0d", data, r.cpl.status,
+                      r.cpl.op, r.cpl.flow));
+      if (r.cpl.status == CplOk && pc.cmd.op == CmdCreate) begin
+        flow_gen[int'(pc.cmd.flow)] = pc.cmd.gen;
+        spill.created_on_chip(int'(pc.cmd.flow));
+      end
+      if (pc.cmd.op == CmdDestroy) begin
+        law.command_done(int'(pc.cmd.flow));
+        if (r.cpl.status == CplOk) flow_gen.delete(int'(pc.cmd.flow));
+      end
+      cmd_busy.delete(int'(pc.cmd.flow));
+      n--;
+    end
+  endtask
+
+  task automatic run_command(cmd_t c, longint unsigned limit = 200000);
+    bit [1:0] resp;
+    push_command(c, resp);
+    check(resp == 2'b00, "command push accepted");
+    if (resp == 2'b00) collect(1, limit);
+  endtask
+
+  task automatic create(int unsigned flow, int unsigned gen, int unsigned profile = 0);
+    run_command(make_cmd(CmdCreate, flow, gen, profile));
+  endtask
+
+  task automatic destroy(int unsigned flow);
+    run_command(make_cmd(CmdDestroy, flow, flow_gen.exists(flow) ? flow_gen[flow] : 0, 0));
+  endtask
+
+  function automatic void ring_db(int unsigned flow, int unsigned count);
+    db_desc_t d;
+    d = '0;
+    d.flow = 16'(flow);
+    d.gen = flow_gen.exists(flow) ? flow_gen[flow] : 8'd0;
+    d.count = count;
+    db_queue.push_back(d);
+  endfunction
+
+  // A congestion notification: no RTT sample and no bytes check, so it is accepted whenever
+  // the flow is live and its sequence number is new.
+  function automatic fb_desc_t make_cnp(int unsigned flow);
+    fb_desc_t d;
+    d = '0;
+    d.kind = FbCnp;
+    d.flow = 16'(flow);
+    d.gen = flow_gen.exists(flow) ? flow_gen[flow] : 8'd0;
+    if (!ack_seq.exists(flow)) ack_seq[flow] = 0;
+    ack_seq[flow]++;
+    d.seq = ack_seq[flow];
+    d.ts_echo = bus.time_ns[31:0];
+    return d;
+  endfunction
+
+  // An ACK of every byte granted on path 0 so far, with an RTT sample of 2 us.
+  function automatic fb_desc_t make_ack(int unsigned flow);
+    fb_desc_t d;
+    d = make_cnp(flow);
+    d.kind = FbAck;
+    d.pos = law.flows.exists(flow) ? law.flows[flow].granted[0] : 0;
+    d.ts_echo = bus.time_ns[31:0] - 32'd2000;
+    return d;
+  endfunction
+
+  task automatic send_fb(fb_desc_t d);
+    @(negedge clk);
+    #(SampleDelay + 2);
+    fb_queue.push_back(d);
+  endtask
+
+  task automatic wait_quiet(longint unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while ((fb_queue.size() > 0 || db_queue.size() > 0 || bus.fb_valid || bus.db_valid) &&
+           cycle - start < limit) begin
+      @(negedge clk);
+    end
+    check(cycle - start < limit, $sformatf("streams drained within %0d cycles", limit));
+  endtask
+
+  // Waits for a write-back of the flow after cycle 'after'. Returns its cycle, or 0.
+  task automatic wait_write_back(int unsigned flow, longint unsigned after, longint unsigned limit,
+                                 output longint unsigned at);
+    longint unsigned start;
+    start = cycle;
+    at = 0;
+    while (cycle - start < limit) begin
+      if (host.last_wb_cycle.exists(flow) && host.last_wb_cycle[flow] > after) begin
+        at = host.last_wb_cycle[flow];
+        return;
+      end
+      @(negedge clk);
+    end
+    check(1'b0, $sformatf("no write-back of flow %0d within %0d cycles", flow, limit));
+  endtask
+
+  task automatic wait_fetch(int unsigned flow, longint unsigned after, longint unsigned limit,
+                            output longint unsigned at);
+    longint unsigned start;
+    start = cycle;
+    at = 0;
+    while (cycle - start < limit) begin
+      if (host.last_r_cycle.exists(flow) && host.last_r_cycle[flow] > after) begin
+        at = host.last_r_cycle[flow];
+        return;
+      end
+      @(negedge clk);
+    end
+    check(1'b0, $sformatf("no fetch of flow %0d within %0d cycles", flow, limit));
+  endtask
+
+  task automatic wait_granted(int unsigned flow, longint unsigned bytes, longint unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while ((!granted_bytes.exists(flow) || granted_bytes[flow] < bytes) && cycle - start < limit) begin
+      @(negedge clk);
+    end
+  endtask
+
+  function automatic longint unsigned granted_of(int unsigned flow);
+    return granted_bytes.exists(flow) ? granted_bytes[flow] : 0;
+  endfunction
+
+  task automatic read_counter(int unsigned i, output bit [31:0] value);
+    axil.read_value((i < 32) ? 16'(32'(RegCounterBase) + 4 * i) :
+                               16'(32'(RegCounterBase2) + 4 * (i - 32)), value);
+  endtask
+
+  task automatic expect_counter(int unsigned i, longint unsigned want);
+    bit [31:0] value;
+    read_counter(i, value);
+    check(64'(value) == want, $sformatf("COUNTER[%0d] = %0d, expected %0d", i, value, want));
+  endtask
+
+  // Every counter with a model value: event rejects and accepts, doorbells, grants, commands,
+  // epochs, and the spill counters the host port accounts for.
+  task automatic compare_counters();
+    for (int i = 0; i < 28; i++) begin
+      if (i == 23 || i == 24 || (i >= 12 && i < 16)) continue;
+      expect_counter(i, 64'(law.counter_value(i)));
+    end
+    expect_counter(CntWriteBacks, spill.counter_value(CntWriteBacks));
+    expect_counter(CntHostErrors, host.spill_errors);
+    expect_counter(CntFlowsFailed, spill.counter_value(CntFlowsFailed));
+    expect_counter(CntParkedDropped, spill.counter_value(CntParkedDropped));
+  endtask
+
+  task automatic expect_reg(bit [15:0] addr, bit [31:0] mask, bit [31:0] want, string what);
+    bit [31:0] value;
+    axil.read_value(addr, value);
+    check((value & mask) == want, $sformatf("%s reads %h, expected %h", what, value & mask, want));
+  endtask
+
+  // The spill units settle once nothing is in flight: no fetch, write-back or parked event.
+  task automatic expect_spill_idle(longint unsigned limit);
+    bit [31:0] value;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      axil.read_value(RegSpillStatus, value);
+      if (value == 0) break;
+      wait_cycles(200);
+    end while (cycle - start < limit);
+    check(value == 0, $sformatf("SPILL_STATUS %h after %0d cycles, expected 0", value, limit));
+  endtask
+
+  task automatic finish_test();
+    foreach (spill.errors[i]) check(1'b0, spill.errors[i]);
+    check(host.violations == 0, $sformatf("%0d host port violations", host.violations));
+    check(law.ambiguous == 0, $sformatf("%0d events with a verdict open by the create time",
+                                        law.ambiguous));
+    $display("events %0d (misses %0d), doorbells %0d, grants %0d, reads %0d, write-backs %0d, host errors %0d",
+             fb_beats, fb_misses, db_beats, grants, host.spill_reads, host.spill_writes,
+             host.spill_errors);
+    report();
+  endtask
+
+  // Two flows of slot 5 and a profile for them.
+  localparam int unsigned FlowA = 5;
+  localparam int unsigned FlowB = 4101;
+
+  task automatic base_setup(int unsigned retry_limit = 3, int unsigned rate = Rate800G,
+                            int unsigned qlog = 12);
+    spill_setup(retry_limit);
+    load_profile(0, make_profile(rate, rate, qlog));
+  endtask
+
+  // Flow A with an ACK taken on chip, then evicted by the create of flow B.
+  task automatic evict_a_by_create_b(output longint unsigned wb_cycle);
+    longint unsigned t0;
+    create(FlowA, 1);
+    acks_for[FlowA] = 1;
+    ring_db(FlowA, 4096);
+    wait_granted(FlowA, 4096, 50000);
+    wait_cycles(2 * ack_delay_cycles);
+    wait_quiet(10000);
+    t0 = cycle;
+    create(FlowB, 3);
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+  endtask
+
+  // TESTS
+
+  // Every flow below 4,096: the master issues no read and the spill registers stay at 0.
+  task automatic test_idle();
+    int unsigned ids[$];
+    load_profile(0, make_profile(Rate800G, Rate800G, 12));
+    for (int i = 0; i < 64; i++) ids.push_back(i * 61);
+    foreach (ids[i]) create(ids[i], 1);
+    ack_all = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      foreach (ids[i]) ring_db(ids[i], 16384 * (round + 1));
+      wait_cycles(3000);
+    end
+    wait_quiet(20000);
+    wait_cycles(2000);
+    check(host.spill_reads == 0 && reads_seen == 0, $sformatf("%0d reads issued", reads_seen));
+    check(host.spill_writes == 0, $sformatf("%0d write-backs issued", host.spill_writes));
+    expect_reg(RegSpillStatus, 32'hFFFF_FFFF, 0, "SPILL_STATUS");
+    expect_reg(RegSpillRecorded, 32'hFFFF_FFFF, 0, "SPILL_RECORDED");
+    check(grants > 0, $sformatf("%0d grants", grants));
+    $display("idle: %0d events, %0d grants, no host transfer", fb_beats, grants);
+  endtask
+
+  // Use case 5, spill part: creates over the whole ID space, traffic on random IDs, churn and
+  // a profile switch.
+  task automatic test_traffic();
+    int unsigned ids, rounds, created;
+    longint unsigned start, offered0, taken0;
+    bit [1:0] resp;
+    if (!$value$plusargs("IDS=%d", ids)) ids = 65536;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40000;
+    base_setup(3, Rate800G, 12);
+    load_profile(1, make_profile(Rate800G, Rate800G, 12));
+    host.read_latency_min = 20;
+    host.read_latency_max = 400;
+    sink_stall_percent = 10;
+
+    // creates in batches of 16; each one evicts the occupant of its slot
+    created = 0;
+    while (created < ids) begin
+      int unsigned batch;
+      batch = 0;
+      while (batch < 16 && created + batch < ids) begin
+        push_command(make_cmd(CmdCreate, created + batch, 1, (created + batch) % 2), resp);
+        check(resp == 2'b00, "create push");
+        batch++;
+      end
+      collect(batch);
+      created += batch;
+    end
+    $display("traffic: %0d flows created, %0d write-backs", created, host.spill_writes);
+
+    // random doorbells and ACKs over every ID
+    ack_all = 1'b1;
+    offered0 = fb_offered;
+    taken0 = fb_taken_cycles;
+    start = cycle;
+    for (int unsigned k = 0; k < rounds; k++) begin
+      int unsigned f;
+      f = $urandom_range(ids - 1);
+      if (flow_gen.exists(f) && !cmd_busy.exists(f)) begin
+        ring_db(f, 32'(law.flows[f].prod) + 4096 * $urandom_range(1, 4));
+        if (law.flows[f].granted[0] != law.flows[f].completed[0] || $urandom_range(3) == 0) begin
+          fb_queue.push_back(make_cnp(f));
+        end
+      end
+
+      // churn: destroy and recreate one flow in every 2,000 rounds
+      if (k % 2000 == 1999) begin
+        int unsigned v;
+        v = $urandom_range(ids - 1);
+        wait_quiet(200000);
+        if (flow_gen.exists(v)) begin
+          bit [7:0] g;
+          g = flow_gen[v];
+          destroy(v);
+          create(v, 32'(g) + 1, v % 2);
+        end
+      end
+
+      // profile switch at the middle of the run, with traffic held around the commit
+      if (k == rounds / 2) begin
+        profile_t p;
+        p = make_profile(Rate800G / 2, Rate800G / 2, 12);
+        load_profile(1, p, 1'b0);
+        fb_hold = 1'b1;
+        while (bus.fb_valid) @(negedge clk);
+        wait_cycles(64);
+        reg_write(RegProfileCommit, 32'd1 << 1);
+        wait_cycles(64);
+        fb_hold = 1'b0;
+      end
+      if (fb_queue.size() > 64 || db_queue.size() > 64) begin
+        while (fb_queue.size() > 16 || db_queue.size() > 16) @(negedge clk);
+      end
+    end
+    wait_quiet(400000);
+    ack_all = 1'b0;
+    wait_cycles(4 * ack_delay_cycles);
+    wait_quiet(400000);
+    wait_cycles(20000);
+    compare_counters();
+    $display("traffic: %0d events over %0d IDs, hit rate %0.2f%% (%0d misses by the model's residency)",
+             fb_beats, ids, 100.0 * (1.0 - real'(fb_misses) / real'(fb_beats > 0 ? fb_beats : 1)),
+             fb_misses);
+    $display("traffic: fetch latency mean %0.1f, max %0d cycles over %0d reads",
+             real'(host.fetch_cycles_sum) / real'(host.spill_reads > 0 ? host.spill_reads : 1),
+             host.fetch_cycles_max, host.spill_reads);
+    $display("traffic: feedback accepted on %0.2f%% of offered cycles over %0d cycles",
+             100.0 * real'(fb_taken_cycles - taken0) / real'(fb_offered - offered0 > 0 ?
+                                                            fb_offered - offered0 : 1),
+             cycle - start);
+  endtask
+
+  // Review R2-1 and S8: flow A with backlog and nothing in flight is evicted by an event for
+  // flow B and must come back with no event or doorbell of its own.
+  task automatic test_fetch_back();
+    longint unsigned wb_cycle, fetch_cycle, bound, t0;
+    int unsigned budget_cycles;
+    base_setup(3, Rate100M, 8);
+    host.read_latency_max = FetchBackReadCycles;
+    create(FlowB, 7);
+    create(FlowA, 1);
+    acks_for[FlowA] = 1;
+    ring_db(FlowA, 1 << 20);
+    wait_granted(FlowA, 1024, 100000);
+    wait_cycles(2 * ack_delay_cycles);
+    check(law.flows[FlowA].granted[0] == law.flows[FlowA].completed[0],
+          "flow A has nothing in flight before the evict");
+    t0 = cycle;
+    fb_queue.push_back(make_cnp(FlowB));
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+    grant_watch_from = wb_cycle + 1;
+    first_grant_after.delete(FlowA);
+    wait_fetch(FlowA, wb_cycle, FetchBackCycles + 1000, fetch_cycle);
+    check(fetch_cycle != 0 && fetch_cycle - wb_cycle <= FetchBackCycles,
+          $sformatf("flow A fetched back %0d cycles after its write-back, bound %0d",
+                    fetch_cycle - wb_cycle, FetchBackCycles));
+
+    // one grant spacing at 256 bytes and 100 Mb/s is about 7,900 cycles
+    budget_cycles = 7900;
+    bound = wb_cycle + FetchBackCycles + budget_cycles + 1000;
+    while (!first_grant_after.exists(FlowA) && cycle < bound) @(negedge clk);
+    check(first_grant_after.exists(FlowA),
+          $sformatf("flow A granted again within %0d cycles of its write-back", bound - wb_cycle));
+    if (first_grant_after.exists(FlowA)) begin
+      $display("fetch-back: write-back at %0d, read done at %0d, next grant at %0d", wb_cycle,
+               fetch_cycle, first_grant_after[FlowA]);
+    end
+
+    // the same with every packet lost: inflight is the work, and the timer was cancelled
+    acks_for.delete(FlowA);
+    wait_cycles(20000);
+    check(law.flows[FlowA].granted[0] != law.flows[FlowA].completed[0], "flow A has bytes in flight");
+    t0 = cycle;
+    fb_queue.push_back(make_cnp(FlowB));
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+    wait_fetch(FlowA, wb_cycle, FetchBackCycles + 1000, fetch_cycle);
+    check(fetch_cycle != 0 && fetch_cycle - wb_cycle <= FetchBackCycles,
+          $sformatf("flow A with inflight fetched back %0d cycles after its write-back",
+                    fetch_cycle - wb_cycle));
+    compare_counters();
+  endtask
+
+  // Review R2-5 and S12: a flow spilled before a reset is never fetched after it.
+  task automatic test_after_reset();
+    longint unsigned wb_cycle, t0;
+    bit [31:0] value;
+    fb_desc_t late;
+    db_desc_t dbl;
+    base_setup();
+    create(FlowB, 7);
+    ring_db(FlowB, 1 << 20);
+    wait_granted(FlowB, 4096, 50000);
+    t0 = cycle;
+    create(FlowA, 1);
+    wait_write_back(FlowB, t0, 20000, wb_cycle);
+    late = make_ack(FlowB);
+    late.gen = 8'd7;
+
+    // an event and a doorbell for flow A offered in every cycle from the release of rst_ni
+    apply_reset(4);
+    reads_seen = 0;
+    grants = 0;
+    granted_bytes.delete();
+    dbl = '0;
+    dbl.flow = 16'(FlowA);
+    dbl.gen = 8'd1;
+    dbl.count = 32'd8192;
+    fb_queue.push_back(make_cnp(FlowA));
+    fb_queue[0].gen = 8'd1;
+    db_queue.push_back(dbl);
+    wait_init();
+    wait_quiet(1000);
+    check(first_fb_ready >= reset_release_cycle, "no event taken before the sweep ends");
+    base_setup();
+    create(100, 1);
+    create(FlowA, 2);
+    create(FlowB + 4096, 1);
+    late.ts_echo = bus.time_ns[31:0] - 32'd2000;
+    fb_queue.push_back(late);
+    wait_quiet(1000);
+    wait_cycles(3000);
+    check(reads_seen == 0, $sformatf("%0d reads after the reset", reads_seen));
+    check(granted_of(FlowB) == 0, "no grant names flow B after the reset");
+    expect_counter(RejNoFlow, 2);
+    expect_counter(CntDoorbellGen, 1);
+    compare_counters();
+  endtask
+
+  // S1: a miss on flow A waits for its write-back's response, held for 2,000 cycles.
+  task automatic test_s1();
+    longint unsigned wb_cycle, r_cycle, b_cycle;
+    base_setup();
+    host.hold_writes_until = '1;
+    evict_a_by_create_b(wb_cycle);
+    host.hold_writes_until = cycle + 2000;
+    b_cycle = host.hold_writes_until;
+    fb_queue.push_back(make_cnp(FlowA));
+    wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
+    check(host.last_ar_cycle.exists(FlowA) && host.last_ar_cycle[FlowA] >= b_cycle,
+          "read of flow A after its write-back's response");
+    wait_cycles(2000);
+    compare_counters();
+  endtask
+
+  // S2: events of flow A offered around its install keep arrival order. SEQ_AHEAD 1 makes any
+  // reorder visible as a sequence-window reject.
+  task automatic test_s2();
+    longint unsigned wb_cycle, r_cycle;
+    base_setup();
+    reg_write(RegSeqAhead, 32'd1);
+    evict_a_by_create_b(wb_cycle);
+    host.hold_reads_until = cycle + 1000;
+    send_fb(make_cnp(FlowA));
+    wait (cycle >= host.hold_reads_until);
+    while (!host.last_r_cycle.exists(FlowA) || host.last_r_cycle[FlowA] <= wb_cycle) begin
+      @(negedge clk);
+      if (cycle > wb_cycle + 30000) break;
+    end
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      #(SampleDelay + 2);
+      fb_queue.push_back(make_cnp(FlowA));
+    end
+    wait_quiet(5000);
+    wait_cycles(1000);
+    expect_counter(RejSeqWindow, 0);
+    compare_counters();
+  endtask
+
+  // S3: the held doorbell goes on top of the restored count, not the occupant's.
+  task automatic test_s3();
+    longint unsigned wb_cycle, t0;
+    base_setup();
+    create(FlowA, 1);
+    ring_db(FlowA, 4096);
+    wait_granted(FlowA, 4096, 50000);
+    t0 = cycle;
+    create(FlowB, 3);
+    acks_for[FlowB] = 1;
+    ring_db(FlowB, 100000);
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+    ring_db(FlowA, 8192);
+    fb_queue.push_back(make_ack(FlowA));
+    wait_granted(FlowA, 8192, 100000);
+    wait_cycles(20000);
+    check(granted_of(FlowA) == 8192, $sformatf("flow A granted %0d, expected 8192", granted_of(FlowA)));
+    check(granted_of(FlowB) == 100000, $sformatf("flow B granted %0d, expected 100000", granted_of(FlowB)));
+    compare_counters();
+  endtask
+
+  // S4: held doorbells merge by the later count.
+  task automatic test_s4();
+    longint unsigned wb_cycle, t0;
+    base_setup();
+    create(FlowA, 1);
+    ring_db(FlowA, 4096);
+    wait_granted(FlowA, 4096, 50000);
+    t0 = cycle;
+    create(FlowB, 3);
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+    host.hold_reads_until = cycle + 1500;
+    ring_db(FlowA, 12288);
+    ring_db(FlowA, 8192);
+    wait_granted(FlowA, 12288, 100000);
+    wait_cycles(20000);
+    check(granted_of(FlowA) == 12288, $sformatf("flow A granted %0d, expected 12288", granted_of(FlowA)));
+    expect_counter(CntDoorbellStale, 1);
+    compare_counters();
+  endtask
+
+  // S5: one SLVERR on the write-back; the retry writes the same record and the fetch installs
+  // the state after the ACK.
+  task automatic test_s5();
+    longint unsigned wb_cycle, r_cycle;
+    base_setup(3);
+    host.fail_writes[FlowA] = 1;
+    evict_a_by_create_b(wb_cycle);
+    wait_cycles(3000);
+    check(host.spill_writes >= 2, "write-back of flow A tried again");
+    ring_db(FlowA, 8192);
+    fb_queue.push_back(make_ack(FlowA));
+    wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
+    wait_granted(FlowA, 8192, 100000);
+    wait_cycles(5000);
+    check(granted_of(FlowA) == 8192, $sformatf("flow A granted %0d, expected 8192", granted_of(FlowA)));
+    expect_counter(CntHostErrors, 1);
+    expect_counter(CntFlowsFailed, 0);
+    compare_counters();
+  endtask
+
+  // Reads the ring up to RING_PROD and returns the flow-failed record of a flow.
+  task automatic find_failure_record(int unsigned flow, output bit found, output bit [31:0] w[8]);
+    bit [31:0] prod;
+    bit [31:0] words[$][8];
+    axil.read_value(RegRingProd, prod);
+    host.ring_records(int'(prod), words);
+    found = 1'b0;
+    foreach (words[i]) begin
+      if (words[i][0][7:0] == 8'(RecordFlowFailed) && words[i][0][31:16] == 16'(flow)) begin
+        found = 1'b1;
+        w = words[i];
+      end
+    end
+  endtask
+
+  // S6: every try of the write-back fails with an ACK waiting on it.
+  task automatic test_s6();
+    longint unsigned wb_cycle;
+    bit found;
+    bit [31:0] w[8];
+    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
+    host.regions.push_back('{base: IndexAddr, size: 64'd32});
+    host.ring_base = RingBase;
+    host.ring_bytes = 64'(32) << RingLog2;
+    host.index_addr = IndexAddr;
+    base_setup(1);
+    ring_setup();
+    host.fail_writes[FlowA] = 2;
+    host.hold_writes_until = '1;
+    evict_a_by_create_b(wb_cycle);
+    fb_queue.push_back(make_ack(FlowA));
+    wait_quiet(2000);
+    wait_cycles(200);
+    host.hold_writes_until = 0;
+    wait_cycles(5000);
+    check(!host.last_ar_cycle.exists(FlowA), "no read of flow A's record");
+    check(spill.state_of(FlowA) == IdFailed, "flow A failed in the model");
+    expect_counter(CntParkedDropped, 1);
+    expect_counter(CntHostErrors, 2);
+    expect_counter(CntFlowsFailed, 1);
+    expect_reg(RegSpillError, 32'h8001_FFFF, 32'h8001_0000 | FlowA, "SPILL_ERROR");
+    expect_reg(RegIrqStatus, 32'h10, 32'h10, "IRQ_STATUS[4]");
+    find_failure_record(FlowA, found, w);
+    check(found, "flow-failed record of flow A in the ring");
+    if (found) begin
+      check(w[4] == 32'd2 && w[5] == 32'd4096 && w[1][7:0] == 8'd1,
+            $sformatf("flow-failed record cause %0d count %0d gen %0d, expected 2, 4096, 1", w[4],
+                      w[5], w[1][7:0]));
+    end
+    fb_queue.push_back(make_cnp(FlowA));
+    ring_db(FlowA, 16384);
+    wait_quiet(2000);
+    wait_cycles(500);
+    expect_counter(RejSpillFailed, 1);
+    compare_counters();
+  endtask
+
+  // S7: both tries of the read fail with two events parked.
+  task automatic test_s7();
+    longint unsigned wb_cycle;
+    int unsigned others[$];
+    base_setup(1);
+    for (int i = 0; i < 8; i++) begin
+      others.push_back(200 + i);
+      create(200 + i, 1);
+    end
+    evict_a_by_create_b(wb_cycle);
+    wait_cycles(1000);
+    host.fail_reads[FlowA] = 2;
+    host.hold_reads_until = cycle + 500;
+    fb_queue.push_back(make_cnp(FlowA));
+    fb_queue.push_back(make_cnp(FlowA));
+    foreach (others[i]) ring_db(others[i], 65536);
+    wait_quiet(2000);
+    wait_cycles(5000);
+    expect_counter(CntParkedDropped, 2);
+    expect_counter(CntFlowsFailed, 1);
+    expect_reg(RegSpillStatus, 32'h01FF_0000, 0, "SPILL_STATUS parked events");
+    expect_reg(RegSpillError, 32'h8001_FFFF, 32'h8000_0000 | FlowA, "SPILL_ERROR");
+    wait_granted(others[7], 65536, 200000);
+    foreach (others[i]) begin
+      check(granted_of(others[i]) == 65536, $sformatf("flow %0d granted %0d of 65536", others[i],
+                                                     granted_of(others[i])));
+    end
+    fb_queue.push_back(make_cnp(FlowA));
+    wait_quiet(2000);
+    wait_cycles(500);
+    expect_counter(RejSpillFailed, 1);
+    compare_counters();
+  endtask
+
+  // S9: a destroy pushed while flow A's read is held completes only after the install and the
+  // replay of its parked event.
+  task automatic test_s9();
+    longint unsigned wb_cycle, r_cycle;
+    bit [1:0] resp;
+    base_setup();
+    evict_a_by_create_b(wb_cycle);
+    wait_cycles(1000);
+    host.hold_reads_until = cycle + 3000;
+    fb_queue.push_back(make_cnp(FlowA));
+    wait_quiet(2000);
+    push_command(make_cmd(CmdDestroy, FlowA, 1, 0), resp);
+    check(resp == 2'b00, "destroy pushed");
+    collect(1, 20000);
+    check(host.last_r_cycle.exists(FlowA) && host.last_r_cycle[FlowA] < last_cpl_cycle,
+          "destroy completed after flow A's read data");
+    fb_queue.push_back(make_cnp(FlowA));
+    fb_queue[$].gen = 8'd1;
+    wait_quiet(2000);
+    wait_cycles(500);
+    expect_counter(RejNoFlow, 1);
+    compare_counters();
+  endtask
+
+  // S10: destroy and create of flow A while its write-back's response is held.
+  task automatic test_s10();
+    longint unsigned wb_cycle, r_cycle, release_cycle, t0;
+    base_setup();
+    host.hold_writes_until = '1;
+    evict_a_by_create_b(wb_cycle);
+    destroy(FlowA);
+    release_cycle = cycle + 2000;
+    host.hold_writes_until = release_cycle;
+    create(FlowA, 2);
+    check(last_cpl_cycle >= release_cycle, $sformatf("create completed at %0d, write response held until %0d",
+                                                     last_cpl_cycle, release_cycle));
+    granted_bytes.delete(FlowA);
+    ring_db(FlowA, 4096);
+    wait_granted(FlowA, 4096, 50000);
+    wait_quiet(2000);
+    t0 = cycle;
+    fb_queue.push_back(make_cnp(FlowB));
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+    ring_db(FlowA, 8192);
+    wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
+    wait_granted(FlowA, 8192, 100000);
+    wait_cycles(5000);
+    check(granted_of(FlowA) == 8192, $sformatf("new flow A granted %0d, expected 8192", granted_of(FlowA)));
+    compare_counters();
+  endtask
+
+  // S11: a reset with a fetch and a write-back outstanding.
+  task automatic test_s11();
+    longint unsigned wb_cycle, t0, r_cycle;
+    base_setup();
+    create(FlowA, 1);
+    create(300, 1);
+    create(300 + 4096, 1);
+    ring_db(FlowA, 8192);
+    wait_granted(FlowA, 4096, 50000);
+    host.hold_writes_until = '1;
+    host.hold_reads_until = '1;
+    t0 = cycle;
+    create(FlowB, 3);
+    fb_queue.push_back(make_cnp(300));
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+    wait_cycles(500);
+    apply_reset(6);
+    host.hold_writes_until = 0;
+    host.hold_reads_until = 0;
+    wait_init();
+    fb_queue.push_back(make_cnp(FlowA));
+    fb_queue[0].gen = 8'd1;
+    wait_quiet(1000);
+    wait_cycles(200);
+    expect_counter(RejNoFlow, 1);
+    base_setup();
+    granted_bytes.delete();
+    create(FlowA, 4);
+    ring_db(FlowA, 4096);
+    wait_granted(FlowA, 4096, 50000);
+    t0 = cycle;
+    create(FlowB, 5);
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+    ring_db(FlowA, 8192);
+    wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
+    wait_granted(FlowA, 8192, 100000);
+    wait_cycles(5000);
+    check(granted_of(FlowA) == 8192, $sformatf("flow A granted %0d, expected 8192", granted_of(FlowA)));
+    compare_counters();
+  endtask
+
+  // S13: a destroyed ID that was spilled is never fetched.
+  task automatic test_s13();
+    longint unsigned wb_cycle;
+    base_setup();
+    evict_a_by_create_b(wb_cycle);
+    wait_cycles(1000);
+    destroy(FlowA);
+    reads_seen = 0;
+    fb_queue.push_back(make_cnp(FlowA));
+    fb_queue[$].gen = 8'd1;
+    db_queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowA), count: 32'd8192});
+    wait_quiet(2000);
+    wait_cycles(2000);
+    check(reads_seen == 0, $sformatf("%0d reads after the destroy", reads_seen));
+    expect_counter(RejNoFlow, 1);
+    expect_counter(CntDoorbellGen, 1);
+    compare_counters();
+  endtask
+
+  // WATCHDOG
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 2_000_000;
+    wait (cycle >= limit);
+    watchdog_expired("tb_atr_spill", int'(limit));
+  end
+
+  // MAIN
+  initial begin
+    string test;
+    bus.rst_n = 1'b1;
+    #2;
+    bus.rst_n = 1'b0;
+    bus.time_ns = time_base;
+    bus.cycle = 0;
+    bus.fb_valid = 1'b0;
+    bus.fb_data = '0;
+    bus.db_valid = 1'b0;
+    bus.db_data = '0;
+    law = new(FlowSpaceLog2, Paths, $clog2(Flows), SpillEn, PathEn, TelEn);
+    law.swrr_strict = 1'b0;
+    spill = new(law);
+    host = new(bus, spill);
+    host.set_spill_region(SpillBase, 64'(SpillRecordBytes) << FlowSpaceLog2);
+    axil = new(bus);
+    void'($value$plusargs("MAX_MESSAGES=%d", max_messages));
+    axil.idle();
+    fork
+      host.run();
+    join_none
+    if (!$value$plusargs("TEST=%s", test)) test = "idle";
+    repeat (4) @(negedge clk);
+    apply_reset(4);
+    wait_init();
+    case (test)
+      "idle": test_idle();
+      "traffic": test_traffic();
+      "fetch_back": test_fetch_back();
+      "after_reset": test_after_reset();
+      "s1": test_s1();
+      "s2": test_s2();
+      "s3": test_s3();
+      "s4": test_s4();
+      "s5": test_s5();
+      "s6": test_s6();
+      "s7": test_s7();
+      "s9": test_s9();
+      "s10": test_s10();
+      "s11": test_s11();
+      "s13": test_s13();
+      default: check(1'b0, $sformatf("unknown test %s", test));
+    endcase
+    finish_test();
+  end
+
+endmodule

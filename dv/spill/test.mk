@@ -1,0 +1,22 @@
+SPILL_TB_SRCS := -f rtl/atr_default.f dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv \
+                 dv/top/atr_top_if.sv dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv \
+                 dv/spill/atr_spill_model_pkg.sv dv/spill/atr_spill_host_pkg.sv \
+                 dv/spill/tb_atr_spill.sv
+
+# One shared build on the default build's parameters. WATCHDOG is in cycles, TIMEOUT in seconds.
+# The testbench mixes 32-bit register values with 64-bit counts, so width warnings are off.
+IMAGES += spill_default
+spill_default_TOP := tb_atr_spill
+spill_default_SRCS := $(SPILL_TB_SRCS)
+spill_default_FLAGS := -Wno-WIDTH $(addprefix -G,$(PARAMS_default))
+
+SPILL_TESTS := spill_idle spill_traffic spill_fetch_back spill_after_reset spill_s1 spill_s2 \
+               spill_s3 spill_s4 spill_s5 spill_s6 spill_s7 spill_s9 spill_s10 spill_s11 spill_s13
+TESTS += $(SPILL_TESTS)
+$(foreach t,$(SPILL_TESTS),$(eval $(t)_IMAGE := spill_default))
+$(foreach t,$(SPILL_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t))))
+
+spill_traffic_PLUSARGS := +TEST=traffic +IDS=65536 +ROUNDS=40000 +WATCHDOG=8000000
+spill_traffic_TIMEOUT := 3600
+spill_fetch_back_PLUSARGS := +TEST=fetch_back +WATCHDOG=1000000
+spill_fetch_back_TIMEOUT := 900
