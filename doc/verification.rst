@@ -784,6 +784,105 @@ of reordered write responses is thin in these tests, because the ring is the
 only write source and uses one ID. Read responses and spill records are not
 modelled.
 
+Spill tests
+-----------
+
+The spill tests (``dv/spill/tb_atr_spill.sv``) run on one build of the
+default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
+written from the specification and the top's ports alone. Nothing is read by
+hierarchical reference, so every check is made at the ports and registers.
+
+The reference is ``atr_spill_model_pkg``. It keeps the ID state table (absent,
+live, failed) and a view of residency by ``ID[11:0]``, and calls
+``atr_model`` for everything that residency does not change, so a flow's
+congestion state, verdicts and grants are those of the same flow without
+spill. On top of it the model gives cause 11 for a failed ID after the
+stateless checks, counts doorbells of a failed ID in ``COUNTER[18]``, applies
+the command rules by ID (EXISTS for a live or failed ID, OK for a destroy of a
+failed ID with its generation) and takes back the counts of the parked events
+that a host failure drops. Residency is learnt from the host port, because the
+engine chooses when to evict: a write-back moves its ID off chip and the last
+beat of a good read moves it on chip.
+
+The host memory (``atr_spill_host_pkg``) extends the write slave of the host
+tests with the read channel and a record region. It checks:
+
+* every read is one INCR burst of 16 beats of 32 bytes at a record boundary
+  inside the region, and every write-back the same with ID 0 and every strobe
+  set;
+* a read is issued only for a live ID written back since its create, never
+  while a write-back of that ID waits for its data or response, and never
+  twice at once;
+* a write-back's data reaches memory only with an OKAY response, so a read
+  returns exactly what the last good write-back wrote, and a retry must write
+  the same record as the failed try;
+* the header of every write-back against the model (flow ID, generation,
+  written flag, a producer count the model has held, write-back count).
+
+Read latency is random between 8 and 200 cycles (20 to 400 in
+``spill_traffic``), bursts of different IDs return out of order, and every
+channel has random ready or valid gaps. Responses can be held until a cycle
+and SLVERR or DECERR given to the next tries of one ID.
+
+Grants are checked with the reference model's ``grant()`` (live flow,
+generation, budget against quantum and backlog, open path). A grant of an ID
+more than 64 cycles after its write-back and before its next fetch fails.
+The counters with a model value are compared at the end of every test,
+including ``COUNTER[42]`` to ``[45]``. Every test has a cycle watchdog and
+stops after 400 failed checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Make target
+     - Checks
+     - Last result
+   * - ``spill_idle``
+     - 64 flows below 4,096 under traffic with ACKs: no read and no write on
+       the master, ``SPILL_STATUS`` and ``SPILL_RECORDED`` read 0
+     - see below
+   * - ``spill_traffic``
+     - use case 5: creates of all 65,536 IDs (each one evicts its slot's
+       occupant), then 40,000 rounds of doorbells and congestion
+       notifications on random IDs with ACKs for every grant, a destroy and
+       create every 2,000 rounds and a profile commit in the middle with
+       feedback held 64 cycles either side. Prints the hit rate, the read
+       latency at the port and feedback acceptance
+     - see below
+   * - ``spill_fetch_back``
+     - review R2-1 and S8
+     - see below
+   * - ``spill_after_reset``
+     - review R2-5 and S12
+     - see below
+   * - ``spill_s1`` to ``spill_s13``
+     - one per case below, except S8 and S12
+     - see below
+
+The tests differ from the cases below in a few points, because only the
+ports are seen:
+
+* In S1, S5, S6, S7, S9, S10 and S13, flow 5 is evicted by the create of flow
+  4,101 (a create evicts its slot's occupant), and in ``spill_fetch_back`` by
+  a congestion notification for flow 4,101, as planned.
+* S2 cannot see the install cycle. It offers an event of flow 5 in each of
+  the 40 cycles after the last beat of its read, with ``SEQ_AHEAD`` 1, so
+  that any reorder of flow 5's events becomes a sequence-window reject.
+* S6 looks for a ring record of type 3 (flow failed) with cause 2 and the
+  producer count. "Host errors" under "Spill" calls it a record of type host
+  error, while the record table gives the ID and the producer count to type
+  3 only, so we read it as type 3.
+* In the second part of ``spill_fetch_back`` the flow keeps its backlog as
+  well as the bytes in flight, so inflight is not its only work.
+* We read a held doorbell as counted in ``COUNTER[17]`` or ``[20]`` when it
+  arrives, against the count the flow had then, as for a doorbell on chip.
+  The specification does not say when a merged doorbell is counted.
+* ``COUNTER[40]``, ``[41]``, ``[46]`` and ``[47]`` have no model value and are
+  not compared. The hit rate that ``spill_traffic`` prints counts an event as
+  a miss when the testbench's residency view (from the host port) has its ID
+  off chip at the beat.
+
 Planned for the default build
 -----------------------------
 
@@ -804,58 +903,58 @@ memory model that returns data and error responses on command and can delay
 any response. Flows 5 and 4,101 share slot 5. "Granted exactly" means the
 granted total equals the last producer count.
 
-* S1, read after write: flow 5 takes an ACK and is evicted by a miss on flow
+* S1, read after write (``spill_s1``): flow 5 takes an ACK and is evicted by a miss on flow
   4,101, with the write-back's response held for 2,000 cycles. An ACK for flow
   5 then misses. Expected: no read of flow 5's record is issued until the
   write response has returned, the read returns the record as written, and
   every table write of flow 5 matches the model (the ACK before the evict
   counted once).
-* S2, replay order: an event for flow 5 misses and parks. In the cycle the
+* S2, replay order (``spill_s2``): an event for flow 5 misses and parks. In the cycle the
   install completes and in each of the next 8 cycles, a further event of flow
   5 is offered. Expected: the table writes of flow 5 follow arrival order.
-* S3, restore before held doorbell: flow 5 has producer count 4,096 when
+* S3, restore before held doorbell (``spill_s3``): flow 5 has producer count 4,096 when
   flow 4,101 evicts it. A doorbell of 8,192 for flow 5 arrives while it is
   off chip, and an ACK brings it back. Expected: flow 5 is granted exactly
   8,192 bytes, and flow 4,101's count does not leak into it.
-* S4, held doorbells merged: as S3, with doorbells of 12,288 and then 8,192
+* S4, held doorbells merged (``spill_s4``): as S3, with doorbells of 12,288 and then 8,192
   (a late one) while flow 5 is off chip. Expected: granted exactly 12,288, and
   the late doorbell counts as ignored.
-* S5, write-back kept until OKAY: flow 5 takes an ACK and is evicted, and the
+* S5, write-back kept until OKAY (``spill_s5``): flow 5 takes an ACK and is evicted, and the
   write-back gets one SLVERR with ``SPILL_RETRY`` 3. Expected: the same
   record is written again, and the next fetch installs the state after the
   ACK.
-* S6, failed write-back cancels the waiting fetch: as S5, with an ACK for
+* S6, failed write-back cancels the waiting fetch (``spill_s6``): as S5, with an ACK for
   flow 5 waiting on the write-back and every try failing (``SPILL_RETRY`` 1).
   Expected: flow 5 fails, no read of its record is issued, the parked ACK is
   dropped and counted in ``COUNTER[45]``, one error record with flow 5's
   last producer count goes to the ring, and later events are rejected with
   cause 11.
-* S7, failed fetch drops parked events: two events for an evicted flow park,
+* S7, failed fetch drops parked events (``spill_s7``): two events for an evicted flow park,
   and both tries of the read fail. Expected: ``COUNTER[45]`` rises by 2,
   ``SPILL_STATUS`` shows no parked event, flow 5 fails as in S6, and other
   flows keep running.
-* S8, fetch-back (review R2-1): see "Review R2-1" above. Also with the
+* S8, fetch-back (review R2-1, ``spill_fetch_back``): see "Review R2-1" above. Also with the
   doorbell as the only work. Expected: flow 5 is fetched back within 65,536
   cycles and granted exactly its producer count, with no event or doorbell
   after the evict.
-* S9, destroy during a fetch: an event for flow 5 misses, and a destroy of
+* S9, destroy during a fetch (``spill_s9``): an event for flow 5 misses, and a destroy of
   flow 5 is pushed while the read is held. Expected: the destroy completes
   only after the install and the replay, the parked event's table writes are
   seen before it, and events after the completion are rejected with cause 5.
-* S10, create after a write-back: flow 5 is evicted with its write response
+* S10, create after a write-back (``spill_s10``): flow 5 is evicted with its write response
   held, destroyed and created again. Expected: the create completes only after
   the write response, and a later evict and fetch of the new flow installs
   the new flow's state (counts from zero), not the old record.
-* S11, reset with transfers in flight: a reset while a fetch and a
+* S11, reset with transfers in flight (``spill_s11``): a reset while a fetch and a
   write-back are outstanding, with the host memory model reset at the same
   time. Expected: no master valid and no ready until ``STATUS.init_done``, no
   flow exists afterwards, and a create of flow 5 followed by traffic and an
   evict works from a clean state.
-* S12, first cycle after the sweep (review R2-5): see "Review R2-5" above.
+* S12, first cycle after the sweep (review R2-5, ``spill_after_reset``): see "Review R2-5" above.
   Also an event and a doorbell for flow 5 offered in every cycle from the
   release of ``rst_ni``. Expected: neither is taken before ``init_done``, both
   are rejected after it, and no read is issued.
-* S13, destroyed ID: flow 5 spilled and destroyed, then an event and a
+* S13, destroyed ID (``spill_s13``): flow 5 spilled and destroyed, then an event and a
   doorbell for it. Expected: rejected with cause 5 and in ``COUNTER[18]``,
   and no read is issued.
 * Review row 4, evict: 4,096 flows with backlog wait in the coarse wheel and

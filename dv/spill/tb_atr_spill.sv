@@ -130,6 +130,7 @@ module tb_atr_spill;
   pending_cmd_t cmd_pending[$];
   bit [7:0] flow_gen[int unsigned];
   bit cmd_busy[int unsigned];  // a command of the flow is between push and completion
+  bit [31:0] args_written[3];  // CMD_ARG1 and CMD_ARG2 are written only when they change
   longint unsigned last_cpl_cycle = 0;
 
   // statistics
@@ -185,6 +186,7 @@ module tb_atr_spill;
 
   function automatic void on_feedback(fb_desc_t d);
     fb_result_t r;
+    if (first_fb_transfer == 0) first_fb_transfer = cycle;
     fb_beats++;
     fb_taken_cycles++;
     if (spill.misses(int'(d.flow))) fb_misses++;
@@ -274,6 +276,8 @@ module tb_atr_spill;
   longint unsigned first_fb_ready = 0;
   longint unsigned first_db_ready = 0;
   longint unsigned init_done_cycle = 0;
+  longint unsigned status_zero_cycle = 0;  // last STATUS read with init_done 0
+  longint unsigned first_fb_transfer = 0;
   int unsigned reset_violations = 0;
   longint unsigned reads_seen = 0;
 
@@ -336,6 +340,8 @@ module tb_atr_spill;
     spill.reset();
     first_fb_ready = 0;
     first_db_ready = 0;
+    first_fb_transfer = 0;
+    args_written = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
     bus.rst_n = 1'b1;
     reset_release_cycle = cycle;
   endtask
@@ -346,6 +352,7 @@ module tb_atr_spill;
     start = cycle;
     do begin
       axil.read_value(RegStatus, status);
+      if (!status[0]) status_zero_cycle = cycle;
       if (cycle - start > 4 * InitBound + 1000) begin
         check(1'b0, "STATUS.init_done never set");
         return;
@@ -429,8 +436,6 @@ module tb_atr_spill;
     return c;
   endfunction
 
-  // Only CMD_ARG0 changes between the commands of one test, so the others are written once.
-  bit [31:0] args_written[3] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
 
   task automatic push_command(cmd_t c, output bit [1:0] resp);
     bit [1:0] r;
@@ -780,7 +785,7 @@ module tb_atr_spill;
     $display("traffic: %0d events over %0d IDs, hit rate %0.2f%% (%0d misses by the model's residency)",
              fb_beats, ids, 100.0 * (1.0 - real'(fb_misses) / real'(fb_beats > 0 ? fb_beats : 1)),
              fb_misses);
-    $display("traffic: fetch latency mean %0.1f, max %0d cycles over %0d reads",
+    $display("traffic: read latency at the port (address to last beat) mean %0.1f, max %0d cycles over %0d reads",
              real'(host.fetch_cycles_sum) / real'(host.spill_reads > 0 ? host.spill_reads : 1),
              host.fetch_cycles_max, host.spill_reads);
     $display("traffic: feedback accepted on %0.2f%% of offered cycles over %0d cycles",
@@ -869,7 +874,9 @@ module tb_atr_spill;
     db_queue.push_back(dbl);
     wait_init();
     wait_quiet(1000);
-    check(first_fb_ready >= reset_release_cycle, "no event taken before the sweep ends");
+    check(first_fb_transfer > status_zero_cycle,
+          $sformatf("event taken at %0d, STATUS.init_done read 0 at %0d", first_fb_transfer,
+                    status_zero_cycle));
     base_setup();
     create(100, 1);
     create(FlowA, 2);

@@ -20,3 +20,12 @@ spill_traffic_PLUSARGS := +TEST=traffic +IDS=65536 +ROUNDS=40000 +WATCHDOG=80000
 spill_traffic_TIMEOUT := 3600
 spill_fetch_back_PLUSARGS := +TEST=fetch_back +WATCHDOG=1000000
 spill_fetch_back_TIMEOUT := 900
+
+# The host memory and spill model against a scripted master, without the engine.
+TESTS += spill_selftest
+spill_selftest_TOP := tb_spill_selftest
+spill_selftest_SRCS := rtl/pkg/atr_pkg.sv dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv \
+                       dv/top/atr_top_if.sv dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv \
+                       dv/spill/atr_spill_model_pkg.sv dv/spill/atr_spill_host_pkg.sv \
+                       dv/spill/tb_spill_selftest.sv
+spill_selftest_FLAGS := -Wno-WIDTH
