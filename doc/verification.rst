@@ -787,6 +787,12 @@ modelled.
 Spill tests
 -----------
 
+Results are from one run of each test with seed 1 on the shared binary of
+``make image-spill_default``, and ``make spill_selftest``. The spill unit is
+not yet in the top, so every spill test fails on the engine and is listed in
+``dv/known_failures.txt``. The checks themselves have been exercised only by
+``spill_selftest``.
+
 The spill tests (``dv/spill/tb_atr_spill.sv``) run on one build of the
 default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
 written from the specification and the top's ports alone. Nothing is read by
@@ -838,10 +844,19 @@ stops after 400 failed checks.
    * - Make target
      - Checks
      - Last result
+   * - ``spill_selftest``
+     - the host memory and spill model against a scripted master, without the
+       engine: a write-back and its fetch pass and the memory holds the
+       record; a read before the write-back's response, a read of 8 beats, a
+       read off a record boundary, a retry with other data, a read of an
+       absent ID and of an ID never written back are each caught; two failed
+       write-backs leave the last good record and report the failure
+     - pass (12 passed, 0 failed)
    * - ``spill_idle``
      - 64 flows below 4,096 under traffic with ACKs: no read and no write on
        the master, ``SPILL_STATUS`` and ``SPILL_RECORDED`` read 0
-     - see below
+     - fail: both registers answer SLVERR. No read or write was issued
+       (2,048 events, 2,048 grants)
    * - ``spill_traffic``
      - use case 5: creates of all 65,536 IDs (each one evicts its slot's
        occupant), then 40,000 rounds of doorbells and congestion
@@ -849,23 +864,28 @@ stops after 400 failed checks.
        create every 2,000 rounds and a profile commit in the middle with
        feedback held 64 cycles either side. Prints the hit rate, the read
        latency at the port and feedback acceptance
-     - see below
+     - fail: every create from ID 4,096 on completes with EXISTS; stopped
+       after 400 failed checks
    * - ``spill_fetch_back``
      - review R2-1 and S8
-     - see below
+     - fail: the create of flow 5 completes with EXISTS beside flow 4,101,
+       and no write-back or fetch follows
    * - ``spill_after_reset``
      - review R2-5 and S12
-     - see below
+     - fail: spill registers SLVERR, the create of flow 5 beside flow 4,101
+       and of 8,197 after the reset complete with EXISTS
    * - ``spill_s1`` to ``spill_s13``
      - one per case below, except S8 and S12
-     - see below
+     - fail, every one: spill registers SLVERR, the create of flow 4,101
+       beside flow 5 completes with EXISTS, and no write-back is seen
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:
 
-* In S1, S5, S6, S7, S9, S10 and S13, flow 5 is evicted by the create of flow
-  4,101 (a create evicts its slot's occupant), and in ``spill_fetch_back`` by
-  a congestion notification for flow 4,101, as planned.
+* In every S test flow 5 is first evicted by the create of flow 4,101 (a
+  create evicts its slot's occupant). In ``spill_fetch_back`` and the second
+  evict of S10 a congestion notification for flow 4,101 evicts it, as
+  planned.
 * S2 cannot see the install cycle. It offers an event of flow 5 in each of
   the 40 cycles after the last beat of its read, with ``SEQ_AHEAD`` 1, so
   that any reorder of flow 5's events becomes a sequence-window reject.
@@ -970,8 +990,9 @@ granted total equals the last producer count.
 Not covered
 -----------
 
-* Spill, telemetry and the event ring are not tested at the top, and neither
-  is DRR among classes. The host memory model does not yet return data or
+* Telemetry and the event ring are not tested at the top, and neither is DRR
+  among classes. Spill has top-level tests that fail until the unit is in
+  the top (see "Spill tests"). The host memory model does not yet return data or
   errors, and the path-failed and path-recovered notifications for the event
   ring are not modeled.
 * The op time of a timer op is taken as the time of its table write, so a

@@ -917,7 +917,7 @@ module tb_atr_spill;
     evict_a_by_create_b(wb_cycle);
     host.hold_reads_until = cycle + 1000;
     send_fb(make_cnp(FlowA));
-    wait (cycle >= host.hold_reads_until);
+    while (cycle < host.hold_reads_until) @(negedge clk);
     while (!host.last_r_cycle.exists(FlowA) || host.last_r_cycle[FlowA] <= wb_cycle) begin
       @(negedge clk);
       if (cycle > wb_cycle + 30000) break;

@@ -183,9 +183,13 @@ failures.
   `evt_full`, `tel`), and `host_idle` and `host_selftest` pass.
 - Spill is not built. `atr_spill` and the read source of the host master are
   missing, so the default build aliases its 16-bit flow IDs onto slots by
-  their low 12 bits and the master's read side has no source and no test. The
-  spill protocol is specified from its Murphi model (`make model`), and its
-  cases wait in the test plan.
+  their low 12 bits and the master's read side has no source. The spill
+  protocol is specified from its Murphi model (`make model`).
+- The spill tests (`spill_*` in `dv/spill/test.mk`) fail until the spill unit
+  is in the top: the spill registers answer SLVERR, a create of an ID that
+  aliases a live flow completes with EXISTS, and nothing is written back or
+  fetched. `spill_idle` fails only on the two register reads. The host memory
+  and spill model pass their own self-test (`spill_selftest`).
 - The timer lateness bound (8,192 cycles after a deadline) holds only while at
   most 256 timer ops fall due in any 8,192 cycles under a full feedback load.
   A unit test in which all 4,096 flows started together measured a check
