@@ -810,6 +810,16 @@ that a host failure drops. Residency is learnt from the host port, because the
 engine chooses when to evict: a write-back moves its ID off chip and the last
 beat of a good read moves it on chip.
 
+We read these points of the specification in a particular way:
+
+* Cause 11 takes the place of cause 5 for a failed ID, after the stateless
+  checks (causes 0 to 4).
+* A destroy of a failed ID needs its generation, as for a live flow, and a
+  modify of it completes with NO_FLOW. A create of it is checked for BAD_ARG
+  and BAD_PROFILE before EXISTS.
+* Events parked when their flow fails never take effect, so they count in
+  ``COUNTER[45]`` only.
+
 The host memory (``atr_spill_host_pkg``) extends the write slave of the host
 tests with the read channel and a record region. It checks:
 
@@ -886,6 +896,8 @@ ports are seen:
   create evicts its slot's occupant). In ``spill_fetch_back`` and the second
   evict of S10 a congestion notification for flow 4,101 evicts it, as
   planned.
+* In S3 the doorbell of 8,192 itself starts the fetch of flow 5, as a
+  doorbell for a flow off chip does, so no ACK is sent to bring it back.
 * S2 cannot see the install cycle. It offers an event of flow 5 in each of
   the 40 cycles after the last beat of its read, with ``SEQ_AHEAD`` 1, so
   that any reorder of flow 5's events becomes a sequence-window reject.
@@ -992,9 +1004,16 @@ Not covered
 
 * Telemetry and the event ring are not tested at the top, and neither is DRR
   among classes. Spill has top-level tests that fail until the unit is in
-  the top (see "Spill tests"). The host memory model does not yet return data or
-  errors, and the path-failed and path-recovered notifications for the event
-  ring are not modeled.
+  the top (see "Spill tests"). The host memory model of the top-level and host
+  tests does not return data or read errors (the spill tests' model does),
+  and the path-failed and path-recovered notifications for the event ring are
+  not modeled.
+* The spill tests see the engine at its ports only. A flow's events are
+  checked through the reject and accept counters, its grants and the headers
+  of its records, not through its published table writes, so an event
+  applied with a wrong value but the right verdict shows only in later
+  grants. The order of events across an install is seen only through the
+  sequence window (S2).
 * The op time of a timer op is taken as the time of its table write, so a
   timeout or probe request made up to the publish latency before its deadline
   passes. ``COUNTER[32]`` (timer checks) has no model value.
