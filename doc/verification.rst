@@ -860,8 +860,13 @@ stops after 400 failed checks.
        record; a read before the write-back's response, a read of 8 beats, a
        read off a record boundary, a retry with other data, a read of an
        absent ID and of an ID never written back are each caught; two failed
-       write-backs leave the last good record and report the failure
-     - pass (12 passed, 0 failed)
+       write-backs leave the last good record and report the failure. Then
+       the model alone: EXISTS for a live and a failed ID, an event parked off
+       chip dropped and taken back from ``COUNTER[16]`` by a failure,
+       ``SPILL_ERROR``, cause 11 after the stateless checks, a doorbell of a
+       failed ID in ``COUNTER[18]``, the destroy of a failed ID and cause 5
+       after it
+     - pass (25 passed, 0 failed)
    * - ``spill_idle``
      - 64 flows below 4,096 under traffic with ACKs: no read and no write on
        the master, ``SPILL_STATUS`` and ``SPILL_RECORDED`` read 0

@@ -188,8 +188,84 @@ module tb_spill_selftest;
           "memory keeps the last good record after failed write-backs");
     check(host.failures.size() == 1 && host.failures[0] == 10 && host.failure_write[0],
           "write-back failure of ID 10 reported");
+
+    // ID states and command rules of the model, worked from the specification
+    model_rules();
     report();
   end
+
+  function automatic cmd_t command_of(cmd_op_e op, int unsigned flow, int unsigned gen);
+    cmd_t c;
+    c = '0;
+    c.op = op;
+    c.flow = 16'(flow);
+    c.gen = 8'(gen);
+    c.npaths = 4'd1;
+    return c;
+  endfunction
+
+  function automatic fb_desc_t cnp_of(int unsigned flow, int unsigned gen, int unsigned seq);
+    fb_desc_t d;
+    d = '0;
+    d.kind = FbCnp;
+    d.flow = 16'(flow);
+    d.gen = 8'(gen);
+    d.seq = 16'(seq);
+    return d;
+  endfunction
+
+  task automatic model_rules();
+    cmd_result_t r;
+    fb_result_t f;
+    fb_desc_t d;
+    db_desc_t b;
+    longint unsigned accepted;
+    law.active[0] = '0;
+    law.active[0].valid = 1'b1;
+    law.active[0].wnd_init = 24'd4096;
+    law.active[0].wnd_ceil = 24'd65535;
+    law.active[0].init_rtt_ns = 24'd1000;
+    law.active[0].rate_min = 32'h0003_3333;
+    law.active[0].rate_max = 32'h6400_0000;
+
+    r = spill.command(command_of(CmdCreate, 30, 4), 0, 10);
+    check(r.cpl.status == CplOk && spill.state_of(30) == IdLive, "create of an absent ID");
+    spill.created_on_chip(30);
+    r = spill.command(command_of(CmdCreate, 30, 5), 20, 30);
+    check(r.cpl.status == CplExists, "create of a live ID is EXISTS");
+
+    // an event parked off chip and dropped by a failure
+    spill.get(30).on_chip = 1'b0;
+    spill.get(30).written = 1'b1;
+    accepted = law.counter[CntEvents];
+    f = spill.feedback(cnp_of(30, 4, 1), 1000);
+    check(f.accepted && law.counter[CntEvents] == accepted + 1, "event of an off-chip flow accepted");
+    check(spill.host_failure(30, 1'b0) == 1, "failure drops one parked event");
+    check(law.counter[CntEvents] == accepted && spill.counter_value(CntParkedDropped) == 1 &&
+          spill.counter_value(CntFlowsFailed) == 1, "dropped event taken back and counted");
+    check(spill.spill_error == 32'h8000_001E && law.irq_status[4], "SPILL_ERROR and IRQ_STATUS[4]");
+
+    // a failed ID: cause 11 after the stateless checks, doorbells in COUNTER[18]
+    f = spill.feedback(cnp_of(30, 4, 2), 1000);
+    check(!f.accepted && f.cause == RejSpillFailed, "event of a failed ID is cause 11");
+    d = cnp_of(30, 4, 3);
+    d.kind = 3'd0;
+    f = spill.feedback(d, 1000);
+    check(f.cause == RejKind, "a bad kind of a failed ID is cause 1");
+    b = '0;
+    b.flow = 16'd30;
+    b.gen = 8'd4;
+    b.count = 32'd4096;
+    check(spill.doorbell(b) == 32'(CntDoorbellGen), "doorbell of a failed ID in COUNTER[18]");
+    r = spill.command(command_of(CmdCreate, 30, 6), 1100, 1200);
+    check(r.cpl.status == CplExists, "create of a failed ID is EXISTS");
+    r = spill.command(command_of(CmdDestroy, 30, 3), 1300, 1400);
+    check(r.cpl.status == CplNoFlow, "destroy of a failed ID with another generation");
+    r = spill.command(command_of(CmdDestroy, 30, 4), 1500, 1600);
+    check(r.cpl.status == CplOk && spill.state_of(30) == IdAbsent, "destroy of a failed ID");
+    f = spill.feedback(cnp_of(30, 4, 4), 2000);
+    check(!f.accepted && f.cause == RejNoFlow, "event of a destroyed ID is cause 5");
+  endtask
 
   initial begin
     #2_000_000;
