@@ -57,6 +57,7 @@ module atr_ctx
     output logic [PosWidth-1:0] timeout_bytes_o,
     output logic note_valid_o,
     output note_t note_o,
+    output logic tap_event_o,
     output logic tap_valid_o,
     output tel_tap_t tap_o,
     output logic init_done_o
@@ -763,6 +764,7 @@ module atr_ctx
       .timeout_bytes_o(timeout_bytes_o),
       .note_valid_o   (note_valid_o),
       .note_o         (note_o),
+      .tap_event_o    (tap_event_o),
       .tap_valid_o    (tap_valid_o),
       .tap_o          (tap_o),
       .timer_i        (pub_timer),

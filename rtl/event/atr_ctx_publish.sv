@@ -49,6 +49,7 @@ module atr_ctx_publish
     // notifications to the event ring, never held
     output logic note_valid_o,
     output note_t note_o,
+    output logic tap_event_o,
     output logic tap_valid_o,
     output tel_tap_t tap_o,
     // timer checks
@@ -257,6 +258,7 @@ module atr_ctx_publish
   end
 
   // TELEMETRY TAP
+  assign tap_event_o = event_op;
   assign tap_valid_o = event_op && live;
 
   always_comb begin

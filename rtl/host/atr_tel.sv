@@ -8,8 +8,10 @@ module atr_tel
     input logic clk_i,
     input logic rst_ni,
 
-    // accepted events of the event lane, one per clock
-    input logic     tap_valid_i,
+    // feedback beats at the port and events leaving the event lane, in beat order
+    input logic     beat_i,
+    input logic     event_i,
+    input logic     tap_valid_i,  // accepted event
     input tel_tap_t tap_i,
 
     // registers 0x03C0 to 0x03D4
@@ -25,7 +27,8 @@ module atr_tel
     output logic  trace_valid_o,
     input  logic  trace_ready_i,
     output note_t trace_o,
-    output logic  trace_drop_o
+    input  logic  ring_drop_i,  // trace record dropped by the ring
+    output logic  trace_drop_o  // one count of COUNTER[39]
 );
 
   localparam int unsigned Bins = 16;
@@ -33,6 +36,8 @@ module atr_tel
   localparam int unsigned Cells = MaxPaths * Bins;
   localparam int unsigned CellWidth = PathWidth + BinWidth;
   localparam int unsigned RttBinBase = 6;  // bin 0 holds samples below 128 ns
+  localparam int unsigned LaneWidth = 10;  // events between the port and the tap
+  localparam int unsigned DropWidth = 3;
 
   // REGISTERS
   logic [FlowIdWidth-1:0] match_q;
@@ -87,21 +92,66 @@ module atr_tel
     end
   end
 
-  // INPUT REGISTER
-  logic     in_valid_q;
-  tel_tap_t in_q;
+  // EVENTS IN THE LANE
+  // A TEL_SAMPLE write applies to events whose beats transfer after its execute cycle. The
+  // lane keeps beat order, so the events still inside it at the write are exactly the next
+  // ones to leave, and those are counted under the value before the write.
+  logic                 write_sample_now;
+  logic [LaneWidth-1:0] lane_events_q;
+  logic [LaneWidth-1:0] lane_events_d;
+  logic [LaneWidth-1:0] older_events_q;
+  logic                 switch_pending_q;
+  logic                 tap_switch;
+
+  assign write_sample_now = reg_write_i && write_sample;
+  assign lane_events_d = lane_events_q + LaneWidth'(beat_i) - LaneWidth'(event_i);
+  assign tap_switch = tap_valid_i && switch_pending_q && (older_events_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q <= 1'b0;
+      lane_events_q    <= '0;
+      older_events_q   <= '0;
+      switch_pending_q <= 1'b0;
     end else begin
-      in_valid_q <= tap_valid_i;
+      lane_events_q <= lane_events_d;
+
+      if (write_sample_now) begin
+        older_events_q <= lane_events_d;
+      end else if (event_i && older_events_q != '0) begin
+        older_events_q <= older_events_q - LaneWidth'(1);
+      end
+
+      // a write in the cycle of a switch starts the next wait
+      if (write_sample_now) begin
+        switch_pending_q <= 1'b1;
+      end else if (tap_switch) begin
+        switch_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // INPUT REGISTER
+  logic     in_valid_q;
+  logic        in_switch_q;
+  logic [31:0] in_sample_q;  // value of a switch, taken before a write in its cycle
+  tel_tap_t    in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q  <= 1'b0;
+      in_switch_q <= 1'b0;
+    end else begin
+      in_valid_q  <= tap_valid_i;
+      in_switch_q <= tap_switch;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (tap_valid_i) begin
       in_q <= tap_i;
+    end
+    if (tap_switch) begin
+      in_sample_q <= sample_q;
     end
   end
 
@@ -199,24 +249,33 @@ module atr_tel
   end
 
   // SAMPLING
-  // The count runs over every accepted event. A sample that finds the previous trace record
-  // still waiting for a free notification cycle is dropped.
+  // The count runs over every accepted event under the value in force at its beat, held in
+  // active_q. The first event after a write starts the new count. A sample that finds the
+  // previous trace record still waiting for a free notification cycle is dropped.
+  logic  [31:0] active_q;
+  logic  [31:0] period;
   logic  [31:0] sample_count_q;
+  logic  [31:0] count_base;
   logic         sample_hit;
   logic         trace_valid_q;
   note_t        trace_q;
 
-  assign sample_hit = in_valid_q && sample_q != '0 && sample_count_q + 32'd1 >= sample_q;
+  assign period = in_switch_q ? in_sample_q : active_q;
+  assign count_base = in_switch_q ? '0 : sample_count_q;
+  assign sample_hit = in_valid_q && period != '0 && count_base + 32'd1 >= period;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      active_q       <= '0;
       sample_count_q <= '0;
       trace_valid_q  <= 1'b0;
     end else begin
-      if (sample_q == '0 || sample_hit || (reg_write_i && write_sample)) begin
+      active_q <= period;
+
+      if (period == '0 || sample_hit) begin
         sample_count_q <= '0;
-      end else if (in_valid_q) begin
-        sample_count_q <= sample_count_q + 32'd1;
+      end else begin
+        sample_count_q <= count_base + 32'(in_valid_q);
       end
 
       if (sample_hit) begin
@@ -243,15 +302,39 @@ module atr_tel
 
   assign trace_valid_o = trace_valid_q;
   assign trace_o       = trace_q;
-  assign trace_drop_o  = sample_hit && trace_valid_q && !trace_ready_i;
+
+  // DROP COUNT
+  // A sample dropped here and an older record dropped by the ring can meet in one cycle, and
+  // the counter takes one increment per cycle, so the second waits. Each sample makes at most
+  // one drop, so the backlog stays within the few cycles between the two places.
+  logic                 own_drop;
+  logic [DropWidth-1:0] drops_waiting_q;
+  logic [DropWidth-1:0] drops_total;
+
+  assign own_drop = sample_hit && trace_valid_q && !trace_ready_i;
+  assign drops_total = drops_waiting_q + DropWidth'(own_drop) + DropWidth'(ring_drop_i);
+  assign trace_drop_o = drops_total != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drops_waiting_q <= '0;
+    end else if (drops_total != '0) begin
+      drops_waiting_q <= drops_total - DropWidth'(1);
+    end
+  end
 
   // ASSERTIONS
   `ATR_ASSERT(TraceHeld_A,
-              trace_valid_o && !trace_ready_i && !trace_drop_o |=> trace_valid_o && $stable(trace_o
-                                                                                               ))
-  `ATR_ASSERT(SampleCountBound_A, sample_q != '0 |-> sample_count_q < sample_q || $past
-                                  (reg_write_i && write_sample))
+              trace_valid_o && !trace_ready_i && !own_drop |=> trace_valid_o && $stable(trace_o))
+  `ATR_ASSERT(SampleCountBound_A, active_q != '0 |-> sample_count_q < active_q)
+  `ATR_ASSERT(LaneEventsNoUnderflow_A, event_i |-> lane_events_q != '0 || beat_i)
+  `ATR_ASSERT(LaneEventsNoOverflow_A, beat_i |-> lane_events_q != '1 || event_i)
+  `ATR_ASSERT(TapIsEvent_A, tap_valid_i |-> event_i)
+  `ATR_ASSERT(OlderWithinLane_A, older_events_q <= lane_events_q)
+  `ATR_COVER(SwitchBehindOlder_C, tap_switch && $past(older_events_q != '0))
   `ATR_ASSERT(TraceKind_A, trace_valid_o |-> trace_o.kind == RecTrace)
-  `ATR_COVER(TraceDropped_C, trace_drop_o)
+  `ATR_ASSERT(DropsWaitingBound_A, drops_waiting_q < DropWidth'(4))
+  `ATR_COVER(TraceDropped_C, own_drop)
+  `ATR_COVER(DropsMet_C, own_drop && ring_drop_i)
 
 endmodule

@@ -204,6 +204,7 @@ module atr_top
 
   logic                         ctx_note_valid;
   note_t                        ctx_note;
+  logic                         ctx_tap_event;
   logic                         ctx_tap_valid;
   tel_tap_t                     ctx_tap;
   logic                         tel_write_hit;
@@ -235,7 +236,7 @@ module atr_top
     cnt_inc = ctx_cnt_inc | db_cnt_inc | sched_cnt_inc | evt_cnt_inc;
     cnt_inc[CntReschedRefused] = whl_resched_refused;
     cnt_inc[CntCommands] = cpl_valid && cpl_ready;
-    cnt_inc[CntTraceDropped] = evt_cnt_inc[CntTraceDropped] || tel_trace_drop;
+    cnt_inc[CntTraceDropped] = TelEn ? tel_trace_drop : evt_cnt_inc[CntTraceDropped];
   end
 
   always_comb begin
@@ -353,6 +354,7 @@ module atr_top
     .timeout_bytes_o(ctx_timeout_bytes),
     .note_valid_o (ctx_note_valid),
     .note_o       (ctx_note),
+    .tap_event_o  (ctx_tap_event),
     .tap_valid_o  (ctx_tap_valid),
     .tap_o        (ctx_tap),
     .init_done_o  (ctx_init_done)
@@ -560,6 +562,8 @@ module atr_top
     atr_tel u_tel (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
+      .beat_i          (s_fb_tvalid_i && s_fb_tready_o),
+      .event_i         (ctx_tap_event),
       .tap_valid_i     (ctx_tap_valid),
       .tap_i           (ctx_tap),
       .reg_write_i     (ext_write),
@@ -572,6 +576,7 @@ module atr_top
       .trace_valid_o   (tel_trace_valid),
       .trace_ready_i   (!ctx_note_valid),
       .trace_o         (tel_trace),
+      .ring_drop_i     (evt_cnt_inc[CntTraceDropped]),
       .trace_drop_o    (tel_trace_drop)
     );
   end else begin : gen_no_tel
@@ -583,7 +588,7 @@ module atr_top
     assign tel_trace_drop  = 1'b0;
 
     logic unused_tap;
-    assign unused_tap = ^{ctx_tap_valid, ctx_tap};
+    assign unused_tap = ^{ctx_tap_event, ctx_tap_valid, ctx_tap};
   end
 
   // A trace record takes the ring's notification port in a cycle without a lane notification.

@@ -107,6 +107,7 @@ module tb_atr_ctx_standin #(
       .timeout_bytes_o(timeout_bytes),
       .note_valid_o (note_valid),
       .note_o       (note),
+      .tap_event_o  (),
       .tap_valid_o  (),
       .tap_o        (),
       .init_done_o  (init_done)

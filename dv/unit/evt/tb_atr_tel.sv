@@ -16,8 +16,11 @@ module tb_atr_tel;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic beat = 1'b0;
+  logic lane_event = 1'b0;
   logic tap_valid = 1'b0;
   tel_tap_t tap = '0;
+  logic ring_drop = 1'b0;
   logic reg_write = 1'b0;
   logic [15:0] reg_write_addr = '0;
   logic [31:0] reg_wdata = '0;
@@ -35,6 +38,8 @@ module tb_atr_tel;
   atr_tel u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .beat_i          (beat),
+      .event_i         (lane_event),
       .tap_valid_i     (tap_valid),
       .tap_i           (tap),
       .reg_write_i     (reg_write),
@@ -47,22 +52,40 @@ module tb_atr_tel;
       .trace_valid_o   (trace_valid),
       .trace_ready_i   (trace_ready),
       .trace_o         (trace),
+      .ring_drop_i     (ring_drop),
       .trace_drop_o    (trace_drop)
   );
 
   // MODEL
   int unsigned match = 0;
   int unsigned mask = 0;
-  int unsigned sample = 0;
+  int unsigned settings[$] = '{0};  // TEL_SAMPLE after reset and after each write
+  int unsigned counted = 0;  // setting whose count runs
   int unsigned count = 0;
   int unsigned rtt_hist[8][16];
   int unsigned ecn_hist[8][16];
   tel_tap_t expected[$];
   int unsigned traces = 0;
-  int unsigned drops = 0;
+  int unsigned drops = 0;  // samples never sent
+  int unsigned ring_drops = 0;
+  int unsigned drop_counts = 0;
   int unsigned tap_pct = 70;
   int unsigned ready_pct = 80;
+  int unsigned ring_drop_pct = 0;
+  longint unsigned ring_drop_at[$];  // the ring drops a record it took two cycles later
   bit taps_on = 1'b0;
+
+  // EVENT LANE
+  // Beats enter a lane that keeps their order and lets each one out 4 to 40 cycles later,
+  // accepted (a tap) or rejected. Each event keeps the setting in force at its beat.
+  typedef struct {
+    tel_tap_t    tap;
+    bit          accepted;
+    int unsigned setting;
+    longint unsigned leave;
+  } lane_entry_t;
+  lane_entry_t lane[$];
+  longint unsigned now = 0;
 
   function automatic int unsigned rtt_bin(logic [RttWidth-1:0] s);
     int msb;
@@ -74,65 +97,96 @@ module tb_atr_tel;
     return (msb - 6 > 15) ? 15 : msb - 6;
   endfunction
 
+  function automatic tel_tap_t random_tap();
+    tel_tap_t t;
+    t.flow = 16'($urandom_range(0, 15)) | (16'($urandom_range(0, 1)) << 8);
+    t.gen = 8'($urandom);
+    t.path = 3'($urandom);
+    t.rtt_valid = 1'($urandom);
+    case ($urandom_range(0, 3))
+      0: t.rtt = 24'($urandom_range(0, 200));
+      1: t.rtt = '1;
+      default: t.rtt = 24'($urandom) >> $urandom_range(0, 23);
+    endcase
+    t.alpha = 16'($urandom);
+    t.pos = $urandom;
+    t.srtt = 28'($urandom);
+    t.cwnd = 24'($urandom);
+    t.rate = $urandom;
+    return t;
+  endfunction
+
   always @(posedge clk) begin
+    now++;
     if (rst_n) begin
-      // trace records and drops, in the order of the samples
-      if (trace_drop) begin
-        check(expected.size() > 0, "drop of a sampled event");
-        if (expected.size() > 0) void'(expected.pop_back());
-        drops++;
-      end
+      // trace records in the order of the samples; a sample skipped here was dropped
       if (trace_valid && trace_ready) begin
         tel_tap_t e;
-        check(expected.size() > 0, "trace record of a sampled event");
-        if (expected.size() > 0) begin
+        bit found;
+        found = 1'b0;
+        while (expected.size() > 0 && !found) begin
           e = expected.pop_front();
-          check(trace.kind == RecTrace && trace.flow == e.flow && trace.gen == e.gen &&
-                trace.path == e.path && trace.word4 == e.pos && trace.word5 == 32'(e.srtt) &&
-                trace.word6 == 32'(e.cwnd) && trace.word7 == e.rate, $sformatf(
-                "trace record of flow %h pos %h", e.flow, e.pos));
+          found = trace.flow == e.flow && trace.gen == e.gen && trace.path == e.path &&
+              trace.word4 == e.pos && trace.word5 == 32'(e.srtt) &&
+              trace.word6 == 32'(e.cwnd) && trace.word7 == e.rate;
+          if (!found) drops++;
         end
+        check(found && trace.kind == RecTrace, $sformatf("trace record of flow %h pos %h",
+                                                         trace.flow, trace.word4));
         traces++;
+        if ($urandom_range(1, 100) <= ring_drop_pct) ring_drop_at.push_back(now + 2);
       end
+      if (trace_drop) drop_counts++;
+      if (ring_drop) ring_drops++;
 
       if (tap_valid) begin
-        if ((tap.flow & mask[15:0]) == match[15:0]) begin
-          if (tap.rtt_valid) begin
-            rtt_hist[tap.path][rtt_bin(tap.rtt)]++;
+        lane_entry_t l;
+        l = lane.pop_front();
+        if ((l.tap.flow & mask[15:0]) == match[15:0]) begin
+          if (l.tap.rtt_valid) begin
+            rtt_hist[l.tap.path][rtt_bin(l.tap.rtt)]++;
           end
-          ecn_hist[tap.path][tap.alpha[15:12]]++;
+          ecn_hist[l.tap.path][l.tap.alpha[15:12]]++;
         end
-        if (sample != 0) begin
+        if (l.setting != counted) begin
+          counted = l.setting;
+          count = 0;
+        end
+        if (settings[counted] != 0) begin
           count++;
-          if (count == sample) begin
+          if (count == settings[counted]) begin
             count = 0;
-            expected.push_back(tap);
+            expected.push_back(l.tap);
           end
         end
+      end else if (lane_event) begin
+        void'(lane.pop_front());
       end
+
+      // a beat in the cycle of a write belongs to the value before it
+      if (beat) begin
+        lane_entry_t l;
+        l.tap = random_tap();
+        l.accepted = $urandom_range(1, 100) <= 80;
+        l.setting = settings.size() - 1;
+        l.leave = now + $urandom_range(4, 40);
+        if (lane.size() > 0 && lane[$].leave > l.leave) l.leave = lane[$].leave;
+        lane.push_back(l);
+      end
+      if (reg_write && reg_write_addr == ATelSample) settings.push_back(reg_wdata);
     end
 
-    if (taps_on && $urandom_range(1, 100) <= tap_pct) begin
-      tel_tap_t t;
-      t.flow = 16'($urandom_range(0, 15)) | (16'($urandom_range(0, 1)) << 8);
-      t.gen = 8'($urandom);
-      t.path = 3'($urandom);
-      t.rtt_valid = 1'($urandom);
-      case ($urandom_range(0, 3))
-        0: t.rtt = 24'($urandom_range(0, 200));
-        1: t.rtt = '1;
-        default: t.rtt = 24'($urandom) >> $urandom_range(0, 23);
-      endcase
-      t.alpha = 16'($urandom);
-      t.pos = $urandom;
-      t.srtt = 28'($urandom);
-      t.cwnd = 24'($urandom);
-      t.rate = $urandom;
-      tap_valid <= 1'b1;
-      tap <= t;
+    beat <= taps_on && $urandom_range(1, 100) <= tap_pct;
+    if (lane.size() > 0 && lane[0].leave <= now && $urandom_range(1, 100) <= 90) begin
+      lane_event <= 1'b1;
+      tap_valid <= lane[0].accepted;
+      tap <= lane[0].tap;
     end else begin
+      lane_event <= 1'b0;
       tap_valid <= 1'b0;
     end
+    ring_drop <= ring_drop_at.size() > 0 && ring_drop_at[0] == now;
+    if (ring_drop_at.size() > 0 && ring_drop_at[0] == now) void'(ring_drop_at.pop_front());
     trace_ready <= $urandom_range(1, 100) <= ready_pct;
   end
 
@@ -154,10 +208,12 @@ module tb_atr_tel;
     data = reg_rdata;
   endtask
 
-  // The taps stop for a few cycles around a setting change, so the model and the unit agree
-  // on which events the change covers.
+  // The beats stop and the lane empties around a change of the flow set, so the model and
+  // the unit agree on which events it covers. TEL_SAMPLE is written under traffic.
   task automatic quiet(int unsigned cycles);
     taps_on = 1'b0;
+    repeat (3) @(posedge clk);
+    while (lane.size() > 0) @(posedge clk);
     repeat (cycles) @(posedge clk);
   endtask
 
@@ -166,12 +222,11 @@ module tb_atr_tel;
     quiet(4);
     write_reg(ATelMatch, new_match);
     write_reg(ATelMask, new_mask);
-    write_reg(ATelSample, new_sample);
     match = new_match & 32'hFFFF;
     mask = new_mask & 32'hFFFF;
-    sample = new_sample;
-    count = 0;
     taps_on = 1'b1;
+    repeat ($urandom_range(0, 60)) @(posedge clk);
+    write_reg(ATelSample, new_sample);
   endtask
 
   task automatic check_histograms(string phase);
@@ -258,12 +313,26 @@ module tb_atr_tel;
     repeat (15000) @(posedge clk);
     check_histograms("selected flows");
 
-    // sampling every event, so the waiting record drops samples
+    // sampling every event, so the waiting record drops samples, while the ring drops too
     set_selection(16'h0003, 16'h0003, 1);
     ready_pct = 50;
+    ring_drop_pct = 20;
     repeat (15000) @(posedge clk);
     check(drops > 100, $sformatf("%0d samples dropped", drops));
     check_histograms("every event sampled");
+    ring_drop_pct = 0;
+
+    // TEL_SAMPLE rewritten under traffic, each write well apart from the last
+    ready_pct = 80;
+    for (int i = 0; i < 40; i++) begin
+      write_reg(ATelSample, $urandom_range(1, 5));
+      repeat ($urandom_range(60, 400)) @(posedge clk);
+    end
+    write_reg(ATelSample, 0);
+    repeat (200) @(posedge clk);
+    ready_pct = 100;
+    write_reg(ATelSample, 3);
+    repeat (2000) @(posedge clk);
 
     // a mask bit outside the match selects nothing
     clear_histograms();
@@ -276,6 +345,12 @@ module tb_atr_tel;
     repeat (10) @(posedge clk);
     check(expected.size() == 0, $sformatf("%0d sampled events never sent", expected.size()));
     check(traces > 1000, $sformatf("%0d trace records", traces));
+    check(ring_drops > 100, $sformatf("%0d ring drops", ring_drops));
+    check(drop_counts == drops + ring_drops, $sformatf(
+          "COUNTER[39] pulses %0d for %0d samples dropped here and %0d by the ring", drop_counts,
+          drops, ring_drops));
+    $display("tel: %0d trace records, %0d samples dropped, %0d ring drops, %0d settings",
+             traces, drops, ring_drops, settings.size());
     report();
   end
 
