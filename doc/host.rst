@@ -99,6 +99,24 @@ RTT sample was taken and its value, and the state after the event (``alpha``,
 records into the ring's notification port in cycles without a lane
 notification.
 
+The sample count must follow the beats on ``s_fb`` rather than the lane's
+output, because a ``TEL_SAMPLE`` write lands while earlier events are still in
+the lane. We keep two counts for this:
+
+* the events in the lane, up by one for every feedback beat and down by one
+  for every event that leaves publish (``tap_event_o``, accepted or not);
+* the older events, loaded from the first count when ``TEL_SAMPLE`` is
+  written and counted down as events leave.
+
+The lane holds events in beat order, so the older events are exactly the next
+ones to leave. They are counted under the value in force before the write,
+held in ``active_q``. The first accepted event after them starts the new count
+with the written value. ``COUNTER[39]`` takes one increment per cycle, so a
+drop in ``atr_tel`` and a drop of an older trace record in the ring intake in
+the same cycle would count once. ``atr_tel`` takes the ring's drop pulse and
+keeps the extra one in a small count (at most three) that drains in the next
+cycles without a drop.
+
 Verification
 ------------
 

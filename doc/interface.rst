@@ -1601,21 +1601,33 @@ TEL_MASK) == TEL_MATCH``. Every accepted event of a selected flow adds one to
 bin ``min(15, max(0, msb(s) - 6))`` of the RTT histogram of its path index
 when it takes an RTT sample ``s`` (ns), and one to bin ``alpha[15:12]`` of the
 ECN histogram of its path index, with ``alpha`` after the event. Bins are 32
-bits and saturate. One in ``TEL_SAMPLE`` accepted events (counted over all
-flows; 0 disables) makes a trace record: word 4 the event's ``pos``, word 5
-[27:0] ``srtt`` after it, word 6 [23:0] ``cwnd``, word 7 the flow rate.
+bits and saturate. One in ``TEL_SAMPLE`` accepted events (0 disables) makes a
+trace record: word 4 the event's ``pos``, word 5 [27:0] ``srtt`` after it,
+word 6 [23:0] ``cwnd``, word 7 the flow rate.
 Trace records take the overflow path like other records but never use the
 sticky flags: a trace record that finds the ring and the queue full is dropped
 and counted in ``COUNTER[39]``, so telemetry never backpressures the lane.
 
-A sample of 0 ns falls in bin 0. The sample count restarts at every write of
-``TEL_SAMPLE``, and the Nth accepted event after it makes the first trace
-record. A trace record waits in a one-entry register for a cycle in which the
-event lane sends no notification to the ring, and its time is that cycle's. A
-sample that finds the register still full is dropped and counted in
-``COUNTER[39]`` as well. A ``TEL_CLEAR`` write clears every bin in its execute
-cycle, and events accepted in the three cycles before it may or may not count.
-Every telemetry register resets to 0.
+Accepted events are counted over all flows in the order in which their beats
+transfer on ``s_fb``, and rejected events are not counted. Each event is
+counted under the ``TEL_SAMPLE`` value in force in the cycle its beat
+transfers. A write of ``TEL_SAMPLE`` is in force from the cycle in which
+``s_axil_bvalid_o`` rises for it. The count restarts there, so the Nth
+accepted event whose beat transfers in that cycle or later makes the first
+trace record. Events whose beats transferred before that cycle are counted
+under the previous value, even when the engine decides them after the write.
+When a second write of ``TEL_SAMPLE`` is in force before every event that
+transferred ahead of the first has been decided, which takes writes a few
+tens of cycles apart, the events between the two writes are counted under the
+value before the first.
+
+A sample of 0 ns falls in bin 0. A trace record waits in a one-entry register
+for a cycle in which the event lane sends no notification to the ring, and its
+time is that cycle's. A sample that finds the register still full is dropped
+and counted in ``COUNTER[39]`` as well. Two drops in one cycle both count, the
+second a few cycles later. A ``TEL_CLEAR`` write clears every bin in its
+execute cycle, and events accepted in the three cycles before it may or may
+not count. Every telemetry register resets to 0.
 
 .. list-table::
    :header-rows: 1

@@ -27,8 +27,8 @@ module atr_tel
     output logic  trace_valid_o,
     input  logic  trace_ready_i,
     output note_t trace_o,
-    input  logic  ring_drop_i,  // trace record dropped by the ring
-    output logic  trace_drop_o  // one count of COUNTER[39]
+    input  logic  ring_drop_i,    // trace record dropped by the ring
+    output logic  trace_drop_o    // one count of COUNTER[39]
 );
 
   localparam int unsigned Bins = 16;
@@ -131,10 +131,10 @@ module atr_tel
   end
 
   // INPUT REGISTER
-  logic     in_valid_q;
-  logic        in_switch_q;
-  logic [31:0] in_sample_q;  // value of a switch, taken before a write in its cycle
-  tel_tap_t    in_q;
+  logic            in_valid_q;
+  logic            in_switch_q;
+  logic     [31:0] in_sample_q;  // value of a switch, taken before a write in its cycle
+  tel_tap_t        in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -172,15 +172,36 @@ failures.
   references or the published scores differ. Which side departs from the
   specification is not yet settled, and the failure and recovery checks of
   those tests are not reached.
-- Trace records at the top level: in every `host_*` test that makes records,
-  the sampled events name other flows than the model expects. The model takes
-  one in `TEL_SAMPLE` accepted events in beat order, while the engine counts
-  in publish order, which the specification leaves free across flows. Until
-  that is settled the ring, coalescing, error and reset checks of those tests
-  run on records that already failed the first comparison. `host_paths` also
-  reports 111,564 path records missing against 111,558 counted as dropped.
-  The ring, the master and telemetry pass their unit tests (`evt_small`,
-  `evt_full`, `tel`), and `host_idle` and `host_selftest` pass.
+- Trace records at the top level: the specification fixes which events are
+  sampled. Each accepted event counts under the `TEL_SAMPLE` value in force
+  when its beat transfers, and a write is in force from the cycle in which
+  `s_axil_bvalid_o` rises for it. The host testbench's model starts its new
+  count only when its write task returns, after the beat of that cycle, so in
+  every `host_*` test that makes records its samples fall one accepted event
+  later than the engine's and the record comparison fails. With the model's
+  count started at that beat, every record of `host_order` matches, and the
+  trace records of `host_paths` reconcile (111,586 missing, 111,586 counted in
+  `COUNTER[39]`).
+- `host_stall` measures grants on 74.45% of the 100,000 cycles against 95%.
+  The test offers 4 KB grants worth 1,575 B/ns to a fabric with one 1,000 B/ns
+  link. Grants run at 95.5% to 99.6% of cycles for the first 70,000 cycles
+  while the link queue grows to 100 us, and then the delay decrease closes the
+  windows and grants fall below the link rate while the queue drains. With the
+  link at 2,000 B/ns and nothing else changed, grants run on 97.44% of the
+  same cycles with the consumer held off, so neither the grant lane nor the
+  ring holds grants back.
+- `host_coal_count` reports four grants on a closed path from the model's
+  window check (for example 57,344 bytes outstanding against a window of
+  54,784 at cycle 544,794). Which side departs from the specification is not
+  yet settled.
+- `host_paths` sees one path record delivered alone (a failure) and needs a
+  failed and a recovered one. With `TEL_SAMPLE` 3, trace records keep the
+  ring queue full, so nearly every path record folds into a sticky flag, as
+  the specification allows.
+- Telemetry counts events in beat order because the event lane keeps beat
+  order. Once `atr_spill` parks events, they leave the lane behind later
+  events of other flows, and the count in `atr_tel` will need the beat order
+  carried with each event.
 - Spill is not built. `atr_spill` and the read source of the host master are
   missing, so the default build aliases its 16-bit flow IDs onto slots by
   their low 12 bits and the master's read side has no source and no test. The
@@ -218,8 +239,6 @@ failures.
   narrowed environment). `formal-ctx_reject` passed its induction step but
   its base case ran past 600 s twice on the loaded machine, and
   `formal-ccu_bounds` now takes about 8 minutes. See `doc/formal.rst`.
-- A trace record dropped by telemetry and one dropped by a full ring queue in
-  the same cycle count once in `COUNTER[39]`.
 - Sticky flags drain at about one flag every five cycles, so 4,096 flagged
   slots take about 20,000 cycles to yield their coalesced records.
 - The event lane stalls an epoch op for one cycle when it directly follows an
