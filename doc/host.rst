@@ -133,7 +133,10 @@ with assertions on and random initial state.
    * - ``evt_full``
      - the same with 4,096 flow slots
    * - ``tel``
-     - ``atr_tel`` alone
+     - ``atr_tel`` alone, behind a model of the event lane that lets events
+       out 4 to 40 cycles after their beats in beat order, with
+       ``TEL_SAMPLE`` written under traffic and ring drops that meet the
+       unit's own
 
 The ring testbench has a host memory model that adds random latency and
 backpressure on every channel, reorders responses across IDs, injects SLVERR
