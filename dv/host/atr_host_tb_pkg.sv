@@ -41,6 +41,7 @@ package atr_host_tb_pkg;
     virtual atr_top_if vif;
     region_t regions[$];
     bit [255:0] mem[longint unsigned];  // 32-byte lines by address / 32
+    longint unsigned mem_ns[longint unsigned];  // time of the last write of each line
     int unsigned ready_percent = 70;  // awready, wready and bvalid offers
     int unsigned latency_min = 2;
     int unsigned latency_max = 40;
@@ -202,6 +203,7 @@ package atr_host_tb_pkg;
             if (vif.m_wstrb[k]) old[8*k+:8] = vif.m_wdata[8*k+:8];
           end
           mem[line] = old;
+          mem_ns[line] = vif.time_ns;
           bursts[0].seen++;
           if (vif.m_wlast !== (bursts[0].seen == bursts[0].beats)) fail("wlast misplaced");
           if (bursts[0].seen == bursts[0].beats) finish_burst(bursts.pop_front());
@@ -258,35 +260,43 @@ package atr_host_tb_pkg;
   endclass
 
   // RING REFERENCE MODEL
-  // Records are expected in the order they were made. Trace records may be missing from the
-  // ring only where the engine counted a drop.
+  // The engine may count the events of different flows in any order, so a trace record is
+  // matched by content to an accepted event of its flow. Records of one flow follow the order
+  // of its events, and a matched event retires every earlier event of the flow.
   typedef struct {
-    bit [7:0]        kind;
-    bit [15:0]       flow;
     bit [7:0]        gen;
     bit [2:0]        path;
-    longint unsigned t_lo;  // record time bounds in ns
-    longint unsigned t_hi;
+    longint unsigned t_ns;  // beat transfer
+    longint unsigned index;  // accepted events of the spell up to this one
     bit [31:0]       payload[4];
     bit [31:0]       payload_mask[4];
-  } ring_expect_t;
+  } trace_event_t;
 
   class atr_ring_model;
-    ring_expect_t expected[$];
+    trace_event_t events[int unsigned][$];  // accepted events per flow while sampling is on
     longint unsigned received = 0;
-    longint unsigned skipped = 0;  // expected trace records not in the ring
+    longint unsigned traces = 0;
     longint unsigned mismatches = 0;
     bit [255:0] path_log[$];  // path and coalesced records in ring order
+    longint unsigned sampled[$];  // event index of each trace record in ring order
+    longint unsigned last_ns = 0;
+    bit last_trace = 1'b0;  // the records read so far with time last_ns
+    bit last_notice = 1'b0;
     bit quiet = 1'b0;
 
-    function bit fits(ring_expect_t e, bit [255:0] rec);
+    function void fail(string what);
+      mismatches++;
+      if (mismatches <= 10 && !quiet) check(1'b0, $sformatf("ring record %0d: %s", received - 1, what));
+    endfunction
+
+    function void add_event(int unsigned flow, trace_event_t e);
+      events[flow].push_back(e);
+    endfunction
+
+    function bit fits(trace_event_t e, bit [255:0] rec);
       bit [31:0] w[8];
-      longint unsigned t;
       for (int i = 0; i < 8; i++) w[i] = rec[32*i+:32];
-      t = {w[3], w[2]};
-      if (w[0][7:0] != e.kind || w[0][8] || w[0][31:16] != e.flow) return 0;
-      if (w[1][7:0] != e.gen || w[1][10:8] != e.path) return 0;
-      if (t < e.t_lo || t > e.t_hi) return 0;
+      if (w[1][7:0] != e.gen || w[1][10:8] != e.path || {w[3], w[2]} < e.t_ns) return 0;
       for (int i = 0; i < 4; i++) begin
         if ((w[4+i] & e.payload_mask[i]) != (e.payload[i] & e.payload_mask[i])) return 0;
       end
@@ -299,32 +309,61 @@ package atr_host_tb_pkg;
                        rec[159:128], rec[191:160], rec[223:192], rec[255:224]);
     endfunction
 
-    // Takes one record read from the ring.
-    function void take(bit [255:0] rec);
-      int unsigned k;
+    // Takes one record read from the ring, with the time of its last write to host memory.
+    function void take(bit [255:0] rec, longint unsigned write_ns);
+      longint unsigned t;
+      int unsigned flow, k;
+      bit found;
       received++;
+      t = rec[127:64];
+      flow = int'(rec[31:16]);
+
+      // time order
+      if (received > 1 && t < last_ns) fail($sformatf("%s made before the record ahead of it (time %0d)", show(rec), last_ns));
+      if (t > write_ns) fail($sformatf("%s has a time after its write at %0d ns", show(rec), write_ns));
+      if (received == 1 || t != last_ns) begin
+        last_trace = 1'b0;
+        last_notice = 1'b0;
+      end
+      last_ns = t;
+
       if (rec[7:0] != 8'd5) begin
         path_log.push_back(rec);
-        return;
-      end
-      k = 0;
-      while (k < expected.size() && !fits(expected[k], rec)) begin
-        if (expected[k].kind != 8'd5) break;
-        k++;
-      end
-      if (k >= expected.size() || !fits(expected[k], rec)) begin
-        mismatches++;
-        if (mismatches <= 10 && !quiet) begin
-          check(1'b0, $sformatf("ring record %0d: %s, expected %s", received - 1, show(rec),
-                                expected.size() == 0 ? "none" : $sformatf(
-                                "type %0d flow %0d time %0d..%0d payload %h",
-                                expected[0].kind, expected[0].flow, expected[0].t_lo,
-                                expected[0].t_hi, expected[0].payload[0])));
+        if (!rec[8] && rec[7:0] inside {8'd1, 8'd2, 8'd3}) begin
+          if (last_trace) fail($sformatf("%s shares its time with a trace record", show(rec)));
+          last_notice = 1'b1;
         end
         return;
       end
-      skipped += k;
-      for (int i = 0; i <= int'(k); i++) void'(expected.pop_front());
+
+      // trace record
+      traces++;
+      if (last_trace) fail($sformatf("%s shares its time with another trace record", show(rec)));
+      if (last_notice) fail($sformatf("%s shares its time with a notification record", show(rec)));
+      last_trace = 1'b1;
+      found = 1'b0;
+      k = 0;
+      if (!rec[8] && events.exists(flow)) begin
+        foreach (events[flow][i]) begin
+          if (fits(events[flow][i], rec)) begin
+            found = 1'b1;
+            k = i;
+            break;
+          end
+        end
+      end
+      if (!found) begin
+        fail($sformatf("%s matches no accepted event of its flow after its last sampled one (%0d left, next %s)",
+                       show(rec), events.exists(flow) ? events[flow].size() : 0,
+                       (events.exists(flow) && events[flow].size() > 0) ?
+                       $sformatf("path %0d time %0d payload %h %h %h %h", events[flow][0].path,
+                                 events[flow][0].t_ns, events[flow][0].payload[0],
+                                 events[flow][0].payload[1], events[flow][0].payload[2],
+                                 events[flow][0].payload[3]) : "none"));
+        return;
+      end
+      sampled.push_back(events[flow][k].index);
+      for (int i = 0; i <= int'(k); i++) void'(events[flow].pop_front());
     endfunction
   endclass
 
@@ -370,7 +409,8 @@ package atr_host_tb_pkg;
       while (cons != prod) begin
         longint unsigned addr;
         addr = bfm.ring_base + RecordBytes * longint'(cons % (32'd1 << size_log2));
-        model.take(bfm.mem.exists(addr >> 5) ? bfm.mem[addr>>5] : '0);
+        model.take(bfm.mem.exists(addr >> 5) ? bfm.mem[addr>>5] : '0,
+                   bfm.mem_ns.exists(addr >> 5) ? bfm.mem_ns[addr>>5] : 0);
         records++;
         cons++;
       end

@@ -133,6 +133,8 @@ module tb_atr_host;
   bit fabric_on = 1'b0;
   bit filler_on = 1'b0;
   int unsigned filler_flows[$];
+  bit muted[int unsigned];  // flows the fabric does not answer
+  int unsigned muted_fill_per_mille = 1000;  // share of the filler's picks of a muted flow sent
 
   localparam longint unsigned RingBase = 64'h0000_0040_0000_0000;
   localparam longint unsigned IndexAddr = 64'h0000_0040_1000_0008;
@@ -170,30 +172,33 @@ module tb_atr_host;
         fb_desc_t d;
         int unsigned f;
         f = filler_flows[$urandom_range(filler_flows.size() - 1)];
-        d = '0;
-        d.kind = FbProbeReply;
-        d.flow = 16'(f);
-        d.gen = flow_gen[f];
-        d.seq = fabric.next_seq(f);
-        d.ts_echo = bus.time_ns[31:0] - 32'($urandom_range(3000));
-        fb.queue.push_back(d);
+        if (!muted.exists(f) || $urandom_range(999) < muted_fill_per_mille) begin
+          d = '0;
+          d.kind = FbProbeReply;
+          d.flow = 16'(f);
+          d.gen = flow_gen[f];
+          d.seq = fabric.next_seq(f);
+          d.ts_echo = bus.time_ns[31:0] - 32'($urandom_range(3000));
+          fb.queue.push_back(d);
+        end
       end
     end
   end
 
   // TELEMETRY MODEL
   // An event is accepted when the scoreboard's model counted it in the cycle of its transfer.
-  bit muted[int unsigned];  // flows the fabric does not answer
+  // TEL_SAMPLE is written only while no feedback is in flight, so the accepted events of a
+  // sampling spell are known exactly whatever order the engine counts them in.
   bit [15:0] tel_match = '0;
   bit [15:0] tel_mask = '0;
   int unsigned tel_sample = 0;
-  int unsigned tel_count = 0;
+  longint unsigned tel_accepted = 0;  // accepted events of the current spell
+  longint unsigned tel_due = 0;  // samples of the spells already ended
   longint unsigned rtt_bins[8][16];
   longint unsigned ecn_bins[8][16];
-  longint unsigned tel_records = 0;
   longint unsigned last_beats = 0;
   longint unsigned last_accepted = 0;
-  localparam longint unsigned TraceSlackNs = 200;
+  longint unsigned last_beat_cycle = 0;
 
   function automatic int unsigned rtt_bin(int unsigned s);
     int msb;
@@ -212,12 +217,17 @@ module tb_atr_host;
     end
   endfunction
 
+  function automatic longint unsigned tel_samples_due();
+    return tel_due + ((tel_sample != 0) ? tel_accepted / tel_sample : 0);
+  endfunction
+
   always @(negedge clk) begin
     #(SampleDelay + 1);
     if (bus.rst_n && sb != null && fb.beats != last_beats) begin
       fb_desc_t d;
       atr_model_flow f;
       int unsigned p;
+      last_beat_cycle = cycle;
       d = fb_desc_t'(bus.fb_data);
       p = int'(d.path);
       if (sb.accepted != last_accepted && TelEn) begin
@@ -228,20 +238,18 @@ module tb_atr_host;
           end
           ecn_bins[p][f.rtt[p].alpha[15:12]]++;
         end
-        if (tel_sample != 0 && ++tel_count == tel_sample) begin
-          ring_expect_t e;
-          tel_count = 0;
-          tel_records++;
-          e.kind = 8'd5;
-          e.flow = d.flow;
+        if (tel_sample != 0) begin
+          trace_event_t e;
+          tel_accepted++;
           e.gen = d.gen;
           e.path = d.path;
-          e.t_lo = bus.time_ns;
-          e.t_hi = bus.time_ns + TraceSlackNs;
+          e.t_ns = bus.time_ns;
+          e.index = tel_accepted;
           e.payload = '{d.pos, 32'(f.rtt[p].srtt), 32'(f.cwnd[p]), f.flow_rate};
           e.payload_mask = '{32'hFFFF_FFFF, 32'h0FFF_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF};
+          // the model has no timeouts, so only pos is known for a flow that times out
           if (muted.exists(int'(d.flow))) e.payload_mask = '{32'hFFFF_FFFF, 0, 0, 0};
-          ring.expected.push_back(e);
+          ring.add_event(int'(d.flow), e);
         end
       end
     end
@@ -382,9 +390,11 @@ module tb_atr_host;
     end
   end
 
-  // Entropy of the first grant of the flow at or after time t of the given kind, 0 if none.
-  function automatic bit [16:0] entropy_after(int unsigned flow, longint unsigned t, bit probe);
+  // Entropy of the first grant of the given kind of the flow in [t, limit_ns), 0 if none.
+  function automatic bit [16:0] entropy_after(int unsigned flow, longint unsigned t,
+                                              longint unsigned limit_ns, bit probe);
     foreach (grant_log[flow][i]) begin
+      if (grant_log[flow][i].t >= limit_ns) break;
       if (grant_log[flow][i].t >= t && grant_log[flow][i].probe == probe) begin
         return {1'b1, grant_log[flow][i].entropy};
       end
@@ -442,10 +452,12 @@ module tb_atr_host;
     repeat (cycles) @(negedge clk);
     model.reset();
     sb.reset();
-    ring.expected.delete();
+    ring = new();
+    consumer.model = ring;
     consumer.cons = 0;
     tel_sample = 0;
-    tel_count = 0;
+    tel_accepted = 0;
+    tel_due = 0;
     tel_match = '0;
     tel_mask = '0;
     tel_clear();
@@ -596,6 +608,20 @@ module tb_atr_host;
     rd_value(16'(i < 32 ? 32'(RegCounterBase) + 4 * i : 32'h500 + 4 * (i - 32)), value);
   endtask
 
+  // Ends the current sampling spell and starts one of n, once no beat has moved for 300 cycles.
+  task automatic tel_sample_write(int unsigned n);
+    longint unsigned start;
+    start = cycle;
+    while ((fb.queue.size() > 0 || cycle - last_beat_cycle < 300) && cycle - start < 100000) begin
+      @(negedge clk);
+    end
+    check(cycle - start < 100000, "feedback quiet before a TEL_SAMPLE write");
+    tel_due = tel_samples_due();
+    tel_accepted = 0;
+    wr_ok(RegTelSample, n);
+    tel_sample = n;
+  endtask
+
   // RING SETUP AND TRAFFIC
   task automatic ring_setup(int unsigned size_log2, int unsigned count, longint unsigned time_ns,
                             longint unsigned min_ns);
@@ -629,15 +655,15 @@ module tb_atr_host;
     create_flows(ids, 0, 1);
     wait_cycles(2000);
     foreach (ids[i]) ring_doorbell(ids[i], 32'h4000_0000);
-    fabric.link_bytes_per_ns[0] = 1000.0;
+    if (TelEn) tel_sample_write(sample);
+    // A 4 KB grant in every cycle is 1,573 bytes per ns. The link carries more, so the fabric
+    // builds no queue, the RTT stays below the target and the windows stay open.
+    fabric.link_bytes_per_ns[0] = 2000.0;
     fabric.ecn_threshold_bytes = 1.0e12;
     fabric.delay_ns = 1500;
     filler_flows = ids;
     fabric_on = 1'b1;
     filler_on = 1'b1;
-    if (TelEn) wr_ok(RegTelSample, sample);
-    tel_sample = TelEn ? sample : 0;
-    tel_count = 0;
   endtask
 
   // Stops the traffic and waits until the ring is empty and every record is consumed.
@@ -646,10 +672,8 @@ module tb_atr_host;
     longint unsigned start;
     filler_on = 1'b0;
     fabric_on = 1'b0;
-    if (TelEn) wr_ok(RegTelSample, 0);
-    tel_sample = 0;
     start = cycle;
-    while ((fb.queue.size() > 0) && cycle - start < limit) @(negedge clk);
+    if (TelEn) tel_sample_write(0);
     wait_cycles(200);
     do begin
       wait_cycles(500);
@@ -661,9 +685,11 @@ module tb_atr_host;
                     limit, value, host.read_word(IndexAddr), consumer.cons));
   endtask
 
-  // Every made record was read once, or is a trace record the engine counted as dropped.
+  // Every record was read once, and every sample of the model is a trace record in the ring or
+  // a drop counted by the engine.
   task automatic ring_final(string label);
     bit [31:0] dropped, records, errors, overflow, accepted, status, prod;
+    longint unsigned due;
     read_counter(CntTraceDropped, dropped);
     read_counter(CntRingRecords, records);
     read_counter(CntRingErrors, errors);
@@ -671,24 +697,26 @@ module tb_atr_host;
     read_counter(16, accepted);
     rd_value(RegRingStatus, status);
     rd_value(RegRingProd, prod);
+    due = tel_samples_due();
     $display("%s: RING_STATUS %h, RING_PROD %0d, COUNTER[35] %0d, COUNTER[16] %0d (model %0d)", label,
              status, prod, overflow, accepted, model.counter_value(16));
-    $display("%s: %0d records made, %0d read, %0d missing, COUNTER[39] %0d, COUNTER[34] %0d, COUNTER[37] %0d, %0d left unmatched",
-             label, tel_records, ring.received, ring.skipped, dropped, records, errors,
-             ring.expected.size());
+    $display("%s: %0d records read, %0d trace records, %0d samples due, COUNTER[39] %0d, COUNTER[34] %0d, COUNTER[37] %0d",
+             label, ring.received, ring.traces, due, dropped, records, errors);
     $display("%s: host %0d record writes, %0d index writes, %0d errors sent, %0d responses reordered, %0d interrupts (%0d empty)",
              label, host.record_writes, host.index_writes, host.errors_sent, host.reordered,
              consumer.interrupts, consumer.empty_interrupts);
     check(ring.mismatches == 0, $sformatf("%s: %0d records out of order or wrong", label,
                                           ring.mismatches));
-    check(ring.skipped + ring.expected.size() == longint'(dropped),
-          $sformatf("%s: %0d records missing, %0d counted as dropped", label,
-                    ring.skipped + ring.expected.size(), dropped));
+    check(ring.traces + longint'(dropped) == due,
+          $sformatf("%s: %0d trace records read and %0d counted as dropped, %0d samples due", label,
+                    ring.traces, dropped, due));
+    check(accepted == model.counter_value(16),
+          $sformatf("%s: COUNTER[16] %0d, model %0d", label, accepted, model.counter_value(16)));
     check(longint'(records) == ring.received,
           $sformatf("%s: COUNTER[34] %0d, %0d records delivered", label, records, ring.received));
     check(host.violations == 0, $sformatf("%s: %0d host protocol violations", label,
                                           host.violations));
-    check(tel_records > 0 && ring.received > 0, $sformatf("%s: records made", label));
+    check(ring.traces > 0 && ring.received > 0, $sformatf("%s: records made", label));
   endtask
 
   // Reads the histograms and compares them with the model.
@@ -786,8 +814,22 @@ module tb_atr_host;
     wait_cycles(60000);
     traffic_stop_and_drain(200000);
     ring_final("order");
-    check(ring.skipped == 0, $sformatf("order: %0d trace records dropped with room in the ring",
-                                       ring.skipped));
+    read_counter(CntTraceDropped, value);
+    check(value == 0, $sformatf("order: %0d trace records dropped with room in the ring", value));
+    // The order across flows is free, so the distance of the k-th sample from event k * N in
+    // beat order is measured and not checked.
+    begin
+      longint unsigned far;
+      far = 0;
+      foreach (ring.sampled[k]) begin
+        longint unsigned want;
+        want = 16 * longint'(k + 1);
+        if (ring.sampled[k] > want && ring.sampled[k] - want > far) far = ring.sampled[k] - want;
+        if (ring.sampled[k] < want && want - ring.sampled[k] > far) far = want - ring.sampled[k];
+      end
+      $display("order: the k-th trace record samples an event at most %0d accepted events from the k * 16-th in beat order",
+               far);
+    end
     check_histograms("order");
   endtask
 
@@ -890,7 +932,9 @@ module tb_atr_host;
     int unsigned ids[$];
     profile_t p;
     bit [31:0] failures, recoveries, folded, lost_bytes, timeouts, timer_checks;
-    longint unsigned single[2], coalesced, bad;
+    longint unsigned single[2], coalesced, bad, matched[2];
+    int next_record[$];
+    int later[int unsigned];
     bit failed_state[int unsigned];
     ring_setup(4, 1, 5_000, 0);
     p = make_profile(Rate1G * 10, Rate1G * 10, 12);
@@ -906,16 +950,16 @@ module tb_atr_host;
       if (i < 16) muted[ids[i]] = 1'b1;
       if (i < 16) fabric.mute[ids[i]] = 1'b1;
     end
+    tel_sample_write(3);
+    // Filler probe replies reach a muted flow about once in 6,400 cycles, so a failed path is
+    // sometimes recovered before its first probe grant and sometimes after it.
+    muted_fill_per_mille = 5;
     fabric.link_bytes_per_ns[0] = 100.0;
     fabric.ecn_threshold_bytes = 1.0e12;
     fabric.delay_ns = 2000;
     fabric_on = 1'b1;
     filler_flows = ids;
     filler_on = 1'b1;
-    // the model has no timeouts, so trace payloads of muted flows are not compared
-    wr_ok(RegTelSample, 3);
-    tel_sample = 3;
-    tel_count = 0;
     wait_cycles(150000);
     consumer.stall_until = cycle + 150000;
     wait_cycles(300000);
@@ -928,6 +972,14 @@ module tb_atr_host;
     read_counter(CntTimerChecks, timer_checks);
     $display("paths: COUNTER[28] %0d timeouts, COUNTER[32] %0d timer checks", timeouts, timer_checks);
     single = '{0, 0};
+    matched = '{0, 0};
+    // the next record of the same flow, -1 if none
+    for (int i = ring.path_log.size() - 1; i >= 0; i--) begin
+      int unsigned flow;
+      flow = int'(ring.path_log[i][31:16]);
+      next_record.push_front(later.exists(flow) ? later[flow] : -1);
+      later[flow] = i;
+    end
     coalesced = 0;
     bad = 0;
     foreach (ring.path_log[i]) begin
@@ -961,8 +1013,18 @@ module tb_atr_host;
         if (bad <= 5) check(1'b0, $sformatf("paths: record %s repeats the path state", ring.show(r)));
       end
       failed_state[flow] = r[7:0] == 8'd1;
-      next = entropy_after(flow, t, r[7:0] == 8'd1);
-      if (r[143:128] == 0 || (next[16] && next[15:0] != r[143:128])) begin
+      // The grants up to the flow's next record carry this record's entropy. After a
+      // coalesced record the entropy in between is not known.
+      if (r[143:128] == 0) begin
+        bad++;
+        if (bad <= 5) check(1'b0, $sformatf("paths: record %s with entropy 0", ring.show(r)));
+      end
+      if (next_record[i] >= 0 && ring.path_log[next_record[i]][8]) continue;
+      next = entropy_after(flow, t, next_record[i] >= 0 ? ring.path_log[next_record[i]][127:64] :
+                           64'hFFFF_FFFF_FFFF_FFFF, r[7:0] == 8'd1);
+      if (!next[16]) continue;
+      matched[r[7:0]-1]++;
+      if (next[15:0] != r[143:128]) begin
         bad++;
         if (bad <= 5) check(1'b0, $sformatf("paths: record %s, next %s grant has entropy %h", ring.show(r),
                                             r[7:0] == 8'd1 ? "probe" : "data", next[15:0]));
@@ -972,8 +1034,11 @@ module tb_atr_host;
              single[0], single[1], coalesced, failures, recoveries, folded, lost_bytes,
              probe_grants, data_grants);
     check(bad == 0, $sformatf("paths: %0d bad path records", bad));
+    $display("paths: entropy of %0d failed records matched by a probe grant, of %0d recovered records by a data grant",
+             matched[0], matched[1]);
     check(single[0] > 0 && single[1] > 0 && coalesced > 0,
           "paths: failed, recovered and coalesced records seen");
+    check(matched[0] > 0 && matched[1] > 0, "paths: record entropy compared with grants");
     check(single[0] + single[1] + longint'(folded) == longint'(failures) + longint'(recoveries),
           $sformatf("paths: %0d records delivered and %0d folded, %0d failures and %0d recoveries counted",
                     single[0] + single[1], folded, failures, recoveries));
@@ -992,6 +1057,10 @@ module tb_atr_host;
     host.latency_max = 200;
     traffic_start(128, 8);
     wait_cycles(20000);
+    // The consumer stops first, so that no register access of its own is cut by the reset.
+    consumer.enabled = 1'b0;
+    consumer.lock.get(1);
+    consumer.lock.put(1);
     start = cycle;
     while (!(host.pending.size() > 1 && host.bursts.size() == 0) && cycle - start < 50000) begin
       @(negedge clk);
@@ -999,7 +1068,6 @@ module tb_atr_host;
     check(host.pending.size() > 1, "reset: a batch in flight at the reset");
     $display("reset: reset with %0d responses outstanding, %0d records read so far",
              host.pending.size(), ring.received);
-    consumer.enabled = 1'b0;
     @(negedge clk);
     bus.rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -1017,10 +1085,7 @@ module tb_atr_host;
     check(resp == 2'b00 && value == 0, $sformatf("reset: RING_CTRL %h after reset", value));
     apply_reset(4);
     wait_init();
-    ring = new();
-    consumer.model = ring;
     consumer.enabled = 1'b1;
-    tel_records = 0;
     host.latency_min = 2;
     host.latency_max = 40;
     host.record_writes = 0;

@@ -74,15 +74,12 @@ module tb_host_selftest;
     return r;
   endfunction
 
-  function automatic ring_expect_t trace_expect(int unsigned flow, longint unsigned t,
-                                                int unsigned pos);
-    ring_expect_t e;
-    e.kind = 8'd5;
-    e.flow = 16'(flow);
+  function automatic trace_event_t trace_event(longint unsigned t, int unsigned pos);
+    trace_event_t e;
     e.gen = 8'd2;
     e.path = 3'd0;
-    e.t_lo = t;
-    e.t_hi = t + 10;
+    e.t_ns = t;
+    e.index = pos;
     e.payload = '{pos, 0, 0, 0};
     e.payload_mask = '{32'hFFFF_FFFF, 32'h0FFF_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF};
     return e;
@@ -142,18 +139,26 @@ module tb_host_selftest;
     write_burst(RingBase + 32 * 16, '0, '1, 1'b1, resp);
     check(host.violations > v, "self-test: write outside the regions caught");
 
-    // ring model: in order, a dropped trace record, a wrong record
+    // ring model: samples skipped, an event sampled twice or early, a late write, shared times
     ring.quiet = 1'b1;
-    for (int i = 0; i < 4; i++) ring.expected.push_back(trace_expect(9, 200 + 20 * i, i));
-    ring.take(trace_record(9, 201, 0));
-    ring.take(trace_record(9, 245, 2));
-    check(ring.mismatches == 0 && ring.skipped == 1,
-          $sformatf("self-test: ring model %0d mismatches, %0d skipped", ring.mismatches,
-                    ring.skipped));
-    ring.take(trace_record(9, 262, 7));
-    check(ring.mismatches == 1, "self-test: wrong payload caught");
-    ring.take(trace_record(9, 400, 3));
-    check(ring.mismatches == 2, "self-test: time outside the window caught");
+    for (int i = 0; i < 4; i++) ring.add_event(9, trace_event(200 + 20 * i, i));
+    ring.take(trace_record(9, 201, 0), 1000);
+    ring.take(trace_record(9, 245, 2), 1000);
+    check(ring.mismatches == 0 && ring.traces == 2,
+          $sformatf("self-test: ring model %0d mismatches on good records", ring.mismatches));
+    ring.take(trace_record(9, 250, 1), 1000);
+    check(ring.mismatches == 1, "self-test: trace record of a retired event caught");
+    ring.take(trace_record(9, 255, 3), 1000);
+    check(ring.mismatches == 2, "self-test: trace record before its event caught");
+    ring.take(trace_record(9, 300, 3), 290);
+    check(ring.mismatches == 3, "self-test: record time after its write caught");
+    ring.add_event(11, trace_event(400, 5));
+    ring.add_event(11, trace_event(401, 6));
+    ring.take(trace_record(11, 410, 5), 1000);
+    ring.take({trace_record(11, 410, 0)} & ~256'hFF | 256'h1, 1000);
+    check(ring.mismatches == 4, "self-test: notification in the cycle of a trace record caught");
+    ring.take(trace_record(11, 405, 6), 1000);
+    check(ring.mismatches == 5, "self-test: falling record time caught");
     report();
   end
 
