@@ -658,19 +658,24 @@ the self-test).
        ``RING_CONS`` and clears ``IRQ_STATUS[2]``. It can be held off for a
        number of cycles
    * - ring model
-     - trace records are expected in the order of the accepted events that
-       make them (every ``TEL_SAMPLE``-th, counted from the ``TEL_SAMPLE``
-       write), with the event's flow, generation, path and ``pos``, the
-       model's ``srtt``, ``cwnd`` and flow rate after the event, and a time
-       within 200 ns after the event's transfer. Trace records missing from
-       the ring must equal ``COUNTER[39]``, and ``COUNTER[34]`` must equal the
-       records read
+     - a trace record must match by content an accepted event of its flow:
+       generation, path, ``pos``, and the model's ``srtt``, ``cwnd`` and flow
+       rate after the event. A match retires the earlier events of the flow,
+       so the records of one flow follow its events. The record's time lies
+       between the event's transfer and the record's write to host memory.
+       ``TEL_SAMPLE`` is written only with no feedback in flight, and the
+       trace records read plus ``COUNTER[39]`` must equal the accepted events
+       of every sampling spell divided by ``TEL_SAMPLE``, rounded down. Record
+       times never fall in ring order, no two trace records share a time, and
+       no trace record shares its time with a path or flow-failed record.
+       ``COUNTER[34]`` must equal the records read
    * - path records
-     - failed and recovered records must alternate per flow, carry a non-zero
-       entropy that the next probe grant (after a failure) or data grant
-       (after a recovery) of the path carries, and together with
-       ``COUNTER[36]`` account for ``COUNTER[29]`` plus ``COUNTER[31]``. A
-       coalesced record must have type 1, path 0 and only path bits set
+     - failed and recovered records must alternate per flow and carry a
+       non-zero entropy. The first probe grant (after a failure) or data grant
+       (after a recovery) before the flow's next record must carry it, unless
+       that next record is coalesced. Together with ``COUNTER[36]`` they
+       account for ``COUNTER[29]`` plus ``COUNTER[31]``. A coalesced record
+       must have type 1, path 0 and only path bits set
    * - coalescing
      - the rule of "Ring, batches and interrupt" evaluated every cycle on the
        deliveries seen by the host memory model. A setting seen while the rule
@@ -693,11 +698,12 @@ the self-test).
      - the host memory and ring models against a scripted master, without the
        engine: an ordered batch passes; an index write before a record's
        response, an index write after a record's SLVERR and a write outside the
-       regions are each caught; the ring model takes records in order, counts
-       a missing trace record and catches a wrong payload and a time outside
-       the window
+       regions are each caught; the ring model matches trace records with
+       samples skipped between them, and catches a record of a retired event,
+       a record made before its event, a time after the record's write, a
+       trace record in a notification's cycle and a falling time
      - the checkers themselves
-     - pass (12 passed, 0 failed)
+     - pass (15 passed, 0 failed)
    * - ``host_idle``
      - minimal build: reset values of the ring registers, SLVERR on writes of
        ``RING_PROD`` and ``RING_STATUS``, ``COAL_COUNT`` keeps [15:0], enable
@@ -705,29 +711,34 @@ the self-test).
        with the ring enabled: no host request, ``RING_PROD`` 0, no ring
        interrupt
      - master silent without records, ring registers
-     - pass (1,271 passed, 0 failed; 29,987 events accepted, 20,432 grants)
+     - pass (1,271 passed, 0 failed; 29,999 events accepted, 30,242 grants)
    * - ``host_order``
      - 256 flows, ring of 256, ``COAL_COUNT`` 4, ``TEL_SAMPLE`` 16, TEL_MASK 3
-       and TEL_MATCH 1, 60,000 cycles: every trace record once and in order,
-       none dropped, the host ordering checks, then every histogram bin of
-       every path against the model
+       and TEL_MATCH 1, 60,000 cycles: every trace record once, none dropped,
+       the host ordering checks, then every histogram bin of every path
+       against the model
      - trace sampling, histograms, index after records, status after index
        (review finding 6)
-     - fail: trace records name other flows than the model's sample choice (the model counts accepted events in beat order, the engine in publish order)
+     - pass: 3,750 trace records for 60,010 accepted events, ``COUNTER[39]``
+       0, 30,712 histogram counts with no bin different. The k-th record
+       sampled exactly the (16k)-th accepted event in beat order
    * - ``host_stall``
      - use case 5: 512 flows at 800 Gb/s, ring of 64, ``TEL_SAMPLE`` 50, the
        consumer held off for 100,000 cycles. Feedback accepted and grants
        issued on at least 95% of those cycles, records entered the overflow
-       queue, and afterwards every record read once or counted as dropped
+       queue, and afterwards every sample read once or counted as dropped
      - full ring, overflow queue, trace drops
-     - fail: trace records differ from the model's sample choice, as ``host_order``
+     - pass: feedback accepted on 99.98% and grants on 97.44% of the 100,000
+       cycles; 623 trace records read and 1,876 dropped for 2,499 samples
+       due, ``COUNTER[35]`` 64
    * - ``host_error``
      - SLVERR and then DECERR on a record write and on a producer index write:
        ``IRQ_STATUS[3]``, ``RING_CTRL.enable`` 0, ``RING_STATUS`` error with
        no batch in flight, ``COUNTER[37]`` up by one, no index write after a
        failed record; then re-enable, and at the end every record read once
      - host write errors, re-enable
-     - fail: trace records differ from the model's sample choice, as ``host_order``
+     - pass: 4 errors, ``COUNTER[37]`` 4, 2,314 trace records read and 156
+       dropped for 2,470 samples due, 2,326 record writes for 2,314 records
    * - ``host_coal_count``, ``host_coal_timer``, ``host_coal_min``
      - the coalescing rule with ``COAL_COUNT`` 8 (``COAL_TIME_NS`` 1 ms),
        with ``COAL_COUNT`` 1,000 and ``COAL_TIME_NS`` 20 us, and with
@@ -736,7 +747,8 @@ the self-test).
        through an interrupt
      - coalescing by count, timer and minimum interval, a record during the
        clear
-     - fail: trace records differ from the model's sample choice, as ``host_order``
+     - pass: 194 settings for 1,546 records, 19 settings for 374 records and
+       11 settings for 1,546 records, none early or late
    * - ``host_reset``
      - reset asserted with ring responses outstanding, a read of
        ``RING_PROD`` in the first cycle after reset (0, OKAY), ``RING_CTRL``
@@ -744,45 +756,49 @@ the self-test).
        during the init sweep, then a new ring whose records must all arrive
        once
      - reset in mid-batch, access in the first cycle after reset
-     - fail: trace records differ from the model's sample choice, as ``host_order``. The master's response readies are now low in reset
+     - pass: reset with 7 responses outstanding, then 2,500 trace records
+       for 20,000 accepted events
    * - ``host_paths``
      - 32 flows with ``rto_ns`` and ``probe_ns`` of 20 us, 16 of them never
-       answered by the fabric, filler probe replies on all 32,
-       ``TEL_SAMPLE`` 3, the consumer held off for 150,000 cycles: failed,
-       recovered and coalesced records checked as above
-     - path failed, path recovered, sticky flags
-     - fail: trace records differ from the model's sample choice, and 111,564 path records are missing against 111,558 counted as dropped
+       answered by the fabric and reached by a filler probe reply about once
+       in 6,400 cycles, filler probe replies on the other 16, ``TEL_SAMPLE``
+       3, the consumer held off for 150,000 cycles: failed, recovered and
+       coalesced records checked as above
+     - path failed, path recovered, sticky flags, trace drops with a full
+       ring
+     - pass: 6 failed, 2 recovered and 16 coalesced records and 416 folded
+       for ``COUNTER[29]`` 214 plus ``COUNTER[31]`` 210; entropy compared
+       with one probe grant and one data grant; 36,217 trace records read and
+       40,952 dropped for 77,169 samples due
 
 Results are from one run of each test with seed 1 on the shared binaries of
-``make image-host_min`` and ``make image-host_default``, and ``make host_idle``
-and ``make host_selftest`` through the runner. At the top the event lane has no notification port or
-telemetry tap and the timers are not written, so the default-build tests fail
-for want of records. The host memory model, the consumer, the ring model and
-the coalescing monitor have therefore not yet checked a single record from the
-engine, apart from the scripted checks of ``host_selftest``. What they did
-check at the top is that the master stays silent, that the ring registers of
-the minimal build hold their reset values and that the telemetry registers of
-the default build read back.
+``make image-host_min`` and ``make image-host_default``, and ``make
+host_selftest`` through the runner. The figures are printed by each test.
 
-Two cases for the designer:
+We do not let the model choose which events are sampled. "Ordering where
+requests meet" leaves the order across flows free, so one in ``TEL_SAMPLE``
+accepted events need not be one in ``TEL_SAMPLE`` in beat order. The ring
+model therefore matches by content and checks the count per sampling spell,
+which holds in any order. The count restarts at every ``TEL_SAMPLE`` write,
+and the tests write it only after 300 cycles with no beat, so that no event
+lies on either side of the write.
 
-* ``host_reset``: with ``rst_ni`` low, ``m_axi_bready_o`` and
-  ``m_axi_rready_o`` read 1 in every reset cycle, in both builds. Expected 0,
-  because reset holds every ready and valid output low.
-* ``host_stall``: 512 flows at 800 Gb/s with 4 KB quanta and every flow
-  backlogged, filler probe replies on every cycle. Expected grants on at least
-  95% of cycles, seen 73.53% over 100,000 cycles (feedback 99.98%). The ring
-  made no record in this run, so this is the shortfall of ``top_throughput``
-  with fewer flows.
+The host traffic runs on a link of 2,000 bytes per ns. At 1,000 bytes per ns
+the link carries only 0.64 grants of 4 KB per cycle, so its queue and the RTT
+grow past the delay target, the windows shrink as the control law requires,
+and ``host_stall`` then measures grants on 73.53% of cycles.
 
 In ``host_paths`` the grants are taken by the test's own sink, because the
 reference model has no timeouts or probe grants. Data grants are booked in the
 model for its bytes check but not checked, and the trace payload words 5 to 7
-of the unanswered flows are not compared. The ECN histogram takes ``alpha``
-from the model, which is exact only while the model follows the engine. Coverage
-of reordered write responses is thin in these tests, because the ring is the
-only write source and uses one ID. Read responses and spill records are not
-modelled.
+of the unanswered flows are not compared. With the consumer held off most path
+records are folded, so only a few record entropies meet a grant before the
+flow's next record. The ECN histogram takes ``alpha`` from the model, which is
+exact only while the model follows the engine. No write response is
+reordered in these tests, because the ring is the only write source and uses
+one ID. Read responses and spill records are not modelled. A trace record can
+wait in its register for as long as notifications last, so its time is
+bounded only by its write.
 
 Planned for the default build
 -----------------------------

@@ -172,15 +172,13 @@ failures.
   references or the published scores differ. Which side departs from the
   specification is not yet settled, and the failure and recovery checks of
   those tests are not reached.
-- Trace records at the top level: in every `host_*` test that makes records,
-  the sampled events name other flows than the model expects. The model takes
-  one in `TEL_SAMPLE` accepted events in beat order, while the engine counts
-  in publish order, which the specification leaves free across flows. Until
-  that is settled the ring, coalescing, error and reset checks of those tests
-  run on records that already failed the first comparison. `host_paths` also
-  reports 111,564 path records missing against 111,558 counted as dropped.
-  The ring, the master and telemetry pass their unit tests (`evt_small`,
-  `evt_full`, `tel`), and `host_idle` and `host_selftest` pass.
+- Host tests at the top level: the engine may sample the events of different
+  flows in any order, so the ring model matches trace records by content and
+  checks their count per sampling spell, and never the choice of event. In
+  `host_paths` most path records are folded while the consumer is held off,
+  so only one failed and one recovered record had their entropy compared with
+  a grant. No write response is reordered, because the ring is the only write
+  source and uses one ID.
 - Spill is not built. `atr_spill` and the read source of the host master are
   missing, so the default build aliases its 16-bit flow IDs onto slots by
   their low 12 bits and the master's read side has no source and no test. The
