@@ -1,0 +1,1473 @@
+// Spill unit: ID states, residency, fetches, parked events and write-backs of host-backed flows.
+`include "atr_assert.svh"
+
+module atr_spill
+  import atr_pkg::*;
+  import atr_host_pkg::*;
+  import atr_spill_pkg::*;
+(
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_done_o,
+
+    // event stream, looked up per beat
+    input  logic          ev_valid_i,
+    output logic          ev_ready_o,
+    input  spill_event_t  ev_i,
+    output logic          ev_out_valid_o,
+    input  logic          ev_out_ready_i,
+    output spill_ev_out_t ev_out_o,
+
+    // doorbell stream, looked up per beat
+    input  logic          db_valid_i,
+    output logic          db_ready_o,
+    input  db_desc_t      db_i,
+    output logic          db_out_valid_o,
+    input  logic          db_out_ready_i,
+    output spill_db_out_t db_out_o,
+
+    // commands, answered by the handshake
+    input  logic       cmd_valid_i,
+    output logic       cmd_ready_o,
+    input  spill_cmd_t cmd_i,
+    output spill_cmd_e cmd_verdict_o,
+
+    // evict op to the lanes and the rows they return
+    output logic              evict_valid_o,
+    input  logic              evict_ready_i,
+    output spill_evict_t      evict_o,
+    input  logic              evict_beat_valid_i,
+    input  spill_evict_beat_t evict_beat_i,
+
+    // install op, one beat of the record per handshake
+    output logic                install_valid_o,
+    input  logic                install_ready_i,
+    output spill_install_beat_t install_o,
+
+    // attention once the parked events have replayed
+    output logic                 attn_valid_o,
+    output logic [SlotWidth-1:0] attn_slot_o,
+
+    // read source of the host memory master
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output host_req_t   rd_req_o,
+    input  logic        rd_data_valid_i,
+    output logic        rd_data_ready_o,
+    input  host_rbeat_t rd_data_i,
+
+    // write source of the host memory master (AXI ID 0)
+    output logic                           wr_req_valid_o,
+    input  logic                           wr_req_ready_i,
+    output host_req_t                      wr_req_o,
+    output logic                           wr_data_valid_o,
+    input  logic                           wr_data_ready_i,
+    output host_wbeat_t                    wr_data_o,
+    input  logic                           wr_resp_valid_i,
+    output logic                           wr_resp_ready_o,
+    input  logic        [AxiRespWidth-1:0] wr_resp_i,
+
+    // registers 0x0380 to 0x0394
+    input  logic                     reg_write_i,
+    input  logic [AxilAddrWidth-1:0] reg_write_addr_i,
+    input  logic [AxilDataWidth-1:0] reg_wdata_i,
+    output logic                     reg_write_hit_o,
+    input  logic [AxilAddrWidth-1:0] reg_read_addr_i,
+    output logic                     reg_read_hit_o,
+    output logic [AxilDataWidth-1:0] reg_rdata_o,
+
+    // flow-failed records to the event ring
+    output logic  note_valid_o,
+    input  logic  note_ready_i,
+    output note_t note_o,
+
+    output logic                   irq_error_o,
+    output logic [NumCounters-1:0] cnt_inc_o
+);
+
+  localparam int unsigned IdRows = 1 << IdRowWidth;
+  localparam int unsigned IdRowBits = 2 * IdsPerRow;
+  localparam int unsigned ResWidth = $bits(spill_res_t);
+  localparam int unsigned FetchCountWidth = FetchIdxWidth + 1;
+  localparam int unsigned LiveWidth = FlowIdWidth + 1;
+  localparam int unsigned FetchBufAddrWidth = FetchIdxWidth + BeatIdxWidth;
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutCountWidth = 2;
+  localparam int unsigned ErrorPendingWidth = 2;
+  localparam logic [BeatIdxWidth-1:0] LastBeat = BeatIdxWidth'(RecordBeats - 1);
+
+  `ATR_STATIC_ASSERT(RecordFits_A, BodyBits + HeadBits <= RecordBits)
+  `ATR_STATIC_ASSERT(SlotsMatch_A, SpillSlots == (1 << SlotWidth))
+
+  // Each helper takes a whole flow ID and uses only its own field of it.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [IdRowWidth-1:0] id_row(logic [FlowIdWidth-1:0] flow);
+    return flow[FlowIdWidth-1:IdColWidth];
+  endfunction
+
+  function automatic id_state_e id_field(logic [IdRowBits-1:0] row, logic [FlowIdWidth-1:0] flow);
+    return id_state_e'(row[2*flow[IdColWidth-1:0]+:2]);
+  endfunction
+
+  function automatic logic [SlotWidth-1:0] slot_of(logic [FlowIdWidth-1:0] flow);
+    return flow[SlotWidth-1:0];
+  endfunction
+
+  function automatic logic [SpillTagWidth-1:0] tag_of(logic [FlowIdWidth-1:0] flow);
+    return flow[FlowIdWidth-1:SlotWidth];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // INIT SWEEP
+  logic                  sweep_q;
+  logic [IdRowWidth-1:0] sweep_index_q;
+  logic                  init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q       <= 1'b1;
+      sweep_index_q <= '0;
+      init_done_q   <= 1'b0;
+    end else if (sweep_q) begin
+      sweep_index_q <= sweep_index_q + 1'b1;
+      if (sweep_index_q == '1) begin
+        sweep_q     <= 1'b0;
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // REGISTERS
+  logic [AxiAddrWidth-1:RecordOffsetBits] base_q;
+  logic [                 RetryWidth-1:0] retry_q;
+  logic [              AxilDataWidth-1:0] error_q;
+  logic [                  LiveWidth-1:0] live_q;
+  logic [            FetchCountWidth-1:0] fetch_used;
+  logic [                   WbIdxWidth:0] wb_used;
+  logic [             ParkCountWidth-1:0] park_used;
+  logic [                  FlowIdWidth:0] recorded;
+  logic                                   base_locked;
+  logic                                   write_base_lo;
+  logic                                   write_base_hi;
+  logic                                   write_retry;
+
+  assign base_locked = (live_q != '0) || (fetch_used != '0) || (wb_used != '0);
+  assign write_base_lo = (reg_write_addr_i == RegSpillBaseLo) && !base_locked;
+  assign write_base_hi = (reg_write_addr_i == RegSpillBaseHi) && !base_locked;
+  assign write_retry = (reg_write_addr_i == RegSpillRetry);
+  assign reg_write_hit_o = write_base_lo || write_base_hi || write_retry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q  <= '0;
+      retry_q <= SpillRetryReset;
+    end else if (reg_write_i) begin
+      if (write_base_lo) begin
+        base_q[31:RecordOffsetBits] <= reg_wdata_i[31:RecordOffsetBits];
+      end
+      if (write_base_hi) begin
+        base_q[AxiAddrWidth-1:32] <= reg_wdata_i;
+      end
+      if (write_retry) begin
+        retry_q <= reg_wdata_i[RetryWidth-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    reg_read_hit_o = 1'b1;
+    reg_rdata_o    = '0;
+    case (reg_read_addr_i)
+      RegSpillBaseLo: reg_rdata_o = {base_q[31:RecordOffsetBits], RecordOffsetBits'(0)};
+      RegSpillBaseHi: reg_rdata_o = base_q[AxiAddrWidth-1:32];
+      RegSpillRetry: reg_rdata_o = AxilDataWidth'(retry_q);
+      RegSpillStatus: begin
+        reg_rdata_o[4:0]   = fetch_used;
+        reg_rdata_o[11:8]  = wb_used;
+        reg_rdata_o[24:16] = park_used;
+      end
+      RegSpillRecorded: reg_rdata_o = AxilDataWidth'(recorded);
+      RegSpillError: reg_rdata_o = error_q;
+      default: reg_read_hit_o = 1'b0;
+    endcase
+  end
+
+  // ID STATE AND RESIDENCY TABLES
+  // Each stream and the control sequencer read their own copy, and every copy takes the
+  // same writes. Only the sweep and the control sequencer write them.
+  logic                         id_we;
+  logic       [ IdRowWidth-1:0] id_waddr;
+  logic       [  IdRowBits-1:0] id_wdata;
+  logic                         res_we;
+  logic       [  SlotWidth-1:0] res_waddr;
+  spill_res_t                   res_wdata;
+  logic                         ctl_id_we;
+  logic       [  IdRowBits-1:0] ctl_id_wdata;
+  logic                         ctl_res_we;
+  spill_res_t                   ctl_res_wdata;
+
+  logic                         ev_take;
+  logic                         db_take;
+  logic                         ctl_read;
+  logic       [  IdRowBits-1:0] ev_id_rdata;
+  logic       [  IdRowBits-1:0] db_id_rdata;
+  logic       [  IdRowBits-1:0] ctl_id_rdata;
+  spill_res_t                   ev_res_rdata;
+  spill_res_t                   db_res_rdata;
+  spill_res_t                   ctl_res_rdata;
+  logic       [FlowIdWidth-1:0] job_flow_q;
+
+  assign id_we     = sweep_q || ctl_id_we;
+  assign id_waddr  = sweep_q ? sweep_index_q : id_row(job_flow_q);
+  assign id_wdata  = sweep_q ? '0 : ctl_id_wdata;
+  assign res_we    = sweep_q || ctl_res_we;
+  assign res_waddr = sweep_q ? sweep_index_q : slot_of(job_flow_q);
+  assign res_wdata = sweep_q ? '0 : ctl_res_wdata;
+
+  atr_sram_1r1w #(
+      .DEPTH      (IdRows),
+      .WIDTH      (IdRowBits),
+      .WRITE_FIRST(1'b1)
+  ) u_id_ev (
+      .clk_i  (clk_i),
+      .re_i   (ev_take),
+      .raddr_i(id_row(ev_i.desc.flow)),
+      .rdata_o(ev_id_rdata),
+      .we_i   (id_we),
+      .waddr_i(id_waddr),
+      .wdata_i(id_wdata)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH      (IdRows),
+      .WIDTH      (IdRowBits),
+      .WRITE_FIRST(1'b1)
+  ) u_id_db (
+      .clk_i  (clk_i),
+      .re_i   (db_take),
+      .raddr_i(id_row(db_i.flow)),
+      .rdata_o(db_id_rdata),
+      .we_i   (id_we),
+      .waddr_i(id_waddr),
+      .wdata_i(id_wdata)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH      (IdRows),
+      .WIDTH      (IdRowBits),
+      .WRITE_FIRST(1'b1)
+  ) u_id_ctl (
+      .clk_i  (clk_i),
+      .re_i   (ctl_read),
+      .raddr_i(id_row(job_flow_q)),
+      .rdata_o(ctl_id_rdata),
+      .we_i   (id_we),
+      .waddr_i(id_waddr),
+      .wdata_i(id_wdata)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH      (SpillSlots),
+      .WIDTH      (ResWidth),
+      .WRITE_FIRST(1'b1)
+  ) u_res_ev (
+      .clk_i  (clk_i),
+      .re_i   (ev_take),
+      .raddr_i(slot_of(ev_i.desc.flow)),
+      .rdata_o(ev_res_rdata),
+      .we_i   (res_we),
+      .waddr_i(res_waddr),
+      .wdata_i(res_wdata)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH      (SpillSlots),
+      .WIDTH      (ResWidth),
+      .WRITE_FIRST(1'b1)
+  ) u_res_db (
+      .clk_i  (clk_i),
+      .re_i   (db_take),
+      .raddr_i(slot_of(db_i.flow)),
+      .rdata_o(db_res_rdata),
+      .we_i   (res_we),
+      .waddr_i(res_waddr),
+      .wdata_i(res_wdata)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH      (SpillSlots),
+      .WIDTH      (ResWidth),
+      .WRITE_FIRST(1'b1)
+  ) u_res_ctl (
+      .clk_i  (clk_i),
+      .re_i   (ctl_read),
+      .raddr_i(slot_of(job_flow_q)),
+      .rdata_o(ctl_res_rdata),
+      .we_i   (res_we),
+      .waddr_i(res_waddr),
+      .wdata_i(res_wdata)
+  );
+
+  // write-backs of the flow in each slot since its create
+  logic        wbc_we;
+  logic [31:0] wbc_wdata;
+  logic [31:0] wbc_rdata;
+
+  atr_sram_1r1w #(
+      .DEPTH(SpillSlots),
+      .WIDTH(32)
+  ) u_writebacks (
+      .clk_i  (clk_i),
+      .re_i   (ctl_read),
+      .raddr_i(slot_of(job_flow_q)),
+      .rdata_o(wbc_rdata),
+      .we_i   (wbc_we),
+      .waddr_i(slot_of(job_flow_q)),
+      .wdata_i(wbc_wdata)
+  );
+
+  // FETCH ENTRIES
+  logic         [   FetchEntries-1:0] fe_valid_q;
+  fetch_phase_e                       fe_phase_q [  FetchEntries];
+  logic         [    FlowIdWidth-1:0] fe_flow_q  [  FetchEntries];
+  logic         [   FetchEntries-1:0] fe_back_q;
+  logic         [   FetchEntries-1:0] fe_held_q;
+  logic         [       PosWidth-1:0] fe_count_q [  FetchEntries];
+  logic         [       GenWidth-1:0] fe_gen_q   [  FetchEntries];
+  logic         [     RetryWidth-1:0] fe_tries_q [  FetchEntries];
+  logic         [   FetchEntries-1:0] fe_error_q;
+  logic         [   BeatIdxWidth-1:0] fe_beat_q  [  FetchEntries];
+  logic         [   FetchEntries-1:0] fe_wb_wait;
+  logic         [   FetchEntries-1:0] fe_in_phase[             9];
+  logic         [FetchCountWidth-1:0] back_used;
+
+  logic         [ SpillWbEntries-1:0] wb_busy;
+  logic         [    FlowIdWidth-1:0] wb_flow    [SpillWbEntries];
+
+  always_comb begin
+    for (int unsigned p = 0; p < 9; p++) begin
+      for (int unsigned e = 0; e < FetchEntries; e++) begin
+        fe_in_phase[p][e] = fe_valid_q[e] && (fe_phase_q[e] == fetch_phase_e'(p));
+      end
+    end
+    for (int unsigned e = 0; e < FetchEntries; e++) begin
+      fe_wb_wait[e] = 1'b0;
+      for (int unsigned w = 0; w < SpillWbEntries; w++) begin
+        fe_wb_wait[e] |= wb_busy[w] && (wb_flow[w] == fe_flow_q[e]);
+      end
+    end
+    fetch_used = '0;
+    back_used  = '0;
+    for (int unsigned e = 0; e < FetchEntries; e++) begin
+      fetch_used += FetchCountWidth'(fe_valid_q[e]);
+      back_used += FetchCountWidth'(fe_valid_q[e] && fe_back_q[e]);
+    end
+  end
+
+  // Entry match by ID and by slot, for one looked-up flow.
+  typedef struct packed {
+    logic                     id_hit;
+    logic [FetchIdxWidth-1:0] id_index;
+    logic                     slot_other;  // the slot is being fetched for another ID
+  } fe_match_t;
+
+  function automatic fe_match_t fe_match(logic [FlowIdWidth-1:0] flow,
+                                         logic [FetchEntries-1:0] valid,
+                                         logic [FlowIdWidth-1:0] flows[FetchEntries]);
+    fe_match_t match;
+    match = '0;
+    for (int unsigned e = 0; e < FetchEntries; e++) begin
+      if (valid[e] && flows[e] == flow) begin
+        match.id_hit   = 1'b1;
+        match.id_index = FetchIdxWidth'(e);
+      end
+      if (valid[e] && slot_of(flows[e]) == slot_of(flow) && flows[e] != flow) begin
+        match.slot_other = 1'b1;
+      end
+    end
+    return match;
+  endfunction
+
+  // ALLOCATION
+  // One fetch entry is taken per cycle: the event stream first, then doorbells, commands and
+  // the scanner. A command in the control sequencer keeps other takes off its slot.
+  logic                     free_any;
+  logic [FetchIdxWidth-1:0] free_index;
+  logic                     alloc_ev_req;
+  logic                     alloc_db_req;
+  logic                     alloc_ctl_req;
+  logic                     alloc_scan_req;
+  logic                     alloc_ev;
+  logic                     alloc_db;
+  logic                     alloc_ctl;
+  logic                     alloc_scan;
+  logic                     alloc;
+  logic [  FlowIdWidth-1:0] alloc_flow;
+  logic                     ctl_cmd_active;
+  logic                     ev_slot_blocked;
+  logic                     db_slot_blocked;
+  logic                     scan_slot_blocked;
+  logic [  FlowIdWidth-1:0] ev_flow;
+  logic [  FlowIdWidth-1:0] db_flow;
+  logic [  FlowIdWidth-1:0] scan_flow;
+  logic                     scan_cand;
+  logic                     ctl_clear_req;
+
+  atr_ffs #(
+      .WIDTH(FetchEntries)
+  ) u_fetch_free (
+      .bits_i (~fe_valid_q),
+      .any_o  (free_any),
+      .index_o(free_index)
+  );
+
+  assign ev_slot_blocked = ctl_cmd_active && slot_of(ev_flow) == slot_of(job_flow_q);
+  assign db_slot_blocked = ctl_cmd_active && slot_of(db_flow) == slot_of(job_flow_q);
+  assign scan_slot_blocked = ctl_cmd_active && slot_of(scan_flow) == slot_of(job_flow_q);
+
+  assign alloc_ev = alloc_ev_req && free_any;
+  assign alloc_db = alloc_db_req && free_any && !alloc_ev_req;
+  assign alloc_ctl = alloc_ctl_req && free_any && !alloc_ev_req && !alloc_db_req;
+  assign alloc_scan = alloc_scan_req && free_any && !alloc_ev_req && !alloc_db_req &&
+                      !alloc_ctl_req && !ctl_clear_req;
+  assign alloc = alloc_ev || alloc_db || alloc_ctl || alloc_scan;
+  always_comb begin
+    alloc_flow = scan_flow;
+    if (alloc_ev) begin
+      alloc_flow = ev_flow;
+    end else if (alloc_db) begin
+      alloc_flow = db_flow;
+    end else if (alloc_ctl) begin
+      alloc_flow = job_flow_q;
+    end
+  end
+
+  // EVENT LOOKUP
+  // Stage B holds the beat with its ID state and residency. Both are patched by the table
+  // write of the current cycle, so a decision never uses a value older than that write.
+  logic           evb_valid_q;
+  logic           evb_fresh_q;
+  spill_event_t   evb_item_q;
+  id_state_e      evb_state_q;
+  spill_res_t     evb_res_q;
+  id_state_e      evb_state;
+  spill_res_t     evb_res;
+  fe_match_t      evb_match;
+  logic           evb_pass;
+  spill_ev_kind_e evb_kind;
+  logic           evb_park;
+  logic           evb_need_alloc;
+  logic           evb_stall;
+  logic           evb_done;
+  logic           park_free;
+  logic           ev_out_room;
+  logic           hold_streams;
+  logic           replay_valid;
+  spill_event_t   replay_item;
+
+  assign ev_flow = evb_item_q.desc.flow;
+
+  always_comb begin
+    evb_state = evb_fresh_q ? id_field(ev_id_rdata, ev_flow) : evb_state_q;
+    evb_res   = evb_fresh_q ? ev_res_rdata : evb_res_q;
+    if (ctl_id_we && id_row(job_flow_q) == id_row(ev_flow)) begin
+      evb_state = id_field(ctl_id_wdata, ev_flow);
+    end
+    if (ctl_res_we && slot_of(job_flow_q) == slot_of(ev_flow)) begin
+      evb_res = ctl_res_wdata;
+    end
+  end
+
+  assign evb_match = fe_match(ev_flow, fe_valid_q, fe_flow_q);
+
+  always_comb begin
+    evb_pass       = 1'b0;
+    evb_kind       = EvNew;
+    evb_park       = 1'b0;
+    evb_need_alloc = 1'b0;
+    evb_stall      = 1'b0;
+    if (evb_item_q.early_reject) begin
+      evb_pass = 1'b1;
+    end else if (evb_state == IdAbsent) begin
+      evb_pass = 1'b1;
+      evb_kind = EvAbsent;
+    end else if (evb_state == IdFailed) begin
+      evb_pass = 1'b1;
+      evb_kind = EvFailed;
+    end else if (evb_match.id_hit) begin
+      evb_park  = park_free;
+      evb_stall = !park_free;
+    end else if (evb_res.resident && evb_res.tag == tag_of(ev_flow)) begin
+      evb_pass = 1'b1;
+    end else if (evb_match.slot_other || ev_slot_blocked || !park_free) begin
+      evb_stall = 1'b1;
+    end else begin
+      evb_need_alloc = 1'b1;
+      evb_park       = alloc_ev;
+      evb_stall      = !alloc_ev;
+    end
+  end
+
+  assign alloc_ev_req = evb_valid_q && evb_need_alloc;
+  assign evb_done = evb_valid_q && (evb_pass ? (ev_out_room && !replay_valid) : evb_park);
+  assign ev_ready_o = init_done_q && (!evb_valid_q || evb_done);
+  assign ev_take = ev_valid_i && ev_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evb_valid_q <= 1'b0;
+      evb_fresh_q <= 1'b0;
+      evb_item_q  <= '0;
+      evb_state_q <= IdAbsent;
+      evb_res_q   <= '0;
+    end else begin
+      evb_state_q <= evb_state;
+      evb_res_q   <= evb_res;
+      evb_fresh_q <= ev_take;
+      if (ev_take) begin
+        evb_valid_q <= 1'b1;
+        evb_item_q  <= ev_i;
+      end else if (evb_done) begin
+        evb_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // EVENT OUTPUT
+  // Replays go first. Nothing enters while an evict waits for the output to drain.
+  logic                              ev_push;
+  logic                              ev_in_ready;
+  logic          [OutCountWidth-1:0] ev_out_count;
+  spill_ev_out_t                     ev_push_data;
+  logic                              replay_take;
+
+  assign ev_out_room = ev_in_ready && !hold_streams;
+  assign replay_take = replay_valid && ev_out_room;
+  assign ev_push = replay_take || (evb_done && evb_pass);
+  always_comb begin
+    ev_push_data.kind = evb_kind;
+    ev_push_data.item = evb_item_q;
+    if (replay_take) begin
+      ev_push_data.kind = EvReplay;
+      ev_push_data.item = replay_item;
+    end
+  end
+
+  atr_fifo #(
+      .DEPTH(OutDepth),
+      .WIDTH($bits(spill_ev_out_t))
+  ) u_ev_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ev_push),
+      .in_ready_o (ev_in_ready),
+      .in_data_i  (ev_push_data),
+      .out_valid_o(ev_out_valid_o),
+      .out_ready_i(ev_out_ready_i),
+      .out_data_o (ev_out_o),
+      .count_o    (ev_out_count)
+  );
+
+  // DOORBELL LOOKUP
+  logic       dbb_valid_q;
+  logic       dbb_fresh_q;
+  db_desc_t   dbb_item_q;
+  id_state_e  dbb_state_q;
+  spill_res_t dbb_res_q;
+  id_state_e  dbb_state;
+  spill_res_t dbb_res;
+  fe_match_t  dbb_match;
+  logic       dbb_pass;
+  logic       dbb_not_live;
+  logic       dbb_merge;
+  logic       dbb_need_alloc;
+  logic       dbb_stall;
+  logic       dbb_done;
+  logic       db_out_room;
+
+  assign db_flow = dbb_item_q.flow;
+
+  always_comb begin
+    dbb_state = dbb_fresh_q ? id_field(db_id_rdata, db_flow) : dbb_state_q;
+    dbb_res   = dbb_fresh_q ? db_res_rdata : dbb_res_q;
+    if (ctl_id_we && id_row(job_flow_q) == id_row(db_flow)) begin
+      dbb_state = id_field(ctl_id_wdata, db_flow);
+    end
+    if (ctl_res_we && slot_of(job_flow_q) == slot_of(db_flow)) begin
+      dbb_res = ctl_res_wdata;
+    end
+  end
+
+  assign dbb_match = fe_match(db_flow, fe_valid_q, fe_flow_q);
+
+  always_comb begin
+    dbb_pass       = 1'b0;
+    dbb_not_live   = 1'b0;
+    dbb_merge      = 1'b0;
+    dbb_need_alloc = 1'b0;
+    dbb_stall      = 1'b0;
+    if (dbb_state != IdLive) begin
+      dbb_pass     = 1'b1;
+      dbb_not_live = 1'b1;
+    end else if (dbb_match.id_hit) begin
+      if (fe_phase_q[dbb_match.id_index] == FeInstall) begin
+        dbb_stall = 1'b1;
+      end else if (fe_phase_q[dbb_match.id_index] == FeReplay) begin
+        dbb_pass = 1'b1;
+      end else begin
+        dbb_merge = 1'b1;
+      end
+    end else if (dbb_res.resident && dbb_res.tag == tag_of(db_flow)) begin
+      dbb_pass = 1'b1;
+    end else if (dbb_match.slot_other || db_slot_blocked) begin
+      dbb_stall = 1'b1;
+    end else begin
+      dbb_need_alloc = 1'b1;
+      dbb_stall      = !alloc_db;
+    end
+  end
+
+  assign alloc_db_req = dbb_valid_q && dbb_need_alloc;
+  assign dbb_done = dbb_valid_q && (dbb_pass ? db_out_room : (dbb_merge || alloc_db));
+  assign db_ready_o = init_done_q && (!dbb_valid_q || dbb_done);
+  assign db_take = db_valid_i && db_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbb_valid_q <= 1'b0;
+      dbb_fresh_q <= 1'b0;
+      dbb_item_q  <= '0;
+      dbb_state_q <= IdAbsent;
+      dbb_res_q   <= '0;
+    end else begin
+      dbb_state_q <= dbb_state;
+      dbb_res_q   <= dbb_res;
+      dbb_fresh_q <= db_take;
+      if (db_take) begin
+        dbb_valid_q <= 1'b1;
+        dbb_item_q  <= db_i;
+      end else if (dbb_done) begin
+        dbb_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  logic                     db_in_ready;
+  logic [OutCountWidth-1:0] db_out_count;
+
+  assign db_out_room = db_in_ready && !hold_streams;
+
+  atr_fifo #(
+      .DEPTH(OutDepth),
+      .WIDTH($bits(spill_db_out_t))
+  ) u_db_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (dbb_done && dbb_pass),
+      .in_ready_o (db_in_ready),
+      .in_data_i  ({dbb_not_live, dbb_item_q}),
+      .out_valid_o(db_out_valid_o),
+      .out_ready_i(db_out_ready_i),
+      .out_data_o (db_out_o),
+      .count_o    (db_out_count)
+  );
+
+  // PARKED EVENTS
+  logic                     serve_start;
+  logic [FetchIdxWidth-1:0] serve_entry;
+  logic                     serve_busy;
+  logic                     serve_done;
+  logic [FetchIdxWidth-1:0] serve_done_entry;
+  logic                     park_drop;
+  logic                     serve_any;
+  logic [ FetchEntries-1:0] serve_ready;
+
+  atr_spill_park u_park (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .append_valid_i    (evb_park),
+      .append_entry_i    (evb_match.id_hit ? evb_match.id_index : free_index),
+      .append_item_i     (evb_item_q),
+      .free_any_o        (park_free),
+      .serve_start_i     (serve_start),
+      .serve_entry_i     (serve_entry),
+      .serve_drop_i      (fe_phase_q[serve_entry] == FeDrop),
+      .serve_busy_o      (serve_busy),
+      .serve_done_o      (serve_done),
+      .serve_done_entry_o(serve_done_entry),
+      .out_valid_o       (replay_valid),
+      .out_ready_i       (replay_take),
+      .out_o             (replay_item),
+      .drop_o            (park_drop),
+      .used_o            (park_used)
+  );
+
+  assign serve_ready = fe_in_phase[FeReplay] | fe_in_phase[FeDrop];
+
+  atr_ffs #(
+      .WIDTH(FetchEntries)
+  ) u_serve (
+      .bits_i (serve_ready),
+      .any_o  (serve_any),
+      .index_o(serve_entry)
+  );
+
+  assign serve_start  = serve_any && !serve_busy;
+  assign attn_valid_o = serve_done && fe_phase_q[serve_done_entry] == FeReplay;
+  assign attn_slot_o  = slot_of(fe_flow_q[serve_done_entry]);
+
+  // RECORD BITMAP AND SCANNER
+  logic                        scan_op_valid;
+  logic                        scan_op_set;
+  logic      [FlowIdWidth-1:0] scan_op_flow;
+  logic                        wb_set_valid;
+  logic                        wb_set_ready;
+  logic      [FlowIdWidth-1:0] wb_set_flow;
+  logic                        ctl_clear_grant;
+  logic                        scan_take;
+  logic                        scan_skip;
+  fe_match_t                   scan_match;
+
+  // Takes clear their flow's bit first, then evicted flows with work set theirs.
+  always_comb begin
+    scan_op_valid   = 1'b1;
+    scan_op_set     = 1'b0;
+    scan_op_flow    = alloc_flow;
+    wb_set_ready    = 1'b0;
+    ctl_clear_grant = 1'b0;
+    if (alloc) begin
+      scan_op_valid = 1'b1;
+    end else if (wb_set_valid) begin
+      scan_op_set  = 1'b1;
+      scan_op_flow = wb_set_flow;
+      wb_set_ready = 1'b1;
+    end else if (ctl_clear_req) begin
+      scan_op_flow    = job_flow_q;
+      ctl_clear_grant = 1'b1;
+    end else begin
+      scan_op_valid = 1'b0;
+    end
+  end
+
+  assign scan_match = fe_match(scan_flow, fe_valid_q, fe_flow_q);
+  assign alloc_scan_req = scan_cand && (back_used < FetchCountWidth'(FetchBackMax)) &&
+                          !scan_match.id_hit && !scan_match.slot_other && !scan_slot_blocked;
+  assign scan_take = alloc_scan;
+  assign scan_skip = scan_cand && !alloc && !wb_set_valid && !ctl_clear_req &&
+                     (scan_match.id_hit || scan_match.slot_other);
+
+  atr_spill_scan u_scan (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sweep_i      (sweep_q),
+      .sweep_word_i (sweep_index_q[BitmapWordWidth-1:0]),
+      .init_done_i  (init_done_q),
+      .op_valid_i   (scan_op_valid),
+      .op_set_i     (scan_op_set),
+      .op_flow_i    (scan_op_flow),
+      .cand_valid_o (scan_cand),
+      .cand_flow_o  (scan_flow),
+      .cand_take_i  (scan_take),
+      .cand_skip_i  (scan_skip),
+      .scan_enable_i(back_used < FetchCountWidth'(FetchBackMax)),
+      .recorded_o   (recorded)
+  );
+
+  // HOST READS
+  // A read waits for any write-back of its ID, because AXI does not order a read after a
+  // write. The ID of a read is its fetch entry.
+  logic                         read_found;
+  logic [    FetchIdxWidth-1:0] read_index;
+  logic                         read_pick_q;
+  logic [    FetchIdxWidth-1:0] read_entry_q;
+  logic                         read_sent;
+  logic [    FetchIdxWidth-1:0] rd_entry;
+  logic                         rd_beat_error;
+  logic                         rd_last;
+  logic                         rd_failed;
+  logic                         rd_error;
+  logic [FetchBufAddrWidth-1:0] fbuf_waddr;
+
+  atr_ffs #(
+      .WIDTH(FetchEntries)
+  ) u_read_pick (
+      .bits_i (fe_in_phase[FeRead]),
+      .any_o  (read_found),
+      .index_o(read_index)
+  );
+
+  assign rd_req_valid_o = read_pick_q;
+  assign rd_req_o.id = AxiIdWidth'(read_entry_q);
+  assign rd_req_o.addr  = {base_q, RecordOffsetBits'(0)} +
+                          {(AxiAddrWidth - FlowIdWidth - RecordOffsetBits)'(0),
+                           fe_flow_q[read_entry_q], RecordOffsetBits'(0)};
+  assign rd_req_o.len = AxiLenWidth'(RecordBeats - 1);
+  assign read_sent = rd_req_valid_o && rd_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pick_q  <= 1'b0;
+      read_entry_q <= '0;
+    end else if (!read_pick_q) begin
+      read_pick_q  <= read_found;
+      read_entry_q <= read_index;
+    end else if (read_sent) begin
+      read_pick_q <= 1'b0;
+    end
+  end
+
+  assign rd_data_ready_o = 1'b1;
+  assign rd_entry        = FetchIdxWidth'(rd_data_i.id);
+  assign rd_beat_error   = rd_data_i.resp != AxiRespOkay;
+  assign rd_last         = rd_data_valid_i && rd_data_i.last;
+  assign rd_error        = rd_last && (fe_error_q[rd_entry] || rd_beat_error);
+  assign rd_failed       = rd_error && (fe_tries_q[rd_entry] >= retry_q);
+  assign fbuf_waddr      = {rd_entry, fe_beat_q[rd_entry]};
+
+  logic                         fbuf_re;
+  logic [FetchBufAddrWidth-1:0] fbuf_raddr;
+  logic [     AxiDataWidth-1:0] fbuf_rdata;
+
+  atr_sram_1r1w #(
+      .DEPTH(FetchEntries * RecordBeats),
+      .WIDTH(AxiDataWidth)
+  ) u_fetch_buf (
+      .clk_i  (clk_i),
+      .re_i   (fbuf_re),
+      .raddr_i(fbuf_raddr),
+      .rdata_o(fbuf_rdata),
+      .we_i   (rd_data_valid_i),
+      .waddr_i(fbuf_waddr),
+      .wdata_i(rd_data_i.data)
+  );
+
+  // CONTROL SEQUENCER
+  // Every write of the ID and residency tables, every evict and every install passes here,
+  // one job at a time, so a job's read of the tables stays current until its write.
+  typedef enum logic [1:0] {
+    JobWbFail    = 2'd0,
+    JobFetchFail = 2'd1,
+    JobInstall   = 2'd2,
+    JobEvict     = 2'd3
+  } job_e;
+
+  typedef enum logic [3:0] {
+    CtlIdle    = 4'd0,
+    CtlRead    = 4'd1,
+    CtlLatch   = 4'd2,
+    CtlDrain   = 4'd3,
+    CtlEvict   = 4'd4,
+    CtlInstall = 4'd5,
+    CtlNote    = 4'd6,
+    CtlClear   = 4'd7,
+    CtlWrite   = 4'd8,
+    CtlFetch   = 4'd9,
+    CtlDone    = 4'd10
+  } ctl_state_e;
+
+  ctl_state_e                     ctl_q;
+  logic                           job_cmd_q;
+  job_e                           job_q;
+  cmd_op_e                        job_op_q;
+  logic       [FetchIdxWidth-1:0] job_fetch_q;
+  logic       [   WbIdxWidth-1:0] job_wb_q;
+  logic       [     GenWidth-1:0] job_gen_q;
+  logic       [     PosWidth-1:0] job_count_q;
+  logic       [    IdRowBits-1:0] job_row_q;
+  spill_res_t                     job_res_q;
+  logic       [             31:0] job_writebacks_q;
+  spill_cmd_e                     job_verdict_q;
+  id_state_e                      job_state;
+  logic       [  FlowIdWidth-1:0] occupant;
+  logic                           job_on_chip;
+
+  logic                           wb_free_any;
+  logic       [   WbIdxWidth-1:0] wb_free_index;
+  logic                           wb_fail_valid;
+  logic       [   WbIdxWidth-1:0] wb_fail_index;
+  logic       [  FlowIdWidth-1:0] wb_fail_flow;
+  logic       [     GenWidth-1:0] wb_fail_gen;
+  logic       [     PosWidth-1:0] wb_fail_count;
+  logic                           wb_fail_ack;
+  logic                           wb_error;
+  logic                           evict_done;
+
+  logic                           fail_found;
+  logic       [FetchIdxWidth-1:0] fail_index;
+  logic                           install_found;
+  logic       [FetchIdxWidth-1:0] install_index;
+  logic                           evict_found;
+  logic       [FetchIdxWidth-1:0] evict_index;
+  logic                           cmd_wb_busy;
+  logic                           cmd_clear;
+  fe_match_t                      cmd_match;
+  logic                           fail_note;
+  fe_match_t                      cancel_match;
+
+  atr_ffs #(
+      .WIDTH(FetchEntries)
+  ) u_fail_pick (
+      .bits_i (fe_in_phase[FeFail]),
+      .any_o  (fail_found),
+      .index_o(fail_index)
+  );
+
+  atr_ffs #(
+      .WIDTH(FetchEntries)
+  ) u_install_pick (
+      .bits_i (fe_in_phase[FeReady]),
+      .any_o  (install_found),
+      .index_o(install_index)
+  );
+
+  atr_ffs #(
+      .WIDTH(FetchEntries)
+  ) u_evict_pick (
+      .bits_i (fe_in_phase[FeEvict]),
+      .any_o  (evict_found),
+      .index_o(evict_index)
+  );
+
+  always_comb begin
+    cmd_wb_busy = 1'b0;
+    for (int unsigned w = 0; w < SpillWbEntries; w++) begin
+      cmd_wb_busy |= wb_busy[w] && (wb_flow[w] == cmd_i.flow);
+    end
+  end
+
+  // A create needs its slot and its ID free of fetches and write-backs, a destroy or modify
+  // needs its ID free of a fetch.
+  assign cmd_match = fe_match(cmd_i.flow, fe_valid_q, fe_flow_q);
+  assign cmd_clear = (cmd_i.op == CmdCreate) ?
+      (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_busy && wb_free_any) :
+      (!cmd_match.id_hit && !cmd_match.slot_other);
+
+  assign job_state = id_field(job_row_q, job_flow_q);
+  assign occupant = {job_res_q.tag, slot_of(job_flow_q)};
+  assign job_on_chip = job_res_q.resident && job_res_q.tag == tag_of(job_flow_q);
+  assign ctl_read = (ctl_q == CtlRead);
+  assign ctl_cmd_active = (ctl_q != CtlIdle) && job_cmd_q;
+  assign hold_streams = (ctl_q == CtlDrain) || (ctl_q == CtlEvict);
+  assign evict_valid_o = (ctl_q == CtlEvict);
+  assign evict_o = '{flow : occupant, entry: wb_free_index};
+  assign evict_done = evict_valid_o && evict_ready_i;
+  assign cancel_match = fe_match(job_flow_q, fe_valid_q, fe_flow_q);
+  assign fail_note = (ctl_q == CtlNote);
+  assign note_valid_o = fail_note;
+  assign ctl_clear_req = (ctl_q == CtlClear);
+  assign alloc_ctl_req = (ctl_q == CtlFetch) && !cancel_match.slot_other;
+  assign cmd_ready_o = (ctl_q == CtlDone);
+  assign cmd_verdict_o = job_verdict_q;
+
+  always_comb begin
+    note_o       = '0;
+    note_o.kind  = RecFlowFailed;
+    note_o.flow  = job_flow_q;
+    note_o.gen   = job_gen_q;
+    note_o.word4 = (job_q == JobWbFail) ? FailWriteBack : FailFetch;
+    note_o.word5 = job_count_q;
+  end
+
+  // INSTALL STREAM
+  logic                     inst_reading_q;
+  logic [ BeatIdxWidth-1:0] inst_beat_q;
+  logic                     inst_issued_q;
+  logic [ BeatIdxWidth-1:0] inst_issued_beat_q;
+  logic                     inst_read;
+  logic                     inst_pop;
+  logic                     inst_in_ready;
+  logic [OutCountWidth-1:0] inst_count;
+  logic                     inst_out_valid;
+  logic [ BeatIdxWidth-1:0] inst_out_beat;
+  logic [ AxiDataWidth-1:0] inst_out_data;
+
+  assign inst_pop = install_valid_o && install_ready_i;
+  assign inst_read = inst_reading_q &&
+      ((inst_count + OutCountWidth'(inst_issued_q)) <
+       (OutCountWidth'(OutDepth) + OutCountWidth'(inst_pop)));
+  assign fbuf_re = inst_read;
+  assign fbuf_raddr = {job_fetch_q, inst_beat_q};
+
+  atr_fifo #(
+      .DEPTH(OutDepth),
+      .WIDTH(BeatIdxWidth + AxiDataWidth)
+  ) u_install_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (inst_issued_q),
+      .in_ready_o (inst_in_ready),
+      .in_data_i  ({inst_issued_beat_q, fbuf_rdata}),
+      .out_valid_o(inst_out_valid),
+      .out_ready_i(install_ready_i),
+      .out_data_o ({inst_out_beat, inst_out_data}),
+      .count_o    (inst_count)
+  );
+
+  assign install_valid_o      = inst_out_valid;
+  assign install_o.flow       = job_flow_q;
+  assign install_o.held_valid = fe_held_q[job_fetch_q];
+  assign install_o.held_count = fe_count_q[job_fetch_q];
+  assign install_o.held_gen   = fe_gen_q[job_fetch_q];
+  assign install_o.beat       = inst_out_beat;
+  assign install_o.last       = inst_out_beat == LastBeat;
+  assign install_o.data       = inst_out_data;
+
+  // SEQUENCER STATE
+  logic ctl_fail_write;
+  logic ctl_fetch_fail_drop;
+
+  always_comb begin
+    ctl_id_we           = 1'b0;
+    ctl_id_wdata        = job_row_q;
+    ctl_res_we          = 1'b0;
+    ctl_res_wdata       = job_res_q;
+    wbc_we              = 1'b0;
+    wbc_wdata           = '0;
+    wb_fail_ack         = 1'b0;
+    ctl_fail_write      = 1'b0;
+    ctl_fetch_fail_drop = 1'b0;
+
+    case (ctl_q)
+      CtlLatch: begin
+        if (!job_cmd_q && job_q == JobInstall) begin
+          ctl_res_we    = 1'b1;
+          ctl_res_wdata = '{resident: 1'b1, tag: tag_of(job_flow_q)};
+        end
+        if (!job_cmd_q && job_q == JobWbFail && id_field(ctl_id_rdata, job_flow_q) != IdLive) begin
+          wb_fail_ack = 1'b1;
+        end
+      end
+      CtlEvict: begin
+        if (evict_ready_i) begin
+          ctl_res_we    = 1'b1;
+          ctl_res_wdata = '{resident: 1'b0, tag: job_res_q.tag};
+        end
+      end
+      CtlInstall: begin
+        if (inst_issued_q && inst_issued_beat_q == '0) begin
+          wbc_we    = 1'b1;
+          wbc_wdata = fbuf_rdata[HeadBits-1-:32];
+        end
+      end
+      CtlWrite: begin
+        ctl_id_we = 1'b1;
+        if (!job_cmd_q) begin
+          ctl_fail_write = 1'b1;
+          ctl_id_wdata[2*job_flow_q[IdColWidth-1:0]+:2] = IdFailed;
+          wb_fail_ack = (job_q == JobWbFail);
+          ctl_fetch_fail_drop = 1'b1;
+        end else if (job_op_q == CmdCreate) begin
+          ctl_id_wdata[2*job_flow_q[IdColWidth-1:0]+:2] = IdLive;
+          ctl_res_we = 1'b1;
+          ctl_res_wdata = '{resident: 1'b1, tag: tag_of(job_flow_q)};
+          wbc_we = 1'b1;
+        end else begin
+          ctl_id_wdata[2*job_flow_q[IdColWidth-1:0]+:2] = IdAbsent;
+          if (job_on_chip) begin
+            ctl_res_we    = 1'b1;
+            ctl_res_wdata = '{resident: 1'b0, tag: job_res_q.tag};
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_q              <= CtlIdle;
+      job_cmd_q          <= 1'b0;
+      job_q              <= JobEvict;
+      job_op_q           <= CmdNone;
+      job_flow_q         <= '0;
+      job_fetch_q        <= '0;
+      job_wb_q           <= '0;
+      job_gen_q          <= '0;
+      job_count_q        <= '0;
+      job_row_q          <= '0;
+      job_res_q          <= '0;
+      job_writebacks_q   <= '0;
+      job_verdict_q      <= SpillCmdGo;
+      inst_reading_q     <= 1'b0;
+      inst_beat_q        <= '0;
+      inst_issued_q      <= 1'b0;
+      inst_issued_beat_q <= '0;
+    end else begin
+      inst_issued_q      <= inst_read;
+      inst_issued_beat_q <= inst_beat_q;
+      if (inst_read) begin
+        inst_beat_q <= inst_beat_q + 1'b1;
+        if (inst_beat_q == LastBeat) begin
+          inst_reading_q <= 1'b0;
+        end
+      end
+
+      case (ctl_q)
+        CtlIdle: begin
+          if (!init_done_q) begin
+            ctl_q <= CtlIdle;
+          end else if (wb_fail_valid) begin
+            ctl_q       <= CtlRead;
+            job_cmd_q   <= 1'b0;
+            job_q       <= JobWbFail;
+            job_wb_q    <= wb_fail_index;
+            job_flow_q  <= wb_fail_flow;
+            job_gen_q   <= wb_fail_gen;
+            job_count_q <= wb_fail_count;
+          end else if (fail_found) begin
+            ctl_q       <= CtlRead;
+            job_cmd_q   <= 1'b0;
+            job_q       <= JobFetchFail;
+            job_fetch_q <= fail_index;
+            job_flow_q  <= fe_flow_q[fail_index];
+            job_gen_q   <= fe_gen_q[fail_index];
+            job_count_q <= fe_held_q[fail_index] ? fe_count_q[fail_index] : '0;
+          end else if (install_found) begin
+            ctl_q       <= CtlRead;
+            job_cmd_q   <= 1'b0;
+            job_q       <= JobInstall;
+            job_fetch_q <= install_index;
+            job_flow_q  <= fe_flow_q[install_index];
+          end else if (evict_found && wb_free_any) begin
+            ctl_q       <= CtlRead;
+            job_cmd_q   <= 1'b0;
+            job_q       <= JobEvict;
+            job_fetch_q <= evict_index;
+            job_flow_q  <= fe_flow_q[evict_index];
+          end else if (cmd_valid_i && cmd_clear) begin
+            ctl_q      <= CtlRead;
+            job_cmd_q  <= 1'b1;
+            job_op_q   <= cmd_i.op;
+            job_flow_q <= cmd_i.flow;
+          end
+        end
+
+        CtlRead: ctl_q <= CtlLatch;
+
+        CtlLatch: begin
+          job_row_q        <= ctl_id_rdata;
+          job_res_q        <= ctl_res_rdata;
+          job_writebacks_q <= wbc_rdata;
+          ctl_q            <= CtlIdle;
+          if (!job_cmd_q) begin
+            case (job_q)
+              JobEvict: begin
+                if (ctl_res_rdata.resident) begin
+                  ctl_q <= CtlDrain;
+                end
+              end
+              JobInstall: begin
+                ctl_q          <= CtlInstall;
+                inst_reading_q <= 1'b1;
+                inst_beat_q    <= '0;
+              end
+              default: begin
+                if (id_field(ctl_id_rdata, job_flow_q) == IdLive) begin
+                  ctl_q <= CtlNote;
+                end
+              end
+            endcase
+          end else begin
+            ctl_q <= CtlDone;
+            case (job_op_q)
+              CmdCreate: begin
+                if (id_field(ctl_id_rdata, job_flow_q) != IdAbsent) begin
+                  job_verdict_q <= SpillCmdExists;
+                end else if (ctl_res_rdata.resident) begin
+                  ctl_q <= CtlDrain;
+                end else begin
+                  ctl_q <= CtlWrite;
+                end
+              end
+              CmdDestroy: begin
+                if (id_field(ctl_id_rdata, job_flow_q) == IdAbsent) begin
+                  job_verdict_q <= SpillCmdNoFlow;
+                end else if (id_field(ctl_id_rdata, job_flow_q) == IdLive) begin
+                  ctl_q <= CtlClear;
+                end else begin
+                  ctl_q <= CtlWrite;
+                end
+              end
+              default: begin
+                if (id_field(ctl_id_rdata, job_flow_q) != IdLive) begin
+                  job_verdict_q <= SpillCmdNoFlow;
+                end else if (ctl_res_rdata.resident && ctl_res_rdata.tag == tag_of(
+                        job_flow_q
+                    )) begin
+                  job_verdict_q <= SpillCmdGo;
+                end else begin
+                  ctl_q <= CtlFetch;
+                end
+              end
+            endcase
+          end
+        end
+
+        CtlDrain: begin
+          if (ev_out_count == '0 && db_out_count == '0) begin
+            ctl_q <= CtlEvict;
+          end
+        end
+
+        CtlEvict: begin
+          if (evict_ready_i) begin
+            job_res_q.resident <= 1'b0;
+            ctl_q <= job_cmd_q ? CtlWrite : CtlIdle;
+          end
+        end
+
+        CtlInstall: begin
+          if (inst_pop && install_o.last) begin
+            ctl_q <= CtlIdle;
+          end
+        end
+
+        CtlNote: begin
+          if (note_ready_i) begin
+            ctl_q <= CtlClear;
+          end
+        end
+
+        CtlClear: begin
+          if (ctl_clear_grant) begin
+            ctl_q <= CtlWrite;
+          end
+        end
+
+        CtlWrite: begin
+          ctl_q <= job_cmd_q ? CtlDone : CtlIdle;
+          if (job_cmd_q) begin
+            if (job_op_q == CmdCreate) begin
+              job_verdict_q <= SpillCmdGo;
+            end else begin
+              job_verdict_q <= job_on_chip ? SpillCmdGo : SpillCmdOffChip;
+            end
+          end
+        end
+
+        CtlFetch: ctl_q <= CtlIdle;
+
+        CtlDone: ctl_q <= CtlIdle;
+
+        default: ctl_q <= CtlIdle;
+      endcase
+    end
+  end
+
+  // FETCH ENTRY STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_valid_q <= '0;
+      fe_back_q  <= '0;
+      fe_held_q  <= '0;
+      fe_error_q <= '0;
+      for (int unsigned e = 0; e < FetchEntries; e++) begin
+        fe_phase_q[e] <= FeEvict;
+        fe_flow_q[e]  <= '0;
+        fe_count_q[e] <= '0;
+        fe_gen_q[e]   <= '0;
+        fe_tries_q[e] <= '0;
+        fe_beat_q[e]  <= '0;
+      end
+    end else begin
+      // new entry
+      if (alloc) begin
+        fe_valid_q[free_index] <= 1'b1;
+        fe_phase_q[free_index] <= FeEvict;
+        fe_flow_q[free_index]  <= alloc_flow;
+        fe_back_q[free_index]  <= alloc_scan;
+        fe_held_q[free_index]  <= alloc_db;
+        fe_count_q[free_index] <= dbb_item_q.count;
+        fe_gen_q[free_index]   <= alloc_db ? dbb_item_q.gen : alloc_ev ? evb_item_q.desc.gen : '0;
+        fe_tries_q[free_index] <= '0;
+      end
+
+      // held doorbells keep the later count
+      if (dbb_valid_q && dbb_merge) begin
+        if (!fe_held_q[dbb_match.id_index] || $signed(
+                dbb_item_q.count - fe_count_q[dbb_match.id_index]
+            ) > 0) begin
+          fe_held_q[dbb_match.id_index]  <= 1'b1;
+          fe_count_q[dbb_match.id_index] <= dbb_item_q.count;
+          fe_gen_q[dbb_match.id_index]   <= dbb_item_q.gen;
+        end
+      end
+
+      // evict done or not needed
+      if (ctl_q == CtlLatch && !job_cmd_q && job_q == JobEvict && !ctl_res_rdata.resident) begin
+        fe_phase_q[job_fetch_q] <= FeWaitWb;
+      end
+      if (evict_done && !job_cmd_q) begin
+        fe_phase_q[job_fetch_q] <= FeWaitWb;
+      end
+
+      for (int unsigned e = 0; e < FetchEntries; e++) begin
+        if (fe_in_phase[FeWaitWb][e] && !fe_wb_wait[e]) begin
+          fe_phase_q[e] <= FeRead;
+        end
+      end
+
+      if (read_sent) begin
+        fe_phase_q[read_entry_q] <= FeData;
+        fe_beat_q[read_entry_q]  <= '0;
+        fe_error_q[read_entry_q] <= 1'b0;
+      end
+
+      if (rd_data_valid_i) begin
+        fe_beat_q[rd_entry] <= fe_beat_q[rd_entry] + 1'b1;
+        if (rd_beat_error) begin
+          fe_error_q[rd_entry] <= 1'b1;
+        end
+        if (rd_last) begin
+          if (!rd_error) begin
+            fe_phase_q[rd_entry] <= FeReady;
+          end else if (rd_failed) begin
+            fe_phase_q[rd_entry] <= FeFail;
+          end else begin
+            fe_phase_q[rd_entry] <= FeRead;
+            fe_tries_q[rd_entry] <= fe_tries_q[rd_entry] + 1'b1;
+          end
+        end
+      end
+
+      if (ctl_q == CtlIdle && init_done_q && !wb_fail_valid && !fail_found && install_found) begin
+        fe_phase_q[install_index] <= FeInstall;
+      end
+      if (ctl_q == CtlInstall && inst_pop && install_o.last) begin
+        fe_phase_q[job_fetch_q] <= FeReplay;
+      end
+
+      // a failure drops the flow's parked events and its held count
+      if (ctl_fetch_fail_drop) begin
+        if (job_q == JobFetchFail) begin
+          fe_phase_q[job_fetch_q] <= FeDrop;
+          fe_held_q[job_fetch_q]  <= 1'b0;
+        end else if (cancel_match.id_hit) begin
+          fe_phase_q[cancel_match.id_index] <= FeDrop;
+          fe_held_q[cancel_match.id_index]  <= 1'b0;
+        end
+      end
+      if (ctl_q == CtlLatch && !job_cmd_q && job_q == JobFetchFail && id_field(
+              ctl_id_rdata, job_flow_q
+          ) != IdLive) begin
+        fe_phase_q[job_fetch_q] <= FeDrop;
+      end
+
+      if (serve_done) begin
+        fe_valid_q[serve_done_entry] <= 1'b0;
+      end
+    end
+  end
+
+  // WRITE-BACKS
+  logic [WbIdxWidth:0] wb_used_count;
+
+  atr_spill_wb u_wb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .base_i            (base_q),
+      .retry_limit_i     (retry_q),
+      .alloc_valid_i     (evict_done),
+      .alloc_flow_i      (occupant),
+      .alloc_writebacks_i(job_writebacks_q + 32'd1),
+      .free_any_o        (wb_free_any),
+      .free_index_o      (wb_free_index),
+      .beat_valid_i      (evict_beat_valid_i),
+      .beat_i            (evict_beat_i),
+      .set_valid_o       (wb_set_valid),
+      .set_ready_i       (wb_set_ready),
+      .set_flow_o        (wb_set_flow),
+      .busy_o            (wb_busy),
+      .flow_o            (wb_flow),
+      .fail_valid_o      (wb_fail_valid),
+      .fail_index_o      (wb_fail_index),
+      .fail_flow_o       (wb_fail_flow),
+      .fail_gen_o        (wb_fail_gen),
+      .fail_count_o      (wb_fail_count),
+      .fail_ack_i        (wb_fail_ack),
+      .fail_ack_index_i  (job_wb_q),
+      .req_valid_o       (wr_req_valid_o),
+      .req_ready_i       (wr_req_ready_i),
+      .req_o             (wr_req_o),
+      .data_valid_o      (wr_data_valid_o),
+      .data_ready_i      (wr_data_ready_i),
+      .data_o            (wr_data_o),
+      .resp_valid_i      (wr_resp_valid_i),
+      .resp_ready_o      (wr_resp_ready_o),
+      .resp_i            (wr_resp_i),
+      .error_o           (wb_error),
+      .used_o            (wb_used_count)
+  );
+
+  assign wb_used = wb_used_count;
+
+  // LIVE IDS, ERROR REGISTER AND COUNTERS
+  // A read error and a write error can meet in one cycle, so errors wait in a small count.
+  logic [ErrorPendingWidth-1:0] error_pending_q;
+  logic                         error_count;
+
+  assign error_count = (error_pending_q != '0);
+  assign irq_error_o = ctl_fail_write && (job_state == IdLive);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q          <= '0;
+      error_q         <= '0;
+      error_pending_q <= '0;
+    end else begin
+      error_pending_q <= error_pending_q + ErrorPendingWidth'(rd_error) +
+                         ErrorPendingWidth'(wb_error) - ErrorPendingWidth'(error_count);
+      if (ctl_q == CtlWrite) begin
+        if (job_cmd_q && job_op_q == CmdCreate) begin
+          live_q <= live_q + 1'b1;
+        end else if (job_state == IdLive) begin
+          live_q <= live_q - 1'b1;
+        end
+      end
+      if (ctl_fail_write) begin
+        error_q <= {1'b1, 14'd0, job_q == JobWbFail, job_flow_q};
+      end
+    end
+  end
+
+  always_comb begin
+    cnt_inc_o                 = '0;
+    cnt_inc_o[CntMissFetch]   = alloc_ev || alloc_db;
+    cnt_inc_o[CntBackFetch]   = alloc_scan;
+    cnt_inc_o[CntWriteBack]   = evict_done;
+    cnt_inc_o[CntHostError]   = error_count;
+    cnt_inc_o[CntFlowFailed]  = ctl_fail_write;
+    cnt_inc_o[CntParkDropped] = park_drop;
+    cnt_inc_o[CntFbHeld]      = evb_valid_q && evb_stall;
+    cnt_inc_o[CntDbHeld]      = dbb_valid_q && dbb_stall;
+  end
+
+  logic unused_match;
+  assign unused_match = ^{scan_match.id_index, cmd_match.id_index};
+
+  // CHECKS
+  `ATR_ASSERT(NoStreamInSweep_A, !init_done_q |-> !ev_ready_o && !db_ready_o)
+  `ATR_ASSERT(NoMasterInSweep_A, !init_done_q |-> !rd_req_valid_o && !wr_req_valid_o)
+  `ATR_ASSERT(OneAllocPerCycle_A, $onehot0({alloc_ev, alloc_db, alloc_ctl, alloc_scan}))
+  `ATR_ASSERT(AllocNewId_A, alloc |-> !fe_match(alloc_flow, fe_valid_q, fe_flow_q).id_hit)
+  `ATR_ASSERT(AllocFreeSlot_A, alloc |-> !fe_match(alloc_flow, fe_valid_q, fe_flow_q).slot_other)
+  `ATR_ASSERT(BackBound_A, back_used <= FetchCountWidth'(FetchBackMax))
+  `ATR_ASSERT(ReadBeatExpected_A,
+              rd_data_valid_i |-> fe_valid_q[rd_entry] && fe_phase_q[rd_entry] == FeData)
+  `ATR_ASSERT(EvOutNoOverflow_A, ev_push |-> ev_in_ready)
+  `ATR_ASSERT(InstallNoOverflow_A, inst_issued_q |-> inst_in_ready)
+  `ATR_ASSERT(EvictHeld_A, evict_valid_o && !evict_ready_i |=> evict_valid_o && $stable(evict_o))
+  `ATR_ASSERT(InstallHeld_A, install_valid_o && !install_ready_i |=> install_valid_o && $stable
+                             (install_o))
+  `ATR_ASSERT(RdReqHeld_A, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o
+                                                                                              ))
+  `ATR_ASSERT(NoteHeld_A, note_valid_o && !note_ready_i |=> note_valid_o && $stable(note_o))
+  `ATR_ASSERT(ParkedBelongToFetch_A, evb_park |-> evb_match.id_hit || alloc_ev)
+  `ATR_ASSERT(DrainHoldsOutputs_A, hold_streams |-> !(evb_done && evb_pass) && !replay_take)
+  `ATR_ASSERT(LiveBound_A, live_q <= LiveWidth'(1 << FlowIdWidth))
+  `ATR_ASSERT(NoEvictOfFetching_A, evict_done |-> !fe_match(occupant, fe_valid_q, fe_flow_q).id_hit)
+
+endmodule

@@ -1,0 +1,176 @@
+// Record layout and port records of the spill unit.
+package atr_spill_pkg;
+
+  import atr_pkg::*;
+  import atr_ctx_pkg::*;
+  import atr_sched_pkg::*;
+
+  // SIZES
+  localparam int unsigned SpillSlots = 4096;
+  localparam int unsigned SlotWidth = 12;
+  localparam int unsigned SpillTagWidth = FlowIdWidth - SlotWidth;
+  localparam int unsigned FetchEntries = 16;
+  localparam int unsigned FetchIdxWidth = 4;
+  localparam int unsigned FetchBackMax = 8;
+  localparam int unsigned ParkEntries = 256;
+  localparam int unsigned ParkIdxWidth = 8;
+  localparam int unsigned ParkCountWidth = 9;  // 0 to 256
+  localparam int unsigned SpillWbEntries = 8;
+  localparam int unsigned WbIdxWidth = 3;
+  localparam int unsigned RecordBeats = 16;
+  localparam int unsigned BeatIdxWidth = 4;
+  localparam int unsigned RecordBits = RecordBeats * AxiDataWidth;  // 512 bytes
+  localparam int unsigned RecordOffsetBits = 9;
+  localparam int unsigned HeadBits = 128;
+  localparam int unsigned RetryWidth = 4;
+
+  // RECORD BITMAP
+  localparam int unsigned BitmapWords = 256;
+  localparam int unsigned BitmapWordBits = 256;
+  localparam int unsigned BitmapWordWidth = 8;
+  localparam int unsigned BitmapBitWidth = 8;
+
+  // ID STATE TABLE
+  // Sixteen IDs share a row, so the init sweep clears the table in 4,096 cycles.
+  localparam int unsigned IdsPerRow = 16;
+  localparam int unsigned IdRowWidth = 12;
+  localparam int unsigned IdColWidth = 4;
+
+  typedef enum logic [1:0] {
+    IdAbsent = 2'd0,
+    IdLive   = 2'd1,
+    IdFailed = 2'd2
+  } id_state_e;
+
+  // FETCH ENTRY PHASES
+  typedef enum logic [3:0] {
+    FeEvict   = 4'd0,  // the occupant of the slot is evicted first
+    FeWaitWb  = 4'd1,  // a write-back of this ID has no response yet
+    FeRead    = 4'd2,
+    FeData    = 4'd3,
+    FeReady   = 4'd4,  // record complete, waits for the install
+    FeInstall = 4'd5,
+    FeReplay  = 4'd6,
+    FeFail    = 4'd7,  // last try failed, waits for the failure
+    FeDrop    = 4'd8   // parked events are dropped
+  } fetch_phase_e;
+
+  // RESIDENCY OF A SLOT
+  typedef struct packed {
+    logic                     resident;
+    logic [SpillTagWidth-1:0] tag;
+  } spill_res_t;
+
+  // RECORD HEADER (bytes 15:0)
+  typedef struct packed {
+    logic [31:0]                  writebacks;
+    logic [PosWidth-1:0]          granted;     // granted byte count of the flow
+    logic [PosWidth-1:0]          count;       // DOORBELL_COUNT
+    logic [6:0]                   zero;
+    logic                         written;
+    logic [GenWidth-1:0]          gen;         // DOORBELL_GEN
+    logic [FlowIdWidth-1:0] flow;
+  } spill_head_t;
+
+  // RECORD BODY, PRIVATE TO THE ENGINE
+  typedef struct packed {
+    granted_t [MaxPaths-1:0]  granted;
+    path_row_t [MaxPaths-1:0] path;
+    pace_flow_t               pace;
+    flow_row_t flow;
+  } spill_body_t;
+
+  localparam int unsigned BodyBits = $bits(spill_body_t);
+  localparam int unsigned PadBits = RecordBits - HeadBits - BodyBits;
+
+  // the header sits in the low bytes of beat 0
+  typedef struct packed {
+    logic [PadBits-1:0] pad;
+    spill_body_t        body;
+    spill_head_t        head;
+  } spill_record_t;
+
+  // STREAM ITEMS
+  typedef struct packed {
+    fb_desc_t           desc;
+    logic [TsWidth-1:0] t32;           // time_ns_i[31:0] when the beat transferred
+    logic               early_reject;  // a stateless cause already applies
+  } spill_event_t;
+
+  typedef enum logic [1:0] {
+    EvNew    = 2'd0,  // resident flow, or a stateless reject passed through
+    EvReplay = 2'd1,  // parked event, in arrival order
+    EvAbsent = 2'd2,  // reject with cause 5
+    EvFailed = 2'd3   // reject with cause 11
+  } spill_ev_kind_e;
+
+  typedef struct packed {
+    spill_ev_kind_e kind;
+    spill_event_t   item;
+  } spill_ev_out_t;
+
+  typedef struct packed {
+    logic     not_live;  // counts in COUNTER[18]
+    db_desc_t desc;
+  } spill_db_out_t;
+
+  // LANE OPS
+  typedef struct packed {
+    logic [FlowIdWidth-1:0] flow;  // occupant, slot in the low bits
+    logic [WbIdxWidth-1:0] entry;
+  } spill_evict_t;
+
+  typedef struct packed {
+    logic [WbIdxWidth-1:0]   entry;
+    logic [BeatIdxWidth-1:0] beat;
+    logic                    work;   // backlog, inflight or a probing path, valid on the last beat
+    logic [AxiDataWidth-1:0] data;
+  } spill_evict_beat_t;
+
+  typedef struct packed {
+    logic [FlowIdWidth-1:0] flow;
+    logic                         held_valid;
+    logic [PosWidth-1:0]          held_count;  // applied after the restore, only if ahead
+    logic [GenWidth-1:0]          held_gen;
+    logic [BeatIdxWidth-1:0]      beat;
+    logic                         last;
+    logic [AxiDataWidth-1:0]      data;
+  } spill_install_beat_t;
+
+  // COMMANDS
+  typedef enum logic [1:0] {
+    SpillCmdGo      = 2'd0,  // the lanes apply the command to the resident flow
+    SpillCmdExists  = 2'd1,
+    SpillCmdNoFlow  = 2'd2,
+    SpillCmdOffChip = 2'd3   // destroy of a flow in host memory or failed, completes OK
+  } spill_cmd_e;
+
+  typedef struct packed {
+    cmd_op_e                      op;
+    logic [FlowIdWidth-1:0] flow;
+  } spill_cmd_t;
+
+  // ERROR CAUSES OF A FLOW-FAILED RECORD
+  localparam logic [31:0] FailFetch = 32'd1;
+  localparam logic [31:0] FailWriteBack = 32'd2;
+
+  // COUNTER OFFSETS FROM CntSpillBase
+  localparam int unsigned CntMissFetch = 40;
+  localparam int unsigned CntBackFetch = 41;
+  localparam int unsigned CntWriteBack = 42;
+  localparam int unsigned CntHostError = 43;
+  localparam int unsigned CntFlowFailed = 44;
+  localparam int unsigned CntParkDropped = 45;
+  localparam int unsigned CntFbHeld = 46;
+  localparam int unsigned CntDbHeld = 47;
+
+  // REGISTERS
+  localparam logic [AxilAddrWidth-1:0] RegSpillBaseLo = 16'h0380;
+  localparam logic [AxilAddrWidth-1:0] RegSpillBaseHi = 16'h0384;
+  localparam logic [AxilAddrWidth-1:0] RegSpillRetry = 16'h0388;
+  localparam logic [AxilAddrWidth-1:0] RegSpillStatus = 16'h038C;
+  localparam logic [AxilAddrWidth-1:0] RegSpillRecorded = 16'h0390;
+  localparam logic [AxilAddrWidth-1:0] RegSpillError = 16'h0394;
+  localparam logic [RetryWidth-1:0] SpillRetryReset = 4'd3;
+
+endpackage

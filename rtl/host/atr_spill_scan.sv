@@ -1,0 +1,206 @@
+// Record bitmap of evicted flows with work, and the fetch-back scanner that walks it.
+`include "atr_assert.svh"
+
+module atr_spill_scan
+  import atr_pkg::*;
+  import atr_spill_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // init sweep clears one word per cycle
+    input logic                       sweep_i,
+    input logic [BitmapWordWidth-1:0] sweep_word_i,
+    input logic                       init_done_i,
+
+    // bit updates, one per cycle
+    input logic                   op_valid_i,
+    input logic                   op_set_i,
+    input logic [FlowIdWidth-1:0] op_flow_i,
+
+    // candidate for a fetch-back, judged in the cycle it is shown
+    output logic                   cand_valid_o,
+    output logic [FlowIdWidth-1:0] cand_flow_o,
+    input  logic                   cand_take_i,   // a fetch entry was taken, the bit clears
+    input  logic                   cand_skip_i,   // slot busy, try again on the next pass
+    input  logic                   scan_enable_i,
+
+    output logic [FlowIdWidth:0] recorded_o
+);
+
+  localparam int unsigned Words = BitmapWords;
+  localparam int unsigned WordBits = BitmapWordBits;
+  localparam int unsigned WordWidth = BitmapWordWidth;
+  localparam int unsigned BitWidth = BitmapBitWidth;
+
+  // BITMAP RAM
+  logic                 ram_re;
+  logic [WordWidth-1:0] ram_raddr;
+  logic [ WordBits-1:0] ram_rdata;
+  logic                 ram_we;
+  logic [WordWidth-1:0] ram_waddr;
+  logic [ WordBits-1:0] ram_wdata;
+
+  atr_sram_1r1w #(
+      .DEPTH      (Words),
+      .WIDTH      (WordBits),
+      .WRITE_FIRST(1'b1)
+  ) u_bitmap (
+      .clk_i  (clk_i),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata)
+  );
+
+  // READ-MODIFY-WRITE
+  // The read of an update returns the write made in the same cycle, so updates to one word
+  // can follow each other every cycle.
+  logic                   upd_valid_q;
+  logic                   upd_set_q;
+  logic [FlowIdWidth-1:0] upd_flow_q;
+  logic [   WordBits-1:0] upd_word;
+  logic                   upd_old;
+  logic [  WordWidth-1:0] upd_index;
+  logic [   BitWidth-1:0] upd_bit;
+  logic [      Words-1:0] summary_q;
+  logic [  FlowIdWidth:0] recorded_q;
+
+  assign upd_index = upd_flow_q[FlowIdWidth-1:BitWidth];
+  assign upd_bit   = upd_flow_q[BitWidth-1:0];
+
+  always_comb begin
+    upd_word = ram_rdata;
+    upd_old = ram_rdata[upd_bit];
+    upd_word[upd_bit] = upd_set_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_valid_q <= 1'b0;
+      upd_set_q   <= 1'b0;
+      upd_flow_q  <= '0;
+      summary_q   <= '0;
+      recorded_q  <= '0;
+    end else begin
+      upd_valid_q <= op_valid_i;
+      if (op_valid_i) begin
+        upd_set_q  <= op_set_i;
+        upd_flow_q <= op_flow_i;
+      end
+      if (upd_valid_q) begin
+        summary_q[upd_index] <= |upd_word;
+        if (upd_set_q && !upd_old) begin
+          recorded_q <= recorded_q + 1'b1;
+        end else if (!upd_set_q && upd_old) begin
+          recorded_q <= recorded_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign recorded_o = recorded_q;
+
+  // SCANNER
+  // A step picks the next non-empty word from the summary and reads it, and the next cycle
+  // shows the first set bit at or after the pointer. An update in that cycle may clear the
+  // bit, so the owner neither takes nor skips the candidate then, and the step is made again.
+  logic [FlowIdWidth-1:0] ptr_q;
+  logic [  WordWidth-1:0] ptr_word;
+  logic [   BitWidth-1:0] ptr_bit;
+  logic [      Words-1:0] upper_words;
+  logic                   upper_any;
+  logic [  WordWidth-1:0] upper_index;
+  logic                   lower_any;
+  logic [  WordWidth-1:0] lower_index;
+  logic                   step;
+  logic [  WordWidth-1:0] step_word;
+  logic                   look_valid_q;
+  logic [  WordWidth-1:0] look_word_q;
+  logic                   look_masked_q;
+  logic [   WordBits-1:0] look_bits;
+  logic                   look_any;
+  logic [   BitWidth-1:0] look_bit;
+
+  assign ptr_word = ptr_q[FlowIdWidth-1:BitWidth];
+  assign ptr_bit  = ptr_q[BitWidth-1:0];
+
+  always_comb begin
+    for (int unsigned w = 0; w < Words; w++) begin
+      upper_words[w] = summary_q[w] && (WordWidth'(w) >= ptr_word);
+    end
+  end
+
+  atr_ffs #(
+      .WIDTH(Words)
+  ) u_upper (
+      .bits_i (upper_words),
+      .any_o  (upper_any),
+      .index_o(upper_index)
+  );
+
+  atr_ffs #(
+      .WIDTH(Words)
+  ) u_lower (
+      .bits_i (summary_q),
+      .any_o  (lower_any),
+      .index_o(lower_index)
+  );
+
+  assign step_word = upper_any ? upper_index : lower_index;
+  assign step = init_done_i && scan_enable_i && !op_valid_i && lower_any && !look_valid_q;
+
+  assign ram_re    = sweep_i ? 1'b0 : (op_valid_i || step);
+  assign ram_raddr = op_valid_i ? op_flow_i[FlowIdWidth-1:BitWidth] : step_word;
+  assign ram_we    = sweep_i || upd_valid_q;
+  assign ram_waddr = sweep_i ? sweep_word_i : upd_index;
+  assign ram_wdata = sweep_i ? '0 : upd_word;
+
+  // bits below the pointer count only once the scan has wrapped past its word
+  always_comb begin
+    look_bits = ram_rdata;
+    if (look_masked_q) begin
+      look_bits = ram_rdata & ({WordBits{1'b1}} << ptr_bit);
+    end
+  end
+
+  atr_ffs #(
+      .WIDTH(WordBits)
+  ) u_bit (
+      .bits_i (look_bits),
+      .any_o  (look_any),
+      .index_o(look_bit)
+  );
+
+  assign cand_valid_o = look_valid_q && look_any;
+  assign cand_flow_o  = {look_word_q, look_bit};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptr_q         <= '0;
+      look_valid_q  <= 1'b0;
+      look_word_q   <= '0;
+      look_masked_q <= 1'b0;
+    end else begin
+      look_valid_q <= step;
+      if (step) begin
+        look_word_q   <= step_word;
+        look_masked_q <= upper_any && (upper_index == ptr_word);
+      end
+      if (look_valid_q && !look_any) begin
+        ptr_q <= {look_word_q + 1'b1, {BitWidth{1'b0}}};
+      end else if (cand_valid_o && (cand_take_i || cand_skip_i)) begin
+        ptr_q <= cand_flow_o + 1'b1;
+      end
+    end
+  end
+
+  // CHECKS
+  `ATR_ASSERT(TakeOrSkip_A, !(cand_take_i && cand_skip_i))
+  `ATR_ASSERT(TakeOnCandidate_A, (cand_take_i || cand_skip_i) |-> cand_valid_o)
+  `ATR_ASSERT(NoUpdateInSweep_A, sweep_i |-> !op_valid_i && !upd_valid_q)
+  `ATR_ASSERT(RecordedBound_A, recorded_q <= (FlowIdWidth + 1)'(1 << FlowIdWidth))
+
+endmodule
