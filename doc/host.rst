@@ -99,6 +99,241 @@ RTT sample was taken and its value, and the state after the event (``alpha``,
 records into the ring's notification port in cycles without a lane
 notification.
 
+Spill unit
+----------
+
+``atr_spill`` keeps the ID states, the residency of the slots, the fetch
+entries, the parked events and the write-back buffer. The rules it follows are
+those of "Spill" in the interface specification. It sits between the ingress
+of the event lane and the doorbell path on one side and their first stateful
+stage on the other, and it owns the read source and write source 0 of
+``atr_hmem``. Its types are in ``atr_spill_pkg``.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``init_done_o``
+     - out
+     - 1
+     - the unit's own sweep has ended (4,096 cycles after reset)
+   * - ``ev_valid_i``, ``ev_ready_o``, ``ev_i``
+     - in
+     - ``spill_event_t``
+     - event beat with its ``t32`` and the stateless verdict of the ingress
+   * - ``ev_out_valid_o``, ``ev_out_ready_i``, ``ev_out_o``
+     - out
+     - ``spill_ev_out_t``
+     - event for the lane: new, replay, or reject with cause 5 or 11
+   * - ``db_valid_i``, ``db_ready_o``, ``db_i``
+     - in
+     - ``db_desc_t``
+     - doorbell beat
+   * - ``db_out_valid_o``, ``db_out_ready_i``, ``db_out_o``
+     - out
+     - ``spill_db_out_t``
+     - doorbell for the doorbell path, or a not-live reject
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``, ``cmd_verdict_o``
+     - in
+     - ``spill_cmd_t``, ``spill_cmd_e``
+     - command check by ID, answered in the handshake cycle
+   * - ``evict_valid_o``, ``evict_ready_i``, ``evict_o``
+     - out
+     - ``spill_evict_t``
+     - evict op for the occupant of a slot, with its write-back entry
+   * - ``evict_beat_valid_i``, ``evict_beat_i``
+     - in
+     - ``spill_evict_beat_t``
+     - the 16 beats of the evicted record and the flow's work flag
+   * - ``install_valid_o``, ``install_ready_i``, ``install_o``
+     - out
+     - ``spill_install_beat_t``
+     - the 16 beats of a fetched record and the held doorbell count
+   * - ``attn_valid_o``, ``attn_slot_o``
+     - out
+     - 12
+     - the last parked event of an installed flow has left
+   * - ``rd_req_*``, ``rd_data_*``
+     - master
+     - ``host_req_t``, ``host_rbeat_t``
+     - read source of ``atr_hmem``
+   * - ``wr_req_*``, ``wr_data_*``, ``wr_resp_*``
+     - master
+     - ``host_req_t``, ``host_wbeat_t``
+     - write source 0 of ``atr_hmem``
+   * - ``reg_*``
+     - in, out
+     - register hook
+     - 0x0380 to 0x0394
+   * - ``note_valid_o``, ``note_ready_i``, ``note_o``
+     - out
+     - ``note_t``
+     - flow-failed record for ``atr_evt``
+   * - ``irq_error_o``, ``cnt_inc_o``
+     - out
+     - 1, 64
+     - ``IRQ_STATUS[4]`` and counters 40 to 47
+
+The header of a record is ``spill_head_t`` in the low 16 bytes of beat 0.
+The body is ``spill_body_t``: FLOW_CC, the PACE flow fields, eight PATH_CC rows
+and eight GRANTED entries, 3,541 bits at eight paths. With the header it fills
+3,669 of the record's 4,096 bits, and a static assertion checks that it fits.
+
+Lookup
+~~~~~~
+
+Each stream has a two-stage lookup. The beat is taken in stage A, where the
+stream's own copies of the ID state table and the residency table are read,
+and decided in stage B against the fetch entries, which are flops. An ID state
+or residency write made in the cycle of the decision is forwarded, so a
+decision is never older than the last table write. When every beat hits, each
+stream takes one beat per clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage B finds
+     - Event
+     - Doorbell
+   * - ID absent or failed
+     - passed as a reject (cause 5 or 11)
+     - passed with ``not_live``
+   * - a fetch entry for the ID
+     - parked at the tail of its list
+     - merged into the held count, held during the install, passed once
+       replays have started
+   * - resident, tag matches
+     - passed
+     - passed
+   * - a fetch entry on the slot for another ID
+     - held
+     - held
+   * - otherwise
+     - fetch entry taken and the event parked
+     - fetch entry taken with the doorbell as the held count
+
+A beat that is held keeps its stream waiting. The cycles are counted in
+counter 46 for events and 47 for doorbells, and they include cycles in which
+no park entry or fetch entry is free. An event that the ingress has already
+rejected for a stateless cause passes untouched. Replays go into the event
+output ahead of stage B.
+
+Tables
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Size
+     - Kind
+     - Readers
+   * - ID state
+     - 4,096 rows of 16 IDs x 2 bits, three copies
+     - 1R1W
+     - event stage A, doorbell stage A, control sequencer
+   * - residency
+     - 4,096 x 5 bits, three copies
+     - 1R1W
+     - as above
+   * - write-backs since create
+     - 4,096 x 32 bits
+     - 1R1W
+     - control sequencer
+   * - fetch buffer
+     - 256 x 256 bits
+     - 1R1W
+     - install stream
+   * - write-back buffer
+     - 128 x 256 bits
+     - 1R1W
+     - write bursts
+   * - parked events and links
+     - 256 x 161 bits, 256 x 8 bits
+     - 1R1W
+     - list engine
+   * - record bitmap
+     - 256 x 256 bits, summary in flops
+     - 1R1W
+     - bit updates, scanner
+
+Sixteen IDs share a row of the ID state table, so the sweep clears it, the
+residency table and the bitmap in 4,096 cycles, within the bound of the
+specification.
+
+Control sequencer
+~~~~~~~~~~~~~~~~~
+
+Every write of the ID state and residency tables, every evict and every
+install goes through one sequencer, a job at a time. A job reads its row, then
+acts and writes, so what it read is still current when it writes. Jobs are
+taken in this order: a failed write-back, a failed fetch, an install, an
+evict, a command. A fetch takes 16 read beats, so the few cycles of a job do
+not limit the fetch rate.
+
+* An evict first holds both stream outputs until they have drained, so every
+  beat of the occupant that passed the lookup reaches its lane ahead of the
+  evict op. The residency is cleared in the handshake cycle.
+* An install streams the 16 beats of the record from the fetch buffer, with the
+  held count, and sets the residency. The fetch entry then replays its list
+  through the list engine, and the slot gets attention when the last replay
+  has left.
+* A failure writes the ID as failed, clears its bitmap bit, sends the
+  flow-failed record, sets ``SPILL_ERROR`` and cancels the ID's fetch entry,
+  whose parked events the list engine then drops one per cycle.
+* A create waits until its slot has no fetch entry and its ID no write-back,
+  and evicts the occupant first. A destroy waits until the ID has no fetch
+  entry. While a command is in the sequencer, no fetch entry is taken on its
+  slot.
+
+Write-backs and reads
+~~~~~~~~~~~~~~~~~~~~~
+
+Write-backs use AXI ID 0, so their responses return in the order of their
+addresses, and a FIFO of entry numbers pairs them. A burst is chosen once its
+16 beats have arrived and its bitmap bit (for a flow with work) has been set.
+A fetch reads with its entry number as AXI ID and waits in its entry until no
+write-back entry holds its ID. A read with any beat other than OKAY counts as
+one error, and so does a write response other than OKAY.
+
+Fetch-back
+~~~~~~~~~~
+
+The scanner looks for the first non-empty word at or after its pointer in
+the 256-bit summary, reads that word, and shows the first set bit at or after
+the pointer in the next cycle. It runs only while fewer than 8 fetch entries
+are fetch-backs. A candidate is taken or skipped only in a cycle with no other
+bitmap update, because such an update may have cleared it. A skipped flow (its
+slot is being fetched for another ID) waits for the next pass.
+
+What the lanes must add
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit is not yet connected in ``atr_top``. To connect it, the lanes need:
+
+* an evict op in the event lane, the grant lane and the doorbell path, placed
+  behind every op of the slot accepted before the evict handshake. It reads
+  FLOW_CC, the PATH_CC rows, PACE, the GRANTED entries and both DOORBELL
+  entries, cancels the flow's timer and returns the record as 16 beats of
+  ``spill_evict_beat_t`` (the header's generation, producer count and granted
+  count filled in, the work flag on the last beat);
+* an install op in the same three places that writes the rows from the 16
+  install beats as plain writes, then applies the held count as an ordinary
+  doorbell. An install accepted in one cycle must take effect before any
+  doorbell that ``db_out`` presents later;
+* the event lane's ingress in front of ``ev_i`` (stateless checks) and a
+  replay op (``EvReplay``) that counts in counter 23;
+* a command path that asks the unit before a create, modify or destroy, and
+  treats ``SpillCmdOffChip`` as OK without touching the contexts;
+* a merge of ``note_o`` into the notification port of ``atr_evt`` and of
+  ``irq_error_o`` into ``IRQ_STATUS[4]``.
+
 Verification
 ------------
 
