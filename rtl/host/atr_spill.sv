@@ -488,7 +488,9 @@ module atr_spill
     evb_park       = 1'b0;
     evb_need_alloc = 1'b0;
     evb_stall      = 1'b0;
-    if (evb_item_q.early_reject) begin
+    if (!evb_valid_q) begin
+      evb_stall = 1'b0;
+    end else if (evb_item_q.early_reject) begin
       evb_pass = 1'b1;
     end else if (evb_state == IdAbsent) begin
       evb_pass = 1'b1;
@@ -608,7 +610,9 @@ module atr_spill
     dbb_merge      = 1'b0;
     dbb_need_alloc = 1'b0;
     dbb_stall      = 1'b0;
-    if (dbb_state != IdLive) begin
+    if (!dbb_valid_q) begin
+      dbb_stall = 1'b0;
+    end else if (dbb_state != IdLive) begin
       dbb_pass     = 1'b1;
       dbb_not_live = 1'b1;
     end else if (dbb_match.id_hit) begin

@@ -1,0 +1,1233 @@
+// Spill unit against a lane stand-in, a host memory model and a reference of the spill rules.
+module tb_atr_spill;
+  timeunit 1ns; timeprecision 100ps;
+
+  import atr_pkg::*;
+  import atr_host_pkg::*;
+  import atr_spill_pkg::*;
+  import atr_tb_pkg::*;
+
+  localparam logic [1:0] Okay = 2'b00;
+  localparam logic [1:0] Slverr = 2'b10;
+  localparam logic [1:0] Decerr = 2'b11;
+  localparam int unsigned Watchdog = 2_000_000;
+  localparam int unsigned Ids = 65536;
+  localparam int unsigned Slots = 4096;
+  localparam longint unsigned Base = 64'h0000_0040_0000_0000;
+
+  // SPECIFICATION VALUES
+  localparam logic [15:0] ABaseLo = 16'h0380;
+  localparam logic [15:0] ABaseHi = 16'h0384;
+  localparam logic [15:0] ARetry = 16'h0388;
+  localparam logic [15:0] AStatus = 16'h038C;
+  localparam logic [15:0] ARecorded = 16'h0390;
+  localparam logic [15:0] AError = 16'h0394;
+  localparam int unsigned InitBound = 2 * 4096 + 64;
+  localparam int unsigned FetchBackBound = 65536;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic                init_done;
+  logic                ev_valid = 1'b0;
+  logic                ev_ready;
+  spill_event_t        ev = '0;
+  logic                ev_out_valid;
+  logic                ev_out_ready = 1'b0;
+  spill_ev_out_t       ev_out;
+  logic                db_valid = 1'b0;
+  logic                db_ready;
+  db_desc_t            db = '0;
+  logic                db_out_valid;
+  logic                db_out_ready = 1'b0;
+  spill_db_out_t       db_out;
+  logic                cmd_valid = 1'b0;
+  logic                cmd_ready;
+  spill_cmd_t          cmd = '0;
+  spill_cmd_e          cmd_verdict;
+  logic                evict_valid;
+  logic                evict_ready = 1'b0;
+  spill_evict_t        evict;
+  logic                evict_beat_valid = 1'b0;
+  spill_evict_beat_t   evict_beat = '0;
+  logic                install_valid;
+  logic                install_ready = 1'b0;
+  spill_install_beat_t install;
+  logic                attn_valid;
+  logic [11:0]         attn_slot;
+  logic                rd_req_valid;
+  logic                rd_req_ready = 1'b0;
+  host_req_t           rd_req;
+  logic                rd_data_valid = 1'b0;
+  logic                rd_data_ready;
+  host_rbeat_t         rd_data = '0;
+  logic                wr_req_valid;
+  logic                wr_req_ready = 1'b0;
+  host_req_t           wr_req;
+  logic                wr_data_valid;
+  logic                wr_data_ready = 1'b0;
+  host_wbeat_t         wr_data;
+  logic                wr_resp_valid = 1'b0;
+  logic                wr_resp_ready;
+  logic [1:0]          wr_resp = '0;
+  logic                reg_write = 1'b0;
+  logic [15:0]         reg_write_addr = '0;
+  logic [31:0]         reg_wdata = '0;
+  logic                reg_write_hit;
+  logic [15:0]         reg_read_addr = '0;
+  logic                reg_read_hit;
+  logic [31:0]         reg_rdata;
+  logic                note_valid;
+  logic                note_ready = 1'b1;
+  note_t               note;
+  logic                irq_error;
+  logic [63:0]         cnt_inc;
+
+  atr_spill u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .init_done_o       (init_done),
+      .ev_valid_i        (ev_valid),
+      .ev_ready_o        (ev_ready),
+      .ev_i              (ev),
+      .ev_out_valid_o    (ev_out_valid),
+      .ev_out_ready_i    (ev_out_ready),
+      .ev_out_o          (ev_out),
+      .db_valid_i        (db_valid),
+      .db_ready_o        (db_ready),
+      .db_i              (db),
+      .db_out_valid_o    (db_out_valid),
+      .db_out_ready_i    (db_out_ready),
+      .db_out_o          (db_out),
+      .cmd_valid_i       (cmd_valid),
+      .cmd_ready_o       (cmd_ready),
+      .cmd_i             (cmd),
+      .cmd_verdict_o     (cmd_verdict),
+      .evict_valid_o     (evict_valid),
+      .evict_ready_i     (evict_ready),
+      .evict_o           (evict),
+      .evict_beat_valid_i(evict_beat_valid),
+      .evict_beat_i      (evict_beat),
+      .install_valid_o   (install_valid),
+      .install_ready_i   (install_ready),
+      .install_o         (install),
+      .attn_valid_o      (attn_valid),
+      .attn_slot_o       (attn_slot),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_ready_i    (rd_req_ready),
+      .rd_req_o          (rd_req),
+      .rd_data_valid_i   (rd_data_valid),
+      .rd_data_ready_o   (rd_data_ready),
+      .rd_data_i         (rd_data),
+      .wr_req_valid_o    (wr_req_valid),
+      .wr_req_ready_i    (wr_req_ready),
+      .wr_req_o          (wr_req),
+      .wr_data_valid_o   (wr_data_valid),
+      .wr_data_ready_i   (wr_data_ready),
+      .wr_data_o         (wr_data),
+      .wr_resp_valid_i   (wr_resp_valid),
+      .wr_resp_ready_o   (wr_resp_ready),
+      .wr_resp_i         (wr_resp),
+      .reg_write_i       (reg_write),
+      .reg_write_addr_i  (reg_write_addr),
+      .reg_wdata_i       (reg_wdata),
+      .reg_write_hit_o   (reg_write_hit),
+      .reg_read_addr_i   (reg_read_addr),
+      .reg_read_hit_o    (reg_read_hit),
+      .reg_rdata_o       (reg_rdata),
+      .note_valid_o      (note_valid),
+      .note_ready_i      (note_ready),
+      .note_o            (note),
+      .irq_error_o       (irq_error),
+      .cnt_inc_o         (cnt_inc)
+  );
+
+  // KNOBS
+  int unsigned out_pct = 90;  // ready of the lane ports
+  int unsigned host_pct = 80;  // ready of the host request and data ports
+  int unsigned read_lat_max = 40;
+  int unsigned write_lat_max = 40;
+  int unsigned read_err_pct = 0;
+  int unsigned write_err_pct = 0;
+  int unsigned evict_lat_max = 8;
+  int unsigned grant_period = 8;
+  bit          hold_writes = 1'b0;  // write responses wait while set
+  bit          hold_reads = 1'b0;  // read data waits while set
+  bit          grant_stop = 1'b0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // REFERENCE STATE BY ID
+  // Written from the spill rules: an ID is absent, live or failed, a live flow's events are
+  // applied in arrival order, and its producer count is the latest of its doorbells.
+  typedef enum int {
+    RAbsent,
+    RLive,
+    RFailed
+  } ref_state_e;
+
+  ref_state_e       rstate      [Ids];
+  int unsigned      life        [Ids];  // lifetimes begun, a record names its own
+  logic [15:0]      next_seq    [Ids];  // sequence of the next event sent
+  logic [15:0]      live_seqs   [Ids][$];  // events sent while live, not yet applied
+  int unsigned      applied     [Ids];
+  int unsigned      live_sent   [Ids];
+  int unsigned      late_reject [Ids];  // sent while live, rejected once the ID failed
+  logic [31:0]      db_latest   [Ids];
+  bit               db_any      [Ids];
+  int unsigned      notlive_sent[Ids];
+  int unsigned      notlive_seen[Ids];
+  int unsigned      writebacks  [Ids];  // write-backs since create
+  int unsigned      evicted_version[Ids];
+  bit               failed_seen [Ids];
+  logic [7:0]       gen_of      [Ids];
+
+  // LANE STAND-IN BY SLOT
+  bit          occupied[Slots];
+  logic [15:0] occ_flow[Slots];
+  logic [7:0]  occ_gen[Slots];
+  logic [31:0] occ_count[Slots];
+  logic [31:0] occ_granted[Slots];
+  int unsigned occ_version[Slots];
+  int unsigned occ_life[Slots];
+
+  function automatic logic [255:0] pattern(logic [15:0] flow, int unsigned lifetime, int beat);
+    logic [255:0] value;
+    for (int k = 0; k < 8; k++) begin
+      value[32*k+:32] = {flow, 16'(lifetime)} ^ (32'h9E37_79B9 * (beat * 8 + k + 1));
+    end
+    return value;
+  endfunction
+
+  function automatic logic [63:0] record_addr(logic [15:0] flow);
+    return Base + 64'(flow) * 64'd512;
+  endfunction
+
+  // COUNTERS
+  int unsigned cnt[64];
+  int unsigned evicts_seen = 0;
+  int unsigned installs_seen = 0;
+  int unsigned reads_first = 0;
+  int unsigned read_errors = 0;
+  int unsigned write_errors = 0;
+  int unsigned notes_seen = 0;
+  int unsigned fetches_failed = 0;
+  int unsigned writebacks_failed = 0;  // each may cancel a waiting fetch
+  int unsigned dropped_base = 0;  // parked events lost to failures already accounted
+  int unsigned reset_cycle = 0;
+  note_t       last_note;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < 64; i++) begin
+        if (cnt_inc[i]) cnt[i] <= cnt[i] + 1;
+      end
+    end
+  end
+
+  // EVENT AND DOORBELL SOURCES
+  // Each source holds a queue of beats, and a beat's reference outcome is taken in the cycle it
+  // transfers.
+  fb_desc_t ev_queue[$];
+  db_desc_t db_queue[$];
+  bit       ev_every_cycle = 1'b0;
+  bit       db_every_cycle = 1'b0;
+  int unsigned ev_taken_before_init = 0;
+  int unsigned db_taken_before_init = 0;
+
+  task automatic send_event(logic [15:0] flow);
+    fb_desc_t desc;
+    desc      = '0;
+    desc.kind = 3'(FbAck);
+    desc.flow = flow;
+    desc.gen  = gen_of[flow];
+    desc.seq  = next_seq[flow];
+    next_seq[flow] = next_seq[flow] + 1'b1;
+    ev_queue.push_back(desc);
+  endtask
+
+  task automatic send_doorbell(logic [15:0] flow, logic [31:0] count);
+    db_desc_t desc;
+    desc       = '0;
+    desc.flow  = flow;
+    desc.gen   = gen_of[flow];
+    desc.count = count;
+    db_queue.push_back(desc);
+  endtask
+
+  always @(posedge clk) begin
+    if (ev_valid && ev_ready) begin
+      logic [15:0] flow;
+      flow = ev.desc.flow;
+      if (!init_done) ev_taken_before_init++;
+      case (rstate[flow])
+        RLive: begin
+          live_seqs[flow].push_back(ev.desc.seq);
+          live_sent[flow]++;
+        end
+        default: ;
+      endcase
+      if (!ev_every_cycle) void'(ev_queue.pop_front());
+    end
+    if (db_valid && db_ready) begin
+      logic [15:0] flow;
+      flow = db.flow;
+      if (!init_done) db_taken_before_init++;
+      if (rstate[flow] == RLive) begin
+        if (!db_any[flow] || $signed(db.count - db_latest[flow]) > 0) db_latest[flow] = db.count;
+        db_any[flow] = 1'b1;
+      end else begin
+        notlive_sent[flow]++;
+      end
+      if (!db_every_cycle) void'(db_queue.pop_front());
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!ev_every_cycle) begin
+      ev_valid = ev_queue.size() != 0 && ($urandom_range(99) < 85);
+      if (ev_valid) ev = '{desc: ev_queue[0], t32: cycle, early_reject: 1'b0};
+    end
+    if (!db_every_cycle) begin
+      db_valid = db_queue.size() != 0 && ($urandom_range(99) < 85);
+      if (db_valid) db = db_queue[0];
+    end
+  end
+
+  // LANE STAND-IN
+  // The lane applies events and doorbells to the slot's copy and grants backlog a while
+  // after it appears.
+  logic [11:0] grant_queue[$];
+  int unsigned grant_wait = 0;
+
+  always @(negedge clk) begin
+    ev_out_ready  = ($urandom_range(99) < out_pct);
+    db_out_ready  = ($urandom_range(99) < out_pct);
+    evict_ready   = ($urandom_range(99) < out_pct);
+    install_ready = ($urandom_range(99) < out_pct);
+  end
+
+  bit trace = 1'b0;
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (ev_valid && ev_ready) $display("%0d ev in flow %0d seq %0d", cycle, ev.desc.flow, ev.desc.seq);
+      if (ev_out_valid && ev_out_ready) $display("%0d ev out flow %0d seq %0d kind %0d", cycle, ev_out.item.desc.flow, ev_out.item.desc.seq, ev_out.kind);
+      if (evict_valid && evict_ready) $display("%0d evict flow %0d entry %0d", cycle, evict.flow, evict.entry);
+      if (install_valid && install_ready) $display("%0d install flow %0d beat %0d", cycle, install.flow, install.beat);
+      if (rd_req_valid && rd_req_ready) $display("%0d read id %0d addr %h", cycle, rd_req.id, rd_req.addr);
+      if (wr_req_valid && wr_req_ready) $display("%0d write addr %h", cycle, wr_req.addr);
+      if (wr_resp_valid && wr_resp_ready) $display("%0d write resp %0d", cycle, wr_resp);
+      if (cmd_valid && cmd_ready) $display("%0d cmd %0d flow %0d verdict %0d", cycle, cmd.op, cmd.flow, cmd_verdict);
+      if (attn_valid) $display("%0d attention slot %0d", cycle, attn_slot);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ev_out_valid && ev_out_ready) begin
+      logic [15:0] flow;
+      logic [11:0] slot;
+      flow = ev_out.item.desc.flow;
+      slot = flow[11:0];
+      case (ev_out.kind)
+        EvNew, EvReplay: begin
+          check(occupied[slot] && occ_flow[slot] == flow,
+                $sformatf("event of flow %0d applied while its slot holds %0d (occupied %0d)", flow,
+                          occ_flow[slot], occupied[slot]));
+          check(rstate[flow] == RLive, $sformatf("event applied to flow %0d not live", flow));
+          if (live_seqs[flow].size() == 0) begin
+            check(1'b0, $sformatf("event %0d of flow %0d applied but not expected", ev_out.item.desc.seq, flow));
+          end else begin
+            check(live_seqs[flow][0] == ev_out.item.desc.seq,
+                  $sformatf("flow %0d applied event %0d, expected %0d (arrival order)", flow,
+                            ev_out.item.desc.seq, live_seqs[flow][0]));
+            void'(live_seqs[flow].pop_front());
+          end
+          applied[flow]++;
+          occ_version[slot]++;
+        end
+        EvAbsent: begin
+          check(rstate[flow] == RAbsent, $sformatf("flow %0d rejected as absent", flow));
+          check(live_seqs[flow].size() == 0 || live_seqs[flow][0] != ev_out.item.desc.seq,
+                $sformatf("flow %0d live event rejected as absent", flow));
+        end
+        default: begin
+          check(rstate[flow] == RFailed, $sformatf("flow %0d rejected as failed", flow));
+          if (live_seqs[flow].size() != 0 && live_seqs[flow][0] == ev_out.item.desc.seq) begin
+            void'(live_seqs[flow].pop_front());
+            late_reject[flow]++;
+          end
+        end
+      endcase
+    end
+
+    if (rst_n && db_out_valid && db_out_ready) begin
+      logic [15:0] flow;
+      logic [11:0] slot;
+      flow = db_out.desc.flow;
+      slot = flow[11:0];
+      if (db_out.not_live) begin
+        notlive_seen[flow]++;
+      end else begin
+        check(occupied[slot] && occ_flow[slot] == flow,
+              $sformatf("doorbell of flow %0d passed while its slot holds %0d", flow, occ_flow[slot]));
+        if ($signed(db_out.desc.count - occ_count[slot]) > 0) begin
+          occ_count[slot] = db_out.desc.count;
+          grant_queue.push_back(slot);
+        end
+      end
+    end
+
+    if (rst_n && attn_valid) begin
+      grant_queue.push_back(attn_slot);
+    end
+
+    // grant the backlog of one slot every few cycles
+    if (grant_wait != 0) begin
+      grant_wait--;
+    end else if (!grant_stop && grant_queue.size() != 0) begin
+      logic [11:0] slot;
+      slot = grant_queue.pop_front();
+      if (occupied[slot]) occ_granted[slot] = occ_count[slot];
+      grant_wait = grant_period;
+    end
+  end
+
+  // EVICT AND INSTALL
+  typedef struct {
+    int unsigned due;
+    logic [2:0] entry;
+    logic [4095:0] beats;
+    bit work;
+  } evict_job_t;
+
+  evict_job_t evict_jobs[$];
+  int unsigned evict_beat_index = 0;
+  logic [255:0] install_beats[16];
+
+  always @(posedge clk) begin
+    if (rst_n && evict_valid && evict_ready) begin
+      evict_job_t job;
+      logic [11:0] slot;
+      logic [15:0] flow;
+      spill_head_t head;
+      slot = evict.flow[11:0];
+      flow = evict.flow;
+      check(occupied[slot] && occ_flow[slot] == flow,
+            $sformatf("evict of flow %0d, slot holds %0d (occupied %0d)", flow, occ_flow[slot], occupied[slot]));
+      head = '0;
+      head.flow = 16'hDEAD;
+      head.gen = occ_gen[slot];
+      head.count = occ_count[slot];
+      head.granted = occ_granted[slot];
+      job.beats = '0;
+      job.beats[127:0] = head;
+      job.beats[255:128] = 128'(pattern(flow, occ_life[slot], 0) >> 128);
+      job.beats[511:256] = pattern(flow, occ_life[slot], 1);
+      job.beats[287:256] = occ_version[slot];
+      job.beats[303:288] = flow;
+      job.beats[319:304] = 16'(occ_life[slot]);
+      for (int b = 2; b < 16; b++) job.beats[256*b+:256] = pattern(flow, occ_life[slot], b);
+      job.work = occ_count[slot] != occ_granted[slot];
+      job.entry = evict.entry;
+      job.due = cycle + $urandom_range(1, evict_lat_max);
+      evicted_version[flow] = occ_version[slot];
+      writebacks[flow]++;
+      evict_jobs.push_back(job);
+      occupied[slot] = 1'b0;
+      evicts_seen++;
+    end
+
+    if (rst_n && install_valid && install_ready) begin
+      install_beats[install.beat] = install.data;
+      if (install.last) begin
+        spill_head_t head;
+        logic [15:0] flow;
+        logic [11:0] slot;
+        flow = install.flow;
+        slot = flow[11:0];
+        head = install_beats[0][127:0];
+        check(!occupied[slot], $sformatf("install of flow %0d into slot held by %0d", flow, occ_flow[slot]));
+        check(rstate[flow] == RLive, $sformatf("install of flow %0d not live", flow));
+        check(head.flow == flow && head.written, $sformatf("install of flow %0d: header names %0d, written %0d", flow, head.flow, head.written));
+        check(head.writebacks == writebacks[flow],
+              $sformatf("install of flow %0d: %0d write-backs in the header, %0d made", flow, head.writebacks, writebacks[flow]));
+        check(install_beats[1][47:32] == flow && install_beats[1][63:48] == 16'(life[flow]),
+              $sformatf("install of flow %0d: record of flow %0d lifetime %0d, expected lifetime %0d", flow,
+                        install_beats[1][47:32], install_beats[1][63:48], life[flow]));
+        check(install_beats[1][31:0] == evicted_version[flow],
+              $sformatf("install of flow %0d: version %0d, last written back %0d", flow, install_beats[1][31:0], evicted_version[flow]));
+        for (int b = 2; b < 16; b++) begin
+          check(install_beats[b] == pattern(flow, life[flow], b), $sformatf("install of flow %0d beat %0d differs", flow, b));
+        end
+        occupied[slot]    = 1'b1;
+        occ_flow[slot]    = flow;
+        occ_gen[slot]     = head.gen;
+        occ_count[slot]   = head.count;
+        occ_granted[slot] = head.granted;
+        occ_version[slot] = install_beats[1][31:0];
+        occ_life[slot]    = life[flow];
+        if (install.held_valid && $signed(install.held_count - occ_count[slot]) > 0) begin
+          occ_count[slot] = install.held_count;
+        end
+        installs_seen++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    evict_beat_valid = 1'b0;
+    if (evict_jobs.size() != 0 && cycle >= evict_jobs[0].due) begin
+      evict_beat_valid = 1'b1;
+      evict_beat.entry = evict_jobs[0].entry;
+      evict_beat.beat = 4'(evict_beat_index);
+      evict_beat.data = evict_jobs[0].beats[256*evict_beat_index+:256];
+      evict_beat.work = evict_jobs[0].work && evict_beat_index == 15;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (evict_beat_valid) begin
+      if (evict_beat_index == 15) begin
+        evict_beat_index = 0;
+        void'(evict_jobs.pop_front());
+      end else begin
+        evict_beat_index++;
+      end
+    end
+  end
+
+  // HOST MEMORY
+  // Records live by address. Reads of different IDs return interleaved and out of order, write
+  // responses return in order, and either may carry SLVERR or DECERR.
+  logic [4095:0] memory[longint unsigned];
+  int unsigned  mem_life[longint unsigned];
+  int unsigned  writes_open[longint unsigned];  // addresses sent without their response
+
+  typedef struct {
+    int unsigned due;
+    logic [3:0] id;
+    longint unsigned addr;
+    int beat;
+    logic [1:0] resp;
+  } read_t;
+
+  typedef struct {
+    longint unsigned addr;
+    logic [4095:0] beats;
+    int count;
+  } write_t;
+
+  typedef struct {
+    int unsigned due;
+    longint unsigned addr;
+    logic [1:0] resp;
+    logic [4095:0] beats;
+  } bresp_t;
+
+  read_t  reads[$];
+  write_t write_open[$];
+  bresp_t bresps[$];
+  int     forced_read_errors[longint unsigned];
+  int     forced_write_errors[longint unsigned];
+  logic [4095:0] last_try[longint unsigned];
+  bit     retry_due[longint unsigned];
+  int unsigned read_issued_at[longint unsigned];
+
+  function automatic logic [1:0] pick_error(int pct, inout int forced);
+    if (forced > 0) begin
+      forced--;
+      return ($urandom_range(1) != 0) ? Slverr : Decerr;
+    end
+    if ($urandom_range(99) < pct) return ($urandom_range(1) != 0) ? Slverr : Decerr;
+    return Okay;
+  endfunction
+
+  always @(negedge clk) begin
+    rd_req_ready  = ($urandom_range(99) < host_pct);
+    wr_req_ready  = ($urandom_range(99) < host_pct);
+    wr_data_ready = ($urandom_range(99) < host_pct);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      read_t r;
+      longint unsigned addr;
+      int forced;
+      logic [15:0] flow;
+      addr = rd_req.addr;
+      flow = 16'((addr - Base) / 512);
+      check(rd_req.len == 8'd15 && addr[8:0] == 0, "read burst shape");
+      check(!writes_open.exists(addr) || writes_open[addr] == 0,
+            $sformatf("read of flow %0d issued with its write-back unanswered", flow));
+      check(rstate[flow] == RLive, $sformatf("read of flow %0d, which is not live", flow));
+      check(mem_life.exists(addr) && mem_life[addr] == life[flow],
+            $sformatf("read of flow %0d whose record was not written in this lifetime", flow));
+      forced = forced_read_errors.exists(addr) ? forced_read_errors[addr] : 0;
+      r.resp = pick_error(read_err_pct, forced);
+      if (forced_read_errors.exists(addr)) forced_read_errors[addr] = forced;
+      if (r.resp != Okay) read_errors++;
+      r.due = cycle + $urandom_range(1, read_lat_max);
+      r.id = rd_req.id;
+      r.addr = addr;
+      r.beat = 0;
+      reads.push_back(r);
+      read_issued_at[addr] = cycle;
+    end
+  end
+
+  int read_pick = -1;
+
+  always @(negedge clk) begin
+    rd_data_valid = 1'b0;
+    read_pick = -1;
+    if (!hold_reads && reads.size() != 0 && $urandom_range(99) < host_pct) begin
+      int start;
+      start = $urandom_range(reads.size() - 1);
+      for (int k = 0; k < reads.size(); k++) begin
+        int i;
+        bit older_same_id;
+        i = (start + k) % reads.size();
+        older_same_id = 1'b0;
+        for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) older_same_id = 1'b1;
+        if (read_pick < 0 && cycle >= reads[i].due && !older_same_id) read_pick = i;
+      end
+      if (read_pick >= 0) begin
+        read_t r;
+        r = reads[read_pick];
+        rd_data_valid = 1'b1;
+        rd_data.id = r.id;
+        rd_data.data = memory.exists(r.addr) ? memory[r.addr][256*r.beat+:256] : '0;
+        rd_data.resp = (r.beat == 15) ? r.resp : ((r.resp != Okay && $urandom_range(1) != 0) ? r.resp : Okay);
+        rd_data.last = r.beat == 15;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_data_valid && rd_data_ready && read_pick >= 0) begin
+      if (reads[read_pick].beat == 15) begin
+        reads.delete(read_pick);
+      end else begin
+        reads[read_pick].beat++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && wr_req_valid && wr_req_ready) begin
+      write_t w;
+      longint unsigned addr;
+      addr = wr_req.addr;
+      check(wr_req.len == 8'd15 && addr[8:0] == 0 && wr_req.id == 4'd0, "write burst shape");
+      w.addr = addr;
+      w.count = 0;
+      write_open.push_back(w);
+      writes_open[addr] = (writes_open.exists(addr) ? writes_open[addr] : 0) + 1;
+    end
+    if (rst_n && wr_data_valid && wr_data_ready) begin
+      check(write_open.size() != 0, "write beat without an address");
+      if (write_open.size() != 0) begin
+        check(wr_data.strb == '1, "write strobes");
+        write_open[0].beats[256*write_open[0].count+:256] = wr_data.data;
+        check(wr_data.last == (write_open[0].count == 15), "write last beat");
+        write_open[0].count++;
+        if (write_open[0].count == 16) begin
+          bresp_t b;
+          int forced;
+          spill_head_t head;
+          logic [15:0] flow;
+          b.addr = write_open[0].addr;
+          b.beats = write_open[0].beats;
+          flow = 16'((b.addr - Base) / 512);
+          head = b.beats[127:0];
+          check(head.flow == flow && head.written && head.zero == 0,
+                $sformatf("write-back header of flow %0d names %0d", flow, head.flow));
+          if (retry_due.exists(b.addr) && retry_due[b.addr]) begin
+            check(b.beats == last_try[b.addr], $sformatf("retry of flow %0d wrote other data", flow));
+          end
+          last_try[b.addr] = b.beats;
+          forced = forced_write_errors.exists(b.addr) ? forced_write_errors[b.addr] : 0;
+          b.resp = pick_error(write_err_pct, forced);
+          if (forced_write_errors.exists(b.addr)) forced_write_errors[b.addr] = forced;
+          retry_due[b.addr] = (b.resp != Okay);
+          if (b.resp != Okay) write_errors++;
+          b.due = cycle + $urandom_range(1, write_lat_max);
+          bresps.push_back(b);
+          void'(write_open.pop_front());
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    wr_resp_valid = !hold_writes && bresps.size() != 0 && cycle >= bresps[0].due &&
+                    ($urandom_range(99) < host_pct);
+    if (wr_resp_valid) wr_resp = bresps[0].resp;
+  end
+
+  always @(posedge clk) begin
+    if (wr_resp_valid && wr_resp_ready) begin
+      bresp_t b;
+      b = bresps.pop_front();
+      writes_open[b.addr]--;
+      // a failed write leaves the record as it was
+      if (b.resp == Okay) begin
+        memory[b.addr] = b.beats;
+        mem_life[b.addr] = b.beats[319:304];
+      end
+    end
+  end
+
+  // NOTES
+  always @(posedge clk) begin
+    if (rst_n && note_valid && note_ready) begin
+      logic [15:0] flow;
+      flow = note.flow;
+      notes_seen++;
+      last_note = note;
+      check(note.kind == RecFlowFailed, "note type");
+      check(rstate[flow] == RLive, $sformatf("flow %0d failed while not live", flow));
+      rstate[flow] = RFailed;
+      failed_seen[flow] = 1'b1;
+      if (note.word4 == 32'd1) fetches_failed++;
+      if (note.word4 == 32'd2) begin
+        writebacks_failed++;
+        retry_due[record_addr(flow)] = 1'b0;
+      end
+    end
+  end
+
+  // COMMANDS
+  task automatic command(cmd_op_e op, logic [15:0] flow, output spill_cmd_e verdict);
+    @(negedge clk);
+    cmd_valid = 1'b1;
+    cmd.op = op;
+    cmd.flow = flow;
+    do @(posedge clk); while (!cmd_ready);
+    verdict = cmd_verdict;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+  endtask
+
+  task automatic create(logic [15:0] flow, logic [7:0] gen);
+    spill_cmd_e verdict;
+    ref_state_e prior;
+    prior = rstate[flow];
+    command(CmdCreate, flow, verdict);
+    if (prior != RAbsent) begin
+      check(verdict == SpillCmdExists, $sformatf("create of flow %0d: verdict %0d, expected EXISTS", flow, verdict));
+      return;
+    end
+    check(verdict == SpillCmdGo, $sformatf("create of flow %0d: verdict %0d, expected go", flow, verdict));
+    check(!occupied[flow[11:0]], $sformatf("create of flow %0d into a slot held by %0d", flow, occ_flow[flow[11:0]]));
+    rstate[flow] = RLive;
+    life[flow]++;
+    gen_of[flow] = gen;
+    db_any[flow] = 1'b0;
+    db_latest[flow] = '0;
+    writebacks[flow] = 0;
+    occupied[flow[11:0]] = 1'b1;
+    occ_flow[flow[11:0]] = flow;
+    occ_gen[flow[11:0]] = gen;
+    occ_count[flow[11:0]] = '0;
+    occ_granted[flow[11:0]] = '0;
+    occ_version[flow[11:0]] = 0;
+    occ_life[flow[11:0]] = life[flow];
+  endtask
+
+  task automatic destroy(logic [15:0] flow);
+    spill_cmd_e verdict;
+    ref_state_e prior;
+    bit on_chip;
+    prior = rstate[flow];
+    on_chip = occupied[flow[11:0]] && occ_flow[flow[11:0]] == flow;
+    command(CmdDestroy, flow, verdict);
+    on_chip = occupied[flow[11:0]] && occ_flow[flow[11:0]] == flow;
+    if (prior == RAbsent) begin
+      check(verdict == SpillCmdNoFlow, $sformatf("destroy of absent flow %0d: verdict %0d", flow, verdict));
+      return;
+    end
+    check(live_seqs[flow].size() == 0 || prior == RFailed,
+          $sformatf("destroy of flow %0d completed with %0d events not applied", flow, live_seqs[flow].size()));
+    check(verdict == (on_chip ? SpillCmdGo : SpillCmdOffChip),
+          $sformatf("destroy of flow %0d: verdict %0d, on chip %0d", flow, verdict, on_chip));
+    if (on_chip) occupied[flow[11:0]] = 1'b0;
+    rstate[flow] = RAbsent;
+  endtask
+
+  // REGISTERS
+  task automatic reg_write_word(logic [15:0] addr, logic [31:0] data, output bit hit);
+    @(negedge clk);
+    reg_write_addr = addr;
+    reg_wdata = data;
+    #1;
+    hit = reg_write_hit;
+    reg_write = hit;
+    @(negedge clk);
+    reg_write = 1'b0;
+  endtask
+
+  function automatic logic [31:0] reg_read_word(logic [15:0] addr);
+    reg_read_addr = addr;
+    return reg_rdata;
+  endfunction
+
+  task automatic read_reg(logic [15:0] addr, output logic [31:0] data);
+    @(negedge clk);
+    reg_read_addr = addr;
+    #1;
+    check(reg_read_hit, $sformatf("register %h not mapped", addr));
+    data = reg_rdata;
+  endtask
+
+  // QUIESCENCE
+  task automatic settle(int unsigned limit = 200_000);
+    int unsigned start;
+    logic [31:0] status;
+    start = cycle;
+    forever begin
+      repeat (64) @(posedge clk);
+      read_reg(AStatus, status);
+      if (ev_queue.size() == 0 && db_queue.size() == 0 && status == 0 && evict_jobs.size() == 0 &&
+          bresps.size() == 0 && reads.size() == 0 && grant_queue.size() == 0 && !ev_out_valid &&
+          !db_out_valid && !note_valid) begin
+        logic [31:0] recorded;
+        read_reg(ARecorded, recorded);
+        if (recorded == 0) break;
+      end
+      if (cycle - start > limit) begin
+        check(1'b0, $sformatf("not settled after %0d cycles (status %h)", limit, status));
+        break;
+      end
+    end
+  endtask
+
+  // Every live flow holds its latest data wherever it is, with its backlog granted exactly.
+  task automatic check_flows(string phase);
+    for (int f = 0; f < Ids; f++) begin
+      if (rstate[f] == RLive && life[f] != 0) begin
+        logic [11:0] slot;
+        logic [31:0] count;
+        logic [31:0] granted;
+        int unsigned version;
+        slot = 12'(f);
+        if (occupied[slot] && occ_flow[slot] == 16'(f)) begin
+          count = occ_count[slot];
+          granted = occ_granted[slot];
+          version = occ_version[slot];
+        end else begin
+          spill_head_t head;
+          longint unsigned addr;
+          addr = record_addr(16'(f));
+          check(memory.exists(addr) && mem_life[addr] == life[f],
+                $sformatf("%s: flow %0d is neither on chip nor written back", phase, f));
+          head = memory[addr][127:0];
+          count = head.count;
+          granted = head.granted;
+          version = memory[addr][287:256];
+        end
+        check(count == (db_any[f] ? db_latest[f] : 32'd0),
+              $sformatf("%s: flow %0d producer count %0d, expected %0d", phase, f, count, db_latest[f]));
+        check(granted == count, $sformatf("%s: flow %0d granted %0d of %0d", phase, f, granted, count));
+        check(live_seqs[f].size() == 0,
+              $sformatf("%s: flow %0d has %0d events not applied", phase, f, live_seqs[f].size()));
+      end
+      check(notlive_seen[f] == notlive_sent[f],
+            $sformatf("%s: flow %0d doorbells not live %0d, sent %0d", phase, f, notlive_seen[f], notlive_sent[f]));
+    end
+  endtask
+
+  task automatic check_counters(string phase);
+    int unsigned dropped;
+    dropped = dropped_base;
+    for (int f = 0; f < Ids; f++) begin
+      if (failed_seen[f]) begin
+        dropped += live_seqs[f].size();
+      end
+    end
+    check(cnt[42] == evicts_seen, $sformatf("%s: COUNTER[42] %0d, evicts %0d", phase, cnt[42], evicts_seen));
+    check(cnt[43] == read_errors + write_errors,
+          $sformatf("%s: COUNTER[43] %0d, errors %0d", phase, cnt[43], read_errors + write_errors));
+    check(cnt[44] == notes_seen, $sformatf("%s: COUNTER[44] %0d, failures %0d", phase, cnt[44], notes_seen));
+    check(cnt[40] + cnt[41] >= installs_seen + fetches_failed &&
+          cnt[40] + cnt[41] <= installs_seen + fetches_failed + writebacks_failed,
+          $sformatf("%s: COUNTER[40]+[41] %0d, installs %0d, failed fetches %0d, write-backs %0d",
+                    phase, cnt[40] + cnt[41], installs_seen, fetches_failed, writebacks_failed));
+    check(cnt[45] == dropped, $sformatf("%s: COUNTER[45] %0d, parked events lost %0d", phase, cnt[45], dropped));
+  endtask
+
+  // Parked events dropped by a failure leave the expectation once counted.
+  task automatic forget_dropped();
+    for (int f = 0; f < Ids; f++) begin
+      if (failed_seen[f]) begin
+        dropped_base += live_seqs[f].size();
+        live_seqs[f].delete();
+      end
+    end
+  endtask
+
+  // RESET
+  task automatic reset_all();
+    rst_n = 1'b0;
+    reset_cycle = cycle;
+    dropped_base = 0;
+    ev_queue.delete();
+    db_queue.delete();
+    reads.delete();
+    write_open.delete();
+    bresps.delete();
+    evict_jobs.delete();
+    evict_beat_index = 0;
+    grant_queue.delete();
+    writes_open.delete();
+    retry_due.delete();
+    for (int f = 0; f < Ids; f++) begin
+      rstate[f] = RAbsent;
+      live_seqs[f].delete();
+      db_any[f] = 1'b0;
+      notlive_sent[f] = 0;
+      notlive_seen[f] = 0;
+      failed_seen[f] = 1'b0;
+    end
+    for (int s = 0; s < Slots; s++) occupied[s] = 1'b0;
+    for (int i = 0; i < 64; i++) cnt[i] = 0;
+    evicts_seen = 0;
+    installs_seen = 0;
+    read_errors = 0;
+    write_errors = 0;
+    notes_seen = 0;
+    fetches_failed = 0;
+    writebacks_failed = 0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    int unsigned start;
+    start = cycle;
+    while (!init_done) begin
+      @(negedge clk);
+      if (!init_done) begin
+        check(!rd_req_valid && !wr_req_valid && !ev_ready && !db_ready,
+              "port open during the init sweep");
+      end
+    end
+    check(cycle - start <= InitBound, $sformatf("init sweep took %0d cycles", cycle - start));
+  endtask
+
+  task automatic setup_base();
+    bit hit;
+    reg_write_word(ABaseLo, 32'(Base), hit);
+    check(hit, "SPILL_BASE_LO write refused with no flow");
+    reg_write_word(ABaseHi, 32'(Base >> 32), hit);
+    check(hit, "SPILL_BASE_HI write refused with no flow");
+  endtask
+
+  task automatic set_retry(int unsigned limit);
+    bit hit;
+    reg_write_word(ARetry, limit, hit);
+    check(hit, "SPILL_RETRY write refused");
+  endtask
+
+  // PHASES
+  localparam logic [15:0] FlowA = 16'd5;
+  localparam logic [15:0] FlowB = 16'd4101;  // shares slot 5 with FlowA
+
+  task automatic wait_until(ref bit flag);
+    while (!flag) @(posedge clk);
+  endtask
+
+  // S1: the read of an evicted flow waits for the write response of its write-back.
+  task automatic case_s1();
+    create(FlowA, 8'd1);
+    send_event(FlowA);
+    settle();
+    hold_writes = 1'b1;
+    create(FlowB, 8'd2);  // evicts A
+    send_event(FlowA);  // misses, must not read A until the response
+    repeat (2000) @(posedge clk);
+    check(!read_issued_at.exists(record_addr(FlowA)) || read_issued_at[record_addr(FlowA)] < cycle - 2000,
+          "S1: read of flow 5 issued while its write-back was unanswered");
+    hold_writes = 1'b0;
+    settle();
+    check_flows("S1");
+  endtask
+
+  // S2: events offered around the install keep their arrival order.
+  task automatic case_s2();
+    send_event(FlowB);  // B was evicted by A's fetch in S1
+    for (int k = 0; k < 9; k++) send_event(FlowB);
+    settle();
+    check_flows("S2");
+  endtask
+
+  // S3 and S4: held doorbells are applied after the restore, the latest one kept.
+  task automatic case_s3_s4();
+    send_doorbell(FlowA, 32'd4096);
+    settle();
+    send_event(FlowB);  // evicts A
+    settle();
+    send_doorbell(FlowA, 32'd8192);
+    send_event(FlowA);
+    settle();
+    check_flows("S3");
+    send_event(FlowB);
+    settle();
+    send_doorbell(FlowA, 32'd12288);
+    send_doorbell(FlowA, 32'd8192);
+    send_event(FlowA);
+    settle();
+    check_flows("S4");
+  endtask
+
+  // S5: a write-back error is retried with the same record.
+  task automatic case_s5();
+    set_retry(3);
+    send_event(FlowA);
+    settle();
+    forced_write_errors[record_addr(FlowA)] = 1;
+    send_event(FlowB);  // evicts A, the write-back fails once
+    settle();
+    send_event(FlowA);
+    settle();
+    check_flows("S5");
+  endtask
+
+  // S6: every try of A's write-back fails while an ACK for A waits on it.
+  task automatic case_s6();
+    set_retry(1);
+    send_event(FlowA);
+    settle();
+    forced_write_errors[record_addr(FlowA)] = 2;
+    hold_writes = 1'b1;
+    send_event(FlowB);  // evicts A
+    repeat (200) @(posedge clk);
+    send_event(FlowA);  // parks behind the failing write-back
+    repeat (200) @(posedge clk);
+    hold_writes = 1'b0;
+    settle();
+    check(rstate[FlowA] == RFailed, "S6: flow 5 did not fail");
+    check(last_note.flow == FlowA && last_note.word4 == 32'd2 && last_note.word5 == db_latest[FlowA],
+          $sformatf("S6: error record flow %0d cause %0d count %0d", last_note.flow,
+                    last_note.word4, last_note.word5));
+    check_counters("S6");
+    forget_dropped();
+    send_event(FlowA);
+    settle();
+    destroy(FlowA);
+    settle();
+  endtask
+
+  // S7: both tries of a fetch fail, the parked events are dropped and counted.
+  task automatic case_s7();
+    create(FlowA, 8'd3);  // evicts B
+    settle();
+    send_event(FlowB);  // evicts A again
+    settle();
+    forced_read_errors[record_addr(FlowA)] = 2;
+    send_event(FlowA);
+    send_event(FlowA);
+    settle();
+    check(rstate[FlowA] == RFailed, "S7: flow 5 did not fail");
+    check_counters("S7");
+    forget_dropped();
+    destroy(FlowA);
+    settle();
+  endtask
+
+  // S8: a flow evicted with backlog comes back on its own.
+  task automatic case_s8();
+    int unsigned evicted_at;
+    create(FlowA, 8'd4);  // evicts B
+    settle();
+    grant_stop = 1'b1;
+    send_doorbell(FlowA, 32'd65536);
+    repeat (50) @(posedge clk);
+    send_event(FlowB);  // evicts A with backlog
+    evicted_at = cycle;
+    repeat (200) @(posedge clk);
+    grant_stop = 1'b0;
+    settle(FetchBackBound + 10_000);
+    check(cycle - evicted_at <= FetchBackBound + 10_000, "S8: fetch-back late");
+    check(cnt[41] != 0, "S8: no fetch-back");
+    check_flows("S8");
+  endtask
+
+  // S9: a destroy waits for the fetch and its replays.
+  task automatic case_s9();
+    send_event(FlowB);
+    settle();
+    hold_reads = 1'b1;
+    send_event(FlowA);
+    repeat (100) @(posedge clk);
+    fork
+      destroy(FlowA);
+      begin
+        repeat (500) @(posedge clk);
+        hold_reads = 1'b0;
+      end
+    join
+    send_event(FlowA);
+    settle();
+    check_flows("S9");
+  endtask
+
+  // S10: a create waits for the write response of its ID's old write-back.
+  task automatic case_s10();
+    int unsigned released;
+    create(FlowA, 8'd5);  // evicts B
+    send_event(FlowA);
+    settle();
+    hold_writes = 1'b1;
+    send_event(FlowB);  // evicts A, response held
+    repeat (100) @(posedge clk);
+    destroy(FlowA);
+    fork
+      create(FlowA, 8'd6);
+      begin
+        repeat (300) @(posedge clk);
+        released = cycle;
+        hold_writes = 1'b0;
+      end
+    join
+    check(cycle > released, "S10: create completed prior the write response");
+    send_event(FlowA);
+    settle();
+    send_event(FlowB);
+    settle();
+    send_event(FlowA);
+    settle();
+    check_flows("S10");
+  endtask
+
+  // S11 and S12: reset with transfers in flight, streams offered from the first cycle.
+  task automatic case_s11_s12();
+    create(16'd7, 8'd1);
+    send_event(16'd7);
+    settle();
+    hold_writes = 1'b1;
+    hold_reads = 1'b1;
+    create(16'd4103, 8'd1);  // evicts 7
+    send_event(16'd7);
+    repeat (50) @(posedge clk);
+    hold_writes = 1'b0;
+    hold_reads = 1'b0;
+    reset_all();
+    ev_every_cycle = 1'b1;
+    db_every_cycle = 1'b1;
+    ev_valid = 1'b1;
+    ev = '0;
+    ev.desc.kind = 3'(FbAck);
+    ev.desc.flow = 16'd7;
+    db_valid = 1'b1;
+    db = '0;
+    db.flow = 16'd7;
+    db.count = 32'd100;
+    wait_init();
+    check(ev_taken_before_init == 0 && db_taken_before_init == 0, "S12: beat taken during the sweep");
+    repeat (100) @(posedge clk);
+    @(negedge clk);
+    ev_every_cycle = 1'b0;
+    db_every_cycle = 1'b0;
+    ev_valid = 1'b0;
+    db_valid = 1'b0;
+    setup_base();
+    settle();
+    check(!read_issued_at.exists(record_addr(16'd7)) ||
+          read_issued_at[record_addr(16'd7)] < reset_cycle, "S12: read after reset");
+    check_flows("S12");
+    create(FlowA, 8'd9);
+    send_event(FlowA);
+    create(FlowB, 8'd9);
+    send_event(FlowA);
+    settle();
+    check_flows("S11");
+  endtask
+
+  // S13: a destroyed ID starts no fetch.
+  task automatic case_s13();
+    send_event(FlowB);  // evicts A
+    settle();
+    destroy(FlowA);
+    send_event(FlowA);
+    send_doorbell(FlowA, 32'd1);
+    settle();
+    check_flows("S13");
+  endtask
+
+  // Random traffic on flows that share slots, with host errors and back-pressure.
+  task automatic case_random(int unsigned beats, int unsigned flows);
+    logic [15:0] pool[$];
+    for (int i = 0; i < flows; i++) begin
+      logic [15:0] flow;
+      flow = 16'((i % 48) + 4096 * (i / 48));
+      pool.push_back(flow);
+      create(flow, 8'(i));
+    end
+    for (int n = 0; n < beats; n++) begin
+      logic [15:0] flow;
+      flow = pool[$urandom_range(pool.size() - 1)];
+      if ($urandom_range(3) == 0) begin
+        send_doorbell(flow, db_any[flow] ? db_latest[flow] + 32'($urandom_range(0, 4096)) - 32'd512
+                                         : 32'($urandom_range(1, 4096)));
+      end else begin
+        send_event(flow);
+      end
+      if ($urandom_range(15) == 0) begin
+        while (ev_queue.size() > 32) @(posedge clk);
+      end
+    end
+    settle(400_000);
+    check_flows("random");
+    check_counters("random");
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "cases";
+    trace = $test$plusargs("trace");
+    for (int f = 0; f < Ids; f++) begin
+      life[f] = 0;
+      next_seq[f] = '0;
+      gen_of[f] = '0;
+      writebacks[f] = 0;
+    end
+    reset_all();
+    wait_init();
+    setup_base();
+
+    if (test == "cases") begin
+      case_s1();
+      case_s2();
+      case_s3_s4();
+      case_s5();
+      case_s6();
+      case_s7();
+      case_s8();
+      case_s9();
+      case_s10();
+      case_s13();
+      case_s11_s12();
+    end else begin
+      read_err_pct = 2;
+      write_err_pct = 2;
+      set_retry(2);
+      case_random(20_000, 200);
+    end
+    check_counters("end");
+    report();
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    watchdog_expired("tb_atr_spill", Watchdog);
+  end
+
+endmodule

@@ -1,0 +1,21 @@
+SPILL_SRCS := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/event/atr_ctx_pkg.sv \
+              rtl/grant/atr_sched_pkg.sv rtl/host/atr_host_pkg.sv rtl/host/atr_spill_pkg.sv \
+              rtl/host/atr_spill_scan.sv rtl/host/atr_spill_park.sv rtl/host/atr_spill_wb.sv \
+              rtl/host/atr_spill.sv $(COMMON_TB) dv/unit/spill/tb_atr_spill.sv
+
+# The testbench mixes 64-bit host addresses with 32-bit model values, so width warnings are
+# off for it. The RTL is linted on its own with -Wall.
+SPILL_FLAGS := -Wno-WIDTH
+
+TESTS += spill_cases spill_random
+spill_cases_TOP := tb_atr_spill
+spill_cases_SRCS := $(SPILL_SRCS)
+spill_cases_FLAGS := $(SPILL_FLAGS)
+spill_cases_PLUSARGS := +test=cases
+spill_cases_TIMEOUT := 900
+spill_random_TOP := tb_atr_spill
+spill_random_SRCS := $(SPILL_SRCS)
+spill_random_FLAGS := $(SPILL_FLAGS)
+spill_random_PLUSARGS := +test=random
+spill_random_SEED := 3
+spill_random_TIMEOUT := 900
