@@ -955,7 +955,7 @@ module atr_spill
   assign ctl_cmd_active = (ctl_q != CtlIdle) && job_cmd_q;
   assign hold_streams = (ctl_q == CtlDrain) || (ctl_q == CtlEvict);
   assign evict_valid_o = (ctl_q == CtlEvict);
-  assign evict_o = '{flow : occupant, entry: wb_free_index};
+  assign evict_o = '{flow : occupant, entry: job_wb_q};
   assign evict_done = evict_valid_o && evict_ready_i;
   assign cancel_match = fe_match(job_flow_q, fe_valid_q, fe_flow_q);
   assign fail_note = (ctl_q == CtlNote);
@@ -1210,9 +1210,11 @@ module atr_spill
           end
         end
 
+        // The write-back entry is fixed here, as only this sequencer takes entries.
         CtlDrain: begin
           if (ev_out_count == '0 && db_out_count == '0) begin
-            ctl_q <= CtlEvict;
+            ctl_q    <= CtlEvict;
+            job_wb_q <= wb_free_index;
           end
         end
 
@@ -1377,6 +1379,7 @@ module atr_spill
       .alloc_valid_i     (evict_done),
       .alloc_flow_i      (occupant),
       .alloc_writebacks_i(job_writebacks_q + 32'd1),
+      .alloc_index_i     (job_wb_q),
       .free_any_o        (wb_free_any),
       .free_index_o      (wb_free_index),
       .beat_valid_i      (evict_beat_valid_i),

@@ -116,7 +116,7 @@ module atr_spill_park
   logic [OutCountWidth-1:0] out_count;
   logic                     out_room;
 
-  assign append_here = append_valid_i && (append_entry_i == entry_q);
+  assign append_here = append_valid_i && busy_q && (append_entry_i == entry_q);
   assign cur = issued_q ? next_rdata : cur_q;
   assign out_pop = out_valid_o && out_ready_i;
   assign out_room = (out_count + OutCountWidth'(issued_q && !drop_q)) <

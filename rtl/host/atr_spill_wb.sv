@@ -15,6 +15,7 @@ module atr_spill_wb
     input  logic                   alloc_valid_i,
     input  logic [FlowIdWidth-1:0] alloc_flow_i,
     input  logic [           31:0] alloc_writebacks_i,
+    input  logic [ WbIdxWidth-1:0] alloc_index_i,
     output logic                   free_any_o,
     output logic [ WbIdxWidth-1:0] free_index_o,
 
@@ -306,11 +307,11 @@ module atr_spill_wb
       end
     end else begin
       if (alloc_valid_i) begin
-        valid_q[free_index]      <= 1'b1;
-        state_q[free_index]      <= WbFill;
-        entry_flow_q[free_index] <= alloc_flow_i;
-        writebacks_q[free_index] <= alloc_writebacks_i;
-        tries_q[free_index]      <= '0;
+        valid_q[alloc_index_i]      <= 1'b1;
+        state_q[alloc_index_i]      <= WbFill;
+        entry_flow_q[alloc_index_i] <= alloc_flow_i;
+        writebacks_q[alloc_index_i] <= alloc_writebacks_i;
+        tries_q[alloc_index_i]      <= '0;
       end
 
       if (beat_valid_i) begin
@@ -360,7 +361,7 @@ module atr_spill_wb
   assign unused_order = ^order_count;
 
   // CHECKS
-  `ATR_ASSERT(AllocHasRoom_A, alloc_valid_i |-> free_found)
+  `ATR_ASSERT(AllocHasRoom_A, alloc_valid_i |-> !valid_q[alloc_index_i])
   `ATR_ASSERT(BeatToFilling_A,
               beat_valid_i |-> valid_q[beat_i.entry] && state_q[beat_i.entry] == WbFill)
   `ATR_ASSERT(OrderNoOverflow_A, aw_done |-> order_in_ready)

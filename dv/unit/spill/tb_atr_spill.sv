@@ -323,6 +323,10 @@ module tb_atr_spill;
       if (wr_resp_valid && wr_resp_ready) $display("%0d write resp %0d", cycle, wr_resp);
       if (cmd_valid && cmd_ready) $display("%0d cmd %0d flow %0d verdict %0d", cycle, cmd.op, cmd.flow, cmd_verdict);
       if (attn_valid) $display("%0d attention slot %0d", cycle, attn_slot);
+      if (u_dut.u_park.append_valid_i) $display("%0d park append entry %0d index %0d flow %0d count %0d", cycle, u_dut.u_park.append_entry_i, u_dut.u_park.alloc_index, u_dut.u_park.append_item_i.desc.flow, u_dut.u_park.count_q[u_dut.u_park.append_entry_i]);
+      if (u_dut.u_park.issue) $display("%0d park issue entry %0d index %0d", cycle, u_dut.u_park.entry_q, u_dut.u_park.cur);
+      if (u_dut.u_park.serve_start_i) $display("%0d park start entry %0d drop %0d", cycle, u_dut.u_park.serve_entry_i, u_dut.u_park.serve_drop_i);
+      if (u_dut.u_park.done) $display("%0d park done entry %0d", cycle, u_dut.u_park.entry_q);
     end
   end
 
