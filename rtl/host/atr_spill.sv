@@ -86,10 +86,8 @@ module atr_spill
 );
 
   localparam int unsigned IdRows = 1 << IdRowWidth;
-  localparam int unsigned IdRowBits = 2 * IdsPerRow;
   localparam int unsigned ResWidth = $bits(spill_res_t);
   localparam int unsigned FetchCountWidth = FetchIdxWidth + 1;
-  localparam int unsigned LiveWidth = FlowIdWidth + 1;
   localparam int unsigned FetchBufAddrWidth = FetchIdxWidth + BeatIdxWidth;
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountWidth = 2;
@@ -99,24 +97,6 @@ module atr_spill
   `ATR_STATIC_ASSERT(RecordFits_A, BodyBits + HeadBits <= RecordBits)
   `ATR_STATIC_ASSERT(SlotsMatch_A, SpillSlots == (1 << SlotWidth))
 
-  // Each helper takes a whole flow ID and uses only its own field of it.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [IdRowWidth-1:0] id_row(logic [FlowIdWidth-1:0] flow);
-    return flow[FlowIdWidth-1:IdColWidth];
-  endfunction
-
-  function automatic id_state_e id_field(logic [IdRowBits-1:0] row, logic [FlowIdWidth-1:0] flow);
-    return id_state_e'(row[2*flow[IdColWidth-1:0]+:2]);
-  endfunction
-
-  function automatic logic [SlotWidth-1:0] slot_of(logic [FlowIdWidth-1:0] flow);
-    return flow[SlotWidth-1:0];
-  endfunction
-
-  function automatic logic [SpillTagWidth-1:0] tag_of(logic [FlowIdWidth-1:0] flow);
-    return flow[FlowIdWidth-1:SlotWidth];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // INIT SWEEP
   logic                  sweep_q;
@@ -142,18 +122,18 @@ module atr_spill
   // REGISTERS
   logic [AxiAddrWidth-1:RecordOffsetBits] base_q;
   logic [                 RetryWidth-1:0] retry_q;
-  logic [              AxilDataWidth-1:0] error_q;
-  logic [                  LiveWidth-1:0] live_q;
   logic [            FetchCountWidth-1:0] fetch_used;
   logic [                   WbIdxWidth:0] wb_used;
   logic [             ParkCountWidth-1:0] park_used;
   logic [                  FlowIdWidth:0] recorded;
   logic                                   base_locked;
+  logic [              AxilDataWidth-1:0] error_reg;
+  logic [                  FlowIdWidth:0] live_count;
   logic                                   write_base_lo;
   logic                                   write_base_hi;
   logic                                   write_retry;
 
-  assign base_locked = (live_q != '0) || (fetch_used != '0) || (wb_used != '0);
+  assign base_locked = (live_count != '0) || (fetch_used != '0) || (wb_used != '0);
   assign write_base_lo = (reg_write_addr_i == RegSpillBaseLo) && !base_locked;
   assign write_base_hi = (reg_write_addr_i == RegSpillBaseHi) && !base_locked;
   assign write_retry = (reg_write_addr_i == RegSpillRetry);
@@ -189,7 +169,7 @@ module atr_spill
         reg_rdata_o[24:16] = park_used;
       end
       RegSpillRecorded: reg_rdata_o = AxilDataWidth'(recorded);
-      RegSpillError: reg_rdata_o = error_q;
+      RegSpillError: reg_rdata_o = error_reg;
       default: reg_read_hit_o = 1'b0;
     endcase
   end
@@ -217,13 +197,13 @@ module atr_spill
   spill_res_t                   ev_res_rdata;
   spill_res_t                   db_res_rdata;
   spill_res_t                   ctl_res_rdata;
-  logic       [FlowIdWidth-1:0] job_flow_q;
+  logic       [FlowIdWidth-1:0] job_flow;
 
   assign id_we     = sweep_q || ctl_id_we;
-  assign id_waddr  = sweep_q ? sweep_index_q : id_row(job_flow_q);
+  assign id_waddr  = sweep_q ? sweep_index_q : id_row(job_flow);
   assign id_wdata  = sweep_q ? '0 : ctl_id_wdata;
   assign res_we    = sweep_q || ctl_res_we;
-  assign res_waddr = sweep_q ? sweep_index_q : slot_of(job_flow_q);
+  assign res_waddr = sweep_q ? sweep_index_q : slot_of(job_flow);
   assign res_wdata = sweep_q ? '0 : ctl_res_wdata;
 
   atr_sram_1r1w #(
@@ -261,7 +241,7 @@ module atr_spill
   ) u_id_ctl (
       .clk_i  (clk_i),
       .re_i   (ctl_read),
-      .raddr_i(id_row(job_flow_q)),
+      .raddr_i(id_row(job_flow)),
       .rdata_o(ctl_id_rdata),
       .we_i   (id_we),
       .waddr_i(id_waddr),
@@ -303,7 +283,7 @@ module atr_spill
   ) u_res_ctl (
       .clk_i  (clk_i),
       .re_i   (ctl_read),
-      .raddr_i(slot_of(job_flow_q)),
+      .raddr_i(slot_of(job_flow)),
       .rdata_o(ctl_res_rdata),
       .we_i   (res_we),
       .waddr_i(res_waddr),
@@ -321,10 +301,10 @@ module atr_spill
   ) u_writebacks (
       .clk_i  (clk_i),
       .re_i   (ctl_read),
-      .raddr_i(slot_of(job_flow_q)),
+      .raddr_i(slot_of(job_flow)),
       .rdata_o(wbc_rdata),
       .we_i   (wbc_we),
-      .waddr_i(slot_of(job_flow_q)),
+      .waddr_i(slot_of(job_flow)),
       .wdata_i(wbc_wdata)
   );
 
@@ -366,29 +346,6 @@ module atr_spill
     end
   end
 
-  // Entry match by ID and by slot, for one looked-up flow.
-  typedef struct packed {
-    logic                     id_hit;
-    logic [FetchIdxWidth-1:0] id_index;
-    logic                     slot_other;  // the slot is being fetched for another ID
-  } fe_match_t;
-
-  function automatic fe_match_t fe_match(logic [FlowIdWidth-1:0] flow,
-                                         logic [FetchEntries-1:0] valid,
-                                         logic [FlowIdWidth-1:0] flows[FetchEntries]);
-    fe_match_t match;
-    match = '0;
-    for (int unsigned e = 0; e < FetchEntries; e++) begin
-      if (valid[e] && flows[e] == flow) begin
-        match.id_hit   = 1'b1;
-        match.id_index = FetchIdxWidth'(e);
-      end
-      if (valid[e] && slot_of(flows[e]) == slot_of(flow) && flows[e] != flow) begin
-        match.slot_other = 1'b1;
-      end
-    end
-    return match;
-  endfunction
 
   // ALLOCATION
   // One fetch entry is taken per cycle: the event stream first, then doorbells, commands and
@@ -423,9 +380,9 @@ module atr_spill
       .index_o(free_index)
   );
 
-  assign ev_slot_blocked = ctl_cmd_active && slot_of(ev_flow) == slot_of(job_flow_q);
-  assign db_slot_blocked = ctl_cmd_active && slot_of(db_flow) == slot_of(job_flow_q);
-  assign scan_slot_blocked = ctl_cmd_active && slot_of(scan_flow) == slot_of(job_flow_q);
+  assign ev_slot_blocked = ctl_cmd_active && slot_of(ev_flow) == slot_of(job_flow);
+  assign db_slot_blocked = ctl_cmd_active && slot_of(db_flow) == slot_of(job_flow);
+  assign scan_slot_blocked = ctl_cmd_active && slot_of(scan_flow) == slot_of(job_flow);
 
   assign alloc_ev = alloc_ev_req && free_any;
   assign alloc_db = alloc_db_req && free_any && !alloc_ev_req;
@@ -440,7 +397,7 @@ module atr_spill
     end else if (alloc_db) begin
       alloc_flow = db_flow;
     end else if (alloc_ctl) begin
-      alloc_flow = job_flow_q;
+      alloc_flow = job_flow;
     end
   end
 
@@ -472,10 +429,10 @@ module atr_spill
   always_comb begin
     evb_state = evb_fresh_q ? id_field(ev_id_rdata, ev_flow) : evb_state_q;
     evb_res   = evb_fresh_q ? ev_res_rdata : evb_res_q;
-    if (ctl_id_we && id_row(job_flow_q) == id_row(ev_flow)) begin
+    if (ctl_id_we && id_row(job_flow) == id_row(ev_flow)) begin
       evb_state = id_field(ctl_id_wdata, ev_flow);
     end
-    if (ctl_res_we && slot_of(job_flow_q) == slot_of(ev_flow)) begin
+    if (ctl_res_we && slot_of(job_flow) == slot_of(ev_flow)) begin
       evb_res = ctl_res_wdata;
     end
   end
@@ -594,10 +551,10 @@ module atr_spill
   always_comb begin
     dbb_state = dbb_fresh_q ? id_field(db_id_rdata, db_flow) : dbb_state_q;
     dbb_res   = dbb_fresh_q ? db_res_rdata : dbb_res_q;
-    if (ctl_id_we && id_row(job_flow_q) == id_row(db_flow)) begin
+    if (ctl_id_we && id_row(job_flow) == id_row(db_flow)) begin
       dbb_state = id_field(ctl_id_wdata, db_flow);
     end
-    if (ctl_res_we && slot_of(job_flow_q) == slot_of(db_flow)) begin
+    if (ctl_res_we && slot_of(job_flow) == slot_of(db_flow)) begin
       dbb_res = ctl_res_wdata;
     end
   end
@@ -748,7 +705,7 @@ module atr_spill
       scan_op_flow = wb_set_flow;
       wb_set_ready = 1'b1;
     end else if (ctl_clear_req) begin
-      scan_op_flow    = job_flow_q;
+      scan_op_flow    = job_flow;
       ctl_clear_grant = 1'b1;
     end else begin
       scan_op_valid = 1'b0;
@@ -850,418 +807,97 @@ module atr_spill
   // CONTROL SEQUENCER
   // Every write of the ID and residency tables, every evict and every install passes here,
   // one job at a time, so a job's read of the tables stays current until its write.
-  typedef enum logic [1:0] {
-    JobWbFail    = 2'd0,
-    JobFetchFail = 2'd1,
-    JobInstall   = 2'd2,
-    JobEvict     = 2'd3
-  } job_e;
+  logic                     wb_free_any;
+  logic [   WbIdxWidth-1:0] wb_free_index;
+  logic                     wb_fail_valid;
+  logic [   WbIdxWidth-1:0] wb_fail_index;
+  logic [  FlowIdWidth-1:0] wb_fail_flow;
+  logic [     GenWidth-1:0] wb_fail_gen;
+  logic [     PosWidth-1:0] wb_fail_count;
+  logic                     wb_fail_ack;
+  logic                     wb_error;
+  logic                     evict_done;
+  logic [   WbIdxWidth-1:0] ctl_wb_index;
+  logic [             31:0] ctl_writebacks;
+  logic                     fe_evicted;
+  logic                     fe_install;
+  logic [FetchIdxWidth-1:0] fe_install_index;
+  logic                     fe_installed;
+  logic                     fe_drop;
+  logic [FetchIdxWidth-1:0] fe_drop_index;
+  logic [FetchIdxWidth-1:0] job_fetch;
+  logic                     ctl_failed;
 
-  typedef enum logic [3:0] {
-    CtlIdle    = 4'd0,
-    CtlRead    = 4'd1,
-    CtlLatch   = 4'd2,
-    CtlDrain   = 4'd3,
-    CtlEvict   = 4'd4,
-    CtlInstall = 4'd5,
-    CtlNote    = 4'd6,
-    CtlClear   = 4'd7,
-    CtlWrite   = 4'd8,
-    CtlFetch   = 4'd9,
-    CtlDone    = 4'd10
-  } ctl_state_e;
-
-  ctl_state_e                     ctl_q;
-  logic                           job_cmd_q;
-  job_e                           job_q;
-  cmd_op_e                        job_op_q;
-  logic       [FetchIdxWidth-1:0] job_fetch_q;
-  logic       [   WbIdxWidth-1:0] job_wb_q;
-  logic       [     GenWidth-1:0] job_gen_q;
-  logic       [     PosWidth-1:0] job_count_q;
-  logic       [    IdRowBits-1:0] job_row_q;
-  spill_res_t                     job_res_q;
-  logic       [             31:0] job_writebacks_q;
-  spill_cmd_e                     job_verdict_q;
-  id_state_e                      job_state;
-  logic       [  FlowIdWidth-1:0] occupant;
-  logic                           job_on_chip;
-
-  logic                           wb_free_any;
-  logic       [   WbIdxWidth-1:0] wb_free_index;
-  logic                           wb_fail_valid;
-  logic       [   WbIdxWidth-1:0] wb_fail_index;
-  logic       [  FlowIdWidth-1:0] wb_fail_flow;
-  logic       [     GenWidth-1:0] wb_fail_gen;
-  logic       [     PosWidth-1:0] wb_fail_count;
-  logic                           wb_fail_ack;
-  logic                           wb_error;
-  logic                           evict_done;
-
-  logic                           fail_found;
-  logic       [FetchIdxWidth-1:0] fail_index;
-  logic                           install_found;
-  logic       [FetchIdxWidth-1:0] install_index;
-  logic                           evict_found;
-  logic       [FetchIdxWidth-1:0] evict_index;
-  logic                           cmd_wb_busy;
-  logic                           cmd_clear;
-  fe_match_t                      cmd_match;
-  logic                           fail_note;
-  fe_match_t                      cancel_match;
-
-  atr_ffs #(
-      .WIDTH(FetchEntries)
-  ) u_fail_pick (
-      .bits_i (fe_in_phase[FeFail]),
-      .any_o  (fail_found),
-      .index_o(fail_index)
-  );
-
-  atr_ffs #(
-      .WIDTH(FetchEntries)
-  ) u_install_pick (
-      .bits_i (fe_in_phase[FeReady]),
-      .any_o  (install_found),
-      .index_o(install_index)
-  );
-
-  atr_ffs #(
-      .WIDTH(FetchEntries)
-  ) u_evict_pick (
-      .bits_i (fe_in_phase[FeEvict]),
-      .any_o  (evict_found),
-      .index_o(evict_index)
-  );
-
-  always_comb begin
-    cmd_wb_busy = 1'b0;
-    for (int unsigned w = 0; w < SpillWbEntries; w++) begin
-      cmd_wb_busy |= wb_busy[w] && (wb_flow[w] == cmd_i.flow);
-    end
-  end
-
-  // A create needs its slot and its ID free of fetches and write-backs, a destroy or modify
-  // needs its ID free of a fetch.
-  assign cmd_match = fe_match(cmd_i.flow, fe_valid_q, fe_flow_q);
-  assign cmd_clear = (cmd_i.op == CmdCreate) ?
-      (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_busy && wb_free_any) :
-      (!cmd_match.id_hit && !cmd_match.slot_other);
-
-  assign job_state = id_field(job_row_q, job_flow_q);
-  assign occupant = {job_res_q.tag, slot_of(job_flow_q)};
-  assign job_on_chip = job_res_q.resident && job_res_q.tag == tag_of(job_flow_q);
-  assign ctl_read = (ctl_q == CtlRead);
-  assign ctl_cmd_active = (ctl_q != CtlIdle) && job_cmd_q;
-  assign hold_streams = (ctl_q == CtlDrain) || (ctl_q == CtlEvict);
-  assign evict_valid_o = (ctl_q == CtlEvict);
-  assign evict_o = '{flow : occupant, entry: job_wb_q};
   assign evict_done = evict_valid_o && evict_ready_i;
-  assign cancel_match = fe_match(job_flow_q, fe_valid_q, fe_flow_q);
-  assign fail_note = (ctl_q == CtlNote);
-  assign note_valid_o = fail_note;
-  assign ctl_clear_req = (ctl_q == CtlClear);
-  assign alloc_ctl_req = (ctl_q == CtlFetch) && !cancel_match.slot_other;
-  assign cmd_ready_o = (ctl_q == CtlDone);
-  assign cmd_verdict_o = job_verdict_q;
 
-  always_comb begin
-    note_o       = '0;
-    note_o.kind  = RecFlowFailed;
-    note_o.flow  = job_flow_q;
-    note_o.gen   = job_gen_q;
-    note_o.word4 = (job_q == JobWbFail) ? FailWriteBack : FailFetch;
-    note_o.word5 = job_count_q;
-  end
-
-  // INSTALL STREAM
-  logic                     inst_reading_q;
-  logic [ BeatIdxWidth-1:0] inst_beat_q;
-  logic                     inst_issued_q;
-  logic [ BeatIdxWidth-1:0] inst_issued_beat_q;
-  logic                     inst_read;
-  logic                     inst_pop;
-  logic                     inst_in_ready;
-  logic [OutCountWidth-1:0] inst_count;
-  logic                     inst_out_valid;
-  logic [ BeatIdxWidth-1:0] inst_out_beat;
-  logic [ AxiDataWidth-1:0] inst_out_data;
-
-  assign inst_pop = install_valid_o && install_ready_i;
-  assign inst_read = inst_reading_q &&
-      ((inst_count + OutCountWidth'(inst_issued_q)) <
-       (OutCountWidth'(OutDepth) + OutCountWidth'(inst_pop)));
-  assign fbuf_re = inst_read;
-  assign fbuf_raddr = {job_fetch_q, inst_beat_q};
-
-  atr_fifo #(
-      .DEPTH(OutDepth),
-      .WIDTH(BeatIdxWidth + AxiDataWidth)
-  ) u_install_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (inst_issued_q),
-      .in_ready_o (inst_in_ready),
-      .in_data_i  ({inst_issued_beat_q, fbuf_rdata}),
-      .out_valid_o(inst_out_valid),
-      .out_ready_i(install_ready_i),
-      .out_data_o ({inst_out_beat, inst_out_data}),
-      .count_o    (inst_count)
+  atr_spill_ctl u_ctl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_i       (init_done_q),
+      .fe_valid_i        (fe_valid_q),
+      .fe_flow_i         (fe_flow_q),
+      .fe_gen_i          (fe_gen_q),
+      .fe_held_i         (fe_held_q),
+      .fe_count_i        (fe_count_q),
+      .fe_fail_i         (fe_in_phase[FeFail]),
+      .fe_ready_i        (fe_in_phase[FeReady]),
+      .fe_evict_i        (fe_in_phase[FeEvict]),
+      .wb_busy_i         (wb_busy),
+      .wb_flow_i         (wb_flow),
+      .wb_free_any_i     (wb_free_any),
+      .wb_free_index_i   (wb_free_index),
+      .wb_fail_valid_i   (wb_fail_valid),
+      .wb_fail_index_i   (wb_fail_index),
+      .wb_fail_flow_i    (wb_fail_flow),
+      .wb_fail_gen_i     (wb_fail_gen),
+      .wb_fail_count_i   (wb_fail_count),
+      .cmd_valid_i       (cmd_valid_i),
+      .cmd_ready_o       (cmd_ready_o),
+      .cmd_i             (cmd_i),
+      .cmd_verdict_o     (cmd_verdict_o),
+      .read_o            (ctl_read),
+      .job_flow_o        (job_flow),
+      .id_rdata_i        (ctl_id_rdata),
+      .res_rdata_i       (ctl_res_rdata),
+      .wbc_rdata_i       (wbc_rdata),
+      .id_we_o           (ctl_id_we),
+      .id_wdata_o        (ctl_id_wdata),
+      .res_we_o          (ctl_res_we),
+      .res_wdata_o       (ctl_res_wdata),
+      .wbc_we_o          (wbc_we),
+      .wbc_wdata_o       (wbc_wdata),
+      .cmd_active_o      (ctl_cmd_active),
+      .hold_o            (hold_streams),
+      .outputs_empty_i   (ev_out_count == '0 && db_out_count == '0),
+      .fetch_req_o       (alloc_ctl_req),
+      .clear_req_o       (ctl_clear_req),
+      .clear_grant_i     (ctl_clear_grant),
+      .evict_valid_o     (evict_valid_o),
+      .evict_ready_i     (evict_ready_i),
+      .evict_o           (evict_o),
+      .wb_index_o        (ctl_wb_index),
+      .wb_writebacks_o   (ctl_writebacks),
+      .wb_fail_ack_o     (wb_fail_ack),
+      .install_valid_o   (install_valid_o),
+      .install_ready_i   (install_ready_i),
+      .install_o         (install_o),
+      .fbuf_re_o         (fbuf_re),
+      .fbuf_raddr_o      (fbuf_raddr),
+      .fbuf_rdata_i      (fbuf_rdata),
+      .fe_evicted_o      (fe_evicted),
+      .fe_install_o      (fe_install),
+      .fe_install_index_o(fe_install_index),
+      .fe_installed_o    (fe_installed),
+      .fe_drop_o         (fe_drop),
+      .fe_drop_index_o   (fe_drop_index),
+      .fe_index_o        (job_fetch),
+      .note_valid_o      (note_valid_o),
+      .note_ready_i      (note_ready_i),
+      .note_o            (note_o),
+      .failed_o          (ctl_failed),
+      .error_o           (error_reg),
+      .live_o            (live_count)
   );
-
-  assign install_valid_o      = inst_out_valid;
-  assign install_o.flow       = job_flow_q;
-  assign install_o.held_valid = fe_held_q[job_fetch_q];
-  assign install_o.held_count = fe_count_q[job_fetch_q];
-  assign install_o.held_gen   = fe_gen_q[job_fetch_q];
-  assign install_o.beat       = inst_out_beat;
-  assign install_o.last       = inst_out_beat == LastBeat;
-  assign install_o.data       = inst_out_data;
-
-  // SEQUENCER STATE
-  logic ctl_fail_write;
-  logic ctl_fetch_fail_drop;
-
-  always_comb begin
-    ctl_id_we           = 1'b0;
-    ctl_id_wdata        = job_row_q;
-    ctl_res_we          = 1'b0;
-    ctl_res_wdata       = job_res_q;
-    wbc_we              = 1'b0;
-    wbc_wdata           = '0;
-    wb_fail_ack         = 1'b0;
-    ctl_fail_write      = 1'b0;
-    ctl_fetch_fail_drop = 1'b0;
-
-    case (ctl_q)
-      CtlLatch: begin
-        if (!job_cmd_q && job_q == JobInstall) begin
-          ctl_res_we    = 1'b1;
-          ctl_res_wdata = '{resident: 1'b1, tag: tag_of(job_flow_q)};
-        end
-        if (!job_cmd_q && job_q == JobWbFail && id_field(ctl_id_rdata, job_flow_q) != IdLive) begin
-          wb_fail_ack = 1'b1;
-        end
-      end
-      CtlEvict: begin
-        if (evict_ready_i) begin
-          ctl_res_we    = 1'b1;
-          ctl_res_wdata = '{resident: 1'b0, tag: job_res_q.tag};
-        end
-      end
-      CtlInstall: begin
-        if (inst_issued_q && inst_issued_beat_q == '0) begin
-          wbc_we    = 1'b1;
-          wbc_wdata = fbuf_rdata[HeadBits-1-:32];
-        end
-      end
-      CtlWrite: begin
-        ctl_id_we = 1'b1;
-        if (!job_cmd_q) begin
-          ctl_fail_write = 1'b1;
-          ctl_id_wdata[2*job_flow_q[IdColWidth-1:0]+:2] = IdFailed;
-          wb_fail_ack = (job_q == JobWbFail);
-          ctl_fetch_fail_drop = 1'b1;
-        end else if (job_op_q == CmdCreate) begin
-          ctl_id_wdata[2*job_flow_q[IdColWidth-1:0]+:2] = IdLive;
-          ctl_res_we = 1'b1;
-          ctl_res_wdata = '{resident: 1'b1, tag: tag_of(job_flow_q)};
-          wbc_we = 1'b1;
-        end else begin
-          ctl_id_wdata[2*job_flow_q[IdColWidth-1:0]+:2] = IdAbsent;
-          if (job_on_chip) begin
-            ctl_res_we    = 1'b1;
-            ctl_res_wdata = '{resident: 1'b0, tag: job_res_q.tag};
-          end
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctl_q              <= CtlIdle;
-      job_cmd_q          <= 1'b0;
-      job_q              <= JobEvict;
-      job_op_q           <= CmdNone;
-      job_flow_q         <= '0;
-      job_fetch_q        <= '0;
-      job_wb_q           <= '0;
-      job_gen_q          <= '0;
-      job_count_q        <= '0;
-      job_row_q          <= '0;
-      job_res_q          <= '0;
-      job_writebacks_q   <= '0;
-      job_verdict_q      <= SpillCmdGo;
-      inst_reading_q     <= 1'b0;
-      inst_beat_q        <= '0;
-      inst_issued_q      <= 1'b0;
-      inst_issued_beat_q <= '0;
-    end else begin
-      inst_issued_q      <= inst_read;
-      inst_issued_beat_q <= inst_beat_q;
-      if (inst_read) begin
-        inst_beat_q <= inst_beat_q + 1'b1;
-        if (inst_beat_q == LastBeat) begin
-          inst_reading_q <= 1'b0;
-        end
-      end
-
-      case (ctl_q)
-        CtlIdle: begin
-          if (!init_done_q) begin
-            ctl_q <= CtlIdle;
-          end else if (wb_fail_valid) begin
-            ctl_q       <= CtlRead;
-            job_cmd_q   <= 1'b0;
-            job_q       <= JobWbFail;
-            job_wb_q    <= wb_fail_index;
-            job_flow_q  <= wb_fail_flow;
-            job_gen_q   <= wb_fail_gen;
-            job_count_q <= wb_fail_count;
-          end else if (fail_found) begin
-            ctl_q       <= CtlRead;
-            job_cmd_q   <= 1'b0;
-            job_q       <= JobFetchFail;
-            job_fetch_q <= fail_index;
-            job_flow_q  <= fe_flow_q[fail_index];
-            job_gen_q   <= fe_gen_q[fail_index];
-            job_count_q <= fe_held_q[fail_index] ? fe_count_q[fail_index] : '0;
-          end else if (install_found) begin
-            ctl_q       <= CtlRead;
-            job_cmd_q   <= 1'b0;
-            job_q       <= JobInstall;
-            job_fetch_q <= install_index;
-            job_flow_q  <= fe_flow_q[install_index];
-          end else if (evict_found && wb_free_any) begin
-            ctl_q       <= CtlRead;
-            job_cmd_q   <= 1'b0;
-            job_q       <= JobEvict;
-            job_fetch_q <= evict_index;
-            job_flow_q  <= fe_flow_q[evict_index];
-          end else if (cmd_valid_i && cmd_clear) begin
-            ctl_q      <= CtlRead;
-            job_cmd_q  <= 1'b1;
-            job_op_q   <= cmd_i.op;
-            job_flow_q <= cmd_i.flow;
-          end
-        end
-
-        CtlRead: ctl_q <= CtlLatch;
-
-        CtlLatch: begin
-          job_row_q        <= ctl_id_rdata;
-          job_res_q        <= ctl_res_rdata;
-          job_writebacks_q <= wbc_rdata;
-          ctl_q            <= CtlIdle;
-          if (!job_cmd_q) begin
-            case (job_q)
-              JobEvict: begin
-                if (ctl_res_rdata.resident) begin
-                  ctl_q <= CtlDrain;
-                end
-              end
-              JobInstall: begin
-                ctl_q          <= CtlInstall;
-                inst_reading_q <= 1'b1;
-                inst_beat_q    <= '0;
-              end
-              default: begin
-                if (id_field(ctl_id_rdata, job_flow_q) == IdLive) begin
-                  ctl_q <= CtlNote;
-                end
-              end
-            endcase
-          end else begin
-            ctl_q <= CtlDone;
-            case (job_op_q)
-              CmdCreate: begin
-                if (id_field(ctl_id_rdata, job_flow_q) != IdAbsent) begin
-                  job_verdict_q <= SpillCmdExists;
-                end else if (ctl_res_rdata.resident) begin
-                  ctl_q <= CtlDrain;
-                end else begin
-                  ctl_q <= CtlWrite;
-                end
-              end
-              CmdDestroy: begin
-                if (id_field(ctl_id_rdata, job_flow_q) == IdAbsent) begin
-                  job_verdict_q <= SpillCmdNoFlow;
-                end else if (id_field(ctl_id_rdata, job_flow_q) == IdLive) begin
-                  ctl_q <= CtlClear;
-                end else begin
-                  ctl_q <= CtlWrite;
-                end
-              end
-              default: begin
-                if (id_field(ctl_id_rdata, job_flow_q) != IdLive) begin
-                  job_verdict_q <= SpillCmdNoFlow;
-                end else if (ctl_res_rdata.resident && ctl_res_rdata.tag == tag_of(
-                        job_flow_q
-                    )) begin
-                  job_verdict_q <= SpillCmdGo;
-                end else begin
-                  ctl_q <= CtlFetch;
-                end
-              end
-            endcase
-          end
-        end
-
-        // The write-back entry is fixed here, as only this sequencer takes entries.
-        CtlDrain: begin
-          if (ev_out_count == '0 && db_out_count == '0) begin
-            ctl_q    <= CtlEvict;
-            job_wb_q <= wb_free_index;
-          end
-        end
-
-        CtlEvict: begin
-          if (evict_ready_i) begin
-            job_res_q.resident <= 1'b0;
-            ctl_q <= job_cmd_q ? CtlWrite : CtlIdle;
-          end
-        end
-
-        CtlInstall: begin
-          if (inst_pop && install_o.last) begin
-            ctl_q <= CtlIdle;
-          end
-        end
-
-        CtlNote: begin
-          if (note_ready_i) begin
-            ctl_q <= CtlClear;
-          end
-        end
-
-        CtlClear: begin
-          if (ctl_clear_grant) begin
-            ctl_q <= CtlWrite;
-          end
-        end
-
-        CtlWrite: begin
-          ctl_q <= job_cmd_q ? CtlDone : CtlIdle;
-          if (job_cmd_q) begin
-            if (job_op_q == CmdCreate) begin
-              job_verdict_q <= SpillCmdGo;
-            end else begin
-              job_verdict_q <= job_on_chip ? SpillCmdGo : SpillCmdOffChip;
-            end
-          end
-        end
-
-        CtlFetch: ctl_q <= CtlIdle;
-
-        CtlDone: ctl_q <= CtlIdle;
-
-        default: ctl_q <= CtlIdle;
-      endcase
-    end
-  end
 
   // FETCH ENTRY STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1302,12 +938,8 @@ module atr_spill
         end
       end
 
-      // evict done or not needed
-      if (ctl_q == CtlLatch && !job_cmd_q && job_q == JobEvict && !ctl_res_rdata.resident) begin
-        fe_phase_q[job_fetch_q] <= FeWaitWb;
-      end
-      if (evict_done && !job_cmd_q) begin
-        fe_phase_q[job_fetch_q] <= FeWaitWb;
+      if (fe_evicted) begin
+        fe_phase_q[job_fetch] <= FeWaitWb;
       end
 
       for (int unsigned e = 0; e < FetchEntries; e++) begin
@@ -1339,27 +971,17 @@ module atr_spill
         end
       end
 
-      if (ctl_q == CtlIdle && init_done_q && !wb_fail_valid && !fail_found && install_found) begin
-        fe_phase_q[install_index] <= FeInstall;
+      if (fe_install) begin
+        fe_phase_q[fe_install_index] <= FeInstall;
       end
-      if (ctl_q == CtlInstall && inst_pop && install_o.last) begin
-        fe_phase_q[job_fetch_q] <= FeReplay;
+      if (fe_installed) begin
+        fe_phase_q[job_fetch] <= FeReplay;
       end
 
       // a failure drops the flow's parked events and its held count
-      if (ctl_fetch_fail_drop) begin
-        if (job_q == JobFetchFail) begin
-          fe_phase_q[job_fetch_q] <= FeDrop;
-          fe_held_q[job_fetch_q]  <= 1'b0;
-        end else if (cancel_match.id_hit) begin
-          fe_phase_q[cancel_match.id_index] <= FeDrop;
-          fe_held_q[cancel_match.id_index]  <= 1'b0;
-        end
-      end
-      if (ctl_q == CtlLatch && !job_cmd_q && job_q == JobFetchFail && id_field(
-              ctl_id_rdata, job_flow_q
-          ) != IdLive) begin
-        fe_phase_q[job_fetch_q] <= FeDrop;
+      if (fe_drop) begin
+        fe_phase_q[fe_drop_index] <= FeDrop;
+        fe_held_q[fe_drop_index]  <= 1'b0;
       end
 
       if (serve_done) begin
@@ -1377,9 +999,9 @@ module atr_spill
       .base_i            (base_q),
       .retry_limit_i     (retry_q),
       .alloc_valid_i     (evict_done),
-      .alloc_flow_i      (occupant),
-      .alloc_writebacks_i(job_writebacks_q + 32'd1),
-      .alloc_index_i     (job_wb_q),
+      .alloc_flow_i      (evict_o.flow),
+      .alloc_writebacks_i(ctl_writebacks),
+      .alloc_index_i     (ctl_wb_index),
       .free_any_o        (wb_free_any),
       .free_index_o      (wb_free_index),
       .beat_valid_i      (evict_beat_valid_i),
@@ -1395,7 +1017,7 @@ module atr_spill
       .fail_gen_o        (wb_fail_gen),
       .fail_count_o      (wb_fail_count),
       .fail_ack_i        (wb_fail_ack),
-      .fail_ack_index_i  (job_wb_q),
+      .fail_ack_index_i  (ctl_wb_index),
       .req_valid_o       (wr_req_valid_o),
       .req_ready_i       (wr_req_ready_i),
       .req_o             (wr_req_o),
@@ -1417,26 +1039,14 @@ module atr_spill
   logic                         error_count;
 
   assign error_count = (error_pending_q != '0);
-  assign irq_error_o = ctl_fail_write && (job_state == IdLive);
+  assign irq_error_o = ctl_failed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q          <= '0;
-      error_q         <= '0;
       error_pending_q <= '0;
     end else begin
       error_pending_q <= error_pending_q + ErrorPendingWidth'(rd_error) +
                          ErrorPendingWidth'(wb_error) - ErrorPendingWidth'(error_count);
-      if (ctl_q == CtlWrite) begin
-        if (job_cmd_q && job_op_q == CmdCreate) begin
-          live_q <= live_q + 1'b1;
-        end else if (job_state == IdLive) begin
-          live_q <= live_q - 1'b1;
-        end
-      end
-      if (ctl_fail_write) begin
-        error_q <= {1'b1, 14'd0, job_q == JobWbFail, job_flow_q};
-      end
     end
   end
 
@@ -1446,14 +1056,14 @@ module atr_spill
     cnt_inc_o[CntBackFetch]   = alloc_scan;
     cnt_inc_o[CntWriteBack]   = evict_done;
     cnt_inc_o[CntHostError]   = error_count;
-    cnt_inc_o[CntFlowFailed]  = ctl_fail_write;
+    cnt_inc_o[CntFlowFailed]  = ctl_failed;
     cnt_inc_o[CntParkDropped] = park_drop;
     cnt_inc_o[CntFbHeld]      = evb_valid_q && evb_stall;
     cnt_inc_o[CntDbHeld]      = dbb_valid_q && dbb_stall;
   end
 
   logic unused_match;
-  assign unused_match = ^{scan_match.id_index, cmd_match.id_index};
+  assign unused_match = ^scan_match.id_index;
 
   // CHECKS
   `ATR_ASSERT(NoStreamInSweep_A, !init_done_q |-> !ev_ready_o && !db_ready_o)
@@ -1465,16 +1075,9 @@ module atr_spill
   `ATR_ASSERT(ReadBeatExpected_A,
               rd_data_valid_i |-> fe_valid_q[rd_entry] && fe_phase_q[rd_entry] == FeData)
   `ATR_ASSERT(EvOutNoOverflow_A, ev_push |-> ev_in_ready)
-  `ATR_ASSERT(InstallNoOverflow_A, inst_issued_q |-> inst_in_ready)
-  `ATR_ASSERT(EvictHeld_A, evict_valid_o && !evict_ready_i |=> evict_valid_o && $stable(evict_o))
-  `ATR_ASSERT(InstallHeld_A, install_valid_o && !install_ready_i |=> install_valid_o && $stable
-                             (install_o))
   `ATR_ASSERT(RdReqHeld_A, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o
                                                                                               ))
-  `ATR_ASSERT(NoteHeld_A, note_valid_o && !note_ready_i |=> note_valid_o && $stable(note_o))
   `ATR_ASSERT(ParkedBelongToFetch_A, evb_park |-> evb_match.id_hit || alloc_ev)
   `ATR_ASSERT(DrainHoldsOutputs_A, hold_streams |-> !(evb_done && evb_pass) && !replay_take)
-  `ATR_ASSERT(LiveBound_A, live_q <= LiveWidth'(1 << FlowIdWidth))
-  `ATR_ASSERT(NoEvictOfFetching_A, evict_done |-> !fe_match(occupant, fe_valid_q, fe_flow_q).id_hit)
 
 endmodule

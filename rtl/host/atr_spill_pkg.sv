@@ -35,6 +35,7 @@ package atr_spill_pkg;
   localparam int unsigned IdsPerRow = 16;
   localparam int unsigned IdRowWidth = 12;
   localparam int unsigned IdColWidth = 4;
+  localparam int unsigned IdRowBits = 2 * IdsPerRow;
 
   typedef enum logic [1:0] {
     IdAbsent = 2'd0,
@@ -172,5 +173,50 @@ package atr_spill_pkg;
   localparam logic [AxilAddrWidth-1:0] RegSpillRecorded = 16'h0390;
   localparam logic [AxilAddrWidth-1:0] RegSpillError = 16'h0394;
   localparam logic [RetryWidth-1:0] SpillRetryReset = 4'd3;
+
+  // FLOW ID FIELDS
+  // Each helper takes a whole flow ID and uses only its own field of it.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [IdRowWidth-1:0] id_row(logic [FlowIdWidth-1:0] flow);
+    return flow[FlowIdWidth-1:IdColWidth];
+  endfunction
+
+  function automatic id_state_e id_field(logic [IdRowBits-1:0] row, logic [FlowIdWidth-1:0] flow);
+    return id_state_e'(row[2*flow[IdColWidth-1:0]+:2]);
+  endfunction
+
+  function automatic logic [SlotWidth-1:0] slot_of(logic [FlowIdWidth-1:0] flow);
+    return flow[SlotWidth-1:0];
+  endfunction
+
+  function automatic logic [SpillTagWidth-1:0] tag_of(logic [FlowIdWidth-1:0] flow);
+    return flow[FlowIdWidth-1:SlotWidth];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // FETCH ENTRY MATCH
+  // entry match by ID and by slot, for one looked-up flow
+  typedef struct packed {
+    logic                     id_hit;
+    logic [FetchIdxWidth-1:0] id_index;
+    logic                     slot_other;  // the slot is being fetched for another ID
+  } fe_match_t;
+
+  function automatic fe_match_t fe_match(logic [FlowIdWidth-1:0] flow,
+                                         logic [FetchEntries-1:0] valid,
+                                         logic [FlowIdWidth-1:0] flows[FetchEntries]);
+    fe_match_t match;
+    match = '0;
+    for (int unsigned e = 0; e < FetchEntries; e++) begin
+      if (valid[e] && flows[e] == flow) begin
+        match.id_hit   = 1'b1;
+        match.id_index = FetchIdxWidth'(e);
+      end
+      if (valid[e] && slot_of(flows[e]) == slot_of(flow) && flows[e] != flow) begin
+        match.slot_other = 1'b1;
+      end
+    end
+    return match;
+  endfunction
 
 endpackage

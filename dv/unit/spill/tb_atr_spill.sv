@@ -145,6 +145,7 @@ module tb_atr_spill;
   );
 
   // KNOBS
+  int unsigned src_pct = 85;  // valid of the event and doorbell sources
   int unsigned out_pct = 90;  // ready of the lane ports
   int unsigned host_pct = 80;  // ready of the host request and data ports
   int unsigned read_lat_max = 40;
@@ -236,6 +237,8 @@ module tb_atr_spill;
   bit       ev_every_cycle = 1'b0;
   bit       db_every_cycle = 1'b0;
   int unsigned ev_taken_before_init = 0;
+  int unsigned ev_taken = 0;
+  int unsigned db_taken = 0;
   int unsigned db_taken_before_init = 0;
 
   task automatic send_event(logic [15:0] flow);
@@ -263,6 +266,7 @@ module tb_atr_spill;
       logic [15:0] flow;
       flow = ev.desc.flow;
       if (!init_done) ev_taken_before_init++;
+      ev_taken++;
       case (rstate[flow])
         RLive: begin
           live_seqs[flow].push_back(ev.desc.seq);
@@ -276,6 +280,7 @@ module tb_atr_spill;
       logic [15:0] flow;
       flow = db.flow;
       if (!init_done) db_taken_before_init++;
+      db_taken++;
       if (rstate[flow] == RLive) begin
         if (!db_any[flow] || $signed(db.count - db_latest[flow]) > 0) db_latest[flow] = db.count;
         db_any[flow] = 1'b1;
@@ -288,11 +293,11 @@ module tb_atr_spill;
 
   always @(negedge clk) begin
     if (!ev_every_cycle) begin
-      ev_valid = ev_queue.size() != 0 && ($urandom_range(99) < 85);
+      ev_valid = ev_queue.size() != 0 && ($urandom_range(99) < src_pct);
       if (ev_valid) ev = '{desc: ev_queue[0], t32: cycle, early_reject: 1'b0};
     end
     if (!db_every_cycle) begin
-      db_valid = db_queue.size() != 0 && ($urandom_range(99) < 85);
+      db_valid = db_queue.size() != 0 && ($urandom_range(99) < src_pct);
       if (db_valid) db = db_queue[0];
     end
   end
@@ -1164,6 +1169,34 @@ module tb_atr_spill;
     check_flows("S13");
   endtask
 
+  // Resident flows take one event and one doorbell per cycle.
+  task automatic case_hits();
+    int unsigned start;
+    int unsigned ev_before;
+    int unsigned db_before;
+    localparam int unsigned Beats = 4000;
+    for (int i = 0; i < 64; i++) create(16'(1000 + i), 8'd1);
+    src_pct = 100;
+    out_pct = 100;
+    @(negedge clk);
+    for (int n = 0; n < Beats; n++) begin
+      send_event(16'(1000 + n % 64));
+      send_doorbell(16'(1000 + n % 64), 32'(n));
+    end
+    ev_before = ev_taken;
+    db_before = db_taken;
+    start = cycle;
+    while (ev_queue.size() != 0 || db_queue.size() != 0) @(posedge clk);
+    $display("hits: %0d events and %0d doorbells in %0d cycles", ev_taken - ev_before,
+             db_taken - db_before, cycle - start);
+    check(cycle - start <= Beats + 4, $sformatf("hits: %0d beats took %0d cycles", Beats, cycle - start));
+    src_pct = 85;
+    out_pct = 90;
+    settle();
+    check_flows("hits");
+    for (int i = 0; i < 64; i++) destroy(16'(1000 + i));
+  endtask
+
   // Random traffic on flows that share slots, with host errors and back-pressure.
   task automatic case_random(int unsigned beats, int unsigned flows);
     logic [15:0] pool[$];
@@ -1208,6 +1241,7 @@ module tb_atr_spill;
     setup_base();
 
     if (test == "cases") begin
+      case_hits();
       case_s1();
       case_s2();
       case_s3_s4();
@@ -1226,6 +1260,8 @@ module tb_atr_spill;
       case_random(20_000, 200);
     end
     check_counters("end");
+    $display("counters 40 to 47: %0d %0d %0d %0d %0d %0d %0d %0d", cnt[40], cnt[41], cnt[42], cnt[43],
+             cnt[44], cnt[45], cnt[46], cnt[47]);
     report();
   end
 
