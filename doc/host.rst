@@ -291,6 +291,14 @@ not limit the fetch rate.
   and evicts the occupant first. A destroy waits until the ID has no fetch
   entry. While a command is in the sequencer, no fetch entry is taken on its
   slot.
+* A modify of a live flow in host memory takes a fetch entry and waits until
+  the flow is installed and replayed, then goes to the lanes. The
+  specification does not cover this case, and counters 40 and 41 do not count
+  such a fetch.
+
+The sequencer is ``atr_spill_ctl``. The park lists and their engine are
+``atr_spill_park``, the write-back buffer ``atr_spill_wb`` and the bitmap
+with its scanner ``atr_spill_scan``.
 
 Write-backs and reads
 ~~~~~~~~~~~~~~~~~~~~~
@@ -337,8 +345,8 @@ The unit is not yet connected in ``atr_top``. To connect it, the lanes need:
 Verification
 ------------
 
-The unit testbenches are in ``dv/unit/evt``. They run under Verilator 5.052
-with assertions on and random initial state.
+The unit testbenches are in ``dv/unit/evt`` and ``dv/unit/spill``. They run
+under Verilator 5.052 with assertions on and random initial state.
 
 .. list-table::
    :header-rows: 1
@@ -351,6 +359,11 @@ with assertions on and random initial state.
      - the same with 4,096 flow slots
    * - ``tel``
      - ``atr_tel`` alone
+   * - ``spill_cases``
+     - ``atr_spill`` alone, the spill model's cases S1 to S13 and a hit run
+   * - ``spill_random``
+     - ``atr_spill`` alone, 20,000 beats on 200 flows that share 48 slots,
+       with 2% host errors and ``SPILL_RETRY`` 2
 
 The ring testbench has a host memory model that adds random latency and
 backpressure on every channel, reorders responses across IDs, injects SLVERR
@@ -365,3 +378,35 @@ delivery, count, timer and minimum-interval coalescing with software clearing
 ``IRQ_STATUS``, a full ring for 100,000 cycles, host errors with re-enable, and
 a reset in mid-batch with a notification and register accesses in the first
 cycle after it.
+
+The spill testbench drives ``atr_spill`` through its own ports. A lane
+stand-in keeps one copy of each slot: it applies passed and replayed events
+and doorbells to it, returns the slot's record at an evict after a random
+delay, and takes the record back at an install. A host memory model answers
+the read and write sources with random latency and back-pressure, returns read
+data of different IDs interleaved and out of order, and injects SLVERR and
+DECERR, at random or on command for one record. A reference written from the
+"Spill" section of the specification keeps each ID's state, the events sent
+while it was live and the latest of its doorbells. It checks that:
+
+* every event is applied to the slot while the slot holds its flow, in arrival
+  order, exactly once, or rejected as absent or failed as the ID state says;
+* an install brings the record of the flow's current lifetime as last written
+  back (header, version and every beat), and an evict names the slot's
+  occupant;
+* no read is issued for an ID with an unanswered write-back, for an ID that
+  is not live, or for a record not written in the flow's current lifetime, and
+  a retried write-back writes the same record;
+* once traffic has settled, every live flow, on chip or in host memory, holds
+  its latest producer count, granted exactly, with every event applied;
+* counters 42 to 45 match the evicts, error responses, failures and dropped
+  events seen, and counters 40 and 41 the installs and failed fetches.
+
+``spill_cases`` measures the hit rate: 4,000 events and 4,000 doorbells for
+resident flows pass in 4,000 cycles, one beat per clock on each stream. Its
+S8 case measures a fetch-back 135 cycles after the eviction, with one flow
+recorded. The fetch-back bound of 65,536 cycles with 1,024 recorded flows and
+448-cycle reads is not measured. The unit is not tested at the top level, and
+``make lint`` and ``make elab`` do not reach it while ``atr_top`` does not
+instantiate it. Verilator ``-Wall``, slang and the Yosys elaboration check were
+run on ``atr_spill`` as top by hand and are clean.

@@ -185,6 +185,8 @@ module tb_atr_spill;
   int unsigned      evicted_version[Ids];
   bit               failed_seen [Ids];
   logic [7:0]       gen_of      [Ids];
+  int unsigned      evicted_at  [Ids];
+  int unsigned      back_latency[Ids];  // eviction to the next install
 
   // LANE STAND-IN BY SLOT
   bit          occupied[Slots];
@@ -444,6 +446,7 @@ module tb_atr_spill;
       job.entry = evict.entry;
       job.due = cycle + $urandom_range(1, evict_lat_max);
       evicted_version[flow] = occ_version[slot];
+      evicted_at[flow] = cycle;
       writebacks[flow]++;
       evict_jobs.push_back(job);
       occupied[slot] = 1'b0;
@@ -472,6 +475,7 @@ module tb_atr_spill;
         for (int b = 2; b < 16; b++) begin
           check(install_beats[b] == pattern(flow, life[flow], b), $sformatf("install of flow %0d beat %0d differs", flow, b));
         end
+        back_latency[flow] = cycle - evicted_at[flow];
         occupied[slot]    = 1'b1;
         occ_flow[slot]    = flow;
         occ_gen[slot]     = head.gen;
@@ -1051,18 +1055,18 @@ module tb_atr_spill;
 
   // S8: a flow evicted with backlog comes back on its own.
   task automatic case_s8();
-    int unsigned evicted_at;
     create(FlowA, 8'd4);  // evicts B
     settle();
     grant_stop = 1'b1;
     send_doorbell(FlowA, 32'd65536);
     repeat (50) @(posedge clk);
     send_event(FlowB);  // evicts A with backlog
-    evicted_at = cycle;
     repeat (200) @(posedge clk);
     grant_stop = 1'b0;
     settle(FetchBackBound + 10_000);
-    check(cycle - evicted_at <= FetchBackBound + 10_000, "S8: fetch-back late");
+    $display("S8: flow 5 fetched back %0d cycles after its eviction", back_latency[FlowA]);
+    check(back_latency[FlowA] <= FetchBackBound,
+          $sformatf("S8: fetch-back after %0d cycles", back_latency[FlowA]));
     check(cnt[41] != 0, "S8: no fetch-back");
     check_flows("S8");
   endtask

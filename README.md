@@ -181,11 +181,21 @@ failures.
   reports 111,564 path records missing against 111,558 counted as dropped.
   The ring, the master and telemetry pass their unit tests (`evt_small`,
   `evt_full`, `tel`), and `host_idle` and `host_selftest` pass.
-- Spill is not built. `atr_spill` and the read source of the host master are
-  missing, so the default build aliases its 16-bit flow IDs onto slots by
-  their low 12 bits and the master's read side has no source and no test. The
-  spill protocol is specified from its Murphi model (`make model`), and its
-  cases wait in the test plan.
+- Spill is not connected. `atr_spill` is built and passes its unit tests
+  (`spill_cases`, `spill_random`), but `atr_top` does not instantiate it: the
+  event lane, the grant lane and the doorbell path have no evict or install
+  op yet (`doc/host.rst`, "What the lanes must add"). Until then the default
+  build aliases its 16-bit flow IDs onto slots by their low 12 bits, and `make
+  lint` and `make elab` do not elaborate the unit.
+- The spill cases S1 to S13 and the review cases R2-1 and R2-5 run only at the
+  unit, against a lane stand-in. The fetch-back bound (65,536 cycles with 1,024
+  recorded flows and 448-cycle reads) is not measured.
+- The specification's "Host errors" under "Spill" calls the failure record
+  type host error but gives it the fields of type 3 (flow failed). The unit
+  sends type 3 with cause 1 or 2 and the last producer count, and no type 4
+  record. A modify of a flow in host memory and the generation check of a
+  destroy of such a flow are not specified. The unit fetches the flow before
+  a modify and completes an off-chip destroy without a generation check.
 - The timer lateness bound (8,192 cycles after a deadline) holds only while at
   most 256 timer ops fall due in any 8,192 cycles under a full feedback load.
   A unit test in which all 4,096 flows started together measured a check
