@@ -1029,6 +1029,18 @@ module tb_atr_spill;
           $sformatf("S6: error record flow %0d cause %0d count %0d", last_note.flow,
                     last_note.word4, last_note.word5));
     check_counters("S6");
+    begin
+      logic [31:0] value;
+      bit hit;
+      read_reg(AError, value);
+      check(value == {1'b1, 14'd0, 1'b1, FlowA}, $sformatf("S6: SPILL_ERROR %h", value));
+      reg_write_word(ABaseLo, 32'h0000_1000, hit);
+      check(!hit, "S6: SPILL_BASE_LO written while flows are live");
+      read_reg(ABaseLo, value);
+      check(value == 32'(Base), $sformatf("S6: SPILL_BASE_LO %h", value));
+      read_reg(ARetry, value);
+      check(value == 32'd1, $sformatf("S6: SPILL_RETRY %h", value));
+    end
     forget_dropped();
     send_event(FlowA);
     settle();
@@ -1048,6 +1060,13 @@ module tb_atr_spill;
     settle();
     check(rstate[FlowA] == RFailed, "S7: flow 5 did not fail");
     check_counters("S7");
+    begin
+      logic [31:0] value;
+      read_reg(AError, value);
+      check(value == {1'b1, 14'd0, 1'b0, FlowA}, $sformatf("S7: SPILL_ERROR %h", value));
+      read_reg(AStatus, value);
+      check(value == 0, $sformatf("S7: SPILL_STATUS %h", value));
+    end
     forget_dropped();
     destroy(FlowA);
     settle();
