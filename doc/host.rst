@@ -296,7 +296,8 @@ not limit the fetch rate.
   specification does not cover this case, and counters 40 and 41 do not count
   such a fetch.
 
-The sequencer is ``atr_spill_ctl``. The park lists and their engine are
+The sequencer is ``atr_spill_ctl``. The fetch entries with their reads and
+the fetch buffer are ``atr_spill_fetch``, the park lists and their engine
 ``atr_spill_park``, the write-back buffer ``atr_spill_wb`` and the bitmap
 with its scanner ``atr_spill_scan``.
 

@@ -4,5 +4,6 @@ rtl/host/atr_spill_pkg.sv
 rtl/host/atr_spill_scan.sv
 rtl/host/atr_spill_park.sv
 rtl/host/atr_spill_wb.sv
+rtl/host/atr_spill_fetch.sv
 rtl/host/atr_spill_ctl.sv
 rtl/host/atr_spill.sv

@@ -309,76 +309,46 @@ module atr_spill
   );
 
   // FETCH ENTRIES
-  logic         [   FetchEntries-1:0] fe_valid_q;
-  fetch_phase_e                       fe_phase_q [  FetchEntries];
-  logic         [    FlowIdWidth-1:0] fe_flow_q  [  FetchEntries];
-  logic         [   FetchEntries-1:0] fe_back_q;
-  logic         [   FetchEntries-1:0] fe_held_q;
-  logic         [       PosWidth-1:0] fe_count_q [  FetchEntries];
-  logic         [       GenWidth-1:0] fe_gen_q   [  FetchEntries];
-  logic         [     RetryWidth-1:0] fe_tries_q [  FetchEntries];
-  logic         [   FetchEntries-1:0] fe_error_q;
-  logic         [   BeatIdxWidth-1:0] fe_beat_q  [  FetchEntries];
-  logic         [   FetchEntries-1:0] fe_wb_wait;
-  logic         [   FetchEntries-1:0] fe_in_phase[             9];
-  logic         [FetchCountWidth-1:0] back_used;
-
-  logic         [ SpillWbEntries-1:0] wb_busy;
-  logic         [    FlowIdWidth-1:0] wb_flow    [SpillWbEntries];
-
-  always_comb begin
-    for (int unsigned p = 0; p < 9; p++) begin
-      for (int unsigned e = 0; e < FetchEntries; e++) begin
-        fe_in_phase[p][e] = fe_valid_q[e] && (fe_phase_q[e] == fetch_phase_e'(p));
-      end
-    end
-    for (int unsigned e = 0; e < FetchEntries; e++) begin
-      fe_wb_wait[e] = 1'b0;
-      for (int unsigned w = 0; w < SpillWbEntries; w++) begin
-        fe_wb_wait[e] |= wb_busy[w] && (wb_flow[w] == fe_flow_q[e]);
-      end
-    end
-    fetch_used = '0;
-    back_used  = '0;
-    for (int unsigned e = 0; e < FetchEntries; e++) begin
-      fetch_used += FetchCountWidth'(fe_valid_q[e]);
-      back_used += FetchCountWidth'(fe_valid_q[e] && fe_back_q[e]);
-    end
-  end
-
+  logic         [              FetchEntries-1:0] fe_valid;
+  fetch_phase_e                                  fe_phase          [  FetchEntries];
+  logic         [               FlowIdWidth-1:0] fe_flow           [  FetchEntries];
+  logic         [              FetchEntries-1:0] fe_held;
+  logic         [                  PosWidth-1:0] fe_count          [  FetchEntries];
+  logic         [                  GenWidth-1:0] fe_gen            [  FetchEntries];
+  logic         [              FetchEntries-1:0] fe_in_phase       [             9];
+  logic         [           FetchCountWidth-1:0] back_used;
+  logic         [            SpillWbEntries-1:0] wb_busy;
+  logic         [               FlowIdWidth-1:0] wb_flow           [SpillWbEntries];
+  logic                                          free_any;
+  logic         [             FetchIdxWidth-1:0] free_index;
+  logic                                          rd_error;
+  logic                                          fbuf_re;
+  logic         [FetchIdxWidth+BeatIdxWidth-1:0] fbuf_raddr;
+  logic         [              AxiDataWidth-1:0] fbuf_rdata;
 
   // ALLOCATION
   // One fetch entry is taken per cycle: the event stream first, then doorbells, commands and
   // the scanner. A command in the control sequencer keeps other takes off its slot.
-  logic                     free_any;
-  logic [FetchIdxWidth-1:0] free_index;
-  logic                     alloc_ev_req;
-  logic                     alloc_db_req;
-  logic                     alloc_ctl_req;
-  logic                     alloc_scan_req;
-  logic                     alloc_ev;
-  logic                     alloc_db;
-  logic                     alloc_ctl;
-  logic                     alloc_scan;
-  logic                     alloc;
-  logic [  FlowIdWidth-1:0] alloc_flow;
-  logic                     ctl_cmd_active;
-  logic                     ev_slot_blocked;
-  logic                     db_slot_blocked;
-  logic                     scan_slot_blocked;
-  logic [  FlowIdWidth-1:0] ev_flow;
-  logic [  FlowIdWidth-1:0] db_flow;
-  logic [  FlowIdWidth-1:0] scan_flow;
-  logic                     scan_cand;
-  logic                     ctl_clear_req;
+  logic                                          alloc_ev_req;
+  logic                                          alloc_db_req;
+  logic                                          alloc_ctl_req;
+  logic                                          alloc_scan_req;
+  logic                                          alloc_ev;
+  logic                                          alloc_db;
+  logic                                          alloc_ctl;
+  logic                                          alloc_scan;
+  logic                                          alloc;
+  logic         [               FlowIdWidth-1:0] alloc_flow;
+  logic                                          ctl_cmd_active;
+  logic                                          ev_slot_blocked;
+  logic                                          db_slot_blocked;
+  logic                                          scan_slot_blocked;
+  logic         [               FlowIdWidth-1:0] ev_flow;
+  logic         [               FlowIdWidth-1:0] db_flow;
+  logic         [               FlowIdWidth-1:0] scan_flow;
+  logic                                          scan_cand;
+  logic                                          ctl_clear_req;
 
-  atr_ffs #(
-      .WIDTH(FetchEntries)
-  ) u_fetch_free (
-      .bits_i (~fe_valid_q),
-      .any_o  (free_any),
-      .index_o(free_index)
-  );
 
   assign ev_slot_blocked = ctl_cmd_active && slot_of(ev_flow) == slot_of(job_flow);
   assign db_slot_blocked = ctl_cmd_active && slot_of(db_flow) == slot_of(job_flow);
@@ -437,7 +407,7 @@ module atr_spill
     end
   end
 
-  assign evb_match = fe_match(ev_flow, fe_valid_q, fe_flow_q);
+  assign evb_match = fe_match(ev_flow, fe_valid, fe_flow);
 
   always_comb begin
     evb_pass       = 1'b0;
@@ -559,7 +529,7 @@ module atr_spill
     end
   end
 
-  assign dbb_match = fe_match(db_flow, fe_valid_q, fe_flow_q);
+  assign dbb_match = fe_match(db_flow, fe_valid, fe_flow);
 
   always_comb begin
     dbb_pass       = 1'b0;
@@ -573,9 +543,9 @@ module atr_spill
       dbb_pass     = 1'b1;
       dbb_not_live = 1'b1;
     end else if (dbb_match.id_hit) begin
-      if (fe_phase_q[dbb_match.id_index] == FeInstall) begin
+      if (fe_phase[dbb_match.id_index] == FeInstall) begin
         dbb_stall = 1'b1;
-      end else if (fe_phase_q[dbb_match.id_index] == FeReplay) begin
+      end else if (fe_phase[dbb_match.id_index] == FeReplay) begin
         dbb_pass = 1'b1;
       end else begin
         dbb_merge = 1'b1;
@@ -654,7 +624,7 @@ module atr_spill
       .free_any_o        (park_free),
       .serve_start_i     (serve_start),
       .serve_entry_i     (serve_entry),
-      .serve_drop_i      (fe_phase_q[serve_entry] == FeDrop),
+      .serve_drop_i      (fe_phase[serve_entry] == FeDrop),
       .serve_busy_o      (serve_busy),
       .serve_done_o      (serve_done),
       .serve_done_entry_o(serve_done_entry),
@@ -676,8 +646,8 @@ module atr_spill
   );
 
   assign serve_start  = serve_any && !serve_busy;
-  assign attn_valid_o = serve_done && fe_phase_q[serve_done_entry] == FeReplay;
-  assign attn_slot_o  = slot_of(fe_flow_q[serve_done_entry]);
+  assign attn_valid_o = serve_done && fe_phase[serve_done_entry] == FeReplay;
+  assign attn_slot_o  = slot_of(fe_flow[serve_done_entry]);
 
   // RECORD BITMAP AND SCANNER
   logic                        scan_op_valid;
@@ -712,7 +682,7 @@ module atr_spill
     end
   end
 
-  assign scan_match = fe_match(scan_flow, fe_valid_q, fe_flow_q);
+  assign scan_match = fe_match(scan_flow, fe_valid, fe_flow);
   assign alloc_scan_req = scan_cand && (back_used < FetchCountWidth'(FetchBackMax)) &&
                           !scan_match.id_hit && !scan_match.slot_other && !scan_slot_blocked;
   assign scan_take = alloc_scan;
@@ -734,74 +704,6 @@ module atr_spill
       .cand_skip_i  (scan_skip),
       .scan_enable_i(back_used < FetchCountWidth'(FetchBackMax)),
       .recorded_o   (recorded)
-  );
-
-  // HOST READS
-  // A read waits for any write-back of its ID, because AXI does not order a read after a
-  // write. The ID of a read is its fetch entry.
-  logic                         read_found;
-  logic [    FetchIdxWidth-1:0] read_index;
-  logic                         read_pick_q;
-  logic [    FetchIdxWidth-1:0] read_entry_q;
-  logic                         read_sent;
-  logic [    FetchIdxWidth-1:0] rd_entry;
-  logic                         rd_beat_error;
-  logic                         rd_last;
-  logic                         rd_failed;
-  logic                         rd_error;
-  logic [FetchBufAddrWidth-1:0] fbuf_waddr;
-
-  atr_ffs #(
-      .WIDTH(FetchEntries)
-  ) u_read_pick (
-      .bits_i (fe_in_phase[FeRead]),
-      .any_o  (read_found),
-      .index_o(read_index)
-  );
-
-  assign rd_req_valid_o = read_pick_q;
-  assign rd_req_o.id = AxiIdWidth'(read_entry_q);
-  assign rd_req_o.addr  = {base_q, RecordOffsetBits'(0)} +
-                          {(AxiAddrWidth - FlowIdWidth - RecordOffsetBits)'(0),
-                           fe_flow_q[read_entry_q], RecordOffsetBits'(0)};
-  assign rd_req_o.len = AxiLenWidth'(RecordBeats - 1);
-  assign read_sent = rd_req_valid_o && rd_req_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_pick_q  <= 1'b0;
-      read_entry_q <= '0;
-    end else if (!read_pick_q) begin
-      read_pick_q  <= read_found;
-      read_entry_q <= read_index;
-    end else if (read_sent) begin
-      read_pick_q <= 1'b0;
-    end
-  end
-
-  assign rd_data_ready_o = 1'b1;
-  assign rd_entry        = FetchIdxWidth'(rd_data_i.id);
-  assign rd_beat_error   = rd_data_i.resp != AxiRespOkay;
-  assign rd_last         = rd_data_valid_i && rd_data_i.last;
-  assign rd_error        = rd_last && (fe_error_q[rd_entry] || rd_beat_error);
-  assign rd_failed       = rd_error && (fe_tries_q[rd_entry] >= retry_q);
-  assign fbuf_waddr      = {rd_entry, fe_beat_q[rd_entry]};
-
-  logic                         fbuf_re;
-  logic [FetchBufAddrWidth-1:0] fbuf_raddr;
-  logic [     AxiDataWidth-1:0] fbuf_rdata;
-
-  atr_sram_1r1w #(
-      .DEPTH(FetchEntries * RecordBeats),
-      .WIDTH(AxiDataWidth)
-  ) u_fetch_buf (
-      .clk_i  (clk_i),
-      .re_i   (fbuf_re),
-      .raddr_i(fbuf_raddr),
-      .rdata_o(fbuf_rdata),
-      .we_i   (rd_data_valid_i),
-      .waddr_i(fbuf_waddr),
-      .wdata_i(rd_data_i.data)
   );
 
   // CONTROL SEQUENCER
@@ -834,11 +736,11 @@ module atr_spill
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .init_done_i       (init_done_q),
-      .fe_valid_i        (fe_valid_q),
-      .fe_flow_i         (fe_flow_q),
-      .fe_gen_i          (fe_gen_q),
-      .fe_held_i         (fe_held_q),
-      .fe_count_i        (fe_count_q),
+      .fe_valid_i        (fe_valid),
+      .fe_flow_i         (fe_flow),
+      .fe_gen_i          (fe_gen),
+      .fe_held_i         (fe_held),
+      .fe_count_i        (fe_count),
       .fe_fail_i         (fe_in_phase[FeFail]),
       .fe_ready_i        (fe_in_phase[FeReady]),
       .fe_evict_i        (fe_in_phase[FeEvict]),
@@ -899,96 +801,54 @@ module atr_spill
       .live_o            (live_count)
   );
 
-  // FETCH ENTRY STATE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fe_valid_q <= '0;
-      fe_back_q  <= '0;
-      fe_held_q  <= '0;
-      fe_error_q <= '0;
-      for (int unsigned e = 0; e < FetchEntries; e++) begin
-        fe_phase_q[e] <= FeEvict;
-        fe_flow_q[e]  <= '0;
-        fe_count_q[e] <= '0;
-        fe_gen_q[e]   <= '0;
-        fe_tries_q[e] <= '0;
-        fe_beat_q[e]  <= '0;
-      end
-    end else begin
-      // new entry
-      if (alloc) begin
-        fe_valid_q[free_index] <= 1'b1;
-        fe_phase_q[free_index] <= FeEvict;
-        fe_flow_q[free_index]  <= alloc_flow;
-        fe_back_q[free_index]  <= alloc_scan;
-        fe_held_q[free_index]  <= alloc_db;
-        fe_count_q[free_index] <= dbb_item_q.count;
-        fe_gen_q[free_index]   <= alloc_db ? dbb_item_q.gen : alloc_ev ? evb_item_q.desc.gen : '0;
-        fe_tries_q[free_index] <= '0;
-      end
-
-      // held doorbells keep the later count
-      if (dbb_valid_q && dbb_merge) begin
-        if (!fe_held_q[dbb_match.id_index] || $signed(
-                dbb_item_q.count - fe_count_q[dbb_match.id_index]
-            ) > 0) begin
-          fe_held_q[dbb_match.id_index]  <= 1'b1;
-          fe_count_q[dbb_match.id_index] <= dbb_item_q.count;
-          fe_gen_q[dbb_match.id_index]   <= dbb_item_q.gen;
-        end
-      end
-
-      if (fe_evicted) begin
-        fe_phase_q[job_fetch] <= FeWaitWb;
-      end
-
-      for (int unsigned e = 0; e < FetchEntries; e++) begin
-        if (fe_in_phase[FeWaitWb][e] && !fe_wb_wait[e]) begin
-          fe_phase_q[e] <= FeRead;
-        end
-      end
-
-      if (read_sent) begin
-        fe_phase_q[read_entry_q] <= FeData;
-        fe_beat_q[read_entry_q]  <= '0;
-        fe_error_q[read_entry_q] <= 1'b0;
-      end
-
-      if (rd_data_valid_i) begin
-        fe_beat_q[rd_entry] <= fe_beat_q[rd_entry] + 1'b1;
-        if (rd_beat_error) begin
-          fe_error_q[rd_entry] <= 1'b1;
-        end
-        if (rd_last) begin
-          if (!rd_error) begin
-            fe_phase_q[rd_entry] <= FeReady;
-          end else if (rd_failed) begin
-            fe_phase_q[rd_entry] <= FeFail;
-          end else begin
-            fe_phase_q[rd_entry] <= FeRead;
-            fe_tries_q[rd_entry] <= fe_tries_q[rd_entry] + 1'b1;
-          end
-        end
-      end
-
-      if (fe_install) begin
-        fe_phase_q[fe_install_index] <= FeInstall;
-      end
-      if (fe_installed) begin
-        fe_phase_q[job_fetch] <= FeReplay;
-      end
-
-      // a failure drops the flow's parked events and its held count
-      if (fe_drop) begin
-        fe_phase_q[fe_drop_index] <= FeDrop;
-        fe_held_q[fe_drop_index]  <= 1'b0;
-      end
-
-      if (serve_done) begin
-        fe_valid_q[serve_done_entry] <= 1'b0;
-      end
-    end
-  end
+  atr_spill_fetch u_fetch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .base_i         (base_q),
+      .retry_limit_i  (retry_q),
+      .fe_valid_o     (fe_valid),
+      .fe_phase_o     (fe_phase),
+      .fe_flow_o      (fe_flow),
+      .fe_held_o      (fe_held),
+      .fe_count_o     (fe_count),
+      .fe_gen_o       (fe_gen),
+      .fe_in_phase_o  (fe_in_phase),
+      .used_o         (fetch_used),
+      .back_used_o    (back_used),
+      .free_any_o     (free_any),
+      .free_index_o   (free_index),
+      .alloc_i        (alloc),
+      .alloc_flow_i   (alloc_flow),
+      .alloc_back_i   (alloc_scan),
+      .alloc_held_i   (alloc_db),
+      .alloc_count_i  (dbb_item_q.count),
+      .alloc_gen_i    (alloc_db ? dbb_item_q.gen : alloc_ev ? evb_item_q.desc.gen : '0),
+      .merge_i        (dbb_valid_q && dbb_merge),
+      .merge_index_i  (dbb_match.id_index),
+      .merge_count_i  (dbb_item_q.count),
+      .merge_gen_i    (dbb_item_q.gen),
+      .wb_busy_i      (wb_busy),
+      .wb_flow_i      (wb_flow),
+      .evicted_i      (fe_evicted),
+      .job_index_i    (job_fetch),
+      .install_i      (fe_install),
+      .install_index_i(fe_install_index),
+      .installed_i    (fe_installed),
+      .drop_i         (fe_drop),
+      .drop_index_i   (fe_drop_index),
+      .done_i         (serve_done),
+      .done_index_i   (serve_done_entry),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o),
+      .rd_data_valid_i(rd_data_valid_i),
+      .rd_data_ready_o(rd_data_ready_o),
+      .rd_data_i      (rd_data_i),
+      .rd_error_o     (rd_error),
+      .fbuf_re_i      (fbuf_re),
+      .fbuf_raddr_i   (fbuf_raddr),
+      .fbuf_rdata_o   (fbuf_rdata)
+  );
 
   // WRITE-BACKS
   logic [WbIdxWidth:0] wb_used_count;
@@ -1069,14 +929,10 @@ module atr_spill
   `ATR_ASSERT(NoStreamInSweep_A, !init_done_q |-> !ev_ready_o && !db_ready_o)
   `ATR_ASSERT(NoMasterInSweep_A, !init_done_q |-> !rd_req_valid_o && !wr_req_valid_o)
   `ATR_ASSERT(OneAllocPerCycle_A, $onehot0({alloc_ev, alloc_db, alloc_ctl, alloc_scan}))
-  `ATR_ASSERT(AllocNewId_A, alloc |-> !fe_match(alloc_flow, fe_valid_q, fe_flow_q).id_hit)
-  `ATR_ASSERT(AllocFreeSlot_A, alloc |-> !fe_match(alloc_flow, fe_valid_q, fe_flow_q).slot_other)
+  `ATR_ASSERT(AllocNewId_A, alloc |-> !fe_match(alloc_flow, fe_valid, fe_flow).id_hit)
+  `ATR_ASSERT(AllocFreeSlot_A, alloc |-> !fe_match(alloc_flow, fe_valid, fe_flow).slot_other)
   `ATR_ASSERT(BackBound_A, back_used <= FetchCountWidth'(FetchBackMax))
-  `ATR_ASSERT(ReadBeatExpected_A,
-              rd_data_valid_i |-> fe_valid_q[rd_entry] && fe_phase_q[rd_entry] == FeData)
   `ATR_ASSERT(EvOutNoOverflow_A, ev_push |-> ev_in_ready)
-  `ATR_ASSERT(RdReqHeld_A, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o
-                                                                                              ))
   `ATR_ASSERT(ParkedBelongToFetch_A, evb_park |-> evb_match.id_hit || alloc_ev)
   `ATR_ASSERT(DrainHoldsOutputs_A, hold_streams |-> !(evb_done && evb_pass) && !replay_take)
 
