@@ -424,6 +424,10 @@ module atr_spill_ctl
                 end
               end
             endcase
+          end else if (!cmd_clear) begin
+            // A fetch entry taken in the cycle the command was picked is seen only now, and
+            // the command then waits for it like any other.
+            ctl_q <= CtlIdle;
           end else begin
             ctl_q <= CtlDone;
             case (job_op_q)
@@ -586,6 +590,7 @@ module atr_spill_ctl
   assign unused_match = ^cmd_match.id_index;
 
   // CHECKS
+  `ATR_ASSUME(CmdHeld_A, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(cmd_i))
   `ATR_ASSERT(EvictHeld_A, evict_valid_o && !evict_ready_i |=> evict_valid_o && $stable(evict_o))
   `ATR_ASSERT(InstallHeld_A, install_valid_o && !install_ready_i |=> install_valid_o && $stable
                              (install_o))
