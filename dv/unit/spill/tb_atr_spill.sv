@@ -1192,6 +1192,39 @@ module tb_atr_spill;
     check_flows("S13");
   endtask
 
+  // Beats of a flow offered in every cycle around its evict and its install.
+  task automatic case_races();
+    create(16'd9, 8'd1);
+    create(16'd10, 8'd1);
+    settle();
+    out_pct = 50;
+    src_pct = 100;
+    for (int round = 0; round < 8; round++) begin
+      // events of the occupant stream on while a miss evicts it
+      for (int n = 0; n < 60; n++) begin
+        send_event(16'd9);
+        if (n == 20) send_event(16'd4105);
+        if (n == 30) send_event(16'd4106);
+      end
+      for (int n = 0; n < 60; n++) begin
+        send_doorbell(16'd10, 32'(1000 * round + n));
+        if (n == 10) send_event(16'd10);
+      end
+      hold_reads = (round % 2) == 1;
+      repeat (30) @(posedge clk);
+      hold_reads = 1'b0;
+      while (ev_queue.size() != 0 || db_queue.size() != 0) @(posedge clk);
+      if (round == 3) begin
+        create(16'd4105, 8'd1);
+        create(16'd4106, 8'd1);
+      end
+    end
+    out_pct = 90;
+    src_pct = 85;
+    settle();
+    check_flows("races");
+  endtask
+
   // Resident flows take one event and one doorbell per cycle.
   task automatic case_hits();
     int unsigned start;
@@ -1265,6 +1298,7 @@ module tb_atr_spill;
 
     if (test == "cases") begin
       case_hits();
+      case_races();
       case_s1();
       case_s2();
       case_s3_s4();
