@@ -361,7 +361,8 @@ under Verilator 5.052 with assertions on and random initial state.
    * - ``tel``
      - ``atr_tel`` alone
    * - ``spill_cases``
-     - ``atr_spill`` alone, the spill model's cases S1 to S13 and a hit run
+     - ``atr_spill`` alone, the spill model's cases S1 to S13, a hit run, and
+       beats of one flow offered in every cycle around its evict and install
    * - ``spill_random``
      - ``atr_spill`` alone, 20,000 beats on 200 flows that share 48 slots,
        with 2% host errors and ``SPILL_RETRY`` 2
