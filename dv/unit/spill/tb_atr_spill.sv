@@ -1204,11 +1204,12 @@ module tb_atr_spill;
       for (int n = 0; n < 60; n++) begin
         send_event(16'd9);
         if (n == 20) send_event(16'd4105);
-        if (n == 30) send_event(16'd4106);
+        if (n == 2) send_event(16'd4106);
+        if (n == 40) send_event(16'd10);
       end
-      for (int n = 0; n < 60; n++) begin
+      // doorbells of a flow stream on while it is evicted, fetched and installed
+      for (int n = 0; n < 300; n++) begin
         send_doorbell(16'd10, 32'(1000 * round + n));
-        if (n == 10) send_event(16'd10);
       end
       hold_reads = (round % 2) == 1;
       repeat (30) @(posedge clk);
