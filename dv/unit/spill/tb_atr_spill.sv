@@ -772,6 +772,21 @@ module tb_atr_spill;
     rstate[flow] = RAbsent;
   endtask
 
+  // A modify goes to the lanes only while its flow is on chip.
+  task automatic modify(logic [15:0] flow);
+    spill_cmd_e verdict;
+    ref_state_e prior;
+    prior = rstate[flow];
+    command(CmdModify, flow, verdict);
+    if (prior != RLive) begin
+      check(verdict == SpillCmdNoFlow, $sformatf("modify of flow %0d not live: verdict %0d", flow, verdict));
+      return;
+    end
+    check(verdict == SpillCmdGo, $sformatf("modify of flow %0d: verdict %0d", flow, verdict));
+    check(occupied[flow[11:0]] && occ_flow[flow[11:0]] == flow,
+          $sformatf("modify of flow %0d answered while the flow is off chip", flow));
+  endtask
+
   // REGISTERS
   task automatic reg_write_word(logic [15:0] addr, logic [31:0] data, output bit hit);
     @(negedge clk);
@@ -1184,6 +1199,11 @@ module tb_atr_spill;
   // S13: a destroyed ID starts no fetch.
   task automatic case_s13();
     send_event(FlowB);  // evicts A
+    settle();
+    modify(FlowB);
+    modify(FlowA);  // fetched back first
+    modify(16'd12);
+    send_event(FlowB);  // evicts A again
     settle();
     destroy(FlowA);
     send_event(FlowA);
