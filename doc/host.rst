@@ -404,10 +404,13 @@ while it was live and the latest of its doorbells. It checks that:
 * counters 42 to 45 match the evicts, error responses, failures and dropped
   events seen, and counters 40 and 41 the installs and failed fetches.
 
-``spill_cases`` measures the hit rate: 4,000 events and 4,000 doorbells for
-resident flows pass in 4,000 cycles, one beat per clock on each stream. Its
-S8 case measures a fetch-back 135 cycles after the eviction, with one flow
-recorded. The fetch-back bound of 65,536 cycles with 1,024 recorded flows and
+``make spill_cases`` measures the hit rate: 4,000 events and 4,000 doorbells
+for resident flows pass in 4,000 cycles, one beat per clock on each stream.
+Its S8 case measures a fetch-back 151 cycles after the eviction, with one flow
+recorded. It also checks the verdicts of modify commands for a flow on chip,
+in host memory (answered once the flow is back) and absent, and reads
+``SPILL_ERROR``, ``SPILL_STATUS``, ``SPILL_RETRY`` and a refused
+``SPILL_BASE_LO`` write after the failure cases. The fetch-back bound of 65,536 cycles with 1,024 recorded flows and
 448-cycle reads is not measured. The unit is not tested at the top level, and
 ``make lint`` and ``make elab`` do not reach it while ``atr_top`` does not
 instantiate it. Verilator ``-Wall``, slang and the Yosys elaboration check were
