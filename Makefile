@@ -18,6 +18,11 @@ TOP := atr_top
 PARAMS_min :=
 PARAMS_default := Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1 TelEn=1
 
+# Units of a build's file list that its top does not instantiate yet. Lint and elaboration
+# take each as a top of its own, with its default parameters.
+UNWIRED_min :=
+UNWIRED_default := atr_spill
+
 COMMON_F := rtl/atr_common.f
 COMMON_TOPS := atr_sram_sp atr_sram_1r1w atr_fifo atr_skid atr_rr_arb atr_mul atr_recip \
                atr_rst_sync atr_ffs_rot
@@ -66,7 +71,10 @@ lint-common:
 lint-%:
 	$(VERILATOR) $(VERILATOR_LINT) -Wno-UNUSEDPARAM -f rtl/atr_$*.f --top-module $(TOP) \
 	  $(addprefix -G,$(PARAMS_$*))
-	$(SLANG) $(SLANG_LINT) -q -f rtl/atr_$*.f --top $(TOP) $(addprefix -G ,$(PARAMS_$*))
+	$(SLANG) $(SLANG_LINT) -q -f rtl/atr_$*.f --top $(TOP) $(addprefix --top ,$(UNWIRED_$*)) \
+	  $(addprefix -G ,$(PARAMS_$*))
+	$(foreach u,$(UNWIRED_$*),$(VERILATOR) $(VERILATOR_LINT) -Wno-UNUSEDPARAM -f rtl/atr_$*.f \
+	  --top-module $(u) &&) true
 
 # TESTS
 # Each dv/<area>/test.mk or dv/<area>/<unit>/test.mk adds its tests to TESTS and sets, per
@@ -127,6 +135,7 @@ build/elab/%.log: FORCE
 
 elab-%: FORCE
 	@scripts/elab.sh $(TOP) rtl/atr_$*.f build/elab/$*.log $(PARAMS_$*)
+	@$(foreach u,$(UNWIRED_$*),scripts/elab.sh $(u) rtl/atr_$*.f build/elab/$*_$(u).log &&) true
 
 # MUTANTS AND MODELS
 # Every enabled fault of dv/mutants/table.tsv is a target mutant-<id>. Its test runs first in
