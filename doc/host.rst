@@ -431,8 +431,8 @@ Its S8 case measures a fetch-back 151 cycles after the eviction, with one flow
 recorded. It also checks the verdicts of modify commands for a flow on chip,
 in host memory (answered once the flow is back) and absent, and reads
 ``SPILL_ERROR``, ``SPILL_STATUS``, ``SPILL_RETRY`` and a refused
-``SPILL_BASE_LO`` write after the failure cases. The fetch-back bound of 65,536 cycles with 1,024 recorded flows and
-448-cycle reads is not measured. The unit is not tested at the top level, and
-``make lint`` and ``make elab`` do not reach it while ``atr_top`` does not
-instantiate it. Verilator ``-Wall``, slang and the Yosys elaboration check were
-run on ``atr_spill`` as top by hand and are clean.
+``SPILL_BASE_LO`` write after the failure cases. The fetch-back bound of
+65,536 cycles with 1,024 recorded flows and 448-cycle reads is not measured.
+The unit is not tested at the top level. While ``atr_top`` does not
+instantiate it, ``make lint`` and ``make elab`` take it as a top of its own
+(``UNWIRED_default`` in the Makefile).

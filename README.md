@@ -192,8 +192,9 @@ failures.
   (`spill_cases`, `spill_random`), but `atr_top` does not instantiate it: the
   event lane, the grant lane and the doorbell path have no evict or install
   op yet (`doc/host.rst`, "What the lanes must add"). Until then the default
-  build aliases its 16-bit flow IDs onto slots by their low 12 bits, and `make
-  lint` and `make elab` do not elaborate the unit.
+  build aliases its 16-bit flow IDs onto slots by their low 12 bits. `make
+  lint` and `make elab` take the unit as a top of its own with its default
+  parameters.
 - The spill cases S1 to S13 and the review cases R2-1 and R2-5 run only at the
   unit, against a lane stand-in. The fetch-back bound (65,536 cycles with 1,024
   recorded flows and 448-cycle reads) is not measured.
