@@ -1239,10 +1239,16 @@ The command rules of "Commands" apply by ID rather than by slot:
   first. A create waits while its slot has a fetch entry and while its own ID
   has a write-back without its response, so two write-backs of one ID are
   never in flight together.
-* Destroy of a live or failed ID completes with OK. It waits until the flow's
-  fetch entry, if any, has installed and replayed its parked events. A destroy
-  of a flow that is not on chip touches no host memory, and a write-back still
-  in flight for it completes on its own.
+* Modify and destroy of a live ID check the generation against the flow's
+  own, which for a flow that is not on chip sits in its record. Such a
+  command therefore takes a fetch entry as a miss would, waits until the flow
+  is installed and its parked events have replayed, and is then carried out
+  as on chip. The fetch counts in neither ``COUNTER[40]`` nor ``COUNTER[41]``.
+  A command that finds the flow on chip waits only for a fetch entry of the
+  flow, if any, to install and replay.
+* Destroy of a failed ID completes with OK whatever its generation, because
+  the record that held it is lost, and makes the ID absent. A write-back still
+  in flight for a destroyed flow completes on its own.
 
 Host errors
 ^^^^^^^^^^^
@@ -1256,10 +1262,10 @@ OKAY response, so a retry writes the same record. When the last try fails:
   that was waiting for the failed write-back;
 * its parked events are dropped and counted in ``COUNTER[45]``;
 * its held doorbell count is discarded;
-* an error record (type host error) goes to the event ring with the ID, the
-  generation and the last producer count the engine holds (the held count for
-  a failed fetch, the record's count for a failed write-back), and
-  ``IRQ_STATUS[4]`` is set;
+* a flow-failed record (type 3) goes to the event ring with the ID, the
+  generation, the cause and the last producer count the engine holds (the
+  held count for a failed fetch, the record's count for a failed write-back),
+  and ``IRQ_STATUS[4]`` is set;
 * the ID and the direction are kept in ``SPILL_ERROR`` and ``COUNTER[44]``
   counts the flow.
 

@@ -198,12 +198,9 @@ failures.
 - The spill cases S1 to S13 and the review cases R2-1 and R2-5 run only at the
   unit, against a lane stand-in. The fetch-back bound (65,536 cycles with 1,024
   recorded flows and 448-cycle reads) is not measured.
-- The specification's "Host errors" under "Spill" calls the failure record
-  type host error but gives it the fields of type 3 (flow failed). The unit
-  sends type 3 with cause 1 or 2 and the last producer count, and no type 4
-  record. A modify of a flow in host memory and the generation check of a
-  destroy of such a flow are not specified. The unit fetches the flow before
-  a modify and completes an off-chip destroy without a generation check.
+- `atr_spill` completes a destroy of a live flow that is not on chip without
+  fetching it, so the generation is not checked. The specification has it
+  fetched first, as a modify is.
 - The timer lateness bound (8,192 cycles after a deadline) holds only while at
   most 256 timer ops fall due in any 8,192 cycles under a full feedback load.
   A unit test in which all 4,096 flows started together measured a check
