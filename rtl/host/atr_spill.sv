@@ -310,15 +310,16 @@ module atr_spill
 
   // FETCH ENTRIES
   logic         [              FetchEntries-1:0] fe_valid;
-  fetch_phase_e                                  fe_phase          [  FetchEntries];
-  logic         [               FlowIdWidth-1:0] fe_flow           [  FetchEntries];
+  fetch_phase_e                                  fe_phase     [  FetchEntries];
+  logic         [               FlowIdWidth-1:0] fe_flow      [  FetchEntries];
   logic         [              FetchEntries-1:0] fe_held;
-  logic         [                  PosWidth-1:0] fe_count          [  FetchEntries];
-  logic         [                  GenWidth-1:0] fe_gen            [  FetchEntries];
-  logic         [              FetchEntries-1:0] fe_in_phase       [             9];
+  logic         [                  PosWidth-1:0] fe_count     [  FetchEntries];
+  logic         [                  GenWidth-1:0] fe_gen       [  FetchEntries];
+  logic         [              FetchEntries-1:0] fe_in_phase  [             9];
   logic         [           FetchCountWidth-1:0] back_used;
   logic         [            SpillWbEntries-1:0] wb_busy;
-  logic         [               FlowIdWidth-1:0] wb_flow           [SpillWbEntries];
+  logic         [            SpillWbEntries-1:0] wb_unsettled;
+  logic         [               FlowIdWidth-1:0] wb_flow      [SpillWbEntries];
   logic                                          free_any;
   logic         [             FetchIdxWidth-1:0] free_index;
   logic                                          rd_error;
@@ -326,33 +327,64 @@ module atr_spill
   logic         [FetchIdxWidth+BeatIdxWidth-1:0] fbuf_raddr;
   logic         [              AxiDataWidth-1:0] fbuf_rdata;
 
+  // A flow whose evicted rows or bitmap bit are still to come takes no fetch entry, so the
+  // bit is never set after the entry has cleared it.
+  function automatic logic unsettled(logic [FlowIdWidth-1:0] flow,
+                                     logic [SpillWbEntries-1:0] pending,
+                                     logic [FlowIdWidth-1:0] flows[SpillWbEntries]);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned w = 0; w < SpillWbEntries; w++) begin
+      hit |= pending[w] && flows[w] == flow;
+    end
+    return hit;
+  endfunction
+
   // ALLOCATION
   // One fetch entry is taken per cycle: the event stream first, then doorbells, commands and
   // the scanner. A command in the control sequencer keeps other takes off its slot.
-  logic                                          alloc_ev_req;
-  logic                                          alloc_db_req;
-  logic                                          alloc_ctl_req;
-  logic                                          alloc_scan_req;
-  logic                                          alloc_ev;
-  logic                                          alloc_db;
-  logic                                          alloc_ctl;
-  logic                                          alloc_scan;
-  logic                                          alloc;
-  logic         [               FlowIdWidth-1:0] alloc_flow;
-  logic                                          ctl_cmd_active;
-  logic                                          ev_slot_blocked;
-  logic                                          db_slot_blocked;
-  logic                                          scan_slot_blocked;
-  logic         [               FlowIdWidth-1:0] ev_flow;
-  logic         [               FlowIdWidth-1:0] db_flow;
-  logic         [               FlowIdWidth-1:0] scan_flow;
-  logic                                          scan_cand;
-  logic                                          ctl_clear_req;
+  logic                   alloc_ev_req;
+  logic                   alloc_db_req;
+  logic                   alloc_ctl_req;
+  logic                   alloc_scan_req;
+  logic                   alloc_ev;
+  logic                   alloc_db;
+  logic                   alloc_ctl;
+  logic                   alloc_scan;
+  logic                   alloc;
+  logic [FlowIdWidth-1:0] alloc_flow;
+  logic                   ctl_cmd_active;
+  logic                   ev_slot_blocked;
+  logic                   db_slot_blocked;
+  logic                   scan_slot_blocked;
+  logic [FlowIdWidth-1:0] ev_flow;
+  logic [FlowIdWidth-1:0] db_flow;
+  logic [FlowIdWidth-1:0] scan_flow;
+  logic                   scan_cand;
+  logic                   ctl_clear_req;
 
 
-  assign ev_slot_blocked = ctl_cmd_active && slot_of(ev_flow) == slot_of(job_flow);
-  assign db_slot_blocked = ctl_cmd_active && slot_of(db_flow) == slot_of(job_flow);
-  assign scan_slot_blocked = ctl_cmd_active && slot_of(scan_flow) == slot_of(job_flow);
+  assign ev_slot_blocked = (ctl_cmd_active && slot_of(
+      ev_flow
+  ) == slot_of(
+      job_flow
+  )) || unsettled(
+      ev_flow, wb_unsettled, wb_flow
+  );
+  assign db_slot_blocked = (ctl_cmd_active && slot_of(
+      db_flow
+  ) == slot_of(
+      job_flow
+  )) || unsettled(
+      db_flow, wb_unsettled, wb_flow
+  );
+  assign scan_slot_blocked = (ctl_cmd_active && slot_of(
+      scan_flow
+  ) == slot_of(
+      job_flow
+  )) || unsettled(
+      scan_flow, wb_unsettled, wb_flow
+  );
 
   assign alloc_ev = alloc_ev_req && free_any;
   assign alloc_db = alloc_db_req && free_any && !alloc_ev_req;
@@ -745,6 +777,7 @@ module atr_spill
       .fe_ready_i        (fe_in_phase[FeReady]),
       .fe_evict_i        (fe_in_phase[FeEvict]),
       .wb_busy_i         (wb_busy),
+      .wb_unsettled_i    (wb_unsettled),
       .wb_flow_i         (wb_flow),
       .wb_free_any_i     (wb_free_any),
       .wb_free_index_i   (wb_free_index),
@@ -870,6 +903,7 @@ module atr_spill
       .set_ready_i       (wb_set_ready),
       .set_flow_o        (wb_set_flow),
       .busy_o            (wb_busy),
+      .unsettled_o       (wb_unsettled),
       .flow_o            (wb_flow),
       .fail_valid_o      (wb_fail_valid),
       .fail_index_o      (wb_fail_index),

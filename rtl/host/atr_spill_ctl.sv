@@ -21,6 +21,7 @@ module atr_spill_ctl
 
     // write-back entries
     input logic [SpillWbEntries-1:0] wb_busy_i,
+    input logic [SpillWbEntries-1:0] wb_unsettled_i,
     input logic [   FlowIdWidth-1:0] wb_flow_i      [SpillWbEntries],
     input logic                      wb_free_any_i,
     input logic [    WbIdxWidth-1:0] wb_free_index_i,
@@ -148,6 +149,7 @@ module atr_spill_ctl
   logic                           evict_found;
   logic       [FetchIdxWidth-1:0] evict_index;
   logic                           cmd_wb_busy;
+  logic                           cmd_wb_unsettled;
   logic                           cmd_clear;
   fe_match_t                      cmd_match;
   logic                           fail_note;
@@ -178,18 +180,20 @@ module atr_spill_ctl
   );
 
   always_comb begin
-    cmd_wb_busy = 1'b0;
+    cmd_wb_busy      = 1'b0;
+    cmd_wb_unsettled = 1'b0;
     for (int unsigned w = 0; w < SpillWbEntries; w++) begin
       cmd_wb_busy |= wb_busy_i[w] && (wb_flow_i[w] == cmd_i.flow);
+      cmd_wb_unsettled |= wb_unsettled_i[w] && (wb_flow_i[w] == cmd_i.flow);
     end
   end
 
   // A create needs its slot and its ID free of fetches and write-backs, a destroy or modify
-  // needs its ID free of a fetch.
+  // needs its slot free of fetches and its ID's evicted rows and bitmap bit settled.
   assign cmd_match = fe_match(cmd_i.flow, fe_valid_i, fe_flow_i);
   assign cmd_clear = (cmd_i.op == CmdCreate) ?
       (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_busy && wb_free_any_i) :
-      (!cmd_match.id_hit && !cmd_match.slot_other);
+      (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_unsettled);
 
   assign job_state = id_field(job_row_q, job_flow_q);
   assign occupant = {job_res_q.tag, slot_of(job_flow_q)};

@@ -29,8 +29,9 @@ module atr_spill_wb
     output logic [FlowIdWidth-1:0] set_flow_o,
 
     // entries holding an ID until their write response
-    output logic [  SpillWbEntries-1:0] busy_o,
-    output logic [FlowIdWidth-1:0] flow_o   [SpillWbEntries],
+    output logic [SpillWbEntries-1:0] busy_o,
+    output logic [SpillWbEntries-1:0] unsettled_o,  // rows or bitmap bit still to come
+    output logic [FlowIdWidth-1:0] flow_o[SpillWbEntries],
 
     // last try failed
     output logic                   fail_valid_o,
@@ -135,6 +136,12 @@ module atr_spill_wb
   assign free_any_o   = free_found;
   assign free_index_o = free_index;
   assign busy_o       = valid_q;
+
+  always_comb begin
+    for (int unsigned e = 0; e < SpillWbEntries; e++) begin
+      unsettled_o[e] = valid_q[e] && (state_q[e] == WbFill || set_pending_q[e]);
+    end
+  end
   assign set_valid_o  = set_found;
   assign set_flow_o   = entry_flow_q[set_index];
   assign fail_valid_o = fail_found;

@@ -1246,6 +1246,33 @@ module tb_atr_spill;
     check_flows("races");
   endtask
 
+  // A flow evicted with work whose rows return late is fetched or destroyed at once.
+  task automatic case_late_rows();
+    create(16'd20, 8'd1);
+    settle();
+    evict_lat_max = 300;
+    grant_stop = 1'b1;
+    send_doorbell(16'd20, 32'd5000);
+    repeat (50) @(posedge clk);
+    create(16'd4116, 8'd1);  // evicts 20 with backlog
+    send_event(16'd20);
+    repeat (20) @(posedge clk);
+    grant_stop = 1'b0;
+    settle();
+    check_flows("late rows, fetch");
+    grant_stop = 1'b1;
+    send_doorbell(16'd20, 32'd6000);
+    repeat (50) @(posedge clk);
+    send_event(16'd4116);  // evicts 20 with backlog
+    repeat (30) @(posedge clk);
+    destroy(16'd20);
+    grant_stop = 1'b0;
+    settle();
+    check_flows("late rows, destroy");
+    evict_lat_max = 8;
+    destroy(16'd4116);
+  endtask
+
   // Resident flows take one event and one doorbell per cycle.
   task automatic case_hits();
     int unsigned start;
@@ -1320,6 +1347,7 @@ module tb_atr_spill;
     if (test == "cases") begin
       case_hits();
       case_races();
+      case_late_rows();
       case_s1();
       case_s2();
       case_s3_s4();
