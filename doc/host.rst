@@ -218,7 +218,10 @@ stream takes one beat per clock.
      - fetch entry taken and the event parked
      - fetch entry taken with the doorbell as the held count
 
-A beat that is held keeps its stream waiting. The cycles are counted in
+A beat that needs a fetch entry is also held while its flow has a write-back
+entry whose rows have not all returned, or whose bitmap bit has not been set
+yet. The bit is cleared when the fetch entry is taken, so it must not be set
+after that. A beat that is held keeps its stream waiting. The cycles are counted in
 counter 46 for events and 47 for doorbells, and they include cycles in which
 no park entry or fetch entry is free. An event that the ingress has already
 rejected for a stateless cause passes untouched. Replays go into the event
@@ -289,7 +292,8 @@ not limit the fetch rate.
   whose parked events the list engine then drops one per cycle.
 * A create waits until its slot has no fetch entry and its ID no write-back,
   and evicts the occupant first. A destroy waits until the ID has no fetch
-  entry. While a command is in the sequencer, no fetch entry is taken on its
+  entry and its evicted rows and bitmap bit have settled, so that the bit it
+  clears is not set again. While a command is in the sequencer, no fetch entry is taken on its
   slot.
 * A modify of a live flow in host memory takes a fetch entry and waits until
   the flow is installed and replayed, then goes to the lanes. The
