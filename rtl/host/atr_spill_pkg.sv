@@ -175,7 +175,7 @@ package atr_spill_pkg;
   localparam logic [RetryWidth-1:0] SpillRetryReset = 4'd3;
 
   // FLOW ID FIELDS
-  // Each helper takes a whole flow ID and uses only its own field of it.
+  // Each function takes a whole flow ID and uses only its own field of it.
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [IdRowWidth-1:0] id_row(logic [FlowIdWidth-1:0] flow);
     return flow[FlowIdWidth-1:IdColWidth];
