@@ -190,6 +190,16 @@ failures.
 - The spill cases S1 to S13 and the review cases R2-1 and R2-5 run only at the
   unit, against a lane stand-in. The fetch-back bound (65,536 cycles with 1,024
   recorded flows and 448-cycle reads) is not measured.
+- `atr_spill` has not been synthesized or timed. Its longest paths are likely
+  the scanner's candidate (bitmap RAM read, 256-bit find-first-set, fetch
+  entry match) into the fetch entry table, and the stream decision into
+  `ev_ready_o` and `db_ready_o`. Its RAMs hold about 790 Kbit, of which the
+  three copies of the ID state table take 393 Kbit.
+- The spill testbench takes an ID as failed when the flow-failed record is
+  handed over, a few cycles before the unit writes the ID table. An event for
+  that flow arriving in those cycles would be parked and dropped by the unit
+  but expected as a reject by the testbench. The directed cases keep the flow
+  quiet there, and the random runs have not hit it.
 - The specification's "Host errors" under "Spill" calls the failure record
   type host error but gives it the fields of type 3 (flow failed). The unit
   sends type 3 with cause 1 or 2 and the last producer count, and no type 4
