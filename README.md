@@ -201,6 +201,16 @@ failures.
 - `atr_spill` completes a destroy of a live flow that is not on chip without
   fetching it, so the generation is not checked. The specification has it
   fetched first, as a modify is.
+- `atr_spill` has not been synthesized or timed. Its longest paths are likely
+  the scanner's candidate (bitmap RAM read, 256-bit find-first-set, fetch
+  entry match) into the fetch entry table, and the stream decision into
+  `ev_ready_o` and `db_ready_o`. Its RAMs hold about 790 Kbit, of which the
+  three copies of the ID state table take 393 Kbit.
+- The spill testbench takes an ID as failed when the flow-failed record is
+  handed over, a few cycles before the unit writes the ID table. An event for
+  that flow arriving in those cycles would be parked and dropped by the unit
+  but expected as a reject by the testbench. The directed cases keep the flow
+  quiet there, and the random runs have not hit it.
 - The timer lateness bound (8,192 cycles after a deadline) holds only while at
   most 256 timer ops fall due in any 8,192 cycles under a full feedback load.
   A unit test in which all 4,096 flows started together measured a check
