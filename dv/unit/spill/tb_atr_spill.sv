@@ -1087,6 +1087,20 @@ module tb_atr_spill;
     settle();
   endtask
 
+  // Fetch retries: two failed tries of a fetch are within a limit of 3, so the flow comes back.
+  task automatic case_fetch_retry();
+    set_retry(3);
+    send_event(FlowB);  // evicts A
+    settle();
+    forced_read_errors[record_addr(FlowA)] = 2;
+    send_event(FlowA);
+    settle();
+    check(rstate[FlowA] == RLive, "fetch retry: flow 5 failed within the retry limit");
+    check(forced_read_errors[record_addr(FlowA)] == 0, "fetch retry: fewer than two failed tries");
+    check_flows("fetch retry");
+    check_counters("fetch retry");
+  endtask
+
   // S8: a flow evicted with backlog comes back on its own.
   task automatic case_s8();
     create(FlowA, 8'd4);  // evicts B
@@ -1359,6 +1373,7 @@ module tb_atr_spill;
       case_s10();
       case_s13();
       case_s11_s12();
+      case_fetch_retry();
     end else begin
       read_err_pct = 2;
       write_err_pct = 2;
