@@ -95,11 +95,12 @@ for example `make top_pacing_800g`, and a single mutant by its row, for example
 `make mutants` applies each fault of `dv/mutants/table.tsv` to a copy of the
 tree and runs the test named in its row, once that test has passed on the
 unchanged tree. The faults are deliberate test bugs and never a switch in the
-design. The table holds 37 faults, 19 of them in control logic: 30 from the
+design. The table holds 41 faults, 22 of them in control logic: 30 from the
 core units, four from the event ring, host master and telemetry, two from the
-flow timers and one from the path choice. Rows M004 and M007 drew a fault that
-left the line unchanged, M016 drew an assertion line, and M039 and M042 drew a
-stuck-at fault equal to the constant already assigned, so these five are kept
+flow timers, one from the path choice and four from the spill unit. Rows M004
+and M007 drew a fault that left the line unchanged, M016 drew an assertion
+line, M039 and M042 drew a stuck-at fault equal to the constant already
+assigned, and M047 drew a fault that does not compile, so these six are kept
 as no fault and are not run. The draw now skips such stuck-at faults. M033 is
 waived, with its reason in the row. A later unit adds its rows with `scripts/mutants.py
 draw`, which takes a `--unit` and `--glob` pair for each unit and draws over all
