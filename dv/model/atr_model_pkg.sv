@@ -327,6 +327,20 @@ package atr_model_pkg;
     param_path_t [MaxPaths-1:0] pp;
   } cmd_result_t;
 
+  // Credit state of one flow's path choice, packed to be kept in a queue.
+  typedef logic [MaxPaths-1:0][11:0] credit_pk_t;
+  localparam int unsigned CreditHypotheses = 32;  // credit states kept while the open set is uncertain
+
+  // What the grant lane reads of a flow for its path choice, as published after one op.
+  typedef struct packed {
+    logic [63:0]                          ns;
+    logic [MaxPaths-1:0]                  eligible;
+    logic [MaxPaths-1:0][ScoreWidth-1:0]  score;
+    logic [MaxPaths-1:0][WeightWidth-1:0] weight;
+    logic [MaxPaths-1:0][31:0]            completed;
+    logic [MaxPaths-1:0][31:0]            window;
+  } view_t;
+
   // FLOW STATE
   class atr_model_flow;
     bit live;
@@ -388,6 +402,8 @@ package atr_model_pkg;
     int unsigned start_hi[8];
     bit start_valid[8];
     int signed credit[8];
+    credit_pk_t credit_alt[$];  // other credit states that explain every path choice so far
+    view_t views[$];  // published states of the recent ops, oldest first
     bit [ProbeSeqWidth-1:0] probe_sent[8];
     int unsigned granted_hist[8][$];  // G before each recent grant
     longint unsigned granted_hist_ns[8][$];
@@ -432,6 +448,9 @@ package atr_model_pkg;
     bit swrr_strict = 1'b1;  // a path choice that no uncertain open set explains fails
     longint unsigned choice_checked = 0;  // data grants whose path choice was predicted
     longint unsigned choice_uncertain = 0;  // grants checked against several open sets
+    longint unsigned choice_errors = 0;  // data grants that no credit state and open set explain
+    longint unsigned choice_truncated = 0;  // grants after which credit states were dropped
+    int unsigned choice_hypotheses_max = 0;
     longint unsigned probe_grants = 0;
     int unsigned window_grace_ns = 400;  // the grant lane may act on a window this old
     bit profile_forced = 1'b0;  // events use forced_profile instead of the active copy
@@ -615,8 +634,13 @@ package atr_model_pkg;
               r.pp[p] = path_params(f, p);
             end
           end
+          // No decision of the new flow can use what was published before its create.
+          f.views.delete();
+          f.credit_alt.delete();
           recompute_flow(f, prof);
           track_publish(f, t_hi);
+          f.score_prev = f.score;
+          f.eligible_prev = f.eligible_pub;
         end
         CmdModify: begin
           prof = active[c.profile];
@@ -924,6 +948,29 @@ package atr_model_pkg;
       end
       f.score = sc;
       f.eligible_pub = f.eligible;
+      record_view(f, t);
+    endfunction
+
+    function view_t view_of(atr_model_flow f, longint unsigned t);
+      view_t v;
+      v.ns = t;
+      v.eligible = f.eligible;
+      v.score = path_unit ? m_scores(f.rate, f.eligible) : '0;
+      v.weight = f.weight;
+      for (int q = 0; q < MaxPaths; q++) begin
+        v.completed[q] = f.completed[q];
+        v.window[q] = f.window[q];
+      end
+      return v;
+    endfunction
+
+    // Views older than four grace times are dropped, but the last two always stay.
+    function void record_view(atr_model_flow f, longint unsigned t);
+      f.views.push_back(view_of(f, t));
+      while (f.views.size() > 2 &&
+             (f.views.size() > 64 || f.views[0].ns + 64'(4 * publish_grace_ns) < t)) begin
+        void'(f.views.pop_front());
+      end
     endfunction
 
     function bit path_failed(atr_model_flow f, int unsigned p);
@@ -1048,91 +1095,140 @@ package atr_model_pkg;
       for (int q = 0; q < 8; q++) begin
         e[q] = (int'(w[q]) + 1) << sc[q];
         if (o[q]) begin
-          k[q] = m_wrap12(k[q] + e[q]);
+          k[q] = m_sat12(k[q] + e[q]);
           total += e[q];
         end
       end
       for (int q = 0; q < 8; q++) begin
         if (o[q] && (pick < 0 || k[q] > k[pick])) pick = q;
       end
-      if (pick >= 0) k[pick] = m_wrap12(k[pick] - total);
+      if (pick >= 0) k[pick] = m_sat12(k[pick] - total);
       return pick;
     endfunction
 
-    function int signed m_wrap12(int signed x);
-      int signed r;
-      r = x & 32'hFFF;
-      return (r >= 2048) ? r - 4096 : r;
+    function int signed m_sat12(int signed x);
+      if (x > 2047) return 2047;
+      if (x < -2048) return -2048;
+      return x;
     endfunction
 
-    // Open set of the flow as the grant lane may see it at t: paths whose window, C or
-    // eligibility changed within the grace time can be either way.
-    function void open_sets(atr_model_flow f, longint unsigned t, output bit [7:0] sure,
+    // Views the grant lane may have decided on at t: every view published within the grace
+    // time, the last one before it, and the latest. The decision reads one view of PARAM_FLOW
+    // and one of each PARAM_PATH entry, so the parts may come from different views.
+    function void views_at(atr_model_flow f, longint unsigned t, ref view_t vs[$]);
+      int base;
+      vs.delete();
+      base = -1;
+      foreach (f.views[i]) begin
+        if (f.views[i].ns + 64'(publish_grace_ns) > t) vs.push_back(f.views[i]);
+        else base = i;
+      end
+      if (base >= 0) vs.push_back(f.views[base]);
+      if (f.views.size() == 0) vs.push_back(view_of(f, t));
+      else if (!(f.views[$] inside {vs})) vs.push_back(f.views[$]);
+    endfunction
+
+    // A path is open when it is eligible and G - C < W, with G the grant lane's own count.
+    // open_now is the open set of the latest view, and a path that another view sets the other
+    // way is uncertain.
+    function void open_sets(atr_model_flow f, ref view_t vs[$], output bit [7:0] open_now,
                             output bit [7:0] unsure);
-      bit open_now, open_alt;
-      int unsigned used, w, c;
-      sure = '0;
+      view_t latest;
+      bit open;
+      latest = f.views.size() > 0 ? f.views[$] : vs[0];
+      open_now = '0;
       unsure = '0;
       for (int q = 0; q < int'(f.npaths); q++) begin
-        used = f.granted[q] - f.completed[q];
-        open_now = f.eligible[q] && used < f.window[q];
-        open_alt = open_now;
-        w = (t - f.window_ns[q] < 64'(window_grace_ns)) ? f.window_prev[q] : f.window[q];
-        c = (t - f.completed_ns[q] < 64'(publish_grace_ns)) ? f.completed_prev[q] :
-            f.completed[q];
-        if ((f.granted[q] - c < w) != open_now || (f.granted[q] - c < f.window[q]) != open_now ||
-            (used < w) != open_now)
-          open_alt = !open_now;
-        if (t - f.publish_ns < 64'(publish_grace_ns) && f.eligible_prev[q] != f.eligible[q])
-          open_alt = !open_now;
-        if (t - f.health_ns[q] < 64'(publish_grace_ns) && path_failed(f, q) != !f.eligible[q])
-          open_alt = !open_now;
-        if (open_now && open_alt) sure[q] = 1'b1;
-        else if (open_now != open_alt) unsure[q] = 1'b1;
+        open_now[q] = latest.eligible[q] && f.granted[q] - latest.completed[q] < latest.window[q];
+        foreach (vs[i]) begin
+          open = vs[i].eligible[q] && f.granted[q] - vs[i].completed[q] < vs[i].window[q];
+          if (open != open_now[q]) unsure[q] = 1'b1;
+        end
       end
+    endfunction
+
+    function credit_pk_t pack_credit(int signed k[8]);
+      credit_pk_t r;
+      r = '0;
+      for (int q = 0; q < MaxPaths; q++) r[q] = k[q][11:0];
+      return r;
+    endfunction
+
+    function void unpack_credit(credit_pk_t x, ref int signed k[8]);
+      for (int q = 0; q < 8; q++) k[q] = (q < MaxPaths) ? int'($signed(x[q])) : 0;
     endfunction
 
     // Checks the path of a data grant against smooth weighted round robin and books credits.
+    // Every credit state that some view of the open set and scores leads to the engine's pick
+    // is kept, so an uncertain view never commits the model to a wrong state.
     function string path_choice(atr_model_flow f, int unsigned p, longint unsigned t);
-      bit [7:0] sure, unsure, o;
+      bit [7:0] open_now, unsure, o;
       int unsure_idx[$];
-      int signed k[8], k_pick[8];
-      int pick, hits;
-      logic [MaxPaths-1:0][ScoreWidth-1:0] sc[2];
-      int nsc;
-      open_sets(f, t, sure, unsure);
+      credit_pk_t hyp[$], next[$], kp;
+      int signed k[8];
+      int pick;
+      view_t vs[$];
+      logic [MaxPaths-1:0][ScoreWidth+WeightWidth-1:0] sw, sws[$];
+      logic [MaxPaths-1:0][ScoreWidth-1:0] sc[$];
+      bit [MaxPaths-1:0][WeightWidth-1:0] wt[$];
+      string err;
+      views_at(f, t, vs);
+      open_sets(f, vs, open_now, unsure);
       for (int q = 0; q < 8; q++) begin
         if (unsure[q]) unsure_idx.push_back(q);
       end
-      sc[0] = f.score;
-      sc[1] = f.score_prev;
-      nsc = (t - f.publish_ns < 64'(publish_grace_ns) && f.score_prev != f.score) ? 2 : 1;
-      if (unsure_idx.size() > 0 || nsc > 1) choice_uncertain++;
+
+      // distinct scores and weights, the latest first
+      for (int i = vs.size() - 1; i >= 0; i--) begin
+        for (int q = 0; q < MaxPaths; q++) sw[q] = {vs[i].score[q], vs[i].weight[q]};
+        if (!(sw inside {sws})) begin
+          sws.push_back(sw);
+          sc.push_back(vs[i].score);
+          wt.push_back(vs[i].weight);
+        end
+      end
+      hyp = f.credit_alt;
+      hyp.push_front(pack_credit(f.credit));
+      if (unsure_idx.size() > 0 || sc.size() > 1 || hyp.size() > 1) choice_uncertain++;
       choice_checked++;
-      hits = 0;
-      for (int v = 0; v < nsc; v++) begin
-        for (int m = 0; m < (1 << unsure_idx.size()); m++) begin
-          o = sure;
-          foreach (unsure_idx[j]) if (m[j]) o[unsure_idx[j]] = 1'b1;
-          if (o == '0) continue;
-          k = f.credit;
-          pick = swrr_step(k, o, sc[v], f.weight);
-          if (pick == int'(p)) begin
-            if (hits == 0) k_pick = k;
-            hits++;
+
+      foreach (hyp[h]) begin
+        foreach (sc[v]) begin
+          for (int m = 0; m < (1 << unsure_idx.size()); m++) begin
+            o = open_now;
+            foreach (unsure_idx[j]) begin
+              if (m[j]) o[unsure_idx[j]] = !o[unsure_idx[j]];
+            end
+            if (o == '0) continue;
+            unpack_credit(hyp[h], k);
+            pick = swrr_step(k, o, sc[v], wt[v]);
+            kp = pack_credit(k);
+            if (pick == int'(p) && !(kp inside {next})) next.push_back(kp);
           end
         end
       end
-      if (hits == 0) begin
+
+      if (next.size() == 0) begin
         k = f.credit;
-        pick = (sure != 0) ? swrr_step(k, sure, f.score, f.weight) : -1;
-        follow_pick(f, sure | unsure, p);
+        pick = (open_now != 0) ? swrr_step(k, open_now, sc[0], wt[0]) : -1;
+        err = $sformatf("path %0d chosen, SWRR gives %0d (open %b, uncertain %b, scores %h, %0d score sets, credits before %0d %0d %0d %0d %0d %0d %0d %0d, %0d other credit states)",
+                        p, pick, open_now, unsure, sc[0], sc.size(), f.credit[0], f.credit[1],
+                        f.credit[2], f.credit[3], f.credit[4], f.credit[5], f.credit[6],
+                        f.credit[7], f.credit_alt.size());
+        follow_pick(f, open_now | unsure, p);
+        f.credit_alt.delete();
         if (!swrr_strict) return "";
-        return $sformatf("path %0d chosen, SWRR gives %0d (open %b, uncertain %b, credits %0d %0d %0d %0d %0d %0d %0d %0d)",
-                         p, pick, sure, unsure, f.credit[0], f.credit[1], f.credit[2],
-                         f.credit[3], f.credit[4], f.credit[5], f.credit[6], f.credit[7]);
+        choice_errors++;
+        return err;
       end
-      f.credit = k_pick;
+
+      unpack_credit(next.pop_front(), f.credit);
+      if (next.size() + 1 > choice_hypotheses_max) choice_hypotheses_max = next.size() + 1;
+      if (next.size() >= CreditHypotheses) begin
+        choice_truncated++;
+        next = next[0:CreditHypotheses-2];
+      end
+      f.credit_alt = next;
       return "";
     endfunction
 
@@ -1145,11 +1241,11 @@ package atr_model_pkg;
       for (int q = 0; q < 8; q++) begin
         e = (int'(f.weight[q]) + 1) << f.score[q];
         if (o[q]) begin
-          f.credit[q] = m_wrap12(f.credit[q] + e);
+          f.credit[q] = m_sat12(f.credit[q] + e);
           total += e;
         end
       end
-      f.credit[p] = m_wrap12(f.credit[p] - total);
+      f.credit[p] = m_sat12(f.credit[p] - total);
     endfunction
 
     // A probe grant: one per probe request, on the lowest probing path with a request not
@@ -1212,7 +1308,8 @@ package atr_model_pkg;
 
     // GRANTS
     // Checks a grant seen at the port at time t and books it. Returns "" when it is legal.
-    function string grant(grant_desc_t g, longint unsigned t);
+    // t_offer is the time the grant was first presented, when the port held it (t if 0).
+    function string grant(grant_desc_t g, longint unsigned t, longint unsigned t_offer = 0);
       string path_err;
       atr_model_flow f;
       profile_t prof;
@@ -1256,7 +1353,7 @@ package atr_model_pkg;
         if (path_failed(f, p) && t - f.health_ns[p] >= 64'(publish_grace_ns))
           path_err = $sformatf("data grant on path %0d with health %0d", p, f.health[p]);
         if (path_err == "") path_err = probe_waiting(f, t);
-        if (path_err == "") path_err = path_choice(f, p, t);
+        if (path_err == "") path_err = path_choice(f, p, (t_offer != 0) ? t_offer : t);
       end
       grant_start(f, p, t);
       f.granted[p] += budget;

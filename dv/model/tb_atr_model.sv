@@ -381,6 +381,28 @@ module tb_atr_model;
       end
     end
     check(ok, "SWRR picks 1, 0, 1, 1 for effective weights 8 and 24");
+
+    // credits saturate at both steps: 2,000 + 128 stays at 2,047 and -1,919 - 256 at -2,048
+    begin
+      int signed k[8];
+      logic [MaxPaths-1:0][ScoreWidth-1:0] sat_sc;
+      bit [MaxPaths-1:0][WeightWidth-1:0] sat_w;
+      int pick;
+      sat_sc = '0;
+      sat_sc[0] = 2'd3;
+      sat_sc[1] = 2'd3;
+      sat_w = '0;
+      sat_w[0] = 4'd15;
+      k = '{2000, -2000, 0, 0, 0, 0, 0, 0};
+      pick = m.swrr_step(k, 8'h03, sat_sc, sat_w);
+      check(pick == 0 && k[0] == 1911 && k[1] == -1992,
+            $sformatf("SWRR add saturates: pick %0d, credits %0d %0d", pick, k[0], k[1]));
+      sat_w[1] = 4'd15;
+      k = '{-2047, -2047, 0, 0, 0, 0, 0, 0};
+      pick = m.swrr_step(k, 8'h03, sat_sc, sat_w);
+      check(pick == 0 && k[0] == -2048 && k[1] == -1919,
+            $sformatf("SWRR subtract saturates: pick %0d, credits %0d %0d", pick, k[0], k[1]));
+    end
     g.path = 3'd0;
     g.entropy = 16'h1000;
     check(m.grant(g, 64'd1010) != "" && f.granted[0] == 8192,

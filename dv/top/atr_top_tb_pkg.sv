@@ -310,6 +310,7 @@ package atr_top_tb_pkg;
     grant_rec_t log[$];
     bit held = 1'b0;
     logic [63:0] held_data;
+    longint unsigned offer_ns = 0;  // time the beat was first presented
     atr_scoreboard sb;
     atr_fabric fabric;
 
@@ -328,6 +329,7 @@ package atr_top_tb_pkg;
           check(vif.gnt_valid, "grant valid dropped before the transfer");
           check(vif.gnt_data == held_data, "grant data changed before the transfer");
         end
+        if (vif.gnt_valid && !held) offer_ns = vif.time_ns;
         held = vif.gnt_valid && !vif.gnt_ready;
         held_data = vif.gnt_data;
         if (vif.gnt_valid && vif.gnt_ready) begin
@@ -336,7 +338,7 @@ package atr_top_tb_pkg;
           grants++;
           bytes += 64'(g.budget);
           if (record) log.push_back('{cycle: vif.cycle, g: g});
-          sb.on_grant(g, vif.time_ns, vif.cycle);
+          sb.on_grant(g, vif.time_ns, vif.cycle, offer_ns);
           if (fabric != null) fabric.on_grant(g, vif.time_ns);
         end
       end
@@ -828,14 +830,27 @@ package atr_top_tb_pkg;
       end
     endfunction
 
-    function void on_grant(grant_desc_t g, longint unsigned t, longint unsigned cycle);
+    function void on_grant(grant_desc_t g, longint unsigned t, longint unsigned cycle,
+                           longint unsigned t_offer);
       string err;
+      longint unsigned choice_errors;
       grant_cycles++;
       last_grant[int'(g.flow)] = cycle;
       if (int'(g.flow) == trace_flow) begin
         $display("trace %0d: grant gen %0d path %0d budget %0d", cycle, g.gen, g.path, g.budget);
       end
-      err = m.grant(g, t);
+      choice_errors = m.choice_errors;
+      err = m.grant(g, t, t_offer);
+
+      // Path choice mismatches are counted and judged in final_check, so that the checks
+      // behind them still print.
+      if (err != "" && m.choice_errors != choice_errors) begin
+        if (m.choice_errors <= 5) begin
+          $display("choice mismatch %0d: cycle %0d grant flow %0d: %s", m.choice_errors, cycle,
+                   g.flow, err);
+        end
+        return;
+      end
       if (err != "") begin
         grant_errors++;
         check(1'b0, $sformatf("cycle %0d grant flow %0d budget %0d: %s", cycle, g.flow, g.budget,
@@ -1522,6 +1537,7 @@ package atr_top_tb_pkg;
       f.eligible_pub = b.eligible_pub;
       f.eligible_prev = b.eligible_prev;
       f.publish_ns = b.publish_ns;
+      f.views = b.views;
     endfunction
 
     // Every op's writes must have been seen once the engine is quiet.
@@ -1547,6 +1563,13 @@ package atr_top_tb_pkg;
                                        missing_pf, pf_key));
       check(missing_pp == 0, $sformatf("%0d PARAM_PATH writes never seen (flow %0d path %0d among them)",
                                        missing_pp, pp_key / 8, pp_key % 8));
+      if (m.choice_checked > 0) begin
+        $display("path choice: %0d data grants checked, %0d against an uncertain view, up to %0d credit states fit one grant (%0d kept), %0d grants dropped states, %0d mismatches",
+                 m.choice_checked, m.choice_uncertain, m.choice_hypotheses_max,
+                 CreditHypotheses, m.choice_truncated, m.choice_errors);
+      end
+      check(m.choice_errors == 0, $sformatf("%0d of %0d data grants took another path than smooth weighted round robin",
+                                            m.choice_errors, m.choice_checked));
       check(cmd_busy.size() == 0, "commands left without completion");
       check(branches.size() == 0, $sformatf("%0d flows left with more than one profile history",
                                             branches.size()));

@@ -1966,9 +1966,15 @@ module tb_atr_top;
     ok = model.flows[flow].health[path] == h;
   endtask
 
+  // The fabric stops and its queued feedback drains before the destroy, because events
+  // between the push and the completion may take effect on either side of it.
   task automatic destroy_and_compare(int unsigned flow, int unsigned gen);
-    run_command(make_cmd(CmdDestroy, flow, gen, 0));
+    longint unsigned start;
     fabric_on = 1'b0;
+    start = cycle;
+    while (fb.queue.size() > 0 && cycle - start < 10000) @(negedge clk);
+    wait_cycles(64);
+    run_command(make_cmd(CmdDestroy, flow, gen, 0));
     wait_cycles(3000);
     check(timers_late == 0, $sformatf("%0d timer deadlines missed by more than TimerSlack",
                                       timers_late));
@@ -1976,6 +1982,46 @@ module tb_atr_top;
     check(sb.write_errors == 0, $sformatf("%0d PARAM writes differ from the model",
                                           sb.write_errors));
     compare_counters();
+  endtask
+
+  // The probe requests of a failed path follow the failure and each other by more than
+  // probe_ns and at most TimerSlack later, with the sampling margin of the timer check. Every
+  // request is followed by its probe grant before the next one.
+  task automatic probe_intervals(int unsigned flow, int unsigned path, profile_t p,
+                                 longint unsigned t_fail, longint unsigned c_from,
+                                 longint unsigned c_to);
+    longint unsigned prev, gap, late, grant_cycle, req_cycle, next_cycle, probe_ns;
+    int unsigned key, bad_gap, bad_grant;
+    probe_ns = 64'((p.probe_ns == 0) ? p.rto_ns : p.probe_ns);
+    late = cycles_to_ns(64'(TimerSlack) + 512);
+    key = flow * 8 + path;
+    prev = t_fail;
+    bad_gap = 0;
+    bad_grant = 0;
+    foreach (sb.probe_req_ns[key][i]) begin
+      gap = sb.probe_req_ns[key][i] - prev;
+      req_cycle = (sb.probe_req_ns[key][i] - time_base) * 48 / 125;
+      next_cycle = (i + 1 < sb.probe_req_ns[key].size()) ?
+          (sb.probe_req_ns[key][i+1] - time_base) * 48 / 125 : c_to;
+      grant_cycle = 0;
+      foreach (sink.log[j]) begin
+        if (grant_cycle == 0 && int'(sink.log[j].g.flow) == flow &&
+            int'(sink.log[j].g.path) == path && sink.log[j].g.probe &&
+            sink.log[j].cycle >= req_cycle && sink.log[j].cycle < next_cycle)
+          grant_cycle = sink.log[j].cycle;
+      end
+      $display("probe interval: request %0d at %0d ns, %0d ns after the %s, %s",
+               i + 1, sb.probe_req_ns[key][i], gap, (i == 0) ? "failure" : "previous request",
+               (grant_cycle != 0) ? $sformatf("probe grant %0d cycles later",
+                                              grant_cycle - req_cycle) : "no probe grant");
+      if (gap <= probe_ns || gap > probe_ns + late) bad_gap++;
+      if (grant_cycle == 0 && next_cycle < c_to) bad_grant++;
+      prev = sb.probe_req_ns[key][i];
+    end
+    check(bad_gap == 0, $sformatf("%0d probe requests of flow %0d path %0d outside (%0d, %0d] ns after the previous one",
+                                  bad_gap, flow, path, probe_ns, probe_ns + late));
+    check(bad_grant == 0, $sformatf("%0d probe requests of flow %0d path %0d with no probe grant before the next",
+                                    bad_grant, flow, path));
   endtask
 
   // Use case 4: one path of a four-path flow drops everything, then heals.
@@ -2024,6 +2070,9 @@ module tb_atr_top;
     check(probes_failed >= 2 && probe_reqs >= 2,
           $sformatf("%0d probe requests and %0d probe grants on the failed path", probe_reqs,
                     probes_failed));
+    check(probes_failed == probe_reqs || probes_failed + 1 == probe_reqs,
+          $sformatf("%0d probe grants for %0d probe requests", probes_failed, probe_reqs));
+    probe_intervals(flow, dead, p, t_fail, c_fail, c_heal);
 
     // the fabric heals and the next probe brings the path back
     t_heal = bus.time_ns;
@@ -2057,7 +2106,7 @@ module tb_atr_top;
   task automatic test_paths_all_fail();
     profile_t p;
     int unsigned flow, data_all, probes_all, healed;
-    longint unsigned c_all, c_end, c_active;
+    longint unsigned c_all, c_end, c_active, c_heal;
     bit ok, all;
     p = timer_profile(20000, 20000);
     load_profile(2, p);
@@ -2103,16 +2152,30 @@ module tb_atr_top;
     check(data_all == 0, $sformatf("%0d data grants with every path failed", data_all));
     check(probes_all >= 2 * Paths, $sformatf("%0d probe grants over %0d paths", probes_all,
                                              Paths));
+    for (int k = 0; k < int'(Paths); k++) begin
+      check(grants_on(flow, k, 1'b1, c_all, c_end) >= 2,
+            $sformatf("%0d probe grants on path %0d with every path failed",
+                      grants_on(flow, k, 1'b1, c_all, c_end), k));
+    end
 
     fabric.down[healed] = 1'b0;
+    c_heal = cycle;
     wait_health(flow, healed, HealthActive, 200000, ok);
     c_active = cycle;
     check(ok, "the healed path came back");
+    if (ok) begin
+      $display("paths_all_fail: path %0d active %0d cycles after the fabric healed", healed,
+               c_active - c_heal);
+    end
     wait_cycles(40000);
-    $display("paths_all_fail: %0d data grants on path %0d after recovery, %0d on the others",
-             grants_on(flow, healed, 1'b0, c_active, cycle), healed,
-             sink.log.size() - grants_on(flow, healed, 1'b0, c_active, cycle));
+    data_all = 0;
+    for (int k = 0; k < int'(Paths); k++) begin
+      if (k != int'(healed)) data_all += grants_on(flow, k, 1'b0, c_active, cycle);
+    end
+    $display("paths_all_fail: %0d data grants on path %0d and %0d on the failed paths in %0d cycles after recovery",
+             grants_on(flow, healed, 1'b0, c_active, cycle), healed, data_all, cycle - c_active);
     check(grants_on(flow, healed, 1'b0, c_active, cycle) > 0, "data resumes on the healed path");
+    check(data_all == 0, $sformatf("%0d data grants on paths still failed", data_all));
     sink.record = 1'b0;
     destroy_and_compare(flow, 6);
   endtask
