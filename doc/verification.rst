@@ -107,17 +107,61 @@ sent as a probe grant. These live in their own members and functions
   old one was 1.
 * ``m_scores`` gives the published 2-bit scores. A data grant is checked
   against smooth weighted round robin over the open set, and the credits are
-  booked.
+  booked (``swrr_step``, ``path_choice``).
 * ``timer_overdue`` names a path whose timeout or probe request is more than a
   given time past its deadline.
 
 The grant lane acts on published values that trail the model by the publish
-latency. Where a path's window, C, eligibility or score changed within the
-last 100 ns (400 ns for a window), the model tries every open set and both
-score sets that the grant lane may have seen, and the grant fails only when
-none of them gives its path. The GRANTED start is kept as an interval for the
-same reason: the early end decides whether a timeout is allowed and the late
-end whether one is overdue.
+latency. The model therefore keeps, per flow, the published state after each
+recent op (eligibility, scores, weights, and C and W of every path) with its
+time. A data grant may have been decided on any of the states published
+within 100 ns before the cycle its beat was first presented (so a grant held
+by backpressure is judged on what was published before it waited), on the
+last state before that, or on the latest one. A path is
+uncertain when two of these states set it open and closed, and the model
+tries every open set that the uncertain paths allow with every distinct set
+of scores and weights. Every credit state that leads to the engine's path is
+kept, up to ``credit_states`` of them (32 unless a test sets
+``+CREDIT_STATES``), and the next grant is tried from each. A grant fails
+only when no kept state and no allowed view give its path. The GRANTED start
+is kept as an interval for the same reason: the early end decides whether a
+timeout is allowed and the late end whether one is overdue.
+
+The path choice follows "Path choice (path unit)" and "Grant decision" as
+below. Each point names the sentence that decides it.
+
+* Order of the steps: "``k[p] += e[p]`` for every p in O, the grant goes to
+  the p in O with the largest ``k[p]`` (the lowest index on a tie), and
+  ``k[p] -= sum of e[q] over O`` for that p". The sum is taken over O, not
+  over the eligible paths.
+* Saturation: "Both steps saturate to the range -2,048 to 2,047". The add
+  saturates before the pick, and the subtract saturates again. The model
+  wrapped at 12 bits before, which no test reached.
+* The open set: "Path p is open when it is eligible and ``G[p] - C[p] <
+  W[p]`` (unsigned), with C and W the values published by the event lane".
+  G is the grant lane's own count, so it is exact in the model, and only
+  eligibility, C and W lag. Before, a path that was not eligible counted as
+  uncertain whenever its window had room.
+* Paths outside O: "Credits of paths outside O are kept".
+* Probe grants: "A probe grant leaves the credits as they are", and a pending
+  probe takes the place of the data grant, so no step is made.
+* Create: "The grant lane keeps per flow a signed credit ``k[p]`` per path
+  (12 bits, 0 at create)". The states published before a create are dropped
+  with it, because no decision of the new flow can read them (the flow is not
+  live in the grant lane before its create, and its doorbell follows the
+  completion). The model used to offer the pre-create eligibility 0 and
+  scores 0 for the first 100 ns, and took the first open set that fitted the
+  first grant (path 3 alone in ``top_swrr``), so its credits stayed at 0
+  while the engine's were 8, 24, 48 and -80. That is the whole cause of the
+  ``top_swrr`` failure from its second grant on.
+* Other ``PARAM_FLOW`` writes (events, timer ops, a modify): no sentence ties
+  the credits to them, so they are kept. Only ``e[p]`` changes, through the
+  published scores and weights the next decision reads.
+* Scores: "``top`` the largest ``msb(rate[q])`` over eligible paths q. Then
+  ``score[p] = max(0, 3 - (top - msb(rate[p])))`` for an eligible path with a
+  non-zero rate, and 0 otherwise", and "``e[p] = (w[p] + 1) << score[p]``".
+  The model already did this, and every ``PARAM_FLOW`` write is compared
+  with it, score included.
 
 We read these points of the specification in a particular way:
 
@@ -479,24 +523,43 @@ other rows are from the earlier run and were not repeated.
        accesses of ``top_reset_first``. No timer op of an old flow after the
        reset, counters against the model
      - reset with timers armed, first-cycle access
-     - minimal build passes; default build fails because its data grants differ from the model's weighted round robin (as ``top_swrr``)
+     - pass in the minimal build in the last CI run. Default build passes
+       (``make top_reset_timers_default``): 480 timeouts and 625 probe requests
+       before the reset, 13,001 data-grant paths checked, 4,669 of them against
+       an uncertain view, 32 grants after which credit states were dropped
+       beyond 32, no mismatch
    * - ``top_paths_fail``
      - default build, one flow with 4 paths at 25 B/ns each, 3 us delay,
        ``rto_ns`` and ``probe_ns`` 20 us, path 2 down. The path must fail
-       within three timeouts, get no data grant while down, get at least two
-       probe requests and probe grants, come back on the first answered probe
-       after the fabric heals, and take data grants again. Prints the
-       timeouts to quarantine, the probe-to-active time and the heal-to-active
-       time
+       within three timeouts and get no data grant while down. Every probe
+       request must follow the failure or the previous request by more than
+       ``probe_ns`` and at most ``TimerSlack`` + 512 cycles later, and get its
+       probe grant before the next one. The path comes back on the first
+       answered probe after the fabric heals and takes data grants again.
+       Prints the timeouts to quarantine, the probe intervals, the
+       probe-to-active time and the heal-to-active time
      - use case 4
-     - fail: data grants of the flow take other paths than the model's weighted round robin before the path fails, so the quarantine and recovery checks are not reached
+     - pass (``make top_paths_fail``): timeouts at 1,046,601, 1,067,934 and
+       1,089,268 ns, failed at the third. Four probe requests 21,333 ns apart
+       (``probe_ns`` 20,000), each with its probe grant 11 cycles later, no
+       data grant on the path while down. Probe to active 2,012 cycles
+       (5,239 ns), heal to active 9,292 ns, then 171 data grants on the path
+       in 40,000 cycles. Of 5,400 data-grant paths, 5,060 were checked
+       against an uncertain view and 1,782 had only one possible path, with
+       up to 1,622 credit states fitting one grant and none dropped
    * - ``top_paths_all_fail``
      - default build, one flow with 8 paths, every path down. Every path must
        fail, then over four probe intervals the flow gets probe grants only (at
-       least two per path), so nothing hangs. Path 5 heals, comes back, and
-       takes data grants
+       least two on every path), so nothing hangs. Path 5 heals, comes back,
+       and takes data grants, and the paths still down take none
      - corner case: all eight paths failed
-     - fail: as ``top_paths_fail``, on the path of data grants before the failures
+     - pass (``make top_paths_all_fail``): every path failed by cycle 38,402
+       after 24 timeouts, then 47 probe grants and no data grant in 47,104
+       cycles, path 5 active 7,317 cycles after the fabric healed, then 459
+       data grants on path 5 and none on the others in 40,000 cycles. Of 604
+       data-grant paths, 592 had only one possible path. Up to 61,301 credit
+       states fitted one grant after the timeouts of all eight paths, so two
+       grants dropped states beyond 4,096
    * - ``top_quiet_path``
      - default build, ``rto_ns`` 1 ms, ``init_rtt_ns`` 20 us, 4 paths with
        weights 15, 0, 0, 15 so that the first grant takes path 0 and the
@@ -520,7 +583,10 @@ other rows are from the earlier run and were not repeated.
        its share ``(w + 1) << score`` over the sum, which SWRR's credit bound
        gives
      - path choice
-     - fail: the engine's path differs from the model's weighted round robin (for example path 2 where the model gives 3 with four open paths); not yet settled which side departs from the specification
+     - pass (``make top_swrr``): 10,005 data grants checked one by one, none
+       against an uncertain view, shares 455, 1,364, 2,727 and 5,454 of 10,000
+       against 454.55, 1,363.64, 2,727.27 and 5,454.55 (largest error 0.55
+       grants)
    * - ``top_*_default``
      - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
        ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,
@@ -542,11 +608,6 @@ RTL failures
 Each case gives the inputs, the expected result from the specification and
 what the engine did. They stand in the known-issues list until fixed.
 
-* Default build, path unit not built: every ``PARAM_FLOW`` write has score 0
-  (``top_swrr``, four paths of equal rate, expected ``score`` 3 on each path,
-  0x00FF). The path choice takes the lowest open path: ``top_swrr`` with
-  weights 0, 2, 5 and 11 got 10,000 of 10,000 grants on path 0, expected
-  455, 1,364, 2,727 and 5,455 (the first grant on path 3).
 * Both builds, NACK loss marking: ``top_incast`` (seed 1) flow 1906 publishes
   W 66,368 and gap 3,429,040 where the model has 66,144 and 3,440,640 (C
   86,016), and ``top_event_lane`` flow 1000 publishes W 74,288 where the model
@@ -554,11 +615,6 @@ what the engine did. They stand in the known-issues list until fixed.
   ``ecn_seen`` for every accepted NACK ("Selective NACK"), so the next epoch
   cuts the window further. We did not trace which NACK comes first in these
   two flows. ``COUNTER[30]`` stays 0 in ``top_triple``.
-* Both builds, timers not built: ``top_paths_fail`` (path 2 of flow 1462
-  down, 64 KB in flight on it, ``rto_ns`` 20 us) sees no timeout in 400,000
-  cycles, expected the first one within 20 us plus ``TimerSlack`` of the
-  grant that found the path empty. ``top_quiet_path``, ``top_triple``,
-  ``top_paths_all_fail`` and ``top_reset_timers`` fail for the same reason.
 
 Runtime
 -------
@@ -879,9 +935,19 @@ Not covered
   timeout or probe request made up to the publish latency before its deadline
   passes. ``COUNTER[32]`` (timer checks) has no model value.
 * The published values that a grant was decided on are not visible, so the
-  path choice, the open set and the GRANTED start are checked against the
-  values of the last 100 ns (400 ns for a window). Where more than one open
-  set fits a grant, the credits of the first one are kept.
+  path choice and the open set are checked against the states published in
+  the last 100 ns, and the GRANTED start against the values of the last
+  100 ns (400 ns for a window). The parts of one decision (``PARAM_FLOW`` and
+  each ``PARAM_PATH`` entry) may come from different states. Where more than
+  one credit state fits the grants so far, at most 32 are kept (4,096 in
+  ``top_paths_fail`` and ``top_paths_all_fail``, set by ``+CREDIT_STATES``),
+  and every test prints how often states were dropped and for how many
+  grants only one path was possible. A dropped state can turn into a false
+  mismatch later, never into a missed one. The more states fit, the more
+  paths a grant may take and pass, so the check is weakest right after
+  timeouts of several paths. A modify's new weights are offered only from
+  its completion on, although the engine may use them from its
+  ``PARAM_FLOW`` write.
 * Inside a profile commit window, the events of the flow under test are sent
   6 to 16 cycles apart, so that few histories are open at once. A command on a
   flow while it has more than one history is not supported, and a grant of

@@ -329,7 +329,6 @@ package atr_model_pkg;
 
   // Credit state of one flow's path choice, packed to be kept in a queue.
   typedef logic [MaxPaths-1:0][11:0] credit_pk_t;
-  localparam int unsigned CreditHypotheses = 32;  // credit states kept while the open set is uncertain
 
   // What the grant lane reads of a flow for its path choice, as published after one op.
   typedef struct packed {
@@ -450,7 +449,9 @@ package atr_model_pkg;
     longint unsigned choice_uncertain = 0;  // grants checked against several open sets
     longint unsigned choice_errors = 0;  // data grants that no credit state and open set explain
     longint unsigned choice_truncated = 0;  // grants after which credit states were dropped
+    longint unsigned choice_determined = 0;  // grants for which every view gives one path
     int unsigned choice_hypotheses_max = 0;
+    int unsigned credit_states = 32;  // credit states kept while the open set is uncertain
     longint unsigned probe_grants = 0;
     int unsigned window_grace_ns = 400;  // the grant lane may act on a window this old
     bit profile_forced = 1'b0;  // events use forced_profile instead of the active copy
@@ -1167,6 +1168,7 @@ package atr_model_pkg;
       credit_pk_t hyp[$], next[$], kp;
       int signed k[8];
       int pick;
+      bit [7:0] picks;
       view_t vs[$];
       logic [MaxPaths-1:0][ScoreWidth+WeightWidth-1:0] sw, sws[$];
       logic [MaxPaths-1:0][ScoreWidth-1:0] sc[$];
@@ -1192,6 +1194,7 @@ package atr_model_pkg;
       if (unsure_idx.size() > 0 || sc.size() > 1 || hyp.size() > 1) choice_uncertain++;
       choice_checked++;
 
+      picks = '0;
       foreach (hyp[h]) begin
         foreach (sc[v]) begin
           for (int m = 0; m < (1 << unsure_idx.size()); m++) begin
@@ -1202,12 +1205,14 @@ package atr_model_pkg;
             if (o == '0) continue;
             unpack_credit(hyp[h], k);
             pick = swrr_step(k, o, sc[v], wt[v]);
+            if (pick >= 0) picks[pick] = 1'b1;
             kp = pack_credit(k);
             if (pick == int'(p) && !(kp inside {next})) next.push_back(kp);
           end
         end
       end
 
+      if ($countones(picks) == 1) choice_determined++;
       if (next.size() == 0) begin
         k = f.credit;
         pick = (open_now != 0) ? swrr_step(k, open_now, sc[0], wt[0]) : -1;
@@ -1215,6 +1220,13 @@ package atr_model_pkg;
                         p, pick, open_now, unsure, sc[0], sc.size(), f.credit[0], f.credit[1],
                         f.credit[2], f.credit[3], f.credit[4], f.credit[5], f.credit[6],
                         f.credit[7], f.credit_alt.size());
+        for (int q = 0; q < int'(f.npaths); q++) begin
+          err = {err, $sformatf("; path %0d G %0d", q, f.granted[q])};
+          foreach (vs[i]) begin
+            err = {err, $sformatf(", at %0d ns C %0d W %0d eligible %0d", vs[i].ns,
+                                  vs[i].completed[q], vs[i].window[q], vs[i].eligible[q])};
+          end
+        end
         follow_pick(f, open_now | unsure, p);
         f.credit_alt.delete();
         if (!swrr_strict) return "";
@@ -1224,9 +1236,9 @@ package atr_model_pkg;
 
       unpack_credit(next.pop_front(), f.credit);
       if (next.size() + 1 > choice_hypotheses_max) choice_hypotheses_max = next.size() + 1;
-      if (next.size() >= CreditHypotheses) begin
+      if (next.size() >= credit_states) begin
         choice_truncated++;
-        next = next[0:CreditHypotheses-2];
+        next = next[0:credit_states-2];
       end
       f.credit_alt = next;
       return "";

@@ -1564,9 +1564,10 @@ package atr_top_tb_pkg;
       check(missing_pp == 0, $sformatf("%0d PARAM_PATH writes never seen (flow %0d path %0d among them)",
                                        missing_pp, pp_key / 8, pp_key % 8));
       if (m.choice_checked > 0) begin
-        $display("path choice: %0d data grants checked, %0d against an uncertain view, up to %0d credit states fit one grant (%0d kept), %0d grants dropped states, %0d mismatches",
-                 m.choice_checked, m.choice_uncertain, m.choice_hypotheses_max,
-                 CreditHypotheses, m.choice_truncated, m.choice_errors);
+        $display("path choice: %0d data grants checked, %0d against an uncertain view, %0d with one possible path, up to %0d credit states fit one grant (%0d kept), %0d grants dropped states, %0d mismatches",
+                 m.choice_checked, m.choice_uncertain, m.choice_determined,
+                 m.choice_hypotheses_max, m.credit_states, m.choice_truncated,
+                 m.choice_errors);
       end
       check(m.choice_errors == 0, $sformatf("%0d of %0d data grants took another path than smooth weighted round robin",
                                             m.choice_errors, m.choice_checked));

@@ -2011,7 +2011,8 @@ module tb_atr_top;
           grant_cycle = sink.log[j].cycle;
       end
       $display("probe interval: request %0d at %0d ns, %0d ns after the %s, %s",
-               i + 1, sb.probe_req_ns[key][i], gap, (i == 0) ? "failure" : "previous request",
+               i + 1, sb.probe_req_ns[key][i], gap,
+               (i == 0) ? string'("failure") : string'("previous request"),
                (grant_cycle != 0) ? $sformatf("probe grant %0d cycles later",
                                               grant_cycle - req_cycle) : "no probe grant");
       if (gap <= probe_ns || gap > probe_ns + late) bad_gap++;
@@ -2373,6 +2374,8 @@ module tb_atr_top;
     void'($value$plusargs("TRACE_FLOW=%d", sb.trace_flow));
     void'($value$plusargs("INSERT_BOUND=%d", sb.rule_cycles));
     void'($value$plusargs("MAX_MESSAGES=%d", max_messages));
+    void'($value$plusargs("CREDIT_STATES=%d", model.credit_states));
+    void'($value$plusargs("PUBLISH_GRACE=%d", model.publish_grace_ns));
     axil.idle();
     fork
       fb.run();

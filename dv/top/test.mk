@@ -78,9 +78,10 @@ $(foreach t,$(DEFAULT_SUITE),$(eval $(t)_default_TIMEOUT := $$($(t)_TIMEOUT)))
 $(foreach t,$(DEFAULT_SUITE),$(eval $(t)_default_SEED := $$($(t)_SEED)))
 
 # PATHS
-top_paths_fail_PLUSARGS := +TEST=paths_fail +WATCHDOG=1500000
+# Timeouts of several paths within the publish lag leave many credit states that fit the grants.
+top_paths_fail_PLUSARGS := +TEST=paths_fail +WATCHDOG=1500000 +CREDIT_STATES=4096
 top_paths_fail_TIMEOUT := 600
-top_paths_all_fail_PLUSARGS := +TEST=paths_all_fail +WATCHDOG=1500000
+top_paths_all_fail_PLUSARGS := +TEST=paths_all_fail +WATCHDOG=1500000 +CREDIT_STATES=4096
 top_paths_all_fail_TIMEOUT := 600
 top_quiet_path_PLUSARGS := +TEST=quiet_path +WATCHDOG=1200000
 top_quiet_path_TIMEOUT := 1800
