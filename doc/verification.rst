@@ -136,7 +136,7 @@ below. Each point names the sentence that decides it.
   over the eligible paths.
 * Saturation: "Both steps saturate to the range -2,048 to 2,047". The add
   saturates before the pick, and the subtract saturates again. The model
-  wrapped at 12 bits before, which no test reached.
+  wrapped at 12 bits before. The model self-test checks both saturations.
 * The open set: "Path p is open when it is eligible and ``G[p] - C[p] <
   W[p]`` (unsigned), with C and W the values published by the event lane".
   G is the grant lane's own count, so it is exact in the model, and only
@@ -175,6 +175,14 @@ We read these points of the specification in a particular way:
 * The timeout takes C up to the G that the event lane read, which may trail
   the grant lane by a few grants. The scoreboard accepts any G of the last
   64 ns.
+
+A path-choice mismatch does not stop a top-level test. The scoreboard prints
+the first five with the credits before the step and, per path, G and the C,
+W and eligibility of every view it tried, counts the rest, and fails the
+test once at the end, so the failure and recovery checks behind it still
+run and print. The timer tests stop the fabric and let its queued feedback
+drain before they destroy their flow, because events between a command's push
+and its completion may take effect on either side of it.
 
 Model self-test
 ---------------
