@@ -534,8 +534,8 @@ other rows are from the earlier run and were not repeated.
      - pass in the minimal build in the last CI run. Default build passes
        (``make top_reset_timers_default``): 480 timeouts and 625 probe requests
        before the reset, 13,001 data-grant paths checked, 4,669 of them against
-       an uncertain view, 32 grants after which credit states were dropped
-       beyond 32, no mismatch
+       an uncertain view and 12,362 with only one possible path, 32 grants
+       after which credit states were dropped beyond 32, no mismatch
    * - ``top_paths_fail``
      - default build, one flow with 4 paths at 25 B/ns each, 3 us delay,
        ``rto_ns`` and ``probe_ns`` 20 us, path 2 down. The path must fail
@@ -592,7 +592,7 @@ other rows are from the earlier run and were not repeated.
        gives
      - path choice
      - pass (``make top_swrr``): 10,005 data grants checked one by one, none
-       against an uncertain view, shares 455, 1,364, 2,727 and 5,454 of 10,000
+       against an uncertain view, each with only one possible path, shares 455, 1,364, 2,727 and 5,454 of 10,000
        against 454.55, 1,363.64, 2,727.27 and 5,454.55 (largest error 0.55
        grants)
    * - ``top_*_default``
