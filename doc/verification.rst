@@ -955,7 +955,9 @@ Not covered
   paths a grant may take and pass, so the check is weakest right after
   timeouts of several paths. A modify's new weights are offered only from
   its completion on, although the engine may use them from its
-  ``PARAM_FLOW`` write.
+  ``PARAM_FLOW`` write. States older than 400 ns are dropped (the last two
+  always stay), so a multipath grant held by backpressure for longer than
+  that is judged on a base state that can be too new, and may fail falsely.
 * Inside a profile commit window, the events of the flow under test are sent
   6 to 16 cycles apart, so that few histories are open at once. A command on a
   flow while it has more than one history is not supported, and a grant of
