@@ -142,6 +142,8 @@ the target says otherwise.
 | grants issued, same run | at least 95% of cycles | 98.92% | `top_paths_throughput` |
 | lone-flow rate error and spacing, default build, 100 and 800 Gb/s | within 0.1%, within 8 cycles | at most 0.00089%, at most 5.83 cycles | `top_pacing_100g_default`, `top_pacing_800g_default` |
 | timer ops' share of event-lane slots, 4,096 flows, 8 paths, all armed | fits the 5% slack | 1.05% | `rto_paths8` |
+| failed path (use case 4): timeouts to quarantine, data on the path while down, probe to active (default build) | failed at the third timeout, none, returns on a successful probe | third timeout, 0 data grants, 2,012 cycles after the answered probe | `top_paths_fail` |
+| all eight paths failed (default build) | probe grants only, no hang, data resumes on the healed path | 47 probe grants and 0 data grants in 47,104 cycles; healed path active 7,317 cycles after healing | `top_paths_all_fail` |
 | quiet path granted at 1,995 us, RTO 1 ms, checked near 2,000 us | no timeout, ACK at 2,010 us accepted | 0 timeouts of path 3, ACK accepted | `top_quiet_path` |
 | lone-flow long-run rate error, 1 to 800 Gb/s, 10,000 grants each | within 0.1% | at most 0.0016% | `top_pacing_*` |
 | lone-flow grant spacing against budget x gap | within 8 cycles | at most 7.5 cycles | `top_pacing_*` |
