@@ -73,9 +73,11 @@ says so.
        OKAY, and the interrupt status only after the index write's own
        response.
      - ``host_order``, ``host_error`` and ``host_stall`` check both orders
-       in the host memory model by handshake cycle. At the top they fail
-       for want of records (see "Host memory and event ring" in the
-       verification plan)
+       in the host memory model by handshake cycle, and pass at the top
+       with no violation (3,750 records behind 781 index writes in
+       ``host_order``, two record and two index write errors in
+       ``host_error``). See "Host memory and event ring" in the
+       verification plan
    * - 7
      - A spill install leaves the previous occupant's doorbell tables, so
        the new flow's doorbells fail the generation check and its backlog

@@ -658,16 +658,18 @@ the self-test).
        ``RING_CONS`` and clears ``IRQ_STATUS[2]``. It can be held off for a
        number of cycles
    * - ring model
-     - a trace record must match by content an accepted event of its flow:
-       generation, path, ``pos``, and the model's ``srtt``, ``cwnd`` and flow
-       rate after the event. A match retires the earlier events of the flow,
-       so the records of one flow follow its events. The record's time lies
-       between the event's transfer and the record's write to host memory.
-       ``TEL_SAMPLE`` is written only with no feedback in flight, and the
-       trace records read plus ``COUNTER[39]`` must equal the accepted events
-       of every sampling spell divided by ``TEL_SAMPLE``, rounded down. Record
-       times never fall in ring order, no two trace records share a time, and
-       no trace record shares its time with a path or flow-failed record.
+     - each ``TEL_SAMPLE`` write opens a sampling spell in the cycle in which
+       ``s_axil_bvalid_o`` rises for it. Accepted events count in the spell
+       in force in their beat cycle, and the N-th, 2N-th and so on of a spell
+       of ``TEL_SAMPLE`` N are sampled. A trace record must match by content
+       a sampled event of its flow: generation, path, ``pos``, and the
+       model's ``srtt``, ``cwnd`` and flow rate after the event. A match
+       retires the earlier events of the flow, so the records of one flow
+       follow its events. The record's time lies between the event's
+       transfer and the record's write to host memory. The trace records
+       read plus ``COUNTER[39]`` must equal the samples due. Record times
+       never fall in ring order, no two trace records share a time, and no
+       trace record shares its time with a path or flow-failed record.
        ``COUNTER[34]`` must equal the records read
    * - path records
      - failed and recovered records must alternate per flow and carry a
@@ -701,9 +703,12 @@ the self-test).
        regions are each caught; the ring model matches trace records with
        samples skipped between them, and catches a record of a retired event,
        a record made before its event, a time after the record's write, a
-       trace record in a notification's cycle and a falling time
+       trace record in a notification's cycle and a falling time. A record
+       narrows an open spell to the choice it fits, a record of a choice its
+       spell does not allow is caught, and the samples due follow the choices
+       left
      - the checkers themselves
-     - pass (15 passed, 0 failed)
+     - pass (18 passed, 0 failed)
    * - ``host_idle``
      - minimal build: reset values of the ring registers, SLVERR on writes of
        ``RING_PROD`` and ``RING_STATUS``, ``COAL_COUNT`` keeps [15:0], enable
@@ -719,9 +724,23 @@ the self-test).
        against the model
      - trace sampling, histograms, index after records, status after index
        (review finding 6)
-     - pass: 3,750 trace records for 60,010 accepted events, ``COUNTER[39]``
-       0, 30,712 histogram counts with no bin different. The k-th record
-       sampled exactly the (16k)-th accepted event in beat order
+     - pass: 3,750 trace records for 60,010 accepted events, each the
+       sampled event of its flow, ``COUNTER[39]`` 0, 30,712 histogram counts
+       with no bin different
+   * - ``host_sample``
+     - 256 flows, ring of 256, ``TEL_SAMPLE`` 16 written quietly, then under
+       full traffic 7, 3, 2, 5, 9, 4, 1 and 11, about 8,000 cycles apart
+       except that 5 follows 2 and 11 follows 1 at once. The events between
+       each such pair must sample differently under the three choices, and
+       there must be accepted events on both sides of every write. Then the
+       ring model's checks as above
+     - sample choice by beat cycle, writes under traffic, writes a few cycles
+       apart
+     - pass (5,858 passed, 0 failed): 7,135 trace records read and 2,398
+       dropped for 9,533 samples due, of 9,533 to 9,536 over the choices.
+       The close pairs were 4 cycles apart with 4 accepted events between.
+       Between 2 and 5 the records fit only the value before (3), and the
+       totals show the same for the pair 1 and 11
    * - ``host_stall``
      - use case 5: 512 flows at 800 Gb/s, ring of 64, ``TEL_SAMPLE`` 50, the
        consumer held off for 100,000 cycles. Feedback accepted and grants
@@ -775,18 +794,40 @@ Results are from one run of each test with seed 1 on the shared binaries of
 ``make image-host_min`` and ``make image-host_default``, and ``make
 host_selftest`` through the runner. The figures are printed by each test.
 
-We do not let the model choose which events are sampled. "Ordering where
-requests meet" leaves the order across flows free, so one in ``TEL_SAMPLE``
-accepted events need not be one in ``TEL_SAMPLE`` in beat order. The ring
-model therefore matches by content and checks the count per sampling spell,
-which holds in any order. The count restarts at every ``TEL_SAMPLE`` write,
-and the tests write it only after 300 cycles with no beat, so that no event
-lies on either side of the write.
+The model chooses the sampled events itself, in beat order over all flows.
+The ring may still hold the records of different flows in any order, so a
+record is matched within its flow, and a wrong choice shows as a record that
+fits no sampled event or as a count that differs from the samples due.
+
+A spell ended by the next write less than 64 cycles after it opened is
+treated as the specification allows for writes a few tens of cycles apart.
+Its events may count under the spell's own value with the count restarted,
+under the value before it with that spell's count carried on, or under the
+value before it restarted. Every record of the spell must fit one and the
+same of these choices, and the samples due range over the choices the records
+fit. A chain of such spells is not modelled, and ``host_sample`` makes none.
+Only ``host_sample`` writes ``TEL_SAMPLE`` under traffic. The other tests
+write it after 300 cycles with no beat.
 
 The host traffic runs on a link of 2,000 bytes per ns. At 1,000 bytes per ns
 the link carries only 0.64 grants of 4 KB per cycle, so its queue and the RTT
 grow past the delay target, the windows shrink as the control law requires,
-and ``host_stall`` then measures grants on 73.53% of cycles.
+and ``host_stall`` then measures grants on 73.53% of cycles. ``+LINK=1000``
+runs that link again.
+
+The coalescing tests drain for longer than ``rto_ns`` (1 ms) after the fabric
+stops, and the reference model has no timeouts. With ``+LINK=1000``,
+``host_coal_count`` with seed 1 reports nine grants on a closed path between
+cycles 544,770 and 545,419 (at 544,794 flow 4063 with 57,344 bytes outstanding
+against a window of 56,544 in the model). They fall 384,000 cycles after the
+fabric stopped, one flow per cycle in flow ID order, as the timer checks find
+them. A timeout sets C to G and the window to ``wnd_floor``, so the path is
+open to the engine under "Grant decision" while the model still holds the old
+C and window. The model departs here, not the engine. We did not read
+``COUNTER[28]`` in that run. Seed 2 on the same link reports nothing, and on
+the default link the windows are not full when the fabric stops, so no grant
+meets the check, but the model's state of those flows is stale after their
+timeouts.
 
 In ``host_paths`` the grants are taken by the test's own sink, because the
 reference model has no timeouts or probe grants. Data grants are booked in the

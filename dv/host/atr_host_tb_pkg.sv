@@ -260,20 +260,29 @@ package atr_host_tb_pkg;
   endclass
 
   // RING REFERENCE MODEL
-  // The engine may count the events of different flows in any order, so a trace record is
-  // matched by content to an accepted event of its flow. Records of one flow follow the order
-  // of its events, and a matched event retires every earlier event of the flow.
+  // A trace record is matched by content to a sampled event of its flow, so the order across
+  // flows stays free. Records of one flow follow the order of its events, and a matched event
+  // retires every earlier event of the flow. Sampling choices of a spell: bit 0 the spell's own
+  // value with the count restarted, bit 1 the previous value with its count carried on, bit 2
+  // the previous value restarted. Bits 1 and 2 apply only to a spell ended within a few tens of
+  // cycles by the next TEL_SAMPLE write.
   typedef struct {
     bit [7:0]        gen;
     bit [2:0]        path;
     longint unsigned t_ns;  // beat transfer
     longint unsigned index;  // accepted events of the spell up to this one
+    int unsigned     spell;
+    bit [2:0]        choices;  // sampling choices that sample this event
     bit [31:0]       payload[4];
     bit [31:0]       payload_mask[4];
   } trace_event_t;
 
   class atr_ring_model;
-    trace_event_t events[int unsigned][$];  // accepted events per flow while sampling is on
+    trace_event_t events[int unsigned][$];  // sampled events per flow, under any choice
+    bit [2:0] spell_allowed[int unsigned];  // choices the specification leaves open
+    bit [2:0] spell_fit[int unsigned];  // choices every matched record agrees with
+    longint unsigned spell_due[int unsigned][3];  // samples of each spell under each choice
+    string spell_first[int unsigned];  // first record that narrowed the spell's choices
     longint unsigned received = 0;
     longint unsigned traces = 0;
     longint unsigned mismatches = 0;
@@ -289,8 +298,45 @@ package atr_host_tb_pkg;
       if (mismatches <= 10 && !quiet) check(1'b0, $sformatf("ring record %0d: %s", received - 1, what));
     endfunction
 
+    function void open_spell(int unsigned spell);
+      spell_allowed[spell] = 3'b111;
+      spell_fit[spell] = 3'b111;
+      for (int c = 0; c < 3; c++) spell_due[spell][c] = 0;
+    endfunction
+
     function void add_event(int unsigned flow, trace_event_t e);
+      if (!spell_allowed.exists(e.spell)) open_spell(e.spell);
+      for (int c = 0; c < 3; c++) if (e.choices[c]) spell_due[e.spell][c]++;
       events[flow].push_back(e);
+    endfunction
+
+    function bit [2:0] choices_left(int unsigned spell);
+      return spell_allowed.exists(spell) ? spell_allowed[spell] & spell_fit[spell] : 3'b001;
+    endfunction
+
+    // Checks that each spell's records agree with one allowed choice and returns the range of
+    // samples due over the choices left.
+    function void samples_due(output longint unsigned low, output longint unsigned high);
+      low = 0;
+      high = 0;
+      foreach (spell_allowed[s]) begin
+        bit [2:0] left;
+        longint unsigned l, h;
+        left = choices_left(s);
+        if (left == 0) begin
+          fail($sformatf("spell %0d: records fit no sampling choice the specification allows (choices %b, allowed %b, first narrowed by %s)",
+                         s, spell_fit[s], spell_allowed[s], spell_first[s]));
+          left = 3'b001;
+        end
+        l = 64'hFFFF_FFFF_FFFF_FFFF;
+        h = 0;
+        for (int c = 0; c < 3; c++) begin
+          if (left[c] && spell_due[s][c] < l) l = spell_due[s][c];
+          if (left[c] && spell_due[s][c] > h) h = spell_due[s][c];
+        end
+        low += l;
+        high += h;
+      end
     endfunction
 
     function bit fits(trace_event_t e, bit [255:0] rec);
@@ -345,7 +391,8 @@ package atr_host_tb_pkg;
       k = 0;
       if (!rec[8] && events.exists(flow)) begin
         foreach (events[flow][i]) begin
-          if (fits(events[flow][i], rec)) begin
+          if ((events[flow][i].choices & choices_left(events[flow][i].spell)) != 0 &&
+              fits(events[flow][i], rec)) begin
             found = 1'b1;
             k = i;
             break;
@@ -353,7 +400,7 @@ package atr_host_tb_pkg;
         end
       end
       if (!found) begin
-        fail($sformatf("%s matches no accepted event of its flow after its last sampled one (%0d left, next %s)",
+        fail($sformatf("%s matches no sampled event of its flow after its last matched one (%0d left, next %s)",
                        show(rec), events.exists(flow) ? events[flow].size() : 0,
                        (events.exists(flow) && events[flow].size() > 0) ?
                        $sformatf("path %0d time %0d payload %h %h %h %h", events[flow][0].path,
@@ -363,6 +410,16 @@ package atr_host_tb_pkg;
         return;
       end
       sampled.push_back(events[flow][k].index);
+      begin
+        int unsigned spell;
+        spell = events[flow][k].spell;
+        if (spell_allowed.exists(spell)) begin
+          if ((spell_fit[spell] & ~events[flow][k].choices) != 0 && spell_first[spell] == "") begin
+            spell_first[spell] = show(rec);
+          end
+          spell_fit[spell] &= events[flow][k].choices;
+        end
+      end
       for (int i = 0; i <= int'(k); i++) void'(events[flow].pop_front());
     endfunction
   endclass

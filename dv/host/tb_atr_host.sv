@@ -187,13 +187,19 @@ module tb_atr_host;
 
   // TELEMETRY MODEL
   // An event is accepted when the scoreboard's model counted it in the cycle of its transfer.
-  // TEL_SAMPLE is written only while no feedback is in flight, so the accepted events of a
-  // sampling spell are known exactly whatever order the engine counts them in.
+  // Each TEL_SAMPLE write opens a spell in the cycle its bvalid rises, and an accepted event
+  // counts in the spell in force in its beat cycle.
+  localparam longint unsigned CloseCycles = 64;  // writes closer than this may leave events under the older value
+  typedef struct {
+    longint unsigned start;  // cycle of the bvalid rise
+    int unsigned     sample;
+    longint unsigned count[3];  // accepted events under each sampling choice
+  } spell_t;
+  spell_t spells[$];
+  bit tel_write_pending = 1'b0;
+  int unsigned tel_write_value = 0;
   bit [15:0] tel_match = '0;
   bit [15:0] tel_mask = '0;
-  int unsigned tel_sample = 0;
-  longint unsigned tel_accepted = 0;  // accepted events of the current spell
-  longint unsigned tel_due = 0;  // samples of the spells already ended
   longint unsigned rtt_bins[8][16];
   longint unsigned ecn_bins[8][16];
   longint unsigned last_beats = 0;
@@ -217,12 +223,50 @@ module tb_atr_host;
     end
   endfunction
 
-  function automatic longint unsigned tel_samples_due();
-    return tel_due + ((tel_sample != 0) ? tel_accepted / tel_sample : 0);
+  function automatic void tel_open(longint unsigned start, int unsigned n);
+    spell_t s;
+    s.start = start;
+    s.sample = n;
+    s.count = '{0, 0, 0};
+    spells.push_back(s);
+    ring.open_spell(spells.size() - 1);
+  endfunction
+
+  function automatic void tel_reset();
+    spells.delete();
+    tel_write_pending = 1'b0;
+    tel_open(cycle, 0);
+    ring.spell_allowed[0] = 3'b001;
+  endfunction
+
+  // Choices that sample the next accepted event of the last spell, counted in cycle now.
+  function automatic bit [2:0] tel_choices(longint unsigned now);
+    bit [2:0] c;
+    int unsigned i;
+    i = spells.size() - 1;
+    c = '0;
+    spells[i].count[0]++;
+    if (spells[i].sample != 0 && spells[i].count[0] % spells[i].sample == 0) c[0] = 1'b1;
+    if (i > 0 && now - spells[i].start < CloseCycles) begin
+      int unsigned older;
+      older = spells[i-1].sample;
+      spells[i].count[1]++;
+      spells[i].count[2]++;
+      if (older != 0 && (spells[i-1].count[0] + spells[i].count[1]) % older == 0) c[1] = 1'b1;
+      if (older != 0 && spells[i].count[2] % older == 0) c[2] = 1'b1;
+    end
+    return c;
   endfunction
 
   always @(negedge clk) begin
     #(SampleDelay + 1);
+    if (bus.rst_n && TelEn && spells.size() > 0) begin
+      if (tel_write_pending && bus.bvalid === 1'b1 && bus.bready === 1'b1) begin
+        tel_open(cycle, tel_write_value);
+        tel_write_pending = 1'b0;
+      end
+      if (cycle - spells[$].start >= CloseCycles) ring.spell_allowed[spells.size()-1] = 3'b001;
+    end
     if (bus.rst_n && sb != null && fb.beats != last_beats) begin
       fb_desc_t d;
       atr_model_flow f;
@@ -238,18 +282,19 @@ module tb_atr_host;
           end
           ecn_bins[p][f.rtt[p].alpha[15:12]]++;
         end
-        if (tel_sample != 0) begin
+        begin
           trace_event_t e;
-          tel_accepted++;
+          e.choices = tel_choices(cycle);
+          e.spell = spells.size() - 1;
+          e.index = spells[$].count[0];
           e.gen = d.gen;
           e.path = d.path;
           e.t_ns = bus.time_ns;
-          e.index = tel_accepted;
           e.payload = '{d.pos, 32'(f.rtt[p].srtt), 32'(f.cwnd[p]), f.flow_rate};
           e.payload_mask = '{32'hFFFF_FFFF, 32'h0FFF_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF};
           // the model has no timeouts, so only pos is known for a flow that times out
           if (muted.exists(int'(d.flow))) e.payload_mask = '{32'hFFFF_FFFF, 0, 0, 0};
-          ring.add_event(int'(d.flow), e);
+          if (e.choices != 0) ring.add_event(int'(d.flow), e);
         end
       end
     end
@@ -455,9 +500,7 @@ module tb_atr_host;
     ring = new();
     consumer.model = ring;
     consumer.cons = 0;
-    tel_sample = 0;
-    tel_accepted = 0;
-    tel_due = 0;
+    tel_reset();
     tel_match = '0;
     tel_mask = '0;
     tel_clear();
@@ -608,7 +651,21 @@ module tb_atr_host;
     rd_value(16'(i < 32 ? 32'(RegCounterBase) + 4 * i : 32'h500 + 4 * (i - 32)), value);
   endtask
 
-  // Ends the current sampling spell and starts one of n, once no beat has moved for 300 cycles.
+  // The register lock keeps the consumer's writes out, so the next bvalid is this write's.
+  task automatic tel_sample_set(int unsigned n);
+    bit [1:0] resp;
+    consumer.lock.get(1);
+    tel_write_value = n;
+    tel_write_pending = 1'b1;
+    axil.write(RegTelSample, n, resp);
+    consumer.lock.put(1);
+    check(resp == 2'b00 && !tel_write_pending,
+          $sformatf("TEL_SAMPLE write of %0d: response %0d, bvalid seen %0d", n, resp,
+                    !tel_write_pending));
+    tel_write_pending = 1'b0;
+  endtask
+
+  // Writes TEL_SAMPLE once no beat has moved for 300 cycles.
   task automatic tel_sample_write(int unsigned n);
     longint unsigned start;
     start = cycle;
@@ -616,10 +673,7 @@ module tb_atr_host;
       @(negedge clk);
     end
     check(cycle - start < 100000, "feedback quiet before a TEL_SAMPLE write");
-    tel_due = tel_samples_due();
-    tel_accepted = 0;
-    wr_ok(RegTelSample, n);
-    tel_sample = n;
+    tel_sample_set(n);
   endtask
 
   // RING SETUP AND TRAFFIC
@@ -659,6 +713,11 @@ module tb_atr_host;
     // A 4 KB grant in every cycle is 1,573 bytes per ns. The link carries more, so the fabric
     // builds no queue, the RTT stays below the target and the windows stay open.
     fabric.link_bytes_per_ns[0] = 2000.0;
+    // +LINK=1000 runs the slower link on which the windows close
+    begin
+      int unsigned link;
+      if ($value$plusargs("LINK=%d", link)) fabric.link_bytes_per_ns[0] = real'(link);
+    end
     fabric.ecn_threshold_bytes = 1.0e12;
     fabric.delay_ns = 1500;
     filler_flows = ids;
@@ -689,7 +748,7 @@ module tb_atr_host;
   // a drop counted by the engine.
   task automatic ring_final(string label);
     bit [31:0] dropped, records, errors, overflow, accepted, status, prod;
-    longint unsigned due;
+    longint unsigned due, due_high;
     read_counter(CntTraceDropped, dropped);
     read_counter(CntRingRecords, records);
     read_counter(CntRingErrors, errors);
@@ -697,19 +756,19 @@ module tb_atr_host;
     read_counter(16, accepted);
     rd_value(RegRingStatus, status);
     rd_value(RegRingProd, prod);
-    due = tel_samples_due();
+    ring.samples_due(due, due_high);
     $display("%s: RING_STATUS %h, RING_PROD %0d, COUNTER[35] %0d, COUNTER[16] %0d (model %0d)", label,
              status, prod, overflow, accepted, model.counter_value(16));
-    $display("%s: %0d records read, %0d trace records, %0d samples due, COUNTER[39] %0d, COUNTER[34] %0d, COUNTER[37] %0d",
-             label, ring.received, ring.traces, due, dropped, records, errors);
+    $display("%s: %0d records read, %0d trace records, %0d to %0d samples due, COUNTER[39] %0d, COUNTER[34] %0d, COUNTER[37] %0d",
+             label, ring.received, ring.traces, due, due_high, dropped, records, errors);
     $display("%s: host %0d record writes, %0d index writes, %0d errors sent, %0d responses reordered, %0d interrupts (%0d empty)",
              label, host.record_writes, host.index_writes, host.errors_sent, host.reordered,
              consumer.interrupts, consumer.empty_interrupts);
     check(ring.mismatches == 0, $sformatf("%s: %0d records out of order or wrong", label,
                                           ring.mismatches));
-    check(ring.traces + longint'(dropped) == due,
-          $sformatf("%s: %0d trace records read and %0d counted as dropped, %0d samples due", label,
-                    ring.traces, dropped, due));
+    check(ring.traces + longint'(dropped) >= due && ring.traces + longint'(dropped) <= due_high,
+          $sformatf("%s: %0d trace records read and %0d counted as dropped, %0d to %0d samples due",
+                    label, ring.traces, dropped, due, due_high));
     check(accepted == model.counter_value(16),
           $sformatf("%s: COUNTER[16] %0d, model %0d", label, accepted, model.counter_value(16)));
     check(longint'(records) == ring.received,
@@ -816,21 +875,46 @@ module tb_atr_host;
     ring_final("order");
     read_counter(CntTraceDropped, value);
     check(value == 0, $sformatf("order: %0d trace records dropped with room in the ring", value));
-    // The order across flows is free, so the distance of the k-th sample from event k * N in
-    // beat order is measured and not checked.
-    begin
-      longint unsigned far;
-      far = 0;
-      foreach (ring.sampled[k]) begin
-        longint unsigned want;
-        want = 16 * longint'(k + 1);
-        if (ring.sampled[k] > want && ring.sampled[k] - want > far) far = ring.sampled[k] - want;
-        if (ring.sampled[k] < want && want - ring.sampled[k] > far) far = want - ring.sampled[k];
-      end
-      $display("order: the k-th trace record samples an event at most %0d accepted events from the k * 16-th in beat order",
-               far);
-    end
     check_histograms("order");
+  endtask
+
+  // TEL_SAMPLE WRITTEN UNDER TRAFFIC
+  task automatic test_sample();
+    // Each close pair has values whose three choices sample different events between the two.
+    int unsigned values[$] = '{7, 3, 2, 5, 9, 4, 1, 11};
+    bit close[$] = '{0, 0, 0, 1, 0, 0, 0, 1};  // written right after the previous value
+    int unsigned first;
+    longint unsigned between;
+    ring_setup(8, 4, 5_000, 0);
+    traffic_start(256, 16);
+    first = spells.size();
+    foreach (values[i]) begin
+      if (!close[i]) wait_cycles(8000);
+      tel_sample_set(values[i]);
+    end
+    wait_cycles(8000);
+    traffic_stop_and_drain(200000);
+    between = 0;
+    for (int i = first; i < int'(spells.size()) - 1; i++) begin
+      longint unsigned gap;
+      gap = spells[i+1].start - spells[i].start;
+      $display("sample: TEL_SAMPLE %0d in force from cycle %0d for %0d cycles, %0d accepted events, choices left %b",
+               spells[i].sample, spells[i].start, gap, spells[i].count[0], ring.choices_left(i));
+      if (gap < CloseCycles) begin
+        $display("sample: samples due between the close writes under each choice: %0d, %0d, %0d",
+                 ring.spell_due[i][0], ring.spell_due[i][1], ring.spell_due[i][2]);
+        check(ring.spell_due[i][0] != ring.spell_due[i][1] ||
+              ring.spell_due[i][0] != ring.spell_due[i][2],
+              "sample: the choices differ between the close writes");
+        between += spells[i].count[0];
+        check(gap <= 12, $sformatf("sample: close writes %0d cycles apart", gap));
+      end
+      // every write under traffic falls among accepted events
+      check(spells[i-1].count[0] > 0 && spells[i].count[0] > 0,
+            $sformatf("sample: events on both sides of the write at cycle %0d", spells[i].start));
+    end
+    check(between > 0, "sample: accepted events between close writes");
+    ring_final("sample");
   endtask
 
   // USE CASE 5: SOFTWARE STOPS CONSUMING UNDER TRAFFIC
@@ -1150,6 +1234,7 @@ module tb_atr_host;
     case (test)
       "idle": test_idle();
       "order": test_order();
+      "sample": test_sample();
       "stall": test_stall();
       "error": test_error();
       "coal": test_coal();

@@ -80,6 +80,8 @@ module tb_host_selftest;
     e.path = 3'd0;
     e.t_ns = t;
     e.index = pos;
+    e.spell = 0;
+    e.choices = 3'b001;
     e.payload = '{pos, 0, 0, 0};
     e.payload_mask = '{32'hFFFF_FFFF, 32'h0FFF_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF};
     return e;
@@ -159,6 +161,37 @@ module tb_host_selftest;
     check(ring.mismatches == 4, "self-test: notification in the cycle of a trace record caught");
     ring.take(trace_record(11, 405, 6), 1000);
     check(ring.mismatches == 5, "self-test: falling record time caught");
+
+    // sampling choices: a spell left open by a close write takes the choice its records fit
+    ring.open_spell(1);
+    ring.open_spell(2);
+    ring.spell_allowed[2] = 3'b001;
+    begin
+      trace_event_t e;
+      e = trace_event(500, 7);
+      e.spell = 1;
+      e.choices = 3'b010;
+      ring.add_event(12, e);
+      e = trace_event(510, 8);
+      e.spell = 1;
+      e.choices = 3'b011;
+      ring.add_event(12, e);
+      e = trace_event(520, 9);
+      e.spell = 2;
+      e.choices = 3'b110;
+      ring.add_event(12, e);
+    end
+    ring.take(trace_record(12, 505, 7), 1000);
+    check(ring.mismatches == 5 && ring.choices_left(1) == 3'b010,
+          "self-test: a record of the carried count narrows its spell");
+    ring.take(trace_record(12, 525, 9), 1000);
+    check(ring.mismatches == 6, "self-test: a record of a choice its spell does not allow caught");
+    begin
+      longint unsigned low, high;
+      ring.samples_due(low, high);
+      check(low == 8 && high == 8 && ring.mismatches == 6,
+            $sformatf("self-test: samples due %0d to %0d", low, high));
+    end
     report();
   end
 

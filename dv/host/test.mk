@@ -13,7 +13,7 @@ host_default_SRCS := $(call HOST_TB_SRCS,default)
 host_default_FLAGS := -Wno-WIDTH $(addprefix -G,$(PARAMS_default))
 
 HOST_MIN_TESTS := host_idle
-HOST_DEFAULT_TESTS := host_order host_stall host_error host_coal_count host_coal_timer \
+HOST_DEFAULT_TESTS := host_order host_sample host_stall host_error host_coal_count host_coal_timer \
                       host_coal_min host_reset host_paths
 TESTS += $(HOST_MIN_TESTS) $(HOST_DEFAULT_TESTS)
 $(foreach t,$(HOST_MIN_TESTS),$(eval $(t)_IMAGE := host_min))
@@ -22,6 +22,8 @@ $(foreach t,$(HOST_DEFAULT_TESTS),$(eval $(t)_IMAGE := host_default))
 host_idle_PLUSARGS := +TEST=idle
 host_order_PLUSARGS := +TEST=order
 host_order_TIMEOUT := 900
+host_sample_PLUSARGS := +TEST=sample
+host_sample_TIMEOUT := 900
 host_stall_PLUSARGS := +TEST=stall
 host_stall_TIMEOUT := 1800
 host_error_PLUSARGS := +TEST=error

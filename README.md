@@ -152,6 +152,7 @@ the target says otherwise.
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
 | steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% above | `top_badfb` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,157 notifications, 1,975 delivered alone, 28,989 in 32 coalesced records, 12,193 trace records dropped and counted | `evt_small` |
+| event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,985 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 99.98% and grants on 97.44% of the 100,000 cycles | `host_stall` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
@@ -172,13 +173,22 @@ failures.
   references or the published scores differ. Which side departs from the
   specification is not yet settled, and the failure and recovery checks of
   those tests are not reached.
-- Host tests at the top level: the engine may sample the events of different
-  flows in any order, so the ring model matches trace records by content and
-  checks their count per sampling spell, and never the choice of event. In
+- Host tests at the top level: the ring model checks which accepted event
+  each trace record samples, but for the events between two `TEL_SAMPLE`
+  writes less than 64 cycles apart it accepts any of the three counts the
+  specification leaves open, and it does not model a chain of such writes. In
   `host_paths` most path records are folded while the consumer is held off,
   so only one failed and one recovered record had their entropy compared with
   a grant. No write response is reordered, because the ring is the only write
   source and uses one ID.
+- The coalescing tests drain for longer than `rto_ns` after the fabric stops,
+  and the reference model has no timeouts. On the slower link
+  (`+LINK=1000`, seed 1) `host_coal_count` reports nine grants on a closed
+  path after the timeouts, such as 57,344 bytes outstanding against the
+  model's window of 56,544 at cycle 544,794. They fall one flow per cycle,
+  1 ms after the fabric stopped, where the timeouts are due, and a timeout
+  opens the path, so the model departs there and not the engine. On the
+  default link no grant meets the check.
 - Telemetry counts events in beat order because the event lane keeps beat
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
