@@ -819,12 +819,12 @@ The coalescing tests drain for longer than ``rto_ns`` (1 ms) after the fabric
 stops, and the reference model has no timeouts. With ``+LINK=1000``,
 ``host_coal_count`` with seed 1 reports nine grants on a closed path between
 cycles 544,770 and 545,419 (at 544,794 flow 4063 with 57,344 bytes outstanding
-against a window of 56,544 in the model). They fall 384,000 cycles after the
-fabric stopped, one flow per cycle in flow ID order, as the timer checks find
-them. A timeout sets C to G and the window to ``wnd_floor``, so the path is
+against a window of 56,544 in the model). They fall in the drain, about
+1 ms after the fabric stopped, one flow per cycle in flow ID order, which
+points to timeouts. A timeout sets C to G and the window to ``wnd_floor``, so the path is
 open to the engine under "Grant decision" while the model still holds the old
-C and window. The model departs here, not the engine. We did not read
-``COUNTER[28]`` in that run. Seed 2 on the same link reports nothing, and on
+C and window. So the model departs here, not the engine, though we did not
+read ``COUNTER[28]`` in that run to confirm the timeouts. Seed 2 on the same link reports nothing, and on
 the default link the windows are not full when the fabric stops, so no grant
 meets the check, but the model's state of those flows is stale after their
 timeouts.

@@ -186,8 +186,9 @@ failures.
   (`+LINK=1000`, seed 1) `host_coal_count` reports nine grants on a closed
   path after the timeouts, such as 57,344 bytes outstanding against the
   model's window of 56,544 at cycle 544,794. They fall one flow per cycle,
-  1 ms after the fabric stopped, where the timeouts are due, and a timeout
-  opens the path, so the model departs there and not the engine. On the
+  about 1 ms after the fabric stopped, where the timeouts are due, and a
+  timeout opens the path, so the model departs there and not the engine
+  (`COUNTER[28]` was not read to confirm the timeouts). On the
   default link no grant meets the check.
 - Telemetry counts events in beat order because the event lane keeps beat
   order. Once `atr_spill` parks events, they leave the lane behind later
