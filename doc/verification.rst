@@ -217,11 +217,13 @@ The testbench (``dv/top/tb_atr_top.sv``) takes the build parameters of the
 engine and runs one test per ``+TEST=`` value. ``dv/top/test.mk`` builds it
 twice: ``top_min`` for the minimal build and ``top_default`` for the default
 build (``Paths`` 8, ``FlowSpaceLog2`` 16, spill, path unit and telemetry on,
-``rtl/atr_default.f``). Spill, the event ring and telemetry are not built yet,
-so flow IDs alias onto slots by their low 12 bits and the tests keep every flow
-ID below 4,096. Every test of the minimal build that applies also runs on the
-default build under its own name with ``_default`` appended. Every model drives its inputs at the falling
-edge and samples handshakes one time unit later. Time runs at 384 MHz
+``rtl/atr_default.f``). The spill unit is not yet in the top, so flow IDs
+alias onto slots by their low 12 bits and the tests keep every flow ID below
+4,096. The event ring and telemetry are checked by the host testbench (see
+"Host memory and event ring"). Every test of the minimal build that applies also runs on the
+default build under its own name with ``_default`` appended. Every model
+drives its inputs at the falling edge and samples handshakes one time unit
+later. Time runs at 384 MHz
 (``time_ns_i`` advances by 125/48 ns per cycle).
 
 .. list-table::
