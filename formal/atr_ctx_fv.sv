@@ -5,6 +5,7 @@ module atr_ctx_fv
 #(
     parameter  int unsigned Flows         = 16,
     parameter  int unsigned Paths         = 2,
+    parameter  bit          PathEn        = 1'b0,  // path unit
     localparam int unsigned Positions     = CcuLatency + 3,
     localparam int unsigned SweepWidth    = $clog2(Flows + 1),
     localparam int unsigned FlowSlotWidth = $clog2(Flows)
@@ -89,6 +90,7 @@ module atr_ctx_fv
 
   atr_ctx_modify #(
       .Paths    (Paths),
+      .PathEn   (PathEn),
       .Positions(Positions)
   ) u_modify (
       .clk_i        (clk_i),
@@ -121,6 +123,7 @@ module atr_ctx_fv
   atr_ctx_publish #(
       .Flows     (Flows),
       .Paths     (Paths),
+      .PathEn    (PathEn),
       .SweepWidth(SweepWidth)
   ) u_publish (
       .clk_i        (clk_i),

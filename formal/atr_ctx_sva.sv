@@ -52,12 +52,33 @@ module atr_ctx_modify_sva
   assign c_before_ok = c_before_gap[PosWidth-1] || c_before_gap == '0;
   assign c_after_ok = c_after_gap[PosWidth-1] || c_after_gap == '0;
 
+  // INFLIGHT OF EVERY PATH OP
+  // Every accepted op other than a command, timer path ops included, keeps G - C of its path
+  // non-negative as a signed difference. A timeout leaves exactly 0, and an ACK or NACK that
+  // finds no inflight leaves C where it was.
+  logic path_op, timeout_op, late_ack, inflight_kept, timeout_clears, late_ack_holds;
+  logic [PosWidth-1:0] inflight_before, inflight_after;
+
+  assign path_op = ma_i.valid && m1_verdict_o.accept &&
+                   (!ma_i.op.is_cmd || ma_i.op.timer == TimerPath);
+  assign timeout_op = path_op && ma_i.op.timer == TimerPath && m1_verdict_o.timeout;
+  assign inflight_before = ma_granted_i - m1_flow.completed[ma_i.op.path];
+  assign inflight_after = ma_granted_i - m1_flow_o.completed[ma_i.op.path];
+  assign late_ack = ack_nack && ma_i.op.timer == TimerNone && inflight_before == '0;
+  assign inflight_kept = !(path_op && !inflight_before[PosWidth-1]) ||
+                         !inflight_after[PosWidth-1];
+  assign timeout_clears = inflight_after == '0;
+  assign late_ack_holds = m1_flow_o.completed[ma_i.op.path] == m1_flow.completed[ma_i.op.path];
+
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
       RejectKeepsRows_A : assert (!ma_reject || ma_kept);
       RejectSkipsRatePath_A : assert (!mb_reject || mb_kept);
       CompletedNotPastGranted_A : assert (!(ack_nack && c_before_ok) || c_after_ok);
+      InflightNotNegative_A : assert (inflight_kept);
+      TimeoutClearsInflight_A : assert (!timeout_op || timeout_clears);
+      LateAckHoldsCompleted_A : assert (!late_ack || late_ack_holds);
     end
   end
 `else
@@ -67,6 +88,10 @@ module atr_ctx_modify_sva
   RejectKeepsRows_A : assert property (ma_reject |-> ma_kept);
   RejectSkipsRatePath_A : assert property (mb_reject |-> mb_kept);
   CompletedNotPastGranted_A : assert property (ack_nack && c_before_ok |-> c_after_ok);
+  InflightNotNegative_A : assert property (path_op && !inflight_before[PosWidth-1]
+                                           |-> !inflight_after[PosWidth-1]);
+  TimeoutClearsInflight_A : assert property (timeout_op |-> timeout_clears);
+  LateAckHoldsCompleted_A : assert property (late_ack |-> late_ack_holds);
 `endif
 
 endmodule
