@@ -186,9 +186,9 @@ pnr:
 # build/formal/<unit>_<task>. sby returns non-zero for a failed, undecided or timed-out task,
 # so any of them fails the target. Tasks are independent and can run with -j.
 SBY ?= sby
-FORMAL_TASKS := wheel_safety wheel_progress ccu_bounds ctx_reject \
+FORMAL_TASKS := wheel_safety wheel_progress ccu_bounds ctx_reject ctx_inflight \
                 grant_ownership grant_wayback grant_publish grant_doorbell grant_progress \
-                grant_tight
+                grant_tight grant_failover grant_failtight grant_probe grant_probetight
 
 .PHONY: formal
 

@@ -6,7 +6,7 @@ inflight
 mode prove
 reject: depth 4
 inflight: depth 2
-timeout 600
+timeout 900
 
 [engines]
 smtbmc yices

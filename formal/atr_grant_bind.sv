@@ -27,5 +27,7 @@ bind atr_sched atr_grant_sva #(
     .doorbell_i       ('0),
     .eligible_i       ('0),
     .completed_i      ('0),
-    .window_i         ('0)
+    .window_i         ('0),
+    .probing_i        ('0),
+    .probe_seq_i      ('0)
 );

@@ -8,6 +8,7 @@ module atr_grant_fv
     parameter  int unsigned FineSlots     = 8,
     parameter  int unsigned CoarseSlots   = 8,
     parameter  int unsigned ProgressBound = 0,
+    parameter  int unsigned ProbeBound    = 0,  // probe grant latency, 0 leaves it out
     parameter  bit          GrantReady    = 1'b0,  // m_gnt_tready_i held high
     parameter  bit          SchedAttn     = 1'b1,  // attention on a scheduled flow allowed
     parameter  int unsigned GapBits       = 16,  // low bits of the gap that can be set
@@ -18,6 +19,8 @@ module atr_grant_fv
     parameter  bit          TableChecks   = 1'b1,  // wake and grant latency checks
     parameter  bit          StaticPaths   = 1'b0,  // the event lane publishes only before a create
     parameter  bit          WakingDoorbells = 1'b0,  // doorbells only for flows they wake
+    parameter  bit          PathHealth    = 1'b0,  // the event lane fails and probes paths
+    parameter  int unsigned MaxProbes     = 3,  // probe requests per path of a slot
     localparam int unsigned FlowSlotWidth = $clog2(Flows),
     localparam int unsigned TableFlows    = TableChecks ? Flows : 1
 ) (
@@ -40,6 +43,8 @@ module atr_grant_fv
     input logic        [     Paths-1:0] ev_eligible_i,
     input logic        [Paths-1:0][StepBits-1:0] ev_acked_i,
     input logic        [Paths-1:0][PosWidth-1:0] ev_window_i,
+    input logic        [     Paths-1:0] ev_probing_i,
+    input logic        [Paths-1:0][ProbeSeqWidth-1:0] ev_probe_seq_i,
     input logic                         ev_resched_i    // gap fell far enough to reschedule
 );
 
@@ -136,8 +141,23 @@ module atr_grant_fv
   logic [Flows-1:0][Paths-1:0] eligible_q;
   logic [Flows-1:0][Paths-1:0][PosWidth-1:0] completed_q, window_q, granted_q;
   logic [Flows-1:0][PosWidth-1:0] doorbell_q;
+  logic [Flows-1:0][Paths-1:0] probing_q;
+  logic [Flows-1:0][Paths-1:0][ProbeSeqWidth-1:0] probe_seq_q;
   logic [Paths-1:0][PosWidth-1:0] completed_next;
   logic [PosWidth-1:0] doorbell_next;
+  logic [Paths-1:0] ev_probing;
+  logic [Paths-1:0][ProbeSeqWidth-1:0] ev_probe_seq;
+  logic [Paths-1:0] probe_request;
+
+  // Without path health the probe fields stay at their create values.
+  assign ev_probing   = PathHealth ? ev_probing_i : '0;
+  assign ev_probe_seq = PathHealth ? ev_probe_seq_i : probe_seq_q[ev_slot];
+
+  always_comb begin
+    for (int unsigned p = 0; p < Paths; p++) begin
+      probe_request[p] = ev_we && ev_probe_seq[p] != probe_seq_q[ev_slot][p];
+    end
+  end
 
   always_comb begin
     for (int unsigned p = 0; p < Paths; p++) begin
@@ -154,9 +174,13 @@ module atr_grant_fv
       window_q    <= '0;
       granted_q   <= '0;
       doorbell_q  <= '0;
+      probing_q   <= '0;
+      probe_seq_q <= '0;
     end else begin
       if (ev_we) begin
         gap_q[ev_slot]       <= GapWidth'(ev_gap_i);
+        probing_q[ev_slot]   <= ev_probing;
+        probe_seq_q[ev_slot] <= ev_probe_seq;
         eligible_q[ev_slot]  <= ev_eligible_i;
         completed_q[ev_slot] <= completed_next;
         window_q[ev_slot]    <= ev_window_i;
@@ -205,6 +229,8 @@ module atr_grant_fv
         pp_rdata[p]           <= '0;
         pp_rdata[p].completed <= pp_bypass ? completed_next[p] : completed_q[pp_addr][p];
         pp_rdata[p].window    <= pp_bypass ? ev_window_i[p] : window_q[pp_addr][p];
+        pp_rdata[p].probing   <= pp_bypass ? ev_probing[p] : probing_q[pp_addr][p];
+        pp_rdata[p].probe_seq <= pp_bypass ? ev_probe_seq[p] : probe_seq_q[pp_addr][p];
       end
     end
     if (dc_re) begin
@@ -215,13 +241,15 @@ module atr_grant_fv
   // WRITERS AND ATTENTION
   // Each writer sets attention in the cycle of its table write, from the run state it looks
   // up in that cycle. The doorbell path wakes an idle or in-pipeline flow. The event lane
-  // wakes a blocked or in-pipeline flow, and a scheduled one when its gap fell far enough.
+  // wakes a blocked or in-pipeline flow, a scheduled one when its gap fell far enough, and a
+  // flow in any run state with a probe request.
   assign rs_slot[0] = ev_slot;
   assign rs_slot[1] = db_slot;
   assign atn_slot[0] = ev_slot;
   assign atn_slot[1] = db_slot;
   assign atn_valid[0] = ev_we && (rs_state[0] == RunBlocked || rs_state[0] == RunPipeline ||
-                                    (rs_state[0] == RunScheduled && ev_resched_i && SchedAttn));
+                                    (rs_state[0] == RunScheduled && ev_resched_i && SchedAttn) ||
+                                    probe_request != '0);
   assign atn_valid[1] = db_we && (rs_state[1] == RunIdle || rs_state[1] == RunPipeline);
 
   // COMMANDS
@@ -286,9 +314,43 @@ module atr_grant_fv
     end
   end
 
+  // PATH HEALTH
+  // A probing path is out of the eligible set. A probe request moves probe_seq on by one and
+  // makes the path probing, and a path makes at most MaxProbes of them, so the sequence of the
+  // last probe sent never aliases a newer request. A slot with no flow makes none.
+  logic [Flows-1:0][Paths-1:0][1:0] probes_q;
+  logic probes_legal;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      probes_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < Paths; p++) begin
+        if (probe_request[p]) begin
+          probes_q[ev_slot][p] <= probes_q[ev_slot][p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    probes_legal = (ev_probing & ev_eligible_i) == '0;
+    for (int unsigned p = 0; p < Paths; p++) begin
+      if (probe_request[p] && (ev_probe_seq[p] != probe_seq_q[ev_slot][p] + 1'b1 ||
+                               !ev_probing[p] || 32'(probes_q[ev_slot][p]) >= MaxProbes ||
+                               !exists_q[ev_slot])) begin
+        probes_legal = 1'b0;
+      end
+    end
+    if (!exists_q[ev_slot] && ev_probing != '0) begin
+      probes_legal = 1'b0;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       SettingsHeld_M : assume (settings_held);
+      ProbesLegal_M : assume (!ev_we || probes_legal);
       CommandLegal_M : assume (!cmd_valid || cmd_legal);
       CommandHeld_M : assume (cmd_stable);
       DoorbellOfFlow_M : assume (!db_we || exists_q[db_slot]);
@@ -307,7 +369,7 @@ module atr_grant_fv
 
   // UNITS
   // With the path unit a data grant may take any open path, as the checks expect. Its
-  // weights, scores and probe requests stay 0 here.
+  // weights and scores stay 0 here.
   logic arm_valid;
   logic [FlowSlotWidth-1:0] arm_slot;
   logic [TsWidth-1:0] arm_time;
@@ -399,7 +461,8 @@ module atr_grant_fv
       .Flows        (Flows),
       .Paths        (Paths),
       .CheckTables  (TableChecks),
-      .ProgressBound(ProgressBound)
+      .ProgressBound(ProgressBound),
+      .ProbeBound   (ProbeBound)
   ) u_sva (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -425,7 +488,9 @@ module atr_grant_fv
       .doorbell_i       (doorbell_q[TableFlows-1:0]),
       .eligible_i       (eligible_q[TableFlows-1:0]),
       .completed_i      (completed_q[TableFlows-1:0]),
-      .window_i         (window_q[TableFlows-1:0])
+      .window_i         (window_q[TableFlows-1:0]),
+      .probing_i        (probing_q[TableFlows-1:0]),
+      .probe_seq_i      (probe_seq_q[TableFlows-1:0])
   );
 
   // The wheel's own node accounting can run beside, with the scheduler side asserted.

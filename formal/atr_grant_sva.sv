@@ -7,9 +7,11 @@ module atr_grant_sva
     parameter  int unsigned Paths         = 2,
     parameter  bit          CheckTables   = 1'b0,  // table contents are connected
     parameter  int unsigned ProgressBound = 0,  // 0 leaves the grant latency check out
+    parameter  int unsigned ProbeBound    = 0,  // 0 leaves the probe latency check out
     localparam int unsigned FlowSlotWidth = $clog2(Flows),
     localparam int unsigned TableFlows    = CheckTables ? Flows : 1,
-    localparam int unsigned WaitWidth     = 8
+    localparam int unsigned WaitWidth     = 8,
+    localparam int unsigned PathIdxWidth  = (Paths > 1) ? $clog2(Paths) : 1
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
@@ -37,7 +39,9 @@ module atr_grant_sva
     input logic        [TableFlows-1:0][PosWidth-1:0] doorbell_i,
     input logic        [TableFlows-1:0][   Paths-1:0] eligible_i,
     input logic        [TableFlows-1:0][Paths-1:0][PosWidth-1:0] completed_i,
-    input logic        [TableFlows-1:0][Paths-1:0][PosWidth-1:0] window_i
+    input logic        [TableFlows-1:0][Paths-1:0][PosWidth-1:0] window_i,
+    input logic        [TableFlows-1:0][   Paths-1:0] probing_i,
+    input logic        [TableFlows-1:0][Paths-1:0][ProbeSeqWidth-1:0] probe_seq_i
 );
 
   // NODE TRACKING
@@ -85,7 +89,7 @@ module atr_grant_sva
   // TABLE CHECKS
   // Only a harness that holds the published tables can tell whether a flow has backlog and
   // an open path, so these checks are left out otherwise.
-  logic [Flows-1:0] stuck, overdue;
+  logic [Flows-1:0] stuck, overdue, probe_overdue;
 
   if (CheckTables) begin : gen_tables
     // PACE SHADOW
@@ -95,6 +99,15 @@ module atr_grant_sva
     logic [Flows-1:0][PosWidth-1:0] flow_granted_q;
     logic [Flows-1:0][Paths-1:0][PosWidth-1:0] path_granted_q;
     logic [Flows-1:0][CycleWidth-1:0] due_q;
+    logic [Flows-1:0][Paths-1:0][ProbeSeqWidth-1:0] sent_q;  // probe_seq at the last probe
+    logic probe_taken, create_retire;
+    logic [FlowSlotWidth-1:0] probe_slot;
+    logic [PathIdxWidth-1:0] probe_path;
+
+    assign probe_taken = m_gnt_tvalid_o && m_gnt_tready_i && m_gnt_tdata_o.probe;
+    assign probe_slot = m_gnt_tdata_o.flow[FlowSlotWidth-1:0];
+    assign probe_path = m_gnt_tdata_o.path[PathIdxWidth-1:0];
+    assign create_retire = pace_we_i && pace_flow_i.live && !live_q[retire_slot_i];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -112,8 +125,26 @@ module atr_grant_sva
       end
     end
 
+    // The scheduler records the probe_seq it read for the probe, which is never newer than
+    // the one published when the probe is taken. Recording the published value here can
+    // only hide a pending request, never invent one.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sent_q <= '0;
+      end else begin
+        if (probe_taken) begin
+          sent_q[probe_slot][probe_path] <= probe_seq_i[probe_slot][probe_path];
+        end
+        if (create_retire) begin
+          sent_q[retire_slot_i] <= '0;
+        end
+      end
+    end
+
     // FLOW CONDITIONS
-    logic [Flows-1:0] backlogged, path_open, due_reached, healthy, granted_now;
+    logic [Flows-1:0] backlogged, path_open, due_reached, granted_now;
+    logic [Flows-1:0][Paths-1:0] open, healthy;
+    logic [Flows-1:0] all_failed, probe_pending, probe_due, probed_now;
 
     always_comb begin
       for (int unsigned s = 0; s < Flows; s++) begin
@@ -122,37 +153,54 @@ module atr_grant_sva
 
         backlog = doorbell_i[s] - flow_granted_q[s];
         backlogged[s] = live_q[s] && backlog != '0 && !backlog[PosWidth-1];
-        path_open[s] = 1'b0;
         for (int unsigned p = 0; p < Paths; p++) begin
-          if (eligible_i[s][p] && p < 32'(npaths_q[s]) &&
-              path_granted_q[s][p] - completed_i[s][p] < window_i[s][p]) begin
-            path_open[s] = 1'b1;
-          end
+          open[s][p] = eligible_i[s][p] && p < 32'(npaths_q[s]) &&
+                       path_granted_q[s][p] - completed_i[s][p] < window_i[s][p];
         end
+        path_open[s] = open[s] != '0;
         stuck[s] = backlogged[s] && !attn_i[s] &&
                    (state_i[s] == RunIdle || (state_i[s] == RunBlocked && path_open[s]));
         lag = now_i - due_q[s];
         due_reached[s] = !lag[CycleWidth-1];
-        healthy[s] = backlogged[s] && path_open[s] && due_reached[s] && m_gnt_tready_i;
-        granted_now[s] = m_gnt_tvalid_o && m_gnt_tready_i &&
+        for (int unsigned p = 0; p < Paths; p++) begin
+          healthy[s][p] = backlogged[s] && open[s][p] && due_reached[s] && m_gnt_tready_i;
+        end
+        granted_now[s] = m_gnt_tvalid_o && m_gnt_tready_i && !m_gnt_tdata_o.probe &&
                          m_gnt_tdata_o.flow[FlowSlotWidth-1:0] == FlowSlotWidth'(s);
+
+        // Probes of a flow with no eligible path
+        all_failed[s] = live_q[s];
+        probe_pending[s] = 1'b0;
+        for (int unsigned p = 0; p < Paths; p++) begin
+          if (eligible_i[s][p] && p < 32'(npaths_q[s])) begin
+            all_failed[s] = 1'b0;
+          end
+          if (probing_i[s][p] && probe_seq_i[s][p] != sent_q[s][p]) begin
+            probe_pending[s] = 1'b1;
+          end
+        end
+        probe_due[s] = all_failed[s] && probe_pending[s] && m_gnt_tready_i;
+        probed_now[s] = probe_taken && probe_slot == FlowSlotWidth'(s);
       end
     end
 
     // GRANT LATENCY
-    // Every healthy flow counts the cycles since it became healthy or was last granted.
+    // Every path of a flow counts the cycles since it made the flow healthy, until the flow
+    // is granted data. The other path may fail, probe or recover meanwhile.
     if (ProgressBound != 0) begin : gen_progress
-      logic [Flows-1:0][WaitWidth-1:0] wait_q;
+      logic [Flows-1:0][Paths-1:0][WaitWidth-1:0] wait_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           wait_q <= '0;
         end else begin
           for (int unsigned s = 0; s < Flows; s++) begin
-            if (!healthy[s] || granted_now[s]) begin
-              wait_q[s] <= '0;
-            end else if (wait_q[s] != '1) begin
-              wait_q[s] <= wait_q[s] + 1'b1;
+            for (int unsigned p = 0; p < Paths; p++) begin
+              if (!healthy[s][p] || granted_now[s]) begin
+                wait_q[s][p] <= '0;
+              end else if (wait_q[s][p] != '1) begin
+                wait_q[s][p] <= wait_q[s][p] + 1'b1;
+              end
             end
           end
         end
@@ -160,15 +208,50 @@ module atr_grant_sva
 
       always_comb begin
         for (int unsigned s = 0; s < Flows; s++) begin
-          overdue[s] = 32'(wait_q[s]) >= ProgressBound;
+          overdue[s] = 1'b0;
+          for (int unsigned p = 0; p < Paths; p++) begin
+            if (32'(wait_q[s][p]) >= ProgressBound) begin
+              overdue[s] = 1'b1;
+            end
+          end
         end
       end
     end else begin : gen_no_progress
       assign overdue = '0;
     end
+
+    // PROBE LATENCY
+    // A flow with no eligible path and a pending probe request counts the cycles until one of
+    // its probes is taken.
+    if (ProbeBound != 0) begin : gen_probe_progress
+      logic [Flows-1:0][WaitWidth-1:0] probe_wait_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          probe_wait_q <= '0;
+        end else begin
+          for (int unsigned s = 0; s < Flows; s++) begin
+            if (!probe_due[s] || probed_now[s]) begin
+              probe_wait_q[s] <= '0;
+            end else if (probe_wait_q[s] != '1) begin
+              probe_wait_q[s] <= probe_wait_q[s] + 1'b1;
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        for (int unsigned s = 0; s < Flows; s++) begin
+          probe_overdue[s] = 32'(probe_wait_q[s]) >= ProbeBound;
+        end
+      end
+    end else begin : gen_no_probe_progress
+      assign probe_overdue = '0;
+    end
   end else begin : gen_no_tables
-    assign stuck   = '0;
-    assign overdue = '0;
+    assign stuck         = '0;
+    assign overdue       = '0;
+    assign probe_overdue = '0;
   end
 
   // PROPERTIES
@@ -195,6 +278,7 @@ module atr_grant_sva
       SingleOwner_A : assert (single_owner);
       WayBack_A : assert (way_back);
       Progress_A : assert (overdue == '0);
+      ProbeProgress_A : assert (probe_overdue == '0);
     end
   end
 `else
@@ -209,6 +293,7 @@ module atr_grant_sva
   SingleOwner_A : assert property (single_owner);
   WayBack_A : assert property (way_back);
   Progress_A : assert property (overdue == '0);
+  ProbeProgress_A : assert property (probe_overdue == '0);
 `endif
 
 endmodule
