@@ -22,10 +22,12 @@ doorbell: depth 34
 failover: depth 43
 failtight: depth 39
 failtight: expect fail
-probe: depth 40
+probe: depth 42
 probetight: depth 36
 probetight: expect fail
+failover: vcd_sim on
 failtight: vcd_sim on
+probe: vcd_sim on
 probetight: vcd_sim on
 timeout 900
 

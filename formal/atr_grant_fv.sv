@@ -317,14 +317,21 @@ module atr_grant_fv
   // PATH HEALTH
   // A probing path is out of the eligible set. A probe request moves probe_seq on by one and
   // makes the path probing, and a path makes at most MaxProbes of them, so the sequence of the
-  // last probe sent never aliases a newer request. A slot with no flow makes none.
+  // last probe sent never aliases a newer request. A slot with no flow makes none. A path
+  // leaves probing only by a probe reply, which makes it eligible if it is one of the flow's
+  // paths.
   logic [Flows-1:0][Paths-1:0][1:0] probes_q;
+  logic [Flows-1:0][3:0] npaths_q;
   logic probes_legal;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       probes_q <= '0;
+      npaths_q <= '0;
     end else begin
+      if (cmd_take && cmd_create) begin
+        npaths_q[cmd_slot] <= cmd.cmd.npaths;
+      end
       for (int unsigned p = 0; p < Paths; p++) begin
         if (probe_request[p]) begin
           probes_q[ev_slot][p] <= probes_q[ev_slot][p] + 1'b1;
@@ -344,6 +351,12 @@ module atr_grant_fv
     end
     if (!exists_q[ev_slot] && ev_probing != '0) begin
       probes_legal = 1'b0;
+    end
+    for (int unsigned p = 0; p < Paths; p++) begin
+      if (probing_q[ev_slot][p] && !ev_probing[p] && !ev_eligible_i[p] &&
+          p < 32'(npaths_q[ev_slot])) begin
+        probes_legal = 1'b0;
+      end
     end
   end
 
