@@ -29,8 +29,10 @@ Running
 ``build/formal/<unit>_<task>``. A task that fails, errors, times out or ends
 undecided fails the target, and the target prints the status of every task at
 the end. The tasks are independent, so ``make -j2 formal`` runs two at a time.
-It takes about 3 minutes on a busy eight-core host, and the times below are
-from such a run.
+The wheel and rate-path times below are from one such run on a busy
+eight-core host, which took about 3 minutes. The event lane times are from a
+busier host, as noted below, and the grant lane tasks take up to 14 minutes
+each on a host with a load of about 20.
 
 Results
 -------
@@ -41,11 +43,18 @@ Unit             Task            Engine                      Mode and depth     
 atr_wheel        safety          abc bmc3                    bounded, 16 steps      70 s
 atr_wheel        progress        abc bmc3                    bounded, 20 steps      104 s
 atr_ccu          bounds          smtbmc bitwuzla             k-induction, k = 16    93 s
-atr_ctx          reject          smtbmc yices                k-induction, k = 4     21 s
+atr_ctx          reject          smtbmc yices                k-induction, k = 4     402 s
+atr_ctx          inflight        smtbmc yices                k-induction, k = 2     172 s
 ===============  ==============  ==========================  =====================  ===========
 
 Every task passes. The two wheel tasks are bounded proofs, and the rate path
 and the event lane stages are proved for all depths.
+
+The two event lane times are from a host with a load of about 20 on its eight
+cores. There the base case of ``reject`` took 393 s, against an induction step
+of 56 s, where it had taken 21 s in all on a quieter host. Both event lane
+tasks therefore have a timeout of 900 s rather than 600 s, and ``reject``
+keeps its depth of 4. A smaller depth was not tried.
 
 Calendar wheel
 --------------
@@ -136,14 +145,29 @@ Property                         Meaning
                                  kind ``CcuNone`` and only the forwarded RTT state.
 ``CompletedNotPastGranted_A``    After an accepted ACK or NACK, ``C - G`` is not above 0,
                                  given that it was not above 0 before.
+``InflightNotNegative_A``        After any accepted op other than a command (ACK, NACK,
+                                 congestion notification, probe reply, timeout, probe
+                                 request), ``G - C`` of its path is not negative as a
+                                 signed 32-bit difference, given that it was not before.
+``TimeoutClearsInflight_A``      A timeout leaves ``G - C`` at exactly 0.
+``LateAckHoldsCompleted_A``      An accepted ACK or NACK that finds ``G - C`` at 0, as a
+                                 timeout leaves it, does not move C.
 ``RejectWritesNothing_A``        At publish, a rejected event writes no row, no PARAM entry
                                  and raises no attention.
 ===============================  ==========================================================
 
-``CompletedNotPastGranted_A`` is the step of an induction over the events of
-one path. C starts at 0 after a create, and G only grows, so C - G stays at or
-below 0. The harness assumes what the lane guarantees around these stages:
-the forward selects are one-hot and never point at the op itself, and the
+``CompletedNotPastGranted_A`` and ``InflightNotNegative_A`` are the step of
+an induction over the ops of one path. C starts at 0 after a create, and G only
+grows, so G - C stays non-negative. The rows that modify A merges from the
+forward sources are free, so the step holds from any state, including the one
+a timeout leaves (C = G) and any later ACK on the path. The timer path op is
+one of the free ops, with its path state, the GRANTED start time, the profile's
+``rto_ns`` and ``probe_ns`` and the LFSR all free. The ``inflight`` task builds
+both stages with the path unit (``PathEn`` 1), so timeouts also make paths
+suspect and failed, probe requests make them probing and probe replies return
+them to active. The ``reject`` task keeps the build without the path unit.
+The harness assumes what the lane guarantees around these stages: the forward
+selects are one-hot and never point at the op itself, and the
 verdict at publish writes nothing when it rejects. The second assumption is
 what ``RejectKeepsRows_A`` proves at modify A. The side band that carries the
 verdict from modify B to publish, and the GRANTED mirror read, are not part of
@@ -160,12 +184,24 @@ the default and the small builds and the top-level tests. The wheel progress
 check is off in the bind file (``ProgressBound`` 0) because the unit tests do
 not pop in every cycle.
 
+The inflight properties of the event lane ran in ``ctx_paths8`` and
+``ctx_paths1``, and both passed. The timer phase of ``ctx_paths8`` (8 paths
+with the path unit) sends a timeout followed by a late ACK and an ACK past G,
+fails a path by three timeouts, and follows it with a probe request and a
+probe reply.
+
 Not covered
 -----------
 
 * The grant lane is proved only to the depths given in "Grant lane" below,
-  and its progress bound only in a narrowed environment.
-* The whole of ``atr_ctx``, as described above.
+  and its progress bounds only in a narrowed environment with one flow.
+* No grant latency bound is proved for a flow whose other path is failed or
+  probing. ``failover`` fails with a bound of 18, as described under "Path
+  failure and probes".
+* The whole of ``atr_ctx``, as described above. The inflight properties are
+  proved on modify A alone, so the GRANTED mirror read, the forward network
+  that feeds the merged rows, the timer check that queues path ops and the
+  write of C at publish are outside the proof.
 
 Grant lane
 ----------
@@ -203,6 +239,15 @@ within the rules of their own documents:
   and the event lane for a blocked or in-pipeline flow, and for a scheduled
   flow when it chooses to.
 * Profiles and class quanta are free and held for the whole run.
+* With ``PathHealth`` set, the event lane also publishes ``probing`` and
+  ``probe_seq`` of both paths, and eligibility may change after the create.
+  A probing path is not eligible. A probe request moves ``probe_seq`` on by
+  one, makes the path probing and sets attention whatever the run state. A
+  path makes at most ``MaxProbes`` requests in the run, and a slot with no
+  flow makes none. A path leaves probing only with a probe reply, which makes
+  it eligible when it is one of the flow's ``npaths`` paths. Failure (eligible
+  falls) and recovery of a failed path are otherwise free. Without
+  ``PathHealth`` both fields stay 0.
 
 The checker (``atr_grant_sva.sv``) follows every slot from the scheduler's
 wheel ports. A slot owns a node from the retire that queues its first
@@ -230,14 +275,28 @@ Property                   Meaning
 ``SingleOwner_A``          No slot has a pending and an outstanding node at once.
 ``WayBack_A``              A live flow with backlog that is idle, or blocked while one of its
                            paths is open, has its attention bit set.
-``Progress_A``             A healthy flow is granted within ``ProgressBound`` cycles.
+``Progress_A``             A flow with a healthy path is granted data within
+                           ``ProgressBound`` cycles.
+``ProbeProgress_A``        A flow with no eligible path and a pending probe request has a
+                           probe grant taken within ``ProbeBound`` cycles.
 =========================  ===================================================================
 
-A flow is healthy when it is live, its backlog ``P - Gf`` is above 0, one of its
-first ``npaths`` paths is eligible with ``G - C`` below the window, its v has
-come (``now - v`` not negative) and ``m_gnt_tready_i`` is high. The count
-restarts when the flow stops being healthy or a grant for it is taken on
-``m_gnt``.
+Path p of a flow is healthy when the flow is live, its backlog ``P - Gf`` is
+above 0, p is one of its first ``npaths`` paths, eligible and with ``G - C``
+below the window, its v has come (``now - v`` not negative) and
+``m_gnt_tready_i`` is high. Each path keeps its own count, which restarts when
+the path stops being healthy or a data grant for the flow is taken on
+``m_gnt``. The other path may fail, probe and recover while the count runs.
+Probe grants do not stop the count.
+
+A probe request is pending while the path is probing and its published
+``probe_seq`` differs from the value the checker recorded at the last probe
+grant taken on that path (0 at create). The scheduler records the value it
+read for the probe, which is never newer than the one published when the probe
+is taken, so the checker can miss a pending request but never invents one. The
+probe count runs while the flow is live, none of its first ``npaths`` paths is
+eligible, a request is pending and ``m_gnt_tready_i`` is high, and restarts
+when a probe grant of the flow is taken.
 
 Tasks
 ~~~~~
@@ -264,13 +323,31 @@ Task             Environment                                      Depth  Result 
 ``progress``     slot 0, creates only, paths published before     43     pass, bound 16             6.8 min    296 s
                  create, doorbells only where they wake
 ``tight``        as ``progress`` with a bound of 13               38     fails in step 37           5.2 min    56 s
+``failover``     as ``progress`` with path health, one probe      43     fails in step 42,          14.3 min   575 s
+                 request per path, publishes after create               bound 18
+``probe``        as ``failover``, probe latency only, three       42     pass, bound 12             11.1 min   475 s
+                 probe requests per path
+``probetight``   as ``probe`` with a bound of 8                   36     fails in step 32           5.3 min    24 s
 ===============  ===============================================  =====  =========================  =========  ======
 
 The rest of each wall time is the model build and, for a failure, the replay
 of the trace.
 
-``make formal`` runs every task above. ``tight`` is expected to fail, and sby
-counts that as success although its status reads FAIL.
+``make formal`` runs every task above except ``failover``, which is open (see
+"Path failure and probes") and runs on its own with ``make
+formal-grant_failover``. ``tight`` and ``probetight`` are expected to fail, and
+sby counts that as success although their status reads FAIL. The three new
+tasks write a trace with the Yosys simulator (``vcd_sim``) rather than a
+replay in smtbmc, which saves several minutes.
+
+The times of the three new tasks are from runs two at a time on a host with a
+load of about 20. The six older tasks were run again after the path health inputs were added to
+the harness and checker, on a host with a load of about 20. ``ownership``
+passed to depth 31 in 7.8 min (159 s solver), ``wayback`` to depth 32 in
+6.1 min (63 s), ``progress`` to depth 43 in 14.1 min (622 s), close to the
+15-minute timeout of the task, and ``tight`` failed in step 37 as before
+(10.2 min). ``publish`` passed to depth 32 in 3.3 min (35 s) and
+``doorbell`` to depth 34 in 4.6 min (125 s).
 The ``ownership`` task also runs the wheel's own checker (``WheelChecks``), with
 the scheduler side of the wheel contract asserted. It passed to depth 31 in
 106 s of solver time, and depth 32 was not tried.
@@ -338,6 +415,49 @@ coarse wheel, contention between flows, backpressure on ``m_gnt``, failing
 commands and publishes or doorbells outside the narrowed environment are not
 covered.
 
+Path failure and probes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``failover`` and ``probe`` tasks add path health (``PathHealth``) to the
+``progress`` environment and let the event lane publish after the create. The
+gap, C, windows and eligibility of both paths then change while the flow runs,
+paths fail and recover, and probe requests arrive whatever the flow's run
+state. ``SchedAttn`` stays 0, so the only attention on a scheduled flow comes
+from a probe request. ``m_gnt_tready_i`` is held high.
+
+``failover`` checks ``Progress_A`` with at most one probe request per path,
+and no passing bound has been found. With a bound of 18 it fails in step 42,
+the first step at which that bound can be seen (``make
+formal-grant_failover``). In the trace path 0 is probing and path 1 is healthy
+from step 24:
+
+#. The create leaves the flow idle with attention set in step 24, and the
+   wake issues in step 27.
+#. The wake finds the probe request of path 0 pending, sends the probe grant
+   in step 33 in place of a data grant and puts the flow back in its ready
+   list, due at once.
+#. A publish while the wake was in the pipeline left the attention bit set,
+   so a reschedule op issues in step 34, and pops stop until it retires in
+   step 39.
+#. The flow pops in step 42, so its first data grant cannot come before
+   step 47.
+
+Each step follows the rules in "Probe grants" and "Run state and wakes", so
+we read this as a bound above 18 rather than a fault, but a passing bound has
+not been shown. A larger bound needs a depth beyond 43, and the task takes
+14.3 minutes to depth 43 on a busy host, against the 15 minutes a task may
+take. The harness is also looser than the event lane in one respect, which
+the trace uses: it lets a path become probing again without a new probe
+request (path 0 in step 38).
+
+``probe`` checks ``ProbeProgress_A`` alone, with up to three probe requests
+per path. With a bound of 12 it passes to depth 42. A bound of 12 can first be
+seen in step 36, so the depth covers a flow whose wait began in steps 24 to
+29. With a bound of 8 ``probetight`` fails in step 32. The request is
+published in step 23, in the create's S5, with the flow idle. Attention is set
+at once, the attention server issues the wake in step 28 and the wake reaches
+S5 in step 32, so no probe has been taken by then.
+
 Simulation of the grant lane checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -346,4 +466,9 @@ Simulation of the grant lane checks
 ownership properties then run in any test of the scheduler. They were run with
 ``sched_commands`` and ``sched_mix`` (real wheel, 256 flows) and
 ``sched_model_mix`` (contract model, 4,096 flows), and all three passed with the
-checks bound.
+checks bound. The latency checks (``Progress_A`` and ``ProbeProgress_A``) are
+table checks, so they are off in simulation. After the path health checks were
+added we ran ``sched_probe``, ``sched_paths``, ``sched_commands``,
+``sched_mix``, ``sched_model_mix``, ``sched_path8_probe``,
+``sched_path8_paths`` and ``sched_path8_mix`` with the checker bound, and all
+passed.

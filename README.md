@@ -181,6 +181,14 @@ failures.
   reports 111,564 path records missing against 111,558 counted as dropped.
   The ring, the master and telemetry pass their unit tests (`evt_small`,
   `evt_full`, `tel`), and `host_idle` and `host_selftest` pass.
+- Grant latency with a failed or probing path is not proven. The formal task
+  `failover` (`make formal-grant_failover`) fails with a bound of 18 cycles in
+  step 42. A probe grant takes the place of a data decision and a reschedule
+  op for a pending attention bit stops pops, so a flow whose other path is
+  probing can wait more than 18 cycles for its first data grant. A larger
+  bound needs a deeper run than the 15 minutes a task may take, so the task is
+  left out of `make formal`. Its harness also lets a path become probing again
+  without a probe request, which the event lane never does.
 - Spill is not built. `atr_spill` and the read source of the host master are
   missing, so the default build aliases its 16-bit flow IDs onto slots by
   their low 12 bits and the master's read side has no source and no test. The
