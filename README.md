@@ -223,6 +223,14 @@ failures.
   that flow arriving in those cycles would be parked and dropped by the unit
   but expected as a reject by the testbench. The directed cases keep the flow
   quiet there, and the random runs have not hit it.
+- Grant latency with a failed or probing path is not proven. The formal task
+  `failover` (`make formal-grant_failover`) fails with a bound of 18 cycles in
+  step 42. A probe grant takes the place of a data decision and a reschedule
+  op for a pending attention bit stops pops, so a flow whose other path is
+  probing can wait more than 18 cycles for its first data grant. A larger
+  bound needs a deeper run than the 15 minutes a task may take, so the task is
+  left out of `make formal`. Its harness also lets a path become probing again
+  without a probe request, which the event lane never does.
 - The timer lateness bound (8,192 cycles after a deadline) holds only while at
   most 256 timer ops fall due in any 8,192 cycles under a full feedback load.
   A unit test in which all 4,096 flows started together measured a check
