@@ -55,8 +55,8 @@ A unit is built from the common list and its own sources, for example::
 
 A unit built alone sees the 20% port budgets of ``syn/constraint.sdc``. When
 ``syn/ports/<block>.sdc`` exists it is read after them and replaces the delays
-of ports that reach another unit without a register in between. No unit has
-such a file yet.
+of ports that reach another unit without a register in between. ``atr_sched``,
+``atr_db`` and ``atr_ctx`` have such files (see "Paths between units").
 
 Layout sizes
 ------------
@@ -217,28 +217,24 @@ cycle, so the flow does not take them for RAMs: the ticket masks of the wheel
 (4,096 x 2). The tiling table below gives 880 macros for the full top: 784
 fakeregfile 128 x 64, 64 fakeram7 256 x 256 and 32 fakeram7 256 x 32.
 
-The units are run with the commands below, one at a time with
-``SYN_CORES=2``. The run-state block is built alone as well, because it holds
-the 4,096:1 run-state selects and the attention scan that the scheduler, the
-event lane and the doorbell path share::
+The first attempt ran each unit flat, as the flow does by default. The unit is
+flattened before technology mapping, and ABC maps all of it in one call with
+the speed script, five rounds of restructuring and mapping over the whole
+netlist. The 4,096-entry flag vectors and their 4,096:1 selects (the run
+states and attention bits of ``atr_sched_state``, the armed flags of
+``atr_rto`` and the ticket masks of the wheel) make that netlist very large,
+and the runs spent most of their time in ABC. Only ``atr_sched_state``
+finished, in 55 minutes (39 of them in ABC) with a peak of 2.2 GB, built with::
 
    make synth SYN_BLOCK=atr_sched_state SYN_FLIST=rtl/atr_common.f SYN_CORES=2 \
      SYN_FILES="rtl/pkg/atr_pkg.sv rtl/grant/atr_sched_state.sv" \
      SYN_THROUGH="rs_slot_i* rs_state_o* look_slot_i* atn_valid_i* atn_slot_i*"
-   make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_common.f SYN_CORES=2 \
-     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/grant/atr_wheel_pkg.sv rtl/grant/atr_wheel_walk.sv
-     rtl/grant/atr_wheel_free.sv rtl/grant/atr_wheel_ready.sv rtl/grant/atr_wheel_coarse.sv
-     rtl/grant/atr_wheel.sv"
 
-Only the run-state block finished. ``atr_sched`` as a whole was stopped in
-technology mapping after about an hour, and the wheel was stopped in
-technology mapping as well. The wheel at full size passes the flow's
-memory check: its netlist holds 528 fakeregfile 128 x 64 macros, as the tiling
-table gives, and the only array left to the flow is the 992-bit ready-list head
-register, which is under the limit. Each run shared this machine with other
-jobs, and ``atr_sched_state`` alone took 55 minutes (39 of them in ABC) with a peak
-of 2.2 GB. The scheduler, wheel, doorbell path, register block and event
-lane therefore still have no full-size figures.
+``atr_sched`` and the wheel were stopped in technology mapping after about an
+hour. The wheel at full size passes the flow's memory check: its netlist holds
+528 fakeregfile 128 x 64 macros, as the tiling table gives, and the only array
+left to the flow is the 992-bit ready-list head register, which is under the
+limit.
 
 .. list-table::
    :header-rows: 1
@@ -282,17 +278,197 @@ below (``SYN_THROUGH``). The delay is the arrival less the 520 ps input delay.
      - 445.9 ps
      - 1,599.8 ps
 
-The doorbell path's lookup is a round trip through three units: the slot
-leaves a flop of ``atr_db``, the run state is selected in the scheduler, one
-gate in ``atr_db`` forms ``atn_valid_o``, and the scheduler sets the attention
-bit. The two scheduler segments take 1,110.5 ps together, which leaves about
-1,450 ps for the clock-to-output of the slot flop and the gate. The event
-lane's lookup has the same shape. The same ``atn_valid_i`` also reaches the
-attention checks of the decision stages in ``atr_sched``, which are not timed
-at full size yet. At 32 flows the worst path of the top ended in those checks
-with 572.4 ps of slack, so they are the first paths to look at when the
-scheduler run completes. The run-state lookup is not registered a cycle
-earlier, because no full-size path through it has been shown to fail.
+Full-size units, second attempt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second attempt keeps the hierarchy, with ``SYNTH_HIERARCHICAL=1`` on the
+command line. Every module above the platform's keep size (1,000 NAND2
+equivalents) is then mapped by its own ABC call, so the large selects stay in
+the module that holds them and the rest of the unit is mapped apart from them.
+The constraints, libraries, ABC script and timing script are those of the
+first attempt. Logic is not optimized across a kept boundary, so the cell
+counts are not comparable one to one with a flat run. On ``atr_db`` the two
+settings gave 8,016 cells (hierarchical) and 8,586 cells (flat), and both
+fail on the same nets (see below).
+
+The wheel was run with ``ABC_AREA=1`` as well, which replaces the speed script
+by one area-oriented mapping, because the first attempt spent over an hour in
+technology mapping of the wheel. This changes the netlist that is
+timed, so the wheel's slack is that of an area-mapped netlist. On ``atr_db``
+the area script gave 8,953 cells and a worst slack 1.0 ps above that of the
+speed script, on the same net.
+
+Each unit is read from ``rtl/atr_min.f`` at its own parameter defaults, which
+are the full sizes (4,096 flows, one path, 1,024 fine and 1,024 coarse
+slots), for example::
+
+   make synth SYN_BLOCK=atr_sched SYN_FLIST=rtl/atr_min.f SYN_CORES=1 \
+     SYNTH_HIERARCHICAL=1 SYN_THROUGH="rs_slot_i* rs_state_o* atn_valid_i* atn_slot_i*"
+
+Two units ran at a time under ``nice``, each with ``SYN_CORES=1``, while other
+jobs kept the load of the machine at about 20. The run time is the wall time
+of ``make synth``, and the area includes the macros. ABC still takes most of
+it where a module holds 4,096-entry selects: 857 s of ``atr_sched``, mostly on
+``atr_sched_state``, and 1,078 s of ``atr_rto``, which is a single module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block (4,096 flows)
+     - Cells
+     - Flops
+     - Macros
+     - Area (um^2)
+     - Worst setup slack
+     - Run time
+     - Peak memory
+   * - ``atr_sched``
+     - 215,643
+     - 18,837
+     - 32
+     - 75,386
+     - 512.9 ps
+     - 33 min
+     - 2.2 GB
+   * - ``atr_csr``
+     - 91,759
+     - 16,021
+     - 0
+     - 12,574
+     - 1,453.7 ps
+     - 5 min
+     - 0.3 GB
+   * - ``atr_rto``
+     - 57,375
+     - 8,489
+     - 64
+     - 25,607
+     - -398.3 ps
+     - 26 min
+     - 0.9 GB
+   * - ``atr_db``
+     - 8,016
+     - 1,356
+     - 64
+     - 18,725
+     - -240.0 ps
+     - 1 min
+     - 0.3 GB
+
+The worst path of each unit is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Start
+     - Logic
+     - End
+     - Slack
+   * - ``atr_sched``
+     - ``u_state.u_scan.index_o``
+     - attention scan result, run-state and attention select in ``u_state``,
+       op choice, class credit update
+     - ``u_drr.credit_q``
+     - 512.9 ps
+   * - ``atr_csr``
+     - ``ext_write_hit_i`` (520 ps input delay)
+     - register write decode, profile write enable
+     - ``u_profiles.profile_o``
+     - 1,453.7 ps
+   * - ``atr_rto``
+     - ``scan_ptr_q``
+     - one gate driving the read address of 64 macros, write-first address
+       compare
+     - ``u_arm_store.gen_write_first.bypass_q``
+     - -398.3 ps
+   * - ``atr_db``
+     - ``init_done_o`` flop
+     - write address select (sweep or history slot), one gate driving 64
+       macros
+     - ``dc_addr_o[0]`` to ``dc_addr_o[6]``
+     - -240.0 ps
+
+In ``atr_sched`` the worst path from an input ends at a PACE bank address
+(``whl_pop_valid_i``, 697.2 ps) and the worst path to an output starts in the
+command register (``cmd_q`` to ``dc_addr_o``, 801.6 ps).
+
+The wheel and the event lane did not finish in this attempt. ``atr_wheel``
+(hierarchy kept, area script) mapped all its submodules in 17 minutes, and its
+top module, which holds the ticket masks and tickets, was still in ABC after
+32 minutes. ``atr_ctx`` (hierarchy kept, area script) was started last and was
+still in the coarse synthesis steps after 10 minutes.
+
+Synthesis builds no buffer tree, so a net that drives many macro pins is timed
+with one gate driving all of them. Both failing units fail on such nets. In
+``atr_db`` each of the low seven write address bits fans out from one AO21x1
+gate to 64 fakeregfile address pins and the ``dc_addr_o`` port, with a slew of
+4.5 ns, and these nets hold every failing endpoint. In ``atr_rto`` the low bits
+of the sweep pointer ``scan_ptr_q`` drive the read addresses of the two
+deadline stores (64 macros) from one INVx1 gate, and all 13 failing endpoints
+(the pointer's own increment and the write-first compares of both stores) lie
+behind them.
+
+``syn/synth_buffered.tcl`` loads the netlist of a finished ``make synth`` into
+OpenROAD, buffers it with ``repair_design`` (no placement and no wire load)
+and times it again. It is run through the flow's ``run`` target::
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk SYN_BLOCK=atr_rto \
+     WORK_HOME=$PWD/build/syn/atr_rto/synth OPENROAD_CMD='openroad -exit -no_init' \
+     RUN_SCRIPT=$PWD/syn/synth_buffered.tcl RUN_LOG_NAME_STEM=synth_buffered run
+
+After buffering, ``atr_db`` has 771.1 ps of worst slack and ``atr_rto`` 335.9 ps
+(from the input ``res_rel_i`` into the write-first data register of the check
+store). ``atr_sched`` and ``atr_csr`` keep 512.9 ps and 1,453.7 ps on the same
+paths. These are figures without wires, and only a layout can confirm them.
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+The run-state lookups of the doorbell path and the event lane go through two
+units and back with no register in between. The slot leaves a flop of
+``atr_db`` (or of the event lane's side band) on ``rs_slot_o``, the run state is
+selected in the scheduler and returns on ``rs_state_o``, one gate in the caller
+forms ``atn_valid_o``, and the scheduler sets an attention bit or marks an op
+in its decision stages. Each unit built alone takes the other side's share of
+this loop from ``syn/ports/<block>.sdc``. The files for ``atr_sched``,
+``atr_db`` and ``atr_ctx`` give the segments below as maximum delays on the
+ports. Minimum delays stay at the common budgets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Unit
+     - Delay
+   * - slot flop to ``rs_slot_o`` (clock to output)
+     - ``atr_db``
+     - 130.5 ps
+   * - ``rs_slot_i`` to ``rs_state_o``
+     - ``atr_sched``
+     - 587.3 ps
+   * - ``rs_state_i`` to ``atn_valid_o``
+     - ``atr_db``
+     - 7.7 ps
+   * - ``atn_valid_i`` to the attention bits, setup included
+     - ``atr_sched``
+     - 447.0 ps
+   * - ``atn_slot_i`` to the attention bits, setup included
+     - ``atr_sched``
+     - 476.9 ps
+
+The loop takes 1,172.5 ps of the 2,600 ps period. ``make synth`` of
+``atr_sched`` and of ``atr_db`` with these files both report 1,427.5 ps of
+slack on it. The worst path through ``atn_valid_i`` ends at the attention
+bits, so the attention checks of the decision stages have more slack. The
+run-state select measured 587.3 ps inside ``atr_sched`` against 694.8 ps in the
+block built alone, which was mapped flat. The
+event lane's file takes the doorbell path's figures for its own slot flop and
+gate until the lane has a full-size run. The run-state lookup stays
+unregistered.
+
+Top at the layout sizes
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The top at the layout sizes was synthesized by ``make pnr`` with the default
 ``PNR_PARAMS`` and timed at the slow corner with the script of ``make synth``.
@@ -427,72 +603,109 @@ the netlist counts given earlier, but it names every register::
 
    syn/flops.sh build/flops/min Flows=32 Paths=1 FineSlots=8 CoarseSlots=8
 
-The counts below are at the layout sizes, before (the commit ahead of the
-fine tail RAMs) and after the changes of this section.
+The counts below are from the current sources. The earlier census, taken
+before the flow row of the event lane took the completed bytes, progress
+times, timeout counts and health of every path, is given for comparison. No
+register was removed in between, so the change in ``u_ctx`` is the wider row.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Before
-     - After
+     - Earlier census
+     - Current census
      - Largest registers (bits)
    * - ``u_ctx``
      - 59,876
-     - 59,876
-     - flow banks ``gen_bank[*].u_flow`` 14,496, side band ``sb_img_q``
-       8,544, path banks 8,288, flow write buffers ``u_flow.data_q`` 7,248,
-       path write buffers 4,144, ``u_ccu.rate_in_q`` 1,536, position
-       images ``pos`` 1,416
+     - 97,568
+     - flow banks ``gen_bank[*].u_flow`` 32,416, flow write buffers
+       ``u_flow.data_q`` 16,208, side band ``sb_img_q`` 14,880, path banks
+       7,264, flow read registers 4,052, path write buffers 3,632, position
+       images ``pos`` 2,017, ``u_ccu.rate_in_q`` 1,536, ``rd_base_q`` 1,240
    * - ``u_wheel``
-     - 22,958
+     - 22,988
      - 22,988
      - ready link RAMs 6,144, fine and coarse next RAMs 4 x 3,072, ready
-       heads 768, head RAMs 4 x 384, free banks 384
-   * - ``u_sched``
-     - 15,580
-     - 15,580
-     - PACE banks 8,448, PACE write buffers 2,112, PACE read registers
-       1,056, grant queue 480, ``u_decide.s4_budget_q`` 417
+       heads 768
    * - ``u_csr``
      - 13,933
-     - 13,933
-     - profile shadows 5,264, active profiles 5,264, command queue 1,488,
-       counters 1,024, completion queue 464
+     - 15,917
+     - profile shadows 5,776, active profiles 5,776, counters 2,048, command
+       queue 1,488, completion queue 464
+   * - ``u_sched``
+     - 15,580
+     - 15,576
+     - PACE banks 8,448, PACE write buffers 2,112, PACE read registers
+       1,056, grant queue 480, ``u_decide.s4_budget_q`` 417, PACE forward
+       register ``fwd_data_q`` 264
+   * - ``u_evt``
+     - not listed
+     - 6,326
+     - event queue 4,160, output queue 1,388
    * - ``gen_path_tables``
      - 4,839
-     - 4,839
-     - PARAM_PATH and GRANTED at 32 flows
+     - 4,941
+     - PARAM_PATH 2,656, GRANTED 2,048
    * - ``u_db``
      - 3,073
      - 3,073
      - DOORBELL count and tag RAMs 1,664, command queue 384, history 171
+   * - ``u_param_flow``
+     - not listed
+     - 2,449
+     - PARAM_FLOW 2,304
+   * - ``u_rto``
+     - not listed
+     - 2,391
+     - check and arm stores 2 x 1,024
+   * - ``u_doorbell_count``
+     - not listed
+     - 1,089
+     - DOORBELL counts 1,024
+   * - ``u_hmem`` and top level
+     - not listed
+     - 880
+     - write skid buffer 578, ``now_q`` 32
 
-Most of these flops are RAM contents. At 32 flows every RAM of the top holds
-fewer than 4,096 bits, so the wrappers keep it in flops, and 61,376 of the
-123,865 bits are rows of RAM wrappers. The registers that do not scale with the flow
-count are the write buffers, the side band and the position images of the
-event lane, the PACE write buffers and the decision stages of the scheduler,
-and the profiles, queues and counters of the register block.
+The current total is 173,198 bits, of which 84,576 are rows of RAM wrappers.
 
-We found no field in the wheel or the register block that no later stage reads
-or forwards. Every field of a wheel entry is written to a list RAM or compared
-on the way out, and every register bit of ``atr_csr`` is readable over the bus
-or drives a lane. The wheel grew by 30 bits for the second cascade stage and
-the read registers of the fine tail RAMs. The due of a node rides through the
-ready lists only to reach ``pop_due_o``, which only assertions read; dropping it
-would remove 32 bits from each ready list entry but also the checks of pop
-times in the wheel proofs, so it stays.
+We removed no register from the event lane's side band and write buffers or
+from the PACE buffers. We read the forwarding of both lanes, and every field
+of these registers has a reader.
 
-The event lane and the scheduler's decision and PACE stages were not changed
-here. Their candidates are listed for their owners, unchecked against the
-forwarding rules:
+* The side band images are positions 3 to 14 of the row forwarding. The read
+  stage merge, the modify stages and the profile sample take a whole row from
+  the youngest older op on the same row, wherever it is, so each of the 12
+  images must hold the whole row. The rate-path fields (``gap``, ``rate``,
+  ``cwnd``, ``inv_srtt``, ``window``) are published unchanged by ops that
+  bypass the rate path, and the old ``gap`` and ``window`` are compared with
+  the new ones at publish for every op. The verdict and kind are delay lines to
+  publish.
+* The flow and path write buffers hold whole rows because the banks have no
+  write mask, and a read that hits the buffer returns the whole row.
+* Every field of a PACE row is read by the decision stages: ``live``,
+  ``flow``, ``gen``, ``profile``, ``class_id``, ``npaths``, the flow and path
+  granted bytes, ``vtime``, ``last_start`` and ``last_budget``. ``start_ns`` is
+  written to the GRANTED mirror with the granted bytes.
 
-* the side band holds the whole row (712 bits) for each of 12 cycles, although
-  the rate path changes only the gap, rate, window, ``cwnd`` and ``inv_srtt``
-  fields,
-* each bank's write buffer holds four whole rows (453 + 259 bits),
-* the PACE write buffer and read registers hold whole 264-bit rows.
+The census keeps only flops that have a reader, so a field that no stage
+reads never appears in it. We found two reductions that need a change of
+structure rather than the removal of a field, and we did not make them.
+
+* The flow row is laid out for eight paths in every build. With one path, 749
+  of its 1,013 bits (weight, eligibility, completed bytes, progress, timeout
+  count, health, probe sequence and rate of paths 1 to 7) are carried through
+  the banks, the write buffers and the side band. The census keeps them because
+  stages of the lane read all eight entries (the weights, for example, are
+  published to PARAM_FLOW). Storing only the build's paths would remove nearly
+  three quarters of the flow banks, flow write buffers and side band at the
+  layout sizes, but it changes the row layout of the package, and the upper
+  entries must first be shown to stay zero with one path.
+* The PACE forward register ``fwd_data_q`` copies a buffer entry for one
+  cycle. The bank that is read does not drain in that cycle, and a write to
+  the same row in the same cycle is excluded, so the entry is unchanged in
+  the next cycle and its index could be registered instead (264 bits at one
+  path). This moves the 8:1 entry select into the cycle of the read data.
 
 The doorbell path was laid out at 32 flows with::
 

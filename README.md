@@ -193,19 +193,25 @@ failures.
 - A stalled path in `top_badfb` would be cleared by a timeout, but the test
   profile's `rto_ns` (1 ms) is longer than its 200,000-cycle runs. Seeds 1 to
   4 show no stall.
-- The flow row of the event lane grew from 452 to 1,012 bits when the per-path
+- The flow row of the event lane grew from 452 to 1,013 bits when the per-path
   completed bytes, progress times, timeout counts and health moved into it,
-  and `atr_rto` adds 8,192 flops. No unread field has been removed yet from
-  the event lane's side band, write buffers or PACE rows, which hold whole
-  rows (`doc/synthesis.rst` lists the candidates).
+  and `atr_rto` adds 8,192 flops. Every field of the event lane's side band
+  and write buffers and of the PACE buffers has a reader, so none was removed.
+  With one path, 749 bits of the flow row belong to paths 1 to 7 and are still
+  stored and carried, and the PACE forward register could hold an entry index
+  instead of a row. Both need a change of structure (`doc/synthesis.rst`,
+  "Flops by unit").
 - The full-size top is not synthesized as one block, because a run of it ran
   out of memory, so full-size synthesis goes unit by unit (`make synth
-  SYN_BLOCK=<unit>`, see `doc/synthesis.rst`). The wheel's fine-slot tails are
-  now RAMs, and the full-size wheel passes the memory check with 528 macros.
-  Of the full-size runs only the run-state block (`atr_sched_state`) has
-  finished. Its 4,096:1 run-state select takes 695 ps and passes, but the
-  scheduler, wheel, doorbell path, register block, event lane and the new
-  units have no full-size timing yet.
+  SYN_BLOCK=<unit> SYNTH_HIERARCHICAL=1`, see `doc/synthesis.rst`). At full
+  size `atr_sched` (512.9 ps) and `atr_csr` (1,453.7 ps) pass at the slow
+  corner. `atr_db` (-240.0 ps) and `atr_rto` (-398.3 ps) fail, in both cases
+  on address nets that one gate drives to 64 RAM macros without buffering.
+  Buffered by `repair_design` before placement they reach 771.1 ps and
+  335.9 ps, which no layout has confirmed yet. The run-state loop between the
+  scheduler and the doorbell path has 1,427.5 ps of slack. The wheel and the event
+  lane have no full-size figures yet: the wheel's top module (ticket masks)
+  was still in ABC after 32 minutes, and `atr_ctx` was started last.
 - `make pnr` has not passed for the top. At the reduced layout sizes the
   design is still 489,034 cells, too large to lay out here, so the layout goes
   unit by unit. `atr_mul` and the doorbell path `atr_db` (at 32 flows) have
