@@ -291,10 +291,11 @@ counts are not comparable one to one with a flat run. On ``atr_db`` the two
 settings gave 8,016 cells (hierarchical) and 8,586 cells (flat), and both
 fail on the same nets (see below).
 
-The wheel was run with ``ABC_AREA=1`` as well, which replaces the speed script
-by one area-oriented mapping, because the first attempt spent over an hour in
-technology mapping of the wheel. This changes the netlist that is
-timed, so the wheel's slack is that of an area-mapped netlist. On ``atr_db``
+The wheel and the event lane were run with ``ABC_AREA=1`` as well, which
+replaces the speed script by one area-oriented mapping, because the first
+attempt spent over an hour in technology mapping of the wheel and the event
+lane is the largest unit. This changes the netlist that is timed, so their
+slack is that of an area-mapped netlist. On ``atr_db``
 the area script gave 8,953 cells and a worst slack 1.0 ps above that of the
 speed script, on the same net.
 
@@ -322,6 +323,14 @@ it where a module holds 4,096-entry selects: 857 s of ``atr_sched``, mostly on
      - Worst setup slack
      - Run time
      - Peak memory
+   * - ``atr_ctx`` (area script)
+     - 411,132
+     - 53,450
+     - 80
+     - 276,199
+     - -221.9 ps
+     - 21 min
+     - 2.2 GB
    * - ``atr_sched``
      - 215,643
      - 18,837
@@ -329,7 +338,7 @@ it where a module holds 4,096-entry selects: 857 s of ``atr_sched``, mostly on
      - 75,386
      - 512.9 ps
      - 33 min
-     - 2.2 GB
+     - 2.3 GB
    * - ``atr_csr``
      - 91,759
      - 16,021
@@ -365,6 +374,12 @@ The worst path of each unit is listed below.
      - Logic
      - End
      - Slack
+   * - ``atr_ctx``
+     - ``u_track.m1_flow_sel_o``
+     - source select of modify A over the row (19 buffer levels of fanout),
+       sanitize arithmetic in ``u_modify``
+     - ``mb_img_q``
+     - -221.9 ps
    * - ``atr_sched``
      - ``u_state.u_scan.index_o``
      - attention scan result, run-state and attention select in ``u_state``,
@@ -393,11 +408,18 @@ In ``atr_sched`` the worst path from an input ends at a PACE bank address
 (``whl_pop_valid_i``, 697.2 ps) and the worst path to an output starts in the
 command register (``cmd_q`` to ``dc_addr_o``, 801.6 ps).
 
-The wheel and the event lane did not finish in this attempt. ``atr_wheel``
-(hierarchy kept, area script) mapped all its submodules in 17 minutes, and its
-top module, which holds the ticket masks and tickets, was still in ABC after
-32 minutes. ``atr_ctx`` (hierarchy kept, area script) was started last and was
-still in the coarse synthesis steps after 10 minutes.
+The wheel did not finish in this attempt. ``atr_wheel`` (hierarchy kept,
+area script) mapped all its submodules in 17 minutes, and its top module,
+which holds the ticket masks and tickets, was still in ABC after 57
+minutes (74 minutes in all), when the run was stopped.
+
+The event lane fails at many endpoints (total negative slack -92.4 ns). Its
+worst path starts at a forwarding select of
+``u_track`` that steers the whole row into modify A, and the area script
+builds the fanout of that select as a chain of 19 buffers (about 1 ns) before
+the sanitize arithmetic. The paths run through ``atr_ctx_track`` and
+``atr_ctx_modify``, and a speed-mapped or buffered run is needed before they
+can be judged.
 
 Synthesis builds no buffer tree, so a net that drives many macro pins is timed
 with one gate driving all of them. Both failing units fail on such nets. In
@@ -428,7 +450,7 @@ Paths between units
 The run-state lookups of the doorbell path and the event lane go through two
 units and back with no register in between. The slot leaves a flop of
 ``atr_db`` (or of the event lane's side band) on ``rs_slot_o``, the run state is
-selected in the scheduler and returns on ``rs_state_o``, one gate in the caller
+selected in the scheduler and returns on ``rs_state_o``, a few gates in the caller
 forms ``atn_valid_o``, and the scheduler sets an attention bit or marks an op
 in its decision stages. Each unit built alone takes the other side's share of
 this loop from ``syn/ports/<block>.sdc``. The files for ``atr_sched``,
@@ -444,12 +466,18 @@ ports. Minimum delays stay at the common budgets.
    * - slot flop to ``rs_slot_o`` (clock to output)
      - ``atr_db``
      - 130.5 ps
+   * - side band slot flop to ``rs_slot_o``
+     - ``atr_ctx``
+     - 319.4 ps
    * - ``rs_slot_i`` to ``rs_state_o``
      - ``atr_sched``
      - 587.3 ps
    * - ``rs_state_i`` to ``atn_valid_o``
      - ``atr_db``
      - 7.7 ps
+   * - ``rs_state_i`` to ``atn_valid_o``
+     - ``atr_ctx``
+     - 166.9 ps
    * - ``atn_valid_i`` to the attention bits, setup included
      - ``atr_sched``
      - 447.0 ps
@@ -457,15 +485,15 @@ ports. Minimum delays stay at the common budgets.
      - ``atr_sched``
      - 476.9 ps
 
-The loop takes 1,172.5 ps of the 2,600 ps period. ``make synth`` of
-``atr_sched`` and of ``atr_db`` with these files both report 1,427.5 ps of
-slack on it. The worst path through ``atn_valid_i`` ends at the attention
-bits, so the attention checks of the decision stages have more slack. The
-run-state select measured 587.3 ps inside ``atr_sched`` against 694.8 ps in the
-block built alone, which was mapped flat. The
-event lane's file takes the doorbell path's figures for its own slot flop and
-gate until the lane has a full-size run. The run-state lookup stays
-unregistered.
+The doorbell path's loop takes 1,172.5 ps of the 2,600 ps period and the
+event lane's 1,520.6 ps. ``make synth`` of ``atr_db`` reports 1,427.5 ps of
+slack on its loop, and ``atr_ctx`` and ``atr_sched`` report 1,079.4 ps on the
+event lane's, which the scheduler's file takes as the slower side. The worst
+path through ``atn_valid_i`` ends at the attention bits, so the attention
+checks of the decision stages have more slack. The run-state select measured
+587.3 ps inside ``atr_sched`` against 694.8 ps in the block built alone, which
+was mapped flat. The event lane's figures are from its area-mapped netlist.
+The run-state lookup stays unregistered.
 
 Top at the layout sizes
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -698,8 +726,8 @@ structure rather than the removal of a field, and we did not make them.
   the banks, the write buffers and the side band. The census keeps them because
   stages of the lane read all eight entries (the weights, for example, are
   published to PARAM_FLOW). Storing only the build's paths would remove nearly
-  three quarters of the flow banks, flow write buffers and side band at the
-  layout sizes, but it changes the row layout of the package, and the upper
+  three quarters of the flow banks and flow write buffers and 60% of the side
+  band at the layout sizes, but it changes the row layout of the package, and the upper
   entries must first be shown to stay zero with one path.
 * The PACE forward register ``fwd_data_q`` copies a buffer entry for one
   cycle. The bank that is read does not drain in that cycle, and a write to

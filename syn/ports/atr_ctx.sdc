@@ -1,11 +1,10 @@
 # RUN-STATE LOOKUP
 # The run state is selected in the scheduler, and atn_valid_o and atn_slot_o end at its
-# attention checks. The scheduler segments are from make synth of atr_sched. The side band's
-# slot flop and the gate that forms atn_valid_o take the doorbell path's delays from make
-# synth of atr_db until this unit has been timed at full size.
-set rs_slot_delay 130.5
+# attention checks. The scheduler segments are from make synth of atr_sched, and the slot
+# flop and the gate are this unit's own.
+set rs_slot_delay 319.4
 set rs_select_delay 587.3
-set rs_gate_delay 7.7
+set rs_gate_delay 166.9
 set attn_valid_delay 447.0
 set attn_slot_delay 476.9
 

@@ -208,10 +208,12 @@ failures.
   corner. `atr_db` (-240.0 ps) and `atr_rto` (-398.3 ps) fail, in both cases
   on address nets that one gate drives to 64 RAM macros without buffering.
   Buffered by `repair_design` before placement they reach 771.1 ps and
-  335.9 ps, which no layout has confirmed yet. The run-state loop between the
-  scheduler and the doorbell path has 1,427.5 ps of slack. The wheel and the event
-  lane have no full-size figures yet: the wheel's top module (ticket masks)
-  was still in ABC after 32 minutes, and `atr_ctx` was started last.
+  335.9 ps, which no layout has confirmed yet. The run-state loops of the
+  doorbell path and the event lane have 1,427.5 ps and 1,079.4 ps of slack.
+  The event lane (`atr_ctx`, area-mapped) fails by 221.9 ps, with a total of
+  -92.4 ns. Its worst path runs from a forwarding select of `atr_ctx_track`
+  through the modify stage into `mb_img_q`. The wheel has no full-size figures yet: its top module
+  (ticket masks) was still in ABC after 57 minutes.
 - `make pnr` has not passed for the top. At the reduced layout sizes the
   design is still 489,034 cells, too large to lay out here, so the layout goes
   unit by unit. `atr_mul` and the doorbell path `atr_db` (at 32 flows) have
