@@ -327,6 +327,7 @@ module atr_grant_fv
       .cmd_valid_i      (cmd_valid),
       .cmd_ready_o      (cmd_ready),
       .cmd_i            (cmd),
+      .cmd_spill_i      ('0),
       .cpl_valid_o      (cpl_valid),
       .cpl_ready_i      (cpl_ready_i),
       .cpl_o            (cpl),
@@ -366,6 +367,12 @@ module atr_grant_fv
       .arm_valid_o      (arm_valid),
       .arm_slot_o       (arm_slot),
       .arm_time_o       (arm_time),
+      .evict_beat_valid_o(),
+      .evict_beat_ready_i(1'b1),
+      .evict_beat_o      (),
+      .install_valid_i   (1'b0),
+      .install_ready_o   (),
+      .install_i         ('0),
       .init_done_o      (sched_init_done)
   );
 

@@ -1,6 +1,5 @@
 -f rtl/atr_min.f
 rtl/host/atr_tel.sv
-rtl/host/atr_spill_pkg.sv
 rtl/host/atr_spill_scan.sv
 rtl/host/atr_spill_park.sv
 rtl/host/atr_spill_wb.sv

@@ -27,6 +27,8 @@ rtl/event/atr_ctx_publish.sv
 rtl/event/atr_ctx_wb.sv
 rtl/event/atr_ctx.sv
 rtl/event/atr_rto.sv
+rtl/grant/atr_sched_pkg.sv
+rtl/host/atr_spill_pkg.sv
 rtl/grant/atr_db.sv
 rtl/grant/atr_wheel_pkg.sv
 rtl/grant/atr_wheel_walk.sv
@@ -34,7 +36,6 @@ rtl/grant/atr_wheel_free.sv
 rtl/grant/atr_wheel_ready.sv
 rtl/grant/atr_wheel_coarse.sv
 rtl/grant/atr_wheel.sv
-rtl/grant/atr_sched_pkg.sv
 rtl/grant/atr_sched_drr.sv
 rtl/grant/atr_sched_pace.sv
 rtl/grant/atr_sched_state.sv

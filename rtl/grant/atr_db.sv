@@ -3,31 +3,41 @@
 
 module atr_db
   import atr_pkg::*;
+  import atr_sched_pkg::*;
 #(
     parameter int unsigned Flows = 4096,
     parameter int unsigned FlowSpaceLog2 = 12,
     localparam int unsigned FlowSlotWidth = $clog2(Flows)
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           s_db_tvalid_i,
-    output logic                           s_db_tready_o,
-    input  db_desc_t                       s_db_tdata_i,
-    input  logic                           cmd_valid_i,
-    output logic                           cmd_ready_o,
-    input  cmd_pass_t                      cmd_i,
-    output logic                           cmd_valid_o,
-    input  logic                           cmd_ready_i,
-    output cmd_pass_t                      cmd_o,
-    output logic                           dc_we_o,
-    output logic       [FlowSlotWidth-1:0] dc_addr_o,
-    output logic       [     PosWidth-1:0] dc_wdata_o,
-    output logic       [FlowSlotWidth-1:0] rs_slot_o,
-    input  run_state_e                     rs_state_i,
-    output logic                           atn_valid_o,
-    output logic       [FlowSlotWidth-1:0] atn_slot_o,
-    output logic       [  NumCounters-1:0] cnt_inc_o,
-    output logic                           init_done_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              s_db_tvalid_i,
+    output logic                              s_db_tready_o,
+    input  db_desc_t                          s_db_tdata_i,
+    input  logic                              cmd_valid_i,
+    output logic                              cmd_ready_o,
+    input  cmd_pass_t                         cmd_i,
+    output logic                              cmd_valid_o,
+    input  logic                              cmd_ready_i,
+    output cmd_pass_t                         cmd_o,
+    output spill_op_t                         cmd_spill_o,
+    // spill ops
+    input  logic                              evict_valid_i,
+    output logic                              evict_ready_o,
+    input  logic        [    FlowIdWidth-1:0] evict_flow_i,
+    input  logic        [EvictEntryWidth-1:0] evict_entry_i,
+    input  logic                              install_valid_i,
+    output logic                              install_ready_o,
+    input  db_install_t                       install_i,
+    output logic                              dc_we_o,
+    output logic        [  FlowSlotWidth-1:0] dc_addr_o,
+    output logic        [       PosWidth-1:0] dc_wdata_o,
+    output logic        [  FlowSlotWidth-1:0] rs_slot_o,
+    input  run_state_e                        rs_state_i,
+    output logic                              atn_valid_o,
+    output logic        [  FlowSlotWidth-1:0] atn_slot_o,
+    output logic        [    NumCounters-1:0] cnt_inc_o,
+    output logic                              init_done_o
 );
 
   localparam int unsigned HighWidth = FlowIdWidth - FlowSlotWidth;
@@ -53,11 +63,19 @@ module atr_db
     logic [PosWidth-1:0] count;
   } slot_state_t;
 
+  // An op that is not a doorbell passes on to the grant lane.
   typedef struct packed {
-    logic      is_cmd;
-    db_desc_t  db;
-    cmd_pass_t cmd;
+    logic        is_cmd;
+    spill_op_t   spill;
+    db_install_t install;
+    db_desc_t    db;
+    cmd_pass_t   cmd;
   } op_t;
+
+  typedef struct packed {
+    cmd_pass_t cmd;
+    spill_op_t spill;
+  } out_t;
 
   typedef struct packed {
     logic [FlowSlotWidth-1:0] slot;
@@ -65,62 +83,80 @@ module atr_db
   } write_t;
 
   // INIT SWEEP
-  logic                            started_q;
-  logic                            init_done_q;
-  logic        [FlowSlotWidth-1:0] sweep_slot_q;
-  logic                            sweeping;
+  logic                              started_q;
+  logic                              init_done_q;
+  logic        [  FlowSlotWidth-1:0] sweep_slot_q;
+  logic                              sweeping;
 
   // INPUT BUFFERS AND ARBITER
-  logic                            db_in_ready;
-  logic                            db_head_valid;
-  db_desc_t                        db_head;
-  logic                            cmd_in_ready;
-  logic                            cmd_head_valid;
-  cmd_pass_t                       cmd_head;
-  logic        [OutCountWidth-1:0] out_count;
-  logic        [              1:0] cmd_in_flight;
-  logic                            cmd_credit;
-  logic                            issue_db;
-  logic                            issue_cmd;
-  op_t                             issue_op;
-  logic        [FlowSlotWidth-1:0] issue_slot;
+  logic                              db_in_ready;
+  logic                              db_head_valid;
+  db_desc_t                          db_head;
+  logic                              cmd_in_ready;
+  logic                              cmd_head_valid;
+  cmd_pass_t                         cmd_head;
+  logic        [  OutCountWidth-1:0] out_count;
+  logic        [                1:0] cmd_in_flight;
+  logic                              cmd_credit;
+  logic                              issue_db;
+  logic                              issue_cmd;
+  logic                              evict_in_ready;
+  logic                              evict_head_valid;
+  logic        [    FlowIdWidth-1:0] evict_head_flow;
+  logic        [EvictEntryWidth-1:0] evict_head_entry;
+  logic                              install_in_ready;
+  logic                              install_head_valid;
+  db_install_t                       install_head;
+  logic                              spill_pending;
+  logic                              issue_evict;
+  logic                              issue_install;
+  logic                              issue_pass;
+  op_t                               issue_op;
+  logic        [  FlowSlotWidth-1:0] issue_slot;
 
   // PIPELINE
-  logic                            read_valid_q;
-  op_t                             read_op_q;
-  logic                            decide_valid_q;
-  op_t                             decide_op_q;
-  slot_state_t                     decide_ram_q;
-  tag_t                            tag_rdata;
-  logic        [     PosWidth-1:0] count_rdata;
+  logic                              read_valid_q;
+  op_t                               read_op_q;
+  logic                              decide_valid_q;
+  op_t                               decide_op_q;
+  slot_state_t                       decide_ram_q;
+  tag_t                              tag_rdata;
+  logic        [       PosWidth-1:0] count_rdata;
 
   // DECISION
-  logic        [  FlowIdWidth-1:0] decide_flow;
-  logic        [FlowSlotWidth-1:0] decide_slot;
-  slot_state_t                     merged;
-  logic                            in_range;
-  logic                            tag_match;
-  logic        [     PosWidth-1:0] count_step;
-  logic                            count_ahead;
-  logic                            db_accept;
-  logic                            cmd_apply;
-  logic                            write_valid_d;
-  write_t                          write_d;
-  logic                            write_dc_d;
-  logic        [  NumCounters-1:0] cnt_inc_d;
+  logic        [    FlowIdWidth-1:0] decide_flow;
+  logic        [  FlowSlotWidth-1:0] decide_slot;
+  slot_state_t                       merged;
+  logic                              in_range;
+  logic                              tag_match;
+  logic        [       PosWidth-1:0] count_step;
+  logic                              count_ahead;
+  logic                              db_accept;
+  logic                              cmd_apply;
+  logic                              decide_evict;
+  logic                              decide_install;
+  logic        [       PosWidth-1:0] held_step;
+  logic                              held_gen_match;
+  logic                              held_ahead;
+  out_t                              out_d;
+  logic                              write_valid_d;
+  write_t                            write_d;
+  logic                              write_dc_d;
+  logic        [    NumCounters-1:0] cnt_inc_d;
 
   // WRITE STAGE AND HISTORY
-  logic        [      History-1:0] history_valid_q;
-  write_t                          history_q       [History];
-  logic                            write_dc_q;
-  logic                            wake_q;
-  logic                            out_push_q;
-  cmd_pass_t                       out_cmd_q;
-  logic        [  NumCounters-1:0] cnt_inc_q;
-  logic                            out_ready;
-  logic                            ram_we;
-  logic        [FlowSlotWidth-1:0] ram_waddr;
-  slot_state_t                     ram_wdata;
+  logic        [        History-1:0] history_valid_q;
+  write_t                            history_q          [History];
+  logic                              write_dc_q;
+  logic                              wake_q;
+  logic                              out_push_q;
+  out_t                              out_q;
+  out_t                              out_head;
+  logic        [    NumCounters-1:0] cnt_inc_q;
+  logic                              out_ready;
+  logic                              ram_we;
+  logic        [  FlowSlotWidth-1:0] ram_waddr;
+  slot_state_t                       ram_wdata;
 
   // INIT SWEEP
   // Every slot of both own RAMs and of DOORBELL_COUNT is written with zero once after reset.
@@ -142,11 +178,13 @@ module atr_db
     end
   end
 
-  assign init_done_o   = init_done_q;
+  assign init_done_o     = init_done_q;
 
   // INPUT BUFFERS
-  assign s_db_tready_o = init_done_q && db_in_ready;
-  assign cmd_ready_o   = init_done_q && cmd_in_ready;
+  assign s_db_tready_o   = init_done_q && db_in_ready;
+  assign cmd_ready_o     = init_done_q && cmd_in_ready;
+  assign evict_ready_o   = init_done_q && evict_in_ready;
+  assign install_ready_o = init_done_q && install_in_ready;
 
   atr_skid #(
       .WIDTH($bits(db_desc_t))
@@ -174,23 +212,70 @@ module atr_db
       .out_data_o (cmd_head)
   );
 
+  atr_skid #(
+      .WIDTH(FlowIdWidth + EvictEntryWidth)
+  ) u_evict_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (evict_valid_i && init_done_q),
+      .in_ready_o (evict_in_ready),
+      .in_data_i  ({evict_flow_i, evict_entry_i}),
+      .out_valid_o(evict_head_valid),
+      .out_ready_i(issue_evict),
+      .out_data_o ({evict_head_flow, evict_head_entry})
+  );
+
+  atr_skid #(
+      .WIDTH($bits(db_install_t))
+  ) u_install_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (install_valid_i && init_done_q),
+      .in_ready_o (install_in_ready),
+      .in_data_i  (install_i),
+      .out_valid_o(install_head_valid),
+      .out_ready_i(issue_install),
+      .out_data_o (install_head)
+  );
+
   // ARBITER
-  // A command goes first. It issues only when the output queue has room for it and for every
-  // command behind issue, so the pipeline never stalls on the command output. The same credit
-  // bounds the doorbell wait: after OutDepth commands in a row the credit is spent until the
-  // oldest one leaves the queue, and the doorbell takes that cycle.
+  // Spill ops go first, then commands. An op that passes on issues only when the output queue
+  // has room for it and for every such op behind issue, so the pipeline never stalls on the
+  // output. The same credit bounds the doorbell wait: after OutDepth commands in a row the
+  // credit is spent until the oldest one leaves the queue, and the doorbell takes that cycle.
+  // Doorbells wait while a spill op waits, so that an install takes effect before every
+  // doorbell accepted after it.
   assign cmd_in_flight = 2'(read_valid_q && read_op_q.is_cmd) +
       2'(decide_valid_q && decide_op_q.is_cmd) + 2'(out_push_q);
   assign cmd_credit = (32'(out_count) + 32'(cmd_in_flight)) < OutDepth;
-  assign issue_cmd = cmd_head_valid && cmd_credit;
-  assign issue_db = db_head_valid && !issue_cmd;
+  assign spill_pending = evict_head_valid || install_head_valid;
+  assign issue_evict = evict_head_valid && cmd_credit;
+  assign issue_install = install_head_valid && !evict_head_valid && cmd_credit;
+  assign issue_cmd = cmd_head_valid && !spill_pending && cmd_credit;
+  assign issue_pass = issue_evict || issue_install || issue_cmd;
+  assign issue_db = db_head_valid && !spill_pending && !issue_cmd;
 
   always_comb begin
     issue_op = '0;
-    issue_op.is_cmd = issue_cmd;
+    issue_op.is_cmd = issue_pass;
     issue_op.db = db_head;
     issue_op.cmd = cmd_head;
-    issue_slot = issue_cmd ? cmd_head.cmd.flow[FlowSlotWidth-1:0] : db_head.flow[FlowSlotWidth-1:0];
+    issue_op.install = install_head;
+    issue_slot = db_head.flow[FlowSlotWidth-1:0];
+    if (issue_evict) begin
+      issue_op.cmd = '0;
+      issue_op.cmd.cmd.flow = evict_head_flow;
+      issue_op.spill.kind = LaneEvict;
+      issue_op.spill.entry = evict_head_entry;
+      issue_slot = evict_head_flow[FlowSlotWidth-1:0];
+    end else if (issue_install) begin
+      issue_op.cmd = '0;
+      issue_op.cmd.cmd.flow = install_head.flow;
+      issue_op.spill.kind = LaneInstall;
+      issue_slot = install_head.flow[FlowSlotWidth-1:0];
+    end else if (issue_cmd) begin
+      issue_slot = cmd_head.cmd.flow[FlowSlotWidth-1:0];
+    end
   end
 
   // OWN RAMS
@@ -199,7 +284,7 @@ module atr_db
       .WIDTH($bits(tag_t))
   ) u_gen_ram (
       .clk_i  (clk_i),
-      .re_i   (issue_db || issue_cmd),
+      .re_i   (issue_db || issue_pass),
       .raddr_i(issue_slot),
       .rdata_o(tag_rdata),
       .we_i   (ram_we),
@@ -212,7 +297,7 @@ module atr_db
       .WIDTH(PosWidth)
   ) u_count_ram (
       .clk_i  (clk_i),
-      .re_i   (issue_db || issue_cmd),
+      .re_i   (issue_db || issue_pass),
       .raddr_i(issue_slot),
       .rdata_o(count_rdata),
       .we_i   (ram_we),
@@ -226,7 +311,7 @@ module atr_db
       read_valid_q   <= 1'b0;
       decide_valid_q <= 1'b0;
     end else begin
-      read_valid_q   <= issue_db || issue_cmd;
+      read_valid_q   <= issue_db || issue_pass;
       decide_valid_q <= read_valid_q;
     end
   end
@@ -259,8 +344,16 @@ module atr_db
   assign count_step = decide_op_q.db.count - merged.count;
   assign count_ahead = !count_step[PosWidth-1] && count_step != '0;
   assign db_accept = decide_valid_q && !decide_op_q.is_cmd && in_range && tag_match && count_ahead;
-  assign cmd_apply = decide_valid_q && decide_op_q.is_cmd && in_range &&
-      decide_op_q.cmd.status == CplOk;
+  assign cmd_apply = decide_valid_q && decide_op_q.is_cmd && decide_op_q.spill.kind == LaneCommand &&
+      in_range && decide_op_q.cmd.status == CplOk;
+  assign decide_evict = decide_valid_q && decide_op_q.is_cmd && decide_op_q.spill.kind == LaneEvict;
+  assign decide_install = decide_valid_q && decide_op_q.is_cmd &&
+      decide_op_q.spill.kind == LaneInstall;
+
+  // The held count of an install is an ordinary doorbell on the restored entries.
+  assign held_step = decide_op_q.install.held_count - decide_op_q.install.count;
+  assign held_gen_match = decide_op_q.install.held_gen == decide_op_q.install.gen;
+  assign held_ahead = !held_step[PosWidth-1] && held_step != '0;
 
   always_comb begin
     write_valid_d = 1'b0;
@@ -288,6 +381,32 @@ module atr_db
       write_dc_d          = 1'b1;
     end
 
+    // An evict leaves the slot without a live flow, so a doorbell that slips past the spill
+    // unit's residency check cannot write the evicted flow's count.
+    if (decide_evict) begin
+      write_valid_d          = 1'b1;
+      write_d.state.tag.live = 1'b0;
+    end
+
+    if (decide_install) begin
+      write_valid_d          = 1'b1;
+      write_d.state.tag.live = 1'b1;
+      write_d.state.tag.high = decide_flow[FlowIdWidth-1:FlowSlotWidth];
+      write_d.state.tag.gen  = decide_op_q.install.gen;
+      write_d.state.count    = decide_op_q.install.count;
+      write_dc_d             = 1'b1;
+      if (decide_op_q.install.held_valid) begin
+        if (!held_gen_match) begin
+          cnt_inc_d[CntDoorbellGen] = 1'b1;
+        end else if (!held_ahead) begin
+          cnt_inc_d[CntDoorbellStale] = 1'b1;
+        end else begin
+          cnt_inc_d[CntDoorbells] = 1'b1;
+          write_d.state.count     = decide_op_q.install.held_count;
+        end
+      end
+    end
+
     if (cmd_apply) begin
       case (decide_op_q.cmd.cmd.op)
         CmdCreate: begin
@@ -305,6 +424,13 @@ module atr_db
         default: ;
       endcase
     end
+  end
+
+  // The evict reads both entries after every older op of the slot has written them.
+  always_comb begin
+    out_d             = '{cmd: decide_op_q.cmd, spill: decide_op_q.spill};
+    out_d.spill.gen   = merged.tag.gen;
+    out_d.spill.count = merged.count;
   end
 
   // ATTENTION
@@ -337,7 +463,7 @@ module atr_db
     for (int unsigned k = 1; k < History; k++) begin
       history_q[k] <= history_q[k-1];
     end
-    out_cmd_q <= decide_op_q.cmd;
+    out_q <= out_d;
   end
 
   assign ram_we    = sweeping || history_valid_q[0];
@@ -352,18 +478,21 @@ module atr_db
   // COMMAND OUTPUT
   atr_fifo #(
       .DEPTH(OutDepth),
-      .WIDTH($bits(cmd_pass_t))
+      .WIDTH($bits(out_t))
   ) u_out_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (out_push_q),
       .in_ready_o (out_ready),
-      .in_data_i  (out_cmd_q),
+      .in_data_i  (out_q),
       .out_valid_o(cmd_valid_o),
       .out_ready_i(cmd_ready_i),
-      .out_data_o (cmd_o),
+      .out_data_o (out_head),
       .count_o    (out_count)
   );
+
+  assign cmd_o       = out_head.cmd;
+  assign cmd_spill_o = out_head.spill;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -373,16 +502,19 @@ module atr_db
     if (!rst_ni) begin
       db_wait_q <= 0;
     end else begin
-      db_wait_q <= (db_head_valid && !issue_db) ? db_wait_q + 1 : 0;
+      db_wait_q <= (db_head_valid && !issue_db && !spill_pending) ? db_wait_q + 1 : 0;
     end
   end
 `endif
 
   `ATR_ASSERT(DoorbellWaitBound_A, db_wait_q <= OutDepth)
   `ATR_ASSERT(OutRoom_A, out_push_q |-> out_ready)
-  `ATR_ASSERT(OneIssue_A, !(issue_db && issue_cmd))
-  `ATR_ASSERT(NoInputBeforeInit_A,
-              !init_done_q |-> !s_db_tready_o && !cmd_ready_o && !issue_db && !issue_cmd)
+  `ATR_ASSERT(OneIssue_A, $onehot0({issue_db, issue_cmd, issue_evict, issue_install}))
+  `ATR_ASSERT(
+      NoInputBeforeInit_A,
+      !init_done_q |-> !s_db_tready_o && !cmd_ready_o && !evict_ready_o && !install_ready_o && !issue_db && !issue_pass)
+  `ATR_ASSERT(NoDoorbellBesideSpill_A, spill_pending |-> !issue_db)
+  `ATR_ASSERT(EvictReadsOnly_A, decide_evict |=> !write_dc_q)
   `ATR_ASSERT(OneCount_A, $onehot0(cnt_inc_o))
   `ATR_ASSERT(DoorbellCounted_A, decide_valid_q && !decide_op_q.is_cmd |=> $onehot(cnt_inc_o))
   `ATR_ASSERT(WakeWithWrite_A, atn_valid_o |-> dc_we_o && dc_addr_o == atn_slot_o)

@@ -4,70 +4,88 @@
 module atr_sched
   import atr_pkg::*;
   import atr_sched_pkg::*;
+  import atr_spill_pkg::spill_record_t;
+  import atr_spill_pkg::spill_evict_beat_t;
+  import atr_spill_pkg::spill_install_beat_t;
+  import atr_spill_pkg::RecordBeats;
+  import atr_spill_pkg::RecordBits;
+  import atr_spill_pkg::WbIdxWidth;
+  import atr_spill_pkg::PadBits;
 #(
     parameter int unsigned Flows = 4096,
     parameter int unsigned Paths = 1,
     parameter bit PathEn = 1'b0,
     localparam int unsigned FlowSlotWidth = $clog2(Flows)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // Only the low 32 bits of time are stamped into GRANTED.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [             63:0] time_ns_i,
+    input  logic                [             63:0] time_ns_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [   CycleWidth-1:0] now_i,
-    output logic                            m_gnt_tvalid_o,
-    input  logic                            m_gnt_tready_i,
-    output grant_desc_t                     m_gnt_tdata_o,
-    input  logic                            cmd_valid_i,
-    output logic                            cmd_ready_o,
-    input  cmd_pass_t                       cmd_i,
-    output logic                            cpl_valid_o,
-    input  logic                            cpl_ready_i,
-    output cpl_t                            cpl_o,
-    input  profile_t                        profile_i        [NumProfiles],
+    input  logic                [   CycleWidth-1:0] now_i,
+    output logic                                    m_gnt_tvalid_o,
+    input  logic                                    m_gnt_tready_i,
+    output grant_desc_t                             m_gnt_tdata_o,
+    input  logic                                    cmd_valid_i,
+    output logic                                    cmd_ready_o,
+    input  cmd_pass_t                               cmd_i,
+    input  spill_op_t                               cmd_spill_i,
+    output logic                                    cpl_valid_o,
+    input  logic                                    cpl_ready_i,
+    output cpl_t                                    cpl_o,
+    input  profile_t                                profile_i         [NumProfiles],
     // Only the class quanta concern the grant lane.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  config_t                         config_i,
+    input  config_t                                 config_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            pf_re_o,
-    output logic        [FlowSlotWidth-1:0] pf_addr_o,
-    input  param_flow_t                     pf_rdata_i,
-    output logic                            pp_re_o,
-    output logic        [FlowSlotWidth-1:0] pp_addr_o,
-    input  param_path_t                     pp_rdata_i       [      Paths],
-    output logic                            dc_re_o,
-    output logic        [FlowSlotWidth-1:0] dc_addr_o,
-    input  logic        [     PosWidth-1:0] dc_rdata_i,
-    output logic        [        Paths-1:0] gr_we_o,
-    output logic        [FlowSlotWidth-1:0] gr_addr_o,
-    output granted_t                        gr_wdata_o       [      Paths],
-    input  logic        [FlowSlotWidth-1:0] rs_slot_i        [          2],
-    output run_state_e                      rs_state_o       [          2],
-    input  logic        [              1:0] atn_valid_i,
-    input  logic        [FlowSlotWidth-1:0] atn_slot_i       [          2],
+    output logic                                    pf_re_o,
+    output logic                [FlowSlotWidth-1:0] pf_addr_o,
+    input  param_flow_t                             pf_rdata_i,
+    output logic                                    pp_re_o,
+    output logic                [FlowSlotWidth-1:0] pp_addr_o,
+    input  param_path_t                             pp_rdata_i        [      Paths],
+    output logic                                    dc_re_o,
+    output logic                [FlowSlotWidth-1:0] dc_addr_o,
+    input  logic                [     PosWidth-1:0] dc_rdata_i,
+    output logic                [        Paths-1:0] gr_we_o,
+    output logic                [FlowSlotWidth-1:0] gr_addr_o,
+    output granted_t                                gr_wdata_o        [      Paths],
+    input  logic                [FlowSlotWidth-1:0] rs_slot_i         [          2],
+    output run_state_e                              rs_state_o        [          2],
+    input  logic                [              1:0] atn_valid_i,
+    input  logic                [FlowSlotWidth-1:0] atn_slot_i        [          2],
     // wheel
-    output logic                            whl_ins_valid_o,
-    input  logic                            whl_ins_ready_i,
-    output logic        [FlowSlotWidth-1:0] whl_ins_slot_o,
-    output logic        [   CycleWidth-1:0] whl_ins_due_o,
-    output logic        [   ClassWidth-1:0] whl_ins_class_o,
-    output logic                            whl_ins_resched_o,
-    input  logic        [   NumClasses-1:0] whl_ready_i,
-    output logic                            whl_pop_valid_o,
-    output logic        [   ClassWidth-1:0] whl_pop_class_o,
-    input  logic                            whl_pop_valid_i,
-    input  logic                            whl_pop_live_i,
-    input  logic        [FlowSlotWidth-1:0] whl_pop_slot_i,
-    input  logic        [   CycleWidth-1:0] whl_pop_due_i,
-    output logic        [  NumCounters-1:0] cnt_inc_o,
-    output logic        [  BudgetWidth-1:0] grant_bytes_o,
+    output logic                                    whl_ins_valid_o,
+    input  logic                                    whl_ins_ready_i,
+    output logic                [FlowSlotWidth-1:0] whl_ins_slot_o,
+    output logic                [   CycleWidth-1:0] whl_ins_due_o,
+    output logic                [   ClassWidth-1:0] whl_ins_class_o,
+    output logic                                    whl_ins_resched_o,
+    input  logic                [   NumClasses-1:0] whl_ready_i,
+    output logic                                    whl_pop_valid_o,
+    output logic                [   ClassWidth-1:0] whl_pop_class_o,
+    input  logic                                    whl_pop_valid_i,
+    input  logic                                    whl_pop_live_i,
+    input  logic                [FlowSlotWidth-1:0] whl_pop_slot_i,
+    input  logic                [   CycleWidth-1:0] whl_pop_due_i,
+    output logic                [  NumCounters-1:0] cnt_inc_o,
+    output logic                [  BudgetWidth-1:0] grant_bytes_o,
     // timer arming, a grant that found its path empty
-    output logic                            arm_valid_o,
-    output logic        [FlowSlotWidth-1:0] arm_slot_o,
-    output logic        [      TsWidth-1:0] arm_time_o,
-    output logic                            init_done_o
+    output logic                                    arm_valid_o,
+    output logic                [FlowSlotWidth-1:0] arm_slot_o,
+    output logic                [      TsWidth-1:0] arm_time_o,
+    // spill records
+    output logic                                    evict_beat_valid_o,
+    input  logic                                    evict_beat_ready_i,
+    output spill_evict_beat_t                       evict_beat_o,
+    input  logic                                    install_valid_i,
+    output logic                                    install_ready_o,
+    // The flow and held count of an install are the doorbell path's.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  spill_install_beat_t                     install_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                    init_done_o
 );
 
   localparam int unsigned PopDepth = 8;
@@ -80,6 +98,8 @@ module atr_sched
   `ATR_STATIC_ASSERT(PathCount_A, Paths >= 1 && Paths <= MaxPaths)
   `ATR_STATIC_ASSERT(PathUnit_A, !PathEn || Paths >= 2)
   `ATR_STATIC_ASSERT(SlotSpace_A, FlowSlotWidth <= FlowIdWidth && Flows == 2 ** FlowSlotWidth)
+  `ATR_STATIC_ASSERT(EvictEntry_A, EvictEntryWidth == WbIdxWidth)
+  `ATR_STATIC_ASSERT(ChoiceInPad_A, $bits(choice_record_t) <= PadBits)
 
   // TYPES
   typedef struct packed {
@@ -95,6 +115,7 @@ module atr_sched
     logic [FlowSlotWidth-1:0] slot;
     run_state_e               found;
     cmd_pass_t                cmd;
+    spill_op_t                spill;
     logic [CycleWidth-1:0]    now;
     logic [TsWidth-1:0]       time_ns;
     logic                     attn_hit;
@@ -115,6 +136,8 @@ module atr_sched
     logic                  cpl;
     cpl_t                  cpl_data;
     logic                  own_attn;
+    logic                  evict;
+    choice_record_t        choice;      // path-choice row read by an evict
   } result_t;
 
   // INIT SWEEP
@@ -138,9 +161,15 @@ module atr_sched
   assign init_done_o = init_done_q;
 
   // COMMAND HOLD
-  logic      cmd_hold_q;
-  cmd_pass_t cmd_q;
-  logic      take_cmd;
+  logic           cmd_hold_q;
+  cmd_pass_t      cmd_q;
+  spill_op_t      spill_q;
+  logic           take_cmd;
+
+  // SPILL RECORD STATE
+  logic           evict_busy_q;  // an evict is in the pipeline or its beats are leaving
+  logic           restore_full_q;  // every beat of an install has arrived
+  sched_restore_t restore_q;
 
   assign cmd_ready_o = init_done_q && !cmd_hold_q;
 
@@ -156,7 +185,8 @@ module atr_sched
 
   always_ff @(posedge clk_i) begin
     if (cmd_valid_i && cmd_ready_o) begin
-      cmd_q <= cmd_i;
+      cmd_q   <= cmd_i;
+      spill_q <= cmd_spill_i;
     end
   end
 
@@ -199,6 +229,10 @@ module atr_sched
     if (s4_valid_q && s4_q.kind != SchedPop && s4_q.found == RunScheduled) owner_inflight = 1'b1;
     if (s5_valid_q && s5_q.kind != SchedPop && s5_q.found == RunScheduled) owner_inflight = 1'b1;
   end
+
+  function automatic logic lane_kind(sched_op_e kind);
+    return kind == SchedCommand || kind == SchedEvict || kind == SchedInstall;
+  endfunction
 
   function automatic logic attn_seen(logic [FlowSlotWidth-1:0] slot, logic [1:0] valid,
                                      logic [FlowSlotWidth-1:0] slots[2]);
@@ -244,7 +278,7 @@ module atr_sched
       .own_set_i          (own_attn),
       .own_set_slot_i     (s5_q.slot),
       .clear_issue_i      (take_attn),
-      .clear_decide_i     (s4_valid_q && s4_q.kind != SchedCommand),
+      .clear_decide_i     (s4_valid_q && !lane_kind(s4_q.kind)),
       .clear_decide_slot_i(s4_q.slot),
       .scan_i             (init_done_q),
       .served_i           (take_attn),
@@ -307,6 +341,7 @@ module atr_sched
   logic attn_ready_to_issue;
   logic pop_ready_to_issue;
   logic owner_waiting;
+  logic lane_op_ready;
   logic [5:0] attn_wait_q;
   logic attn_force;
 
@@ -320,8 +355,11 @@ module atr_sched
   assign attn_bank = pace_bank(FlowIdWidth'(attn_slot));
   assign pop_bank = pace_bank(FlowIdWidth'(pop_head_slot));
 
-  assign cmd_ready_to_issue = cmd_hold_q && look_state[0] != RunPipeline &&
-                              (32'(cpl_count) + 32'(cmd_inflight) < CplDepth) &&
+  assign lane_op_ready = (32'(cpl_count) + 32'(cmd_inflight) < CplDepth) &&
+                         (spill_q.kind != LaneEvict || !evict_busy_q) &&
+                         (spill_q.kind != LaneInstall || restore_full_q);
+
+  assign cmd_ready_to_issue = cmd_hold_q && look_state[0] != RunPipeline && lane_op_ready &&
                               bank_open[cmd_bank] &&
                               (look_state[0] != RunScheduled || pop_quiet);
 
@@ -332,8 +370,7 @@ module atr_sched
   assign pop_ready_to_issue = pop_head_valid && bank_open[pop_bank];
 
   // A command that cannot issue for want of completion room must not hold up the pops.
-  assign owner_waiting = (cmd_hold_q && look_state[0] == RunScheduled &&
-                          (32'(cpl_count) + 32'(cmd_inflight) < CplDepth)) ||
+  assign owner_waiting = (cmd_hold_q && look_state[0] == RunScheduled && lane_op_ready) ||
                          (attn_found && look_attn[1] && look_state[1] == RunScheduled);
 
   assign attn_force = attn_wait_q == 6'(AttnForceCycles);
@@ -373,8 +410,13 @@ module atr_sched
     s0_op.now     = now_i;
     s0_op.time_ns = time_ns_i[TsWidth-1:0];
     s0_op.cmd     = cmd_q;
+    s0_op.spill   = spill_q;
     if (take_cmd) begin
-      s0_op.kind     = SchedCommand;
+      case (spill_q.kind)
+        LaneEvict:   s0_op.kind = SchedEvict;
+        LaneInstall: s0_op.kind = SchedInstall;
+        default:     s0_op.kind = SchedCommand;
+      endcase
       s0_op.slot     = look_slot[0];
       s0_op.found    = look_state[0];
       s0_op.attn_hit = look_attn[0];
@@ -480,6 +522,7 @@ module atr_sched
       .pp_rdata_i (pp_rdata_i),
       .dc_rdata_i (dc_rdata_i),
       .profile_i  (profile_i),
+      .restore_i  (restore_q),
       .result_o   (s5_result_q)
   );
 
@@ -497,11 +540,19 @@ module atr_sched
   assign retire_state = s5_result_q.state;
   assign own_attn = s5_valid_q && s5_result_q.own_attn;
   assign pace_we = s5_valid_q && (s5_result_q.pace_we || earlier);
-  assign pace_wdata = s5_result_q.pace;
 
-  assign insert_now = s5_valid_q && (s5_result_q.insert || earlier);
-  assign insert_slot = s5_q.slot;
-  assign insert_due = s5_result_q.due;
+  // An evict carries the row as it found it into the record and leaves the slot without a
+  // live flow.
+  always_comb begin
+    pace_wdata = s5_result_q.pace;
+    if (s5_result_q.evict) begin
+      pace_wdata.flow.live = 1'b0;
+    end
+  end
+
+  assign insert_now   = s5_valid_q && (s5_result_q.insert || earlier);
+  assign insert_slot  = s5_q.slot;
+  assign insert_due   = s5_result_q.due;
   assign insert_class = s5_result_q.pace.flow.class_id;
 
   // WHEEL INSERTION
@@ -628,6 +679,131 @@ module atr_sched
     end
   end
 
+  // EVICT RECORD
+  // An evict is followed by no other evict until its 16 beats have left. Only the grant lane's
+  // fields are set, and the event lane's bits are zero.
+  localparam int unsigned BeatWidth = RecordBits / RecordBeats;
+  localparam int unsigned BeatIdxWidth = $clog2(RecordBeats);
+
+  logic                             evict_out_q;
+  logic          [BeatIdxWidth-1:0] evict_beat_q;
+  logic          [  WbIdxWidth-1:0] evict_entry_q;
+  logic                             evict_work_q;
+  spill_record_t                    evict_record_q;
+  spill_record_t                    evict_record_d;
+  logic          [  RecordBits-1:0] evict_flat;
+  logic                             evict_retire;
+  logic                             evict_last;
+
+  assign evict_retire = s5_valid_q && s5_result_q.evict;
+  assign evict_last   = evict_beat_valid_o && evict_beat_ready_i &&
+                        32'(evict_beat_q) == RecordBeats - 1;
+
+  always_comb begin
+    evict_record_d              = '0;
+    evict_record_d.head.gen     = s5_q.spill.gen;
+    evict_record_d.head.count   = s5_q.spill.count;
+    evict_record_d.head.granted = s5_result_q.pace.flow.granted;
+    evict_record_d.body.pace    = s5_result_q.pace.flow;
+    for (int unsigned p = 0; p < Paths; p++) begin
+      evict_record_d.body.granted[p].granted  = s5_result_q.pace.granted[p];
+      evict_record_d.body.granted[p].start_ns = s5_result_q.pace.start_ns[p];
+    end
+    evict_record_d.pad[$bits(choice_record_t)-1:0] = s5_result_q.choice;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_busy_q <= 1'b0;
+      evict_out_q  <= 1'b0;
+      evict_beat_q <= '0;
+    end else begin
+      if (take_cmd && spill_q.kind == LaneEvict) begin
+        evict_busy_q <= 1'b1;
+      end else if (evict_last) begin
+        evict_busy_q <= 1'b0;
+      end
+      if (evict_retire) begin
+        evict_out_q  <= 1'b1;
+        evict_beat_q <= '0;
+      end else if (evict_beat_valid_o && evict_beat_ready_i) begin
+        evict_out_q  <= !evict_last;
+        evict_beat_q <= evict_beat_q + 1'b1;
+      end
+    end
+  end
+
+  // The lane's share of the work flag is the backlog, against the count the evict found in the
+  // doorbell path.
+  always_ff @(posedge clk_i) begin
+    if (evict_retire) begin
+      evict_record_q <= evict_record_d;
+      evict_entry_q  <= s5_q.spill.entry;
+      evict_work_q   <= s5_q.spill.count != s5_result_q.pace.flow.granted;
+    end
+  end
+
+  assign evict_flat = evict_record_q;
+
+  always_comb begin
+    evict_beat_o       = '0;
+    evict_beat_o.entry = evict_entry_q;
+    evict_beat_o.beat  = evict_beat_q;
+    evict_beat_o.work  = evict_work_q && 32'(evict_beat_q) == RecordBeats - 1;
+    for (int unsigned k = 0; k < RecordBeats; k++) begin
+      if (32'(evict_beat_q) == k) begin
+        evict_beat_o.data = evict_flat[k*BeatWidth+:BeatWidth];
+      end
+    end
+  end
+
+  assign evict_beat_valid_o = evict_out_q;
+
+  // INSTALL RECORD
+  // The grant lane's fields are taken from the beats as they pass and held until the install
+  // op has read them.
+  sched_restore_t restore_d;
+  logic           install_take;
+
+  assign install_ready_o = init_done_q && !restore_full_q;
+  assign install_take    = install_valid_i && install_ready_o;
+
+  always_comb begin
+    spill_record_t                  held;
+    logic          [RecordBits-1:0] flat;
+
+    held                                 = '0;
+    held.body.pace                       = restore_q.pace;
+    held.body.granted                    = restore_q.granted;
+    held.pad[$bits(choice_record_t)-1:0] = restore_q.choice;
+    flat                                 = held;
+    for (int unsigned k = 0; k < RecordBeats; k++) begin
+      if (32'(install_i.beat) == k) begin
+        flat[k*BeatWidth+:BeatWidth] = install_i.data;
+      end
+    end
+    held              = flat;
+    restore_d.pace    = held.body.pace;
+    restore_d.granted = held.body.granted;
+    restore_d.choice  = held.pad[$bits(choice_record_t)-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_full_q <= 1'b0;
+    end else if (install_take && install_i.last) begin
+      restore_full_q <= 1'b1;
+    end else if (s5_valid_q && s5_q.kind == SchedInstall) begin
+      restore_full_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_take) begin
+      restore_q <= restore_d;
+    end
+  end
+
   // CLASS CHOICE
   assign drr_enable = init_done_q && !owner_inflight && !owner_waiting &&
                       (resched_queued_q == '0) &&
@@ -695,6 +871,16 @@ module atr_sched
   `ATR_ASSERT(ArmWithGranted_A, arm_valid_o |-> arm_written)
   `ATR_ASSERT(ProbeBudgetZero_A,
               m_gnt_tvalid_o && m_gnt_tdata_o.probe |-> m_gnt_tdata_o.budget == '0)
+  `ATR_ASSERT(EvictBeatHeld_A,
+              evict_beat_valid_o && !evict_beat_ready_i |=> evict_beat_valid_o && $stable
+              (evict_beat_o))
+  `ATR_ASSERT(OneEvictRecord_A, evict_retire |-> !evict_out_q)
+  `ATR_ASSERT(
+      EvictNoGrant_A,
+      s5_valid_q && s5_result_q.evict |-> !s5_result_q.grant && !s5_result_q.insert && s5_result_q.granted_we == '0)
+  `ATR_ASSERT(InstallComplete_A, s0_valid && s0_op.kind == SchedInstall |-> restore_full_q)
+  `ATR_ASSERT(InstallBeatsInOrder_A,
+              install_take |-> install_i.last == (32'(install_i.beat) == RecordBeats - 1))
 
   if (!PathEn) begin : gen_no_probe
     `ATR_ASSERT(NoProbeWithoutPathUnit_A, !(m_gnt_tvalid_o && m_gnt_tdata_o.probe))

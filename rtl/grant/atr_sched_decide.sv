@@ -13,35 +13,40 @@ module atr_sched_decide
     parameter type result_t = logic,
     localparam int unsigned FlowSlotWidth = $clog2(Flows)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic        [   CycleWidth-1:0] now_i,
-    input  logic        [              1:0] atn_valid_i,
-    input  logic        [FlowSlotWidth-1:0] atn_slot_i [          2],
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic           [   CycleWidth-1:0] now_i,
+    input  logic           [              1:0] atn_valid_i,
+    input  logic           [FlowSlotWidth-1:0] atn_slot_i [          2],
     // ops in S1 to S5
-    input  logic                            s1_valid_i,
-    input  logic                            s2_valid_i,
-    input  logic                            s4_valid_i,
-    input  logic                            s5_valid_i,
-    // The ops travel whole and the early stages read only a few of their fields.
+    input  logic                               s1_valid_i,
+    input  logic                               s2_valid_i,
+    input  logic                               s4_valid_i,
+    input  logic                               s5_valid_i,
+    // The ops travel whole, the early stages read only a few of their fields, and the evict's
+    // doorbell entries go round the decision.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  op_t                             s1_op_i,
-    input  op_t                             s2_op_i,
-    input  op_t                             s3_op_i,
+    input  op_t                                s1_op_i,
+    input  op_t                                s2_op_i,
+    input  op_t                                s3_op_i,
+    input  op_t                                s4_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  op_t                             s4_op_i,
     // table reads, S1
-    input  pace_t                           pace_i,
-    input  logic        [     PosWidth-1:0] dc_rdata_i,
+    input  pace_t                              pace_i,
+    input  logic           [     PosWidth-1:0] dc_rdata_i,
     // table reads, S2
     // Weights, scores and probe requests are read only with the path unit, and weights and
     // scores only for the paths of the build.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  param_flow_t                     pf_rdata_i,
-    input  param_path_t                     pp_rdata_i [      Paths],
+    input  param_flow_t                        pf_rdata_i,
+    input  param_path_t                        pp_rdata_i [      Paths],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  profile_t                        profile_i  [NumProfiles],
-    output result_t                         result_o                   // S5
+    input  profile_t                           profile_i  [NumProfiles],
+    // Only the paths of the build are restored.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sched_restore_t                     restore_i,                 // held until S5
+    /* verilator lint_on UNUSEDSIGNAL */
+    output result_t                            result_o                   // S5
 );
 
   localparam int unsigned PathIdxWidth = (Paths > 1) ? $clog2(Paths) : 1;
@@ -507,6 +512,33 @@ module atr_sched_decide
           s4_result.pace.flow.vtime = vtime_next;
           probe_grant = b.paths.probe;
         end
+      end
+
+      // The slot keeps its wheel node, as for a destroy, and the node is freed when it pops.
+      SchedEvict: begin
+        s4_result.evict   = 1'b1;
+        s4_result.pace_we = 1'b1;
+        s4_result.state   = (s4_op_i.found == RunScheduled) ? RunScheduled : RunIdle;
+        for (int unsigned p = 0; p < Paths; p++) begin
+          s4_result.choice.credit[p] = b.paths.row.credit[p];
+          s4_result.choice.sent[p]   = b.paths.row.sent[p];
+        end
+      end
+
+      // Plain writes of the restored rows, then attention. A scheduled slot keeps its node.
+      SchedInstall: begin
+        s4_result.pace_we = 1'b1;
+        s4_result.pace.flow = restore_i.pace;
+        s4_result.granted_we = '1;
+        for (int unsigned p = 0; p < Paths; p++) begin
+          s4_result.pace.granted[p]  = restore_i.granted[p].granted;
+          s4_result.pace.start_ns[p] = restore_i.granted[p].start_ns;
+          s4_choice.credit[p]        = restore_i.choice.credit[p];
+          s4_choice.sent[p]          = restore_i.choice.sent[p];
+        end
+        s4_choice_we = PathEn;
+        s4_result.state = (s4_op_i.found == RunScheduled) ? RunScheduled : RunIdle;
+        s4_result.own_attn = 1'b1;
       end
 
       SchedCommand: begin

@@ -4,11 +4,13 @@ package atr_sched_pkg;
   import atr_pkg::*;
 
   // OP KINDS
-  typedef enum logic [1:0] {
-    SchedPop = 2'd0,  // head of a class ready list
-    SchedWake = 2'd1,  // attention on an idle or blocked flow
-    SchedResched = 2'd2,  // attention on a scheduled flow
-    SchedCommand = 2'd3
+  typedef enum logic [2:0] {
+    SchedPop = 3'd0,  // head of a class ready list
+    SchedWake = 3'd1,  // attention on an idle or blocked flow
+    SchedResched = 3'd2,  // attention on a scheduled flow
+    SchedCommand = 3'd3,
+    SchedEvict = 3'd4,
+    SchedInstall = 3'd5
   } sched_op_e;
 
   // PACE FLOW FIELDS
@@ -26,6 +28,34 @@ package atr_sched_pkg;
     logic [BudgetWidth-1:0]       last_budget;
   } pace_flow_t;
 
+  // SPILL OPS
+  // Evicts and installs travel from the doorbell path to the grant lane in the command queue,
+  // in order with the commands. The flow of every kind sits in the command's flow field.
+  localparam int unsigned EvictEntryWidth = 3;
+
+  typedef enum logic [1:0] {
+    LaneCommand = 2'd0,
+    LaneEvict   = 2'd1,
+    LaneInstall = 2'd2
+  } lane_op_e;
+
+  typedef struct packed {
+    lane_op_e                   kind;
+    logic [EvictEntryWidth-1:0] entry;  // write-back entry of an evict
+    logic [GenWidth-1:0]        gen;    // DOORBELL_GEN as the evict found it
+    logic [PosWidth-1:0]        count;  // DOORBELL_COUNT as the evict found it
+  } spill_op_t;
+
+  // Doorbell entries of an install, from the record header, and the held doorbell count
+  typedef struct packed {
+    logic [FlowIdWidth-1:0] flow;
+    logic [GenWidth-1:0]          gen;
+    logic [PosWidth-1:0]          count;
+    logic                         held_valid;
+    logic [GenWidth-1:0]          held_gen;
+    logic [PosWidth-1:0]          held_count;
+  } db_install_t;
+
   // LIMITS
   localparam int unsigned QuantumLog2Min = 8;
   localparam int unsigned QuantumLog2Max = 16;
@@ -39,6 +69,19 @@ package atr_sched_pkg;
   localparam int unsigned ShareSumWidth = ShareWidth + 3;
   localparam logic [CreditWidth-1:0] CreditMax = {1'b0, {(CreditWidth - 1) {1'b1}}};
   localparam logic [CreditWidth-1:0] CreditMin = {1'b1, {(CreditWidth - 1) {1'b0}}};
+
+  // Path-choice row of a flow as a spill record keeps it, for every path of the largest build
+  typedef struct packed {
+    logic [MaxPaths-1:0][ProbeSeqWidth-1:0] sent;
+    logic [MaxPaths-1:0][CreditWidth-1:0]   credit;
+  } choice_record_t;
+
+  // Grant-lane state of a flow as an install restores it
+  typedef struct packed {
+    choice_record_t          choice;
+    granted_t [MaxPaths-1:0] granted;
+    pace_flow_t              pace;
+  } sched_restore_t;
 
   function automatic logic [ShareWidth-1:0] path_share(logic [WeightWidth-1:0] weight,
                                                        logic [ScoreWidth-1:0] score);

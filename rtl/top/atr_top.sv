@@ -126,6 +126,16 @@ module atr_top
   logic                         db_cmd_valid;
   logic                         db_cmd_ready;
   cmd_pass_t                    db_cmd;
+  atr_sched_pkg::spill_op_t     db_cmd_spill;
+
+  // SPILL OPS
+  // The spill unit is not instantiated yet, so the evict and install ports of the grant lane and
+  // the doorbell path are tied off.
+  logic                                 db_evict_ready;
+  logic                                 db_install_ready;
+  logic                                 sched_evict_valid;
+  atr_spill_pkg::spill_evict_beat_t     sched_evict_beat;
+  logic                                 sched_install_ready;
   logic                         cpl_valid;
   logic                         cpl_ready;
   cpl_t                         cpl;
@@ -402,6 +412,14 @@ module atr_top
     .cmd_valid_o  (db_cmd_valid),
     .cmd_ready_i  (db_cmd_ready),
     .cmd_o        (db_cmd),
+    .cmd_spill_o  (db_cmd_spill),
+    .evict_valid_i  (1'b0),
+    .evict_ready_o  (db_evict_ready),
+    .evict_flow_i   ('0),
+    .evict_entry_i  ('0),
+    .install_valid_i(1'b0),
+    .install_ready_o(db_install_ready),
+    .install_i      ('0),
     .dc_we_o      (dc_we),
     .dc_addr_o    (dc_waddr),
     .dc_wdata_o   (dc_wdata),
@@ -429,6 +447,7 @@ module atr_top
     .cmd_valid_i      (db_cmd_valid),
     .cmd_ready_o      (db_cmd_ready),
     .cmd_i            (db_cmd),
+    .cmd_spill_i      (db_cmd_spill),
     .cpl_valid_o      (cpl_valid),
     .cpl_ready_i      (cpl_ready),
     .cpl_o            (cpl),
@@ -468,6 +487,12 @@ module atr_top
     .arm_valid_o      (sched_arm_valid),
     .arm_slot_o       (sched_arm_slot),
     .arm_time_o       (sched_arm_time),
+    .evict_beat_valid_o(sched_evict_valid),
+    .evict_beat_ready_i(1'b1),
+    .evict_beat_o      (sched_evict_beat),
+    .install_valid_i   (1'b0),
+    .install_ready_o   (sched_install_ready),
+    .install_i         ('0),
     .init_done_o      (sched_init_done)
   );
 
@@ -723,6 +748,7 @@ module atr_top
 
   // the read source has no unit yet
   logic unused_host;
-  assign unused_host = ^{hm_rd_req_ready, hm_rd_data_valid, hm_rd_data, SpillEn, PathEn, TelEn};
+  assign unused_host = ^{db_evict_ready, db_install_ready, sched_evict_valid, sched_evict_beat,
+                         sched_install_ready, hm_rd_req_ready, hm_rd_data_valid, hm_rd_data, SpillEn, PathEn, TelEn};
 
 endmodule

@@ -7,6 +7,7 @@ module tb_atr_db #(
   timeunit 1ns; timeprecision 100ps;
 
   import atr_pkg::*;
+  import atr_sched_pkg::*;
   import atr_tb_pkg::*;
 
   localparam int unsigned SlotWidth = $clog2(Flows);
@@ -27,6 +28,14 @@ module tb_atr_db #(
   logic                         cmd_out_valid;
   logic                         cmd_out_ready = 1'b0;
   cmd_pass_t                    cmd_out;
+  spill_op_t                    cmd_out_spill;
+  logic                         evict_valid = 1'b0;
+  logic                         evict_ready;
+  logic       [FlowIdWidth-1:0] evict_flow = '0;
+  logic       [            2:0] evict_entry = '0;
+  logic                         install_valid = 1'b0;
+  logic                         install_ready;
+  db_install_t                  install_data = '0;
   logic                         dc_we;
   logic       [  SlotWidth-1:0] dc_addr;
   logic       [   PosWidth-1:0] dc_wdata;
@@ -54,6 +63,14 @@ module tb_atr_db #(
       .cmd_valid_o  (cmd_out_valid),
       .cmd_ready_i  (cmd_out_ready),
       .cmd_o        (cmd_out),
+      .cmd_spill_o  (cmd_out_spill),
+      .evict_valid_i  (evict_valid),
+      .evict_ready_o  (evict_ready),
+      .evict_flow_i   (evict_flow),
+      .evict_entry_i  (evict_entry),
+      .install_valid_i(install_valid),
+      .install_ready_o(install_ready),
+      .install_i      (install_data),
       .dc_we_o      (dc_we),
       .dc_addr_o    (dc_addr),
       .dc_wdata_o   (dc_wdata),

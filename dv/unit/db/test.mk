@@ -1,4 +1,4 @@
-DB_SRCS := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/grant/atr_db.sv \
+DB_SRCS := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/grant/atr_sched_pkg.sv rtl/grant/atr_db.sv \
            dv/unit/common/atr_tb_pkg.sv dv/unit/db/tb_atr_db.sv
 
 # Flows 64 in a 128-ID space puts two IDs on every slot. The second build has one ID per slot.

@@ -9,6 +9,8 @@ module tb_atr_sched #(
 
   import atr_pkg::*;
   import atr_model_pkg::*;
+  import atr_sched_pkg::*;
+  import atr_spill_pkg::*;
   import atr_tb_pkg::*;
 
   localparam int unsigned SlotWidth = $clog2(FLOWS);
@@ -39,6 +41,13 @@ module tb_atr_sched #(
   logic                          cmd_valid;
   logic                          cmd_ready;
   cmd_pass_t                     cmd_data;
+  spill_op_t                     cmd_spill = '0;
+  logic                          evict_beat_valid;
+  logic                          evict_beat_ready = 1'b1;
+  spill_evict_beat_t             evict_beat;
+  logic                          install_valid = 1'b0;
+  logic                          install_ready;
+  spill_install_beat_t           install_beat = '0;
   logic                          cpl_valid;
   logic                          cpl_ready;
   cpl_t                          cpl_data;
@@ -95,6 +104,7 @@ module tb_atr_sched #(
       .cmd_valid_i      (cmd_valid),
       .cmd_ready_o      (cmd_ready),
       .cmd_i            (cmd_data),
+      .cmd_spill_i      (cmd_spill),
       .cpl_valid_o      (cpl_valid),
       .cpl_ready_i      (cpl_ready),
       .cpl_o            (cpl_data),
@@ -134,6 +144,12 @@ module tb_atr_sched #(
       .arm_valid_o      (arm_valid),
       .arm_slot_o       (arm_slot),
       .arm_time_o       (arm_time),
+      .evict_beat_valid_o(evict_beat_valid),
+      .evict_beat_ready_i(evict_beat_ready),
+      .evict_beat_o      (evict_beat),
+      .install_valid_i   (install_valid),
+      .install_ready_o   (install_ready),
+      .install_i         (install_beat),
       .init_done_o      (init_done)
   );
 
