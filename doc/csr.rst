@@ -182,6 +182,24 @@ match over the RAM data in decide. Every op that changes a slot writes the whole
 entry to both RAMs, so one history entry covers both. Back-to-back doorbells to
 one slot thus see each other's counts at one op per clock, with no stall.
 
+Spill ops
+~~~~~~~~~
+
+Evicts (``evict_*``) and installs (``install_*``, a ``db_install_t``) enter
+through skid buffers of their own and go ahead of commands under the same output
+credit. No doorbell issues while either waits at its skid output, so an install
+takes effect before every doorbell accepted after it.
+
+* An evict reads both entries, merged with the history as any op, clears the
+  live bit, and passes the generation and P that it found to the grant lane
+  beside the evict (``cmd_spill_o``).
+* An install writes the live bit, the upper ID bits and the record's
+  generation and count, and then takes its held count as a doorbell of the
+  restored flow. The held count replaces P when its generation matches and it
+  is ahead, and it pulses counter 17, 18 or 20 as a doorbell would. The one
+  write carries the final P to DOORBELL_COUNT. An install raises no attention,
+  because the grant lane sets it once the rest of the flow is restored.
+
 Init sweep
 ~~~~~~~~~~
 
@@ -228,8 +246,12 @@ indices and codes are compared with ``atr_pkg`` and used for bus accesses.
 The doorbell test drives directed and random doorbells and commands, with
 bursts to one slot and to two or three slots in turn, aliased IDs, late,
 duplicated and half-space counts, backpressure on the command output and three
-resets under traffic. A reference written from the doorbell rules predicts
-every counter pulse, DOORBELL_COUNT write, attention and passed command.
+resets under traffic. It also evicts live flows and installs evicted ones, with
+held counts ahead, behind and of another generation, and offers an install and
+a doorbell of the same flow in one cycle. A reference written from the doorbell
+and spill rules predicts every counter pulse, DOORBELL_COUNT write, attention
+and passed op, including the entries that an evict passes on, and checks that
+no doorbell accepted after an install issues before it.
 
 Some timing references come from the design, and we record them here:
 

@@ -339,27 +339,122 @@ are fetch-backs. A candidate is taken or skipped only in a cycle with no other
 bitmap update, because such an update may have cleared it. A skipped flow (its
 slot is being fetched for another ID) waits for the next pass.
 
-What the lanes must add
-~~~~~~~~~~~~~~~~~~~~~~~
+Record beats
+~~~~~~~~~~~~
 
-The unit is not yet connected in ``atr_top``. To connect it, the lanes need:
+Every lane fills only its own fields of ``spill_record_t`` and leaves the other
+bits 0. An evict beat is then the OR of the lanes' beats of the same number, and
+an install beat goes whole to every lane, which takes its own bits from it. The
+layout is that of ``atr_spill_pkg`` at eight paths in every build, so a record
+does not depend on the build that wrote it.
 
-* an evict op in the event lane, the grant lane and the doorbell path, placed
-  behind every op of the slot accepted before the evict handshake. It reads
-  FLOW_CC, the PATH_CC rows, PACE, the GRANTED entries and both DOORBELL
-  entries, cancels the flow's timer and returns the record as 16 beats of
-  ``spill_evict_beat_t`` (the header's generation, producer count and granted
-  count filled in, the work flag on the last beat);
-* an install op in the same three places that writes the rows from the 16
-  install beats as plain writes, then applies the held count as an ordinary
-  doorbell. An install accepted in one cycle must take effect before any
-  doorbell that ``db_out`` presents later;
+.. list-table::
+   :header-rows: 1
+
+   * - Record bits
+     - Beats
+     - Field
+     - Filled by
+   * - 15:0, 31:24, 127:96
+     - 0
+     - flow ID, written and zero bits, write-backs since create
+     - spill unit
+   * - 23:16, 63:32, 95:64
+     - 0
+     - generation and producer count from the doorbell path, granted count
+     - grant lane
+   * - 1140:128
+     - 0 to 4
+     - FLOW_CC row
+     - event lane
+   * - 1340:1141
+     - 4, 5
+     - PACE flow fields (``pace_flow_t``)
+     - grant lane
+   * - 3156:1341
+     - 5 to 12
+     - eight PATH_CC rows
+     - event lane
+   * - 3668:3157
+     - 12 to 14
+     - eight GRANTED entries
+     - grant lane
+   * - 3780:3669
+     - 14
+     - path-choice row (``choice_record_t``: eight credits, eight probe
+       sequences sent)
+     - grant lane
+   * - 4095:3781
+     - 14, 15
+     - unused, 0
+     - none
+
+Beats 0, 4, 5, 12 and 14 carry bits of two lanes. Paths above the build's
+count are 0 in an evicted record and ignored at an install.
+
+The grant lane sets the work flag on its last beat when its backlog ``P - Gf``
+is not 0, with ``P`` as the doorbell path's evict found it. Inflight and a
+probing path are judged where C and the path health are, which is the event
+lane's side, and the top ORs the flags. Inflight must compare C with the G of
+the same record, because the event lane's GRANTED read can lag the grant
+lane's last grant before the evict.
+
+Lane ops
+~~~~~~~~
+
+The doorbell path and the grant lane take evicts and installs as ops in their
+existing op paths, so an op never overtakes an older op of the slot. The
+doorbell path passes every evict and install on to the grant lane through its
+command queue, in order with commands (``spill_op_t`` beside the command).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Doorbell path (``atr_db``)
+     - Grant lane (``atr_sched``)
+   * - evict
+     - reads both DOORBELL entries behind every older doorbell and command,
+       clears the live bit, and passes the generation and count on
+     - runs as a command op behind every op of the slot, returns the record
+       beats, clears ``live`` in PACE and leaves the slot idle, or scheduled
+       with its node until the node pops and is freed
+   * - install
+     - writes both entries from the record header, then applies the held count
+       as a doorbell (written only if ahead and of the same generation), with
+       no attention
+     - waits for all 16 beats, writes PACE, every GRANTED entry and the
+       path-choice row, and sets the slot's attention bit
+
+Spill ops go ahead of commands and doorbells in the doorbell path, and no
+doorbell issues while a spill op waits, so an install takes effect before every
+doorbell accepted after it. Only one evict is in the grant lane at a time, from
+issue until its 16th beat has left. The grant lane takes the next install's
+beats once the previous install op has read its fields.
+
+What the top must add
+~~~~~~~~~~~~~~~~~~~~~
+
+The unit is not yet connected in ``atr_top``, which ties the new ports of
+``atr_db`` and ``atr_sched`` off. To connect it:
+
+* an evict op in the event lane (FLOW_CC and PATH_CC rows, timer cancel) and
+  the event lane's half of the beat split above;
+* ``evict_o`` to the event lane and to ``atr_db`` (``evict_flow_i``,
+  ``evict_entry_i``), with ``evict_ready_i`` the AND of both readies so that both
+  take it in one cycle;
+* a merge that passes evict beat k to the spill unit when both lanes present
+  it, as the OR of their data, with the work flag above;
+* the install beats to the event lane and the grant lane, and beat 0 to
+  ``atr_db`` as ``db_install_t`` (flow, header generation and count, held
+  count), with ``install_ready_i`` the AND of the readies that the beat needs;
 * the event lane's ingress in front of ``ev_i`` (stateless checks) and a
   replay op (``EvReplay``) that counts in counter 23;
 * a command path that asks the unit before a create, modify or destroy, and
   treats ``SpillCmdOffChip`` as OK without touching the contexts;
-* a merge of ``note_o`` into the notification port of ``atr_evt`` and of
-  ``irq_error_o`` into ``IRQ_STATUS[4]``.
+* a merge of ``attn_valid_o`` into the attention bitmap, and of ``note_o`` into
+  the notification port of ``atr_evt`` and of ``irq_error_o`` into
+  ``IRQ_STATUS[4]``.
 
 Verification
 ------------

@@ -1134,7 +1134,9 @@ write-back is one INCR write burst of the same shape with every strobe set.
 The first 16 bytes of a record form its header. The rest holds the flow's
 contexts (FLOW_CC, PACE, the PATH_CC rows and the GRANTED entries of every
 path) in a layout private to the engine, and a fetch must return exactly the
-bytes the last write-back wrote.
+bytes the last write-back wrote. The path-choice credits ``k[p]`` of "Path
+choice (path unit)" travel in the record as well, so an install restores them
+as the evict found them.
 
 .. list-table::
    :header-rows: 1

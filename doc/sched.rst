@@ -306,6 +306,28 @@ node in place, so a destroyed scheduled slot stays scheduled until the node
 pops and is judged. A create on such a slot keeps it scheduled for the same
 reason. Completions leave through a four-entry queue in command order.
 
+Spill ops
+---------
+
+An evict or an install arrives in the command hold register with its
+``spill_op_t`` and issues under the command rules, so it waits while its slot
+is in the pipeline and, for a scheduled slot, until no pop is outstanding. It
+produces no completion.
+
+An evict reads PACE and the path-choice row as any op. At retire it writes PACE
+back with ``live`` cleared, and the slot goes idle. A scheduled slot keeps its
+node, which is freed when it pops, as after a destroy. The record register is
+loaded at retire, and the 16 beats leave from it on ``evict_beat_*``. A later
+evict waits in the hold register until the last beat has left.
+
+Install beats are taken from ``install_*`` into a restore register
+(``sched_restore_t``) while it is free. The install op issues once the last
+beat is in. At retire it writes PACE, every GRANTED entry of the build and the
+path-choice row as plain writes, frees the register and sets the slot's
+attention bit, so the attention server wakes a flow with backlog. The record
+layout and its split with the event lane are in ``doc/host.rst`` ("Record
+beats").
+
 Init sweep
 ----------
 
@@ -427,8 +449,15 @@ Test                      Checks
                           after destroy
 ``sched_model_*``         the mix with 4,096 flows and pop latency 3, the mix
                           with pop latency 1, the gating test with pop latency 3
-``sched_path8_*``         rate, gating, commands, mix, paths and probe with eight
-                          paths and the path unit
+``sched_spill``           evict of an idle flow against the reference's
+                          record, no grant for the evicted slot with attention
+                          and a count ahead, install then evict of a record
+                          with random bits round-trips the grant-lane bits, a
+                          reinstall with a held count woken by the install
+                          alone, evict of a flow waiting in the wheel whose
+                          node is then freed without a grant, and its reinstall
+``sched_path8_*``         rate, gating, commands, mix, paths, probe and spill
+                          with eight paths and the path unit
 ========================  ======================================================
 
 The path reference in the testbench is written from the specification. It

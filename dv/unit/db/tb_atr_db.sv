@@ -1,4 +1,4 @@
-// Doorbell path against a reference written from the doorbell and command rules of the specification.
+// Doorbell path against a reference written from the doorbell, command and spill rules of the specification.
 module tb_atr_db #(
     parameter int unsigned Flows = 64,
     parameter int unsigned FlowSpaceLog2 = 7,
@@ -100,14 +100,26 @@ module tb_atr_db #(
     logic [31:0]          value;
   } dc_write_t;
 
+  typedef struct packed {
+    cmd_pass_t cmd;
+    spill_op_t spill;
+  } pass_t;
+
   int unsigned expect_cnt[$];
   dc_write_t expect_dc[$];
   logic [SlotWidth-1:0] expect_atn[$];
-  cmd_pass_t expect_cmd[$];
+  pass_t expect_cmd[$];
   int unsigned count_slots[$];  // slot of each doorbell waiting for its count
 
   db_desc_t db_sent[$];  // handshaken, not yet issued
+  int unsigned db_sent_installs[$];  // installs handshaken before each doorbell
   cmd_pass_t cmd_sent[$];
+  logic [FlowIdWidth+2:0] evict_sent[$];  // flow and entry
+  db_install_t install_sent[$];
+  int unsigned installs_taken = 0;
+  int unsigned installs_issued = 0;
+  int unsigned evict_count = 0;
+  int unsigned held_applied = 0;
   longint unsigned db_sent_cycle[$];
   longint unsigned cmd_sent_cycle[$];
   longint unsigned cycle = 0;
@@ -159,7 +171,47 @@ module tb_atr_db #(
         ref_live[flow] = 1'b0;
       end
     end
-    expect_cmd.push_back(c);
+    expect_cmd.push_back('{cmd: c, spill: '0});
+  endfunction
+
+  // An evict returns both entries of the slot's occupant and leaves no live flow for doorbells.
+  function automatic void ref_evict(logic [FlowIdWidth+2:0] sent);
+    logic [15:0] flow = sent[FlowIdWidth+2:3];
+    pass_t out = '0;
+    out.cmd.cmd.flow = flow;
+    out.spill.kind = LaneEvict;
+    out.spill.entry = sent[2:0];
+    out.spill.gen = ref_gen[flow];
+    out.spill.count = ref_count[flow];
+    expect_cmd.push_back(out);
+    ref_live[flow] = 1'b0;
+    evict_count++;
+  endfunction
+
+  // An install writes both entries from the record, then applies the held count as a doorbell.
+  function automatic void ref_install(db_install_t in);
+    int unsigned slot = slot_of(in.flow);
+    pass_t out = '0;
+    ref_live[in.flow]  = 1'b1;
+    ref_gen[in.flow]   = in.gen;
+    ref_count[in.flow] = in.count;
+    if (in.held_valid) begin
+      count_slots.push_back(slot);
+      in_flight[slot]++;
+      if (in.held_gen != in.gen) begin
+        expect_cnt.push_back(CntDoorbellGen);
+      end else if ($signed(in.held_count - in.count) <= 0) begin
+        expect_cnt.push_back(CntDoorbellStale);
+      end else begin
+        expect_cnt.push_back(CntDoorbells);
+        ref_count[in.flow] = in.held_count;
+        held_applied++;
+      end
+    end
+    expect_dc.push_back('{SlotWidth'(slot), ref_count[in.flow]});
+    out.cmd.cmd.flow = in.flow;
+    out.spill.kind = LaneInstall;
+    expect_cmd.push_back(out);
   endfunction
 
   function automatic void ref_reset();
@@ -175,7 +227,12 @@ module tb_atr_db #(
     expect_cmd.delete();
     count_slots.delete();
     db_sent.delete();
+    db_sent_installs.delete();
     cmd_sent.delete();
+    evict_sent.delete();
+    install_sent.delete();
+    installs_taken = 0;
+    installs_issued = 0;
     db_sent_cycle.delete();
     cmd_sent_cycle.delete();
   endfunction
@@ -191,6 +248,9 @@ module tb_atr_db #(
 
   db_desc_t         db_queue  [               $];
   cmd_pass_t        cmd_queue [               $];
+  logic [FlowIdWidth+2:0] evict_queue[$];
+  db_install_t      install_queue[$];
+  db_install_t      off_chip[$];  // evicted flows, as their record holds them
 
   function automatic void gen_reset();
     for (int f = 0; f < (1 << FlowIdWidth); f++) begin
@@ -200,6 +260,46 @@ module tb_atr_db #(
     for (int s = 0; s < Flows; s++) slot_owner[s] = -1;
     db_queue.delete();
     cmd_queue.delete();
+    evict_queue.delete();
+    install_queue.delete();
+    off_chip.delete();
+  endfunction
+
+  // The generator evicts only a live flow and installs only into a free slot, as the spill
+  // unit does. A held count is ahead, behind or of another generation at random.
+  function automatic void random_spill_op();
+    if (off_chip.size() > 0 && $urandom_range(0, 1) == 0) begin
+      int unsigned pick = $urandom_range(0, off_chip.size() - 1);
+      db_install_t in = off_chip[pick];
+      int unsigned slot = slot_of(in.flow);
+      int unsigned r = $urandom_range(0, 3);
+      if (slot_owner[slot] >= 0) return;
+      off_chip.delete(pick);
+      in.held_valid = r != 0;
+      in.held_gen = (r == 3) ? in.gen + 8'd1 : in.gen;
+      in.held_count = (r == 2) ? in.count - 32'($urandom_range(0, 500)) :
+          in.count + 32'($urandom_range(1, 500));
+      gen_live[in.flow] = 1'b1;
+      gen_gen[in.flow] = in.gen;
+      if (in.held_valid && in.held_gen == in.gen && $signed(in.held_count - in.count) > 0) begin
+        gen_count[in.flow] = in.held_count;
+      end else begin
+        gen_count[in.flow] = in.count;
+      end
+      slot_owner[slot] = int'(in.flow);
+      install_queue.push_back(in);
+    end else begin
+      int unsigned slot = $urandom_range(0, Flows - 1);
+      db_install_t record = '0;
+      if (slot_owner[slot] < 0) return;
+      record.flow = 16'(slot_owner[slot]);
+      record.gen = gen_gen[record.flow];
+      record.count = gen_count[record.flow];
+      gen_live[record.flow] = 1'b0;
+      slot_owner[slot] = -1;
+      off_chip.push_back(record);
+      evict_queue.push_back({record.flow, 3'($urandom)});
+    end
   endfunction
 
   function automatic logic [15:0] pick_flow();
@@ -315,6 +415,9 @@ module tb_atr_db #(
   bit          change_run_state = 1'b1;
   bit          db_taken = 1'b0;
   bit          cmd_taken = 1'b0;
+  bit          evict_taken = 1'b0;
+  bit          install_taken = 1'b0;
+  int unsigned spill_rate = 0;
 
   task automatic monitor();
     // reference follows the issue order, which the specification leaves free between streams
@@ -323,8 +426,22 @@ module tb_atr_db #(
         check(0, "doorbell issued that was never sent");
       end else begin
         longint unsigned sent_at = db_sent_cycle.pop_front();
+        check(installs_issued >= db_sent_installs.pop_front(),
+              "an install takes effect before every doorbell accepted after it");
         ref_doorbell(db_sent.pop_front());
         if (cycle - sent_at > db_wait_max) db_wait_max = int'(cycle - sent_at);
+      end
+    end
+    if (rst_n && u_dut.issue_evict) begin
+      if (evict_sent.size() == 0) check(0, "evict issued that was never sent");
+      else ref_evict(evict_sent.pop_front());
+    end
+    if (rst_n && u_dut.issue_install) begin
+      if (install_sent.size() == 0) begin
+        check(0, "install issued that was never sent");
+      end else begin
+        ref_install(install_sent.pop_front());
+        installs_issued++;
       end
     end
     if (rst_n && u_dut.issue_cmd) begin
@@ -339,8 +456,16 @@ module tb_atr_db #(
     // handshakes
     db_taken  = rst_n && db_valid && db_ready;
     cmd_taken = rst_n && cmd_in_valid && cmd_in_ready;
+    evict_taken = rst_n && evict_valid && evict_ready;
+    install_taken = rst_n && install_valid && install_ready;
+    if (evict_taken) evict_sent.push_back({evict_flow, evict_entry});
+    if (install_taken) begin
+      install_sent.push_back(install_data);
+      installs_taken++;
+    end
     if (db_taken) begin
       db_sent.push_back(db_data);
+      db_sent_installs.push_back(installs_taken);
       db_sent_cycle.push_back(cycle);
     end
     if (cmd_taken) begin
@@ -394,7 +519,11 @@ module tb_atr_db #(
       if (expect_cmd.size() == 0) begin
         check(0, "unexpected command out");
       end else begin
-        check(cmd_out == expect_cmd.pop_front(), "command passes unchanged and in order");
+        pass_t expected = expect_cmd.pop_front();
+        check(cmd_out == expected.cmd && cmd_out_spill == expected.spill, $sformatf(
+              "op passes in order, %0d %h %h, expected %0d %h %h", cmd_out_spill.kind,
+              cmd_out_spill.gen, cmd_out_spill.count, expected.spill.kind, expected.spill.gen,
+              expected.spill.count));
       end
     end
   endtask
@@ -415,6 +544,16 @@ module tb_atr_db #(
     if (!cmd_in_valid && cmd_queue.size() > 0 && $urandom_range(1, 100) <= cmd_rate) begin
       cmd_in_valid = 1'b1;
       cmd_in = cmd_queue.pop_front();
+    end
+    if (evict_taken) evict_valid = 1'b0;
+    if (!evict_valid && evict_queue.size() > 0 && $urandom_range(1, 100) <= 50) begin
+      evict_valid = 1'b1;
+      {evict_flow, evict_entry} = evict_queue.pop_front();
+    end
+    if (install_taken) install_valid = 1'b0;
+    if (!install_valid && install_queue.size() > 0 && $urandom_range(1, 100) <= 50) begin
+      install_valid = 1'b1;
+      install_data  = install_queue.pop_front();
     end
     cmd_out_ready = ($urandom_range(1, 100) <= out_rate);
   endtask
@@ -459,6 +598,8 @@ module tb_atr_db #(
   task automatic drain();
     int unsigned waited = 0;
     while (db_queue.size() > 0 || cmd_queue.size() > 0 || db_valid || cmd_in_valid ||
+           evict_queue.size() > 0 || install_queue.size() > 0 || evict_valid || install_valid ||
+           evict_sent.size() > 0 || install_sent.size() > 0 ||
            db_sent.size() > 0 || cmd_sent.size() > 0 || expect_cnt.size() > 0 ||
            expect_cmd.size() > 0) begin
       run(1);
@@ -478,13 +619,18 @@ module tb_atr_db #(
     rst_n = 1'b0;
     db_valid = 1'b0;
     cmd_in_valid = 1'b0;
+    evict_valid = 1'b0;
+    install_valid = 1'b0;
     db_taken = 1'b0;
     cmd_taken = 1'b0;
+    evict_taken = 1'b0;
+    install_taken = 1'b0;
     ref_reset();
     gen_reset();
     repeat (cycles) begin
       @(negedge clk);
-      check(!db_ready && !cmd_in_ready && !cmd_out_valid && !atn_valid && !init_done,
+      check(!db_ready && !cmd_in_ready && !evict_ready && !install_ready && !cmd_out_valid &&
+              !atn_valid && !init_done,
             "outputs low in reset");
       @(posedge clk);
       #1;
@@ -589,6 +735,9 @@ module tb_atr_db #(
         else db_queue.push_back(random_doorbell(pick_doorbell_flow()));
       end
       while (cmd_queue.size() < 4) cmd_queue.push_back(random_command());
+      if (evict_queue.size() + install_queue.size() < 2 && $urandom_range(1, 100) <= spill_rate) begin
+        random_spill_op();
+      end
       if (hot.size() < 12 || $urandom_range(0, 200) == 0) begin
         if (hot.size() >= 12) void'(hot.pop_front());
         hot.push_back(16'($urandom_range(0, FlowSpace - 1)));
@@ -602,6 +751,92 @@ module tb_atr_db #(
     db_queue.delete();
     cmd_queue.delete();
     drain();
+  endtask
+
+  // SPILL OPS
+  task automatic push_install(logic [15:0] flow, logic [7:0] gen, logic [31:0] count,
+                              bit held_valid, logic [7:0] held_gen, logic [31:0] held_count);
+    db_install_t in;
+    in.flow = flow;
+    in.gen = gen;
+    in.count = count;
+    in.held_valid = held_valid;
+    in.held_gen = held_gen;
+    in.held_count = held_count;
+    install_queue.push_back(in);
+  endtask
+
+  task automatic test_spill_directed();
+    int unsigned base[NumCounters];
+    int unsigned before_evicts = evict_count;
+    logic [15:0] a = 16'd9;
+    logic [15:0] c = 16'(9 + Flows);  // same slot as a, or out of range when no ID aliases
+    bit aliased = FlowSpace > Flows;
+    for (int i = 0; i < NumCounters; i++) base[i] = tally[i];
+    for (int s = 0; s < Flows; s++) run_state[s] = RunIdle;
+    change_run_state = 1'b0;
+    db_rate = 100;
+    cmd_rate = 100;
+    out_rate = 100;
+
+    // the evict returns the entries left by every doorbell before it
+    cmd_queue.push_back(make_command(CmdCreate, a, 8'd21, CplOk));
+    drain();
+    push_db(a, 8'd21, 32'd700);
+    push_db(a, 8'd21, 32'd900);
+    evict_queue.push_back({a, 3'd5});
+    push_db(a, 8'd21, 32'd1000);  // after the evict: no live flow
+    drain();
+    check(tally[CntDoorbells] - base[CntDoorbells] == 2, "doorbells before the evict");
+    check(tally[CntDoorbellGen] - base[CntDoorbellGen] == 1, "doorbell after the evict");
+
+    // install with a held count ahead: the held count is applied
+    push_install(a, 8'd21, 32'd900, 1'b1, 8'd21, 32'd1200);
+    drain();
+    check(tally[CntDoorbells] - base[CntDoorbells] == 3, "held count applied");
+    push_db(a, 8'd21, 32'd1100);  // behind the held count
+    push_db(a, 8'd21, 32'd1300);
+    drain();
+    check(tally[CntDoorbellStale] - base[CntDoorbellStale] == 1, "held count kept");
+
+    // held count behind the record, and held count of another generation
+    evict_queue.push_back({a, 3'd1});
+    push_install(a, 8'd21, 32'd1300, 1'b1, 8'd21, 32'd1250);
+    evict_queue.push_back({a, 3'd2});
+    push_install(a, 8'd21, 32'd1300, 1'b1, 8'd22, 32'd5000);
+    evict_queue.push_back({a, 3'd3});
+    push_install(a, 8'd21, 32'd1300, 1'b0, 8'd0, 32'd0);
+    drain();
+    check(tally[CntDoorbellStale] - base[CntDoorbellStale] == 2, "held count behind");
+    check(tally[CntDoorbellGen] - base[CntDoorbellGen] == 2, "held count of another generation");
+
+    // another ID installed into the slot after the evict takes its own entries
+    if (aliased) begin
+      evict_queue.push_back({a, 3'd4});
+      push_install(c, 8'd40, 32'd77, 1'b0, 8'd0, 32'd0);
+      drain();
+      push_db(a, 8'd21, 32'd2000);  // the evicted ID fails the check
+      push_db(c, 8'd40, 32'd78);
+      drain();
+      check(tally[CntDoorbellGen] - base[CntDoorbellGen] == 3, "evicted ID rejected");
+      evict_queue.push_back({c, 3'd6});
+      push_install(a, 8'd21, 32'd1300, 1'b0, 8'd0, 32'd0);
+      drain();
+    end
+
+    // an install offered with a doorbell in the same cycle goes first
+    evict_queue.push_back({a, 3'd0});
+    drain();
+    install_valid = 1'b1;
+    install_data = '{flow: a, gen: 8'd21, count: 32'd1300, held_valid: 1'b0, held_gen: 8'd0,
+                     held_count: 32'd0};
+    db_valid = 1'b1;
+    db_data = '{reserved: 8'h5A, flow: a, gen: 8'd21, count: 32'd1301};
+    drain();
+    check(tally[CntDoorbells] - base[CntDoorbells] == 4 + (aliased ? 1 : 0),
+          "doorbell beside the install accepted");
+    check(evict_count - before_evicts == 5 + (aliased ? 2 : 0), "evicts seen");
+    change_run_state = 1'b1;
   endtask
 
   // Commands offered every cycle with the output always ready: doorbells still get through
@@ -636,8 +871,12 @@ module tb_atr_db #(
     #1;
     do_reset(2);
     test_directed();
+    test_spill_directed();
     test_bounded_wait();
+    spill_rate = 5;
     test_random(RandomCycles, 3);
+    check(evict_count > 50 && held_applied > 10, $sformatf(
+          "%0d evicts and %0d held counts applied", evict_count, held_applied));
     check(tally[CntDoorbells] > RandomCycles / 20, $sformatf(
           "%0d doorbells accepted", tally[CntDoorbells]));
     check(
@@ -646,9 +885,10 @@ module tb_atr_db #(
         "every doorbell outcome seen");
     check(atn_count > 100 && create_count > 50, "attention and creates seen");
     $display(
-        "doorbells: %0d accepted, %0d stale, %0d generation, %0d range; %0d attention, %0d commands, %0d creates; longest doorbell wait %0d",
+        "doorbells: %0d accepted, %0d stale, %0d generation, %0d range; %0d attention, %0d commands, %0d creates, %0d evicts, %0d held counts applied; longest doorbell wait %0d",
         tally[CntDoorbells], tally[CntDoorbellStale], tally[CntDoorbellGen],
-        tally[CntDoorbellRange], atn_count, cmd_count, create_count, db_wait_max);
+        tally[CntDoorbellRange], atn_count, cmd_count, create_count, evict_count, held_applied,
+        db_wait_max);
     report();
   end
 

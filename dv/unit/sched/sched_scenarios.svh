@@ -873,6 +873,282 @@ task automatic scenario_probe();
            probes_total, probes_from_pop, probes_from_wake, probes_from_resched, arms_checked);
 endtask
 
+// SPILL OPS
+// The evict and install tokens come as the doorbell path passes them on, with the entries it
+// found. The expected record is built from the reference and from the specification's record
+// rules: the grant lane fills the header's generation, producer count and granted count, the
+// PACE flow fields, the GRANTED entries and the path-choice row, and leaves every other bit 0.
+task automatic spill_evict(int unsigned flow, logic [2:0] entry, output spill_record_t record,
+                           output bit work);
+  cmd_pass_t pass;
+  spill_op_t op;
+  int unsigned before;
+  int unsigned guard;
+  before = evict_seen;
+  pass = '0;
+  pass.cmd.flow = 16'(flow);
+  op = '0;
+  op.kind = LaneEvict;
+  op.entry = entry;
+  op.gen = model.flows[flow].gen;
+  op.count = model.flows[flow].prod;
+  cmd_queue.push_back(pass);
+  cmd_spill_queue.push_back(op);
+  guard = 0;
+  while (evict_seen == before && guard < 5000) begin
+    tick();
+    guard++;
+  end
+  check(evict_seen == before + 1, $sformatf("flow %0d: evict record within 5000 cycles", flow));
+  check(evict_last_entry == entry, "evict beats carry the write-back entry");
+  record = evict_last_record;
+  work = evict_last_work;
+endtask
+
+// The record's beats go out with random values in the bits of the other lanes and in the
+// install fields that belong to the doorbell path, which the grant lane must ignore.
+task automatic spill_install(int unsigned flow, spill_record_t record);
+  cmd_pass_t pass;
+  spill_op_t op;
+  logic [RecordBits-1:0] flat;
+  flat = record;
+  for (int unsigned k = 0; k < RecordBeats; k++) begin
+    spill_install_beat_t beat;
+    beat.flow = 16'($urandom);
+    beat.held_valid = 1'($urandom);
+    beat.held_count = $urandom;
+    beat.held_gen = 8'($urandom);
+    beat.beat = 4'(k);
+    beat.last = k == RecordBeats - 1;
+    beat.data = flat[k*256+:256];
+    install_beats.push_back(beat);
+  end
+  pass = '0;
+  pass.cmd.flow = 16'(flow);
+  op = '0;
+  op.kind = LaneInstall;
+  cmd_queue.push_back(pass);
+  cmd_spill_queue.push_back(op);
+endtask
+
+function automatic spill_record_t grant_lane_bits(spill_record_t full);
+  spill_record_t r;
+  r = '0;
+  r.head.gen = full.head.gen;
+  r.head.count = full.head.count;
+  r.head.granted = full.head.granted;
+  r.body.pace = full.body.pace;
+  for (int unsigned p = 0; p < Paths; p++) r.body.granted[p] = full.body.granted[p];
+  if (PATH_EN) begin
+    choice_record_t choice;
+    choice = full.pad[$bits(choice_record_t)-1:0];
+    for (int unsigned p = Paths; p < MaxPaths; p++) begin
+      choice.credit[p] = '0;
+      choice.sent[p] = '0;
+    end
+    r.pad[$bits(choice_record_t)-1:0] = choice;
+  end
+  return r;
+endfunction
+
+// The reference's view of a flow as a record. Virtual time, the last start and budget and the
+// GRANTED start times are outside the reference, so they are taken from the record read and
+// the start times checked against their bounds.
+function automatic spill_record_t expected_record(int unsigned flow, spill_record_t got);
+  atr_model_flow f;
+  spill_record_t r;
+  choice_record_t choice;
+  f = model.flows[flow];
+  r = '0;
+  r.head.gen = f.gen;
+  r.head.count = f.prod;
+  r.head.granted = f.granted_flow;
+  r.body.pace.live = 1'b1;
+  r.body.pace.flow = 16'(flow);
+  r.body.pace.gen = f.gen;
+  r.body.pace.profile = f.profile;
+  r.body.pace.class_id = f.class_id;
+  r.body.pace.npaths = 4'(f.npaths);
+  r.body.pace.granted = f.granted_flow;
+  r.body.pace.vtime = got.body.pace.vtime;
+  r.body.pace.last_start = got.body.pace.last_start;
+  r.body.pace.last_budget = got.body.pace.last_budget;
+  choice = '0;
+  for (int unsigned p = 0; p < Paths; p++) begin
+    r.body.granted[p].granted = f.granted[p];
+    r.body.granted[p].start_ns = got.body.granted[p].start_ns;
+    if (f.start_valid[p]) begin
+      check(got.body.granted[p].start_ns - f.start_lo[p] <= f.start_hi[p] - f.start_lo[p],
+            $sformatf("flow %0d: evicted start time of path %0d", flow, p));
+    end
+    if (PATH_EN) begin
+      choice.credit[p] = 12'(path_ref[flow].on ? path_ref[flow].credit[p] : f.credit[p]);
+      choice.sent[p] = path_ref[flow].on ? path_ref[flow].sent[p] : f.probe_sent[p];
+    end
+  end
+  r.pad[$bits(choice_record_t)-1:0] = choice;
+  return r;
+endfunction
+
+task automatic check_evict(int unsigned flow, logic [2:0] entry, output spill_record_t got);
+  spill_record_t want;
+  bit work;
+  spill_evict(flow, entry, got, work);
+  want = expected_record(flow, got);
+  check(got == want, $sformatf("flow %0d: evicted record\n got  %h\n want %h", flow, got, want));
+  check(work == (model.flows[flow].prod != model.flows[flow].granted_flow), $sformatf(
+        "flow %0d: work flag %0d with backlog %0d", flow, work,
+        model.flows[flow].prod - model.flows[flow].granted_flow));
+  model.flows[flow].live = 1'b0;
+endtask
+
+// The doorbell path writes the restored count, with the held count applied, before the
+// install reaches the grant lane, and wakes nobody.
+task automatic restore_reference(int unsigned flow, spill_record_t record, logic [31:0] count);
+  atr_model_flow f;
+  pub_t item;
+  f = model.flows[flow];
+  f.live = 1'b1;
+  f.prod = count;
+  f.prod_hist.delete();
+  f.granted_flow = record.body.pace.granted;
+  for (int unsigned p = 0; p < Paths; p++) begin
+    choice_record_t choice;
+    choice = record.pad[$bits(choice_record_t)-1:0];
+    f.granted[p] = record.body.granted[p].granted;
+    f.start_valid[p] = 1'b1;
+    f.start_lo[p] = record.body.granted[p].start_ns;
+    f.start_hi[p] = record.body.granted[p].start_ns;
+    if (PATH_EN) begin
+      f.credit[p] = $signed(choice.credit[p]);
+      f.probe_sent[p] = choice.sent[p];
+      if (path_ref[flow].on) begin
+        path_ref[flow].credit[p] = $signed(choice.credit[p]);
+        path_ref[flow].sent[p] = choice.sent[p];
+        path_ref[flow].granted[p] = f.granted[p];
+      end
+    end
+  end
+  item = '0;
+  item.slot = slot_t'(flow);
+  item.dc_we = 1'b1;
+  item.dc = count;
+  pub_queue[1].push_back(item);
+  drain_publishers();
+endtask
+
+task automatic scenario_spill();
+  spill_record_t saved;
+  spill_record_t got;
+  spill_record_t made;
+  int unsigned flow;
+  int unsigned slow;
+  int unsigned held;
+  logic [MaxPaths-1:0][WeightWidth-1:0] weight;
+  set_profile(3, rate_profile(Rate1G, 12, 256));
+  set_profile(4, rate_profile(Rate800G, 12, 256));
+
+  // A flow that has sent, and settled idle, is evicted.
+  flow = 14;
+  weight = '0;
+  for (int unsigned p = 0; p < MaxPaths; p++) weight[p] = 4'(p % 3);
+  if (PATH_EN) begin
+    ref_create(flow, 4, 4, weight);
+    path_ref[flow].completed[1] = 0;
+    publish_ref(flow, 4'b0000);
+  end else begin
+    command(CmdCreate, flow, 1, 4, 2);
+  end
+  doorbell(flow, 11 * 4096 + 300);
+  wait_grants(flow, 12, 20000);
+  settle(flow);
+  check_evict(flow, 3'd3, saved);
+  check(u_dut.u_state.state_q[flow] == RunIdle, "evicted idle flow stays idle");
+
+  // No grant for the evicted slot, even with attention and a count ahead.
+  begin
+    pub_t item;
+    int unsigned before;
+    before = grants_of[flow].size();
+    item = '0;
+    item.slot = slot_t'(flow);
+    item.dc_we = 1'b1;
+    item.dc = saved.head.count + 32'd8192;
+    item.wake = 4'b1111;
+    pub_queue[1].push_back(item);
+    drain_publishers();
+    tick(2000);
+    check(grants_of[flow].size() == before && u_dut.u_state.state_q[flow] == RunIdle,
+          "no grant for an evicted slot");
+  end
+
+  // Install then evict returns the record's grant-lane bits exactly, whatever the other bits.
+  made = '0;
+  for (int unsigned w = 0; w < RecordBits / 32; w++) made[w*32+:32] = $urandom;
+  made.body.pace.live = 1'b1;
+  made.body.pace.flow = 16'(flow);
+  made.body.pace.gen = model.flows[flow].gen;
+  made.body.pace.profile = 4'd4;
+  made.body.pace.class_id = 3'd6;
+  made.body.pace.npaths = PATH_EN ? 4'd4 : 4'd1;
+  made.body.pace.last_budget = 20'd4096;
+  made.head.gen = made.body.pace.gen;
+  made.head.granted = made.body.pace.granted;
+  made.head.count = made.body.pace.granted;
+  model.flows[flow].class_id = 3'd6;
+  model.flows[flow].npaths = 32'(made.body.pace.npaths);
+  restore_reference(flow, made, made.head.count);
+  spill_install(flow, made);
+  tick(200);
+  check(u_dut.u_state.state_q[flow] == RunIdle, "installed flow without backlog is idle");
+  check_evict(flow, 3'd4, got);
+  check(got == grant_lane_bits(made), $sformatf(
+        "install then evict round-trips\n got  %h\n want %h", got, grant_lane_bits(made)));
+
+  // The saved record goes back with a held count five quanta ahead. Only the install's own
+  // attention wakes the flow.
+  model.flows[flow].class_id = saved.body.pace.class_id;
+  model.flows[flow].npaths = 32'(saved.body.pace.npaths);
+  held = saved.head.count + 5 * 4096;
+  restore_reference(flow, saved, held);
+  begin
+    int unsigned before;
+    before = grants_of[flow].size();
+    spill_install(flow, saved);
+    wait_grants(flow, before + 5, 20000);
+    settle(flow);
+    check(grants_of[flow].size() == before + 5, "installed flow sends its held backlog");
+  end
+  check_evict(flow, 3'd5, got);
+  restore_reference(flow, got, got.head.count);
+  spill_install(flow, got);
+  tick(100);
+
+  // A flow that waits in the wheel is evicted. Its node is freed when it pops, without a grant.
+  slow = 15;
+  command(CmdCreate, slow, 1, 3, 1);
+  doorbell(slow, 1 << 20);
+  wait_grants(slow, 1, 1000);
+  tick(50);
+  check(u_dut.u_state.state_q[slow] == RunScheduled, "1 Gb/s flow waits in the wheel");
+  evict_ready_percent = 30;
+  check_evict(slow, 3'd6, saved);
+  evict_ready_percent = 100;
+  begin
+    int unsigned before;
+    before = grants_of[slow].size();
+    wait_state(slow, RunIdle, 40000);
+    tick(100);
+    check(grants_of[slow].size() == before, "no grant from the evicted flow's node");
+    install_percent = 40;
+    restore_reference(slow, saved, saved.head.count);
+    spill_install(slow, saved);
+    wait_grants(slow, before + 2, 40000);
+    install_percent = 100;
+  end
+  $display("spill: %0d records evicted", evict_seen);
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "rate": scenario_rate();
@@ -884,6 +1160,7 @@ task automatic run_scenario(string name);
     "reset": scenario_reset();
     "paths": scenario_paths();
     "probe": scenario_probe();
+    "spill": scenario_spill();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask

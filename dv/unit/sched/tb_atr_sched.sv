@@ -718,6 +718,7 @@ module tb_atr_sched #(
   int unsigned cmd_npaths = 1;
   logic [MaxPaths-1:0][WeightWidth-1:0] cmd_weight = '0;
   cmd_pass_t cmd_queue[$];
+  spill_op_t cmd_spill_queue[$];  // beside every entry of cmd_queue
   cpl_t cpl_expect[$];
   int unsigned cpl_seen = 0;
   int unsigned cpl_ready_percent = 100;
@@ -728,6 +729,7 @@ module tb_atr_sched #(
     end else if (!cmd_valid || cmd_ready) begin
       if (cmd_queue.size() > 0) begin
         cmd_data  <= cmd_queue.pop_front();
+        cmd_spill <= cmd_spill_queue.pop_front();
         cmd_valid <= 1'b1;
       end else begin
         cmd_valid <= 1'b0;
@@ -743,6 +745,52 @@ module tb_atr_sched #(
         e = cpl_expect.pop_front();
         check(cpl_data == e, $sformatf("completion %p, expected %p", cpl_data, e));
         if (e.op == CmdDestroy && e.status == CplOk) model.command_done(32'(e.flow));
+      end
+    end
+  end
+
+  // SPILL RECORDS
+  // Evict beats are gathered into a record with random back-pressure. Install beats leave a
+  // queue with random gaps.
+  logic [RecordBits-1:0] evict_flat;
+  int unsigned evict_next_beat = 0;
+  int unsigned evict_seen = 0;
+  spill_record_t evict_last_record;
+  logic [2:0] evict_last_entry;
+  bit evict_last_work;
+  int unsigned evict_ready_percent = 100;
+  spill_install_beat_t install_beats[$];
+  int unsigned install_percent = 100;
+
+  always @(posedge clk) begin
+    evict_beat_ready <= rst_n && ($urandom_range(99) < evict_ready_percent);
+    if (!rst_n) begin
+      evict_next_beat = 0;
+    end else if (evict_beat_valid && evict_beat_ready) begin
+      check(32'(evict_beat.beat) == evict_next_beat, $sformatf(
+            "evict beat %0d, expected %0d", evict_beat.beat, evict_next_beat));
+      check(evict_next_beat == 0 || evict_beat.entry == evict_last_entry,
+            "one write-back entry per record");
+      check(!evict_beat.work || evict_next_beat == RecordBeats - 1, "work flag on the last beat");
+      evict_flat[evict_next_beat*256+:256] = evict_beat.data;
+      evict_last_entry = evict_beat.entry;
+      if (evict_next_beat == RecordBeats - 1) begin
+        evict_last_record = spill_record_t'(evict_flat);
+        evict_last_work = evict_beat.work;
+        evict_seen++;
+        evict_next_beat = 0;
+      end else begin
+        evict_next_beat++;
+      end
+    end
+    if (!rst_n) begin
+      install_valid <= 1'b0;
+    end else if (!install_valid || install_ready) begin
+      if (install_beats.size() > 0 && $urandom_range(99) < install_percent) begin
+        install_beat  <= install_beats.pop_front();
+        install_valid <= 1'b1;
+      end else begin
+        install_valid <= 1'b0;
       end
     end
   end
@@ -838,6 +886,7 @@ module tb_atr_sched #(
     pass.cmd = c;
     pass.status = r.cpl.status;
     cmd_queue.push_back(pass);
+    cmd_spill_queue.push_back('0);
     cpl_expect.push_back(r.cpl);
     if (wait_done) begin
       wait_cpl();
