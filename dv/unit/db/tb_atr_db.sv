@@ -186,6 +186,7 @@ module tb_atr_db #(
     expect_cmd.push_back(out);
     ref_live[flow] = 1'b0;
     evict_count++;
+    off_chip.push_back('{flow: flow, gen: ref_gen[flow], count: ref_count[flow], default: '0});
   endfunction
 
   // An install writes both entries from the record, then applies the held count as a doorbell.
@@ -266,7 +267,9 @@ module tb_atr_db #(
   endfunction
 
   // The generator evicts only a live flow and installs only into a free slot, as the spill
-  // unit does. A held count is ahead, behind or of another generation at random.
+  // unit does, and only once every command before it has issued. A held count is ahead,
+  // behind or of another generation at random. An evicted record is the one the reference
+  // found at the evict's issue.
   function automatic void random_spill_op();
     if (off_chip.size() > 0 && $urandom_range(0, 1) == 0) begin
       int unsigned pick = $urandom_range(0, off_chip.size() - 1);
@@ -297,7 +300,6 @@ module tb_atr_db #(
       record.count = gen_count[record.flow];
       gen_live[record.flow] = 1'b0;
       slot_owner[slot] = -1;
-      off_chip.push_back(record);
       evict_queue.push_back({record.flow, 3'($urandom)});
     end
   endfunction
@@ -418,6 +420,7 @@ module tb_atr_db #(
   bit          evict_taken = 1'b0;
   bit          install_taken = 1'b0;
   int unsigned spill_rate = 0;
+  bit          spill_wanted = 1'b0;
 
   task automatic monitor();
     // reference follows the issue order, which the specification leaves free between streams
@@ -528,6 +531,13 @@ module tb_atr_db #(
     end
   endtask
 
+  // The spill unit orders its own ops against commands of the same slot, so the generator
+  // offers no command while a spill op is on its way.
+  function automatic bit spill_pending();
+    return evict_queue.size() > 0 || install_queue.size() > 0 || evict_valid || install_valid ||
+        evict_sent.size() > 0 || install_sent.size() > 0;
+  endfunction
+
   task automatic drive();
     // run state changes only where no doorbell is between issue and count
     if (change_run_state && $urandom_range(0, 3) == 0) begin
@@ -541,7 +551,8 @@ module tb_atr_db #(
       db_data  = db_queue.pop_front();
     end
     if (cmd_taken) cmd_in_valid = 1'b0;
-    if (!cmd_in_valid && cmd_queue.size() > 0 && $urandom_range(1, 100) <= cmd_rate) begin
+    if (!cmd_in_valid && cmd_queue.size() > 0 && !spill_pending() &&
+        $urandom_range(1, 100) <= cmd_rate) begin
       cmd_in_valid = 1'b1;
       cmd_in = cmd_queue.pop_front();
     end
@@ -734,10 +745,13 @@ module tb_atr_db #(
         if ($urandom_range(0, 2) == 0) add_burst();
         else db_queue.push_back(random_doorbell(pick_doorbell_flow()));
       end
-      while (cmd_queue.size() < 4) cmd_queue.push_back(random_command());
-      if (evict_queue.size() + install_queue.size() < 2 && $urandom_range(1, 100) <= spill_rate) begin
+      if (!spill_wanted && $urandom_range(1, 100) <= spill_rate) spill_wanted = 1'b1;
+      if (spill_wanted && cmd_queue.size() == 0 && !cmd_in_valid && cmd_sent.size() == 0 &&
+          !spill_pending()) begin
         random_spill_op();
+        spill_wanted = 1'b0;
       end
+      while (!spill_wanted && cmd_queue.size() < 4) cmd_queue.push_back(random_command());
       if (hot.size() < 12 || $urandom_range(0, 200) == 0) begin
         if (hot.size() >= 12) void'(hot.pop_front());
         hot.push_back(16'($urandom_range(0, FlowSpace - 1)));
@@ -784,7 +798,9 @@ module tb_atr_db #(
     drain();
     push_db(a, 8'd21, 32'd700);
     push_db(a, 8'd21, 32'd900);
+    drain();
     evict_queue.push_back({a, 3'd5});
+    drain();
     push_db(a, 8'd21, 32'd1000);  // after the evict: no live flow
     drain();
     check(tally[CntDoorbells] - base[CntDoorbells] == 2, "doorbells before the evict");
@@ -801,10 +817,15 @@ module tb_atr_db #(
 
     // held count behind the record, and held count of another generation
     evict_queue.push_back({a, 3'd1});
+    drain();
     push_install(a, 8'd21, 32'd1300, 1'b1, 8'd21, 32'd1250);
+    drain();
     evict_queue.push_back({a, 3'd2});
+    drain();
     push_install(a, 8'd21, 32'd1300, 1'b1, 8'd22, 32'd5000);
+    drain();
     evict_queue.push_back({a, 3'd3});
+    drain();
     push_install(a, 8'd21, 32'd1300, 1'b0, 8'd0, 32'd0);
     drain();
     check(tally[CntDoorbellStale] - base[CntDoorbellStale] == 2, "held count behind");
@@ -813,6 +834,7 @@ module tb_atr_db #(
     // another ID installed into the slot after the evict takes its own entries
     if (aliased) begin
       evict_queue.push_back({a, 3'd4});
+      drain();
       push_install(c, 8'd40, 32'd77, 1'b0, 8'd0, 32'd0);
       drain();
       push_db(a, 8'd21, 32'd2000);  // the evicted ID fails the check
@@ -820,6 +842,7 @@ module tb_atr_db #(
       drain();
       check(tally[CntDoorbellGen] - base[CntDoorbellGen] == 3, "evicted ID rejected");
       evict_queue.push_back({c, 3'd6});
+      drain();
       push_install(a, 8'd21, 32'd1300, 1'b0, 8'd0, 32'd0);
       drain();
     end
@@ -833,7 +856,7 @@ module tb_atr_db #(
     db_valid = 1'b1;
     db_data = '{reserved: 8'h5A, flow: a, gen: 8'd21, count: 32'd1301};
     drain();
-    check(tally[CntDoorbells] - base[CntDoorbells] == 4 + (aliased ? 1 : 0),
+    check(tally[CntDoorbells] - base[CntDoorbells] == 5 + (aliased ? 1 : 0),
           "doorbell beside the install accepted");
     check(evict_count - before_evicts == 5 + (aliased ? 2 : 0), "evicts seen");
     change_run_state = 1'b1;

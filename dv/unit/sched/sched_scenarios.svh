@@ -191,7 +191,7 @@ task automatic scenario_gating();
   race_in_pipeline = 0;
 
   // ACK publish racing the blocked decision. Each publish is armed once the grant opened by
-  // the one before is seen, so it catches the pop that follows that grant.
+  // the one count_before is seen, so it catches the pop that follows that grant.
   flow = 6;
   command(CmdCreate, flow, 1, 1, 0);
   publish_path(flow, 0, 4096);
@@ -229,7 +229,7 @@ task automatic scenario_gating();
         "ACK races land both inside and behind the pipeline window");
   wait_state(flow, RunBlocked, 1000);
 
-  // Publishes landing before, in and after the cycle the pop issues. The publisher samples the
+  // Publishes landing count_before, in and after the cycle the pop issues. The publisher samples the
   // run state in its write cycle, where the popped flow still reads as scheduled, so the pop
   // must see the new table entry. Flow 4 is destroyed first, so that no other pop moves the
   // issue cycle of the raced flow.
@@ -540,7 +540,7 @@ task automatic scenario_reset();
       doorbell(20 + i, 1 << 20);
     end
     tick(3000);
-    check(grant_total > 100, "traffic before the reset");
+    check(grant_total > 100, "traffic count_before the reset");
 
     // Everything in flight is dropped, on both sides.
     rst_n <= 1'b0;
@@ -882,9 +882,9 @@ task automatic spill_evict(int unsigned flow, logic [2:0] entry, output spill_re
                            output bit work);
   cmd_pass_t pass;
   spill_op_t op;
-  int unsigned before;
+  int unsigned count_before;
   int unsigned guard;
-  before = evict_seen;
+  count_before = evict_seen;
   pass = '0;
   pass.cmd.flow = 16'(flow);
   op = '0;
@@ -895,11 +895,11 @@ task automatic spill_evict(int unsigned flow, logic [2:0] entry, output spill_re
   cmd_queue.push_back(pass);
   cmd_spill_queue.push_back(op);
   guard = 0;
-  while (evict_seen == before && guard < 5000) begin
+  while (evict_seen == count_before && guard < 5000) begin
     tick();
     guard++;
   end
-  check(evict_seen == before + 1, $sformatf("flow %0d: evict record within 5000 cycles", flow));
+  check(evict_seen == count_before + 1, $sformatf("flow %0d: evict record within 5000 cycles", flow));
   check(evict_last_entry == entry, "evict beats carry the write-back entry");
   record = evict_last_record;
   work = evict_last_work;
@@ -1002,7 +1002,7 @@ task automatic check_evict(int unsigned flow, logic [2:0] entry, output spill_re
   model.flows[flow].live = 1'b0;
 endtask
 
-// The doorbell path writes the restored count, with the held count applied, before the
+// The doorbell path writes the restored count, with the held count applied, count_before the
 // install reaches the grant lane, and wakes nobody.
 task automatic restore_reference(int unsigned flow, spill_record_t record, logic [31:0] count);
   atr_model_flow f;
@@ -1020,10 +1020,10 @@ task automatic restore_reference(int unsigned flow, spill_record_t record, logic
     f.start_lo[p] = record.body.granted[p].start_ns;
     f.start_hi[p] = record.body.granted[p].start_ns;
     if (PATH_EN) begin
-      f.credit[p] = $signed(choice.credit[p]);
+      f.credit[p] = 32'($signed(choice.credit[p]));
       f.probe_sent[p] = choice.sent[p];
       if (path_ref[flow].on) begin
-        path_ref[flow].credit[p] = $signed(choice.credit[p]);
+        path_ref[flow].credit[p] = 32'($signed(choice.credit[p]));
         path_ref[flow].sent[p] = choice.sent[p];
         path_ref[flow].granted[p] = f.granted[p];
       end
@@ -1068,8 +1068,8 @@ task automatic scenario_spill();
   // No grant for the evicted slot, even with attention and a count ahead.
   begin
     pub_t item;
-    int unsigned before;
-    before = grants_of[flow].size();
+    int unsigned count_before;
+    count_before = grants_of[flow].size();
     item = '0;
     item.slot = slot_t'(flow);
     item.dc_we = 1'b1;
@@ -1078,7 +1078,7 @@ task automatic scenario_spill();
     pub_queue[1].push_back(item);
     drain_publishers();
     tick(2000);
-    check(grants_of[flow].size() == before && u_dut.u_state.state_q[flow] == RunIdle,
+    check(grants_of[flow].size() == count_before && u_dut.u_state.state_q[flow] == RunIdle,
           "no grant for an evicted slot");
   end
 
@@ -1112,12 +1112,12 @@ task automatic scenario_spill();
   held = saved.head.count + 5 * 4096;
   restore_reference(flow, saved, held);
   begin
-    int unsigned before;
-    before = grants_of[flow].size();
+    int unsigned count_before;
+    count_before = grants_of[flow].size();
     spill_install(flow, saved);
-    wait_grants(flow, before + 5, 20000);
+    wait_grants(flow, count_before + 5, 20000);
     settle(flow);
-    check(grants_of[flow].size() == before + 5, "installed flow sends its held backlog");
+    check(grants_of[flow].size() == count_before + 5, "installed flow sends its held backlog");
   end
   check_evict(flow, 3'd5, got);
   restore_reference(flow, got, got.head.count);
@@ -1135,15 +1135,15 @@ task automatic scenario_spill();
   check_evict(slow, 3'd6, saved);
   evict_ready_percent = 100;
   begin
-    int unsigned before;
-    before = grants_of[slow].size();
+    int unsigned count_before;
+    count_before = grants_of[slow].size();
     wait_state(slow, RunIdle, 40000);
     tick(100);
-    check(grants_of[slow].size() == before, "no grant from the evicted flow's node");
+    check(grants_of[slow].size() == count_before, "no grant from the evicted flow's node");
     install_percent = 40;
     restore_reference(slow, saved, saved.head.count);
     spill_install(slow, saved);
-    wait_grants(slow, before + 2, 40000);
+    wait_grants(slow, count_before + 2, 40000);
     install_percent = 100;
   end
   $display("spill: %0d records evicted", evict_seen);

@@ -189,12 +189,23 @@ failures.
   fetched. `spill_idle` fails only on the two register reads. The host memory
   and spill model pass their own self-test (`spill_selftest`).
 - Spill is not connected. `atr_spill` is built and passes its unit tests
-  (`spill_cases`, `spill_random`), but `atr_top` does not instantiate it: the
-  event lane, the grant lane and the doorbell path have no evict or install
-  op yet (`doc/host.rst`, "What the lanes must add"). Until then the default
+  (`spill_cases`, `spill_random`), but `atr_top` does not instantiate it. The
+  grant lane and the doorbell path have their evict and install ops, tested at
+  the unit only (`sched_spill`, `sched_path8_spill`, `db_alias`,
+  `db_direct`), and the top ties their ports off. The event lane has no evict
+  or install op yet, and the top has no beat merge or install fan-out
+  (`doc/host.rst`, "What the top must add"). Until then the default
   build aliases its 16-bit flow IDs onto slots by their low 12 bits. `make
   lint` and `make elab` take the unit as a top of its own with its default
   parameters.
+- The work flag of an evicted record carries only the grant lane's backlog
+  (`P - Gf`). Inflight and a probing path are to come from the event lane's
+  side and the top's beat merge, which are not built, so an evicted flow with
+  bytes in flight and no backlog would not be recorded for fetch-back.
+- An install that finds its slot still scheduled, because the evicted flow's
+  node has not popped yet, keeps the node and sets attention. No test reaches
+  this case, and the new grant-lane and doorbell-path logic has no synthesis
+  or timing run.
 - The spill cases S1 to S13 and the review cases R2-1 and R2-5 run only at the
   unit, against a lane stand-in. The fetch-back bound (65,536 cycles with 1,024
   recorded flows and 448-cycle reads) is not measured.
