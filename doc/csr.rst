@@ -227,10 +227,10 @@ pass under Verilator 5.052 with assertions on and random initial state.
      - 8,425
    * - ``db_alias``
      - 64 slots, 128 flow IDs, 40,000 random cycles
-     - 116,904
+     - 135,575
    * - ``db_direct``
      - 256 slots, 256 flow IDs, 20,000 random cycles
-     - 68,068
+     - 78,003
 
 The register test covers every register's reset value, read and write masks,
 read-only and write-only behaviour, unmapped offsets, partial strobes, profile
@@ -242,6 +242,11 @@ page 0x0300. The telemetry offsets are checked as unmapped in the minimal
 build only, because the testbench has no ``atr_tel``. A small C file
 includes ``include/atr_regs.h`` through DPI-C. Its offsets, fields, counter
 indices and codes are compared with ``atr_pkg`` and used for bus accesses.
+
+The two doorbell runs were repeated after the spill ops were added, and their
+check counts above are from that run (``db_alias``: 287 evicts and 49 held
+counts applied, ``db_direct``: 101 and 19). The register runs were not
+repeated, because nothing they build changed.
 
 The doorbell test drives directed and random doorbells and commands, with
 bursts to one slot and to two or three slots in turn, aliased IDs, late,

@@ -951,9 +951,12 @@ function automatic spill_record_t grant_lane_bits(spill_record_t full);
   return r;
 endfunction
 
-// The reference's view of a flow as a record. Virtual time, the last start and budget and the
-// GRANTED start times are outside the reference, so they are taken from the record read and
-// the start times checked against their bounds.
+// The reference's view of a flow as a record. Virtual time and the last start and budget are
+// outside the reference, so they are taken from the record read. The reference books a GRANTED
+// start time at the grant's transfer, which follows the decision that stamps it by the grant
+// queue, so a start time may lie up to StartSlackNs before the reference's bounds.
+localparam int unsigned StartSlackNs = 64;
+
 function automatic spill_record_t expected_record(int unsigned flow, spill_record_t got);
   atr_model_flow f;
   spill_record_t r;
@@ -978,8 +981,10 @@ function automatic spill_record_t expected_record(int unsigned flow, spill_recor
     r.body.granted[p].granted = f.granted[p];
     r.body.granted[p].start_ns = got.body.granted[p].start_ns;
     if (f.start_valid[p]) begin
-      check(got.body.granted[p].start_ns - f.start_lo[p] <= f.start_hi[p] - f.start_lo[p],
-            $sformatf("flow %0d: evicted start time of path %0d", flow, p));
+      check(got.body.granted[p].start_ns - (f.start_lo[p] - StartSlackNs) <=
+                f.start_hi[p] - (f.start_lo[p] - StartSlackNs),
+            $sformatf("flow %0d: evicted start time %0d of path %0d, reference %0d to %0d", flow,
+                      got.body.granted[p].start_ns, p, f.start_lo[p], f.start_hi[p]));
     end
     if (PATH_EN) begin
       choice.credit[p] = 12'(path_ref[flow].on ? path_ref[flow].credit[p] : f.credit[p]);
