@@ -428,7 +428,7 @@ module atr_db
 
   // The evict reads both entries after every older op of the slot has written them.
   always_comb begin
-    out_d             = '{cmd: decide_op_q.cmd, spill: decide_op_q.spill};
+    out_d = '{cmd: decide_op_q.cmd, spill: decide_op_q.spill};
     if (decide_op_q.spill.kind == LaneEvict) begin
       out_d.spill.gen   = merged.tag.gen;
       out_d.spill.count = merged.count;

@@ -681,35 +681,35 @@ module atr_sched
 
   // EVICT RECORD
   // An evict is followed by no other evict until its 16 beats have left. Only the grant lane's
-  // fields are set, and the event lane's bits are zero.
+  // fields are held, and the beats carry 0 in every other bit.
   localparam int unsigned BeatWidth = RecordBits / RecordBeats;
   localparam int unsigned BeatIdxWidth = $clog2(RecordBeats);
 
-  logic                             evict_out_q;
-  logic          [BeatIdxWidth-1:0] evict_beat_q;
-  logic          [  WbIdxWidth-1:0] evict_entry_q;
-  logic                             evict_work_q;
-  spill_record_t                    evict_record_q;
-  spill_record_t                    evict_record_d;
-  logic          [  RecordBits-1:0] evict_flat;
-  logic                             evict_retire;
-  logic                             evict_last;
+  logic                              evict_out_q;
+  logic           [BeatIdxWidth-1:0] evict_beat_q;
+  logic           [  WbIdxWidth-1:0] evict_entry_q;
+  logic                              evict_work_q;
+  logic           [    GenWidth-1:0] evict_gen_q;
+  logic           [    PosWidth-1:0] evict_count_q;
+  sched_restore_t                    evict_fields_q;
+  sched_restore_t                    evict_fields_d;
+  spill_record_t                     evict_record;
+  logic           [  RecordBits-1:0] evict_flat;
+  logic                              evict_retire;
+  logic                              evict_last;
 
   assign evict_retire = s5_valid_q && s5_result_q.evict;
   assign evict_last   = evict_beat_valid_o && evict_beat_ready_i &&
                         32'(evict_beat_q) == RecordBeats - 1;
 
   always_comb begin
-    evict_record_d              = '0;
-    evict_record_d.head.gen     = s5_q.spill.gen;
-    evict_record_d.head.count   = s5_q.spill.count;
-    evict_record_d.head.granted = s5_result_q.pace.flow.granted;
-    evict_record_d.body.pace    = s5_result_q.pace.flow;
+    evict_fields_d        = '0;
+    evict_fields_d.pace   = s5_result_q.pace.flow;
+    evict_fields_d.choice = s5_result_q.choice;
     for (int unsigned p = 0; p < Paths; p++) begin
-      evict_record_d.body.granted[p].granted  = s5_result_q.pace.granted[p];
-      evict_record_d.body.granted[p].start_ns = s5_result_q.pace.start_ns[p];
+      evict_fields_d.granted[p].granted  = s5_result_q.pace.granted[p];
+      evict_fields_d.granted[p].start_ns = s5_result_q.pace.start_ns[p];
     end
-    evict_record_d.pad[$bits(choice_record_t)-1:0] = s5_result_q.choice;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -737,13 +737,25 @@ module atr_sched
   // doorbell path.
   always_ff @(posedge clk_i) begin
     if (evict_retire) begin
-      evict_record_q <= evict_record_d;
+      evict_fields_q <= evict_fields_d;
+      evict_gen_q    <= s5_q.spill.gen;
+      evict_count_q  <= s5_q.spill.count;
       evict_entry_q  <= s5_q.spill.entry;
       evict_work_q   <= s5_q.spill.count != s5_result_q.pace.flow.granted;
     end
   end
 
-  assign evict_flat = evict_record_q;
+  always_comb begin
+    evict_record                                 = '0;
+    evict_record.head.gen                        = evict_gen_q;
+    evict_record.head.count                      = evict_count_q;
+    evict_record.head.granted                    = evict_fields_q.pace.granted;
+    evict_record.body.pace                       = evict_fields_q.pace;
+    evict_record.body.granted                    = evict_fields_q.granted;
+    evict_record.pad[$bits(choice_record_t)-1:0] = evict_fields_q.choice;
+  end
+
+  assign evict_flat = evict_record;
 
   always_comb begin
     evict_beat_o       = '0;
