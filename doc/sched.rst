@@ -473,12 +473,26 @@ pop while a reschedule is queued, the budget within the backlog, no data grant o
 a closed path, exactly one path chosen among the open ones, a probe grant only
 for a request not yet sent, with budget 0, recorded as sent and leaving PACE and
 GRANTED alone, and an arm request only with the GRANTED start-time write of an
-empty path.
+empty path. For the spill ops they cover evict beats held under back-pressure,
+one evicted record at a time, no grant, insertion or GRANTED write from an
+evict, an install op only once all its beats are in, and the last flag on the
+16th beat.
 
-Not covered: credit saturation (the tests never drive a credit near its
+The spill test plays the doorbell path's side of an evict (the generation and
+count it found) and of an install (the restored count, with the held count
+applied, written to DOORBELL_COUNT before the install arrives). It builds each
+expected record from the reference model and the path reference, and takes
+virtual time, the last start and budget from the record read, because the
+reference does not model them. These three fields are checked only by the
+round trip of a record with random bits.
+
+Not covered: an install that finds its slot still scheduled, because the
+evicted flow's node has not popped yet, and evicts and installs under random
+traffic. Credit saturation (the tests never drive a credit near its
 bounds), a pop that finds an early node after a destroy and create (the
 minimal build cannot reach it, because a create sets ``v`` to the current
-time), and refusals by the real wheel in a directed test.
+time), and refusals by the real wheel in a directed test are not covered
+either.
 
 Results
 ~~~~~~~
@@ -514,6 +528,19 @@ every spacing within 7 cycles and the same-flow round trip 9 to 10 cycles
 (``sched_path8_rate``), as before, because the path choice adds no stage.
 ``sched_path8_probe`` saw 19 probe grants, 16 of them in place of a popped
 data grant, 2 from wakes and 1 from an attention op on a scheduled flow.
+
+After the evict and install ops were added, ``sched_spill`` (828 checks) and
+``sched_path8_spill`` (902 checks) passed, each with four records evicted, and
+``sched_rate``, ``sched_gating``, ``sched_commands``, ``sched_mix``,
+``sched_probe``, ``sched_path8_paths``, ``sched_path8_commands`` and
+``sched_path8_mix`` passed again, with the same rate, spacing and round-trip
+figures. ``sched_drr``, ``sched_stall``, ``sched_reset`` and
+``sched_path8_probe`` passed with the ops in place, one change before the
+evicted record was cut to the grant lane's own fields, and were not repeated
+after it. ``sched_paths``, ``sched_path8_gating`` and the three
+``sched_model_*`` tests were not run. ``make lint`` and ``make elab`` are clean
+with the ops in place. Neither the grant proofs nor a synthesis run have been
+repeated.
 
 Verilator ``-Wall`` and slang are clean on the unit with 1, 2 and 8 paths,
 except for the unused-parameter warnings that Verilator raises on the shared
