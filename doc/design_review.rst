@@ -84,8 +84,10 @@ says so.
      - The doorbell entries travel in the host record and are restored
        through the doorbell path as plain writes, then the held count is
        applied as a doorbell.
-     - ``model`` (spill model, S3 and S4); spill not built yet, cases S3
-       and S4 in the test plan
+     - ``model`` (spill model, S3 and S4); ``db_alias`` and ``db_direct``
+       (another ID installed into an evicted slot, held counts ahead, behind
+       and of another generation); top-level cases S3 and S4 wait for the
+       spill unit in the top
    * - 8
      - A fetch error drops held doorbells and parked ACKs. A write-back
        error lets the next fetch install an old record.
