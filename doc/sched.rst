@@ -539,8 +539,11 @@ figures. ``sched_drr``, ``sched_stall``, ``sched_reset`` and
 evicted record was cut to the grant lane's own fields, and were not repeated
 after it. ``sched_paths``, ``sched_path8_gating`` and the three
 ``sched_model_*`` tests were not run. ``make lint`` and ``make elab`` are clean
-with the ops in place. Neither the grant proofs nor a synthesis run have been
-repeated.
+with the ops in place, and the 23 tests of the minimal top-level suite
+(``TOP_TESTS``) passed with the new ports tied off in ``atr_top``. The grant
+proofs ``grant_doorbell``, ``grant_publish`` and ``grant_ownership`` passed
+again at their depths. ``grant_wayback``, ``grant_progress`` and
+``grant_tight`` were not repeated, and no synthesis run has been made.
 
 Verilator ``-Wall`` and slang are clean on the unit with 1, 2 and 8 paths,
 except for the unused-parameter warnings that Verilator raises on the shared
