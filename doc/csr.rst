@@ -182,6 +182,24 @@ match over the RAM data in decide. Every op that changes a slot writes the whole
 entry to both RAMs, so one history entry covers both. Back-to-back doorbells to
 one slot thus see each other's counts at one op per clock, with no stall.
 
+Spill ops
+~~~~~~~~~
+
+Evicts (``evict_*``) and installs (``install_*``, a ``db_install_t``) enter
+through skid buffers of their own and go ahead of commands under the same output
+credit. No doorbell issues while either waits at its skid output, so an install
+takes effect before every doorbell accepted after it.
+
+* An evict reads both entries, merged with the history as any op, clears the
+  live bit, and passes the generation and P that it found to the grant lane
+  beside the evict (``cmd_spill_o``).
+* An install writes the live bit, the upper ID bits and the record's
+  generation and count, and then takes its held count as a doorbell of the
+  restored flow. The held count replaces P when its generation matches and it
+  is ahead, and it pulses counter 17, 18 or 20 as a doorbell would. The one
+  write carries the final P to DOORBELL_COUNT. An install raises no attention,
+  because the grant lane sets it once the rest of the flow is restored.
+
 Init sweep
 ~~~~~~~~~~
 
@@ -209,10 +227,10 @@ pass under Verilator 5.052 with assertions on and random initial state.
      - 8,425
    * - ``db_alias``
      - 64 slots, 128 flow IDs, 40,000 random cycles
-     - 116,904
+     - 135,575
    * - ``db_direct``
      - 256 slots, 256 flow IDs, 20,000 random cycles
-     - 68,068
+     - 78,003
 
 The register test covers every register's reset value, read and write masks,
 read-only and write-only behaviour, unmapped offsets, partial strobes, profile
@@ -225,11 +243,20 @@ build only, because the testbench has no ``atr_tel``. A small C file
 includes ``include/atr_regs.h`` through DPI-C. Its offsets, fields, counter
 indices and codes are compared with ``atr_pkg`` and used for bus accesses.
 
+The two doorbell runs were repeated after the spill ops were added, and their
+check counts above are from that run (``db_alias``: 287 evicts and 49 held
+counts applied, ``db_direct``: 101 and 19). The register runs were not
+repeated, because nothing they build changed.
+
 The doorbell test drives directed and random doorbells and commands, with
 bursts to one slot and to two or three slots in turn, aliased IDs, late,
 duplicated and half-space counts, backpressure on the command output and three
-resets under traffic. A reference written from the doorbell rules predicts
-every counter pulse, DOORBELL_COUNT write, attention and passed command.
+resets under traffic. It also evicts live flows and installs evicted ones, with
+held counts ahead, behind and of another generation, and offers an install and
+a doorbell of the same flow in one cycle. A reference written from the doorbell
+and spill rules predicts every counter pulse, DOORBELL_COUNT write, attention
+and passed op, including the entries that an evict passes on, and checks that
+no doorbell accepted after an install issues before it.
 
 Some timing references come from the design, and we record them here:
 

@@ -306,6 +306,28 @@ node in place, so a destroyed scheduled slot stays scheduled until the node
 pops and is judged. A create on such a slot keeps it scheduled for the same
 reason. Completions leave through a four-entry queue in command order.
 
+Spill ops
+---------
+
+An evict or an install arrives in the command hold register with its
+``spill_op_t`` and issues under the command rules, so it waits while its slot
+is in the pipeline and, for a scheduled slot, until no pop is outstanding. It
+produces no completion.
+
+An evict reads PACE and the path-choice row as any op. At retire it writes PACE
+back with ``live`` cleared, and the slot goes idle. A scheduled slot keeps its
+node, which is freed when it pops, as after a destroy. The record register is
+loaded at retire, and the 16 beats leave from it on ``evict_beat_*``. A later
+evict waits in the hold register until the last beat has left.
+
+Install beats are taken from ``install_*`` into a restore register
+(``sched_restore_t``) while it is free. The install op issues once the last
+beat is in. At retire it writes PACE, every GRANTED entry of the build and the
+path-choice row as plain writes, frees the register and sets the slot's
+attention bit, so the attention server wakes a flow with backlog. The record
+layout and its split with the event lane are in ``doc/host.rst`` ("Record
+beats").
+
 Init sweep
 ----------
 
@@ -427,8 +449,15 @@ Test                      Checks
                           after destroy
 ``sched_model_*``         the mix with 4,096 flows and pop latency 3, the mix
                           with pop latency 1, the gating test with pop latency 3
-``sched_path8_*``         rate, gating, commands, mix, paths and probe with eight
-                          paths and the path unit
+``sched_spill``           evict of an idle flow against the reference's
+                          record, no grant for the evicted slot with attention
+                          and a count ahead, install then evict of a record
+                          with random bits round-trips the grant-lane bits, a
+                          reinstall with a held count woken by the install
+                          alone, evict of a flow waiting in the wheel whose
+                          node is then freed without a grant, and its reinstall
+``sched_path8_*``         rate, gating, commands, mix, paths, probe and spill
+                          with eight paths and the path unit
 ========================  ======================================================
 
 The path reference in the testbench is written from the specification. It
@@ -444,12 +473,26 @@ pop while a reschedule is queued, the budget within the backlog, no data grant o
 a closed path, exactly one path chosen among the open ones, a probe grant only
 for a request not yet sent, with budget 0, recorded as sent and leaving PACE and
 GRANTED alone, and an arm request only with the GRANTED start-time write of an
-empty path.
+empty path. For the spill ops they cover evict beats held under back-pressure,
+one evicted record at a time, no grant, insertion or GRANTED write from an
+evict, an install op only once all its beats are in, and the last flag on the
+16th beat.
 
-Not covered: credit saturation (the tests never drive a credit near its
+The spill test plays the doorbell path's side of an evict (the generation and
+count it found) and of an install (the restored count, with the held count
+applied, written to DOORBELL_COUNT before the install arrives). It builds each
+expected record from the reference model and the path reference, and takes
+virtual time, the last start and budget from the record read, because the
+reference does not model them. These three fields are checked only by the
+round trip of a record with random bits.
+
+Not covered: an install that finds its slot still scheduled, because the
+evicted flow's node has not popped yet, and evicts and installs under random
+traffic. Credit saturation (the tests never drive a credit near its
 bounds), a pop that finds an early node after a destroy and create (the
 minimal build cannot reach it, because a create sets ``v`` to the current
-time), and refusals by the real wheel in a directed test.
+time), and refusals by the real wheel in a directed test are not covered
+either.
 
 Results
 ~~~~~~~
@@ -485,6 +528,22 @@ every spacing within 7 cycles and the same-flow round trip 9 to 10 cycles
 (``sched_path8_rate``), as before, because the path choice adds no stage.
 ``sched_path8_probe`` saw 19 probe grants, 16 of them in place of a popped
 data grant, 2 from wakes and 1 from an attention op on a scheduled flow.
+
+After the evict and install ops were added, ``sched_spill`` (828 checks) and
+``sched_path8_spill`` (902 checks) passed, each with four records evicted, and
+``sched_rate``, ``sched_gating``, ``sched_commands``, ``sched_mix``,
+``sched_probe``, ``sched_path8_paths``, ``sched_path8_commands`` and
+``sched_path8_mix`` passed again, with the same rate, spacing and round-trip
+figures. ``sched_drr``, ``sched_stall``, ``sched_reset`` and
+``sched_path8_probe`` passed with the ops in place, one change before the
+evicted record was cut to the grant lane's own fields, and were not repeated
+after it. ``sched_paths``, ``sched_path8_gating`` and the three
+``sched_model_*`` tests were not run. ``make lint`` and ``make elab`` are clean
+with the ops in place, and the 23 tests of the minimal top-level suite
+(``TOP_TESTS``) passed with the new ports tied off in ``atr_top``. The grant
+proofs ``grant_doorbell``, ``grant_publish`` and ``grant_ownership`` passed
+again at their depths. ``grant_wayback``, ``grant_progress`` and
+``grant_tight`` were not repeated, and no synthesis run has been made.
 
 Verilator ``-Wall`` and slang are clean on the unit with 1, 2 and 8 paths,
 except for the unused-parameter warnings that Verilator raises on the shared
