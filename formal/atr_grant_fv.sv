@@ -315,11 +315,11 @@ module atr_grant_fv
   end
 
   // PATH HEALTH
-  // A probing path is out of the eligible set. A probe request moves probe_seq on by one and
-  // makes the path probing, and a path makes at most MaxProbes of them, so the sequence of the
-  // last probe sent never aliases a newer request. A slot with no flow makes none. A path
-  // leaves probing only by a probe reply, which makes it eligible if it is one of the flow's
-  // paths.
+  // A probing path is out of the eligible set. A path becomes probing only by a probe request,
+  // which moves probe_seq on by one, and a path makes at most MaxProbes of them, so the
+  // sequence of the last probe sent never aliases a newer request. A slot with no flow makes
+  // none. A path leaves probing only by a probe reply, which makes it eligible if it is one of
+  // the flow's paths.
   logic [Flows-1:0][Paths-1:0][1:0] probes_q;
   logic [Flows-1:0][3:0] npaths_q;
   logic probes_legal;
@@ -353,6 +353,9 @@ module atr_grant_fv
       probes_legal = 1'b0;
     end
     for (int unsigned p = 0; p < Paths; p++) begin
+      if (ev_probing[p] && !probing_q[ev_slot][p] && !probe_request[p]) begin
+        probes_legal = 1'b0;
+      end
       if (probing_q[ev_slot][p] && !ev_probing[p] && !ev_eligible_i[p] &&
           p < 32'(npaths_q[ev_slot])) begin
         probes_legal = 1'b0;
