@@ -196,8 +196,8 @@ Not covered
 * The grant lane is proved only to the depths given in "Grant lane" below,
   and its progress bounds only in a narrowed environment with one flow.
 * No grant latency bound is proved for a flow whose other path is failed or
-  probing. ``failover`` fails with a bound of 18, as described under "Path
-  failure and probes".
+  probing. ``failover`` fails with bounds of 18 and 19, as described under
+  "Path failure and probes".
 * The whole of ``atr_ctx``, as described above. The inflight properties are
   proved on modify A alone, so the GRANTED mirror read, the forward network
   that feeds the merged rows, the timer check that queues path ops and the
@@ -241,8 +241,9 @@ within the rules of their own documents:
 * Profiles and class quanta are free and held for the whole run.
 * With ``PathHealth`` set, the event lane also publishes ``probing`` and
   ``probe_seq`` of both paths, and eligibility may change after the create.
-  A probing path is not eligible. A probe request moves ``probe_seq`` on by
-  one, makes the path probing and sets attention whatever the run state. A
+  A probing path is not eligible. A path becomes probing only by a probe
+  request, which moves ``probe_seq`` on by one and sets attention whatever
+  the run state. A
   path makes at most ``MaxProbes`` requests in the run, and a slot with no
   flow makes none. A path leaves probing only with a probe reply, which makes
   it eligible when it is one of the flow's ``npaths`` paths. Failure (eligible
@@ -323,8 +324,8 @@ Task             Environment                                      Depth  Result 
 ``progress``     slot 0, creates only, paths published before     43     pass, bound 16             6.8 min    296 s
                  create, doorbells only where they wake
 ``tight``        as ``progress`` with a bound of 13               38     fails in step 37           5.2 min    56 s
-``failover``     as ``progress`` with path health, one probe      43     fails in step 42,          14.3 min   575 s
-                 request per path, publishes after create               bound 18
+``failover``     as ``progress`` with path health, one probe      44     fails in step 43,          10.9 min   539 s
+                 request per path, publishes after create               bound 19
 ``probe``        as ``failover``, probe latency only, three       42     pass, bound 12             11.1 min   475 s
                  probe requests per path
 ``probetight``   as ``probe`` with a bound of 8                   36     fails in step 32           5.3 min    24 s
@@ -340,8 +341,9 @@ sby counts that as success although their status reads FAIL. The three new
 tasks write a trace with the Yosys simulator (``vcd_sim``) rather than a
 replay in smtbmc, which saves several minutes.
 
-The times of the three new tasks are from runs two at a time on a host with a
-load of about 20. The six older tasks were run again after the path health inputs were added to
+The times of ``probe`` and ``probetight`` are from runs two at a time on a
+host with a load of about 20, and the time of ``failover`` from a run beside
+one other proof on a host with a load of about 7. The six older tasks were run again after the path health inputs were added to
 the harness and checker, on a host with a load of about 20. ``ownership``
 passed to depth 31 in 7.8 min (159 s solver), ``wayback`` to depth 32 in
 6.1 min (63 s), ``progress`` to depth 43 in 14.1 min (622 s), close to the
@@ -426,29 +428,54 @@ state. ``SchedAttn`` stays 0, so the only attention on a scheduled flow comes
 from a probe request. ``m_gnt_tready_i`` is held high.
 
 ``failover`` checks ``Progress_A`` with at most one probe request per path,
-and no passing bound has been found. With a bound of 18 it fails in step 42,
-the first step at which that bound can be seen (``make
-formal-grant_failover``). In the trace path 0 is probing and path 1 is healthy
-from step 24:
+and no passing bound has been found. A path becomes probing only through a
+probe request, as in the event lane. With a bound of 18 the task fails in
+step 42 (depth 43, 9.3 min), and with a bound of 19 in step 43 (depth 44),
+the first steps at which those bounds can be seen. In the trace of bound 18
+path 1 is healthy from step 24 and path 0 is not eligible:
 
-#. The create leaves the flow idle with attention set in step 24, and the
+#. The create retires in step 23 with attention set by a doorbell, and the
    wake issues in step 27.
-#. The wake finds the probe request of path 0 pending, sends the probe grant
-   in step 33 in place of a data grant and puts the flow back in its ready
-   list, due at once.
-#. A publish while the wake was in the pipeline left the attention bit set,
-   so a reschedule op issues in step 34, and pops stop until it retires in
-   step 39.
-#. The flow pops in step 42, so its first data grant cannot come before
-   step 47.
+#. A probe request for path 0 is published in step 28, the wake's S1 read,
+   so the wake sends the probe grant (on ``m_gnt`` in step 33) in place of a
+   data grant and puts the flow back in its ready list, due at once.
+#. The flow pops in step 36, and its data grant is on ``m_gnt`` in step 42,
+   18 cycles after it became healthy.
 
-Each step follows the rules in "Probe grants" and "Run state and wakes", so
-we read this as a bound above 18 rather than a fault, but a passing bound has
-not been shown. A larger bound needs a depth beyond 43, and the task takes
-14.3 minutes to depth 43 on a busy host, against the 15 minutes a task may
-take. The harness is also looser than the event lane in one respect, which
-the trace uses: it lets a path become probing again without a new probe
-request (path 0 in step 38).
+The trace of bound 19 adds a reschedule op. The create is inserted at once
+because of a doorbell's attention, but a command op leaves the bit set, so a
+reschedule op issues in step 24 and stops pops until it retires in step 29.
+The pop in step 32 then meets a probe request for path 1 and sends the probe
+(step 38) in place of data, and the next pop issues in step 41. A run with
+publishes kept out of the pipeline (an assumption tried once and not kept in
+the harness) failed the same way at bounds 18 and 19, with doorbells setting
+the attention.
+
+Both traces follow "Probe grants": a probe request costs the flow one round
+trip through the wheel (9 cycles from the wake to the next pop in the first
+trace), and each request gives exactly one probe grant. The event lane makes
+at most one request per path in a probe interval, so probes delay data by at
+most one round trip per request and cannot starve it unless ``probe_ns`` is
+within a few round trips. We therefore changed no RTL for the probes.
+
+The delay has no bound in this environment for another reason, which we found
+by reading the RTL. The S4 decision clears the attention bit, but in the S5
+cycle the run state still reads in the pipeline, so a doorbell or an
+event-lane publish in that cycle sets the bit again. When the op leaves the
+flow scheduled, the bit starts a reschedule op, and while that op waits and
+runs (``owner_waiting``, ``owner_inflight``) class choice stops for every
+flow, for about 6 cycles. A command op that inserts a flow leaves its bit set
+in the same way. The traces show each case once: in the bound 19 trace the
+create's bit starts the reschedule in step 24, and in the run without
+pipeline publishes a doorbell in the S5 cycle of the pop (step 37) starts
+one in step 39. A writer that hits the retire cycle of each such op keeps the
+flow in back-to-back reschedule ops, with no pop for any flow, so every bound
+fails at a deep enough step. A doorbell needs no reschedule of a scheduled
+flow, because the pop reads the count, and a publish needs one only for a
+probe request or a gap that fell. Closing this needs the S5 attention to be
+qualified by its source, which touches the attention interface of both
+writers and has not been done. A larger depth would not show a passing bound
+until then.
 
 ``probe`` checks ``ProbeProgress_A`` alone, with up to three probe requests
 per path. With a bound of 12 it passes to depth 42. A bound of 12 can first be

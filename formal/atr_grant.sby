@@ -6,7 +6,6 @@ tight
 publish
 doorbell
 failover
-failovertight
 probe
 probetight
 
@@ -20,13 +19,10 @@ tight: expect fail
 publish: depth 32
 doorbell: depth 34
 failover: depth 44
-failovertight: depth 43
-failovertight: expect fail
 probe: depth 42
 probetight: depth 36
 probetight: expect fail
 failover: vcd_sim on
-failovertight: vcd_sim on
 probe: vcd_sim on
 probetight: vcd_sim on
 timeout 900
@@ -42,7 +38,6 @@ tight: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w
 publish: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_sched_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=2 -G CreatesOnly=1 -G SchedAttn=0 -G GrantReady=1
 doorbell: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_sched_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=2 -G CreatesOnly=1 -G StaticPaths=1 -G SchedAttn=0 -G GrantReady=1
 failover: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_sched_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G PathHealth=1 -G MaxProbes=1 -G ProgressBound=19
-failovertight: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_sched_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G PathHealth=1 -G MaxProbes=1 -G ProgressBound=18
 probe: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_sched_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G PathHealth=1 -G ProbeBound=12
 probetight: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_sched_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G PathHealth=1 -G ProbeBound=8
 prep -top atr_grant_fv

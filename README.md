@@ -224,13 +224,20 @@ failures.
   but expected as a reject by the testbench. The directed cases keep the flow
   quiet there, and the random runs have not hit it.
 - Grant latency with a failed or probing path is not proven. The formal task
-  `failover` (`make formal-grant_failover`) fails with a bound of 18 cycles in
-  step 42. A probe grant takes the place of a data decision and a reschedule
-  op for a pending attention bit stops pops, so a flow whose other path is
-  probing can wait more than 18 cycles for its first data grant. A larger
-  bound needs a deeper run than the 15 minutes a task may take, so the task is
-  left out of `make formal`. Its harness also lets a path become probing again
-  without a probe request, which the event lane never does.
+  `failover` (`make formal-grant_failover`) fails with a bound of 19 cycles in
+  step 43, and with 18 in step 42. A probe grant takes the place of a data
+  decision, as specified, and costs the flow one round trip through the
+  wheel. The task has no passing bound for another reason: attention set by a
+  doorbell or publish in the retire cycle of an op that leaves the flow
+  scheduled, or left set by a command op that inserts the flow, starts a
+  reschedule op, and class choice stops for every flow while it waits and
+  runs. A writer that hits every retire cycle can hold pops off without
+  bound. This was found by reading the RTL, and the traces show one such
+  reschedule each. The task is left out of `make formal`.
+- Probe grants delay data by one round trip per probe request, so a profile
+  whose `probe_ns` is within a few round trips could keep a flow with several
+  failed paths in probe grants. This follows from the specified rules and has
+  not been run.
 - The timer lateness bound (8,192 cycles after a deadline) holds only while at
   most 256 timer ops fall due in any 8,192 cycles under a full feedback load.
   A unit test in which all 4,096 flows started together measured a check
