@@ -471,11 +471,13 @@ pipeline publishes a doorbell in the S5 cycle of the pop (step 37) starts
 one in step 39. A writer that hits the retire cycle of each such op keeps the
 flow in back-to-back reschedule ops, with no pop for any flow, so every bound
 fails at a deep enough step. A doorbell needs no reschedule of a scheduled
-flow, because the pop reads the count, and a publish needs one only for a
-probe request or a gap that fell. Closing this needs the S5 attention to be
-qualified by its source, which touches the attention interface of both
-writers and has not been done. A larger depth would not show a passing bound
-until then.
+flow, because the pop reads the count, so the grant lane could drop a
+doorbell's set in the retire cycle of such an op, as it knows the port. A
+publish needs one only for a probe request or a gap that fell, which the
+event lane would have to flag with its attention. A command op that inserts
+the flow could clear its bit, because the insert serves it. None of these
+has been done, and a larger depth would not show a passing bound until
+then.
 
 ``probe`` checks ``ProbeProgress_A`` alone, with up to three probe requests
 per path. With a bound of 12 it passes to depth 42. A bound of 12 can first be
