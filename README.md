@@ -227,7 +227,7 @@ failures.
   `failover` (`make formal-grant_failover`) fails with a bound of 19 cycles in
   step 43, and with 18 in step 42. A probe grant takes the place of a data
   decision, as specified, and costs the flow one round trip through the
-  wheel. The task has no passing bound for another reason: attention set by a
+  wheel. No passing bound is expected, for another reason: attention set by a
   doorbell or publish in the retire cycle of an op that leaves the flow
   scheduled, or left set by a command op that inserts the flow, starts a
   reschedule op, and class choice stops for every flow while it waits and
