@@ -196,8 +196,8 @@ Not covered
 * The grant lane is proved only to the depths given in "Grant lane" below,
   and its progress bounds only in a narrowed environment with one flow.
 * No grant latency bound is proved for a flow whose other path is failed or
-  probing. ``failover`` fails with bounds of 18 and 19, as described under
-  "Path failure and probes".
+  probing. ``failover`` fails with bounds of 18, 19 and 20, as described
+  under "Path failure and probes".
 * The whole of ``atr_ctx``, as described above. The inflight properties are
   proved on modify A alone, so the GRANTED mirror read, the forward network
   that feeds the merged rows, the timer check that queues path ops and the
@@ -430,8 +430,10 @@ from a probe request. ``m_gnt_tready_i`` is held high.
 ``failover`` checks ``Progress_A`` with at most one probe request per path,
 and no passing bound has been found. A path becomes probing only through a
 probe request, as in the event lane. With a bound of 18 the task fails in
-step 42 (depth 43, 9.3 min), and with a bound of 19 in step 43 (depth 44),
-the first steps at which those bounds can be seen. In the trace of bound 18
+step 42 (depth 43, 9.3 min), with a bound of 19 in step 43 (depth 44) and
+with a bound of 20 in step 44 (depth 45, 14.8 min, just inside the 15-minute
+timeout), the first steps at which those bounds can be seen. The task keeps
+bound 19 and depth 44. In the trace of bound 18
 path 1 is healthy from step 24 and path 0 is not eligible:
 
 #. The create retires in step 23 with attention set by a doorbell, and the
@@ -468,7 +470,9 @@ flow, for about 6 cycles. A command op that inserts a flow leaves its bit set
 in the same way. The traces show each case once: in the bound 19 trace the
 create's bit starts the reschedule in step 24, and in the run without
 pipeline publishes a doorbell in the S5 cycle of the pop (step 37) starts
-one in step 39. A writer that hits the retire cycle of each such op keeps the
+one in step 39. The bound 20 trace has two in a row: a doorbell in the
+retire cycle of the probe decision (step 32) starts a reschedule op in step
+34, and a publish in that op's retire cycle (step 39) sets the bit again. A writer that hits the retire cycle of each such op keeps the
 flow in back-to-back reschedule ops, with no pop for any flow, so every bound
 fails at a deep enough step. A doorbell needs no reschedule of a scheduled
 flow, because the pop reads the count, so the grant lane could drop a

@@ -225,15 +225,15 @@ failures.
   quiet there, and the random runs have not hit it.
 - Grant latency with a failed or probing path is not proven. The formal task
   `failover` (`make formal-grant_failover`) fails with a bound of 19 cycles in
-  step 43, and with 18 in step 42. A probe grant takes the place of a data
+  step 43, and with 18 and 20 in steps 42 and 44. A probe grant takes the place of a data
   decision, as specified, and costs the flow one round trip through the
   wheel. No passing bound is expected, for another reason: attention set by a
   doorbell or publish in the retire cycle of an op that leaves the flow
   scheduled, or left set by a command op that inserts the flow, starts a
   reschedule op, and class choice stops for every flow while it waits and
   runs. A writer that hits every retire cycle can hold pops off without
-  bound. This was found by reading the RTL, and the traces show one such
-  reschedule each. The task is left out of `make formal`.
+  bound. This was found by reading the RTL, and the traces show up to two
+  such reschedules in a row. The task is left out of `make formal`.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
