@@ -418,8 +418,21 @@ worst path starts at a forwarding select of
 ``u_track`` that steers the whole row into modify A, and the area script
 builds the fanout of that select as a chain of 19 buffers (about 1 ns) before
 the sanitize arithmetic. The paths run through ``atr_ctx_track`` and
-``atr_ctx_modify``, and a speed-mapped or buffered run is needed before they
-can be judged.
+``atr_ctx_modify``.
+
+A second run of the event lane used the speed script with the hierarchy kept
+(``make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_min.f SYN_CORES=1
+SYNTH_HIERARCHICAL=1``), followed by ``syn/synth_buffered.tcl``. It gave
+361,959 cells and 269,750 um^2, and a worst slack of -290.8 ps on the same
+path, before and after buffering. ABC again drives the select's fanout
+through a chain of 19 BUFx2 gates (from 225 ps to 1,224 ps of the path), and
+the sanitize arithmetic and the row merge into ``mb_img_q`` take the other
+1,660 ps. ``repair_design`` leaves the chain, because no net in it breaks a
+slew or capacitance limit. The fix belongs in the RTL: copies of the select
+register for each group of row fields, so that no one flop drives the whole
+row, or a register between the merge and the sanitize arithmetic. Neither was
+made, so the event lane misses 2.60 ns at the slow corner at full size, by
+221.9 ps at best (area script).
 
 Synthesis builds no buffer tree, so a net that drives many macro pins is timed
 with one gate driving all of them. Both failing units fail on such nets. In
@@ -766,6 +779,37 @@ unit sets none of the upper 32 bits).
      - 47.5 ps
      - 1,529.4 ps
      - 21.5 ps
+
+The event ring unit was laid out at 32 flow slots with::
+
+   make pnr SYN_BLOCK=atr_evt SYN_FLIST=rtl/atr_common.f \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/host/atr_host_pkg.sv rtl/host/atr_evt_intake.sv
+     rtl/host/atr_evt.sv" SYN_PARAMS="Flows=32" SYN_CORES=2
+
+Its 64-entry overflow queue is over the 4,096-bit limit even at this size, so
+the layout holds four fakeregfile 64 x 64 macros. The run took 2 hours 28
+minutes on two cores, 2 hours 3 minutes of it in routing, beside eight other
+jobs, with a peak of 7.8 GB in detailed routing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Unrouted nets
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``atr_evt`` at 32 flow slots
+     - 24,724
+     - 0
+     - 0
+     - 962.1 ps
+     - 55.5 ps
+     - 1,286.7 ps
+     - 7.6 ps
 
 RAM tiling
 ----------

@@ -160,6 +160,7 @@ the target says otherwise.
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
 | layout of the doorbell path at 32 flows: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +960.1 / +1,529.4 ps, hold +47.5 / +21.5 ps (WC / BC), 15,188 cells | `make pnr SYN_BLOCK=atr_db` (see `doc/synthesis.rst`) |
+| layout of the event ring unit at 32 flow slots: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +962.1 / +1,286.7 ps, hold +55.5 / +7.6 ps (WC / BC), 24,724 cells, 4 macros | `make pnr SYN_BLOCK=atr_evt` (see `doc/synthesis.rst`) |
 
 ## Known issues
 
@@ -273,22 +274,29 @@ failures.
   Buffered by `repair_design` before placement they reach 771.1 ps and
   335.9 ps, which no layout has confirmed yet. The run-state loops of the
   doorbell path and the event lane have 1,427.5 ps and 1,079.4 ps of slack.
-  The event lane (`atr_ctx`, area-mapped) fails by 221.9 ps, with a total of
-  -92.4 ns. Its worst path runs from a forwarding select of `atr_ctx_track`
-  through the modify stage into `mb_img_q`. The wheel has no full-size figures yet: its top module
-  (ticket masks) was still in ABC after 57 minutes.
+  The event lane (`atr_ctx`) misses 2.60 ns at full size after two attempts:
+  by 221.9 ps area-mapped (total -92.4 ns) and by 290.8 ps speed-mapped,
+  buffered or not. Its worst path runs from a forwarding select of
+  `atr_ctx_track`, whose fanout ABC builds as a chain of 19 buffers, through
+  the sanitize arithmetic of the modify stage into `mb_img_q`. The fix
+  (copies of the select register, or a register before the sanitize
+  arithmetic) is not made. The wheel has no full-size figures after two
+  attempts: its top module (ticket masks) was still in ABC after 57 minutes.
 - `make pnr` has not passed for the top. At the reduced layout sizes the
   design is still 489,034 cells, too large to lay out here, so the layout goes
-  unit by unit. `atr_mul` and the doorbell path `atr_db` (at 32 flows) have
-  been laid out with every net routed, no DRC violation and positive setup and
-  hold slack at both corners. The other units have not been laid out.
-- The proofs "inflight never underflows" and "a flow with a healthy path is
-  granted within a bound" have not been extended to timeouts, path failure
-  and probes. Formal proofs are bounded and shallow for the wheel (16 and 20
-  steps) and the grant lane (31 steps for ownership, progress only in a
-  narrowed environment). `formal-ctx_reject` passed its induction step but
-  its base case ran past 600 s twice on the loaded machine, and
-  `formal-ccu_bounds` now takes about 8 minutes. See `doc/formal.rst`.
+  unit by unit. `atr_mul`, the doorbell path `atr_db` (at 32 flows) and the
+  event ring unit `atr_evt` (at 32 flow slots) have been laid out with every
+  net routed, no DRC violation and positive setup and hold slack at both
+  corners. The other units have not been laid out.
+- The proof "inflight never underflows" now covers timeouts, late ACKs,
+  probe requests and replies and path failure (`formal-ctx_inflight`,
+  k-induction), and probe grants for a flow with every path failed are proven
+  within 12 cycles (`formal-grant_probe`, bounded, depth 42). The data-grant
+  bound with a failed or probing path is not proven (see above). Formal proofs
+  are bounded and shallow for the wheel (16 and 20 steps) and the grant lane
+  (31 to 44 steps). `formal-ctx_reject` takes about 7 minutes on a loaded
+  machine, and `formal-grant_progress` comes close to its 15-minute limit.
+  See `doc/formal.rst`.
 - Sticky flags drain at about one flag every five cycles, so 4,096 flagged
   slots take about 20,000 cycles to yield their coalesced records.
 - The event lane stalls an epoch op for one cycle when it directly follows an
