@@ -119,15 +119,16 @@ each target finished and the slowest jobs.
 
 | Targets | Finished, minutes into a clean run | Measured with |
 |---|---|---|
-| lint | 27 | `.ci/run` |
-| elab | 34 | `.ci/run` |
-| mutants (37 faults) | 34 | `.ci/run` |
-| test, and the whole run | 36 | `.ci/run` |
+| lint | 19 | `.ci/run` |
+| elab | 25 | `.ci/run` |
+| mutants (41 faults) | 25 | `.ci/run` |
+| test, and the whole run | 27 | `.ci/run` |
 
-These times come from one clean run in a fresh clone on eight cores while a
-two-core layout ran beside it. Make interleaves the targets, so lint and elab
-finish late only because they wait for job slots. The three top-level images
-take about 12 minutes each to build, and `top_pacing_1g` runs for 8.5 minutes.
+These times come from one clean run in a fresh clone on eight cores, with
+nothing else running. Make interleaves the targets, so lint and elab finish
+late only because they wait for job slots. The four top-level images (minimal,
+default, host and spill) take 3 to 4 minutes each to build, and
+`top_pacing_1g` runs for 8 minutes.
 
 ## Measured results
 
@@ -302,7 +303,8 @@ failures.
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
 - `make formal`, coverage and `make pnr` do not run in CI yet. A clean CI run
-  takes 36 minutes on eight cores, over the ten-minute aim for lint, test and
-  elab and over the half hour that the whole run will aim at once coverage and
-  formal join it. Most of it goes to the three top-level images and the long
-  top-level tests.
+  takes 27 minutes on eight cores (lint, test and elab included), over the
+  ten-minute aim for lint, test and elab after two rounds of work on it. Most
+  of it goes to the four top-level images, the long pacing tests and the
+  event-lane unit builds. Coverage and formal would take the whole run past
+  the half hour.
