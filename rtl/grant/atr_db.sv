@@ -129,13 +129,11 @@ module atr_db
   slot_state_t                       merged;
   logic                              in_range;
   logic                              tag_match;
-  logic        [       PosWidth-1:0] count_step;
-  logic                              count_ahead;
+  logic                              db_ahead;
   logic                              db_accept;
   logic                              cmd_apply;
   logic                              decide_evict;
   logic                              decide_install;
-  logic        [       PosWidth-1:0] held_step;
   logic                              held_gen_match;
   logic                              held_ahead;
   out_t                              out_d;
@@ -341,9 +339,8 @@ module atr_db
   assign in_range = (32'(decide_flow) >> FlowSpaceLog2) == 0;
   assign tag_match = merged.tag.live && merged.tag.gen == decide_op_q.db.gen &&
       merged.tag.high == decide_flow[FlowIdWidth-1:FlowSlotWidth];
-  assign count_step = decide_op_q.db.count - merged.count;
-  assign count_ahead = !count_step[PosWidth-1] && count_step != '0;
-  assign db_accept = decide_valid_q && !decide_op_q.is_cmd && in_range && tag_match && count_ahead;
+  assign db_ahead = count_ahead(decide_op_q.db.count, merged.count);
+  assign db_accept = decide_valid_q && !decide_op_q.is_cmd && in_range && tag_match && db_ahead;
   assign cmd_apply = decide_valid_q && decide_op_q.is_cmd && decide_op_q.spill.kind == LaneCommand &&
       in_range && decide_op_q.cmd.status == CplOk;
   assign decide_evict = decide_valid_q && decide_op_q.is_cmd && decide_op_q.spill.kind == LaneEvict;
@@ -351,9 +348,8 @@ module atr_db
       decide_op_q.spill.kind == LaneInstall;
 
   // The held count of an install is an ordinary doorbell on the restored entries.
-  assign held_step = decide_op_q.install.held_count - decide_op_q.install.count;
   assign held_gen_match = decide_op_q.install.held_gen == decide_op_q.install.gen;
-  assign held_ahead = !held_step[PosWidth-1] && held_step != '0;
+  assign held_ahead = count_ahead(decide_op_q.install.held_count, decide_op_q.install.count);
 
   always_comb begin
     write_valid_d = 1'b0;
@@ -368,7 +364,7 @@ module atr_db
         cnt_inc_d[CntDoorbellRange] = 1'b1;
       end else if (!tag_match) begin
         cnt_inc_d[CntDoorbellGen] = 1'b1;
-      end else if (!count_ahead) begin
+      end else if (!db_ahead) begin
         cnt_inc_d[CntDoorbellStale] = 1'b1;
       end else begin
         cnt_inc_d[CntDoorbells] = 1'b1;

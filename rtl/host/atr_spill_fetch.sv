@@ -215,9 +215,9 @@ module atr_spill_fetch
 
       // held doorbells keep the later count
       if (merge_i) begin
-        if (!fe_held_q[merge_index_i] || $signed(
-                merge_count_i - fe_count_q[merge_index_i]
-            ) > 0) begin
+        if (!fe_held_q[merge_index_i] || count_ahead(
+                merge_count_i, fe_count_q[merge_index_i]
+            )) begin
           fe_held_q[merge_index_i]  <= 1'b1;
           fe_count_q[merge_index_i] <= merge_count_i;
           fe_gen_q[merge_index_i]   <= merge_gen_i;

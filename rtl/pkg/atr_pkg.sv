@@ -84,6 +84,14 @@ package atr_pkg;
     logic [PosWidth-1:0]    count;  // [31:0] absolute producer byte count
   } db_desc_t;
 
+  // A producer count is ahead of another when their difference modulo 2^32 is positive as a
+  // signed number, so a late or duplicated doorbell cannot move a count back.
+  function automatic logic count_ahead(logic [PosWidth-1:0] later, logic [PosWidth-1:0] earlier);
+    logic [PosWidth-1:0] step;
+    step = later - earlier;
+    return !step[PosWidth-1] && step != '0;
+  endfunction
+
   // GRANT DESCRIPTOR (64 bits)
   typedef struct packed {
     logic [BudgetWidth-1:0]  budget;  // [63:44] bytes, 0 for a probe
