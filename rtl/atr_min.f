@@ -14,6 +14,8 @@ rtl/common/atr_ffs_rot.sv
 rtl/csr/atr_csr_profiles.sv
 rtl/csr/atr_csr.sv
 rtl/event/atr_ctx_pkg.sv
+rtl/grant/atr_sched_pkg.sv
+rtl/host/atr_spill_pkg.sv
 rtl/event/atr_sanitize.sv
 rtl/event/atr_rtt.sv
 rtl/event/atr_ccu_match.sv
@@ -27,8 +29,6 @@ rtl/event/atr_ctx_publish.sv
 rtl/event/atr_ctx_wb.sv
 rtl/event/atr_ctx.sv
 rtl/event/atr_rto.sv
-rtl/grant/atr_sched_pkg.sv
-rtl/host/atr_spill_pkg.sv
 rtl/grant/atr_db.sv
 rtl/grant/atr_wheel_pkg.sv
 rtl/grant/atr_wheel_walk.sv

@@ -4,11 +4,17 @@
 module atr_ctx
   import atr_pkg::*;
   import atr_ctx_pkg::*;
+  import atr_spill_pkg::spill_event_t;
+  import atr_spill_pkg::spill_ev_out_t;
+  import atr_spill_pkg::spill_evict_t;
+  import atr_spill_pkg::spill_evict_beat_t;
+  import atr_spill_pkg::spill_install_beat_t;
 #(
     parameter int unsigned Flows = 4096,
     parameter int unsigned FlowSpaceLog2 = 12,
     parameter int unsigned Paths = 1,
     parameter bit PathEn = 1'b0,
+    parameter bit SpillEn = 1'b0,
     localparam int unsigned FlowSlotWidth = $clog2(Flows)
 ) (
     input logic clk_i,
@@ -19,6 +25,24 @@ module atr_ctx
     input logic s_fb_tvalid_i,
     output logic s_fb_tready_o,
     input fb_desc_t s_fb_tdata_i,
+    // With the spill unit (SpillEn) checked beats leave the ingress for the unit's lookup
+    // and return as lane items; without it the ingress feeds the lane directly.
+    output logic ing_valid_o,
+    input logic ing_ready_i,
+    output spill_event_t ing_o,
+    input logic lane_valid_i,
+    output logic lane_ready_o,
+    input spill_ev_out_t lane_i,
+    // evict and install ops of the spill unit (SpillEn)
+    input logic evict_valid_i,
+    output logic evict_ready_o,
+    input spill_evict_t evict_i,
+    output logic evict_beat_valid_o,
+    input logic evict_beat_ready_i,
+    output spill_evict_beat_t evict_beat_o,
+    input logic install_valid_i,
+    output logic install_ready_o,
+    input spill_install_beat_t install_i,
     input logic cmd_valid_i,
     output logic cmd_ready_o,
     input cmd_t cmd_i,
@@ -778,6 +802,20 @@ module atr_ctx
       .cmd_ready_i    (cmd_ready_i),
       .cmd_o          (cmd_o)
   );
+
+  // SPILL PORTS
+  // The event lane's evict, install and replay ops are not built yet: the ports are idle.
+  assign ing_valid_o        = 1'b0;
+  assign ing_o              = '0;
+  assign lane_ready_o       = 1'b0;
+  assign evict_ready_o      = 1'b0;
+  assign evict_beat_valid_o = 1'b0;
+  assign evict_beat_o       = '0;
+  assign install_ready_o    = 1'b0;
+
+  logic unused_spill;
+  assign unused_spill = ^{ing_ready_i, lane_valid_i, lane_i, evict_valid_i, evict_i,
+                          evict_beat_ready_i, install_valid_i, install_i, SpillEn};
 
   // ASSERTIONS
   `ATR_ASSERT(OneFlowRead_A, $onehot0(flow_read_bank))

@@ -136,6 +136,13 @@ module atr_top
   logic                                 sched_evict_valid;
   atr_spill_pkg::spill_evict_beat_t     sched_evict_beat;
   logic                                 sched_install_ready;
+  logic                                 ctx_ing_valid;
+  atr_spill_pkg::spill_event_t          ctx_ing;
+  logic                                 ctx_lane_ready;
+  logic                                 ctx_evict_ready;
+  logic                                 ctx_evict_valid;
+  atr_spill_pkg::spill_evict_beat_t     ctx_evict_beat;
+  logic                                 ctx_install_ready;
   logic                         cpl_valid;
   logic                         cpl_ready;
   cpl_t                         cpl;
@@ -321,7 +328,8 @@ module atr_top
     .Flows        (Flows),
     .FlowSpaceLog2(FlowSpaceLog2),
     .Paths        (Paths),
-    .PathEn       (PathEn)
+    .PathEn       (PathEn),
+    .SpillEn      (SpillEn)
   ) u_ctx (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
@@ -329,6 +337,21 @@ module atr_top
     .s_fb_tvalid_i(s_fb_tvalid_i && init_done),
     .s_fb_tready_o(fb_tready),
     .s_fb_tdata_i (fb_desc_t'(s_fb_tdata_i)),
+    .ing_valid_o  (ctx_ing_valid),
+    .ing_ready_i  (1'b0),
+    .ing_o        (ctx_ing),
+    .lane_valid_i (1'b0),
+    .lane_ready_o (ctx_lane_ready),
+    .lane_i       ('0),
+    .evict_valid_i(1'b0),
+    .evict_ready_o(ctx_evict_ready),
+    .evict_i      ('0),
+    .evict_beat_valid_o(ctx_evict_valid),
+    .evict_beat_ready_i(1'b1),
+    .evict_beat_o (ctx_evict_beat),
+    .install_valid_i(1'b0),
+    .install_ready_o(ctx_install_ready),
+    .install_i    ('0),
     .cmd_valid_i  (csr_cmd_valid),
     .cmd_ready_o  (csr_cmd_ready),
     .cmd_i        (csr_cmd),
@@ -748,7 +771,8 @@ module atr_top
 
   // the read source has no unit yet
   logic unused_host;
-  assign unused_host = ^{db_evict_ready, db_install_ready, sched_evict_valid, sched_evict_beat,
+  assign unused_host = ^{ctx_ing_valid, ctx_ing, ctx_lane_ready, ctx_evict_ready, ctx_evict_valid,
+                         ctx_evict_beat, ctx_install_ready, db_evict_ready, db_install_ready, sched_evict_valid, sched_evict_beat,
                          sched_install_ready, hm_rd_req_ready, hm_rd_data_valid, hm_rd_data, SpillEn, PathEn, TelEn};
 
 endmodule

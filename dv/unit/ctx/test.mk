@@ -1,4 +1,5 @@
-CTX_RTL := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/event/atr_ctx_pkg.sv rtl/event/atr_ctx_wb.sv \
+CTX_RTL := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/event/atr_ctx_pkg.sv rtl/grant/atr_sched_pkg.sv \
+           rtl/host/atr_spill_pkg.sv rtl/event/atr_ctx_wb.sv \
            rtl/event/atr_ctx_ingress.sv rtl/event/atr_ctx_issue.sv rtl/event/atr_ctx_track.sv \
            rtl/event/atr_sanitize.sv rtl/event/atr_ctx_modify.sv rtl/event/atr_ctx_timer.sv rtl/event/atr_ctx_publish.sv \
            rtl/event/atr_ctx.sv
