@@ -21,7 +21,7 @@ PARAMS_default := Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1 TelEn=1
 # Units of a build's file list that its top does not instantiate yet. Lint and elaboration
 # take each as a top of its own, with its default parameters.
 UNWIRED_min :=
-UNWIRED_default := atr_spill
+UNWIRED_default :=
 
 COMMON_F := rtl/atr_common.f
 COMMON_TOPS := atr_sram_sp atr_sram_1r1w atr_fifo atr_skid atr_rr_arb atr_mul atr_recip \

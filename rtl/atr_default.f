@@ -6,3 +6,5 @@ rtl/host/atr_spill_wb.sv
 rtl/host/atr_spill_fetch.sv
 rtl/host/atr_spill_ctl.sv
 rtl/host/atr_spill.sv
+rtl/top/atr_spill_cmd.sv
+rtl/top/atr_spill_merge.sv

@@ -14,6 +14,7 @@ module atr_db
     input  logic                              s_db_tvalid_i,
     output logic                              s_db_tready_o,
     input  db_desc_t                          s_db_tdata_i,
+    input  logic                              s_db_not_live_i,  // ID not live in the spill unit
     input  logic                              cmd_valid_i,
     output logic                              cmd_ready_o,
     input  cmd_pass_t                         cmd_i,
@@ -68,6 +69,7 @@ module atr_db
     logic        is_cmd;
     spill_op_t   spill;
     db_install_t install;
+    logic        db_not_live;
     db_desc_t    db;
     cmd_pass_t   cmd;
   } op_t;
@@ -92,6 +94,7 @@ module atr_db
   logic                              db_in_ready;
   logic                              db_head_valid;
   db_desc_t                          db_head;
+  logic                              db_head_not_live;
   logic                              cmd_in_ready;
   logic                              cmd_head_valid;
   cmd_pass_t                         cmd_head;
@@ -185,16 +188,16 @@ module atr_db
   assign install_ready_o = init_done_q && install_in_ready;
 
   atr_skid #(
-      .WIDTH($bits(db_desc_t))
+      .WIDTH($bits(db_desc_t) + 1)
   ) u_db_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (s_db_tvalid_i && init_done_q),
       .in_ready_o (db_in_ready),
-      .in_data_i  (s_db_tdata_i),
+      .in_data_i  ({s_db_not_live_i, s_db_tdata_i}),
       .out_valid_o(db_head_valid),
       .out_ready_i(issue_db),
-      .out_data_o (db_head)
+      .out_data_o ({db_head_not_live, db_head})
   );
 
   atr_skid #(
@@ -257,6 +260,7 @@ module atr_db
     issue_op = '0;
     issue_op.is_cmd = issue_pass;
     issue_op.db = db_head;
+    issue_op.db_not_live = db_head_not_live;
     issue_op.cmd = cmd_head;
     issue_op.install = install_head;
     issue_slot = db_head.flow[FlowSlotWidth-1:0];
@@ -340,7 +344,8 @@ module atr_db
   assign tag_match = merged.tag.live && merged.tag.gen == decide_op_q.db.gen &&
       merged.tag.high == decide_flow[FlowIdWidth-1:FlowSlotWidth];
   assign db_ahead = count_ahead(decide_op_q.db.count, merged.count);
-  assign db_accept = decide_valid_q && !decide_op_q.is_cmd && in_range && tag_match && db_ahead;
+  assign db_accept = decide_valid_q && !decide_op_q.is_cmd && in_range && tag_match && db_ahead &&
+      !decide_op_q.db_not_live;
   assign cmd_apply = decide_valid_q && decide_op_q.is_cmd && decide_op_q.spill.kind == LaneCommand &&
       in_range && decide_op_q.cmd.status == CplOk;
   assign decide_evict = decide_valid_q && decide_op_q.is_cmd && decide_op_q.spill.kind == LaneEvict;
@@ -362,7 +367,7 @@ module atr_db
     if (decide_valid_q && !decide_op_q.is_cmd) begin
       if (!in_range) begin
         cnt_inc_d[CntDoorbellRange] = 1'b1;
-      end else if (!tag_match) begin
+      end else if (!tag_match || decide_op_q.db_not_live) begin
         cnt_inc_d[CntDoorbellGen] = 1'b1;
       end else if (!db_ahead) begin
         cnt_inc_d[CntDoorbellStale] = 1'b1;

@@ -128,24 +128,60 @@ module atr_top
   cmd_pass_t                    db_cmd;
   atr_sched_pkg::spill_op_t     db_cmd_spill;
 
-  // SPILL OPS
-  // The spill unit is not instantiated yet, so the evict and install ports of the grant lane and
-  // the doorbell path are tied off.
-  logic                                 db_evict_ready;
-  logic                                 db_install_ready;
-  logic                                 sched_evict_valid;
-  atr_spill_pkg::spill_evict_beat_t     sched_evict_beat;
-  logic                                 sched_install_ready;
-  logic                                 ctx_ing_valid;
-  atr_spill_pkg::spill_event_t          ctx_ing;
-  logic                                 ctx_lane_ready;
-  logic                                 ctx_evict_ready;
-  logic                                 ctx_evict_valid;
-  atr_spill_pkg::spill_evict_beat_t     ctx_evict_beat;
-  logic                                 ctx_install_ready;
   logic                         cpl_valid;
   logic                         cpl_ready;
   cpl_t                         cpl;
+  logic                         lane_cmd_valid;
+  logic                         lane_cmd_ready;
+  cmd_t                         lane_cmd;
+  logic                         lane_cpl_valid;
+  logic                         lane_cpl_ready;
+  cpl_t                         lane_cpl;
+
+  // SPILL OPS
+  logic                                 spill_init_done;
+  logic                                 ctx_ing_valid;
+  logic                                 ctx_ing_ready;
+  atr_spill_pkg::spill_event_t          ctx_ing;
+  logic                                 ctx_lane_valid;
+  logic                                 ctx_lane_ready;
+  atr_spill_pkg::spill_ev_out_t         ctx_lane;
+  logic                                 ctx_evict_valid;
+  logic                                 ctx_evict_ready;
+  atr_spill_pkg::spill_evict_t          ctx_evict;
+  logic                                 ctx_beat_valid;
+  logic                                 ctx_beat_ready;
+  atr_spill_pkg::spill_evict_beat_t     ctx_beat;
+  logic                                 ctx_install_valid;
+  logic                                 ctx_install_ready;
+  atr_spill_pkg::spill_install_beat_t   ctx_install;
+  logic                                 db_evict_valid;
+  logic                                 db_evict_ready;
+  logic [FlowIdWidth-1:0]               db_evict_flow;
+  logic [atr_sched_pkg::EvictEntryWidth-1:0] db_evict_entry;
+  logic                                 db_install_valid;
+  logic                                 db_install_ready;
+  atr_sched_pkg::db_install_t           db_install;
+  logic                                 sched_beat_valid;
+  logic                                 sched_beat_ready;
+  atr_spill_pkg::spill_evict_beat_t     sched_beat;
+  logic                                 sched_install_valid;
+  logic                                 sched_install_ready;
+  atr_spill_pkg::spill_install_beat_t   sched_install;
+  logic                                 db_in_valid;
+  logic                                 db_in_ready;
+  db_desc_t                             db_in;
+  logic                                 db_in_not_live;
+  logic [1:0]                           sched_atn_valid;
+  logic [FlowSlotWidth-1:0]             sched_atn_slot[2];
+  logic [NumCounters-1:0]               spill_cnt_inc;
+  logic                                 spill_irq_error;
+  logic                                 spill_write_hit;
+  logic                                 spill_read_hit;
+  logic [AxilDataWidth-1:0]             spill_rdata;
+  logic                                 spill_note_valid;
+  logic                                 spill_note_ready;
+  note_t                                spill_note;
 
   logic                         pf_we;
   logic [FlowSlotWidth-1:0]     pf_addr;
@@ -246,11 +282,12 @@ module atr_top
   logic                         evt_irq_error;
   logic [4:0]                   irq_set;
 
-  assign init_done = ctx_init_done && db_init_done && sched_init_done && wheel_init_done;
+  assign init_done = ctx_init_done && db_init_done && sched_init_done && wheel_init_done &&
+      spill_init_done;
 
   // counters of different units never share an index
   always_comb begin
-    cnt_inc = ctx_cnt_inc | db_cnt_inc | sched_cnt_inc | evt_cnt_inc;
+    cnt_inc = ctx_cnt_inc | db_cnt_inc | sched_cnt_inc | evt_cnt_inc | spill_cnt_inc;
     cnt_inc[CntReschedRefused] = whl_resched_refused;
     cnt_inc[CntCommands] = cpl_valid && cpl_ready;
     cnt_inc[CntTraceDropped] = TelEn ? tel_trace_drop : evt_cnt_inc[CntTraceDropped];
@@ -260,13 +297,14 @@ module atr_top
     irq_set               = '0;
     irq_set[IrqRing]      = evt_irq_ring;
     irq_set[IrqRingError] = evt_irq_error;
+    irq_set[IrqHostError] = spill_irq_error;
   end
 
   // STREAM GATING
   // Each unit already holds its ready or valid low until its own sweep ends. Gating
   // on the common flag as well keeps every port closed until the whole engine is ready.
   assign s_fb_tready_o  = fb_tready && init_done;
-  assign s_db_tready_o  = db_tready && init_done;
+  assign s_db_tready_o  = db_in_ready && init_done;
   assign m_gnt_tvalid_o = gnt_tvalid && init_done;
 
   // REGISTERS AND COMMANDS
@@ -338,23 +376,23 @@ module atr_top
     .s_fb_tready_o(fb_tready),
     .s_fb_tdata_i (fb_desc_t'(s_fb_tdata_i)),
     .ing_valid_o  (ctx_ing_valid),
-    .ing_ready_i  (1'b0),
+    .ing_ready_i  (ctx_ing_ready),
     .ing_o        (ctx_ing),
-    .lane_valid_i (1'b0),
+    .lane_valid_i (ctx_lane_valid),
     .lane_ready_o (ctx_lane_ready),
-    .lane_i       ('0),
-    .evict_valid_i(1'b0),
+    .lane_i       (ctx_lane),
+    .evict_valid_i(ctx_evict_valid),
     .evict_ready_o(ctx_evict_ready),
-    .evict_i      ('0),
-    .evict_beat_valid_o(ctx_evict_valid),
-    .evict_beat_ready_i(1'b1),
-    .evict_beat_o (ctx_evict_beat),
-    .install_valid_i(1'b0),
+    .evict_i      (ctx_evict),
+    .evict_beat_valid_o(ctx_beat_valid),
+    .evict_beat_ready_i(ctx_beat_ready),
+    .evict_beat_o (ctx_beat),
+    .install_valid_i(ctx_install_valid),
     .install_ready_o(ctx_install_ready),
-    .install_i    ('0),
-    .cmd_valid_i  (csr_cmd_valid),
-    .cmd_ready_o  (csr_cmd_ready),
-    .cmd_i        (csr_cmd),
+    .install_i    (ctx_install),
+    .cmd_valid_i  (lane_cmd_valid),
+    .cmd_ready_o  (lane_cmd_ready),
+    .cmd_i        (lane_cmd),
     .cmd_valid_o  (ctx_cmd_valid),
     .cmd_ready_i  (ctx_cmd_ready),
     .cmd_o        (ctx_cmd),
@@ -426,9 +464,10 @@ module atr_top
   ) u_db (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
-    .s_db_tvalid_i(s_db_tvalid_i && init_done),
+    .s_db_tvalid_i(db_in_valid),
     .s_db_tready_o(db_tready),
-    .s_db_tdata_i (db_desc_t'(s_db_tdata_i)),
+    .s_db_tdata_i (db_in),
+    .s_db_not_live_i(db_in_not_live),
     .cmd_valid_i  (ctx_cmd_valid),
     .cmd_ready_o  (ctx_cmd_ready),
     .cmd_i        (ctx_cmd),
@@ -436,13 +475,13 @@ module atr_top
     .cmd_ready_i  (db_cmd_ready),
     .cmd_o        (db_cmd),
     .cmd_spill_o  (db_cmd_spill),
-    .evict_valid_i  (1'b0),
+    .evict_valid_i  (db_evict_valid),
     .evict_ready_o  (db_evict_ready),
-    .evict_flow_i   ('0),
-    .evict_entry_i  ('0),
-    .install_valid_i(1'b0),
+    .evict_flow_i   (db_evict_flow),
+    .evict_entry_i  (db_evict_entry),
+    .install_valid_i(db_install_valid),
     .install_ready_o(db_install_ready),
-    .install_i      ('0),
+    .install_i      (db_install),
     .dc_we_o      (dc_we),
     .dc_addr_o    (dc_waddr),
     .dc_wdata_o   (dc_wdata),
@@ -471,9 +510,9 @@ module atr_top
     .cmd_ready_o      (db_cmd_ready),
     .cmd_i            (db_cmd),
     .cmd_spill_i      (db_cmd_spill),
-    .cpl_valid_o      (cpl_valid),
-    .cpl_ready_i      (cpl_ready),
-    .cpl_o            (cpl),
+    .cpl_valid_o      (lane_cpl_valid),
+    .cpl_ready_i      (lane_cpl_ready),
+    .cpl_o            (lane_cpl),
     .profile_i        (profile),
     .config_i         (config_value),
     .pf_re_o          (pf_re),
@@ -490,8 +529,8 @@ module atr_top
     .gr_wdata_o       (gr_wdata),
     .rs_slot_i        (rs_slot),
     .rs_state_o       (rs_state),
-    .atn_valid_i      (atn_valid),
-    .atn_slot_i       (atn_slot),
+    .atn_valid_i      (sched_atn_valid),
+    .atn_slot_i       (sched_atn_slot),
     .whl_ins_valid_o  (whl_ins_valid),
     .whl_ins_ready_i  (whl_ins_ready),
     .whl_ins_slot_o   (whl_ins_slot),
@@ -510,12 +549,12 @@ module atr_top
     .arm_valid_o      (sched_arm_valid),
     .arm_slot_o       (sched_arm_slot),
     .arm_time_o       (sched_arm_time),
-    .evict_beat_valid_o(sched_evict_valid),
-    .evict_beat_ready_i(1'b1),
-    .evict_beat_o      (sched_evict_beat),
-    .install_valid_i   (1'b0),
+    .evict_beat_valid_o(sched_beat_valid),
+    .evict_beat_ready_i(sched_beat_ready),
+    .evict_beat_o      (sched_beat),
+    .install_valid_i   (sched_install_valid),
     .install_ready_o   (sched_install_ready),
-    .install_i         ('0),
+    .install_i         (sched_install),
     .init_done_o      (sched_init_done)
   );
 
@@ -622,7 +661,7 @@ module atr_top
       .reg_read_hit_o  (tel_read_hit),
       .reg_rdata_o     (tel_rdata),
       .trace_valid_o   (tel_trace_valid),
-      .trace_ready_i   (!ctx_note_valid),
+      .trace_ready_i   (!ctx_note_valid && !spill_note_valid),
       .trace_o         (tel_trace),
       .ring_drop_i     (evt_cnt_inc[CntTraceDropped]),
       .trace_drop_o    (tel_trace_drop)
@@ -639,12 +678,34 @@ module atr_top
     assign unused_tap = ^{ctx_tap_event, ctx_tap_valid, ctx_tap};
   end
 
-  // A trace record takes the ring's notification port in a cycle without a lane notification.
-  assign note_valid     = ctx_note_valid || tel_trace_valid;
-  assign note           = ctx_note_valid ? ctx_note : tel_trace;
-  assign ext_write_hit  = evt_write_hit || tel_write_hit;
-  assign ext_read_hit   = evt_read_hit || tel_read_hit;
-  assign ext_rdata      = evt_read_hit ? evt_rdata : tel_rdata;
+  // NOTIFICATIONS AND REGISTER HOOK
+  // The lane's notifications cannot wait. A flow-failed record takes the port in a cycle without
+  // one, and a trace record in a cycle without either.
+  assign spill_note_ready = !ctx_note_valid;
+  assign note_valid       = ctx_note_valid || spill_note_valid || tel_trace_valid;
+
+  always_comb begin
+    if (ctx_note_valid) begin
+      note = ctx_note;
+    end else if (spill_note_valid) begin
+      note = spill_note;
+    end else begin
+      note = tel_trace;
+    end
+  end
+
+  assign ext_write_hit = evt_write_hit || tel_write_hit || spill_write_hit;
+  assign ext_read_hit  = evt_read_hit || tel_read_hit || spill_read_hit;
+
+  always_comb begin
+    if (evt_read_hit) begin
+      ext_rdata = evt_rdata;
+    end else if (spill_read_hit) begin
+      ext_rdata = spill_rdata;
+    end else begin
+      ext_rdata = tel_rdata;
+    end
+  end
 
   logic [WriteSources-1:0]      hm_wr_req_valid;
   logic [WriteSources-1:0]      hm_wr_req_ready;
@@ -655,8 +716,11 @@ module atr_top
   logic [WriteSources-1:0]      hm_wr_resp_valid;
   logic [WriteSources-1:0]      hm_wr_resp_ready;
   logic [AxiRespWidth-1:0]      hm_wr_resp;
+  logic                         hm_rd_req_valid;
   logic                         hm_rd_req_ready;
+  host_req_t                    hm_rd_req;
   logic                         hm_rd_data_valid;
+  logic                         hm_rd_data_ready;
   host_rbeat_t                  hm_rd_data;
 
   atr_evt #(
@@ -689,14 +753,222 @@ module atr_top
     .cnt_inc_o       (evt_cnt_inc)
   );
 
-  // HOST MEMORY MASTER
-  // Spill write-backs and fetches have no unit yet, so their ports are idle.
-  assign hm_wr_req_valid[SourceSpillWrite]  = 1'b0;
-  assign hm_wr_req[SourceSpillWrite]        = '0;
-  assign hm_wr_data_valid[SourceSpillWrite] = 1'b0;
-  assign hm_wr_data[SourceSpillWrite]       = '0;
-  assign hm_wr_resp_ready[SourceSpillWrite] = 1'b1;
+  // SPILL UNIT
+  if (SpillEn) begin : gen_spill
+    atr_spill_pkg::spill_db_out_t spill_db_out;
+    atr_spill_pkg::spill_cmd_t    spill_cmd;
+    atr_spill_pkg::spill_cmd_e    spill_verdict;
+    logic                         spill_cmd_valid;
+    logic                         spill_cmd_ready;
+    logic                         spill_evict_valid;
+    logic                         spill_evict_ready;
+    atr_spill_pkg::spill_evict_t  spill_evict;
+    logic                         spill_beat_valid;
+    atr_spill_pkg::spill_evict_beat_t spill_beat;
+    logic                         spill_install_valid;
+    logic                         spill_install_ready;
+    atr_spill_pkg::spill_install_beat_t spill_install;
+    logic                         spill_attn_valid;
+    logic [FlowSlotWidth-1:0]     spill_attn_slot;
+    logic [NumProfiles-1:0]       profile_valid;
 
+    always_comb begin
+      for (int unsigned i = 0; i < NumProfiles; i++) begin
+        profile_valid[i] = profile[i].valid;
+      end
+    end
+
+    atr_spill u_spill (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .init_done_o    (spill_init_done),
+      .ev_valid_i     (ctx_ing_valid),
+      .ev_ready_o     (ctx_ing_ready),
+      .ev_i           (ctx_ing),
+      .ev_out_valid_o (ctx_lane_valid),
+      .ev_out_ready_i (ctx_lane_ready),
+      .ev_out_o       (ctx_lane),
+      .db_valid_i     (s_db_tvalid_i && init_done),
+      .db_ready_o     (db_in_ready),
+      .db_i           (db_desc_t'(s_db_tdata_i)),
+      .db_out_valid_o (db_in_valid),
+      .db_out_ready_i (db_tready),
+      .db_out_o       (spill_db_out),
+      .cmd_valid_i    (spill_cmd_valid),
+      .cmd_ready_o    (spill_cmd_ready),
+      .cmd_i          (spill_cmd),
+      .cmd_verdict_o  (spill_verdict),
+      .evict_valid_o  (spill_evict_valid),
+      .evict_ready_i  (spill_evict_ready),
+      .evict_o        (spill_evict),
+      .evict_beat_valid_i(spill_beat_valid),
+      .evict_beat_i   (spill_beat),
+      .install_valid_o(spill_install_valid),
+      .install_ready_i(spill_install_ready),
+      .install_o      (spill_install),
+      .attn_valid_o   (spill_attn_valid),
+      .attn_slot_o    (spill_attn_slot),
+      .rd_req_valid_o (hm_rd_req_valid),
+      .rd_req_ready_i (hm_rd_req_ready),
+      .rd_req_o       (hm_rd_req),
+      .rd_data_valid_i(hm_rd_data_valid),
+      .rd_data_ready_o(hm_rd_data_ready),
+      .rd_data_i      (hm_rd_data),
+      .wr_req_valid_o (hm_wr_req_valid[SourceSpillWrite]),
+      .wr_req_ready_i (hm_wr_req_ready[SourceSpillWrite]),
+      .wr_req_o       (hm_wr_req[SourceSpillWrite]),
+      .wr_data_valid_o(hm_wr_data_valid[SourceSpillWrite]),
+      .wr_data_ready_i(hm_wr_data_ready[SourceSpillWrite]),
+      .wr_data_o      (hm_wr_data[SourceSpillWrite]),
+      .wr_resp_valid_i(hm_wr_resp_valid[SourceSpillWrite]),
+      .wr_resp_ready_o(hm_wr_resp_ready[SourceSpillWrite]),
+      .wr_resp_i      (hm_wr_resp),
+      .reg_write_i    (ext_write),
+      .reg_write_addr_i(ext_write_addr),
+      .reg_wdata_i    (ext_wdata),
+      .reg_write_hit_o(spill_write_hit),
+      .reg_read_addr_i(ext_read_addr),
+      .reg_read_hit_o (spill_read_hit),
+      .reg_rdata_o    (spill_rdata),
+      .note_valid_o   (spill_note_valid),
+      .note_ready_i   (spill_note_ready),
+      .note_o         (spill_note),
+      .irq_error_o    (spill_irq_error),
+      .cnt_inc_o      (spill_cnt_inc)
+    );
+
+    assign db_in          = spill_db_out.desc;
+    assign db_in_not_live = spill_db_out.not_live;
+
+    atr_spill_cmd #(
+      .FlowSpaceLog2(FlowSpaceLog2),
+      .Paths        (Paths)
+    ) u_spill_cmd (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .profile_valid_i (profile_valid),
+      .cmd_valid_i     (csr_cmd_valid),
+      .cmd_ready_o     (csr_cmd_ready),
+      .cmd_i           (csr_cmd),
+      .spill_valid_o   (spill_cmd_valid),
+      .spill_ready_i   (spill_cmd_ready),
+      .spill_o         (spill_cmd),
+      .spill_verdict_i (spill_verdict),
+      .lane_valid_o    (lane_cmd_valid),
+      .lane_ready_i    (lane_cmd_ready),
+      .lane_o          (lane_cmd),
+      .lane_cpl_valid_i(lane_cpl_valid),
+      .lane_cpl_ready_o(lane_cpl_ready),
+      .lane_cpl_i      (lane_cpl),
+      .cpl_valid_o     (cpl_valid),
+      .cpl_ready_i     (cpl_ready),
+      .cpl_o           (cpl)
+    );
+
+    atr_spill_merge #(
+      .Paths(Paths)
+    ) u_spill_merge (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .evict_valid_i        (spill_evict_valid),
+      .evict_ready_o        (spill_evict_ready),
+      .evict_i              (spill_evict),
+      .ctx_evict_valid_o    (ctx_evict_valid),
+      .ctx_evict_ready_i    (ctx_evict_ready),
+      .ctx_evict_o          (ctx_evict),
+      .db_evict_valid_o     (db_evict_valid),
+      .db_evict_ready_i     (db_evict_ready),
+      .db_evict_flow_o      (db_evict_flow),
+      .db_evict_entry_o     (db_evict_entry),
+      .ctx_beat_valid_i     (ctx_beat_valid),
+      .ctx_beat_ready_o     (ctx_beat_ready),
+      .ctx_beat_i           (ctx_beat),
+      .sched_beat_valid_i   (sched_beat_valid),
+      .sched_beat_ready_o   (sched_beat_ready),
+      .sched_beat_i         (sched_beat),
+      .beat_valid_o         (spill_beat_valid),
+      .beat_o               (spill_beat),
+      .install_valid_i      (spill_install_valid),
+      .install_ready_o      (spill_install_ready),
+      .install_i            (spill_install),
+      .ctx_install_valid_o  (ctx_install_valid),
+      .ctx_install_ready_i  (ctx_install_ready),
+      .ctx_install_o        (ctx_install),
+      .sched_install_valid_o(sched_install_valid),
+      .sched_install_ready_i(sched_install_ready),
+      .sched_install_o      (sched_install),
+      .db_install_valid_o   (db_install_valid),
+      .db_install_ready_i   (db_install_ready),
+      .db_install_o         (db_install),
+      .attn_valid_i         (spill_attn_valid),
+      .attn_slot_i          (spill_attn_slot),
+      .lane_atn_valid_i     (atn_valid),
+      .lane_atn_slot_i      (atn_slot),
+      .atn_valid_o          (sched_atn_valid),
+      .atn_slot_o           (sched_atn_slot)
+    );
+
+    `ATR_STATIC_ASSERT(SpillSize_A, Flows == atr_spill_pkg::SpillSlots &&
+                       FlowSpaceLog2 == FlowIdWidth)
+  end else begin : gen_no_spill
+    assign spill_init_done  = 1'b1;
+    assign lane_cmd_valid   = csr_cmd_valid;
+    assign csr_cmd_ready    = lane_cmd_ready;
+    assign lane_cmd         = csr_cmd;
+    assign cpl_valid        = lane_cpl_valid;
+    assign lane_cpl_ready   = cpl_ready;
+    assign cpl              = lane_cpl;
+
+    assign ctx_ing_ready     = 1'b0;
+    assign ctx_lane_valid    = 1'b0;
+    assign ctx_lane          = '0;
+    assign ctx_evict_valid   = 1'b0;
+    assign ctx_evict         = '0;
+    assign ctx_beat_ready    = 1'b1;
+    assign ctx_install_valid = 1'b0;
+    assign ctx_install       = '0;
+
+    assign db_in_valid      = s_db_tvalid_i && init_done;
+    assign db_in_ready      = db_tready;
+    assign db_in            = db_desc_t'(s_db_tdata_i);
+    assign db_in_not_live   = 1'b0;
+    assign db_evict_valid   = 1'b0;
+    assign db_evict_flow    = '0;
+    assign db_evict_entry   = '0;
+    assign db_install_valid = 1'b0;
+    assign db_install       = '0;
+
+    assign sched_beat_ready    = 1'b1;
+    assign sched_install_valid = 1'b0;
+    assign sched_install       = '0;
+    assign sched_atn_valid     = atn_valid;
+    assign sched_atn_slot      = atn_slot;
+
+    assign spill_cnt_inc    = '0;
+    assign spill_irq_error  = 1'b0;
+    assign spill_write_hit  = 1'b0;
+    assign spill_read_hit   = 1'b0;
+    assign spill_rdata      = '0;
+    assign spill_note_valid = 1'b0;
+    assign spill_note       = '0;
+
+    assign hm_wr_req_valid[SourceSpillWrite]  = 1'b0;
+    assign hm_wr_req[SourceSpillWrite]        = '0;
+    assign hm_wr_data_valid[SourceSpillWrite] = 1'b0;
+    assign hm_wr_data[SourceSpillWrite]       = '0;
+    assign hm_wr_resp_ready[SourceSpillWrite] = 1'b1;
+    assign hm_rd_req_valid                    = 1'b0;
+    assign hm_rd_req                          = '0;
+    assign hm_rd_data_ready                   = 1'b1;
+
+    logic unused_spill;
+    assign unused_spill = ^{ctx_ing_valid, ctx_ing, ctx_lane_ready, ctx_evict_ready, ctx_beat_valid,
+                            ctx_beat, ctx_install_ready, db_evict_ready, db_install_ready,
+                            sched_beat_valid, sched_beat, sched_install_ready, spill_note_ready,
+                            hm_rd_req_ready, hm_rd_data_valid, hm_rd_data};
+  end
+
+  // HOST MEMORY MASTER
   atr_hmem u_hmem (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
@@ -710,11 +982,11 @@ module atr_top
     .wr_resp_valid_o(hm_wr_resp_valid),
     .wr_resp_ready_i(hm_wr_resp_ready),
     .wr_resp_o      (hm_wr_resp),
-    .rd_req_valid_i (1'b0),
+    .rd_req_valid_i (hm_rd_req_valid),
     .rd_req_ready_o (hm_rd_req_ready),
-    .rd_req_i       ('0),
+    .rd_req_i       (hm_rd_req),
     .rd_data_valid_o(hm_rd_data_valid),
-    .rd_data_ready_i(1'b1),
+    .rd_data_ready_i(hm_rd_data_ready),
     .rd_data_o      (hm_rd_data),
     .m_axi_awvalid_o(m_axi_awvalid_o),
     .m_axi_awready_i(m_axi_awready_i),
@@ -769,10 +1041,7 @@ module atr_top
   `ATR_ASSERT(GrantStable_A, m_gnt_tvalid_o && !m_gnt_tready_i |=> m_gnt_tvalid_o
               && $stable(m_gnt_tdata_o))
 
-  // the read source has no unit yet
-  logic unused_host;
-  assign unused_host = ^{ctx_ing_valid, ctx_ing, ctx_lane_ready, ctx_evict_ready, ctx_evict_valid,
-                         ctx_evict_beat, ctx_install_ready, db_evict_ready, db_install_ready, sched_evict_valid, sched_evict_beat,
-                         sched_install_ready, hm_rd_req_ready, hm_rd_data_valid, hm_rd_data, SpillEn, PathEn, TelEn};
+  logic unused_param;
+  assign unused_param = ^{PathEn, TelEn};
 
 endmodule

@@ -1,0 +1,162 @@
+// Command check by the spill unit ahead of the lanes, with completions kept in command order.
+`include "atr_assert.svh"
+
+module atr_spill_cmd
+  import atr_pkg::*;
+  import atr_spill_pkg::*;
+#(
+    parameter int unsigned FlowSpaceLog2 = 16,
+    parameter int unsigned Paths = 1
+) (
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic [NumProfiles-1:0] profile_valid_i,
+
+    // commands from the queue
+    input  logic cmd_valid_i,
+    output logic cmd_ready_o,
+    input  cmd_t cmd_i,
+
+    // check by the spill unit
+    output logic       spill_valid_o,
+    input  logic       spill_ready_i,
+    output spill_cmd_t spill_o,
+    input  spill_cmd_e spill_verdict_i,
+
+    // commands for the lanes
+    output logic lane_valid_o,
+    input  logic lane_ready_i,
+    output cmd_t lane_o,
+
+    // completions of the lanes and to the completion queue
+    input  logic lane_cpl_valid_i,
+    output logic lane_cpl_ready_o,
+    input  cpl_t lane_cpl_i,
+    output logic cpl_valid_o,
+    input  logic cpl_ready_i,
+    output cpl_t cpl_o
+);
+
+  localparam int unsigned OrderDepth = 8;
+  localparam int unsigned OrderCountWidth = $clog2(OrderDepth + 1);
+
+  // One entry per command past the check, oldest first. A local entry holds its own completion,
+  // a lane entry waits for the completion of the lanes.
+  typedef struct packed {
+    logic local_cpl;
+    cpl_t cpl;
+  } order_t;
+
+  // STATELESS CHECKS
+  // A command that fails BAD_ARG or BAD_PROFILE must change nothing, so it goes to the lanes
+  // without the unit, and the lanes answer it.
+  logic bad_arg;
+  logic bad_profile;
+
+  assign bad_arg = (cmd_i.op == CmdNone) || ((32'(cmd_i.flow) >> FlowSpaceLog2) != 32'd0) ||
+      ((cmd_i.op == CmdCreate) && ((cmd_i.npaths == '0) || (32'(cmd_i.npaths) > Paths)));
+  assign bad_profile = (cmd_i.op inside {CmdCreate, CmdModify}) && !profile_valid_i[cmd_i.profile];
+
+  // CHECK STAGE
+  logic       check_valid_q;
+  logic       check_ask_q;
+  cmd_t       check_q;
+  logic       result_valid_q;
+  cmd_t       result_q;
+  spill_cmd_e verdict_q;
+  logic       check_done;
+  logic       result_done;
+  logic       result_go;
+  logic       order_ready;
+
+  assign spill_valid_o = check_valid_q && check_ask_q && !result_valid_q;
+  assign spill_o       = '{op: check_q.op, flow : check_q.flow};
+  assign check_done    = check_valid_q && !result_valid_q && (!check_ask_q || spill_ready_i);
+  assign cmd_ready_o   = !check_valid_q || check_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q  <= 1'b0;
+      result_valid_q <= 1'b0;
+    end else begin
+      if (cmd_ready_o) begin
+        check_valid_q <= cmd_valid_i;
+      end
+      if (check_done) begin
+        result_valid_q <= 1'b1;
+      end else if (result_done) begin
+        result_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_valid_i && cmd_ready_o) begin
+      check_q     <= cmd_i;
+      check_ask_q <= !bad_arg && !bad_profile;
+    end
+    if (check_done) begin
+      result_q  <= check_q;
+      verdict_q <= check_ask_q ? spill_verdict_i : SpillCmdGo;
+    end
+  end
+
+  // RESULT STAGE
+  order_t order_in;
+  logic order_head_valid;
+  order_t order_head;
+  logic order_pop;
+  logic [OrderCountWidth-1:0] order_count;
+
+  assign result_go    = verdict_q == SpillCmdGo;
+  assign lane_valid_o = result_valid_q && result_go && order_ready;
+  assign lane_o       = result_q;
+  assign result_done  = result_valid_q && order_ready && (!result_go || lane_ready_i);
+
+  always_comb begin
+    order_in           = '0;
+    order_in.local_cpl = !result_go;
+    order_in.cpl.op    = result_q.op;
+    order_in.cpl.tag   = result_q.tag;
+    order_in.cpl.flow  = result_q.flow;
+    case (verdict_q)
+      SpillCmdExists: order_in.cpl.status = CplExists;
+      SpillCmdNoFlow: order_in.cpl.status = CplNoFlow;
+      default:        order_in.cpl.status = CplOk;
+    endcase
+  end
+
+  // COMPLETION ORDER
+  atr_fifo #(
+      .DEPTH(OrderDepth),
+      .WIDTH($bits(order_t))
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (result_done),
+      .in_ready_o (order_ready),
+      .in_data_i  (order_in),
+      .out_valid_o(order_head_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_head),
+      .count_o    (order_count)
+  );
+
+  assign cpl_valid_o      = order_head_valid && (order_head.local_cpl || lane_cpl_valid_i);
+  assign cpl_o            = order_head.local_cpl ? order_head.cpl : lane_cpl_i;
+  assign lane_cpl_ready_o = order_head_valid && !order_head.local_cpl && cpl_ready_i;
+  assign order_pop        = cpl_valid_o && cpl_ready_i;
+
+  logic unused_count;
+  assign unused_count = ^order_count;
+
+  // ASSERTIONS
+  `ATR_ASSERT(LaneCplExpected_A, lane_cpl_valid_i |-> order_head_valid)
+  `ATR_ASSERT(
+      LaneCplMatches_A,
+      lane_cpl_valid_i && lane_cpl_ready_o |-> lane_cpl_i.tag == order_head.cpl.tag && lane_cpl_i.flow == order_head.cpl.flow)
+  `ATR_ASSERT(SpillHeld_A, spill_valid_o && !spill_ready_i |=> spill_valid_o && $stable(spill_o))
+  `ATR_ASSERT(LaneHeld_A, lane_valid_o && !lane_ready_i |=> lane_valid_o && $stable(lane_o))
+  `ATR_ASSERT(NoAnswerUnasked_A, spill_ready_i |-> spill_valid_o)
+
+endmodule
