@@ -97,7 +97,7 @@ event (``tap_valid_i`` and ``tel_tap_t``): flow, generation, path, whether an
 RTT sample was taken and its value, and the state after the event (``alpha``,
 ``pos``, ``srtt``, ``cwnd`` and the flow rate). ``atr_top`` merges the trace
 records into the ring's notification port in cycles without a lane
-notification.
+notification or a flow-failed record.
 
 The sample count must follow the beats on ``s_fb`` rather than the lane's
 output, because a ``TEL_SAMPLE`` write lands while earlier events are still in
@@ -436,29 +436,76 @@ doorbell accepted after it. Only one evict is in the grant lane at a time, from
 issue until its 16th beat has left. The grant lane takes the next install's
 beats once the previous install op has read its fields.
 
-What the top must add
+Connection in the top
 ~~~~~~~~~~~~~~~~~~~~~
 
-The unit is not yet connected in ``atr_top``, which ties the new ports of
-``atr_db`` and ``atr_sched`` off. To connect it:
+With ``SpillEn`` the top places the unit between the event lane's ingress and
+its op arbiter, and in front of ``atr_db`` for doorbells. The minimal build
+ties the same wires to their idle values and has none of the logic below.
 
-* an evict op in the event lane (FLOW_CC and PATH_CC rows, timer cancel) and
-  the event lane's half of the beat split above;
-* ``evict_o`` to the event lane and to ``atr_db`` (``evict_flow_i``,
-  ``evict_entry_i``), with ``evict_ready_i`` the AND of both readies so that both
-  take it in one cycle;
-* a merge that passes evict beat k to the spill unit when both lanes present
-  it, as the OR of their data, with the work flag above;
-* the install beats to the event lane and the grant lane, and beat 0 to
-  ``atr_db`` as ``db_install_t`` (flow, header generation and count, held
-  count), with ``install_ready_i`` the AND of the readies that the beat needs;
-* the event lane's ingress in front of ``ev_i`` (stateless checks) and a
-  replay op (``EvReplay``) that counts in counter 23;
-* a command path that asks the unit before a create, modify or destroy, and
-  treats ``SpillCmdOffChip`` as OK without touching the contexts;
-* a merge of ``attn_valid_o`` into the attention bitmap, and of ``note_o`` into
-  the notification port of ``atr_evt`` and of ``irq_error_o`` into
-  ``IRQ_STATUS[4]``.
+* ``ing_o`` of the event lane feeds ``ev_i``, and ``ev_out_o`` returns to the
+  lane on ``lane_i``. Replays are counted in counter 23 by the lane.
+* ``s_db`` feeds ``db_i``, and ``db_out_o`` goes to ``atr_db`` with its
+  ``not_live`` bit on ``s_db_not_live_i``. The doorbell path counts such a
+  doorbell in ``COUNTER[18]`` as a generation reject and writes nothing.
+* The unit's init flag joins those of the other units in ``init_done``.
+* The register hook answers 0x0380 to 0x0394 beside ``atr_evt`` and
+  ``atr_tel``, and an address none of them claims still ends in SLVERR.
+* ``cnt_inc_o`` is ORed into the counter increments (40 to 47 are the unit's
+  own), and ``irq_error_o`` sets ``IRQ_STATUS[4]``.
+* The read source and write source 0 of ``atr_hmem`` are the unit's.
+* The notification port of ``atr_evt`` takes the lane's notification first,
+  because it cannot wait. A flow-failed record goes in a cycle without one,
+  and a trace record in a cycle without either.
+
+``atr_spill_merge`` carries the ops between the unit and the lanes:
+
+* ``evict_o`` goes to the event lane and to ``atr_db``, and each side sees
+  the op only while the other is ready, so both take it in the same cycle.
+* Evict beat k passes to the unit once both lanes present beat k. Its data is
+  the OR of theirs, and the beat is registered once, which the unit allows
+  because the beat stream has no ready. On the last beat the work flag is the
+  OR of the lanes' flags and of inflight on any path below ``Paths``. Inflight
+  compares C of the FLOW_CC row with G of the same path's GRANTED entry, both
+  collected from the merged beats of the one record.
+* Every install beat goes whole to the event lane and the grant lane, and
+  beat 0 also goes to ``atr_db`` as ``db_install_t`` (flow, header generation
+  and count, held count). A beat is taken when every lane it goes to is ready.
+* ``attn_slot_o`` waits in a 16-entry queue for a cycle in which the
+  doorbell path's attention port, or failing that the event lane's, is idle.
+  Each evict and install leaves an idle cycle on the doorbell path's port,
+  and each fetch entry raises at most one request, so the queue cannot
+  overflow. An assertion checks it.
+
+``atr_spill_cmd`` sits between the command queue of ``atr_csr`` and the event
+lane. A create, modify or destroy that passes the stateless checks (BAD_ARG,
+then BAD_PROFILE against the active profile) is put to the unit, and the
+verdict returns with the handshake. A command that fails them goes to the
+lanes without the unit, so a failed command changes no ID state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Action
+   * - ``SpillCmdGo``
+     - the command goes to the lanes, which complete it
+   * - ``SpillCmdExists``
+     - completes at once with EXISTS
+   * - ``SpillCmdNoFlow``
+     - completes at once with NO_FLOW
+   * - ``SpillCmdOffChip``
+     - completes at once with OK, and the contexts are not touched
+
+Completions leave in command order. Every command past the check takes an
+entry of an 8-entry order queue, which holds the completion itself for a
+command answered at once, or waits for the lanes' completion otherwise. While
+the queue is full, commands wait in the check stage.
+
+The profile valid bit is read when the command enters the check stage, and
+the event lane reads it again a few cycles later. A profile made invalid
+between the two reads would leave a create that the unit made live but the
+lanes refused with BAD_PROFILE.
 
 Verification
 ------------
@@ -532,6 +579,5 @@ in host memory (answered once the flow is back) and absent, and reads
 ``SPILL_ERROR``, ``SPILL_STATUS``, ``SPILL_RETRY`` and a refused
 ``SPILL_BASE_LO`` write after the failure cases. The fetch-back bound of
 65,536 cycles with 1,024 recorded flows and 448-cycle reads is not measured.
-The unit is not tested at the top level. While ``atr_top`` does not
-instantiate it, ``make lint`` and ``make elab`` take it as a top of its own
-(``UNWIRED_default`` in the Makefile).
+At the top level the unit runs in the default build under the ``spill_*``
+tests of ``dv/spill``.
