@@ -160,7 +160,7 @@ Ports
    * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``, ``cmd_verdict_o``
      - in
      - ``spill_cmd_t``, ``spill_cmd_e``
-     - command check by ID, answered in the handshake cycle
+     - command check by ID and generation, answered in the handshake cycle
    * - ``evict_valid_o``, ``evict_ready_i``, ``evict_o``
      - out
      - ``spill_evict_t``
@@ -263,8 +263,8 @@ Tables
      - 4,096 x 5 bits, three copies
      - 1R1W
      - as above
-   * - write-backs since create
-     - 4,096 x 32 bits
+   * - generation and write-backs since create
+     - 4,096 x 40 bits
      - 1R1W
      - control sequencer
    * - fetch buffer
@@ -309,14 +309,18 @@ not limit the fetch rate.
   flow-failed record, sets ``SPILL_ERROR`` and cancels the ID's fetch entry,
   whose parked events the list engine then drops one per cycle.
 * A create waits until its slot has no fetch entry and its ID no write-back,
-  and evicts the occupant first. A destroy waits until the ID has no fetch
-  entry and its evicted rows and bitmap bit have settled, so that the bit it
-  clears is not set again. While a command is in the sequencer, no fetch entry is taken on its
-  slot.
-* A modify of a live flow in host memory takes a fetch entry and waits until
-  the flow is installed and replayed, then goes to the lanes. The
-  specification does not cover this case, and counters 40 and 41 do not count
-  such a fetch.
+  and evicts the occupant first. A modify or destroy waits until the ID has no
+  fetch entry and its evicted rows and bitmap bit have settled, so that the
+  bit a destroy clears is not set again.
+* A modify or destroy of a live flow in host memory takes a fetch entry and
+  is picked again once the flow is installed and replayed. Counters 40 and 41
+  do not count this fetch. From the take until the command completes, no
+  other fetch entry is taken on its slot, so the flow stays on chip.
+* The generation of a live flow on chip is kept beside its write-back count,
+  written at the create and from the record header at the install. A modify
+  or destroy whose generation differs completes with ``SpillCmdNoFlow`` and
+  changes nothing. A destroy of a failed ID makes it absent and completes with
+  ``SpillCmdOffChip``, whatever its generation.
 
 The sequencer is ``atr_spill_ctl``. The fetch entries with their reads and
 the fetch buffer are ``atr_spill_fetch``, the park lists and their engine
@@ -454,8 +458,9 @@ The unit is not yet connected in ``atr_top``, which ties the new ports of
   count), with ``install_ready_i`` the AND of the readies that the beat needs;
 * the event lane's ingress in front of ``ev_i`` (stateless checks) and a
   replay op (``EvReplay``) that counts in counter 23;
-* a command path that asks the unit before a create, modify or destroy, and
-  treats ``SpillCmdOffChip`` as OK without touching the contexts;
+* a command path that asks the unit before a create, modify or destroy, with
+  the command's generation, and treats ``SpillCmdOffChip`` (destroy of a
+  failed ID) as OK without touching the contexts;
 * a merge of ``attn_valid_o`` into the attention bitmap, and of ``note_o`` into
   the notification port of ``atr_evt`` and of ``irq_error_o`` into
   ``IRQ_STATUS[4]``.
@@ -526,9 +531,13 @@ while it was live and the latest of its doorbells. It checks that:
 
 ``make spill_cases`` measures the hit rate: 4,000 events and 4,000 doorbells
 for resident flows pass in 4,000 cycles, one beat per clock on each stream.
-Its S8 case measures a fetch-back 151 cycles after the eviction, with one flow
-recorded. It also checks the verdicts of modify commands for a flow on chip,
-in host memory (answered once the flow is back) and absent, and reads
+Its S8 case measures a fetch-back 126 cycles after the eviction, with one flow
+recorded. Its command case checks modify and destroy of a flow in host memory
+with the right and a wrong generation (answered once the flow is back and its
+parked events have replayed, with counters 40 and 41 unchanged), a destroy of
+a failed ID with a wrong generation, a failure during the fetch of a destroy,
+and a create that waits for the fetch entry of its slot. S10 has a create and
+a destroy that wait for a write response. The case also reads
 ``SPILL_ERROR``, ``SPILL_STATUS``, ``SPILL_RETRY`` and a refused
 ``SPILL_BASE_LO`` write after the failure cases. The fetch-back bound of
 65,536 cycles with 1,024 recorded flows and 448-cycle reads is not measured.

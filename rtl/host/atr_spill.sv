@@ -290,22 +290,24 @@ module atr_spill
       .wdata_i(res_wdata)
   );
 
-  // write-backs of the flow in each slot since its create
-  logic        wbc_we;
-  logic [31:0] wbc_wdata;
-  logic [31:0] wbc_rdata;
+  // generation and write-backs since create of the flow in each slot
+  logic                wbc_we;
+  logic [        31:0] wbc_wdata;
+  logic [        31:0] wbc_rdata;
+  logic [GenWidth-1:0] gen_wdata;
+  logic [GenWidth-1:0] gen_rdata;
 
   atr_sram_1r1w #(
       .DEPTH(SpillSlots),
-      .WIDTH(32)
+      .WIDTH(GenWidth + 32)
   ) u_writebacks (
       .clk_i  (clk_i),
       .re_i   (ctl_read),
       .raddr_i(slot_of(job_flow)),
-      .rdata_o(wbc_rdata),
+      .rdata_o({gen_rdata, wbc_rdata}),
       .we_i   (wbc_we),
       .waddr_i(slot_of(job_flow)),
-      .wdata_i(wbc_wdata)
+      .wdata_i({gen_wdata, wbc_wdata})
   );
 
   // FETCH ENTRIES
@@ -342,7 +344,8 @@ module atr_spill
 
   // ALLOCATION
   // One fetch entry is taken per cycle: the event stream first, then doorbells, commands and
-  // the scanner. A command in the control sequencer keeps other takes off its slot.
+  // the scanner. A command in the control sequencer, or waiting for its fetch, keeps other
+  // takes off its slot.
   logic                   alloc_ev_req;
   logic                   alloc_db_req;
   logic                   alloc_ctl_req;
@@ -354,6 +357,7 @@ module atr_spill
   logic                   alloc;
   logic [FlowIdWidth-1:0] alloc_flow;
   logic                   ctl_cmd_active;
+  logic [  SlotWidth-1:0] cmd_slot;
   logic                   ev_slot_blocked;
   logic                   db_slot_blocked;
   logic                   scan_slot_blocked;
@@ -366,23 +370,17 @@ module atr_spill
 
   assign ev_slot_blocked = (ctl_cmd_active && slot_of(
       ev_flow
-  ) == slot_of(
-      job_flow
-  )) || unsettled(
+  ) == cmd_slot) || unsettled(
       ev_flow, wb_unsettled, wb_flow
   );
   assign db_slot_blocked = (ctl_cmd_active && slot_of(
       db_flow
-  ) == slot_of(
-      job_flow
-  )) || unsettled(
+  ) == cmd_slot) || unsettled(
       db_flow, wb_unsettled, wb_flow
   );
   assign scan_slot_blocked = (ctl_cmd_active && slot_of(
       scan_flow
-  ) == slot_of(
-      job_flow
-  )) || unsettled(
+  ) == cmd_slot) || unsettled(
       scan_flow, wb_unsettled, wb_flow
   );
 
@@ -795,16 +793,20 @@ module atr_spill
       .id_rdata_i        (ctl_id_rdata),
       .res_rdata_i       (ctl_res_rdata),
       .wbc_rdata_i       (wbc_rdata),
+      .gen_rdata_i       (gen_rdata),
       .id_we_o           (ctl_id_we),
       .id_wdata_o        (ctl_id_wdata),
       .res_we_o          (ctl_res_we),
       .res_wdata_o       (ctl_res_wdata),
       .wbc_we_o          (wbc_we),
       .wbc_wdata_o       (wbc_wdata),
+      .gen_wdata_o       (gen_wdata),
       .cmd_active_o      (ctl_cmd_active),
+      .cmd_slot_o        (cmd_slot),
       .hold_o            (hold_streams),
       .outputs_empty_i   (ev_out_count == '0 && db_out_count == '0),
       .fetch_req_o       (alloc_ctl_req),
+      .fetch_grant_i     (alloc_ctl),
       .clear_req_o       (ctl_clear_req),
       .clear_grant_i     (ctl_clear_grant),
       .evict_valid_o     (evict_valid_o),

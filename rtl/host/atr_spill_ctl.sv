@@ -43,18 +43,22 @@ module atr_spill_ctl
     input  logic       [  IdRowBits-1:0] id_rdata_i,
     input  spill_res_t                   res_rdata_i,
     input  logic       [           31:0] wbc_rdata_i,
+    input  logic       [   GenWidth-1:0] gen_rdata_i,  // generation of the slot's flow
     output logic                         id_we_o,
     output logic       [  IdRowBits-1:0] id_wdata_o,
     output logic                         res_we_o,
     output spill_res_t                   res_wdata_o,
     output logic                         wbc_we_o,
     output logic       [           31:0] wbc_wdata_o,
+    output logic       [   GenWidth-1:0] gen_wdata_o,
 
     // streams and allocation
-    output logic cmd_active_o,  // no fetch entry is taken on the job's slot
+    output logic cmd_active_o,  // no other fetch entry is taken on the command's slot
+    output logic [SlotWidth-1:0] cmd_slot_o,
     output logic hold_o,  // stream outputs drain ahead of an evict
     input logic outputs_empty_i,
-    output logic fetch_req_o,  // a modify of a flow in host memory fetches it
+    output logic fetch_req_o,  // a modify or destroy of a flow in host memory fetches it
+    input logic fetch_grant_i,
     output logic clear_req_o,  // bitmap bit of the job's flow
     input logic clear_grant_i,
 
@@ -136,6 +140,8 @@ module atr_spill_ctl
   spill_res_t                     job_res_q;
   logic       [             31:0] job_writebacks_q;
   spill_cmd_e                     job_verdict_q;
+  logic                           cmd_wait_q;
+  logic       [    SlotWidth-1:0] cmd_slot_q;
   id_state_e                      job_state;
   logic       [  FlowIdWidth-1:0] occupant;
   logic                           job_on_chip;
@@ -199,7 +205,7 @@ module atr_spill_ctl
   assign occupant = {job_res_q.tag, slot_of(job_flow_q)};
   assign job_on_chip = job_res_q.resident && job_res_q.tag == tag_of(job_flow_q);
   assign ctl_read = (ctl_q == CtlRead);
-  assign ctl_cmd_active = (ctl_q != CtlIdle) && job_cmd_q;
+  assign ctl_cmd_active = ((ctl_q != CtlIdle) && job_cmd_q) || cmd_wait_q;
   assign hold_streams = (ctl_q == CtlDrain) || (ctl_q == CtlEvict);
   assign evict_valid_o = (ctl_q == CtlEvict);
   assign evict_o = '{flow : occupant, entry: job_wb_q};
@@ -275,6 +281,10 @@ module atr_spill_ctl
   spill_res_t ctl_res_wdata;
   logic wbc_we;
   logic [31:0] wbc_wdata;
+  logic [GenWidth-1:0] gen_wdata;
+  spill_head_t inst_head;
+
+  assign inst_head = spill_head_t'(fbuf_rdata_i[HeadBits-1:0]);
 
   always_comb begin
     ctl_id_we           = 1'b0;
@@ -283,6 +293,7 @@ module atr_spill_ctl
     ctl_res_wdata       = job_res_q;
     wbc_we              = 1'b0;
     wbc_wdata           = '0;
+    gen_wdata           = job_gen_q;
     wb_fail_ack         = 1'b0;
     ctl_fail_write      = 1'b0;
     ctl_fetch_fail_drop = 1'b0;
@@ -306,7 +317,8 @@ module atr_spill_ctl
       CtlInstall: begin
         if (inst_issued_q && inst_issued_beat_q == '0) begin
           wbc_we    = 1'b1;
-          wbc_wdata = fbuf_rdata_i[HeadBits-1-:32];
+          wbc_wdata = inst_head.writebacks;
+          gen_wdata = inst_head.gen;
         end
       end
       CtlWrite: begin
@@ -349,6 +361,8 @@ module atr_spill_ctl
       job_res_q          <= '0;
       job_writebacks_q   <= '0;
       job_verdict_q      <= SpillCmdGo;
+      cmd_wait_q         <= 1'b0;
+      cmd_slot_q         <= '0;
       inst_reading_q     <= 1'b0;
       inst_beat_q        <= '0;
       inst_issued_q      <= 1'b0;
@@ -400,6 +414,8 @@ module atr_spill_ctl
             job_cmd_q  <= 1'b1;
             job_op_q   <= cmd_i.op;
             job_flow_q <= cmd_i.flow;
+            job_gen_q  <= cmd_i.gen;
+            cmd_slot_q <= slot_of(cmd_i.flow);
           end
         end
 
@@ -444,22 +460,21 @@ module atr_spill_ctl
                   ctl_q <= CtlWrite;
                 end
               end
-              CmdDestroy: begin
-                if (id_field(id_rdata_i, job_flow_q) == IdAbsent) begin
+              // A live flow in host memory is fetched first, and its generation is checked
+              // once it is back on chip.
+              default: begin
+                if (id_field(id_rdata_i, job_flow_q) == IdFailed && job_op_q == CmdDestroy) begin
+                  ctl_q <= CtlWrite;
+                end else if (id_field(id_rdata_i, job_flow_q) != IdLive) begin
                   job_verdict_q <= SpillCmdNoFlow;
-                end else if (id_field(id_rdata_i, job_flow_q) == IdLive) begin
+                end else if (!res_rdata_i.resident || res_rdata_i.tag != tag_of(job_flow_q)) begin
+                  ctl_q <= CtlFetch;
+                end else if (gen_rdata_i != job_gen_q) begin
+                  job_verdict_q <= SpillCmdNoFlow;
+                end else if (job_op_q == CmdDestroy) begin
                   ctl_q <= CtlClear;
                 end else begin
-                  ctl_q <= CtlWrite;
-                end
-              end
-              default: begin
-                if (id_field(id_rdata_i, job_flow_q) != IdLive) begin
-                  job_verdict_q <= SpillCmdNoFlow;
-                end else if (res_rdata_i.resident && res_rdata_i.tag == tag_of(job_flow_q)) begin
                   job_verdict_q <= SpillCmdGo;
-                end else begin
-                  ctl_q <= CtlFetch;
                 end
               end
             endcase
@@ -510,9 +525,18 @@ module atr_spill_ctl
           end
         end
 
-        CtlFetch: ctl_q <= CtlIdle;
+        // The command is picked again once its fetch entry has installed and replayed.
+        CtlFetch: begin
+          ctl_q <= CtlIdle;
+          if (fetch_grant_i) begin
+            cmd_wait_q <= 1'b1;
+          end
+        end
 
-        CtlDone: ctl_q <= CtlIdle;
+        CtlDone: begin
+          ctl_q      <= CtlIdle;
+          cmd_wait_q <= 1'b0;
+        end
 
         default: ctl_q <= CtlIdle;
       endcase
@@ -556,6 +580,8 @@ module atr_spill_ctl
   assign res_wdata_o     = ctl_res_wdata;
   assign wbc_we_o        = wbc_we;
   assign wbc_wdata_o     = wbc_wdata;
+  assign gen_wdata_o     = gen_wdata;
+  assign cmd_slot_o      = cmd_slot_q;
   assign cmd_active_o    = ctl_cmd_active;
   assign hold_o          = hold_streams;
   assign fetch_req_o     = alloc_ctl_req;
@@ -593,6 +619,10 @@ module atr_spill_ctl
   logic unused_match;
   assign unused_match = ^cmd_match.id_index;
 
+  logic unused_head;
+  assign unused_head = ^{inst_head.granted, inst_head.count, inst_head.zero, inst_head.written,
+                         inst_head.flow};
+
   // CHECKS
   `ATR_ASSUME(CmdHeld_A, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(cmd_i))
   `ATR_ASSERT(EvictHeld_A, evict_valid_o && !evict_ready_i |=> evict_valid_o && $stable(evict_o))
@@ -604,5 +634,9 @@ module atr_spill_ctl
   `ATR_ASSERT(EvictNeedsEntry_A, evict_valid_o |-> !wb_busy_i[job_wb_q])
   `ATR_ASSERT(LiveBound_A, live_q <= (FlowIdWidth + 1)'(1 << FlowIdWidth))
   `ATR_ASSERT(FailedOnlyLive_A, ctl_fail_write |-> job_state == IdLive)
+  `ATR_ASSERT(GoOnChip_A,
+              cmd_ready_o && job_verdict_q == SpillCmdGo && job_op_q != CmdCreate |-> job_on_chip)
+  `ATR_ASSERT(FetchGrantInFetch_A, fetch_grant_i |-> ctl_q == CtlFetch)
+  `ATR_ASSERT(WaitHeldCommand_A, cmd_wait_q |-> cmd_valid_i && slot_of(cmd_i.flow) == cmd_slot_q)
 
 endmodule

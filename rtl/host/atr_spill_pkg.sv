@@ -143,12 +143,13 @@ package atr_spill_pkg;
     SpillCmdGo      = 2'd0,  // the lanes apply the command to the resident flow
     SpillCmdExists  = 2'd1,
     SpillCmdNoFlow  = 2'd2,
-    SpillCmdOffChip = 2'd3   // destroy of a flow in host memory or failed, completes OK
+    SpillCmdOffChip = 2'd3   // destroy of a failed ID, completes OK without the lanes
   } spill_cmd_e;
 
   typedef struct packed {
     cmd_op_e                      op;
     logic [FlowIdWidth-1:0] flow;
+    logic [GenWidth-1:0]          gen;
   } spill_cmd_t;
 
   // ERROR CAUSES OF A FLOW-FAILED RECORD

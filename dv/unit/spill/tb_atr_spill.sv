@@ -715,22 +715,32 @@ module tb_atr_spill;
   end
 
   // COMMANDS
-  task automatic command(cmd_op_e op, logic [15:0] flow, output spill_cmd_e verdict);
+  // Modify and destroy of a live flow check the generation once the flow is on chip, after
+  // its parked events have replayed. A destroy of a failed ID completes OK whatever its
+  // generation, without the lanes.
+  int unsigned cmd_offchip = 0;  // commands of live flows found off chip, each may fetch
+
+  task automatic command(cmd_op_e op, logic [15:0] flow, logic [7:0] gen, output spill_cmd_e verdict);
     @(negedge clk);
     cmd_valid = 1'b1;
     cmd.op = op;
     cmd.flow = flow;
+    cmd.gen = gen;
     do @(posedge clk); while (!cmd_ready);
     verdict = cmd_verdict;
     @(negedge clk);
     cmd_valid = 1'b0;
   endtask
 
+  function automatic bit on_chip(logic [15:0] flow);
+    return occupied[flow[11:0]] && occ_flow[flow[11:0]] == flow;
+  endfunction
+
   task automatic create(logic [15:0] flow, logic [7:0] gen);
     spill_cmd_e verdict;
     ref_state_e prior;
     prior = rstate[flow];
-    command(CmdCreate, flow, verdict);
+    command(CmdCreate, flow, gen, verdict);
     if (prior != RAbsent) begin
       check(verdict == SpillCmdExists, $sformatf("create of flow %0d: verdict %0d, expected EXISTS", flow, verdict));
       return;
@@ -752,39 +762,60 @@ module tb_atr_spill;
     occ_life[flow[11:0]] = life[flow];
   endtask
 
-  task automatic destroy(logic [15:0] flow);
+  // The generation of the command is the flow's own unless one is given.
+  task automatic destroy(logic [15:0] flow, int gen = -1);
     spill_cmd_e verdict;
     ref_state_e prior;
-    bit on_chip;
+    logic [7:0] cmd_gen;
+    bit match;
     prior = rstate[flow];
-    on_chip = occupied[flow[11:0]] && occ_flow[flow[11:0]] == flow;
-    command(CmdDestroy, flow, verdict);
-    on_chip = occupied[flow[11:0]] && occ_flow[flow[11:0]] == flow;
-    if (prior == RAbsent) begin
-      check(verdict == SpillCmdNoFlow, $sformatf("destroy of absent flow %0d: verdict %0d", flow, verdict));
-      return;
-    end
-    check(live_seqs[flow].size() == 0 || prior == RFailed,
-          $sformatf("destroy of flow %0d completed with %0d events not applied", flow, live_seqs[flow].size()));
-    check(verdict == (on_chip ? SpillCmdGo : SpillCmdOffChip),
-          $sformatf("destroy of flow %0d: verdict %0d, on chip %0d", flow, verdict, on_chip));
-    if (on_chip) occupied[flow[11:0]] = 1'b0;
-    rstate[flow] = RAbsent;
+    cmd_gen = (gen < 0) ? gen_of[flow] : 8'(gen);
+    match = cmd_gen == gen_of[flow];
+    if (prior == RLive && !on_chip(flow)) cmd_offchip++;
+    command(CmdDestroy, flow, cmd_gen, verdict);
+    // a failure during the command's fetch makes the ID failed
+    if (prior == RLive && rstate[flow] == RFailed) prior = RFailed;
+    case (prior)
+      RAbsent: begin
+        check(verdict == SpillCmdNoFlow, $sformatf("destroy of absent flow %0d: verdict %0d", flow, verdict));
+      end
+      RFailed: begin
+        check(verdict == SpillCmdOffChip, $sformatf("destroy of failed flow %0d: verdict %0d", flow, verdict));
+        rstate[flow] = RAbsent;
+      end
+      default: begin
+        check(on_chip(flow), $sformatf("destroy of live flow %0d answered while it is off chip", flow));
+        check(live_seqs[flow].size() == 0,
+              $sformatf("destroy of flow %0d completed with %0d events not applied", flow, live_seqs[flow].size()));
+        check(verdict == (match ? SpillCmdGo : SpillCmdNoFlow),
+              $sformatf("destroy of flow %0d generation %0d (flow's %0d): verdict %0d", flow, cmd_gen,
+                        gen_of[flow], verdict));
+        if (verdict == SpillCmdGo) begin
+          occupied[flow[11:0]] = 1'b0;
+          rstate[flow] = RAbsent;
+        end
+      end
+    endcase
   endtask
 
-  // A modify goes to the lanes only while its flow is on chip.
-  task automatic modify(logic [15:0] flow);
+  task automatic modify(logic [15:0] flow, int gen = -1);
     spill_cmd_e verdict;
     ref_state_e prior;
+    logic [7:0] cmd_gen;
     prior = rstate[flow];
-    command(CmdModify, flow, verdict);
-    if (prior != RLive) begin
+    cmd_gen = (gen < 0) ? gen_of[flow] : 8'(gen);
+    if (prior == RLive && !on_chip(flow)) cmd_offchip++;
+    command(CmdModify, flow, cmd_gen, verdict);
+    if (prior != RLive || rstate[flow] != RLive) begin
       check(verdict == SpillCmdNoFlow, $sformatf("modify of flow %0d not live: verdict %0d", flow, verdict));
       return;
     end
-    check(verdict == SpillCmdGo, $sformatf("modify of flow %0d: verdict %0d", flow, verdict));
-    check(occupied[flow[11:0]] && occ_flow[flow[11:0]] == flow,
-          $sformatf("modify of flow %0d answered while the flow is off chip", flow));
+    check(verdict == (cmd_gen == gen_of[flow] ? SpillCmdGo : SpillCmdNoFlow),
+          $sformatf("modify of flow %0d generation %0d (flow's %0d): verdict %0d", flow, cmd_gen,
+                    gen_of[flow], verdict));
+    check(on_chip(flow), $sformatf("modify of flow %0d answered while the flow is off chip", flow));
+    check(live_seqs[flow].size() == 0,
+          $sformatf("modify of flow %0d completed with %0d events not applied", flow, live_seqs[flow].size()));
   endtask
 
   // REGISTERS
@@ -881,7 +912,7 @@ module tb_atr_spill;
     check(cnt[43] == read_errors + write_errors,
           $sformatf("%s: COUNTER[43] %0d, errors %0d", phase, cnt[43], read_errors + write_errors));
     check(cnt[44] == notes_seen, $sformatf("%s: COUNTER[44] %0d, failures %0d", phase, cnt[44], notes_seen));
-    check(cnt[40] + cnt[41] >= installs_seen + fetches_failed &&
+    check(cnt[40] + cnt[41] + cmd_offchip >= installs_seen + fetches_failed &&
           cnt[40] + cnt[41] <= installs_seen + fetches_failed + writebacks_failed,
           $sformatf("%s: COUNTER[40]+[41] %0d, installs %0d, failed fetches %0d, write-backs %0d",
                     phase, cnt[40] + cnt[41], installs_seen, fetches_failed, writebacks_failed));
@@ -930,6 +961,7 @@ module tb_atr_spill;
     notes_seen = 0;
     fetches_failed = 0;
     writebacks_failed = 0;
+    cmd_offchip = 0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -965,6 +997,7 @@ module tb_atr_spill;
   // PHASES
   localparam logic [15:0] FlowA = 16'd5;
   localparam logic [15:0] FlowB = 16'd4101;  // shares slot 5 with FlowA
+  localparam logic [15:0] FlowC = 16'd8197;  // slot 5 as well
 
   task automatic wait_until(ref bit flag);
     while (!flag) @(posedge clk);
@@ -1138,7 +1171,8 @@ module tb_atr_spill;
     check_flows("S9");
   endtask
 
-  // S10: a create waits for the write response of its ID's old write-back.
+  // S10: a create waits for the write response of its ID's write-back, and so does the fetch
+  // of a destroy.
   task automatic case_s10();
     int unsigned released;
     create(FlowA, 8'd5);  // evicts B
@@ -1147,9 +1181,8 @@ module tb_atr_spill;
     hold_writes = 1'b1;
     send_event(FlowB);  // evicts A, response held
     repeat (100) @(posedge clk);
-    destroy(FlowA);
     fork
-      create(FlowA, 8'd6);
+      create(FlowA, 8'd6);  // EXISTS, once the response is in
       begin
         repeat (300) @(posedge clk);
         released = cycle;
@@ -1157,6 +1190,25 @@ module tb_atr_spill;
       end
     join
     check(cycle > released, "S10: create completed prior the write response");
+    send_event(FlowB);
+    settle();
+    hold_writes = 1'b1;
+    send_event(FlowB);
+    create(FlowC, 8'd1);  // evicts B, response held
+    repeat (100) @(posedge clk);
+    fork
+      destroy(FlowB);  // fetches B back first
+      begin
+        repeat (300) @(posedge clk);
+        released = cycle;
+        hold_writes = 1'b0;
+      end
+    join
+    check(cycle > released, "S10: destroy of an evicted flow completed prior its write response");
+    destroy(FlowA);
+    create(FlowA, 8'd6);
+    destroy(FlowC);
+    create(FlowB, 8'd2);
     send_event(FlowA);
     settle();
     send_event(FlowB);
@@ -1164,6 +1216,111 @@ module tb_atr_spill;
     send_event(FlowA);
     settle();
     check_flows("S10");
+  endtask
+
+  // Commands of flows in host memory: the flow is fetched back, its parked events replay, and
+  // the generation is checked on chip. The fetch counts in neither COUNTER[40] nor COUNTER[41].
+  task automatic case_commands();
+    int unsigned miss_before;
+    int unsigned back_before;
+    int unsigned installs_before;
+    int unsigned released;
+    create(FlowA, 8'd11);
+    send_event(FlowA);
+    settle();
+    send_event(FlowB);  // evicts A
+    settle();
+
+    // modify with a wrong generation, then the right one
+    miss_before = cnt[40];
+    back_before = cnt[41];
+    installs_before = installs_seen;
+    modify(FlowA, 8'd12);
+    check(cnt[40] == miss_before && cnt[41] == back_before && installs_seen == installs_before + 1,
+          $sformatf("commands: fetch of a modify counted (COUNTER[40] %0d to %0d, [41] %0d to %0d, installs %0d to %0d)",
+                    miss_before, cnt[40], back_before, cnt[41], installs_before, installs_seen));
+    send_event(FlowB);  // evicts A
+    settle();
+    modify(FlowA);
+    send_event(FlowB);
+    settle();
+
+    // destroy with a wrong generation while events of the flow are parked
+    hold_reads = 1'b1;
+    for (int k = 0; k < 4; k++) send_event(FlowA);
+    while (ev_queue.size() != 0) @(posedge clk);
+    fork
+      destroy(FlowA, 8'd200);
+      begin
+        repeat (300) @(posedge clk);
+        released = cycle;
+        hold_reads = 1'b0;
+      end
+    join
+    check(cycle > released, "commands: destroy answered before the flow's fetch");
+    check(rstate[FlowA] == RLive, "commands: flow 5 destroyed with a wrong generation");
+
+    // destroy with the right generation of a flow in host memory
+    send_event(FlowB);  // evicts A
+    settle();
+    miss_before = cnt[40];
+    back_before = cnt[41];
+    destroy(FlowA);
+    check(cnt[40] == miss_before && cnt[41] == back_before,
+          "commands: fetch of a destroy counted in COUNTER[40] or COUNTER[41]");
+    modify(FlowA);
+    send_event(FlowA);
+    settle();
+
+    // a create waits for the fetch entry of its slot and its replays, then evicts
+    create(FlowA, 8'd13);  // evicts B
+    settle();
+    send_event(FlowB);  // evicts A
+    settle();
+    hold_reads = 1'b1;
+    send_event(FlowA);
+    send_event(FlowA);
+    while (ev_queue.size() != 0) @(posedge clk);
+    fork
+      create(FlowC, 8'd1);
+      begin
+        repeat (300) @(posedge clk);
+        released = cycle;
+        hold_reads = 1'b0;
+      end
+    join
+    check(cycle > released, "commands: create completed while its slot was being fetched");
+    check(live_seqs[FlowA].size() == 0, "commands: create completed before the slot's replays");
+    settle();
+    check_flows("commands");
+
+    // a destroy of a failed ID with any generation makes it absent
+    set_retry(1);
+    forced_read_errors[record_addr(FlowA)] = 2;
+    send_event(FlowA);  // evicts C, the fetch of A fails
+    settle();
+    check(rstate[FlowA] == RFailed, "commands: flow 5 did not fail");
+    forget_dropped();
+    modify(FlowA);
+    create(FlowA, 8'd14);
+    destroy(FlowA, 8'd99);
+    create(FlowA, 8'd14);
+    send_event(FlowA);
+    settle();
+
+    // a failure during the fetch of a destroy
+    send_event(FlowC);  // evicts A
+    settle();
+    forced_read_errors[record_addr(FlowA)] = 2;
+    destroy(FlowA);
+    check(rstate[FlowA] == RAbsent, "commands: flow 5 not absent after its fetch failed");
+    forget_dropped();
+    set_retry(3);
+    settle();
+    check_flows("commands, failures");
+    check_counters("commands");
+    destroy(FlowC);
+    settle();
   endtask
 
   // S11 and S12: reset with transfers in flight, streams offered from the first cycle.
@@ -1372,6 +1529,7 @@ module tb_atr_spill;
       case_s9();
       case_s10();
       case_s13();
+      case_commands();
       case_s11_s12();
       case_fetch_retry();
     end else begin
