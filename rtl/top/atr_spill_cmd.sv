@@ -70,7 +70,7 @@ module atr_spill_cmd
   logic       order_ready;
 
   assign spill_valid_o = check_valid_q && check_ask_q && !result_valid_q;
-  assign spill_o       = '{op: check_q.op, flow : check_q.flow};
+  assign spill_o = '{op: check_q.op, flow: check_q.flow, gen: check_q.gen};
   assign check_done    = check_valid_q && !result_valid_q && (!check_ask_q || spill_ready_i);
   assign cmd_ready_o   = !check_valid_q || check_done;
 
