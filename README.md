@@ -12,9 +12,10 @@ ports and registers is specified in `doc/interface.rst`.
                 | completion queue, counters                |
                 +----+------------------------------^-------+
                      | commands                     | completions
+                atr_spill_cmd: check by ID, completions in order
                      v                              |
- s_fb ---> atr_ctx (event lane) -- commands --> atr_db (doorbell path) <--- s_db
-           ingress, sanitize, issue,                 |  DOORBELL_COUNT
+ s_fb ---> atr_ctx (event lane) -- commands --> atr_db (doorbell path) <--- atr_spill <--- s_db
+           ingress -> atr_spill -> issue, sanitize,  |  DOORBELL_COUNT        (lookup)
            read/modify/write, atr_rtt,               v
            atr_ccu (rate path), health  +---- atr_sched (grant lane) -----> m_gnt
                ^   |  PARAM_FLOW        |  DRR, PACE, gating, virtual time,
@@ -25,6 +26,9 @@ ports and registers is specified in `doc/interface.rst`.
                    |                    +-----------------------------------+
                    +-- notifications, tap --> atr_evt (event ring) --> atr_hmem --> m_axi
                                               atr_tel (telemetry)     (AXI4 master)
+                                                                          ^
+   atr_spill: ID states, fetch entries, parked events, write-backs -------+ records
+   atr_spill_merge: evicts and installs between atr_spill and the three lanes
 ```
 
 ## Features
@@ -67,13 +71,21 @@ ports and registers is specified in `doc/interface.rst`.
   whole burst at a time in round robin, with responses routed back by ID.
 - Telemetry (default build): per-path RTT and ECN histograms of a selected
   flow set and sampled trace records through the ring.
+- Spill (default build): 65,536 flow IDs backed by 512-byte records in host
+  memory, 4,096 of them on chip in direct-mapped slots. A miss parks the
+  flow's events (256 entries) and holds its doorbells in one of 16 fetch
+  entries, the occupant of the slot is evicted and written back, and the
+  fetched record is installed before the parked events replay in order. An
+  evicted flow with work is recorded in a bitmap and fetched back by a
+  scanner. Host errors are retried, and a flow lost to them is failed and
+  reported through the ring.
 
 ## Builds
 
 | Build | File list | Flows | Paths | Optional units |
 |---|---|---|---|---|
 | minimal | `rtl/atr_min.f` | 4,096 | 1 | none |
-| default | `rtl/atr_default.f` | 4,096 on chip, 65,536 IDs | 8 | path unit, telemetry; spill not built yet |
+| default | `rtl/atr_default.f` | 4,096 on chip, 65,536 IDs | 8 | spill, path unit, telemetry |
 
 The layout runs at reduced sizes (Flows 32, Paths 1, 8 fine and 8 coarse
 slots), set by `PNR_PARAMS` in the Makefile.
