@@ -57,6 +57,7 @@ module tb_atr_db #(
       .s_db_tvalid_i(db_valid),
       .s_db_tready_o(db_ready),
       .s_db_tdata_i (db_data),
+      .s_db_not_live_i(1'b0),
       .cmd_valid_i  (cmd_in_valid),
       .cmd_ready_o  (cmd_in_ready),
       .cmd_i        (cmd_in),
