@@ -340,6 +340,105 @@ After reset the lane clears FLOW_CC, PATH_CC, PARAM_FLOW and PARAM_PATH in
 ``max(Flows, Flows / 4 * Paths)`` cycles and then raises ``init_done_o``. ``s_fb_tready_o`` and
 ``cmd_ready_o`` are low until then.
 
+Spill ops
+---------
+
+With ``SpillEn`` the lane serves the spill unit ``atr_spill``. The checked beat leaves the
+ingress after decode and returns from the unit's lookup into the residency stage, and evicts
+and installs run as ops in the lane's own op path. ``atr_ctx_spill`` holds the evict and its
+record, the install beats, and the micro-op source for the arbiter. Without ``SpillEn`` the
+decode stage feeds the residency stage directly and every port below stays idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``ing_valid_o``, ``ing_ready_i``, ``ing_o``
+     - out
+     - ``spill_event_t``
+     - checked beat with its ``t32``, ``early_reject`` and the stateless cause
+   * - ``lane_valid_i``, ``lane_ready_o``, ``lane_i``
+     - in
+     - ``spill_ev_out_t``
+     - lane item, taken into the residency register
+   * - ``evict_valid_i``, ``evict_ready_o``, ``evict_i``
+     - in
+     - ``spill_evict_t``
+     - occupant ID and write-back entry
+   * - ``evict_beat_valid_o``, ``evict_beat_ready_i``, ``evict_beat_o``
+     - out
+     - ``spill_evict_beat_t``
+     - beats 0 to 15 of the record, in order
+   * - ``install_valid_i``, ``install_ready_o``, ``install_i``
+     - in
+     - ``spill_install_beat_t``
+     - beats 0 to 15 of a fetched record, ``last`` on beat 15
+
+``lane_ready_o`` is high when the residency register is empty or its op issues in the cycle,
+and after the init sweep. ``evict_ready_o`` is high while no evict is in the lane, from its
+handshake until its beat 15 has left. ``install_ready_o`` is high while no complete record
+waits, from the handshake of beat 15 until the last install micro-op has left the read stage.
+None of the readies depends on its valid, so the top can AND them with the other lanes'.
+
+The residency stage rebuilds the op from the item and takes the RTT sample again from the
+item's ``t32``. ``EvNew`` and ``EvReplay`` are events as before, and a replay counts in
+``COUNTER[23]`` when the lane takes it. ``EvAbsent`` and ``EvFailed`` become ingress rejects
+with cause 5 and 11, unless ``early_reject`` is set, in which case the stateless cause stands.
+Held ops and replays both count in ``COUNTER[23]``. When they meet in one cycle, a small count
+carries the second one to the next cycle without a count. A command waits for the items
+already taken into the residency register, not for beats inside the spill unit, because a
+parked beat may wait for a fetch or never come back.
+
+Op order
+~~~~~~~~
+
+Spill micro-ops go first at the arbiter, but never between the micro-ops of a create. Both
+kinds issue one micro-op per path of the build, path 0 first, back to back.
+
+* An evict is held until the item that was in the residency register at its handshake, or
+  that entered it in that cycle, has issued. Every earlier op of the slot is then ahead of it,
+  and the micro-ops read and forward the rows like any op. Modify 1 clears ``live`` in the flow
+  row, and each micro-op writes the flow row at publish and nothing else. Publish copies the
+  flow row of micro-op 0 (with ``live`` set) and the path row of every micro-op into the record
+  at bits 1140:128 and 1341 + 227p, and the beats then leave at one per handshake. ``work`` is
+  set on beat 15 when a path of the build is probing.
+* An install collects the 16 beats first. An evict still waiting to issue goes ahead of it.
+  Micro-op 0 then waits in the issue register until no op of its slot is in flight from read
+  to publish. The micro-ops take the record's rows as their base in the issue cycle and read
+  no SRAM, and the modify stages change nothing. Because only install micro-ops of the same
+  record are in flight on the slot, whatever is forwarded into them is the same record, and
+  every later op of the slot reads or forwards the restored rows. Each
+  micro-op writes its flow row and path row as plain writes and its PARAM_PATH entry, and the
+  last one writes PARAM_FLOW. The rows bypass the rate path, so the published gap, rates,
+  window and scores are those of the record. No attention is raised, because the grant lane's
+  install sets it.
+
+Timers
+~~~~~~
+
+The results of both ops go to ``atr_rto`` on the timer result port. ``res_o.armed`` is a
+``timer_arm_e``, whose bit 1 marks a result that no check holds a place for. The last evict
+micro-op returns ``ResCancel``, which clears the slot's armed bit. The last install micro-op
+runs the timer check on the restored flow row, with the GRANTED entries taken from the
+record, at its issue time. It returns ``ResRearm`` with the next deadline when a path is
+pending, and ``ResCancel`` otherwise. A path that is already due gets a deadline of 0 ns from
+the check time, so the sweep queues a normal check for it and the due queue is never asked
+for room it did not reserve.
+
+The unit test ``ctx_spill`` (``make ctx_spill``) runs the latency probe and the random phase
+of ``ctx_paths8`` through the ingress split and a stand-in of the spill unit, and then the
+spill cases. Three flows take events while one of them is evicted behind its own events
+still in flight. Its events are parked, it is installed into its slot, and the parked events
+replay. Another flow is evicted, a new flow is created in the emptied slot and evicted in
+turn, and the first flow is installed back. Every evicted record is compared field by field
+with the reference model, every later PARAM write and counter with the model that never
+evicted, and the timer results with the bench's timer rules. Absent and failed IDs are
+rejected with cause 5 and 11 and a stateless cause before them wins. ``COUNTER[23]`` must
+rise by the held ops plus the replays.
+
 Verification
 ------------
 
@@ -368,6 +467,9 @@ already left the rate path, and that no bubble enters it.
        flight, and 20,000 random events with completions backpressured
    * - ``ctx_standin``
      - the previous bench with a counting stand-in for the rate path, eight paths
+   * - ``ctx_spill``
+     - the latency probe and the random phase through the ingress split, then the spill cases
+       of "Spill ops", eight paths
    * - ``rto_paths8``, ``rto_paths1``
      - ``atr_rto`` alone with a stand-in of the lane: sparse and dense arms, a reset with
        timers armed, and every path of 4,096 flows in flight (``rto_paths8``)
@@ -401,6 +503,7 @@ taken. The reset test asserts ``rst_ni`` for three cycles with events in flight,
 checks that the init sweep clears every PARAM row and that no flow exists afterwards, and then
 runs traffic on new flows.
 
-Not covered: spill failure (cause 11), concurrent events and commands of the same flow (their
+Not covered in ``ctx_paths8`` and ``ctx_paths1``: spill failure (cause 11, in ``ctx_spill``),
+concurrent events and commands of the same flow (their
 order is free and the bench cannot predict it), and synthesis timing of the restructured
 stages.

@@ -442,8 +442,9 @@ What the top must add
 The unit is not yet connected in ``atr_top``, which ties the new ports of
 ``atr_db`` and ``atr_sched`` off. To connect it:
 
-* an evict op in the event lane (FLOW_CC and PATH_CC rows, timer cancel) and
-  the event lane's half of the beat split above;
+* ``evict_o``, the install beats and the evict beats of the event lane, whose
+  evict and install ops are built (``atr_ctx``, "Spill ops" in the event lane's
+  notes), with the timer cancel and re-arm carried on the existing result port;
 * ``evict_o`` to the event lane and to ``atr_db`` (``evict_flow_i``,
   ``evict_entry_i``), with ``evict_ready_i`` the AND of both readies so that both
   take it in one cycle;
@@ -452,8 +453,9 @@ The unit is not yet connected in ``atr_top``, which ties the new ports of
 * the install beats to the event lane and the grant lane, and beat 0 to
   ``atr_db`` as ``db_install_t`` (flow, header generation and count, held
   count), with ``install_ready_i`` the AND of the readies that the beat needs;
-* the event lane's ingress in front of ``ev_i`` (stateless checks) and a
-  replay op (``EvReplay``) that counts in counter 23;
+* ``ing_o`` of the event lane to ``ev_i`` and ``ev_out_o`` to ``lane_i``. The
+  lane's ingress makes the stateless checks, and the lane applies replays
+  (``EvReplay``, counted in counter 23) and the rejects with cause 5 and 11;
 * a command path that asks the unit before a create, modify or destroy, and
   treats ``SpillCmdOffChip`` as OK without touching the contexts;
 * a merge of ``attn_valid_o`` into the attention bitmap, and of ``note_o`` into

@@ -27,6 +27,7 @@ rtl/event/atr_ctx_modify.sv
 rtl/event/atr_ctx_timer.sv
 rtl/event/atr_ctx_publish.sv
 rtl/event/atr_ctx_wb.sv
+rtl/event/atr_ctx_spill.sv
 rtl/event/atr_ctx.sv
 rtl/event/atr_rto.sv
 rtl/grant/atr_db.sv

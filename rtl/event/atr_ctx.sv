@@ -229,10 +229,13 @@ module atr_ctx
   logic fb_valid;
   logic fb_ready;
   op_t  fb_op;
+  logic lane_take;
+  logic lane_replay;
 
   atr_ctx_ingress #(
       .FlowSpaceLog2(FlowSpaceLog2),
-      .Paths        (Paths)
+      .Paths        (Paths),
+      .SpillEn      (SpillEn)
   ) u_ingress (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -242,6 +245,14 @@ module atr_ctx
       .s_fb_tvalid_i(s_fb_tvalid_i),
       .s_fb_tready_o(s_fb_tready_o),
       .s_fb_tdata_i (s_fb_tdata_i),
+      .ing_valid_o  (ing_valid_o),
+      .ing_ready_i  (ing_ready_i),
+      .ing_o        (ing_o),
+      .lane_valid_i (lane_valid_i),
+      .lane_ready_o (lane_ready_o),
+      .lane_i       (lane_i),
+      .lane_take_o  (lane_take),
+      .replay_o     (lane_replay),
       .out_valid_o  (fb_valid),
       .out_ready_i  (fb_ready),
       .out_op_o     (fb_op)
@@ -257,6 +268,10 @@ module atr_ctx
   logic                     cmd_push;
   logic [CmdCountWidth-1:0] cmd_queued;
   logic [  NumProfiles-1:0] profile_valid;
+  logic                     install_hold;
+  logic                     spill_valid;
+  logic                     spill_ready;
+  op_t                      spill_op;
 
   always_comb begin
     for (int unsigned i = 0; i < NumProfiles; i++) begin
@@ -277,7 +292,7 @@ module atr_ctx
       .enable_i       (init_done_q),
       .t32_i          (time_ns_i[TsWidth-1:0]),
       .profile_valid_i(profile_valid),
-      .fb_beat_i      (s_fb_tvalid_i && s_fb_tready_o),
+      .fb_beat_i      (SpillEn ? lane_take : (s_fb_tvalid_i && s_fb_tready_o)),
       .fb_valid_i     (fb_valid),
       .fb_ready_o     (fb_ready),
       .fb_op_i        (fb_op),
@@ -289,9 +304,12 @@ module atr_ctx
       .tmr_check_i    (tmr_check_i),
       .tmr_slot_i     (tmr_slot_i),
       .tmr_path_i     (tmr_path_i),
+      .spill_valid_i  (spill_valid),
+      .spill_ready_o  (spill_ready),
+      .spill_op_i     (spill_op),
       .cmd_push_i     (cmd_push),
       .cmd_queued_i   (cmd_queued),
-      .hold_i         (front_stall || wb_hold || order_hold),
+      .hold_i         (front_stall || wb_hold || order_hold || install_hold),
       .iss_o          (iss),
       .iss_go_o       (iss_go)
   );
@@ -363,11 +381,15 @@ module atr_ctx
   path_row_t                path_rdata     [NumBanks];
   logic                     need_flow_read;
   logic                     need_path_read;
+  logic                     iss_install;
 
-  assign need_flow_read = iss.valid && iss.ctx && !iss_flow_busy && !pub_flow && !flow_hit[bank_of(
+  assign iss_install = iss.valid && (iss.op.spill == SpillInstall);
+  assign need_flow_read = iss.valid && iss.ctx && !iss_install && !iss_flow_busy && !pub_flow &&
+      !flow_hit[bank_of(
       iss
   )];
-  assign need_path_read = iss.valid && iss.ctx && !iss_path_busy && !pub_path && !path_hit[bank_of(
+  assign need_path_read = iss.valid && iss.ctx && !iss_install && !iss_path_busy && !pub_path &&
+      !path_hit[bank_of(
       iss
   )];
   assign wb_hold = iss.valid && ((need_flow_read && flow_full[bank_of(
@@ -438,8 +460,90 @@ module atr_ctx
   end
 
   // GRANTED MIRROR
-  assign gr_re_o   = iss_go && iss.ctx;
+  assign gr_re_o   = iss_go && iss.ctx && (iss.op.spill == SpillNone);
   assign gr_addr_o = slot_of(iss);
+
+  // SPILL OPS
+  // An install waits at issue until no op of its slot is in flight, so no older row can be
+  // forwarded into or refreshed over the restored rows. Its later micro-ops only meet earlier
+  // ones, which carry the same flow row.
+  flow_row_t inst_flow;
+  path_row_t inst_path;
+  granted_t  inst_granted[Paths];
+  logic      rd_install;
+
+  assign install_hold = iss_install && (iss.op.path == '0) && (iss_flow_busy || pub_flow);
+  assign rd_install   = rd_q.valid && (rd_q.op.spill == SpillInstall);
+
+  if (SpillEn) begin : gen_spill
+    atr_ctx_spill #(
+        .Paths(Paths)
+    ) u_spill (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .enable_i          (init_done_q),
+        .t32_i             (time_ns_i[TsWidth-1:0]),
+        .evict_valid_i     (evict_valid_i),
+        .evict_ready_o     (evict_ready_o),
+        .evict_i           (evict_i),
+        .evict_beat_valid_o(evict_beat_valid_o),
+        .evict_beat_ready_i(evict_beat_ready_i),
+        .evict_beat_o      (evict_beat_o),
+        .install_valid_i   (install_valid_i),
+        .install_ready_o   (install_ready_o),
+        .install_i         (install_i),
+        .fb_waiting_i      (fb_valid && !fb_ready),
+        .fb_issue_i        (fb_valid && fb_ready),
+        .lane_take_i       (lane_take),
+        .op_valid_o        (spill_valid),
+        .op_ready_i        (spill_ready),
+        .op_o              (spill_op),
+        .iss_path_i        (iss.op.path),
+        .inst_flow_o       (inst_flow),
+        .inst_path_o       (inst_path),
+        .inst_granted_o    (inst_granted),
+        .rd_leave_i        (rd_install && rd_q.op.last && !front_stall),
+        .pub_i             (pub),
+        .pub_img_i         (pub_img)
+    );
+  end else begin : gen_no_spill
+    assign evict_ready_o      = 1'b0;
+    assign evict_beat_valid_o = 1'b0;
+    assign evict_beat_o       = '0;
+    assign install_ready_o    = 1'b0;
+    assign spill_valid        = 1'b0;
+    assign spill_op           = '0;
+    assign inst_flow          = '0;
+    assign inst_path          = '0;
+    for (genvar p = 0; p < Paths; p++) begin : gen_granted
+      assign inst_granted[p] = '0;
+    end
+
+    logic unused_spill;
+    assign unused_spill = ^{evict_valid_i, evict_i, evict_beat_ready_i, install_valid_i,
+                            install_i, spill_ready};
+  end
+
+  // REPLAY COUNT
+  // Held ops and replayed events both count in COUNTER[23] and can meet in one cycle, so a
+  // small count carries the extra one. Each held op costs an issue slot, so it drains.
+  localparam int unsigned ReplayWidth = 3;
+
+  logic [ReplayWidth-1:0] replay_owed_q;
+  logic [ReplayWidth-1:0] replay_total;
+  logic                   replay_count;
+
+  assign replay_total = replay_owed_q + ReplayWidth'(wb_hold && !wb_held_q) +
+      ReplayWidth'(lane_replay);
+  assign replay_count = replay_total != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_owed_q <= '0;
+    end else begin
+      replay_owed_q <= replay_total - ReplayWidth'(replay_count);
+    end
+  end
 
   // READ STAGE MERGE
   // The selects name the op in flight that holds the row (the publishing op first, else the
@@ -513,8 +617,8 @@ module atr_ctx
       rd_fresh_q     <= 1'b0;
     end else if (!front_stall) begin
       rd_q           <= iss_go ? iss : '0;
-      rd_flow_base_q <= pub_flow || flow_hit[bank_of(iss)];
-      rd_path_base_q <= pub_path || path_hit[bank_of(iss)];
+      rd_flow_base_q <= iss_install || pub_flow || flow_hit[bank_of(iss)];
+      rd_path_base_q <= iss_install || pub_path || path_hit[bank_of(iss)];
       rd_flow_read_q <= need_flow_read;
       rd_path_read_q <= need_path_read;
       rd_fresh_q     <= iss_go;
@@ -528,8 +632,13 @@ module atr_ctx
 
   always_ff @(posedge clk_i) begin
     if (!front_stall) begin
-      rd_base_q.flow <= pub_flow ? pub_img.flow : flow_hit_data[bank_of(iss)];
-      rd_base_q.path <= pub_path ? pub_img.path : path_hit_data[bank_of(iss)];
+      if (iss_install) begin
+        rd_base_q.flow <= inst_flow;
+        rd_base_q.path <= inst_path;
+      end else begin
+        rd_base_q.flow <= pub_flow ? pub_img.flow : flow_hit_data[bank_of(iss)];
+        rd_base_q.path <= pub_path ? pub_img.path : path_hit_data[bank_of(iss)];
+      end
     end else begin
       rd_base_q <= merged;
       rd_gr_q   <= rd_gr;
@@ -608,7 +717,7 @@ module atr_ctx
       ma_img_q <= merged;
       ma_granted_q <= rd_own.granted;
       ma_start_q <= rd_own.start_ns;
-      ma_gr_q <= rd_gr;
+      ma_gr_q <= rd_install ? inst_granted : rd_gr;
       mb_gr_q <= ma_gr_q;
       ma_profile_q <= rd_profile;
       mb_img_q.flow <= same_flow(pub, ma_q) ? flow_late(m1_flow_out, pub_img.flow) : m1_flow_out;
@@ -769,7 +878,7 @@ module atr_ctx
       .pub_kind_i     (sb_kind_q[Depth-1]),
       .ccu_valid_i    (ccu_out_valid),
       .ccu_i          (ccu_out),
-      .replay_i       (wb_hold && !wb_held_q),
+      .replay_i       (replay_count),
       .img_o          (pub_img),
       .flow_write_o   (flow_write),
       .path_write_o   (path_write),
@@ -803,20 +912,6 @@ module atr_ctx
       .cmd_o          (cmd_o)
   );
 
-  // SPILL PORTS
-  // The event lane's evict, install and replay ops are not built yet: the ports are idle.
-  assign ing_valid_o        = 1'b0;
-  assign ing_o              = '0;
-  assign lane_ready_o       = 1'b0;
-  assign evict_ready_o      = 1'b0;
-  assign evict_beat_valid_o = 1'b0;
-  assign evict_beat_o       = '0;
-  assign install_ready_o    = 1'b0;
-
-  logic unused_spill;
-  assign unused_spill = ^{ing_ready_i, lane_valid_i, lane_i, evict_valid_i, evict_i,
-                          evict_beat_ready_i, install_valid_i, install_i, SpillEn};
-
   // ASSERTIONS
   `ATR_ASSERT(OneFlowRead_A, $onehot0(flow_read_bank))
   `ATR_ASSERT(OnePathRead_A, $onehot0(path_read_bank))
@@ -828,6 +923,8 @@ module atr_ctx
                                      rd_q) |-> !same_flow(ma_q, rd_q))
   `ATR_ASSERT(CcuPubFlow_A, cc_pub_flow == same_flow(pub, cc_q))
   `ATR_ASSERT(CcuPubPath_A, cc_pub_path == same_path(pub, cc_q))
+  `ATR_ASSERT(ReplayOwedBound_A, replay_owed_q < ReplayWidth'(4))
+  `ATR_ASSERT(InstallAlone_A, rd_install && rd_q.op.path == '0 |-> rd_flow_sel == '0)
 
   `ATR_STATIC_ASSERT(FlowCount_A, Flows >= 2 * NumBanks && (Flows & (Flows - 1)) == 0)
   `ATR_STATIC_ASSERT(PathCount_A, Paths >= 1 && Paths <= MaxPaths && (Paths & (Paths - 1)) == 0)

@@ -4,21 +4,36 @@
 module atr_ctx_ingress
   import atr_pkg::*;
   import atr_ctx_pkg::*;
+  import atr_spill_pkg::spill_event_t;
+  import atr_spill_pkg::spill_ev_out_t;
+  import atr_spill_pkg::EvReplay;
+  import atr_spill_pkg::EvAbsent;
+  import atr_spill_pkg::EvFailed;
 #(
     parameter int unsigned FlowSpaceLog2 = 12,
-    parameter int unsigned Paths = 1
+    parameter int unsigned Paths = 1,
+    parameter bit SpillEn = 1'b0
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    enable_i,
-    input  logic     [ TsWidth-1:0] t32_i,
-    input  logic     [RttWidth-1:0] max_rtt_i,
-    input  logic                    s_fb_tvalid_i,
-    output logic                    s_fb_tready_o,
-    input  fb_desc_t                s_fb_tdata_i,
-    output logic                    out_valid_o,
-    input  logic                    out_ready_i,
-    output op_t                     out_op_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         enable_i,
+    input  logic          [ TsWidth-1:0] t32_i,
+    input  logic          [RttWidth-1:0] max_rtt_i,
+    input  logic                         s_fb_tvalid_i,
+    output logic                         s_fb_tready_o,
+    input  fb_desc_t                     s_fb_tdata_i,
+    // checked beats to the spill lookup and lane items back (SpillEn)
+    output logic                         ing_valid_o,
+    input  logic                         ing_ready_i,
+    output spill_event_t                 ing_o,
+    input  logic                         lane_valid_i,
+    output logic                         lane_ready_o,
+    input  spill_ev_out_t                lane_i,
+    output logic                         lane_take_o,
+    output logic                         replay_o,
+    output logic                         out_valid_o,
+    input  logic                         out_ready_i,
+    output op_t                          out_op_o
 );
 
   typedef struct packed {
@@ -100,9 +115,10 @@ module atr_ctx_ingress
     end
   end
 
-  logic decode_valid_q;
-  op_t  decode_op_q;
-  logic decode_ready;
+  logic     decode_valid_q;
+  op_t      decode_op_q;
+  fb_desc_t decode_desc_q;
+  logic     decode_ready;
 
   assign beat_ready = decode_ready;
 
@@ -116,30 +132,99 @@ module atr_ctx_ingress
 
   always_ff @(posedge clk_i) begin
     if (decode_ready && beat_valid) begin
-      decode_op_q <= decoded;
+      decode_op_q   <= decoded;
+      decode_desc_q <= beat.desc;
     end
   end
 
   // STAGE 3 RESIDENCY
-  // Kept as a plain register in this build, where every flow is resident.
+  // Without the spill unit every flow is resident and the stage is a plain register. With it
+  // the checked beat leaves for the unit's lookup and the stage takes the lane item back.
   logic resident_valid_q;
   op_t  resident_op_q;
   logic resident_ready;
+  logic resident_in_valid;
+  op_t  resident_in_op;
 
   assign resident_ready = !resident_valid_q || out_ready_i;
-  assign decode_ready   = !decode_valid_q || resident_ready;
+
+  if (SpillEn) begin : gen_spill
+    logic [TsWidth-1:0] lane_sample;
+    logic               lane_taken;
+
+    // The decoded fields are rebuilt from the item on its way back.
+    logic               unused_decode;
+    assign unused_decode = ^decode_op_q;
+
+    assign ing_valid_o = decode_valid_q;
+    assign ing_o.desc = decode_desc_q;
+    assign ing_o.t32 = decode_op_q.t32;
+    assign ing_o.early_reject = decode_op_q.early_reject;
+    assign ing_o.early_cause = decode_op_q.early_cause;
+    assign decode_ready = !decode_valid_q || ing_ready_i;
+
+    assign lane_ready_o = resident_ready && enable_i;
+    assign resident_in_valid = lane_valid_i && enable_i;
+    assign lane_take_o = lane_valid_i && lane_ready_o;
+    assign replay_o = lane_take_o && (lane_i.kind == EvReplay);
+
+    // Rebuild the op from the item, with the RTT sample taken again from its own t32.
+    assign lane_sample = lane_i.item.t32 - lane_i.item.desc.ts_echo;
+    assign lane_taken = ((lane_i.item.desc.kind == FbAck) || (lane_i.item.desc.kind == FbProbeReply))
+        && !lane_i.item.desc.retx;
+
+    always_comb begin
+      resident_in_op = '0;
+      resident_in_op.kind = lane_i.item.desc.kind;
+      resident_in_op.ecn = lane_i.item.desc.ecn;
+      resident_in_op.retx = lane_i.item.desc.retx;
+      resident_in_op.path = lane_i.item.desc.path;
+      resident_in_op.flow = lane_i.item.desc.flow;
+      resident_in_op.gen = lane_i.item.desc.gen;
+      resident_in_op.seq = lane_i.item.desc.seq;
+      resident_in_op.aux = lane_i.item.desc.aux;
+      resident_in_op.pos = lane_i.item.desc.pos;
+      resident_in_op.t32 = lane_i.item.t32;
+      resident_in_op.sample_valid = lane_taken && !lane_sample[TsWidth-1] &&
+          (lane_sample <= TsWidth'(max_rtt_i));
+      resident_in_op.sample = lane_sample[RttWidth-1:0];
+      resident_in_op.early_status = CplOk;
+      resident_in_op.early_reject = lane_i.item.early_reject;
+      resident_in_op.early_cause = lane_i.item.early_cause;
+      // A stateless cause comes first, then no flow and spill failure.
+      if (!lane_i.item.early_reject && (lane_i.kind == EvAbsent)) begin
+        resident_in_op.early_reject = 1'b1;
+        resident_in_op.early_cause  = RejNoFlow;
+      end else if (!lane_i.item.early_reject && (lane_i.kind == EvFailed)) begin
+        resident_in_op.early_reject = 1'b1;
+        resident_in_op.early_cause  = RejSpillFailed;
+      end
+    end
+  end else begin : gen_direct
+    assign ing_valid_o       = 1'b0;
+    assign ing_o             = '0;
+    assign decode_ready      = !decode_valid_q || resident_ready;
+    assign lane_ready_o      = 1'b0;
+    assign lane_take_o       = 1'b0;
+    assign replay_o          = 1'b0;
+    assign resident_in_valid = decode_valid_q;
+    assign resident_in_op    = decode_op_q;
+
+    logic unused_lane;
+    assign unused_lane = ^{ing_ready_i, lane_valid_i, lane_i, decode_desc_q};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resident_valid_q <= 1'b0;
     end else if (resident_ready) begin
-      resident_valid_q <= decode_valid_q;
+      resident_valid_q <= resident_in_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (resident_ready && decode_valid_q) begin
-      resident_op_q <= decode_op_q;
+    if (resident_ready && resident_in_valid) begin
+      resident_op_q <= resident_in_op;
     end
   end
 
@@ -148,6 +233,7 @@ module atr_ctx_ingress
 
   // ASSERTIONS
   `ATR_ASSERT(OutHeld_A, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_op_o))
+  `ATR_ASSERT(IngHeld_A, ing_valid_o && !ing_ready_i |=> ing_valid_o && $stable(ing_o))
   `ATR_ASSERT(NoBeatBeforeEnable_A, !enable_i |-> !s_fb_tready_o)
   `ATR_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 

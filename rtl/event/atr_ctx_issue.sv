@@ -32,6 +32,10 @@ module atr_ctx_issue
     input  logic                       tmr_check_i,
     input  logic   [    SlotWidth-1:0] tmr_slot_i,
     input  logic   [    PathWidth-1:0] tmr_path_i,
+    // evict and install micro-ops
+    input  logic                       spill_valid_i,
+    output logic                       spill_ready_o,
+    input  op_t                        spill_op_i,
     // commands leaving the lane
     input  logic                       cmd_push_i,
     input  logic   [CmdCountWidth-1:0] cmd_queued_i,
@@ -59,6 +63,7 @@ module atr_ctx_issue
   logic                       fb_issue;
   logic   [              1:0] iss_bank;
   logic                       pick_tmr;
+  logic                       pick_spill;
   logic                       tmr_due;
   logic   [TimerAgeWidth-1:0] tmr_age_q;
   logic   [    SlotWidth-1:0] pick_slot;
@@ -69,18 +74,22 @@ module atr_ctx_issue
   assign iss_load = !iss_q.valid || iss_go_o;
 
   // ARBITER
-  // Held ops wait in the issue register, so they stay ahead of every source below. Commands
-  // go before feedback, except that feedback gets the slot after each command. A timer op
-  // takes any slot that neither wants and, while they wait, one slot in TimerShare, so
-  // neither side starves. The micro-ops of a create are not split.
+  // Held ops wait in the issue register, so they stay ahead of every source below. Spill ops
+  // go first, because they are few and the spill unit waits for them. Commands go before
+  // feedback, except that feedback gets the slot after each command. A timer op takes any
+  // slot that neither wants and, while they wait, one slot in TimerShare, so neither side
+  // starves. The micro-ops of a create are not split.
   assign cmd_last = (cmd_i.op != CmdCreate) || (32'(cmd_index_q) == Paths - 1);
   assign cmd_start_ok = (cmd_index_q != '0) || (32'(cmd_queued_i) + 32'(cmd_inflight_q) < CmdDepth);
   assign cmd_req = enable_i && cmd_valid_i && cmd_start_ok && cmd_seen_q && (cmd_wait_q == '0);
   assign tmr_due = tmr_age_q == TimerAgeWidth'(TimerShare - 1);
-  assign pick_tmr = enable_i && tmr_valid_i && (cmd_index_q == '0) &&
+  assign pick_spill = enable_i && spill_valid_i && (cmd_index_q == '0);
+  assign pick_tmr = !pick_spill && enable_i && tmr_valid_i && (cmd_index_q == '0) &&
       (tmr_due || (!cmd_req && !fb_valid_i));
-  assign pick_cmd = !pick_tmr && cmd_req && ((cmd_index_q != '0) || !fb_valid_i || !last_cmd_q);
-  assign pick_fb = fb_valid_i && !pick_cmd && !pick_tmr;
+  assign pick_cmd = !pick_spill && !pick_tmr && cmd_req &&
+      ((cmd_index_q != '0) || !fb_valid_i || !last_cmd_q);
+  assign pick_fb = fb_valid_i && !pick_cmd && !pick_tmr && !pick_spill;
+  assign spill_ready_o = iss_load && pick_spill;
   assign fb_ready_o = iss_load && pick_fb;
   assign cmd_ready_o = iss_load && pick_cmd && cmd_last;
   assign tmr_ready_o = iss_load && pick_tmr;
@@ -179,8 +188,19 @@ module atr_ctx_issue
     return bank;
   endfunction
 
-  assign pick_slot = pick_tmr ? tmr_slot_i : SlotWidth'(pick_cmd ? cmd_i.flow : fb_op_i.flow);
-  assign iss_bank  = bank_fold(pick_slot);
+  always_comb begin
+    if (pick_spill) begin
+      pick_slot = SlotWidth'(spill_op_i.flow);
+    end else if (pick_tmr) begin
+      pick_slot = tmr_slot_i;
+    end else if (pick_cmd) begin
+      pick_slot = SlotWidth'(cmd_i.flow);
+    end else begin
+      pick_slot = SlotWidth'(fb_op_i.flow);
+    end
+  end
+
+  assign iss_bank = bank_fold(pick_slot);
 
   // ISSUE REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,10 +208,18 @@ module atr_ctx_issue
       iss_q <= '0;
     end else begin
       if (iss_load) begin
-        iss_q.valid <= pick_cmd || pick_fb || pick_tmr;
-        iss_q.ctx   <= pick_cmd || pick_tmr || !fb_op_i.early_reject;
+        iss_q.valid <= pick_cmd || pick_fb || pick_tmr || pick_spill;
+        iss_q.ctx   <= pick_cmd || pick_tmr || pick_spill || !fb_op_i.early_reject;
         iss_q.bank  <= iss_bank;
-        iss_q.op    <= pick_tmr ? tmr_op : (pick_cmd ? cmd_op : fb_op_i);
+        if (pick_spill) begin
+          iss_q.op <= spill_op_i;
+        end else if (pick_tmr) begin
+          iss_q.op <= tmr_op;
+        end else if (pick_cmd) begin
+          iss_q.op <= cmd_op;
+        end else begin
+          iss_q.op <= fb_op_i;
+        end
       end
     end
   end
@@ -199,10 +227,11 @@ module atr_ctx_issue
   // ASSERTIONS
   `ATR_ASSERT(NoInputDuringInit_A, !enable_i |-> !fb_ready_o && !cmd_ready_o)
   `ATR_ASSERT(BankOfSlot_A, iss_q.valid |-> iss_q.bank == bank_fold(SlotWidth'(iss_q.op.flow)))
-  `ATR_ASSERT(OnePick_A, $onehot0({pick_tmr, pick_cmd, pick_fb}))
+  `ATR_ASSERT(OnePick_A, $onehot0({pick_spill, pick_tmr, pick_cmd, pick_fb}))
   `ATR_ASSERT(TimerShare_A, tmr_ready_o && fb_valid_i |-> tmr_due)
-  `ATR_ASSERT(TimerNotStarved_A,
-              enable_i && tmr_valid_i && iss_load && tmr_due && cmd_index_q == '0 |-> tmr_ready_o)
+  `ATR_ASSERT(
+      TimerNotStarved_A,
+      enable_i && tmr_valid_i && iss_load && tmr_due && cmd_index_q == '0 && !spill_valid_i |-> tmr_ready_o)
   `ATR_ASSERT(CmdInflightBound_A, 32'(cmd_inflight_q) + 32'(cmd_queued_i) <= CmdDepth)
 
 endmodule

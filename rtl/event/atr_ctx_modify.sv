@@ -160,7 +160,14 @@ module atr_ctx_modify
     m1_verdict_o = '0;
     m1_verdict_o.cause = san_cause;
     m1_verdict_o.status = m1_status;
-    if (ma_i.op.timer == TimerPath) begin
+    if (ma_i.op.spill == SpillInstall) begin
+      // The rows are the record's. Only earlier micro-ops of the same install are in flight on
+      // the slot, so what is forwarded is the same record.
+      m1_verdict_o.accept = 1'b1;
+    end else if (ma_i.op.spill == SpillEvict) begin
+      m1_flow_o.live      = 1'b0;
+      m1_verdict_o.accept = 1'b1;
+    end else if (ma_i.op.timer == TimerPath) begin
       if (path_state.timeout) begin
         m1_verdict_o.accept       = 1'b1;
         m1_verdict_o.advanced     = 1'b1;
@@ -252,7 +259,8 @@ module atr_ctx_modify
     end
     m1_verdict_o.elig_changed = m1_flow_o.eligible != m1_flow.eligible;
     m1_verdict_o.write_flow = m1_verdict_o.accept;
-    m1_verdict_o.write_path = m1_verdict_o.accept && (!ma_i.op.is_cmd || ma_i.op.cmd.op == CmdCreate);
+    m1_verdict_o.write_path = m1_verdict_o.accept && (ma_i.op.spill != SpillEvict) &&
+        (!ma_i.op.is_cmd || ma_i.op.cmd.op == CmdCreate);
   end
 
   // MODIFY B FORWARD
@@ -298,7 +306,9 @@ module atr_ctx_modify
     m2_verdict_o      = mb_verdict_i;
     m2_kind_o         = CcuNone;
     m2_ecn_seen_o     = m2_rtt.ecn_seen;
-    if (mb_i.op.timer != TimerNone) begin
+    if (mb_i.op.spill != SpillNone) begin
+      m2_kind_o = CcuNone;
+    end else if (mb_i.op.timer != TimerNone) begin
       m2_kind_o = (mb_verdict_i.accept && mb_verdict_i.timeout) ? CcuUpdate : CcuNone;
     end else if (mb_verdict_i.accept) begin
       if (!mb_i.op.is_cmd) begin
@@ -332,6 +342,9 @@ module atr_ctx_modify
   `ATR_ASSERT(
       CompletedWithinGranted_A,
       ma_i.valid && ma_i.ctx && m1_verdict_o.accept && !ma_i.op.is_cmd |-> (m1_flow_o.completed[path] - m1_flow.completed[path]) <= (ma_granted_i - m1_flow.completed[path]))
+  `ATR_ASSERT(
+      EvictFindsOccupant_A,
+      ma_i.valid && ma_i.op.spill == SpillEvict && ma_i.op.path == '0 |-> m1_flow.live && m1_flow.flow == ma_i.op.flow)
   `ATR_ASSERT(ForwardPastStage_A,
               m1_flow_sel_i[0] == 1'b0 && m1_path_sel_i[0] == 1'b0 && m2_path_sel_i[1:0] == '0)
 

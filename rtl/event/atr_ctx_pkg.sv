@@ -57,11 +57,18 @@ package atr_ctx_pkg;
     TimerPath  = 2'd2   // path op: timeout or probe request of one path
   } timer_op_e;
 
+  typedef enum logic [1:0] {
+    SpillNone    = 2'd0,
+    SpillEvict   = 2'd1,  // takes the rows out and clears live
+    SpillInstall = 2'd2   // writes the rows of a fetched record
+  } spill_op_e;
+
   typedef struct packed {
+    spill_op_e                    spill;
     timer_op_e                    timer;
     logic                         is_cmd;
     cmd_t                         cmd;
-    logic                         last;          // last micro-op of its command
+    logic                         last;          // last micro-op of its command or spill op
     logic [2:0]                   kind;
     logic                         ecn;
     logic                         retx;
@@ -97,8 +104,17 @@ package atr_ctx_pkg;
   } verdict_t;
 
   // RESULT OF A TIMER CHECK
+  // Bit 0 is the armed bit. Bit 1 marks the result of an evict or install, which no check of
+  // the timers holds a place for.
+  typedef enum logic [1:0] {
+    ResIdle   = 2'b00,
+    ResArmed  = 2'b01,
+    ResCancel = 2'b10,
+    ResRearm  = 2'b11
+  } timer_arm_e;
+
   typedef struct packed {
-    logic                     armed;
+    timer_arm_e               armed;
     logic [MaxPaths-1:0]      due;
     logic [TimerRelWidth-1:0] rel;    // next deadline after the check's t32
   } timer_result_t;

@@ -74,7 +74,8 @@ module atr_ctx_publish
 
   assign slot = pub_i.op.flow[FlowSlotWidth-1:0];
   assign path = pub_i.op.path;
-  assign event_op = pub_i.valid && !pub_i.op.is_cmd && (pub_i.op.timer == TimerNone);
+  assign event_op = pub_i.valid && !pub_i.op.is_cmd && (pub_i.op.timer == TimerNone) &&
+      (pub_i.op.spill == SpillNone);
   assign live = pub_verdict_i.accept && (pub_kind_i != CcuNone);
 
   always_comb begin
@@ -110,10 +111,13 @@ module atr_ctx_publish
   assign rs_slot_o = slot;
   assign atn_slot_o = slot;
 
-  // A probe request needs a decision of the grant lane whatever the run state.
+  // A probe request needs a decision of the grant lane whatever the run state. Spill ops
+  // raise none, because the grant lane's install sets the slot's attention itself.
   always_comb begin
     atn_valid_o = 1'b0;
-    if (flow_write_o && pub_verdict_i.probe) begin
+    if (pub_i.op.spill != SpillNone) begin
+      atn_valid_o = 1'b0;
+    end else if (flow_write_o && pub_verdict_i.probe) begin
       atn_valid_o = 1'b1;
     end else if (flow_write_o) begin
       case (rs_state_i)
@@ -157,7 +161,13 @@ module atr_ctx_publish
   end
 
   // PARAM TABLES
-  // Only the last micro-op of a create writes PARAM_FLOW, whose rate is final.
+  // Only the last micro-op of a create or an install writes PARAM_FLOW, whose rate is final.
+  // An evict publishes nothing.
+  logic flow_param_last;
+
+  assign flow_param_last = (pub_i.op.is_cmd && pub_i.op.cmd.op == CmdCreate) ||
+      (pub_i.op.spill == SpillInstall);
+
   always_comb begin
     pf_we_o    = 1'b0;
     pf_addr_o  = slot;
@@ -170,7 +180,7 @@ module atr_ctx_publish
       pp_we_o   = {Paths{32'(sweep_i) < Flows}};
       pp_addr_o = FlowSlotWidth'(sweep_i);
     end else begin
-      pf_we_o = flow_write_o && (!pub_i.op.is_cmd || pub_i.op.cmd.op != CmdCreate || pub_i.op.last);
+      pf_we_o = flow_write_o && (pub_i.op.spill != SpillEvict) && (!flow_param_last || pub_i.op.last);
       pf_wdata_o.gap = img_o.flow.gap;
       pf_wdata_o.eligible = img_o.flow.eligible;
       pf_wdata_o.weight = img_o.flow.weight;
@@ -276,10 +286,28 @@ module atr_ctx_publish
   end
 
   // TIMER CHECK RESULTS
-  assign res_valid_o = pub_i.valid && (pub_i.op.timer == TimerCheck);
-  assign res_slot_o  = slot;
-  assign res_time_o  = pub_i.op.t32;
-  assign res_o       = timer_i;
+  // The last micro-op of an evict disarms the slot. The last micro-op of an install re-arms it
+  // from the restored rows, and a path already due gets a deadline of now, so the sweep queues
+  // a check of it and the due queue is never asked for room it has not reserved.
+  logic spill_result;
+
+  assign spill_result = pub_i.valid && (pub_i.op.spill != SpillNone) && pub_i.op.last;
+  assign res_valid_o  = (pub_i.valid && (pub_i.op.timer == TimerCheck)) || spill_result;
+  assign res_slot_o   = slot;
+  assign res_time_o   = pub_i.op.t32;
+
+  always_comb begin
+    res_o = timer_i;
+    if (pub_i.op.spill == SpillEvict) begin
+      res_o       = '0;
+      res_o.armed = ResCancel;
+      res_o.rel   = TimerRelWidth'(TimerRelMax);
+    end else if (pub_i.op.spill == SpillInstall) begin
+      res_o.armed = (timer_i.armed == ResArmed) ? ResRearm : ResCancel;
+      res_o.due   = '0;
+      res_o.rel   = (timer_i.due != '0) ? '0 : timer_i.rel;
+    end
+  end
 
   // ASSERTIONS
   `ATR_ASSERT(
@@ -293,6 +321,10 @@ module atr_ctx_publish
       NoteNeverDropped_A,
       pub_i.valid && (pub_verdict_i.failed || pub_verdict_i.recovered) |-> note_valid_o && path_write_o)
   `ATR_ASSERT(NoteOnlyWithState_A, note_valid_o |-> pub_verdict_i.accept)
-  `ATR_ASSERT(CheckWritesNothing_A, res_valid_o |-> !flow_write_o && !path_write_o)
+  `ATR_ASSERT(CheckWritesNothing_A, res_valid_o && !spill_result |-> !flow_write_o && !path_write_o)
+  `ATR_ASSERT(SpillResultNotDue_A, spill_result |-> res_o.due == '0 && res_o.armed[1])
+  `ATR_ASSERT(
+      EvictPublishesNothing_A,
+      pub_i.valid && pub_i.op.spill == SpillEvict |-> !pf_we_o && pp_we_o == '0 && !path_write_o && !atn_valid_o)
 
 endmodule

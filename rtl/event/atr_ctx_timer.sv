@@ -105,7 +105,7 @@ module atr_ctx_timer
     end
   end
 
-  assign result_o.armed = armed_sb_q[Depth-1];
+  assign result_o.armed = armed_sb_q[Depth-1] ? ResArmed : ResIdle;
   assign result_o.due   = due_sb_q[Depth-1];
   assign result_o.rel   = rel_sb_q[Depth-1];
 

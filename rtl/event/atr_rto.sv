@@ -30,7 +30,7 @@ module atr_rto
     // results of timer checks at publish
     input logic res_valid_i,
     input logic [FlowSlotWidth-1:0] res_slot_i,
-    input logic res_armed_i,
+    input timer_arm_e res_armed_i,
     input logic [TsWidth-1:0] res_time_i,
     input logic [TimerRelWidth-1:0] res_rel_i,
     input logic [Paths-1:0] res_due_i
@@ -78,6 +78,7 @@ module atr_rto
   logic [        Flows-1:0] from_check_q;
   logic                     arm_write;
   logic                     res_write;
+  logic                     res_cancel;
   logic                     fire;
   logic [FlowSlotWidth-1:0] fire_slot;
   logic [      TsWidth-1:0] arm_deadline;
@@ -86,9 +87,12 @@ module atr_rto
 
   // A check that re-arms in the cycle of an arm of the same flow wins, because its deadline
   // is never later than that of an arm made after the check read the flow.
-  assign res_write = enable_i && res_valid_i && res_armed_i;
+  // An evict cancels the timer of its slot. It also wins over an arm in the same cycle, which
+  // belongs to the flow that is leaving.
+  assign res_write = enable_i && res_valid_i && res_armed_i[0];
+  assign res_cancel = enable_i && res_valid_i && (res_armed_i == ResCancel);
   assign arm_write = enable_i && arm_valid_i && !armed_q[arm_slot_i] &&
-      !(res_write && res_slot_i == arm_slot_i);
+      !((res_write || res_cancel) && res_slot_i == arm_slot_i);
   assign arm_deadline = arm_time_i + cap_q;
   assign res_offset = (TsWidth'(res_rel_i) < cap_q) ? TsWidth'(res_rel_i) : cap_q;
   assign res_deadline = res_time_i + res_offset;
@@ -108,6 +112,9 @@ module atr_rto
       if (res_write) begin
         armed_q[res_slot_i]      <= 1'b1;
         from_check_q[res_slot_i] <= 1'b1;
+      end
+      if (res_cancel) begin
+        armed_q[res_slot_i] <= 1'b0;
       end
     end
   end
@@ -282,14 +289,16 @@ module atr_rto
     if (!rst_ni) begin
       inflight_q <= '0;
     end else begin
-      inflight_q <= inflight_q + DueCountWidth'(check_go) - DueCountWidth'(res_valid_i);
+      inflight_q <= inflight_q + DueCountWidth'(check_go) -
+          DueCountWidth'(res_valid_i && !res_armed_i[1]);
     end
   end
 
   // ASSERTIONS
   `ATR_ASSERT(CheckQueueRoom_A, check_push |-> check_fifo_ready)
   `ATR_ASSERT(DueQueueRoom_A, due_push |-> due_fifo_ready)
-  `ATR_ASSERT(ResultExpected_A, res_valid_i |-> inflight_q != '0)
+  `ATR_ASSERT(ResultExpected_A, res_valid_i && !res_armed_i[1] |-> inflight_q != '0)
+  `ATR_ASSERT(SpillResultNotDue_A, res_valid_i && res_armed_i[1] |-> res_due_i == '0)
   `ATR_ASSERT(DueBound_A, 32'(inflight_q) + 32'(due_count) <= DueDepth)
   `ATR_ASSERT(NoOpBeforeInit_A, !enable_i |-> !op_valid_o)
   `ATR_ASSERT(CurrentHasPath_A, current_valid_q |-> current_mask_q != '0)

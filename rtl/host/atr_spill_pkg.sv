@@ -96,6 +96,7 @@ package atr_spill_pkg;
     fb_desc_t           desc;
     logic [TsWidth-1:0] t32;           // time_ns_i[31:0] when the beat transferred
     logic               early_reject;  // a stateless cause already applies
+    reject_e            early_cause;
   } spill_event_t;
 
   typedef enum logic [1:0] {

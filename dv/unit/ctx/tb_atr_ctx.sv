@@ -3,12 +3,24 @@ module tb_atr_ctx #(
     parameter int unsigned FLOWS = 128,
     parameter int unsigned SPACE = 8,
     parameter int unsigned PATHS = 8,
-    parameter bit PATHEN = PATHS > 1
+    parameter bit PATHEN = PATHS > 1,
+    parameter bit SPILL = 1'b0
 );
 
   import atr_pkg::*;
   import atr_tb_pkg::*;
   import atr_model_pkg::*;
+  import atr_spill_pkg::spill_event_t;
+  import atr_spill_pkg::spill_ev_out_t;
+  import atr_spill_pkg::spill_ev_kind_e;
+  import atr_spill_pkg::spill_evict_t;
+  import atr_spill_pkg::spill_evict_beat_t;
+  import atr_spill_pkg::spill_install_beat_t;
+  import atr_spill_pkg::spill_record_t;
+  import atr_spill_pkg::EvNew;
+  import atr_spill_pkg::EvReplay;
+  import atr_spill_pkg::EvAbsent;
+  import atr_spill_pkg::EvFailed;
 
   localparam int unsigned SlotWidth = $clog2(FLOWS);
   localparam int unsigned FlowSlotWidthTb = SlotWidth;
@@ -65,12 +77,28 @@ module tb_atr_ctx #(
   logic        [   PosWidth-1:0] timeout_bytes;
   logic                          note_valid;
   note_t                         note;
+  logic                          ing_valid;
+  logic                          ing_ready;
+  spill_event_t                  ing;
+  logic                          lane_valid;
+  logic                          lane_ready;
+  spill_ev_out_t                 lane;
+  logic                          evict_valid = 1'b0;
+  logic                          evict_ready;
+  spill_evict_t                  evict = '0;
+  logic                          evict_beat_valid;
+  logic                          evict_beat_ready = 1'b1;
+  spill_evict_beat_t             evict_beat;
+  logic                          install_valid = 1'b0;
+  logic                          install_ready;
+  spill_install_beat_t           install = '0;
 
   atr_ctx #(
       .Flows        (FLOWS),
       .FlowSpaceLog2(SPACE),
       .Paths        (PATHS),
-      .PathEn       (PATHEN)
+      .PathEn       (PATHEN),
+      .SpillEn      (SPILL)
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -78,21 +106,21 @@ module tb_atr_ctx #(
       .s_fb_tvalid_i(fb_valid),
       .s_fb_tready_o(fb_ready),
       .s_fb_tdata_i (fb_data),
-      .ing_valid_o  (),
-      .ing_ready_i  (1'b0),
-      .ing_o        (),
-      .lane_valid_i (1'b0),
-      .lane_ready_o (),
-      .lane_i       ('0),
-      .evict_valid_i(1'b0),
-      .evict_ready_o(),
-      .evict_i      ('0),
-      .evict_beat_valid_o(),
-      .evict_beat_ready_i(1'b1),
-      .evict_beat_o(),
-      .install_valid_i(1'b0),
-      .install_ready_o(),
-      .install_i    ('0),
+      .ing_valid_o  (ing_valid),
+      .ing_ready_i  (ing_ready),
+      .ing_o        (ing),
+      .lane_valid_i (lane_valid),
+      .lane_ready_o (lane_ready),
+      .lane_i       (lane),
+      .evict_valid_i(evict_valid),
+      .evict_ready_o(evict_ready),
+      .evict_i      (evict),
+      .evict_beat_valid_o(evict_beat_valid),
+      .evict_beat_ready_i(evict_beat_ready),
+      .evict_beat_o(evict_beat),
+      .install_valid_i(install_valid),
+      .install_ready_o(install_ready),
+      .install_i    (install),
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),
@@ -158,6 +186,56 @@ module tb_atr_ctx #(
     if (!time_frozen) begin
       time_ns <= time_ns + 64'(NsPerCycle);
     end
+  end
+
+  // SPILL STAND-IN
+  // With SPILL the checked beats come back at once as new events, unless their ID is marked
+  // absent or failed, or they belong to the flow being parked. Parked events go back as
+  // replays when the bench releases them, ahead of new events.
+  typedef enum logic [1:0] {
+    IdLive,
+    IdAbsent,
+    IdFailed
+  } id_mark_e;
+
+  id_mark_e                 id_mark        [256];
+  bit                       evicted        [int unsigned];
+  logic                     parking = 1'b0;
+  int unsigned              park_id = 0;
+  spill_event_t             parked         [$];
+  logic                     replay_valid = 1'b0;
+  spill_event_t             replay_item = '0;
+  logic                     park_take;
+  int unsigned              replays_sent = 0;
+
+  initial begin
+    foreach (id_mark[i]) id_mark[i] = IdLive;
+  end
+
+  function automatic logic id_failed(int unsigned flow);
+    return flow < 256 && id_mark[flow] == IdFailed;
+  endfunction
+
+  function automatic spill_ev_kind_e kind_of(spill_event_t item);
+    if (32'(item.desc.flow) >= 256) return EvNew;
+    unique case (id_mark[32'(item.desc.flow)])
+      IdAbsent: return EvAbsent;
+      IdFailed: return EvFailed;
+      default: return EvNew;
+    endcase
+  endfunction
+
+  always_comb begin
+    park_take  = ing_valid && parking && ing.desc.flow == FlowIdWidth'(park_id);
+    lane.item  = replay_valid ? replay_item : ing;
+    lane.kind  = replay_valid ? EvReplay : kind_of(ing);
+    lane_valid = replay_valid || (ing_valid && !park_take);
+    ing_ready  = !replay_valid && (park_take || lane_ready);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && park_take && ing_ready) parked.push_back(ing);
+    if (rst_n && replay_valid && lane_ready) replays_sent++;
   end
 
   // REFERENCE MODEL
@@ -251,6 +329,9 @@ module tb_atr_ctx #(
       old_eligible = model.flows[32'(d.flow)].eligible;
     end
     r = model.feedback(d, t);
+    if (SPILL && id_failed(32'(d.flow)) && !r.accepted && r.cause == RejNoFlow) begin
+      r.cause = RejSpillFailed;
+    end
     if (r.ambiguous) ambiguous++;
     if (!r.accepted) begin
       expected_counts[32'(r.cause)]++;
@@ -384,7 +465,7 @@ module tb_atr_ctx #(
       res_expect.rel = atr_ctx_pkg::TimerRelWidth'(atr_ctx_pkg::TimerRelMax);
       for (int unsigned q = 0; q < PATHS; q++) begin
         path_due(slot, q, t[31:0], pending, timeout, probe, rel);
-        res_expect.armed |= pending;
+        if (pending) res_expect.armed = atr_ctx_pkg::ResArmed;
         res_expect.due[q] = timeout || probe;
         if (rel < 64'(res_expect.rel)) res_expect.rel = atr_ctx_pkg::TimerRelWidth'(rel);
       end
@@ -567,7 +648,7 @@ module tb_atr_ctx #(
 
   function automatic logic slot_live(int unsigned slot);
     foreach (model.flows[id]) begin
-      if (id % FLOWS == slot && model.flows[id].live) return 1'b1;
+      if (id % FLOWS == slot && model.flows[id].live && !evicted.exists(id)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -674,6 +755,7 @@ module tb_atr_ctx #(
     fb_desc_t d;
     logic [63:0] t;
   } beat_t;
+  beat_t parked_model[$];  // parked events, modelled when they replay
   typedef struct {
     int unsigned slot;
     logic check_op;
@@ -767,7 +849,14 @@ module tb_atr_ctx #(
       b.t = time_ns;
       deferred.push_back(b);
     end
-    if (rst_n && fb_valid && fb_ready && !defer_events) begin
+    if (rst_n && fb_valid && fb_ready && !defer_events && SPILL && parking &&
+        fb_data.flow == FlowIdWidth'(park_id)) begin
+      beat_t b;
+      b.d = fb_data;
+      b.t = time_ns;
+      parked_model.push_back(b);
+      handshakes++;
+    end else if (rst_n && fb_valid && fb_ready && !defer_events) begin
       model_event(fb_data, time_ns);
       handshakes++;
       last_handshake_cycle = cycle;
@@ -1296,6 +1385,378 @@ module tb_atr_ctx #(
     timer_op_at(slot, 1'b1, 0, time_ns);
   endtask
 
+  // SPILL CASES
+  // Bench state of a slot that belongs to its flow, kept while the flow is in host memory.
+  typedef struct {
+    logic [GenWidth-1:0]     gen;
+    logic [SeqWidth-1:0]     seq;
+    logic [PosWidth-1:0]     pos      [PATHS];
+    logic [PosWidth-1:0]     given    [PATHS];
+    logic [TsWidth-1:0]      start    [PATHS];
+    logic [TsWidth-1:0]      progress [PATHS];
+    logic [1:0]              timeouts [PATHS];
+    health_e                 health   [PATHS];
+    logic [1:0]              probe_seq[PATHS];
+    logic [EntropyWidth-1:0] entropy  [PATHS];
+    logic [PosWidth-1:0]     window   [PATHS];
+    logic [GapWidth-1:0]     gap;
+  } slot_state_t;
+
+  slot_state_t saved[int unsigned];
+  int unsigned wb_starts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && init_done && u_dut.wb_hold && !u_dut.wb_held_q) wb_starts++;
+  end
+
+  initial begin
+    if (SPILL) begin
+      forever begin
+        @(posedge clk);
+        evict_beat_ready <= ($urandom_range(0, 2) != 0);
+      end
+    end
+  end
+
+  function automatic void save_slot(int unsigned flow);
+    int unsigned slot;
+    slot_state_t st;
+    slot = flow % FLOWS;
+    st.gen = gen_of[slot];
+    st.seq = next_seq[slot];
+    st.gap = pub_gap[slot];
+    for (int unsigned p = 0; p < PATHS; p++) begin
+      st.pos[p] = next_pos[slot][p];
+      st.given[p] = granted[slot][p];
+      st.start[p] = grant_start[slot][p];
+      st.progress[p] = t_progress[slot][p];
+      st.timeouts[p] = t_timeouts[slot][p];
+      st.health[p] = t_health[slot][p];
+      st.probe_seq[p] = t_probe_seq[slot][p];
+      st.entropy[p] = t_entropy[slot][p];
+      st.window[p] = pub_window[slot][p];
+    end
+    saved[flow] = st;
+  endfunction
+
+  function automatic void restore_slot(int unsigned flow);
+    int unsigned slot;
+    slot_state_t st;
+    slot = flow % FLOWS;
+    st = saved[flow];
+    gen_of[slot] = st.gen;
+    next_seq[slot] = st.seq;
+    pub_gap[slot] = st.gap;
+    for (int unsigned p = 0; p < PATHS; p++) begin
+      next_pos[slot][p] = st.pos[p];
+      granted[slot][p] = st.given[p];
+      grant_start[slot][p] = st.start[p];
+      t_progress[slot][p] = st.progress[p];
+      t_timeouts[slot][p] = st.timeouts[p];
+      t_health[slot][p] = st.health[p];
+      t_probe_seq[slot][p] = st.probe_seq[p];
+      t_entropy[slot][p] = st.entropy[p];
+      pub_window[slot][p] = st.window[p];
+    end
+  endfunction
+
+  // The evicted record must hold the model's FLOW_CC and PATH_CC state in the record layout
+  // and nothing else.
+  function automatic void check_record(int unsigned flow, spill_record_t rec);
+    atr_model_flow f;
+    atr_ctx_pkg::flow_row_t row;
+    int unsigned slot;
+    string name;
+    slot = flow % FLOWS;
+    f = model.flows[flow];
+    row = rec.body.flow;
+    name = $sformatf("evict of flow %0d", flow);
+    check(rec.head == '0 && rec.body.pace == '0 && rec.body.granted == '0 && rec.pad == '0,
+          {name, ": only the event lane's fields are set"});
+    check(row.live && 32'(row.flow) == flow && row.gen == f.gen && row.profile == f.profile &&
+          row.class_id == f.class_id && 32'(row.npaths) == f.npaths && row.weight == f.weight,
+          {name, ": flow identity and command fields"});
+    check(row.eligible == f.eligible && row.seq_valid == f.seq_valid && row.seq_hi == f.seq_hi &&
+          row.seq_map == f.seq_map && 32'(row.tokens) == f.tokens && 32'(row.gap) == f.gap,
+          $sformatf("%s: eligible %b seq %0b %h %h tokens %0d gap %0d, model %b %0b %h %h %0d %0d",
+                    name, row.eligible, row.seq_valid, row.seq_hi, row.seq_map, row.tokens,
+                    row.gap, f.eligible, f.seq_valid, f.seq_hi, f.seq_map, f.tokens, f.gap));
+    check(row.tb_stamp - f.tb_stamp_lo <= f.tb_stamp_hi - f.tb_stamp_lo,
+          {name, ": bucket stamp inside the model's interval"});
+    for (int unsigned p = 0; p < MaxPaths; p++) begin
+      if (p < PATHS) begin
+        atr_ctx_pkg::path_row_t path;
+        rtt_state_t got;
+        rtt_state_t want;
+        path = rec.body.path[p];
+        check(row.completed[p] == f.completed[p] && row.rate[p] == f.rate[p] &&
+              row.progress[p] == t_progress[slot][p] &&
+              32'(row.timeouts[p]) == 32'(t_timeouts[slot][p]) &&
+              row.health[p] == t_health[slot][p] &&
+              32'(row.probe_seq[p]) == 32'(t_probe_seq[slot][p]), $sformatf(
+              "%s path %0d: C %h rate %h progress %h timeouts %0d health %0d, model %h %h %h %0d %0d",
+              name, p, row.completed[p], row.rate[p], row.progress[p], row.timeouts[p],
+              row.health[p], f.completed[p], f.rate[p], t_progress[slot][p],
+              t_timeouts[slot][p], t_health[slot][p]));
+        got  = path.rtt;
+        want = f.rtt[p];
+        check(got.epoch_start - f.epoch_lo[p] <= want.epoch_start - f.epoch_lo[p],
+              $sformatf("%s path %0d: epoch start inside the model's interval", name, p));
+        got.epoch_start = want.epoch_start;
+        check(got == want && path.entropy == t_entropy[slot][p] && 32'(path.cwnd) == f.cwnd[p] &&
+              path.inv_srtt == f.inv[p] && path.window == f.window[p], $sformatf(
+              "%s path %0d: rtt %h entropy %h cwnd %0d inv %h window %0d, model %h %h %0d %h %0d",
+              name, p, got, path.entropy, path.cwnd, path.inv_srtt, path.window, want,
+              t_entropy[slot][p], f.cwnd[p], f.inv[p], f.window[p]));
+      end else begin
+        check(rec.body.path[p] == '0, $sformatf("%s: path row %0d above the build is 0", name, p));
+      end
+    end
+  endfunction
+
+  task automatic evict_flow(int unsigned flow, logic [2:0] entry, output spill_record_t rec);
+    atr_ctx_pkg::timer_result_t cancel;
+    logic [atr_spill_pkg::RecordBits-1:0] bits;
+    logic want_work;
+    int unsigned slot;
+    int unsigned beat;
+    slot = flow % FLOWS;
+    cancel = '0;
+    cancel.armed = atr_ctx_pkg::ResCancel;
+    cancel.rel = atr_ctx_pkg::TimerRelWidth'(atr_ctx_pkg::TimerRelMax);
+    expected_results.push_back(cancel);
+    expected_result_slots.push_back(SlotWidth'(slot));
+    evict_valid <= 1'b1;
+    evict.flow  <= FlowIdWidth'(flow);
+    evict.entry <= entry;
+    @(posedge clk);
+    while (!evict_ready) @(posedge clk);
+    evict_valid <= 1'b0;
+    want_work = 1'b0;
+    for (int unsigned p = 0; p < PATHS; p++) begin
+      want_work |= t_health[slot][p] == HealthProbing;
+    end
+    bits = '0;
+    beat = 0;
+    while (beat < atr_spill_pkg::RecordBeats) begin
+      @(posedge clk);
+      if (evict_beat_valid && evict_beat_ready) begin
+        check(32'(evict_beat.beat) == beat && evict_beat.entry == entry, $sformatf(
+              "evict beat %0d entry %0d, expected %0d %0d", evict_beat.beat, evict_beat.entry,
+              beat, entry));
+        check(evict_beat.work == (beat == atr_spill_pkg::RecordBeats - 1 && want_work),
+              $sformatf("evict beat %0d work flag %0b", beat, evict_beat.work));
+        bits[beat*AxiDataWidth+:AxiDataWidth] = evict_beat.data;
+        beat++;
+      end
+    end
+    rec = spill_record_t'(bits);
+    check_record(flow, rec);
+    evicted[flow] = 1'b1;
+  endtask
+
+  // The install restores the rows from the record, publishes them and re-arms the timer from
+  // them at its issue time, which the bench holds fixed.
+  task automatic install_flow(int unsigned flow, spill_record_t rec);
+    logic [atr_spill_pkg::RecordBits-1:0] bits;
+    atr_ctx_pkg::timer_result_t rearm;
+    atr_model_flow f;
+    logic [63:0] t;
+    int unsigned slot;
+    logic any_due;
+    slot = flow % FLOWS;
+    f = model.flows[flow];
+
+    // the grant lane's fields carry values the event lane must not take
+    rec.head = {4{$urandom()}};
+    rec.body.pace = '1;
+    rec.pad = '1;
+    for (int unsigned p = 0; p < PATHS; p++) begin
+      rec.body.granted[p].granted  = granted[slot][p];
+      rec.body.granted[p].start_ns = grant_start[slot][p];
+    end
+
+    time_frozen = 1'b1;
+    @(posedge clk);
+    t = time_ns;
+    for (int unsigned p = 0; p < PATHS; p++) begin
+      expect_t e;
+      e = '0;
+      e.pf = p == PATHS - 1;
+      e.flow = scored(model.flow_params(f), flow);
+      e.pp = 1'b1;
+      e.path = PathWidth'(p);
+      e.path_data = model.path_params(f, p);
+      e.path_data.entropy = t_entropy[slot][p];
+      e.path_data.probing = t_health[slot][p] == HealthProbing;
+      e.path_data.probe_seq = t_probe_seq[slot][p];
+      e.window_known = 1'b1;
+      expected[slot].push_back(e);
+      left_cwnd[slot][p] = rec.body.path[p].cwnd;
+      left_inv[slot][p]  = rec.body.path[p].inv_srtt;
+    end
+    left_rate[slot] = rec.body.flow.rate;
+
+    rearm = '0;
+    rearm.rel = atr_ctx_pkg::TimerRelWidth'(atr_ctx_pkg::TimerRelMax);
+    any_due = 1'b0;
+    for (int unsigned q = 0; q < PATHS; q++) begin
+      logic pending;
+      logic timeout;
+      logic probe;
+      longint unsigned rel;
+      path_due(slot, q, t[31:0], pending, timeout, probe, rel);
+      if (pending) rearm.armed = atr_ctx_pkg::ResRearm;
+      any_due |= timeout || probe;
+      if (rel < 64'(rearm.rel)) rearm.rel = atr_ctx_pkg::TimerRelWidth'(rel);
+    end
+    if (rearm.armed != atr_ctx_pkg::ResRearm) rearm.armed = atr_ctx_pkg::ResCancel;
+    if (any_due) rearm.rel = '0;
+    expected_results.push_back(rearm);
+    expected_result_slots.push_back(SlotWidth'(slot));
+
+    bits = rec;
+    for (int unsigned k = 0; k < atr_spill_pkg::RecordBeats; k++) begin
+      if ($urandom_range(0, 3) == 0) begin
+        install_valid <= 1'b0;
+        repeat ($urandom_range(1, 3)) @(posedge clk);
+      end
+      install_valid      <= 1'b1;
+      install.flow       <= FlowIdWidth'(flow);
+      install.held_valid <= 1'b1;
+      install.held_count <= $urandom();
+      install.held_gen   <= 8'($urandom());
+      install.beat       <= atr_spill_pkg::BeatIdxWidth'(k);
+      install.last       <= k == atr_spill_pkg::RecordBeats - 1;
+      install.data       <= bits[k*AxiDataWidth+:AxiDataWidth];
+      @(posedge clk);
+      while (!install_ready) @(posedge clk);
+    end
+    install_valid <= 1'b0;
+    drain();
+    time_frozen = 1'b0;
+    evicted.delete(flow);
+  endtask
+
+  // Parked events go back in arrival order, each applied to the model as it leaves.
+  task automatic release_parked();
+    parking = 1'b0;
+    foreach (parked_model[i]) begin
+      model_event(parked_model[i].d, parked_model[i].t);
+    end
+    parked_model.delete();
+    while (parked.size() != 0) begin
+      replay_valid <= 1'b1;
+      replay_item  <= parked.pop_front();
+      @(posedge clk);
+      while (!lane_ready) @(posedge clk);
+    end
+    replay_valid <= 1'b0;
+  endtask
+
+  task automatic spill_stream(int unsigned flows[$], int unsigned count);
+    fb_desc_t beats[$];
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned flow;
+      flow = flows[$urandom_range(0, flows.size() - 1)];
+      beats.push_back(good(flow, $urandom_range(0, PATHS - 1), 3'($urandom_range(1, 4))));
+    end
+    stream(beats);
+  endtask
+
+  task automatic spill_cases();
+    int unsigned a;
+    int unsigned b;
+    int unsigned c;
+    int unsigned other;
+    int unsigned replays_base;
+    int unsigned wb_base;
+    int unsigned lane_base;
+    int unsigned live_flows[$];
+    spill_record_t rec_a;
+    spill_record_t rec_b;
+    spill_record_t rec_other;
+    fb_desc_t d;
+
+    $display("[%0d] spill", cycle);
+    a = 20;
+    b = 24;
+    c = 28;
+    other = a + FLOWS;
+    replays_base = seen_counts[CntReplays];
+    wb_base = wb_starts;
+    lane_base = replays_sent;
+    create(a, PATHS, 0);
+    create(b, PATHS, 3);
+    create(c, PATHS, 1);
+    drain();
+
+    // evict behind events of the flow still in flight, then install into the same slot with
+    // events parked in between and replayed after the install
+    live_flows = '{a, b, c};
+    spill_stream(live_flows, 60);
+    repeat (3) @(posedge clk);
+    while (ing_valid) @(posedge clk);
+    evict_flow(b, 3'd3, rec_b);
+    parking = 1'b1;
+    park_id = b;
+    spill_stream(live_flows, 40);
+    drain();
+    check(parked.size() != 0, "events of the evicted flow were parked");
+    install_flow(b, rec_b);
+    release_parked();
+    spill_stream(live_flows, 60);
+    drain();
+    check_published("spill, same slot");
+    check_counters("spill, same slot");
+
+    // the slot is emptied for another flow and the first flow comes back after that flow
+    save_slot(a);
+    evict_flow(a, 3'd5, rec_a);
+    create(other, PATHS, 2);
+    live_flows = '{other, b, c};
+    spill_stream(live_flows, 60);
+    repeat (3) @(posedge clk);
+    while (ing_valid) @(posedge clk);
+    evict_flow(other, 3'd6, rec_other);
+    restore_slot(a);
+    install_flow(a, rec_a);
+    live_flows = '{a, b, c};
+    spill_stream(live_flows, 80);
+    drain();
+    check_published("spill, other flow");
+    check_counters("spill, other flow");
+
+    // rejects decided by the spill unit, and a stateless cause ahead of them
+    id_mark[200] = IdAbsent;
+    id_mark[201] = IdFailed;
+    send(good(200, 0, FbAck));
+    send(good(201, 1, FbNack));
+    d = good(200, 0, FbAck);
+    d.kind = FbReserved;
+    send(d);
+    d = good(201, 0, FbAck);
+    d.kind = 3'd6;
+    send(d);
+    d = good(201, 0, FbAck);
+    d.ts_echo = time_ns[31:0] + 32'd1000;
+    send(d);
+    drain();
+    check(expected_counts[32'(RejSpillFailed)] == 1 && expected_counts[32'(RejNoFlow)] != 0,
+          "the bench expects causes 5 and 11");
+    check_published("spill rejects");
+    check_counters("spill rejects");
+    id_mark[200] = IdLive;
+    id_mark[201] = IdLive;
+
+    // COUNTER[23] counts held ops and replays
+    check(replays_sent - lane_base != 0, "replays were sent");
+    check(seen_counts[CntReplays] - replays_base == (wb_starts - wb_base) + (replays_sent - lane_base),
+          $sformatf("COUNTER[23] rose by %0d for %0d held ops and %0d replays",
+                    seen_counts[CntReplays] - replays_base, wb_starts - wb_base,
+                    replays_sent - lane_base));
+  endtask
+
   initial begin
     fb_desc_t beats[$];
     fb_desc_t d;
@@ -1361,6 +1822,8 @@ module tb_atr_ctx #(
     $display("handshake to PARAM write: %0d cycles", latency_min);
     check(latency_min <= 20, $sformatf("latency %0d above 20 cycles", latency_min));
 
+    // The spill build runs the latency probe, the random phase and its own cases.
+    if (!SPILL) begin
     // every path of one flow, alternating back to back
     create(2, PATHS, 0);
     beats.delete();
@@ -1709,6 +2172,8 @@ module tb_atr_ctx #(
     check_published("timers");
     check_counters("timers");
 
+    end
+
     // random traffic on fixed seeds
     $display("[%0d] random", cycle);
     for (int unsigned f = 1; f < FLOWS; f++) begin
@@ -1767,6 +2232,7 @@ module tb_atr_ctx #(
     // CLOSING CHECKS
     check_published("random");
     check_counters("random");
+    if (SPILL) spill_cases();
     check(operand_checks > 1000, "rate-path operand checks made");
     check(ambiguous == 0, "no event left open by the create time");
     $display(

@@ -31,7 +31,7 @@ module tb_atr_rto #(
   logic [PathWidth-1:0] op_path;
   logic res_valid = 1'b0;
   logic [SlotWidth-1:0] res_slot = '0;
-  logic res_armed = 1'b0;
+  atr_ctx_pkg::timer_arm_e res_armed = atr_ctx_pkg::ResIdle;
   logic [TsWidth-1:0] res_time = '0;
   logic [TimerRelWidth-1:0] res_rel = '0;
   logic [PATHS-1:0] res_due = '0;
@@ -87,11 +87,14 @@ module tb_atr_rto #(
     longint unsigned at;
     logic [SlotWidth-1:0] slot;
     logic armed;
+    logic spill;  // from an evict or install of the lane
     longint unsigned time_ns;
     longint unsigned rel;
     logic [PATHS-1:0] due;
   } result_t;
   result_t results[$];
+  longint unsigned cancelled[int unsigned];  // cycle of the cancel of a slot
+  int unsigned stale_checks = 0;
 
   function automatic longint unsigned earliest(int unsigned s);
     longint unsigned e;
@@ -117,6 +120,7 @@ module tb_atr_rto #(
 
   // A grant that finds path p empty arms the flow.
   task automatic grant(int unsigned s, int unsigned p);
+    cancelled.delete(s);
     if (deadline[s][p] == None) begin
       deadline[s][p] = now_ns + Rto + 1;
       arm_valid <= 1'b1;
@@ -134,7 +138,17 @@ module tb_atr_rto #(
       longint unsigned e;
       s = 32'(op_slot);
       last_take <= cycle;
-      if (op_check) begin
+      if (op_check && cancelled.exists(s)) begin
+        // A check found due before the cancel may still issue, and finds the slot empty.
+        result_t r;
+        stale_checks++;
+        check(cycle - cancelled[s] < 64'd1000, $sformatf(
+              "check of slot %0d %0d cycles after its timer was cancelled", s,
+              cycle - cancelled[s]));
+        r = '{at: cycle + 64'(ResultLatency), slot: op_slot, armed: 1'b0, spill: 1'b0,
+              time_ns: now_ns, rel: 64'(TimerRelMax), due: '0};
+        results.push_back(r);
+      end else if (op_check) begin
         result_t r;
         checks++;
         e = earliest(s);
@@ -152,6 +166,7 @@ module tb_atr_rto #(
         r.due = '0;
         r.rel = 64'(TimerRelMax);
         r.armed = 1'b0;
+        r.spill = 1'b0;
         for (int unsigned p = 0; p < PATHS; p++) begin
           if (steady && deadline[s][p] != None) begin
             deadline[s][p] = now_ns - 64'($urandom_range(0, 20000)) + Rto + 1;
@@ -192,7 +207,11 @@ module tb_atr_rto #(
       r = results.pop_front();
       res_valid <= 1'b1;
       res_slot  <= r.slot;
-      res_armed <= r.armed;
+      if (r.spill) begin
+        res_armed <= r.armed ? atr_ctx_pkg::ResRearm : atr_ctx_pkg::ResCancel;
+      end else begin
+        res_armed <= r.armed ? atr_ctx_pkg::ResArmed : atr_ctx_pkg::ResIdle;
+      end
       res_time  <= r.time_ns[TsWidth-1:0];
       res_rel   <= TimerRelWidth'(r.rel);
       res_due   <= r.due;
@@ -296,8 +315,47 @@ module tb_atr_rto #(
       check_owed_times("after reset");
     end
 
-    // 4. every path of every flow in flight and making progress, full feedback load
-    $display("phase 4: %0d flows, %0d paths armed, one timer op in 16 cycles", FLOWS, PATHS);
+    // 4. evicts cancel the timers of armed slots and installs re-arm idle ones
+    $display("phase 4: timer cancel and re-arm by spill ops");
+    begin
+      int unsigned cancels;
+      int unsigned rearms;
+      ready_gap = 1;
+      cancels = 0;
+      rearms = 0;
+      for (int unsigned s = 0; s < FLOWS; s += 7) begin
+        @(posedge clk);
+        arm_valid <= 1'b0;
+        if (earliest(s) != None) begin
+          results.push_back('{at: cycle, slot: SlotWidth'(s), armed: 1'b0, spill: 1'b1,
+                              time_ns: now_ns, rel: 64'(TimerRelMax), due: '0});
+          cancelled[s] = cycle;
+          rearm[s] = None;
+          drained[s] = None;
+          for (int unsigned p = 0; p < PATHS; p++) begin
+            owed_total -= owed[s][p];
+            owed[s][p] = 0;
+            deadline[s][p] = None;
+          end
+          cancels++;
+        end else if (results.size() == 0 || results[$].slot != SlotWidth'(s)) begin
+          longint unsigned rel;
+          rel = 64'($urandom_range(1000, 200_000));
+          results.push_back('{at: cycle, slot: SlotWidth'(s), armed: 1'b1, spill: 1'b1,
+                              time_ns: now_ns, rel: rel, due: '0});
+          rearm[s] = now_ns + rel;
+          rearms++;
+        end
+      end
+      run_random(400_000, 0, 0);
+      check(cancels > 10 && rearms > 10, $sformatf("%0d cancels and %0d re-arms", cancels, rearms));
+      $display("phase 4: %0d cancels, %0d re-arms, %0d checks of cancelled slots", cancels,
+               rearms, stale_checks);
+      check_owed_times("phase 4");
+    end
+
+    // 5. every path of every flow in flight and making progress, full feedback load
+    $display("phase 5: %0d flows, %0d paths armed, one timer op in 16 cycles", FLOWS, PATHS);
     begin
       longint unsigned first_cycle;
       int unsigned first_ops;
@@ -325,7 +383,7 @@ module tb_atr_rto #(
                checks + path_ops - first_ops, cycle - first_cycle,
                100.0 * real'(checks + path_ops - first_ops) / real'(cycle - first_cycle));
       check(path_ops == 0 || owed_total == 0, "path ops pending in steady state");
-      check_owed_times("phase 4");
+      check_owed_times("phase 5");
     end
 
     repeat (200) @(posedge clk);

@@ -206,16 +206,28 @@ failures.
   (`spill_cases`, `spill_random`), but `atr_top` does not instantiate it. The
   grant lane and the doorbell path have their evict and install ops, tested at
   the unit only (`sched_spill`, `sched_path8_spill`, `db_alias`,
-  `db_direct`), and the top ties their ports off. The event lane has no evict
-  or install op yet, and the top has no beat merge or install fan-out
-  (`doc/host.rst`, "What the top must add"). Until then the default
+  `db_direct`), and the top ties their ports off. The event lane's evict,
+  install and replay ops and its ingress split are built and tested at the
+  unit (`ctx_spill`), and the top has no beat merge or install fan-out
+  (`doc/host.rst`, "What the top must add"). With the ports tied off, the
+  default build's event ingress sends every beat to `ing_o` and waits for it
+  on `lane_i`, so the top must loop them back or connect the unit. Until then the default
   build aliases its 16-bit flow IDs onto slots by their low 12 bits. `make
   lint` and `make elab` take the unit as a top of its own with its default
   parameters.
-- The work flag of an evicted record carries only the grant lane's backlog
-  (`P - Gf`). Inflight and a probing path are to come from the event lane's
-  side and the top's beat merge, which are not built, so an evicted flow with
-  bytes in flight and no backlog would not be recorded for fetch-back.
+- The work flag of an evicted record carries the grant lane's backlog
+  (`P - Gf`) and the event lane's probing paths. Inflight is to come from the
+  top's beat merge (C and G of the merged record), which is not built, so an
+  evicted flow with bytes in flight and no backlog would not be recorded for
+  fetch-back. A failed path that is not yet probing does not set the flag,
+  as the specification lists only probing paths.
+- With `SpillEn` a command waits only for the events already taken into the
+  event lane's residency register, because a beat inside the spill unit may
+  be parked or dropped. Order between a command and an event still inside
+  the ingress or the spill unit is left to the spill unit's command check.
+- The event lane's evict and install ops have no synthesis or timing run. An
+  install's first micro-op waits in the issue register until no op of its
+  slot is in flight, up to 20 cycles, and holds every op behind it.
 - An install that finds its slot still scheduled, because the evicted flow's
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
