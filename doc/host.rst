@@ -448,7 +448,11 @@ its op arbiter, and in front of ``atr_db`` for doorbells. The minimal build
 ties the same wires to their idle values and has none of the logic below.
 
 * ``ing_o`` of the event lane feeds ``ev_i``, and ``ev_out_o`` returns to the
-  lane on ``lane_i``. Replays are counted in counter 23 by the lane.
+  lane on ``lane_i``. The lane's ingress makes the stateless checks, and the
+  lane applies replays (``EvReplay``, counted in counter 23) and the rejects
+  with cause 5 and 11. Its evict and install ops are described in the event
+  lane's notes ("Spill ops"), and the timer cancel and re-arm they cause
+  travel on the existing timer result port to ``atr_rto``.
 * ``s_db`` feeds ``db_i``, and ``db_out_o`` goes to ``atr_db`` with its
   ``not_live`` bit on ``s_db_not_live_i``. The doorbell path counts such a
   doorbell in ``COUNTER[18]`` as a generation reject and writes nothing.
