@@ -178,10 +178,10 @@ module atr_spill
   // Each stream and the control sequencer read their own copy, and every copy takes the
   // same writes. Only the sweep and the control sequencer write them.
   logic                         id_we;
-  logic       [ IdRowWidth-1:0] id_waddr;
+  logic       [ IdRowWidth-1:0] id_waddr_q;
   logic       [  IdRowBits-1:0] id_wdata;
   logic                         res_we;
-  logic       [  SlotWidth-1:0] res_waddr;
+  logic       [  SlotWidth-1:0] res_waddr_q;
   spill_res_t                   res_wdata;
   logic                         ctl_id_we;
   logic       [  IdRowBits-1:0] ctl_id_wdata;
@@ -200,11 +200,25 @@ module atr_spill
   logic       [FlowIdWidth-1:0] job_flow;
 
   assign id_we     = sweep_q || ctl_id_we;
-  assign id_waddr  = sweep_q ? sweep_index_q : id_row(job_flow);
   assign id_wdata  = sweep_q ? '0 : ctl_id_wdata;
   assign res_we    = sweep_q || ctl_res_we;
-  assign res_waddr = sweep_q ? sweep_index_q : slot_of(job_flow);
   assign res_wdata = sweep_q ? '0 : ctl_res_wdata;
+
+  // Each write address bit drives the macros of three copies, so it comes straight from a
+  // register. The sequencer writes two cycles after it picks a job at the earliest, and the
+  // register has taken the job's flow by then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_waddr_q  <= '0;
+      res_waddr_q <= '0;
+    end else if (sweep_q) begin
+      id_waddr_q  <= sweep_index_q + 1'b1;
+      res_waddr_q <= sweep_index_q + 1'b1;
+    end else begin
+      id_waddr_q  <= id_row(job_flow);
+      res_waddr_q <= slot_of(job_flow);
+    end
+  end
 
   atr_sram_1r1w #(
       .DEPTH      (IdRows),
@@ -216,7 +230,7 @@ module atr_spill
       .raddr_i(id_row(ev_i.desc.flow)),
       .rdata_o(ev_id_rdata),
       .we_i   (id_we),
-      .waddr_i(id_waddr),
+      .waddr_i(id_waddr_q),
       .wdata_i(id_wdata)
   );
 
@@ -230,7 +244,7 @@ module atr_spill
       .raddr_i(id_row(db_i.flow)),
       .rdata_o(db_id_rdata),
       .we_i   (id_we),
-      .waddr_i(id_waddr),
+      .waddr_i(id_waddr_q),
       .wdata_i(id_wdata)
   );
 
@@ -244,7 +258,7 @@ module atr_spill
       .raddr_i(id_row(job_flow)),
       .rdata_o(ctl_id_rdata),
       .we_i   (id_we),
-      .waddr_i(id_waddr),
+      .waddr_i(id_waddr_q),
       .wdata_i(id_wdata)
   );
 
@@ -258,7 +272,7 @@ module atr_spill
       .raddr_i(slot_of(ev_i.desc.flow)),
       .rdata_o(ev_res_rdata),
       .we_i   (res_we),
-      .waddr_i(res_waddr),
+      .waddr_i(res_waddr_q),
       .wdata_i(res_wdata)
   );
 
@@ -272,7 +286,7 @@ module atr_spill
       .raddr_i(slot_of(db_i.flow)),
       .rdata_o(db_res_rdata),
       .we_i   (res_we),
-      .waddr_i(res_waddr),
+      .waddr_i(res_waddr_q),
       .wdata_i(res_wdata)
   );
 
@@ -286,7 +300,7 @@ module atr_spill
       .raddr_i(slot_of(job_flow)),
       .rdata_o(ctl_res_rdata),
       .we_i   (res_we),
-      .waddr_i(res_waddr),
+      .waddr_i(res_waddr_q),
       .wdata_i(res_wdata)
   );
 
@@ -962,6 +976,10 @@ module atr_spill
   assign unused_match = ^scan_match.id_index;
 
   // CHECKS
+  `ATR_ASSERT(SweepWriteAddr_A,
+              sweep_q |-> id_waddr_q == sweep_index_q && res_waddr_q == sweep_index_q)
+  `ATR_ASSERT(IdWriteAddr_A, ctl_id_we |-> id_waddr_q == id_row(job_flow))
+  `ATR_ASSERT(ResWriteAddr_A, ctl_res_we |-> res_waddr_q == slot_of(job_flow))
   `ATR_ASSERT(NoStreamInSweep_A, !init_done_q |-> !ev_ready_o && !db_ready_o)
   `ATR_ASSERT(NoMasterInSweep_A, !init_done_q |-> !rd_req_valid_o && !wr_req_valid_o)
   `ATR_ASSERT(OneAllocPerCycle_A, $onehot0({alloc_ev, alloc_db, alloc_ctl, alloc_scan}))

@@ -308,11 +308,10 @@ module atr_spill_ctl
           wb_fail_ack = 1'b1;
         end
       end
+      // The data does not wait for the ready, which reaches the macros through the enable only.
       CtlEvict: begin
-        if (evict_ready_i) begin
-          ctl_res_we    = 1'b1;
-          ctl_res_wdata = '{resident: 1'b0, tag: job_res_q.tag};
-        end
+        ctl_res_we    = evict_ready_i;
+        ctl_res_wdata = '{resident: 1'b0, tag: job_res_q.tag};
       end
       CtlInstall: begin
         if (inst_issued_q && inst_issued_beat_q == '0) begin
