@@ -239,7 +239,9 @@ stream takes one beat per clock.
 A beat that needs a fetch entry is also held while its flow has a write-back
 entry whose rows have not all returned, or whose bitmap bit has not been set
 yet. The bit is cleared when the fetch entry is taken, so it must not be set
-after that. A beat that is held keeps its stream waiting. The cycles are counted in
+after that. It is held as well while a command is in the sequencer for its
+slot, or waits there for its own fetch. A beat that is held keeps its stream
+waiting. The cycles are counted in
 counter 46 for events and 47 for doorbells, and they include cycles in which
 no park entry or fetch entry is free. An event that the ingress has already
 rejected for a stateless cause passes untouched. Replays go into the event

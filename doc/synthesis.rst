@@ -508,6 +508,68 @@ checks of the decision stages have more slack. The run-state select measured
 was mapped flat. The event lane's figures are from its area-mapped netlist.
 The run-state lookup stays unregistered.
 
+Spill unit
+~~~~~~~~~~
+
+``atr_spill`` was synthesized at its default sizes (65,536 IDs, 4,096 slots,
+16 fetch entries, 256 parked events, 8 write-back entries) with the hierarchy
+kept, and then buffered with ``syn/synth_buffered.tcl``::
+
+   make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f SYN_CORES=1 \
+     SYNTH_HIERARCHICAL=1
+
+The run took about 7 minutes on one core (3 minutes 52 seconds in Yosys),
+with a peak of 0.5 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Flops
+     - Macros
+     - Area (um^2)
+     - Worst setup slack
+     - Buffered
+   * - ``atr_spill``
+     - 74,540
+     - 8,005
+     - 250
+     - 78,001
+     - -1,603.4 ps
+     - 103.7 ps
+
+Every macro is a fakeregfile 128 x 64. The six 4,096-deep copies of the ID
+state and residency tables take 32 each, the generation and write-back table
+32, the record bitmap and the fetch buffer 8 each, the parked events 6 and the
+write-back buffer 4. The residency copies use 5 of the 64 bits of each macro.
+
+Before buffering, the worst path starts at the sequencer's job flow register
+(``u_ctl.job_flow_q``), whose bit 4 reaches 136 pins through one BUFx2. They
+include 128 macro pins, the read addresses of the sequencer's three table
+copies and both addresses of the generation table. The path ends through
+compare and select gates at the top level and the list engine at
+``attn_valid_o``, which has 299.5 ps of slack after buffering. The worst
+buffered path runs from ``u_ctl.ctl_q`` through the ID table write data,
+which one AND2x2 drives to the 96 macros of the three copies, into the
+write-first data register of ``u_id_ctl`` (103.7 ps). Only the write-first
+registers of the six copies have less than 299.5 ps.
+
+A first run, on the sources before the generation check of commands and
+before the fix below, gave 73,909 cells and -4,515.8 ps (-627.5 ps buffered).
+Every failing endpoint was a write-first register or a write address pin of
+the six ID state and residency copies. The write address passed through the
+sweep select, so one AO21 drove 99 macro pins, and the residency write data
+waited for ``evict_ready_i`` behind its 520 ps input budget. The write
+addresses now come from their own registers, which step through the sweep
+and then follow the job flow, and the residency data no longer depends on
+the ready.
+
+The figures are without wires, and the unit has not been laid out. The
+stream copies of the tables take their read addresses from ``ev_i`` and
+``db_i``, 64 macro pins each, which the unit built alone times under the
+520 ps input budget.
+
 Top at the layout sizes
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -220,6 +220,13 @@ failures.
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
   or timing run.
+- `atr_spill` at full size misses 2.60 ns before buffering (-1,603.4 ps,
+  `make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f
+  SYNTH_HIERARCHICAL=1`), because the sequencer's job flow register reaches
+  136 pins, 128 of them macro addresses, through one buffer. Buffered by
+  `repair_design` before placement it meets timing with 103.7 ps, on the ID
+  table write data that one gate drives to 96 macros. No layout has confirmed
+  either figure (`doc/synthesis.rst`, "Spill unit").
 - The spill cases S1 to S13 and the review cases R2-1 and R2-5 run only at the
   unit, against a lane stand-in. The fetch-back bound (65,536 cycles with 1,024
   recorded flows and 448-cycle reads) is not measured.
