@@ -492,7 +492,8 @@ under Verilator 5.052 with assertions on and random initial state.
        beats of one flow offered in every cycle around its evict and install
    * - ``spill_random``
      - ``atr_spill`` alone, 20,000 beats on 200 flows that share 48 slots,
-       with 2% host errors and ``SPILL_RETRY`` 2
+       with 2% host errors and ``SPILL_RETRY`` 2, and modify commands among
+       them, a quarter with a wrong generation
 
 The ring testbench has a host memory model that adds random latency and
 backpressure on every channel, reorders responses across IDs, injects SLVERR

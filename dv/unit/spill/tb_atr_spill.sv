@@ -719,15 +719,20 @@ module tb_atr_spill;
   // its parked events have replayed. A destroy of a failed ID completes OK whatever its
   // generation, without the lanes.
   int unsigned cmd_offchip = 0;  // commands of live flows found off chip, each may fetch
+  bit          cmd_concurrent = 1'b0;  // events of the flow may still be on their way to the lane
+  int unsigned cmd_wait_max = 0;
 
   task automatic command(cmd_op_e op, logic [15:0] flow, logic [7:0] gen, output spill_cmd_e verdict);
+    int unsigned start;
     @(negedge clk);
+    start = cycle;
     cmd_valid = 1'b1;
     cmd.op = op;
     cmd.flow = flow;
     cmd.gen = gen;
     do @(posedge clk); while (!cmd_ready);
     verdict = cmd_verdict;
+    if (cycle - start > cmd_wait_max) cmd_wait_max = cycle - start;
     @(negedge clk);
     cmd_valid = 1'b0;
   endtask
@@ -814,7 +819,7 @@ module tb_atr_spill;
           $sformatf("modify of flow %0d generation %0d (flow's %0d): verdict %0d", flow, cmd_gen,
                     gen_of[flow], verdict));
     check(on_chip(flow), $sformatf("modify of flow %0d answered while the flow is off chip", flow));
-    check(live_seqs[flow].size() == 0,
+    check(cmd_concurrent || live_seqs[flow].size() == 0,
           $sformatf("modify of flow %0d completed with %0d events not applied", flow, live_seqs[flow].size()));
   endtask
 
@@ -1472,15 +1477,35 @@ module tb_atr_spill;
     for (int i = 0; i < 64; i++) destroy(16'(1000 + i));
   endtask
 
-  // Random traffic on flows that share slots, with host errors and back-pressure.
+  // Random traffic on flows that share slots, with host errors and back-pressure, and modify
+  // commands with the right or a wrong generation among it.
   task automatic case_random(int unsigned beats, int unsigned flows);
     logic [15:0] pool[$];
+    int unsigned modifies;
+    bit commands_done;
     for (int i = 0; i < flows; i++) begin
       logic [15:0] flow;
       flow = 16'((i % 48) + 4096 * (i / 48));
       pool.push_back(flow);
       create(flow, 8'(i));
     end
+    modifies = 0;
+    commands_done = 1'b0;
+    fork
+      begin
+        repeat (200) @(posedge clk);
+        cmd_concurrent = 1'b1;
+        while (ev_queue.size() != 0 || db_queue.size() != 0) begin
+          logic [15:0] flow;
+          flow = pool[$urandom_range(pool.size() - 1)];
+          modify(flow, ($urandom_range(3) == 0) ? int'(gen_of[flow] ^ 8'd1) : -1);
+          modifies++;
+          repeat ($urandom_range(20, 200)) @(posedge clk);
+        end
+        cmd_concurrent = 1'b0;
+        commands_done = 1'b1;
+      end
+    join_none
     for (int n = 0; n < beats; n++) begin
       logic [15:0] flow;
       flow = pool[$urandom_range(pool.size() - 1)];
@@ -1494,7 +1519,10 @@ module tb_atr_spill;
         while (ev_queue.size() > 32) @(posedge clk);
       end
     end
+    wait (commands_done);
     settle(400_000);
+    $display("random: %0d modify commands, longest wait %0d cycles", modifies, cmd_wait_max);
+    check(modifies > 0, "random: no modify command issued");
     check_flows("random");
     check_counters("random");
   endtask
