@@ -538,8 +538,8 @@ Its S8 case measures a fetch-back 126 cycles after the eviction, with one flow
 recorded. Its command case checks modify and destroy of a flow in host memory
 with the right and a wrong generation (answered once the flow is back and its
 parked events have replayed, with counters 40 and 41 unchanged), a destroy of
-a failed ID with a wrong generation, a failure during the fetch of a destroy,
-and a create that waits for the fetch entry of its slot. S10 has a create and
+a failed ID with a wrong generation, a destroy during which the fetch or the
+write-back it waits for fails, and a create that waits for the fetch entry of its slot. S10 has a create and
 a destroy that wait for a write response. The case also reads
 ``SPILL_ERROR``, ``SPILL_STATUS``, ``SPILL_RETRY`` and a refused
 ``SPILL_BASE_LO`` write after the failure cases. The fetch-back bound of

@@ -1320,6 +1320,26 @@ module tb_atr_spill;
     destroy(FlowA);
     check(rstate[FlowA] == RAbsent, "commands: flow 5 not absent after its fetch failed");
     forget_dropped();
+
+    // a destroy whose fetch waits for a write-back that then fails
+    create(FlowA, 8'd15);
+    send_event(FlowA);
+    settle();
+    forced_write_errors[record_addr(FlowA)] = 2;
+    hold_writes = 1'b1;
+    send_event(FlowC);  // evicts A
+    while (on_chip(FlowA)) @(posedge clk);
+    fork
+      destroy(FlowA);
+      begin
+        repeat (200) @(posedge clk);
+        hold_writes = 1'b0;
+      end
+    join
+    check(rstate[FlowA] == RAbsent && last_note.flow == FlowA && last_note.word4 == 32'd2,
+          $sformatf("commands: flow 5 state %0d, last failure of flow %0d cause %0d", rstate[FlowA],
+                    last_note.flow, last_note.word4));
+    forget_dropped();
     set_retry(3);
     settle();
     check_flows("commands, failures");
