@@ -209,30 +209,12 @@ failures.
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
   carried with each event.
-- The spill tests (`spill_*` in `dv/spill/test.mk`) fail until the spill unit
-  is in the top: the spill registers answer SLVERR, a create of an ID that
-  aliases a live flow completes with EXISTS, and nothing is written back or
-  fetched. `spill_idle` fails only on the two register reads. The host memory
-  and spill model pass their own self-test (`spill_selftest`).
-- Spill is not connected. `atr_spill` is built and passes its unit tests
-  (`spill_cases`, `spill_random`), but `atr_top` does not instantiate it. The
-  grant lane and the doorbell path have their evict and install ops, tested at
-  the unit only (`sched_spill`, `sched_path8_spill`, `db_alias`,
-  `db_direct`), and the top ties their ports off. The event lane's evict,
-  install and replay ops and its ingress split are built and tested at the
-  unit (`ctx_spill`), and the top has no beat merge or install fan-out
-  (`doc/host.rst`, "What the top must add"). With the ports tied off, the
-  default build's event ingress sends every beat to `ing_o` and waits for it
-  on `lane_i`, so the top must loop them back or connect the unit. Until then the default
-  build aliases its 16-bit flow IDs onto slots by their low 12 bits. `make
-  lint` and `make elab` take the unit as a top of its own with its default
-  parameters.
+- SPILL_TESTS_PLACEHOLDER
 - The work flag of an evicted record carries the grant lane's backlog
-  (`P - Gf`) and the event lane's probing paths. Inflight is to come from the
-  top's beat merge (C and G of the merged record), which is not built, so an
-  evicted flow with bytes in flight and no backlog would not be recorded for
-  fetch-back. A failed path that is not yet probing does not set the flag,
-  as the specification lists only probing paths.
+  (`P - Gf`), the event lane's probing paths and inflight on any path, which
+  the top's beat merge finds by comparing C and G of the merged record. A
+  failed path that is not yet probing does not set the flag, as the
+  specification lists only probing paths.
 - With `SpillEn` a command waits only for the events already taken into the
   event lane's residency register, because a beat inside the spill unit may
   be parked or dropped. Order between a command and an event still inside
@@ -240,6 +222,17 @@ failures.
 - The event lane's evict and install ops have no synthesis or timing run. An
   install's first micro-op waits in the issue register until no op of its
   slot is in flight, up to 20 cycles, and holds every op behind it.
+- The spill command check reads the active profile's valid bit when the
+  command enters it, and the event lane reads it again a few cycles later. A
+  profile made invalid between the two reads would leave an ID that the spill
+  unit made live for a create that the lanes refused with BAD_PROFILE. This
+  was found by reading the RTL and has not been run.
+- The spill unit's attention requests wait in a 16-entry queue for an idle
+  attention port of the grant lane. That it never overflows rests on one idle
+  cycle of the doorbell path's port per spill op. This was reasoned from the
+  RTL and is checked by an assertion in simulation. The queue's port select
+  adds a multiplexer to the attention inputs of the grant lane, on the
+  run-state loop of the doorbell path, which has not been timed since.
 - An install that finds its slot still scheduled, because the evicted flow's
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
