@@ -209,7 +209,21 @@ failures.
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
   carried with each event.
-- SPILL_TESTS_PLACEHOLDER
+- With the spill unit in the top, `spill_idle`, `spill_s1` to `spill_s3`,
+  `spill_s5` to `spill_s7`, `spill_s9`, `spill_s11`, `spill_s13` and
+  `spill_after_reset` pass. `spill_s4` expects `COUNTER[20]` for a held
+  doorbell merged behind a later held count, which the unit does not count,
+  and "Counters" does not say whether it should. `spill_s10` expects a destroy
+  of a flow in host memory to complete without a fetch, which "Commands with
+  spill" no longer allows. `spill_traffic` and `spill_fetch_back` have not
+  passed on this tree yet.
+- Events now pass the spill unit's lookup between the event lane's ingress
+  and its issue stage, which adds cycles to every event of the default build.
+  `top_incast_default` finds 4 of 9,572 insertions that miss the 24-cycle
+  rule of "Latency" by one cycle. `top_reset_timers_default` finds 81 path
+  choices of one flow that differ from the model and passes with `SpillEn`
+  off, so we take the same latency as its cause. `host_paths` no longer has a
+  failed-path record that a probe grant can be matched with.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
