@@ -215,14 +215,14 @@ failures.
   doorbell merged behind a later held count, which the unit does not count,
   and "Counters" does not say whether it should. `spill_s10` expects a destroy
   of a flow in host memory to complete without a fetch, which "Commands with
-  spill" no longer allows. `spill_traffic` and `spill_fetch_back` have not
-  passed on this tree yet.
+  spill" no longer allows. `spill_fetch_back` passes, and `spill_traffic`
+  has not passed on this tree yet.
 - Events now pass the spill unit's lookup between the event lane's ingress
   and its issue stage, which adds cycles to every event of the default build.
   `top_incast_default` finds 4 of 9,572 insertions that miss the 24-cycle
   rule of "Latency" by one cycle. `top_reset_timers_default` finds 81 path
   choices of one flow that differ from the model and passes with `SpillEn`
-  off, so we take the same latency as its cause. `host_paths` no longer has a
+  off, which points to the same latency. `host_paths` no longer has a
   failed-path record that a probe grant can be matched with.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
