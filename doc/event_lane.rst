@@ -378,10 +378,10 @@ decode stage feeds the residency stage directly and every port below stays idle.
      - beats 0 to 15 of a fetched record, ``last`` on beat 15
 
 ``lane_ready_o`` is high when the residency register is empty or its op issues in the cycle,
-and after the init sweep. ``evict_ready_o`` is high while no evict is in the lane, from its
-handshake until its beat 15 has left. ``install_ready_o`` is high while no complete record
-waits, from the handshake of beat 15 until the last install micro-op has left the read stage.
-None of the readies depends on its valid, so the top can AND them with the other lanes'.
+and after the init sweep. ``evict_ready_o`` is low from an evict's handshake until its beat 15
+has left, so one evict is in the lane at a time. ``install_ready_o`` is low from the handshake
+of beat 15 until the last install micro-op has left the read stage. None of the readies
+depends on its valid, so the top can AND them with the other lanes'.
 
 The residency stage rebuilds the op from the item and takes the RTT sample again from the
 item's ``t32``. ``EvNew`` and ``EvReplay`` are events as before, and a replay counts in
@@ -410,9 +410,9 @@ kinds issue one micro-op per path of the build, path 0 first, back to back.
   to publish. The micro-ops take the record's rows as their base in the issue cycle and read
   no SRAM, and the modify stages change nothing. Because only install micro-ops of the same
   record are in flight on the slot, whatever is forwarded into them is the same record, and
-  every later op of the slot reads or forwards the restored rows. Each
-  micro-op writes its flow row and path row as plain writes and its PARAM_PATH entry, and the
-  last one writes PARAM_FLOW. The rows bypass the rate path, so the published gap, rates,
+  every later op of the slot reads or forwards the restored rows. Each micro-op writes its flow
+  row and path row as plain writes and its PARAM_PATH entry, and the last one writes
+  PARAM_FLOW. The rows bypass the rate path, so the published gap, rates,
   window and scores are those of the record. No attention is raised, because the grant lane's
   install sets it.
 
@@ -433,7 +433,8 @@ of ``ctx_paths8`` through the ingress split and a stand-in of the spill unit, an
 spill cases. Three flows take events while one of them is evicted behind its own events
 still in flight. Its events are parked, it is installed into its slot, and the parked events
 replay. Another flow is evicted, a new flow is created in the emptied slot and evicted in
-turn, and the first flow is installed back. Every evicted record is compared field by field
+turn, and the first flow is installed back at once, so that its first micro-op meets the
+evict's micro-ops in flight. Every evicted record is compared field by field
 with the reference model, every later PARAM write and counter with the model that never
 evicted, and the timer results with the bench's timer rules. Absent and failed IDs are
 rejected with cause 5 and 11 and a stateless cause before them wins. ``COUNTER[23]`` must

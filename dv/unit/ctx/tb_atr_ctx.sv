@@ -1403,6 +1403,7 @@ module tb_atr_ctx #(
   } slot_state_t;
 
   slot_state_t saved[int unsigned];
+  logic evict_taken = 1'b0;
   int unsigned wb_starts = 0;
 
   always @(posedge clk) begin
@@ -1526,16 +1527,17 @@ module tb_atr_ctx #(
     cancel.rel = atr_ctx_pkg::TimerRelWidth'(atr_ctx_pkg::TimerRelMax);
     expected_results.push_back(cancel);
     expected_result_slots.push_back(SlotWidth'(slot));
+    want_work = 1'b0;
+    for (int unsigned p = 0; p < PATHS; p++) begin
+      want_work |= t_health[slot][p] == HealthProbing;
+    end
     evict_valid <= 1'b1;
     evict.flow  <= FlowIdWidth'(flow);
     evict.entry <= entry;
     @(posedge clk);
     while (!evict_ready) @(posedge clk);
     evict_valid <= 1'b0;
-    want_work = 1'b0;
-    for (int unsigned p = 0; p < PATHS; p++) begin
-      want_work |= t_health[slot][p] == HealthProbing;
-    end
+    evict_taken = 1'b1;
     bits = '0;
     beat = 0;
     while (beat < atr_spill_pkg::RecordBeats) begin
@@ -1551,7 +1553,6 @@ module tb_atr_ctx #(
       end
     end
     rec = spill_record_t'(bits);
-    check_record(flow, rec);
     evicted[flow] = 1'b1;
   endtask
 
@@ -1592,10 +1593,7 @@ module tb_atr_ctx #(
       e.path_data.probe_seq = t_probe_seq[slot][p];
       e.window_known = 1'b1;
       expected[slot].push_back(e);
-      left_cwnd[slot][p] = rec.body.path[p].cwnd;
-      left_inv[slot][p]  = rec.body.path[p].inv_srtt;
     end
-    left_rate[slot] = rec.body.flow.rate;
 
     rearm = '0;
     rearm.rel = atr_ctx_pkg::TimerRelWidth'(atr_ctx_pkg::TimerRelMax);
@@ -1636,6 +1634,13 @@ module tb_atr_ctx #(
     drain();
     time_frozen = 1'b0;
     evicted.delete(flow);
+
+    // the rate-path monitor learns the restored rows once older ops of the slot have left it
+    for (int unsigned p = 0; p < PATHS; p++) begin
+      left_cwnd[slot][p] = rec.body.path[p].cwnd;
+      left_inv[slot][p]  = rec.body.path[p].inv_srtt;
+    end
+    left_rate[slot] = rec.body.flow.rate;
   endtask
 
   // Parked events go back in arrival order, each applied to the model as it leaves.
@@ -1698,6 +1703,7 @@ module tb_atr_ctx #(
     repeat (3) @(posedge clk);
     while (ing_valid) @(posedge clk);
     evict_flow(b, 3'd3, rec_b);
+    check_record(b, rec_b);
     parking = 1'b1;
     park_id = b;
     spill_stream(live_flows, 40);
@@ -1713,14 +1719,28 @@ module tb_atr_ctx #(
     // the slot is emptied for another flow and the first flow comes back after that flow
     save_slot(a);
     evict_flow(a, 3'd5, rec_a);
+    check_record(a, rec_a);
     create(other, PATHS, 2);
     live_flows = '{other, b, c};
     spill_stream(live_flows, 60);
     repeat (3) @(posedge clk);
     while (ing_valid) @(posedge clk);
-    evict_flow(other, 3'd6, rec_other);
+    // The install follows the evict at once, so its first micro-op meets the evict's still
+    // in flight on the slot.
+    save_slot(other);
+    evict_taken = 1'b0;
+    fork
+      evict_flow(other, 3'd6, rec_other);
+      begin
+        while (!evict_taken) @(posedge clk);
+        restore_slot(a);
+        install_flow(a, rec_a);
+      end
+    join
+    save_slot(a);
+    restore_slot(other);
+    check_record(other, rec_other);
     restore_slot(a);
-    install_flow(a, rec_a);
     live_flows = '{a, b, c};
     spill_stream(live_flows, 80);
     drain();
