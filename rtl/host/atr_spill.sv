@@ -200,9 +200,9 @@ module atr_spill
   logic       [FlowIdWidth-1:0] job_flow;
 
   assign id_we     = sweep_q || ctl_id_we;
-  assign id_wdata  = sweep_q ? '0 : ctl_id_wdata;
+  assign id_wdata  = ctl_id_wdata;
   assign res_we    = sweep_q || ctl_res_we;
-  assign res_wdata = sweep_q ? '0 : ctl_res_wdata;
+  assign res_wdata = ctl_res_wdata;
 
   // Each write address bit drives the macros of three copies, so it comes straight from a
   // register. The sequencer writes two cycles after it picks a job at the earliest, and the
@@ -976,6 +976,7 @@ module atr_spill
   assign unused_match = ^scan_match.id_index;
 
   // CHECKS
+  `ATR_ASSERT(SweepWriteData_A, sweep_q |-> ctl_id_wdata == '0 && ctl_res_wdata == '0)
   `ATR_ASSERT(SweepWriteAddr_A,
               sweep_q |-> id_waddr_q == sweep_index_q && res_waddr_q == sweep_index_q)
   `ATR_ASSERT(IdWriteAddr_A, ctl_id_we |-> id_waddr_q == id_row(job_flow))

@@ -276,9 +276,7 @@ module atr_spill_ctl
   logic ctl_fetch_fail_drop;
   logic wb_fail_ack;
   logic ctl_id_we;
-  logic [IdRowBits-1:0] ctl_id_wdata;
   logic ctl_res_we;
-  spill_res_t ctl_res_wdata;
   logic wbc_we;
   logic [31:0] wbc_wdata;
   logic [GenWidth-1:0] gen_wdata;
@@ -288,9 +286,7 @@ module atr_spill_ctl
 
   always_comb begin
     ctl_id_we           = 1'b0;
-    ctl_id_wdata        = job_row_q;
     ctl_res_we          = 1'b0;
-    ctl_res_wdata       = job_res_q;
     wbc_we              = 1'b0;
     wbc_wdata           = '0;
     gen_wdata           = job_gen_q;
@@ -301,17 +297,14 @@ module atr_spill_ctl
     case (ctl_q)
       CtlLatch: begin
         if (!job_cmd_q && job_q == JobInstall) begin
-          ctl_res_we    = 1'b1;
-          ctl_res_wdata = '{resident: 1'b1, tag: tag_of(job_flow_q)};
+          ctl_res_we = 1'b1;
         end
         if (!job_cmd_q && job_q == JobWbFail && id_field(id_rdata_i, job_flow_q) != IdLive) begin
           wb_fail_ack = 1'b1;
         end
       end
-      // The data does not wait for the ready, which reaches the macros through the enable only.
       CtlEvict: begin
-        ctl_res_we    = evict_ready_i;
-        ctl_res_wdata = '{resident: 1'b0, tag: job_res_q.tag};
+        ctl_res_we = evict_ready_i;
       end
       CtlInstall: begin
         if (inst_issued_q && inst_issued_beat_q == '0) begin
@@ -324,25 +317,69 @@ module atr_spill_ctl
         ctl_id_we = 1'b1;
         if (!job_cmd_q) begin
           ctl_fail_write = 1'b1;
-          ctl_id_wdata[2*job_flow_q[IdColWidth-1:0]+:2] = IdFailed;
           wb_fail_ack = (job_q == JobWbFail);
           ctl_fetch_fail_drop = 1'b1;
         end else if (job_op_q == CmdCreate) begin
-          ctl_id_wdata[2*job_flow_q[IdColWidth-1:0]+:2] = IdLive;
           ctl_res_we = 1'b1;
-          ctl_res_wdata = '{resident: 1'b1, tag: tag_of(job_flow_q)};
           wbc_we = 1'b1;
         end else begin
-          ctl_id_wdata[2*job_flow_q[IdColWidth-1:0]+:2] = IdAbsent;
-          if (job_on_chip) begin
-            ctl_res_we    = 1'b1;
-            ctl_res_wdata = '{resident: 1'b0, tag: job_res_q.tag};
-          end
+          ctl_res_we = job_on_chip;
         end
       end
       default: begin
       end
     endcase
+  end
+
+  // TABLE WRITE DATA
+  // The write data drives the macros of three table copies, so it leaves a register. It is
+  // formed a cycle ahead from the job's registers, or from the row read in CtlLatch, and is 0
+  // during the sweep. The ID state is written only in CtlWrite and the residency in CtlLatch
+  // (install), CtlEvict and CtlWrite.
+  logic       [IdRowBits-1:0] id_wdata_q;
+  spill_res_t                 res_wdata_q;
+  id_state_e                  id_write_state;
+  logic       [IdRowBits-1:0] id_wdata_next;
+  spill_res_t                 res_wdata_next;
+  logic                       res_write_set;
+  logic       [IdRowBits-1:0] id_write_expect;  // the data a write must carry, for the checks
+  spill_res_t                 res_write_expect;
+
+  assign id_write_state = !job_cmd_q ? IdFailed : (job_op_q == CmdCreate) ? IdLive : IdAbsent;
+  assign res_write_set = (ctl_q == CtlRead) || (ctl_q != CtlDrain && !(ctl_q == CtlEvict &&
+      !evict_ready_i) && job_cmd_q && job_op_q == CmdCreate);
+
+  always_comb begin
+    id_wdata_next = (ctl_q == CtlLatch) ? id_rdata_i : job_row_q;
+    id_wdata_next[2*job_flow_q[IdColWidth-1:0]+:2] = id_write_state;
+    if (res_write_set) begin
+      res_wdata_next = '{resident: 1'b1, tag: tag_of(job_flow_q)};
+    end else begin
+      res_wdata_next = '{resident: 1'b0, tag: job_res_q.tag};
+    end
+    if (!init_done_i) begin
+      id_wdata_next  = '0;
+      res_wdata_next = '0;
+    end
+  end
+
+  always_comb begin
+    id_write_expect = job_row_q;
+    id_write_expect[2*job_flow_q[IdColWidth-1:0]+:2] = id_write_state;
+    res_write_expect = '{resident: 1'b0, tag: job_res_q.tag};
+    if (ctl_q != CtlEvict && !(job_cmd_q && job_op_q != CmdCreate)) begin
+      res_write_expect = '{resident: 1'b1, tag: tag_of(job_flow_q)};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_wdata_q  <= '0;
+      res_wdata_q <= '0;
+    end else begin
+      id_wdata_q  <= id_wdata_next;
+      res_wdata_q <= res_wdata_next;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -574,9 +611,9 @@ module atr_spill_ctl
   assign read_o          = ctl_read;
   assign job_flow_o      = job_flow_q;
   assign id_we_o         = ctl_id_we;
-  assign id_wdata_o      = ctl_id_wdata;
+  assign id_wdata_o      = id_wdata_q;
   assign res_we_o        = ctl_res_we;
-  assign res_wdata_o     = ctl_res_wdata;
+  assign res_wdata_o     = res_wdata_q;
   assign wbc_we_o        = wbc_we;
   assign wbc_wdata_o     = wbc_wdata;
   assign gen_wdata_o     = gen_wdata;
@@ -633,6 +670,8 @@ module atr_spill_ctl
   `ATR_ASSERT(EvictNeedsEntry_A, evict_valid_o |-> !wb_busy_i[job_wb_q])
   `ATR_ASSERT(LiveBound_A, live_q <= (FlowIdWidth + 1)'(1 << FlowIdWidth))
   `ATR_ASSERT(FailedOnlyLive_A, ctl_fail_write |-> job_state == IdLive)
+  `ATR_ASSERT(IdWriteData_A, ctl_id_we |-> id_wdata_q == id_write_expect)
+  `ATR_ASSERT(ResWriteData_A, ctl_res_we |-> res_wdata_q == res_write_expect)
   `ATR_ASSERT(GoOnChip_A,
               cmd_ready_o && job_verdict_q == SpillCmdGo && job_op_q != CmdCreate |-> job_on_chip)
   `ATR_ASSERT(FetchGrantInFetch_A, fetch_grant_i |-> ctl_q == CtlFetch)
