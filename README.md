@@ -227,6 +227,11 @@ failures.
   `repair_design` before placement it meets timing with 103.7 ps, on the ID
   table write data that one gate drives to 96 macros. No layout has confirmed
   either figure (`doc/synthesis.rst`, "Spill unit").
+- A modify or destroy of a flow in host memory takes its fetch entry only in
+  a cycle in which neither stream takes one, and a command waits while its
+  slot has a fetch entry for another flow, so sustained misses can delay a
+  command without a bound. The longest command wait in `make spill_random`
+  (780 modify commands among the traffic) is 3,025 cycles.
 - The spill cases S1 to S13 and the review cases R2-1 and R2-5 run only at the
   unit, against a lane stand-in. The fetch-back bound (65,536 cycles with 1,024
   recorded flows and 448-cycle reads) is not measured.
