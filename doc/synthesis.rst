@@ -518,8 +518,8 @@ kept, and then buffered with ``syn/synth_buffered.tcl``::
    make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f SYN_CORES=1 \
      SYNTH_HIERARCHICAL=1
 
-The run took about 7 minutes on one core (3 minutes 52 seconds in Yosys),
-with a peak of 0.5 GB.
+Each run took about 7 minutes on one core (4 minutes in Yosys), with a peak
+of 0.5 GB. The table gives the last run, on the current sources.
 
 .. list-table::
    :header-rows: 1
@@ -532,38 +532,46 @@ with a peak of 0.5 GB.
      - Worst setup slack
      - Buffered
    * - ``atr_spill``
-     - 74,540
-     - 8,005
+     - 74,574
+     - 8,042
      - 250
-     - 78,001
-     - -1,603.4 ps
-     - 103.7 ps
+     - 78,022
+     - -2,878.5 ps
+     - 212.4 ps
 
 Every macro is a fakeregfile 128 x 64. The six 4,096-deep copies of the ID
 state and residency tables take 32 each, the generation and write-back table
 32, the record bitmap and the fetch buffer 8 each, the parked events 6 and the
 write-back buffer 4. The residency copies use 5 of the 64 bits of each macro.
+Eight slots in a residency row and 32 IDs in an ID state row would bring the
+copies to 4 and 16 macros each, 118 macros in all, with a read-modify-write
+of the residency rows like that of the ID state rows. We did not make this
+change.
 
-Before buffering, the worst path starts at the sequencer's job flow register
-(``u_ctl.job_flow_q``), whose bit 4 reaches 136 pins through one BUFx2. They
-include 128 macro pins, the read addresses of the sequencer's three table
-copies and both addresses of the generation table. The path ends through
-compare and select gates at the top level and the list engine at
-``attn_valid_o``, which has 299.5 ps of slack after buffering. The worst
-buffered path runs from ``u_ctl.ctl_q`` through the ID table write data,
-which one AND2x2 drives to the 96 macros of the three copies, into the
-write-first data register of ``u_id_ctl`` (103.7 ps). Only the write-first
-registers of the six copies have less than 299.5 ps.
+Before buffering, every failing path starts at a register that drives the
+macros of three table copies from one gate: the table write data
+(``u_ctl.id_wdata_q``, ``u_ctl.res_wdata_q``, 103 pins through one INVx1) and
+the sequencer's job flow (``u_ctl.job_flow_q``, 136 pins through one BUFx2,
+128 of them the read addresses of the sequencer's copies and both addresses
+of the generation table). After ``repair_design`` the worst path runs from
+``u_ctl.job_flow_q`` through a compare with the job flow in the event
+lookup, the park decision and the list engine to ``attn_valid_o``, 212.4 ps
+under the 520 ps output budget. Every path that ends on a flop or a macro pin
+has at least 459.2 ps, the worst of them into the read enables of the bitmap
+macros.
 
-A first run, on the sources before the generation check of commands and
-before the fix below, gave 73,909 cells and -4,515.8 ps (-627.5 ps buffered).
-Every failing endpoint was a write-first register or a write address pin of
-the six ID state and residency copies. The write address passed through the
-sweep select, so one AO21 drove 99 macro pins, and the residency write data
-waited for ``evict_ready_i`` behind its 520 ps input budget. The write
-addresses now come from their own registers, which step through the sweep
-and then follow the job flow, and the residency data no longer depends on
-the ready.
+Two earlier runs show what changed. The first, on the sources before the
+generation check of commands, gave 73,909 cells and -4,515.8 ps
+(-627.5 ps buffered). Its failing endpoints were the write-first registers
+and write address pins of the six ID state and residency copies. The write
+address passed through the sweep select, so one AO21 drove 99 macro pins,
+and the residency write data waited for ``evict_ready_i`` behind its 520 ps
+input budget. The write addresses now come from their own registers, which
+step through the sweep and then follow the job flow. The second run, with
+that change, gave -1,603.4 ps and 103.7 ps buffered, on the ID state write
+data that one AND2x2 drove to 96 macros. The write data of both tables is
+now formed a cycle ahead and registered, with no sweep select behind the
+register.
 
 The figures are without wires, and the unit has not been laid out. The
 stream copies of the tables take their read addresses from ``ev_i`` and
