@@ -99,9 +99,11 @@ module atr_spill
 
 
   // INIT SWEEP
-  logic                  sweep_q;
-  logic [IdRowWidth-1:0] sweep_index_q;
-  logic                  init_done_q;
+  // The sweep steps through the 4,096 slots. ID state rows and bitmap words take the low bits
+  // of its index and are cleared more than once.
+  logic                 sweep_q;
+  logic [SlotWidth-1:0] sweep_index_q;
+  logic                 init_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,7 +214,7 @@ module atr_spill
       id_waddr_q  <= '0;
       res_waddr_q <= '0;
     end else if (sweep_q) begin
-      id_waddr_q  <= sweep_index_q + 1'b1;
+      id_waddr_q  <= IdRowWidth'(sweep_index_q + 1'b1);
       res_waddr_q <= sweep_index_q + 1'b1;
     end else begin
       id_waddr_q  <= id_row(job_flow);
@@ -978,7 +980,7 @@ module atr_spill
   // CHECKS
   `ATR_ASSERT(SweepWriteData_A, sweep_q |-> ctl_id_wdata == '0 && ctl_res_wdata == '0)
   `ATR_ASSERT(SweepWriteAddr_A,
-              sweep_q |-> id_waddr_q == sweep_index_q && res_waddr_q == sweep_index_q)
+              sweep_q |-> id_waddr_q == IdRowWidth'(sweep_index_q) && res_waddr_q == sweep_index_q)
   `ATR_ASSERT(IdWriteAddr_A, ctl_id_we |-> id_waddr_q == id_row(job_flow))
   `ATR_ASSERT(ResWriteAddr_A, ctl_res_we |-> res_waddr_q == slot_of(job_flow))
   `ATR_ASSERT(NoStreamInSweep_A, !init_done_q |-> !ev_ready_o && !db_ready_o)

@@ -31,10 +31,10 @@ package atr_spill_pkg;
   localparam int unsigned BitmapBitWidth = 8;
 
   // ID STATE TABLE
-  // Sixteen IDs share a row, so the init sweep clears the table in 4,096 cycles.
-  localparam int unsigned IdsPerRow = 16;
-  localparam int unsigned IdRowWidth = 12;
-  localparam int unsigned IdColWidth = 4;
+  // Thirty-two IDs share a row, so a row fills a macro word and the table is 2,048 rows deep.
+  localparam int unsigned IdsPerRow = 32;
+  localparam int unsigned IdRowWidth = 11;
+  localparam int unsigned IdColWidth = 5;
   localparam int unsigned IdRowBits = 2 * IdsPerRow;
 
   typedef enum logic [1:0] {
