@@ -258,7 +258,7 @@ Tables
      - Kind
      - Readers
    * - ID state
-     - 4,096 rows of 16 IDs x 2 bits, three copies
+     - 2,048 rows of 32 IDs x 2 bits, three copies
      - 1R1W
      - event stage A, doorbell stage A, control sequencer
    * - residency
@@ -286,9 +286,10 @@ Tables
      - 1R1W
      - bit updates, scanner
 
-Sixteen IDs share a row of the ID state table, so the sweep clears it, the
-residency table and the bitmap in 4,096 cycles, within the bound of the
-specification.
+Thirty-two IDs share a row of the ID state table, so a row fills the 64-bit
+word of a macro. The sweep steps through the 4,096 slots and clears the
+residency table, the ID state table and the bitmap in 4,096 cycles, within
+the bound of the specification.
 
 Control sequencer
 ~~~~~~~~~~~~~~~~~

@@ -518,8 +518,8 @@ kept, and then buffered with ``syn/synth_buffered.tcl``::
    make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f SYN_CORES=1 \
      SYNTH_HIERARCHICAL=1
 
-Each run took about 7 minutes on one core (4 minutes in Yosys), with a peak
-of 0.5 GB. The table gives the last run, on the current sources.
+Each run took 7 to 10 minutes on one core (4 to 5.5 minutes in Yosys), with
+a peak of 0.5 GB. The table gives the last run, on the current sources.
 
 .. list-table::
    :header-rows: 1
@@ -532,35 +532,35 @@ of 0.5 GB. The table gives the last run, on the current sources.
      - Worst setup slack
      - Buffered
    * - ``atr_spill``
-     - 74,574
-     - 8,042
-     - 250
-     - 78,022
-     - -2,878.5 ps
-     - 212.4 ps
+     - 76,807
+     - 8,198
+     - 202
+     - 65,030
+     - -2,629.4 ps
+     - 328.4 ps
 
-Every macro is a fakeregfile 128 x 64. The six 4,096-deep copies of the ID
-state and residency tables take 32 each, the generation and write-back table
-32, the record bitmap and the fetch buffer 8 each, the parked events 6 and the
-write-back buffer 4. The residency copies use 5 of the 64 bits of each macro.
-Eight slots in a residency row and 32 IDs in an ID state row would bring the
-copies to 4 and 16 macros each, 118 macros in all, with a read-modify-write
-of the residency rows like that of the ID state rows. We did not make this
-change.
+Every macro is a fakeregfile 128 x 64. The three copies of the ID state table
+(2,048 rows of 64 bits) take 16 each, the three residency copies (4,096 x 5)
+32 each, the generation and write-back table 32, the record bitmap and the
+fetch buffer 8 each, the parked events 6 and the write-back buffer 4. The
+residency copies use 5 of the 64 bits of each macro. Eight slots in a
+residency row would bring them to 4 macros each, 118 macros in all, with a
+read-modify-write of the residency rows like that of the ID state rows. We
+did not make this change.
 
-Before buffering, every failing path starts at a register that drives the
+Before buffering, the failing paths start at registers that drive the
 macros of three table copies from one gate: the table write data
-(``u_ctl.id_wdata_q``, ``u_ctl.res_wdata_q``, 103 pins through one INVx1) and
-the sequencer's job flow (``u_ctl.job_flow_q``, 136 pins through one BUFx2,
-128 of them the read addresses of the sequencer's copies and both addresses
-of the generation table). After ``repair_design`` the worst path runs from
-``u_ctl.job_flow_q`` through a compare with the job flow in the event
-lookup, the park decision and the list engine to ``attn_valid_o``, 212.4 ps
-under the 520 ps output budget. Every path that ends on a flop or a macro pin
-has at least 459.2 ps, the worst of them into the read enables of the bitmap
-macros.
+(``u_ctl.res_wdata_q`` reaches 102 pins through one INVx1) and the
+sequencer's job flow (``u_ctl.job_flow_q``, which also gives the read
+addresses of the sequencer's copies and both addresses of the generation
+table). After ``repair_design`` the worst path runs from
+``u_ctl.res_wdata_q`` through the residency forwarding of the event lookup,
+the park decision and the list engine to ``attn_valid_o``, 328.4 ps under the
+520 ps output budget. Every path that ends on a flop or a macro pin has at
+least 368.8 ps, the worst of them into the write-first register of the
+record bitmap.
 
-Two earlier runs show what changed. The first, on the sources before the
+Three earlier runs show what changed. The first, on the sources before the
 generation check of commands, gave 73,909 cells and -4,515.8 ps
 (-627.5 ps buffered). Its failing endpoints were the write-first registers
 and write address pins of the six ID state and residency copies. The write
@@ -571,12 +571,14 @@ step through the sweep and then follow the job flow. The second run, with
 that change, gave -1,603.4 ps and 103.7 ps buffered, on the ID state write
 data that one AND2x2 drove to 96 macros. The write data of both tables is
 now formed a cycle ahead and registered, with no sweep select behind the
-register.
+register. The third run, with that change, gave 74,574 cells, 250 macros and
+212.4 ps buffered. An ID state row then held 16 IDs in 32 bits, half a macro
+word, and each copy took 32 macros. A row now holds 32 IDs.
 
 The figures are without wires, and the unit has not been laid out. The
 stream copies of the tables take their read addresses from ``ev_i`` and
-``db_i``, 64 macro pins each, which the unit built alone times under the
-520 ps input budget.
+``db_i``, with up to 48 macro pins on a flow ID bit, which the unit built
+alone times under the 520 ps input budget.
 
 Top at the layout sizes
 ~~~~~~~~~~~~~~~~~~~~~~~
