@@ -251,13 +251,18 @@ failures.
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
   or timing run.
-- `atr_spill` at full size misses 2.60 ns before buffering (-1,603.4 ps,
+- `atr_spill` at full size misses 2.60 ns before buffering (-2,629.4 ps,
   `make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f
-  SYNTH_HIERARCHICAL=1`), because the sequencer's job flow register reaches
-  136 pins, 128 of them macro addresses, through one buffer. Buffered by
-  `repair_design` before placement it meets timing with 103.7 ps, on the ID
-  table write data that one gate drives to 96 macros. No layout has confirmed
+  SYNTH_HIERARCHICAL=1`), because its table write data and the sequencer's
+  job flow each drive the macros of three table copies from one gate.
+  Buffered by `repair_design` before placement it meets timing with
+  328.4 ps, on the output `attn_valid_o`. No layout has confirmed
   either figure (`doc/synthesis.rst`, "Spill unit").
+- A modify or destroy of a flow in host memory takes its fetch entry only in
+  a cycle in which neither stream takes one, and a command waits while its
+  slot has a fetch entry for another flow, so sustained misses can delay a
+  command without a bound. The longest command wait in `make spill_random`
+  (780 modify commands among the traffic) is 3,025 cycles.
 - The spill cases S1 to S13 and the review cases R2-1 and R2-5 run only at the
   unit, against a lane stand-in. The fetch-back bound (65,536 cycles with 1,024
   recorded flows and 448-cycle reads) is not measured.
