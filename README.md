@@ -263,8 +263,9 @@ failures.
   slot has a fetch entry for another flow, so sustained misses can delay a
   command without a bound. The longest command wait in `make spill_random`
   (780 modify commands among the traffic) is 3,025 cycles.
-- The spill cases S1 to S13 and the review cases R2-1 and R2-5 run only at the
-  unit, against a lane stand-in. The fetch-back bound (65,536 cycles with 1,024
+- The review cases R2-1 and R2-5 run only at the unit, against a lane
+  stand-in. The spill cases S1 to S13 run there and at the top level
+  (`spill_s*`). The fetch-back bound (65,536 cycles with 1,024
   recorded flows and 448-cycle reads) is not measured.
 - `atr_spill` completes a destroy of a live flow that is not on chip without
   fetching it, so the generation is not checked. The specification has it
