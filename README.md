@@ -215,8 +215,12 @@ failures.
   doorbell merged behind a later held count, which the unit does not count,
   and "Counters" does not say whether it should. `spill_s10` expects a destroy
   of a flow in host memory to complete without a fetch, which "Commands with
-  spill" no longer allows. `spill_fetch_back` passes, and `spill_traffic`
-  has not passed on this tree yet.
+  spill" no longer allows. `spill_fetch_back` passes. `spill_traffic`
+  (65,536 flows, 84,331 events, 40,000 doorbells) fails only at its counter
+  checks at the end: `COUNTER[17]` and `COUNTER[20]` are short by the held
+  doorbells the unit merged (as in `spill_s4`), and `COUNTER[42]` reads
+  110,222 write-backs while the host model saw 110,221 write bursts and the
+  reference expects 110,220. The last has not been explained.
 - Events now pass the spill unit's lookup between the event lane's ingress
   and its issue stage, which adds cycles to every event of the default build.
   `top_incast_default` finds 4 of 9,572 insertions that miss the 24-cycle
