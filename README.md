@@ -220,7 +220,7 @@ failures.
   checks at the end: `COUNTER[17]` and `COUNTER[20]` are short by the held
   doorbells the unit merged (as in `spill_s4`), and `COUNTER[42]` reads
   110,222 write-backs while the host model saw 110,221 write bursts and the
-  reference expects 110,220. With the testbench's newer reference, which
+  reference expects 110,220. With a reference that
   bounds the doorbell counters where doorbells were held, only `COUNTER[42]`
   differs (110,294 against 110,293), and it equals the write bursts seen, so
   the reference's count of evicts is in question. This has not been settled.
