@@ -149,11 +149,11 @@ module atr_ctx_ingress
   assign resident_ready = !resident_valid_q || out_ready_i;
 
   if (SpillEn) begin : gen_spill
-    logic [TsWidth-1:0] lane_sample;
-    logic               lane_taken;
+    logic [RttWidth-1:0] lane_sample;
+    logic                lane_taken;
 
     // The decoded fields are rebuilt from the item on its way back.
-    logic               unused_decode;
+    logic                unused_decode;
     assign unused_decode = ^decode_op_q;
 
     assign ing_valid_o = decode_valid_q;
@@ -168,8 +168,9 @@ module atr_ctx_ingress
     assign lane_take_o = lane_valid_i && lane_ready_o;
     assign replay_o = lane_take_o && (lane_i.kind == EvReplay);
 
-    // Rebuild the op from the item, with the RTT sample taken again from its own t32.
-    assign lane_sample = lane_i.item.t32 - lane_i.item.desc.ts_echo;
+    // Rebuild the op from the item, with the RTT sample taken again from its own t32. An item
+    // without a stateless reject passed the range checks at decode, so they are not repeated.
+    assign lane_sample = RttWidth'(lane_i.item.t32 - lane_i.item.desc.ts_echo);
     assign lane_taken = ((lane_i.item.desc.kind == FbAck) || (lane_i.item.desc.kind == FbProbeReply))
         && !lane_i.item.desc.retx;
 
@@ -185,9 +186,8 @@ module atr_ctx_ingress
       resident_in_op.aux = lane_i.item.desc.aux;
       resident_in_op.pos = lane_i.item.desc.pos;
       resident_in_op.t32 = lane_i.item.t32;
-      resident_in_op.sample_valid = lane_taken && !lane_sample[TsWidth-1] &&
-          (lane_sample <= TsWidth'(max_rtt_i));
-      resident_in_op.sample = lane_sample[RttWidth-1:0];
+      resident_in_op.sample_valid = lane_taken && !lane_i.item.early_reject;
+      resident_in_op.sample = lane_sample;
       resident_in_op.early_status = CplOk;
       resident_in_op.early_reject = lane_i.item.early_reject;
       resident_in_op.early_cause = lane_i.item.early_cause;
