@@ -344,8 +344,9 @@ Spill ops
 ---------
 
 With ``SpillEn`` the lane serves the spill unit ``atr_spill``. The checked beat leaves the
-ingress after decode and returns from the unit's lookup into the residency stage, and evicts
-and installs run as ops in the lane's own op path. ``atr_ctx_spill`` holds the evict and its
+ingress from the skid, with the stateless checks made in the same cycle, because the unit's
+first lookup stage registers it. It returns from the lookup into the residency stage, and
+evicts and installs run as ops in the lane's own op path. ``atr_ctx_spill`` holds the evict and its
 record, the install beats, and the micro-op source for the arbiter. Without ``SpillEn`` the
 decode stage feeds the residency stage directly and every port below stays idle.
 
@@ -384,7 +385,9 @@ of beat 15 until the last install micro-op has left the read stage. None of the 
 depends on its valid, so the top can AND them with the other lanes'.
 
 The residency stage rebuilds the op from the item and takes the RTT sample again from the
-item's ``t32``. ``EvNew`` and ``EvReplay`` are events as before, and a replay counts in
+item's ``t32``. The decode register is left out in this build, so an event that hits in the
+lookup takes one cycle less than the lookup's stages on top of the lane's own latency. The stale check follows a
+write of ``MAX_RTT`` while a beat waits at ``ing_o``, and the beat itself is held. ``EvNew`` and ``EvReplay`` are events as before, and a replay counts in
 ``COUNTER[23]`` when the lane takes it. ``EvAbsent`` and ``EvFailed`` become ingress rejects
 with cause 5 and 11, unless ``early_reject`` is set, in which case the stateless cause stands.
 Held ops and replays both count in ``COUNTER[23]``. When they meet in one cycle, a small count

@@ -115,28 +115,6 @@ module atr_ctx_ingress
     end
   end
 
-  logic     decode_valid_q;
-  op_t      decode_op_q;
-  fb_desc_t decode_desc_q;
-  logic     decode_ready;
-
-  assign beat_ready = decode_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      decode_valid_q <= 1'b0;
-    end else if (decode_ready) begin
-      decode_valid_q <= beat_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (decode_ready && beat_valid) begin
-      decode_op_q   <= decoded;
-      decode_desc_q <= beat.desc;
-    end
-  end
-
   // STAGE 3 RESIDENCY
   // Without the spill unit every flow is resident and the stage is a plain register. With it
   // the checked beat leaves for the unit's lookup and the stage takes the lane item back.
@@ -152,16 +130,21 @@ module atr_ctx_ingress
     logic [RttWidth-1:0] lane_sample;
     logic                lane_taken;
 
-    // The decoded fields are rebuilt from the item on its way back.
+    // The checked beat leaves straight from the skid, because the spill lookup registers it
+    // in its first stage. The decoded fields are rebuilt from the item on its way back.
     logic                unused_decode;
-    assign unused_decode = ^decode_op_q;
+    assign unused_decode = ^{decoded.kind, decoded.ecn, decoded.retx, decoded.path, decoded.flow,
+                             decoded.gen, decoded.seq, decoded.aux, decoded.pos, decoded.t32,
+                             decoded.sample_valid, decoded.sample, decoded.early_status,
+                             decoded.spill, decoded.timer, decoded.is_cmd, decoded.cmd,
+                             decoded.last};
 
-    assign ing_valid_o = decode_valid_q;
-    assign ing_o.desc = decode_desc_q;
-    assign ing_o.t32 = decode_op_q.t32;
-    assign ing_o.early_reject = decode_op_q.early_reject;
-    assign ing_o.early_cause = decode_op_q.early_cause;
-    assign decode_ready = !decode_valid_q || ing_ready_i;
+    assign ing_valid_o = beat_valid;
+    assign ing_o.desc = beat.desc;
+    assign ing_o.t32 = beat.t32;
+    assign ing_o.early_reject = decoded.early_reject;
+    assign ing_o.early_cause = decoded.early_cause;
+    assign beat_ready = ing_ready_i;
 
     assign lane_ready_o = resident_ready && enable_i;
     assign resident_in_valid = lane_valid_i && enable_i;
@@ -201,9 +184,30 @@ module atr_ctx_ingress
       end
     end
   end else begin : gen_direct
+    // STAGE 2 REGISTER
+    logic decode_valid_q;
+    op_t  decode_op_q;
+    logic decode_ready;
+
+    assign beat_ready   = decode_ready;
+    assign decode_ready = !decode_valid_q || resident_ready;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        decode_valid_q <= 1'b0;
+      end else if (decode_ready) begin
+        decode_valid_q <= beat_valid;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (decode_ready && beat_valid) begin
+        decode_op_q <= decoded;
+      end
+    end
+
     assign ing_valid_o       = 1'b0;
     assign ing_o             = '0;
-    assign decode_ready      = !decode_valid_q || resident_ready;
     assign lane_ready_o      = 1'b0;
     assign lane_take_o       = 1'b0;
     assign replay_o          = 1'b0;
@@ -211,7 +215,7 @@ module atr_ctx_ingress
     assign resident_in_op    = decode_op_q;
 
     logic unused_lane;
-    assign unused_lane = ^{ing_ready_i, lane_valid_i, lane_i, decode_desc_q};
+    assign unused_lane = ^{ing_ready_i, lane_valid_i, lane_i};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,7 +237,9 @@ module atr_ctx_ingress
 
   // ASSERTIONS
   `ATR_ASSERT(OutHeld_A, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_op_o))
-  `ATR_ASSERT(IngHeld_A, ing_valid_o && !ing_ready_i |=> ing_valid_o && $stable(ing_o))
+  // The stale check follows a MAX_RTT write while the beat waits, so only the beat is held.
+  `ATR_ASSERT(IngHeld_A, ing_valid_o && !ing_ready_i |=> ing_valid_o && $stable(ing_o.desc)
+                         && $stable(ing_o.t32))
   `ATR_ASSERT(NoBeatBeforeEnable_A, !enable_i |-> !s_fb_tready_o)
   `ATR_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 
