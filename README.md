@@ -225,6 +225,10 @@ failures.
   event lane's residency register, because a beat inside the spill unit may
   be parked or dropped. Order between a command and an event still inside
   the ingress or the spill unit is left to the spill unit's command check.
+- After the spill ops were added to the event lane's modify and publish stages,
+  the formal task `ctx_reject` (`make formal-ctx_reject`) timed out at its
+  900 s limit on a machine with a load average near 20, so it is undecided;
+  it took 402 s before. `ctx_inflight` passed.
 - The event lane's evict and install ops have no synthesis or timing run. An
   install's first micro-op waits in the issue register until no op of its
   slot is in flight, up to 20 cycles, and holds every op behind it.
