@@ -211,7 +211,10 @@ stream's own copies of the ID state table and the residency table are read,
 and decided in stage B against the fetch entries, which are flops. An ID state
 or residency write made in the cycle of the decision is forwarded, so a
 decision is never older than the last table write. When every beat hits, each
-stream takes one beat per clock.
+stream takes one beat per clock. An event that passes stage B goes to the lane
+in the same cycle when the event output queue is empty, so a hit leaves one
+cycle after its beat (``make spill_cases``, hit run). A doorbell always passes
+through its two-entry output queue and leaves two cycles after its beat.
 
 .. list-table::
    :header-rows: 1

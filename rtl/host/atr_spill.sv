@@ -511,16 +511,22 @@ module atr_spill
   end
 
   // EVENT OUTPUT
-  // Replays go first. Nothing enters while an evict waits for the output to drain.
+  // Replays go first. Nothing enters while an evict waits for the output to drain. An event
+  // that finds the queue empty goes to the lane in the same cycle, so a hit leaves one cycle
+  // after its beat, and the queue keeps it only while the lane is not ready.
   logic                              ev_push;
   logic                              ev_in_ready;
   logic          [OutCountWidth-1:0] ev_out_count;
   spill_ev_out_t                     ev_push_data;
   logic                              replay_take;
+  logic                              ev_queue_valid;
+  spill_ev_out_t                     ev_queue_data;
+  logic                              ev_bypass;
 
   assign ev_out_room = ev_in_ready && !hold_streams;
   assign replay_take = replay_valid && ev_out_room;
   assign ev_push = replay_take || (evb_done && evb_pass);
+  assign ev_bypass = ev_push && !ev_queue_valid && ev_out_ready_i;
   always_comb begin
     ev_push_data.kind = evb_kind;
     ev_push_data.item = evb_item_q;
@@ -536,14 +542,17 @@ module atr_spill
   ) u_ev_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (ev_push),
+      .in_valid_i (ev_push && !ev_bypass),
       .in_ready_o (ev_in_ready),
       .in_data_i  (ev_push_data),
-      .out_valid_o(ev_out_valid_o),
+      .out_valid_o(ev_queue_valid),
       .out_ready_i(ev_out_ready_i),
-      .out_data_o (ev_out_o),
+      .out_data_o (ev_queue_data),
       .count_o    (ev_out_count)
   );
+
+  assign ev_out_valid_o = ev_queue_valid || ev_push;
+  assign ev_out_o       = ev_queue_valid ? ev_queue_data : ev_push_data;
 
   // DOORBELL LOOKUP
   logic       dbb_valid_q;
@@ -990,6 +999,8 @@ module atr_spill
   `ATR_ASSERT(AllocFreeSlot_A, alloc |-> !fe_match(alloc_flow, fe_valid, fe_flow).slot_other)
   `ATR_ASSERT(BackBound_A, back_used <= FetchCountWidth'(FetchBackMax))
   `ATR_ASSERT(EvOutNoOverflow_A, ev_push |-> ev_in_ready)
+  `ATR_ASSERT(EvOutHeld_A, ev_out_valid_o && !ev_out_ready_i |=> ev_out_valid_o && $stable(ev_out_o
+                                                                                              ))
   `ATR_ASSERT(ParkedBelongToFetch_A, evb_park |-> evb_match.id_hit || alloc_ev)
   `ATR_ASSERT(DrainHoldsOutputs_A, hold_streams |-> !(evb_done && evb_pass) && !replay_take)
 

@@ -242,6 +242,8 @@ module tb_atr_spill;
   int unsigned ev_taken = 0;
   int unsigned db_taken = 0;
   int unsigned db_taken_before_init = 0;
+  int unsigned ev_taken_at[logic [31:0]];  // by flow and sequence
+  int unsigned ev_latency_max = 0;  // beat to lane, events passed as new
 
   task automatic send_event(logic [15:0] flow);
     fb_desc_t desc;
@@ -269,6 +271,7 @@ module tb_atr_spill;
       flow = ev.desc.flow;
       if (!init_done) ev_taken_before_init++;
       ev_taken++;
+      ev_taken_at[{flow, ev.desc.seq}] = cycle;
       case (rstate[flow])
         RLive: begin
           live_seqs[flow].push_back(ev.desc.seq);
@@ -345,6 +348,10 @@ module tb_atr_spill;
       slot = flow[11:0];
       case (ev_out.kind)
         EvNew, EvReplay: begin
+          if (ev_out.kind == EvNew && ev_taken_at.exists({flow, ev_out.item.desc.seq}) &&
+              cycle - ev_taken_at[{flow, ev_out.item.desc.seq}] > ev_latency_max) begin
+            ev_latency_max = cycle - ev_taken_at[{flow, ev_out.item.desc.seq}];
+          end
           check(occupied[slot] && occ_flow[slot] == flow,
                 $sformatf("event of flow %0d applied while its slot holds %0d (occupied %0d)", flow,
                           occ_flow[slot], occupied[slot]));
@@ -1485,11 +1492,14 @@ module tb_atr_spill;
     end
     ev_before = ev_taken;
     db_before = db_taken;
+    ev_latency_max = 0;
     start = cycle;
     while (ev_queue.size() != 0 || db_queue.size() != 0) @(posedge clk);
-    $display("hits: %0d events and %0d doorbells in %0d cycles", ev_taken - ev_before,
-             db_taken - db_before, cycle - start);
-    check(cycle - start <= Beats + 4, $sformatf("hits: %0d beats took %0d cycles", Beats, cycle - start));
+    repeat (4) @(posedge clk);
+    $display("hits: %0d events and %0d doorbells in %0d cycles, events leave %0d cycles after their beat",
+             ev_taken - ev_before, db_taken - db_before, cycle - start - 4, ev_latency_max);
+    check(ev_latency_max == 1, $sformatf("hits: events left %0d cycles after their beat", ev_latency_max));
+    check(cycle - start - 4 <= Beats + 4, $sformatf("hits: %0d beats took %0d cycles", Beats, cycle - start - 4));
     src_pct = 85;
     out_pct = 90;
     settle();
