@@ -999,8 +999,7 @@ module atr_spill
   `ATR_ASSERT(AllocFreeSlot_A, alloc |-> !fe_match(alloc_flow, fe_valid, fe_flow).slot_other)
   `ATR_ASSERT(BackBound_A, back_used <= FetchCountWidth'(FetchBackMax))
   `ATR_ASSERT(EvOutNoOverflow_A, ev_push |-> ev_in_ready)
-  `ATR_ASSERT(EvOutHeld_A, ev_out_valid_o && !ev_out_ready_i |=> ev_out_valid_o && $stable(ev_out_o
-                                                                                              ))
+  `ATR_ASSERT(EvHeld_A, ev_out_valid_o && !ev_out_ready_i |=> ev_out_valid_o && $stable(ev_out_o))
   `ATR_ASSERT(ParkedBelongToFetch_A, evb_park |-> evb_match.id_hit || alloc_ev)
   `ATR_ASSERT(DrainHoldsOutputs_A, hold_streams |-> !(evb_done && evb_pass) && !replay_take)
 
