@@ -518,7 +518,7 @@ kept, and then buffered with ``syn/synth_buffered.tcl``::
    make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f SYN_CORES=1 \
      SYNTH_HIERARCHICAL=1
 
-Each run took 7 to 10 minutes on one core (4 to 5.5 minutes in Yosys), with
+Each run took 7 to 12 minutes on one core (4 to 6.5 minutes in Yosys), with
 a peak of 0.5 GB. The table gives the last run, on the current sources.
 
 .. list-table::
@@ -532,12 +532,12 @@ a peak of 0.5 GB. The table gives the last run, on the current sources.
      - Worst setup slack
      - Buffered
    * - ``atr_spill``
-     - 76,807
+     - 76,486
      - 8,198
      - 202
-     - 65,030
-     - -2,629.4 ps
-     - 328.4 ps
+     - 64,992
+     - -2,688.2 ps
+     - 324.8 ps
 
 Every macro is a fakeregfile 128 x 64. The three copies of the ID state table
 (2,048 rows of 64 bits) take 16 each, the three residency copies (4,096 x 5)
@@ -553,14 +553,16 @@ macros of three table copies from one gate: the table write data
 (``u_ctl.res_wdata_q`` reaches 102 pins through one INVx1) and the
 sequencer's job flow (``u_ctl.job_flow_q``, which also gives the read
 addresses of the sequencer's copies and both addresses of the generation
-table). After ``repair_design`` the worst path runs from
-``u_ctl.res_wdata_q`` through the residency forwarding of the event lookup,
-the park decision and the list engine to ``attn_valid_o``, 328.4 ps under the
-520 ps output budget. Every path that ends on a flop or a macro pin has at
-least 368.8 ps, the worst of them into the write-first register of the
-record bitmap.
+table). The worst of them runs from ``u_ctl.res_wdata_q`` to the write-first
+register of the record bitmap. After ``repair_design`` the worst path runs
+from ``u_ctl.job_flow_q`` through a compare with the job flow in the event
+lookup, the park decision and the list engine to ``attn_valid_o``, 324.8 ps
+under the 520 ps output budget. Every path that ends on a flop or a macro pin
+has at least 328.1 ps, the worst of them into the write-first register of the
+record bitmap. The event output, which a hit now reaches in the cycle of its
+lookup, has more than 598.5 ps on ``ev_out_valid_o`` and ``ev_out_o``.
 
-Three earlier runs show what changed. The first, on the sources before the
+Four earlier runs show what changed. The first, on the sources before the
 generation check of commands, gave 73,909 cells and -4,515.8 ps
 (-627.5 ps buffered). Its failing endpoints were the write-first registers
 and write address pins of the six ID state and residency copies. The write
@@ -573,7 +575,9 @@ data that one AND2x2 drove to 96 macros. The write data of both tables is
 now formed a cycle ahead and registered, with no sweep select behind the
 register. The third run, with that change, gave 74,574 cells, 250 macros and
 212.4 ps buffered. An ID state row then held 16 IDs in 32 bits, half a macro
-word, and each copy took 32 macros. A row now holds 32 IDs.
+word, and each copy took 32 macros. The fourth, with 32 IDs in a row, gave
+76,807 cells, 202 macros and 328.4 ps buffered. The last run adds the
+fall-through of the event output.
 
 The figures are without wires, and the unit has not been laid out. The
 stream copies of the tables take their read addresses from ``ev_i`` and

@@ -220,12 +220,12 @@ failures.
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
   or timing run.
-- `atr_spill` at full size misses 2.60 ns before buffering (-2,629.4 ps,
+- `atr_spill` at full size misses 2.60 ns before buffering (-2,688.2 ps,
   `make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f
   SYNTH_HIERARCHICAL=1`), because its table write data and the sequencer's
   job flow each drive the macros of three table copies from one gate.
   Buffered by `repair_design` before placement it meets timing with
-  328.4 ps, on the output `attn_valid_o`. No layout has confirmed
+  324.8 ps, on the output `attn_valid_o`. No layout has confirmed
   either figure (`doc/synthesis.rst`, "Spill unit").
 - A modify or destroy of a flow in host memory takes its fetch entry only in
   a cycle in which neither stream takes one, and a command waits while its
