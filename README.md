@@ -231,6 +231,13 @@ failures.
   choices of one flow that differ from the model and passes with `SpillEn`
   off, which points to the same latency. `host_paths` no longer has a
   failed-path record that a probe grant can be matched with.
+- A top-level test of two IDs that share one slot and evict each other
+  found that grants after an install carry the entropy of the slot's other
+  flow, that a modify made while the flow was in host memory is followed by
+  a PARAM_FLOW write with the create's weights, and that a flow drained before
+  its evict still came back by the fetch-back scanner. None of these has been
+  settled. The top passes every install beat whole to both lanes and does not
+  write PARAM.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
