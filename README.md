@@ -224,13 +224,13 @@ failures.
   bounds the doorbell counters where doorbells were held, only `COUNTER[42]`
   differs (110,294 against 110,293), and it equals the write bursts seen, so
   the reference's count of evicts is in question. This has not been settled.
-- Events now pass the spill unit's lookup between the event lane's ingress
-  and its issue stage, which adds cycles to every event of the default build.
-  `top_incast_default` finds 4 of 9,572 insertions that miss the 24-cycle
-  rule of "Latency" by one cycle. `top_reset_timers_default` finds 81 path
-  choices of one flow that differ from the model and passes with `SpillEn`
-  off, which points to the same latency. `host_paths` no longer has a
-  failed-path record that a probe grant can be matched with.
+- `top_reset_timers_default` finds 51 data grants of one flow, after the
+  reset in mid-run, whose path differs from the model's smooth weighted round
+  robin (the first with no path in the uncertain set). The same tree built
+  with `SpillEn` off passes with none, and the cause has not been found.
+  `host_paths` no longer has a failed-path record that a probe grant can be
+  matched with, so its entropy comparison fails with nothing compared, while
+  every count check passes.
 - A top-level test of two IDs that share one slot and evict each other
   found that grants after an install carry the entropy of the slot's other
   flow, that a modify made while the flow was in host memory is followed by
