@@ -93,6 +93,7 @@ module atr_sched
   localparam int unsigned InsertDepth = 8;
   localparam int unsigned CplDepth = 4;
   localparam int unsigned AttnForceCycles = 63;
+  localparam int unsigned PopTurnCycles = 8;
   localparam int unsigned RowWidth = FlowSlotWidth - 2;
 
   `ATR_STATIC_ASSERT(PathCount_A, Paths >= 1 && Paths <= MaxPaths)
@@ -252,6 +253,7 @@ module atr_sched
   logic                           retire;
   run_state_e                     retire_state;
   logic                           own_attn;
+  logic                           clear_retire;
   logic                           pop_live;
 
   assign pop_live = whl_pop_valid_i && whl_pop_live_i;
@@ -280,6 +282,7 @@ module atr_sched
       .clear_issue_i      (take_attn),
       .clear_decide_i     (s4_valid_q && !lane_kind(s4_q.kind)),
       .clear_decide_slot_i(s4_q.slot),
+      .clear_retire_i     (clear_retire),
       .scan_i             (init_done_q),
       .served_i           (take_attn),
       .served_slot_i      (attn_slot),
@@ -337,6 +340,7 @@ module atr_sched
   logic stall_q;
   logic lane_open;
   logic pop_quiet;
+  logic owner_turn;
   logic cmd_ready_to_issue;
   logic attn_ready_to_issue;
   logic pop_ready_to_issue;
@@ -344,12 +348,17 @@ module atr_sched
   logic lane_op_ready;
   logic [5:0] attn_wait_q;
   logic attn_force;
+  logic [$clog2(PopTurnCycles+1)-1:0] pop_turn_q;
 
   assign lane_open = init_done_q && !stall_q &&
                      (32'(grant_count) + 32'(inflight) < GrantDepth) &&
                      (32'(insert_count) + 32'(inflight) < InsertDepth);
 
   assign pop_quiet = (pop_outstanding_q == '0) && !whl_pop_valid_i;
+
+  // An op on a scheduled slot also waits out the pop turn, in which class choice may pop in
+  // the issue cycle.
+  assign owner_turn = pop_quiet && (pop_turn_q == '0);
 
   assign cmd_bank = pace_bank(FlowIdWidth'(look_slot[0]));
   assign attn_bank = pace_bank(FlowIdWidth'(attn_slot));
@@ -361,11 +370,11 @@ module atr_sched
 
   assign cmd_ready_to_issue = cmd_hold_q && look_state[0] != RunPipeline && lane_op_ready &&
                               bank_open[cmd_bank] &&
-                              (look_state[0] != RunScheduled || pop_quiet);
+                              (look_state[0] != RunScheduled || owner_turn);
 
   assign attn_ready_to_issue = attn_found && look_attn[1] && look_state[1] != RunPipeline &&
                                bank_open[attn_bank] &&
-                               (look_state[1] != RunScheduled || pop_quiet);
+                               (look_state[1] != RunScheduled || owner_turn);
 
   assign pop_ready_to_issue = pop_head_valid && bank_open[pop_bank];
 
@@ -539,6 +548,13 @@ module atr_sched
   assign retire = s5_valid_q;
   assign retire_state = s5_result_q.state;
   assign own_attn = s5_valid_q && s5_result_q.own_attn;
+
+  // An op that leaves its flow scheduled drops the attention sets of its retire cycle. The
+  // flow's next pop reads every table after this cycle, and a set here would otherwise start a
+  // reschedule op that stops every pop. A command or spill op that found the flow scheduled
+  // evaluated nothing, so a bit set while it ran stays for the attention server.
+  assign clear_retire = s5_valid_q && retire_state == RunScheduled &&
+                        !(lane_kind(s5_q.kind) && s5_q.found == RunScheduled);
   assign pace_we = s5_valid_q && (s5_result_q.pace_we || earlier);
 
   // An evict carries the row as it found it into the record and leaves the slot without a
@@ -817,7 +833,24 @@ module atr_sched
   end
 
   // CLASS CHOICE
-  assign drr_enable = init_done_q && !owner_inflight && !owner_waiting &&
+  // After an op that owned a scheduled slot retires, pops run for PopTurnCycles before a
+  // waiting owner may stop them again, so attention on scheduled flows cannot hold every other
+  // flow off.
+  logic owner_retire;
+
+  assign owner_retire = s5_valid_q && s5_q.kind != SchedPop && s5_q.found == RunScheduled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_turn_q <= '0;
+    end else if (owner_retire) begin
+      pop_turn_q <= ($clog2(PopTurnCycles + 1))'(PopTurnCycles);
+    end else if (pop_turn_q != '0 && resched_queued_q == '0) begin
+      pop_turn_q <= pop_turn_q - 1'b1;
+    end
+  end
+
+  assign drr_enable = init_done_q && !owner_inflight && (!owner_waiting || pop_turn_q != '0) &&
                       (resched_queued_q == '0) &&
                       (32'(pop_fifo_count) + 32'(pop_outstanding_q) < PopDepth);
 

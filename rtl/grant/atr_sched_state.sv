@@ -31,6 +31,7 @@ module atr_sched_state
     input logic clear_issue_i,
     input logic clear_decide_i,
     input logic [FlowSlotWidth-1:0] clear_decide_slot_i,
+    input logic clear_retire_i,  // retire_slot_i, the op leaves it scheduled
     input logic scan_i,
     input logic served_i,  // pointer moves past served_slot_i
     input logic [FlowSlotWidth-1:0] served_slot_i,
@@ -69,8 +70,9 @@ module atr_sched_state
   end
 
   // ATTENTION BITMAP
-  // Clears win over sets of the same slot in one cycle. The op that clears has already taken
-  // that set into account through its own compare.
+  // Clears win over sets of the same slot in one cycle. The op that clears in S4 has already
+  // taken that set into account through its own compare, and an op that clears at retire
+  // leaves the slot with a node whose pop reads every table after this cycle.
   logic [Flows-1:0] attn_d;
 
   always_comb begin
@@ -88,6 +90,9 @@ module atr_sched_state
     end
     if (clear_decide_i) begin
       attn_d[clear_decide_slot_i] = 1'b0;
+    end
+    if (clear_retire_i) begin
+      attn_d[retire_slot_i] = 1'b0;
     end
   end
 
@@ -127,5 +132,7 @@ module atr_sched_state
   `ATR_ASSERT(RetireFromPipeline_A, retire_i |-> state_q[retire_slot_i] == RunPipeline)
   `ATR_ASSERT(RetireNotPipeline_A, retire_i |-> retire_state_i != RunPipeline)
   `ATR_ASSERT(ScanLatency_A, found_o |-> scan_valid)
+  `ATR_ASSERT(ClearAtRetire_A, clear_retire_i |-> retire_i && retire_state_i == RunScheduled)
+  `ATR_ASSERT(OwnSetKept_A, !(own_set_i && clear_retire_i && own_set_slot_i == retire_slot_i))
 
 endmodule

@@ -1154,6 +1154,97 @@ task automatic scenario_spill();
   $display("spill: %0d records evicted", evict_seen);
 endtask
 
+// ATTENTION STORMS
+// Worst spacing of one flow's grants that were taken between two cycles.
+function automatic longint unsigned worst_spacing(int unsigned flow, longint unsigned start,
+                                                  longint unsigned stop);
+  longint unsigned last;
+  longint unsigned worst;
+  last  = start;
+  worst = 0;
+  foreach (grants_of[flow][i]) begin
+    if (grants_of[flow][i].cycle > start && grants_of[flow][i].cycle <= stop) begin
+      if (grants_of[flow][i].cycle - last > worst) worst = grants_of[flow][i].cycle - last;
+      last = grants_of[flow][i].cycle;
+    end
+  end
+  if (stop - last > worst) worst = stop - last;
+  return worst;
+endfunction
+
+// Four flows at 100 Gb/s must keep their grant spacing within 32 cycles of budget x gap
+// while attention is written for other flows: a doorbell and then a publish in the retire
+// cycle of every op of two busy flows, and then gap falls in every cycle for eight flows that
+// wait in the wheel.
+task automatic scenario_storm();
+  int unsigned     storm_slack = 32;
+  int unsigned     storm_cycles = 6000;
+  int unsigned     steady[4] = '{1, 2, 3, 4};
+  int unsigned     busy[2] = '{10, 11};
+  int unsigned     waiting[8] = '{20, 21, 22, 23, 24, 25, 26, 27};
+  int unsigned     spacing;
+  int unsigned     gap_high[8];
+  int unsigned     ops_before;
+  int unsigned     sets_before;
+  longint unsigned start;
+  string           phase[3] = '{"retire doorbells", "retire publishes", "gap falls"};
+
+  set_profile(0, rate_profile(Rate100G, 12, 256));
+  set_profile(1, rate_profile(Rate800G, 8, 256));
+  set_profile(2, rate_profile(Rate10G, 12, 256));
+  foreach (steady[i]) begin
+    command(CmdCreate, steady[i], 1, 0, i + 1);
+    doorbell(steady[i], 1 << 24);
+  end
+  foreach (busy[i]) begin
+    command(CmdCreate, busy[i], 1, 1, 0);
+    doorbell(busy[i], 1 << 24);
+  end
+  foreach (waiting[i]) begin
+    command(CmdCreate, waiting[i], 1, 2, 5);
+    doorbell(waiting[i], 1 << 24);
+    gap_high[i] = model.flows[waiting[i]].gap;
+  end
+  drain_publishers();
+  spacing = int'((64'(4096) * 64'(model.flows[steady[0]].gap)) >> 24);
+  tick(2000);
+
+  for (int ph = 0; ph < 3; ph++) begin
+    start = cycle;
+    ops_before = owner_ops;
+    sets_before = storm_sets;
+    if (ph < 2) begin
+      foreach (busy[i]) storm_flows.push_back(busy[i]);
+      storm_port = (ph == 0) ? 1 : 0;
+      tick(storm_cycles);
+      storm_port = -1;
+      storm_flows.delete();
+      $display("storm of %s: %0d retire-cycle writes set attention", phase[ph],
+               storm_sets - sets_before);
+      check(storm_sets - sets_before > storm_cycles / 20, "the storm sets attention at retire");
+    end else begin
+      for (int n = 0; n < int'(storm_cycles); n++) begin
+        int unsigned k;
+        k = (n / 2) % 8;
+        publish_gap(waiting[k], (n % 2 == 0) ? gap_high[k] : gap_high[k] / 2);
+        tick();
+      end
+    end
+    $display("storm of %s: %0d attention ops on scheduled flows", phase[ph], owner_ops - ops_before);
+    foreach (steady[i]) begin
+      longint unsigned worst;
+      worst = worst_spacing(steady[i], start, cycle);
+      $display("storm of %s: flow %0d worst grant spacing %0d cycles, budget x gap %0d",
+               phase[ph], steady[i], worst, spacing);
+      check(worst <= 64'(spacing + storm_slack), $sformatf(
+            "storm of %s: flow %0d went %0d cycles without a grant", phase[ph], steady[i], worst));
+    end
+    drain_publishers();
+    tick(500);
+  end
+  $display("storm: %0d grants, %0d reschedules, %0d refused", grant_total, reschedules, refused);
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "rate": scenario_rate();
@@ -1166,6 +1257,7 @@ task automatic run_scenario(string name);
     "paths": scenario_paths();
     "probe": scenario_probe();
     "spill": scenario_spill();
+    "storm": scenario_storm();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -181,9 +181,53 @@ module tb_atr_sched #(
     assign atn_valid[k] = pub_valid_q[k] && pub_q[k].wake[rs_state[k]];
   end
 
+  // ATTENTION STORM
+  // Every op of a storm flow in S4 has a write on storm_port in the next cycle, its retire
+  // cycle: a doorbell one byte ahead on port 1, or a window one byte larger on port 0.
+  int storm_port = -1;
+  int unsigned storm_flows[$];
+  logic [1:0] storm_q = '0;  // the write on the port is a storm item
+  int unsigned storm_sets = 0;  // storm items that set attention
+
+  function automatic bit storm_hit(slot_t slot);
+    foreach (storm_flows[i]) if (32'(slot) == storm_flows[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic pub_t storm_item(int unsigned port, slot_t slot);
+    pub_t          item;
+    db_desc_t      d;
+    atr_model_flow f;
+    f = model.flows[32'(slot)];
+    item = '0;
+    item.slot = slot;
+    if (port == 1) begin
+      d = '0;
+      d.flow = 16'(slot);
+      d.gen = f.gen;
+      d.count = f.prod + 1;
+      void'(model.doorbell(d));
+      item.dc_we = 1'b1;
+      item.dc = d.count;
+      item.wake = 4'b0101;  // idle and in pipeline
+    end else begin
+      model.set_window(f, 0, f.window[0] + 1, time_ns);
+      item.pp_we[0] = 1'b1;
+      item.pp[0] = model.path_params(f, 0);
+      item.wake = 4'b1100;  // blocked and in pipeline
+    end
+    return item;
+  endfunction
+
   always @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
-      if (pub_queue[k].size() > 0) begin
+      storm_q[k] <= 1'b0;
+      if (storm_q[k] && atn_valid[k]) storm_sets++;
+      if (rst_n && k == storm_port && u_dut.s4_valid_q && storm_hit(u_dut.s4_q.slot)) begin
+        pub_q[k] <= storm_item(k, u_dut.s4_q.slot);
+        pub_valid_q[k] <= 1'b1;
+        storm_q[k] <= 1'b1;
+      end else if (pub_queue[k].size() > 0) begin
         pub_q[k] <= pub_queue[k].pop_front();
         pub_valid_q[k] <= 1'b1;
       end else begin
@@ -493,6 +537,7 @@ module tb_atr_sched #(
   int unsigned probes_from_pop = 0;
   int unsigned probes_from_wake = 0;
   int unsigned probes_from_resched = 0;
+  int unsigned owner_ops = 0;  // attention ops issued on a scheduled flow
 
   function automatic bit path_open(int unsigned flow, int unsigned p);
     return path_ref[flow].eligible[p] && p < path_ref[flow].npaths &&
@@ -601,6 +646,7 @@ module tb_atr_sched #(
             $sformatf("arm time %0d at time %0d", arm_time, time_ns[31:0]));
       if (path_ref[a.slot].on) arm_queue[a.slot].push_back(a);
     end
+    if (rst_n && u_dut.s0_valid && u_dut.s0_op.kind == atr_sched_pkg::SchedResched) owner_ops++;
     if (rst_n && u_dut.s5_valid_q && u_dut.s5_result_q.desc.probe) begin
       case (u_dut.s5_q.kind)
         atr_sched_pkg::SchedPop: probes_from_pop++;
