@@ -548,14 +548,16 @@ module atr_sched
   assign retire = s5_valid_q;
   assign retire_state = s5_result_q.state;
   assign own_attn = s5_valid_q && s5_result_q.own_attn;
+  assign pace_we = s5_valid_q && (s5_result_q.pace_we || earlier);
 
   // An op that leaves its flow scheduled drops the attention sets of its retire cycle. The
   // flow's next pop reads every table after this cycle, and a set here would otherwise start a
   // reschedule op that stops every pop. A command or spill op that found the flow scheduled
   // evaluated nothing, so a bit set while it ran stays for the attention server.
-  assign clear_retire = s5_valid_q && retire_state == RunScheduled &&
-                        !(lane_kind(s5_q.kind) && s5_q.found == RunScheduled);
-  assign pace_we = s5_valid_q && (s5_result_q.pace_we || earlier);
+  logic lane_on_scheduled;
+
+  assign lane_on_scheduled = lane_kind(s5_q.kind) && s5_q.found == RunScheduled;
+  assign clear_retire = s5_valid_q && retire_state == RunScheduled && !lane_on_scheduled;
 
   // An evict carries the row as it found it into the record and leaves the slot without a
   // live flow.
