@@ -195,9 +195,12 @@ Not covered
 
 * The grant lane is proved only to the depths given in "Grant lane" below,
   and its progress bounds only in a narrowed environment with one flow.
-* No grant latency bound is proved for a flow whose other path is failed or
-  probing. ``failover`` fails with bounds of 18, 19 and 20, as described
-  under "Path failure and probes".
+* The grant latency bound with the other path failed or probing (``failover``,
+  bound 19) is proved only for a flow that became healthy in step 24, with one
+  flow, at most one probe request per path and no attention on a scheduled
+  flow other than probe requests (``SchedAttn`` 0). The pop turn after a
+  reschedule op is therefore barely exercised by the proofs, and it is tested
+  only by ``sched_storm``.
 * The whole of ``atr_ctx``, as described above. The inflight properties are
   proved on modify A alone, so the GRANTED mirror read, the forward network
   that feeds the merged rows, the timer check that queues path ops and the
@@ -334,9 +337,8 @@ Task             Environment                                      Depth  Result 
 The rest of each wall time is the model build and, for a failure, the replay
 of the trace.
 
-``make formal`` runs every task above except ``failover``, which is open (see
-"Path failure and probes") and runs on its own with ``make
-formal-grant_failover``. ``tight`` and ``probetight`` are expected to fail, and
+``make formal`` runs every task above. ``tight`` and ``probetight`` are
+expected to fail, and
 sby counts that as success although their status reads FAIL. The three new
 tasks write a trace with the Yosys simulator (``vcd_sim``) rather than a
 replay in smtbmc, which saves several minutes.
@@ -427,61 +429,50 @@ paths fail and recover, and probe requests arrive whatever the flow's run
 state. ``SchedAttn`` stays 0, so the only attention on a scheduled flow comes
 from a probe request. ``m_gnt_tready_i`` is held high.
 
-``failover`` checks ``Progress_A`` with at most one probe request per path,
-and no passing bound has been found. A path becomes probing only through a
-probe request, as in the event lane. With a bound of 18 the task fails in
-step 42 (depth 43, 9.3 min), with a bound of 19 in step 43 (depth 44) and
-with a bound of 20 in step 44 (depth 45, 14.8 min, just inside the 15-minute
-timeout), the first steps at which those bounds can be seen. The task keeps
-bound 19 and depth 44. In the trace of bound 18
-path 1 is healthy from step 24 and path 0 is not eligible:
+``failover`` checks ``Progress_A`` with at most one probe request per path. A
+path becomes probing only through a probe request, as in the event lane. With
+a bound of 19 the task passes to depth 44 (``make formal-grant_failover``,
+10.9 min, 532 s of solver time, beside one other proof on a host with a load of
+about 12). A wait of 19 cycles can first be seen in step 43, so this depth
+covers only a flow that became healthy in step 24, the first step at which a
+flow can be.
 
-#. The create retires in step 23 with attention set by a doorbell, and the
-   wake issues in step 27.
-#. A probe request for path 0 is published in step 28, the wake's S1 read,
-   so the wake sends the probe grant (on ``m_gnt`` in step 33) in place of a
-   data grant and puts the flow back in its ready list, due at once.
+A bound of 18 fails in step 42 (depth 43, 8.1 min, run once beside the bound
+19 task). Its trace has no reschedule op and follows "Probe grants" of the
+specification. Path 1 is healthy from step 24 and path 0 is not eligible:
+
+#. The create retires idle in step 23, and a doorbell and a publish in that
+   cycle set attention. The wake issues in step 27.
+#. A probe request for path 0 has been published by the wake's S1 read, so the
+   wake sends the probe grant (on ``m_gnt`` in step 33) in place of a data
+   grant and puts the flow back in its ready list, due at once.
 #. The flow pops in step 36, and its data grant is on ``m_gnt`` in step 42,
-   18 cycles after it became healthy.
+   18 cycles after the flow became healthy.
 
-The trace of bound 19 adds a reschedule op. The create is inserted at once
-because of a doorbell's attention, but a command op leaves the bit set, so a
-reschedule op issues in step 24 and stops pops until it retires in step 29.
-The pop in step 32 then meets a probe request for path 1 and sends the probe
-(step 38) in place of data, and the next pop issues in step 41. A run with
-publishes kept out of the pipeline (an assumption tried once and not kept in
-the harness) failed the same way at bounds 18 and 19, with doorbells setting
-the attention.
+A probe request costs the flow one round trip through the wheel, and each
+request gives exactly one probe grant. The event lane makes at most one
+request per path in a probe interval, so probes delay data by at most one round
+trip per request and cannot starve it unless ``probe_ns`` is within a few
+round trips.
 
-Both traces follow "Probe grants": a probe request costs the flow one round
-trip through the wheel (9 cycles from the wake to the next pop in the first
-trace), and each request gives exactly one probe grant. The event lane makes
-at most one request per path in a probe interval, so probes delay data by at
-most one round trip per request and cannot starve it unless ``probe_ns`` is
-within a few round trips. We therefore changed no RTL for the probes.
+Before the retire clear (see "Cancel rule" in ``doc/sched.rst``) the task
+failed with bounds of 18, 19 and 20. The bound 19 trace, run again on that
+design, shows both causes:
 
-The delay has no bound in this environment for another reason, which we found
-by reading the RTL. The S4 decision clears the attention bit, but in the S5
-cycle the run state still reads in the pipeline, so a doorbell or an
-event-lane publish in that cycle sets the bit again. When the op leaves the
-flow scheduled, the bit starts a reschedule op, and while that op waits and
-runs (``owner_waiting``, ``owner_inflight``) class choice stops for every
-flow, for about 6 cycles. A command op that inserts a flow leaves its bit set
-in the same way. The traces show each case once: in the bound 19 trace the
-create's bit starts the reschedule in step 24, and in the run without
-pipeline publishes a doorbell in the S5 cycle of the pop (step 37) starts
-one in step 39. The bound 20 trace has two in a row: a doorbell in the
-retire cycle of the probe decision (step 32) starts a reschedule op in step
-34, and a publish in that op's retire cycle (step 39) sets the bit again. A writer that hits the retire cycle of each such op keeps the
-flow in back-to-back reschedule ops, with no pop for any flow, so every bound
-fails at a deep enough step. A doorbell needs no reschedule of a scheduled
-flow, because the pop reads the count, so the grant lane could drop a
-doorbell's set in the retire cycle of such an op, as it knows the port. A
-publish needs one only for a probe request or a gap that fell, which the
-event lane would have to flag with its attention. A command op that inserts
-the flow could clear its bit, because the insert serves it. None of these
-has been done, and a larger depth would not show a passing bound until
-then.
+#. The create retires in step 23 with attention set by a doorbell in its S4
+   (step 22), which inserts the flow at once. A command op did not clear the
+   bit, so a reschedule op issued in step 24 and held pops off until it
+   retired in step 29.
+#. A publish in that retire cycle set the bit again. A pop slipped out in step
+   30, before the server found the bit, and issued in step 32. It met the
+   probe request for path 1 and sent the probe (on ``m_gnt`` in step 38)
+   with the flow back in its ready list.
+#. A doorbell and a publish in the pop's retire cycle (step 37) set the bit
+   once more, so a reschedule op issued in step 39 and pops stopped again. No
+   data grant was taken by step 43.
+
+Now an op that leaves its flow scheduled clears the bit at retire, a command
+that inserts the flow included, so neither reschedule op is started.
 
 ``probe`` checks ``ProbeProgress_A`` alone, with up to three probe requests
 per path. With a bound of 12 it passes to depth 42. A bound of 12 can first be

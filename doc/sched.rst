@@ -155,6 +155,32 @@ and goes blocked or idle with no wake behind it.
 A command op also treats a bit that was set when it issued as a hit, because a
 command does not evaluate the flow and would otherwise clear a pending wake.
 
+An op that leaves its flow scheduled clears the flow's bit at retire, and a
+set in that cycle is dropped, because the clear wins. The op read
+DOORBELL_COUNT in S0 and PARAM in S1, so it has not seen the write that came
+with the set. Nothing waits on that write, however. The flow has a node in the
+wheel or in the insertion queue, and the next op on the slot is the pop of that
+node. It issues at the earliest in the cycle after retire, so it reads the new
+count in S0 and the new PARAM entries in S1. A doorbell needs no more than that
+pop, and neither does a publish of C, a window or eligibility. Sets in S2 to S4
+of such an op are cleared by its own S4 clear as well, so the rule covers every
+cycle after the op's reads. Without it, a set in the retire cycle started a
+reschedule op, which stops every pop while it waits and runs, and a writer that
+hit the retire cycle of each op of a flow kept the lane busy with reschedule
+ops.
+
+A command that found its flow idle or blocked and inserts it at ``now_i``
+because of attention clears the bit in the same way, as the pop of that node is
+the decision the wake asked for. A command or spill op that found the flow
+scheduled evaluated nothing, so it leaves the bit for the attention server.
+
+Two kinds of publish want a decision before the pop: a probe request and a gap
+that fell by more than a quarter. The attention port does not tell them from
+other publishes, so when one lands in S2 to S5 of an op that leaves the flow
+scheduled, it takes effect at the flow's next pop rather than through a
+reschedule op. That pop comes at the node's due time, at most one grant spacing
+(budget x gap) later, or at once for a node inserted at ``now_i``.
+
 Reschedule
 ~~~~~~~~~~
 
@@ -171,6 +197,14 @@ only when no pop is in flight. A live node can then never come back while its
 slot is owned by another op, and a reschedule always reaches the wheel before
 the node it replaces can be popped.
 
+After such an op retires, pops get a turn of 8 cycles (``PopTurnCycles``),
+counted once its reschedule has left the insertion queue. Class choice runs
+during the turn even when another owner waits, and no owner issues until the
+turn is over. Attention on scheduled flows, for example gap falls on many
+flows, therefore cannot stop the pops of every other flow for long. An owner
+holds the pops for about 10 cycles (the pops in flight, S0 to S5 and the
+reschedule), and the turn then gives class choice 8 cycles.
+
 Run state and attention
 -----------------------
 
@@ -186,10 +220,12 @@ to blocked         retire with no open path
 
 The server scans the bitmap from one past the last served slot. Its result is
 three cycles old, so S0 checks that the bit is still set and the slot is not in
-the pipeline. The bit is cleared when an attention op issues and again at S4
-by a pop or attention op. A command op never clears it, because a command does
-not decide whether the flow should run, and a wake set while a failed command
-was in the pipeline must survive for the flow created next.
+the pipeline. The bit is cleared when an attention op issues, again at S4 by a
+pop or attention op, and at retire by an op that leaves the flow scheduled,
+except a command or spill op that found it scheduled (see "Cancel rule"). A
+command op does not clear it at S4, because a command does not decide whether
+the flow should run, and a wake set while a failed command was in the pipeline
+must survive for the flow created next.
 Clearing at issue lets the next scan move on within the same 64-bit group.
 
 Lane model rules
@@ -210,6 +246,7 @@ G2    The S4 decision turns idle or blocked into an insertion at ``now_i`` when
 G3    The bitmap lets a clear win over a set in the same cycle, but the op that
       clears (at issue or in S4) counts that set in its own compare. The wake
       is then carried by the op's return to the ready list instead of the bit.
+      An op that clears at retire leaves a node whose pop reads the write.
 G4    The event lane sets attention for a blocked or in-pipeline flow, and the
       compare of G1 applies.
 G5    An attention op issues only when its slot is not in the pipeline. The
@@ -447,6 +484,11 @@ Test                      Checks
                           flow settles and data resumes on the recovered path),
                           a request on a flow waiting in the wheel, a request
                           after destroy
+``sched_storm``            four flows at 100 Gb/s keep every grant spacing within
+                          32 cycles of budget x gap while a doorbell, and then a
+                          publish, is written in the retire cycle of every op of
+                          two busy flows, and then while eight flows waiting in
+                          the wheel get a gap fall every other cycle
 ``sched_model_*``         the mix with 4,096 flows and pop latency 3, the mix
                           with pop latency 1, the gating test with pop latency 3
 ``sched_spill``           evict of an idle flow against the reference's

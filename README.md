@@ -236,17 +236,18 @@ failures.
   that flow arriving in those cycles would be parked and dropped by the unit
   but expected as a reject by the testbench. The directed cases keep the flow
   quiet there, and the random runs have not hit it.
-- Grant latency with a failed or probing path is not proven. The formal task
-  `failover` (`make formal-grant_failover`) fails with a bound of 19 cycles in
-  step 43, and with 18 and 20 in steps 42 and 44. A probe grant takes the place of a data
-  decision, as specified, and costs the flow one round trip through the
-  wheel. No passing bound is expected, for another reason: attention set by a
-  doorbell or publish in the retire cycle of an op that leaves the flow
-  scheduled, or left set by a command op that inserts the flow, starts a
-  reschedule op, and class choice stops for every flow while it waits and
-  runs. A writer that hits every retire cycle can hold pops off without
-  bound. This was found by reading the RTL, and the traces show up to two
-  such reschedules in a row. The task is left out of `make formal`.
+- Grant latency with a failed or probing path is proven only for a flow that
+  became healthy in the first possible step: the formal task `failover`
+  (`make formal-grant_failover`) passes with a bound of 19 cycles to depth 44,
+  where a wait of 19 can first be seen. A bound of 18 fails on a probe grant
+  that takes the place of a data decision, as specified.
+- A probe request or a gap fall of more than a quarter that is published while
+  an op of the flow is between S2 and retire, and the op leaves the flow
+  scheduled, takes effect at the flow's next pop (at most one grant spacing
+  later) rather than through a reschedule op. The grant lane drops attention
+  in that window so that a writer cannot keep it in reschedule ops, and its
+  attention ports do not say which publishes need a decision. An event-lane
+  flag on those two kinds of publish would let the grant lane keep just them.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
@@ -293,7 +294,7 @@ failures.
   probe requests and replies and path failure (`formal-ctx_inflight`,
   k-induction), and probe grants for a flow with every path failed are proven
   within 12 cycles (`formal-grant_probe`, bounded, depth 42). The data-grant
-  bound with a failed or probing path is not proven (see above). Formal proofs
+  bound with a failed or probing path is proven only shallowly (see above). Formal proofs
   are bounded and shallow for the wheel (16 and 20 steps) and the grant lane
   (31 to 44 steps). `formal-ctx_reject` takes about 7 minutes on a loaded
   machine, and `formal-grant_progress` comes close to its 15-minute limit.
