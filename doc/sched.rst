@@ -587,6 +587,27 @@ proofs ``grant_doorbell``, ``grant_publish`` and ``grant_ownership`` passed
 again at their depths. ``grant_wayback``, ``grant_progress`` and
 ``grant_tight`` were not repeated, and no synthesis run has been made.
 
+After the retire clear and the pop turn were added, all 22 tests in the table
+passed (``sched_model_*`` included), with the rate, spacing, round-trip, class
+share and stall figures above unchanged. ``sched_path8_probe`` again saw 19
+probe grants, 16 from pops, 2 from wakes and 1 from an attention op on a
+scheduled flow. In ``sched_storm`` (and ``sched_path8_storm``) the retire-cycle
+writes set attention 1,333 times in each of the first two phases and started
+no attention op on a scheduled flow, and the four 100 Gb/s flows kept every
+spacing within 5 cycles of budget x gap (125 cycles). In the gap-fall phase 903
+attention ops ran on scheduled flows in 6,000 cycles and the worst spacing was
+140 cycles.
+
+The same test fails on the RTL before the change, with 944 and 951 attention
+ops and spacings of up to 177 cycles in the two retire phases, and up to 1,516
+cycles in the gap-fall phase. With the retire clear but without the pop turn
+(a copy of the RTL, built once) the retire phases pass and the gap-fall phase
+fails, with worst spacings of 277 to 1,004 cycles. The test bounds the spacing by 32
+cycles over budget x gap, which the changed RTL meets with a margin of 17.
+``make lint`` and ``make elab`` (both top-level builds) are clean with the
+change, and it has had no synthesis run. Its new logic is a slot decoder into
+the attention bitmap from S5 flops and a 4-bit counter beside class choice.
+
 Verilator ``-Wall`` and slang are clean on the unit with 1, 2 and 8 paths,
 except for the unused-parameter warnings that Verilator raises on the shared
 packages. The Yosys elaboration check was clean at 4,096 flows with 1 and 8
