@@ -403,13 +403,20 @@ attention. It has not been widened since. ``m_gnt_tready_i`` is held high. A
 flow is live from step 24 at the earliest, so a bound of ``b`` can fail no
 earlier than step ``24 + b``.
 
-With a bound of 13 the check fails in step 37. In that trace a doorbell sets
-attention in the create's S5 (step 23), the create is inserted at once, and
-the pending bit then issues a reschedule op on the scheduled flow in step 25.
-Pops stop until that op retires in step 30, the node pops in step 33, and the
-flow, healthy since step 24, has no grant by step 37. Bounds of 8, 10 and 14
-failed in steps 32, 34 and 38 with the read-first tables and the PARAM reads
-in S0, and they have not been run on the current design.
+With a bound of 9 the check fails in step 33 (``tight``, depth 34). In that
+trace the create retires idle in step 23, and a doorbell in that cycle sets
+attention. The wake issues in step 27, once the attention server has found the
+bit, and retires with a grant in step 32, so the grant is on ``m_gnt`` in step
+33, 9 cycles after the flow became healthy. Bounds of 10, 11, 12 and 13 pass to
+depths 35, 36, 37 and 38, each run once (3.4 to 7.6 min), which covers a flow
+that became healthy in step 24.
+
+Before the retire clear the ``tight`` task had a bound of 13 and failed in step
+37. A doorbell in the create's S5 (step 23) left the attention bit set on a
+flow the create had inserted, so a reschedule op issued in step 25 and stopped
+pops until it retired in step 30. The node popped in step 33, and the flow,
+healthy since step 24, had no grant by step 37. The retire clear drops that
+set, and with it the reschedule op.
 
 With a bound of 16 the check passes to a depth of 43 (296 s of solver time). A
 wait of 16 cycles can first be seen in step 40, so this depth covers only a
@@ -495,4 +502,5 @@ table checks, so they are off in simulation. After the path health checks were
 added we ran ``sched_probe``, ``sched_paths``, ``sched_commands``,
 ``sched_mix``, ``sched_model_mix``, ``sched_path8_probe``,
 ``sched_path8_paths`` and ``sched_path8_mix`` with the checker bound, and all
-passed.
+passed. After the retire clear and the pop turn were added, all 22 scheduler
+tests, ``sched_storm`` and ``sched_path8_storm`` among them, passed with it.

@@ -14,7 +14,7 @@ mode bmc
 ownership: depth 31
 wayback: depth 32
 progress: depth 43
-tight: depth 38
+tight: depth 34
 tight: expect fail
 publish: depth 32
 doorbell: depth 34
@@ -22,10 +22,14 @@ failover: depth 44
 probe: depth 42
 probetight: depth 36
 probetight: expect fail
+tight: vcd_sim on
 failover: vcd_sim on
 probe: vcd_sim on
 probetight: vcd_sim on
 timeout 900
+progress: timeout 1800
+failover: timeout 1800
+probe: timeout 1800
 
 [engines]
 abc bmc3
@@ -34,7 +38,7 @@ abc bmc3
 ownership: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G TableChecks=0 -G WheelChecks=1
 wayback: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=2
 progress: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G StaticPaths=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G ProgressBound=16
-tight: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G StaticPaths=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G ProgressBound=13
+tight: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G StaticPaths=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G ProgressBound=9
 publish: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=2 -G CreatesOnly=1 -G SchedAttn=0 -G GrantReady=1
 doorbell: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=2 -G CreatesOnly=1 -G StaticPaths=1 -G SchedAttn=0 -G GrantReady=1
 failover: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G PathHealth=1 -G MaxProbes=1 -G ProgressBound=19
