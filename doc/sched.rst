@@ -498,8 +498,8 @@ Test                      Checks
                           reinstall with a held count woken by the install
                           alone, evict of a flow waiting in the wheel whose
                           node is then freed without a grant, and its reinstall
-``sched_path8_*``         rate, gating, commands, mix, paths, probe and spill
-                          with eight paths and the path unit
+``sched_path8_*``         rate, gating, commands, mix, paths, probe, spill and
+                          storm with eight paths and the path unit
 ========================  ======================================================
 
 The path reference in the testbench is written from the specification. It
@@ -511,7 +511,8 @@ grant, so ``sched_probe`` checks there that a probe request is ignored.
 Concurrent assertions in the RTL cover the AXI4-Stream rules on ``m_gnt``,
 held completions and insertions, a slot in the pipeline at most once, pops
 only of scheduled slots, no pop beside an op that owns a scheduled slot, no
-pop while a reschedule is queued, the budget within the backlog, no data grant on
+pop while a reschedule is queued, an attention clear at retire only for an op
+that leaves its slot scheduled and never beside the op's own set, the budget within the backlog, no data grant on
 a closed path, exactly one path chosen among the open ones, a probe grant only
 for a request not yet sent, with budget 0, recorded as sent and leaving PACE and
 GRANTED alone, and an arm request only with the GRANTED start-time write of an
