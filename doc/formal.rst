@@ -31,7 +31,7 @@ undecided fails the target, and the target prints the status of every task at
 the end. The tasks are independent, so ``make -j2 formal`` runs two at a time.
 The wheel and rate-path times below are from one such run on a busy
 eight-core host, which took about 3 minutes. The event lane times are from a
-busier host, as noted below, and the grant lane tasks take up to 14 minutes
+busier host, as noted below, and the grant lane tasks took up to 27 minutes
 each on a host with a load of about 20.
 
 Results
@@ -313,48 +313,44 @@ post-init state, and every depth below counts from reset. A create retires in
 step 23 at the earliest, so a depth of ``d`` covers ``d - 23`` cycles of
 traffic after the first flow exists.
 
-Every task uses ``abc bmc3``. The wall and solver times are from one run with
-up to four tasks at a time on an eight-core host. A pass is bounded to the
-depth given.
+Every task uses ``abc bmc3``. The wall and solver times are from one rerun
+after the retire clear and the pop turn (see "Cancel rule" and "Reschedule" in
+``doc/sched.rst``), with two to four proofs of ours at a time on an eight-core
+host with a load of 12 to 21 from other work. A pass is bounded to the depth
+given.
 
 ===============  ===============================================  =====  =========================  =========  ======
 Task             Environment                                      Depth  Result                     Wall time  Solver
 ===============  ===============================================  =====  =========================  =========  ======
-``ownership``    all slots, without ``WayBack_A`` and progress    31     pass                       3.9 min    106 s
-``wayback``      slots 0 and 1, every property but progress       32     pass                       see below  see below
-``publish``      slots 0 and 1, creates only                      32     pass                       2.8 min    37 s
-``doorbell``     as ``publish``, paths published before create    34     pass                       3.6 min    83 s
-``progress``     slot 0, creates only, paths published before     43     pass, bound 16             6.8 min    296 s
+``ownership``    all slots, without ``WayBack_A`` and progress    31     pass                       11.4 min   250 s
+``wayback``      slots 0 and 1, every property but progress       32     pass                       9.0 min    101 s
+``publish``      slots 0 and 1, creates only                      32     pass                       7.8 min    84 s
+``doorbell``     as ``publish``, paths published before create    34     pass                       9.8 min    223 s
+``progress``     slot 0, creates only, paths published before     43     pass, bound 16             24.4 min   934 s
                  create, doorbells only where they wake
-``tight``        as ``progress`` with a bound of 13               38     fails in step 37           5.2 min    56 s
-``failover``     as ``progress`` with path health, one probe      44     fails in step 43,          10.9 min   539 s
-                 request per path, publishes after create               bound 19
-``probe``        as ``failover``, probe latency only, three       42     pass, bound 12             11.1 min   475 s
+``tight``        as ``progress`` with a bound of 9                34     fails in step 33           4.1 min    14 s
+``failover``     as ``progress`` with path health, one probe      44     pass, bound 19             10.9 min   532 s
+                 request per path, publishes after create
+``probe``        as ``failover``, probe latency only, three       42     pass, bound 12             27.2 min   1128 s
                  probe requests per path
-``probetight``   as ``probe`` with a bound of 8                   36     fails in step 32           5.3 min    24 s
+``probetight``   as ``probe`` with a bound of 8                   36     fails in step 32           5.2 min    20 s
 ===============  ===============================================  =====  =========================  =========  ======
 
 The rest of each wall time is the model build and, for a failure, the replay
 of the trace.
 
 ``make formal`` runs every task above. ``tight`` and ``probetight`` are
-expected to fail, and
-sby counts that as success although their status reads FAIL. The three new
-tasks write a trace with the Yosys simulator (``vcd_sim``) rather than a
-replay in smtbmc, which saves several minutes.
+expected to fail, and sby counts that as success although their status reads
+FAIL. ``tight``, ``failover``, ``probe`` and ``probetight`` write their trace
+with the Yosys simulator (``vcd_sim``) rather than a replay in smtbmc, which
+saves several minutes. The grant tasks above took 110 min of wall time
+together, so ``make -j2 formal`` spends about 55 min on them on such a host.
+``progress``, ``failover`` and ``probe`` have a timeout of 45 minutes, because
+``progress`` and ``probe`` timed out at 15 minutes once on this host, in steps
+41 and 39 of their 43 and 42, and ``probe`` then took 27 minutes.
 
-The times of ``probe`` and ``probetight`` are from runs two at a time on a
-host with a load of about 20, and the time of ``failover`` from a run beside
-one other proof on a host with a load of about 7. The six older tasks were run again after the path health inputs were added to
-the harness and checker, on a host with a load of about 20. ``ownership``
-passed to depth 31 in 7.8 min (159 s solver), ``wayback`` to depth 32 in
-6.1 min (63 s), ``progress`` to depth 43 in 14.1 min (622 s), close to the
-15-minute timeout of the task, and ``tight`` failed in step 37 as before
-(10.2 min). ``publish`` passed to depth 32 in 3.3 min (35 s) and
-``doorbell`` to depth 34 in 4.6 min (125 s).
 The ``ownership`` task also runs the wheel's own checker (``WheelChecks``), with
-the scheduler side of the wheel contract asserted. It passed to depth 31 in
-106 s of solver time, and depth 32 was not tried.
+the scheduler side of the wheel contract asserted. Depth 32 was not tried.
 
 Failures found and closed
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -418,7 +414,7 @@ pops until it retired in step 30. The node popped in step 33, and the flow,
 healthy since step 24, had no grant by step 37. The retire clear drops that
 set, and with it the reschedule op.
 
-With a bound of 16 the check passes to a depth of 43 (296 s of solver time). A
+With a bound of 16 the check passes to a depth of 43 (934 s of solver time). A
 wait of 16 cycles can first be seen in step 40, so this depth covers only a
 flow that became healthy in steps 24 to 26, that is, the first grant of a flow
 created as early as possible. Later grants, nodes that pass through the fine or

@@ -27,9 +27,9 @@ failover: vcd_sim on
 probe: vcd_sim on
 probetight: vcd_sim on
 timeout 900
-progress: timeout 1800
-failover: timeout 1800
-probe: timeout 1800
+progress: timeout 2700
+failover: timeout 2700
+probe: timeout 2700
 
 [engines]
 abc bmc3

@@ -297,7 +297,9 @@ failures.
   bound with a failed or probing path is proven only shallowly (see above). Formal proofs
   are bounded and shallow for the wheel (16 and 20 steps) and the grant lane
   (31 to 44 steps). `formal-ctx_reject` takes about 7 minutes on a loaded
-  machine, and `formal-grant_progress` comes close to its 15-minute limit.
+  machine, and `formal-grant_progress` took 24 minutes on a host with a load
+  of about 20 (`formal-grant_probe` 27 minutes), so these two and
+  `formal-grant_failover` have a 45-minute limit.
   See `doc/formal.rst`.
 - Sticky flags drain at about one flag every five cycles, so 4,096 flagged
   slots take about 20,000 cycles to yield their coalesced records.
