@@ -328,7 +328,7 @@ Task             Environment                                      Depth  Result 
 ``doorbell``     as ``publish``, paths published before create    34     pass                       9.8 min    223 s
 ``progress``     slot 0, creates only, paths published before     43     pass, bound 16             24.4 min   934 s
                  create, doorbells only where they wake
-``tight``        as ``progress`` with a bound of 9                34     fails in step 33           4.1 min    14 s
+``tight``        as ``progress`` with a bound of 9                34     fails in step 33           3.8 min    16 s
 ``failover``     as ``progress`` with path health, one probe      44     pass, bound 19             10.9 min   532 s
                  request per path, publishes after create
 ``probe``        as ``failover``, probe latency only, three       42     pass, bound 12             27.2 min   1128 s
@@ -343,7 +343,7 @@ of the trace.
 expected to fail, and sby counts that as success although their status reads
 FAIL. ``tight``, ``failover``, ``probe`` and ``probetight`` write their trace
 with the Yosys simulator (``vcd_sim``) rather than a replay in smtbmc, which
-saves several minutes. The grant tasks above took 110 min of wall time
+saves several minutes. The grant tasks above took 109 min of wall time
 together, so ``make -j2 formal`` spends about 55 min on them on such a host.
 ``progress``, ``failover`` and ``probe`` have a timeout of 45 minutes, because
 ``progress`` and ``probe`` timed out at 15 minutes once on this host, in steps
@@ -404,8 +404,8 @@ trace the create retires idle in step 23, and a doorbell in that cycle sets
 attention. The wake issues in step 27, once the attention server has found the
 bit, and retires with a grant in step 32, so the grant is on ``m_gnt`` in step
 33, 9 cycles after the flow became healthy. Bounds of 10, 11, 12 and 13 pass to
-depths 35, 36, 37 and 38, each run once (3.4 to 7.6 min), which covers a flow
-that became healthy in step 24.
+depths 35, 36, 37 and 38, each run once (3.4 to 7.6 min, the first three from
+copies of the task file), which covers a flow that became healthy in step 24.
 
 Before the retire clear the ``tight`` task had a bound of 13 and failed in step
 37. A doorbell in the create's S5 (step 23) left the attention bit set on a
@@ -440,8 +440,8 @@ about 12). A wait of 19 cycles can first be seen in step 43, so this depth
 covers only a flow that became healthy in step 24, the first step at which a
 flow can be.
 
-A bound of 18 fails in step 42 (depth 43, 8.1 min, run once beside the bound
-19 task). Its trace has no reschedule op and follows "Probe grants" of the
+A bound of 18 fails in step 42 (depth 43, 8.1 min, run once from a copy of the
+task file with the bound and depth changed). Its trace has no reschedule op and follows "Probe grants" of the
 specification. Path 1 is healthy from step 24 and path 0 is not eligible:
 
 #. The create retires idle in step 23, and a doorbell and a publish in that
