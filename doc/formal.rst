@@ -196,7 +196,8 @@ Not covered
 * The grant lane is proved only to the depths given in "Grant lane" below,
   and its progress bounds only in a narrowed environment with one flow.
 * The grant latency bound with the other path failed or probing (``failover``,
-  bound 19) is proved only for a flow that became healthy in step 24, with one
+  bound 19) is proved only for a flow that became healthy in step 24 (steps 24
+  to 26 in one run at depth 46), with one
   flow, at most one probe request per path and no attention on a scheduled
   flow other than probe requests (``SchedAttn`` 0). The pop turn after a
   reschedule op is therefore barely exercised by the proofs, and it is tested
@@ -438,7 +439,10 @@ a bound of 19 the task passes to depth 44 (``make formal-grant_failover``,
 10.9 min, 532 s of solver time, beside one other proof on a host with a load of
 about 12). A wait of 19 cycles can first be seen in step 43, so this depth
 covers only a flow that became healthy in step 24, the first step at which a
-flow can be.
+flow can be. A copy of the task file with depth 46 also passed (35.7 min, 1,895
+s of solver time, on a host with a load of about 20), which covers a flow that
+became healthy in steps 24 to 26. The task keeps depth 44 to hold the time of
+``make formal`` down.
 
 A bound of 18 fails in step 42 (depth 43, 8.1 min, run once from a copy of the
 task file with the bound and depth changed). Its trace has no reschedule op and follows "Probe grants" of the

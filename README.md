@@ -239,7 +239,8 @@ failures.
 - Grant latency with a failed or probing path is proven only for a flow that
   became healthy in the first possible step: the formal task `failover`
   (`make formal-grant_failover`) passes with a bound of 19 cycles to depth 44,
-  where a wait of 19 can first be seen. A bound of 18 fails on a probe grant
+  where a wait of 19 can first be seen. One run at depth 46 (a copy of the
+  task file) also passed, covering flows healthy in the first three steps. A bound of 18 fails on a probe grant
   that takes the place of a data decision, as specified.
 - A probe request or a gap fall of more than a quarter that is published while
   an op of the flow is between S2 and retire, and the op leaves the flow
