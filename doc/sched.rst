@@ -155,31 +155,29 @@ and goes blocked or idle with no wake behind it.
 A command op also treats a bit that was set when it issued as a hit, because a
 command does not evaluate the flow and would otherwise clear a pending wake.
 
-An op that leaves its flow scheduled clears the flow's bit at retire, and a
-set in that cycle is dropped, because the clear wins. The op read
-DOORBELL_COUNT in S0 and PARAM in S1, so it has not seen the write that came
-with the set. Nothing waits on that write, however. The flow has a node in the
-wheel or in the insertion queue, and the next op on the slot is the pop of that
-node. It issues at the earliest in the cycle after retire, so it reads the new
-count in S0 and the new PARAM entries in S1. A doorbell needs no more than that
-pop, and neither does a publish of C, a window or eligibility. Sets in S2 to S4
-of such an op are cleared by its own S4 clear as well, so the rule covers every
-cycle after the op's reads. Without it, a set in the retire cycle started a
-reschedule op, which stops every pop while it waits and runs, and a writer that
-hit the retire cycle of each op of a flow kept the lane busy with reschedule
-ops.
+An op that leaves its flow scheduled clears the flow's bit at retire. The
+clear wins over a doorbell set in that cycle, and an event-lane set survives.
+The op read DOORBELL_COUNT in S0 and PARAM in S1, so it has not seen the write
+that came with the set. The flow has a node in the wheel or in the insertion
+queue, and the next op on the slot is the pop of that node. It issues at the
+earliest in the cycle after retire, so it reads the new count in S0 and the
+new PARAM entries in S1. A doorbell needs no more than that pop, and without
+the clear a doorbell in every retire cycle kept starting reschedule ops, which
+stop every pop while they wait and run. An event-lane publish can carry a probe
+request or a gap fall, which must reach a flow that waits in the wheel, and the
+attention port does not tell them from other publishes. Its set therefore
+stays and starts a reschedule op, and the pop turn (see "Reschedule") bounds
+what a publisher that hits every retire cycle costs the other flows.
 
 A command that found its flow idle or blocked and inserts it at ``now_i``
 because of attention clears the bit in the same way, as the pop of that node is
 the decision the wake asked for. A command or spill op that found the flow
 scheduled evaluated nothing, so it leaves the bit for the attention server.
 
-Two kinds of publish want a decision before the pop: a probe request and a gap
-that fell by more than a quarter. The attention port does not tell them from
-other publishes, so when one lands in S2 to S5 of an op that leaves the flow
-scheduled, it takes effect at the flow's next pop rather than through a
-reschedule op. That pop comes at the node's due time, at most one grant spacing
-(budget x gap) later, or at once for a node inserted at ``now_i``.
+A set in S2 to S4 of an op that leaves the flow scheduled is cleared by the
+op's own S4 clear, as before the retire clear was added. A probe request or a
+gap fall published then takes effect at the flow's next pop, at most one grant
+spacing (budget x gap) later, rather than through a reschedule op.
 
 Reschedule
 ~~~~~~~~~~
@@ -222,7 +220,8 @@ The server scans the bitmap from one past the last served slot. Its result is
 three cycles old, so S0 checks that the bit is still set and the slot is not in
 the pipeline. The bit is cleared when an attention op issues, again at S4 by a
 pop or attention op, and at retire by an op that leaves the flow scheduled,
-except a command or spill op that found it scheduled (see "Cancel rule"). A
+except a command or spill op that found it scheduled, where an event-lane set
+of that cycle survives (see "Cancel rule"). A
 command op does not clear it at S4, because a command does not decide whether
 the flow should run, and a wake set while a failed command was in the pipeline
 must survive for the flow created next.
@@ -246,7 +245,8 @@ G2    The S4 decision turns idle or blocked into an insertion at ``now_i`` when
 G3    The bitmap lets a clear win over a set in the same cycle, but the op that
       clears (at issue or in S4) counts that set in its own compare. The wake
       is then carried by the op's return to the ready list instead of the bit.
-      An op that clears at retire leaves a node whose pop reads the write.
+      The clear at retire wins only over a doorbell, and the op leaves a node
+      whose pop reads the count.
 G4    The event lane sets attention for a blocked or in-pipeline flow, and the
       compare of G1 applies.
 G5    An attention op issues only when its slot is not in the pipeline. The
@@ -590,24 +590,32 @@ again at their depths. ``grant_wayback``, ``grant_progress`` and
 
 After the retire clear and the pop turn were added, all 22 tests in the table
 passed (``sched_model_*`` included), with the rate, spacing, round-trip, class
-share and stall figures above unchanged. ``sched_path8_probe`` again saw 19
-probe grants, 16 from pops, 2 from wakes and 1 from an attention op on a
-scheduled flow. In ``sched_storm`` (and ``sched_path8_storm``) the retire-cycle
-writes set attention 1,333 times in each of the first two phases and started
-no attention op on a scheduled flow, and the four 100 Gb/s flows kept every
-spacing within 5 cycles of budget x gap (125 cycles). In the gap-fall phase 903
-attention ops ran on scheduled flows in 6,000 cycles and the worst spacing was
-140 cycles.
+share and stall figures above unchanged. That version dropped event-lane sets
+at retire as well. Once those were kept, ``sched_storm``,
+``sched_path8_storm``, ``sched_commands``, ``sched_gating``, ``sched_mix``,
+``sched_probe``, ``sched_path8_probe`` and ``sched_path8_mix`` passed again,
+and the other 14 were not repeated. ``sched_path8_probe`` again saw 19 probe
+grants, 16 from pops, 2 from wakes and 1 from an attention op on a scheduled
+flow.
+
+In ``sched_storm`` the doorbells in the retire cycles set attention 1,333 times
+and started no attention op on a scheduled flow, and the four 100 Gb/s flows
+kept every spacing within 5 cycles of budget x gap (125 cycles). The publishes
+in the retire cycles set attention 1,393 times and started 696 attention ops
+on scheduled flows, and the gap falls started 915. In both phases the worst
+spacing was 139 cycles, which is the pop turn at work.
 
 The same test fails on the RTL before the change, with 944 and 951 attention
 ops and spacings of up to 177 cycles in the two retire phases, and up to 1,516
-cycles in the gap-fall phase. With the retire clear but without the pop turn
-(a copy of the RTL, built once) the retire phases pass and the gap-fall phase
-fails, with worst spacings of 277 to 1,004 cycles. The test bounds the spacing by 32
-cycles over budget x gap, which the changed RTL meets with a margin of 17.
+cycles in the gap-fall phase. With the retire clear of both ports but without
+the pop turn (a copy of the RTL, built once) the retire phases passed and the
+gap-fall phase failed, with worst spacings of 277 to 1,004 cycles. The test
+bounds the spacing by 32 cycles over budget x gap, which the changed RTL meets
+with a margin of 18.
 ``make lint`` and ``make elab`` (both top-level builds) are clean with the
 change, and it has had no synthesis run. Its new logic is a slot decoder into
-the attention bitmap from S5 flops and a 4-bit counter beside class choice.
+the attention bitmap from S5 flops, one slot compare on the doorbell port and a
+4-bit counter beside class choice.
 
 Verilator ``-Wall`` and slang are clean on the unit with 1, 2 and 8 paths,
 except for the unused-parameter warnings that Verilator raises on the shared

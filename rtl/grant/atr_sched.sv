@@ -550,10 +550,11 @@ module atr_sched
   assign own_attn = s5_valid_q && s5_result_q.own_attn;
   assign pace_we = s5_valid_q && (s5_result_q.pace_we || earlier);
 
-  // An op that leaves its flow scheduled drops the attention sets of its retire cycle. The
-  // flow's next pop reads every table after this cycle, and a set here would otherwise start a
-  // reschedule op that stops every pop. A command or spill op that found the flow scheduled
-  // evaluated nothing, so a bit set while it ran stays for the attention server.
+  // An op that leaves its flow scheduled clears the flow's bit at retire and drops a doorbell
+  // set of that cycle. The flow's next pop reads every table after this cycle, and a set here
+  // would otherwise start a reschedule op that stops every pop. A command or spill op that
+  // found the flow scheduled evaluated nothing, so a bit set while it ran stays for the
+  // attention server.
   logic lane_on_scheduled;
 
   assign lane_on_scheduled = lane_kind(s5_q.kind) && s5_q.found == RunScheduled;

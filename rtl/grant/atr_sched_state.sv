@@ -39,6 +39,8 @@ module atr_sched_state
     output logic [FlowSlotWidth-1:0] found_slot_o
 );
 
+  localparam int unsigned DoorbellPort = 1;  // attention port 0 is the event lane
+
   run_state_e [        Flows-1:0] state_q;
   logic       [        Flows-1:0] attn_q;
   logic       [FlowSlotWidth-1:0] pointer_q;
@@ -70,15 +72,21 @@ module atr_sched_state
   end
 
   // ATTENTION BITMAP
-  // Clears win over sets of the same slot in one cycle. The op that clears in S4 has already
-  // taken that set into account through its own compare, and an op that clears at retire
-  // leaves the slot with a node whose pop reads every table after this cycle.
+  // Clears at issue and in S4 win over sets of the same slot in one cycle, because the op that
+  // clears has already taken that set into account through its own compare. The clear at retire
+  // wins only over a doorbell, which needs nothing but the pop of the node the op leaves. An
+  // event-lane set in that cycle stays, because a probe request or a gap fall must reach a flow
+  // that waits in the wheel.
   logic [Flows-1:0] attn_d;
 
   always_comb begin
     attn_d = attn_q;
+    if (clear_retire_i) begin
+      attn_d[retire_slot_i] = 1'b0;
+    end
     for (int unsigned k = 0; k < 2; k++) begin
-      if (atn_valid_i[k]) begin
+      if (atn_valid_i[k] && !(k == DoorbellPort && clear_retire_i &&
+                              atn_slot_i[k] == retire_slot_i)) begin
         attn_d[atn_slot_i[k]] = 1'b1;
       end
     end
@@ -90,9 +98,6 @@ module atr_sched_state
     end
     if (clear_decide_i) begin
       attn_d[clear_decide_slot_i] = 1'b0;
-    end
-    if (clear_retire_i) begin
-      attn_d[retire_slot_i] = 1'b0;
     end
   end
 

@@ -242,13 +242,12 @@ failures.
   where a wait of 19 can first be seen. One run at depth 46 (a copy of the
   task file) also passed, covering flows healthy in the first three steps. A bound of 18 fails on a probe grant
   that takes the place of a data decision, as specified.
-- A probe request or a gap fall of more than a quarter that is published while
-  an op of the flow is between S2 and retire, and the op leaves the flow
-  scheduled, takes effect at the flow's next pop (at most one grant spacing
-  later) rather than through a reschedule op. The grant lane drops attention
-  in that window so that a writer cannot keep it in reschedule ops, and its
-  attention ports do not say which publishes need a decision. An event-lane
-  flag on those two kinds of publish would let the grant lane keep just them.
+- A probe request or a gap fall of more than a quarter that is published in
+  S2 to S4 of a grant-lane op that leaves the flow scheduled takes effect at
+  the flow's next pop (at most one grant spacing later) rather than through a
+  reschedule op, because the op's S4 clear drops its attention. The
+  specification has a flow waiting in the wheel act on such attention. Found
+  by reading the RTL, and no test covers it.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
