@@ -31,7 +31,7 @@ undecided fails the target, and the target prints the status of every task at
 the end. The tasks are independent, so ``make -j2 formal`` runs two at a time.
 The wheel and rate-path times below are from one such run on a busy
 eight-core host, which took about 3 minutes. The event lane times are from a
-busier host, as noted below, and the grant lane tasks take up to 14 minutes
+busier host, as noted below, and the grant lane tasks took up to 27 minutes
 each on a host with a load of about 20.
 
 Results
@@ -195,9 +195,13 @@ Not covered
 
 * The grant lane is proved only to the depths given in "Grant lane" below,
   and its progress bounds only in a narrowed environment with one flow.
-* No grant latency bound is proved for a flow whose other path is failed or
-  probing. ``failover`` fails with bounds of 18, 19 and 20, as described
-  under "Path failure and probes".
+* The grant latency bound with the other path failed or probing (``failover``,
+  bound 19) is proved only for a flow that became healthy in step 24 (steps 24
+  to 26 in one run at depth 46), with one
+  flow, at most one probe request per path and no attention on a scheduled
+  flow other than probe requests (``SchedAttn`` 0). The pop turn after a
+  reschedule op is therefore barely exercised by the proofs, and it is tested
+  only by ``sched_storm``.
 * The whole of ``atr_ctx``, as described above. The inflight properties are
   proved on modify A alone, so the GRANTED mirror read, the forward network
   that feeds the merged rows, the timer check that queues path ops and the
@@ -310,49 +314,44 @@ post-init state, and every depth below counts from reset. A create retires in
 step 23 at the earliest, so a depth of ``d`` covers ``d - 23`` cycles of
 traffic after the first flow exists.
 
-Every task uses ``abc bmc3``. The wall and solver times are from one run with
-up to four tasks at a time on an eight-core host. A pass is bounded to the
-depth given.
+Every task uses ``abc bmc3``. The wall and solver times are from one rerun
+after the retire clear and the pop turn (see "Cancel rule" and "Reschedule" in
+``doc/sched.rst``), with two to four proofs of ours at a time on an eight-core
+host with a load of 12 to 21 from other work. A pass is bounded to the depth
+given.
 
 ===============  ===============================================  =====  =========================  =========  ======
 Task             Environment                                      Depth  Result                     Wall time  Solver
 ===============  ===============================================  =====  =========================  =========  ======
-``ownership``    all slots, without ``WayBack_A`` and progress    31     pass                       3.9 min    106 s
-``wayback``      slots 0 and 1, every property but progress       32     pass                       see below  see below
-``publish``      slots 0 and 1, creates only                      32     pass                       2.8 min    37 s
-``doorbell``     as ``publish``, paths published before create    34     pass                       3.6 min    83 s
-``progress``     slot 0, creates only, paths published before     43     pass, bound 16             6.8 min    296 s
+``ownership``    all slots, without ``WayBack_A`` and progress    31     pass                       11.4 min   250 s
+``wayback``      slots 0 and 1, every property but progress       32     pass                       9.0 min    101 s
+``publish``      slots 0 and 1, creates only                      32     pass                       7.8 min    84 s
+``doorbell``     as ``publish``, paths published before create    34     pass                       9.8 min    223 s
+``progress``     slot 0, creates only, paths published before     43     pass, bound 16             24.4 min   934 s
                  create, doorbells only where they wake
-``tight``        as ``progress`` with a bound of 13               38     fails in step 37           5.2 min    56 s
-``failover``     as ``progress`` with path health, one probe      44     fails in step 43,          10.9 min   539 s
-                 request per path, publishes after create               bound 19
-``probe``        as ``failover``, probe latency only, three       42     pass, bound 12             11.1 min   475 s
+``tight``        as ``progress`` with a bound of 9                34     fails in step 33           3.8 min    16 s
+``failover``     as ``progress`` with path health, one probe      44     pass, bound 19             10.9 min   532 s
+                 request per path, publishes after create
+``probe``        as ``failover``, probe latency only, three       42     pass, bound 12             27.2 min   1128 s
                  probe requests per path
-``probetight``   as ``probe`` with a bound of 8                   36     fails in step 32           5.3 min    24 s
+``probetight``   as ``probe`` with a bound of 8                   36     fails in step 32           5.2 min    20 s
 ===============  ===============================================  =====  =========================  =========  ======
 
 The rest of each wall time is the model build and, for a failure, the replay
 of the trace.
 
-``make formal`` runs every task above except ``failover``, which is open (see
-"Path failure and probes") and runs on its own with ``make
-formal-grant_failover``. ``tight`` and ``probetight`` are expected to fail, and
-sby counts that as success although their status reads FAIL. The three new
-tasks write a trace with the Yosys simulator (``vcd_sim``) rather than a
-replay in smtbmc, which saves several minutes.
+``make formal`` runs every task above. ``tight`` and ``probetight`` are
+expected to fail, and sby counts that as success although their status reads
+FAIL. ``tight``, ``failover``, ``probe`` and ``probetight`` write their trace
+with the Yosys simulator (``vcd_sim``) rather than a replay in smtbmc, which
+saves several minutes. The grant tasks above took 109 min of wall time
+together, so ``make -j2 formal`` spends about 55 min on them on such a host.
+``progress``, ``failover`` and ``probe`` have a timeout of 45 minutes, because
+``progress`` and ``probe`` timed out at 15 minutes once on this host, in steps
+41 and 39 of their 43 and 42, and ``probe`` then took 27 minutes.
 
-The times of ``probe`` and ``probetight`` are from runs two at a time on a
-host with a load of about 20, and the time of ``failover`` from a run beside
-one other proof on a host with a load of about 7. The six older tasks were run again after the path health inputs were added to
-the harness and checker, on a host with a load of about 20. ``ownership``
-passed to depth 31 in 7.8 min (159 s solver), ``wayback`` to depth 32 in
-6.1 min (63 s), ``progress`` to depth 43 in 14.1 min (622 s), close to the
-15-minute timeout of the task, and ``tight`` failed in step 37 as before
-(10.2 min). ``publish`` passed to depth 32 in 3.3 min (35 s) and
-``doorbell`` to depth 34 in 4.6 min (125 s).
 The ``ownership`` task also runs the wheel's own checker (``WheelChecks``), with
-the scheduler side of the wheel contract asserted. It passed to depth 31 in
-106 s of solver time, and depth 32 was not tried.
+the scheduler side of the wheel contract asserted. Depth 32 was not tried.
 
 Failures found and closed
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -401,15 +400,22 @@ attention. It has not been widened since. ``m_gnt_tready_i`` is held high. A
 flow is live from step 24 at the earliest, so a bound of ``b`` can fail no
 earlier than step ``24 + b``.
 
-With a bound of 13 the check fails in step 37. In that trace a doorbell sets
-attention in the create's S5 (step 23), the create is inserted at once, and
-the pending bit then issues a reschedule op on the scheduled flow in step 25.
-Pops stop until that op retires in step 30, the node pops in step 33, and the
-flow, healthy since step 24, has no grant by step 37. Bounds of 8, 10 and 14
-failed in steps 32, 34 and 38 with the read-first tables and the PARAM reads
-in S0, and they have not been run on the current design.
+With a bound of 9 the check fails in step 33 (``tight``, depth 34). In that
+trace the create retires idle in step 23, and a doorbell in that cycle sets
+attention. The wake issues in step 27, once the attention server has found the
+bit, and retires with a grant in step 32, so the grant is on ``m_gnt`` in step
+33, 9 cycles after the flow became healthy. Bounds of 10, 11, 12 and 13 pass to
+depths 35, 36, 37 and 38, each run once (3.4 to 7.6 min, the first three from
+copies of the task file), which covers a flow that became healthy in step 24.
 
-With a bound of 16 the check passes to a depth of 43 (296 s of solver time). A
+Before the retire clear the ``tight`` task had a bound of 13 and failed in step
+37. A doorbell in the create's S5 (step 23) left the attention bit set on a
+flow the create had inserted, so a reschedule op issued in step 25 and stopped
+pops until it retired in step 30. The node popped in step 33, and the flow,
+healthy since step 24, had no grant by step 37. The retire clear drops that
+set, and with it the reschedule op.
+
+With a bound of 16 the check passes to a depth of 43 (934 s of solver time). A
 wait of 16 cycles can first be seen in step 40, so this depth covers only a
 flow that became healthy in steps 24 to 26, that is, the first grant of a flow
 created as early as possible. Later grants, nodes that pass through the fine or
@@ -427,61 +433,53 @@ paths fail and recover, and probe requests arrive whatever the flow's run
 state. ``SchedAttn`` stays 0, so the only attention on a scheduled flow comes
 from a probe request. ``m_gnt_tready_i`` is held high.
 
-``failover`` checks ``Progress_A`` with at most one probe request per path,
-and no passing bound has been found. A path becomes probing only through a
-probe request, as in the event lane. With a bound of 18 the task fails in
-step 42 (depth 43, 9.3 min), with a bound of 19 in step 43 (depth 44) and
-with a bound of 20 in step 44 (depth 45, 14.8 min, just inside the 15-minute
-timeout), the first steps at which those bounds can be seen. The task keeps
-bound 19 and depth 44. In the trace of bound 18
-path 1 is healthy from step 24 and path 0 is not eligible:
+``failover`` checks ``Progress_A`` with at most one probe request per path. A
+path becomes probing only through a probe request, as in the event lane. With
+a bound of 19 the task passes to depth 44 (``make formal-grant_failover``,
+10.9 min, 532 s of solver time, beside one other proof on a host with a load of
+about 12). A wait of 19 cycles can first be seen in step 43, so this depth
+covers only a flow that became healthy in step 24, the first step at which a
+flow can be. A copy of the task file with depth 46 also passed (35.7 min, 1,895
+s of solver time, on a host with a load of about 20), which covers a flow that
+became healthy in steps 24 to 26. The task keeps depth 44 to hold the time of
+``make formal`` down.
 
-#. The create retires in step 23 with attention set by a doorbell, and the
-   wake issues in step 27.
-#. A probe request for path 0 is published in step 28, the wake's S1 read,
-   so the wake sends the probe grant (on ``m_gnt`` in step 33) in place of a
-   data grant and puts the flow back in its ready list, due at once.
+A bound of 18 fails in step 42 (depth 43, 8.1 min, run once from a copy of the
+task file with the bound and depth changed). Its trace has no reschedule op and follows "Probe grants" of the
+specification. Path 1 is healthy from step 24 and path 0 is not eligible:
+
+#. The create retires idle in step 23, and a doorbell and a publish in that
+   cycle set attention. The wake issues in step 27.
+#. A probe request for path 0 has been published by the wake's S1 read, so the
+   wake sends the probe grant (on ``m_gnt`` in step 33) in place of a data
+   grant and puts the flow back in its ready list, due at once.
 #. The flow pops in step 36, and its data grant is on ``m_gnt`` in step 42,
-   18 cycles after it became healthy.
+   18 cycles after the flow became healthy.
 
-The trace of bound 19 adds a reschedule op. The create is inserted at once
-because of a doorbell's attention, but a command op leaves the bit set, so a
-reschedule op issues in step 24 and stops pops until it retires in step 29.
-The pop in step 32 then meets a probe request for path 1 and sends the probe
-(step 38) in place of data, and the next pop issues in step 41. A run with
-publishes kept out of the pipeline (an assumption tried once and not kept in
-the harness) failed the same way at bounds 18 and 19, with doorbells setting
-the attention.
+A probe request costs the flow one round trip through the wheel, and each
+request gives exactly one probe grant. The event lane makes at most one
+request per path in a probe interval, so probes delay data by at most one round
+trip per request and cannot starve it unless ``probe_ns`` is within a few
+round trips.
 
-Both traces follow "Probe grants": a probe request costs the flow one round
-trip through the wheel (9 cycles from the wake to the next pop in the first
-trace), and each request gives exactly one probe grant. The event lane makes
-at most one request per path in a probe interval, so probes delay data by at
-most one round trip per request and cannot starve it unless ``probe_ns`` is
-within a few round trips. We therefore changed no RTL for the probes.
+Before the retire clear (see "Cancel rule" in ``doc/sched.rst``) the task
+failed with bounds of 18, 19 and 20. The bound 19 trace, run again on that
+design, shows both causes:
 
-The delay has no bound in this environment for another reason, which we found
-by reading the RTL. The S4 decision clears the attention bit, but in the S5
-cycle the run state still reads in the pipeline, so a doorbell or an
-event-lane publish in that cycle sets the bit again. When the op leaves the
-flow scheduled, the bit starts a reschedule op, and while that op waits and
-runs (``owner_waiting``, ``owner_inflight``) class choice stops for every
-flow, for about 6 cycles. A command op that inserts a flow leaves its bit set
-in the same way. The traces show each case once: in the bound 19 trace the
-create's bit starts the reschedule in step 24, and in the run without
-pipeline publishes a doorbell in the S5 cycle of the pop (step 37) starts
-one in step 39. The bound 20 trace has two in a row: a doorbell in the
-retire cycle of the probe decision (step 32) starts a reschedule op in step
-34, and a publish in that op's retire cycle (step 39) sets the bit again. A writer that hits the retire cycle of each such op keeps the
-flow in back-to-back reschedule ops, with no pop for any flow, so every bound
-fails at a deep enough step. A doorbell needs no reschedule of a scheduled
-flow, because the pop reads the count, so the grant lane could drop a
-doorbell's set in the retire cycle of such an op, as it knows the port. A
-publish needs one only for a probe request or a gap that fell, which the
-event lane would have to flag with its attention. A command op that inserts
-the flow could clear its bit, because the insert serves it. None of these
-has been done, and a larger depth would not show a passing bound until
-then.
+#. The create retires in step 23 with attention set by a doorbell in its S4
+   (step 22), which inserts the flow at once. A command op did not clear the
+   bit, so a reschedule op issued in step 24 and held pops off until it
+   retired in step 29.
+#. A publish in that retire cycle set the bit again. A pop slipped out in step
+   30, before the server found the bit, and issued in step 32. It met the
+   probe request for path 1 and sent the probe (on ``m_gnt`` in step 38)
+   with the flow back in its ready list.
+#. A doorbell and a publish in the pop's retire cycle (step 37) set the bit
+   once more, so a reschedule op issued in step 39 and pops stopped again. No
+   data grant was taken by step 43.
+
+Now an op that leaves its flow scheduled clears the bit at retire, a command
+that inserts the flow included, so neither reschedule op is started.
 
 ``probe`` checks ``ProbeProgress_A`` alone, with up to three probe requests
 per path. With a bound of 12 it passes to depth 42. A bound of 12 can first be
@@ -504,4 +502,5 @@ table checks, so they are off in simulation. After the path health checks were
 added we ran ``sched_probe``, ``sched_paths``, ``sched_commands``,
 ``sched_mix``, ``sched_model_mix``, ``sched_path8_probe``,
 ``sched_path8_paths`` and ``sched_path8_mix`` with the checker bound, and all
-passed.
+passed. After the retire clear and the pop turn were added, all 22 scheduler
+tests, ``sched_storm`` and ``sched_path8_storm`` among them, passed with it.

@@ -155,6 +155,30 @@ and goes blocked or idle with no wake behind it.
 A command op also treats a bit that was set when it issued as a hit, because a
 command does not evaluate the flow and would otherwise clear a pending wake.
 
+An op that leaves its flow scheduled clears the flow's bit at retire. The
+clear wins over a doorbell set in that cycle, and an event-lane set survives.
+The op read DOORBELL_COUNT in S0 and PARAM in S1, so it has not seen the write
+that came with the set. The flow has a node in the wheel or in the insertion
+queue, and the next op on the slot is the pop of that node. It issues at the
+earliest in the cycle after retire, so it reads the new count in S0 and the
+new PARAM entries in S1. A doorbell needs no more than that pop, and without
+the clear a doorbell in every retire cycle kept starting reschedule ops, which
+stop every pop while they wait and run. An event-lane publish can carry a probe
+request or a gap fall, which must reach a flow that waits in the wheel, and the
+attention port does not tell them from other publishes. Its set therefore
+stays and starts a reschedule op, and the pop turn (see "Reschedule") bounds
+what a publisher that hits every retire cycle costs the other flows.
+
+A command that found its flow idle or blocked and inserts it at ``now_i``
+because of attention clears the bit in the same way, as the pop of that node is
+the decision the wake asked for. A command or spill op that found the flow
+scheduled evaluated nothing, so it leaves the bit for the attention server.
+
+A set in S2 to S4 of an op that leaves the flow scheduled is cleared by the
+op's own S4 clear, as before the retire clear was added. A probe request or a
+gap fall published then takes effect at the flow's next pop, at most one grant
+spacing (budget x gap) later, rather than through a reschedule op.
+
 Reschedule
 ~~~~~~~~~~
 
@@ -171,6 +195,14 @@ only when no pop is in flight. A live node can then never come back while its
 slot is owned by another op, and a reschedule always reaches the wheel before
 the node it replaces can be popped.
 
+After such an op retires, pops get a turn of 8 cycles (``PopTurnCycles``),
+counted once its reschedule has left the insertion queue. Class choice runs
+during the turn even when another owner waits, and no owner issues until the
+turn is over. Attention on scheduled flows, for example gap falls on many
+flows, therefore cannot stop the pops of every other flow for long. An owner
+holds the pops for about 10 cycles (the pops in flight, S0 to S5 and the
+reschedule), and the turn then gives class choice 8 cycles.
+
 Run state and attention
 -----------------------
 
@@ -186,10 +218,13 @@ to blocked         retire with no open path
 
 The server scans the bitmap from one past the last served slot. Its result is
 three cycles old, so S0 checks that the bit is still set and the slot is not in
-the pipeline. The bit is cleared when an attention op issues and again at S4
-by a pop or attention op. A command op never clears it, because a command does
-not decide whether the flow should run, and a wake set while a failed command
-was in the pipeline must survive for the flow created next.
+the pipeline. The bit is cleared when an attention op issues, again at S4 by a
+pop or attention op, and at retire by an op that leaves the flow scheduled,
+except a command or spill op that found it scheduled, where an event-lane set
+of that cycle survives (see "Cancel rule"). A
+command op does not clear it at S4, because a command does not decide whether
+the flow should run, and a wake set while a failed command was in the pipeline
+must survive for the flow created next.
 Clearing at issue lets the next scan move on within the same 64-bit group.
 
 Lane model rules
@@ -210,6 +245,8 @@ G2    The S4 decision turns idle or blocked into an insertion at ``now_i`` when
 G3    The bitmap lets a clear win over a set in the same cycle, but the op that
       clears (at issue or in S4) counts that set in its own compare. The wake
       is then carried by the op's return to the ready list instead of the bit.
+      The clear at retire wins only over a doorbell, and the op leaves a node
+      whose pop reads the count.
 G4    The event lane sets attention for a blocked or in-pipeline flow, and the
       compare of G1 applies.
 G5    An attention op issues only when its slot is not in the pipeline. The
@@ -447,6 +484,11 @@ Test                      Checks
                           flow settles and data resumes on the recovered path),
                           a request on a flow waiting in the wheel, a request
                           after destroy
+``sched_storm``            four flows at 100 Gb/s keep every grant spacing within
+                          32 cycles of budget x gap while a doorbell, and then a
+                          publish, is written in the retire cycle of every op of
+                          two busy flows, and then while eight flows waiting in
+                          the wheel get a gap fall every other cycle
 ``sched_model_*``         the mix with 4,096 flows and pop latency 3, the mix
                           with pop latency 1, the gating test with pop latency 3
 ``sched_spill``           evict of an idle flow against the reference's
@@ -456,8 +498,8 @@ Test                      Checks
                           reinstall with a held count woken by the install
                           alone, evict of a flow waiting in the wheel whose
                           node is then freed without a grant, and its reinstall
-``sched_path8_*``         rate, gating, commands, mix, paths, probe and spill
-                          with eight paths and the path unit
+``sched_path8_*``         rate, gating, commands, mix, paths, probe, spill and
+                          storm with eight paths and the path unit
 ========================  ======================================================
 
 The path reference in the testbench is written from the specification. It
@@ -469,7 +511,8 @@ grant, so ``sched_probe`` checks there that a probe request is ignored.
 Concurrent assertions in the RTL cover the AXI4-Stream rules on ``m_gnt``,
 held completions and insertions, a slot in the pipeline at most once, pops
 only of scheduled slots, no pop beside an op that owns a scheduled slot, no
-pop while a reschedule is queued, the budget within the backlog, no data grant on
+pop while a reschedule is queued, an attention clear at retire only for an op
+that leaves its slot scheduled and never beside the op's own set, the budget within the backlog, no data grant on
 a closed path, exactly one path chosen among the open ones, a probe grant only
 for a request not yet sent, with budget 0, recorded as sent and leaving PACE and
 GRANTED alone, and an arm request only with the GRANTED start-time write of an
@@ -544,6 +587,35 @@ with the ops in place, and the 23 tests of the minimal top-level suite
 proofs ``grant_doorbell``, ``grant_publish`` and ``grant_ownership`` passed
 again at their depths. ``grant_wayback``, ``grant_progress`` and
 ``grant_tight`` were not repeated, and no synthesis run has been made.
+
+After the retire clear and the pop turn were added, all 22 tests in the table
+passed (``sched_model_*`` included), with the rate, spacing, round-trip, class
+share and stall figures above unchanged. That version dropped event-lane sets
+at retire as well. Once those were kept, ``sched_storm``,
+``sched_path8_storm``, ``sched_commands``, ``sched_gating``, ``sched_mix``,
+``sched_probe``, ``sched_path8_probe`` and ``sched_path8_mix`` passed again,
+and the other 14 were not repeated. ``sched_path8_probe`` again saw 19 probe
+grants, 16 from pops, 2 from wakes and 1 from an attention op on a scheduled
+flow.
+
+In ``sched_storm`` the doorbells in the retire cycles set attention 1,333 times
+and started no attention op on a scheduled flow, and the four 100 Gb/s flows
+kept every spacing within 5 cycles of budget x gap (125 cycles). The publishes
+in the retire cycles set attention 1,393 times and started 696 attention ops
+on scheduled flows, and the gap falls started 915. In both phases the worst
+spacing was 139 cycles, which is the pop turn at work.
+
+The same test fails on the RTL before the change, with 944 and 951 attention
+ops and spacings of up to 177 cycles in the two retire phases, and up to 1,516
+cycles in the gap-fall phase. With the retire clear of both ports but without
+the pop turn (a copy of the RTL, built once) the retire phases passed and the
+gap-fall phase failed, with worst spacings of 277 to 1,004 cycles. The test
+bounds the spacing by 32 cycles over budget x gap, which the changed RTL meets
+with a margin of 18.
+``make lint`` and ``make elab`` (both top-level builds) are clean with the
+change, and it has had no synthesis run. Its new logic is a slot decoder into
+the attention bitmap from S5 flops, one slot compare on the doorbell port and a
+4-bit counter beside class choice.
 
 Verilator ``-Wall`` and slang are clean on the unit with 1, 2 and 8 paths,
 except for the unused-parameter warnings that Verilator raises on the shared

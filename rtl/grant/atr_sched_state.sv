@@ -31,12 +31,15 @@ module atr_sched_state
     input logic clear_issue_i,
     input logic clear_decide_i,
     input logic [FlowSlotWidth-1:0] clear_decide_slot_i,
+    input logic clear_retire_i,  // retire_slot_i, the op leaves it scheduled
     input logic scan_i,
     input logic served_i,  // pointer moves past served_slot_i
     input logic [FlowSlotWidth-1:0] served_slot_i,
     output logic found_o,
     output logic [FlowSlotWidth-1:0] found_slot_o
 );
+
+  localparam int unsigned DoorbellPort = 1;  // attention port 0 is the event lane
 
   run_state_e [        Flows-1:0] state_q;
   logic       [        Flows-1:0] attn_q;
@@ -69,14 +72,21 @@ module atr_sched_state
   end
 
   // ATTENTION BITMAP
-  // Clears win over sets of the same slot in one cycle. The op that clears has already taken
-  // that set into account through its own compare.
+  // Clears at issue and in S4 win over sets of the same slot in one cycle, because the op that
+  // clears has already taken that set into account through its own compare. The clear at retire
+  // wins only over a doorbell, which needs nothing but the pop of the node the op leaves. An
+  // event-lane set in that cycle stays, because a probe request or a gap fall must reach a flow
+  // that waits in the wheel.
   logic [Flows-1:0] attn_d;
 
   always_comb begin
     attn_d = attn_q;
+    if (clear_retire_i) begin
+      attn_d[retire_slot_i] = 1'b0;
+    end
     for (int unsigned k = 0; k < 2; k++) begin
-      if (atn_valid_i[k]) begin
+      if (atn_valid_i[k] && !(k == DoorbellPort && clear_retire_i &&
+                              atn_slot_i[k] == retire_slot_i)) begin
         attn_d[atn_slot_i[k]] = 1'b1;
       end
     end
@@ -127,5 +137,7 @@ module atr_sched_state
   `ATR_ASSERT(RetireFromPipeline_A, retire_i |-> state_q[retire_slot_i] == RunPipeline)
   `ATR_ASSERT(RetireNotPipeline_A, retire_i |-> retire_state_i != RunPipeline)
   `ATR_ASSERT(ScanLatency_A, found_o |-> scan_valid)
+  `ATR_ASSERT(ClearAtRetire_A, clear_retire_i |-> retire_i && retire_state_i == RunScheduled)
+  `ATR_ASSERT(OwnSetKept_A, !(own_set_i && clear_retire_i && own_set_slot_i == retire_slot_i))
 
 endmodule
