@@ -155,7 +155,7 @@ package atr_host_tb_pkg;
     endfunction
 
     function void sample();
-      if (vif.m_arvalid === 1'b1) fail("read request, no source of this build reads here");
+      if (vif.m_arvalid === 1'b1) fail("read request, though no flow shares a slot");
       if (vif.m_awvalid === 1'b1 && vif.m_awready) begin
         burst_t b;
         requests++;

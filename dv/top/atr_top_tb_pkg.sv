@@ -346,7 +346,8 @@ package atr_top_tb_pkg;
   endclass
 
   // HOST MEMORY
-  // The minimal build issues no transfer, so any valid is an error.
+  // Tests that keep the ring off and give every flow its own slot make no host transfer, so any
+  // valid is an error.
   class atr_host_memory;
     virtual atr_top_if vif;
     longint unsigned requests = 0;
@@ -373,7 +374,7 @@ package atr_top_tb_pkg;
         if (vif.rst_n && (vif.m_awvalid === 1'b1 || vif.m_wvalid === 1'b1 ||
                           vif.m_arvalid === 1'b1)) begin
           requests++;
-          if (requests <= 3) check(1'b0, "host memory request in the minimal build");
+          if (requests <= 3) check(1'b0, "host memory request with the ring off and no flow to spill");
         end
       end
     endtask
@@ -729,6 +730,14 @@ package atr_top_tb_pkg;
     longint unsigned timeout_ns[int unsigned][$];  // per flow * 8 + path, times of timeouts
     longint unsigned probe_req_ns[int unsigned][$];
 
+    // flows sharing a slot (spill)
+    localparam int unsigned RepublishedWrite = 32'hFFFF_FFFF;
+    int unsigned slots = 0;  // on-chip slots with spill, 0 when every flow is its own slot
+    int unsigned slot_ids[int unsigned][$];  // flows ever created on each slot
+    int unsigned slot_owner[int unsigned];  // flow of the last writes to each slot
+    longint unsigned owner_switches = 0;
+    longint unsigned republished = 0;  // writes of an installed flow's published values
+
     function new(atr_model m, int unsigned paths);
       this.m = m;
       this.paths = paths;
@@ -753,6 +762,108 @@ package atr_top_tb_pkg;
       pend.delete();
       timeout_ns.delete();
       probe_req_ns.delete();
+      slot_ids.delete();
+      slot_owner.delete();
+    endfunction
+
+    // SLOTS
+    // The tables are written by slot, and with spill the flow on chip changes at evicts and
+    // installs that the tables do not show. The writes of one flow come as a run, because an
+    // evict waits for every earlier op of the occupant and parked events replay only after the
+    // install. A write goes to the flow whose due writes it matches, the current owner first,
+    // then to a flow with a command in flight, whose writes are compared at its completion.
+    function int unsigned slot_of(int unsigned flow);
+      return (slots == 0) ? flow : flow % slots;
+    endfunction
+
+    function void add_slot_id(int unsigned flow);
+      int unsigned s;
+      s = slot_of(flow);
+      foreach (slot_ids[s][i]) if (slot_ids[s][i] == flow) return;
+      slot_ids[s].push_back(flow);
+      if (!slot_owner.exists(s)) slot_owner[s] = flow;
+    endfunction
+
+    function bit pf_due(int unsigned flow, param_flow_t got);
+      pf_expect_t e;
+      if (branches.exists(flow)) begin
+        foreach (branches[flow][i]) begin
+          if (branches[flow][i].pf_q.size() == 0) continue;
+          e = branches[flow][i].pf_q[0];
+          if (e.skip_weight ? got.eligible == e.pf.eligible && got.gap == e.pf.gap : got == e.pf)
+            return 1'b1;
+        end
+        return 1'b0;
+      end
+      if (!pf_q.exists(flow) || pf_q[flow].size() == 0) return 1'b0;
+      e = pf_q[flow][0];
+      return e.skip_weight ? got.eligible == e.pf.eligible && got.gap == e.pf.gap : got == e.pf;
+    endfunction
+
+    function bit writes_due(int unsigned flow, bit pf_we, param_flow_t pf_data, bit [7:0] pp_we,
+                            param_path_t pp_data[8]);
+      if (pf_we && !pf_due(flow, pf_data)) return 1'b0;
+      for (int p = 0; p < int'(paths); p++) begin
+        if (pp_we[p] && !branches.exists(flow) && !pp_explained(flow * 8 + p, pp_data[p]))
+          return 1'b0;
+      end
+      return pf_we || pp_we != '0;
+    endfunction
+
+    // An install may publish the flow's values again as the record holds them, which are the
+    // values before its oldest event whose writes are still due.
+    function bit republish(int unsigned flow, bit pf_we, param_flow_t pf_data, bit [7:0] pp_we,
+                           param_path_t pp_data[8]);
+      atr_model_flow f;
+      int unsigned n;
+      if (!m.is_live(flow) || branches.exists(flow)) return 1'b0;
+      f = m.flows[flow];
+      n = pf_q.exists(flow) ? pf_q[flow].size() : 0;
+      if (n > 0) begin
+        if (!pend.exists(flow) || pend[flow].size() < n || pend[flow][pend[flow].size()-n].prior == null)
+          return 1'b0;
+        f = pend[flow][pend[flow].size()-n].prior;
+      end
+      if (pf_we && m.flow_params(f) != pf_data) return 1'b0;
+      for (int p = 0; p < int'(paths); p++) begin
+        if (pp_we[p] && m.path_params(f, p) != pp_data[p]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function int unsigned slot_writer(int unsigned slot, bit pf_we, param_flow_t pf_data,
+                                      bit [7:0] pp_we, param_path_t pp_data[8]);
+      int unsigned owner, pick;
+      int unsigned matched[$], busy[$];
+      if (slots == 0 || !slot_ids.exists(slot)) return slot;
+      owner = slot_owner[slot];
+      if (slot_ids[slot].size() == 1) return owner;
+      foreach (slot_ids[slot][i]) begin
+        int unsigned f;
+        f = slot_ids[slot][i];
+        if (writes_due(f, pf_we, pf_data, pp_we, pp_data)) matched.push_back(f);
+        else if (cmd_busy.exists(f)) busy.push_back(f);
+      end
+      pick = owner;
+      if (matched.size() > 0) begin
+        pick = matched[0];
+        foreach (matched[i]) if (matched[i] == owner) pick = owner;
+      end else if (busy.size() > 0) begin
+        pick = busy[0];
+        foreach (busy[i]) if (busy[i] == owner) pick = owner;
+      end else begin
+        foreach (slot_ids[slot][i]) begin
+          if (republish(slot_ids[slot][i], pf_we, pf_data, pp_we, pp_data)) begin
+            republished++;
+            if (slot_ids[slot][i] != owner) owner_switches++;
+            slot_owner[slot] = slot_ids[slot][i];
+            return RepublishedWrite;
+          end
+        end
+      end
+      if (pick != owner) owner_switches++;
+      slot_owner[slot] = pick;
+      return pick;
     endfunction
 
     function void record_gap(int unsigned flow, longint unsigned avail, longint unsigned due,
@@ -1235,6 +1346,7 @@ package atr_top_tb_pkg;
     function void on_insert(int unsigned slot, longint unsigned cycle, longint unsigned due);
       int unsigned l;
       real spacing;
+      if (slots != 0 && slot_owner.exists(slot)) slot = slot_owner[slot];
       if (check_insert) check_insert_gap(slot, cycle, due);
       last_insert[slot] = cycle;
       if (int'(slot) == trace_flow) $display("trace %0d: insert due %0d", cycle, due);
@@ -1255,6 +1367,7 @@ package atr_top_tb_pkg;
 
     // COMMANDS
     function void command_start(int unsigned flow);
+      if (slots != 0) add_slot_id(flow);
       cmd_busy[flow] = 1'b1;
       cmd_push_cycle[flow] = now_cycle;
     endfunction
@@ -1341,6 +1454,18 @@ package atr_top_tb_pkg;
       // Without the path unit probe_seq has no defined value, and the model publishes 0.
       if (!m.path_unit) begin
         for (int p = 0; p < 8; p++) pp_data[p].probe_seq = '0;
+      end
+      if (slots != 0) begin
+        if (!pf_we && pp_we == '0) return;
+        // writes of two slots in one cycle belong to two ops
+        if (pf_we && pp_we != '0 && pf_slot != pp_slot) begin
+          on_table_writes(pf_we, pf_slot, pf_data, '0, pp_slot, pp_data, t);
+          on_table_writes(1'b0, pf_slot, pf_data, pp_we, pp_slot, pp_data, t);
+          return;
+        end
+        pf_slot = slot_writer(pf_we ? pf_slot : pp_slot, pf_we, pf_data, pp_we, pp_data);
+        pp_slot = pf_slot;
+        if (pf_slot == RepublishedWrite) return;
       end
       timer_paths = '0;
       for (int p = 0; p < int'(paths); p++) begin

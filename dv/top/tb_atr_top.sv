@@ -5,6 +5,9 @@ module tb_atr_top;
   import atr_model_pkg::*;
   import atr_tb_pkg::*;
   import atr_top_tb_pkg::*;
+  import atr_host_tb_pkg::*;
+  import atr_spill_model_pkg::*;
+  import atr_spill_host_pkg::*;
 
   parameter int unsigned Flows = 4096;
   parameter int unsigned FlowSpaceLog2 = 12;
@@ -121,6 +124,8 @@ module tb_atr_top;
   atr_grant_sink sink;
   atr_host_memory host;
   atr_fabric fabric;
+  atr_spill_model spill;  // spill tests only, with spill_host in place of host
+  atr_spill_host spill_host;
 
   typedef struct {
     cmd_t            cmd;
@@ -225,6 +230,7 @@ module tb_atr_top;
     repeat (cycles) @(negedge clk);
     model.reset();
     sb.reset();
+    if (spill != null) spill.reset();
     first_fb_ready = 0;
     first_db_ready = 0;
     bus.rst_n = 1'b1;
@@ -357,10 +363,27 @@ module tb_atr_top;
             $sformatf("completion %h, model status %0d op %0d tag %0d flow %0d", data,
                       r.cpl.status, r.cpl.op, r.cpl.tag, r.cpl.flow));
       if (r.cpl.status == CplOk && pc.cmd.op == CmdCreate) flow_gen[int'(pc.cmd.flow)] = pc.cmd.gen;
+      if (spill != null && r.cpl.status == CplOk) spill_book(pc.cmd);
       if (pc.cmd.op == CmdDestroy) model.command_done(int'(pc.cmd.flow));
       n--;
     end
   endtask
+
+  // The ID states of the spill model follow the completions. A create puts its flow on chip.
+  function automatic void spill_book(cmd_t c);
+    atr_spill_id e;
+    e = spill.get(int'(c.flow));
+    if (c.op == CmdCreate) begin
+      e.state = IdLive;
+      e.gen = c.gen;
+      e.written = 1'b0;
+      e.write_backs = 0;
+      e.fetching = 1'b0;
+      spill.created_on_chip(int'(c.flow));
+    end else if (c.op == CmdDestroy) begin
+      e.state = IdAbsent;
+    end
+  endfunction
 
   task automatic run_command(cmd_t c);
     bit [1:0] resp;
@@ -2341,6 +2364,159 @@ module tb_atr_top;
     reset_round(ids, 1, 1, 1'b0, 1'b1);
   endtask
 
+  // SPILL
+  localparam longint unsigned SpillBase = 64'h0000_0020_0000_0000;
+  localparam int unsigned SpillBacklog = 128 * 1024;
+
+  task automatic spill_read(bit [15:0] addr, bit [31:0] want, string what);
+    bit [31:0] value;
+    bit [1:0] resp;
+    axil.read(addr, value, resp);
+    check(resp == 2'b00 && value == want, $sformatf("%s: %h response %0d, expected %h", what,
+                                                    value, resp, want));
+  endtask
+
+  task automatic spill_counter(int unsigned i, output bit [31:0] value);
+    axil.read_value(16'(32'(RegCounterBase2) + 4 * (i - 32)), value);
+  endtask
+
+  // A flow above 4,095 lives its whole life in the slot of a low flow, which stays live with
+  // traffic, so the two are evicted and fetched back in turn by misses, held doorbells, the
+  // fetch-back scanner and commands.
+  task automatic test_spill_alias();
+    profile_t p, q;
+    int unsigned low, high, low_bytes, high_bytes, low_wb, high_wb;
+    bit [MaxPaths-1:0][WeightWidth-1:0] w;
+    bit [31:0] value, miss_fetches, scan_fetches, write_backs;
+    bit [1:0] resp;
+    bit ok;
+    cmd_t c;
+
+    check(SpillEn && spill_host != null, "spill_alias runs on the default build");
+    if (!SpillEn || spill_host == null) return;
+
+    // record region
+    spill_read(RegSpillRetry, SpillRetryReset, "SPILL_RETRY after reset");
+    spill_read(RegSpillStatus, 0, "SPILL_STATUS after reset");
+    spill_read(RegSpillRecorded, 0, "SPILL_RECORDED after reset");
+    spill_read(RegSpillError, 0, "SPILL_ERROR after reset");
+    axil.write_ok(RegSpillBaseLo, SpillBase[31:0] | 32'h1FF);
+    axil.write_ok(RegSpillBaseHi, SpillBase[63:32]);
+    spill_read(RegSpillBaseLo, SpillBase[31:0], "SPILL_BASE_LO, bits 8:0 read 0");
+    spill_read(RegSpillBaseHi, SpillBase[63:32], "SPILL_BASE_HI");
+    spill.base = SpillBase;
+    spill_host.set_spill_region(SpillBase, 64'(SpillRecordBytes) << FlowSpaceLog2);
+
+    p = make_profile(Rate100M, Rate800G, 12);
+    p.rto_ns = 0;
+    load_profile(3, p);
+    q = p;
+    q.ai = 16'd512;
+    q.rate_max = 32'h3200_0000;
+    load_profile(4, q);
+    for (int k = 0; k < 8; k++) fabric.link_bytes_per_ns[k] = 25.0;
+    fabric.delay_ns = 2000;
+    fabric.ecn_threshold_bytes = 32000.0;
+    fabric_on = 1'b1;
+    low = 16 + $urandom_range(Flows - 17);
+    high = low + Flows * $urandom_range(1, (1 << FlowSpaceLog2) / Flows - 1);
+    $display("spill_alias: flow %0d and flow %0d share slot %0d", low, high, low % Flows);
+
+    // the low flow alone, with bytes in flight when its slot is taken
+    w = '0;
+    w[0] = 4'd3;
+    w[1] = 4'd7;
+    w[2] = 4'd1;
+    w[3] = 4'd15;
+    create_paths(low, 1, 3, 4, w);
+    low_bytes = SpillBacklog;
+    ring(low, low_bytes);
+    wait_granted(low, 32 * 1024, 100000, ok);
+    check(ok, "low flow granted before the high flow's create");
+    check(spill_host.spill_writes == 0 && spill_host.spill_reads == 0,
+          "no spill transfer while every flow has its own slot");
+
+    // create of the high flow evicts the low one
+    w[0] = 4'd15;
+    w[1] = 4'd0;
+    w[2] = 4'd8;
+    w[3] = 4'd4;
+    create_paths(high, 2, 3, 4, w);
+    c = make_cmd(CmdCreate, high, 3, 3, 4);
+    run_command(c);  // EXISTS: the ID is live
+    high_bytes = SpillBacklog;
+    ring(high, high_bytes);
+
+    // both flows under traffic, with a modify of each and more doorbells midway
+    wait_granted(high, 48 * 1024, 400000, ok);
+    check(ok, $sformatf("high flow granted %0d bytes while sharing its slot",
+                        model.flows[high].granted_flow));
+    c = make_cmd(CmdModify, high, 2, 4, 4);
+    c.class_id = 3'd5;
+    c.weight = 32'h0000_1F2F;
+    run_command(c);
+    c = make_cmd(CmdModify, low, 1, 4, 4);
+    c.weight = 32'h0000_3ABC;
+    run_command(c);
+    c = make_cmd(CmdModify, high, 7, 3, 4);
+    run_command(c);  // NO_FLOW: generation differs
+    low_bytes += SpillBacklog;
+    high_bytes += SpillBacklog;
+    ring(low, low_bytes);
+    ring(high, high_bytes);
+    wait_granted(low, low_bytes, 1500000, ok);
+    check(ok, $sformatf("low flow granted %0d of %0d bytes", model.flows[low].granted_flow,
+                        low_bytes));
+    wait_granted(high, high_bytes, 1500000, ok);
+    check(ok, $sformatf("high flow granted %0d of %0d bytes", model.flows[high].granted_flow,
+                        high_bytes));
+    drain(400000);
+
+    // evicts and fetches seen at the host port
+    low_wb = spill.get(low).write_backs;
+    high_wb = spill.get(high).write_backs;
+    spill_counter(CntMissFetches, miss_fetches);
+    spill_counter(CntScanFetches, scan_fetches);
+    spill_counter(CntWriteBacks, write_backs);
+    $display("spill_alias: %0d write-backs of the low flow and %0d of the high flow, %0d reads, COUNTER[40] %0d, COUNTER[41] %0d, COUNTER[42] %0d, %0d owner changes of the slot, %0d republished writes",
+             low_wb, high_wb, spill_host.spill_reads, miss_fetches, scan_fetches, write_backs,
+             sb.owner_switches, sb.republished);
+    check(low_wb >= 2 && high_wb >= 1, "both flows evicted, the low one at least twice");
+    check(64'(write_backs) == spill.counter_value(CntWriteBacks),
+          $sformatf("COUNTER[42] %0d, %0d write-backs at the host port", write_backs,
+                    spill.counter_value(CntWriteBacks)));
+    check(miss_fetches > 0 && 64'(miss_fetches) + 64'(scan_fetches) <= spill_host.spill_reads,
+          $sformatf("COUNTER[40] %0d and COUNTER[41] %0d against %0d reads", miss_fetches,
+                    scan_fetches, spill_host.spill_reads));
+    for (int i = CntHostErrors; i <= CntParkedDropped; i++) begin
+      spill_counter(i, value);
+      check(value == 0, $sformatf("COUNTER[%0d] = %0d with no host error", i, value));
+    end
+
+    // the base is refused while a flow is live
+    axil.write(RegSpillBaseLo, 32'h0000_4000, resp);
+    check(resp == 2'b10, $sformatf("SPILL_BASE_LO write with live flows: response %0d", resp));
+    spill_read(RegSpillBaseLo, SpillBase[31:0], "SPILL_BASE_LO after a refused write");
+
+    // destroy both, wherever each is
+    run_command(make_cmd(CmdDestroy, high, 2, 0));
+    run_command(make_cmd(CmdDestroy, high, 2, 0));  // NO_FLOW: absent
+    run_command(make_cmd(CmdDestroy, low, 1, 0));
+    wait_cycles(3000);
+    check(sb.write_errors == 0, $sformatf("%0d PARAM writes differ from the model",
+                                          sb.write_errors));
+    compare_counters();
+    spill_read(RegSpillStatus, 0, "SPILL_STATUS with every flow destroyed");
+    spill_read(RegSpillRecorded, 0, "SPILL_RECORDED with every flow destroyed");
+    axil.write(RegSpillBaseLo, 32'h0000_4000, resp);
+    check(resp == 2'b00, $sformatf("SPILL_BASE_LO write with no flow live: response %0d", resp));
+    check(spill.errors.size() == 0, $sformatf("%0d spill rule violations, first: %s",
+                                              spill.errors.size(),
+                                              spill.errors.size() > 0 ? spill.errors[0] : ""));
+    check(spill_host.violations == 0, $sformatf("%0d host protocol violations",
+                                                spill_host.violations));
+  endtask
+
   // WATCHDOG
   initial begin
     longint unsigned limit;
@@ -2371,6 +2547,12 @@ module tb_atr_top;
     db.sb = sb;
     sink.sb = sb;
     sink.fabric = fabric;
+    if (!$value$plusargs("TEST=%s", test)) test = "regs";
+    if (SpillEn) sb.slots = Flows;
+    if (test == "spill_alias") begin
+      spill = new(model);
+      spill_host = new(bus, spill);
+    end
     void'($value$plusargs("TRACE_FLOW=%d", sb.trace_flow));
     void'($value$plusargs("INSERT_BOUND=%d", sb.rule_cycles));
     void'($value$plusargs("MAX_MESSAGES=%d", max_messages));
@@ -2381,9 +2563,9 @@ module tb_atr_top;
       fb.run();
       db.run();
       sink.run();
-      host.run();
+      if (spill_host != null) spill_host.run();
+      else host.run();
     join_none
-    if (!$value$plusargs("TEST=%s", test)) test = "regs";
     repeat (4) @(negedge clk);
     apply_reset(4);
     wait_init();
@@ -2409,6 +2591,7 @@ module tb_atr_top;
       "quiet_path": test_quiet_path();
       "swrr": test_swrr();
       "reset_timers": test_reset_timers();
+      "spill_alias": test_spill_alias();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -1,6 +1,9 @@
 TOP_TB_FILES := dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv dv/top/atr_top_if.sv \
-                dv/top/atr_top_tb_pkg.sv dv/top/tb_atr_top.sv
+                dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv dv/spill/atr_spill_model_pkg.sv \
+                dv/spill/atr_spill_host_pkg.sv dv/top/tb_atr_top.sv
 TOP_TB_SRCS := -f rtl/atr_min.f $(TOP_TB_FILES)
+# The host memory packages mix 32-bit sizes with 64-bit addresses, so width warnings are off.
+TOP_TB_FLAGS := -Wno-WIDTH
 
 # MINIMAL BUILD TESTS
 # Each runs one +TEST= of one shared build. WATCHDOG is in cycles, TIMEOUT in seconds.
@@ -13,6 +16,7 @@ TESTS += $(TOP_TESTS)
 IMAGES += top_min
 top_min_TOP := tb_atr_top
 top_min_SRCS := $(TOP_TB_SRCS)
+top_min_FLAGS := $(TOP_TB_FLAGS)
 $(foreach t,$(TOP_TESTS),$(eval $(t)_IMAGE := top_min))
 
 top_regs_PLUSARGS := +TEST=regs
@@ -58,19 +62,19 @@ top_triple_PLUSARGS := +TEST=triple
 top_reset_timers_PLUSARGS := +TEST=reset_timers
 
 # DEFAULT BUILD TESTS
-# The same testbench on the default build's parameters. Spill, the event ring and telemetry are
-# not built yet, so flow IDs stay below 4,096, where each ID is its own slot.
+# The same testbench on the default build's parameters. The suite keeps flow IDs below 4,096,
+# where each ID has a slot of its own, so nothing spills and the ring stays off.
 IMAGES += top_default
 top_default_TOP := tb_atr_top
 top_default_SRCS := -f rtl/atr_default.f $(TOP_TB_FILES)
-top_default_FLAGS := -GPaths=8 -GFlowSpaceLog2=16 -GSpillEn=1 -GPathEn=1 -GTelEn=1
+top_default_FLAGS := $(TOP_TB_FLAGS) -GPaths=8 -GFlowSpaceLog2=16 -GSpillEn=1 -GPathEn=1 -GTelEn=1
 
 # Every minimal-build test that applies runs here under the same name with _default.
 DEFAULT_SUITE := top_regs top_reset top_doorbell top_throughput top_incast top_corner top_badfb \
                  top_race_db top_race_ack top_churn top_doorbell_dup top_profile top_event_lane \
                  top_reset_first top_triple top_reset_timers top_pacing_100g top_pacing_800g
 DEFAULT_TESTS := $(DEFAULT_SUITE:%=%_default) top_paths_fail top_paths_all_fail top_quiet_path \
-                 top_paths_throughput top_swrr
+                 top_paths_throughput top_swrr top_spill_alias
 TESTS += $(DEFAULT_TESTS)
 $(foreach t,$(DEFAULT_TESTS),$(eval $(t)_IMAGE := top_default))
 $(foreach t,$(DEFAULT_SUITE),$(eval $(t)_default_PLUSARGS := $$($(t)_PLUSARGS)))
@@ -89,3 +93,8 @@ top_paths_throughput_PLUSARGS := +TEST=throughput +PATHS=8
 top_paths_throughput_TIMEOUT := 900
 top_swrr_PLUSARGS := +TEST=swrr +WATCHDOG=1500000
 top_swrr_TIMEOUT := 600
+
+# SPILL
+# A flow above 4,095 shares the slot of a live low flow for its whole life.
+top_spill_alias_PLUSARGS := +TEST=spill_alias
+top_spill_alias_TIMEOUT := 900

@@ -202,6 +202,9 @@ failures.
   aliases a live flow completes with EXISTS, and nothing is written back or
   fetched. `spill_idle` fails only on the two register reads. The host memory
   and spill model pass their own self-test (`spill_selftest`).
+- `top_spill_alias` (default build) fails until the spill unit is in the top,
+  for the same reasons: the spill registers answer SLVERR and the create of the
+  ID above 4,095 completes with EXISTS, so that flow is never granted.
 - Spill is not connected. `atr_spill` is built and passes its unit tests
   (`spill_cases`, `spill_random`), but `atr_top` does not instantiate it. The
   grant lane and the doorbell path have their evict and install ops, tested at
