@@ -217,9 +217,10 @@ The testbench (``dv/top/tb_atr_top.sv``) takes the build parameters of the
 engine and runs one test per ``+TEST=`` value. ``dv/top/test.mk`` builds it
 twice: ``top_min`` for the minimal build and ``top_default`` for the default
 build (``Paths`` 8, ``FlowSpaceLog2`` 16, spill, path unit and telemetry on,
-``rtl/atr_default.f``). The spill unit is not yet in the top, so flow IDs
-alias onto slots by their low 12 bits and the tests keep every flow ID below
-4,096. The event ring and telemetry are checked by the host testbench (see
+``rtl/atr_default.f``). With spill, flow IDs that share their low 12 bits
+share a slot. The suite keeps every flow ID below 4,096, so each flow has a
+slot of its own and nothing spills, and ``top_spill_alias`` puts two flows in
+one slot. The event ring and telemetry are checked by the host testbench (see
 "Host memory and event ring"). Every test of the minimal build that applies also runs on the
 default build under its own name with ``_default`` appended. Every model
 drives its inputs at the falling edge and samples handshakes one time unit
@@ -249,9 +250,14 @@ later. Time runs at 384 MHz
        n-th marked packet; on demand it drops ACKs, inflates RTT samples up to
        100 times and injects malformed, stale, future and duplicated events
    * - host memory
-     - checks that no request is issued. The default build issues none until
-       spill and the event ring are built, and the model does not serve
-       requests yet
+     - checks that no request is issued, which holds while the ring is off and
+       no flow shares a slot. In the default build ``compare_counters`` also
+       requires spill counters 40 to 47 to read 0. ``top_spill_alias`` takes
+       the host memory of the spill testbench (``atr_spill_host_pkg``) with its
+       spill model instead, which serves fetches and write-backs in the record
+       region set through ``SPILL_BASE`` and checks the record header, the
+       burst shapes, and that no record is read before its write-back's
+       response or without a write-back since the flow's create
 
 The scoreboard takes the table writes ``pf_we``, ``pf_addr``, ``pf_wdata``,
 ``pp_we``, ``pp_addr``, ``pp_wdata`` and the wheel insertion handshake
@@ -266,6 +272,19 @@ completes, because a create publishes the same path values and would otherwise
 be taken for it. At the end of a test every expected write must have been
 seen, and every counter with a model value must match (``COUNTER[32]``, the
 timer checks, has none, because the engine chooses when to check).
+
+The table writes name a slot. With spill the flow on chip changes at evicts
+and installs, which the scoreboard does not see, so it gives each write to a
+flow of the slot. The writes of one flow come as a run, because an evict waits
+for every earlier op of the occupant and parked events replay only after the
+install. A write goes to the flow whose oldest due write it equals, the last
+writer of the slot first, otherwise to a flow with a command in flight (compared
+at the completion, as above). A write that no flow expects may still be an
+install publishing a flow's values again as its record holds them: it is taken
+when it equals the model's values of a flow of the slot before that flow's
+oldest event whose writes are due, and counted. Otherwise it goes to the last
+writer and fails as before. Where two flows of a slot expect the same values,
+the last writer takes the write.
 
 Timer ops have no beat at a port. The scoreboard gathers the table writes of
 each cycle, and a ``PARAM_PATH`` write that no queued op of the flow explains
@@ -697,7 +716,7 @@ transport and fabric models, the scoreboard and the reference model of the
 top-level testbench. One build serves each build variant: ``host_min`` for the
 minimal build and ``host_default`` for the default build (8 paths, 16-bit flow
 space, spill, path unit and telemetry). Flow IDs stay below 4,096, so spill
-never evicts. Every test has a cycle watchdog (2,000,000 cycles, 100,000 in
+never evicts, and the host memory fails any read request. Every test has a cycle watchdog (2,000,000 cycles, 100,000 in
 the self-test).
 
 .. list-table::

@@ -454,6 +454,14 @@ module tb_atr_top;
             $sformatf("COUNTER[%0d] = %0d, model %0d", i, value, model.counter_value(i)));
     end
 
+    // spill stays idle while every flow has a slot of its own
+    if (SpillEn && spill == null) begin
+      for (int i = CntMissFetches; i <= CntDbHeld; i++) begin
+        axil.read_value(16'(32'(RegCounterBase2) + 4 * (i - 32)), value);
+        check(value == 0, $sformatf("COUNTER[%0d] = %0d with no flow to spill", i, value));
+      end
+    end
+
     // timers, loss and paths; timer checks (32) are the engine's choice
     foreach (TimerCounters[k]) begin
       int unsigned i;
@@ -1062,6 +1070,8 @@ module tb_atr_top;
       end
     end
 
+    if (SpillEn) spill_regs();
+
     // read and write back, with reserved bits
     for (int i = 0; i < 40; i++) begin
       bit [15:0] addrs[9] = '{RegClockScale, RegMaxRtt, RegSeqAhead, RegClassQuantum + 16'(4 * (i % 8)),
@@ -1278,6 +1288,8 @@ module tb_atr_top;
                               output bit ok);
     longint unsigned start;
     start = cycle;
+    ok = 1'b0;
+    if (!model.flows.exists(flow)) return;
     while (model.flows[flow].granted_flow != bytes && cycle - start < limit) @(negedge clk);
     ok = model.flows[flow].granted_flow == bytes;
   endtask
@@ -2380,6 +2392,44 @@ module tb_atr_top;
     axil.read_value(16'(32'(RegCounterBase2) + 4 * (i - 32)), value);
   endtask
 
+  // Reset values, fields and refused writes of the spill registers, with no flow live.
+  task automatic spill_regs();
+    bit [1:0] resp;
+    spill_read(RegSpillBaseLo, 0, "SPILL_BASE_LO after reset");
+    spill_read(RegSpillBaseHi, 0, "SPILL_BASE_HI after reset");
+    spill_read(RegSpillRetry, SpillRetryReset, "SPILL_RETRY after reset");
+    spill_read(RegSpillStatus, 0, "SPILL_STATUS after reset");
+    spill_read(RegSpillRecorded, 0, "SPILL_RECORDED after reset");
+    spill_read(RegSpillError, 0, "SPILL_ERROR after reset");
+    for (int i = CntMissFetches; i <= CntDbHeld; i++) begin
+      spill_read(16'(32'(RegCounterBase2) + 4 * (i - 32)), 0, $sformatf("COUNTER[%0d] after reset", i));
+    end
+    axil.write_ok(RegSpillBaseLo, 32'hDEAD_BEEF);
+    axil.write_ok(RegSpillBaseHi, 32'h1234_5678);
+    axil.write_ok(RegSpillRetry, 32'hFFFF_FFF5);
+    spill_read(RegSpillBaseLo, 32'hDEAD_BE00, "SPILL_BASE_LO keeps [31:9]");
+    spill_read(RegSpillBaseHi, 32'h1234_5678, "SPILL_BASE_HI");
+    spill_read(RegSpillRetry, 32'h5, "SPILL_RETRY keeps [3:0]");
+    axil.write(RegSpillStatus, 32'hFFFF_FFFF, resp);
+    check(resp == 2'b10, $sformatf("write of SPILL_STATUS: response %0d", resp));
+    axil.write(RegSpillRecorded, 32'hFFFF_FFFF, resp);
+    check(resp == 2'b10, $sformatf("write of SPILL_RECORDED: response %0d", resp));
+    axil.write(RegSpillError, 32'hFFFF_FFFF, resp);
+    check(resp == 2'b10, $sformatf("write of SPILL_ERROR: response %0d", resp));
+    for (int a = 'h398; a <= 'h3BC; a += 4) begin
+      bit [31:0] value;
+      axil.read(16'(a), value, resp);
+      check(resp == 2'b10 && value == 0, $sformatf("unmapped read %h: %h response %0d", a,
+                                                   value, resp));
+      axil.write(16'(a), 32'hFFFF_FFFF, resp);
+      check(resp == 2'b10, $sformatf("unmapped write %h: response %0d", a, resp));
+    end
+    spill_read(RegSpillError, 0, "SPILL_ERROR after a refused write");
+    axil.write_ok(RegSpillBaseLo, 0);
+    axil.write_ok(RegSpillBaseHi, 0);
+    axil.write_ok(RegSpillRetry, SpillRetryReset);
+  endtask
+
   // A flow above 4,095 lives its whole life in the slot of a low flow, which stays live with
   // traffic, so the two are evicted and fetched back in turn by misses, held doorbells, the
   // fetch-back scanner and commands.
@@ -2442,6 +2492,12 @@ module tb_atr_top;
     w[2] = 4'd8;
     w[3] = 4'd4;
     create_paths(high, 2, 3, 4, w);
+    if (!model.is_live(high)) begin
+      check(1'b0, $sformatf("flow %0d not created in the slot of flow %0d: %0d write-backs and %0d reads at the host port, low flow granted %0d of %0d bytes",
+                            high, low, spill_host.spill_writes, spill_host.spill_reads,
+                            model.flows[low].granted_flow, low_bytes));
+      return;
+    end
     c = make_cmd(CmdCreate, high, 3, 3, 4);
     run_command(c);  // EXISTS: the ID is live
     high_bytes = SpillBacklog;

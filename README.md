@@ -214,9 +214,12 @@ failures.
   aliases a live flow completes with EXISTS, and nothing is written back or
   fetched. `spill_idle` fails only on the two register reads. The host memory
   and spill model pass their own self-test (`spill_selftest`).
-- `top_spill_alias` (default build) fails until the spill unit is in the top,
-  for the same reasons: the spill registers answer SLVERR and the create of the
-  ID above 4,095 completes with EXISTS, so that flow is never granted.
+- `top_spill_alias` (default build) fails: the create of an ID above 4,095
+  whose slot holds a live flow never completes, and no write-back or read
+  appears at the host port, because the event lane has no evict op in the top
+  yet. The test stops there, so the rest of its flow (fetch-back by misses,
+  held doorbells and commands, modify and destroy of the spilled flows) has not
+  run against the engine.
 - Spill is not connected. `atr_spill` is built and passes its unit tests
   (`spill_cases`, `spill_random`), but `atr_top` does not instantiate it. The
   grant lane and the doorbell path have their evict and install ops, tested at
