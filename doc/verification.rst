@@ -117,7 +117,10 @@ recent op (eligibility, scores, weights, and C and W of every path) with its
 time. A data grant may have been decided on any of the states published
 within 100 ns before the cycle its beat was first presented (so a grant held
 by backpressure is judged on what was published before it waited), on the
-last state before that, or on the latest one. A path is
+last state before that, or on the latest one. A state is dropped only once
+the state after it is four grace times (400 ns) old, because the state in
+force before two publishes that land within the grace must stay a choice. A
+path is
 uncertain when two of these states set it open and closed, and the model
 tries every open set that the uncertain paths allow with every distinct set
 of scores and weights. Every credit state that leads to the engine's path is
@@ -616,6 +619,21 @@ other rows are from the earlier run and were not repeated.
        against an uncertain view, each with only one possible path, shares 455, 1,364, 2,727 and 5,454 of 10,000
        against 454.55, 1,363.64, 2,727.27 and 5,454.55 (largest error 0.55
        grants)
+   * - ``top_spill_alias``
+     - default build, a low flow (4 paths) and a flow 4,096 x k above it in
+       the same slot, timeouts off. The low flow is rung and granted, the high
+       one is created into its slot (evicting it), an EXISTS create and a
+       NO_FLOW modify follow, both are rung, modified and rung again while
+       the fabric answers both, so misses, held doorbells, the fetch-back
+       scanner and commands move them in and out. Every grant and table write
+       against the model, the spill registers (reset values, ``SPILL_BASE``
+       refused while a flow is live), counters 42 against the write-backs
+       seen, 40 and 41 against the reads, 43 to 45 at 0, both flows destroyed
+       wherever they are
+     - "Spill", use case 5
+     - fail: the create of the high flow never completes and no write-back or
+       read is issued (branch ``top`` at 52933d4, no evict op in the event
+       lane yet), so nothing after the create has run against the engine
    * - ``top_*_default``
      - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
        ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,

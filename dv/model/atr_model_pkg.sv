@@ -965,11 +965,12 @@ package atr_model_pkg;
       return v;
     endfunction
 
-    // Views older than four grace times are dropped, but the last two always stay.
+    // A view is dropped once the view after it is older than four grace times, so the view in
+    // force before a burst of publishes stays until the burst is old. The last two always stay.
     function void record_view(atr_model_flow f, longint unsigned t);
       f.views.push_back(view_of(f, t));
       while (f.views.size() > 2 &&
-             (f.views.size() > 64 || f.views[0].ns + 64'(4 * publish_grace_ns) < t)) begin
+             (f.views.size() > 64 || f.views[1].ns + 64'(4 * publish_grace_ns) < t)) begin
         void'(f.views.pop_front());
       end
     endfunction
