@@ -620,20 +620,26 @@ other rows are from the earlier run and were not repeated.
        against 454.55, 1,363.64, 2,727.27 and 5,454.55 (largest error 0.55
        grants)
    * - ``top_spill_alias``
-     - default build, a low flow (4 paths) and a flow 4,096 x k above it in
-       the same slot, timeouts off. The low flow is rung and granted, the high
-       one is created into its slot (evicting it), an EXISTS create and a
-       NO_FLOW modify follow, both are rung, modified and rung again while
-       the fabric answers both, so misses, held doorbells, the fetch-back
-       scanner and commands move them in and out. Every grant and table write
-       against the model, the spill registers (reset values, ``SPILL_BASE``
-       refused while a flow is live), counters 42 against the write-backs
-       seen, 40 and 41 against the reads, 43 to 45 at 0, both flows destroyed
-       wherever they are
+     - default build, a low flow and a flow 4,096 x k above it in the same
+       slot, 4 paths each, timeouts off. The two take turns, and each turn
+       runs until the flow is granted and every ACK is back, so an evicted
+       flow has no work and is never recorded. The turns start with the
+       create of the high flow (which evicts the low one), a modify of the
+       low flow off chip, a held doorbell of the high flow and a parked event
+       of the low flow. An EXISTS create and a NO_FLOW modify are mixed in.
+       Every grant and table write against the model, the spill registers
+       (reset values, ``SPILL_BASE`` refused while a flow is live), two
+       write-backs of each flow with their headers, ``COUNTER[40]`` 2,
+       ``COUNTER[41]`` 0, three reads, counters 43 to 45 at 0, and both flows
+       destroyed wherever they are
      - "Spill", use case 5
-     - fail: the create of the high flow never completes and no write-back or
-       read is issued (branch ``top`` at 52933d4, no evict op in the event
-       lane yet), so nothing after the create has run against the engine
+     - fail (branch ``top`` at 1655c55): grants of each flow carry the other
+       flow's entropy after an install, a PARAM write right after the high
+       flow's create fits neither flow, the two flows then evict each other
+       (2,546 reads, ``COUNTER[41]`` 2,525) and the high flow gets none of its
+       131,072 bytes, and the low flow's modify off chip publishes its old
+       weights. Before the event lane's evict op was merged the high flow's
+       create never completed
    * - ``top_*_default``
      - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
        ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,
@@ -641,7 +647,7 @@ other rows are from the earlier run and were not repeated.
        ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
        ``top_pacing_800g`` on the default build, flows on one path
      - both builds
-     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles
+     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after)
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each
@@ -896,6 +902,9 @@ the self-test).
 Results are from one run of each test with seed 1 on the shared binaries of
 ``make image-host_min`` and ``make image-host_default``, and ``make
 host_selftest`` through the runner. The figures are printed by each test.
+With the spill unit wired into the top (branch ``top`` at 52933d4, before the
+event lane's evict op was merged) the nine ``host_default`` tests passed
+again. Their figures in the table were not compared with that run.
 
 The model chooses the sampled events itself, in beat order over all flows.
 The ring may still hold the records of different flows in any order, so a

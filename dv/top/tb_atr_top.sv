@@ -2430,17 +2430,29 @@ module tb_atr_top;
     axil.write_ok(RegSpillRetry, SpillRetryReset);
   endtask
 
-  // A flow above 4,095 lives its whole life in the slot of a low flow, which stays live with
-  // traffic, so the two are evicted and fetched back in turn by misses, held doorbells, the
-  // fetch-back scanner and commands.
+  // Rings a flow and waits until it is granted and every ACK is back, so it has no work left
+  // when the next phase evicts it.
+  task automatic spill_phase(int unsigned flow, int unsigned bytes, string what);
+    bit ok;
+    ring(flow, bytes);
+    wait_granted(flow, bytes, 400000, ok);
+    check(ok, $sformatf("%s: flow %0d granted %0d of %0d bytes", what, flow,
+                        model.is_live(flow) ? model.flows[flow].granted_flow : 0, bytes));
+    drain(100000);
+  endtask
+
+  // A flow above 4,095 lives its whole life in the slot of a low flow, which stays live. The two
+  // take turns: only one has work at a time, so an evicted flow is never recorded and the
+  // fetch-back scanner stays out, and each turn starts with a held doorbell, a parked event or
+  // a command of the flow that is off chip.
   task automatic test_spill_alias();
     profile_t p, q;
     int unsigned low, high, low_bytes, high_bytes, low_wb, high_wb;
     bit [MaxPaths-1:0][WeightWidth-1:0] w;
     bit [31:0] value, miss_fetches, scan_fetches, write_backs;
     bit [1:0] resp;
-    bit ok;
     cmd_t c;
+    fb_desc_t d;
 
     check(SpillEn && spill_host != null, "spill_alias runs on the default build");
     if (!SpillEn || spill_host == null) return;
@@ -2472,7 +2484,7 @@ module tb_atr_top;
     high = low + Flows * $urandom_range(1, (1 << FlowSpaceLog2) / Flows - 1);
     $display("spill_alias: flow %0d and flow %0d share slot %0d", low, high, low % Flows);
 
-    // the low flow alone, with bytes in flight when its slot is taken
+    // the low flow alone
     w = '0;
     w[0] = 4'd3;
     w[1] = 4'd7;
@@ -2480,53 +2492,57 @@ module tb_atr_top;
     w[3] = 4'd15;
     create_paths(low, 1, 3, 4, w);
     low_bytes = SpillBacklog;
-    ring(low, low_bytes);
-    wait_granted(low, 32 * 1024, 100000, ok);
-    check(ok, "low flow granted before the high flow's create");
+    spill_phase(low, low_bytes, "low flow alone");
     check(spill_host.spill_writes == 0 && spill_host.spill_reads == 0,
           "no spill transfer while every flow has its own slot");
 
-    // create of the high flow evicts the low one
+    // the create of the high flow evicts the low one
     w[0] = 4'd15;
     w[1] = 4'd0;
     w[2] = 4'd8;
     w[3] = 4'd4;
+    fabric_on = 1'b1;
     create_paths(high, 2, 3, 4, w);
     if (!model.is_live(high)) begin
-      check(1'b0, $sformatf("flow %0d not created in the slot of flow %0d: %0d write-backs and %0d reads at the host port, low flow granted %0d of %0d bytes",
-                            high, low, spill_host.spill_writes, spill_host.spill_reads,
-                            model.flows[low].granted_flow, low_bytes));
+      check(1'b0, $sformatf("flow %0d not created in the slot of flow %0d: %0d write-backs and %0d reads at the host port",
+                            high, low, spill_host.spill_writes, spill_host.spill_reads));
       return;
     end
-    c = make_cmd(CmdCreate, high, 3, 3, 4);
-    run_command(c);  // EXISTS: the ID is live
+    run_command(make_cmd(CmdCreate, high, 3, 3, 4));  // EXISTS: the ID is live
     high_bytes = SpillBacklog;
-    ring(high, high_bytes);
+    fabric_on = 1'b1;
+    spill_phase(high, high_bytes, "high flow after its create");
 
-    // both flows under traffic, with a modify of each and more doorbells midway
-    wait_granted(high, 48 * 1024, 400000, ok);
-    check(ok, $sformatf("high flow granted %0d bytes while sharing its slot",
-                        model.flows[high].granted_flow));
+    // a modify on chip, then one off chip, which fetches the low flow back
     c = make_cmd(CmdModify, high, 2, 4, 4);
     c.class_id = 3'd5;
     c.weight = 32'h0000_1F2F;
     run_command(c);
+    c = make_cmd(CmdModify, high, 7, 3, 4);
+    run_command(c);  // NO_FLOW: generation differs
     c = make_cmd(CmdModify, low, 1, 4, 4);
     c.weight = 32'h0000_3ABC;
     run_command(c);
-    c = make_cmd(CmdModify, high, 7, 3, 4);
-    run_command(c);  // NO_FLOW: generation differs
     low_bytes += SpillBacklog;
+    fabric_on = 1'b1;
+    spill_phase(low, low_bytes, "low flow after a modify off chip");
+
+    // a held doorbell fetches the high flow back
     high_bytes += SpillBacklog;
-    ring(low, low_bytes);
-    ring(high, high_bytes);
-    wait_granted(low, low_bytes, 1500000, ok);
-    check(ok, $sformatf("low flow granted %0d of %0d bytes", model.flows[low].granted_flow,
-                        low_bytes));
-    wait_granted(high, high_bytes, 1500000, ok);
-    check(ok, $sformatf("high flow granted %0d of %0d bytes", model.flows[high].granted_flow,
-                        high_bytes));
-    drain(400000);
+    fabric_on = 1'b1;
+    spill_phase(high, high_bytes, "high flow after a held doorbell");
+
+    // a parked event fetches the low flow back, then its doorbell
+    d = '0;
+    d.kind = FbCnp;
+    d.flow = 16'(low);
+    d.gen = flow_gen[low];
+    d.seq = fabric.next_seq(low);
+    fb.queue.push_back(d);
+    wait_cycles(2000);
+    low_bytes += SpillBacklog;
+    fabric_on = 1'b1;
+    spill_phase(low, low_bytes, "low flow after a parked event");
 
     // evicts and fetches seen at the host port
     low_wb = spill.get(low).write_backs;
@@ -2537,13 +2553,15 @@ module tb_atr_top;
     $display("spill_alias: %0d write-backs of the low flow and %0d of the high flow, %0d reads, COUNTER[40] %0d, COUNTER[41] %0d, COUNTER[42] %0d, %0d owner changes of the slot, %0d republished writes",
              low_wb, high_wb, spill_host.spill_reads, miss_fetches, scan_fetches, write_backs,
              sb.owner_switches, sb.republished);
-    check(low_wb >= 2 && high_wb >= 1, "both flows evicted, the low one at least twice");
+    check(low_wb == 2 && high_wb == 2, "each flow evicted twice");
     check(64'(write_backs) == spill.counter_value(CntWriteBacks),
           $sformatf("COUNTER[42] %0d, %0d write-backs at the host port", write_backs,
                     spill.counter_value(CntWriteBacks)));
-    check(miss_fetches > 0 && 64'(miss_fetches) + 64'(scan_fetches) <= spill_host.spill_reads,
-          $sformatf("COUNTER[40] %0d and COUNTER[41] %0d against %0d reads", miss_fetches,
-                    scan_fetches, spill_host.spill_reads));
+    // the doorbell and the event are misses, the modify's fetch counts in neither counter
+    check(miss_fetches == 2 && scan_fetches == 0 && spill_host.spill_reads == 3,
+          $sformatf("COUNTER[40] %0d and COUNTER[41] %0d for %0d reads, expected 2, 0 and 3",
+                    miss_fetches, scan_fetches, spill_host.spill_reads));
+    spill_read(RegSpillRecorded, 0, "SPILL_RECORDED with no flow evicted with work");
     for (int i = CntHostErrors; i <= CntParkedDropped; i++) begin
       spill_counter(i, value);
       check(value == 0, $sformatf("COUNTER[%0d] = %0d with no host error", i, value));

@@ -96,5 +96,5 @@ top_swrr_TIMEOUT := 600
 
 # SPILL
 # A flow above 4,095 shares the slot of a live low flow for its whole life.
-top_spill_alias_PLUSARGS := +TEST=spill_alias
+top_spill_alias_PLUSARGS := +TEST=spill_alias +WATCHDOG=2000000
 top_spill_alias_TIMEOUT := 900

@@ -233,12 +233,19 @@ failures.
   RTL and is checked by an assertion in simulation. The queue's port select
   adds a multiplexer to the attention inputs of the grant lane, on the
   run-state loop of the doorbell path, which has not been timed since.
-- `top_spill_alias` (default build) fails: the create of an ID above 4,095
-  whose slot holds a live flow never completes, and no write-back or read
-  appears at the host port, because the event lane has no evict op in the top
-  yet. The test stops there, so the rest of its flow (fetch-back by misses,
-  held doorbells and commands, modify and destroy of the spilled flows) has not
-  run against the engine.
+- `top_spill_alias` (default build) fails. After an install, every grant of
+  either flow of the shared slot carries the other flow's entropy values. A
+  flow evicted with no work left (granted and drained) comes back anyway, and
+  from then on the two flows evict each other (2,546 reads, `COUNTER[41]`
+  2,525 with seed 1), so the high flow is not granted. A
+  modify of a flow off chip completes OK, but the flow then publishes its old
+  weights. With both flows holding work, the specification itself lets them
+  evict each other through the fetch-back scanner without a grant in between
+  (an earlier version of the test saw 18,414 swaps and 96 grants in 3.4
+  million cycles), so the test gives one flow work at a time.
+- `top_incast_default` fails since the event lane takes its beats through the
+  spill unit: 4 of 9,572 insertions use a gap that an event 24 or 25 cycles
+  older had already replaced, where the specification allows 24 ("Latency").
 - An install that finds its slot still scheduled, because the evicted flow's
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
