@@ -904,7 +904,11 @@ Results are from one run of each test with seed 1 on the shared binaries of
 host_selftest`` through the runner. The figures are printed by each test.
 With the spill unit wired into the top (branch ``top`` at 52933d4, before the
 event lane's evict op was merged) the nine ``host_default`` tests passed
-again. Their figures in the table were not compared with that run.
+again. Their figures in the table were not compared with that run. At
+1655c55, with the event lane's spill ops merged, eight pass and
+``host_paths`` fails only its entropy comparison, which found no failed
+record followed by a probe grant of its flow before the flow's next record
+(0 of 9 compared, 1 recovered record compared).
 
 The model chooses the sampled events itself, in beat order over all flows.
 The ring may still hold the records of different flows in any order, so a

@@ -243,6 +243,12 @@ failures.
   evict each other through the fetch-back scanner without a grant in between
   (an earlier version of the test saw 18,414 swaps and 96 grants in 3.4
   million cycles), so the test gives one flow work at a time.
+- `host_paths` fails since the event lane takes its beats through the spill
+  unit, on one check only: the entropy of a failed record is compared with the
+  flow's next probe grant before the flow's next record, and none of the 9
+  failed records had one (seed 1), so that comparison did not run. Every
+  other check passes, `COUNTER[16]` among them. The comparison is per flow,
+  and a per-path one would not depend on this timing.
 - `top_incast_default` fails since the event lane takes its beats through the
   spill unit: 4 of 9,572 insertions use a gap that an event 24 or 25 cycles
   older had already replaced, where the specification allows 24 ("Latency").
