@@ -247,8 +247,10 @@ failures.
   unit, on one check only: the entropy of a failed record is compared with the
   flow's next probe grant before the flow's next record, and none of the 9
   failed records had one (seed 1), so that comparison did not run. Every
-  other check passes, `COUNTER[16]` among them. The comparison is per flow,
-  and a per-path one would not depend on this timing.
+  other check passes, `COUNTER[16]` among them. The flows have one path, and
+  a recovery can follow a failure before its probe grant when a filler probe
+  reply meets the probe request, so the comparison depends on timing. Which
+  of the records met this case was not traced.
 - `top_incast_default` fails since the event lane takes its beats through the
   spill unit: 4 of 9,572 insertions use a gap that an event 24 or 25 cycles
   older had already replaced, where the specification allows 24 ("Latency").
