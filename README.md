@@ -248,9 +248,10 @@ failures.
   flow's next probe grant before the flow's next record, and none of the 9
   failed records had one (seed 1), so that comparison did not run. Every
   other check passes, `COUNTER[16]` among them. The flows have one path, and
-  a recovery can follow a failure before its probe grant when a filler probe
-  reply meets the probe request, so the comparison depends on timing. Which
-  of the records met this case was not traced.
+  a filler probe reply recovers a failed path whether or not a probe grant
+  has gone out ("Path health"), so whether a probe grant falls between the
+  two records depends on timing. Which records met this case was not
+  traced.
 - `top_incast_default` fails since the event lane takes its beats through the
   spill unit: 4 of 9,572 insertions use a gap that an event 24 or 25 cycles
   older had already replaced, where the specification allows 24 ("Latency").
