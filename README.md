@@ -209,7 +209,21 @@ failures.
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
   carried with each event.
-- SPILL_TESTS_PLACEHOLDER
+- With the spill unit in the top, `spill_idle`, `spill_s1` to `spill_s3`,
+  `spill_s5` to `spill_s7`, `spill_s9`, `spill_s11`, `spill_s13` and
+  `spill_after_reset` pass. `spill_s4` expects `COUNTER[20]` for a held
+  doorbell merged behind a later held count, which the unit does not count,
+  and "Counters" does not say whether it should. `spill_s10` expects a destroy
+  of a flow in host memory to complete without a fetch, which "Commands with
+  spill" no longer allows. `spill_fetch_back` passes. `spill_traffic`
+  (65,536 flows, 84,331 events, 40,000 doorbells) fails only at its counter
+  checks at the end: `COUNTER[17]` and `COUNTER[20]` are short by the held
+  doorbells the unit merged (as in `spill_s4`), and `COUNTER[42]` reads
+  110,222 write-backs while the host model saw 110,221 write bursts and the
+  reference expects 110,220. The last has not been explained.
+- Events now pass the spill unit's lookup between the event lane's ingress
+  and its issue stage, which adds cycles to every event of the default build
+  (see `top_incast_default` below).
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
@@ -259,15 +273,21 @@ failures.
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
   or timing run.
-- `atr_spill` at full size misses 2.60 ns before buffering (-1,603.4 ps,
+- `atr_spill` at full size misses 2.60 ns before buffering (-2,629.4 ps,
   `make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f
-  SYNTH_HIERARCHICAL=1`), because the sequencer's job flow register reaches
-  136 pins, 128 of them macro addresses, through one buffer. Buffered by
-  `repair_design` before placement it meets timing with 103.7 ps, on the ID
-  table write data that one gate drives to 96 macros. No layout has confirmed
+  SYNTH_HIERARCHICAL=1`), because its table write data and the sequencer's
+  job flow each drive the macros of three table copies from one gate.
+  Buffered by `repair_design` before placement it meets timing with
+  328.4 ps, on the output `attn_valid_o`. No layout has confirmed
   either figure (`doc/synthesis.rst`, "Spill unit").
-- The spill cases S1 to S13 and the review cases R2-1 and R2-5 run only at the
-  unit, against a lane stand-in. The fetch-back bound (65,536 cycles with 1,024
+- A modify or destroy of a flow in host memory takes its fetch entry only in
+  a cycle in which neither stream takes one, and a command waits while its
+  slot has a fetch entry for another flow, so sustained misses can delay a
+  command without a bound. The longest command wait in `make spill_random`
+  (780 modify commands among the traffic) is 3,025 cycles.
+- The review cases R2-1 and R2-5 run only at the unit, against a lane
+  stand-in. The spill cases S1 to S13 run there and at the top level
+  (`spill_s*`). The fetch-back bound (65,536 cycles with 1,024
   recorded flows and 448-cycle reads) is not measured.
 - `atr_spill` completes a destroy of a live flow that is not on chip without
   fetching it, so the generation is not checked. The specification has it
