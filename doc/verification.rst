@@ -639,7 +639,7 @@ other rows are from the earlier run and were not repeated.
        (2,546 reads, ``COUNTER[41]`` 2,525) and the high flow gets none of its
        131,072 bytes, and the low flow's modify off chip publishes its old
        weights. Before the event lane's evict op was merged the high flow's
-       create never completed
+       create never completed. Repeated at 95d0ca2 with the same figures
    * - ``top_*_default``
      - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
        ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,
@@ -647,7 +647,7 @@ other rows are from the earlier run and were not repeated.
        ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
        ``top_pacing_800g`` on the default build, flows on one path
      - both builds
-     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after)
+     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each
@@ -908,7 +908,8 @@ again. Their figures in the table were not compared with that run. At
 1655c55, with the event lane's spill ops merged, eight pass and
 ``host_paths`` fails only its entropy comparison, which found no failed
 record followed by a probe grant of its flow before the flow's next record
-(0 of 9 compared, 1 recovered record compared).
+(0 of 9 compared, 1 recovered record compared). ``host_paths`` fails the
+same way at 95d0ca2.
 
 The model chooses the sampled events itself, in beat order over all flows.
 The ring may still hold the records of different flows in any order, so a
