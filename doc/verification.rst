@@ -117,7 +117,10 @@ recent op (eligibility, scores, weights, and C and W of every path) with its
 time. A data grant may have been decided on any of the states published
 within 100 ns before the cycle its beat was first presented (so a grant held
 by backpressure is judged on what was published before it waited), on the
-last state before that, or on the latest one. A path is
+last state before that, or on the latest one. A state is dropped only once
+the state after it is four grace times (400 ns) old, because the state in
+force before two publishes that land within the grace must stay a choice. A
+path is
 uncertain when two of these states set it open and closed, and the model
 tries every open set that the uncertain paths allow with every distinct set
 of scores and weights. Every credit state that leads to the engine's path is
@@ -217,9 +220,10 @@ The testbench (``dv/top/tb_atr_top.sv``) takes the build parameters of the
 engine and runs one test per ``+TEST=`` value. ``dv/top/test.mk`` builds it
 twice: ``top_min`` for the minimal build and ``top_default`` for the default
 build (``Paths`` 8, ``FlowSpaceLog2`` 16, spill, path unit and telemetry on,
-``rtl/atr_default.f``). The spill unit is not yet in the top, so flow IDs
-alias onto slots by their low 12 bits and the tests keep every flow ID below
-4,096. The event ring and telemetry are checked by the host testbench (see
+``rtl/atr_default.f``). With spill, flow IDs that share their low 12 bits
+share a slot. The suite keeps every flow ID below 4,096, so each flow has a
+slot of its own and nothing spills, and ``top_spill_alias`` puts two flows in
+one slot. The event ring and telemetry are checked by the host testbench (see
 "Host memory and event ring"). Every test of the minimal build that applies also runs on the
 default build under its own name with ``_default`` appended. Every model
 drives its inputs at the falling edge and samples handshakes one time unit
@@ -249,9 +253,14 @@ later. Time runs at 384 MHz
        n-th marked packet; on demand it drops ACKs, inflates RTT samples up to
        100 times and injects malformed, stale, future and duplicated events
    * - host memory
-     - checks that no request is issued. The default build issues none until
-       spill and the event ring are built, and the model does not serve
-       requests yet
+     - checks that no request is issued, which holds while the ring is off and
+       no flow shares a slot. In the default build ``compare_counters`` also
+       requires spill counters 40 to 47 to read 0. ``top_spill_alias`` takes
+       the host memory of the spill testbench (``atr_spill_host_pkg``) with its
+       spill model instead, which serves fetches and write-backs in the record
+       region set through ``SPILL_BASE`` and checks the record header, the
+       burst shapes, and that no record is read before its write-back's
+       response or without a write-back since the flow's create
 
 The scoreboard takes the table writes ``pf_we``, ``pf_addr``, ``pf_wdata``,
 ``pp_we``, ``pp_addr``, ``pp_wdata`` and the wheel insertion handshake
@@ -266,6 +275,19 @@ completes, because a create publishes the same path values and would otherwise
 be taken for it. At the end of a test every expected write must have been
 seen, and every counter with a model value must match (``COUNTER[32]``, the
 timer checks, has none, because the engine chooses when to check).
+
+The table writes name a slot. With spill the flow on chip changes at evicts
+and installs, which the scoreboard does not see, so it gives each write to a
+flow of the slot. The writes of one flow come as a run, because an evict waits
+for every earlier op of the occupant and parked events replay only after the
+install. A write goes to the flow whose oldest due write it equals, the last
+writer of the slot first, otherwise to a flow with a command in flight (compared
+at the completion, as above). A write that no flow expects may still be an
+install publishing a flow's values again as its record holds them: it is taken
+when it equals the model's values of a flow of the slot before that flow's
+oldest event whose writes are due, and counted. Otherwise it goes to the last
+writer and fails as before. Where two flows of a slot expect the same values,
+the last writer takes the write.
 
 Timer ops have no beat at a port. The scoreboard gathers the table writes of
 each cycle, and a ``PARAM_PATH`` write that no queued op of the flow explains
@@ -597,6 +619,27 @@ other rows are from the earlier run and were not repeated.
        against an uncertain view, each with only one possible path, shares 455, 1,364, 2,727 and 5,454 of 10,000
        against 454.55, 1,363.64, 2,727.27 and 5,454.55 (largest error 0.55
        grants)
+   * - ``top_spill_alias``
+     - default build, a low flow and a flow 4,096 x k above it in the same
+       slot, 4 paths each, timeouts off. The two take turns, and each turn
+       runs until the flow is granted and every ACK is back, so an evicted
+       flow has no work and is never recorded. The turns start with the
+       create of the high flow (which evicts the low one), a modify of the
+       low flow off chip, a held doorbell of the high flow and a parked event
+       of the low flow. An EXISTS create and a NO_FLOW modify are mixed in.
+       Every grant and table write against the model, the spill registers
+       (reset values, ``SPILL_BASE`` refused while a flow is live), two
+       write-backs of each flow with their headers, ``COUNTER[40]`` 2,
+       ``COUNTER[41]`` 0, three reads, counters 43 to 45 at 0, and both flows
+       destroyed wherever they are
+     - "Spill", use case 5
+     - fail (branch ``top`` at 1655c55): grants of each flow carry the other
+       flow's entropy after an install, a PARAM write right after the high
+       flow's create fits neither flow, the two flows then evict each other
+       (2,546 reads, ``COUNTER[41]`` 2,525) and the high flow gets none of its
+       131,072 bytes, and the low flow's modify off chip publishes its old
+       weights. Before the event lane's evict op was merged the high flow's
+       create never completed. Repeated at 95d0ca2 with the same figures
    * - ``top_*_default``
      - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
        ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,
@@ -604,7 +647,7 @@ other rows are from the earlier run and were not repeated.
        ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
        ``top_pacing_800g`` on the default build, flows on one path
      - both builds
-     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles
+     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each
@@ -697,7 +740,7 @@ transport and fabric models, the scoreboard and the reference model of the
 top-level testbench. One build serves each build variant: ``host_min`` for the
 minimal build and ``host_default`` for the default build (8 paths, 16-bit flow
 space, spill, path unit and telemetry). Flow IDs stay below 4,096, so spill
-never evicts. Every test has a cycle watchdog (2,000,000 cycles, 100,000 in
+never evicts, and the host memory fails any read request. Every test has a cycle watchdog (2,000,000 cycles, 100,000 in
 the self-test).
 
 .. list-table::
@@ -859,6 +902,14 @@ the self-test).
 Results are from one run of each test with seed 1 on the shared binaries of
 ``make image-host_min`` and ``make image-host_default``, and ``make
 host_selftest`` through the runner. The figures are printed by each test.
+With the spill unit wired into the top (branch ``top`` at 52933d4, before the
+event lane's evict op was merged) the nine ``host_default`` tests passed
+again. Their figures in the table were not compared with that run. At
+1655c55, with the event lane's spill ops merged, eight pass and
+``host_paths`` fails only its entropy comparison, which found no failed
+record followed by a probe grant of its flow before the flow's next record
+(0 of 9 compared, 1 recovered record compared). ``host_paths`` fails the
+same way at 95d0ca2.
 
 The model chooses the sampled events itself, in beat order over all flows.
 The ring may still hold the records of different flows in any order, so a

@@ -5,6 +5,9 @@ module tb_atr_top;
   import atr_model_pkg::*;
   import atr_tb_pkg::*;
   import atr_top_tb_pkg::*;
+  import atr_host_tb_pkg::*;
+  import atr_spill_model_pkg::*;
+  import atr_spill_host_pkg::*;
 
   parameter int unsigned Flows = 4096;
   parameter int unsigned FlowSpaceLog2 = 12;
@@ -121,6 +124,8 @@ module tb_atr_top;
   atr_grant_sink sink;
   atr_host_memory host;
   atr_fabric fabric;
+  atr_spill_model spill;  // spill tests only, with spill_host in place of host
+  atr_spill_host spill_host;
 
   typedef struct {
     cmd_t            cmd;
@@ -225,6 +230,7 @@ module tb_atr_top;
     repeat (cycles) @(negedge clk);
     model.reset();
     sb.reset();
+    if (spill != null) spill.reset();
     first_fb_ready = 0;
     first_db_ready = 0;
     bus.rst_n = 1'b1;
@@ -357,10 +363,27 @@ module tb_atr_top;
             $sformatf("completion %h, model status %0d op %0d tag %0d flow %0d", data,
                       r.cpl.status, r.cpl.op, r.cpl.tag, r.cpl.flow));
       if (r.cpl.status == CplOk && pc.cmd.op == CmdCreate) flow_gen[int'(pc.cmd.flow)] = pc.cmd.gen;
+      if (spill != null && r.cpl.status == CplOk) spill_book(pc.cmd);
       if (pc.cmd.op == CmdDestroy) model.command_done(int'(pc.cmd.flow));
       n--;
     end
   endtask
+
+  // The ID states of the spill model follow the completions. A create puts its flow on chip.
+  function automatic void spill_book(cmd_t c);
+    atr_spill_id e;
+    e = spill.get(int'(c.flow));
+    if (c.op == CmdCreate) begin
+      e.state = IdLive;
+      e.gen = c.gen;
+      e.written = 1'b0;
+      e.write_backs = 0;
+      e.fetching = 1'b0;
+      spill.created_on_chip(int'(c.flow));
+    end else if (c.op == CmdDestroy) begin
+      e.state = IdAbsent;
+    end
+  endfunction
 
   task automatic run_command(cmd_t c);
     bit [1:0] resp;
@@ -429,6 +452,14 @@ module tb_atr_top;
       axil.read_value(16'(32'(RegCounterBase) + 4 * i), value);
       check(value == model.counter_value(i),
             $sformatf("COUNTER[%0d] = %0d, model %0d", i, value, model.counter_value(i)));
+    end
+
+    // spill stays idle while every flow has a slot of its own
+    if (SpillEn && spill == null) begin
+      for (int i = CntMissFetches; i <= CntDbHeld; i++) begin
+        axil.read_value(16'(32'(RegCounterBase2) + 4 * (i - 32)), value);
+        check(value == 0, $sformatf("COUNTER[%0d] = %0d with no flow to spill", i, value));
+      end
     end
 
     // timers, loss and paths; timer checks (32) are the engine's choice
@@ -1039,6 +1070,8 @@ module tb_atr_top;
       end
     end
 
+    if (SpillEn) spill_regs();
+
     // read and write back, with reserved bits
     for (int i = 0; i < 40; i++) begin
       bit [15:0] addrs[9] = '{RegClockScale, RegMaxRtt, RegSeqAhead, RegClassQuantum + 16'(4 * (i % 8)),
@@ -1255,6 +1288,8 @@ module tb_atr_top;
                               output bit ok);
     longint unsigned start;
     start = cycle;
+    ok = 1'b0;
+    if (!model.flows.exists(flow)) return;
     while (model.flows[flow].granted_flow != bytes && cycle - start < limit) @(negedge clk);
     ok = model.flows[flow].granted_flow == bytes;
   endtask
@@ -2341,6 +2376,221 @@ module tb_atr_top;
     reset_round(ids, 1, 1, 1'b0, 1'b1);
   endtask
 
+  // SPILL
+  localparam longint unsigned SpillBase = 64'h0000_0020_0000_0000;
+  localparam int unsigned SpillBacklog = 128 * 1024;
+
+  task automatic spill_read(bit [15:0] addr, bit [31:0] want, string what);
+    bit [31:0] value;
+    bit [1:0] resp;
+    axil.read(addr, value, resp);
+    check(resp == 2'b00 && value == want, $sformatf("%s: %h response %0d, expected %h", what,
+                                                    value, resp, want));
+  endtask
+
+  task automatic spill_counter(int unsigned i, output bit [31:0] value);
+    axil.read_value(16'(32'(RegCounterBase2) + 4 * (i - 32)), value);
+  endtask
+
+  // Reset values, fields and refused writes of the spill registers, with no flow live.
+  task automatic spill_regs();
+    bit [1:0] resp;
+    spill_read(RegSpillBaseLo, 0, "SPILL_BASE_LO after reset");
+    spill_read(RegSpillBaseHi, 0, "SPILL_BASE_HI after reset");
+    spill_read(RegSpillRetry, SpillRetryReset, "SPILL_RETRY after reset");
+    spill_read(RegSpillStatus, 0, "SPILL_STATUS after reset");
+    spill_read(RegSpillRecorded, 0, "SPILL_RECORDED after reset");
+    spill_read(RegSpillError, 0, "SPILL_ERROR after reset");
+    for (int i = CntMissFetches; i <= CntDbHeld; i++) begin
+      spill_read(16'(32'(RegCounterBase2) + 4 * (i - 32)), 0, $sformatf("COUNTER[%0d] after reset", i));
+    end
+    axil.write_ok(RegSpillBaseLo, 32'hDEAD_BEEF);
+    axil.write_ok(RegSpillBaseHi, 32'h1234_5678);
+    axil.write_ok(RegSpillRetry, 32'hFFFF_FFF5);
+    spill_read(RegSpillBaseLo, 32'hDEAD_BE00, "SPILL_BASE_LO keeps [31:9]");
+    spill_read(RegSpillBaseHi, 32'h1234_5678, "SPILL_BASE_HI");
+    spill_read(RegSpillRetry, 32'h5, "SPILL_RETRY keeps [3:0]");
+    axil.write(RegSpillStatus, 32'hFFFF_FFFF, resp);
+    check(resp == 2'b10, $sformatf("write of SPILL_STATUS: response %0d", resp));
+    axil.write(RegSpillRecorded, 32'hFFFF_FFFF, resp);
+    check(resp == 2'b10, $sformatf("write of SPILL_RECORDED: response %0d", resp));
+    axil.write(RegSpillError, 32'hFFFF_FFFF, resp);
+    check(resp == 2'b10, $sformatf("write of SPILL_ERROR: response %0d", resp));
+    for (int a = 'h398; a <= 'h3BC; a += 4) begin
+      bit [31:0] value;
+      axil.read(16'(a), value, resp);
+      check(resp == 2'b10 && value == 0, $sformatf("unmapped read %h: %h response %0d", a,
+                                                   value, resp));
+      axil.write(16'(a), 32'hFFFF_FFFF, resp);
+      check(resp == 2'b10, $sformatf("unmapped write %h: response %0d", a, resp));
+    end
+    spill_read(RegSpillError, 0, "SPILL_ERROR after a refused write");
+    axil.write_ok(RegSpillBaseLo, 0);
+    axil.write_ok(RegSpillBaseHi, 0);
+    axil.write_ok(RegSpillRetry, SpillRetryReset);
+  endtask
+
+  // Rings a flow and waits until it is granted and every ACK is back, so it has no work left
+  // when the next phase evicts it.
+  task automatic spill_phase(int unsigned flow, int unsigned bytes, string what);
+    bit ok;
+    ring(flow, bytes);
+    wait_granted(flow, bytes, 400000, ok);
+    check(ok, $sformatf("%s: flow %0d granted %0d of %0d bytes", what, flow,
+                        model.is_live(flow) ? model.flows[flow].granted_flow : 0, bytes));
+    drain(100000);
+  endtask
+
+  // A flow above 4,095 lives its whole life in the slot of a low flow, which stays live. The two
+  // take turns: only one has work at a time, so an evicted flow is never recorded and the
+  // fetch-back scanner stays out, and each turn starts with a held doorbell, a parked event or
+  // a command of the flow that is off chip.
+  task automatic test_spill_alias();
+    profile_t p, q;
+    int unsigned low, high, low_bytes, high_bytes, low_wb, high_wb;
+    bit [MaxPaths-1:0][WeightWidth-1:0] w;
+    bit [31:0] value, miss_fetches, scan_fetches, write_backs;
+    bit [1:0] resp;
+    cmd_t c;
+    fb_desc_t d;
+
+    check(SpillEn && spill_host != null, "spill_alias runs on the default build");
+    if (!SpillEn || spill_host == null) return;
+
+    // record region
+    spill_read(RegSpillRetry, SpillRetryReset, "SPILL_RETRY after reset");
+    spill_read(RegSpillStatus, 0, "SPILL_STATUS after reset");
+    spill_read(RegSpillRecorded, 0, "SPILL_RECORDED after reset");
+    spill_read(RegSpillError, 0, "SPILL_ERROR after reset");
+    axil.write_ok(RegSpillBaseLo, SpillBase[31:0] | 32'h1FF);
+    axil.write_ok(RegSpillBaseHi, SpillBase[63:32]);
+    spill_read(RegSpillBaseLo, SpillBase[31:0], "SPILL_BASE_LO, bits 8:0 read 0");
+    spill_read(RegSpillBaseHi, SpillBase[63:32], "SPILL_BASE_HI");
+    spill.base = SpillBase;
+    spill_host.set_spill_region(SpillBase, 64'(SpillRecordBytes) << FlowSpaceLog2);
+
+    p = make_profile(Rate100M, Rate800G, 12);
+    p.rto_ns = 0;
+    load_profile(3, p);
+    q = p;
+    q.ai = 16'd512;
+    q.rate_max = 32'h3200_0000;
+    load_profile(4, q);
+    for (int k = 0; k < 8; k++) fabric.link_bytes_per_ns[k] = 25.0;
+    fabric.delay_ns = 2000;
+    fabric.ecn_threshold_bytes = 32000.0;
+    fabric_on = 1'b1;
+    low = 16 + $urandom_range(Flows - 17);
+    high = low + Flows * $urandom_range(1, (1 << FlowSpaceLog2) / Flows - 1);
+    $display("spill_alias: flow %0d and flow %0d share slot %0d", low, high, low % Flows);
+
+    // the low flow alone
+    w = '0;
+    w[0] = 4'd3;
+    w[1] = 4'd7;
+    w[2] = 4'd1;
+    w[3] = 4'd15;
+    create_paths(low, 1, 3, 4, w);
+    low_bytes = SpillBacklog;
+    spill_phase(low, low_bytes, "low flow alone");
+    check(spill_host.spill_writes == 0 && spill_host.spill_reads == 0,
+          "no spill transfer while every flow has its own slot");
+
+    // the create of the high flow evicts the low one
+    w[0] = 4'd15;
+    w[1] = 4'd0;
+    w[2] = 4'd8;
+    w[3] = 4'd4;
+    fabric_on = 1'b1;
+    create_paths(high, 2, 3, 4, w);
+    if (!model.is_live(high)) begin
+      check(1'b0, $sformatf("flow %0d not created in the slot of flow %0d: %0d write-backs and %0d reads at the host port",
+                            high, low, spill_host.spill_writes, spill_host.spill_reads));
+      return;
+    end
+    run_command(make_cmd(CmdCreate, high, 3, 3, 4));  // EXISTS: the ID is live
+    high_bytes = SpillBacklog;
+    fabric_on = 1'b1;
+    spill_phase(high, high_bytes, "high flow after its create");
+
+    // a modify on chip, then one off chip, which fetches the low flow back
+    c = make_cmd(CmdModify, high, 2, 4, 4);
+    c.class_id = 3'd5;
+    c.weight = 32'h0000_1F2F;
+    run_command(c);
+    c = make_cmd(CmdModify, high, 7, 3, 4);
+    run_command(c);  // NO_FLOW: generation differs
+    c = make_cmd(CmdModify, low, 1, 4, 4);
+    c.weight = 32'h0000_3ABC;
+    run_command(c);
+    low_bytes += SpillBacklog;
+    fabric_on = 1'b1;
+    spill_phase(low, low_bytes, "low flow after a modify off chip");
+
+    // a held doorbell fetches the high flow back
+    high_bytes += SpillBacklog;
+    fabric_on = 1'b1;
+    spill_phase(high, high_bytes, "high flow after a held doorbell");
+
+    // a parked event fetches the low flow back, then its doorbell
+    d = '0;
+    d.kind = FbCnp;
+    d.flow = 16'(low);
+    d.gen = flow_gen[low];
+    d.seq = fabric.next_seq(low);
+    fb.queue.push_back(d);
+    wait_cycles(2000);
+    low_bytes += SpillBacklog;
+    fabric_on = 1'b1;
+    spill_phase(low, low_bytes, "low flow after a parked event");
+
+    // evicts and fetches seen at the host port
+    low_wb = spill.get(low).write_backs;
+    high_wb = spill.get(high).write_backs;
+    spill_counter(CntMissFetches, miss_fetches);
+    spill_counter(CntScanFetches, scan_fetches);
+    spill_counter(CntWriteBacks, write_backs);
+    $display("spill_alias: %0d write-backs of the low flow and %0d of the high flow, %0d reads, COUNTER[40] %0d, COUNTER[41] %0d, COUNTER[42] %0d, %0d owner changes of the slot, %0d republished writes",
+             low_wb, high_wb, spill_host.spill_reads, miss_fetches, scan_fetches, write_backs,
+             sb.owner_switches, sb.republished);
+    check(low_wb == 2 && high_wb == 2, "each flow evicted twice");
+    check(64'(write_backs) == spill.counter_value(CntWriteBacks),
+          $sformatf("COUNTER[42] %0d, %0d write-backs at the host port", write_backs,
+                    spill.counter_value(CntWriteBacks)));
+    // the doorbell and the event are misses, the modify's fetch counts in neither counter
+    check(miss_fetches == 2 && scan_fetches == 0 && spill_host.spill_reads == 3,
+          $sformatf("COUNTER[40] %0d and COUNTER[41] %0d for %0d reads, expected 2, 0 and 3",
+                    miss_fetches, scan_fetches, spill_host.spill_reads));
+    spill_read(RegSpillRecorded, 0, "SPILL_RECORDED with no flow evicted with work");
+    for (int i = CntHostErrors; i <= CntParkedDropped; i++) begin
+      spill_counter(i, value);
+      check(value == 0, $sformatf("COUNTER[%0d] = %0d with no host error", i, value));
+    end
+
+    // the base is refused while a flow is live
+    axil.write(RegSpillBaseLo, 32'h0000_4000, resp);
+    check(resp == 2'b10, $sformatf("SPILL_BASE_LO write with live flows: response %0d", resp));
+    spill_read(RegSpillBaseLo, SpillBase[31:0], "SPILL_BASE_LO after a refused write");
+
+    // destroy both, wherever each is
+    run_command(make_cmd(CmdDestroy, high, 2, 0));
+    run_command(make_cmd(CmdDestroy, high, 2, 0));  // NO_FLOW: absent
+    run_command(make_cmd(CmdDestroy, low, 1, 0));
+    wait_cycles(3000);
+    check(sb.write_errors == 0, $sformatf("%0d PARAM writes differ from the model",
+                                          sb.write_errors));
+    compare_counters();
+    spill_read(RegSpillStatus, 0, "SPILL_STATUS with every flow destroyed");
+    spill_read(RegSpillRecorded, 0, "SPILL_RECORDED with every flow destroyed");
+    axil.write(RegSpillBaseLo, 32'h0000_4000, resp);
+    check(resp == 2'b00, $sformatf("SPILL_BASE_LO write with no flow live: response %0d", resp));
+    check(spill.errors.size() == 0, $sformatf("%0d spill rule violations, first: %s",
+                                              spill.errors.size(),
+                                              spill.errors.size() > 0 ? spill.errors[0] : ""));
+    check(spill_host.violations == 0, $sformatf("%0d host protocol violations",
+                                                spill_host.violations));
+  endtask
+
   // WATCHDOG
   initial begin
     longint unsigned limit;
@@ -2371,6 +2621,12 @@ module tb_atr_top;
     db.sb = sb;
     sink.sb = sb;
     sink.fabric = fabric;
+    if (!$value$plusargs("TEST=%s", test)) test = "regs";
+    if (SpillEn) sb.slots = Flows;
+    if (test == "spill_alias") begin
+      spill = new(model);
+      spill_host = new(bus, spill);
+    end
     void'($value$plusargs("TRACE_FLOW=%d", sb.trace_flow));
     void'($value$plusargs("INSERT_BOUND=%d", sb.rule_cycles));
     void'($value$plusargs("MAX_MESSAGES=%d", max_messages));
@@ -2381,9 +2637,9 @@ module tb_atr_top;
       fb.run();
       db.run();
       sink.run();
-      host.run();
+      if (spill_host != null) spill_host.run();
+      else host.run();
     join_none
-    if (!$value$plusargs("TEST=%s", test)) test = "regs";
     repeat (4) @(negedge clk);
     apply_reset(4);
     wait_init();
@@ -2409,6 +2665,7 @@ module tb_atr_top;
       "quiet_path": test_quiet_path();
       "swrr": test_swrr();
       "reset_timers": test_reset_timers();
+      "spill_alias": test_spill_alias();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

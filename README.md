@@ -265,6 +265,28 @@ failures.
   RTL and is checked by an assertion in simulation. The queue's port select
   adds a multiplexer to the attention inputs of the grant lane, on the
   run-state loop of the doorbell path, which has not been timed since.
+- `top_spill_alias` (default build) fails. After an install, every grant of
+  either flow of the shared slot carries the other flow's entropy values. A
+  flow evicted with no work left (granted and drained) comes back anyway, and
+  from then on the two flows evict each other (2,546 reads, `COUNTER[41]`
+  2,525 with seed 1), so the high flow is not granted. A
+  modify of a flow off chip completes OK, but the flow then publishes its old
+  weights. With both flows holding work, the specification itself lets them
+  evict each other through the fetch-back scanner without a grant in between
+  (an earlier version of the test saw 18,414 swaps and 96 grants in 3.4
+  million cycles), so the test gives one flow work at a time.
+- `host_paths` fails since the event lane takes its beats through the spill
+  unit, on one check only: the entropy of a failed record is compared with the
+  flow's next probe grant before the flow's next record, and none of the 9
+  failed records had one (seed 1), so that comparison did not run. Every
+  other check passes, `COUNTER[16]` among them. The flows have one path, and
+  a filler probe reply recovers a failed path whether or not a probe grant
+  has gone out ("Path health"), so whether a probe grant falls between the
+  two records depends on timing. Which records met this case was not
+  traced.
+- `top_incast_default` fails since the event lane takes its beats through the
+  spill unit: 4 of 9,572 insertions use a gap that an event 24 or 25 cycles
+  older had already replaced, where the specification allows 24 ("Latency").
 - An install that finds its slot still scheduled, because the evicted flow's
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
