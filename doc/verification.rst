@@ -928,8 +928,10 @@ congestion state, verdicts and grants are those of the same flow without
 spill. On top of it the model gives cause 11 for a failed ID after the
 stateless checks, counts doorbells of a failed ID in ``COUNTER[18]``, applies
 the command rules by ID (EXISTS for a live or failed ID, OK for a destroy of a
-failed ID with its generation) and takes back the counts of the parked events
-that a host failure drops. Residency is learnt from the host port, because the
+failed ID whatever its generation) and takes back the counts of the parked
+events that a host failure drops. A modify or destroy of a live ID off chip
+has the outcome it would have on chip, and the host memory takes the read it
+starts as it takes a miss's. Residency is learnt from the host port, because the
 engine chooses when to evict: a write-back moves its ID off chip and the last
 beat of a good read moves it on chip.
 
@@ -937,9 +939,8 @@ We read these points of the specification in a particular way:
 
 * Cause 11 takes the place of cause 5 for a failed ID, after the stateless
   checks (causes 0 to 4).
-* A destroy of a failed ID needs its generation, as for a live flow, and a
-  modify of it completes with NO_FLOW. A create of it is checked for BAD_ARG
-  and BAD_PROFILE before EXISTS.
+* A modify of a failed ID completes with NO_FLOW. A create of it is checked
+  for BAD_ARG and BAD_PROFILE before EXISTS.
 * Events parked when their flow fails never take effect, so they count in
   ``COUNTER[45]`` only.
 

@@ -185,7 +185,9 @@ package atr_spill_model_pkg;
     endfunction
 
     // COMMANDS
-    // Create of a live or failed ID is EXISTS; destroy of a failed ID with its generation is OK.
+    // Create of a live or failed ID is EXISTS. A destroy of a failed ID is OK whatever its
+    // generation, and a modify of it is NO_FLOW. A modify or destroy of a live ID off chip is
+    // carried out after its fetch, so its outcome is that of the same command on chip.
     function cmd_result_t command(cmd_t c, longint unsigned t_lo, longint unsigned t_hi);
       cmd_result_t r;
       atr_spill_id e;
@@ -204,7 +206,7 @@ package atr_spill_model_pkg;
           r.cpl.status = CplBadProfile;
         end else if (c.op == CmdCreate) begin
           r.cpl.status = CplExists;
-        end else if (c.op == CmdModify || e.gen != c.gen) begin
+        end else if (c.op == CmdModify) begin
           r.cpl.status = CplNoFlow;
         end else begin
           r.cpl.status = CplOk;

@@ -703,10 +703,25 @@ module tb_atr_spill;
     $display("idle: %0d events, %0d grants, no host transfer", fb_beats, grants);
   endtask
 
+  // Takes a flow's queued beats back and waits until none of its beats is offered.
+  task automatic quiet_flow(int unsigned flow);
+    cmd_busy[flow] = 1'b1;
+    for (int i = fb_queue.size() - 1; i >= 0; i--) if (int'(fb_queue[i].flow) == flow) fb_queue.delete(i);
+    for (int i = db_queue.size() - 1; i >= 0; i--) if (int'(db_queue[i].flow) == flow) db_queue.delete(i);
+    forever begin
+      fb_desc_t fb;
+      db_desc_t db;
+      fb = fb_desc_t'(bus.fb_data);
+      db = db_desc_t'(bus.db_data);
+      if (!(bus.fb_valid && int'(fb.flow) == flow) && !(bus.db_valid && int'(db.flow) == flow)) break;
+      @(negedge clk);
+    end
+  endtask
+
   // Use case 5, spill part: creates over the whole ID space, traffic on random IDs, churn and
   // a profile switch.
   task automatic test_traffic();
-    int unsigned ids, rounds, created;
+    int unsigned ids, rounds, created, churned;
     longint unsigned start, offered0, taken0;
     bit [1:0] resp;
     if (!$value$plusargs("IDS=%d", ids)) ids = 65536;
@@ -734,6 +749,7 @@ module tb_atr_spill;
 
     // random doorbells and ACKs over every ID
     ack_all = 1'b1;
+    churned = 0;
     offered0 = fb_offered;
     taken0 = fb_taken_cycles;
     start = cycle;
@@ -747,16 +763,18 @@ module tb_atr_spill;
         end
       end
 
-      // churn: destroy and recreate one flow in every 2,000 rounds
+      // churn under traffic: destroy and recreate one flow in every 2,000 rounds. Only the flow
+      // itself is kept quiet around its commands, where the order of its events is free.
       if (k % 2000 == 1999) begin
         int unsigned v;
         v = $urandom_range(ids - 1);
-        wait_quiet(200000);
-        if (flow_gen.exists(v)) begin
+        if (flow_gen.exists(v) && !cmd_busy.exists(v)) begin
           bit [7:0] g;
           g = flow_gen[v];
+          quiet_flow(v);
           destroy(v);
           create(v, 32'(g) + 1, v % 2);
+          churned++;
         end
       end
 
@@ -785,6 +803,7 @@ module tb_atr_spill;
     $display("traffic: %0d events over %0d IDs, hit rate %0.2f%% (%0d misses by the model's residency)",
              fb_beats, ids, 100.0 * (1.0 - real'(fb_misses) / real'(fb_beats > 0 ? fb_beats : 1)),
              fb_misses);
+    $display("traffic: %0d flows destroyed and created again under traffic", churned);
     $display("traffic: read latency at the port (address to last beat) mean %0.1f, max %0d cycles over %0d reads",
              real'(host.fetch_cycles_sum) / real'(host.spill_reads > 0 ? host.spill_reads : 1),
              host.fetch_cycles_max, host.spill_reads);
@@ -850,7 +869,7 @@ module tb_atr_spill;
     bit [31:0] value;
     fb_desc_t late;
     db_desc_t dbl;
-    base_setup();
+    base_setup(5);
     create(FlowB, 7);
     ring_db(FlowB, 1 << 20);
     wait_granted(FlowB, 4096, 50000);
@@ -872,6 +891,19 @@ module tb_atr_spill;
     fb_queue.push_back(make_cnp(FlowA));
     fb_queue[0].gen = 8'd1;
     db_queue.push_back(dbl);
+
+    // registers from the first cycle after the reset, before the sweep ends
+    axil.read_value(RegSpillRetry, value);
+    check(value == SpillRetryReset, $sformatf("SPILL_RETRY reads %0d after the reset", value));
+    expect_reg(RegSpillStatus, 32'hFFFF_FFFF, 0, "SPILL_STATUS after the reset");
+    expect_reg(RegSpillRecorded, 32'hFFFF_FFFF, 0, "SPILL_RECORDED after the reset");
+    expect_reg(RegSpillError, 32'hFFFF_FFFF, 0, "SPILL_ERROR after the reset");
+    begin
+      bit [1:0] resp;
+      axil.write(RegSpillBaseLo, SpillBase[31:0], resp);
+      check(resp == 2'b00, $sformatf("SPILL_BASE_LO write during the sweep answers %0d", resp));
+    end
+    expect_reg(RegStatus, 32'h1, 0, "STATUS.init_done after the spill register accesses");
     wait_init();
     wait_quiet(1000);
     check(first_fb_transfer > status_zero_cycle,
@@ -1050,6 +1082,23 @@ module tb_atr_spill;
     wait_quiet(2000);
     wait_cycles(500);
     expect_counter(RejSpillFailed, 1);
+
+    // the destroy of a failed ID ignores the generation and leaves the ID absent
+    reads_seen = 0;
+    run_command(make_cmd(CmdDestroy, FlowA, 8'h55, 0));
+    fb_queue.push_back(make_cnp(FlowA));
+    fb_queue[$].gen = 8'd1;
+    wait_quiet(2000);
+    wait_cycles(500);
+    expect_counter(RejNoFlow, 1);
+    create(FlowA, 2);
+    granted_bytes.delete(FlowA);
+    ring_db(FlowA, 4096);
+    wait_granted(FlowA, 4096, 50000);
+    wait_cycles(3000);
+    check(granted_of(FlowA) == 4096, $sformatf("new flow A granted %0d, expected 4096",
+                                               granted_of(FlowA)));
+    check(host.last_ar_cycle.exists(FlowA) == 0, "no read of flow A's record");
     compare_counters();
   endtask
 
@@ -1111,18 +1160,30 @@ module tb_atr_spill;
     compare_counters();
   endtask
 
-  // S10: destroy and create of flow A while its write-back's response is held.
+  // S10: destroy and create of flow A while its write-back's response is held. The destroy
+  // fetches flow A, so both commands complete only after the response.
   task automatic test_s10();
-    longint unsigned wb_cycle, r_cycle, release_cycle, t0;
+    longint unsigned wb_cycle, r_cycle, release_cycle, t0, destroy_cpl;
+    bit [1:0] resp;
     base_setup();
     host.hold_writes_until = '1;
     evict_a_by_create_b(wb_cycle);
-    destroy(FlowA);
+    push_command(make_cmd(CmdDestroy, FlowA, 1, 0), resp);
+    check(resp == 2'b00, "destroy pushed");
+    push_command(make_cmd(CmdCreate, FlowA, 2, 0), resp);
+    check(resp == 2'b00, "create pushed");
+    wait_cycles(500);
     release_cycle = cycle + 2000;
     host.hold_writes_until = release_cycle;
-    create(FlowA, 2);
+    collect(1, 50000);
+    destroy_cpl = last_cpl_cycle;
+    collect(1, 50000);
+    check(destroy_cpl >= release_cycle, $sformatf("destroy completed at %0d, write response held until %0d",
+                                                  destroy_cpl, release_cycle));
     check(last_cpl_cycle >= release_cycle, $sformatf("create completed at %0d, write response held until %0d",
                                                      last_cpl_cycle, release_cycle));
+    check(host.last_r_cycle.exists(FlowA) && host.last_r_cycle[FlowA] > release_cycle,
+          "destroy fetched flow A after the write response");
     granted_bytes.delete(FlowA);
     ring_db(FlowA, 4096);
     wait_granted(FlowA, 4096, 50000);
@@ -1198,6 +1259,128 @@ module tb_atr_spill;
     compare_counters();
   endtask
 
+  // Flow A, back on chip, is evicted again by a miss on flow B.
+  task automatic evict_a_by_miss_b();
+    longint unsigned t0, wb_cycle;
+    t0 = cycle;
+    fb_queue.push_back(make_cnp(FlowB));
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+    wait_quiet(2000);
+    wait_cycles(500);
+  endtask
+
+  // A command on flow A while it is off chip: a read of its record must come between the push
+  // and the completion.
+  task automatic offchip_command(cmd_t c);
+    longint unsigned push_cycle;
+    bit [1:0] resp;
+    check(!spill.get(FlowA).on_chip, $sformatf("flow A off chip before the %s", c.op.name()));
+    push_cycle = cycle;
+    push_command(c, resp);
+    check(resp == 2'b00, "command push accepted");
+    if (resp != 2'b00) return;
+    collect(1, 50000);
+    check(host.last_r_cycle.exists(FlowA) && host.last_r_cycle[FlowA] > push_cycle &&
+              host.last_r_cycle[FlowA] < last_cpl_cycle,
+          $sformatf("%s of flow A pushed at %0d and completion read at %0d, read data at %0d",
+                    c.op.name(), push_cycle, last_cpl_cycle,
+                    host.last_r_cycle.exists(FlowA) ? host.last_r_cycle[FlowA] : 0));
+  endtask
+
+  // Modify and destroy of flow A while it is off chip, with the right and a wrong generation.
+  // Each is carried out on the fetched flow, and none of these fetches counts as a miss or a
+  // fetch-back.
+  task automatic test_offchip_cmd();
+    longint unsigned wb_cycle;
+    bit [31:0] miss_before, scan_before, miss_after, scan_after;
+    int unsigned misses;
+    base_setup();
+    load_profile(1, make_profile(Rate800G, Rate800G, 10));
+    evict_a_by_create_b(wb_cycle);
+    read_counter(CntMissFetches, miss_before);
+    read_counter(CntScanFetches, scan_before);
+    misses = 0;
+
+    offchip_command(make_cmd(CmdModify, FlowA, 2, 1));
+    evict_a_by_miss_b();
+    misses++;
+
+    // profile 1 grants 1 KB at a time, so the modify shows in every later budget
+    offchip_command(make_cmd(CmdModify, FlowA, 1, 1));
+    ring_db(FlowA, 4096 + 8192);
+    wait_granted(FlowA, 4096 + 8192, 100000);
+    wait_cycles(2 * ack_delay_cycles);
+    wait_quiet(10000);
+    check(granted_of(FlowA) == 4096 + 8192, $sformatf("flow A granted %0d, expected %0d",
+                                                      granted_of(FlowA), 4096 + 8192));
+    evict_a_by_miss_b();
+    misses++;
+
+    offchip_command(make_cmd(CmdDestroy, FlowA, 9, 0));
+    evict_a_by_miss_b();
+    misses++;
+
+    offchip_command(make_cmd(CmdDestroy, FlowA, 1, 0));
+    reads_seen = 0;
+    fb_queue.push_back(make_cnp(FlowA));
+    fb_queue[$].gen = 8'd1;
+    db_queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowA), count: 32'd65536});
+    wait_quiet(2000);
+    wait_cycles(2000);
+    check(reads_seen == 0, $sformatf("%0d reads after the destroy", reads_seen));
+    expect_counter(RejNoFlow, 1);
+    expect_counter(CntDoorbellGen, 1);
+    read_counter(CntMissFetches, miss_after);
+    read_counter(CntScanFetches, scan_after);
+    check(miss_after - miss_before == misses, $sformatf("COUNTER[40] rose by %0d, expected %0d",
+                                                        miss_after - miss_before, misses));
+    check(scan_after == scan_before, $sformatf("COUNTER[41] rose by %0d, expected 0",
+                                               scan_after - scan_before));
+    compare_counters();
+  endtask
+
+  // An ID reused across a spill: events and doorbells of the old generation reach the new flow
+  // neither on chip nor through its fetch.
+  task automatic test_reuse();
+    longint unsigned wb_cycle, t0, r_cycle;
+    fb_desc_t old;
+    base_setup();
+    evict_a_by_create_b(wb_cycle);
+    destroy(FlowA);
+    create(FlowA, 2);
+    granted_bytes.delete(FlowA);
+
+    // old generation on chip
+    old = make_cnp(FlowA);
+    old.gen = 8'd1;
+    fb_queue.push_back(old);
+    fb_queue.push_back(make_cnp(FlowA));
+    db_queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowA), count: 32'd65536});
+    wait_quiet(2000);
+    wait_cycles(500);
+    expect_counter(RejGen, 1);
+    expect_counter(CntDoorbellGen, 1);
+
+    // old generation off chip: the event misses and is rejected after the install
+    t0 = cycle;
+    fb_queue.push_back(make_cnp(FlowB));
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+    wait_quiet(2000);
+    host.hold_reads_until = cycle + 1000;
+    old = make_cnp(FlowA);
+    old.gen = 8'd1;
+    fb_queue.push_back(old);
+    fb_queue.push_back(make_cnp(FlowA));
+    wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
+    ring_db(FlowA, 8192);
+    wait_granted(FlowA, 8192, 100000);
+    wait_cycles(5000);
+    check(granted_of(FlowA) == 8192, $sformatf("new flow A granted %0d, expected 8192",
+                                               granted_of(FlowA)));
+    expect_counter(RejGen, 2);
+    compare_counters();
+  endtask
+
   // WATCHDOG
   initial begin
     longint unsigned limit;
@@ -1249,6 +1432,8 @@ module tb_atr_spill;
       "s10": test_s10();
       "s11": test_s11();
       "s13": test_s13();
+      "offchip_cmd": test_offchip_cmd();
+      "reuse": test_reuse();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

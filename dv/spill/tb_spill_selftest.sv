@@ -259,10 +259,13 @@ module tb_spill_selftest;
     check(spill.doorbell(b) == 32'(CntDoorbellGen), "doorbell of a failed ID in COUNTER[18]");
     r = spill.command(command_of(CmdCreate, 30, 6), 1100, 1200);
     check(r.cpl.status == CplExists, "create of a failed ID is EXISTS");
-    r = spill.command(command_of(CmdDestroy, 30, 3), 1300, 1400);
-    check(r.cpl.status == CplNoFlow, "destroy of a failed ID with another generation");
-    r = spill.command(command_of(CmdDestroy, 30, 4), 1500, 1600);
-    check(r.cpl.status == CplOk && spill.state_of(30) == IdAbsent, "destroy of a failed ID");
+    r = spill.command(command_of(CmdModify, 30, 4), 1300, 1400);
+    check(r.cpl.status == CplNoFlow && spill.state_of(30) == IdFailed, "modify of a failed ID");
+    r = spill.command(command_of(CmdDestroy, 30, 3), 1500, 1600);
+    check(r.cpl.status == CplOk && spill.state_of(30) == IdAbsent,
+          "destroy of a failed ID with another generation");
+    r = spill.command(command_of(CmdDestroy, 30, 3), 1700, 1800);
+    check(r.cpl.status == CplNoFlow, "second destroy of the ID");
     f = spill.feedback(cnp_of(30, 4, 4), 2000);
     check(!f.accepted && f.cause == RejNoFlow, "event of a destroyed ID is cause 5");
   endtask
