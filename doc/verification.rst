@@ -912,9 +912,12 @@ Spill tests
 
 Results are from one run of each test with seed 1 on the shared binary of
 ``make image-spill_default``, and ``make spill_selftest``. The spill unit is
-not yet in the top, so every spill test fails on the engine and is listed in
-``dv/known_failures.txt``. The checks themselves have been exercised only by
-``spill_selftest``.
+in the top, but the event lane has no evict or install op yet, so a create
+beside a live flow of its slot never completes and no record is written back
+or fetched. Every test that needs an evict fails for this reason and is listed
+in ``dv/known_failures.txt``. The checks that need a fetch have been exercised
+only by ``spill_selftest``, and ``spill_traffic`` and ``spill_fetch_back`` have
+not been run on this build.
 
 The spill tests (``dv/spill/tb_atr_spill.sv``) run on one build of the
 default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
@@ -994,29 +997,49 @@ stops after 400 failed checks.
    * - ``spill_idle``
      - 64 flows below 4,096 under traffic with ACKs: no read and no write on
        the master, ``SPILL_STATUS`` and ``SPILL_RECORDED`` read 0
-     - fail: both registers answer SLVERR. No read or write was issued
-       (2,048 events, 2,048 grants)
+     - pass (2,048 events, 2,048 grants, no host transfer)
    * - ``spill_traffic``
      - use case 5: creates of all 65,536 IDs (each one evicts its slot's
        occupant), then 40,000 rounds of doorbells and congestion
        notifications on random IDs with ACKs for every grant, a destroy and
-       create every 2,000 rounds and a profile commit in the middle with
-       feedback held 64 cycles either side. Prints the hit rate, the read
-       latency at the port and feedback acceptance
-     - fail: every create from ID 4,096 on completes with EXISTS; stopped
-       after 400 failed checks
+       create of one flow every 2,000 rounds with the other flows' traffic
+       still running, and a profile commit in the middle with feedback held
+       64 cycles either side. Prints the hit rate, the read latency at the
+       port, feedback acceptance and the flows churned
+     - not run on this build: every create from ID 4,096 on would wait for an
+       evict
    * - ``spill_fetch_back``
      - review R2-1 and S8
-     - fail: the create of flow 5 completes with EXISTS beside flow 4,101,
-       and no write-back or fetch follows
+     - not run on this build: the evict of flow 5 needs the create of flow
+       4,101
    * - ``spill_after_reset``
-     - review R2-5 and S12
-     - fail: spill registers SLVERR, the create of flow 5 beside flow 4,101
-       and of 8,197 after the reset complete with EXISTS
+     - review R2-5 and S12, and ``SPILL_RETRY``, ``SPILL_STATUS``,
+       ``SPILL_RECORDED`` and ``SPILL_ERROR`` read at their reset values and a
+       ``SPILL_BASE_LO`` write answered OKAY during the sweep
+     - fail: the create of flow 5 beside flow 4,101 never completes and no
+       write-back follows. The register checks and the beats offered from the
+       release pass
    * - ``spill_s1`` to ``spill_s13``
-     - one per case below, except S8 and S12
-     - fail, every one: spill registers SLVERR, the create of flow 4,101
-       beside flow 5 completes with EXISTS, and no write-back is seen
+     - one per case below, except S8 and S12. S6 also destroys the failed
+       flow with another generation and creates it again
+     - fail, every one: the create of flow 4,101 beside flow 5 never
+       completes, and no write-back is seen
+   * - ``spill_offchip_cmd``
+     - modify and destroy of flow 5 while it is off chip, with a wrong and
+       with the right generation. Each needs a read of the record between its
+       push and its completion and has the outcome of the command on chip (a
+       modify to a profile of 1 KB quanta shows in the budgets of later
+       grants). ``COUNTER[40]`` rises only by the misses of flow 4,101 that
+       evict flow 5 in between, ``COUNTER[41]`` not at all, and after the
+       destroy an event and a doorbell of flow 5 are rejected with no read
+     - fail: the create of flow 4,101 beside flow 5 never completes
+   * - ``spill_reuse``
+     - flow 5 destroyed while off chip and created again with generation 2.
+       An event and a doorbell of generation 1 are rejected on chip (cause 6,
+       ``COUNTER[18]``). After the new flow is evicted, an event of generation
+       1 misses and is rejected after the install, and the new flow is
+       granted exactly its own 8,192 bytes
+     - fail: the create of flow 4,101 beside flow 5 never completes
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:
@@ -1031,9 +1054,9 @@ ports are seen:
   the 40 cycles after the last beat of its read, with ``SEQ_AHEAD`` 1, so
   that any reorder of flow 5's events becomes a sequence-window reject.
 * S6 looks for a ring record of type 3 (flow failed) with cause 2 and the
-  producer count. "Host errors" under "Spill" calls it a record of type host
-  error, while the record table gives the ID and the producer count to type
-  3 only, so we read it as type 3.
+  producer count.
+* In S10 the destroy of flow 5 off chip fetches it first, so the destroy, and
+  the create behind it, complete only after the held write response.
 * In the second part of ``spill_fetch_back`` the flow keeps its backlog as
   well as the bytes in flight, so inflight is not its only work.
 * We read a held doorbell as counted in ``COUNTER[17]`` or ``[20]`` when it

@@ -209,11 +209,12 @@ failures.
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
   carried with each event.
-- The spill tests (`spill_*` in `dv/spill/test.mk`) fail until the spill unit
-  is in the top: the spill registers answer SLVERR, a create of an ID that
-  aliases a live flow completes with EXISTS, and nothing is written back or
-  fetched. `spill_idle` fails only on the two register reads. The host memory
-  and spill model pass their own self-test (`spill_selftest`).
+- The spill tests (`spill_*` in `dv/spill/test.mk`) other than `spill_idle`
+  fail because the event lane has no evict or install op yet: a create beside
+  a live flow of its slot never completes, no record is written back or
+  fetched, and doorbells behind the evict stall. `spill_traffic` and
+  `spill_fetch_back` are not run until then. The host memory and spill model
+  pass their own self-test (`spill_selftest`).
 - Spill is not connected. `atr_spill` is built and passes its unit tests
   (`spill_cases`, `spill_random`), but `atr_top` does not instantiate it. The
   grant lane and the doorbell path have their evict and install ops, tested at
