@@ -1041,6 +1041,15 @@ stops after 400 failed checks.
        granted exactly its own 8,192 bytes
      - fail: the create of flow 4,101 beside flow 5 never completes
 
+   * - ``spill_by_id``
+     - with flow 5 live, a modify and a destroy of flow 4,101 complete with
+       NO_FLOW, a create of flow 5 with EXISTS, and an event and a doorbell of
+       flow 4,101 are rejected (cause 5, ``COUNTER[18]``). After flow 5 is
+       destroyed, the create of flow 4,101 evicts nothing, the new flow is
+       granted exactly its 8,192 bytes, an event of flow 5 is rejected, and
+       no read or write-back is issued
+     - pass (2,188 checks, 3 grants, no host transfer)
+
 The tests differ from the cases below in a few points, because only the
 ports are seen:
 
@@ -1059,9 +1068,11 @@ ports are seen:
   the create behind it, complete only after the held write response.
 * In the second part of ``spill_fetch_back`` the flow keeps its backlog as
   well as the bytes in flight, so inflight is not its only work.
-* We read a held doorbell as counted in ``COUNTER[17]`` or ``[20]`` when it
-  arrives, against the count the flow had then, as for a doorbell on chip.
-  The specification does not say when a merged doorbell is counted.
+* The specification does not say how held doorbells are counted once they
+  merge. In a test with any held doorbell, ``COUNTER[17]`` and ``[20]`` are
+  not compared one by one. Their sum must lie between the model's sum (each
+  doorbell counted on arrival) and that sum less the number of held
+  doorbells, and S4 checks only the granted total.
 * ``COUNTER[40]``, ``[41]``, ``[46]`` and ``[47]`` have no model value and are
   not compared. The hit rate that ``spill_traffic`` prints counts an event as
   a miss when the testbench's residency view (from the host port) has its ID

@@ -139,6 +139,7 @@ module tb_atr_spill;
   longint unsigned fb_taken_cycles = 0;
   longint unsigned fb_misses = 0;
   longint unsigned db_beats = 0;
+  longint unsigned db_held = 0;  // doorbells that arrived while their flow was off chip
   longint unsigned grants = 0;
   longint unsigned grants_off_chip = 0;
   longint unsigned granted_bytes[int unsigned];
@@ -202,6 +203,7 @@ module tb_atr_spill;
 
   function automatic void on_doorbell(db_desc_t d);
     db_beats++;
+    if (spill.misses(int'(d.flow))) db_held++;
     void'(spill.doorbell(d));
   endfunction
 
@@ -338,6 +340,7 @@ module tb_atr_spill;
     repeat (low_cycles) @(negedge clk);
     law.reset();
     spill.reset();
+    db_held = 0;
     first_fb_ready = 0;
     first_db_ready = 0;
     first_fb_transfer = 0;
@@ -615,10 +618,24 @@ module tb_atr_spill;
 
   // Every counter with a model value: event rejects and accepts, doorbells, grants, commands,
   // epochs, and the spill counters the host port accounts for.
+  // The specification does not say how held doorbells are counted once merged, so with any
+  // held doorbell only the sum of COUNTER[17] and [20] is bounded: each held doorbell may have
+  // been counted once on its own or merged into another.
   task automatic compare_counters();
     for (int i = 0; i < 28; i++) begin
       if (i == 23 || i == 24 || (i >= 12 && i < 16)) continue;
+      if (db_held != 0 && (i == CntDoorbells || i == CntDoorbellStale)) continue;
       expect_counter(i, 64'(law.counter_value(i)));
+    end
+    if (db_held != 0) begin
+      bit [31:0] written, ignored;
+      longint unsigned sum;
+      read_counter(CntDoorbells, written);
+      read_counter(CntDoorbellStale, ignored);
+      sum = law.counter_value(CntDoorbells) + law.counter_value(CntDoorbellStale);
+      check(64'(written) + 64'(ignored) <= sum && 64'(written) + 64'(ignored) + db_held >= sum,
+            $sformatf("COUNTER[17] + [20] = %0d + %0d, expected %0d less at most %0d held", written,
+                      ignored, sum, db_held));
     end
     expect_counter(CntWriteBacks, spill.counter_value(CntWriteBacks));
     expect_counter(CntHostErrors, host.spill_errors);
@@ -822,6 +839,10 @@ module tb_atr_spill;
     host.read_latency_max = FetchBackReadCycles;
     create(FlowB, 7);
     create(FlowA, 1);
+    if (!flow_gen.exists(FlowA)) begin
+      check(1'b0, "flow A created beside flow B");
+      return;
+    end
     acks_for[FlowA] = 1;
     ring_db(FlowA, 1 << 20);
     wait_granted(FlowA, 1024, 100000);
@@ -1004,7 +1025,6 @@ module tb_atr_spill;
     wait_granted(FlowA, 12288, 100000);
     wait_cycles(20000);
     check(granted_of(FlowA) == 12288, $sformatf("flow A granted %0d, expected 12288", granted_of(FlowA)));
-    expect_counter(CntDoorbellStale, 1);
     compare_counters();
   endtask
 
@@ -1381,6 +1401,43 @@ module tb_atr_spill;
     compare_counters();
   endtask
 
+  // Commands, events and doorbells are judged by ID, not by slot: flow 4,101 is absent while
+  // flow 5 holds slot 5, and a create into a slot whose flow was destroyed evicts nothing.
+  task automatic test_by_id();
+    fb_desc_t d;
+    base_setup();
+    create(FlowA, 1);
+    ring_db(FlowA, 4096);
+    wait_granted(FlowA, 4096, 50000);
+    wait_quiet(2000);
+    run_command(make_cmd(CmdModify, FlowB, 1, 0));
+    run_command(make_cmd(CmdDestroy, FlowB, 1, 0));
+    run_command(make_cmd(CmdCreate, FlowA, 2, 0));
+    d = make_cnp(FlowB);
+    d.gen = 8'd1;
+    fb_queue.push_back(d);
+    db_queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowB), count: 32'd65536});
+    wait_quiet(2000);
+    wait_cycles(500);
+    expect_counter(RejNoFlow, 1);
+    expect_counter(CntDoorbellGen, 1);
+
+    destroy(FlowA);
+    create(FlowB, 3);
+    ring_db(FlowB, 8192);
+    d = make_cnp(FlowA);
+    d.gen = 8'd1;
+    fb_queue.push_back(d);
+    wait_granted(FlowB, 8192, 50000);
+    wait_quiet(2000);
+    wait_cycles(3000);
+    check(granted_of(FlowB) == 8192, $sformatf("flow B granted %0d, expected 8192", granted_of(FlowB)));
+    check(reads_seen == 0 && host.spill_writes == 0,
+          $sformatf("%0d reads and %0d write-backs, expected none", reads_seen, host.spill_writes));
+    expect_counter(RejNoFlow, 2);
+    compare_counters();
+  endtask
+
   // WATCHDOG
   initial begin
     longint unsigned limit;
@@ -1434,6 +1491,7 @@ module tb_atr_spill;
       "s13": test_s13();
       "offchip_cmd": test_offchip_cmd();
       "reuse": test_reuse();
+      "by_id": test_by_id();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
