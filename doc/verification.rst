@@ -916,8 +916,7 @@ in the top, but the event lane has no evict or install op yet, so a create
 beside a live flow of its slot never completes and no record is written back
 or fetched. Every test that needs an evict fails for this reason and is listed
 in ``dv/known_failures.txt``. The checks that need a fetch have been exercised
-only by ``spill_selftest``, and ``spill_traffic`` and ``spill_fetch_back`` have
-not been run on this build.
+only by ``spill_selftest``.
 
 The spill tests (``dv/spill/tb_atr_spill.sv``) run on one build of the
 default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
@@ -1004,14 +1003,14 @@ stops after 400 failed checks.
        notifications on random IDs with ACKs for every grant, a destroy and
        create of one flow every 2,000 rounds with the other flows' traffic
        still running, and a profile commit in the middle with feedback held
-       64 cycles either side. Prints the hit rate, the read latency at the
+       64 cycles either side. Prints the hit rate, the latency from a miss to
+       the read address and to the last read beat, the read latency at the
        port, feedback acceptance and the flows churned
-     - not run on this build: every create from ID 4,096 on would wait for an
-       evict
+     - fail: the create of ID 4,096 never completes. The run was stopped
+       after 3 minutes of wall time
    * - ``spill_fetch_back``
      - review R2-1 and S8
-     - not run on this build: the evict of flow 5 needs the create of flow
-       4,101
+     - fail: the create of flow 5 beside flow 4,101 never completes
    * - ``spill_after_reset``
      - review R2-5 and S12, and ``SPILL_RETRY``, ``SPILL_STATUS``,
        ``SPILL_RECORDED`` and ``SPILL_ERROR`` read at their reset values and a

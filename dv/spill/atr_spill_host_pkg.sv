@@ -58,6 +58,14 @@ package atr_spill_host_pkg;
     longint unsigned last_wb_cycle[int unsigned];
     longint unsigned fetch_cycles_sum = 0;
     longint unsigned fetch_cycles_max = 0;
+
+    // fetch latency from the miss, set by the testbench at the beat that misses
+    longint unsigned miss_since[int unsigned];
+    longint unsigned miss_ar_sum = 0;
+    longint unsigned miss_ar_max = 0;
+    longint unsigned miss_data_sum = 0;
+    longint unsigned miss_data_max = 0;
+    longint unsigned miss_fetches = 0;
     bit r_moved = 1'b0;
     bit spill_b_pending = 1'b0;
     int unsigned failures[$];  // IDs whose last try failed, with direction below
@@ -91,6 +99,7 @@ package atr_spill_host_pkg;
       wb_wait.delete();
       tries.delete();
       read_tries.delete();
+      miss_since.delete();
       r_moved = 1'b0;
     endfunction
 
@@ -229,6 +238,10 @@ package atr_spill_host_pkg;
             spill_errors++;
           end
           last_ar_cycle[r.flow] = vif.cycle;
+          if (miss_since.exists(r.flow) && !read_tries.exists(r.flow)) begin
+            miss_ar_sum += vif.cycle - miss_since[r.flow];
+            if (vif.cycle - miss_since[r.flow] > miss_ar_max) miss_ar_max = vif.cycle - miss_since[r.flow];
+          end
         end
         reads.push_back(r);
       end
@@ -263,6 +276,12 @@ package atr_spill_host_pkg;
       last_r_cycle[r.flow] = vif.cycle;
       fetch_cycles_sum += vif.cycle - r.ar_cycle;
       if (vif.cycle - r.ar_cycle > fetch_cycles_max) fetch_cycles_max = vif.cycle - r.ar_cycle;
+      if (miss_since.exists(r.flow)) begin
+        miss_data_sum += vif.cycle - miss_since[r.flow];
+        if (vif.cycle - miss_since[r.flow] > miss_data_max) miss_data_max = vif.cycle - miss_since[r.flow];
+        miss_fetches++;
+        miss_since.delete(r.flow);
+      end
       spill.fetch_done(r.flow, header_of(mem.exists(line) ? mem[line] : '0));
     endfunction
 

@@ -190,7 +190,10 @@ module tb_atr_spill;
     if (first_fb_transfer == 0) first_fb_transfer = cycle;
     fb_beats++;
     fb_taken_cycles++;
-    if (spill.misses(int'(d.flow))) fb_misses++;
+    if (spill.misses(int'(d.flow))) begin
+      fb_misses++;
+      if (!host.miss_since.exists(int'(d.flow))) host.miss_since[int'(d.flow)] = cycle;
+    end
     r = spill.feedback(d, bus.time_ns);
     if (r.ambiguous) check(1'b0, $sformatf("event of flow %0d too close to its create", d.flow));
     fb_taken.push_back(d);
@@ -203,7 +206,10 @@ module tb_atr_spill;
 
   function automatic void on_doorbell(db_desc_t d);
     db_beats++;
-    if (spill.misses(int'(d.flow))) db_held++;
+    if (spill.misses(int'(d.flow))) begin
+      db_held++;
+      if (!host.miss_since.exists(int'(d.flow))) host.miss_since[int'(d.flow)] = cycle;
+    end
     void'(spill.doorbell(d));
   endfunction
 
@@ -824,6 +830,11 @@ module tb_atr_spill;
     $display("traffic: read latency at the port (address to last beat) mean %0.1f, max %0d cycles over %0d reads",
              real'(host.fetch_cycles_sum) / real'(host.spill_reads > 0 ? host.spill_reads : 1),
              host.fetch_cycles_max, host.spill_reads);
+    $display("traffic: miss to read address mean %0.1f, max %0d; miss to last read beat mean %0.1f, max %0d cycles over %0d fetches",
+             real'(host.miss_ar_sum) / real'(host.miss_fetches > 0 ? host.miss_fetches : 1),
+             host.miss_ar_max,
+             real'(host.miss_data_sum) / real'(host.miss_fetches > 0 ? host.miss_fetches : 1),
+             host.miss_data_max, host.miss_fetches);
     $display("traffic: feedback accepted on %0.2f%% of offered cycles over %0d cycles",
              100.0 * real'(fb_taken_cycles - taken0) / real'(fb_offered - offered0 > 0 ?
                                                             fb_offered - offered0 : 1),

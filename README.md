@@ -212,9 +212,9 @@ failures.
 - The spill tests (`spill_*` in `dv/spill/test.mk`) other than `spill_idle`
   fail because the event lane has no evict or install op yet: a create beside
   a live flow of its slot never completes, no record is written back or
-  fetched, and doorbells behind the evict stall. `spill_traffic` and
-  `spill_fetch_back` are not run until then. The host memory and spill model
-  pass their own self-test (`spill_selftest`).
+  fetched, and doorbells behind the evict stall. `spill_idle` and
+  `spill_by_id` pass, and the host memory and spill model pass their own
+  self-test (`spill_selftest`).
 - Spill is not connected. `atr_spill` is built and passes its unit tests
   (`spill_cases`, `spill_random`), but `atr_top` does not instantiate it. The
   grant lane and the doorbell path have their evict and install ops, tested at
