@@ -239,7 +239,9 @@ stream takes one beat per clock.
 A beat that needs a fetch entry is also held while its flow has a write-back
 entry whose rows have not all returned, or whose bitmap bit has not been set
 yet. The bit is cleared when the fetch entry is taken, so it must not be set
-after that. A beat that is held keeps its stream waiting. The cycles are counted in
+after that. It is held as well while a command is in the sequencer for its
+slot, or waits there for its own fetch. A beat that is held keeps its stream
+waiting. The cycles are counted in
 counter 46 for events and 47 for doorbells, and they include cycles in which
 no park entry or fetch entry is free. An event that the ingress has already
 rejected for a stateless cause passes untouched. Replays go into the event
@@ -448,7 +450,11 @@ its op arbiter, and in front of ``atr_db`` for doorbells. The minimal build
 ties the same wires to their idle values and has none of the logic below.
 
 * ``ing_o`` of the event lane feeds ``ev_i``, and ``ev_out_o`` returns to the
-  lane on ``lane_i``. Replays are counted in counter 23 by the lane.
+  lane on ``lane_i``. The lane's ingress makes the stateless checks, and the
+  lane applies replays (``EvReplay``, counted in counter 23) and the rejects
+  with cause 5 and 11. Its evict and install ops are described in the event
+  lane's notes ("Spill ops"), and the timer cancel and re-arm they cause
+  travel on the existing timer result port to ``atr_rto``.
 * ``s_db`` feeds ``db_i``, and ``db_out_o`` goes to ``atr_db`` with its
   ``not_live`` bit on ``s_db_not_live_i``. The doorbell path counts such a
   doorbell in ``COUNTER[18]`` as a generation reject and writes nothing.
@@ -537,7 +543,8 @@ under Verilator 5.052 with assertions on and random initial state.
        beats of one flow offered in every cycle around its evict and install
    * - ``spill_random``
      - ``atr_spill`` alone, 20,000 beats on 200 flows that share 48 slots,
-       with 2% host errors and ``SPILL_RETRY`` 2
+       with 2% host errors and ``SPILL_RETRY`` 2, and modify commands among
+       them, a quarter with a wrong generation
 
 The ring testbench has a host memory model that adds random latency and
 backpressure on every channel, reorders responses across IDs, injects SLVERR
@@ -582,8 +589,8 @@ Its S8 case measures a fetch-back 126 cycles after the eviction, with one flow
 recorded. Its command case checks modify and destroy of a flow in host memory
 with the right and a wrong generation (answered once the flow is back and its
 parked events have replayed, with counters 40 and 41 unchanged), a destroy of
-a failed ID with a wrong generation, a failure during the fetch of a destroy,
-and a create that waits for the fetch entry of its slot. S10 has a create and
+a failed ID with a wrong generation, a destroy during which the fetch or the
+write-back it waits for fails, and a create that waits for the fetch entry of its slot. S10 has a create and
 a destroy that wait for a write response. The case also reads
 ``SPILL_ERROR``, ``SPILL_STATUS``, ``SPILL_RETRY`` and a refused
 ``SPILL_BASE_LO`` write after the failure cases. The fetch-back bound of
