@@ -911,12 +911,10 @@ Spill tests
 -----------
 
 Results are from one run of each test with seed 1 on the shared binary of
-``make image-spill_default``, and ``make spill_selftest``. The spill unit is
-in the top, but the event lane has no evict or install op yet, so a create
-beside a live flow of its slot never completes and no record is written back
-or fetched. Every test that needs an evict fails for this reason and is listed
-in ``dv/known_failures.txt``. The checks that need a fetch have been exercised
-only by ``spill_selftest``.
+``make image-spill_default``, and ``make spill_selftest``, with the spill
+unit, the event lane's evict, install and replay ops and the top's merge of
+them in place. Seeds 2 to 5 were also run once each for every test except
+``spill_traffic`` (see below).
 
 The spill tests (``dv/spill/tb_atr_spill.sv``) run on one build of the
 default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
@@ -1006,23 +1004,22 @@ stops after 400 failed checks.
        64 cycles either side. Prints the hit rate, the latency from a miss to
        the read address and to the last read beat, the read latency at the
        port, feedback acceptance and the flows churned
-     - fail: the create of ID 4,096 never completes. The run was stopped
-       after 3 minutes of wall time
+     - not finished on this build
    * - ``spill_fetch_back``
      - review R2-1 and S8
-     - fail: the create of flow 5 beside flow 4,101 never completes
+     - pass: flow 5 written back at cycle 33,294, its read done at 33,835
+       (541 cycles later, bound 65,536) and granted again at 39,883 with no
+       event or doorbell of its own. The part with bytes in flight passes as
+       well
    * - ``spill_after_reset``
      - review R2-5 and S12, and ``SPILL_RETRY``, ``SPILL_STATUS``,
        ``SPILL_RECORDED`` and ``SPILL_ERROR`` read at their reset values and a
        ``SPILL_BASE_LO`` write answered OKAY during the sweep
-     - fail: the create of flow 5 beside flow 4,101 never completes and no
-       write-back follows. The register checks and the beats offered from the
-       release pass
+     - pass (4,280 checks, no read after the reset, no grant of flow 4,101)
    * - ``spill_s1`` to ``spill_s13``
      - one per case below, except S8 and S12. S6 also destroys the failed
        flow with another generation and creates it again
-     - fail, every one: the create of flow 4,101 beside flow 5 never
-       completes, and no write-back is seen
+     - pass, every one (2,155 to 4,287 checks each)
    * - ``spill_offchip_cmd``
      - modify and destroy of flow 5 while it is off chip, with a wrong and
        with the right generation. Each needs a read of the record between its
@@ -1031,14 +1028,14 @@ stops after 400 failed checks.
        grants). ``COUNTER[40]`` rises only by the misses of flow 4,101 that
        evict flow 5 in between, ``COUNTER[41]`` not at all, and after the
        destroy an event and a doorbell of flow 5 are rejected with no read
-     - fail: the create of flow 4,101 beside flow 5 never completes
+     - pass (2,378 checks, 7 reads: 4 for the commands, 3 for the misses)
    * - ``spill_reuse``
      - flow 5 destroyed while off chip and created again with generation 2.
        An event and a doorbell of generation 1 are rejected on chip (cause 6,
        ``COUNTER[18]``). After the new flow is evicted, an event of generation
        1 misses and is rejected after the install, and the new flow is
        granted exactly its own 8,192 bytes
-     - fail: the create of flow 4,101 beside flow 5 never completes
+     - pass (2,221 checks)
 
    * - ``spill_by_id``
      - with flow 5 live, a modify and a destroy of flow 4,101 complete with

@@ -209,12 +209,9 @@ failures.
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
   carried with each event.
-- The spill tests (`spill_*` in `dv/spill/test.mk`) other than `spill_idle`
-  fail because the event lane has no evict or install op yet: a create beside
-  a live flow of its slot never completes, no record is written back or
-  fetched, and doorbells behind the evict stall. `spill_idle` and
-  `spill_by_id` pass, and the host memory and spill model pass their own
-  self-test (`spill_selftest`).
+- `spill_traffic` (use case 5, spill part) has not finished a run with the
+  spill unit and the event lane's spill ops in place, so it stays listed as a
+  known failure until it has.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
@@ -249,12 +246,10 @@ failures.
   `repair_design` before placement it meets timing with 103.7 ps, on the ID
   table write data that one gate drives to 96 macros. No layout has confirmed
   either figure (`doc/synthesis.rst`, "Spill unit").
-- The spill cases S1 to S13 and the review cases R2-1 and R2-5 run only at the
-  unit, against a lane stand-in. The fetch-back bound (65,536 cycles with 1,024
-  recorded flows and 448-cycle reads) is not measured.
-- `atr_spill` completes a destroy of a live flow that is not on chip without
-  fetching it, so the generation is not checked. The specification has it
-  fetched first, as a modify is.
+- The fetch-back bound (65,536 cycles with 1,024 recorded flows and 448-cycle
+  reads) is measured only with one recorded flow (`spill_fetch_back`: 541
+  cycles from the write-back to the end of the read, 6,589 to the next grant).
+  No test records more than a few flows at once.
 - `atr_spill` has not been synthesized or timed. Its longest paths are likely
   the scanner's candidate (bitmap RAM read, 256-bit find-first-set, fetch
   entry match) into the fetch entry table, and the stream decision into
