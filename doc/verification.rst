@@ -1046,6 +1046,15 @@ stops after 400 failed checks.
        no read or write-back is issued
      - pass (2,188 checks, 3 grants, no host transfer)
 
+   * - ``spill_backpressure``
+     - 300 events for 20 flows that are all off chip, offered back to back
+       while their reads are held: ``SPILL_STATUS`` shows 16 fetch entries
+       and 256 parked events, the stream stalls with events still queued,
+       ``COUNTER[46]`` is above 0 and at most the cycles ``s_fb_tready_o``
+       was seen low, and every event is accepted once the reads return
+     - pass (2,732 checks, ``COUNTER[46]`` 3,873 of 12,066 cycles with
+       ready low, seeds 2 and 3 alike)
+
 The tests differ from the cases below in a few points, because only the
 ports are seen:
 
@@ -1153,10 +1162,10 @@ granted total equals the last producer count.
   turn so the first set is fetched back. Expected: no grant names an evicted
   flow's old node, no reschedule is refused beyond the pool rule, and every
   flow is granted exactly its producer count.
-* Back-pressure: 300 events for 20 flows that are all off chip, offered back
-  to back. Expected: ``s_fb_tready_o`` goes low while fetch or park entries
-  are exhausted, no event is lost (every table write matches the model), and
-  ``COUNTER[46]`` counts the held cycles.
+* Back-pressure (``spill_backpressure``): 300 events for 20 flows that are all
+  off chip, offered back to back. Expected: ``s_fb_tready_o`` goes low while
+  fetch or park entries are exhausted, no event is lost (every table write
+  matches the model), and ``COUNTER[46]`` counts the held cycles.
 
 Not covered
 -----------

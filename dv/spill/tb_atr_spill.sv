@@ -136,6 +136,7 @@ module tb_atr_spill;
   // statistics
   longint unsigned fb_beats = 0;
   longint unsigned fb_offered = 0;
+  longint unsigned fb_ready_low = 0;  // cycles out of reset with s_fb_tready_o low
   longint unsigned fb_taken_cycles = 0;
   longint unsigned fb_misses = 0;
   longint unsigned db_beats = 0;
@@ -178,6 +179,7 @@ module tb_atr_spill;
       end
       #(SampleDelay);
       if (bus.fb_valid) fb_offered++;
+      if (!bus.fb_ready) fb_ready_low++;
       fb_moved = bus.fb_valid && bus.fb_ready;
       db_moved = bus.db_valid && bus.db_ready;
       if (fb_moved) on_feedback(fb_desc_t'(bus.fb_data));
@@ -1449,6 +1451,44 @@ module tb_atr_spill;
     compare_counters();
   endtask
 
+  // Back-pressure: 300 events for 20 flows that are all off chip, offered back to back while
+  // their reads are held. The first 16 flows take every fetch entry and 256 of their events fill
+  // the park entries, so the stream must stall, and no event may be lost.
+  task automatic test_backpressure();
+    int unsigned flows[$];
+    bit [31:0] status, held_cycles;
+    longint unsigned t0, wb_cycle;
+    base_setup();
+    for (int i = 0; i < 20; i++) flows.push_back(10 + i);
+    foreach (flows[i]) create(flows[i], 1);
+    foreach (flows[i]) begin
+      t0 = cycle;
+      create(flows[i] + NumSlots, 2);
+      wait_write_back(flows[i], t0, 20000, wb_cycle);
+    end
+    wait_cycles(500);
+
+    host.hold_reads_until = cycle + 4000;
+    for (int r = 0; r < 17; r++) for (int i = 0; i < 16; i++) fb_queue.push_back(make_cnp(flows[i]));
+    for (int r = 0; r < 7; r++) for (int i = 16; i < 20; i++) fb_queue.push_back(make_cnp(flows[i]));
+    wait_cycles(3000);
+    axil.read_value(RegSpillStatus, status);
+    check(status[4:0] == 5'd16 && status[24:16] == 9'd256,
+          $sformatf("SPILL_STATUS %h while the reads are held, expected 16 fetch entries and 256 parked events",
+                    status));
+    check(fb_queue.size() > 0, "the stream was held while fetch and park entries were exhausted");
+    wait_quiet(50000);
+    wait_cycles(3000);
+    read_counter(CntFbHeld, held_cycles);
+    check(held_cycles > 0 && 64'(held_cycles) <= fb_ready_low,
+          $sformatf("COUNTER[46] = %0d, s_fb_tready_o low in %0d cycles", held_cycles, fb_ready_low));
+    expect_counter(CntEvents, law.counter_value(CntEvents));
+    expect_spill_idle(20000);
+    compare_counters();
+    $display("backpressure: 300 events, COUNTER[46] %0d, ready low %0d cycles", held_cycles,
+             fb_ready_low);
+  endtask
+
   // WATCHDOG
   initial begin
     longint unsigned limit;
@@ -1503,6 +1543,7 @@ module tb_atr_spill;
       "offchip_cmd": test_offchip_cmd();
       "reuse": test_reuse();
       "by_id": test_by_id();
+      "backpressure": test_backpressure();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
