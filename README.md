@@ -212,6 +212,13 @@ failures.
 - `spill_traffic` (use case 5, spill part) has not finished a run with the
   spill unit and the event lane's spill ops in place, so it stays listed as a
   known failure until it has.
+- Events now pass the spill unit's lookup between the event lane's ingress
+  and its issue stage, which adds cycles to every event of the default build.
+  `top_incast_default` finds 4 of 9,572 insertions that miss the 24-cycle
+  rule of "Latency" by one cycle. `top_reset_timers_default` finds 81 path
+  choices of one flow that differ from the model and passes with `SpillEn`
+  off, which points to the same latency. `host_paths` no longer has a
+  failed-path record that a probe grant can be matched with.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
@@ -239,17 +246,24 @@ failures.
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
   or timing run.
-- `atr_spill` at full size misses 2.60 ns before buffering (-1,603.4 ps,
+- `atr_spill` at full size misses 2.60 ns before buffering (-2,629.4 ps,
   `make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f
-  SYNTH_HIERARCHICAL=1`), because the sequencer's job flow register reaches
-  136 pins, 128 of them macro addresses, through one buffer. Buffered by
-  `repair_design` before placement it meets timing with 103.7 ps, on the ID
-  table write data that one gate drives to 96 macros. No layout has confirmed
+  SYNTH_HIERARCHICAL=1`), because its table write data and the sequencer's
+  job flow each drive the macros of three table copies from one gate.
+  Buffered by `repair_design` before placement it meets timing with
+  328.4 ps, on the output `attn_valid_o`. No layout has confirmed
   either figure (`doc/synthesis.rst`, "Spill unit").
-- The fetch-back bound (65,536 cycles with 1,024 recorded flows and 448-cycle
-  reads) is measured only with one recorded flow (`spill_fetch_back`: 541
-  cycles from the write-back to the end of the read, 6,589 to the next grant).
-  No test records more than a few flows at once.
+- A modify or destroy of a flow in host memory takes its fetch entry only in
+  a cycle in which neither stream takes one, and a command waits while its
+  slot has a fetch entry for another flow, so sustained misses can delay a
+  command without a bound. The longest command wait in `make spill_random`
+  (780 modify commands among the traffic) is 3,025 cycles.
+- The review cases R2-1 and R2-5 run at the unit against a lane stand-in and
+  at the top level (`spill_fetch_back`, `spill_after_reset`), and so do the
+  spill cases S1 to S13 (`spill_s*`). The fetch-back bound (65,536 cycles with
+  1,024 recorded flows and 448-cycle reads) is measured only with one recorded
+  flow (`spill_fetch_back`: 541 cycles from the write-back to the end of the
+  read, 6,589 to the next grant).
 - `atr_spill` has not been synthesized or timed. Its longest paths are likely
   the scanner's candidate (bitmap RAM read, 256-bit find-first-set, fetch
   entry match) into the fetch entry table, and the stream decision into
