@@ -913,8 +913,8 @@ Spill tests
 Results are from one run of each test with seed 1 on the shared binary of
 ``make image-spill_default``, and ``make spill_selftest``, with the spill
 unit, the event lane's evict, install and replay ops and the top's merge of
-them in place. Seeds 2 to 5 were also run once each for every test except
-``spill_traffic`` (see below).
+them in place. Seeds 2 and 3 were also run once each for every test except
+``spill_traffic``, with the same results.
 
 The spill tests (``dv/spill/tb_atr_spill.sv``) run on one build of the
 default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
@@ -956,6 +956,8 @@ tests with the read channel and a record region. It checks:
 * a write-back's data reaches memory only with an OKAY response, so a read
   returns exactly what the last good write-back wrote, and a retry must write
   the same record as the failed try;
+* no write-back of an ID starts while another of the same ID still sends its
+  data or waits for its response;
 * the header of every write-back against the model (flow ID, generation,
   written flag, a producer count the model has held, write-back count).
 
@@ -988,9 +990,9 @@ stops after 400 failed checks.
        the model alone: EXISTS for a live and a failed ID, an event parked off
        chip dropped and taken back from ``COUNTER[16]`` by a failure,
        ``SPILL_ERROR``, cause 11 after the stateless checks, a doorbell of a
-       failed ID in ``COUNTER[18]``, the destroy of a failed ID and cause 5
-       after it
-     - pass (25 passed, 0 failed)
+       failed ID in ``COUNTER[18]``, NO_FLOW for a modify of a failed ID, OK
+       for its destroy with another generation and cause 5 after it
+     - pass (26 passed, 0 failed)
    * - ``spill_idle``
      - 64 flows below 4,096 under traffic with ACKs: no read and no write on
        the master, ``SPILL_STATUS`` and ``SPILL_RECORDED`` read 0

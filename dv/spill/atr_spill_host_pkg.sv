@@ -66,6 +66,8 @@ package atr_spill_host_pkg;
     longint unsigned miss_data_sum = 0;
     longint unsigned miss_data_max = 0;
     longint unsigned miss_fetches = 0;
+    int unsigned miss_max_flow = 0;
+    longint unsigned miss_max_cycle = 0;  // the read's last beat of that flow
     bit r_moved = 1'b0;
     bit spill_b_pending = 1'b0;
     int unsigned failures[$];  // IDs whose last try failed, with direction below
@@ -278,7 +280,11 @@ package atr_spill_host_pkg;
       if (vif.cycle - r.ar_cycle > fetch_cycles_max) fetch_cycles_max = vif.cycle - r.ar_cycle;
       if (miss_since.exists(r.flow)) begin
         miss_data_sum += vif.cycle - miss_since[r.flow];
-        if (vif.cycle - miss_since[r.flow] > miss_data_max) miss_data_max = vif.cycle - miss_since[r.flow];
+        if (vif.cycle - miss_since[r.flow] > miss_data_max) begin
+          miss_data_max = vif.cycle - miss_since[r.flow];
+          miss_max_flow = r.flow;
+          miss_max_cycle = vif.cycle;
+        end
         miss_fetches++;
         miss_since.delete(r.flow);
       end
@@ -296,6 +302,20 @@ package atr_spill_host_pkg;
         w.flow = flow_of(vif.m_awaddr);
         w.aw_cycle = vif.cycle;
         w.retry = tries.exists(w.flow);
+
+        // two write-backs of one ID are never in flight together, and a retry follows an error
+        foreach (wb_data[i]) begin
+          if (wb_data[i].flow == w.flow) begin
+            fail($sformatf("write-back of ID %0d while its previous one is still sending data", w.flow));
+            w.retry = 1'b0;
+          end
+        end
+        foreach (wb_wait[i]) begin
+          if (wb_wait[i].flow == w.flow) begin
+            fail($sformatf("write-back of ID %0d while its previous one waits for its response", w.flow));
+            w.retry = 1'b0;
+          end
+        end
         if (vif.m_awid != 4'd0 || vif.m_awlen != 8'(RecordBeats - 1) || vif.m_awsize != 3'd5 ||
             vif.m_awburst != 2'b01) begin
           fail($sformatf("write-back ID %0d len %0d size %0d type %0d", vif.m_awid, vif.m_awlen,

@@ -824,6 +824,7 @@ module tb_atr_spill;
     wait_cycles(4 * ack_delay_cycles);
     wait_quiet(400000);
     wait_cycles(20000);
+    expect_spill_idle(100000);
     compare_counters();
     $display("traffic: %0d events over %0d IDs, hit rate %0.2f%% (%0d misses by the model's residency)",
              fb_beats, ids, 100.0 * (1.0 - real'(fb_misses) / real'(fb_beats > 0 ? fb_beats : 1)),
@@ -837,6 +838,8 @@ module tb_atr_spill;
              host.miss_ar_max,
              real'(host.miss_data_sum) / real'(host.miss_fetches > 0 ? host.miss_fetches : 1),
              host.miss_data_max, host.miss_fetches);
+    $display("traffic: the longest miss was flow %0d, read done at cycle %0d", host.miss_max_flow,
+             host.miss_max_cycle);
     $display("traffic: feedback accepted on %0.2f%% of offered cycles over %0d cycles",
              100.0 * real'(fb_taken_cycles - taken0) / real'(fb_offered - offered0 > 0 ?
                                                             fb_offered - offered0 : 1),
