@@ -147,6 +147,7 @@ module tb_atr_spill;
   longint unsigned last_grant_cycle[int unsigned];
   longint unsigned first_grant_after[int unsigned];
   longint unsigned grant_watch_from = 0;
+  longint unsigned last_grant_any = 0;
   int unsigned acks_for[int unsigned];  // flows answered by the acker
   bit ack_all = 1'b0;
   int unsigned ack_delay_cycles = 600;
@@ -265,6 +266,7 @@ module tb_atr_spill;
     if (!granted_bytes.exists(f)) granted_bytes[f] = 0;
     if (!g.probe) granted_bytes[f] += 64'(g.budget);
     last_grant_cycle[f] = cycle;
+    last_grant_any = cycle;
     if (!first_grant_after.exists(f) && cycle >= grant_watch_from) first_grant_after[f] = cycle;
     if (!g.probe && (ack_all || acks_for.exists(f)) && law.flows.exists(f)) begin
       ack_t a;
@@ -819,11 +821,19 @@ module tb_atr_spill;
         while (fb_queue.size() > 16 || db_queue.size() > 16) @(negedge clk);
       end
     end
-    wait_quiet(400000);
+    // Drain with ACKs still on: a flow left with bytes in flight keeps its work, and two such
+    // flows of one slot would fetch each other back for ever.
+    begin
+      longint unsigned drain_start;
+      drain_start = cycle;
+      while (cycle - drain_start < 1_000_000 &&
+             (fb_queue.size() > 0 || db_queue.size() > 0 || acks.size() > 0 || bus.fb_valid ||
+              bus.db_valid || cycle - last_grant_any < 20000)) begin
+        @(negedge clk);
+      end
+      check(cycle - drain_start < 1_000_000, "traffic drained within 1,000,000 cycles");
+    end
     ack_all = 1'b0;
-    wait_cycles(4 * ack_delay_cycles);
-    wait_quiet(400000);
-    wait_cycles(20000);
     expect_spill_idle(100000);
     compare_counters();
     $display("traffic: %0d events over %0d IDs, hit rate %0.2f%% (%0d misses by the model's residency)",

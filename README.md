@@ -209,9 +209,14 @@ failures.
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
   carried with each event.
-- `spill_traffic` (use case 5, spill part) has not finished a run with the
-  spill unit and the event lane's spill ops in place, so it stays listed as a
-  known failure until it has.
+- `spill_traffic` (use case 5, spill part) failed its end checks in its last
+  finished run, because it turned ACKs off before the end and flows of one
+  slot left with bytes in flight then fetch each other back for ever. It now
+  drains with ACKs on, and stays listed until that version has passed. In
+  that run feedback was accepted on 10.7% of offered cycles, with 12% of
+  events missing and about 1,000 cycles from a miss to its read data, which
+  is what 16 fetch entries allow. Use case 5 gives no acceptance figure for
+  spill.
 - Events now pass the spill unit's lookup between the event lane's ingress
   and its issue stage, which adds cycles to every event of the default build.
   `top_incast_default` finds 4 of 9,572 insertions that miss the 24-cycle
