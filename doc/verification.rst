@@ -1008,15 +1008,13 @@ stops after 400 failed checks.
        port, feedback acceptance and the flows churned. After the rounds the
        test drains with ACKs on, then ``SPILL_STATUS`` must read 0 and every
        counter with a model value must match
-     - fail in the last finished run (842,275 checks passed, 2 failed), which
-       turned ACKs off before the end: ``SPILL_STATUS`` read 0x208 (8 fetch
-       entries, 2 write-back entries) and ``COUNTER[21]`` was one above the
-       model. Flows of one slot left with bytes in flight keep fetching each
-       other back, so transfers and grants went on during the final reads.
-       Hit rate 87.90%, miss to read address 741 cycles mean, miss to the last
-       read beat 982 mean (141,599 at most), read latency at the port 240
-       mean, feedback accepted on 10.73% of offered cycles over 2,711,867
-       cycles, 20 flows churned
+     - pass (852,360 checks, ``SPILL_STATUS`` 0 after the drain). Hit rate
+       89.46%, miss to read address 741 cycles mean, miss to the last read
+       beat 982 mean (141,599 at most, flow 12,147), read latency at the port
+       240 mean, feedback accepted on 12.12% of offered cycles over 3,208,429
+       cycles including the drain, 20 flows churned. An earlier run that
+       turned ACKs off before its end checks failed them, because flows of
+       one slot left with bytes in flight fetch each other back for ever
    * - ``spill_fetch_back``
      - review R2-1 and S8
      - pass: flow 5 written back at cycle 33,294, its read done at 33,835

@@ -169,6 +169,8 @@ the target says otherwise.
 | steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% above | `top_badfb` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,157 notifications, 1,975 delivered alone, 28,989 in 32 coalesced records, 12,193 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,985 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 99.98% and grants on 97.44% of the 100,000 cycles | `host_stall` |
+| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 97,352 events and 87,298 grants match the model, hit rate 89.46% | `spill_traffic` |
+| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 65,536 cycles | read done 541 cycles after its write-back, next grant after 6,589 | `spill_fetch_back` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
@@ -209,14 +211,12 @@ failures.
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
   carried with each event.
-- `spill_traffic` (use case 5, spill part) failed its end checks in its last
-  finished run, because it turned ACKs off before the end and flows of one
-  slot left with bytes in flight then fetch each other back for ever. It now
-  drains with ACKs on, and stays listed until that version has passed. In
-  that run feedback was accepted on 10.7% of offered cycles, with 12% of
-  events missing and about 1,000 cycles from a miss to its read data, which
-  is what 16 fetch entries allow. Use case 5 gives no acceptance figure for
-  spill.
+- In `spill_traffic` (use case 5, spill part) feedback is accepted on 12.1%
+  of offered cycles, with 10.5% of events missing and about 1,000 cycles from
+  a miss to its read data, which is what 16 fetch entries allow. Use case 5
+  gives no acceptance figure for spill. One miss waited 141,355 cycles for
+  its read, which the specification does not bound and which is not
+  explained.
 - Events now pass the spill unit's lookup between the event lane's ingress
   and its issue stage, which adds cycles to every event of the default build.
   `top_incast_default` finds 4 of 9,572 insertions that miss the 24-cycle
