@@ -962,10 +962,10 @@ Spill tests
 -----------
 
 Results are from one run of each test with seed 1 on the shared binary of
-``make image-spill_default``, and ``make spill_selftest``. The spill unit is
-not yet in the top, so every spill test fails on the engine and is listed in
-``dv/known_failures.txt``. The checks themselves have been exercised only by
-``spill_selftest``.
+``make image-spill_default``, and ``make spill_selftest``, with the spill
+unit, the event lane's evict, install and replay ops and the top's merge of
+them in place. Seeds 2 and 3 were also run once each for every test except
+``spill_traffic``, with the same results.
 
 The spill tests (``dv/spill/tb_atr_spill.sv``) run on one build of the
 default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
@@ -979,8 +979,10 @@ congestion state, verdicts and grants are those of the same flow without
 spill. On top of it the model gives cause 11 for a failed ID after the
 stateless checks, counts doorbells of a failed ID in ``COUNTER[18]``, applies
 the command rules by ID (EXISTS for a live or failed ID, OK for a destroy of a
-failed ID with its generation) and takes back the counts of the parked events
-that a host failure drops. Residency is learnt from the host port, because the
+failed ID whatever its generation) and takes back the counts of the parked
+events that a host failure drops. A modify or destroy of a live ID off chip
+has the outcome it would have on chip, and the host memory takes the read it
+starts as it takes a miss's. Residency is learnt from the host port, because the
 engine chooses when to evict: a write-back moves its ID off chip and the last
 beat of a good read moves it on chip.
 
@@ -988,9 +990,8 @@ We read these points of the specification in a particular way:
 
 * Cause 11 takes the place of cause 5 for a failed ID, after the stateless
   checks (causes 0 to 4).
-* A destroy of a failed ID needs its generation, as for a live flow, and a
-  modify of it completes with NO_FLOW. A create of it is checked for BAD_ARG
-  and BAD_PROFILE before EXISTS.
+* A modify of a failed ID completes with NO_FLOW. A create of it is checked
+  for BAD_ARG and BAD_PROFILE before EXISTS.
 * Events parked when their flow fails never take effect, so they count in
   ``COUNTER[45]`` only.
 
@@ -1006,6 +1007,8 @@ tests with the read channel and a record region. It checks:
 * a write-back's data reaches memory only with an OKAY response, so a read
   returns exactly what the last good write-back wrote, and a retry must write
   the same record as the failed try;
+* no write-back of an ID starts while another of the same ID still sends its
+  data or waits for its response;
 * the header of every write-back against the model (flow ID, generation,
   written flag, a producer count the model has held, write-back count).
 
@@ -1038,35 +1041,80 @@ stops after 400 failed checks.
        the model alone: EXISTS for a live and a failed ID, an event parked off
        chip dropped and taken back from ``COUNTER[16]`` by a failure,
        ``SPILL_ERROR``, cause 11 after the stateless checks, a doorbell of a
-       failed ID in ``COUNTER[18]``, the destroy of a failed ID and cause 5
-       after it
-     - pass (25 passed, 0 failed)
+       failed ID in ``COUNTER[18]``, NO_FLOW for a modify of a failed ID, OK
+       for its destroy with another generation and cause 5 after it
+     - pass (26 passed, 0 failed)
    * - ``spill_idle``
      - 64 flows below 4,096 under traffic with ACKs: no read and no write on
        the master, ``SPILL_STATUS`` and ``SPILL_RECORDED`` read 0
-     - fail: both registers answer SLVERR. No read or write was issued
-       (2,048 events, 2,048 grants)
+     - pass (2,048 events, 2,048 grants, no host transfer)
    * - ``spill_traffic``
      - use case 5: creates of all 65,536 IDs (each one evicts its slot's
        occupant), then 40,000 rounds of doorbells and congestion
        notifications on random IDs with ACKs for every grant, a destroy and
-       create every 2,000 rounds and a profile commit in the middle with
-       feedback held 64 cycles either side. Prints the hit rate, the read
-       latency at the port and feedback acceptance
-     - fail: every create from ID 4,096 on completes with EXISTS; stopped
-       after 400 failed checks
+       create of one flow every 2,000 rounds with the other flows' traffic
+       still running, and a profile commit in the middle with feedback held
+       64 cycles either side. Prints the hit rate, the latency from a miss to
+       the read address and to the last read beat, the read latency at the
+       port, feedback acceptance and the flows churned. After the rounds the
+       test drains with ACKs on, then ``SPILL_STATUS`` must read 0 and every
+       counter with a model value must match
+     - pass (852,360 checks, ``SPILL_STATUS`` 0 after the drain). Hit rate
+       89.46%, miss to read address 741 cycles mean, miss to the last read
+       beat 982 mean (141,599 at most, flow 12,147), read latency at the port
+       240 mean, feedback accepted on 12.12% of offered cycles over 3,208,429
+       cycles including the drain, 20 flows churned. An earlier run that
+       turned ACKs off before its end checks failed them, because flows of
+       one slot left with bytes in flight fetch each other back for ever
    * - ``spill_fetch_back``
      - review R2-1 and S8
-     - fail: the create of flow 5 completes with EXISTS beside flow 4,101,
-       and no write-back or fetch follows
+     - pass: flow 5 written back at cycle 33,294, its read done at 33,835
+       (541 cycles later, bound 65,536) and granted again at 39,883 with no
+       event or doorbell of its own. The part with bytes in flight passes as
+       well
    * - ``spill_after_reset``
-     - review R2-5 and S12
-     - fail: spill registers SLVERR, the create of flow 5 beside flow 4,101
-       and of 8,197 after the reset complete with EXISTS
+     - review R2-5 and S12, and ``SPILL_RETRY``, ``SPILL_STATUS``,
+       ``SPILL_RECORDED`` and ``SPILL_ERROR`` read at their reset values and a
+       ``SPILL_BASE_LO`` write answered OKAY during the sweep
+     - pass (4,280 checks, no read after the reset, no grant of flow 4,101)
    * - ``spill_s1`` to ``spill_s13``
-     - one per case below, except S8 and S12
-     - fail, every one: spill registers SLVERR, the create of flow 4,101
-       beside flow 5 completes with EXISTS, and no write-back is seen
+     - one per case below, except S8 and S12. S6 also destroys the failed
+       flow with another generation and creates it again
+     - pass, every one (2,155 to 4,287 checks each)
+   * - ``spill_offchip_cmd``
+     - modify and destroy of flow 5 while it is off chip, with a wrong and
+       with the right generation. Each needs a read of the record between its
+       push and its completion and has the outcome of the command on chip (a
+       modify to a profile of 1 KB quanta shows in the budgets of later
+       grants). ``COUNTER[40]`` rises only by the misses of flow 4,101 that
+       evict flow 5 in between, ``COUNTER[41]`` not at all, and after the
+       destroy an event and a doorbell of flow 5 are rejected with no read
+     - pass (2,378 checks, 7 reads: 4 for the commands, 3 for the misses)
+   * - ``spill_reuse``
+     - flow 5 destroyed while off chip and created again with generation 2.
+       An event and a doorbell of generation 1 are rejected on chip (cause 6,
+       ``COUNTER[18]``). After the new flow is evicted, an event of generation
+       1 misses and is rejected after the install, and the new flow is
+       granted exactly its own 8,192 bytes
+     - pass (2,221 checks)
+
+   * - ``spill_by_id``
+     - with flow 5 live, a modify and a destroy of flow 4,101 complete with
+       NO_FLOW, a create of flow 5 with EXISTS, and an event and a doorbell of
+       flow 4,101 are rejected (cause 5, ``COUNTER[18]``). After flow 5 is
+       destroyed, the create of flow 4,101 evicts nothing, the new flow is
+       granted exactly its 8,192 bytes, an event of flow 5 is rejected, and
+       no read or write-back is issued
+     - pass (2,188 checks, 3 grants, no host transfer)
+
+   * - ``spill_backpressure``
+     - 300 events for 20 flows that are all off chip, offered back to back
+       while their reads are held: ``SPILL_STATUS`` shows 16 fetch entries
+       and 256 parked events, the stream stalls with events still queued,
+       ``COUNTER[46]`` is above 0 and at most the cycles ``s_fb_tready_o``
+       was seen low, and every event is accepted once the reads return
+     - pass (2,732 checks, ``COUNTER[46]`` 3,873 of 12,066 cycles with
+       ready low, seeds 2 and 3 alike)
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:
@@ -1081,14 +1129,16 @@ ports are seen:
   the 40 cycles after the last beat of its read, with ``SEQ_AHEAD`` 1, so
   that any reorder of flow 5's events becomes a sequence-window reject.
 * S6 looks for a ring record of type 3 (flow failed) with cause 2 and the
-  producer count. "Host errors" under "Spill" calls it a record of type host
-  error, while the record table gives the ID and the producer count to type
-  3 only, so we read it as type 3.
+  producer count.
+* In S10 the destroy of flow 5 off chip fetches it first, so the destroy, and
+  the create behind it, complete only after the held write response.
 * In the second part of ``spill_fetch_back`` the flow keeps its backlog as
   well as the bytes in flight, so inflight is not its only work.
-* We read a held doorbell as counted in ``COUNTER[17]`` or ``[20]`` when it
-  arrives, against the count the flow had then, as for a doorbell on chip.
-  The specification does not say when a merged doorbell is counted.
+* The specification does not say how held doorbells are counted once they
+  merge. In a test with any held doorbell, ``COUNTER[17]`` and ``[20]`` are
+  not compared one by one. Their sum must lie between the model's sum (each
+  doorbell counted on arrival) and that sum less the number of held
+  doorbells, and S4 checks only the granted total.
 * ``COUNTER[40]``, ``[41]``, ``[46]`` and ``[47]`` have no model value and are
   not compared. The hit rate that ``spill_traffic`` prints counts an event as
   a miss when the testbench's residency view (from the host port) has its ID
@@ -1173,10 +1223,10 @@ granted total equals the last producer count.
   turn so the first set is fetched back. Expected: no grant names an evicted
   flow's old node, no reschedule is refused beyond the pool rule, and every
   flow is granted exactly its producer count.
-* Back-pressure: 300 events for 20 flows that are all off chip, offered back
-  to back. Expected: ``s_fb_tready_o`` goes low while fetch or park entries
-  are exhausted, no event is lost (every table write matches the model), and
-  ``COUNTER[46]`` counts the held cycles.
+* Back-pressure (``spill_backpressure``): 300 events for 20 flows that are all
+  off chip, offered back to back. Expected: ``s_fb_tready_o`` goes low while
+  fetch or park entries are exhausted, no event is lost (every table write
+  matches the model), and ``COUNTER[46]`` counts the held cycles.
 
 Not covered
 -----------

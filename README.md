@@ -169,6 +169,8 @@ the target says otherwise.
 | steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% above | `top_badfb` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,157 notifications, 1,975 delivered alone, 28,989 in 32 coalesced records, 12,193 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,985 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 99.98% and grants on 97.44% of the 100,000 cycles | `host_stall` |
+| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 97,352 events and 87,298 grants match the model, hit rate 89.46% | `spill_traffic` |
+| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 65,536 cycles | read done 541 cycles after its write-back, next grant after 6,589 | `spill_fetch_back` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
@@ -209,21 +211,12 @@ failures.
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
   carried with each event.
-- With the spill unit in the top, `spill_idle`, `spill_s1` to `spill_s3`,
-  `spill_s5` to `spill_s7`, `spill_s9`, `spill_s11`, `spill_s13` and
-  `spill_after_reset` pass. `spill_s4` expects `COUNTER[20]` for a held
-  doorbell merged behind a later held count, which the unit does not count,
-  and "Counters" does not say whether it should. `spill_s10` expects a destroy
-  of a flow in host memory to complete without a fetch, which "Commands with
-  spill" no longer allows. `spill_fetch_back` passes. `spill_traffic`
-  (65,536 flows, 84,331 events, 40,000 doorbells) fails only at its counter
-  checks at the end: `COUNTER[17]` and `COUNTER[20]` are short by the held
-  doorbells the unit merged (as in `spill_s4`), and `COUNTER[42]` reads
-  110,222 write-backs while the host model saw 110,221 write bursts and the
-  reference expects 110,220. With a reference that
-  bounds the doorbell counters where doorbells were held, only `COUNTER[42]`
-  differs (110,294 against 110,293), and it equals the write bursts seen, so
-  the reference's count of evicts is in question. This has not been settled.
+- In `spill_traffic` (use case 5, spill part) feedback is accepted on 12.1%
+  of offered cycles, with 10.5% of events missing and about 1,000 cycles from
+  a miss to its read data, which is what 16 fetch entries allow. Use case 5
+  gives no acceptance figure for spill. One miss waited 141,355 cycles for
+  its read, which the specification does not bound and which is not
+  explained.
 - `top_reset_timers_default` finds 51 data grants of one flow, after the
   reset in mid-run, whose path differs from the model's smooth weighted round
   robin (the first with no path in the uncertain set). The same tree built
@@ -303,13 +296,12 @@ failures.
   slot has a fetch entry for another flow, so sustained misses can delay a
   command without a bound. The longest command wait in `make spill_random`
   (780 modify commands among the traffic) is 3,025 cycles.
-- The review cases R2-1 and R2-5 run only at the unit, against a lane
-  stand-in. The spill cases S1 to S13 run there and at the top level
-  (`spill_s*`). The fetch-back bound (65,536 cycles with 1,024
-  recorded flows and 448-cycle reads) is not measured.
-- `atr_spill` completes a destroy of a live flow that is not on chip without
-  fetching it, so the generation is not checked. The specification has it
-  fetched first, as a modify is.
+- The review cases R2-1 and R2-5 run at the unit against a lane stand-in and
+  at the top level (`spill_fetch_back`, `spill_after_reset`), and so do the
+  spill cases S1 to S13 (`spill_s*`). The fetch-back bound (65,536 cycles with
+  1,024 recorded flows and 448-cycle reads) is measured only with one recorded
+  flow (`spill_fetch_back`: 541 cycles from the write-back to the end of the
+  read, 6,589 to the next grant).
 - `atr_spill` has not been synthesized or timed. Its longest paths are likely
   the scanner's candidate (bitmap RAM read, 256-bit find-first-set, fetch
   entry match) into the fetch entry table, and the stream decision into
