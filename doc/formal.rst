@@ -340,7 +340,7 @@ Task             Environment                                      Depth  Result 
 The rest of each wall time is the model build and, for a failure, the replay
 of the trace.
 
-``make formal`` runs every task above. ``tight`` and ``probetight`` are
+``make formal`` runs every task above except ``failover``. ``tight`` and ``probetight`` are
 expected to fail, and sby counts that as success although their status reads
 FAIL. ``tight``, ``failover``, ``probe`` and ``probetight`` write their trace
 with the Yosys simulator (``vcd_sim``) rather than a replay in smtbmc, which
@@ -479,7 +479,14 @@ design, shows both causes:
    data grant was taken by step 43.
 
 Now an op that leaves its flow scheduled clears the bit at retire, a command
-that inserts the flow included, so neither reschedule op is started.
+that inserts the flow included, so the first reschedule op is not started. The
+clear wins over a doorbell in the retire cycle, but an event-lane set survives,
+because a probe request or a gap fall must reach a flow in the wheel. The pass
+at bound 19, the depth 46 run and the table above were made while the clear
+dropped event-lane sets too. After event-lane sets were kept, ``failover``
+failed with bound 19 in step 43 (``make formal-grant_failover``), and it is
+open again and left out of ``make formal``. In its trace the create inserts the flow in step 23, the pop issued in step 27 sends a probe grant for path 0 (on ``m_gnt`` in step 33) and puts the flow back in its ready list, and a publish in that pop's retire cycle (step 32) starts a reschedule op in step 34, which stops pops until it retires in step 39. The pop turn then lets the node pop in step 42, too late for step 43. A bound that holds with the event-lane set kept has not been searched for. The other grant tasks were
+not run again.
 
 ``probe`` checks ``ProbeProgress_A`` alone, with up to three probe requests
 per path. With a bound of 12 it passes to depth 42. A bound of 12 can first be

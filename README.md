@@ -236,12 +236,13 @@ failures.
   that flow arriving in those cycles would be parked and dropped by the unit
   but expected as a reject by the testbench. The directed cases keep the flow
   quiet there, and the random runs have not hit it.
-- Grant latency with a failed or probing path is proven only for a flow that
-  became healthy in the first possible step: the formal task `failover`
-  (`make formal-grant_failover`) passes with a bound of 19 cycles to depth 44,
-  where a wait of 19 can first be seen. One run at depth 46 (a copy of the
-  task file) also passed, covering flows healthy in the first three steps. A bound of 18 fails on a probe grant
-  that takes the place of a data decision, as specified.
+- Grant latency with a failed or probing path is not proven. The formal task
+  `failover` (`make formal-grant_failover`, bound 19, depth 44) fails in step
+  43 and is left out of `make formal`: a publish in the retire cycle of a pop
+  that sent a probe grant starts a reschedule op, which the grant lane keeps so
+  that probe requests and gap falls reach a flow in the wheel. With the clear
+  dropping event-lane sets too, the task passed to depths 44 and 46. No passing
+  bound with event-lane sets kept has been searched for.
 - A probe request or a gap fall of more than a quarter that is published in
   S2 to S4 of a grant-lane op that leaves the flow scheduled takes effect at
   the flow's next pop (at most one grant spacing later) rather than through a
@@ -294,7 +295,7 @@ failures.
   probe requests and replies and path failure (`formal-ctx_inflight`,
   k-induction), and probe grants for a flow with every path failed are proven
   within 12 cycles (`formal-grant_probe`, bounded, depth 42). The data-grant
-  bound with a failed or probing path is proven only shallowly (see above). Formal proofs
+  bound with a failed or probing path is not proven (see above). Formal proofs
   are bounded and shallow for the wheel (16 and 20 steps) and the grant lane
   (31 to 44 steps). `formal-ctx_reject` takes about 7 minutes on a loaded
   machine, and `formal-grant_progress` took 24 minutes on a host with a load
