@@ -195,13 +195,10 @@ Not covered
 
 * The grant lane is proved only to the depths given in "Grant lane" below,
   and its progress bounds only in a narrowed environment with one flow.
-* The grant latency bound with the other path failed or probing (``failover``,
-  bound 19) is proved only for a flow that became healthy in step 24 (steps 24
-  to 26 in one run at depth 46), with one
-  flow, at most one probe request per path and no attention on a scheduled
-  flow other than probe requests (``SchedAttn`` 0). The pop turn after a
-  reschedule op is therefore barely exercised by the proofs, and it is tested
-  only by ``sched_storm``.
+* No grant latency bound is proved for a flow whose other path is failed or
+  probing. ``failover`` fails with bound 19 since event-lane attention is kept
+  at retire, as described under "Path failure and probes". The pop turn after
+  a reschedule op is tested only by ``sched_storm``.
 * The whole of ``atr_ctx``, as described above. The inflight properties are
   proved on modify A alone, so the GRANTED mirror read, the forward network
   that feeds the merged rows, the timer check that queues path ops and the
