@@ -299,7 +299,7 @@ module tb_atr_spill;
   always @(negedge clk) begin
     if (!ev_every_cycle) begin
       ev_valid = ev_queue.size() != 0 && ($urandom_range(99) < src_pct);
-      if (ev_valid) ev = '{desc: ev_queue[0], t32: cycle, early_reject: 1'b0};
+      if (ev_valid) ev = '{desc: ev_queue[0], t32: cycle, early_reject: 1'b0, early_cause: reject_e'(0)};
     end
     if (!db_every_cycle) begin
       db_valid = db_queue.size() != 0 && ($urandom_range(99) < src_pct);
