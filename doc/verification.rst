@@ -556,9 +556,9 @@ other rows are from the earlier run and were not repeated.
        reset, counters against the model
      - reset with timers armed, first-cycle access
      - pass in the minimal build in the last CI run. Default build passes
-       (``make top_reset_timers_default``): 480 timeouts and 625 probe requests
-       before the reset, 13,001 data-grant paths checked, 4,669 of them against
-       an uncertain view and 12,362 with only one possible path, 32 grants
+       (``make top_reset_timers_default``): 480 timeouts and 588 probe requests
+       before the reset, 12,761 data-grant paths checked, 4,656 of them against
+       an uncertain view and 12,078 with only one possible path, 32 grants
        after which credit states were dropped beyond 32, no mismatch
    * - ``top_paths_fail``
      - default build, one flow with 4 paths at 25 B/ns each, 3 us delay,
@@ -909,7 +909,10 @@ again. Their figures in the table were not compared with that run. At
 ``host_paths`` fails only its entropy comparison, which found no failed
 record followed by a probe grant of its flow before the flow's next record
 (0 of 9 compared, 1 recovered record compared). ``host_paths`` fails the
-same way at 95d0ca2.
+same way at 95d0ca2. With the shorter event path, and with the grant lane's
+retire clear as well, it passes (``make host_paths``, seed 1): 11 failed and
+4 recovered records, of which 1 failed and 2 recovered records were compared.
+Which records can be compared depends on timing (README, "Known issues").
 
 The model chooses the sampled events itself, in beat order over all flows.
 The ring may still hold the records of different flows in any order, so a

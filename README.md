@@ -224,13 +224,6 @@ failures.
   bounds the doorbell counters where doorbells were held, only `COUNTER[42]`
   differs (110,294 against 110,293), and it equals the write bursts seen, so
   the reference's count of evicts is in question. This has not been settled.
-- `top_reset_timers_default` finds 51 data grants of one flow, after the
-  reset in mid-run, whose path differs from the model's smooth weighted round
-  robin (the first with no path in the uncertain set). The same tree built
-  with `SpillEn` off passes with none, and the cause has not been found.
-  `host_paths` no longer has a failed-path record that a probe grant can be
-  matched with, so its entropy comparison fails with nothing compared, while
-  every count check passes.
 - A top-level test of two IDs that share one slot and evict each other
   found that grants after an install carry the entropy of the slot's other
   flow, that a modify made while the flow was in host memory is followed by
@@ -275,15 +268,17 @@ failures.
   evict each other through the fetch-back scanner without a grant in between
   (an earlier version of the test saw 18,414 swaps and 96 grants in 3.4
   million cycles), so the test gives one flow work at a time.
-- `host_paths` fails since the event lane takes its beats through the spill
-  unit, on one check only: the entropy of a failed record is compared with the
-  flow's next probe grant before the flow's next record, and none of the 9
-  failed records had one (seed 1), so that comparison did not run. Every
-  other check passes, `COUNTER[16]` among them. The flows have one path, and
-  a filler probe reply recovers a failed path whether or not a probe grant
-  has gone out ("Path health"), so whether a probe grant falls between the
-  two records depends on timing. Which records met this case was not
-  traced.
+- `host_paths` compares the entropy of a failed-path record with a probe
+  grant only when the path stays failed for one probe interval and the
+  flow's next record is not folded, so whether the comparison runs depends
+  on timing. The flows have one path, and a filler probe reply recovers a
+  failed path whether or not a probe grant has gone out ("Path health").
+  With seed 1, 1 of 11 failed records is compared. Of the rest, 7 are
+  followed by a folded record and 3 recover 10 to 20 us after the failure,
+  before the first probe is due. In the four cases where a probe grant of
+  the flow followed within 25 us, it came 21.4 us after the record and
+  carried the record's entropy. An earlier event-lane timing compared none
+  of 9 failed records and failed the test.
 - `top_incast_default` fails since the event lane takes its beats through the
   spill unit: 4 of 9,572 insertions use a gap that an event 24 or 25 cycles
   older had already replaced, where the specification allows 24 ("Latency").
