@@ -279,6 +279,13 @@ failures.
   the flow followed within 25 us, it came 21.4 us after the record and
   carried the record's entropy. An earlier event-lane timing compared none
   of 9 failed records and failed the test.
+- A `probe_ns` below `rto_ns` does not bring the first probe forward. A copy
+  of `host_paths` with `probe_ns` 8,000 ns gave the same records and grants
+  as with 20,000 ns, the first probe 21.4 us after each failure. The failure
+  is made by a timer op after the check, and that check re-arms at `t32` +
+  `cap` ("Retransmit timeout"), so no check falls at `progress + probe_ns`.
+  "Path health" says the first probe leaves one probe interval after the
+  failure, which then holds only for a `probe_ns` of at least `rto_ns`.
 - `top_incast_default` fails since the event lane takes its beats through the
   spill unit: 4 of 9,572 insertions use a gap that an event 24 or 25 cycles
   older had already replaced, where the specification allows 24 ("Latency").
