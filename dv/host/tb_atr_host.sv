@@ -1035,9 +1035,9 @@ module tb_atr_host;
       if (i < 16) fabric.mute[ids[i]] = 1'b1;
     end
     tel_sample_write(3);
-    // Filler probe replies reach a muted flow about once in 6,400 cycles, so a failed path is
+    // Filler probe replies reach a muted flow about once in 16,000 cycles, so a failed path is
     // sometimes recovered before its first probe grant and sometimes after it.
-    muted_fill_per_mille = 5;
+    muted_fill_per_mille = 2;
     fabric.link_bytes_per_ns[0] = 100.0;
     fabric.ecn_threshold_bytes = 1.0e12;
     fabric.delay_ns = 2000;

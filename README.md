@@ -217,13 +217,6 @@ failures.
   gives no acceptance figure for spill. One miss waited 141,355 cycles for
   its read, which the specification does not bound and which is not
   explained.
-- `top_reset_timers_default` finds 51 data grants of one flow, after the
-  reset in mid-run, whose path differs from the model's smooth weighted round
-  robin (the first with no path in the uncertain set). The same tree built
-  with `SpillEn` off passes with none, and the cause has not been found.
-  `host_paths` no longer has a failed-path record that a probe grant can be
-  matched with, so its entropy comparison fails with nothing compared, while
-  every count check passes.
 - A top-level test of two IDs that share one slot and evict each other
   found that grants after an install carry the entropy of the slot's other
   flow, that a modify made while the flow was in host memory is followed by
@@ -268,18 +261,23 @@ failures.
   evict each other through the fetch-back scanner without a grant in between
   (an earlier version of the test saw 18,414 swaps and 96 grants in 3.4
   million cycles), so the test gives one flow work at a time.
-- `host_paths` fails since the event lane takes its beats through the spill
-  unit, on one check only: the entropy of a failed record is compared with the
-  flow's next probe grant before the flow's next record, and none of the 9
-  failed records had one (seed 1), so that comparison did not run. Every
-  other check passes, `COUNTER[16]` among them. The flows have one path, and
-  a filler probe reply recovers a failed path whether or not a probe grant
-  has gone out ("Path health"), so whether a probe grant falls between the
-  two records depends on timing. Which records met this case was not
-  traced.
-- `top_incast_default` fails since the event lane takes its beats through the
-  spill unit: 4 of 9,572 insertions use a gap that an event 24 or 25 cycles
-  older had already replaced, where the specification allows 24 ("Latency").
+- `host_paths` compares the entropy of a failed-path record with a probe
+  grant only when the path stays failed for one probe interval and the
+  flow's next record is not folded, so whether the comparison runs depends
+  on timing. The flows have one path, and a filler probe reply recovers a
+  failed path whether or not a probe grant has gone out ("Path health").
+  With filler replies reaching a muted flow once in about 6,400 cycles, 1 of
+  11 failed records was compared with seed 1, and an earlier event-lane
+  timing compared none of 9 and failed the test. The filler now reaches a
+  muted flow once in about 16,000 cycles, and a copy of the test with that
+  rate compared 4, 4 and 7 failed records with seeds 1, 2 and 3.
+- A `probe_ns` below `rto_ns` does not bring the first probe forward. A copy
+  of `host_paths` with `probe_ns` 8,000 ns gave the same records and grants
+  as with 20,000 ns, the first probe 21.4 us after each failure. The failure
+  is made by a timer op after the check, and that check re-arms at `t32` +
+  `cap` ("Retransmit timeout"), so no check falls at `progress + probe_ns`.
+  "Path health" says the first probe leaves one probe interval after the
+  failure, which then holds only for a `probe_ns` of at least `rto_ns`.
 - An install that finds its slot still scheduled, because the evicted flow's
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
