@@ -774,7 +774,8 @@ module atr_ctx
   always_comb begin
     ccu_in             = '0;
     ccu_in.kind        = cc_kind_q;
-    ccu_in.flow        = cc_q.op.flow;
+    // Take the ID from the row, because a timer op carries only the slot in op.flow.
+    ccu_in.flow        = cc_img_q.flow.flow;
     ccu_in.path        = cc_q.op.path;
     ccu_in.npaths      = cc_current.flow.npaths;
     ccu_in.srtt        = cc_current.path.rtt.srtt;
@@ -923,6 +924,9 @@ module atr_ctx
                                      rd_q) |-> !same_flow(ma_q, rd_q))
   `ATR_ASSERT(CcuPubFlow_A, cc_pub_flow == same_flow(pub, cc_q))
   `ATR_ASSERT(CcuPubPath_A, cc_pub_path == same_path(pub, cc_q))
+  `ATR_ASSERT(
+      CcuFlowOfRow_A,
+      ccu_valid |-> ccu_in.flow[FlowSlotWidth-1:0] == slot_of(cc_q) && (cc_q.op.timer != TimerNone || ccu_in.flow == cc_q.op.flow))
   `ATR_ASSERT(ReplayOwedBound_A, replay_owed_q < ReplayWidth'(4))
   `ATR_ASSERT(InstallAlone_A, rd_install && rd_q.op.path == '0 |-> rd_flow_sel == '0)
 
