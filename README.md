@@ -265,16 +265,18 @@ failures.
   RTL and is checked by an assertion in simulation. The queue's port select
   adds a multiplexer to the attention inputs of the grant lane, on the
   run-state loop of the doorbell path, which has not been timed since.
-- `top_spill_alias` (default build) fails. After an install, every grant of
-  either flow of the shared slot carries the other flow's entropy values. A
-  flow evicted with no work left (granted and drained) comes back anyway, and
-  from then on the two flows evict each other (2,546 reads, `COUNTER[41]`
-  2,525 with seed 1), so the high flow is not granted. A
-  modify of a flow off chip completes OK, but the flow then publishes its old
-  weights. With both flows holding work, the specification itself lets them
-  evict each other through the fetch-back scanner without a grant in between
-  (an earlier version of the test saw 18,414 swaps and 96 grants in 3.4
-  million cycles), so the test gives one flow work at a time.
+- `top_spill_alias` (default build) fails, on the test's premise that the low
+  flow has no work when the create of the high flow evicts it. The test's
+  drain stops the fabric model, so bytes granted to the low flow are not yet
+  acknowledged at that evict (seed 1: C 8,192 against G 20,480 on path 0, and
+  four paths in flight). The record therefore has work set, as "Fetch-back"
+  requires for a flow with inflight bytes, and the scanner fetches the flow
+  back (`COUNTER[41]` 4, 13 reads where the test expects 0 and 3). The model
+  does not expect the installs and PARAM writes that follow, and 14 path
+  choices of the high flow then differ from it. The modify of the low flow
+  off chip also fails a check: the install publishes PARAM_FLOW with the
+  record's weights (those of the create), and the modify then publishes its
+  own, while the model expects only the second write.
 - `host_paths` fails since the event lane takes its beats through the spill
   unit, on one check only: the entropy of a failed record is compared with the
   flow's next probe grant before the flow's next record, and none of the 9
