@@ -55,7 +55,9 @@ says so.
        judged when it pops. A per-slot mask of tickets still in the wheel
        and a pool rule refuse unsafe reschedules (see R2-4).
      - ``wheel_directed`` (ticket wrap, pool rule, churn), ``top_churn``;
-       the evict part waits for spill (test plan, review row 4 evict)
+       evicts of flows with backlog run at the top in ``spill_traffic``,
+       which checks grants against the model, and ``sched_spill`` evicts a
+       flow waiting in the wheel; no test counts the stale nodes
    * - 5
      - A lone 800 Gb/s flow after a 2,000-cycle stall gets a due in the
        past, lands behind the fine pointer and waits a whole revolution.
@@ -88,8 +90,7 @@ says so.
        applied as a doorbell.
      - ``model`` (spill model, S3 and S4); ``db_alias`` and ``db_direct``
        (another ID installed into an evicted slot, held counts ahead, behind
-       and of another generation); top-level cases S3 and S4 wait for the
-       spill unit in the top
+       and of another generation); ``spill_s3`` and ``spill_s4`` at the top
    * - 8
      - A fetch error drops held doorbells and parked ACKs. A write-back
        error lets the next fetch install an old record.
@@ -99,8 +100,8 @@ says so.
        and reported with its last producer count. A failure also cancels a
        fetch that waits for the failed write-back and drops and counts the
        parked events.
-     - ``model`` (spill model, S5 to S7); spill not built yet, cases S5 to
-       S7 in the test plan
+     - ``model`` (spill model, S5 to S7); ``spill_s5`` to ``spill_s7`` at
+       the top and ``spill_cases``, ``spill_random`` at the unit
    * - 9
      - With 4,096 flows and eight paths nearly every event is an epoch op
        that raises a window. Attention then takes one slot in 16 and grants
@@ -148,8 +149,10 @@ says so.
      - Evicted flows with backlog, inflight or a probing path are recorded
        in a bitmap of one bit per ID and fetched back in rotation within
        the bound the specification states.
-     - ``model`` (spill model, S8, without the time bound); spill not built
-       yet, in the test plan
+     - ``model`` (spill model, S8, without the time bound);
+       ``spill_fetch_back`` at the top (one recorded flow, fetched back 541
+       cycles after its write-back); the bound with 1,024 recorded flows is
+       not measured
    * - R2-2
      - With per-event byte counts, each lost or rejected ACK leaks its bytes
        into G - C for good, and a 64 KB window closes after about 16 losses.
@@ -182,8 +185,8 @@ says so.
        cleared by the init sweep and checked before any fetch. No port
        accepts a transfer before the sweep ends, and the host port is
        reset with the engine.
-     - ``model`` (spill model, S11 to S13); spill not built yet, in the
-       test plan
+     - ``model`` (spill model, S11 to S13); ``spill_after_reset``,
+       ``spill_s11`` and ``spill_s13`` at the top
    * - R2-6
      - A late doorbell moves the producer count back, and the backlog
        becomes about 4 GB.

@@ -302,11 +302,6 @@ failures.
   1,024 recorded flows and 448-cycle reads) is measured only with one recorded
   flow (`spill_fetch_back`: 541 cycles from the write-back to the end of the
   read, 6,589 to the next grant).
-- `atr_spill` has not been synthesized or timed. Its longest paths are likely
-  the scanner's candidate (bitmap RAM read, 256-bit find-first-set, fetch
-  entry match) into the fetch entry table, and the stream decision into
-  `ev_ready_o` and `db_ready_o`. Its RAMs hold about 790 Kbit, of which the
-  three copies of the ID state table take 393 Kbit.
 - The spill testbench takes an ID as failed when the flow-failed record is
   handed over, a few cycles before the unit writes the ID table. An event for
   that flow arriving in those cycles would be parked and dropped by the unit
