@@ -107,9 +107,10 @@ for example `make top_pacing_800g`, and a single mutant by its row, for example
 `make mutants` applies each fault of `dv/mutants/table.tsv` to a copy of the
 tree and runs the test named in its row, once that test has passed on the
 unchanged tree. The faults are deliberate test bugs and never a switch in the
-design. The table holds 41 faults, 21 of them in control logic: 30 from the
-core units, four from the event ring, host master and telemetry, two from the
-flow timers, one from the path choice and four from the spill unit. Rows M004
+design. The table holds 43 faults, 22 of them in control logic: 30 from the
+core units, six from the event ring, host master and telemetry, two from the
+flow timers, one from the path choice and four from the spill unit. M051 and
+M052 in the host master are killed by `evt_small`. Rows M004
 and M007 drew a fault that left the line unchanged, M016 drew an assertion
 line, M039 and M042 drew a stuck-at fault equal to the constant already
 assigned, and M047 drew a fault that does not compile, so these six are kept
