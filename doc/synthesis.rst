@@ -887,6 +887,19 @@ jobs, with a peak of 7.8 GB in detailed routing.
      - 1,286.7 ps
      - 7.6 ps
 
+The host memory master ``atr_hmem`` was tried alone with::
+
+   make pnr SYN_BLOCK=atr_hmem SYN_FLIST=rtl/atr_common.f \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/host/atr_host_pkg.sv rtl/common/atr_fifo.sv
+     rtl/common/atr_skid.sv rtl/common/atr_rr_arb.sv rtl/host/atr_hmem.sv" SYN_CORES=2
+
+Its 1,820 pins do not fit the die perimeter at the default utilization of 40%,
+and pin placement stops. With ``CORE_UTILIZATION=25`` the run reached clock
+tree synthesis, where hold repair on the input flops of the skid buffers
+stopped at the flow's buffer limit after 1,216 buffers, with a worst hold
+slack of -43.4 ps. The unit is mostly wide ports straight into registers, so
+its hold budget belongs to the top, and it was not laid out alone.
+
 RAM tiling
 ----------
 
