@@ -121,7 +121,6 @@ module tb_atr_ctx #(
       .install_valid_i(install_valid),
       .install_ready_o(install_ready),
       .install_i    (install),
-      .install_done_o(),
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),

@@ -87,7 +87,6 @@ module tb_atr_ctx_standin #(
       .install_valid_i(1'b0),
       .install_ready_o(),
       .install_i    ('0),
-      .install_done_o(),
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),
