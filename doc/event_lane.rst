@@ -377,10 +377,6 @@ decode stage feeds the residency stage directly and every port below stays idle.
      - in
      - ``spill_install_beat_t``
      - beats 0 to 15 of a fetched record, ``last`` on beat 15
-   * - ``install_done_o``
-     - out
-     - ``logic``
-     - the last install micro-op publishes, for the grant lane's install
 
 ``lane_ready_o`` is high when the residency register is empty or its op issues in the cycle,
 and after the init sweep. ``evict_ready_o`` is low from an evict's handshake until its beat 15

@@ -359,13 +359,9 @@ evict waits in the hold register until the last beat has left.
 
 Install beats are taken from ``install_*`` into a restore register
 (``sched_restore_t``) while it is free. The install op issues once the last
-beat is in and the event lane has published the same install
-(``install_published_i``, one pulse per install). The attention it sets can
-grant at once, and a grant before that publish would read the previous
-occupant's PARAM_FLOW and PARAM_PATH. At retire it writes PACE, every GRANTED
-entry of the build and the path-choice row as plain writes, frees the register
-and sets the slot's attention bit, so the attention server wakes a flow with
-backlog. The record
+beat is in. At retire it writes PACE, every GRANTED entry of the build and the
+path-choice row as plain writes, frees the register and sets the slot's
+attention bit, so the attention server wakes a flow with backlog. The record
 layout and its split with the event lane are in ``doc/host.rst`` ("Record
 beats").
 

@@ -451,7 +451,6 @@ module atr_grant_fv
       .install_valid_i   (1'b0),
       .install_ready_o   (),
       .install_i         ('0),
-      .install_published_i(1'b0),
       .init_done_o      (sched_init_done)
   );
 

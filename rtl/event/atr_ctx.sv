@@ -43,7 +43,6 @@ module atr_ctx
     input logic install_valid_i,
     output logic install_ready_o,
     input spill_install_beat_t install_i,
-    output logic install_done_o,  // last install op publishes
     input logic cmd_valid_i,
     output logic cmd_ready_o,
     input cmd_t cmd_i,
@@ -474,8 +473,7 @@ module atr_ctx
   logic      rd_install;
 
   assign install_hold = iss_install && (iss.op.path == '0) && (iss_flow_busy || pub_flow);
-  assign rd_install = rd_q.valid && (rd_q.op.spill == SpillInstall);
-  assign install_done_o = pub.valid && (pub.op.spill == SpillInstall) && pub.op.last;
+  assign rd_install   = rd_q.valid && (rd_q.op.spill == SpillInstall);
 
   if (SpillEn) begin : gen_spill
     atr_ctx_spill #(
@@ -926,8 +924,9 @@ module atr_ctx
                                      rd_q) |-> !same_flow(ma_q, rd_q))
   `ATR_ASSERT(CcuPubFlow_A, cc_pub_flow == same_flow(pub, cc_q))
   `ATR_ASSERT(CcuPubPath_A, cc_pub_path == same_path(pub, cc_q))
-  `ATR_ASSERT(CcuFlowOfRow_A, ccu_valid |-> ccu_in.flow[FlowSlotWidth-1:0] == slot_of(cc_q
-                              ) && (cc_q.op.timer != TimerNone || ccu_in.flow == cc_q.op.flow))
+  `ATR_ASSERT(
+      CcuFlowOfRow_A,
+      ccu_valid |-> ccu_in.flow[FlowSlotWidth-1:0] == slot_of(cc_q) && (cc_q.op.timer != TimerNone || ccu_in.flow == cc_q.op.flow))
   `ATR_ASSERT(ReplayOwedBound_A, replay_owed_q < ReplayWidth'(4))
   `ATR_ASSERT(InstallAlone_A, rd_install && rd_q.op.path == '0 |-> rd_flow_sel == '0)
 

@@ -34,7 +34,7 @@ module atr_sched
     output logic                                    cpl_valid_o,
     input  logic                                    cpl_ready_i,
     output cpl_t                                    cpl_o,
-    input  profile_t                                profile_i          [NumProfiles],
+    input  profile_t                                profile_i         [NumProfiles],
     // Only the class quanta concern the grant lane.
     /* verilator lint_off UNUSEDSIGNAL */
     input  config_t                                 config_i,
@@ -44,17 +44,17 @@ module atr_sched
     input  param_flow_t                             pf_rdata_i,
     output logic                                    pp_re_o,
     output logic                [FlowSlotWidth-1:0] pp_addr_o,
-    input  param_path_t                             pp_rdata_i         [      Paths],
+    input  param_path_t                             pp_rdata_i        [      Paths],
     output logic                                    dc_re_o,
     output logic                [FlowSlotWidth-1:0] dc_addr_o,
     input  logic                [     PosWidth-1:0] dc_rdata_i,
     output logic                [        Paths-1:0] gr_we_o,
     output logic                [FlowSlotWidth-1:0] gr_addr_o,
-    output granted_t                                gr_wdata_o         [      Paths],
-    input  logic                [FlowSlotWidth-1:0] rs_slot_i          [          2],
-    output run_state_e                              rs_state_o         [          2],
+    output granted_t                                gr_wdata_o        [      Paths],
+    input  logic                [FlowSlotWidth-1:0] rs_slot_i         [          2],
+    output run_state_e                              rs_state_o        [          2],
     input  logic                [              1:0] atn_valid_i,
-    input  logic                [FlowSlotWidth-1:0] atn_slot_i         [          2],
+    input  logic                [FlowSlotWidth-1:0] atn_slot_i        [          2],
     // wheel
     output logic                                    whl_ins_valid_o,
     input  logic                                    whl_ins_ready_i,
@@ -85,7 +85,6 @@ module atr_sched
     /* verilator lint_off UNUSEDSIGNAL */
     input  spill_install_beat_t                     install_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                    install_published_i,
     output logic                                    init_done_o
 );
 
@@ -171,7 +170,6 @@ module atr_sched
   // SPILL RECORD STATE
   logic           evict_busy_q;  // an evict is in the pipeline or its beats are leaving
   logic           restore_full_q;  // every beat of an install has arrived
-  logic           published_q;  // the event lane has published the same install
   sched_restore_t restore_q;
 
   assign cmd_ready_o = init_done_q && !cmd_hold_q;
@@ -368,7 +366,7 @@ module atr_sched
 
   assign lane_op_ready = (32'(cpl_count) + 32'(cmd_inflight) < CplDepth) &&
                          (spill_q.kind != LaneEvict || !evict_busy_q) &&
-                         (spill_q.kind != LaneInstall || (restore_full_q && published_q));
+                         (spill_q.kind != LaneInstall || restore_full_q);
 
   assign cmd_ready_to_issue = cmd_hold_q && look_state[0] != RunPipeline && lane_op_ready &&
                               bank_open[cmd_bank] &&
@@ -821,18 +819,6 @@ module atr_sched
     restore_d.choice  = held.pad[$bits(choice_record_t)-1:0];
   end
 
-  // The install op waits until the event lane has published PARAM_FLOW and PARAM_PATH from the
-  // same record, because its attention may grant at once and the grant reads both tables.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      published_q <= 1'b0;
-    end else if (install_published_i) begin
-      published_q <= 1'b1;
-    end else if (take_cmd && spill_q.kind == LaneInstall) begin
-      published_q <= 1'b0;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restore_full_q <= 1'b0;
@@ -940,7 +926,6 @@ module atr_sched
   `ATR_ASSERT(
       EvictNoGrant_A,
       s5_valid_q && s5_result_q.evict |-> !s5_result_q.grant && !s5_result_q.insert && s5_result_q.granted_we == '0)
-  `ATR_ASSERT(InstallPublishedOnce_A, install_published_i |-> !published_q)
   `ATR_ASSERT(InstallComplete_A, s0_valid && s0_op.kind == SchedInstall |-> restore_full_q)
   `ATR_ASSERT(InstallBeatsInOrder_A,
               install_take |-> install_i.last == (32'(install_i.beat) == RecordBeats - 1))

@@ -150,7 +150,6 @@ module tb_atr_sched #(
       .install_valid_i   (install_valid),
       .install_ready_o   (install_ready),
       .install_i         (install_beat),
-      .install_published_i(install_valid && install_ready && install_beat.last),
       .init_done_o      (init_done)
   );
 
