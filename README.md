@@ -263,7 +263,16 @@ failures.
   choices of the high flow then differ from it. The modify of the low flow
   off chip also fails a check: the install publishes PARAM_FLOW with the
   record's weights (those of the create), and the modify then publishes its
-  own, while the model expects only the second write.
+  own, while the model expects only the second write. The test also finds
+  grants of a flow, right after its install, that carry the entropy of the
+  slot's previous flow: the grant lane's install sets attention as soon as it
+  has written its own rows, and a decision can read PARAM_PATH before the
+  event lane's install ops have published it. Holding the grant lane's
+  install until that publish fixed the entropy, but then parked ACKs replayed
+  by the event lane read GRANTED before the grant lane had restored it and
+  were rejected for bytes (`spill_s3`, `spill_traffic`), so that change was
+  taken back. The fix needs the replays, the grant lane's decisions and the
+  two installs ordered together, and is open.
 - `host_paths` compares the entropy of a failed-path record with a probe
   grant only when the path stays failed for one probe interval and the
   flow's next record is not folded, so whether the comparison runs depends
