@@ -898,7 +898,10 @@ and pin placement stops. With ``CORE_UTILIZATION=25`` the run reached clock
 tree synthesis, where hold repair on the input flops of the skid buffers
 stopped at the flow's buffer limit after 1,216 buffers, with a worst hold
 slack of -43.4 ps. The unit is mostly wide ports straight into registers, so
-its hold budget belongs to the top, and it was not laid out alone.
+its hold budget belongs to the top, and it was not laid out alone. A layout of
+the telemetry unit (``SYN_BLOCK=atr_tel``, files ``atr_pkg``, ``atr_host_pkg``
+and ``atr_tel``) was stopped after about four hours at half of detailed
+routing, with 5,040 violations left and 14.8 GB in use, and has no result.
 
 RAM tiling
 ----------
