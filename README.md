@@ -388,8 +388,10 @@ failures.
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
 - `make formal`, coverage and `make pnr` do not run in CI yet. A clean CI run
-  takes 27 minutes on eight cores (lint, test and elab included), over the
-  ten-minute aim for lint, test and elab after two rounds of work on it. Most
-  of it goes to the four top-level images, the long pacing tests and the
-  event-lane unit builds. Coverage and formal would take the whole run past
+  took 27 minutes on eight cores (lint, test and elab included) on a quiet
+  machine, and 46 minutes (2,765 s, 139 tests and 43 mutants) with the spill
+  tests added, on a machine that ran a layout for part of the run. Both are
+  over the ten-minute aim for lint, test and elab, and the second is over the
+  half hour. Most of it goes to the four top-level images, the long pacing
+  and spill traffic tests and the event-lane unit builds. Coverage and formal would take the whole run past
   the half hour.
