@@ -969,27 +969,55 @@ The engine keeps one timer per flow, armed while the flow has a path with
 ``G - C`` above 0 or a failed or probing path. The grant lane arms it when a
 grant finds a path empty. A timer check of the flow is made no earlier than
 the flow's earliest deadline (``m + rto_ns`` over its paths with inflight,
-``progress + probe_ns`` over its failed and probing paths) and no later than
-``TimerSlack`` = 8,192 cycles after it while the event lane is not stalled by
-the grant port. Timer ops take at most one event-lane slot in 16 while
-feedback or commands wait, and any slot that neither takes. A waiting timer
-op is issued within 16 issue slots, so feedback is never starved and a check
-is never starved. Under a full feedback load the lane therefore makes at most
-one timer op per 16 cycles, and the slack holds while no more than 256
-timer ops (checks and the path ops below) fall due within any 8,192 cycles.
-Beyond that, checks are late by the backlog.
+``progress + probe_ns`` over its failed and probing paths). How much later it
+comes depends on how many timer ops fall due together, as given below.
+
+Timer ops (checks and the path ops below) take one event-lane slot in 16
+while feedback or commands wait, and any slot that neither takes. While timer
+work backs up, which means four checks found due are waiting to issue, they
+take one slot in 2 instead. So feedback always keeps at least one slot in 2
+and a waiting timer op is issued within 16 issue slots. The share changes
+when timer ops are made, not how many are made, so over a long run feedback
+gets the same slots as with a fixed share.
+
+While the event lane is not stalled by the grant port, replays or spill ops,
+a check comes after its deadline by at most:
+
+* ``TimerSlack`` = 8,192 cycles while no more than 256 timer ops fall due
+  within any 8,192 cycles. The engine sweeps the timers one flow per cycle,
+  so a flow that falls due is found within ``Flows`` cycles, and 256 ops at
+  one slot in 16 take 4,096 more.
+* ``TimerBound`` = ``Flows`` x (3 + 2 x ``Paths``) + 512 cycles at any load,
+  as long as ``cap`` (below) is longer than that, so that no flow falls due
+  twice within it. The sweep stops only while the check queue is full, and
+  then the lane takes a timer op in every second slot. A flow is found after
+  at most ``Flows`` sweep steps, and ahead of it at most the checks of every
+  other flow and one path op for each of their paths can issue, each within
+  two cycles, which gives ``Flows`` + 2 x (1 + ``Paths``) x ``Flows``. The
+  512 cycles cover the event lane's latency and the queue of due paths.
+
+The path ops of a check's due paths, and so its timeouts, follow within the
+same bound of the path's own deadline. At 4,096 flows ``TimerBound`` is
+20,992 cycles (54.7 us) with one path and 78,336 cycles (204 us) with eight,
+which is reached only when every flow falls due at once with every path
+timed out.
 
 Let ``cap`` be the smallest ``rto_ns`` + 1 over the valid active profiles
-with ``rto_ns`` not 0 (2^30 when there is none). The deadline of an arm is
-the arm's ``start_ns`` + ``cap``, and an arm of a flow whose timer is already
-armed is ignored. A check that finds no path due re-arms the timer at the
-earliest deadline it sees, but no later than its own ``t32`` + ``cap``, or
-disarms it when no path has inflight and none is failed or probing. A check
-that finds a path due re-arms at ``t32`` + ``cap`` as well, so a path whose
-timer op finds it no longer due is still watched. With one profile these
-rules give no extra check. With several, or with ``probe_ns`` above
-``rto_ns``, a flow can be checked before its own deadline, and such a check
-changes nothing but ``COUNTER[32]``.
+with ``rto_ns`` not 0 (2^30 when there is none), and ``pcap`` the smallest
+``min(rto_ns, probe_ns)`` + 1 over the same profiles, with a ``probe_ns`` of
+0 taken as ``rto_ns``. The deadline of an arm is the arm's ``start_ns`` +
+``cap``, and an arm of a flow whose timer is already armed is ignored. A
+check that finds no path due re-arms the timer at the earliest deadline it
+sees, but no later than its own ``t32`` + ``cap``, or disarms it when no path
+has inflight and none is failed or probing. A check that finds a path due
+re-arms at the earliest deadline of its other paths, but no later than its
+own ``t32`` + ``pcap``. So a path whose timer op finds it no longer due is
+still watched, and a path that the timer op fails or sends probing, and
+whose next deadline is ``progress + probe_ns`` from the op's ``t32``, is
+checked again in time. With one profile and ``probe_ns`` at or above
+``rto_ns`` these rules give no extra check. With several profiles, or with
+``probe_ns`` differing from ``rto_ns``, a flow can be checked before its own
+deadline, and such a check changes nothing but ``COUNTER[32]``.
 
 A check changes no state. For every path it finds due it queues a timer op
 of that path, which checks the path again against the state left by every
@@ -1029,9 +1057,12 @@ makes a probe request through the timer op of the path: the path becomes
 probing, ``probe_seq`` is incremented, ``progress`` is set to the ``t32`` of
 the timer op, and the flow gets attention whatever its run state. PARAM_PATH
 then carries ``probing`` 1 and the new ``probe_seq``. The grant lane then
-sends one probe grant on the path. So the first probe leaves one probe
-interval after the failure, and a probe with no reply within a probe
-interval is requested again.
+sends one probe grant on the path. So the first probe request is made one
+probe interval after the failure, and a probe with no reply within a probe
+interval is requested again, each no earlier than ``progress + probe_ns`` and
+within the lateness bound of "Retransmit timeout" after it. This holds for a
+``probe_ns`` below ``rto_ns`` as well, because the check that finds the
+failing path due re-arms within ``pcap``.
 
 An accepted probe reply on a failed or probing path makes it active with
 ``timeouts = 0``, puts it back in the eligible set if it is below the flow's
@@ -1700,9 +1731,17 @@ it needs by ID. Responses with one ID return in order.
      - write
      - 2 to 15
 
-The write sources are served in round robin, a whole burst at a time. A data
-beat is presented only after the address of its burst has been accepted, so
-the slave never sees a data beat before the address of its burst. A write
+The write sources are served in round robin, a whole burst at a time. Data
+beats leave in the order of the addresses, and every beat of a burst is sent
+before the first beat of the next burst. A burst's beats may be presented
+from the cycle after its address is first presented (``awvalid`` high), and
+the master never waits for ``awready`` before it asserts ``wvalid``. So a
+beat can be accepted before the address of its burst is, but it is never
+presented before that address has been presented. A slave may hold
+``awready`` low until it sees ``wvalid``, or raise ``wready`` before any
+``awvalid``, as AXI4 allows. While the address of a burst is presented and
+every beat of the bursts before it has been sent, the master presents the
+burst's next beat within two cycles of its source offering it. A write
 response with an ID that no source uses is accepted and dropped.
 
 A reset drops every burst in flight. The master's valids stay low from reset
