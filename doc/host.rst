@@ -20,17 +20,22 @@ write-back and source 1 the event ring. Each source presents a burst request
   the W skid buffer up to WLAST before the arbiter looks again. The first beat
   can go in the cycle of the grant, so one-beat bursts from one source run at
   one per clock.
-* A credit counts the addresses sent whose last beat has not been sent. The W
-  output is valid only while the credit is above 0, so the slave never sees a
-  beat ahead of its address.
+* A credit counts the bursts whose address has been presented and whose last
+  beat has not been sent. It rises in the cycle after an address first shows
+  on the port, whether or not AWREADY is high, and the W output is valid only
+  while the credit is above 0. So beats leave in address order, never ahead of
+  their address, and never wait for the address handshake, which a slave may
+  hold back until it sees WVALID. A flag marks the address on the port as
+  counted, so an address waiting for AWREADY is counted once.
 * Write responses go to the source named by BID, with that source's ready as
   BREADY. The ring's ready is always high. AR and R pass through a skid
   buffer and straight to the read source.
 
 All outputs to the slave are flops of the skid buffers. Requests are not
 granted until the init sweep ends. The master checks its own handshakes with
-concurrent assertions and, in simulation, follows every burst sent to check
-WLAST on its last beat.
+concurrent assertions and, in simulation, follows every burst presented to
+check WLAST on its last beat and that a beat of a presented burst is never
+held back.
 
 Event ring
 ----------
@@ -537,6 +542,19 @@ under Verilator 5.052 with assertions on and random initial state.
      - ``atr_csr``, ``atr_evt`` and ``atr_hmem`` with 64 flow slots
    * - ``evt_full``
      - the same with 4,096 flow slots
+   * - ``hmem_aw_after_w``
+     - ``atr_hmem`` alone, two write sources and a read source, against a slave
+       that raises AWREADY only after WVALID of the burst and WREADY only while
+       an address is presented
+   * - ``hmem_w_first``
+     - the same, with WREADY high from reset and AWREADY in 3% of cycles
+   * - ``hmem_slow``
+     - the same, with readies in 5% of cycles, stalls of up to 2,000 cycles and
+       responses up to 3,000 cycles late
+   * - ``hmem_fast``
+     - the same, with every ready high and responses at once
+   * - ``hmem_random``
+     - the same, with random readies, latencies and gaps in the sources' data
    * - ``tel``
      - ``atr_tel`` alone, behind a model of the event lane that lets events
        out 4 to 40 cycles after their beats in beat order, with
@@ -550,8 +568,23 @@ under Verilator 5.052 with assertions on and random initial state.
        with 2% host errors and ``SPILL_RETRY`` 2, and modify commands among
        them, a quarter with a wrong generation
 
+The ``hmem_*`` tests share one build and differ in the slave's mode. Each
+source makes random bursts (16-beat spill bursts with ID 0, one-beat records
+with random strobes and ID 1) and the slave checks each address against its
+source when it is first presented, each beat against the burst presented
+before it, and the payload of every channel while it waits. Write responses
+come back by ID in any order with 5% errors (none in the fast mode), and each
+source checks that it gets exactly the responses of its own bursts in order.
+Reads of 16 IDs return whole bursts in any order across IDs. Except in the
+random mode, whose sources leave gaps, the slave fails the test when a burst
+presented two cycles before has no WVALID while its beats are due. A reset
+lands in the middle of a burst, and the master must keep its valids low until
+the init sweep ends.
+
 The ring testbench has a host memory model that adds random latency and
-backpressure on every channel, reorders responses across IDs, injects SLVERR
+backpressure on every channel, takes beats from the cycle after their address
+is presented, answers only after the address handshake, reorders responses
+across IDs, injects SLVERR
 and DECERR, and checks that every write falls in the ring, the index address
 or the region of a second, multi-beat write source. Records are scored when
 their index write gets its OKAY: every record made on its own must match its

@@ -144,6 +144,8 @@ module atr_hmem
   logic                          w_out_valid;
   logic                          aw_fire;
   logic                          w_fire;
+  logic                          aw_new;
+  logic                          aw_seen_q;  // the address on the port is counted
   logic        [CreditWidth-1:0] credit_q;
 
   atr_skid #(
@@ -172,18 +174,24 @@ module atr_hmem
       .out_data_o (w_out)
   );
 
-  // A beat leaves only after the address of its burst, so the slave always sees the address
-  // first. The credit counts addresses sent whose last beat has not been sent.
+  // The credit counts bursts whose address has been presented and whose last beat has not
+  // been sent. It rises the cycle after an address first appears on the port, not at its
+  // handshake, because a slave may wait for WVALID before it raises AWREADY.
   assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
   assign w_fire  = m_axi_wvalid_o && m_axi_wready_i;
+  assign aw_new  = aw_out_valid && !aw_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= '0;
-    end else if (aw_fire && !(w_fire && w_out.last)) begin
-      credit_q <= credit_q + 1'b1;
-    end else if (!aw_fire && w_fire && w_out.last) begin
-      credit_q <= credit_q - 1'b1;
+      aw_seen_q <= 1'b0;
+      credit_q  <= '0;
+    end else begin
+      aw_seen_q <= aw_out_valid && !aw_fire;
+      if (aw_new && !(w_fire && w_out.last)) begin
+        credit_q <= credit_q + 1'b1;
+      end else if (!aw_new && w_fire && w_out.last) begin
+        credit_q <= credit_q - 1'b1;
+      end
     end
   end
 
@@ -274,32 +282,34 @@ module atr_hmem
   `ATR_COVER(BackToBack_C, w_push && data_beat.last && aw_push)
 
 `ifndef SYNTHESIS
-  // Output-side burst check: every beat sent belongs to the oldest address sent whose last
-  // beat is still missing, and WLAST marks exactly its last beat.
-  logic        [AxiLenWidth-1:0] sent_len  [$];
+  // Output-side burst check: every beat sent belongs to the oldest address presented in an
+  // earlier cycle whose last beat is still missing, and WLAST marks exactly its last beat.
+  logic        [AxiLenWidth-1:0] shown_len [$];
   int unsigned                   sent_beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_len.delete();
+      shown_len.delete();
       sent_beat <= 0;
     end else begin
+      assert (shown_len.size() == 0 || !w_out_valid || m_axi_wvalid_o)
+      else $error("%m: beat of a presented burst held back");
       if (w_fire) begin
-        assert (sent_len.size() > 0 || aw_fire)
-        else $error("%m: beat sent before its address");
-        if (sent_len.size() > 0) begin
-          assert (m_axi_wlast_o == (sent_beat == 32'(sent_len[0])))
+        assert (shown_len.size() > 0)
+        else $error("%m: beat sent before its address was presented");
+        if (shown_len.size() > 0) begin
+          assert (m_axi_wlast_o == (sent_beat == 32'(shown_len[0])))
           else $error("%m: WLAST not on the last beat of the burst");
         end
         if (m_axi_wlast_o) begin
-          void'(sent_len.pop_front());
+          void'(shown_len.pop_front());
           sent_beat <= 0;
         end else begin
           sent_beat <= sent_beat + 1;
         end
       end
-      if (aw_fire) begin
-        sent_len.push_back(m_axi_awlen_o);
+      if (aw_new) begin
+        shown_len.push_back(m_axi_awlen_o);
       end
     end
   end

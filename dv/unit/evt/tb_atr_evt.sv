@@ -445,6 +445,7 @@ module tb_atr_evt #(
     int unsigned     len;
     int unsigned     beats;
     bit              index;
+    longint unsigned seq;  // presentation order
   } burst_t;
 
   typedef struct {
@@ -452,6 +453,7 @@ module tb_atr_evt #(
     longint unsigned ready_at;
     bit              index;
     int unsigned     value;  // producer index written
+    longint unsigned seq;
   } bresp_t;
 
   logic [255:0] mem[longint unsigned];
@@ -475,6 +477,12 @@ module tb_atr_evt #(
   int unsigned index_writes = 0;
   int unsigned spill_bursts = 0;
   int unsigned reorders = 0;
+  // Beats may come from the cycle after their address is first presented, before its
+  // handshake, so bursts are tracked from presentation and a response waits for both.
+  bit aw_shown = 1'b0;
+  longint unsigned aw_presented = 0;
+  longint unsigned aw_accepted = 0;
+  int unsigned early_beats = 0;  // beats taken before the handshake of their address
 
   // The coalescing rule over the records delivered up to the previous cycle. A new COAL_TIME_NS
   // applies from the next first delivery and a new COAL_MIN_NS from the next setting.
@@ -515,8 +523,71 @@ module tb_atr_evt #(
     return a >= ring_base && a < ring_base + (64'd32 << ring_size);
   endfunction
 
+  task automatic slave_data();
+    if (wvalid && wready) begin
+      if (bursts.size() == 0) begin
+        check(1'b0, "data beat before its address was presented");
+      end else begin
+        burst_t b;
+        longint unsigned a;
+        bresp_t r;
+        b = bursts[0];
+        a = b.addr + 32 * b.beats;
+        check(wlast == (b.beats == b.len), $sformatf("WLAST on beat %0d of %0d", b.beats,
+                                                     b.len + 1));
+        r.resp = Okay;
+        if ($urandom_range(1, 100) <= (b.id == 1 ? err_pct_ring : err_pct_spill)) begin
+          r.resp = $urandom_range(0, 1) ? Slverr : Decerr;
+        end
+        if (b.id == 0) begin
+          check(wstrb == '1 && wdata == {8{32'(a) ^ 32'(b.beats)}}, $sformatf(
+                "spill beat %0d at %h", b.beats, a));
+        end else if (b.index) begin
+          int unsigned lane;
+          lane = int'(index_addr[4:2]);
+          check(wstrb == (32'hF << (4 * lane)), $sformatf("index strobes %h", wstrb));
+          r.value = wdata[32*lane+:32];
+          check(r.value == next_index && r.value - model_prod >= 1 &&
+                r.value - model_prod <= 16, $sformatf(
+                "index %0d after %0d records from %0d", r.value, next_index, model_prod));
+        end else begin
+          int unsigned slot;
+          slot = int'((a - ring_base) >> 5);
+          check(slot == (next_index & ((1 << ring_size) - 1)), $sformatf(
+                "record at slot %0d, expected index %0d", slot, next_index));
+          check(next_index - ring_cons < (1 << ring_size), $sformatf(
+                "record index %0d overwrites an unconsumed record (cons %0d)", next_index,
+                ring_cons));
+          check(next_index - model_prod < 16, "at most 16 records in a batch");
+          check(wstrb == '1, "record strobes");
+          next_index++;
+        end
+        if (r.resp == Okay && !(b.id == 1 && b.index)) begin
+          mem[a] = wdata;
+        end
+        if (b.seq >= aw_accepted) begin
+          early_beats++;
+        end
+        bursts[0].beats++;
+        if (wlast) begin
+          r.index = b.index;
+          r.seq = b.seq;
+          r.ready_at = cycle + $urandom_range(0, b_lat_max);
+          resp_q[b.id == 1].push_back(r);
+          if (b.id == 0) begin
+            spill_expect.push_back(r.resp);
+          end
+          void'(bursts.pop_front());
+        end
+      end
+    end
+  endtask
+
   task automatic slave_reset();
     bursts.delete();
+    aw_shown = 1'b0;
+    aw_presented = 0;
+    aw_accepted = 0;
     resp_q[0].delete();
     resp_q[1].delete();
     spill_expect.delete();
@@ -533,10 +604,14 @@ module tb_atr_evt #(
     end else begin
       check_coalescing();
 
-      // address
-      if (awvalid && awready) begin
+      // data of the bursts presented before this cycle
+      slave_data();
+
+      // address, checked when first presented
+      if (awvalid && !aw_shown) begin
         burst_t b;
-        b = '{id: awid, addr: awaddr, len: awlen, beats: 0, index: 1'b0};
+        b = '{id: awid, addr: awaddr, len: awlen, beats: 0, index: 1'b0, seq: aw_presented};
+        aw_presented++;
         check(awsize == 3'd5 && awburst == 2'b01, "beat size 32 bytes and INCR bursts");
         check(init_done, "no address before the init sweep ends");
         if (awid == 4'd1) begin
@@ -556,60 +631,9 @@ module tb_atr_evt #(
         end
         bursts.push_back(b);
       end
-
-      // data
-      if (wvalid && wready) begin
-        if (bursts.size() == 0) begin
-          check(1'b0, "data beat without an address");
-        end else begin
-          burst_t b;
-          longint unsigned a;
-          bresp_t r;
-          b = bursts[0];
-          a = b.addr + 32 * b.beats;
-          check(wlast == (b.beats == b.len), $sformatf("WLAST on beat %0d of %0d", b.beats,
-                                                       b.len + 1));
-          r.resp = Okay;
-          if ($urandom_range(1, 100) <= (b.id == 1 ? err_pct_ring : err_pct_spill)) begin
-            r.resp = $urandom_range(0, 1) ? Slverr : Decerr;
-          end
-          if (b.id == 0) begin
-            check(wstrb == '1 && wdata == {8{32'(a) ^ 32'(b.beats)}}, $sformatf(
-                  "spill beat %0d at %h", b.beats, a));
-          end else if (b.index) begin
-            int unsigned lane;
-            lane = int'(index_addr[4:2]);
-            check(wstrb == (32'hF << (4 * lane)), $sformatf("index strobes %h", wstrb));
-            r.value = wdata[32*lane+:32];
-            check(r.value == next_index && r.value - model_prod >= 1 &&
-                  r.value - model_prod <= 16, $sformatf(
-                  "index %0d after %0d records from %0d", r.value, next_index, model_prod));
-          end else begin
-            int unsigned slot;
-            slot = int'((a - ring_base) >> 5);
-            check(slot == (next_index & ((1 << ring_size) - 1)), $sformatf(
-                  "record at slot %0d, expected index %0d", slot, next_index));
-            check(next_index - ring_cons < (1 << ring_size), $sformatf(
-                  "record index %0d overwrites an unconsumed record (cons %0d)", next_index,
-                  ring_cons));
-            check(next_index - model_prod < 16, "at most 16 records in a batch");
-            check(wstrb == '1, "record strobes");
-            next_index++;
-          end
-          if (r.resp == Okay && !(b.id == 1 && b.index)) begin
-            mem[a] = wdata;
-          end
-          bursts[0].beats++;
-          if (wlast) begin
-            r.index = b.index;
-            r.ready_at = cycle + $urandom_range(0, b_lat_max);
-            resp_q[b.id == 1].push_back(r);
-            if (b.id == 0) begin
-              spill_expect.push_back(r.resp);
-            end
-            void'(bursts.pop_front());
-          end
-        end
+      aw_shown = awvalid && !awready;
+      if (awvalid && awready) begin
+        aw_accepted++;
       end
 
       // responses
@@ -642,8 +666,10 @@ module tb_atr_evt #(
       if (!bvalid || bready) begin
         bit ready0;
         bit ready1;
-        ready0 = resp_q[0].size() > 0 && resp_q[0][0].ready_at <= cycle;
-        ready1 = resp_q[1].size() > 0 && resp_q[1][0].ready_at <= cycle;
+        ready0 = resp_q[0].size() > 0 && resp_q[0][0].ready_at <= cycle &&
+            resp_q[0][0].seq < aw_accepted;
+        ready1 = resp_q[1].size() > 0 && resp_q[1][0].ready_at <= cycle &&
+            resp_q[1][0].seq < aw_accepted;
         if (host_frozen || !(ready0 || ready1)) begin
           bvalid <= 1'b0;
         end else begin
@@ -1181,6 +1207,8 @@ module tb_atr_evt #(
     check(index_writes > 100, $sformatf("%0d index writes", index_writes));
     check(spill_bursts > 100, $sformatf("%0d spill bursts", spill_bursts));
     check(reorders > 10, $sformatf("%0d responses reordered across IDs", reorders));
+    check(early_beats > 10, $sformatf("%0d beats taken before the handshake of their address",
+                                      early_beats));
     report();
   end
 

@@ -23,3 +23,23 @@ tel_TOP := tb_atr_tel
 tel_SRCS := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/host/atr_host_pkg.sv rtl/host/atr_tel.sv \
             $(COMMON_TB) dv/unit/evt/tb_atr_tel.sv
 tel_FLAGS := $(EVT_FLAGS)
+
+# The host master alone against slaves of several handshake orders and latencies.
+IMAGES += hmem
+hmem_TOP := tb_atr_hmem
+hmem_SRCS := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/host/atr_host_pkg.sv rtl/host/atr_hmem.sv \
+             $(COMMON_TB) dv/unit/evt/tb_atr_hmem.sv
+hmem_FLAGS := $(EVT_FLAGS)
+
+TESTS += hmem_aw_after_w hmem_w_first hmem_slow hmem_fast hmem_random
+hmem_aw_after_w_IMAGE := hmem
+hmem_aw_after_w_PLUSARGS := +MODE=aw_after_w
+hmem_w_first_IMAGE := hmem
+hmem_w_first_PLUSARGS := +MODE=w_first
+hmem_slow_IMAGE := hmem
+hmem_slow_PLUSARGS := +MODE=slow
+hmem_fast_IMAGE := hmem
+hmem_fast_PLUSARGS := +MODE=fast
+hmem_random_IMAGE := hmem
+hmem_random_PLUSARGS := +MODE=random
+hmem_random_SEED := 3
