@@ -41,7 +41,7 @@ Cycle 0 is the ``s_fb`` handshake. A stage takes one cycle unless the table says
      - 3
      - issue
      - arbiter: commands, then feedback, with feedback taking the slot after each command, and
-       timer ops in free slots and one slot in 16
+       timer ops in free slots and one slot in 16, or one in 2 while the timer sweep waits
    * - read
      - 4 to 5
      - read
@@ -264,14 +264,25 @@ arm of an armed flow is ignored, so no arm needs a read. A sweep reads both stor
 per cycle and, in the next cycle, queues a check of an armed slot whose deadline has passed
 (``t32 - deadline`` not negative) and clears its armed bit. A slot written in the compare cycle
 is left to the next sweep. Every slot is therefore compared at least once in ``Flows`` cycles
-while the four-entry check queue has room.
+while the four-entry check queue has room. While it has none the sweep waits, and ``atr_rto``
+raises ``op_late_o`` one cycle later. The arbiter then gives timer ops one slot in 2
+(``TimerShareLate``) instead of one in 16, which is what bounds the lateness when thousands of
+flows fall due together.
+
+Two least values over the valid profiles are kept, each found by a sweep of the profiles at
+one per cycle: ``cap`` (least ``rto_ns`` + 1) and ``pcap`` (least of ``rto_ns`` and
+``probe_ns``, + 1). A check result re-arms at its next deadline, no later than ``cap`` after
+its ``t32``, or ``pcap`` when it found a path due. The path op of that check may fail the path
+or make a probe request, and the path's next deadline is then one probe interval after the
+path op, which can come before ``cap`` runs out.
 
 Timer ops enter the arbiter with the slot as their flow. A check (``TimerCheck``) reads the flow
 row, path row 0 and GRANTED of every path. ``atr_ctx_timer`` computes every path's state from
 the modify-B image in one stage and reduces the next deadline over three side-band stages. At
 publish the check writes nothing, counts in ``COUNTER[32]``, and returns the armed bit, the due
 paths and the next deadline to ``atr_rto``, which queues one path op per due path. A check
-issues only while the due queue has room for its result, so results are never refused. A path
+issues only while the 16-entry due queue has room for its result, so results are never
+refused. Sixteen places cover the checks in flight at one slot in 2. A path
 op (``TimerPath``) checks its path again in modify A with the forwarded rows and applies the
 timeout or the probe request there. A timeout enters the rate path as an update whose floor
 and ceiling are both the clamped floor, which sets the window and recomputes the rates

@@ -10,6 +10,7 @@ module atr_ctx_issue
     parameter int unsigned Paths = 1,
     parameter int unsigned CmdDepth = 4,
     localparam int unsigned CmdCountWidth = $clog2(CmdDepth + 1),
+    localparam int unsigned TimerShareLate = 2,  // timer share while the timers fall behind
     localparam int unsigned TimerAgeWidth = $clog2(TimerShare)
 ) (
     input  logic                       clk_i,
@@ -30,6 +31,7 @@ module atr_ctx_issue
     input  logic                       tmr_valid_i,
     output logic                       tmr_ready_o,
     input  logic                       tmr_check_i,
+    input  logic                       tmr_late_i,
     input  logic   [    SlotWidth-1:0] tmr_slot_i,
     input  logic   [    PathWidth-1:0] tmr_path_i,
     // evict and install micro-ops
@@ -78,11 +80,14 @@ module atr_ctx_issue
   // go first, because they are few and the spill unit waits for them. Commands go before
   // feedback, except that feedback gets the slot after each command. A timer op takes any
   // slot that neither wants and, while they wait, one slot in TimerShare, so neither side
-  // starves. The micro-ops of a create are not split.
+  // starves. While the timers fall behind the share is one slot in TimerShareLate, which
+  // bounds their lateness when many flows fall due at once. The micro-ops of a create are
+  // not split.
   assign cmd_last = (cmd_i.op != CmdCreate) || (32'(cmd_index_q) == Paths - 1);
   assign cmd_start_ok = (cmd_index_q != '0) || (32'(cmd_queued_i) + 32'(cmd_inflight_q) < CmdDepth);
   assign cmd_req = enable_i && cmd_valid_i && cmd_start_ok && cmd_seen_q && (cmd_wait_q == '0);
-  assign tmr_due = tmr_age_q == TimerAgeWidth'(TimerShare - 1);
+  assign tmr_due = (tmr_age_q == TimerAgeWidth'(TimerShare - 1)) ||
+      (tmr_late_i && tmr_age_q >= TimerAgeWidth'(TimerShareLate - 1));
   assign pick_spill = enable_i && spill_valid_i && (cmd_index_q == '0);
   assign pick_tmr = !pick_spill && enable_i && tmr_valid_i && (cmd_index_q == '0) &&
       (tmr_due || (!cmd_req && !fb_valid_i));

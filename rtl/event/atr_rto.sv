@@ -8,7 +8,7 @@ module atr_rto
     parameter int unsigned Flows = 4096,
     parameter int unsigned Paths = 1,
     parameter int unsigned CheckDepth = 4,  // checks found due and waiting to issue
-    parameter int unsigned DueDepth = 4,  // checks in flight plus queued path-op masks
+    parameter int unsigned DueDepth = 16,  // checks in flight plus queued path-op masks
     localparam int unsigned FlowSlotWidth = $clog2(Flows),
     localparam int unsigned PathSelWidth = (Paths > 1) ? $clog2(Paths) : 1
 ) (
@@ -27,6 +27,7 @@ module atr_rto
     output logic op_check_o,  // 1 timer check, 0 path timer op
     output logic [FlowSlotWidth-1:0] op_slot_o,
     output logic [PathWidth-1:0] op_path_o,
+    output logic op_late_o,  // the sweep waits for the check queue
     // results of timer checks at publish
     input logic res_valid_i,
     input logic [FlowSlotWidth-1:0] res_slot_i,
@@ -44,6 +45,8 @@ module atr_rto
   // LEAST TIMEOUT OVER THE PROFILES
   // Found by a sweep of the profiles, one per cycle. The deadline of an arm and the latest
   // re-arm of a check are bounded by it, so a flow already armed can ignore later arms.
+  // A check that finds a path due re-arms within the least of the timeout and the probe
+  // interval instead, because its path op may fail the path and start the probe interval.
   logic [ProfileIndexWidth-1:0] cap_index_q;
   logic [          TsWidth-1:0] cap_run_q;
   logic [          TsWidth-1:0] cap_q;
@@ -51,6 +54,12 @@ module atr_rto
   logic [          TsWidth-1:0] cap_run_next;
   logic                         cap_valid;
   logic [          TsWidth-1:0] cap_rto;
+  logic [          TsWidth-1:0] cap_probe;
+  logic [          TsWidth-1:0] cap_wait;
+  logic [          TsWidth-1:0] pcap_run_q;
+  logic [          TsWidth-1:0] pcap_q;
+  logic [          TsWidth-1:0] pcap_candidate;
+  logic [          TsWidth-1:0] pcap_run_next;
 
   assign cap_valid = profile_i[cap_index_q].valid;
   assign cap_rto = profile_i[cap_index_q].rto_ns;
@@ -58,16 +67,28 @@ module atr_rto
       CapLimit;
   assign cap_run_next = (cap_index_q == '0 || cap_candidate < cap_run_q) ? cap_candidate : cap_run_q;
 
+  assign cap_probe = (profile_i[cap_index_q].probe_ns == '0) ? cap_rto :
+      profile_i[cap_index_q].probe_ns;
+  assign cap_wait = (cap_probe < cap_rto) ? cap_probe : cap_rto;
+  assign pcap_candidate = (cap_valid && cap_rto != '0 && cap_wait < CapLimit) ?
+      cap_wait + TsWidth'(1) : CapLimit;
+  assign pcap_run_next = (cap_index_q == '0 || pcap_candidate < pcap_run_q) ? pcap_candidate :
+      pcap_run_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cap_index_q <= '0;
       cap_run_q   <= CapLimit;
       cap_q       <= CapLimit;
+      pcap_run_q  <= CapLimit;
+      pcap_q      <= CapLimit;
     end else begin
       cap_index_q <= cap_index_q + ProfileIndexWidth'(1);
       cap_run_q   <= cap_run_next;
+      pcap_run_q  <= pcap_run_next;
       if (cap_index_q == ProfileIndexWidth'(NumProfiles - 1)) begin
-        cap_q <= cap_run_next;
+        cap_q  <= cap_run_next;
+        pcap_q <= pcap_run_next;
       end
     end
   end
@@ -84,6 +105,7 @@ module atr_rto
   logic [      TsWidth-1:0] arm_deadline;
   logic [      TsWidth-1:0] res_deadline;
   logic [      TsWidth-1:0] res_offset;
+  logic [      TsWidth-1:0] res_limit;
 
   // A check that re-arms in the cycle of an arm of the same flow wins, because its deadline
   // is never later than that of an arm made after the check read the flow.
@@ -94,7 +116,8 @@ module atr_rto
   assign arm_write = enable_i && arm_valid_i && !armed_q[arm_slot_i] &&
       !((res_write || res_cancel) && res_slot_i == arm_slot_i);
   assign arm_deadline = arm_time_i + cap_q;
-  assign res_offset = (TsWidth'(res_rel_i) < cap_q) ? TsWidth'(res_rel_i) : cap_q;
+  assign res_limit = (res_due_i != '0) ? pcap_q : cap_q;
+  assign res_offset = (TsWidth'(res_rel_i) < res_limit) ? TsWidth'(res_rel_i) : res_limit;
   assign res_deadline = res_time_i + res_offset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,8 +191,22 @@ module atr_rto
   logic                       check_valid;
   logic [  FlowSlotWidth-1:0] check_slot;
 
+  logic                       late_q;
+
   assign check_room = 32'(check_count) + 32'(scan_valid_q) < CheckDepth;
   assign scan_read  = enable_i && check_room;
+
+  // A stopped sweep means checks fall due faster than the lane's normal share takes them, so
+  // the lane is asked for a larger share until the queue has room again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= 1'b0;
+    end else begin
+      late_q <= enable_i && !check_room;
+    end
+  end
+
+  assign op_late_o = late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,6 +338,7 @@ module atr_rto
   `ATR_ASSERT(SpillResultNotDue_A, res_valid_i && res_armed_i[1] |-> res_due_i == '0)
   `ATR_ASSERT(DueBound_A, 32'(inflight_q) + 32'(due_count) <= DueDepth)
   `ATR_ASSERT(NoOpBeforeInit_A, !enable_i |-> !op_valid_o)
+  `ATR_ASSERT(ProbeCapBelowCap_A, pcap_q <= cap_q)
   `ATR_ASSERT(CurrentHasPath_A, current_valid_q |-> current_mask_q != '0)
 
   `ATR_STATIC_ASSERT(FlowCount_A, Flows >= 2 && (Flows & (Flows - 1)) == 0)

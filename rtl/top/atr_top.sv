@@ -235,6 +235,7 @@ module atr_top
   logic tmr_valid;
   logic tmr_ready;
   logic tmr_check;
+  logic tmr_late;
   logic [FlowSlotWidth-1:0] tmr_slot;
   logic [PathWidth-1:0] tmr_path;
   logic tmr_res_valid;
@@ -399,6 +400,7 @@ module atr_top
       .tmr_valid_i       (tmr_valid),
       .tmr_ready_o       (tmr_ready),
       .tmr_check_i       (tmr_check),
+      .tmr_late_i        (tmr_late),
       .tmr_slot_i        (tmr_slot),
       .tmr_path_i        (tmr_path),
       .res_valid_o       (tmr_res_valid),
@@ -449,6 +451,7 @@ module atr_top
       .op_check_o (tmr_check),
       .op_slot_o  (tmr_slot),
       .op_path_o  (tmr_path),
+      .op_late_o  (tmr_late),
       .res_valid_i(tmr_res_valid),
       .res_slot_i (tmr_res_slot),
       .res_armed_i(tmr_res.armed),

@@ -130,6 +130,7 @@ module tb_atr_ctx #(
       .tmr_valid_i  (tmr_valid),
       .tmr_ready_o  (tmr_ready),
       .tmr_check_i  (tmr_check),
+      .tmr_late_i   (1'b0),
       .tmr_slot_i   (tmr_slot),
       .tmr_path_i   (tmr_path),
       .res_valid_o  (res_valid),

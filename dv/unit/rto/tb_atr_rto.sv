@@ -1,4 +1,4 @@
-// Flow timers against a model of their deadlines, with a stand-in for the event lane.
+// Flow timers and the event lane's op arbiter against a model of their deadlines.
 module tb_atr_rto #(
     parameter int unsigned FLOWS = 4096,
     parameter int unsigned PATHS = 8
@@ -9,8 +9,8 @@ module tb_atr_rto #(
   import atr_tb_pkg::*;
 
   localparam int unsigned SlotWidth = $clog2(FLOWS);
-  localparam longint unsigned Rto = 1_000_000;  // ns
-  localparam longint unsigned Cap = Rto + 1;
+  localparam longint unsigned RtoDefault = 1_000_000;  // ns
+  localparam longint unsigned TimerBound = 64'(FLOWS) * (3 + 2 * 64'(PATHS)) + 512;
   localparam longint unsigned StartNs = 64'h1_0000_0000 - 64'd1_500_000;  // t32 wraps in phase 2
   localparam int unsigned ResultLatency = 17;  // issue to publish of a check op
   localparam longint unsigned None = 64'hFFFF_FFFF_FFFF_FFFF;
@@ -35,6 +35,11 @@ module tb_atr_rto #(
   logic [TsWidth-1:0] res_time = '0;
   logic [TimerRelWidth-1:0] res_rel = '0;
   logic [PATHS-1:0] res_due = '0;
+  logic op_late;
+  logic fb_load = 1'b1;  // feedback waits in every cycle
+  logic fb_ready;
+  longint unsigned Rto = RtoDefault;
+  longint unsigned probe_after = 0;  // a path op fails the path, whose probes fall due then
 
   always #1 clk = ~clk;
 
@@ -58,6 +63,7 @@ module tb_atr_rto #(
       .op_check_o (op_check),
       .op_slot_o  (op_slot),
       .op_path_o  (op_path),
+      .op_late_o  (op_late),
       .res_valid_i(res_valid),
       .res_slot_i (res_slot),
       .res_armed_i(res_armed),
@@ -65,6 +71,55 @@ module tb_atr_rto #(
       .res_rel_i  (res_rel),
       .res_due_i  (res_due)
   );
+
+  // EVENT-LANE ARBITER
+  // The lane's own arbiter decides which slots the timer ops take, with feedback waiting in
+  // every cycle under full load and no commands or spill ops.
+  atr_ctx_pkg::stage_t iss;
+  logic iss_go;
+
+  atr_ctx_issue #(
+      .SlotWidth(SlotWidth),
+      .Paths    (PATHS)
+  ) u_issue (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .enable_i       (enable),
+      .t32_i          (now_ns[TsWidth-1:0]),
+      .profile_valid_i('1),
+      .fb_beat_i      (1'b0),
+      .fb_valid_i     (fb_load && enable),
+      .fb_ready_o     (fb_ready),
+      .fb_op_i        ('0),
+      .cmd_valid_i    (1'b0),
+      .cmd_ready_o    (),
+      .cmd_i          ('0),
+      .tmr_valid_i    (op_valid),
+      .tmr_ready_o    (op_ready),
+      .tmr_check_i    (op_check),
+      .tmr_late_i     (op_late),
+      .tmr_slot_i     (op_slot),
+      .tmr_path_i     (op_path),
+      .spill_valid_i  (1'b0),
+      .spill_ready_o  (),
+      .spill_op_i     ('0),
+      .cmd_push_i     (1'b0),
+      .cmd_queued_i   ('0),
+      .hold_i         (1'b0),
+      .iss_o          (iss),
+      .iss_go_o       (iss_go)
+  );
+
+  // Feedback slots taken while timer ops wait
+  longint unsigned busy_cycles = 0;
+  longint unsigned busy_fb = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && enable && fb_load && op_valid) begin
+      busy_cycles++;
+      if (fb_ready) busy_fb++;
+    end
+  end
 
   // MODEL
   // Per path the deadline of its own timeout (None when the path has nothing in flight), and
@@ -78,10 +133,9 @@ module tb_atr_rto #(
   int unsigned checks = 0;
   int unsigned path_ops = 0;
   longint unsigned worst_late = 0;
+  longint unsigned worst_path_late = 0;
   int unsigned early = 0;
   bit steady = 1'b0;  // paths make progress between checks
-  int unsigned ready_gap = 16;  // cycles between timer ops the lane takes
-  longint unsigned last_take = 0;
 
   typedef struct {
     longint unsigned at;
@@ -103,6 +157,25 @@ module tb_atr_rto #(
       if (deadline[s][p] < e) e = deadline[s][p];
     end
     return e;
+  endfunction
+
+  // The least timeout over the valid profiles, and the least of timeout and probe interval.
+  function automatic longint unsigned cap_of(bit with_probe);
+    longint unsigned c;
+    c = 64'(TimerRelMax);
+    for (int unsigned i = 0; i < NumProfiles; i++) begin
+      longint unsigned wait_ns;
+      wait_ns = 64'(profile[i].rto_ns);
+      if (with_probe && profile[i].probe_ns != 0 && 64'(profile[i].probe_ns) < wait_ns) begin
+        wait_ns = 64'(profile[i].probe_ns);
+      end
+      if (profile[i].valid && profile[i].rto_ns != 0 && wait_ns + 1 < c) c = wait_ns + 1;
+    end
+    return c;
+  endfunction
+
+  function automatic longint unsigned cycles_late(longint unsigned due_ns);
+    return (now_ns > due_ns) ? ((now_ns - due_ns) * 1000) / 2604 : 0;
   endfunction
 
   function automatic void clear_model();
@@ -129,15 +202,12 @@ module tb_atr_rto #(
     end
   endtask
 
-  // STAND-IN FOR THE EVENT LANE
-  assign op_ready = enable && (cycle - last_take >= 64'(ready_gap));
-
+  // STAND-IN FOR THE REST OF THE EVENT LANE
   always @(posedge clk) begin
     if (rst_n && op_valid && op_ready) begin
       int unsigned s;
       longint unsigned e;
       s = 32'(op_slot);
-      last_take <= cycle;
       if (op_check && cancelled.exists(s)) begin
         // A check found due before the cancel may still issue, and finds the slot empty.
         result_t r;
@@ -183,7 +253,11 @@ module tb_atr_rto #(
           end
         end
         drained[s] = None;
-        rearm[s] = r.armed ? now_ns + ((r.rel < Cap) ? r.rel : Cap) : None;
+        begin
+          longint unsigned limit;
+          limit = cap_of(r.due != '0);
+          rearm[s] = r.armed ? now_ns + ((r.rel < limit) ? r.rel : limit) : None;
+        end
         results.push_back(r);
       end else begin
         int unsigned p;
@@ -192,9 +266,12 @@ module tb_atr_rto #(
         check(p < PATHS && owed[s][p] != 0, $sformatf("path op %0d.%0d that no check asked for",
                                                       s, p));
         if (p < PATHS && owed[s][p] != 0) begin
+          longint unsigned late;
+          late = cycles_late(deadline[s][p]);
+          if (late > worst_path_late) worst_path_late = late;
           owed[s][p]--;
           owed_total--;
-          deadline[s][p] = None;
+          deadline[s][p] = (probe_after != 0) ? now_ns + probe_after + 1 : None;
         end
       end
     end
@@ -245,21 +322,61 @@ module tb_atr_rto #(
     arm_valid <= 1'b0;
   endtask
 
-  // Every armed obligation must have been met within the slack.
-  task automatic check_owed_times(string phase);
+  // Every armed obligation must have been met within the limit.
+  task automatic check_owed_times(string phase, longint unsigned limit = 64'(TimerSlack));
     int unsigned missed;
     missed = 0;
     for (int unsigned s = 0; s < FLOWS; s++) begin
       longint unsigned e;
       e = earliest(s);
-      if (e != None && now_ns > e && ((now_ns - e) * 1000) / 2604 > 64'(TimerSlack) + 64) begin
+      if (e != None && cycles_late(e) > limit + 64) begin
         missed++;
       end
     end
-    check(missed == 0, $sformatf("%s: %0d flows past their deadline by more than the slack",
-                                 phase, missed));
+    check(missed == 0, $sformatf("%s: %0d flows past their deadline by more than %0d cycles",
+                                 phase, missed, limit));
     $display("%s: worst lateness so far %0d cycles, %0d checks, %0d path ops", phase, worst_late,
              checks, path_ops);
+  endtask
+
+  // A reset of the timers with nothing armed afterwards.
+  task automatic restart();
+    rst_n <= 1'b0;
+    enable <= 1'b0;
+    repeat (3) @(posedge clk);
+    clear_model();
+    cancelled.delete();
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    enable <= 1'b1;
+    // The least timeout is known after one pass over the profiles, as it is in the engine
+    // long before its init sweep ends.
+    repeat (2 * NumProfiles) @(posedge clk);
+  endtask
+
+  // Every path of flow s granted in one cycle, so its paths share a deadline.
+  task automatic grant_all(int unsigned s);
+    cancelled.delete(s);
+    for (int unsigned p = 0; p < PATHS; p++) begin
+      deadline[s][p] = now_ns + Rto + 1;
+    end
+    arm_valid <= 1'b1;
+    arm_slot  <= SlotWidth'(s);
+    arm_time  <= now_ns[TsWidth-1:0];
+  endtask
+
+  // Flows 0 to n - 1 armed one per cycle, then left without progress: every path times out.
+  task automatic run_all_due(string phase, int unsigned n, longint unsigned cycles);
+    for (int unsigned s = 0; s < n; s++) begin
+      @(posedge clk);
+      grant_all(s);
+    end
+    @(posedge clk);
+    arm_valid <= 1'b0;
+    run_random(cycles, 0, 0);
+    probe_after = 0;
+    run_random(64'(TimerSlack) + 1000, 0, 0);
+    check(owed_total == 0, $sformatf("%s: %0d path ops never issued", phase, owed_total));
   endtask
 
   initial begin
@@ -284,7 +401,7 @@ module tb_atr_rto #(
 
     // 2. many grants over every flow, lane free, t32 wraps
     $display("phase 2: dense grants, timer ops at every cycle");
-    ready_gap = 1;
+    fb_load = 1'b0;
     run_random(500_000, 30, 400);
     check_owed_times("phase 2");
 
@@ -298,13 +415,7 @@ module tb_atr_rto #(
         if (earliest(s) != None) armed_before++;
       end
       check(armed_before > FLOWS / 4, $sformatf("timers armed before reset: %0d", armed_before));
-      rst_n <= 1'b0;
-      enable <= 1'b0;
-      repeat (3) @(posedge clk);
-      clear_model();
-      rst_n <= 1'b1;
-      repeat (4) @(posedge clk);
-      enable <= 1'b1;
+      restart();
       ops_after = 0;
       repeat (3 * FLOWS) begin
         @(posedge clk);
@@ -320,7 +431,7 @@ module tb_atr_rto #(
     begin
       int unsigned cancels;
       int unsigned rearms;
-      ready_gap = 1;
+      fb_load = 1'b0;
       cancels = 0;
       rearms = 0;
       for (int unsigned s = 0; s < FLOWS; s += 7) begin
@@ -359,7 +470,7 @@ module tb_atr_rto #(
     begin
       longint unsigned first_cycle;
       int unsigned first_ops;
-      ready_gap = 16;
+      fb_load = 1'b1;
       // The flows start over one timeout interval, so their checks do not fall due together,
       // and from here on every check finds progress.
       steady = 1'b1;
@@ -388,17 +499,63 @@ module tb_atr_rto #(
 
     repeat (200) @(posedge clk);
     check(owed_total == 0, $sformatf("%0d path ops never issued", owed_total));
-    check(early == 0, $sformatf("%0d early checks", early));
     check(checks > 1000 && path_ops > 50, $sformatf("checks %0d, path ops %0d", checks, path_ops));
     $display("checks %0d, path ops %0d, worst lateness %0d cycles (slack %0d)", checks, path_ops,
              worst_late, TimerSlack);
     check(worst_late <= 64'(TimerSlack), "a check came later than the slack after its deadline");
+
+    // 6. every flow falls due at once with every path timed out, under full feedback load
+    $display("phase 6: %0d flows due together, %0d paths each, full load", FLOWS, PATHS);
+    restart();
+    steady = 1'b0;
+    fb_load = 1'b1;
+    worst_late = 0;
+    worst_path_late = 0;
+    busy_cycles = 0;
+    busy_fb = 0;
+    begin
+      int unsigned checks_before;
+      int unsigned path_ops_before;
+      checks_before = checks;
+      path_ops_before = path_ops;
+      run_all_due("phase 6", FLOWS, Rto * 384 / 1000 + 2 * TimerBound);
+      check(checks - checks_before >= FLOWS && path_ops - path_ops_before == FLOWS * PATHS,
+            $sformatf("phase 6: %0d checks and %0d path ops", checks - checks_before,
+                      path_ops - path_ops_before));
+    end
+    $display("phase 6: worst check %0d and worst timeout %0d cycles late (bound %0d)",
+             worst_late, worst_path_late, TimerBound);
+    $display("phase 6: feedback took %0d of %0d slots while timer ops waited (%0.1f%%)", busy_fb,
+             busy_cycles, 100.0 * real'(busy_fb) / real'(busy_cycles));
+    check(worst_late <= TimerBound && worst_path_late <= TimerBound,
+          "a check or timeout came later than the bound");
+    check(2 * busy_fb + 64 >= busy_cycles, "feedback kept one slot in two");
+    check_owed_times("phase 6", TimerBound);
+
+    // 7. failed paths probed at a probe interval below and above the timeout
+    for (int unsigned run = 0; run < 2; run++) begin
+      longint unsigned probe;
+      Rto = 100_000;
+      probe = (run == 0) ? 30_000 : 250_000;
+      profile[0].rto_ns = 32'(Rto);
+      profile[0].probe_ns = 32'(probe);
+      $display("phase 7: rto_ns %0d, probe_ns %0d, 64 flows fail and are probed", Rto, probe);
+      restart();
+      worst_late = 0;
+      probe_after = probe;
+      run_all_due("phase 7", 64, (Rto + 4 * probe) * 384 / 1000);
+      $display("phase 7: worst check %0d cycles late, %0d early checks", worst_late, early);
+      check(worst_late <= 64'(TimerSlack), "a probe check came later than the slack");
+      check_owed_times("phase 7");
+    end
+
+    check(early == 0, $sformatf("%0d early checks", early));
     report();
   end
 
   initial begin
-    #(2 * 64'd4_000_000);
-    watchdog_expired("tb_atr_rto", 4_000_000);
+    #(2 * 64'd6_000_000);
+    watchdog_expired("tb_atr_rto", 6_000_000);
   end
 
 endmodule

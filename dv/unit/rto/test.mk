@@ -1,4 +1,5 @@
 RTO_SRCS := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/event/atr_ctx_pkg.sv rtl/event/atr_rto.sv \
+            rtl/event/atr_ctx_issue.sv \
             $(COMMON_TB) dv/unit/rto/tb_atr_rto.sv
 
 TESTS += rto_paths8 rto_paths1
