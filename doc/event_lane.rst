@@ -264,8 +264,9 @@ arm of an armed flow is ignored, so no arm needs a read. A sweep reads both stor
 per cycle and, in the next cycle, queues a check of an armed slot whose deadline has passed
 (``t32 - deadline`` not negative) and clears its armed bit. A slot written in the compare cycle
 is left to the next sweep. Every slot is therefore compared at least once in ``Flows`` cycles
-while the four-entry check queue has room. While it has none the sweep waits, and ``atr_rto``
-raises ``op_late_o`` one cycle later. The arbiter then gives timer ops one slot in 2
+while the four-entry check queue has room. While it has none the sweep waits. ``atr_rto``
+raises ``op_late_o`` one cycle after the sweep stops or a path op starts to wait, because
+every check waits behind the path ops. The arbiter then gives timer ops one slot in 2
 (``TimerShareLate``) instead of one in 16, which is what bounds the lateness when thousands of
 flows fall due together.
 
@@ -486,8 +487,11 @@ already left the rate path, and that no bubble enters it.
      - the latency probe and the random phase through the ingress split, then the spill cases
        of "Spill ops", eight paths
    * - ``rto_paths8``, ``rto_paths1``
-     - ``atr_rto`` alone with a stand-in of the lane: sparse and dense arms, a reset with
-       timers armed, and every path of 4,096 flows in flight (``rto_paths8``)
+     - ``atr_rto`` and the lane's arbiter (``atr_ctx_issue``) with a stand-in for the rest of
+       the lane: sparse and dense arms, a reset with timers armed, every path of 4,096 flows in
+       flight (``rto_paths8``), every flow falling due at once with every path timed out under
+       full feedback load, each check and timeout held to ``TimerBound``, and failed paths
+       probed with ``probe_ns`` below and above ``rto_ns``
 
 ``ctx_paths8`` runs with the path unit and ``ctx_paths1`` without it. Both add timer cases,
 whose expected values come from the bench's own timer rules applied to the model's rows: a

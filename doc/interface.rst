@@ -974,8 +974,8 @@ comes depends on how many timer ops fall due together, as given below.
 
 Timer ops (checks and the path ops below) take one event-lane slot in 16
 while feedback or commands wait, and any slot that neither takes. While timer
-work backs up, which means four checks found due are waiting to issue, they
-take one slot in 2 instead. So feedback always keeps at least one slot in 2
+work backs up, which means four checks found due are waiting to issue or a
+path op is waiting, they take one slot in 2 instead. So feedback always keeps at least one slot in 2
 and a waiting timer op is issued within 16 issue slots. The share changes
 when timer ops are made, not how many are made, so over a long run feedback
 gets the same slots as with a fixed share.
@@ -990,7 +990,8 @@ a check comes after its deadline by at most:
 * ``TimerBound`` = ``Flows`` x (3 + 2 x ``Paths``) + 512 cycles at any load,
   as long as ``cap`` (below) is longer than that, so that no flow falls due
   twice within it. The sweep stops only while the check queue is full, and
-  then the lane takes a timer op in every second slot. A flow is found after
+  then, as while a path op waits, the lane takes a timer op in every second
+  slot. A flow is found after
   at most ``Flows`` sweep steps, and ahead of it at most the checks of every
   other flow and one path op for each of their paths can issue, each within
   two cycles, which gives ``Flows`` + 2 x (1 + ``Paths``) x ``Flows``. The

@@ -191,22 +191,8 @@ module atr_rto
   logic                       check_valid;
   logic [  FlowSlotWidth-1:0] check_slot;
 
-  logic                       late_q;
-
   assign check_room = 32'(check_count) + 32'(scan_valid_q) < CheckDepth;
   assign scan_read  = enable_i && check_room;
-
-  // A stopped sweep means checks fall due faster than the lane's normal share takes them, so
-  // the lane is asked for a larger share until the queue has room again.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      late_q <= 1'b0;
-    end else begin
-      late_q <= enable_i && !check_room;
-    end
-  end
-
-  assign op_late_o = late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,6 +307,20 @@ module atr_rto
   assign op_check_o    = !current_valid_q;
   assign op_slot_o     = current_valid_q ? current_slot_q : check_slot;
   assign op_path_o     = current_valid_q ? PathWidth'(current_path) : '0;
+
+  // A stopped sweep means checks fall due faster than the lane's normal share takes them, and
+  // a waiting path op holds every check behind it, so either asks the lane for a larger share.
+  logic late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= 1'b0;
+    end else begin
+      late_q <= enable_i && (!check_room || current_valid_q || due_valid);
+    end
+  end
+
+  assign op_late_o = late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
