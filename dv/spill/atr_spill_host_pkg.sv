@@ -130,7 +130,9 @@ package atr_spill_host_pkg;
           continue;
         end
         vif.m_awready = $urandom_range(99) < ready_percent;
-        vif.m_wready = $urandom_range(99) < ready_percent;
+        // This model takes a beat only after its address handshake, which a slave may do.
+        // The master may present beats earlier, from the cycle after the address shows.
+        vif.m_wready = bursts.size() != 0 && $urandom_range(99) < ready_percent;
         vif.m_arready = $urandom_range(99) < ready_percent;
         if (b_moved) vif.m_bvalid = 1'b0;
         if (!vif.m_bvalid) offer_write_response();
