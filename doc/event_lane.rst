@@ -293,14 +293,15 @@ A failed path draws its new entropy from a free-running LFSR in ``atr_ctx``. Not
 (``note_valid_o``, ``note_o``) leave at publish, one per path failure or recovery, and are never
 held.
 
-The unit test ``rto_paths8`` (4,096 flows, eight paths, ``make rto_paths8``) runs the timers
-against a stand-in of the lane. With every path of every flow in flight and making progress,
-flows started over one timeout interval of 1 ms and the lane taking a timer op every 16
-cycles, timer ops took 1.05% of the issue slots. No check came before its deadline, and the
-latest came 5,705 cycles after it (the slack is 8,192). The sweep alone accounts for up to
-``Flows`` cycles of that. When more timer ops fall due than one slot in 16 serves, as when
-thousands of flows start in the same few microseconds and stay in step, checks wait their turn
-and can exceed the slack.
+The unit test ``rto_paths8`` (4,096 flows, eight paths, ``make rto_paths8``, seed 1) runs the
+timers and the lane's arbiter with feedback waiting in every cycle. With every path of every
+flow in flight and making progress, and flows started over one timeout interval of 1 ms,
+timer ops took 1.06% of the issue slots. No check came before its deadline, and the latest
+came 4,165 cycles after it (the slack is 8,192). The sweep alone accounts for up to ``Flows``
+cycles of that. With all 4,096 flows armed in 4,096 cycles and every path timed out, the
+latest check came 74,109 cycles after its deadline and the latest timeout 74,142 cycles after
+its own, within ``TimerBound`` (78,336), and feedback kept 52.3% of the slots while timer ops
+waited.
 
 Commands
 --------

@@ -42,7 +42,9 @@ ports and registers is specified in `doc/interface.rst`.
 - A read-modify-write pipeline over four banks of single-port SRAM with
   forwarding by flow and by path, so one flow takes an event every clock.
 - Retransmit timers per flow (`atr_rto`), checked as ops of the event lane in
-  order with the flow's events and within 8,192 cycles of a deadline. A
+  order with the flow's events, within 8,192 cycles of a deadline at light
+  timer load and within a stated bound at any load, with timer ops taking one
+  slot in two while they fall behind. A
   timeout marks the path's inflight lost, cuts its window to the floor and
   wakes the flow. Selective NACKs mark loss and count as congestion marks.
 - Path health (default build): suspect after a timeout, failed with a new
@@ -67,7 +69,9 @@ ports and registers is specified in `doc/interface.rst`.
   64-entry overflow queue and per-slot sticky flags take over when the ring is
   full, so notifications never wait, and a host write error stops the ring
   until software starts the failed batch again.
-- One AXI4 master (256-bit data, 4-bit ID) shared by its write sources a
+- One AXI4 master (256-bit data, 4-bit ID) that sends write data once the
+  burst's address is presented, never waiting for AWREADY, shared by its
+  write sources a
   whole burst at a time in round robin, with responses routed back by ID.
 - Telemetry (default build): per-path RTT and ECN histograms of a selected
   flow set and sampled trace records through the ring.
@@ -155,7 +159,9 @@ the target says otherwise.
 | feedback accepted, 4,096 random flows on 8 paths, timers armed (default build) | at least 95% of cycles | 99.99% | `top_paths_throughput` |
 | grants issued, same run | at least 95% of cycles | 98.92% | `top_paths_throughput` |
 | lone-flow rate error and spacing, default build, 100 and 800 Gb/s | within 0.1%, within 8 cycles | at most 0.00089%, at most 5.83 cycles | `top_pacing_100g_default`, `top_pacing_800g_default` |
-| timer ops' share of event-lane slots, 4,096 flows, 8 paths, all armed | fits the 5% slack | 1.05% | `rto_paths8` |
+| timer ops' share of event-lane slots, 4,096 flows, 8 paths, all armed | fits the 5% slack | 1.06% | `rto_paths8` |
+| timer check and timeout after the deadline, 4,096 flows due together, 8 paths all timed out, full feedback load (unit) | within `TimerBound`, 78,336 cycles | check 74,109, timeout 74,142 cycles; feedback kept 52.3% of slots meanwhile | `rto_paths8` |
+| the same, 1,024 flows, 1 path | within `TimerBound`, 5,632 cycles | check 4,486, timeout 4,506 cycles | `rto_paths1` |
 | failed path (use case 4): timeouts to quarantine, data on the path while down, probe to active (default build) | failed at the third timeout, none, returns on a successful probe | third timeout, 0 data grants, 2,012 cycles after the answered probe | `top_paths_fail` |
 | all eight paths failed (default build) | probe grants only, no hang, data resumes on the healed path | 47 probe grants and 0 data grants in 47,104 cycles; healed path active 7,317 cycles after healing | `top_paths_all_fail` |
 | quiet path granted at 1,995 us, RTO 1 ms, checked near 2,000 us | no timeout, ACK at 2,010 us accepted | 0 timeouts of path 3, ACK accepted | `top_quiet_path` |
@@ -283,13 +289,11 @@ failures.
   timing compared none of 9 and failed the test. The filler now reaches a
   muted flow once in about 16,000 cycles, and a copy of the test with that
   rate compared 4, 4 and 7 failed records with seeds 1, 2 and 3.
-- A `probe_ns` below `rto_ns` does not bring the first probe forward. A copy
-  of `host_paths` with `probe_ns` 8,000 ns gave the same records and grants
-  as with 20,000 ns, the first probe 21.4 us after each failure. The failure
-  is made by a timer op after the check, and that check re-arms at `t32` +
-  `cap` ("Retransmit timeout"), so no check falls at `progress + probe_ns`.
-  "Path health" says the first probe leaves one probe interval after the
-  failure, which then holds only for a `probe_ns` of at least `rto_ns`.
+- A check that finds a path due now re-arms within the least probe interval
+  (`pcap`, "Retransmit timeout"), so a `probe_ns` below `rto_ns` brings the
+  first probe forward. This is checked at the unit (`rto_paths1`,
+  `rto_paths8`, phase 7, with `probe_ns` 30 us and 250 us against an
+  `rto_ns` of 100 us). No top-level test of it has been run with this change.
 - An install that finds its slot still scheduled, because the evicted flow's
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
@@ -334,10 +338,19 @@ failures.
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
   not been run.
-- The timer lateness bound (8,192 cycles after a deadline) holds only while at
-  most 256 timer ops fall due in any 8,192 cycles under a full feedback load.
-  A unit test in which all 4,096 flows started together measured a check
-  33,824 cycles late.
+- The 8,192-cycle timer slack holds only while at most 256 timer ops fall due
+  in any 8,192 cycles. Past that the specification's bound is `TimerBound` =
+  `Flows` x (3 + 2 x `Paths`) + 512 cycles, 78,336 cycles (204 us) at 4,096
+  flows and eight paths, because every due path is an op of its own and timer
+  ops take at most one slot in two. Applying the timeouts of a flow in its
+  check op would cut it, and needs a change of the event lane. The bound also
+  assumes `cap` above it and a lane not stalled by the grant port, replays or
+  spill ops, and it is measured only at the unit, with a stand-in for the
+  lane's pipeline (`rto_paths8`, `rto_paths1`).
+- While timer ops fall behind, feedback gets one slot in two, so a mass
+  timeout (every flow and path at once) halves feedback acceptance for up to
+  `TimerBound` cycles (52.3% of slots in `rto_paths8`). Use case 1 has no such
+  backlog, and `top_throughput` and `top_paths_throughput` are the check.
 - A stalled path in `top_badfb` would be cleared by a timeout, but the test
   profile's `rto_ns` (1 ms) is longer than its 200,000-cycle runs. Seeds 1 to
   4 show no stall.
