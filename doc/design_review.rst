@@ -194,3 +194,44 @@ says so.
      - The doorbell path keeps its own copy of the count and writes only a
        count that is ahead as a signed difference.
      - ``db_alias``, ``db_direct``, ``top_doorbell_dup``
+
+Findings on the built design
+----------------------------
+
+These cases came from reading the built RTL and its measured results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B-1
+     - The host master held every beat until its address was accepted. A
+       slave that waits for WVALID before it raises AWREADY, as AXI4
+       allows, never accepts the burst, and the ring and spill stop.
+     - high
+     - Beats go from the cycle after their address is first presented, in
+       address order, and never wait for AWREADY.
+     - ``hmem_aw_after_w``, ``hmem_w_first``, ``hmem_slow``, ``hmem_fast``,
+       ``hmem_random``
+   * - B-2
+     - 4,096 flows armed together under full feedback load: at one timer op
+       in 16 slots a check came 33,824 cycles after its deadline, past the
+       8,192-cycle slack.
+     - medium
+     - Timer ops take one slot in 2 while the sweep waits or a path op
+       waits, and the specification states the bound met at any load
+       (``TimerBound``).
+     - ``rto_paths8``, ``rto_paths1`` (phase 6)
+   * - B-3
+     - With ``probe_ns`` below ``rto_ns`` the first probe left one
+       ``rto_ns`` after a path failed, because the check that found the
+       path due re-armed at ``t32 + cap``.
+     - medium
+     - A check that finds a path due re-arms within ``pcap``, the least
+       probe interval.
+     - ``rto_paths8``, ``rto_paths1`` (phase 7)
