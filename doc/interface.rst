@@ -889,6 +889,12 @@ Ordering where requests meet
 * ``CPL_DATA``: a completion pushed in the cycle of a read is not returned by
   that read.
 * Counters: see "Counters".
+* Write bursts of the spill unit and the ring on ``m_axi``: the order between
+  the two sources is free (round robin, a whole burst at a time), their
+  responses may return in any order, and each source's own bursts and
+  responses keep their order. A burst's beats follow its address on the
+  port, but the slave may take them before the address, as "Host memory
+  master" states.
 
 Interrupt
 ---------
