@@ -347,6 +347,14 @@ failures.
   assumes `cap` above it and a lane not stalled by the grant port, replays or
   spill ops, and it is measured only at the unit, with a stand-in for the
   lane's pipeline (`rto_paths8`, `rto_paths1`).
+- The write-channel rule (beats before the address handshake) and the timer
+  share are checked at the unit (`hmem_*`, `evt_small`, `evt_full`,
+  `rto_paths1`, `rto_paths8`, `host_selftest`, `spill_selftest`). The
+  top-level tests that cover them (`top_throughput`, `top_paths_throughput`,
+  `top_paths_fail`, `top_paths_all_fail`, `top_quiet_path`, the `host_*` and
+  `spill_*` tests) were not run after the change, so their results with it
+  are not known. The host and spill memory models take a beat only after its
+  address handshake, so they do not yet exercise beats taken early.
 - While timer ops fall behind, feedback gets one slot in two, so a mass
   timeout (every flow and path at once) halves feedback acceptance for up to
   `TimerBound` cycles (52.3% of slots in `rto_paths8`). Use case 1 has no such
