@@ -174,7 +174,7 @@ the target says otherwise.
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
 | steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% above | `top_badfb` |
-| event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,157 notifications, 1,975 delivered alone, 28,989 in 32 coalesced records, 12,193 trace records dropped and counted | `evt_small` |
+| event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,985 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 99.98% and grants on 97.44% of the 100,000 cycles | `host_stall` |
 | 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 97,352 events and 87,298 grants match the model, hit rate 89.46% | `spill_traffic` |
 | evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 65,536 cycles | read done 541 cycles after its write-back, next grant after 6,589 | `spill_fetch_back` |
