@@ -150,7 +150,7 @@ says so.
        in a bitmap of one bit per ID and fetched back in rotation within
        the bound the specification states.
      - ``model`` (spill model, S8, without the time bound);
-       ``spill_fetch_back`` at the top (one recorded flow, fetched back 541
+       ``spill_fetch_back`` at the top (one recorded flow, fetched back 498
        cycles after its write-back); the bound with 1,024 recorded flows is
        not measured
    * - R2-2

@@ -1071,8 +1071,8 @@ stops after 400 failed checks.
        one slot left with bytes in flight fetch each other back for ever
    * - ``spill_fetch_back``
      - review R2-1 and S8
-     - pass: flow 5 written back at cycle 33,294, its read done at 33,835
-       (541 cycles later, bound 65,536) and granted again at 39,883 with no
+     - pass: flow 5 written back at cycle 33,299, its read done at 33,797
+       (498 cycles later, bound 65,536) and granted again at 39,883 with no
        event or doorbell of its own. The part with bytes in flight passes as
        well
    * - ``spill_after_reset``

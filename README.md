@@ -177,7 +177,7 @@ the target says otherwise.
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,985 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 99.98% and grants on 97.44% of the 100,000 cycles | `host_stall` |
 | 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 97,352 events and 87,298 grants match the model, hit rate 89.46% | `spill_traffic` |
-| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 65,536 cycles | read done 541 cycles after its write-back, next grant after 6,589 | `spill_fetch_back` |
+| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 65,536 cycles | read done 498 cycles after its write-back, next grant after 6,584 | `spill_fetch_back` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
@@ -314,8 +314,8 @@ failures.
   at the top level (`spill_fetch_back`, `spill_after_reset`), and so do the
   spill cases S1 to S13 (`spill_s*`). The fetch-back bound (65,536 cycles with
   1,024 recorded flows and 448-cycle reads) is measured only with one recorded
-  flow (`spill_fetch_back`: 541 cycles from the write-back to the end of the
-  read, 6,589 to the next grant).
+  flow (`spill_fetch_back`: 498 cycles from the write-back to the end of the
+  read, 6,584 to the next grant).
 - The spill testbench takes an ID as failed when the flow-failed record is
   handed over, a few cycles before the unit writes the ID table. An event for
   that flow arriving in those cycles would be parked and dropped by the unit
