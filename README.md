@@ -163,7 +163,7 @@ the target says otherwise.
 | timer check and timeout after the deadline, 4,096 flows due together, 8 paths all timed out, full feedback load (unit) | within `TimerBound`, 78,336 cycles | check 74,109, timeout 74,142 cycles; feedback kept 52.3% of slots meanwhile | `rto_paths8` |
 | the same, 1,024 flows, 1 path | within `TimerBound`, 5,632 cycles | check 4,486, timeout 4,506 cycles | `rto_paths1` |
 | failed path (use case 4): timeouts to quarantine, data on the path while down, probe to active (default build) | failed at the third timeout, none, returns on a successful probe | third timeout, 0 data grants, 2,201 cycles after the answered probe | `top_paths_fail` |
-| all eight paths failed (default build) | probe grants only, no hang, data resumes on the healed path | 47 probe grants and 0 data grants in 47,104 cycles; healed path active 7,317 cycles after healing | `top_paths_all_fail` |
+| all eight paths failed (default build) | probe grants only, no hang, data resumes on the healed path | 47 probe grants and 0 data grants in 47,104 cycles; healed path active 7,309 cycles after healing | `top_paths_all_fail` |
 | quiet path granted at 1,995 us, RTO 1 ms, checked near 2,000 us | no timeout, ACK at 2,010 us accepted | 0 timeouts of path 3, ACK accepted | `top_quiet_path` |
 | lone-flow long-run rate error, 1 to 800 Gb/s, 10,000 grants each | within 0.1% | at most 0.0016% | `top_pacing_*` |
 | lone-flow grant spacing against budget x gap | within 8 cycles | at most 7.5 cycles | `top_pacing_*` |
@@ -350,7 +350,8 @@ failures.
 - The write-channel rule (beats before the address handshake) and the timer
   share are checked at the unit (`hmem_*`, `evt_small`, `evt_full`,
   `rto_paths1`, `rto_paths8`). At the top, `top_throughput`,
-  `top_paths_throughput`, `top_paths_fail`, `top_quiet_path`, `spill_s3`,
+  `top_paths_throughput`, `top_paths_fail`, `top_paths_all_fail`,
+  `top_quiet_path`, `spill_s3`,
   `spill_backpressure`, `spill_after_reset` and `spill_fetch_back` were run
   with the change and pass. The other `spill_*` tests and `host_*` tests
   other than `host_selftest` were not run with it. The host and spill memory
