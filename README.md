@@ -175,7 +175,7 @@ the target says otherwise.
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
 | steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% above | `top_badfb` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
-| event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,985 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 99.98% and grants on 97.44% of the 100,000 cycles | `host_stall` |
+| event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,996 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 100.00% and grants on 97.87% of the 100,000 cycles | `host_stall` |
 | 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 97,352 events and 87,298 grants match the model, hit rate 89.46% | `spill_traffic` |
 | evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 65,536 cycles | read done 498 cycles after its write-back, next grant after 6,584 | `spill_fetch_back` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
@@ -351,11 +351,12 @@ failures.
   share are checked at the unit (`hmem_*`, `evt_small`, `evt_full`,
   `rto_paths1`, `rto_paths8`). At the top, `top_throughput`,
   `top_paths_throughput`, `top_paths_fail`, `top_paths_all_fail`,
-  `top_quiet_path`, `spill_s3`, `spill_backpressure`, `spill_after_reset`
-  and `spill_fetch_back` were run with the change and pass. The other `spill_*` tests and `host_*` tests
-  other than `host_selftest` were not run with it. The host and spill memory
-  models take a beat only after its address handshake, so at the top no
-  beat is yet taken before its address.
+  `top_quiet_path`, `host_idle`, `host_error`, `host_order`, `host_reset`,
+  `host_stall`, `host_sample`, `spill_s3`, `spill_backpressure`,
+  `spill_after_reset` and `spill_fetch_back` were run with the change and
+  pass. The other top-level tests were not run with it. The host and spill
+  memory models take a beat only after its address handshake, so at the top
+  no beat is yet taken before its address.
 - While timer ops fall behind, feedback gets one slot in two, so a mass
   timeout (every flow and path at once) halves feedback acceptance for up to
   `TimerBound` cycles (52.3% of slots in `rto_paths8`). Use case 1 has no such
