@@ -351,8 +351,7 @@ failures.
   share are checked at the unit (`hmem_*`, `evt_small`, `evt_full`,
   `rto_paths1`, `rto_paths8`). At the top, `top_throughput`,
   `top_paths_throughput`, `top_paths_fail`, `top_paths_all_fail`,
-  `top_quiet_path`, `host_idle`, `host_error`, `host_order`, `host_reset`,
-  `host_stall`, `host_sample`, `spill_s3`, `spill_backpressure`,
+  `top_quiet_path`, every `host_*` test, `spill_s3`, `spill_backpressure`,
   `spill_after_reset` and `spill_fetch_back` were run with the change and
   pass. The other top-level tests were not run with it. The host and spill
   memory models take a beat only after its address handshake, so at the top
