@@ -451,6 +451,8 @@ module atr_grant_fv
       .install_valid_i   (1'b0),
       .install_ready_o   (),
       .install_i         ('0),
+      .event_installed_i (1'b0),
+      .install_done_o    (),
       .init_done_o      (sched_init_done)
   );
 

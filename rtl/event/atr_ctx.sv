@@ -43,6 +43,8 @@ module atr_ctx
     input logic install_valid_i,
     output logic install_ready_o,
     input spill_install_beat_t install_i,
+    output logic install_done_o,  // last install op publishes
+    input logic grant_installed_i,  // the grant lane's install has retired
     input logic cmd_valid_i,
     output logic cmd_ready_o,
     input cmd_t cmd_i,
@@ -472,7 +474,16 @@ module atr_ctx
   granted_t  inst_granted[Paths];
   logic      rd_install;
 
-  assign install_hold = iss_install && (iss.op.path == '0) && (iss_flow_busy || pub_flow);
+  logic                   fence;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [FlowIdWidth-1:0] fence_flow;  // the fence is by slot
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   fence_hold;
+
+  assign fence_hold = iss.valid && iss.ctx && (iss.op.spill == SpillNone) && fence &&
+      (slot_of(iss) == fence_flow[FlowSlotWidth-1:0]);
+  assign install_hold = (iss_install && (iss.op.path == '0) && (iss_flow_busy || pub_flow)) ||
+      fence_hold;
   assign rd_install   = rd_q.valid && (rd_q.op.spill == SpillInstall);
 
   if (SpillEn) begin : gen_spill
@@ -503,6 +514,10 @@ module atr_ctx
         .inst_path_o       (inst_path),
         .inst_granted_o    (inst_granted),
         .rd_leave_i        (rd_install && rd_q.op.last && !front_stall),
+        .published_o       (install_done_o),
+        .grant_installed_i (grant_installed_i),
+        .fence_o           (fence),
+        .fence_flow_o      (fence_flow),
         .pub_i             (pub),
         .pub_img_i         (pub_img)
     );
@@ -511,6 +526,9 @@ module atr_ctx
     assign evict_beat_valid_o = 1'b0;
     assign evict_beat_o       = '0;
     assign install_ready_o    = 1'b0;
+    assign install_done_o     = 1'b0;
+    assign fence              = 1'b0;
+    assign fence_flow         = '0;
     assign spill_valid        = 1'b0;
     assign spill_op           = '0;
     assign inst_flow          = '0;
@@ -521,7 +539,7 @@ module atr_ctx
 
     logic unused_spill;
     assign unused_spill = ^{evict_valid_i, evict_i, evict_beat_ready_i, install_valid_i,
-                            install_i, spill_ready};
+                            install_i, grant_installed_i, spill_ready};
   end
 
   // REPLAY COUNT

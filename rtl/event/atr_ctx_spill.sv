@@ -43,6 +43,10 @@ module atr_ctx_spill
     output path_row_t inst_path_o,
     output granted_t inst_granted_o[Paths],
     input logic rd_leave_i,  // last install op leaves read
+    output logic published_o,  // last install op publishes
+    input logic grant_installed_i,  // the grant lane's install has retired
+    output logic fence_o,
+    output logic [FlowIdWidth-1:0] fence_flow_o,
     // publish
     // verilator lint_off UNUSEDSIGNAL
     input stage_t pub_i,
@@ -168,9 +172,10 @@ module atr_ctx_spill
   logic          [ FlowIdWidth-1:0] install_flow_q;
   logic                             install_take;
   logic                             install_issue;
+  logic                             fence_q;  // one install at a time, so one slot
   spill_record_t                    install_record_q;
 
-  assign install_ready_o = enable_i && !install_full_q;
+  assign install_ready_o = enable_i && !install_full_q && !fence_q;
   assign install_take    = install_valid_i && install_ready_o;
   assign install_issue   = op_valid_o && op_ready_i && !evict_pending_q;
 
@@ -223,6 +228,25 @@ module atr_ctx_spill
                            install_record_q.pad, install_i.held_valid, install_i.held_count,
                            install_i.held_gen};
 
+  // SLOT FENCE
+  // From the issue of the last install op until the grant lane has retired its own install,
+  // no other op of the slot issues. Replays and timer checks read GRANTED, which the grant lane
+  // restores only after this lane has published.
+  assign published_o = pub_i.valid && (pub_i.op.spill == SpillInstall) && pub_i.op.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= 1'b0;
+    end else if (install_issue && install_path_q == LastPath) begin
+      fence_q <= 1'b1;
+    end else if (grant_installed_i) begin
+      fence_q <= 1'b0;
+    end
+  end
+
+  assign fence_o      = fence_q;
+  assign fence_flow_o = install_flow_q;
+
   // MICRO-OPS
   // One op per path of the build, path 0 first. An evict goes ahead of an install, which may
   // be for the same slot.
@@ -254,6 +278,7 @@ module atr_ctx_spill
       install_take |-> install_i.beat == install_beat_q && install_i.last == (install_i.beat == LastBeat))
   `ATR_ASSERT(EvictPublishInOrder_A, evict_pub |-> evict_busy_q && !beat_valid_q)
   `ATR_ASSERT(InstallLeavesOnce_A, rd_leave_i |-> install_full_q && !install_pending_q)
+  `ATR_ASSERT(FenceReleasedOnce_A, grant_installed_i |-> fence_q && !install_pending_q)
   `ATR_ASSERT_KNOWN(OpValidKnown_A, op_valid_o)
 
   `ATR_STATIC_ASSERT(BeatWidth_A, BeatBits == $bits(evict_beat_o.data))

@@ -85,6 +85,8 @@ module atr_sched
     /* verilator lint_off UNUSEDSIGNAL */
     input  spill_install_beat_t                     install_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                    event_installed_i,
+    output logic                                    install_done_o,
     output logic                                    init_done_o
 );
 
@@ -170,6 +172,7 @@ module atr_sched
   // SPILL RECORD STATE
   logic           evict_busy_q;  // an evict is in the pipeline or its beats are leaving
   logic           restore_full_q;  // every beat of an install has arrived
+  logic           published_q;  // the event lane has published the same install
   sched_restore_t restore_q;
 
   assign cmd_ready_o = init_done_q && !cmd_hold_q;
@@ -366,7 +369,7 @@ module atr_sched
 
   assign lane_op_ready = (32'(cpl_count) + 32'(cmd_inflight) < CplDepth) &&
                          (spill_q.kind != LaneEvict || !evict_busy_q) &&
-                         (spill_q.kind != LaneInstall || restore_full_q);
+                         (spill_q.kind != LaneInstall || (restore_full_q && published_q));
 
   assign cmd_ready_to_issue = cmd_hold_q && look_state[0] != RunPipeline && lane_op_ready &&
                               bank_open[cmd_bank] &&
@@ -819,6 +822,21 @@ module atr_sched
     restore_d.choice  = held.pad[$bits(choice_record_t)-1:0];
   end
 
+  // The install op waits until the event lane has published PARAM_FLOW and PARAM_PATH from the
+  // same record, because its attention may grant at once and a grant reads both tables. The
+  // event lane holds the slot's other ops until install_done_o, so they read GRANTED restored.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      published_q <= 1'b0;
+    end else if (event_installed_i) begin
+      published_q <= 1'b1;
+    end else if (take_cmd && spill_q.kind == LaneInstall) begin
+      published_q <= 1'b0;
+    end
+  end
+
+  assign install_done_o = s5_valid_q && s5_q.kind == SchedInstall;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restore_full_q <= 1'b0;
@@ -926,7 +944,9 @@ module atr_sched
   `ATR_ASSERT(
       EvictNoGrant_A,
       s5_valid_q && s5_result_q.evict |-> !s5_result_q.grant && !s5_result_q.insert && s5_result_q.granted_we == '0)
-  `ATR_ASSERT(InstallComplete_A, s0_valid && s0_op.kind == SchedInstall |-> restore_full_q)
+  `ATR_ASSERT(InstallPublishedOnce_A, event_installed_i |-> !published_q)
+  `ATR_ASSERT(InstallComplete_A,
+              s0_valid && s0_op.kind == SchedInstall |-> restore_full_q && published_q)
   `ATR_ASSERT(InstallBeatsInOrder_A,
               install_take |-> install_i.last == (32'(install_i.beat) == RecordBeats - 1))
 

@@ -155,6 +155,8 @@ module atr_top
   logic ctx_install_valid;
   logic ctx_install_ready;
   atr_spill_pkg::spill_install_beat_t ctx_install;
+  logic ctx_install_done;
+  logic sched_install_done;
   logic db_evict_valid;
   logic db_evict_ready;
   logic [FlowIdWidth-1:0] db_evict_flow;
@@ -390,6 +392,8 @@ module atr_top
       .install_valid_i   (ctx_install_valid),
       .install_ready_o   (ctx_install_ready),
       .install_i         (ctx_install),
+      .install_done_o    (ctx_install_done),
+      .grant_installed_i (sched_install_done),
       .cmd_valid_i       (lane_cmd_valid),
       .cmd_ready_o       (lane_cmd_ready),
       .cmd_i             (lane_cmd),
@@ -555,6 +559,8 @@ module atr_top
       .install_valid_i   (sched_install_valid),
       .install_ready_o   (sched_install_ready),
       .install_i         (sched_install),
+      .event_installed_i (ctx_install_done),
+      .install_done_o    (sched_install_done),
       .init_done_o       (sched_init_done)
   );
 

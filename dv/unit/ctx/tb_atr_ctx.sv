@@ -91,6 +91,7 @@ module tb_atr_ctx #(
   spill_evict_beat_t             evict_beat;
   logic                          install_valid = 1'b0;
   logic                          install_ready;
+  logic                          install_done;  // the grant lane's install is not modeled
   spill_install_beat_t           install = '0;
 
   atr_ctx #(
@@ -121,6 +122,8 @@ module tb_atr_ctx #(
       .install_valid_i(install_valid),
       .install_ready_o(install_ready),
       .install_i    (install),
+      .install_done_o(install_done),
+      .grant_installed_i(install_done),
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),

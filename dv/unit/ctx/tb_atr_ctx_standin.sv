@@ -87,6 +87,8 @@ module tb_atr_ctx_standin #(
       .install_valid_i(1'b0),
       .install_ready_o(),
       .install_i    ('0),
+      .install_done_o(),
+      .grant_installed_i(1'b0),
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),

@@ -150,6 +150,8 @@ module tb_atr_sched #(
       .install_valid_i   (install_valid),
       .install_ready_o   (install_ready),
       .install_i         (install_beat),
+      .event_installed_i (install_valid && install_ready && install_beat.last),
+      .install_done_o    (),
       .init_done_o      (init_done)
   );
 
