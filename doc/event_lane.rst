@@ -377,11 +377,20 @@ decode stage feeds the residency stage directly and every port below stays idle.
      - in
      - ``spill_install_beat_t``
      - beats 0 to 15 of a fetched record, ``last`` on beat 15
+   * - ``install_done_o``
+     - out
+     - ``logic``
+     - the last install micro-op publishes, for the grant lane's install
+   * - ``grant_installed_i``
+     - in
+     - ``logic``
+     - the grant lane's install has retired, which ends the slot fence
 
 ``lane_ready_o`` is high when the residency register is empty or its op issues in the cycle,
 and after the init sweep. ``evict_ready_o`` is low from an evict's handshake until its beat 15
 has left, so one evict is in the lane at a time. ``install_ready_o`` is low from the handshake
-of beat 15 until the last install micro-op has left the read stage. None of the readies
+of beat 15 until the last install micro-op has left the read stage, and while the slot fence
+below is up. None of the readies
 depends on its valid, so the top can AND them with the other lanes'.
 
 The residency stage rebuilds the op from the item and takes the RTT sample again from the
@@ -418,6 +427,11 @@ kinds issue one micro-op per path of the build, path 0 first, back to back.
   PARAM_FLOW. The rows bypass the rate path, so the published gap, rates,
   window and scores are those of the record. No attention is raised, because the grant lane's
   install sets it.
+* The issue of the last install micro-op raises a slot fence, which ``grant_installed_i``
+  lowers. While it is up, an op of the slot that is not a spill micro-op waits in the issue
+  register and holds every op behind it. The grant lane writes GRANTED only after the
+  publish of that micro-op (``install_done_o``), and parked replays and a timer check that the
+  re-arm below makes due at once both read GRANTED.
 
 Timers
 ~~~~~~

@@ -1198,17 +1198,13 @@ A fetch entry moves through these steps:
 #. The read is issued once the flow has no write-back without its response.
    AXI does not order a read after a write, so a read issued earlier could
    return the record as it was before the write-back.
-#. When the read data has arrived and the slot is free, the flow is
-   installed, in this order: its contexts and both DOORBELL entries are written
-   from the record (plain writes, whatever the previous occupant left), then
-   the held doorbell count is applied as an ordinary doorbell (written only if
-   ahead of the restored count), then the parked events replay in arrival
-   order, and the flow gets attention.
+#. When the read data has arrived and the slot is free, the flow is installed
+   as "Install sequence" describes. Doorbells for the flow go straight to the
+   doorbell tables from then on.
 
 Replays go ahead of new events in the event lane. Until the last parked event
 of the flow has replayed, a new event for it is parked behind the others, so
-the flow's events take effect in arrival order. Doorbells for the flow go
-straight to the doorbell tables from the install on. Order between different
+the flow's events take effect in arrival order. Order between different
 flows is free, and a miss delays one flow's events behind later events of
 other flows.
 
@@ -1216,6 +1212,62 @@ An evicted flow that still has work (backlog, inflight on any path, or a
 probing path) is recorded in a bitmap with one bit per ID, so the record store
 cannot be full. The bit is cleared when the flow gets a fetch entry for any
 reason, and when it is destroyed or fails.
+
+Install sequence
+^^^^^^^^^^^^^^^^
+
+An install restores the flow in the doorbell path, the event lane and the
+grant lane. Each writes its own tables with plain writes, whatever the
+previous occupant left, and the three take their parts in this order:
+
+#. The doorbell path writes ``DOORBELL_GEN`` and ``DOORBELL_COUNT`` from the
+   record header, then applies the held doorbell count as an ordinary doorbell
+   (written only if ahead of the restored count).
+#. The event lane writes the flow's contexts from the record, one op per path
+   of the build, path 0 first. Each op writes that path's PARAM_PATH entry,
+   and the last one also writes PARAM_FLOW and re-arms the flow's timer (a path
+   already due gets a deadline of now). The values are those the record holds,
+   which are the values the flow last published before its evict.
+#. Once that PARAM_FLOW write has been made, the grant lane writes PACE, every
+   GRANTED entry and the path-choice credits, and sets the flow's attention
+   bit. A slot that still holds a wheel node keeps it, and the node now
+   belongs to the installed flow.
+#. The parked events replay in arrival order, and the flow's attention bit is
+   set again after the last one.
+
+Until step 3 the grant lane finds no live flow in the slot. A decision made
+for the slot before then (a wheel node of the previous occupant that pops, or
+an attention bit set by a doorbell) issues no grant and leaves the slot idle,
+and the attention of step 3 wakes the flow. From step 3 on, every decision
+reads the PARAM values of step 2 or later ones.
+
+From the last op of step 2 until step 3 has finished, the event lane issues no
+other op of the slot and holds every op behind it. Replays, timer checks and
+later events of the flow therefore read the GRANTED entries of step 3, and a
+parked ACK is judged by the bytes check against the restored granted count.
+
+The order shows at the ports as follows:
+
+* The install's PARAM writes come before any PARAM write of a replayed event,
+  a timer op or a command of the flow. A modify or destroy of a flow in host
+  memory therefore shows the install's writes (the values before the command)
+  ahead of its own.
+* Every grant of the flow after its install carries the entropy of a
+  PARAM_PATH value that the flow itself published, never one of the previous
+  occupant.
+* Doorbells of the flow that arrive while the record is streamed to the lanes
+  wait in the spill unit and hold ``s_db_tready_o`` low behind them. Once the
+  last beat has been taken they go to the doorbell path and take effect after
+  step 1.
+
+For example, let flow 5 be evicted while its wheel node still waits, and let
+flow 4101 (slot 5) have a held doorbell count of 8,192 and one parked ACK.
+Step 1 sets ``DOORBELL_COUNT`` to 8,192. If the node of flow 5 pops during
+step 2, the grant lane finds no live flow and grants nothing. Step 2 writes
+flow 4101's PARAM_PATH entries and then PARAM_FLOW. Step 3 writes its PACE and
+GRANTED rows and sets attention, so the first grant of flow 4101 carries an
+entropy written in step 2. The parked ACK issues only after step 3, and its
+bytes are checked against flow 4101's restored granted count, not flow 5's.
 
 Fetch-back
 ^^^^^^^^^^

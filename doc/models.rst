@@ -341,6 +341,64 @@ G7, attention op leaves a flow idle with backlog and no room
   at cycle 15, after that read. The attention op leaves the flow idle, and
   ACKs do not wake idle flows.
 
+Install order model
+-------------------
+
+``model/install.m`` checks the order of one install across the lanes, which
+the spill model takes as one step. Like the spill model it is not cycle by
+cycle: each rule is one step of one lane, and any delay between the lanes is
+explored. It starts from a slot whose occupant has just been evicted from all
+three lanes, and the installed flow's record reaches them. The start state
+chooses whether the evicted flow's wheel node still waits, whether a stale
+attention bit is set, whether the installed flow has backlog from a held
+doorbell, a parked ACK, or a doorbell that arrives after the last beat. Each of
+the 32 starts runs to the end and restarts.
+
+Steps:
+
+* the event lane issues and publishes two install micro-ops in order. The
+  first writes PARAM_PATH, the last writes PARAM_FLOW and may make a timer
+  check due at once;
+* the grant lane's install op issues and retires, writing PACE, GRANTED and
+  attention, on a slot no other grant-lane op holds;
+* a pop of the wheel node or an attention op issues, reads PACE, then reads
+  PARAM, then decides (grant, idle or back to the wheel, with the cancel rule
+  of the grant lane model);
+* the parked ACK replays and a due timer check runs, each reading GRANTED,
+  behind the install micro-ops in the event lane;
+* the spill unit sets attention after the replay, and a late doorbell sets it
+  for an idle flow or one in the pipeline.
+
+It checks that every grant of the installed flow reads PARAM_PATH and
+PARAM_FLOW that the flow published, that replays and timer checks read the
+restored GRANTED entries, that a flow with backlog left idle after its install
+has a wake under way, and that nothing deadlocks.
+
+It leaves out the doorbell path (its part comes first and is modelled in the
+spill model), more than one path per micro-op, byte counts and windows (one
+grant drains the backlog), path choice and probes, and any other flow of the
+lanes.
+
+Design choices and their counterexamples, each run by ``model/run.sh``:
+
+``GRANT_WAITS_FOR_PUBLISH``
+  Cleared, as the RTL first had it: the record's last beat arrives, a late
+  doorbell gives the flow backlog, the grant lane's install retires and sets
+  attention, and the attention op reads PARAM before either install micro-op
+  has published. The grant carries the previous occupant's entropy. The
+  directed test is the held-doorbell phase of ``top_spill_alias``, which
+  checks the entropy of every grant against the model.
+``SLOT_FENCE``
+  Cleared, with the grant lane waiting for the publish: the last install
+  micro-op publishes and makes a timer check due, and the check reads GRANTED
+  before the grant lane's install has retired. With no timer check due
+  (``DUE_AT_INSTALL`` cleared too), a parked ACK replays behind the two
+  micro-ops and reads the previous occupant's GRANTED. This was the second
+  order the RTL had, which failed ``spill_s3`` and ``spill_traffic``.
+
+With both cleared the model fails on the parked ACK first. The checked model
+passes with both set.
+
 Spill protocol model
 --------------------
 

@@ -359,11 +359,18 @@ evict waits in the hold register until the last beat has left.
 
 Install beats are taken from ``install_*`` into a restore register
 (``sched_restore_t``) while it is free. The install op issues once the last
-beat is in. At retire it writes PACE, every GRANTED entry of the build and the
-path-choice row as plain writes, frees the register and sets the slot's
-attention bit, so the attention server wakes a flow with backlog. The record
-layout and its split with the event lane are in ``doc/host.rst`` ("Record
-beats").
+beat is in and the event lane has published the same install
+(``event_installed_i``, one pulse per install, kept in a flag until the op
+issues). Its attention may grant at once, and a grant reads PARAM_FLOW and
+PARAM_PATH, which hold the previous occupant's values until that publish. At
+retire it writes PACE, every GRANTED entry of the build and the path-choice row
+as plain writes, frees the register, sets the slot's attention bit, so the
+attention server wakes a flow with backlog, and pulses ``install_done_o``. The
+event lane holds every other op of the slot until that pulse, so replays and
+timer checks read the restored GRANTED entries. The record layout and its
+split with the event lane are in ``doc/host.rst`` ("Record beats"), and the
+order of the three lanes' parts in ``doc/interface.rst`` ("Install
+sequence").
 
 Init sweep
 ----------
