@@ -112,8 +112,7 @@ module atr_ctx_issue
     tmr_op.t32   = t32_i;
   end
 
-  assign cmd_bad_arg = (cmd_i.op == CmdNone) || ((32'(cmd_i.flow) >> FlowSpaceLog2) != 32'd0)
-      || ((cmd_i.op == CmdCreate) && ((cmd_i.npaths == '0) || (32'(cmd_i.npaths) > Paths)));
+  assign cmd_bad_arg = cmd_is_bad_arg(cmd_i.op, cmd_i.flow, cmd_i.npaths, FlowSpaceLog2, Paths);
 
   always_comb begin
     cmd_op        = '0;

@@ -224,6 +224,14 @@ package atr_pkg;
     logic [FlowIdWidth-1:0]  flow;
   } cpl_t;
 
+  // BAD_ARG of a command, for the spill unit's check and the event lane's
+  function automatic logic cmd_is_bad_arg(cmd_op_e op, logic [FlowIdWidth-1:0] flow,
+                                          logic [3:0] npaths, int unsigned flow_space_log2,
+                                          int unsigned paths);
+    return (op == CmdNone) || ((32'(flow) >> flow_space_log2) != 32'd0) ||
+        ((op == CmdCreate) && ((npaths == '0) || (32'(npaths) > paths)));
+  endfunction
+
   // PUBLISHED TABLES (event lane writes, grant lane reads)
   typedef struct packed {
     logic [GapWidth-1:0]                  gap;  // cycles per byte

@@ -53,8 +53,7 @@ module atr_spill_cmd
   logic bad_arg;
   logic bad_profile;
 
-  assign bad_arg = (cmd_i.op == CmdNone) || ((32'(cmd_i.flow) >> FlowSpaceLog2) != 32'd0) ||
-      ((cmd_i.op == CmdCreate) && ((cmd_i.npaths == '0) || (32'(cmd_i.npaths) > Paths)));
+  assign bad_arg = cmd_is_bad_arg(cmd_i.op, cmd_i.flow, cmd_i.npaths, FlowSpaceLog2, Paths);
   assign bad_profile = (cmd_i.op inside {CmdCreate, CmdModify}) && !profile_valid_i[cmd_i.profile];
 
   // CHECK STAGE
