@@ -1376,7 +1376,9 @@ package atr_top_tb_pkg;
       cmd_result_t r;
       int unsigned flow;
       atr_model_flow f;
+      atr_model_flow prior;
       flow = int'(c.flow);
+      prior = (slots != 0 && c.op != CmdCreate && m.is_live(flow)) ? m.flows[flow].copy() : null;
       r = m.command(c, t_lo, t_hi);
       if (int'(flow) == trace_flow) begin
         $display("trace %0d: command %0d gen %0d: status %0d gap %0d", now_cycle, c.op, c.gen,
@@ -1413,6 +1415,22 @@ package atr_top_tb_pkg;
         end
       end
       cmd_busy.delete(flow);
+
+      // A modify or destroy of a flow in host memory runs after its install, which publishes the
+      // values the record holds ahead of the command's own writes.
+      if (prior != null) begin
+        if (pf_pend.exists(flow) && pf_pend[flow].size() > 1 &&
+            pf_pend[flow][0] == m.flow_params(prior)) begin
+          void'(pf_pend[flow].pop_front());
+          republished++;
+        end
+        for (int p = 0; p < int'(paths); p++) begin
+          if (pp_pend.exists(flow * 8 + p) && pp_pend[flow*8+p].size() > 1 &&
+              pp_pend[flow*8+p][0] == m.path_params(prior, p)) begin
+            void'(pp_pend[flow*8+p].pop_front());
+          end
+        end
+      end
       if (pf_pend.exists(flow)) begin
         foreach (pf_pend[flow][i]) compare_pf(flow, pf_pend[flow][i]);
         pf_pend.delete(flow);

@@ -159,6 +159,59 @@ module tb_atr_top;
     end
   end
 
+  // INSTALL MONITOR
+  // Installs as the grant lane retires them, to count the grants checked after each one and to
+  // see which installs found their slot still scheduled.
+  typedef struct {
+    int unsigned     flow;
+    longint unsigned cycle;
+    bit              scheduled;
+  } install_rec_t;
+  install_rec_t installs[$];
+
+  if (SpillEn) begin : gen_install_monitor
+    always @(negedge clk) begin
+      #(SampleDelay);
+      if (bus.rst_n && u_dut.u_sched.s5_valid_q &&
+          u_dut.u_sched.s5_q.kind == atr_sched_pkg::SchedInstall) begin
+        installs.push_back('{flow: int'(u_dut.u_sched.s5_q.cmd.cmd.flow), cycle: cycle,
+                             scheduled: u_dut.u_sched.s5_q.found == RunScheduled});
+      end
+    end
+  end
+
+  // Grants of each installed flow next_cycle the next install of its slot, all of them checked
+  // against the model by the sink. Every install in the spill tests is followed by work.
+  task automatic check_install_grants(string what);
+    int unsigned total;
+    total = 0;
+    foreach (installs[i]) begin
+      longint unsigned next_cycle;
+      int unsigned n;
+      next_cycle = cycle;
+      for (int j = i + 1; j < installs.size(); j++) begin
+        if (installs[j].flow % Flows == installs[i].flow % Flows) begin
+          next_cycle = installs[j].cycle;
+          break;
+        end
+      end
+      n = 0;
+      foreach (sink.log[k]) begin
+        if (int'(sink.log[k].g.flow) == installs[i].flow && sink.log[k].cycle > installs[i].cycle &&
+            sink.log[k].cycle <= next_cycle)
+          n++;
+      end
+      $display("%s: install of flow %0d at cycle %0d%s, %0d grants checked after it", what,
+               installs[i].flow, installs[i].cycle,
+               installs[i].scheduled ? " on a scheduled slot" : "", n);
+      check(n > 0, $sformatf("%s: grants after the install of flow %0d at cycle %0d", what,
+                             installs[i].flow, installs[i].cycle));
+      total += n;
+    end
+    $display("%s: %0d installs, %0d grants after them checked against the model", what,
+             installs.size(), total);
+  endtask
+
   // RESET AND INIT SWEEP MONITOR
   bit in_reset_check = 1'b0;
   longint unsigned first_fb_ready = 0;
@@ -2430,34 +2483,33 @@ module tb_atr_top;
     axil.write_ok(RegSpillRetry, SpillRetryReset);
   endtask
 
-  // Rings a flow and waits until it is granted and every ACK is back, so it has no work left
-  // when the next phase evicts it.
+  // Rings a flow and waits until it is granted and every granted byte is acknowledged, so it
+  // has no work left when the next phase evicts it. The fabric stays on until then.
   task automatic spill_phase(int unsigned flow, int unsigned bytes, string what);
     bit ok;
+    longint unsigned start;
     ring(flow, bytes);
     wait_granted(flow, bytes, 400000, ok);
     check(ok, $sformatf("%s: flow %0d granted %0d of %0d bytes", what, flow,
                         model.is_live(flow) ? model.flows[flow].granted_flow : 0, bytes));
+    start = cycle;
+    while (ok && !acked(flow) && cycle - start < 400000) @(negedge clk);
+    check(!ok || acked(flow), $sformatf("%s: flow %0d has bytes unacknowledged", what, flow));
     drain(100000);
   endtask
 
-  // A flow above 4,095 lives its whole life in the slot of a low flow, which stays live. The two
-  // take turns: only one has work at a time, so an evicted flow is never recorded and the
-  // fetch-back scanner stays out, and each turn starts with a held doorbell, a parked event or
-  // a command of the flow that is off chip.
-  task automatic test_spill_alias();
+  function automatic bit acked(int unsigned flow);
+    if (!model.is_live(flow)) return 1'b1;
+    for (int p = 0; p < model.flows[flow].npaths; p++) begin
+      if (model.flows[flow].completed[p] != model.flows[flow].granted[p]) return 1'b0;
+    end
+    return fb.queue.size() == 0;
+  endfunction
+
+  // Record region, profiles 3 and 4 and the fabric of the spill tests.
+  task automatic spill_setup();
     profile_t p, q;
-    int unsigned low, high, low_bytes, high_bytes, low_wb, high_wb;
-    bit [MaxPaths-1:0][WeightWidth-1:0] w;
-    bit [31:0] value, miss_fetches, scan_fetches, write_backs;
-    bit [1:0] resp;
-    cmd_t c;
-    fb_desc_t d;
-
-    check(SpillEn && spill_host != null, "spill_alias runs on the default build");
-    if (!SpillEn || spill_host == null) return;
-
-    // record region
+    sink.record = 1'b1;
     spill_read(RegSpillRetry, SpillRetryReset, "SPILL_RETRY after reset");
     spill_read(RegSpillStatus, 0, "SPILL_STATUS after reset");
     spill_read(RegSpillRecorded, 0, "SPILL_RECORDED after reset");
@@ -2480,6 +2532,23 @@ module tb_atr_top;
     fabric.delay_ns = 2000;
     fabric.ecn_threshold_bytes = 32000.0;
     fabric_on = 1'b1;
+  endtask
+
+  // A flow above 4,095 lives its whole life in the slot of a low flow, which stays live. The two
+  // take turns: only one has work at a time, so an evicted flow is never recorded and the
+  // fetch-back scanner stays out, and each turn starts with a held doorbell, a parked event or
+  // a command of the flow that is off chip.
+  task automatic test_spill_alias();
+    int unsigned low, high, low_bytes, high_bytes, low_wb, high_wb;
+    bit [MaxPaths-1:0][WeightWidth-1:0] w;
+    bit [31:0] value, miss_fetches, scan_fetches, write_backs;
+    bit [1:0] resp;
+    cmd_t c;
+    fb_desc_t d;
+
+    check(SpillEn && spill_host != null, "spill_alias runs on the default build");
+    if (!SpillEn || spill_host == null) return;
+    spill_setup();
     low = 16 + $urandom_range(Flows - 17);
     high = low + Flows * $urandom_range(1, (1 << FlowSpaceLog2) / Flows - 1);
     $display("spill_alias: flow %0d and flow %0d share slot %0d", low, high, low % Flows);
@@ -2561,6 +2630,8 @@ module tb_atr_top;
     check(miss_fetches == 2 && scan_fetches == 0 && spill_host.spill_reads == 3,
           $sformatf("COUNTER[40] %0d and COUNTER[41] %0d for %0d reads, expected 2, 0 and 3",
                     miss_fetches, scan_fetches, spill_host.spill_reads));
+    check(installs.size() == 3, $sformatf("%0d installs, expected 3", installs.size()));
+    check_install_grants("spill_alias");
     spill_read(RegSpillRecorded, 0, "SPILL_RECORDED with no flow evicted with work");
     for (int i = CntHostErrors; i <= CntParkedDropped; i++) begin
       spill_counter(i, value);
@@ -2584,6 +2655,104 @@ module tb_atr_top;
     spill_read(RegSpillRecorded, 0, "SPILL_RECORDED with every flow destroyed");
     axil.write(RegSpillBaseLo, 32'h0000_4000, resp);
     check(resp == 2'b00, $sformatf("SPILL_BASE_LO write with no flow live: response %0d", resp));
+    check(spill.errors.size() == 0, $sformatf("%0d spill rule violations, first: %s",
+                                              spill.errors.size(),
+                                              spill.errors.size() > 0 ? spill.errors[0] : ""));
+    check(spill_host.violations == 0, $sformatf("%0d host protocol violations",
+                                                spill_host.violations));
+  endtask
+
+  // An install that finds its slot still scheduled. The low flow, paced at 100 Mb/s, takes one
+  // quantum and its node waits about 126,000 cycles for the next pop. A doorbell of the high
+  // flow, which is off chip, evicts it there, and the high flow's install keeps the node and
+  // sets attention, which must bring the high flow's grants long before that pop.
+  task automatic test_spill_scheduled();
+    profile_t slow;
+    int unsigned low, high, high_bytes;
+    bit [MaxPaths-1:0][WeightWidth-1:0] w;
+    bit [31:0] value, miss_fetches, scan_fetches, write_backs;
+    longint unsigned start, rung, first_cycle;
+    bit ok;
+
+    check(SpillEn && spill_host != null, "spill_scheduled runs on the default build");
+    if (!SpillEn || spill_host == null) return;
+    spill_setup();
+    slow = make_profile(Rate100M, Rate100M, 12);
+    slow.rto_ns = 0;
+    load_profile(5, slow);
+    low = 16 + $urandom_range(Flows - 17);
+    high = low + Flows * $urandom_range(1, (1 << FlowSpaceLog2) / Flows - 1);
+    $display("spill_scheduled: flow %0d and flow %0d share slot %0d", low, high, low % Flows);
+
+    // the high flow first, then evicted by the create of the low one
+    w = '0;
+    w[0] = 4'd3;
+    w[1] = 4'd9;
+    create_paths(high, 2, 3, 2, w);
+    high_bytes = SpillBacklog;
+    spill_phase(high, high_bytes, "high flow alone");
+    w[0] = 4'd11;
+    w[1] = 4'd5;
+    fabric_on = 1'b1;
+    create_paths(low, 1, 5, 2, w);
+    check(model.is_live(low), $sformatf("flow %0d created in the slot of flow %0d", low, high));
+    if (!model.is_live(low)) return;
+
+    // one quantum of the low flow, acknowledged, with its node left in the wheel
+    ring(low, 4096);
+    wait_granted(low, 4096, 100000, ok);
+    check(ok, $sformatf("low flow granted %0d of 4096 bytes", model.flows[low].granted_flow));
+    start = cycle;
+    while (!acked(low) && cycle - start < 100000) @(negedge clk);
+    check(acked(low), "low flow acknowledged");
+
+    // the high flow's doorbell evicts the low flow while its node waits
+    high_bytes += SpillBacklog;
+    rung = cycle;
+    ring(high, high_bytes);
+    wait_granted(high, high_bytes, 400000, ok);
+    check(ok, $sformatf("high flow after its install: granted %0d of %0d bytes",
+                        model.flows[high].granted_flow, high_bytes));
+    check(installs.size() == 1 && installs[0].flow == high && installs[0].scheduled,
+          $sformatf("%0d installs, the first of flow %0d on a %s slot", installs.size(),
+                    installs.size() > 0 ? installs[0].flow : 0,
+                    installs.size() > 0 && installs[0].scheduled ? "scheduled" : "idle"));
+    first_cycle = 0;
+    foreach (sink.log[k]) begin
+      if (int'(sink.log[k].g.flow) == high && sink.log[k].cycle > rung && first_cycle == 0) begin
+        first_cycle = sink.log[k].cycle;
+      end
+    end
+    $display("spill_scheduled: first grant of the high flow %0d cycles after its doorbell",
+             first_cycle - rung);
+    check(first_cycle != 0 && first_cycle - rung < 40000,
+          $sformatf("high flow granted %0d cycles after its doorbell, before the low flow's node pops",
+                    first_cycle - rung));
+    start = cycle;
+    while (!acked(high) && cycle - start < 400000) @(negedge clk);
+    drain(100000);
+    check_install_grants("spill_scheduled");
+
+    spill_counter(CntMissFetches, miss_fetches);
+    spill_counter(CntScanFetches, scan_fetches);
+    spill_counter(CntWriteBacks, write_backs);
+    check(miss_fetches == 1 && scan_fetches == 0 && write_backs == 2 &&
+          spill_host.spill_reads == 1,
+          $sformatf("COUNTER[40] %0d, COUNTER[41] %0d, COUNTER[42] %0d and %0d reads, expected 1, 0, 2 and 1",
+                    miss_fetches, scan_fetches, write_backs, spill_host.spill_reads));
+    for (int i = CntHostErrors; i <= CntParkedDropped; i++) begin
+      spill_counter(i, value);
+      check(value == 0, $sformatf("COUNTER[%0d] = %0d with no host error", i, value));
+    end
+
+    // destroy both, wherever each is
+    run_command(make_cmd(CmdDestroy, high, 2, 0));
+    run_command(make_cmd(CmdDestroy, low, 1, 0));
+    wait_cycles(3000);
+    check(sb.write_errors == 0, $sformatf("%0d PARAM writes differ from the model",
+                                          sb.write_errors));
+    compare_counters();
+    spill_read(RegSpillStatus, 0, "SPILL_STATUS with every flow destroyed");
     check(spill.errors.size() == 0, $sformatf("%0d spill rule violations, first: %s",
                                               spill.errors.size(),
                                               spill.errors.size() > 0 ? spill.errors[0] : ""));
@@ -2623,7 +2792,7 @@ module tb_atr_top;
     sink.fabric = fabric;
     if (!$value$plusargs("TEST=%s", test)) test = "regs";
     if (SpillEn) sb.slots = Flows;
-    if (test == "spill_alias") begin
+    if (test == "spill_alias" || test == "spill_scheduled") begin
       spill = new(model);
       spill_host = new(bus, spill);
     end
@@ -2666,6 +2835,7 @@ module tb_atr_top;
       "swrr": test_swrr();
       "reset_timers": test_reset_timers();
       "spill_alias": test_spill_alias();
+      "spill_scheduled": test_spill_scheduled();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

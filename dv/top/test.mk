@@ -74,7 +74,7 @@ DEFAULT_SUITE := top_regs top_reset top_doorbell top_throughput top_incast top_c
                  top_race_db top_race_ack top_churn top_doorbell_dup top_profile top_event_lane \
                  top_reset_first top_triple top_reset_timers top_pacing_100g top_pacing_800g
 DEFAULT_TESTS := $(DEFAULT_SUITE:%=%_default) top_paths_fail top_paths_all_fail top_quiet_path \
-                 top_paths_throughput top_swrr top_spill_alias
+                 top_paths_throughput top_swrr top_spill_alias top_spill_scheduled
 TESTS += $(DEFAULT_TESTS)
 $(foreach t,$(DEFAULT_TESTS),$(eval $(t)_IMAGE := top_default))
 $(foreach t,$(DEFAULT_SUITE),$(eval $(t)_default_PLUSARGS := $$($(t)_PLUSARGS)))
@@ -98,3 +98,6 @@ top_swrr_TIMEOUT := 600
 # A flow above 4,095 shares the slot of a live low flow for its whole life.
 top_spill_alias_PLUSARGS := +TEST=spill_alias +WATCHDOG=2000000
 top_spill_alias_TIMEOUT := 900
+# An install that finds its slot still scheduled, because the evicted flow's node has not popped.
+top_spill_scheduled_PLUSARGS := +TEST=spill_scheduled +WATCHDOG=1500000
+top_spill_scheduled_TIMEOUT := 900
