@@ -51,6 +51,7 @@ module atr_spill_merge
     output logic                db_install_valid_o,
     input  logic                db_install_ready_i,
     output db_install_t         db_install_o,
+    input  logic                install_done_i,         // the grant lane's install has retired
 
     // attention of the unit, merged into the grant lane's two attention ports
     input  logic                 attn_valid_i,
@@ -144,24 +145,43 @@ module atr_spill_merge
 
   // INSTALL FAN-OUT
   // Beat 0 also goes to the doorbell path. Each taker sees the beat only when every other
-  // taker of that beat is ready.
+  // taker of that beat is ready. The unit's handshake of the last beat waits until the grant
+  // lane has retired the install, so parked events replay on restored GRANTED entries and the
+  // slot's next evict comes after the flow's attention.
   // verilator lint_off UNUSEDSIGNAL
   spill_head_t install_head;  // the doorbell path takes the generation and count only
   // verilator lint_on UNUSEDSIGNAL
   logic        install_first;
+  logic        install_last;
+  logic        install_offer;
   logic        db_take_ready;
+  logic        lanes_ready;
+  logic        last_held_q;  // the lanes have the last beat, the unit waits for the install
 
   assign install_head = spill_head_t'(install_i.data[HeadBits-1:0]);
   assign install_first = install_i.beat == '0;
+  assign install_last = install_i.beat == LastBeat;
+  assign install_offer = install_valid_i && !last_held_q;
   assign db_take_ready = !install_first || db_install_ready_i;
+  assign lanes_ready = ctx_install_ready_i && sched_install_ready_i && db_take_ready;
 
-  assign ctx_install_valid_o = install_valid_i && sched_install_ready_i && db_take_ready;
+  assign ctx_install_valid_o = install_offer && sched_install_ready_i && db_take_ready;
   assign ctx_install_o = install_i;
-  assign sched_install_valid_o = install_valid_i && ctx_install_ready_i && db_take_ready;
+  assign sched_install_valid_o = install_offer && ctx_install_ready_i && db_take_ready;
   assign sched_install_o = install_i;
-  assign db_install_valid_o    = install_valid_i && install_first && ctx_install_ready_i &&
+  assign db_install_valid_o = install_offer && install_first && ctx_install_ready_i &&
       sched_install_ready_i;
-  assign install_ready_o = ctx_install_ready_i && sched_install_ready_i && db_take_ready;
+  assign install_ready_o = last_held_q ? install_done_i : (lanes_ready && !install_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_held_q <= 1'b0;
+    end else if (install_offer && lanes_ready && install_last) begin
+      last_held_q <= 1'b1;
+    end else if (install_done_i) begin
+      last_held_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     db_install_o            = '0;
@@ -224,6 +244,7 @@ module atr_spill_merge
       pair_valid |-> ctx_beat_i.beat == sched_beat_i.beat && ctx_beat_i.entry == sched_beat_i.entry)
   `ATR_ASSERT(EvictBoth_A,
               (ctx_evict_valid_o && ctx_evict_ready_i) == (db_evict_valid_o && db_evict_ready_i))
+  `ATR_ASSERT(InstallDoneHeld_A, install_done_i |-> last_held_q && install_valid_i && install_last)
   `ATR_ASSERT(
       InstallDbFirstBeat_A,
       db_install_valid_o && db_install_ready_i |-> install_valid_i && install_ready_o && install_first)

@@ -906,6 +906,7 @@ module atr_top
         .db_install_valid_o   (db_install_valid),
         .db_install_ready_i   (db_install_ready),
         .db_install_o         (db_install),
+        .install_done_i       (sched_install_done),
         .attn_valid_i         (spill_attn_valid),
         .attn_slot_i          (spill_attn_slot),
         .lane_atn_valid_i     (atn_valid),
