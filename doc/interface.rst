@@ -1232,8 +1232,9 @@ previous occupant left, and the three take their parts in this order:
    GRANTED entry and the path-choice credits, and sets the flow's attention
    bit. A slot that still holds a wheel node keeps it, and the node now
    belongs to the installed flow.
-#. The parked events replay in arrival order, and the flow's attention bit is
-   set again after the last one.
+#. The spill unit takes the install as done only now, and the parked events
+   replay in arrival order. The flow's attention bit is set again after the
+   last one.
 
 Until step 3 the grant lane finds no live flow in the slot. A decision made
 for the slot before then (a wheel node of the previous occupant that pops, or
@@ -1242,9 +1243,10 @@ and the attention of step 3 wakes the flow. From step 3 on, every decision
 reads the PARAM values of step 2 or later ones.
 
 From the last op of step 2 until step 3 has finished, the event lane issues no
-other op of the slot and holds every op behind it. Replays, timer checks and
-later events of the flow therefore read the GRANTED entries of step 3, and a
-parked ACK is judged by the bytes check against the restored granted count.
+other op of the slot and holds every op behind it, so a timer check that the
+re-arm has made due waits for step 3. Replays, timer checks and later events
+of the flow therefore read the GRANTED entries of step 3, and a parked ACK is
+judged by the bytes check against the restored granted count.
 
 The order shows at the ports as follows:
 
@@ -1255,10 +1257,9 @@ The order shows at the ports as follows:
 * Every grant of the flow after its install carries the entropy of a
   PARAM_PATH value that the flow itself published, never one of the previous
   occupant.
-* Doorbells of the flow that arrive while the record is streamed to the lanes
-  wait in the spill unit and hold ``s_db_tready_o`` low behind them. Once the
-  last beat has been taken they go to the doorbell path and take effect after
-  step 1.
+* Doorbells of the flow that arrive from the install's start until step 3 has
+  finished wait in the spill unit and hold ``s_db_tready_o`` low behind them.
+  They then go to the doorbell path and take effect after step 1.
 
 For example, let flow 5 be evicted while its wheel node still waits, and let
 flow 4101 (slot 5) have a held doorbell count of 8,192 and one parked ACK.
@@ -1266,7 +1267,7 @@ Step 1 sets ``DOORBELL_COUNT`` to 8,192. If the node of flow 5 pops during
 step 2, the grant lane finds no live flow and grants nothing. Step 2 writes
 flow 4101's PARAM_PATH entries and then PARAM_FLOW. Step 3 writes its PACE and
 GRANTED rows and sets attention, so the first grant of flow 4101 carries an
-entropy written in step 2. The parked ACK issues only after step 3, and its
+entropy written in step 2. The parked ACK replays only after step 3, and its
 bytes are checked against flow 4101's restored granted count, not flow 5's.
 
 Fetch-back

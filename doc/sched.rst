@@ -367,7 +367,9 @@ retire it writes PACE, every GRANTED entry of the build and the path-choice row
 as plain writes, frees the register, sets the slot's attention bit, so the
 attention server wakes a flow with backlog, and pulses ``install_done_o``. The
 event lane holds every other op of the slot until that pulse, so replays and
-timer checks read the restored GRANTED entries. The record layout and its
+timer checks read the restored GRANTED entries, and ``atr_spill_merge``
+completes the spill unit's handshake of the last beat on it, so parked events
+replay only then. The record layout and its
 split with the event lane are in ``doc/host.rst`` ("Record beats"), and the
 order of the three lanes' parts in ``doc/interface.rst`` ("Install
 sequence").
