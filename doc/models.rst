@@ -365,7 +365,8 @@ Steps:
   PARAM, then decides (grant, idle or back to the wheel, with the cancel rule
   of the grant lane model);
 * the parked ACK replays and a due timer check runs, each reading GRANTED,
-  behind the install micro-ops in the event lane;
+  behind the install micro-ops in the event lane. The spill unit starts the
+  replay once the grant lane's install has retired;
 * the spill unit sets attention after the replay, and a late doorbell sets it
   for an idle flow or one in the pipeline.
 
@@ -391,13 +392,18 @@ Design choices and their counterexamples, each run by ``model/run.sh``:
 ``SLOT_FENCE``
   Cleared, with the grant lane waiting for the publish: the last install
   micro-op publishes and makes a timer check due, and the check reads GRANTED
-  before the grant lane's install has retired. With no timer check due
-  (``DUE_AT_INSTALL`` cleared too), a parked ACK replays behind the two
-  micro-ops and reads the previous occupant's GRANTED. This was the second
-  order the RTL had, which failed ``spill_s3`` and ``spill_traffic``.
+  before the grant lane's install has retired.
+``REPLAY_AFTER_INSTALL``
+  Cleared together with ``SLOT_FENCE`` and with no timer check due
+  (``DUE_AT_INSTALL`` cleared): a parked ACK replays behind the two micro-ops
+  and reads the previous occupant's GRANTED. This was the second order the
+  RTL had, which failed ``spill_s3`` and ``spill_traffic``. Either choice
+  alone keeps the replay safe here. The RTL has both, because the slot's next
+  evict must also come after the installed flow's attention, which the model
+  does not cover.
 
-With both cleared the model fails on the parked ACK first. The checked model
-passes with both set.
+With all three cleared the model fails on the parked ACK first. The checked
+model passes with all three set.
 
 Spill protocol model
 --------------------

@@ -6,10 +6,11 @@ const
   DUE_AT_INSTALL : true;           -- the last install op may re-arm a path that is already due
 
 -- DESIGN CHOICES
--- The checked configuration has both set. Clearing one gives the order
--- whose counterexample doc/models.rst lists.
+-- The checked configuration has all three set. Clearing them gives the
+-- orders whose counterexamples doc/models.rst lists.
   GRANT_WAITS_FOR_PUBLISH : true;  -- the grant lane's install op issues after the event lane's last install op has published
   SLOT_FENCE              : true;  -- other event-lane ops of the slot wait until the grant lane's install has retired
+  REPLAY_AFTER_INSTALL    : true;  -- the spill unit starts the replays once the grant lane's install has retired
 
 type
   owner_t : enum { PREVIOUS, INSTALLED };
@@ -133,8 +134,8 @@ ruleset kept_node : boolean; stale_attn : boolean; held : boolean; parked : bool
 end;
 
 -- SPILL UNIT
--- The beats reach the event lane, the grant lane and the doorbell path together, the doorbell
--- path has written DOORBELL_COUNT with the held count, and the unit starts the replays.
+-- The beats reach the event lane, the grant lane and the doorbell path together, and the
+-- doorbell path has written DOORBELL_COUNT with the held count.
 rule "last beat"
   !beats
 ==>
@@ -182,7 +183,7 @@ begin
 end;
 
 rule "replay"
-  beats & replay & issued = EVENT_OPS & !fence
+  beats & replay & issued = EVENT_OPS & !fence & (!REPLAY_AFTER_INSTALL | installed)
 ==>
 begin
   if granted_row != INSTALLED then

@@ -117,15 +117,17 @@ spill_off spill_create_early CREATE_WAITS_FOR_WRITE "authoritative|older than th
 spill_off spill_channels_kept RESET_CLEARS_CHANNELS "no write-back waits|no fetch waits" 1 0 0 0 1
 spill_off spill_ports_in_sweep PORTS_WAIT_FOR_SWEEP "passed the ID table" 1 0 0 0 1
 spill_off spill_no_id_table TABLE_GATES_FETCH "passed the ID table" 1 0 1 0 0
-# install order: each choice cleared, and the order before it with the timer check left out
+# install order: each choice cleared, and the earlier orders
 install="$root/model/install.m"
 mutant install_grant_early "$install" "$(off GRANT_WAITS_FOR_PUBLISH)" &&
   run install_grant_early "$out/install_grant_early.m" "decided on the previous flow's PARAM"
 mutant install_no_fence "$install" "$(off SLOT_FENCE)" &&
   run install_no_fence "$out/install_no_fence.m" "read GRANTED before the grant lane restored it"
-mutant install_no_fence_replay "$install" "$(off SLOT_FENCE)" "$(off DUE_AT_INSTALL)" &&
-  run install_no_fence_replay "$out/install_no_fence_replay.m" "parked ACK read GRANTED"
-mutant install_old_order "$install" "$(off SLOT_FENCE)" "$(off GRANT_WAITS_FOR_PUBLISH)" &&
+mutant install_replay_early "$install" "$(off SLOT_FENCE)" "$(off REPLAY_AFTER_INSTALL)" \
+  "$(off DUE_AT_INSTALL)" &&
+  run install_replay_early "$out/install_replay_early.m" "parked ACK read GRANTED"
+mutant install_old_order "$install" "$(off SLOT_FENCE)" "$(off GRANT_WAITS_FOR_PUBLISH)" \
+  "$(off REPLAY_AFTER_INSTALL)" &&
   run install_old_order "$out/install_old_order.m" "PARAM|GRANTED"
 
 budget spill_never_reads_budget 1 0 0 0 0 && mutant spill_never_reads "$out/spill_never_reads_budget.m" \
