@@ -4,8 +4,9 @@ Protocol models
 We check the two lane pipelines cycle by cycle and the spill protocol message
 by message with Murphi (Rumur) before the RTL is written. ``model/event_lane.m``
 covers the event lane's context pipeline, ``model/grant_lane.m`` covers the
-grant lane's run state and attention bitmap, and ``model/spill.m`` covers the
-messages between ``atr_spill``, the lanes and host memory. Each model has a
+grant lane's run state and attention bitmap, ``model/spill.m`` covers the
+messages between ``atr_spill``, the lanes and host memory, and
+``model/install.m`` covers the order of one install across the lanes. Each model has a
 block of design choices (boolean constants).
 The checked configuration sets all of them, and the rules below are what the
 RTL must do to match it. Clearing one choice gives a plain reading of the plan,
@@ -74,6 +75,11 @@ threads.
      - 74,285
      - 441,456
      - 6 s
+   * - ``install``
+     - no error
+     - 1,010
+     - 2,371
+     - 0 s
    * - 12 lane mutants
      - each fails with its expected message
      -
@@ -84,6 +90,14 @@ threads.
      -
      -
      - 1 s or less each
+   * - 4 install mutants
+     - each fails with its expected message
+     -
+     -
+     - 0 s each
+
+The ``install`` rows come from a later ``make model`` run on a less loaded
+host, in which every other row passed as well (``event_lane`` in 83 s).
 
 Event lane model
 ----------------
