@@ -194,3 +194,35 @@ says so.
      - The doorbell path keeps its own copy of the count and writes only a
        count that is ahead as a signed difference.
      - ``db_alias``, ``db_direct``, ``top_doorbell_dup``
+   * - I1
+     - Flow 4,101 is installed into slot 5 with a held doorbell. The grant
+       lane's install sets attention at once, and the first grant reads
+       PARAM_PATH before the event lane's install ops have written it, so
+       it carries flow 5's entropy.
+     - high
+     - The grant lane's install op issues only after the event lane's last
+       install op has written PARAM_FLOW ("Install sequence").
+     - ``model`` (install model, ``GRANT_WAITS_FOR_PUBLISH``);
+       ``top_spill_alias`` (entropy of every grant after each install)
+   * - I2
+     - With the grant lane waiting for that publish, a parked ACK of flow
+       4,101 replays behind the install ops and reads flow 5's GRANTED
+       entry, and is rejected for bytes. A timer check that the install's
+       re-arm makes due at once reads it the same way.
+     - high
+     - The spill unit completes the last install beat, and starts the
+       replays, only once the grant lane's install has retired. From the
+       last install op until then the event lane holds every other op of
+       the slot.
+     - ``model`` (install model, ``SLOT_FENCE`` and
+       ``REPLAY_AFTER_INSTALL``); ``spill_s3``; the timer case has no test
+       at the top
+   * - I3
+     - Flow 5, paced at 100 Mb/s, is evicted while its wheel node waits
+       about 126,000 cycles for the next pop, and flow 4,101 is installed.
+       If the install kept the node without attention, flow 4,101 would
+       wait for that pop.
+     - medium
+     - The install keeps the node and sets attention, and the attention op
+       reschedules the node to the installed flow's own due time.
+     - ``top_spill_scheduled``
