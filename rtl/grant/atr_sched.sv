@@ -584,8 +584,9 @@ module atr_sched
   logic                                         ins_fifo_ready;
   logic [FlowSlotWidth+CycleWidth+ClassWidth:0] ins_fifo_data;
 
-  assign insert_direct = s5_valid_q && s5_result_q.insert && !ins_fifo_valid;
-  assign insert_queue  = insert_now && (ins_fifo_valid || s5_result_q.resched || !whl_ins_ready_i);
+  assign insert_direct = s5_valid_q && s5_result_q.insert && !s5_result_q.resched &&
+                         !ins_fifo_valid;
+  assign insert_queue = insert_now && (ins_fifo_valid || s5_result_q.resched || !whl_ins_ready_i);
 
   atr_fifo #(
       .DEPTH(InsertDepth),

@@ -525,7 +525,8 @@ module atr_sched_decide
         end
       end
 
-      // Plain writes of the restored rows, then attention. A scheduled slot keeps its node.
+      // Plain writes of the restored rows, then attention. A scheduled slot keeps its node, which
+      // still carries the previous occupant's due, so it is rescheduled to the restored one.
       SchedInstall: begin
         s4_result.pace_we = 1'b1;
         s4_result.pace.flow = restore_i.pace;
@@ -539,6 +540,11 @@ module atr_sched_decide
         s4_choice_we = PathEn;
         s4_result.state = (s4_op_i.found == RunScheduled) ? RunScheduled : RunIdle;
         s4_result.own_attn = 1'b1;
+        if (s4_op_i.found == RunScheduled) begin
+          s4_result.insert  = 1'b1;
+          s4_result.resched = 1'b1;
+          s4_result.due     = restore_i.pace.vtime[VtimeWidth-1:DueLsb];
+        end
       end
 
       SchedCommand: begin
