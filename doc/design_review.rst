@@ -223,6 +223,7 @@ says so.
        If the install kept the node without attention, flow 4,101 would
        wait for that pop.
      - medium
-     - The install keeps the node and sets attention, and the attention op
-       reschedules the node to the installed flow's own due time.
+     - The install keeps the node and reschedules it to the installed
+       flow's own due time. An attention op alone does not, because it
+       compares against the restored due, not the node's.
      - ``top_spill_scheduled``

@@ -1230,8 +1230,10 @@ previous occupant left, and the three take their parts in this order:
    which are the values the flow last published before its evict.
 #. Once that PARAM_FLOW write has been made, the grant lane writes PACE, every
    GRANTED entry and the path-choice credits, and sets the flow's attention
-   bit. A slot that still holds a wheel node keeps it, and the node now
-   belongs to the installed flow.
+   bit. A slot that still holds a wheel node of the previous occupant keeps
+   it, rescheduled to the installed flow's own due time. The wheel may refuse
+   the reschedule, as it may any, and the node then pops at its old due time
+   and is judged then.
 #. The spill unit takes the install as done only now, and the parked events
    replay in arrival order. The flow's attention bit is set again after the
    last one.
@@ -1264,7 +1266,8 @@ The order shows at the ports as follows:
 For example, let flow 5 be evicted while its wheel node still waits, and let
 flow 4101 (slot 5) have a held doorbell count of 8,192 and one parked ACK.
 Step 1 sets ``DOORBELL_COUNT`` to 8,192. If the node of flow 5 pops during
-step 2, the grant lane finds no live flow and grants nothing. Step 2 writes
+step 2, the grant lane finds no live flow and grants nothing. If it is still
+in the wheel at step 3, it is moved to flow 4101's due time. Step 2 writes
 flow 4101's PARAM_PATH entries and then PARAM_FLOW. Step 3 writes its PACE and
 GRANTED rows and sets attention, so the first grant of flow 4101 carries an
 entropy written in step 2. The parked ACK replays only after step 3, and its

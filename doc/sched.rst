@@ -365,7 +365,10 @@ issues). Its attention may grant at once, and a grant reads PARAM_FLOW and
 PARAM_PATH, which hold the previous occupant's values until that publish. At
 retire it writes PACE, every GRANTED entry of the build and the path-choice row
 as plain writes, frees the register, sets the slot's attention bit, so the
-attention server wakes a flow with backlog, and pulses ``install_done_o``. The
+attention server wakes a flow with backlog, and pulses ``install_done_o``. An
+install that finds its slot scheduled keeps the node, whose due is the previous
+occupant's, and sends a reschedule to the restored due through the insertion
+queue. The
 event lane holds every other op of the slot until that pulse, so replays and
 timer checks read the restored GRANTED entries, and ``atr_spill_merge``
 completes the spill unit's handshake of the last beat on it, so parked events
