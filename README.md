@@ -218,13 +218,6 @@ failures.
   gives no acceptance figure for spill. One miss waited 141,355 cycles for
   its read, which the specification does not bound and which is not
   explained.
-- A top-level test of two IDs that share one slot and evict each other
-  found that grants after an install carry the entropy of the slot's other
-  flow, that a modify made while the flow was in host memory is followed by
-  a PARAM_FLOW write with the create's weights, and that a flow drained before
-  its evict still came back by the fetch-back scanner. None of these has been
-  settled. The top passes every install beat whole to both lanes and does not
-  write PARAM.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
@@ -252,27 +245,16 @@ failures.
   RTL and is checked by an assertion in simulation. The queue's port select
   adds a multiplexer to the attention inputs of the grant lane, on the
   run-state loop of the doorbell path, which has not been timed since.
-- `top_spill_alias` (default build) fails, on the test's premise that the low
-  flow has no work when the create of the high flow evicts it. The test's
-  drain stops the fabric model, so bytes granted to the low flow are not yet
-  acknowledged at that evict (seed 1: C 8,192 against G 20,480 on path 0, and
-  four paths in flight). The record therefore has work set, as "Fetch-back"
-  requires for a flow with inflight bytes, and the scanner fetches the flow
-  back (`COUNTER[41]` 4, 13 reads where the test expects 0 and 3). The model
-  does not expect the installs and PARAM writes that follow, and 14 path
-  choices of the high flow then differ from it. The modify of the low flow
-  off chip also fails a check: the install publishes PARAM_FLOW with the
-  record's weights (those of the create), and the modify then publishes its
-  own, while the model expects only the second write. The test also finds
-  grants of a flow, right after its install, that carry the entropy of the
-  slot's previous flow: the grant lane's install sets attention as soon as it
-  has written its own rows, and a decision can read PARAM_PATH before the
-  event lane's install ops have published it. Holding the grant lane's
-  install until that publish fixed the entropy, but then parked ACKs replayed
-  by the event lane read GRANTED before the grant lane had restored it and
-  were rejected for bytes (`spill_s3`, `spill_traffic`), so that change was
-  taken back. The fix needs the replays, the grant lane's decisions and the
-  two installs ordered together, and is open.
+- `top_spill_alias` (default build) fails on one PARAM_FLOW write. After
+  the low flow's third install (fetched back by a parked CNP), the fourth ACK
+  publishes path scores `ff` where the model has `bf` (path 3 one step
+  higher), and one expected PARAM_FLOW write of the flow is left over at the
+  end, so the final destroy's write is reported too. Seeds 1 to 6 fail the same
+  way. Which side is wrong has not been found. Every other check of the test
+  passes: the 96 grants after its three installs carry the entropy the model
+  expects, the low flow is evicted with every granted byte acknowledged and is
+  never fetched back by the scanner, and the install's PARAM writes ahead of
+  the off-chip modify match the record.
 - `host_paths` compares the entropy of a failed-path record with a probe
   grant only when the path stays failed for one probe interval and the
   flow's next record is not folded, so whether the comparison runs depends
@@ -290,10 +272,23 @@ failures.
   `cap` ("Retransmit timeout"), so no check falls at `progress + probe_ns`.
   "Path health" says the first probe leaves one probe interval after the
   failure, which then holds only for a `probe_ns` of at least `rto_ns`.
-- An install that finds its slot still scheduled, because the evicted flow's
-  node has not popped yet, keeps the node and sets attention. No test reaches
-  this case, and the new grant-lane and doorbell-path logic has no synthesis
-  or timing run.
+- An install that finds its slot still scheduled keeps the node and
+  reschedules it to the installed flow's own due time (`top_spill_scheduled`).
+  Before that change the installed flow waited for the previous occupant's
+  pop, 125,004 cycles in that test. The grant-lane, doorbell-path and merge
+  logic of the install order (the wait for the event lane's publish, the
+  event lane's slot fence, the held last-beat handshake) has no synthesis or
+  timing run.
+- The install order costs time that has not been measured. The spill unit's
+  sequencer and the installing flow's doorbells wait from the last record beat
+  until the grant lane has retired the install (the event lane's install ops
+  and the grant lane's op, about 30 cycles by reading the RTL), and a timer
+  check of the slot made due by the re-arm holds every op behind it in the
+  event lane for the same time. If software leaves the completion queue full,
+  a command waiting for completion room in the grant lane holds an install
+  behind it, and with it the spill unit and, through the fence, possibly the
+  event lane. The timer check case has no test at the top and is checked only
+  by the install model.
 - `atr_spill` at full size misses 2.60 ns before buffering (-2,688.2 ps,
   `make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f
   SYNTH_HIERARCHICAL=1`), because its table write data and the sequencer's
