@@ -201,9 +201,9 @@ module tb_atr_top;
             sink.log[k].cycle <= next_cycle)
           n++;
       end
-      $display("%s: install of flow %0d at cycle %0d%s, %0d grants checked after it", what,
-               installs[i].flow, installs[i].cycle,
-               installs[i].scheduled ? " on a scheduled slot" : "", n);
+      $display("%s: install of flow %0d at cycle %0d on %s slot, %0d grants checked after it",
+               what, installs[i].flow, installs[i].cycle,
+               installs[i].scheduled ? "a scheduled" : "an idle", n);
       check(n > 0, $sformatf("%s: grants after the install of flow %0d at cycle %0d", what,
                              installs[i].flow, installs[i].cycle));
       total += n;

@@ -275,7 +275,8 @@ failures.
 - An install that finds its slot still scheduled keeps the node and
   reschedules it to the installed flow's own due time (`top_spill_scheduled`).
   Before that change the installed flow waited for the previous occupant's
-  pop, 125,004 cycles in that test. The grant-lane, doorbell-path and merge
+  pop, 125,004 cycles in that test, and with it the first grant comes 189
+  cycles after the doorbell that fetched the flow (seed 1). The grant-lane, doorbell-path and merge
   logic of the install order (the wait for the event lane's publish, the
   event lane's slot fence, the held last-beat handshake) has no synthesis or
   timing run.
