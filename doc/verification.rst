@@ -631,15 +631,25 @@ other rows are from the earlier run and were not repeated.
        (reset values, ``SPILL_BASE`` refused while a flow is live), two
        write-backs of each flow with their headers, ``COUNTER[40]`` 2,
        ``COUNTER[41]`` 0, three reads, counters 43 to 45 at 0, and both flows
-       destroyed wherever they are
-     - "Spill", use case 5
-     - fail (branch ``top`` at 1655c55): grants of each flow carry the other
-       flow's entropy after an install, a PARAM write right after the high
-       flow's create fits neither flow, the two flows then evict each other
-       (2,546 reads, ``COUNTER[41]`` 2,525) and the high flow gets none of its
-       131,072 bytes, and the low flow's modify off chip publishes its old
-       weights. Before the event lane's evict op was merged the high flow's
-       create never completed. Repeated at 95d0ca2 with the same figures
+       destroyed wherever they are. The install's PARAM writes ahead of the
+       off-chip modify are expected with the values before the modify, and
+       the grants after each install are counted
+     - "Spill", use case 5, "Install sequence"
+     - fail (``make top_spill_alias``, seeds 1 to 6): three installs, each
+       followed by 32 grants whose entropy matches the model, counters and
+       reads as expected, but after the third install one PARAM_FLOW write
+       has path scores ``ff`` against the model's ``bf`` (a known issue)
+   * - ``top_spill_scheduled``
+     - default build, a low flow paced at 100 Mb/s takes one quantum, so its
+       node waits about 126,000 cycles, and a doorbell of the high flow in
+       the same slot, which is in host memory, evicts it there. The install
+       must find the slot scheduled, and the high flow's first grant must
+       come within 40,000 cycles of its doorbell. Grants and table writes
+       against the model, counters 40 to 45, both flows destroyed
+     - "Install sequence"
+     - pass (``make top_spill_scheduled``, seed 1; seeds 2 to 4 run by hand):
+       the install found the slot scheduled, first grant 189 cycles after the
+       doorbell, 32 grants after the install checked
    * - ``top_*_default``
      - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
        ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,
