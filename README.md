@@ -280,12 +280,6 @@ failures.
   logic of the install order (the wait for the event lane's publish, the
   event lane's slot fence, the held last-beat handshake) has no synthesis or
   timing run.
-- Since the install order changed, `spill_traffic` passes (seed 1: hit rate
-  90.89%, feedback accepted on 11.11% of offered cycles), `spill_s1` to
-  `spill_s3` have passed only on the RTL before the reschedule of a kept node,
-  and the other spill tests of the default build have not been run. The
-  event-lane and grant-lane unit tests (`ctx_spill`, `ctx_paths1`,
-  `sched_spill`, `sched_path8_spill`) pass on the current RTL.
 - The install order costs time that has not been measured. The spill unit's
   sequencer and the installing flow's doorbells wait from the last record beat
   until the grant lane has retired the install (the event lane's install ops
