@@ -4,8 +4,9 @@ Protocol models
 We check the two lane pipelines cycle by cycle and the spill protocol message
 by message with Murphi (Rumur) before the RTL is written. ``model/event_lane.m``
 covers the event lane's context pipeline, ``model/grant_lane.m`` covers the
-grant lane's run state and attention bitmap, and ``model/spill.m`` covers the
-messages between ``atr_spill``, the lanes and host memory. Each model has a
+grant lane's run state and attention bitmap, ``model/spill.m`` covers the
+messages between ``atr_spill``, the lanes and host memory, and
+``model/install.m`` covers the order of one install across the lanes. Each model has a
 block of design choices (boolean constants).
 The checked configuration sets all of them, and the rules below are what the
 RTL must do to match it. Clearing one choice gives a plain reading of the plan,
@@ -74,6 +75,11 @@ threads.
      - 74,285
      - 441,456
      - 6 s
+   * - ``install``
+     - no error
+     - 1,010
+     - 2,371
+     - 0 s
    * - 12 lane mutants
      - each fails with its expected message
      -
@@ -84,6 +90,14 @@ threads.
      -
      -
      - 1 s or less each
+   * - 4 install mutants
+     - each fails with its expected message
+     -
+     -
+     - 0 s each
+
+The ``install`` rows come from a later ``make model`` run on a less loaded
+host, in which every other row passed as well (``event_lane`` in 83 s).
 
 Event lane model
 ----------------
@@ -340,6 +354,70 @@ G7, attention op leaves a flow idle with backlog and no room
   op serves it at cycle 14 and reads backlog but no room, and the ACK arrives
   at cycle 15, after that read. The attention op leaves the flow idle, and
   ACKs do not wake idle flows.
+
+Install order model
+-------------------
+
+``model/install.m`` checks the order of one install across the lanes, which
+the spill model takes as one step. Like the spill model it is not cycle by
+cycle: each rule is one step of one lane, and any delay between the lanes is
+explored. It starts from a slot whose occupant has just been evicted from all
+three lanes, and the installed flow's record reaches them. The start state
+chooses whether the evicted flow's wheel node still waits, whether a stale
+attention bit is set, whether the installed flow has backlog from a held
+doorbell, a parked ACK, or a doorbell that arrives after the last beat. Each of
+the 32 starts runs to the end and restarts.
+
+Steps:
+
+* the event lane issues and publishes two install micro-ops in order. The
+  first writes PARAM_PATH, the last writes PARAM_FLOW and may make a timer
+  check due at once;
+* the grant lane's install op issues and retires, writing PACE, GRANTED and
+  attention, on a slot no other grant-lane op holds;
+* a pop of the wheel node or an attention op issues, reads PACE, then reads
+  PARAM, then decides (grant, idle or back to the wheel, with the cancel rule
+  of the grant lane model);
+* the parked ACK replays and a due timer check runs, each reading GRANTED,
+  behind the install micro-ops in the event lane. The spill unit starts the
+  replay once the grant lane's install has retired;
+* the spill unit sets attention after the replay, and a late doorbell sets it
+  for an idle flow or one in the pipeline.
+
+It checks that every grant of the installed flow reads PARAM_PATH and
+PARAM_FLOW that the flow published, that replays and timer checks read the
+restored GRANTED entries, that a flow with backlog left idle after its install
+has a wake under way, and that nothing deadlocks.
+
+It leaves out the doorbell path (its part comes first and is modelled in the
+spill model), more than one path per micro-op, byte counts and windows (one
+grant drains the backlog), path choice and probes, and any other flow of the
+lanes.
+
+Design choices and their counterexamples, each run by ``model/run.sh``:
+
+``GRANT_WAITS_FOR_PUBLISH``
+  Cleared, as the RTL first had it: the record's last beat arrives, a late
+  doorbell gives the flow backlog, the grant lane's install retires and sets
+  attention, and the attention op reads PARAM before either install micro-op
+  has published. The grant carries the previous occupant's entropy. The
+  directed test is the held-doorbell phase of ``top_spill_alias``, which
+  checks the entropy of every grant against the model.
+``SLOT_FENCE``
+  Cleared, with the grant lane waiting for the publish: the last install
+  micro-op publishes and makes a timer check due, and the check reads GRANTED
+  before the grant lane's install has retired.
+``REPLAY_AFTER_INSTALL``
+  Cleared together with ``SLOT_FENCE`` and with no timer check due
+  (``DUE_AT_INSTALL`` cleared): a parked ACK replays behind the two micro-ops
+  and reads the previous occupant's GRANTED. This was the second order the
+  RTL had, which failed ``spill_s3`` and ``spill_traffic``. Either choice
+  alone keeps the replay safe here. The RTL has both, because the slot's next
+  evict must also come after the installed flow's attention, which the model
+  does not cover.
+
+With all three cleared the model fails on the parked ACK first. The checked
+model passes with all three set.
 
 Spill protocol model
 --------------------
