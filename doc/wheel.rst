@@ -16,7 +16,7 @@ Operation
 ---------
 
 Every list entry carries the node it points to together with that node's
-contents (slot, ticket, class and due), so a reader never needs a second RAM to
+contents (slot, class and due), so a reader never needs a second RAM to
 learn what it has just unlinked. Each list has one writer and one reader, and we
 split the lists by writer where two writers would meet:
 
@@ -32,9 +32,9 @@ Insertion
 ~~~~~~~~~
 
 An insertion is accepted in stage I1 and written in stage I2. In I1 the wheel
-reads the slot's ticket and ticket mask, decides on a refusal, takes a free
-node and classifies the due time against ``now_i`` and both wheel pointers as
-they will stand in I2:
+decides on a refusal from the pool margin, takes a free node and classifies
+the due time against ``now_i`` and both wheel pointers as they will stand in
+I2:
 
 * a due no more than two cycles ahead of ``now_i``, or in a fine slot the
   transfer has already claimed, goes to the class's insertion ready list;
@@ -108,30 +108,30 @@ A pop of class ``c`` takes the head of the class's transfer list or insertion
 list, alternating when both hold nodes. Heads are flops. The pop reads the next
 entry, which becomes the head in the following cycle, so one class can be
 popped every clock. The result appears two cycles after ``pop_valid_i``. In
-the cycle between, the slot's ticket is compared with the node's and the node
-is freed.
+the cycle between, the node is judged live or stale (see below) and freed.
 
-Tickets and the pool
---------------------
+Live nodes and the pool
+-----------------------
 
-Every slot has a 2-bit ticket and a 4-bit mask of the tickets of its nodes
-still in the wheel, live or stale. A first insertion takes the current ticket.
-A reschedule takes the next ticket on a fresh node, which leaves the old node
-stale, or is refused with a ``resched_refused_o`` pulse. A node is live while
-its ticket equals the slot's.
+A node is live while it is the newest node of its flow slot. Every accepted
+insertion, first or reschedule, takes a node from the free list, and that
+node becomes the slot's newest. A reschedule therefore leaves the slot's
+older nodes stale wherever they wait. Because a new node always comes from
+the free list, it is never a node still in the wheel, so an older node can
+never become live again. There is no ticket and no limit on the number of
+reschedules of one slot beyond the pool rule.
 
-A reschedule is refused when:
+The newest node of every slot is held in three copies of a ``Flows`` x node
+RAM, one for each reader: the due transfer, the cascade and the pop. All
+three are written in I2, at the slot of the insertion, with its node. A reader
+reads its copy one cycle before it judges a node (see "Live node reads"
+below).
 
-* the next ticket's mask bit is set, because a node holding it is still in the
-  wheel and would become live again, or
-* free nodes are no more than slots without a node.
-
-Stale nodes are not freed in ticket order. A per-slot count of stale nodes
-would therefore let a fourth reschedule bring the ticket back onto the oldest
-node while it is still in the coarse wheel, and the mask refuses that case. The
-pool rule is kept as one counter, the margin ``free + valid - Flows``. It
-starts at ``Flows``, falls by one on every accepted reschedule and rises by one
-on every stale node freed, so a first insertion always finds a free node.
+A reschedule is refused, with a ``resched_refused_o`` pulse, only when free
+nodes are no more than slots without a node. The rule is kept as one counter,
+the margin ``free + valid - Flows``. It starts at ``Flows``, falls by one on
+every accepted reschedule and rises by one on every stale node freed, so a
+first insertion always finds a free node.
 
 The free list is a FIFO of node numbers in four RAM banks. Frees from the pop,
 the transfer and the cascade take consecutive positions, and so distinct banks.
@@ -155,7 +155,8 @@ RAM ports
 ---------
 
 Every RAM below is an ``atr_sram_1r1w``. Each port has the one user shown, or
-users that never meet, and an assertion per RAM checks this in simulation.
+users that never meet. An assertion per list RAM checks this in simulation.
+Each port of a live node copy is driven by a single enable, so it needs none.
 
 ==================  ===========  =========  ===============================  ===============================
 RAM                 Entries      Width      Write                            Read
@@ -175,17 +176,69 @@ coarse tail, reins  CoarseSlots  node       re-insertion                     re-
 ready next, xfer    2 x Flows    entry      transfer                         pop
 ready next, ins     2 x Flows    entry      insertion                        pop
 free bank 0 to 3    Flows / 2    node       init sweep or one free           free list prefetch
+live, xfer          Flows        node       insertion (I2)                   transfer walk, a cycle ahead
+live, casc          Flows        node       insertion (I2)                   cascade walk, a cycle ahead
+live, pop           Flows        node       insertion (I2)                   pop, with ``pop_valid_i``
 ==================  ===========  =========  ===============================  ===============================
 
-An entry is the node number followed by the node's due, class, ticket and slot
-(62 bits in the default build, 42 in the formal build). The two coarse tail
+An entry is the node number followed by the node's due, class and slot (60
+bits in the default build, 44 in the formal build). The two coarse tail
 RAMs, the two fine tail RAMs read by the append and the two ready link RAMs
 return the new data on a read of the address written in the same cycle. The
 copies read by the transfer claim never see that collision, because the claim
 waits while its slot is written.
 
+Live node reads
+---------------
+
+A node is judged in cycle ``R + 1`` from a read of its slot's copy issued in
+cycle ``R``. The two walks know in ``R`` which node they will emit in
+``R + 1``, and the ready lists know in the cycle of ``pop_valid_i`` which node
+the pop takes, so every reader addresses its copy in ``R`` and keeps the
+latency it had with the state in flops. A read of the word written in the
+same cycle returns the old word.
+
+A node judged in ``R + 1`` is live when:
+
+* its copy returns the node's own number, and
+* no insertion of the same slot was written (stage I2) in ``R`` or ``R + 1``,
+  and
+* for the pop only, no insertion of the same slot is accepted (stage I1) in
+  ``R + 1``.
+
+Writes before ``R`` are in the RAM. The two forwarded writes cover every
+insertion accepted up to ``R``, and each installs a node taken from the free
+list, which is never the node being judged. So a node is judged against every
+insertion accepted before the judging cycle, as it was with the state in
+flops. The pop also counts an insertion accepted in the judging cycle, because
+a reschedule in that cycle has already taken one from the margin for the node
+that it makes stale. A node judged live while a reschedule of its slot is
+still in flight is judged again by the next reader, and at the latest by the
+pop, which reports it stale. Its own write can never be forwarded. A node
+enters a list in its own I2, and the earliest read of it (a pop of a node due
+already) comes in the next cycle.
+
+Some cases, with slot 7 holding node 40 in coarse slot 12:
+
+* A reschedule accepted in cycle 100 takes node 41 and writes it in 101. The
+  cascade reads for node 40 in 150, gets 41 and frees node 40 in 151. The
+  margin rises again.
+* The cascade reads in 101, in the write cycle, and gets 40. In 102 the write
+  of 101 is forwarded and node 40 is stale.
+* A reschedule accepted in 101 is written in 102, the judging cycle of a read
+  in 101, and node 40 is stale.
+* A reschedule accepted in 102 is not seen by a judgement in 102. Node 40 goes
+  to the fine wheel, and the transfer or the pop frees it as stale later.
+* Node 40 heads the ready list of its class and is popped in 200. A
+  reschedule of slot 7 accepted in 201 makes it stale in 201, and
+  ``pop_live_o`` is low in 202.
+* A first insertion of slot 9 accepted in 300, due now, takes node 50 and is
+  written and appended to its ready list in 301. A pop in 302 reads 50 and
+  reports it live in 304.
+
 Flops
 -----
 
-The default build keeps these in flops: 4,096 tickets and masks (24,576 bits)
-and 4,096 non-empty bits.
+No array indexed by flow slot is kept in flops. The largest flop arrays are
+the non-empty bits (two per fine slot and two per coarse slot, 4,096 bits in
+the default build) and the ready-list heads and tails.

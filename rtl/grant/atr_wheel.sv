@@ -1,4 +1,4 @@
-// Two-level calendar wheel with a ticketed node pool and per-class ready lists.
+// Two-level calendar wheel with a shared node pool and per-class ready lists.
 `include "atr_assert.svh"
 
 module atr_wheel
@@ -46,7 +46,6 @@ module atr_wheel
     logic [NodeWidth-1:0]     node;
     logic [CycleWidth-1:0]    due;
     logic [ClassWidth-1:0]    class_id;
-    logic [TicketWidth-1:0]   ticket;
     logic [FlowSlotWidth-1:0] slot;
   } entry_t;
   localparam int unsigned EntryWidth = $bits(entry_t);
@@ -59,8 +58,6 @@ module atr_wheel
 
   // STATE
   logic first_q, run_q;
-  logic [Flows-1:0][TicketWidth-1:0] ticket_q;
-  logic [NumTickets-1:0] mask_q[Flows];  // tickets of nodes still in the wheel
   logic [MarginWidth-1:0] margin_q;  // free nodes less slots without a node
   logic [SlotNumWidth-1:0] fine_ptr_q;  // next fine slot to claim
   logic xf_due_q;
@@ -92,8 +89,10 @@ module atr_wheel
   logic [FineWidth-1:0] casc_fine_idx;
   logic [SlotNumWidth-1:0] casc_fine_slot;
   entry_t casc_entry;
-  logic xf_ready, xf_emit_valid;
+  logic xf_ready, xf_emit_valid, xf_look_valid;
   entry_t xf_emit;
+  logic casc_look_valid, casc_live;
+  logic [FlowSlotWidth-1:0] casc_look_slot;
   logic xf_next_ins_re, xf_next_casc_re;
   logic [NodeWidth-1:0] xf_next_raddr;
   entry_t head_ins_rdata, head_casc_rdata, next_ins_rdata, next_casc_rdata;
@@ -101,6 +100,8 @@ module atr_wheel
   logic   pop1_valid;
   // verilator lint_off UNUSEDSIGNAL
   entry_t pop1_entry;  // the class of a popped node is not used past the ready lists
+  entry_t pop_head;  // only the slot is read a cycle ahead
+  entry_t xf_look;
   // verilator lint_on UNUSEDSIGNAL
 
   // START
@@ -118,7 +119,6 @@ module atr_wheel
 
   // INSERTION, FIRST STAGE
   logic ins_fire, ins_refuse, ins_take;
-  logic [TicketWidth-1:0] cur_ticket, next_ticket, new_ticket;
   logic [CycleWidth-1:0] ins_lead;
   logic [SlotNumWidth-1:0] ins_slot_num, slot_gap0, slot_gap1;
   logic [PeriodNumWidth-1:0] ins_period, period_gap0, period_gap1, clamp_gap0, clamp_gap1;
@@ -132,11 +132,8 @@ module atr_wheel
   // them are refused. They are taken rather than stalled.
   assign ins_ready_o = free_init_done && (free_avail || free_empty) && run_q && !coarse_hold;
   assign ins_fire = ins_valid_i && ins_ready_o;
-  assign cur_ticket = ticket_q[ins_slot_i];
-  assign next_ticket = cur_ticket + 1'b1;
-  assign ins_refuse = ins_resched_i && (mask_q[ins_slot_i][next_ticket] || margin_q == '0);
+  assign ins_refuse = ins_resched_i && margin_q == '0;
   assign ins_take = ins_fire && !ins_refuse;
-  assign new_ticket = ins_resched_i ? next_ticket : cur_ticket;
 
   // A due no more than two cycles ahead is poppable in time from the ready list. Otherwise
   // the pointers decide, as they will stand in the next cycle.
@@ -167,7 +164,7 @@ module atr_wheel
     end
   end
 
-  // TICKETS, MASKS AND POOL MARGIN
+  // POOL MARGIN
   logic pop1_live;
   logic xf_live;
   logic [1:0] stale_frees;
@@ -176,25 +173,8 @@ module atr_wheel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ticket_q <= '0;
-      mask_q   <= '{default: '0};
       margin_q <= MarginWidth'(Flows);
     end else begin
-      // clears before the set, so a slot refilled in the cycle its old node is freed keeps
-      // the new bit
-      if (pop1_valid) begin
-        mask_q[pop1_entry.slot][pop1_entry.ticket] <= 1'b0;
-      end
-      if (xf_emit_valid && !xf_live) begin
-        mask_q[xf_emit.slot][xf_emit.ticket] <= 1'b0;
-      end
-      if (casc_drop_valid) begin
-        mask_q[casc_entry.slot][casc_entry.ticket] <= 1'b0;
-      end
-      if (ins_take) begin
-        mask_q[ins_slot_i][new_ticket] <= 1'b1;
-        ticket_q[ins_slot_i] <= new_ticket;
-      end
       margin_q <= margin_q + MarginWidth'(stale_frees) - MarginWidth'(ins_take && ins_resched_i);
     end
   end
@@ -218,7 +198,6 @@ module atr_wheel
     i2_entry_q.node <= free_node;
     i2_entry_q.due <= ins_due_i;
     i2_entry_q.class_id <= ins_class_i;
-    i2_entry_q.ticket <= new_ticket;
     i2_entry_q.slot <= ins_slot_i;
   end
 
@@ -428,10 +407,10 @@ module atr_wheel
       .next_a_i     (next_ins_rdata),
       .next_b_i     (next_casc_rdata),
       .emit_valid_o (xf_emit_valid),
-      .emit_o       (xf_emit)
+      .emit_o       (xf_emit),
+      .look_valid_o (xf_look_valid),
+      .look_o       (xf_look)
   );
-
-  assign xf_live = ticket_q[xf_emit.slot] == xf_emit.ticket;
 
   // COARSE WHEEL AND CASCADE
   atr_wheel_coarse #(
@@ -445,7 +424,6 @@ module atr_wheel
       .sync_period_i (now_i[CycleWidth-1:PeriodShift]),
       .run_i         (run_q),
       .fine_ptr_i    (fine_ptr_q),
-      .ticket_i      (ticket_q),
       .ptr_o         (coarse_ptr),
       .claim_o       (coarse_claim),
       .hold_ins_o    (coarse_hold),
@@ -458,7 +436,10 @@ module atr_wheel
       .fine_idx_o    (casc_fine_idx),
       .fine_slot_o   (casc_fine_slot),
       .fine_entry_o  (casc_entry),
-      .drop_valid_o  (casc_drop_valid)
+      .drop_valid_o  (casc_drop_valid),
+      .look_valid_o  (casc_look_valid),
+      .look_slot_o   (casc_look_slot),
+      .emit_live_i   (casc_live)
   );
 
   // READY LISTS
@@ -484,14 +465,87 @@ module atr_wheel
       .ready_o    (ready_o),
       .pop_valid_i(pop_valid_i),
       .pop_class_i(pop_class_i),
+      .pop_head_o (pop_head),
       .out_valid_o(pop1_valid),
       .out_entry_o(pop1_entry)
   );
 
+  // LIVE NODES
+  // A node is live while it is the newest node of its flow slot. The newest node of every
+  // slot is kept in one RAM copy per reader, each written by the insertion in its second
+  // stage. A reader addresses its copy in the cycle before it judges the node, so the copy
+  // misses the write of that cycle and of the next. Either write installs a node fresh from
+  // the free list for that slot, and the node judged is then stale whatever the RAM returns.
+  logic live_we_q;
+  logic [FlowSlotWidth-1:0] live_wslot_q;
+  logic [NodeWidth-1:0] xf_live_node, casc_live_node, pop_live_node;
+  logic xf_renewed, casc_renewed, pop_renewed, pop_live_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_we_q <= 1'b0;
+    end else begin
+      live_we_q <= i2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    live_wslot_q <= i2_entry_q.slot;
+  end
+
+  atr_sram_1r1w #(
+      .DEPTH(Flows),
+      .WIDTH(NodeWidth)
+  ) u_live_xfer (
+      .clk_i  (clk_i),
+      .re_i   (xf_look_valid),
+      .raddr_i(xf_look.slot),
+      .rdata_o(xf_live_node),
+      .we_i   (i2_valid_q),
+      .waddr_i(i2_entry_q.slot),
+      .wdata_i(i2_entry_q.node)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH(Flows),
+      .WIDTH(NodeWidth)
+  ) u_live_casc (
+      .clk_i  (clk_i),
+      .re_i   (casc_look_valid),
+      .raddr_i(casc_look_slot),
+      .rdata_o(casc_live_node),
+      .we_i   (i2_valid_q),
+      .waddr_i(i2_entry_q.slot),
+      .wdata_i(i2_entry_q.node)
+  );
+
+  atr_sram_1r1w #(
+      .DEPTH(Flows),
+      .WIDTH(NodeWidth)
+  ) u_live_pop (
+      .clk_i  (clk_i),
+      .re_i   (pop_valid_i),
+      .raddr_i(pop_head.slot),
+      .rdata_o(pop_live_node),
+      .we_i   (i2_valid_q),
+      .waddr_i(i2_entry_q.slot),
+      .wdata_i(i2_entry_q.node)
+  );
+
+  assign xf_renewed = (live_we_q && live_wslot_q == xf_emit.slot) ||
+                      (i2_valid_q && i2_entry_q.slot == xf_emit.slot);
+  assign casc_renewed = (live_we_q && live_wslot_q == casc_entry.slot) ||
+                        (i2_valid_q && i2_entry_q.slot == casc_entry.slot);
+  assign pop_renewed = (live_we_q && live_wslot_q == pop1_entry.slot) ||
+                       (i2_valid_q && i2_entry_q.slot == pop1_entry.slot);
+
+  assign xf_live = xf_live_node == xf_emit.node && !xf_renewed;
+  assign casc_live = casc_live_node == casc_entry.node && !casc_renewed;
+  assign pop_live_match = pop_live_node == pop1_entry.node && !pop_renewed;
+
   // POP RESULT
-  // A reschedule accepted in the same cycle makes the popped node stale.
-  assign pop1_live = ticket_q[pop1_entry.slot] == pop1_entry.ticket &&
-                     !(ins_take && ins_resched_i && ins_slot_i == pop1_entry.slot);
+  // An insertion accepted in the same cycle makes the popped node stale.
+  assign pop1_live = pop_live_match && !(ins_take && ins_slot_i == pop1_entry.slot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -551,8 +605,6 @@ module atr_wheel
               <= 1)
 
   `ATR_ASSERT(EmptyPoolRefuses_A, !(ins_fire && !free_avail) || ins_refuse)
-  `ATR_ASSERT(FreshSlotTicketFree_A,
-              !(ins_fire && !ins_resched_i) || !mask_q[ins_slot_i][cur_ticket])
   `ATR_ASSERT(MarginNeverNegative_A, !margin_q[MarginWidth-1] || margin_q <= MarginWidth'(Flows))
   `ATR_ASSERT(
       InsertIntoOpenFineSlot_A,

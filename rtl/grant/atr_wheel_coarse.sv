@@ -5,19 +5,19 @@ module atr_wheel_coarse
   import atr_pkg::*;
   import atr_wheel_pkg::*;
 #(
-    parameter int unsigned Flows = 4096,
-    parameter int unsigned FineSlots = 1024,
-    parameter int unsigned CoarseSlots = 1024,
-    localparam int unsigned FlowSlotWidth = $clog2(Flows),
-    localparam int unsigned NodeCount = 2 * Flows,
-    localparam int unsigned NodeWidth = $clog2(NodeCount),
-    localparam int unsigned FineWidth = $clog2(FineSlots),
-    localparam int unsigned CoarseWidth = $clog2(CoarseSlots),
-    localparam int unsigned SlotShift = $clog2(SlotCycles),
-    localparam int unsigned PeriodShift = SlotShift + FineWidth - 1,
-    localparam int unsigned SlotNumWidth = CycleWidth - SlotShift,
+    parameter  int unsigned Flows          = 4096,
+    parameter  int unsigned FineSlots      = 1024,
+    parameter  int unsigned CoarseSlots    = 1024,
+    localparam int unsigned FlowSlotWidth  = $clog2(Flows),
+    localparam int unsigned NodeCount      = 2 * Flows,
+    localparam int unsigned NodeWidth      = $clog2(NodeCount),
+    localparam int unsigned FineWidth      = $clog2(FineSlots),
+    localparam int unsigned CoarseWidth    = $clog2(CoarseSlots),
+    localparam int unsigned SlotShift      = $clog2(SlotCycles),
+    localparam int unsigned PeriodShift    = SlotShift + FineWidth - 1,
+    localparam int unsigned SlotNumWidth   = CycleWidth - SlotShift,
     localparam int unsigned PeriodNumWidth = CycleWidth - PeriodShift,
-    localparam int unsigned EntryWidth     = NodeWidth + CycleWidth + ClassWidth + TicketWidth + FlowSlotWidth
+    localparam int unsigned EntryWidth     = NodeWidth + CycleWidth + ClassWidth + FlowSlotWidth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,7 +25,6 @@ module atr_wheel_coarse
     input logic [PeriodNumWidth-1:0] sync_period_i,
     input logic run_i,
     input logic [SlotNumWidth-1:0] fine_ptr_i,
-    input logic [Flows-1:0][TicketWidth-1:0] ticket_i,
     output logic [PeriodNumWidth-1:0] ptr_o,
     output logic claim_o,
     output logic hold_ins_o,  // claim takes the tail read port
@@ -38,7 +37,10 @@ module atr_wheel_coarse
     output logic [FineWidth-1:0] fine_idx_o,
     output logic [SlotNumWidth-1:0] fine_slot_o,
     output logic [EntryWidth-1:0] fine_entry_o,
-    output logic drop_valid_o
+    output logic drop_valid_o,
+    output logic look_valid_o,  // node emitted in the next cycle, for the live node read
+    output logic [FlowSlotWidth-1:0] look_slot_o,
+    input logic emit_live_i  // fine_entry_o is its slot's live node
 );
 
   localparam int unsigned HalfWidth = FineWidth - 1;
@@ -48,7 +50,6 @@ module atr_wheel_coarse
     logic [NodeWidth-1:0]     node;
     logic [CycleWidth-1:0]    due;
     logic [ClassWidth-1:0]    class_id;
-    logic [TicketWidth-1:0]   ticket;
     logic [FlowSlotWidth-1:0] slot;
   } entry_t;
 
@@ -72,6 +73,10 @@ module atr_wheel_coarse
   logic [NodeWidth-1:0] next_raddr;
   logic emit_valid;
   entry_t emit;
+  logic look_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t look;  // only the slot is read a cycle ahead
+  // verilator lint_on UNUSEDSIGNAL
 
   // CLAIM
   // Coarse slot k is claimed once the transfer has entered period k - 1, which keeps every
@@ -127,8 +132,13 @@ module atr_wheel_coarse
       .next_a_i     (next_ins_rdata),
       .next_b_i     (next_casc_rdata),
       .emit_valid_o (emit_valid),
-      .emit_o       (emit)
+      .emit_o       (emit),
+      .look_valid_o (look_valid),
+      .look_o       (look)
   );
+
+  assign look_valid_o = look_valid;
+  assign look_slot_o  = look.slot;
 
   // CASCADE STEP
   // A live node due in the claimed period goes to its fine slot, or one slot past the
@@ -141,7 +151,7 @@ module atr_wheel_coarse
   logic reins;
   logic [CoarseWidth-1:0] reins_idx;
 
-  assign emit_live = ticket_i[emit.slot] == emit.ticket;
+  assign emit_live = emit_live_i;
   assign emit_period = emit.due[CycleWidth-1:PeriodShift];
   assign emit_slot = emit.due[CycleWidth-1:SlotShift];
   assign period_gap = emit_period - ptr_q;

@@ -16,6 +16,7 @@ module atr_wheel_ready
     output logic [NumClasses-1:0]                 ready_o,
     input  logic                                  pop_valid_i,
     input  logic [ClassWidth-1:0]                 pop_class_i,
+    output logic [EntryWidth-1:0]                 pop_head_o,   // node taken by this pop
     output logic                                  out_valid_o,
     output logic [EntryWidth-1:0]                 out_entry_o
 );
@@ -124,6 +125,7 @@ module atr_wheel_ready
     out_entry_q <= pop_head;
   end
 
+  assign pop_head_o  = pop_head;
   assign out_valid_o = out_valid_q;
   assign out_entry_o = out_entry_q;
 

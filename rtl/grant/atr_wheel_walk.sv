@@ -25,7 +25,9 @@ module atr_wheel_walk
     input  logic [EntryWidth-1:0] next_a_i,
     input  logic [EntryWidth-1:0] next_b_i,
     output logic                  emit_valid_o,
-    output logic [EntryWidth-1:0] emit_o
+    output logic [EntryWidth-1:0] emit_o,
+    output logic                  look_valid_o,   // emit_valid_o of the next cycle
+    output logic [EntryWidth-1:0] look_o
 );
 
   walk_state_e state_q, state_d;
@@ -189,6 +191,8 @@ module atr_wheel_walk
   assign claim_ready_o = state_q == WalkIdle || (Overlap && finish);
   assign emit_valid_o = emit_valid_q;
   assign emit_o = emit_q;
+  assign look_valid_o = emit_valid_d;
+  assign look_o = emit_d;
 
   // ASSERTIONS
   `ATR_ASSERT(ClaimWhenReady_A, !claim_i || claim_ready_o)

@@ -68,7 +68,6 @@ module tb_atr_wheel #(
     int unsigned slot;
     logic [31:0] due;
     int unsigned cls;
-    int unsigned ticket;
     bit stale;
     bit light;
     logic [31:0] ins_now;
@@ -87,7 +86,6 @@ module tb_atr_wheel #(
   mnode_t nodes[int];
   int slot_ids[][$];
   int valid_id[];
-  int unsigned ticket_m[];
   int next_id = 0;
   req_t req_q[$];
 
@@ -102,7 +100,6 @@ module tb_atr_wheel #(
   bit pend_ins = 1'b0;
   bit pend_resched = 1'b0;
   bit pend_must_refuse, pend_must_accept;
-  int pend_holder;
   int unsigned pend_slot;
   req_t pend_req;
   int unsigned live_pops = 0, stale_pops = 0, inserts = 0, accepted = 0, refused = 0, skipped = 0;
@@ -130,12 +127,11 @@ module tb_atr_wheel #(
   endfunction
 
   function automatic void add_node(int unsigned slot, logic [31:0] due, int unsigned cls,
-                                   int unsigned ticket, bit light);
+                                   bit light);
     mnode_t n;
     n.slot = slot;
     n.due = due;
     n.cls = cls;
-    n.ticket = ticket;
     n.stale = 1'b0;
     n.light = light;
     n.ins_now = now;
@@ -228,21 +224,10 @@ module tb_atr_wheel #(
     foreach (ids[k]) remove_node(ids[k]);
   endfunction
 
-  // Verdict bounds for a reschedule of slot s: the mask and the pool rule.
-  function automatic void judge_resched(int unsigned s, output bit must_refuse,
-                                        output bit must_accept, output int holder);
-    int unsigned next;
+  // Verdict bounds for a reschedule by the pool rule. Stale nodes whose due has passed may
+  // or may not have been freed yet, so only the held ones decide a refusal.
+  function automatic void judge_resched(output bit must_refuse, output bit must_accept);
     int stale_certain, stale_all;
-    bit holder_certain;
-    next = (ticket_m[s] + 1) % 4;
-    holder = -1;
-    holder_certain = 1'b0;
-    foreach (slot_ids[s][k]) begin
-      if (nodes[slot_ids[s][k]].ticket == next) begin
-        holder = slot_ids[s][k];
-        holder_certain = held_certain(holder);
-      end
-    end
     stale_certain = 0;
     stale_all = 0;
     foreach (nodes[id]) begin
@@ -251,8 +236,8 @@ module tb_atr_wheel #(
         if (held_certain(id)) stale_certain++;
       end
     end
-    must_refuse = holder_certain || stale_certain >= int'(Flows);
-    must_accept = holder < 0 && stale_all < int'(Flows);
+    must_refuse = stale_certain >= int'(Flows);
+    must_accept = stale_all < int'(Flows);
   endfunction
 
   // CYCLE LOOP
@@ -280,14 +265,12 @@ module tb_atr_wheel #(
           int old;
           check(!pend_must_refuse, $sformatf(
                 "reschedule of slot %0d accepted, expected refused", pend_slot));
-          if (pend_holder >= 0 && nodes.exists(pend_holder)) remove_node(pend_holder);
           old = valid_id[pend_slot];
           if (old >= 0) begin
             nodes[old].stale = 1'b1;
             valid_count--;
           end
-          ticket_m[pend_slot] = (ticket_m[pend_slot] + 1) % 4;
-          add_node(pend_slot, pend_req.due, pend_req.cls, ticket_m[pend_slot], pend_req.light);
+          add_node(pend_slot, pend_req.due, pend_req.cls, pend_req.light);
           accepted++;
         end
       end else begin
@@ -340,9 +323,9 @@ module tb_atr_wheel #(
         pend_slot = int'(ins_slot);
         inserts++;
         if (ins_resched) begin
-          judge_resched(pend_slot, pend_must_refuse, pend_must_accept, pend_holder);
+          judge_resched(pend_must_refuse, pend_must_accept);
         end else begin
-          add_node(pend_slot, pend_req.due, pend_req.cls, ticket_m[pend_slot], pend_req.light);
+          add_node(pend_slot, pend_req.due, pend_req.cls, pend_req.light);
         end
       end
     end
@@ -486,26 +469,34 @@ module tb_atr_wheel #(
     drain("reschedule stale", 12 * PeriodCycles);
   endtask
 
-  task automatic case_ticket_wrap();
+  // Many reschedules of one slot while its first node waits in the coarse wheel. Only the
+  // last node may pop as live, whatever order the stale ones are freed in.
+  task automatic case_resched_many();
     logic [31:0] base;
     int unsigned lead;
     int unsigned refused_before, accepted_before;
-    $display("case ticket wrap at now %0h", now);
+    $display("case many reschedules at now %0h", now);
     base = now;
     accepted_before = accepted;
-    lead = (CoarseSlots > 16) ? 20 * PeriodCycles : (CoarseSlots - 3) * PeriodCycles - 4;
-    ins(5, base + lead, 1, 0);  // ticket t, far in the coarse wheel
-    ins(5, base + 16, 1, 1);  // t + 1
-    ins(5, base + 28, 1, 1);  // t + 2, the previous one is stale
-    ins(5, base + lead + 100, 1, 1);  // t + 3
-    wait_sent();
-    check(accepted == accepted_before + 3, "three reschedules before the wrap");
-    while (sdiff(now, base) < 44) wait_cycles(1);  // t + 1 and t + 2 have come due and been freed
     refused_before = refused;
-    ins(5, now + 200, 1, 1);  // wraps to t while the first node is held
+    lead = (CoarseSlots > 16) ? 20 * PeriodCycles : (CoarseSlots - 3) * PeriodCycles - 4;
+    ins(5, base + lead, 1, 0);  // held far in the coarse wheel
+    ins(5, base + 16, 1, 1);
+    ins(5, base + 28, 1, 1);
+    ins(5, base + lead + 100, 1, 1);  // held as well
     wait_sent();
-    check(refused == refused_before + 1, "reschedule onto a held ticket refused");
-    drain("ticket wrap", 24 * PeriodCycles);
+    while (sdiff(now, base) < 44) wait_cycles(1);  // the two near nodes have been freed
+    for (int unsigned k = 0; k < 6; k++) begin
+      ins(5, now + 200 + 8 * k, 1, 1);
+      ins(5, base + lead + 200 + 8 * k, 1, 1);
+    end
+    wait_sent();
+    check(accepted == accepted_before + 15 && refused == refused_before, $sformatf(
+          "expected 15 reschedules accepted and none refused, saw %0d and %0d",
+          accepted - accepted_before,
+          refused - refused_before
+          ));
+    drain("many reschedules", 24 * PeriodCycles);
   endtask
 
   task automatic case_pool();
@@ -603,10 +594,8 @@ module tb_atr_wheel #(
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
     slot_ids = new[Flows];
     valid_id = new[Flows];
-    ticket_m = new[Flows];
     foreach (valid_id[s]) begin
       valid_id[s] = -1;
-      ticket_m[s] = 0;
     end
 
     now = start - 1;
@@ -626,7 +615,7 @@ module tb_atr_wheel #(
         case_horizons();
         case_slot_edges();
         case_resched_stale();
-        case_ticket_wrap();
+        case_resched_many();
         case_pool();
         case_cascade_load();
         case_churn(4, 20 * PeriodCycles, 8, 3 * PeriodCycles, 1'b1);
