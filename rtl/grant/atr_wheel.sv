@@ -39,6 +39,7 @@ module atr_wheel
   localparam int unsigned SlotNumWidth = CycleWidth - SlotShift;
   localparam int unsigned PeriodNumWidth = CycleWidth - PeriodShift;
   localparam int unsigned MarginWidth = NodeWidth + 1;
+  localparam int unsigned LiveForwards = 3;  // installs not yet readable from the copies
   localparam logic [PeriodNumWidth-1:0] Clamp = PeriodNumWidth'(CoarseSlots - CoarseGuard);
   localparam logic [CycleWidth-1:0] ClaimOffset = CycleWidth'(SlotCycles - XferLead - 1);
 
@@ -472,25 +473,52 @@ module atr_wheel
 
   // LIVE NODES
   // A node is live while it is the newest node of its flow slot. The newest node of every
-  // slot is kept in one RAM copy per reader, each written by the insertion in its second
-  // stage. A reader addresses its copy in the cycle before it judges the node, so the copy
-  // misses the write of that cycle and of the next. Either write installs a node fresh from
-  // the free list for that slot, and the node judged is then stale whatever the RAM returns.
-  logic live_we_q;
-  logic [FlowSlotWidth-1:0] live_wslot_q;
+  // slot is kept in one RAM copy per reader. The installs of the last three cycles are held
+  // in registers: entry 0 is the insertion accepted in the previous cycle, entry 1 writes the
+  // copies, and entry 2 was written in the previous cycle. A reader addresses its copy a
+  // cycle before it judges the node, so the copy misses all three, and the newest matching
+  // entry takes the place of the word read.
+  typedef struct packed {
+    logic [FlowSlotWidth-1:0] slot;
+    logic [NodeWidth-1:0]     node;
+  } install_t;
+
+  logic [LiveForwards-1:0] install_valid_q;
+  install_t [LiveForwards-1:0] install_q;
   logic [NodeWidth-1:0] xf_live_node, casc_live_node, pop_live_node;
-  logic xf_renewed, casc_renewed, pop_renewed, pop_live_match;
+  logic pop_live_match;
+
+  function automatic logic [NodeWidth-1:0] newest_node(
+      logic [FlowSlotWidth-1:0] slot, logic [NodeWidth-1:0] stored, logic [LiveForwards-1:0] valid,
+      install_t [LiveForwards-1:0] installs);
+    logic [NodeWidth-1:0] node;
+    node = stored;
+    for (int k = LiveForwards - 1; k >= 0; k--) begin
+      if (valid[k] && installs[k].slot == slot) begin
+        node = installs[k].node;
+      end
+    end
+    return node;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_we_q <= 1'b0;
+      install_valid_q <= '0;
     end else begin
-      live_we_q <= i2_valid_q;
+      install_valid_q <= {install_valid_q[LiveForwards-2:0], ins_take};
     end
   end
 
+  // Entry 0 loads only on an insertion, so it stays apart from the I2 registers and keeps
+  // their fanout to the list RAMs off the liveness compares.
   always_ff @(posedge clk_i) begin
-    live_wslot_q <= i2_entry_q.slot;
+    if (ins_take) begin
+      install_q[0].slot <= ins_slot_i;
+      install_q[0].node <= free_node;
+    end
+    for (int k = 1; k < LiveForwards; k++) begin
+      install_q[k] <= install_q[k-1];
+    end
   end
 
   atr_sram_1r1w #(
@@ -501,9 +529,9 @@ module atr_wheel
       .re_i   (xf_look_valid),
       .raddr_i(xf_look.slot),
       .rdata_o(xf_live_node),
-      .we_i   (i2_valid_q),
-      .waddr_i(i2_entry_q.slot),
-      .wdata_i(i2_entry_q.node)
+      .we_i   (install_valid_q[1]),
+      .waddr_i(install_q[1].slot),
+      .wdata_i(install_q[1].node)
   );
 
   atr_sram_1r1w #(
@@ -514,9 +542,9 @@ module atr_wheel
       .re_i   (casc_look_valid),
       .raddr_i(casc_look_slot),
       .rdata_o(casc_live_node),
-      .we_i   (i2_valid_q),
-      .waddr_i(i2_entry_q.slot),
-      .wdata_i(i2_entry_q.node)
+      .we_i   (install_valid_q[1]),
+      .waddr_i(install_q[1].slot),
+      .wdata_i(install_q[1].node)
   );
 
   atr_sram_1r1w #(
@@ -527,21 +555,20 @@ module atr_wheel
       .re_i   (pop_valid_i),
       .raddr_i(pop_head.slot),
       .rdata_o(pop_live_node),
-      .we_i   (i2_valid_q),
-      .waddr_i(i2_entry_q.slot),
-      .wdata_i(i2_entry_q.node)
+      .we_i   (install_valid_q[1]),
+      .waddr_i(install_q[1].slot),
+      .wdata_i(install_q[1].node)
   );
 
-  assign xf_renewed = (live_we_q && live_wslot_q == xf_emit.slot) ||
-                      (i2_valid_q && i2_entry_q.slot == xf_emit.slot);
-  assign casc_renewed = (live_we_q && live_wslot_q == casc_entry.slot) ||
-                        (i2_valid_q && i2_entry_q.slot == casc_entry.slot);
-  assign pop_renewed = (live_we_q && live_wslot_q == pop1_entry.slot) ||
-                       (i2_valid_q && i2_entry_q.slot == pop1_entry.slot);
-
-  assign xf_live = xf_live_node == xf_emit.node && !xf_renewed;
-  assign casc_live = casc_live_node == casc_entry.node && !casc_renewed;
-  assign pop_live_match = pop_live_node == pop1_entry.node && !pop_renewed;
+  assign xf_live = xf_emit.node == newest_node(
+      xf_emit.slot, xf_live_node, install_valid_q, install_q
+  );
+  assign casc_live = casc_entry.node == newest_node(
+      casc_entry.slot, casc_live_node, install_valid_q, install_q
+  );
+  assign pop_live_match = pop1_entry.node == newest_node(
+      pop1_entry.slot, pop_live_node, install_valid_q, install_q
+  );
 
   // POP RESULT
   // An insertion accepted in the same cycle makes the popped node stale.
