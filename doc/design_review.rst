@@ -51,10 +51,11 @@ says so.
        nodes and an empty pool. Five occupants of one slot in one coarse
        wait bring the ticket back onto a stale node.
      - high
-     - Only reschedules bump tickets. Destroy and evict leave the node to be
-       judged when it pops. A per-slot mask of tickets still in the wheel
-       and a pool rule refuse unsafe reschedules (see R2-4).
-     - ``wheel_directed`` (ticket wrap, pool rule, churn), ``top_churn``;
+     - Destroy and evict leave the node to be judged when it pops. A node is
+       live only while it is the newest node of its slot, so a stale node
+       never becomes live again, and a pool rule refuses reschedules that
+       would leave a first insertion without a node (see R2-4).
+     - ``wheel_directed`` (many reschedules, pool rule, churn), ``top_churn``;
        evicts of flows with backlog run at the top in ``spill_traffic``,
        which checks grants against the model, and ``sched_spill`` evicts a
        flow waiting in the wheel; no test counts the stale nodes
@@ -174,9 +175,11 @@ says so.
        most three does not protect the oldest ticket, which the fourth
        reschedule revives.
      - high
-     - A per-slot mask of tickets held by nodes still in the wheel. A
-       reschedule is refused while the next ticket's bit is set.
-     - ``wheel_directed`` (ticket wrap)
+     - The tickets were replaced by the newest node of each slot, kept in
+       one RAM copy per reader. Every insertion takes a node from the free
+       list, so no number of reschedules brings an old node back. This
+       replacement has not had a review of its own.
+     - ``wheel_directed`` (many reschedules)
    * - R2-5
      - After a reset, a late ACK for a spilled flow fetches its old record
        and revives a flow software never created.

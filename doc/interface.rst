@@ -857,8 +857,11 @@ figure of its own.
 
 A gap that falls by more than a quarter while a flow waits in the wheel moves
 its due time earlier, to ``(v_last + budget_last * gap) >> 24`` from the last
-grant's start and budget. A reschedule the wheel refuses leaves the old due
-time and counts in ``COUNTER[24]``.
+grant's start and budget. The wheel refuses a reschedule only when its pool
+of ``2 x Flows`` nodes has no node to spare, that is when its free nodes are
+no more than the flow slots without a node. A refused reschedule leaves the
+old due time and counts in ``COUNTER[24]``. An accepted one makes the old
+node stale, and a stale node never produces a grant.
 
 Ordering where requests meet
 ----------------------------

@@ -141,19 +141,19 @@ below.
      - 1024 x 453, 1024 x 259, 1024 x 264
      - 4 each
    * - ``atr_sram_1r1w``
-     - 8192 x 62
+     - 8192 x 60
      - 6
    * - ``atr_sram_1r1w``
      - 4096 x 80, 4096 x 72, 4096 x 64
      - 1 each
    * - ``atr_sram_1r1w``
      - 4096 x 32, 4096 x 13
-     - 2, 1
+     - 2, 4
    * - ``atr_sram_1r1w``
      - 2048 x 13
      - 4
    * - ``atr_sram_1r1w``
-     - 1024 x 62, 1024 x 13
+     - 1024 x 60, 1024 x 13
      - 4, 6
 
 Results
@@ -212,10 +212,12 @@ check raised ran out of memory. The full size is therefore built unit by unit
 from the same configuration and constraints. The tails are now
 RAM wrappers, one copy per read port (see the wheel notes). The arrays over
 4,096 bits that stay in flops are reset and written by several sources in one
-cycle, so the flow does not take them for RAMs: the ticket masks of the wheel
-(4,096 x 4), its tickets (4,096 x 2) and the run states of the scheduler
-(4,096 x 2). The tiling table below gives 880 macros for the full top: 784
-fakeregfile 128 x 64, 64 fakeram7 256 x 256 and 32 fakeram7 256 x 32.
+cycle, so the flow does not take them for RAMs. The run states of the
+scheduler (4,096 x 2) are one of them. The ticket masks and tickets of the
+wheel were as well, until they were replaced by three live-node RAMs
+(4,096 x 13, see the wheel notes). The tiling table below gives 976 macros
+for the full top: 880 fakeregfile 128 x 64, 64 fakeram7 256 x 256 and 32
+fakeram7 256 x 32.
 
 The first attempt ran each unit flat, as the flow does by default. The unit is
 flattened before technology mapping, and ABC maps all of it in one call with
@@ -231,10 +233,9 @@ finished, in 55 minutes (39 of them in ABC) with a peak of 2.2 GB, built with::
      SYN_THROUGH="rs_slot_i* rs_state_o* look_slot_i* atn_valid_i* atn_slot_i*"
 
 ``atr_sched`` and the wheel were stopped in technology mapping after about an
-hour. The wheel at full size passes the flow's memory check: its netlist holds
-528 fakeregfile 128 x 64 macros, as the tiling table gives, and the only array
-left to the flow is the 992-bit ready-list head register, which is under the
-limit.
+hour. The wheel of that time, with its ticket masks in flops, passed the
+flow's memory check with 528 fakeregfile 128 x 64 macros. The full-size wheel
+as it is now is given in "Calendar wheel at full size" below.
 
 .. list-table::
    :header-rows: 1
@@ -410,7 +411,7 @@ command register (``cmd_q`` to ``dc_addr_o``, 801.6 ps).
 
 The wheel did not finish in this attempt. ``atr_wheel`` (hierarchy kept,
 area script) mapped all its submodules in 17 minutes, and its top module,
-which holds the ticket masks and tickets, was still in ABC after 57
+which then held the ticket masks and tickets, was still in ABC after 57
 minutes (74 minutes in all), when the run was stopped.
 
 The event lane fails at many endpoints (total negative slack -92.4 ns). Its
@@ -456,6 +457,72 @@ After buffering, ``atr_db`` has 771.1 ps of worst slack and ``atr_rto`` 335.9 ps
 (from the input ``res_rel_i`` into the write-first data register of the check
 store). ``atr_sched`` and ``atr_csr`` keep 512.9 ps and 1,453.7 ps on the same
 paths. These are figures without wires, and only a layout can confirm them.
+
+Calendar wheel at full size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With its per-slot state in RAM, the wheel finishes synthesis at full size
+(4,096 flows, 1,024 fine and 1,024 coarse slots) with the speed script and the
+hierarchy kept::
+
+   make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYN_CORES=2 \
+     SYNTH_HIERARCHICAL=1
+
+Both runs below shared the machine with other jobs. The flop count is the sum
+of the two flop cells in the netlist, and the area includes the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Flops
+     - Macros
+     - Area (um^2)
+     - Worst setup slack
+     - Total negative slack
+     - Run time
+     - Peak memory
+   * - first
+     - 102,549
+     - 6,649
+     - 624
+     - 182,893
+     - -3,280.3 ps
+     - -9,170.8 ns
+     - 12 min
+     - 0.6 GB
+   * - second
+     - 102,523
+     - 6,713
+     - 624
+     - 182,922
+     - -2,735.1 ps
+     - -5,364.8 ns
+     - 7 min
+     - 0.6 GB
+
+The wheel misses 2.60 ns at the slow corner. Every failing path we read ends
+on, or passes through, a net that one flop or gate drives to between 65 and
+317 pins, most of them RAM macro pins, and synthesis builds no buffer tree for
+it. In the first run the worst path started at a row-select register of the
+fine next RAM, ran through the walker's node select to the read address of the
+128 fine next macros (one NOR2 gate, 4.1 ns) and ended in ``u_xfer.emit_o``.
+After ``repair_design`` the first run had -1,736.9 ps, on a path from the I2
+slot register (317 pins, 2.6 ns) through the live-node forwarding compare and
+the free list's bank choice to a free bank's write address.
+
+The second run writes the live-node RAMs from install registers of their own,
+which take the liveness compares off the I2 registers. Its worst path starts
+at the I2 class register, which drives 220 pins, and runs through the ready
+list's tail select to the write-first compare of a ready link RAM (an AO21
+gate driving 65 pins, 2.1 ns). The worst slack by group of endpoints in the
+second run is -2,735.1 ps (ready link RAMs), -2,270.0 ps (``u_xfer.emit_o``),
+-2,094.5 ps (read address of the transfer's live-node RAM, from the walker's
+node select), -1,161.6 ps (non-empty bits) and -1,063.8 ps (fine next RAM).
+The live-node RAMs of the cascade and the pop meet timing. A fix needs
+registered copies of these drivers, one per group of macros, or a layout with
+buffering, and was not made.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -959,7 +1026,7 @@ The choices for the shapes of the design are listed below.
      - 1 x (1 + 8)
      - 9
    * - ``atr_sram_1r1w``
-     - 8192 x 62
+     - 8192 x 60
      - fakeregfile 128 x 64
      - 64 x 1
      - 64
@@ -979,7 +1046,7 @@ The choices for the shapes of the design are listed below.
      - 16 x 1
      - 16
    * - ``atr_sram_1r1w``
-     - 1024 x 62, 1024 x 13
+     - 1024 x 60, 1024 x 13
      - fakeregfile 128 x 64
      - 8 x 1
      - 8
@@ -990,8 +1057,9 @@ The choices for the shapes of the design are listed below.
      - 1
 
 The narrowest fakeregfile macro is 46 bits wide, so the 13-bit arrays use a
-fifth of each macro. One path of the full design needs 784 fakeregfile
-128 x 64 macros, 32 of them for the four fine tail RAMs of the wheel. The fakeregfile LEF and Liberty files must be listed in
+fifth of each macro. One path of the full design needs 880 fakeregfile
+128 x 64 macros, 32 of them for the four fine tail RAMs of the wheel and 96
+for its three live-node RAMs. The fakeregfile LEF and Liberty files must be listed in
 ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` next to the fakeram7 files.
 
 The test ``common_sram_tiled`` builds both wrappers with ``ATR_SRAM_MACROS``

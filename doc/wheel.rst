@@ -123,9 +123,8 @@ reschedules of one slot beyond the pool rule.
 
 The newest node of every slot is held in three copies of a ``Flows`` x node
 RAM, one for each reader: the due transfer, the cascade and the pop. All
-three are written in I2, at the slot of the insertion, with its node. A reader
-reads its copy one cycle before it judges a node (see "Live node reads"
-below).
+three are written alike, one cycle after I2, from install registers of their
+own (see "Live node reads" below).
 
 A reschedule is refused, with a ``resched_refused_o`` pulse, only when free
 nodes are no more than slots without a node. The rule is kept as one counter,
@@ -176,9 +175,9 @@ coarse tail, reins  CoarseSlots  node       re-insertion                     re-
 ready next, xfer    2 x Flows    entry      transfer                         pop
 ready next, ins     2 x Flows    entry      insertion                        pop
 free bank 0 to 3    Flows / 2    node       init sweep or one free           free list prefetch
-live, xfer          Flows        node       insertion (I2)                   transfer walk, a cycle ahead
-live, casc          Flows        node       insertion (I2)                   cascade walk, a cycle ahead
-live, pop           Flows        node       insertion (I2)                   pop, with ``pop_valid_i``
+live, xfer          Flows        node       install entry 1                  transfer walk, a cycle ahead
+live, casc          Flows        node       install entry 1                  cascade walk, a cycle ahead
+live, pop           Flows        node       install entry 1                  pop, with ``pop_valid_i``
 ==================  ===========  =========  ===============================  ===============================
 
 An entry is the node number followed by the node's due, class and slot (60
@@ -191,50 +190,52 @@ waits while its slot is written.
 Live node reads
 ---------------
 
+An accepted insertion passes through three install registers, each holding a
+slot and its new node. Entry 0 is loaded in the cycle after acceptance (I2).
+Entry 1 holds it in the next cycle and writes it into all three copies.
+Entry 2 holds it for one more cycle, after which the copies return it.
+
 A node is judged in cycle ``R + 1`` from a read of its slot's copy issued in
 cycle ``R``. The two walks know in ``R`` which node they will emit in
 ``R + 1``, and the ready lists know in the cycle of ``pop_valid_i`` which node
 the pop takes, so every reader addresses its copy in ``R`` and keeps the
 latency it had with the state in flops. A read of the word written in the
-same cycle returns the old word.
+same cycle returns the old word, so the read misses exactly the installs held
+in the three registers in ``R + 1``. These are the insertions accepted in
+``R - 2``, ``R - 1`` and ``R``.
 
-A node judged in ``R + 1`` is live when:
+In ``R + 1`` the newest install of the node's slot among the three registers
+takes the place of the word read, entry 0 first. The node is live when the
+result equals its own number. The pop also counts an insertion of the same
+slot accepted in ``R + 1`` itself, and a node popped in that cycle is stale.
+This is needed because a reschedule in that cycle has already taken one from
+the margin for the node that it makes stale.
 
-* its copy returns the node's own number, and
-* no insertion of the same slot was written (stage I2) in ``R`` or ``R + 1``,
-  and
-* for the pop only, no insertion of the same slot is accepted (stage I1) in
-  ``R + 1``.
-
-Writes before ``R`` are in the RAM. The two forwarded writes cover every
-insertion accepted up to ``R``, and each installs a node taken from the free
-list, which is never the node being judged. So a node is judged against every
-insertion accepted before the judging cycle, as it was with the state in
-flops. The pop also counts an insertion accepted in the judging cycle, because
-a reschedule in that cycle has already taken one from the margin for the node
-that it makes stale. A node judged live while a reschedule of its slot is
-still in flight is judged again by the next reader, and at the latest by the
-pop, which reports it stale. Its own write can never be forwarded. A node
-enters a list in its own I2, and the earliest read of it (a pop of a node due
-already) comes in the next cycle.
+So a node is judged against every insertion accepted before the judging
+cycle, as it was with the state in flops. A node judged live while a
+reschedule of its slot is still in flight is judged again by the next reader,
+and at the latest by the pop, which reports it stale.
 
 Some cases, with slot 7 holding node 40 in coarse slot 12:
 
-* A reschedule accepted in cycle 100 takes node 41 and writes it in 101. The
-  cascade reads for node 40 in 150, gets 41 and frees node 40 in 151. The
-  margin rises again.
-* The cascade reads in 101, in the write cycle, and gets 40. In 102 the write
-  of 101 is forwarded and node 40 is stale.
-* A reschedule accepted in 101 is written in 102, the judging cycle of a read
-  in 101, and node 40 is stale.
-* A reschedule accepted in 102 is not seen by a judgement in 102. Node 40 goes
+* A reschedule of slot 7 accepted in cycle 100 takes node 41. It is in entry 0
+  in 101, written in 102, and in entry 2 in 103. A cascade read for node 40 in
+  150 returns 41, so node 40 is stale and is freed in 151. The margin, which
+  fell by one in 100, rises again.
+* A cascade read in 102 returns 40, because 41 is written in that cycle. In
+  103 entry 2 holds slot 7 with node 41, which replaces the word read, and
+  node 40 is stale.
+* A cascade read in 100 is judged in 101, when entry 0 holds node 41, and
+  node 40 is stale.
+* A reschedule accepted in 101 is not seen by a judgement in 101. Node 40 goes
   to the fine wheel, and the transfer or the pop frees it as stale later.
 * Node 40 heads the ready list of its class and is popped in 200. A
   reschedule of slot 7 accepted in 201 makes it stale in 201, and
   ``pop_live_o`` is low in 202.
-* A first insertion of slot 9 accepted in 300, due now, takes node 50 and is
-  written and appended to its ready list in 301. A pop in 302 reads 50 and
-  reports it live in 304.
+* A first insertion of slot 9 accepted in 300, due now, takes node 50. It is
+  appended to its ready list in 301 (I2) and written in 302. A pop in 302
+  reads slot 9 and gets the old word. In 303 entry 2 holds slot 9 with node
+  50, which equals the popped node, and ``pop_live_o`` is high in 304.
 
 Flops
 -----

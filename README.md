@@ -175,6 +175,7 @@ the target says otherwise.
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
+| worst setup slack at the slow corner, calendar wheel at 4,096 flows, hierarchy kept | 0 or more at 2.60 ns | -2,735.1 ps, missed (102,523 cells, 6,713 flops, 624 macros) | `make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYNTH_HIERARCHICAL=1` |
 | layout of the doorbell path at 32 flows: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +960.1 / +1,529.4 ps, hold +47.5 / +21.5 ps (WC / BC), 15,188 cells | `make pnr SYN_BLOCK=atr_db` (see `doc/synthesis.rst`) |
 | layout of the event ring unit at 32 flow slots: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +962.1 / +1,286.7 ps, hold +55.5 / +7.6 ps (WC / BC), 24,724 cells, 4 macros | `make pnr SYN_BLOCK=atr_evt` (see `doc/synthesis.rst`) |
 
@@ -364,8 +365,16 @@ failures.
   `atr_ctx_track`, whose fanout ABC builds as a chain of 19 buffers, through
   the sanitize arithmetic of the modify stage into `mb_img_q`. The fix
   (copies of the select register, or a register before the sanitize
-  arithmetic) is not made. The wheel has no full-size figures after two
-  attempts: its top module (ticket masks) was still in ABC after 57 minutes.
+  arithmetic) is not made. The calendar wheel at full size now finishes
+  synthesis (7 to 12 minutes, 102,523 cells, 624 macros) but misses 2.60 ns
+  after two attempts, by 2,735.1 ps at best (`make synth SYN_BLOCK=atr_wheel
+  SYNTH_HIERARCHICAL=1`, second run), and by 1,736.9 ps after `repair_design`
+  on the first run. Every failing path we read runs through a net that one
+  flop or gate drives to 65 to 317 pins, mostly RAM macro pins (ready link
+  RAM write addresses, the walker's next-RAM and live-node read addresses,
+  the I2 entry registers). Registered copies of those drivers per group of
+  macros were not made. See the synthesis notes, "Calendar wheel at full
+  size".
 - `make pnr` has not passed for the top. At the reduced layout sizes the
   design is still 489,034 cells, too large to lay out here, so the layout goes
   unit by unit. `atr_mul`, the doorbell path `atr_db` (at 32 flows) and the
