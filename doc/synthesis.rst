@@ -851,7 +851,9 @@ register was removed in between, so the change in ``u_ctx`` is the wider row.
      - 880
      - write skid buffer 578, ``now_q`` 32
 
-The current total is 173,198 bits, of which 84,576 are rows of RAM wrappers.
+The current total is 173,198 bits, of which 84,576 are rows of RAM wrappers. The ``u_wheel`` row
+predates the wheel's live-node RAMs, which replaced its tickets and ticket
+masks, and has not been taken again.
 
 We removed no register from the event lane's side band and write buffers or
 from the PACE buffers. We read the forwarding of both lanes, and every field

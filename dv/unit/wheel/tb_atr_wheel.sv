@@ -249,10 +249,6 @@ module tb_atr_wheel #(
       now = now + 1'b1;
       #1;
 
-      if (pop_valid_out) begin
-        handle_pop(now - 2);
-      end
-
       // verdict of the insertion that fired in the last cycle
       if (pend_ins) begin
         if (!pend_resched) begin
@@ -277,6 +273,12 @@ module tb_atr_wheel #(
         check(!resched_refused, "refusal without a reschedule");
       end
       pend_ins = 1'b0;
+
+      // An insertion settled here was accepted in the cycle the pop below was judged, so it
+      // counts for that pop.
+      if (pop_valid_out) begin
+        handle_pop(now - 2);
+      end
 
       if (cyc % 4096 == 0) expire_stale();
 
@@ -499,6 +501,37 @@ module tb_atr_wheel #(
     drain("many reschedules", 24 * PeriodCycles);
   endtask
 
+  // A reschedule of a slot fires in the cycle of its node's pop (lag 0) or in the cycle
+  // after (lag 1). The pop judges its node in the cycle after it fires, against both, and
+  // must report it stale.
+  task automatic case_pop_meets_resched(int unsigned lag);
+    int unsigned stale_before;
+    int unsigned pop_cycle;
+    $display("case pop meets reschedule, lag %0d, at now %0h", lag, now);
+    pop_enable = 1'b0;
+    ins(6, now + 20, 5, 0);
+    wait_cycles(40);
+    check(ready == 8'b0010_0000, "only class 5 is ready");
+    stale_before = stale_pops;
+    pop_enable   = 1'b1;
+    if (lag == 0) begin
+      ins(6, now + 3 * PeriodCycles, 5, 1, 1'b1, 1'b1);
+    end
+    wait_cycles(1);
+    check(pop_valid, "pop fired");
+    pop_cycle = cyc;
+    if (lag == 1) begin
+      ins(6, now + 3 * PeriodCycles, 5, 1, 1'b1, 1'b1);
+      wait_cycles(1);
+    end
+    check(pend_ins && pend_resched && cyc == pop_cycle + lag, $sformatf(
+          "reschedule fired %0d cycles after the pop", lag));
+    wait_sent();
+    wait_cycles(4);
+    check(stale_pops == stale_before + 1, "node popped beside its reschedule is stale");
+    drain("pop meets reschedule", 8 * PeriodCycles);
+  endtask
+
   task automatic case_pool();
     logic [31:0] base;
     int unsigned skipped_first;
@@ -616,6 +649,8 @@ module tb_atr_wheel #(
         case_slot_edges();
         case_resched_stale();
         case_resched_many();
+        case_pop_meets_resched(0);
+        case_pop_meets_resched(1);
         case_pool();
         case_cascade_load();
         case_churn(4, 20 * PeriodCycles, 8, 3 * PeriodCycles, 1'b1);
