@@ -29,8 +29,10 @@ Running
 ``build/formal/<unit>_<task>``. A task that fails, errors, times out or ends
 undecided fails the target, and the target prints the status of every task at
 the end. The tasks are independent, so ``make -j2 formal`` runs two at a time.
-The wheel and rate-path times below are from one such run on a busy
-eight-core host, which took about 3 minutes. The event lane times are from a
+The rate-path time below is from one such run on a busy eight-core host,
+which took about 3 minutes. The wheel times are from a later run of the two
+wheel tasks alone (``make -j2 formal-wheel_safety formal-wheel_progress``),
+beside other jobs. The event lane times are from a
 busier host, as noted below, and the grant lane tasks took up to 27 minutes
 each on a host with a load of about 20.
 
@@ -40,8 +42,8 @@ Results
 ===============  ==============  ==========================  =====================  ===========
 Unit             Task            Engine                      Mode and depth         Wall time
 ===============  ==============  ==========================  =====================  ===========
-atr_wheel        safety          abc bmc3                    bounded, 16 steps      70 s
-atr_wheel        progress        abc bmc3                    bounded, 20 steps      104 s
+atr_wheel        safety          abc bmc3                    bounded, 16 steps      63 s
+atr_wheel        progress        abc bmc3                    bounded, 20 steps      80 s
 atr_ccu          bounds          smtbmc bitwuzla             k-induction, k = 16    93 s
 atr_ctx          reject          smtbmc yices                k-induction, k = 4     402 s
 atr_ctx          inflight        smtbmc yices                k-induction, k = 2     172 s

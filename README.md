@@ -185,6 +185,18 @@ Each line gives the issue and its reason. Failing tests listed in
 `dv/known_failures.txt` run in `make test` and are reported there as known
 failures.
 
+- The wheel judges a node live while it is the newest node of its flow slot,
+  read from three live-node RAMs with three install registers forwarded (see
+  the wheel notes). This replaced the tickets and ticket masks and has not
+  had a design review of its own. After the change the wheel unit tests, the
+  wheel proofs, the wheel mutants, the scheduler tests with the real wheel in
+  the minimal build and `top_pacing_800g`, `top_pacing_100g`, `top_incast`
+  and `top_throughput` were run and pass. The grant-lane proofs
+  (`formal-grant_*`, which include the wheel), the eight-path scheduler tests
+  and the rest of the top-level suite were not run on it.
+- The wheel proofs cover about five cycles of operation and never reach the
+  transfer or the cascade, so the forwarding of the two walks' live-node
+  reads is checked only in simulation (`wheel_*` tests).
 - The top-level path-choice check cannot see which published values a grant
   was decided on. The model keeps every credit state that some recent view of
   the open set, scores and weights explains (32, or 4,096 in `top_paths_fail`
