@@ -1,10 +1,6 @@
 // Constants and states local to the calendar wheel.
 package atr_wheel_pkg;
 
-  // TICKETS
-  localparam int unsigned TicketWidth = 2;
-  localparam int unsigned NumTickets = 4;
-
   // TIMING
   // Cycles from a slot claim to its first node being poppable. A slot is claimed this many
   // cycles before it ends, so its nodes are never poppable before their due time.
