@@ -198,8 +198,8 @@ Entry 2 holds it for one more cycle, after which the copies return it.
 A node is judged in cycle ``R + 1`` from a read of its slot's copy issued in
 cycle ``R``. The two walks know in ``R`` which node they will emit in
 ``R + 1``, and the ready lists know in the cycle of ``pop_valid_i`` which node
-the pop takes, so every reader addresses its copy in ``R`` and keeps the
-latency it had with the state in flops. A read of the word written in the
+the pop takes, so every reader addresses its copy in ``R`` and none needs a
+stage of its own for the read. A read of the word written in the
 same cycle returns the old word, so the read misses exactly the installs held
 in the three registers in ``R + 1``. These are the insertions accepted in
 ``R - 2``, ``R - 1`` and ``R``.
@@ -212,7 +212,7 @@ This is needed because a reschedule in that cycle has already taken one from
 the margin for the node that it makes stale.
 
 So a node is judged against every insertion accepted before the judging
-cycle, as it was with the state in flops. A node judged live while a
+cycle. A node judged live while a
 reschedule of its slot is still in flight is judged again by the next reader,
 and at the latest by the pop, which reports it stale.
 
