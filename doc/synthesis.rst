@@ -516,7 +516,9 @@ The second run writes the live-node RAMs from install registers of their own,
 which take the liveness compares off the I2 registers. Its worst path starts
 at the I2 class register, which drives 220 pins, and runs through the ready
 list's tail select to the write-first compare of a ready link RAM (an AO21
-gate driving 65 pins, 2.1 ns). The worst slack by group of endpoints in the
+gate driving 65 pins, 2.1 ns). After ``repair_design`` the second run has
+-1,449.9 ps on the same path, because the pass only resizes the gates of
+these nets and inserts no buffer in the unplaced netlist. The worst slack by group of endpoints in the
 second run is -2,735.1 ps (ready link RAMs), -2,270.0 ps (``u_xfer.emit_o``),
 -2,094.5 ps (read address of the transfer's live-node RAM, from the walker's
 node select), -1,161.6 ps (non-empty bits) and -1,063.8 ps (fine next RAM).

@@ -380,8 +380,8 @@ failures.
   arithmetic) is not made. The calendar wheel at full size now finishes
   synthesis (7 to 12 minutes, 102,523 cells, 624 macros) but misses 2.60 ns
   after two attempts, by 2,735.1 ps at best (`make synth SYN_BLOCK=atr_wheel
-  SYNTH_HIERARCHICAL=1`, second run), and by 1,736.9 ps after `repair_design`
-  on the first run. Every failing path we read runs through a net that one
+  SYNTH_HIERARCHICAL=1`, second run), and by 1,449.9 ps after
+  `repair_design` (`syn/synth_buffered.tcl`) on the same netlist. Every failing path we read runs through a net that one
   flop or gate drives to 65 to 317 pins, mostly RAM macro pins (ready link
   RAM write addresses, the walker's next-RAM and live-node read addresses,
   the I2 entry registers). Registered copies of those drivers per group of
