@@ -2591,6 +2591,8 @@ module tb_atr_top;
                                                 spill_host.violations));
   endtask
 
+  `include "tb_atr_top_timing.svh"
+
   // WATCHDOG
   initial begin
     longint unsigned limit;
@@ -2666,6 +2668,11 @@ module tb_atr_top;
       "swrr": test_swrr();
       "reset_timers": test_reset_timers();
       "spill_alias": test_spill_alias();
+      "attn_latency": test_attn_latency();
+      "gap_fall": test_gap_fall();
+      "probe_offsets": test_probe_offsets();
+      "timer_load": test_timer_load();
+      "first_probe": test_first_probe();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -3,7 +3,7 @@ TOP_TB_FILES := dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv dv/top/at
                 dv/spill/atr_spill_host_pkg.sv dv/top/tb_atr_top.sv
 TOP_TB_SRCS := -f rtl/atr_min.f $(TOP_TB_FILES)
 # The host memory packages mix 32-bit sizes with 64-bit addresses, so width warnings are off.
-TOP_TB_FLAGS := -Wno-WIDTH
+TOP_TB_FLAGS := -Wno-WIDTH +incdir+dv/top
 
 # MINIMAL BUILD TESTS
 # Each runs one +TEST= of one shared build. WATCHDOG is in cycles, TIMEOUT in seconds.
@@ -11,7 +11,7 @@ TOP_TESTS := top_regs top_reset top_doorbell top_throughput top_incast top_corne
              top_race_db top_race_ack top_churn top_doorbell_dup top_profile top_event_lane \
              top_reset_first top_triple top_reset_timers \
              top_pacing_1g top_pacing_10g top_pacing_100g top_pacing_400g top_pacing_400g_4k \
-             top_pacing_800g top_pacing_800g_4k
+             top_pacing_800g top_pacing_800g_4k top_attn_latency top_gap_fall
 TESTS += $(TOP_TESTS)
 IMAGES += top_min
 top_min_TOP := tb_atr_top
@@ -61,6 +61,14 @@ top_reset_first_PLUSARGS := +TEST=reset_first
 top_triple_PLUSARGS := +TEST=triple
 top_reset_timers_PLUSARGS := +TEST=reset_timers
 
+# GRANT LATENCY
+# Two busy flows hit by a doorbell and a publish in every cycle beside a paced flow, and a gap
+# fall published at every offset around a grant of a flow waiting in the wheel.
+top_attn_latency_PLUSARGS := +TEST=attn_latency
+top_attn_latency_TIMEOUT := 900
+top_gap_fall_PLUSARGS := +TEST=gap_fall
+top_gap_fall_TIMEOUT := 900
+
 # DEFAULT BUILD TESTS
 # The same testbench on the default build's parameters. The suite keeps flow IDs below 4,096,
 # where each ID has a slot of its own, so nothing spills and the ring stays off.
@@ -72,9 +80,11 @@ top_default_FLAGS := $(TOP_TB_FLAGS) -GPaths=8 -GFlowSpaceLog2=16 -GSpillEn=1 -G
 # Every minimal-build test that applies runs here under the same name with _default.
 DEFAULT_SUITE := top_regs top_reset top_doorbell top_throughput top_incast top_corner top_badfb \
                  top_race_db top_race_ack top_churn top_doorbell_dup top_profile top_event_lane \
-                 top_reset_first top_triple top_reset_timers top_pacing_100g top_pacing_800g
+                 top_reset_first top_triple top_reset_timers top_pacing_100g top_pacing_800g \
+                 top_attn_latency top_gap_fall
 DEFAULT_TESTS := $(DEFAULT_SUITE:%=%_default) top_paths_fail top_paths_all_fail top_quiet_path \
-                 top_paths_throughput top_swrr top_spill_alias
+                 top_paths_throughput top_swrr top_spill_alias top_probe_offsets top_timer_load \
+                 top_first_probe_short top_first_probe_long
 TESTS += $(DEFAULT_TESTS)
 $(foreach t,$(DEFAULT_TESTS),$(eval $(t)_IMAGE := top_default))
 $(foreach t,$(DEFAULT_SUITE),$(eval $(t)_default_PLUSARGS := $$($(t)_PLUSARGS)))
@@ -93,6 +103,17 @@ top_paths_throughput_PLUSARGS := +TEST=throughput +PATHS=8
 top_paths_throughput_TIMEOUT := 900
 top_swrr_PLUSARGS := +TEST=swrr +WATCHDOG=1500000
 top_swrr_TIMEOUT := 600
+
+# A probe request at every offset around a data grant, 4,096 timers due together under full
+# feedback load, and the first probe after a failure with probe_ns below and above rto_ns.
+top_probe_offsets_PLUSARGS := +TEST=probe_offsets +WATCHDOG=1500000
+top_probe_offsets_TIMEOUT := 900
+top_timer_load_PLUSARGS := +TEST=timer_load +WATCHDOG=2000000
+top_timer_load_TIMEOUT := 1200
+top_first_probe_short_PLUSARGS := +TEST=first_probe +PROBE_NS=10000 +RTO=50000
+top_first_probe_short_TIMEOUT := 600
+top_first_probe_long_PLUSARGS := +TEST=first_probe +PROBE_NS=80000 +RTO=50000
+top_first_probe_long_TIMEOUT := 600
 
 # SPILL
 # A flow above 4,095 shares the slot of a live low flow for its whole life.

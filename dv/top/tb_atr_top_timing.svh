@@ -1,0 +1,659 @@
+// Grant latency and timer tests of tb_atr_top, included in its module body.
+
+  // PUBLISH MONITOR
+  // Cycles of the PARAM_FLOW writes and of the probe requests of the watched slots, sampled
+  // like the scoreboard's monitor. A probe request is a PARAM_PATH write with probing set and a
+  // probe_seq that differs from the last one written to the path.
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     flow;
+    int unsigned     path;
+  } publish_t;
+
+  bit watch[int unsigned];
+  publish_t pf_publish[$];
+  publish_t probe_publish[$];
+  bit [ProbeSeqWidth-1:0] seq_seen[int unsigned];
+
+  always @(negedge clk) begin
+    #(SampleDelay);
+    if (bus.rst_n && watch.size() > 0) begin
+      int unsigned slot;
+      param_path_t pp;
+      slot = 32'(u_dut.pf_addr);
+      if (u_dut.pf_we && watch.exists(slot)) begin
+        pf_publish.push_back('{cycle: cycle, flow: slot, path: 0});
+      end
+      slot = 32'(u_dut.pp_addr);
+      for (int p = 0; p < int'(Paths); p++) begin
+        pp = u_dut.pp_wdata[p];
+        if (u_dut.pp_we[p] && watch.exists(slot)) begin
+          if (pp.probing && (!seq_seen.exists(slot * 8 + p) || seq_seen[slot*8+p] != pp.probe_seq))
+          begin
+            probe_publish.push_back('{cycle: cycle, flow: slot, path: p});
+          end
+          seq_seen[slot*8+p] = pp.probe_seq;
+        end
+      end
+    end
+  end
+
+  // GRANT LOG SEARCH
+  // The last data grant of a flow at or before cycle c, 0 when there is none.
+  function automatic longint unsigned data_grant_before(int unsigned flow, longint unsigned c,
+                                                        output int unsigned budget);
+    budget = 0;
+    for (int i = sink.log.size() - 1; i >= 0; i--) begin
+      if (sink.log[i].cycle <= c && int'(sink.log[i].g.flow) == flow && !sink.log[i].g.probe) begin
+        budget = int'(sink.log[i].g.budget);
+        return sink.log[i].cycle;
+      end
+    end
+    return 0;
+  endfunction
+
+  // The first grant of a flow after cycle c (data or probe as asked, probes on one path), 0 when
+  // there is none yet.
+  function automatic longint unsigned grant_after(int unsigned flow, longint unsigned c, bit probe,
+                                                  int unsigned path = 0);
+    longint unsigned found;
+    found = 0;
+    for (int i = sink.log.size() - 1; i >= 0 && sink.log[i].cycle > c; i--) begin
+      if (int'(sink.log[i].g.flow) == flow && sink.log[i].g.probe == probe &&
+          (!probe || int'(sink.log[i].g.path) == path))
+        found = sink.log[i].cycle;
+    end
+    return found;
+  endfunction
+
+  // Waits for the first data grant of a flow after the current cycle.
+  task automatic wait_data_grant(int unsigned flow, longint unsigned limit, output longint unsigned at);
+    longint unsigned start;
+    start = cycle;
+    at = 0;
+    while (at == 0 && cycle - start < limit) begin
+      @(negedge clk);
+      at = grant_after(flow, start, 1'b0);
+    end
+  endtask
+
+  // Destroys a set of flows once the feedback queue has drained and compares the counters.
+  task automatic destroy_all(int unsigned ids[$], int unsigned gen);
+    int unsigned done;
+    bit [1:0] resp;
+    longint unsigned start;
+    fabric_on = 1'b0;
+    filler_on = 1'b0;
+    start = cycle;
+    while ((fb.queue.size() > 0 || db.queue.size() > 0) && cycle - start < 20000) @(negedge clk);
+    wait_cycles(64);
+    done = 0;
+    while (done < ids.size()) begin
+      int unsigned batch;
+      batch = 0;
+      while (batch < 16 && done + batch < ids.size()) begin
+        push_command(make_cmd(CmdDestroy, ids[done+batch], gen, 0), resp);
+        check(resp == 2'b00, "destroy push");
+        batch++;
+      end
+      collect(batch);
+      done += batch;
+    end
+    wait_cycles(3000);
+    check(sb.write_errors == 0, $sformatf("%0d PARAM writes differ from the model",
+                                          sb.write_errors));
+    compare_counters();
+  endtask
+
+  // OFFSET BINS
+  // Publishes are placed from 8 cycles before a data grant of the flow to 15 cycles after it,
+  // which covers every stage of the op that made the grant and the cycles after its retire.
+  localparam int OffsetFirst = -8;
+  localparam int OffsetLast = 15;
+  localparam int OffsetBins = OffsetLast - OffsetFirst + 1;
+
+  function automatic string bin_line(int unsigned hits[OffsetBins]);
+    string s;
+    s = "";
+    for (int k = 0; k < OffsetBins; k++) s = {s, $sformatf(" %0d:%0d", k + OffsetFirst, hits[k])};
+    return s;
+  endfunction
+
+  // GRANT LATENCY UNDER ATTENTION
+  // Two busy flows get a doorbell and an ACK that advances C in every cycle, first one flow,
+  // then the other, then both in turn, while a third flow is paced at 100 Gb/s with nothing
+  // but its backlog. By "Data-grant bound" every grant spacing of the third flow stays within
+  // 32 cycles of budget x gap (SPACING_BOUND).
+  task automatic test_attn_latency();
+    profile_t busy_profile, paced_profile;
+    int unsigned busy[2], paced, base, bound, phase_len, bad, spacings;
+    int unsigned db_count[2], ack_pos[2], acks[3], bells[3];
+    longint unsigned phase_from[4], prev;
+    real gap, ideal, spacing, over, worst[3], worst_all, worst_spacing;
+    fb_desc_t d;
+    if (!$value$plusargs("SPACING_BOUND=%d", bound)) bound = 32;
+    if (!$value$plusargs("PHASE=%d", phase_len)) phase_len = 30000;
+
+    // fixed rates and windows that never close, no timeouts
+    busy_profile = make_profile(400 * 32'h0020_0000, 400 * 32'h0020_0000, 10);
+    paced_profile = make_profile(100 * 32'h0020_0000, 100 * 32'h0020_0000, 12);
+    busy_profile.wnd_init = 24'hFF_FFFF;
+    busy_profile.wnd_floor = 24'hFF_FFFF;
+    busy_profile.wnd_ceil = 24'hFF_FFFF;
+    busy_profile.rto_ns = 0;
+    paced_profile.wnd_init = 24'hFF_FFFF;
+    paced_profile.wnd_floor = 24'hFF_FFFF;
+    paced_profile.wnd_ceil = 24'hFF_FFFF;
+    paced_profile.rto_ns = 0;
+    load_profile(4, busy_profile);
+    load_profile(5, paced_profile);
+
+    // classes 1, 2 and 3
+    base = 8 * $urandom_range(Flows / 8 - 1);
+    busy[0] = base + 1;
+    busy[1] = base + 2;
+    paced = base + 3;
+    create_flows('{busy[0], busy[1]}, 4, 3);
+    create_flows('{paced}, 5, 3);
+    sink.record = 1'b1;
+    sink.log.delete();
+    db_count[0] = 32'h4000_0000;
+    db_count[1] = 32'h4000_0000;
+    ring(paced, 32'h4000_0000);
+    ring(busy[0], db_count[0]);
+    ring(busy[1], db_count[1]);
+    ack_pos[0] = 0;
+    ack_pos[1] = 0;
+    wait_cycles(2000);
+
+    // phases: busy flow 0, busy flow 1, both in turn
+    for (int phase = 0; phase < 3; phase++) begin
+      acks[phase] = 0;
+      bells[phase] = 0;
+      phase_from[phase] = cycle;
+      for (int unsigned n = 0; n < phase_len; n++) begin
+        int unsigned k;
+        k = (phase < 2) ? phase : n % 2;
+        if (db.queue.size() < 2) begin
+          db_count[k]++;
+          ring(busy[k], db_count[k]);
+          bells[phase]++;
+        end
+
+        // ACK one more byte, kept two budgets behind the granted count for the mirror lag
+        if (fb.queue.size() < 2 && model.flows[busy[k]].granted[0] - ack_pos[k] > 2048 &&
+            model.flows[busy[k]].granted[0] > 2048) begin
+          ack_pos[k]++;
+          d = '0;
+          d.kind = FbAck;
+          d.retx = 1'b1;
+          d.flow = 16'(busy[k]);
+          d.gen = flow_gen[busy[k]];
+          d.seq = fabric.next_seq(busy[k]);
+          d.pos = ack_pos[k];
+          d.ts_echo = bus.time_ns[31:0] - 32'd1000;
+          fb.queue.push_back(d);
+          acks[phase]++;
+        end
+        @(negedge clk);
+      end
+    end
+    phase_from[3] = cycle;
+
+    // spacings of the paced flow, the first of each phase measured from the phase before
+    gap = real'(model.flows[paced].gap) / 16777216.0;
+    worst_all = -1.0e9;
+    worst_spacing = 0.0;
+    bad = 0;
+    spacings = 0;
+    for (int phase = 0; phase < 3; phase++) worst[phase] = -1.0e9;
+    prev = 0;
+    foreach (sink.log[i]) begin
+      int phase;
+      if (int'(sink.log[i].g.flow) != paced || sink.log[i].g.probe) continue;
+      phase = -1;
+      for (int q = 0; q < 3; q++) begin
+        if (sink.log[i].cycle >= phase_from[q] && sink.log[i].cycle < phase_from[q+1]) phase = q;
+      end
+      if (prev != 0 && phase >= 0) begin
+        ideal = real'(sink.log[i].g.budget) * gap;
+        spacing = real'(sink.log[i].cycle - prev);
+        over = spacing - ideal;
+        spacings++;
+        if (over > worst[phase]) worst[phase] = over;
+        if (over > worst_all) begin
+          worst_all = over;
+          worst_spacing = spacing;
+        end
+        if (over > real'(bound)) begin
+          bad++;
+          if (bad <= 5) begin
+            check(1'b0, $sformatf("cycle %0d: flow %0d granted %0.0f cycles after its last grant, budget x gap %0.2f, bound %0.2f",
+                                  sink.log[i].cycle, paced, spacing, ideal,
+                                  ideal + real'(bound)));
+          end
+        end
+      end
+      prev = sink.log[i].cycle;
+    end
+    for (int phase = 0; phase < 3; phase++) begin
+      $display("attn_latency: phase %0d (%s): %0d doorbells and %0d ACKs, worst spacing %0.2f cycles over budget x gap",
+               phase, (phase == 0) ? "first busy flow" : (phase == 1) ? "second busy flow" : "both in turn",
+               bells[phase], acks[phase], worst[phase]);
+    end
+    $display("attn_latency: %0d spacings of flow %0d, budget x gap %0.2f cycles, worst spacing %0.0f cycles (%0.2f over), bound %0d over, %0d beyond it",
+             spacings, paced, 4096.0 * gap, worst_spacing, worst_all, bound, bad);
+    check(spacings >= 3 * phase_len / 200, $sformatf("%0d spacings measured", spacings));
+    check(bad == 0, $sformatf("%0d spacings of the paced flow beyond budget x gap + %0d",
+                              bad, bound));
+    sink.record = 1'b0;
+    destroy_all('{busy[0], busy[1], paced}, 3);
+  endtask
+
+  // GAP FALL AT EVERY OFFSET
+  // One flow paced by its smoothed RTT alone: the window is pinned by floor and ceiling and
+  // the rate clamps are wide. A probe reply with a sample near 0 halves srtt, which halves the
+  // gap. It is published at an offset from -8 to 15 cycles around a data grant, while the flow
+  // waits in the wheel for its next due at the old gap. By "Latency" the next data grant must
+  // then come at the new gap, within the wheel's 8 cycles and one for the integer due. A
+  // second reply brings srtt back before the next trial.
+  localparam int unsigned GapSrttNs = 8_000_000;
+
+  task automatic gap_reply(int unsigned flow, int unsigned sample_ns);
+    fb_desc_t d;
+    d = '0;
+    d.kind = FbProbeReply;
+    d.flow = 16'(flow);
+    d.gen = flow_gen[flow];
+    d.seq = fabric.next_seq(flow);
+    d.ts_echo = bus.time_ns[31:0] - 32'(sample_ns);
+    fb.queue.push_back(d);
+  endtask
+
+  // Waits for the first PARAM_FLOW write of the flow after cycle c.
+  task automatic wait_publish(int unsigned flow, longint unsigned c, output longint unsigned at);
+    longint unsigned start;
+    start = cycle;
+    at = 0;
+    while (at == 0 && cycle - start < 2000) begin
+      @(negedge clk);
+      foreach (pf_publish[i]) begin
+        if (at == 0 && pf_publish[i].flow == flow && pf_publish[i].cycle > c)
+          at = pf_publish[i].cycle;
+      end
+    end
+  endtask
+
+  task automatic test_gap_fall();
+    profile_t p;
+    int unsigned flow, trials, max_trials, binned, bad, covered, budget, restore_ns;
+    int unsigned hits[OffsetBins], misses[OffsetBins];
+    int off, target;
+    longint unsigned at, c_push, latency, g0, published, g, g_next, last;
+    longint unsigned gap_before, gap_after;
+    real slow, fast, late, worst_late;
+    if (!$value$plusargs("TRIALS=%d", max_trials)) max_trials = 240;
+    p = make_profile(Rate100M, Rate800G, 12);
+    p.srtt_shift = 3'd1;
+    p.wnd_init = 24'h20_0000;
+    p.wnd_floor = 24'h20_0000;
+    p.wnd_ceil = 24'h20_0000;
+    p.init_rtt_ns = 24'(GapSrttNs);
+    p.rto_ns = 0;
+    load_profile(6, p);
+    reg_write(RegMaxRtt, 32'd16_000_000);
+    flow = 1 + $urandom_range(Flows - 2);
+    create_flows('{flow}, 6, 4);
+    watch[flow] = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    ring(flow, 32'h4000_0000);
+    wait_data_grant(flow, 5000, g0);
+    check(g0 != 0, "first grant of the gap-fall flow");
+
+    // push to publish latency, with a sample that keeps srtt
+    @(negedge clk);
+    c_push = cycle;
+    gap_reply(flow, GapSrttNs);
+    wait_publish(flow, c_push, at);
+    check(at != 0, "publish of the calibration reply");
+    latency = at - c_push;
+    $display("gap_fall: flow %0d, reply pushed to PARAM_FLOW write in %0d cycles", flow,
+             latency);
+
+    foreach (hits[k]) hits[k] = 0;
+    foreach (misses[k]) misses[k] = 0;
+    binned = 0;
+    bad = 0;
+    worst_late = -1.0e9;
+    for (trials = 0; trials < max_trials; trials++) begin
+      covered = 0;
+      foreach (hits[k]) if (hits[k] >= 2) covered++;
+      if (covered == OffsetBins) break;
+
+      // aim the fall at an offset around the next data grant
+      wait_data_grant(flow, 5000, g0);
+      if (g0 == 0) break;
+      void'(data_grant_before(flow, g0, budget));
+      slow = real'(budget) * real'(model.flows[flow].gap) / 16777216.0;
+      target = OffsetFirst + int'(trials % OffsetBins) + $urandom_range(4) - 2;
+      at = g0 + longint'(slow) + longint'(target) - latency;
+      if (at <= cycle + 1) continue;
+      while (cycle < at) @(negedge clk);
+      gap_before = model.flows[flow].gap;
+      c_push = cycle;
+      gap_reply(flow, 0);
+      wait_publish(flow, c_push, published);
+      gap_after = model.flows[flow].gap;
+      if (published == 0) begin
+        check(1'b0, $sformatf("trial %0d: the falling reply was never published", trials));
+        break;
+      end
+
+      // the grant it lands around and the one after
+      last = cycle;
+      while (cycle - last < 3000 && grant_after(flow, published + 16, 1'b0) == 0) @(negedge clk);
+      g = data_grant_before(flow, published + 8, budget);
+      g_next = grant_after(flow, g, 1'b0);
+      off = int'(longint'(published) - longint'(g));
+      fast = real'(budget) * real'(gap_after) / 16777216.0;
+      if (g != 0 && g_next != 0 && off >= OffsetFirst && off <= OffsetLast &&
+          4 * gap_after < 3 * gap_before) begin
+        hits[off-OffsetFirst]++;
+        binned++;
+        late = real'(g_next - g) - fast;
+        if (late > worst_late) worst_late = late;
+        if (late > 9.0) begin
+          bad++;
+          misses[off-OffsetFirst]++;
+          if (bad <= 8) begin
+            check(1'b0, $sformatf("gap fall published %0d cycles after the grant at %0d: next grant %0d cycles later, new budget x gap %0.2f, old %0.2f",
+                                  off, g, g_next - g, fast, slow));
+          end
+        end
+      end
+
+      // bring srtt back to its first value
+      restore_ns = int'((2 * 16 * longint'(GapSrttNs) - longint'(model.flows[flow].rtt[0].srtt)) / 16);
+      c_push = cycle;
+      gap_reply(flow, restore_ns);
+      wait_publish(flow, c_push, published);
+      check(published != 0, "publish of the restoring reply");
+      wait_data_grant(flow, 5000, g);
+      wait_data_grant(flow, 5000, g);
+    end
+    $display("gap_fall: %0d trials, %0d falls of more than a quarter binned by offset:%s",
+             trials, binned, bin_line(hits));
+    $display("gap_fall: next grant later than the new budget x gap + 9, by offset:%s",
+             bin_line(misses));
+    $display("gap_fall: worst next grant %0.2f cycles after the new budget x gap, bound 9, %0d beyond it",
+             worst_late, bad);
+    foreach (hits[k]) begin
+      check(hits[k] > 0, $sformatf("no gap fall published %0d cycles after a grant", k + OffsetFirst));
+    end
+    check(bad == 0, $sformatf("%0d gap falls did not bring the next grant forward", bad));
+    sink.record = 1'b0;
+    watch.delete();
+    reg_write(RegMaxRtt, 32'd1_000_000);
+    destroy_all('{flow}, 4);
+  endtask
+
+  // PROBE REQUEST AT EVERY OFFSET
+  // Flows with two paths at a fixed 49 Gb/s (a data grant every 256 cycles). Path 1 is down,
+  // fails after three timeouts and is then probed every probe interval while path 0 carries
+  // the data. The requests fall at every offset around the data grants. By "Probe grants" a
+  // flow waiting in the wheel sends the probe and keeps its due time, so a request published
+  // from 8 cycles before a data grant to 15 after it must leave as a probe grant before the
+  // flow's next due, that is earlier than budget x gap - 8 cycles after that data grant.
+  task automatic test_probe_offsets();
+    profile_t p;
+    int unsigned nflows, base, binned, bad, covered, budget, checked;
+    int unsigned hits[OffsetBins], misses[OffsetBins];
+    int unsigned ids[$];
+    int off;
+    longint unsigned start, limit, g, pg, worst;
+    real spacing;
+    if (!$value$plusargs("FLOWS=%d", nflows)) nflows = 32;
+    if (!$value$plusargs("LIMIT=%d", limit)) limit = 600000;
+    p = make_profile(32'd103_079_215, 32'd103_079_215, 12);
+    p.wnd_init = 24'h10_0000;
+    p.wnd_floor = 24'h10_0000;
+    p.wnd_ceil = 24'h10_0000;
+    p.rto_ns = 4000;
+    p.probe_ns = 0;
+    load_profile(7, p);
+    base = 16 * $urandom_range(Flows / 16 - nflows / 16 - 1);
+    for (int unsigned i = 0; i < nflows; i++) ids.push_back(base + i);
+    foreach (ids[i]) create_paths(ids[i], 6, 7, 2, '0);
+    for (int k = 0; k < 8; k++) fabric.link_bytes_per_ns[k] = 100.0;
+    fabric.delay_ns = 1000;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric.down[1] = 1'b1;
+    fabric_on = 1'b1;
+    check_timers = 1'b1;
+    foreach (ids[i]) watch[ids[i]] = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    foreach (ids[i]) ring(ids[i], 32'h4000_0000);
+
+    foreach (hits[k]) hits[k] = 0;
+    foreach (misses[k]) misses[k] = 0;
+    binned = 0;
+    bad = 0;
+    checked = 0;
+    worst = 0;
+    start = cycle;
+    do begin
+      wait_cycles(2000);
+
+      // judge the requests old enough for their probe grant and the next data grant
+      while (probe_publish.size() > 0 && probe_publish[0].cycle + 1000 < cycle) begin
+        publish_t r;
+        r = probe_publish.pop_front();
+        checked++;
+        g = data_grant_before(r.flow, r.cycle + 8, budget);
+        if (g == 0) continue;
+        off = int'(longint'(r.cycle) - longint'(g));
+        if (off < OffsetFirst || off > OffsetLast) continue;
+        hits[off-OffsetFirst]++;
+        binned++;
+        spacing = real'(budget) * real'(model.flows[r.flow].gap) / 16777216.0;
+        pg = grant_after(r.flow, r.cycle - 1, 1'b1, r.path);
+        if (pg != 0 && pg - r.cycle > worst) worst = pg - r.cycle;
+        if (pg == 0 || real'(pg - g) >= spacing - 8.0) begin
+          bad++;
+          misses[off-OffsetFirst]++;
+          if (bad <= 8) begin
+            check(1'b0, $sformatf("flow %0d: probe request of path %0d published %0d cycles after the data grant at %0d, probe grant %0s, next due about %0.0f cycles after the grant",
+                                  r.flow, r.path, off, g,
+                                  (pg == 0) ? "never" : $sformatf("%0d cycles after the grant", pg - g),
+                                  spacing));
+          end
+        end
+      end
+      covered = 0;
+      foreach (hits[k]) if (hits[k] >= 2) covered++;
+    end while (covered < OffsetBins && cycle - start < limit);
+
+    $display("probe_offsets: %0d flows, %0d probe requests, %0d binned by offset:%s", nflows,
+             checked, binned, bin_line(hits));
+    $display("probe_offsets: probe grants at or after the flow's next due, by offset:%s",
+             bin_line(misses));
+    $display("probe_offsets: worst request to probe grant %0d cycles, %0d probe grants after the flow's next due",
+             worst, bad);
+    foreach (hits[k]) begin
+      check(hits[k] > 0, $sformatf("no probe request published %0d cycles after a data grant",
+                                   k + OffsetFirst));
+    end
+    check(bad == 0, $sformatf("%0d probe requests waited for the flow's next due", bad));
+    check(timers_late == 0, $sformatf("%0d timer deadlines missed by more than TimerSlack",
+                                      timers_late));
+    check_timers = 1'b0;
+    sink.record = 1'b0;
+    watch.delete();
+    destroy_all(ids, 6);
+  endtask
+
+  // TIMER LATENESS
+  // Every flow gets one grant of one quantum within about 4,096 cycles, with no ACK, so all
+  // 4,096 timers come due together. Probe replies for random flows keep one event offered in
+  // every cycle. By "Retransmit timeout" every check, and the timeout of its path, comes no
+  // earlier than the deadline and at most TimerBound = Flows x (3 + 2 x Paths) + 512 cycles
+  // after it, because rto_ns is longer than that bound. The count of checks in COUNTER[32] is
+  // read every 256 cycles: it stays 0 before the first deadline and reaches Flows by the last
+  // deadline plus TimerBound. Deadlines are taken from the grants' times on the port, and the
+  // engine samples its start_ns a few cycles earlier, so the early checks allow 64 ns.
+  task automatic test_timer_load();
+    profile_t p;
+    int unsigned ids[$], rto_ns, bad, early, seen, late_slack, checks_due;
+    longint unsigned deadline[int unsigned], t_first, t_last, start, limit, done_at;
+    longint unsigned worst, worst_flow, bound_cycles, bound, late;
+    bit [31:0] checks;
+    bit checks_read;
+    if (!$value$plusargs("RTO=%d", rto_ns)) rto_ns = 250000;
+    bound_cycles = 64'(Flows) * 64'(3 + 2 * Paths) + 512;
+    bound = cycles_to_ns(bound_cycles);
+    check(64'(rto_ns) > bound, $sformatf("rto_ns %0d above TimerBound (%0d ns)", rto_ns, bound));
+    p = make_profile(Rate100M, Rate800G, 12);
+    p.rto_ns = rto_ns;
+    load_profile(8, p);
+    for (int unsigned i = 0; i < Flows; i++) ids.push_back(i);
+    create_flows(ids, 8, 2);
+    filler_flows = ids;
+    filler_paths = 1;
+    filler_on = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    foreach (ids[i]) ring(ids[i], 4096);
+
+    // every flow granted once
+    start = cycle;
+    while (sb.grant_cycles < Flows && cycle - start < 64'(8 * Flows) + 20000) wait_cycles(64);
+    check(sb.grant_cycles == Flows, $sformatf("%0d of %0d flows granted", sb.grant_cycles,
+                                              Flows));
+    t_first = 64'hFFFF_FFFF_FFFF_FFFF;
+    t_last = 0;
+    foreach (ids[i]) begin
+      atr_model_flow f;
+      f = model.flows[ids[i]];
+      deadline[ids[i]] = bus.time_ns - 64'(bus.time_ns[31:0] - f.start_hi[0]) + 64'(rto_ns) + 1;
+      if (deadline[ids[i]] < t_first) t_first = deadline[ids[i]];
+      if (deadline[ids[i]] > t_last) t_last = deadline[ids[i]];
+    end
+    $display("timer_load: %0d flows armed, deadlines from %0d to %0d ns", Flows, t_first, t_last);
+
+    // timer checks against the first and last deadlines, and every timeout
+    early = 0;
+    checks_read = 1'b0;
+    checks_due = 0;
+    limit = 64'(rto_ns) * 48 / 125 + 2 * bound_cycles + 20000;
+    start = cycle;
+    do begin
+      wait_cycles(256);
+      axil.read_value(16'(32'(RegCounterBase2) + 4 * (CntTimerChecks - 32)), checks);
+      if (checks != 0 && bus.time_ns + 64 < t_first) early++;
+      if (!checks_read && bus.time_ns > t_last + bound) begin
+        checks_read = 1'b1;
+        checks_due = checks;
+      end
+      seen = 0;
+      foreach (ids[i]) if (sb.timeout_ns.exists(ids[i] * 8) && sb.timeout_ns[ids[i]*8].size() > 0) seen++;
+    end while ((seen < Flows || !checks_read) && cycle - start < limit);
+    done_at = cycle;
+    filler_on = 1'b0;
+
+    // lateness of each timeout
+    bad = 0;
+    late_slack = 0;
+    worst = 0;
+    worst_flow = 0;
+    foreach (deadline[f]) begin
+      if (!sb.timeout_ns.exists(f * 8) || sb.timeout_ns[f*8].size() == 0) begin
+        bad++;
+        if (bad <= 5) check(1'b0, $sformatf("flow %0d: no timeout", f));
+        continue;
+      end
+      if (sb.timeout_ns[f*8][0] + 64 < deadline[f]) begin
+        bad++;
+        if (bad <= 5) check(1'b0, $sformatf("flow %0d: timeout %0d ns before its deadline", f,
+                                             deadline[f] - sb.timeout_ns[f*8][0]));
+        continue;
+      end
+      late = (sb.timeout_ns[f*8][0] > deadline[f]) ? sb.timeout_ns[f*8][0] - deadline[f] : 0;
+      if (late > worst) begin
+        worst = late;
+        worst_flow = f;
+      end
+      if (late > cycles_to_ns(64'(TimerSlack))) late_slack++;
+      if (late > bound) begin
+        bad++;
+        if (bad <= 5) begin
+          check(1'b0, $sformatf("flow %0d: timeout %0d ns after its deadline, TimerBound %0d ns",
+                                f, late, bound));
+        end
+      end
+    end
+    $display("timer_load: %0d timeouts in %0d cycles, worst %0d ns (%0d cycles) after its deadline (flow %0d), %0d later than TimerSlack (%0d cycles), %0d beyond TimerBound (%0d cycles)",
+             seen, done_at - start, worst, worst * 48 / 125, worst_flow, late_slack, TimerSlack,
+             bad, bound_cycles);
+    axil.read_value(16'(32'(RegCounterBase2) + 4 * (CntTimerChecks - 32)), checks);
+    $display("timer_load: %0d timer checks by the last deadline plus TimerBound, %0d in all, %0d polls saw a check before the first deadline",
+             checks_due, checks, early);
+    check(early == 0, $sformatf("%0d polls saw a timer check before the first deadline", early));
+    check(checks_read && checks_due >= Flows,
+          $sformatf("%0d timer checks by the last deadline plus TimerBound, %0d flows armed",
+                    checks_due, Flows));
+    check(bad == 0, $sformatf("%0d timeouts missing, early or beyond TimerBound", bad));
+    sink.record = 1'b0;
+    destroy_all(ids, 2);
+  endtask
+
+  // FIRST PROBE AFTER A FAILURE
+  // Path 1 of a two-path flow drops everything and fails at its third timeout. By "Path health"
+  // its first probe request leaves one probe interval after the failure, and by "Retransmit
+  // timeout" no later than TimerSlack after that, for a probe_ns below rto_ns as for one above.
+  task automatic test_first_probe();
+    profile_t p;
+    int unsigned flow, dead, probe_ns, rto_ns, key;
+    longint unsigned t_fail, c_fail, c_end, first_req, first_grant;
+    bit ok;
+    if (!$value$plusargs("PROBE_NS=%d", probe_ns)) probe_ns = 10000;
+    if (!$value$plusargs("RTO=%d", rto_ns)) rto_ns = 50000;
+    p = timer_profile(rto_ns, probe_ns);
+    load_profile(2, p);
+    flow = 16 + $urandom_range(Flows - 17);
+    dead = 1;
+    key = flow * 8 + dead;
+    create_paths(flow, 5, 2, 2, '0);
+    for (int k = 0; k < 2; k++) fabric.link_bytes_per_ns[k] = 25.0;
+    fabric.delay_ns = 3000;
+    fabric.ecn_threshold_bytes = 1.0e12;
+    fabric.down[dead] = 1'b1;
+    fabric_on = 1'b1;
+    check_timers = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    ring(flow, 32'h4000_0000);
+
+    wait_health(flow, dead, HealthFailed, 64'(4 * rto_ns) * 48 / 125 + 64'(4 * TimerSlack), ok);
+    check(ok, $sformatf("path %0d of flow %0d never failed", dead, flow));
+    c_fail = cycle;
+    t_fail = model.flows[flow].health_ns[dead];
+    wait_cycles(64'(3 * probe_ns) * 48 / 125 + 64'(3 * TimerSlack));
+    c_end = cycle;
+
+    first_req = (sb.probe_req_ns.exists(key) && sb.probe_req_ns[key].size() > 0) ?
+        sb.probe_req_ns[key][0] : 0;
+    first_grant = grant_after(flow, c_fail, 1'b1, dead);
+    $display("first_probe: probe_ns %0d, rto_ns %0d, path failed at %0d ns, first probe request %0s, first probe grant %0s, bound %0d ns",
+             probe_ns, rto_ns, t_fail,
+             (first_req == 0) ? "none" : $sformatf("%0d ns later", first_req - t_fail),
+             (first_grant == 0) ? "none" :
+                 $sformatf("%0d ns later", time_base + cycles_to_ns(first_grant) - t_fail),
+             probe_ns + cycles_to_ns(64'(TimerSlack) + 512));
+    check(first_req != 0, "a probe request after the failure");
+    check(first_grant != 0, "a probe grant after the failure");
+    probe_intervals(flow, dead, p, t_fail, c_fail, c_end);
+    sink.record = 1'b0;
+    destroy_and_compare(flow, 5);
+  endtask
