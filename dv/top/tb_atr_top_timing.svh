@@ -52,6 +52,19 @@
     return 0;
   endfunction
 
+  // The last grant of a flow, data or probe, at or before cycle c, 0 when there is none.
+  function automatic longint unsigned grant_before(int unsigned flow, longint unsigned c,
+                                                   output int unsigned budget);
+    budget = 0;
+    for (int i = sink.log.size() - 1; i >= 0; i--) begin
+      if (sink.log[i].cycle <= c && int'(sink.log[i].g.flow) == flow) begin
+        budget = int'(sink.log[i].g.budget);
+        return sink.log[i].cycle;
+      end
+    end
+    return 0;
+  endfunction
+
   // The first grant of a flow after cycle c (data or probe as asked, probes on one path), 0 when
   // there is none yet.
   function automatic longint unsigned grant_after(int unsigned flow, longint unsigned c, bit probe,
@@ -401,10 +414,11 @@
   // PROBE REQUEST AT EVERY OFFSET
   // Flows with two paths at a fixed 49 Gb/s (a data grant every 256 cycles). Path 1 is down,
   // fails after three timeouts and is then probed every probe interval while path 0 carries
-  // the data. The requests fall at every offset around the data grants. By "Probe grants" a
-  // flow waiting in the wheel sends the probe and keeps its due time, so a request published
-  // from 8 cycles before a data grant to 15 after it must leave as a probe grant before the
-  // flow's next due, that is earlier than budget x gap - 8 cycles after that data grant.
+  // the data. The requests fall at every offset around the flow's grants. A request published
+  // before a pop reads PARAM turns that pop's grant into the probe grant. One published later,
+  // up to 15 cycles after the grant, finds the flow waiting in the wheel, which by "Probe
+  // grants" sends the probe and keeps its due time. Either way the probe grant must leave
+  // before the flow's next due, earlier than budget x gap - 8 cycles after the grant.
   task automatic test_probe_offsets();
     profile_t p;
     int unsigned nflows, base, binned, bad, covered, budget, checked;
@@ -451,8 +465,9 @@
         publish_t r;
         r = probe_publish.pop_front();
         checked++;
-        g = data_grant_before(r.flow, r.cycle + 8, budget);
+        g = grant_before(r.flow, r.cycle + 8, budget);
         if (g == 0) continue;
+        if (budget == 0) void'(data_grant_before(r.flow, g, budget));
         off = int'(longint'(r.cycle) - longint'(g));
         if (off < OffsetFirst || off > OffsetLast) continue;
         hits[off-OffsetFirst]++;
@@ -464,7 +479,7 @@
           bad++;
           misses[off-OffsetFirst]++;
           if (bad <= 8) begin
-            check(1'b0, $sformatf("flow %0d: probe request of path %0d published %0d cycles after the data grant at %0d, probe grant %0s, next due about %0.0f cycles after the grant",
+            check(1'b0, $sformatf("flow %0d: probe request of path %0d published %0d cycles after the grant at %0d, probe grant %0s, next due about %0.0f cycles after the grant",
                                   r.flow, r.path, off, g,
                                   (pg == 0) ? "never" : $sformatf("%0d cycles after the grant", pg - g),
                                   spacing));
@@ -482,7 +497,7 @@
     $display("probe_offsets: worst request to probe grant %0d cycles, %0d probe grants after the flow's next due",
              worst, bad);
     foreach (hits[k]) begin
-      check(hits[k] > 0, $sformatf("no probe request published %0d cycles after a data grant",
+      check(hits[k] > 0, $sformatf("no probe request published %0d cycles after a grant",
                                    k + OffsetFirst));
     end
     check(bad == 0, $sformatf("%0d probe requests waited for the flow's next due", bad));
@@ -508,7 +523,7 @@
     int unsigned ids[$], rto_ns, bad, early, seen, late_slack, checks_due;
     longint unsigned deadline[int unsigned], t_first, t_last, start, limit, done_at;
     longint unsigned worst, worst_flow, bound_cycles, bound, late;
-    bit [31:0] checks;
+    bit [31:0] checks, replays_from, replays;
     bit checks_read;
     if (!$value$plusargs("RTO=%d", rto_ns)) rto_ns = 250000;
     bound_cycles = 64'(Flows) * 64'(3 + 2 * Paths) + 512;
@@ -543,6 +558,7 @@
     $display("timer_load: %0d flows armed, deadlines from %0d to %0d ns", Flows, t_first, t_last);
 
     // timer checks against the first and last deadlines, and every timeout
+    axil.read_value(16'(32'(RegCounterBase) + 4 * CntReplays), replays_from);
     early = 0;
     checks_read = 1'b0;
     checks_due = 0;
@@ -561,6 +577,7 @@
     end while ((seen < Flows || !checks_read) && cycle - start < limit);
     done_at = cycle;
     filler_on = 1'b0;
+    axil.read_value(16'(32'(RegCounterBase) + 4 * CntReplays), replays);
 
     // lateness of each timeout
     bad = 0;
@@ -597,8 +614,8 @@
              seen, done_at - start, worst, worst * 48 / 125, worst_flow, late_slack, TimerSlack,
              bad, bound_cycles);
     axil.read_value(16'(32'(RegCounterBase2) + 4 * (CntTimerChecks - 32)), checks);
-    $display("timer_load: %0d timer checks by the last deadline plus TimerBound, %0d in all, %0d polls saw a check before the first deadline",
-             checks_due, checks, early);
+    $display("timer_load: %0d timer checks by the last deadline plus TimerBound, %0d in all, %0d polls saw a check before the first deadline, %0d event-lane replays while the timers were due",
+             checks_due, checks, early, replays - replays_from);
     check(early == 0, $sformatf("%0d polls saw a timer check before the first deadline", early));
     check(checks_read && checks_due >= Flows,
           $sformatf("%0d timer checks by the last deadline plus TimerBound, %0d flows armed",
