@@ -619,6 +619,73 @@ other rows are from the earlier run and were not repeated.
        against an uncertain view, each with only one possible path, shares 455, 1,364, 2,727 and 5,454 of 10,000
        against 454.55, 1,363.64, 2,727.27 and 5,454.55 (largest error 0.55
        grants)
+   * - ``top_attn_latency``, ``top_attn_latency_default``
+     - two busy flows at 400 Gb/s with a 1 KB quantum and a third flow at
+       100 Gb/s (4 KB, budget x gap 125.83 cycles), windows pinned open,
+       timeouts off. For 30,000 cycles each, one busy flow gets a doorbell
+       and an ACK that advances C by one byte in every cycle, then the other,
+       then both in turn. Every spacing of the third flow within 32 cycles of
+       budget x gap ("Data-grant bound" of the grant lane's specification
+       text, where this specification says only that other flows may delay
+       the wheel's 8 cycles), every table write and counter against the model
+     - review finding on a reschedule op that stops pops, data-grant bound
+     - pass (seed 1): 715 spacings, worst 137 cycles (11.17 over budget x
+       gap) in the minimal build and 138 (12.17 over) in the default build,
+       both in the phase where the busy flows take turns
+   * - ``top_gap_fall``, ``top_gap_fall_default``
+     - one flow paced by srtt alone (window pinned at 32 MB, srtt 8 ms, a
+       grant every 375 cycles). A probe reply with a sample near 0 halves the
+       gap, its PARAM_FLOW write aimed at every offset from 8 cycles before a
+       data grant to 15 after it. The next data grant must come within 9
+       cycles of the last grant plus the new budget x gap ("Latency"). A
+       second reply restores srtt before the next trial. Every offset must be
+       hit
+     - gap falls in S2 to S4 and after retire
+     - fail (seed 1): in the minimal build 27 of 197 trials, in the default
+       build 13 of 117, all with the write 4 to 2 cycles before the grant;
+       the next grant comes 376 cycles after it, at the old gap. Every other
+       offset passes
+   * - ``top_probe_offsets``
+     - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
+       every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it
+       fails and is then probed every probe interval while path 0 carries the
+       data. Each probe request is placed by its PARAM_PATH write against the
+       flow's last grant, from 8 cycles before to 15 after it, and its probe
+       grant must leave before the flow's next due ("Probe grants"). Every
+       offset must be hit
+     - probe requests in S2 to S4 and after retire
+     - fail (seed 1): 4,416 requests, 315 binned, every offset hit. 19 fail,
+       all written 4 to 2 cycles before a data grant, whose probe grant
+       leaves 250 to 259 cycles after that grant, at the next pop. The bin at
+       -8 also takes requests answered by an attention op 8 cycles after
+       their write
+   * - ``top_timer_load``
+     - default build, all 4,096 flows on one path, ``rto_ns`` 250 us, one
+       grant of 4 KB each and no ACK, so every timer falls due within about
+       29 us, with a probe reply offered in every cycle. Every timeout no
+       earlier than its deadline and at most ``TimerBound`` (78,336 cycles
+       at 4,096 flows and 8 paths) after it, ``COUNTER[32]`` read every 256
+       cycles: 0 before the first deadline and at least 4,096 by the last
+       deadline plus ``TimerBound``
+     - timer lateness under full feedback load
+     - fail (seed 1): deadlines between 1,484,904 and 1,513,560 ns, 1,502
+       timeouts beyond ``TimerBound``, the worst 122,328 cycles late, 3,894
+       later than ``TimerSlack``, ``COUNTER[32]`` 2,727 at the last deadline
+       plus ``TimerBound``, no check before the first deadline, 53 event-lane
+       replays while the timers were due. ``TimerBound`` is the timer unit
+       designers' proposed figure, because this specification gives none above
+       256 timer ops in 8,192 cycles
+   * - ``top_first_probe_short``, ``top_first_probe_long``
+     - default build, one flow with two paths, ``rto_ns`` 50 us and
+       ``probe_ns`` 10 us (short) or 80 us (long), path 1 down until it
+       fails. Every probe request more than ``probe_ns`` and at most
+       ``TimerSlack`` + 512 cycles after the failure or the previous request,
+       each with its probe grant before the next
+     - first probe for a ``probe_ns`` below and above ``rto_ns``
+     - long passes (seed 1): three requests 85,333 ns apart, the first
+       85,333 ns after the failure, each probe grant 11 cycles after its
+       request. Short fails (seed 1): the first request comes 53,333 ns after
+       the failure, where the bound is 32,666 ns
    * - ``top_spill_alias``
      - default build, a low flow and a flow 4,096 x k above it in the same
        slot, 4 paths each, timeouts off. The two take turns, and each turn

@@ -283,13 +283,15 @@ failures.
   timing compared none of 9 and failed the test. The filler now reaches a
   muted flow once in about 16,000 cycles, and a copy of the test with that
   rate compared 4, 4 and 7 failed records with seeds 1, 2 and 3.
-- A `probe_ns` below `rto_ns` does not bring the first probe forward. A copy
-  of `host_paths` with `probe_ns` 8,000 ns gave the same records and grants
-  as with 20,000 ns, the first probe 21.4 us after each failure. The failure
-  is made by a timer op after the check, and that check re-arms at `t32` +
-  `cap` ("Retransmit timeout"), so no check falls at `progress + probe_ns`.
-  "Path health" says the first probe leaves one probe interval after the
-  failure, which then holds only for a `probe_ns` of at least `rto_ns`.
+- A `probe_ns` below `rto_ns` does not bring the first probe forward.
+  `top_first_probe_short` fails on it (seed 1): with `rto_ns` 50 us and
+  `probe_ns` 10 us the first probe request comes 53,333 ns after the failure,
+  where one probe interval plus `TimerSlack` and the test's 512-cycle sampling
+  margin allow 32,666 ns. The failure is made by a timer op after the check,
+  and that check re-arms at `t32` + `cap` ("Retransmit timeout"), so no check
+  falls at `progress + probe_ns`. "Path health" says the first probe leaves
+  one probe interval after the failure, which then holds only for a
+  `probe_ns` of at least `rto_ns` (`top_first_probe_long`, 80 us, passes).
 - An install that finds its slot still scheduled, because the evicted flow's
   node has not popped yet, keeps the node and sets attention. No test reaches
   this case, and the new grant-lane and doorbell-path logic has no synthesis
@@ -328,8 +330,14 @@ failures.
   S2 to S4 of a grant-lane op that leaves the flow scheduled takes effect at
   the flow's next pop (at most one grant spacing later) rather than through a
   reschedule op, because the op's S4 clear drops its attention. The
-  specification has a flow waiting in the wheel act on such attention. Found
-  by reading the RTL, and no test covers it.
+  specification has a flow waiting in the wheel act on such attention.
+  `top_gap_fall` and `top_gap_fall_default` fail on it (seed 1): a gap fall
+  from 375 to 187.5 cycles per grant written 4 to 2 cycles before a data
+  grant leaves the next grant 376 cycles later (27 of 197 and 13 of 117
+  trials). `top_probe_offsets` fails the same way: a probe request written 4
+  to 2 cycles before a data grant leaves as a probe grant 250 to 259 cycles
+  after it, at the next pop (19 of 315 requests). Every other offset from 8
+  cycles before a grant to 15 after it passes in both tests.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
@@ -337,7 +345,13 @@ failures.
 - The timer lateness bound (8,192 cycles after a deadline) holds only while at
   most 256 timer ops fall due in any 8,192 cycles under a full feedback load.
   A unit test in which all 4,096 flows started together measured a check
-  33,824 cycles late.
+  33,824 cycles late. `top_timer_load` fails (seed 1): with 4,096 flows
+  falling due within 29 us under a probe reply in every cycle, 1,502 timeouts
+  come later than 78,336 cycles (4,096 x (3 + 2 x 8) + 512, the bound it
+  checks), the worst 122,328 cycles after its deadline, and `COUNTER[32]`
+  reads 2,727 at the last deadline plus that bound. The specification gives
+  no figure above 256 timer ops in 8,192 cycles, so the test checks the
+  bound that the timer unit's designers propose.
 - A stalled path in `top_badfb` would be cleared by a timeout, but the test
   profile's `rto_ns` (1 ms) is longer than its 200,000-cycle runs. Seeds 1 to
   4 show no stall.
