@@ -140,7 +140,7 @@
   task automatic test_attn_latency();
     profile_t busy_profile, paced_profile;
     int unsigned busy[2], paced, base, bound, phase_len, bad, spacings;
-    int unsigned db_count[2], ack_pos[2], acks[3], bells[3];
+    int unsigned db_count[2], ack_pos[2], acks[3], bells[3], busy_grants[2];
     longint unsigned phase_from[4], prev;
     real gap, ideal, spacing, over, worst[3], worst_all, worst_spacing;
     fb_desc_t d;
@@ -221,8 +221,14 @@
     spacings = 0;
     for (int phase = 0; phase < 3; phase++) worst[phase] = -1.0e9;
     prev = 0;
+    busy_grants[0] = 0;
+    busy_grants[1] = 0;
     foreach (sink.log[i]) begin
       int phase;
+      if (sink.log[i].cycle >= phase_from[0]) begin
+        if (int'(sink.log[i].g.flow) == busy[0]) busy_grants[0]++;
+        if (int'(sink.log[i].g.flow) == busy[1]) busy_grants[1]++;
+      end
       if (int'(sink.log[i].g.flow) != paced || sink.log[i].g.probe) continue;
       phase = -1;
       for (int q = 0; q < 3; q++) begin
@@ -256,7 +262,11 @@
     end
     $display("attn_latency: %0d spacings of flow %0d, budget x gap %0.2f cycles, worst spacing %0.0f cycles (%0.2f over), bound %0d over, %0d beyond it",
              spacings, paced, 4096.0 * gap, worst_spacing, worst_all, bound, bad);
+    $display("attn_latency: busy flows %0d and %0d granted %0d and %0d times in the three phases",
+             busy[0], busy[1], busy_grants[0], busy_grants[1]);
     check(spacings >= 3 * phase_len / 200, $sformatf("%0d spacings measured", spacings));
+    check(busy_grants[0] >= 3 * phase_len / 20 && busy_grants[1] >= 3 * phase_len / 20,
+          $sformatf("busy flows granted %0d and %0d times", busy_grants[0], busy_grants[1]));
     check(bad == 0, $sformatf("%0d spacings of the paced flow beyond budget x gap + %0d",
                               bad, bound));
     sink.record = 1'b0;
