@@ -436,6 +436,7 @@
     int unsigned ids[$];
     int off;
     longint unsigned start, limit, g, pg, worst;
+    bit [31:0] refused;
     real spacing;
     if (!$value$plusargs("FLOWS=%d", nflows)) nflows = 32;
     if (!$value$plusargs("LIMIT=%d", limit)) limit = 600000;
@@ -504,8 +505,9 @@
              checked, binned, bin_line(hits));
     $display("probe_offsets: probe grants at or after the flow's next due, by offset:%s",
              bin_line(misses));
-    $display("probe_offsets: worst request to probe grant %0d cycles, %0d probe grants after the flow's next due",
-             worst, bad);
+    axil.read_value(16'(32'(RegCounterBase) + 4 * CntReschedRefused), refused);
+    $display("probe_offsets: worst request to probe grant %0d cycles, %0d probe grants after the flow's next due, %0d reschedules refused (COUNTER[24])",
+             worst, bad, refused);
     foreach (hits[k]) begin
       check(hits[k] > 0, $sformatf("no probe request published %0d cycles after a grant",
                                    k + OffsetFirst));
