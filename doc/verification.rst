@@ -625,9 +625,9 @@ other rows are from the earlier run and were not repeated.
        timeouts off. For 30,000 cycles each, one busy flow gets a doorbell
        and an ACK that advances C by one byte in every cycle, then the other,
        then both in turn. Every spacing of the third flow within 32 cycles of
-       budget x gap ("Data-grant bound" of the grant lane's specification
-       text, where this specification says only that other flows may delay
-       the wheel's 8 cycles), every table write and counter against the model
+       budget x gap (a "Data-grant bound" proposed for "Latency", which now
+       says only that other flows may delay the wheel's 8 cycles), every
+       table write and counter against the model
      - review finding on a reschedule op that stops pops, data-grant bound
      - pass (seed 1): 715 spacings, worst 137 cycles (11.17 over budget x
        gap) in the minimal build and 138 (12.17 over) in the default build,
@@ -672,8 +672,8 @@ other rows are from the earlier run and were not repeated.
        timeouts beyond ``TimerBound``, the worst 122,328 cycles late, 3,894
        later than ``TimerSlack``, ``COUNTER[32]`` 2,727 at the last deadline
        plus ``TimerBound``, no check before the first deadline, 53 event-lane
-       replays while the timers were due. ``TimerBound`` is the timer unit
-       designers' proposed figure, because this specification gives none above
+       replays while the timers were due. ``TimerBound`` is a bound proposed
+       for "Retransmit timeout" and not yet in it, which gives no figure above
        256 timer ops in 8,192 cycles
    * - ``top_first_probe_short``, ``top_first_probe_long``
      - default build, one flow with two paths, ``rto_ns`` 50 us and

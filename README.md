@@ -350,8 +350,8 @@ failures.
   come later than 78,336 cycles (4,096 x (3 + 2 x 8) + 512, the bound it
   checks), the worst 122,328 cycles after its deadline, and `COUNTER[32]`
   reads 2,727 at the last deadline plus that bound. The specification gives
-  no figure above 256 timer ops in 8,192 cycles, so the test checks the
-  bound that the timer unit's designers propose.
+  no figure above 256 timer ops in 8,192 cycles, so the test checks
+  `TimerBound`, a bound proposed for "Retransmit timeout" and not yet in it.
 - A stalled path in `top_badfb` would be cleared by a timeout, but the test
   profile's `rto_ns` (1 ms) is longer than its 200,000-cycle runs. Seeds 1 to
   4 show no stall.
