@@ -159,6 +159,7 @@ the target says otherwise.
 | failed path (use case 4): timeouts to quarantine, data on the path while down, probe to active (default build) | failed at the third timeout, none, returns on a successful probe | third timeout, 0 data grants, 2,012 cycles after the answered probe | `top_paths_fail` |
 | all eight paths failed (default build) | probe grants only, no hang, data resumes on the healed path | 47 probe grants and 0 data grants in 47,104 cycles; healed path active 7,317 cycles after healing | `top_paths_all_fail` |
 | quiet path granted at 1,995 us, RTO 1 ms, checked near 2,000 us | no timeout, ACK at 2,010 us accepted | 0 timeouts of path 3, ACK accepted | `top_quiet_path` |
+| grant spacing of a 100 Gb/s flow beside two flows hit by a doorbell and a publish in every cycle | within 32 cycles of budget x gap (proposed data-grant bound) | at most 11.17 cycles over (137 for 125.83), default build 12.17 | `top_attn_latency`, `top_attn_latency_default` |
 | lone-flow long-run rate error, 1 to 800 Gb/s, 10,000 grants each | within 0.1% | at most 0.0016% | `top_pacing_*` |
 | lone-flow grant spacing against budget x gap | within 8 cycles | at most 7.5 cycles | `top_pacing_*` |
 | event to the insertion that uses it, 64-to-1 incast | at most 24 cycles | 0 misses at 24 cycles | `top_incast` |
