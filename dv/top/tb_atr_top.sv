@@ -2759,6 +2759,7 @@ module tb_atr_top;
     check(spill_host.violations == 0, $sformatf("%0d host protocol violations",
                                                 spill_host.violations));
   endtask
+  `include "tb_atr_top_timing.svh"
 
   // WATCHDOG
   initial begin
@@ -2836,6 +2837,11 @@ module tb_atr_top;
       "reset_timers": test_reset_timers();
       "spill_alias": test_spill_alias();
       "spill_scheduled": test_spill_scheduled();
+      "attn_latency": test_attn_latency();
+      "gap_fall": test_gap_fall();
+      "probe_offsets": test_probe_offsets();
+      "timer_load": test_timer_load();
+      "first_probe": test_first_probe();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -165,6 +165,7 @@ the target says otherwise.
 | failed path (use case 4): timeouts to quarantine, data on the path while down, probe to active (default build) | failed at the third timeout, none, returns on a successful probe | third timeout, 0 data grants, 2,201 cycles after the answered probe | `top_paths_fail` |
 | all eight paths failed (default build) | probe grants only, no hang, data resumes on the healed path | 47 probe grants and 0 data grants in 47,104 cycles; healed path active 7,309 cycles after healing | `top_paths_all_fail` |
 | quiet path granted at 1,995 us, RTO 1 ms, checked near 2,000 us | no timeout, ACK at 2,010 us accepted | 0 timeouts of path 3, ACK accepted | `top_quiet_path` |
+| grant spacing of a 100 Gb/s flow beside two flows hit by a doorbell and a publish in every cycle | within 32 cycles of budget x gap (proposed data-grant bound) | at most 11.17 cycles over (137 for 125.83), default build 12.17 | `top_attn_latency`, `top_attn_latency_default` |
 | lone-flow long-run rate error, 1 to 800 Gb/s, 10,000 grants each | within 0.1% | at most 0.0016% | `top_pacing_*` |
 | lone-flow grant spacing against budget x gap | within 8 cycles | at most 7.5 cycles | `top_pacing_*` |
 | event to the insertion that uses it, 64-to-1 incast | at most 24 cycles | 0 misses at 24 cycles | `top_incast` |
@@ -341,8 +342,14 @@ failures.
   S2 to S4 of a grant-lane op that leaves the flow scheduled takes effect at
   the flow's next pop (at most one grant spacing later) rather than through a
   reschedule op, because the op's S4 clear drops its attention. The
-  specification has a flow waiting in the wheel act on such attention. Found
-  by reading the RTL, and no test covers it.
+  specification has a flow waiting in the wheel act on such attention.
+  `top_gap_fall` and `top_gap_fall_default` fail on it (seed 1): a gap fall
+  from 375 to 187.5 cycles per grant written 4 to 2 cycles before a data
+  grant leaves the next grant 376 cycles later (27 of 197 and 13 of 117
+  trials). `top_probe_offsets` fails the same way: a probe request written 4
+  to 2 cycles before a data grant leaves as a probe grant 250 to 259 cycles
+  after it, at the next pop (19 of 315 requests). Every other offset from 8
+  cycles before a grant to 15 after it passes in both tests.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
