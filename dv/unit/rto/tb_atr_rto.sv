@@ -13,6 +13,7 @@ module tb_atr_rto #(
   localparam longint unsigned TimerBound = 64'(FLOWS) * (3 + 2 * 64'(PATHS)) + 512;
   localparam longint unsigned StartNs = 64'h1_0000_0000 - 64'd1_500_000;  // t32 wraps in phase 2
   localparam int unsigned ResultLatency = 17;  // issue to publish of a check op
+  localparam longint unsigned CreateGap = 150;  // least cycles between two creates in phase 8
   localparam longint unsigned None = 64'hFFFF_FFFF_FFFF_FFFF;
 
   logic clk = 1'b0;
@@ -40,6 +41,14 @@ module tb_atr_rto #(
   logic fb_ready;
   longint unsigned Rto = RtoDefault;
   longint unsigned probe_after = 0;  // a path op fails the path, whose probes fall due then
+  logic creating = 1'b0;  // creates wait from CreateGap cycles after the last one
+  logic cmd_valid = 1'b0;
+  logic cmd_ready;
+  cmd_t cmd;
+  longint unsigned last_create = 0;
+  int unsigned creates = 0;
+  logic fb_beat;
+  int unsigned ingress_beats = 0;
 
   always #1 clk = ~clk;
 
@@ -74,9 +83,39 @@ module tb_atr_rto #(
 
   // EVENT-LANE ARBITER
   // The lane's own arbiter decides which slots the timer ops take, with feedback waiting in
-  // every cycle under full load and no commands or spill ops.
+  // every cycle under full load, creates in phase 8 and no spill ops. One beat is kept in
+  // ingress, so a create waits for at most one feedback event, the fewest the lane allows.
   atr_ctx_pkg::stage_t iss;
   logic iss_go;
+
+  assign fb_beat = enable && (ingress_beats == 0 || fb_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ingress_beats <= 0;
+    end else begin
+      ingress_beats <= ingress_beats + 32'(fb_beat) - 32'(fb_ready);
+    end
+  end
+
+  always_comb begin
+    cmd = '0;
+    cmd.op = CmdCreate;
+    cmd.flow = FlowIdWidth'(creates % FLOWS);
+    cmd.npaths = 4'(PATHS);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+    end else if (cmd_valid && cmd_ready) begin
+      cmd_valid   <= 1'b0;
+      last_create <= cycle;
+      creates     <= creates + 1;
+    end else if (creating && cycle >= last_create + CreateGap) begin
+      cmd_valid <= 1'b1;
+    end
+  end
 
   atr_ctx_issue #(
       .SlotWidth(SlotWidth),
@@ -87,13 +126,13 @@ module tb_atr_rto #(
       .enable_i       (enable),
       .t32_i          (now_ns[TsWidth-1:0]),
       .profile_valid_i('1),
-      .fb_beat_i      (1'b0),
+      .fb_beat_i      (fb_beat),
       .fb_valid_i     (fb_load && enable),
       .fb_ready_o     (fb_ready),
       .fb_op_i        ('0),
-      .cmd_valid_i    (1'b0),
-      .cmd_ready_o    (),
-      .cmd_i          ('0),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_ready_o    (cmd_ready),
+      .cmd_i          (cmd),
       .tmr_valid_i    (op_valid),
       .tmr_ready_o    (op_ready),
       .tmr_check_i    (op_check),
@@ -103,7 +142,7 @@ module tb_atr_rto #(
       .spill_valid_i  (1'b0),
       .spill_ready_o  (),
       .spill_op_i     ('0),
-      .cmd_push_i     (1'b0),
+      .cmd_push_i     (cmd_ready),
       .cmd_queued_i   ('0),
       .hold_i         (1'b0),
       .iss_o          (iss),
@@ -547,6 +586,45 @@ module tb_atr_rto #(
       $display("phase 7: worst check %0d cycles late, %0d early checks", worst_late, early);
       check(worst_late <= 64'(TimerSlack), "a probe check came later than the slack");
       check_owed_times("phase 7");
+    end
+
+    // 8. phase 6 again with a create waiting from every CreateGap cycles
+    $display("phase 8: %0d flows due together, a create every %0d cycles", FLOWS, CreateGap);
+    Rto = RtoDefault;
+    profile[0].rto_ns = 32'(Rto);
+    profile[0].probe_ns = '0;
+    probe_after = 0;
+    restart();
+    worst_late = 0;
+    worst_path_late = 0;
+    busy_cycles = 0;
+    busy_fb = 0;
+    begin
+      longint unsigned bound;
+      longint unsigned next;
+      int unsigned creates_before;
+      // Each create in the window can hold a timer op for PATHS - 1 more cycles.
+      bound = TimerBound;
+      next = 0;
+      while (next != bound) begin
+        next  = bound;
+        bound = TimerBound + 64'(PATHS - 1) * ((next + CreateGap - 1) / CreateGap);
+      end
+      creates_before = creates;
+      last_create = cycle;
+      creating = 1'b1;
+      run_all_due("phase 8", FLOWS, Rto * 384 / 1000 + 2 * bound);
+      creating = 1'b0;
+      $display("phase 8: %0d creates, worst check %0d and worst timeout %0d cycles late (bound %0d)",
+               creates - creates_before, worst_late, worst_path_late, bound);
+      $display("phase 8: feedback took %0d of %0d slots while timer ops waited (%0.1f%%)",
+               busy_fb, busy_cycles, 100.0 * real'(busy_fb) / real'(busy_cycles));
+      check(creates - creates_before > 1000, "phase 8: too few creates");
+      check(worst_late <= bound && worst_path_late <= bound,
+            "phase 8: a check or timeout came later than the bound with creates");
+      check(64'(PATHS + 3) * busy_fb + 64 >= busy_cycles,
+            "phase 8: feedback kept one slot in PATHS + 3");
+      check_owed_times("phase 8", bound);
     end
 
     check(early == 0, $sformatf("%0d early checks", early));
