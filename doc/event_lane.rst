@@ -40,7 +40,7 @@ Cycle 0 is the ``s_fb`` handshake. A stage takes one cycle unless the table says
    * - issue
      - 3
      - issue
-     - arbiter: commands, then feedback, with feedback taking the slot after each command, and
+     - arbiter: commands, then feedback, with waiting feedback issued between two commands, and
        timer ops in free slots and one slot in 16, or one in 2 while the timer sweep waits
    * - read
      - 4 to 5
@@ -301,14 +301,19 @@ came 4,165 cycles after it (the slack is 8,192). The sweep alone accounts for up
 cycles of that. With all 4,096 flows armed in 4,096 cycles and every path timed out, the
 latest check came 74,109 cycles after its deadline and the latest timeout 74,142 cycles after
 its own, within ``TimerBound`` (78,336), and feedback kept 52.3% of the slots while timer ops
-waited.
+waited. The same case with a create of eight micro-ops waiting from every 150 cycles (3,525
+creates) put the latest check 77,624 cycles and the latest timeout 77,665 cycles after their
+deadlines, within the 82,172 cycles that the specification allows at that command rate, and
+feedback kept 49.4% of the slots.
 
 Commands
 --------
 
 A command from ``atr_csr`` waits until the feedback beats that were already in ingress when it
 reached the head of the queue have issued, so it never overtakes an earlier event. A create
-issues one micro-op per path, path 0 first. Modify and destroy issue one op on path 0. BAD_ARG
+issues one micro-op for each path of the build, path 0 first, in consecutive slots. No timer op
+or spill op is issued between them, so a timer op that falls due during a create waits up to
+``Paths`` - 1 slots more. Modify and destroy issue one op on path 0. BAD_ARG
 (opcode 0, flow ID outside the flow space, or a create with a path count outside 1 to
 ``Paths``) and BAD_PROFILE (inactive profile) are decided at issue. EXISTS and NO_FLOW are
 decided in modify 1 against the forwarded flow row. The later micro-ops of a create follow the

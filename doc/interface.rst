@@ -973,18 +973,28 @@ from that grant, not from its last ACK.
 
 The engine keeps one timer per flow, armed while the flow has a path with
 ``G - C`` above 0 or a failed or probing path. The grant lane arms it when a
-grant finds a path empty. A timer check of the flow is made no earlier than
-the flow's earliest deadline (``m + rto_ns`` over its paths with inflight,
+grant finds a path empty. Apart from the checks that find no path due
+(below), a timer check of the flow is made no earlier than the flow's
+earliest deadline (``m + rto_ns`` over its paths with inflight,
 ``progress + probe_ns`` over its failed and probing paths). How much later it
 comes depends on how many timer ops fall due together, as given below.
 
 Timer ops (checks and the path ops below) take one event-lane slot in 16
 while feedback or commands wait, and any slot that neither takes. While timer
 work backs up, which means four checks found due are waiting to issue or a
-path op is waiting, they take one slot in 2 instead. So feedback always keeps at least one slot in 2
-and a waiting timer op is issued within 16 issue slots. The share changes
+path op is waiting, they take one slot in 2 instead. The share changes
 when timer ops are made, not how many are made, so over a long run feedback
 gets the same slots as with a fixed share.
+
+A create issues ``Paths`` micro-ops in consecutive slots, whatever its path
+count, and no timer op is issued between them. A timer op that falls due
+during a create takes the slot after its last micro-op. So a waiting timer op is issued within 16 slots
+of the previous timer op (2 while timer work backs up), plus ``Paths`` - 1
+when it falls due during a create. After each command a waiting feedback
+event is issued before the next command starts. Leaving spill ops aside,
+waiting feedback keeps at least one slot in 2 while no command issues, and
+one slot in ``Paths`` + 3 while creates wait too (a create, a timer op, a
+feedback event and a timer op, repeated).
 
 While the event lane is not stalled by the grant port, replays or spill ops,
 a check comes after its deadline by at most:
@@ -1009,6 +1019,15 @@ same bound of the path's own deadline. At 4,096 flows ``TimerBound`` is
 which is reached only when every flow falls due at once with every path
 timed out.
 
+Neither bound counts commands. A modify or a destroy delays no timer op
+beyond the rules above, and with one path neither does a create. With more
+paths, every create that issues after the deadline of a check or a path op
+and before the op itself can delay the op by ``Paths`` - 1 cycles, and the
+bound grows by that much per create. With at most one create in any 150
+cycles, so that at most ceil(B / 150) creates issue within a bound B, the
+bounds at 4,096 flows and eight paths become 8,598 cycles for ``TimerSlack``
+and 82,172 cycles (214 us) for ``TimerBound``.
+
 Let ``cap`` be the smallest ``rto_ns`` + 1 over the valid active profiles
 with ``rto_ns`` not 0 (2^30 when there is none), and ``pcap`` the smallest
 ``min(rto_ns, probe_ns)`` + 1 over the same profiles, with a ``probe_ns`` of
@@ -1021,10 +1040,31 @@ re-arms at the earliest deadline of its other paths, but no later than its
 own ``t32`` + ``pcap``. So a path whose timer op finds it no longer due is
 still watched, and a path that the timer op fails or sends probing, and
 whose next deadline is ``progress + probe_ns`` from the op's ``t32``, is
-checked again in time. With one profile and ``probe_ns`` at or above
-``rto_ns`` these rules give no extra check. With several profiles, or with
-``probe_ns`` differing from ``rto_ns``, a flow can be checked before its own
-deadline, and such a check changes nothing but ``COUNTER[32]``.
+checked again in time.
+
+These rules also make checks that find no path due. Such a check changes
+nothing but ``COUNTER[32]``, and a model must expect the following ones:
+
+* A deadline that has been set is not moved by later progress, so a check
+  made at it finds a path not due when an ACK advanced ``m`` in the
+  meantime.
+* With one profile whose ``probe_ns`` equals ``rto_ns`` or is 0, ``cap`` and
+  ``pcap`` are both ``rto_ns`` + 1, and an arm or a check that finds no path
+  due sets exactly the flow's earliest deadline at that time. A check that
+  finds a path due still re-arms no later than its own ``t32`` + ``pcap``, while the
+  timer op that follows measures the path's next deadline from its own later
+  ``t32``. So the check made at that re-arm never finds the same path due
+  again.
+* With ``probe_ns`` above ``rto_ns``, a check that finds no path due re-arms
+  within ``cap``, which comes before the probe deadline of a failed or
+  probing path. For ``rto_ns`` 1 ms and ``probe_ns`` 4 ms and a path that failed at t with
+  no other path in flight, checks come near t + 1, 2 and 3 ms before the
+  one at t + 4 ms that makes the probe request.
+* With ``probe_ns`` below ``rto_ns``, a check that finds a path due re-arms
+  within ``pcap``, which can be before the deadlines of its paths in flight.
+* With several profiles, ``cap`` and ``pcap`` come from the least values
+  over all of them, so after any arm or check the flows of the other
+  profiles can be checked before their own deadlines.
 
 A check changes no state. For every path it finds due it queues a timer op
 of that path, which checks the path again against the state left by every
