@@ -198,7 +198,8 @@ says so.
 Findings on the built design
 ----------------------------
 
-These cases came from reading the built RTL and its measured results.
+These cases came from reading the built RTL, its measured results and the
+specification written with it.
 
 .. list-table::
    :header-rows: 1
@@ -235,3 +236,32 @@ These cases came from reading the built RTL and its measured results.
      - A check that finds a path due re-arms within ``pcap``, the least
        probe interval.
      - ``rto_paths8``, ``rto_paths1`` (phase 7)
+   * - B-4
+     - In the 8-path build a create issues eight micro-ops back to back and
+       no timer op comes between them. With creates waiting, feedback can
+       get as little as one slot in 11 rather than one in 2, and every create that issues
+       while a timer op is owed holds it up to seven cycles more, which
+       ``TimerBound`` did not count.
+     - medium
+     - The specification now states that a create is never split, that
+       waiting feedback keeps one slot in ``Paths`` + 3 while creates wait,
+       and that each create adds ``Paths`` - 1 cycles to ``TimerSlack`` and
+       ``TimerBound`` (82,172 cycles at 4,096 flows, eight paths and one
+       create in 150 cycles). The arbiter is unchanged.
+     - ``rto_paths8``, ``rto_paths1`` (phase 8). ``TimerSlack`` with
+       creates has no test, because phase 5 issues no commands.
+   * - B-5
+     - One profile with ``rto_ns`` 1 ms and ``probe_ns`` 4 ms, and a path
+       that fails at t with no other path in flight. Checks that find no
+       path due re-arm within ``cap``, so they come near t + 1, 2 and 3 ms
+       before the probe check at t + 4 ms, where the specification promised
+       no extra check for ``probe_ns`` at or above ``rto_ns``. Even with
+       ``probe_ns`` equal to ``rto_ns`` the check at a re-arm within
+       ``pcap`` comes before the next deadline of the path that the timer op
+       failed or timed out.
+     - low
+     - The specification now lists the checks that find no path due and
+       when each arises, with the example above. The RTL is unchanged.
+     - none. The model of ``rto_paths8`` and ``rto_paths1`` applies the
+       same re-arm rules and flags only checks before them, and the
+       top-level scoreboard keeps no model value for ``COUNTER[32]``.

@@ -162,6 +162,8 @@ the target says otherwise.
 | timer ops' share of event-lane slots, 4,096 flows, 8 paths, all armed | fits the 5% slack | 1.06% | `rto_paths8` |
 | timer check and timeout after the deadline, 4,096 flows due together, 8 paths all timed out, full feedback load (unit) | within `TimerBound`, 78,336 cycles | check 74,109, timeout 74,142 cycles; feedback kept 52.3% of slots meanwhile | `rto_paths8` |
 | the same, 1,024 flows, 1 path | within `TimerBound`, 5,632 cycles | check 4,486, timeout 4,506 cycles | `rto_paths1` |
+| timer check and timeout after the deadline, 4,096 flows due together, 8 paths, a create waiting from every 150 cycles (unit) | within 82,172 cycles (`TimerBound` plus 7 cycles per create) | check 77,624, timeout 77,665 cycles; feedback kept 49.4% of slots meanwhile | `rto_paths8` |
+| the same, 1,024 flows, 1 path | within `TimerBound`, 5,632 cycles | check 4,485, timeout 4,505 cycles | `rto_paths1` |
 | failed path (use case 4): timeouts to quarantine, data on the path while down, probe to active (default build) | failed at the third timeout, none, returns on a successful probe | third timeout, 0 data grants, 2,201 cycles after the answered probe | `top_paths_fail` |
 | all eight paths failed (default build) | probe grants only, no hang, data resumes on the healed path | 47 probe grants and 0 data grants in 47,104 cycles; healed path active 7,309 cycles after healing | `top_paths_all_fail` |
 | quiet path granted at 1,995 us, RTO 1 ms, checked near 2,000 us | no timeout, ACK at 2,010 us accepted | 0 timeouts of path 3, ACK accepted | `top_quiet_path` |
@@ -347,6 +349,11 @@ failures.
   assumes `cap` above it and a lane not stalled by the grant port, replays or
   spill ops, and it is measured only at the unit, with a stand-in for the
   lane's pipeline (`rto_paths8`, `rto_paths1`).
+- No timer op is issued between the micro-ops of a create, so with more than
+  one path each create that issues while a timer op is owed adds up to
+  `Paths` - 1 cycles to both timer bounds. At one create in 150 cycles they
+  become 8,598 and 82,172 cycles at 4,096 flows and eight paths. The larger is
+  measured in `rto_paths8`, the smaller is not run with creates.
 - The write-channel rule (beats before the address handshake) and the timer
   share are checked at the unit (`hmem_*`, `evt_small`, `evt_full`,
   `rto_paths1`, `rto_paths8`). At the top, `top_throughput`,
@@ -358,7 +365,9 @@ failures.
   no beat is yet taken before its address.
 - While timer ops fall behind, feedback gets one slot in two, so a mass
   timeout (every flow and path at once) halves feedback acceptance for up to
-  `TimerBound` cycles (52.3% of slots in `rto_paths8`). Use case 1 has no such
+  `TimerBound` cycles (52.3% of slots in `rto_paths8`). With creates waiting
+  as well, feedback is only sure of one slot in `Paths` + 3 (49.4% in
+  `rto_paths8` at one create in 150 cycles). Use case 1 has no such
   backlog, and `top_throughput` and `top_paths_throughput` are the check.
 - A stalled path in `top_badfb` would be cleared by a timeout, but the test
   profile's `rto_ns` (1 ms) is longer than its 200,000-cycle runs. Seeds 1 to
