@@ -855,10 +855,76 @@ at T - 24 or earlier. A blocked or idle flow woken by an event needs the
 attention server as well, and its wake latency is measured but has no
 figure of its own.
 
-A gap that falls by more than a quarter while a flow waits in the wheel moves
-its due time earlier, to ``(v_last + budget_last * gap) >> 24`` from the last
-grant's start and budget. A reschedule the wheel refuses leaves the old due
-time and counts in ``COUNTER[24]``.
+Probe requests and gap falls
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every decision of a flow (a pop from the wheel, a wake, a command) reads
+PARAM four cycles before it retires. A probe request, or a gap that falls by
+more than a quarter, published at cycle T reaches the flow at the first
+decision that reads PARAM at T or later:
+
+=========================================  ===================================================
+Flow at cycle T                            Next decision that reads PARAM
+=========================================  ===================================================
+idle or blocked                            the wake by the attention server
+in a decision that has not yet read PARAM  that decision
+in a decision that has read PARAM and      the pop of the node that decision inserts, which
+leaves the flow in the wheel, before its   is due at once rather than at the new due, so the
+retire cycle                               pop follows within one round trip (12 cycles)
+in the retire cycle of such a decision,    the pop of a node due at once, made by the
+or waiting in the wheel                    attention server when ``v >> 24`` is more than 8
+                                           cycles after ``now`` as the attention op issues,
+                                           else the pop at the flow's own due
+=========================================  ===================================================
+
+A pop that comes before ``v >> 24`` (an early pop) issues no data grant. It
+sends a pending probe grant, if there is one, and reinserts the flow at the
+earlier of ``v >> 24`` and ``(v_last + budget_last * gap) >> 24``, with the gap
+it reads and the start and budget of the flow's last data grant, and that
+value becomes ``v``. So a flow waiting in the wheel sends its probe grant
+within one round trip of that pop, and a gap fall moves its due earlier as
+the last grant's start and budget give. Moving a node to a new due takes a
+fresh wheel node. When the wheel refuses it (``COUNTER[24]``), the flow keeps
+its old due and the probe request or gap fall waits for that pop.
+
+Holds of class choice
+^^^^^^^^^^^^^^^^^^^^^
+
+The grant lane pops the class ready lists every clock that a class is ready,
+the lane has room and ``m_gnt_tready`` was high in the cycle before. Class
+choice is held for every flow in two cases only:
+
+=============================================  ==========================================
+Cause                                          Longest hold
+=============================================  ==========================================
+a command or spill op on a flow that waits in  12 cycles: pops in flight return, the op
+the wheel                                      runs, and a create or install hands the
+                                               wheel a node due at once
+an attention op that moves a node to a new     4 cycles, from three cycles after the op
+due                                            issues until the wheel takes the node
+=============================================  ==========================================
+
+Both figures assume that ``m_gnt_tready`` stays high and that the wheel takes
+the insertions queued ahead (its insertion port is low for at most one cycle
+per coarse period and three after a free). After either hold, class choice
+runs for at least 8 cycles before either cause may hold it again. The pattern
+of doorbells, publishes, probe requests and commands does not change these
+figures. A publish that meets a decision after its PARAM read and before its
+retire cycle costs one more pop of that flow and holds nothing. One in the
+retire cycle, like one while the flow waits, costs an attention op and at
+most the second hold. A doorbell that meets a decision costs nothing.
+
+Data-grant bound
+^^^^^^^^^^^^^^^^
+
+Let a live flow have backlog, an open path and ``now >= v >> 24``, with
+``m_gnt_tready`` high. When no other flow is due in the lane and no command
+runs, its data grant is on ``m_gnt`` within 19 cycles, and one probe grant of
+the flow may go out first within that bound. With other flows due, it
+waits behind them in its class ready list, one pop per clock, and behind the
+turns of the other classes under deficit round robin. Two flows whose every
+decision meets a doorbell and a publish in its retire cycle leave a third
+flow of 100 Gb/s every grant spacing within 32 cycles of ``budget * gap``.
 
 Ordering where requests meet
 ----------------------------
