@@ -825,6 +825,14 @@ Path choice among open paths follows "Path choice (path unit)"; without the
 path unit every grant uses path 0. A pending probe request takes the place of
 a data grant ("Probe grants").
 
+A live flow that pops before ``v >> 24`` (an early pop) gets no data grant,
+whatever its backlog and paths. Such pops follow the moves of "Latency" (a
+flow made due at once to read a new PARAM entry). The pop computes ``v' =
+start_last + budget_last * gap`` from the start and budget of the flow's last data
+grant and the gap it reads, takes ``v = v'`` when ``v' >> 24`` is earlier than
+``v >> 24`` (as a signed difference), and reinserts the flow at the new ``v >>
+24``. It sends a pending probe grant as any decision does.
+
 Virtual time
 ~~~~~~~~~~~~
 
@@ -879,7 +887,7 @@ or waiting in the wheel                    attention server when ``v >> 24`` is 
 
 A pop that comes before ``v >> 24`` (an early pop) issues no data grant. It
 sends a pending probe grant, if there is one, and reinserts the flow at the
-earlier of ``v >> 24`` and ``(v_last + budget_last * gap) >> 24``, with the gap
+earlier of ``v >> 24`` and ``(start_last + budget_last * gap) >> 24``, with the gap
 it reads and the start and budget of the flow's last data grant, and that
 value becomes ``v``. So a flow waiting in the wheel sends its probe grant
 within one round trip of that pop, and a gap fall moves its due earlier as
@@ -1141,15 +1149,16 @@ value becomes ``probe_seq``. The value last sent is 0 at create on every path.
 Requests that reach the grant lane before the first of them is sent make one
 probe grant.
 
-A decision is made when a live flow comes due from the wheel and is not early,
-when an idle or blocked flow is woken, and when a flow waiting in the wheel
-receives attention. In the first two the probe grant takes the place of the
-data grant of the decision, and the flow returns to its class ready list, due
-at once, if it has work left (backlog with an open path, or another pending
-probe). Otherwise it goes idle with no backlog and blocked with backlog. A flow
-waiting in the wheel sends the probe and keeps its due time. The event lane
-gives the flow attention with every probe request, whatever the flow's run
-state, so a flow with no open path, or with no backlog, gets its probes too.
+A decision is made when a live flow pops from the wheel and when an idle or
+blocked flow is woken. In a wake, or a pop at or after ``v >> 24``, the probe
+grant takes the place of the data grant of the decision, and the flow returns
+to its class ready list, due at once, if it has work left (backlog with an open
+path, or another pending probe). Otherwise it goes idle with no backlog and
+blocked with backlog. An early pop (before ``v >> 24``) sends the probe and
+keeps its due time ("Grant decision"). The event lane gives the flow attention
+with every probe request, whatever the flow's run state, so a flow with no
+open path, or with no backlog, gets its probes too. "Latency" says when a
+request published while the flow waits in the wheel reaches it.
 
 Probe grants are counted in ``COUNTER[22]`` when they transfer, and not in
 ``COUNTER[21]`` or ``COUNTER[26]``. A destroyed flow sends no probes.

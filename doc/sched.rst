@@ -35,6 +35,10 @@ Stage S0 takes at most one op per clock, in this order:
    empty);
 #. an attention op in a cycle that nothing above uses.
 
+An attention op on a scheduled flow is a touch (see "Touch"). It issues only
+when no other touch is active, no command or spill op owns a scheduled slot,
+no reschedule is queued and the pop turn is over.
+
 S0 issues the reads of PACE and DOORBELL_COUNT for the op's slot, and S1 those
 of PARAM_FLOW and PARAM_PATH. An op issues only when the bank of its slot can take a read, the
 lane is not held and the grant and insertion queues have room for every op in
@@ -83,7 +87,9 @@ A decision takes one of these forms:
 Found                               Result
 ==================================  ===============================================
 slot not live                       idle, dropped
-pop with ``v`` ahead of ``now``     reinserted at its own due ``v >> 24``
+pop with ``v`` ahead of ``now``     early pop: pending probe sent, reinserted at
+                                    the earlier of ``v >> 24`` and the due from
+                                    the gap read now (see below)
 probe request not yet sent          probe grant, then reinserted at ``now`` if
                                     data or another probe waits, else idle or
                                     blocked as below
@@ -94,6 +100,15 @@ otherwise                           grant, reinserted at ``v >> 24`` of the new 
 
 An attention op on an idle or blocked flow (a wake) decides the same way
 except that it never finds an early node and starts from ``max(v, now)``.
+
+An early pop takes the multiplier operand and the start time of a reschedule:
+``last_budget`` in S2 and ``last_start`` in S3, so S4 holds ``last_start +
+last_budget x gap`` with the gap just read. Retire compares its integer part
+with the stored due, writes the new ``v`` to PACE only when it is earlier, and
+inserts at the earlier of the two. Early pops go through the insertion queue,
+as reschedules do, to keep that compare off the wheel's input. Whether a pop
+is early is known from ``v - now`` in S1 and carried as a flag, which keeps the
+compare off the multiplier's operand path in S2.
 
 Path choice
 ~~~~~~~~~~~
@@ -128,10 +143,10 @@ credits alone and records ``probe_seq`` as sent.
 A pop or a wake that finds a pending probe sends it instead of the data grant.
 The flow then returns to its ready list at ``now_i`` when it has backlog with an
 open path or a second pending probe, so the data grant follows one round trip
-later. An attention op on a scheduled flow sends a pending probe too, beside its
-reschedule check, and the node in the wheel stays. A probe therefore leaves
-within the attention latency whatever the run state, and a flow with every path
-failed is woken for each request and returns to blocked or idle after it.
+later. An early pop sends a pending probe and keeps its due. A flow waiting in
+the wheel is brought to such a pop by a revisit or a touch (below), so its
+probe leaves one round trip after that. A flow with every path failed is woken
+for each request and returns to blocked or idle after it.
 
 Cancel rule
 ~~~~~~~~~~~
@@ -161,47 +176,78 @@ The op read DOORBELL_COUNT in S0 and PARAM in S1, so it has not seen the write
 that came with the set. The flow has a node in the wheel or in the insertion
 queue, and the next op on the slot is the pop of that node. It issues at the
 earliest in the cycle after retire, so it reads the new count in S0 and the
-new PARAM entries in S1. A doorbell needs no more than that pop, and without
-the clear a doorbell in every retire cycle kept starting reschedule ops, which
-stop every pop while they wait and run. An event-lane publish can carry a probe
-request or a gap fall, which must reach a flow that waits in the wheel, and the
-attention port does not tell them from other publishes. Its set therefore
-stays and starts a reschedule op, and the pop turn (see "Reschedule") bounds
-what a publisher that hits every retire cycle costs the other flows.
+new PARAM entries in S1. A doorbell needs no more than that pop. An event-lane
+publish can carry a probe request or a gap fall, which must reach a flow that
+waits in the wheel, and the attention port does not tell them from other
+publishes, so its set survives and the server makes a touch.
 
 A command that found its flow idle or blocked and inserts it at ``now_i``
 because of attention clears the bit in the same way, as the pop of that node is
 the decision the wake asked for. A command or spill op that found the flow
 scheduled evaluated nothing, so it leaves the bit for the attention server.
 
-A set in S2 to S4 of an op that leaves the flow scheduled is cleared by the
-op's own S4 clear, as before the retire clear was added. A probe request or a
-gap fall published then takes effect at the flow's next pop, at most one grant
-spacing (budget x gap) later, rather than through a reschedule op.
+Revisit
+~~~~~~~
 
-Reschedule
-~~~~~~~~~~
+An event-lane set in S2, S3 or S4 of an op comes after the op's PARAM read and
+is cleared by its S4 clear. Each stage register carries a flag
+(``late_event``) that records such a set from the port-0 compare of the stage
+before. An op that inserts its flow and has the flag set at retire inserts it
+at ``now_i`` instead of its computed due. The flow then pops within a round
+trip, reads the new entry, and as an early pop sends the probe or moves its due
+for the gap. The flag comes from registers only, so the choice of due adds one
+select to the insertion path. A set in S5 is not caught this way, because its
+compare would sit between the event lane's run-state lookup and the wheel's
+insertion input. It survives the retire clear instead and leads to a touch.
 
-An attention op on a scheduled flow computes ``last_start + last_budget x
-gap``. If its integer part is earlier than the stored due, retire writes the
-new ``v`` to PACE and queues an insertion with ``whl_ins_resched_o`` set. A
-refused reschedule leaves the old node, and the flow pops at its old due with
-the lower ``v``.
+Touch
+~~~~~
 
-Such an op, and a command on a scheduled slot, share the slot with a live node
-in the wheel. Pops are therefore stopped while one of them waits to issue, is
-in the pipeline or has a reschedule in the insertion queue, and the op issues
-only when no pop is in flight. A live node can then never come back while its
-slot is owned by another op, and a reschedule always reaches the wheel before
-the node it replaces can be popped.
+An attention op on a scheduled flow is a touch. It reads PACE like any op and
+writes nothing: no PACE, no GRANTED, no path-choice row and no grant. When the
+flow is live and ``v >> 24`` is more than 8 cycles after the op's ``now``
+(``TouchLeadCycles``, judged in S1), retire queues an insertion due at
+``now_i`` with ``whl_ins_resched_o`` set. The wheel gives the slot a fresh node
+and makes the old one stale, and the early pop of the new node does the work
+the attention asked for. A flow due within 8 cycles is left to its own pop.
+A refused reschedule leaves the old node, and the request waits for its pop.
 
-After such an op retires, pops get a turn of 8 cycles (``PopTurnCycles``),
-counted once its reschedule has left the insertion queue. Class choice runs
-during the turn even when another owner waits, and no owner issues until the
-turn is over. Attention on scheduled flows, for example gap falls on many
-flows, therefore cannot stop the pops of every other flow for long. An owner
-holds the pops for about 10 cycles (the pops in flight, S0 to S5 and the
-reschedule), and the turn then gives class choice 8 cycles.
+The touch owns no state the pop could spoil, so it does not stop pops. The pop
+of its own node may return while it is in the pipeline. That pop issues beside
+the touch (the only case of a slot twice in the pipeline), and the touch then
+retires without writing the run state and drops its reschedule. The only
+hazard left is the wheel: a node judged live at the wheel's pop stage before
+the reschedule is taken, and returned after it, would leave two live nodes for
+one slot. A reschedule therefore leaves the insertion queue only while no pop
+is outstanding or returning (``pop_quiet``), and class choice is held from S3
+of a touch that will move its node until the reschedule has left the queue. A
+live pop of the touched slot that returns before that drops the reschedule at
+the head of the queue.
+
+One touch is active at a time, from its issue until its reschedule has left
+the queue or it retires without one. A touch that moved its node starts a pop
+turn of 8 cycles (``PopTurnCycles``), counted once its reschedule has left the
+queue, and no touch or owner op issues during the turn.
+
+Owner ops
+~~~~~~~~~
+
+A command or spill op on a scheduled slot writes PACE while the slot keeps its
+wheel node. Pops are stopped while one of them waits to issue, is in the
+pipeline or has a reschedule in the insertion queue, and the op issues only
+when no pop is in flight and no touch is active. A create or install that
+finds its slot scheduled queues a reschedule due at ``now_i``, because the
+node left by the previous flow of the slot can be far ahead of the new ``v``.
+With that, the node of a live scheduled flow is never due later than ``v >> 24``
+unless a reschedule was refused, which is what the touch's 8-cycle test relies
+on. After an owner op retires, pops get the same turn of 8 cycles.
+
+Class choice is held (``class_hold``) only for owner ops and for touches that
+move a node. The longest hold is 12 cycles for an owner op (up to three cycles
+for pops in flight, six in the pipeline and the reschedule of a create or
+install) and 4 for a touch (S3 to S5 and the queue head), as long as
+``m_gnt_tready_i`` and the wheel's insertion port stay high. Every hold is
+followed by a turn of at least 8 cycles of class choice.
 
 Run state and attention
 -----------------------
@@ -210,8 +256,9 @@ Run state and attention
 Change             Cause
 =================  ===========================================================
 to in pipeline     a live pop returns, or an attention or command op issues
-to scheduled       retire with an insertion, or retire of an attention or
-                   command op that found the flow scheduled
+to scheduled       retire with an insertion, or retire of a touch or a command
+                   op that found the flow scheduled, except a touch whose node
+                   popped meanwhile, which leaves the state to that pop
 to idle            retire with backlog 0, a dead slot or a destroy
 to blocked         retire with no open path
 =================  ===========================================================
@@ -219,12 +266,12 @@ to blocked         retire with no open path
 The server scans the bitmap from one past the last served slot. Its result is
 three cycles old, so S0 checks that the bit is still set and the slot is not in
 the pipeline. The bit is cleared when an attention op issues, again at S4 by a
-pop or attention op, and at retire by an op that leaves the flow scheduled,
-except a command or spill op that found it scheduled, where an event-lane set
-of that cycle survives (see "Cancel rule"). A
-command op does not clear it at S4, because a command does not decide whether
-the flow should run, and a wake set while a failed command was in the pipeline
-must survive for the flow created next.
+pop or attention op, and at retire by an op that leaves the flow scheduled
+(see "Cancel rule"). The retire clear drops a doorbell set of that cycle and
+keeps an event-lane set. A command or spill op that found the flow scheduled
+does not clear at retire. A command op does not clear at S4 either, because a
+command does not decide whether the flow should run, and a wake set while a
+failed command was in the pipeline must survive for the flow created next.
 Clearing at issue lets the next scan move on within the same 64-bit group.
 
 Lane model rules
@@ -251,7 +298,7 @@ G4    The event lane sets attention for a blocked or in-pipeline flow, and the
       compare of G1 applies.
 G5    An attention op issues only when its slot is not in the pipeline. The
       server waits on such a slot instead of clearing it. A scheduled slot
-      gets a reschedule op, which moves the node only to an earlier due.
+      gets a touch, which writes nothing and moves the node only to ``now_i``.
 G6    Each publisher looks up the run state in its write cycle, and the tables
       are write-first (see "Cancel rule"). ``atr_db`` does so since its
       attention moved from decide to the write cycle.
@@ -498,8 +545,15 @@ Test                      Checks
                           reinstall with a held count woken by the install
                           alone, evict of a flow waiting in the wheel whose
                           node is then freed without a grant, and its reinstall
-``sched_path8_*``         rate, gating, commands, mix, paths, probe, spill and
-                          storm with eight paths and the path unit
+``sched_late``            a probe request and a gap fall to an eighth, each
+                          written in S2, S3, S4 and S5 of the decision that
+                          sends a 1 Gb/s flow 12,600 cycles into the wheel: the
+                          probe grant within 24 cycles of that decision's
+                          retire (64 for S5), the data grant kept at its due,
+                          and the next data grant within 24 cycles of the due
+                          the gap fall gives
+``sched_path8_*``         rate, gating, commands, mix, paths, probe, spill,
+                          storm and late with eight paths and the path unit
 ========================  ======================================================
 
 The path reference in the testbench is written from the specification. It
@@ -509,9 +563,11 @@ grants arm the timer. Without the path unit it expects path 0 and no probe
 grant, so ``sched_probe`` checks there that a probe request is ignored.
 
 Concurrent assertions in the RTL cover the AXI4-Stream rules on ``m_gnt``,
-held completions and insertions, a slot in the pipeline at most once, pops
-only of scheduled slots, no pop beside an op that owns a scheduled slot, no
-pop while a reschedule is queued, an attention clear at retire only for an op
+held completions and insertions, a slot in the pipeline at most once except
+beside a touch, pops only of scheduled slots or of a slot held by a touch, no
+pop beside an owner op, no pop request while a reschedule is queued, a
+reschedule handed to the wheel only with no pop in flight, one touch at a time
+and no write by a touch, an attention clear at retire only for an op
 that leaves its slot scheduled and never beside the op's own set, the budget within the backlog, no data grant on
 a closed path, exactly one path chosen among the open ones, a probe grant only
 for a request not yet sent, with budget 0, recorded as sent and leaving PACE and

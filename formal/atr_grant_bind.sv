@@ -18,6 +18,8 @@ bind atr_sched atr_grant_sva #(
     .whl_pop_slot_i   (whl_pop_slot_i),
     .state_i          (u_state.state_q),
     .attn_i           (u_state.attn_q),
+    .touch_busy_i     (touch_busy_q),
+    .touch_slot_i     (touch_slot_q),
     .retire_i         (s5_valid_q),
     .retire_slot_i    (s5_q.slot),
     .retire_insert_i  (s5_result_q.insert),

@@ -502,6 +502,8 @@ module atr_grant_fv
       .whl_pop_slot_i   (whl_pop_slot),
       .state_i          (u_sched.u_state.state_q),
       .attn_i           (u_sched.u_state.attn_q),
+      .touch_busy_i     (u_sched.touch_busy_q),
+      .touch_slot_i     (u_sched.touch_slot_q),
       .retire_i         (u_sched.s5_valid_q),
       .retire_slot_i    (u_sched.s5_q.slot),
       .retire_insert_i  (u_sched.s5_result_q.insert),

@@ -29,6 +29,8 @@ module atr_grant_sva
     // internal
     input run_state_e  [              Flows-1:0] state_i,           // run state flops
     input logic        [              Flows-1:0] attn_i,            // attention bitmap
+    input logic                                  touch_busy_i,      // a touch holds touch_slot_i
+    input logic        [      FlowSlotWidth-1:0] touch_slot_i,
     input logic                                  retire_i,
     input logic        [      FlowSlotWidth-1:0] retire_slot_i,
     input logic                                  retire_insert_i,   // first insertion at retire
@@ -261,7 +263,9 @@ module atr_grant_sva
   assign retire_fresh_slot_free = !owned[retire_slot_i];
   assign take_from_retire = pend_q[whl_ins_slot_o] ||
                             (retire_fresh && retire_slot_i == whl_ins_slot_o);
-  assign live_pop_of_node = node_q[whl_pop_slot_i] && scheduled[whl_pop_slot_i];
+  // The pop of a node may return while a touch, which writes nothing, holds its slot.
+  assign live_pop_of_node = node_q[whl_pop_slot_i] && (scheduled[whl_pop_slot_i] ||
+                            (touch_busy_i && touch_slot_i == whl_pop_slot_i));
   assign scheduled_owned = (scheduled & ~owned) == '0;
   assign owned_scheduled = (owned & ~(scheduled | in_pipeline)) == '0;
   assign single_owner = (node_q & pend_q) == '0;

@@ -120,6 +120,7 @@ module atr_sched
     logic [CycleWidth-1:0]    now;
     logic [TsWidth-1:0]       time_ns;
     logic                     attn_hit;
+    logic                     late_event;  // event-lane set after the PARAM read
   } op_t;
 
   typedef struct packed {
@@ -128,7 +129,8 @@ module atr_sched
     logic                  insert;
     logic [CycleWidth-1:0] due;
     logic                  resched;
-    logic [CycleWidth-1:0] due_before;  // stored due, for the reschedule check
+    logic                  recompute;   // early pop, due is the one from the gap read now
+    logic [CycleWidth-1:0] due_before;  // stored due
     logic                  pace_we;
     pace_t                 pace;
     logic [Paths-1:0]      granted_we;
@@ -220,41 +222,62 @@ module atr_sched
                         3'(s4_valid_q && s4_q.kind == SchedCommand) +
                         3'(s5_valid_q && s5_q.kind == SchedCommand);
 
-  // A scheduled slot taken by an attention or command op keeps its wheel node, so no pop may
-  // be in flight while such an op is in the pipeline.
-  always_comb begin
-    owner_inflight = 1'b0;
-    if (s1_valid_q && s1_q.kind != SchedPop && s1_q.found == RunScheduled) owner_inflight = 1'b1;
-    if (s2_valid_q && s2_q.kind != SchedPop && s2_q.found == RunScheduled) owner_inflight = 1'b1;
-    if (s3_valid_q && s3_q.kind != SchedPop && s3_q.found == RunScheduled) owner_inflight = 1'b1;
-    if (s4_valid_q && s4_q.kind != SchedPop && s4_q.found == RunScheduled) owner_inflight = 1'b1;
-    if (s5_valid_q && s5_q.kind != SchedPop && s5_q.found == RunScheduled) owner_inflight = 1'b1;
-  end
-
   function automatic logic lane_kind(sched_op_e kind);
     return kind == SchedCommand || kind == SchedEvict || kind == SchedInstall;
   endfunction
+
+  // A command or spill op on a scheduled slot writes PACE while the slot keeps its wheel node,
+  // so no pop may be in flight while such an op is in the pipeline.
+  always_comb begin
+    owner_inflight = 1'b0;
+    if (s1_valid_q && lane_kind(s1_q.kind) && s1_q.found == RunScheduled) owner_inflight = 1'b1;
+    if (s2_valid_q && lane_kind(s2_q.kind) && s2_q.found == RunScheduled) owner_inflight = 1'b1;
+    if (s3_valid_q && lane_kind(s3_q.kind) && s3_q.found == RunScheduled) owner_inflight = 1'b1;
+    if (s4_valid_q && lane_kind(s4_q.kind) && s4_q.found == RunScheduled) owner_inflight = 1'b1;
+    if (s5_valid_q && lane_kind(s5_q.kind) && s5_q.found == RunScheduled) owner_inflight = 1'b1;
+  end
 
   function automatic logic attn_seen(logic [FlowSlotWidth-1:0] slot, logic [1:0] valid,
                                      logic [FlowSlotWidth-1:0] slots[2]);
     return (valid[0] && slots[0] == slot) || (valid[1] && slots[1] == slot);
   endfunction
 
+  // TOUCH STATE
+  logic                                   touch_issue;
+  logic                                   touch_retire;
+  logic                                   touch_popped;
+  logic                                   touch_cancel;
+  logic                                   touch_dropped;
+  logic                                   touch_leaves;
+  logic                                   touch_far;
+  logic                                   touch_hold;
+  logic                                   touch_busy_q;
+  logic                                   touch_queued_q;
+  logic                                   touch_cancel_q;
+  logic       [        FlowSlotWidth-1:0] touch_slot_q;
+
+  // INSERTION QUEUE HEAD
+  logic       [$clog2(InsertDepth+1)-1:0] resched_queued_q;
+  logic                                   head_resched;
+  logic       [        FlowSlotWidth-1:0] head_slot;
+  logic                                   head_drop;
+  logic                                   head_hold;
+
   // RUN STATE AND ATTENTION
-  logic       [FlowSlotWidth-1:0] look_slot    [2];
-  run_state_e                     look_state   [2];
-  logic                           look_attn    [2];
-  logic                           attn_found;
-  logic       [FlowSlotWidth-1:0] attn_slot;
-  logic                           take_pop;
-  logic                           take_attn;
-  logic                           s0_valid;
-  op_t                            s0_op;
-  logic                           retire;
-  run_state_e                     retire_state;
-  logic                           own_attn;
-  logic                           clear_retire;
-  logic                           pop_live;
+  logic       [        FlowSlotWidth-1:0] look_slot        [2];
+  run_state_e                             look_state       [2];
+  logic                                   look_attn        [2];
+  logic                                   attn_found;
+  logic       [        FlowSlotWidth-1:0] attn_slot;
+  logic                                   take_pop;
+  logic                                   take_attn;
+  logic                                   s0_valid;
+  op_t                                    s0_op;
+  logic                                   retire;
+  run_state_e                             retire_state;
+  logic                                   own_attn;
+  logic                                   clear_retire;
+  logic                                   pop_live;
 
   assign pop_live = whl_pop_valid_i && whl_pop_live_i;
 
@@ -270,6 +293,7 @@ module atr_sched
       .look_attn_o        (look_attn),
       .pop_busy_i         (pop_live),
       .pop_slot_i         (whl_pop_slot_i),
+      .pop_held_i         (touch_popped),
       .issue_busy_i       (take_cmd || take_attn),
       .issue_slot_i       (s0_op.slot),
       .retire_i           (retire),
@@ -341,6 +365,7 @@ module atr_sched
   logic lane_open;
   logic pop_quiet;
   logic owner_turn;
+  logic touch_open;
   logic cmd_ready_to_issue;
   logic attn_ready_to_issue;
   logic pop_ready_to_issue;
@@ -357,8 +382,10 @@ module atr_sched
   assign pop_quiet = (pop_outstanding_q == '0) && !whl_pop_valid_i;
 
   // An op on a scheduled slot also waits out the pop turn, in which class choice may pop in
-  // the issue cycle.
-  assign owner_turn = pop_quiet && (pop_turn_q == '0);
+  // the issue cycle. A touch needs no quiet wheel to issue, only to hand its reschedule over.
+  assign owner_turn = pop_quiet && (pop_turn_q == '0) && !touch_busy_q;
+  assign touch_open = !touch_busy_q && (pop_turn_q == '0) && !owner_inflight &&
+                      (resched_queued_q == '0);
 
   assign cmd_bank = pace_bank(FlowIdWidth'(look_slot[0]));
   assign attn_bank = pace_bank(FlowIdWidth'(attn_slot));
@@ -374,13 +401,14 @@ module atr_sched
 
   assign attn_ready_to_issue = attn_found && look_attn[1] && look_state[1] != RunPipeline &&
                                bank_open[attn_bank] &&
-                               (look_state[1] != RunScheduled || owner_turn);
+                               (look_state[1] != RunScheduled || touch_open);
 
   assign pop_ready_to_issue = pop_head_valid && bank_open[pop_bank];
 
-  // A command that cannot issue for want of completion room must not hold up the pops.
-  assign owner_waiting = (cmd_hold_q && look_state[0] == RunScheduled && lane_op_ready) ||
-                         (attn_found && look_attn[1] && look_state[1] == RunScheduled);
+  // A command that cannot issue for want of completion room, or that waits for a touch, must
+  // not hold up the pops.
+  assign owner_waiting = cmd_hold_q && look_state[0] == RunScheduled && lane_op_ready &&
+                         !touch_busy_q;
 
   assign attn_force = attn_wait_q == 6'(AttnForceCycles);
 
@@ -413,6 +441,49 @@ module atr_sched
   end
 
   assign s0_valid = take_cmd || take_pop || take_attn;
+
+  // TOUCH
+  // An attention op on a scheduled flow is a touch. Only one is active at a time, from its
+  // issue until its reschedule has left the insertion queue. The pop of its node may return
+  // meanwhile and is decided as usual, so the touch then moves nothing.
+  assign touch_issue = take_attn && look_state[1] == RunScheduled;
+  assign touch_retire = s5_valid_q && s5_q.kind == SchedResched;
+  assign touch_popped = touch_busy_q && pop_live && whl_pop_slot_i == touch_slot_q;
+  assign touch_cancel = touch_cancel_q || touch_popped;
+  assign touch_dropped = touch_retire && touch_cancel;
+  assign touch_leaves  = (touch_retire && !(s5_result_q.resched && !touch_cancel)) ||
+                         (touch_queued_q && head_resched && head_slot == touch_slot_q &&
+                          (head_drop || (whl_ins_valid_o && whl_ins_ready_i)));
+  assign touch_hold = touch_far || (touch_retire && s5_result_q.resched);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_busy_q   <= 1'b0;
+      touch_queued_q <= 1'b0;
+      touch_cancel_q <= 1'b0;
+    end else if (touch_issue) begin
+      touch_busy_q   <= 1'b1;
+      touch_queued_q <= 1'b0;
+      touch_cancel_q <= 1'b0;
+    end else begin
+      if (touch_popped) begin
+        touch_cancel_q <= 1'b1;
+      end
+      if (touch_retire && s5_result_q.resched && !touch_cancel) begin
+        touch_queued_q <= 1'b1;
+      end
+      if (touch_leaves) begin
+        touch_busy_q   <= 1'b0;
+        touch_queued_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (touch_issue) begin
+      touch_slot_q <= attn_slot;
+    end
+  end
 
   always_comb begin
     s0_op         = '0;
@@ -492,16 +563,21 @@ module atr_sched
   end
 
   always_ff @(posedge clk_i) begin
-    s1_q          <= s0_op;
-    s2_q          <= s1_q;
-    s3_q          <= s2_q;
-    s4_q          <= s3_q;
-    s5_q          <= s4_q;
-    s1_q.attn_hit <= s0_op.attn_hit;
-    s2_q.attn_hit <= s1_q.attn_hit || attn_seen(s1_q.slot, atn_valid_i, atn_slot_i);
-    s3_q.attn_hit <= s2_q.attn_hit || attn_seen(s2_q.slot, atn_valid_i, atn_slot_i);
-    s4_q.attn_hit <= s3_q.attn_hit || attn_seen(s3_q.slot, atn_valid_i, atn_slot_i);
-    s5_q.attn_hit <= s4_q.attn_hit || attn_seen(s4_q.slot, atn_valid_i, atn_slot_i);
+    s1_q            <= s0_op;
+    s2_q            <= s1_q;
+    s3_q            <= s2_q;
+    s4_q            <= s3_q;
+    s5_q            <= s4_q;
+    s1_q.attn_hit   <= s0_op.attn_hit;
+    s1_q.late_event <= 1'b0;
+    s2_q.late_event <= 1'b0;
+    s3_q.late_event <= atn_valid_i[0] && atn_slot_i[0] == s2_q.slot;
+    s4_q.late_event <= s3_q.late_event || (atn_valid_i[0] && atn_slot_i[0] == s3_q.slot);
+    s5_q.late_event <= s4_q.late_event || (atn_valid_i[0] && atn_slot_i[0] == s4_q.slot);
+    s2_q.attn_hit   <= s1_q.attn_hit || attn_seen(s1_q.slot, atn_valid_i, atn_slot_i);
+    s3_q.attn_hit   <= s2_q.attn_hit || attn_seen(s2_q.slot, atn_valid_i, atn_slot_i);
+    s4_q.attn_hit   <= s3_q.attn_hit || attn_seen(s3_q.slot, atn_valid_i, atn_slot_i);
+    s5_q.attn_hit   <= s4_q.attn_hit || attn_seen(s4_q.slot, atn_valid_i, atn_slot_i);
   end
 
   // S1 TO S4
@@ -520,6 +596,7 @@ module atr_sched
       .atn_slot_i (atn_slot_i),
       .s1_valid_i (s1_valid_q),
       .s2_valid_i (s2_valid_q),
+      .s3_valid_i (s3_valid_q),
       .s4_valid_i (s4_valid_q),
       .s5_valid_i (s5_valid_q),
       .s1_op_i    (s1_q),
@@ -532,11 +609,13 @@ module atr_sched
       .dc_rdata_i (dc_rdata_i),
       .profile_i  (profile_i),
       .restore_i  (restore_q),
-      .result_o   (s5_result_q)
+      .result_o   (s5_result_q),
+      .touch_far_o(touch_far)
   );
 
   // S5 RETIRE
   logic earlier;
+  logic revisit;
   logic insert_now;
   logic insert_direct;
   logic insert_queue;
@@ -544,8 +623,15 @@ module atr_sched
   logic [CycleWidth-1:0] insert_due;
   logic [ClassWidth-1:0] insert_class;
 
-  assign earlier = s5_result_q.resched && $signed(s5_result_q.due - s5_result_q.due_before) < 0;
-  assign retire = s5_valid_q;
+  // An early pop keeps the earlier of its two dues and writes v only when it moved.
+  assign earlier = s5_result_q.recompute && $signed(s5_result_q.due - s5_result_q.due_before) < 0;
+
+  // An insertion that saw the event lane set attention after the PARAM read makes the flow due
+  // at once, so its next pop reads the new probe request or gap.
+  assign revisit = s5_q.late_event;
+
+  // A touch overtaken by the pop of its own node leaves the slot to that pop.
+  assign retire = s5_valid_q && !touch_dropped;
   assign retire_state = s5_result_q.state;
   assign own_attn = s5_valid_q && s5_result_q.own_attn;
   assign pace_we = s5_valid_q && (s5_result_q.pace_we || earlier);
@@ -558,7 +644,7 @@ module atr_sched
   logic lane_on_scheduled;
 
   assign lane_on_scheduled = lane_kind(s5_q.kind) && s5_q.found == RunScheduled;
-  assign clear_retire = s5_valid_q && retire_state == RunScheduled && !lane_on_scheduled;
+  assign clear_retire = retire && retire_state == RunScheduled && !lane_on_scheduled;
 
   // An evict carries the row as it found it into the record and leaves the slot without a
   // live flow.
@@ -569,20 +655,31 @@ module atr_sched
     end
   end
 
-  assign insert_now   = s5_valid_q && (s5_result_q.insert || earlier);
-  assign insert_slot  = s5_q.slot;
-  assign insert_due   = s5_result_q.due;
+  assign insert_now = s5_valid_q && (s5_result_q.insert || (s5_result_q.resched && !touch_dropped));
+  assign insert_slot = s5_q.slot;
   assign insert_class = s5_result_q.pace.flow.class_id;
 
+  always_comb begin
+    if (s5_result_q.insert && revisit) begin
+      insert_due = now_i;
+    end else if (s5_result_q.recompute && !earlier) begin
+      insert_due = s5_result_q.due_before;
+    end else begin
+      insert_due = s5_result_q.due;
+    end
+  end
+
   // WHEEL INSERTION
-  // A reschedule always goes through the queue, so the compare that qualifies it stays off the
-  // wheel's input path.
+  // Reschedules and early pops always go through the queue, so the compare that picks the due
+  // stays off the wheel's input path.
   logic                                         ins_fifo_valid;
   logic                                         ins_fifo_ready;
   logic [FlowSlotWidth+CycleWidth+ClassWidth:0] ins_fifo_data;
 
-  assign insert_direct = s5_valid_q && s5_result_q.insert && !ins_fifo_valid;
-  assign insert_queue  = insert_now && (ins_fifo_valid || s5_result_q.resched || !whl_ins_ready_i);
+  assign insert_direct = s5_valid_q && s5_result_q.insert && !s5_result_q.recompute &&
+                         !ins_fifo_valid;
+  assign insert_queue = insert_now && (ins_fifo_valid || s5_result_q.resched ||
+                                       s5_result_q.recompute || !whl_ins_ready_i);
 
   atr_fifo #(
       .DEPTH(InsertDepth),
@@ -594,14 +691,23 @@ module atr_sched
       .in_ready_o (ins_fifo_ready),
       .in_data_i  ({insert_slot, insert_due, insert_class, s5_result_q.resched}),
       .out_valid_o(ins_fifo_valid),
-      .out_ready_i(whl_ins_ready_i),
+      .out_ready_i((whl_ins_valid_o && whl_ins_ready_i) || head_drop),
       .out_data_o (ins_fifo_data),
       .count_o    (insert_count)
   );
 
+  // A reschedule goes to the wheel only while no pop is in flight, so the wheel never judges
+  // the old node live before the reschedule and returns it after. Class choice is held
+  // meanwhile. A touch whose node has been popped in the meantime is dropped instead.
+  assign head_resched = ins_fifo_data[0];
+  assign head_slot = ins_fifo_data[FlowSlotWidth+CycleWidth+ClassWidth:CycleWidth+ClassWidth+1];
+  assign head_drop    = ins_fifo_valid && head_resched && touch_queued_q && head_slot == touch_slot_q &&
+                        touch_cancel;
+  assign head_hold = head_resched && !pop_quiet;
+
   always_comb begin
     if (ins_fifo_valid) begin
-      whl_ins_valid_o = 1'b1;
+      whl_ins_valid_o = !head_drop && !head_hold;
       {whl_ins_slot_o, whl_ins_due_o, whl_ins_class_o, whl_ins_resched_o} = ins_fifo_data;
     end else begin
       whl_ins_valid_o   = insert_direct;
@@ -687,14 +793,14 @@ module atr_sched
 
   // A reschedule still queued for the wheel names the old node, so that node must not be popped
   // before the reschedule arrives.
-  logic [$clog2(InsertDepth+1)-1:0] resched_queued_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resched_queued_q <= '0;
     end else begin
       resched_queued_q <= resched_queued_q + (insert_queue && s5_result_q.resched) -
-                          (whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o);
+                          ((whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o) ||
+                           head_drop);
     end
   end
 
@@ -840,8 +946,11 @@ module atr_sched
   // waiting owner may stop them again, so attention on scheduled flows cannot hold every other
   // flow off.
   logic owner_retire;
+  logic class_hold;  // every class held, for an op that shares a slot with its wheel node
 
-  assign owner_retire = s5_valid_q && s5_q.kind != SchedPop && s5_q.found == RunScheduled;
+  assign owner_retire = (s5_valid_q && lane_kind(
+      s5_q.kind
+  ) && s5_q.found == RunScheduled) || (touch_retire && s5_result_q.resched && !touch_cancel);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -853,8 +962,9 @@ module atr_sched
     end
   end
 
-  assign drr_enable = init_done_q && !owner_inflight && (!owner_waiting || pop_turn_q != '0) &&
-                      (resched_queued_q == '0) &&
+  assign class_hold = owner_inflight || (owner_waiting && pop_turn_q == '0) || touch_hold ||
+                      (resched_queued_q != '0);
+  assign drr_enable = init_done_q && !class_hold &&
                       (32'(pop_fifo_count) + 32'(pop_outstanding_q) < PopDepth);
 
   atr_sched_drr u_drr (
@@ -884,9 +994,23 @@ module atr_sched
 `ifndef SYNTHESIS
   logic s0_slot_in_flight;
 
-  assign s0_slot_in_flight = (s1_valid_q && s1_q.slot == s0_op.slot) ||
-      (s2_valid_q && s2_q.slot == s0_op.slot) || (s3_valid_q && s3_q.slot == s0_op.slot) ||
-      (s4_valid_q && s4_q.slot == s0_op.slot) || (s5_valid_q && s5_q.slot == s0_op.slot);
+  // A touch writes nothing, so the pop of its node may issue beside it.
+  function automatic logic holds_slot(logic valid, sched_op_e kind, logic [FlowSlotWidth-1:0] slot,
+                                      logic [FlowSlotWidth-1:0] issue_slot);
+    return valid && slot == issue_slot && kind != SchedResched;
+  endfunction
+
+  assign s0_slot_in_flight = holds_slot(
+      s1_valid_q, s1_q.kind, s1_q.slot, s0_op.slot
+  ) || holds_slot(
+      s2_valid_q, s2_q.kind, s2_q.slot, s0_op.slot
+  ) || holds_slot(
+      s3_valid_q, s3_q.kind, s3_q.slot, s0_op.slot
+  ) || holds_slot(
+      s4_valid_q, s4_q.kind, s4_q.slot, s0_op.slot
+  ) || holds_slot(
+      s5_valid_q, s5_q.kind, s5_q.slot, s0_op.slot
+  );
 
   logic arm_written;
 
@@ -915,6 +1039,10 @@ module atr_sched
   `ATR_ASSERT(PopNeverEarly_A, pop_live |-> $signed(now_i - whl_pop_due_i) >= 0)
   `ATR_ASSERT(NoPopBesideOwner_A, owner_inflight |-> !whl_pop_valid_o && !whl_pop_valid_i)
   `ATR_ASSERT(NoPopBesideReschedule_A, resched_queued_q != '0 |-> !whl_pop_valid_o)
+  `ATR_ASSERT(ReschedWhenQuiet_A, whl_ins_valid_o && whl_ins_resched_o |-> pop_quiet)
+  `ATR_ASSERT(TouchWritesNothing_A,
+              touch_retire |-> !pace_we && gr_we_o == '0 && !s5_result_q.grant && !s5_result_q.cpl)
+  `ATR_ASSERT(TouchAlone_A, touch_issue |-> !touch_busy_q)
   `ATR_ASSERT(SlotOncePerPipeline_A, s0_valid |-> !s0_slot_in_flight)
   `ATR_ASSERT(ArmWithGranted_A, arm_valid_o |-> arm_written)
   `ATR_ASSERT(ProbeBudgetZero_A,

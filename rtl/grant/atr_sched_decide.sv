@@ -21,6 +21,7 @@ module atr_sched_decide
     // ops in S1 to S5
     input  logic                               s1_valid_i,
     input  logic                               s2_valid_i,
+    input  logic                               s3_valid_i,
     input  logic                               s4_valid_i,
     input  logic                               s5_valid_i,
     // The ops travel whole, the early stages read only a few of their fields, and the evict's
@@ -46,7 +47,8 @@ module atr_sched_decide
     /* verilator lint_off UNUSEDSIGNAL */
     input  sched_restore_t                     restore_i,                 // held until S5
     /* verilator lint_on UNUSEDSIGNAL */
-    output result_t                            result_o                   // S5
+    output result_t                            result_o,                  // S5
+    output logic                               touch_far_o                // S3 or S4
 );
 
   localparam int unsigned PathIdxWidth = (Paths > 1) ? $clog2(Paths) : 1;
@@ -55,6 +57,7 @@ module atr_sched_decide
   localparam int unsigned LowWidth = VtimeWidth / 2;  // v + budget x gap, first half in S3
   localparam int unsigned HighWidth = VtimeWidth - LowWidth;
   localparam logic [PosWidth+1:0] Wrap = (PosWidth + 2)'(1) << PosWidth;
+  localparam int unsigned TouchLeadCycles = 8;
 
   // TYPES
   // Path-choice row of a slot: credits and the probe sequence last sent, per path.
@@ -90,6 +93,8 @@ module atr_sched_decide
     logic [ProfileWidth-1:0] profile;
     logic [PosWidth-1:0]     backlog;
     logic [CycleWidth-1:0]   vdiff;    // v - now, integer parts
+    logic                    early;    // a pop that comes before v
+    logic                    ahead;    // v more than TouchLeadCycles ahead
   } read_t;
 
   typedef struct packed {
@@ -106,7 +111,8 @@ module atr_sched_decide
     logic [4:0]                         shift_amount;
     logic [CycleWidth-1:0]              floor;
     logic [CycleWidth-1:0]              floor_diff;    // v - floor, integer parts
-    logic [CycleWidth-1:0]              vdiff;
+    logic                               early;
+    logic                               ahead;
     path_gate_t                         paths;
   } gate_t;
 
@@ -120,6 +126,7 @@ module atr_sched_decide
     logic [PathIdxWidth-1:0] path;
     logic                    zero;
     logic                    early;
+    logic                    ahead;
     logic [BudgetWidth-1:0]  budget;
     logic [VtimeWidth-1:0]   start;
     logic [LowWidth-1:0]     vtime_low;   // v + budget x gap, low half done
@@ -197,6 +204,8 @@ module atr_sched_decide
     s1_read.profile = pace.flow.profile;
     s1_read.backlog = dc_rdata_i - pace.flow.granted;
     s1_read.vdiff = pace.flow.vtime[VtimeWidth-1:DueLsb] - s1_op_i.now;
+    s1_read.early = s1_op_i.kind == SchedPop && $signed(s1_read.vdiff) > 0;
+    s1_read.ahead = $signed(s1_read.vdiff) > $signed(CycleWidth'(TouchLeadCycles));
     for (int unsigned p = 0; p < Paths; p++) begin
       s1_read.enabled[p] = p < 32'(pace.flow.npaths);
     end
@@ -225,7 +234,8 @@ module atr_sched_decide
     end
     s2_gate.quantum_log2 = quantum_log2_eff(profile.quantum_log2);
     s2_gate.backlog = r.backlog;
-    s2_gate.vdiff = r.vdiff;
+    s2_gate.early = r.early;
+    s2_gate.ahead = r.ahead;
     // Inflight G - C below the window W, without a subtract ahead of the compare. The excess
     // G - C - W is exact in 34 bits, and when C is ahead of G the inflight count has wrapped
     // by 2^32.
@@ -255,7 +265,9 @@ module atr_sched_decide
     end
     s2_gate.big  = (r.backlog >> s2_gate.quantum_log2) != '0;
     s2_gate.zero = r.backlog == '0;
-    if (s2_op_i.kind == SchedResched) begin
+    // An early pop takes the last grant's budget and start again, with the gap as published
+    // now, so a gap fall moves its due earlier.
+    if (r.early) begin
       s2_gate.shift        = r.pace.flow.last_budget[16];
       s2_gate.shift_amount = 5'd16;
     end else begin
@@ -269,7 +281,7 @@ module atr_sched_decide
       s2_gate.floor      = s2_op_i.now - CycleWidth'(profile.burst_cycles);
       s2_gate.floor_diff = r.vdiff + CycleWidth'(profile.burst_cycles);
     end
-    mul_operand = (s2_op_i.kind == SchedResched) ? r.pace.flow.last_budget[15:0] : r.backlog[15:0];
+    mul_operand = r.early ? r.pace.flow.last_budget[15:0] : r.backlog[15:0];
   end
 
   // Budget times gap as two 16x16 halves, registered into S3.
@@ -315,15 +327,16 @@ module atr_sched_decide
     s3_budget.zero = g.zero;
     s3_budget.backlog = g.backlog;
     s3_budget.open = g.open;
-    s3_budget.early = (s3_op_i.kind == SchedPop) && $signed(g.vdiff) > 0;
-    if (s3_op_i.kind == SchedResched) begin
+    s3_budget.early = g.early;
+    s3_budget.ahead = g.ahead;
+    if (g.early) begin
       s3_budget.budget = g.pace.flow.last_budget;
     end else if (g.big) begin
       s3_budget.budget = BudgetWidth'(1'b1) << g.quantum_log2;
     end else begin
       s3_budget.budget = BudgetWidth'(g.backlog);
     end
-    if (s3_op_i.kind == SchedResched) begin
+    if (g.early) begin
       s3_budget.start = g.pace.flow.last_start;
     end else if ($signed(g.floor_diff) < 0) begin
       s3_budget.start = {g.floor, FracWidth'(0)};
@@ -457,9 +470,14 @@ module atr_sched_decide
         if (!pace.flow.live) begin
           s4_result.state = RunIdle;
         end else if (b.early) begin
+          // Retire keeps the earlier of the stored due and the one from the gap read now, and
+          // writes v only when it moved. A pending probe goes out and the node's due stays.
           s4_result.insert = 1'b1;
-          s4_result.due = due_stored;
+          s4_result.recompute = 1'b1;
+          s4_result.due = vtime_next[VtimeWidth-1:DueLsb];
           s4_result.state = RunScheduled;
+          s4_result.pace.flow.vtime = vtime_next;
+          probe_grant = b.paths.probe;
         end else if (b.paths.probe) begin
           // A probe takes the place of the data grant and leaves G, Gf and v alone. The flow
           // is back in its ready list at once if data or another probe waits.
@@ -502,15 +520,13 @@ module atr_sched_decide
         end
       end
 
-      // A probe request on a scheduled flow goes out here rather than wait for the pop, and the
-      // node in the wheel stays as it is.
+      // Attention on a flow that waits in the wheel writes nothing. When v is far ahead the
+      // node moves to now, and its early pop reads the tables again.
       SchedResched: begin
         s4_result.state = RunScheduled;
-        if (pace.flow.live) begin
+        if (pace.flow.live && b.ahead) begin
           s4_result.resched = 1'b1;
-          s4_result.due = vtime_next[VtimeWidth-1:DueLsb];
-          s4_result.pace.flow.vtime = vtime_next;
-          probe_grant = b.paths.probe;
+          s4_result.due = now_i;
         end
       end
 
@@ -539,6 +555,11 @@ module atr_sched_decide
         s4_choice_we = PathEn;
         s4_result.state = (s4_op_i.found == RunScheduled) ? RunScheduled : RunIdle;
         s4_result.own_attn = 1'b1;
+        // The node left by the previous flow of the slot may be far ahead of the new v.
+        if (s4_op_i.found == RunScheduled) begin
+          s4_result.resched = 1'b1;
+          s4_result.due = now_i;
+        end
       end
 
       SchedCommand: begin
@@ -563,6 +584,10 @@ module atr_sched_decide
               s4_result.granted_we = '1;
               s4_choice_we = PathEn;
               s4_choice = '0;
+              if (s4_op_i.found == RunScheduled) begin
+                s4_result.resched = 1'b1;
+                s4_result.due = now_i;
+              end
             end
             CmdModify: begin
               s4_result.pace.flow.profile  = cmd.profile;
@@ -608,6 +633,11 @@ module atr_sched_decide
     end
   end
 
+  // A touch that will move its node holds class choice from S3, so that no pop is in flight
+  // when the reschedule reaches the wheel.
+  assign touch_far_o = (s3_valid_i && s3_op_i.kind == SchedResched && s3_gate_q.ahead) ||
+                       (s4_valid_i && s4_op_i.kind == SchedResched && s4_budget_q.ahead);
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic                    budget_in_backlog;
@@ -631,8 +661,7 @@ module atr_sched_decide
       s4_budget_q.paths.row.sent[probe_path] != s4_budget_q.paths.probe_seq[probe_path];
   assign probe_recorded = s4_choice_we &&
       s4_choice.sent[probe_path] == s4_budget_q.paths.probe_seq[probe_path];
-  assign probe_leaves_pace = s4_result.granted_we == '0 && !s4_result.arm &&
-      (s4_op_i.kind == SchedResched || !s4_result.pace_we);
+  assign probe_leaves_pace = s4_result.granted_we == '0 && !s4_result.arm && !s4_result.pace_we;
   assign arm_on_empty = s4_result.grant && s4_result.granted_we[s4_budget_q.path] &&
       s4_budget_q.empty;
 `endif

@@ -18,6 +18,7 @@ module atr_sched_state
     // run-state writes
     input logic pop_busy_i,  // live node popped
     input logic [FlowSlotWidth-1:0] pop_slot_i,
+    input logic pop_held_i,  // the popped slot is held by a touch op
     input logic issue_busy_i,  // attention or command issued
     input logic [FlowSlotWidth-1:0] issue_slot_i,
     input logic retire_i,
@@ -132,7 +133,7 @@ module atr_sched_state
   );
 
   // ASSERTIONS
-  `ATR_ASSERT(PopOfScheduled_A, pop_busy_i |-> state_q[pop_slot_i] == RunScheduled)
+  `ATR_ASSERT(PopOfScheduled_A, pop_busy_i |-> state_q[pop_slot_i] == RunScheduled || pop_held_i)
   `ATR_ASSERT(IssueNotBusy_A, issue_busy_i |-> state_q[issue_slot_i] != RunPipeline)
   `ATR_ASSERT(RetireFromPipeline_A, retire_i |-> state_q[retire_slot_i] == RunPipeline)
   `ATR_ASSERT(RetireNotPipeline_A, retire_i |-> retire_state_i != RunPipeline)

@@ -348,6 +348,7 @@ task automatic scenario_commands();
   longint unsigned first;
   longint unsigned expected;
   int unsigned gap_fast;
+  int unsigned resched_before;
 
   // failed commands pass in order
   set_profile(3, rate_profile(Rate1G, 12, 256));
@@ -412,6 +413,7 @@ task automatic scenario_commands();
   command(CmdDestroy, flow, 1, 0, 0);
 
   // reschedule when the gap falls while the flow waits
+  resched_before = reschedules;
   flow = 11;
   command(CmdCreate, flow, 1, 3, 0);
   doorbell(flow, 1 << 20);
@@ -428,7 +430,8 @@ task automatic scenario_commands();
            list[1].cycle - first, expected - first);
   check(list[1].cycle + 2 >= expected && list[1].cycle <= expected + 24,
         "second grant at the rescheduled due");
-  check(reschedules == 1 && refused == 0, $sformatf("%0d reschedules", reschedules));
+  check(reschedules - resched_before == 1 && refused == 0,
+        $sformatf("%0d reschedules", reschedules - resched_before));
 endtask
 
 // RANDOM MIX
@@ -528,6 +531,7 @@ task automatic scenario_mix();
   end
   $display("mix: %0d grants, %0d reschedules, %0d refused, %0d completions", grant_total,
            reschedules, refused, cpl_seen);
+  $display("mix: longest class-choice hold %0d cycles", hold_longest);
   check(grant_total > 1000, "mix produced grants");
 endtask
 
@@ -617,6 +621,11 @@ endtask
 // Publishes the reference's view of the flow to PARAM_FLOW and every PARAM_PATH entry in one
 // write, with attention for the run states set in wake.
 task automatic publish_ref(int unsigned flow, logic [3:0] wake);
+  pub_queue[0].push_back(ref_item(flow, wake));
+  drain_publishers();
+endtask
+
+function automatic pub_t ref_item(int unsigned flow, logic [3:0] wake);
   pub_t item;
   atr_model_flow f;
   f = model.flows[flow];
@@ -636,9 +645,8 @@ task automatic publish_ref(int unsigned flow, logic [3:0] wake);
     item.pp[p].probe_seq = path_ref[flow].probe_seq[p];
   end
   item.wake = wake;
-  pub_queue[0].push_back(item);
-  drain_publishers();
-endtask
+  return item;
+endfunction
 
 // Waits until the flow is idle or blocked with nothing left in the grant queue.
 task automatic settle(int unsigned flow);
@@ -764,6 +772,7 @@ task automatic scenario_probe();
   int unsigned flow;
   int unsigned npaths;
   int unsigned seen;
+  int unsigned resched_seen;
 
   npaths = (Paths < 4) ? Paths : 4;
   weight = '0;
@@ -846,13 +855,15 @@ task automatic scenario_probe();
   tick(100);
   check(u_dut.u_state.state_q[flow] == RunScheduled, "1 Gb/s flow waits in the wheel");
   seen = probe_total(flow);
+  resched_seen = reschedules;
   path_ref[flow].probing[npaths-1] = 1'b1;
   path_ref[flow].probe_seq[npaths-1] = 2'd1;
   publish_ref(flow, 4'b1111);
   tick(300);
   check(probe_total(flow) == (PATH_EN ? seen + 1 : 0), "probe of a flow waiting in the wheel");
   check(grants_of[flow].size() == 1, "its next data grant still waits");
-  check(PATH_EN == 0 || probes_from_resched == 1, "probe sent by the attention op");
+  check(PATH_EN == 0 || (reschedules == resched_seen + 1 && probes_from_resched == 0),
+        "the attention op moves the node and the early pop sends the probe");
   command(CmdDestroy, flow, 1, 0, 0);
   path_ref[flow].on = 1'b0;
 
@@ -1243,6 +1254,89 @@ task automatic scenario_storm();
     tick(500);
   end
   $display("storm: %0d grants, %0d reschedules, %0d refused", grant_total, reschedules, refused);
+  $display("storm: longest class-choice hold %0d cycles", hold_longest);
+  check(hold_longest <= 12, "class choice held at most 12 cycles at a time");
+endtask
+
+// PUBLISHES LATE IN A DECISION
+// A probe request and a gap fall, each written in one of S2 to S5 of the decision that sends a
+// 1 Gb/s flow about 12,600 cycles into the wheel. Both must reach the flow long before that.
+task automatic scenario_late();
+  logic [MaxPaths-1:0][WeightWidth-1:0] weight;
+  int unsigned npaths;
+  int unsigned probe_path;
+
+  npaths = (Paths < 4) ? Paths : 4;
+  probe_path = npaths - 1;
+  weight = '0;
+  set_profile(3, rate_profile(Rate1G, 12, 256));
+  for (int st = 2; st <= 5; st++) begin
+    int unsigned     flow;
+    int unsigned     seen;
+    int unsigned     gap_fast;
+    longint unsigned n;
+    longint unsigned expected;
+    grant_rec_t      list[$];
+
+    // probe request
+    flow = 40 + st;
+    ref_create(flow, npaths, 3, weight);
+    if (PATH_EN) path_ref[flow].eligible[probe_path] = 1'b0;
+    publish_ref(flow, 4'b0000);
+    seen = probe_total(flow);
+    path_ref[flow].probing[probe_path] = 1'b1;
+    path_ref[flow].probe_seq[probe_path] = 2'd1;
+    late_item = ref_item(flow, 4'b1111);
+    late_slot = slot_t'(flow);
+    late_stage = st;
+    doorbell(flow, 8 * 4096);
+    wait_grants(flow, 1, 2000);
+    check(late_stage == 0, $sformatf("probe request written in S%0d", st));
+    n = 0;
+    while (probe_total(flow) == seen && n < 400) begin
+      tick();
+      n++;
+    end
+    if (PATH_EN) begin
+      $display("late: probe request in S%0d, probe grant %0d cycles after that op's retire", st,
+               cycle - late_retire);
+      check(probe_total(flow) == seen + 1 && cycle - late_retire <= ((st < 5) ? 24 : 64),
+            $sformatf("probe request written in S%0d reaches the flow in the wheel", st));
+    end else begin
+      check(probe_total(flow) == 0, "no probe grant without the path unit");
+    end
+    tick(200);
+    check(grants_of[flow].size() == 1, $sformatf(
+          "probe request in S%0d leaves the next data grant at its due", st));
+
+    // gap fall to an eighth
+    flow = 50 + st;
+    ref_create(flow, npaths, 3, weight);
+    publish_ref(flow, 4'b0000);
+    gap_fast = model.flows[flow].gap / 8;
+    model.flows[flow].gap = gap_fast;
+    late_item = '0;
+    late_item.slot = slot_t'(flow);
+    late_item.pf_we = 1'b1;
+    late_item.pf = model.flow_params(model.flows[flow]);
+    for (int unsigned p = 0; p < Paths; p++) begin
+      late_item.pf.score[p] = path_ref[flow].score[p];
+    end
+    late_item.wake = 4'b1110;
+    late_slot = slot_t'(flow);
+    late_stage = st;
+    doorbell(flow, 8 * 4096);
+    wait_grants(flow, 1, 2000);
+    check(late_stage == 0, $sformatf("gap fall written in S%0d", st));
+    void'(flow_grants(flow, list));
+    expected = list[0].cycle + ((64'(4096) * 64'(gap_fast)) >> 24);
+    wait_grants(flow, 2, 20000);
+    void'(flow_grants(flow, list));
+    $display("late: gap fall in S%0d, second grant %0d cycles after the first, expected about %0d",
+             st, list[1].cycle - list[0].cycle, expected - list[0].cycle);
+    check(list[1].cycle + 2 >= expected && list[1].cycle <= expected + 24,
+          $sformatf("gap fall written in S%0d moves the due", st));
+  end
 endtask
 
 task automatic run_scenario(string name);
@@ -1258,6 +1352,7 @@ task automatic run_scenario(string name);
     "probe": scenario_probe();
     "spill": scenario_spill();
     "storm": scenario_storm();
+    "late": scenario_late();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask

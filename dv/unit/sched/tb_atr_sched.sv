@@ -219,11 +219,53 @@ module tb_atr_sched #(
     return item;
   endfunction
 
+  // LATE PUBLISH
+  // One event-lane write aimed at a stage of the next op of one slot: it is written in the cycle
+  // that op spends in late_stage (2 to 5, 5 being retire).
+  int late_stage = 0;
+  slot_t late_slot;
+  pub_t late_item;
+  longint unsigned late_cycle = 0;  // when the write went out
+  longint unsigned late_retire = 0;  // retire cycle of the op it met
+
+  function automatic bit late_due();
+    unique case (late_stage)
+      2: return u_dut.s1_valid_q && u_dut.s1_q.slot == late_slot;
+      3: return u_dut.s2_valid_q && u_dut.s2_q.slot == late_slot;
+      4: return u_dut.s3_valid_q && u_dut.s3_q.slot == late_slot;
+      5: return u_dut.s4_valid_q && u_dut.s4_q.slot == late_slot;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // CLASS-CHOICE HOLDS
+  // The longest run of cycles in which every class was held for an op sharing a slot with its
+  // wheel node, counted only while the grant output and the wheel's insertion port were ready.
+  int unsigned hold_run = 0;
+  int unsigned hold_longest = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !u_dut.class_hold) begin
+      hold_run <= 0;
+    end else if (gnt_ready && ins_ready) begin
+      hold_run <= hold_run + 1;
+      if (hold_run + 1 > hold_longest) hold_longest <= hold_run + 1;
+    end else begin
+      hold_run <= 0;
+    end
+  end
+
   always @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
       storm_q[k] <= 1'b0;
       if (storm_q[k] && atn_valid[k]) storm_sets++;
-      if (rst_n && k == storm_port && u_dut.s4_valid_q && storm_hit(u_dut.s4_q.slot)) begin
+      if (rst_n && k == 0 && late_due()) begin
+        pub_q[k] <= late_item;
+        pub_valid_q[k] <= 1'b1;
+        late_cycle <= cycle + 1;
+        late_retire <= cycle + 1 + 64'(5 - late_stage);
+        late_stage <= 0;
+      end else if (rst_n && k == storm_port && u_dut.s4_valid_q && storm_hit(u_dut.s4_q.slot)) begin
         pub_q[k] <= storm_item(k, u_dut.s4_q.slot);
         pub_valid_q[k] <= 1'b1;
         storm_q[k] <= 1'b1;

@@ -9,7 +9,7 @@ SCHED_SRCS := -f rtl/atr_common.f rtl/pkg/atr_pkg.sv rtl/event/atr_ctx_pkg.sv \
               formal/atr_grant_sva.sv formal/atr_grant_bind.sv
 
 # With the real wheel, from one image
-SCHED_WHEEL_TESTS := rate drr gating stall commands mix reset paths probe spill storm
+SCHED_WHEEL_TESTS := rate drr gating stall commands mix reset paths probe spill storm late
 IMAGES += sched_min
 sched_min_TOP := tb_atr_sched
 sched_min_SRCS := $(SCHED_SRCS)
@@ -39,7 +39,7 @@ sched_model_gating_lat3_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
 sched_model_gating_lat3_PLUSARGS := +test=gating
 
 # Default build: eight paths with the path unit, from one image
-SCHED_PATH_TESTS := rate gating commands mix paths probe spill storm
+SCHED_PATH_TESTS := rate gating commands mix paths probe spill storm late
 IMAGES += sched_path8
 sched_path8_TOP := tb_atr_sched
 sched_path8_SRCS := $(SCHED_SRCS)
