@@ -197,7 +197,7 @@ pnr:
 SBY ?= sby
 FORMAL_TASKS := wheel_safety wheel_progress ccu_bounds ctx_reject ctx_inflight \
                 grant_ownership grant_wayback grant_publish grant_doorbell grant_progress \
-                grant_tight grant_probe grant_probetight
+                grant_tight grant_failover grant_probe grant_probetight
 
 .PHONY: formal
 

@@ -195,10 +195,10 @@ Not covered
 
 * The grant lane is proved only to the depths given in "Grant lane" below,
   and its progress bounds only in a narrowed environment with one flow.
-* No grant latency bound is proved for a flow whose other path is failed or
-  probing. ``failover`` fails with bound 19 since event-lane attention is kept
-  at retire, as described under "Path failure and probes". The pop turn after
-  a reschedule op is tested only by ``sched_storm``.
+* The grant latency bound with a failed or probing path (``failover``) is
+  proved only for one flow and the first steps after its create, as described
+  under "Path failure and probes". The holds of class choice and the pop turn
+  are tested only by ``sched_storm`` and ``sched_mix``.
 * The whole of ``atr_ctx``, as described above. The inflight properties are
   proved on modify A alone, so the GRANTED mirror read, the forward network
   that feeds the merged rows, the timer check that queues path ops and the
@@ -327,7 +327,7 @@ Task             Environment                                      Depth  Result 
 ``progress``     slot 0, creates only, paths published before     43     pass, bound 16             24.4 min   934 s
                  create, doorbells only where they wake
 ``tight``        as ``progress`` with a bound of 9                34     fails in step 33           3.8 min    16 s
-``failover``     as ``progress`` with path health, one probe      44     pass, bound 19             10.9 min   532 s
+``failover``     as ``progress`` with path health, one probe      44     pass, bound 19             16.4 min   798 s
                  request per path, publishes after create
 ``probe``        as ``failover``, probe latency only, three       42     pass, bound 12             27.2 min   1128 s
                  probe requests per path
@@ -337,7 +337,7 @@ Task             Environment                                      Depth  Result 
 The rest of each wall time is the model build and, for a failure, the replay
 of the trace.
 
-``make formal`` runs every task above except ``failover``. ``tight`` and ``probetight`` are
+``make formal`` runs every task above. ``tight`` and ``probetight`` are
 expected to fail, and sby counts that as success although their status reads
 FAIL. ``tight``, ``failover``, ``probe`` and ``probetight`` write their trace
 with the Yosys simulator (``vcd_sim``) rather than a replay in smtbmc, which
@@ -478,12 +478,21 @@ design, shows both causes:
 Now an op that leaves its flow scheduled clears the bit at retire, a command
 that inserts the flow included, so the first reschedule op is not started. The
 clear wins over a doorbell in the retire cycle, but an event-lane set survives,
-because a probe request or a gap fall must reach a flow in the wheel. The pass
-at bound 19, the depth 46 run and the table above were made while the clear
-dropped event-lane sets too. After event-lane sets were kept, ``failover``
-failed with bound 19 in step 43 (``make formal-grant_failover``), and it is
-open again and left out of ``make formal``. In its trace the create inserts the flow in step 23, the pop issued in step 27 sends a probe grant for path 0 (on ``m_gnt`` in step 33) and puts the flow back in its ready list, and a publish in that pop's retire cycle (step 32) starts a reschedule op in step 34, which stops pops until it retires in step 39. The pop turn then lets the node pop in step 42, too late for step 43. A bound that holds with the event-lane set kept has not been searched for. The other grant tasks were
-not run again.
+because a probe request or a gap fall must reach a flow in the wheel. With the
+clear dropping event-lane sets too, the task passed at bound 19 (depths 44 and
+46). Once event-lane sets were kept, it failed with bound 19 in step 43: a
+publish in the retire cycle of the pop that sent the probe grant started a
+reschedule op in step 34, which stopped pops until it retired in step 39, and
+the pop turn let the node pop only in step 42.
+
+That reschedule op is gone (see "Touch" in ``doc/sched.rst``). Attention on a
+scheduled flow is now a touch that writes nothing and stops no pop, and it
+moves the node only when ``v >> 24`` is more than 8 cycles ahead, which a
+healthy flow's never is. A publish in S2 to S4 of a decision makes it insert
+the flow due at once instead. With event-lane sets kept at retire, ``failover``
+passes at bound 19 to depth 44 again (``make formal-grant_failover``, 16.4 min,
+798 s of solver time, on a host with a load of about 12), and it is back in
+``make formal``. Depth 46 was not run on this design.
 
 ``probe`` checks ``ProbeProgress_A`` alone, with up to three probe requests
 per path. With a bound of 12 it passes to depth 42. A bound of 12 can first be

@@ -673,6 +673,23 @@ change, and it has had no synthesis run. Its new logic is a slot decoder into
 the attention bitmap from S5 flops, one slot compare on the doorbell port and a
 4-bit counter beside class choice.
 
+After the touch, the revisit and the early-pop recompute replaced the
+reschedule op, all 24 tests of the table passed (``sched_model_*`` and
+``sched_late`` included) at their seeds, with the rate, spacing and round-trip
+figures above unchanged. In ``sched_storm`` the publishes in the retire cycles
+set attention 1,916 times and started 584 touches, the gap falls started 408,
+and the worst spacing of the four 100 Gb/s flows was 129 to 130 cycles in the
+two retire phases and 133 to 135 in the gap-fall phase (125 cycles of budget x
+gap), against 139 before. The longest hold of class choice was 4 cycles there
+and 7 in ``sched_mix``, where commands run among the traffic.
+``sched_path8_late`` saw each probe request written in S2, S3 or S4 leave as a
+probe grant 11 cycles after the retire of the decision it met, and one written
+in S5 after 21 cycles. Each gap fall gave a second grant 1,575 to 1,582 cycles
+after the first, against 1,572 from the new gap and 12,583 from the old. The
+same test on the RTL before the change (a copy, built once) fails every S2 to
+S4 case: no probe grant within its 400-cycle wait, and the second grant 12,585
+cycles after the first.
+
 Verilator ``-Wall`` and slang are clean on the unit with 1, 2 and 8 paths,
 except for the unused-parameter warnings that Verilator raises on the shared
 packages. The Yosys elaboration check was clean at 4,096 flows with 1 and 8

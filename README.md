@@ -317,19 +317,35 @@ failures.
   that flow arriving in those cycles would be parked and dropped by the unit
   but expected as a reject by the testbench. The directed cases keep the flow
   quiet there, and the random runs have not hit it.
-- Grant latency with a failed or probing path is not proven. The formal task
-  `failover` (`make formal-grant_failover`, bound 19, depth 44) fails in step
-  43 and is left out of `make formal`: a publish in the retire cycle of a pop
-  that sent a probe grant starts a reschedule op, which the grant lane keeps so
-  that probe requests and gap falls reach a flow in the wheel. With the clear
-  dropping event-lane sets too, the task passed to depths 44 and 46. No passing
-  bound with event-lane sets kept has been searched for.
-- A probe request or a gap fall of more than a quarter that is published in
-  S2 to S4 of a grant-lane op that leaves the flow scheduled takes effect at
-  the flow's next pop (at most one grant spacing later) rather than through a
-  reschedule op, because the op's S4 clear drops its attention. The
-  specification has a flow waiting in the wheel act on such attention. Found
-  by reading the RTL, and no test covers it.
+- The data-grant bound with a failed or probing path (`make
+  formal-grant_failover`, bound 19, depth 44) is proven for one flow only,
+  and the depth covers a flow that became healthy in the first step it can.
+  Contention between flows and backpressure on `m_gnt` are not in that
+  environment.
+- Attention on a flow that waits in the wheel moves its node to a fresh one
+  due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
+  the node never being due later than `v >> 24`. A create or install that
+  finds its slot scheduled reschedules the old node to now for that reason,
+  and if the wheel refuses that reschedule (three stale nodes of the slot, or
+  no spare node) the new flow waits for the old node's due, which can be
+  10.9 ms away. Reasoned from the RTL, not run.
+- A touch whose reschedule the wheel refuses leaves a probe request or gap
+  fall waiting for the flow's old due, as "Latency" in the specification
+  states. `sched_storm` had 153 refusals, but no test checks the outcome of
+  one.
+- The event-lane attention port does not tell a probe request or a gap fall
+  from any other publish, so every publish in the retire cycle of a decision
+  starts a touch, and every publish in S2 to S4 an early pop. In
+  `sched_storm` the publish phase made 584 touches and the longest hold of
+  class choice was 4 cycles.
+- The longest hold of class choice is specified as 12 cycles for a command or
+  spill op on a scheduled slot. `sched_mix`, with commands among its traffic,
+  measured at most 7, and the figure is reasoned rather than proven. Holds are longer while the wheel's insertion port is low or
+  `m_gnt_tready` is low.
+- The touch, revisit and early-pop logic of the grant lane has had no
+  synthesis run. It adds a slot compare and a drop on the insertion queue's
+  output, a gate from the wheel's pop result to `whl_ins_valid_o`, a select on
+  the direct insertion's due and a sign test of `v - now` in S1.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
@@ -376,7 +392,8 @@ failures.
   probe requests and replies and path failure (`formal-ctx_inflight`,
   k-induction), and probe grants for a flow with every path failed are proven
   within 12 cycles (`formal-grant_probe`, bounded, depth 42). The data-grant
-  bound with a failed or probing path is not proven (see above). Formal proofs
+  bound with a failed or probing path is proven at depth 44 for one flow (see
+  above). Formal proofs
   are bounded and shallow for the wheel (16 and 20 steps) and the grant lane
   (31 to 44 steps). `formal-ctx_reject` takes about 7 minutes on a loaded
   machine, and `formal-grant_progress` took 24 minutes on a host with a load
