@@ -36,8 +36,9 @@ Stage S0 takes at most one op per clock, in this order:
 #. an attention op in a cycle that nothing above uses.
 
 An attention op on a scheduled flow is a touch (see "Touch"). It issues only
-when no other touch is active, no command or spill op owns a scheduled slot,
-no reschedule is queued and the pop turn is over.
+when no other touch is active, no command or spill op owns a scheduled slot or
+waits to, no reschedule is queued and the pop turn is over. A waiting command
+thus goes first, and a stream of touches cannot hold it off.
 
 S0 issues the reads of PACE and DOORBELL_COUNT for the op's slot, and S1 those
 of PARAM_FLOW and PARAM_PATH. An op issues only when the bank of its slot can take a read, the

@@ -384,7 +384,7 @@ module atr_sched
   // An op on a scheduled slot also waits out the pop turn, in which class choice may pop in
   // the issue cycle. A touch needs no quiet wheel to issue, only to hand its reschedule over.
   assign owner_turn = pop_quiet && (pop_turn_q == '0) && !touch_busy_q;
-  assign touch_open = !touch_busy_q && (pop_turn_q == '0) && !owner_inflight &&
+  assign touch_open = !touch_busy_q && (pop_turn_q == '0) && !owner_inflight && !owner_waiting &&
                       (resched_queued_q == '0);
 
   assign cmd_bank = pace_bank(FlowIdWidth'(look_slot[0]));
