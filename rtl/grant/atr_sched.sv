@@ -462,9 +462,10 @@ module atr_sched
       touch_queued_q <= 1'b0;
       touch_cancel_q <= 1'b0;
     end else if (touch_issue) begin
+      // The run state read at issue does not yet show a pop of the slot returning this cycle.
       touch_busy_q   <= 1'b1;
       touch_queued_q <= 1'b0;
-      touch_cancel_q <= 1'b0;
+      touch_cancel_q <= pop_live && whl_pop_slot_i == attn_slot;
     end else begin
       if (touch_popped) begin
         touch_cancel_q <= 1'b1;
