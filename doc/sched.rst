@@ -222,8 +222,10 @@ the reschedule is taken, and returned after it, would leave two live nodes for
 one slot. A reschedule therefore leaves the insertion queue only while no pop
 is outstanding or returning (``pop_quiet``), and class choice is held from S3
 of a touch that will move its node until the reschedule has left the queue. A
-live pop of the touched slot that returns before that drops the reschedule at
-the head of the queue.
+live pop of the touched slot that returns before that, from the touch's own
+issue cycle on, cancels the touch: it retires without its reschedule, or the
+reschedule is dropped at the head of the queue. The issue cycle counts because
+the run state read at issue does not yet show a pop returning in that cycle.
 
 One touch is active at a time, from its issue until its reschedule has left
 the queue or it retires without one. A touch that moved its node starts a pop
