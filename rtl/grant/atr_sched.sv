@@ -943,20 +943,20 @@ module atr_sched
   end
 
   // CLASS CHOICE
-  // After an op that owned a scheduled slot retires, pops run for PopTurnCycles before a
-  // waiting owner may stop them again, so attention on scheduled flows cannot hold every other
-  // flow off.
+  // After an owner op, or a touch that held class choice, pops run for PopTurnCycles before
+  // either may hold them again, so attention and commands on scheduled flows cannot hold every
+  // other flow off.
   logic owner_retire;
+  logic turn_start;
   logic class_hold;  // every class held, for an op that shares a slot with its wheel node
 
-  assign owner_retire = (s5_valid_q && lane_kind(
-      s5_q.kind
-  ) && s5_q.found == RunScheduled) || (touch_retire && s5_result_q.resched && !touch_cancel);
+  assign owner_retire = s5_valid_q && lane_kind(s5_q.kind) && s5_q.found == RunScheduled;
+  assign turn_start   = owner_retire || (touch_retire && s5_result_q.resched);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pop_turn_q <= '0;
-    end else if (owner_retire) begin
+    end else if (turn_start) begin
       pop_turn_q <= ($clog2(PopTurnCycles + 1))'(PopTurnCycles);
     end else if (pop_turn_q != '0 && resched_queued_q == '0) begin
       pop_turn_q <= pop_turn_q - 1'b1;

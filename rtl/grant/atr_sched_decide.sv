@@ -205,7 +205,8 @@ module atr_sched_decide
     s1_read.backlog = dc_rdata_i - pace.flow.granted;
     s1_read.vdiff = pace.flow.vtime[VtimeWidth-1:DueLsb] - s1_op_i.now;
     s1_read.early = s1_op_i.kind == SchedPop && $signed(s1_read.vdiff) > 0;
-    s1_read.ahead = $signed(s1_read.vdiff) > $signed(CycleWidth'(TouchLeadCycles));
+    s1_read.ahead = pace.flow.live &&
+        $signed(s1_read.vdiff) > $signed(CycleWidth'(TouchLeadCycles));
     for (int unsigned p = 0; p < Paths; p++) begin
       s1_read.enabled[p] = p < 32'(pace.flow.npaths);
     end
