@@ -164,6 +164,9 @@ the target says otherwise.
 | event to the insertion that uses it, 64-to-1 incast | at most 24 cycles | 0 misses at 24 cycles | `top_incast` |
 | feedback handshake to PARAM write | at most 20 cycles | 20 cycles | `ctx_paths8` |
 | same-flow grant round trip | at most 12 cycles | 9 to 10 cycles | `sched_rate` |
+| longest hold of class choice, two flows with a publish in every retire cycle | at most 12 cycles | 4 cycles | `sched_storm` |
+| grant spacing of 100 Gb/s flows beside that storm | within 32 cycles of budget x gap | at most 10 cycles over | `sched_storm` |
+| probe request written in S2 to S4 of a decision, to its probe grant | within 12 cycles of that decision's retire | 11 cycles | `sched_path8_late` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
