@@ -881,8 +881,11 @@ leaves the flow in the wheel, before its   is due at once rather than at the new
 retire cycle                               pop follows within one round trip (12 cycles)
 in the retire cycle of such a decision,    the pop of a node due at once, made by the
 or waiting in the wheel                    attention server when ``v >> 24`` is more than 8
-                                           cycles after ``now`` as the attention op issues,
-                                           else the pop at the flow's own due
+                                           cycles after ``now`` as the attention op issues
+                                           and the op finds a probe request not yet sent or
+                                           a due earlier than ``v >> 24`` from the gap it
+                                           reads (as for an early pop below), else the pop
+                                           at the flow's own due
 =========================================  ===================================================
 
 A pop that comes before ``v >> 24`` (an early pop) issues no data grant. It
@@ -908,8 +911,9 @@ Cause                                          Longest hold
 a command or spill op on a flow that waits in  12 cycles: pops in flight return, the op
 the wheel                                      runs, and a create or install hands the
                                                wheel a node due at once
-an attention op that moves a node to a new     4 cycles, from three cycles after the op
-due                                            issues until the wheel takes the node
+an attention op on a flow whose ``v >> 24`` is  4 cycles, from three cycles after the op
+more than 8 cycles ahead                       issues until the wheel takes the node it
+                                               moves, or 3 when it moves none
 =============================================  ==========================================
 
 Both figures assume that ``m_gnt_tready`` stays high and that the wheel takes

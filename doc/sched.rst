@@ -204,14 +204,19 @@ insertion input. It survives the retire clear instead and leads to a touch.
 Touch
 ~~~~~
 
-An attention op on a scheduled flow is a touch. It reads PACE like any op and
-writes nothing: no PACE, no GRANTED, no path-choice row and no grant. When the
-flow is live and ``v >> 24`` is more than 8 cycles after the op's ``now``
-(``TouchLeadCycles``, judged in S1), retire queues an insertion due at
-``now_i`` with ``whl_ins_resched_o`` set. The wheel gives the slot a fresh node
-and makes the old one stale, and the early pop of the new node does the work
-the attention asked for. A flow due within 8 cycles is left to its own pop.
-A refused reschedule leaves the old node, and the request waits for its pop.
+An attention op on a scheduled flow is a touch. It reads PACE and the tables
+like any op and writes nothing: no PACE, no GRANTED, no path-choice row and no
+grant. It computes ``last_start + last_budget x gap`` as an early pop does.
+When the flow is live and ``v >> 24`` is more than 8 cycles after the op's
+``now`` (``TouchLeadCycles``, judged in S1), and the op finds a probe request
+not yet sent or that sum earlier than the stored due, retire queues an
+insertion due at ``now_i`` with ``whl_ins_resched_o`` set. The wheel gives the
+slot a fresh node and makes the old one stale, and the early pop of the new
+node does the work the attention asked for. A flow due within 8 cycles is left
+to its own pop, and so is a publish that carried neither (an ACK in the retire
+cycle of a decision, for example), which keeps stale nodes, and so refusals,
+down. A refused reschedule leaves the old node, and the request waits for its
+pop.
 
 The touch owns no state the pop could spoil, so it does not stop pops. The pop
 of its own node may return while it is in the pipeline. That pop issues beside
@@ -228,8 +233,8 @@ reschedule is dropped at the head of the queue. The issue cycle counts because
 the run state read at issue does not yet show a pop returning in that cycle.
 
 One touch is active at a time, from its issue until its reschedule has left
-the queue or it retires without one. A touch that moved its node starts a pop
-turn of 8 cycles (``PopTurnCycles``), counted once its reschedule has left the
+the queue or it retires without one. A touch that held class choice (one on a
+flow more than 8 cycles ahead) starts a pop turn of 8 cycles (``PopTurnCycles``), counted once its reschedule has left the
 queue, and no touch or owner op issues during the turn.
 
 Owner ops

@@ -129,8 +129,9 @@ module atr_sched
     logic                  insert;
     logic [CycleWidth-1:0] due;
     logic                  resched;
-    logic                  recompute;   // early pop, due is the one from the gap read now
-    logic [CycleWidth-1:0] due_before;  // stored due
+    logic                  recompute;      // early pop, due is the one from the gap read now
+    logic                  probe_waiting;  // a touch found a probe request not yet sent
+    logic [CycleWidth-1:0] due_before;     // stored due
     logic                  pace_we;
     pace_t                 pace;
     logic [Paths-1:0]      granted_we;
@@ -140,7 +141,7 @@ module atr_sched
     cpl_t                  cpl_data;
     logic                  own_attn;
     logic                  evict;
-    choice_record_t        choice;      // path-choice row read by an evict
+    choice_record_t        choice;         // path-choice row read by an evict
   } result_t;
 
   // INIT SWEEP
@@ -248,6 +249,7 @@ module atr_sched
   logic                                   touch_popped;
   logic                                   touch_cancel;
   logic                                   touch_dropped;
+  logic                                   touch_move;
   logic                                   touch_leaves;
   logic                                   touch_far;
   logic                                   touch_hold;
@@ -451,7 +453,7 @@ module atr_sched
   assign touch_popped = touch_busy_q && pop_live && whl_pop_slot_i == touch_slot_q;
   assign touch_cancel = touch_cancel_q || touch_popped;
   assign touch_dropped = touch_retire && touch_cancel;
-  assign touch_leaves  = (touch_retire && !(s5_result_q.resched && !touch_cancel)) ||
+  assign touch_leaves  = (touch_retire && !touch_move) ||
                          (touch_queued_q && head_resched && head_slot == touch_slot_q &&
                           (head_drop || (whl_ins_valid_o && whl_ins_ready_i)));
   assign touch_hold = touch_far || (touch_retire && s5_result_q.resched);
@@ -470,7 +472,7 @@ module atr_sched
       if (touch_popped) begin
         touch_cancel_q <= 1'b1;
       end
-      if (touch_retire && s5_result_q.resched && !touch_cancel) begin
+      if (touch_move) begin
         touch_queued_q <= 1'b1;
       end
       if (touch_leaves) begin
@@ -616,6 +618,8 @@ module atr_sched
 
   // S5 RETIRE
   logic earlier;
+  logic moved_earlier;
+  logic resched_now;
   logic revisit;
   logic insert_now;
   logic insert_direct;
@@ -624,8 +628,13 @@ module atr_sched
   logic [CycleWidth-1:0] insert_due;
   logic [ClassWidth-1:0] insert_class;
 
-  // An early pop keeps the earlier of its two dues and writes v only when it moved.
-  assign earlier = s5_result_q.recompute && $signed(s5_result_q.due - s5_result_q.due_before) < 0;
+  // An early pop keeps the earlier of its two dues and writes v only when it moved. A touch
+  // moves its node only for a waiting probe or an earlier due.
+  assign moved_earlier = $signed(s5_result_q.due - s5_result_q.due_before) < 0;
+  assign earlier = s5_result_q.recompute && moved_earlier;
+  assign touch_move = touch_retire && s5_result_q.resched && !touch_cancel &&
+                      (s5_result_q.probe_waiting || moved_earlier);
+  assign resched_now = s5_result_q.resched && (s5_q.kind != SchedResched || touch_move);
 
   // An insertion that saw the event lane set attention after the PARAM read makes the flow due
   // at once, so its next pop reads the new probe request or gap.
@@ -656,12 +665,12 @@ module atr_sched
     end
   end
 
-  assign insert_now = s5_valid_q && (s5_result_q.insert || (s5_result_q.resched && !touch_dropped));
-  assign insert_slot = s5_q.slot;
+  assign insert_now   = s5_valid_q && (s5_result_q.insert || resched_now);
+  assign insert_slot  = s5_q.slot;
   assign insert_class = s5_result_q.pace.flow.class_id;
 
   always_comb begin
-    if (s5_result_q.insert && revisit) begin
+    if (resched_now || (s5_result_q.insert && revisit)) begin
       insert_due = now_i;
     end else if (s5_result_q.recompute && !earlier) begin
       insert_due = s5_result_q.due_before;
@@ -679,7 +688,7 @@ module atr_sched
 
   assign insert_direct = s5_valid_q && s5_result_q.insert && !s5_result_q.recompute &&
                          !ins_fifo_valid;
-  assign insert_queue = insert_now && (ins_fifo_valid || s5_result_q.resched ||
+  assign insert_queue = insert_now && (ins_fifo_valid || resched_now ||
                                        s5_result_q.recompute || !whl_ins_ready_i);
 
   atr_fifo #(
@@ -690,7 +699,7 @@ module atr_sched
       .rst_ni     (rst_ni),
       .in_valid_i (insert_queue),
       .in_ready_o (ins_fifo_ready),
-      .in_data_i  ({insert_slot, insert_due, insert_class, s5_result_q.resched}),
+      .in_data_i  ({insert_slot, insert_due, insert_class, resched_now}),
       .out_valid_o(ins_fifo_valid),
       .out_ready_i((whl_ins_valid_o && whl_ins_ready_i) || head_drop),
       .out_data_o (ins_fifo_data),
@@ -799,7 +808,7 @@ module atr_sched
     if (!rst_ni) begin
       resched_queued_q <= '0;
     end else begin
-      resched_queued_q <= resched_queued_q + (insert_queue && s5_result_q.resched) -
+      resched_queued_q <= resched_queued_q + (insert_queue && resched_now) -
                           ((whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o) ||
                            head_drop);
     end

@@ -268,7 +268,7 @@ module atr_sched_decide
     s2_gate.zero = r.backlog == '0;
     // An early pop takes the last grant's budget and start again, with the gap as published
     // now, so a gap fall moves its due earlier.
-    if (r.early) begin
+    if (r.early || s2_op_i.kind == SchedResched) begin
       s2_gate.shift        = r.pace.flow.last_budget[16];
       s2_gate.shift_amount = 5'd16;
     end else begin
@@ -282,7 +282,8 @@ module atr_sched_decide
       s2_gate.floor      = s2_op_i.now - CycleWidth'(profile.burst_cycles);
       s2_gate.floor_diff = r.vdiff + CycleWidth'(profile.burst_cycles);
     end
-    mul_operand = r.early ? r.pace.flow.last_budget[15:0] : r.backlog[15:0];
+    mul_operand = (r.early || s2_op_i.kind == SchedResched) ? r.pace.flow.last_budget[15:0] :
+        r.backlog[15:0];
   end
 
   // Budget times gap as two 16x16 halves, registered into S3.
@@ -330,14 +331,14 @@ module atr_sched_decide
     s3_budget.open = g.open;
     s3_budget.early = g.early;
     s3_budget.ahead = g.ahead;
-    if (g.early) begin
+    if (g.early || s3_op_i.kind == SchedResched) begin
       s3_budget.budget = g.pace.flow.last_budget;
     end else if (g.big) begin
       s3_budget.budget = BudgetWidth'(1'b1) << g.quantum_log2;
     end else begin
       s3_budget.budget = BudgetWidth'(g.backlog);
     end
-    if (g.early) begin
+    if (g.early || s3_op_i.kind == SchedResched) begin
       s3_budget.start = g.pace.flow.last_start;
     end else if ($signed(g.floor_diff) < 0) begin
       s3_budget.start = {g.floor, FracWidth'(0)};
@@ -521,13 +522,15 @@ module atr_sched_decide
         end
       end
 
-      // Attention on a flow that waits in the wheel writes nothing. When v is far ahead the
-      // node moves to now, and its early pop reads the tables again.
+      // Attention on a flow that waits in the wheel writes nothing. When v is far ahead, retire
+      // moves the node to now if a probe waits or the gap read now gives an earlier due, and
+      // the early pop of the new node does the work.
       SchedResched: begin
         s4_result.state = RunScheduled;
-        if (pace.flow.live && b.ahead) begin
+        if (b.ahead) begin
           s4_result.resched = 1'b1;
-          s4_result.due = now_i;
+          s4_result.due = vtime_next[VtimeWidth-1:DueLsb];
+          s4_result.probe_waiting = b.paths.probe;
         end
       end
 
