@@ -685,10 +685,13 @@ After the touch, the revisit and the early-pop recompute replaced the
 reschedule op, all 24 tests of the table passed (``sched_model_*`` and
 ``sched_late`` included) at their seeds, with the rate, spacing and round-trip
 figures above unchanged. In ``sched_storm`` the publishes in the retire cycles
-set attention 1,916 times and started 584 touches, the gap falls started 408,
+set attention 1,916 times and started 584 touches, the gap falls started 446,
 and the worst spacing of the four 100 Gb/s flows was 129 to 130 cycles in the
-two retire phases and 133 to 135 in the gap-fall phase (125 cycles of budget x
-gap), against 139 before. The longest hold of class choice was 4 cycles there
+two retire phases and 132 in the gap-fall phase (125 cycles of budget x gap),
+against 139 before. The touches moved 5 nodes in all and the wheel refused
+none. A first version that moved the node of every touch on a flow more than 8
+cycles ahead made 397 reschedules there, 153 of them refused, and spacings up
+to 135 cycles. The longest hold of class choice was 4 cycles in ``sched_storm``
 and 7 in ``sched_mix``, where commands run among the traffic.
 ``sched_path8_late`` saw each probe request written in S2, S3 or S4 leave as a
 probe grant 11 cycles after the retire of the decision it met, and one written

@@ -165,7 +165,7 @@ the target says otherwise.
 | feedback handshake to PARAM write | at most 20 cycles | 20 cycles | `ctx_paths8` |
 | same-flow grant round trip | at most 12 cycles | 9 to 10 cycles | `sched_rate` |
 | longest hold of class choice, two flows with a publish in every retire cycle | at most 12 cycles | 4 cycles | `sched_storm` |
-| grant spacing of 100 Gb/s flows beside that storm | within 32 cycles of budget x gap | at most 10 cycles over | `sched_storm` |
+| grant spacing of 100 Gb/s flows beside that storm | within 32 cycles of budget x gap | at most 7 cycles over | `sched_storm` |
 | probe request written in S2 to S4 of a decision, to its probe grant | within 12 cycles of that decision's retire | 11 cycles | `sched_path8_late` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
@@ -334,13 +334,14 @@ failures.
   10.9 ms away. Reasoned from the RTL, not run.
 - A touch whose reschedule the wheel refuses leaves a probe request or gap
   fall waiting for the flow's old due, as "Latency" in the specification
-  states. `sched_storm` had 153 refusals, but no test checks the outcome of
-  one.
+  states. The wheel contract model of `sched_model_mix` refuses reschedules,
+  but no test checks what a refused touch delays.
 - The event-lane attention port does not tell a probe request or a gap fall
   from any other publish, so every publish in the retire cycle of a decision
-  starts a touch, and every publish in S2 to S4 an early pop. In
-  `sched_storm` the publish phase made 584 touches and the longest hold of
-  class choice was 4 cycles.
+  starts a touch, and every publish in S2 to S4 an early pop. A touch moves
+  the node only for a waiting probe or an earlier due. In `sched_storm` the
+  publish phase made 584 touches, the touches of the whole test moved 5 nodes,
+  and the longest hold of class choice was 4 cycles.
 - The longest hold of class choice is specified as 12 cycles for a command or
   spill op on a scheduled slot. `sched_mix`, with commands among its traffic,
   measured at most 7, and the figure is reasoned rather than proven. Holds are longer while the wheel's insertion port is low or
