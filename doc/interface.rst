@@ -876,11 +876,8 @@ Flow at cycle T                            Next decision that reads PARAM
 =========================================  ===================================================
 idle or blocked                            the wake by the attention server
 in a decision that has not yet read PARAM  that decision
-in a decision that has read PARAM and      the pop of the node that decision inserts, which
-leaves the flow in the wheel, before its   is due at once rather than at the new due, so the
-retire cycle                               pop follows within one round trip (12 cycles)
-in the retire cycle of such a decision,    the pop of a node due at once, made by the
-or waiting in the wheel                    attention server when ``v >> 24`` is more than 8
+in a decision that has read PARAM and      the pop of a node due at once, made by the
+leaves the flow in the wheel, or waiting   attention server when ``v >> 24`` is more than 8
                                            cycles after ``now`` as the attention op issues
                                            and the op finds a probe request not yet sent or
                                            a due earlier than ``v >> 24`` from the gap it
@@ -893,8 +890,8 @@ sends a pending probe grant, if there is one, and reinserts the flow at the
 earlier of ``v >> 24`` and ``(start_last + budget_last * gap) >> 24``, with the gap
 it reads and the start and budget of the flow's last data grant, and that
 value becomes ``v``. So a flow waiting in the wheel sends its probe grant
-within one round trip of that pop, and a gap fall moves its due earlier as
-the last grant's start and budget give. Moving a node to a new due takes a
+one round trip after the attention op, and a gap fall moves its due earlier
+as the last grant's start and budget give. Moving a node to a new due takes a
 fresh wheel node. When the wheel refuses it (``COUNTER[24]``), the flow keeps
 its old due and the probe request or gap fall waits for that pop.
 
@@ -921,10 +918,9 @@ the insertions queued ahead (its insertion port is low for at most one cycle
 per coarse period and three after a free). After either hold, class choice
 runs for at least 8 cycles before either cause may hold it again. The pattern
 of doorbells, publishes, probe requests and commands does not change these
-figures. A publish that meets a decision after its PARAM read and before its
-retire cycle costs one more pop of that flow and holds nothing. One in the
-retire cycle, like one while the flow waits, costs an attention op and at
-most the second hold. A doorbell that meets a decision costs nothing.
+figures. A publish that meets a decision after its PARAM read, like one
+while the flow waits, costs an attention op and at most the second hold. A
+doorbell that meets a decision costs nothing.
 
 Data-grant bound
 ^^^^^^^^^^^^^^^^

@@ -145,7 +145,7 @@ A pop or a wake that finds a pending probe sends it instead of the data grant.
 The flow then returns to its ready list at ``now_i`` when it has backlog with an
 open path or a second pending probe, so the data grant follows one round trip
 later. An early pop sends a pending probe and keeps its due. A flow waiting in
-the wheel is brought to such a pop by a revisit or a touch (below), so its
+the wheel is brought to such a pop by a touch (below), so its
 probe leaves one round trip after that. A flow with every path failed is woken
 for each request and returns to blocked or idle after it.
 
@@ -187,19 +187,20 @@ because of attention clears the bit in the same way, as the pop of that node is
 the decision the wake asked for. A command or spill op that found the flow
 scheduled evaluated nothing, so it leaves the bit for the attention server.
 
-Revisit
-~~~~~~~
+Late sets
+~~~~~~~~~
 
 An event-lane set in S2, S3 or S4 of an op comes after the op's PARAM read and
 is cleared by its S4 clear. Each stage register carries a flag
 (``late_event``) that records such a set from the port-0 compare of the stage
-before. An op that inserts its flow and has the flag set at retire inserts it
-at ``now_i`` instead of its computed due. The flow then pops within a round
-trip, reads the new entry, and as an early pop sends the probe or moves its due
-for the gap. The flag comes from registers only, so the choice of due adds one
-select to the insertion path. A set in S5 is not caught this way, because its
-compare would sit between the event lane's run-state lookup and the wheel's
-insertion input. It survives the retire clear instead and leads to a touch.
+before. An op that leaves its flow scheduled with the flag set does not clear
+the bit at retire but sets it again, so the server makes a touch, as for a set
+in S5. The op's own insertion keeps the due it computed, which reflects every
+event published up to its PARAM read, as "Latency" in the specification
+requires of every insertion. A first version inserted such a flow due at once
+instead, and its early pop then kept the earlier of two dues, one of them from
+a gap older than the 24-cycle rule allows. ``top_incast`` failed 15 of 9,551
+insertion checks with it.
 
 Touch
 ~~~~~
@@ -681,25 +682,24 @@ change, and it has had no synthesis run. Its new logic is a slot decoder into
 the attention bitmap from S5 flops, one slot compare on the doorbell port and a
 4-bit counter beside class choice.
 
-After the touch, the revisit and the early-pop recompute replaced the
+After the touch and the early-pop recompute replaced the
 reschedule op, all 24 tests of the table passed (``sched_model_*`` and
 ``sched_late`` included) at their seeds, with the rate, spacing and round-trip
 figures above unchanged. In ``sched_storm`` the publishes in the retire cycles
-set attention 1,916 times and started 584 touches, the gap falls started 446,
+set attention 1,916 times and started 584 touches, the gap falls started 440,
 and the worst spacing of the four 100 Gb/s flows was 129 to 130 cycles in the
-two retire phases and 132 in the gap-fall phase (125 cycles of budget x gap),
-against 139 before. The touches moved 5 nodes in all and the wheel refused
-none. A first version that moved the node of every touch on a flow more than 8
+two retire phases and 132 to 134 in the gap-fall phase (125 cycles of budget x
+gap), against 139 before. The touches moved 9 nodes in all and the wheel
+refused none. A first version that moved the node of every touch on a flow more than 8
 cycles ahead made 397 reschedules there, 153 of them refused, and spacings up
 to 135 cycles. The longest hold of class choice was 4 cycles in ``sched_storm``
 and 7 in ``sched_mix``, where commands run among the traffic.
-``sched_path8_late`` saw each probe request written in S2, S3 or S4 leave as a
-probe grant 11 cycles after the retire of the decision it met, and one written
-in S5 after 21 cycles. Each gap fall gave a second grant 1,575 to 1,582 cycles
-after the first, against 1,572 from the new gap and 12,583 from the old. The
-same test on the RTL before the change (a copy, built once) fails every S2 to
-S4 case: no probe grant within its 400-cycle wait, and the second grant 12,585
-cycles after the first.
+``sched_path8_late`` saw each probe request written in S2 to S5 leave as a
+probe grant 19 to 21 cycles after the retire of the decision it met. Each gap
+fall gave a second grant 1,575 to 1,582 cycles after the first, against 1,572
+from the new gap and 12,583 from the old. The same test on the RTL before the
+change (a copy, built once) fails every S2 to S4 case: no probe grant within
+its 400-cycle wait, and the second grant 12,585 cycles after the first.
 
 Verilator ``-Wall`` and slang are clean on the unit with 1, 2 and 8 paths,
 except for the unused-parameter warnings that Verilator raises on the shared

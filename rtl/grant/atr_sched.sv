@@ -620,7 +620,8 @@ module atr_sched
   logic earlier;
   logic moved_earlier;
   logic resched_now;
-  logic revisit;
+  logic reset_attn;
+  logic lane_on_scheduled;
   logic insert_now;
   logic insert_direct;
   logic insert_queue;
@@ -636,14 +637,16 @@ module atr_sched
                       (s5_result_q.probe_waiting || moved_earlier);
   assign resched_now = s5_result_q.resched && (s5_q.kind != SchedResched || touch_move);
 
-  // An insertion that saw the event lane set attention after the PARAM read makes the flow due
-  // at once, so its next pop reads the new probe request or gap.
-  assign revisit = s5_q.late_event;
-
   // A touch overtaken by the pop of its own node leaves the slot to that pop.
   assign retire = s5_valid_q && !touch_dropped;
   assign retire_state = s5_result_q.state;
-  assign own_attn = s5_valid_q && s5_result_q.own_attn;
+
+  // An op that leaves its flow scheduled after the event lane set attention past its PARAM read
+  // sets the bit again, which its S4 clear dropped, so a touch reads the new probe request or
+  // gap.
+  assign reset_attn = retire && retire_state == RunScheduled && !lane_on_scheduled &&
+                      s5_q.late_event;
+  assign own_attn = (s5_valid_q && s5_result_q.own_attn) || reset_attn;
   assign pace_we = s5_valid_q && (s5_result_q.pace_we || earlier);
 
   // An op that leaves its flow scheduled clears the flow's bit at retire and drops a doorbell
@@ -651,10 +654,9 @@ module atr_sched
   // would otherwise start a reschedule op that stops every pop. A command or spill op that
   // found the flow scheduled evaluated nothing, so a bit set while it ran stays for the
   // attention server.
-  logic lane_on_scheduled;
-
   assign lane_on_scheduled = lane_kind(s5_q.kind) && s5_q.found == RunScheduled;
-  assign clear_retire = retire && retire_state == RunScheduled && !lane_on_scheduled;
+  assign clear_retire = retire && retire_state == RunScheduled && !lane_on_scheduled &&
+                        !s5_q.late_event;
 
   // An evict carries the row as it found it into the record and leaves the slot without a
   // live flow.
@@ -670,7 +672,7 @@ module atr_sched
   assign insert_class = s5_result_q.pace.flow.class_id;
 
   always_comb begin
-    if (resched_now || (s5_result_q.insert && revisit)) begin
+    if (resched_now) begin
       insert_due = now_i;
     end else if (s5_result_q.recompute && !earlier) begin
       insert_due = s5_result_q.due_before;

@@ -165,8 +165,8 @@ the target says otherwise.
 | feedback handshake to PARAM write | at most 20 cycles | 20 cycles | `ctx_paths8` |
 | same-flow grant round trip | at most 12 cycles | 9 to 10 cycles | `sched_rate` |
 | longest hold of class choice, two flows with a publish in every retire cycle | at most 12 cycles | 4 cycles | `sched_storm` |
-| grant spacing of 100 Gb/s flows beside that storm | within 32 cycles of budget x gap | at most 7 cycles over | `sched_storm` |
-| probe request written in S2 to S4 of a decision, to its probe grant | within 12 cycles of that decision's retire | 11 cycles | `sched_path8_late` |
+| grant spacing of 100 Gb/s flows beside that storm | within 32 cycles of budget x gap | at most 9 cycles over | `sched_storm` |
+| probe request written in S2 to S5 of a decision, to its probe grant | no figure (attention latency and one round trip) | 19 to 21 cycles after that decision's retire | `sched_path8_late` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
@@ -338,18 +338,19 @@ failures.
   but no test checks what a refused touch delays.
 - The event-lane attention port does not tell a probe request or a gap fall
   from any other publish, so every publish in the retire cycle of a decision
-  starts a touch, and every publish in S2 to S4 an early pop. A touch moves
+  or in S2 to S4 of it starts a touch. A touch moves
   the node only for a waiting probe or an earlier due. In `sched_storm` the
-  publish phase made 584 touches, the touches of the whole test moved 5 nodes,
+  publish phase made 584 touches, the touches of the whole test moved 9 nodes,
   and the longest hold of class choice was 4 cycles.
 - The longest hold of class choice is specified as 12 cycles for a command or
   spill op on a scheduled slot. `sched_mix`, with commands among its traffic,
   measured at most 7, and the figure is reasoned rather than proven. Holds are longer while the wheel's insertion port is low or
   `m_gnt_tready` is low.
-- The touch, revisit and early-pop logic of the grant lane has had no
+- The touch and early-pop logic of the grant lane has had no
   synthesis run. It adds a slot compare and a drop on the insertion queue's
-  output, a gate from the wheel's pop result to `whl_ins_valid_o`, a select on
-  the direct insertion's due and a sign test of `v - now` in S1.
+  output, a gate from the wheel's pop result to `whl_ins_valid_o`, a 32-bit
+  compare at retire for early pops and touches, and a sign test of `v - now`
+  in S1.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
