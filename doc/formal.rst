@@ -196,8 +196,10 @@ Not covered
 * The grant lane is proved only to the depths given in "Grant lane" below,
   and its progress bounds only in a narrowed environment with one flow.
 * The grant latency bound with a failed or probing path (``failover``) is
-  proved only for one flow and the first steps after its create, as described
-  under "Path failure and probes". The holds of class choice and the pop turn
+  proved only for one flow and the first steps after its create, and only on
+  an earlier version of the touch, as described under "Path failure and
+  probes". The other grant tasks have not been run since the touch replaced
+  the reschedule op. The holds of class choice and the pop turn
   are tested only by ``sched_storm`` and ``sched_mix``.
 * The whole of ``atr_ctx``, as described above. The inflight properties are
   proved on modify A alone, so the GRANTED mirror read, the forward network
@@ -488,11 +490,16 @@ the pop turn let the node pop only in step 42.
 That reschedule op is gone (see "Touch" in ``doc/sched.rst``). Attention on a
 scheduled flow is now a touch that writes nothing and stops no pop, and it
 moves the node only when ``v >> 24`` is more than 8 cycles ahead, which a
-healthy flow's never is. A publish in S2 to S4 of a decision makes it insert
-the flow due at once instead. With event-lane sets kept at retire, ``failover``
-passes at bound 19 to depth 44 again (``make formal-grant_failover``, 16.4 min,
-798 s of solver time, on a host with a load of about 12), and it is back in
-``make formal``. Depth 46 was not run on this design.
+healthy flow's never is. With event-lane sets kept at retire, ``failover``
+passed at bound 19 to depth 44 on the first version of the touch (``make
+formal-grant_failover``, 16.4 min, 798 s of solver time, on a host with a load
+of about 12), and it is back in ``make formal``. That version inserted a flow
+whose decision met a late publish due at once and moved the node of every
+touch on a flow far enough ahead. The RTL has changed since in the touch's
+issue and cancel conditions, the pop turn and which touches move a node, and
+late sets now lead to a touch. The task has not been run on the final RTL,
+and neither have the other grant tasks, because no proof slot came free in
+the time left. Depth 46 was not run on either design.
 
 ``probe`` checks ``ProbeProgress_A`` alone, with up to three probe requests
 per path. With a bound of 12 it passes to depth 42. A bound of 12 can first be
