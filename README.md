@@ -397,8 +397,9 @@ failures.
   corners. The other units have not been laid out.
 - The proof "inflight never underflows" now covers timeouts, late ACKs,
   probe requests and replies and path failure (`formal-ctx_inflight`,
-  k-induction), and probe grants for a flow with every path failed are proven
-  within 12 cycles (`formal-grant_probe`, bounded, depth 42). The data-grant
+  k-induction), and probe grants for a flow with every path failed were
+  proven within 12 cycles (`formal-grant_probe`, bounded, depth 42) before the
+  touch replaced the reschedule op. The data-grant
   bound with a failed or probing path passed at depth 44 for one flow on an
   earlier version of the grant lane (see above). Formal proofs
   are bounded and shallow for the wheel (16 and 20 steps) and the grant lane
