@@ -701,6 +701,13 @@ from the new gap and 12,583 from the old. The same test on the RTL before the
 change (a copy, built once) fails every S2 to S4 case: no probe grant within
 its 400-cycle wait, and the second grant 12,585 cycles after the first.
 
+On the final RTL the top-level tests ``top_pacing_800g``, ``top_incast``,
+``top_paths_fail`` and ``top_paths_all_fail`` passed, ``top_incast`` with none
+of its 9,557 insertions missing an event 24 or more cycles old, and ``make
+lint`` and ``make elab`` are clean. The grant mutant rows M029 to M032, M034
+and M045 were killed by their tests on a version between the first touch and
+the final one.
+
 Verilator ``-Wall`` and slang are clean on the unit with 1, 2 and 8 paths,
 except for the unused-parameter warnings that Verilator raises on the shared
 packages. The Yosys elaboration check was clean at 4,096 flows with 1 and 8
