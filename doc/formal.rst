@@ -196,10 +196,9 @@ Not covered
 * The grant lane is proved only to the depths given in "Grant lane" below,
   and its progress bounds only in a narrowed environment with one flow.
 * The grant latency bound with a failed or probing path (``failover``) is
-  proved only for one flow and the first steps after its create, and only on
-  an earlier version of the touch, as described under "Path failure and
-  probes". The other grant tasks have not been run since the touch replaced
-  the reschedule op. The holds of class choice and the pop turn
+  proved only for one flow and the first steps after its create, as described
+  under "Path failure and probes". The other grant tasks have not been run
+  since the touch replaced the reschedule op. The holds of class choice and the pop turn
   are tested only by ``sched_storm`` and ``sched_mix``.
 * The whole of ``atr_ctx``, as described above. The inflight properties are
   proved on modify A alone, so the GRANTED mirror read, the forward network
@@ -329,7 +328,7 @@ Task             Environment                                      Depth  Result 
 ``progress``     slot 0, creates only, paths published before     43     pass, bound 16             24.4 min   934 s
                  create, doorbells only where they wake
 ``tight``        as ``progress`` with a bound of 9                34     fails in step 33           3.8 min    16 s
-``failover``     as ``progress`` with path health, one probe      44     pass, bound 19             16.4 min   798 s
+``failover``     as ``progress`` with path health, one probe      44     pass, bound 19             12.0 min   626 s
                  request per path, publishes after create
 ``probe``        as ``failover``, probe latency only, three       42     pass, bound 12             27.2 min   1128 s
                  probe requests per path
@@ -497,9 +496,10 @@ of about 12), and it is back in ``make formal``. That version inserted a flow
 whose decision met a late publish due at once and moved the node of every
 touch on a flow far enough ahead. The RTL has changed since in the touch's
 issue and cancel conditions, the pop turn and which touches move a node, and
-late sets now lead to a touch. The task has not been run on the final RTL,
-and neither have the other grant tasks, because no proof slot came free in
-the time left. Depth 46 was not run on either design.
+late sets now lead to a touch. On the final RTL ``failover`` passes at bound
+19 to depth 44 again (12.0 min, 626 s of solver time, on a host with a load of
+about 8). The other grant tasks have not been run on it, because no proof slot
+came free in the time left. Depth 46 was not run on either design.
 
 ``probe`` checks ``ProbeProgress_A`` alone, with up to three probe requests
 per path. With a bound of 12 it passes to depth 42. A bound of 12 can first be

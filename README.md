@@ -321,12 +321,13 @@ failures.
   but expected as a reject by the testbench. The directed cases keep the flow
   quiet there, and the random runs have not hit it.
 - The data-grant bound with a failed or probing path (`make
-  formal-grant_failover`, bound 19, depth 44) passed for one flow on the
-  first version of the touch, and the depth covers a flow that became healthy
-  in the first step it can. It and the other grant tasks (`ownership`,
-  `wayback`, `publish`, `doorbell`, `progress`, `tight`, `probe`,
-  `probetight`) have not been run on the final grant-lane RTL. Contention
-  between flows and backpressure on `m_gnt` are not in that environment.
+  formal-grant_failover`, bound 19, depth 44) passes for one flow, and the
+  depth covers a flow that became healthy in the first step it can.
+  Contention between flows and backpressure on `m_gnt` are not in that
+  environment. The other grant tasks (`ownership`, `wayback`, `publish`,
+  `doorbell`, `progress`, `tight`, `probe`, `probetight`) have not been run
+  since the touch replaced the reschedule op, so the slot-ownership proofs do
+  not yet cover a pop that issues beside a touch.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
@@ -400,8 +401,8 @@ failures.
   k-induction), and probe grants for a flow with every path failed were
   proven within 12 cycles (`formal-grant_probe`, bounded, depth 42) before the
   touch replaced the reschedule op. The data-grant
-  bound with a failed or probing path passed at depth 44 for one flow on an
-  earlier version of the grant lane (see above). Formal proofs
+  bound with a failed or probing path passes at depth 44 for one flow (see
+  above). Formal proofs
   are bounded and shallow for the wheel (16 and 20 steps) and the grant lane
   (31 to 44 steps). `formal-ctx_reject` takes about 7 minutes on a loaded
   machine, and `formal-grant_progress` took 24 minutes on a host with a load
