@@ -825,6 +825,14 @@ Path choice among open paths follows "Path choice (path unit)"; without the
 path unit every grant uses path 0. A pending probe request takes the place of
 a data grant ("Probe grants").
 
+A live flow that pops before ``v >> 24`` (an early pop) gets no data grant,
+whatever its backlog and paths. Such pops follow the moves of "Latency" (a
+flow made due at once to read a new PARAM entry). The pop computes ``v' =
+start_last + budget_last * gap`` from the start and budget of the flow's last data
+grant and the gap it reads, takes ``v = v'`` when ``v' >> 24`` is earlier than
+``v >> 24`` (as a signed difference), and reinserts the flow at the new ``v >>
+24``. It sends a pending probe grant as any decision does.
+
 Virtual time
 ~~~~~~~~~~~~
 
@@ -855,13 +863,84 @@ at T - 24 or earlier. A blocked or idle flow woken by an event needs the
 attention server as well, and its wake latency is measured but has no
 figure of its own.
 
-A gap that falls by more than a quarter while a flow waits in the wheel moves
-its due time earlier, to ``(v_last + budget_last * gap) >> 24`` from the last
-grant's start and budget. The wheel refuses a reschedule only when its pool
+Probe requests and gap falls
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every decision of a flow (a pop from the wheel, a wake, a command) reads
+PARAM four cycles before it retires. A probe request, or a gap that falls by
+more than a quarter, published at cycle T reaches the flow at the first
+decision that reads PARAM at T or later:
+
+=========================================  ===================================================
+Flow at cycle T                            Next decision that reads PARAM
+=========================================  ===================================================
+idle or blocked                            the wake by the attention server
+in a decision that has not yet read PARAM  that decision
+in a decision that has read PARAM and      the pop of a node due at once, made by the
+leaves the flow in the wheel, or waiting   attention server when ``v >> 24`` is more than 8
+                                           cycles after ``now`` as the attention op issues
+                                           and the op finds a probe request not yet sent or
+                                           a due earlier than ``v >> 24`` from the gap it
+                                           reads (as for an early pop below), else the pop
+                                           at the flow's own due
+=========================================  ===================================================
+
+A pop that comes before ``v >> 24`` (an early pop) issues no data grant. It
+sends a pending probe grant, if there is one, and reinserts the flow at the
+earlier of ``v >> 24`` and ``(start_last + budget_last * gap) >> 24``, with the gap
+it reads and the start and budget of the flow's last data grant, and that
+value becomes ``v``. So a flow waiting in the wheel sends its probe grant
+one round trip after the attention op, and a gap fall moves its due earlier
+as the last grant's start and budget give. Moving a node to a new due takes a
+fresh wheel node. When the wheel refuses it (``COUNTER[24]``), the flow keeps
+its old due and the probe request or gap fall waits for that pop.
+The wheel refuses a reschedule only when its pool
 of ``2 x Flows`` nodes has no node to spare, that is when its free nodes are
 no more than the flow slots without a node. A refused reschedule leaves the
 old due time and counts in ``COUNTER[24]``. An accepted one makes the old
 node stale, and a stale node never produces a grant.
+
+Holds of class choice
+^^^^^^^^^^^^^^^^^^^^^
+
+The grant lane pops the class ready lists every clock that a class is ready,
+the lane has room and ``m_gnt_tready`` was high in the cycle before. Class
+choice is held for every flow in two cases only:
+
+=============================================  ==========================================
+Cause                                          Longest hold
+=============================================  ==========================================
+a command or spill op on a flow that waits in  12 cycles: pops in flight return, the op
+the wheel                                      runs, and a create or install hands the
+                                               wheel a node due at once
+an attention op on a flow whose ``v >> 24`` is  4 cycles, from three cycles after the op
+more than 8 cycles ahead                       issues until the wheel takes the node it
+                                               moves, or 3 when it moves none
+=============================================  ==========================================
+
+Both figures assume that ``m_gnt_tready`` stays high and that the wheel takes
+the insertions queued ahead (its insertion port is low for at most one cycle
+per coarse period and three after a free). After either hold, class choice
+runs for at least 8 cycles before either cause may hold it again. The pattern
+of doorbells, publishes, probe requests and commands does not change these
+figures. A publish that meets a decision after its PARAM read, like one
+while the flow waits, costs an attention op and at most the second hold. A
+doorbell that meets a decision costs nothing.
+
+Data-grant bound
+^^^^^^^^^^^^^^^^
+
+Let a live flow have backlog, an open path and ``now >= v >> 24``, with
+``m_gnt_tready`` high. When no other flow is due in the lane and no command
+runs, its data grant is on ``m_gnt`` within 19 cycles, and one probe grant of
+the flow may go out first within that bound. An attention op of another flow
+that waits in the wheel may hold class choice during that wait, at most 4
+cycles a time and at most twice, because each hold is followed by 8 cycles of
+class choice, so the bound with such holds is 27 cycles. With other flows due, it
+waits behind them in its class ready list, one pop per clock, and behind the
+turns of the other classes under deficit round robin. Two flows whose every
+decision meets a doorbell and a publish in its retire cycle leave a third
+flow of 100 Gb/s every grant spacing within 32 cycles of ``budget * gap``.
 
 Ordering where requests meet
 ----------------------------
@@ -1156,15 +1235,16 @@ value becomes ``probe_seq``. The value last sent is 0 at create on every path.
 Requests that reach the grant lane before the first of them is sent make one
 probe grant.
 
-A decision is made when a live flow comes due from the wheel and is not early,
-when an idle or blocked flow is woken, and when a flow waiting in the wheel
-receives attention. In the first two the probe grant takes the place of the
-data grant of the decision, and the flow returns to its class ready list, due
-at once, if it has work left (backlog with an open path, or another pending
-probe). Otherwise it goes idle with no backlog and blocked with backlog. A flow
-waiting in the wheel sends the probe and keeps its due time. The event lane
-gives the flow attention with every probe request, whatever the flow's run
-state, so a flow with no open path, or with no backlog, gets its probes too.
+A decision is made when a live flow pops from the wheel and when an idle or
+blocked flow is woken. In a wake, or a pop at or after ``v >> 24``, the probe
+grant takes the place of the data grant of the decision, and the flow returns
+to its class ready list, due at once, if it has work left (backlog with an open
+path, or another pending probe). Otherwise it goes idle with no backlog and
+blocked with backlog. An early pop (before ``v >> 24``) sends the probe and
+keeps its due time ("Grant decision"). The event lane gives the flow attention
+with every probe request, whatever the flow's run state, so a flow with no
+open path, or with no backlog, gets its probes too. "Latency" says when a
+request published while the flow waits in the wheel reaches it.
 
 Probe grants are counted in ``COUNTER[22]`` when they transfer, and not in
 ``COUNTER[21]`` or ``COUNTER[26]``. A destroyed flow sends no probes.

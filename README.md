@@ -173,6 +173,9 @@ the target says otherwise.
 | event to the insertion that uses it, 64-to-1 incast | at most 24 cycles | 0 misses at 24 cycles | `top_incast` |
 | feedback handshake to PARAM write | at most 20 cycles | 20 cycles | `ctx_paths8` |
 | same-flow grant round trip | at most 12 cycles | 9 to 10 cycles | `sched_rate` |
+| longest hold of class choice, two flows with a publish in every retire cycle | at most 12 cycles | 4 cycles | `sched_storm` |
+| grant spacing of 100 Gb/s flows beside that storm | within 32 cycles of budget x gap | at most 9 cycles over | `sched_storm` |
+| probe request written in S2 to S5 of a decision, to its probe grant | no figure (attention latency and one round trip) | 19 to 21 cycles after that decision's retire | `sched_path8_late` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
@@ -333,25 +336,39 @@ failures.
   that flow arriving in those cycles would be parked and dropped by the unit
   but expected as a reject by the testbench. The directed cases keep the flow
   quiet there, and the random runs have not hit it.
-- Grant latency with a failed or probing path is not proven. The formal task
-  `failover` (`make formal-grant_failover`, bound 19, depth 44) fails in step
-  43 and is left out of `make formal`: a publish in the retire cycle of a pop
-  that sent a probe grant starts a reschedule op, which the grant lane keeps so
-  that probe requests and gap falls reach a flow in the wheel. With the clear
-  dropping event-lane sets too, the task passed to depths 44 and 46. No passing
-  bound with event-lane sets kept has been searched for.
-- A probe request or a gap fall of more than a quarter that is published in
-  S2 to S4 of a grant-lane op that leaves the flow scheduled takes effect at
-  the flow's next pop (at most one grant spacing later) rather than through a
-  reschedule op, because the op's S4 clear drops its attention. The
-  specification has a flow waiting in the wheel act on such attention.
-  `top_gap_fall` and `top_gap_fall_default` fail on it (seed 1): a gap fall
-  from 375 to 187.5 cycles per grant written 4 to 2 cycles before a data
-  grant leaves the next grant 376 cycles later (27 of 197 and 13 of 117
-  trials). `top_probe_offsets` fails the same way: a probe request written 4
-  to 2 cycles before a data grant leaves as a probe grant 250 to 259 cycles
-  after it, at the next pop (19 of 315 requests). Every other offset from 8
-  cycles before a grant to 15 after it passes in both tests.
+- The data-grant bound with a failed or probing path (`make
+  formal-grant_failover`, bound 19, depth 44) passes for one flow, and the
+  depth covers a flow that became healthy in the first step it can.
+  Contention between flows and backpressure on `m_gnt` are not in that
+  environment. The other grant tasks (`ownership`, `wayback`, `publish`,
+  `doorbell`, `progress`, `tight`, `probe`, `probetight`) have not been run
+  since the touch replaced the reschedule op, so the slot-ownership proofs do
+  not yet cover a pop that issues beside a touch.
+- Attention on a flow that waits in the wheel moves its node to a fresh one
+  due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
+  the node never being due later than `v >> 24`. A create or install that
+  finds its slot scheduled reschedules the old node to now for that reason,
+  and if the wheel refuses that reschedule (no spare node in the pool) the new flow waits for the old node's due, which can be
+  10.9 ms away. Reasoned from the RTL, not run.
+- A touch whose reschedule the wheel refuses leaves a probe request or gap
+  fall waiting for the flow's old due, as "Latency" in the specification
+  states. The wheel contract model of `sched_model_mix` refuses reschedules,
+  but no test checks what a refused touch delays.
+- The event-lane attention port does not tell a probe request or a gap fall
+  from any other publish, so every publish in the retire cycle of a decision
+  or in S2 to S4 of it starts a touch. A touch moves
+  the node only for a waiting probe or an earlier due. In `sched_storm` the
+  publish phase made 584 touches, the touches of the whole test moved 9 nodes,
+  and the longest hold of class choice was 4 cycles.
+- The longest hold of class choice is specified as 12 cycles for a command or
+  spill op on a scheduled slot. `sched_mix`, with commands among its traffic,
+  measured at most 7, and the figure is reasoned rather than proven. Holds are longer while the wheel's insertion port is low or
+  `m_gnt_tready` is low.
+- The touch and early-pop logic of the grant lane has had no
+  synthesis run. It adds a slot compare and a drop on the insertion queue's
+  output, a gate from the wheel's pop result to `whl_ins_valid_o`, a 32-bit
+  compare at retire for early pops and touches, and a sign test of `v - now`
+  in S1.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
@@ -429,9 +446,11 @@ failures.
   corners. The other units have not been laid out.
 - The proof "inflight never underflows" now covers timeouts, late ACKs,
   probe requests and replies and path failure (`formal-ctx_inflight`,
-  k-induction), and probe grants for a flow with every path failed are proven
-  within 12 cycles (`formal-grant_probe`, bounded, depth 42). The data-grant
-  bound with a failed or probing path is not proven (see above). Formal proofs
+  k-induction), and probe grants for a flow with every path failed were
+  proven within 12 cycles (`formal-grant_probe`, bounded, depth 42) before the
+  touch replaced the reschedule op. The data-grant
+  bound with a failed or probing path passes at depth 44 for one flow (see
+  above). Formal proofs
   are bounded and shallow for the wheel (16 and 20 steps) and the grant lane
   (31 to 44 steps). `formal-ctx_reject` takes about 7 minutes on a loaded
   machine, and `formal-grant_progress` took 24 minutes on a host with a load
