@@ -735,6 +735,7 @@ package atr_top_tb_pkg;
     int unsigned slots = 0;  // on-chip slots with spill, 0 when every flow is its own slot
     int unsigned slot_ids[int unsigned][$];  // flows ever created on each slot
     int unsigned slot_owner[int unsigned];  // flow of the last writes to each slot
+    int unsigned install_left[int unsigned];  // writes of the install under way in each slot
     longint unsigned owner_switches = 0;
     longint unsigned republished = 0;  // writes of an installed flow's published values
 
@@ -764,6 +765,7 @@ package atr_top_tb_pkg;
       probe_req_ns.delete();
       slot_ids.delete();
       slot_owner.delete();
+      install_left.delete();
     endfunction
 
     // SLOTS
@@ -835,9 +837,38 @@ package atr_top_tb_pkg;
                                       bit [7:0] pp_we, param_path_t pp_data[8]);
       int unsigned owner, pick;
       int unsigned matched[$], busy[$];
+      bit same;
       if (slots == 0 || !slot_ids.exists(slot)) return slot;
       owner = slot_owner[slot];
       if (slot_ids[slot].size() == 1) return owner;
+
+      // An install writes every path of the build in order, PARAM_FLOW with the last, and no
+      // other op of the slot writes in between. Its writes can equal the due writes of a parked
+      // event, so a lone path 0 write that republishes a flow other than the owner starts one.
+      if (install_left.exists(slot) && install_left[slot] > 0) begin
+        install_left[slot]--;
+        republished++;
+        same = republish(owner, pf_we, pf_data, pp_we, pp_data) &&
+            pp_we == 8'(1 << (paths - 1 - install_left[slot])) &&
+            pf_we == (install_left[slot] == 0);
+        if (!same) write_errors++;
+        check(same, $sformatf("install of flow %0d: write of slot %0d (PARAM_FLOW %0d, paths %b) out of order or against the values before its due writes",
+                              owner, slot, pf_we, pp_we));
+        return RepublishedWrite;
+      end
+      if (!pf_we && pp_we == 8'h01 && paths > 1) begin
+        foreach (slot_ids[slot][i]) begin
+          if (slot_ids[slot][i] != owner &&
+              republish(slot_ids[slot][i], pf_we, pf_data, pp_we, pp_data)) begin
+            install_left[slot] = paths - 1;
+            republished++;
+            owner_switches++;
+            slot_owner[slot] = slot_ids[slot][i];
+            return RepublishedWrite;
+          end
+        end
+      end
+
       foreach (slot_ids[slot][i]) begin
         int unsigned f;
         f = slot_ids[slot][i];
