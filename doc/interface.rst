@@ -1200,7 +1200,7 @@ A fetch entry moves through these steps:
    return the record as it was before the write-back.
 #. When the read data has arrived and the slot is free, the flow is installed
    as "Install sequence" describes. Doorbells for the flow go straight to the
-   doorbell tables from then on.
+   doorbell tables from the end of step 3 of "Install sequence" on.
 
 Replays go ahead of new events in the event lane. Until the last parked event
 of the flow has replayed, a new event for it is parked behind the others, so
