@@ -223,7 +223,18 @@ build (``Paths`` 8, ``FlowSpaceLog2`` 16, spill, path unit and telemetry on,
 ``rtl/atr_default.f``). With spill, flow IDs that share their low 12 bits
 share a slot. The suite keeps every flow ID below 4,096, so each flow has a
 slot of its own and nothing spills, and ``top_spill_alias`` puts two flows in
-one slot. The event ring and telemetry are checked by the host testbench (see
+one slot.
+
+The table writes carry a slot and not a flow ID, so the scoreboard assigns
+each write of a shared slot to a flow. An install shows as a lone PARAM_PATH
+write of path 0 that republishes a flow other than the slot's last writer.
+We then take the next writes of the slot as that install's, one per path in
+order with PARAM_FLOW on the last, and require each to carry the values the
+flow held before its pending writes. Matching by value alone is not enough,
+because a parked CNP that changes no published value makes writes equal to
+the install's, and one of them was once taken for the other.
+
+The event ring and telemetry are checked by the host testbench (see
 "Host memory and event ring"). Every test of the minimal build that applies also runs on the
 default build under its own name with ``_default`` appended. Every model
 drives its inputs at the falling edge and samples handshakes one time unit
@@ -635,10 +646,10 @@ other rows are from the earlier run and were not repeated.
        off-chip modify are expected with the values before the modify, and
        the grants after each install are counted
      - "Spill", use case 5, "Install sequence"
-     - fail (``make top_spill_alias``, seeds 1 to 6): three installs, each
-       followed by 32 grants whose entropy matches the model, counters and
-       reads as expected, but after the third install one PARAM_FLOW write
-       has path scores ``ff`` against the model's ``bf`` (a known issue)
+     - pass (``make top_spill_alias``, seed 1; seeds 2 to 6 run by hand):
+       three installs, each followed by 32 grants whose entropy matches the
+       model, 24 install writes taken as republished (8 per install, in path
+       order) and every other PARAM write matched to a model write
    * - ``top_spill_scheduled``
      - default build, a low flow paced at 100 Mb/s takes one quantum, so its
        node waits about 126,000 cycles, and a doorbell of the high flow in

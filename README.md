@@ -245,16 +245,6 @@ failures.
   RTL and is checked by an assertion in simulation. The queue's port select
   adds a multiplexer to the attention inputs of the grant lane, on the
   run-state loop of the doorbell path, which has not been timed since.
-- `top_spill_alias` (default build) fails on one PARAM_FLOW write. After
-  the low flow's third install (fetched back by a parked CNP), the fourth ACK
-  publishes path scores `ff` where the model has `bf` (path 3 one step
-  higher), and one expected PARAM_FLOW write of the flow is left over at the
-  end, so the final destroy's write is reported too. Seeds 1 to 6 fail the same
-  way. Which side is wrong has not been found. Every other check of the test
-  passes: the 96 grants after its three installs carry the entropy the model
-  expects, the low flow is evicted with every granted byte acknowledged and is
-  never fetched back by the scanner, and the install's PARAM writes ahead of
-  the off-chip modify match the record.
 - `host_paths` compares the entropy of a failed-path record with a probe
   grant only when the path stays failed for one probe interval and the
   flow's next record is not folded, so whether the comparison runs depends
