@@ -203,8 +203,7 @@ says so.
      - The grant lane's install op issues only after the event lane's last
        install op has written PARAM_FLOW ("Install sequence").
      - ``model`` (install model, ``GRANT_WAITS_FOR_PUBLISH``);
-       ``top_spill_alias`` (entropy of every grant after each install; the
-       test still fails on a path score after an install, a known issue)
+       ``top_spill_alias`` (entropy of every grant after each install)
    * - I2
      - With the grant lane waiting for that publish, a parked ACK of flow
        4,101 replays behind the install ops and reads flow 5's GRANTED
