@@ -31,9 +31,16 @@ package atr_spill_model_pkg;
 
   // The bound of "Fetch-back" holds while at most this many flows are recorded and the host
   // answers every read within FetchBackReadCycles.
-  localparam int unsigned FetchBackCycles = 65536;
+  localparam int unsigned FetchBackCycles = 81920;
   localparam int unsigned FetchBackFlows = 1024;
   localparam int unsigned FetchBackReadCycles = 448;
+  localparam int unsigned FetchBackMax = 8;  // fetch entries the scanner may hold
+
+  // Residency and the bounds of "Misses and parking" and "Commands with spill"
+  localparam int unsigned ResidencyCycles = 4096;
+  localparam int unsigned FetchCycles = 10128;  // fetch entry taken to its install
+  localparam int unsigned MissCycles = 53264;  // miss beat to its install
+  localparam int unsigned CommandCycles = 32496;  // off-chip modify or destroy to completion
 
   typedef enum logic [1:0] {
     IdAbsent = 2'd0,

@@ -20,6 +20,7 @@ module tb_atr_spill;
   localparam longint unsigned InitBound = 2 * Flows + 64;
   localparam logic [31:0] Rate100M = 32'h0003_3333;
   localparam logic [31:0] Rate1G = 32'h0020_0000;
+  localparam logic [31:0] Rate100G = 32'h0C80_0000;
   localparam logic [31:0] Rate800G = 32'h6400_0000;
   localparam longint unsigned SpillBase = 64'h0000_0040_0000_0000;
   localparam longint unsigned RingBase = 64'h0000_0010_0000_0000;
@@ -144,6 +145,7 @@ module tb_atr_spill;
   longint unsigned grants = 0;
   longint unsigned grants_off_chip = 0;
   longint unsigned granted_bytes[int unsigned];
+  longint unsigned grant_count[int unsigned];
   longint unsigned last_grant_cycle[int unsigned];
   longint unsigned first_grant_after[int unsigned];
   longint unsigned grant_watch_from = 0;
@@ -196,6 +198,7 @@ module tb_atr_spill;
     if (spill.misses(int'(d.flow))) begin
       fb_misses++;
       if (!host.miss_since.exists(int'(d.flow))) host.miss_since[int'(d.flow)] = cycle;
+      if (!miss_open.exists(int'(d.flow))) miss_open[int'(d.flow)] = cycle;
     end
     r = spill.feedback(d, bus.time_ns);
     if (r.ambiguous) check(1'b0, $sformatf("event of flow %0d too close to its create", d.flow));
@@ -212,6 +215,7 @@ module tb_atr_spill;
     if (spill.misses(int'(d.flow))) begin
       db_held++;
       if (!host.miss_since.exists(int'(d.flow))) host.miss_since[int'(d.flow)] = cycle;
+      if (!miss_open.exists(int'(d.flow))) miss_open[int'(d.flow)] = cycle;
     end
     void'(spill.doorbell(d));
   endfunction
@@ -264,6 +268,7 @@ module tb_atr_spill;
                             cycle, f, spill.get(f).evict_cycle));
     end
     if (!granted_bytes.exists(f)) granted_bytes[f] = 0;
+    grant_count[f] = (grant_count.exists(f) ? grant_count[f] : 0) + 1;
     if (!g.probe) granted_bytes[f] += 64'(g.budget);
     last_grant_cycle[f] = cycle;
     last_grant_any = cycle;
@@ -318,6 +323,39 @@ module tb_atr_spill;
     end
   end
 
+  // MISS BOUND
+  // Every miss must have its read done within MissCycles of its beat. The install follows the
+  // read, so this check is short of the bound by the install's own job.
+  longint unsigned miss_open[int unsigned];
+  longint unsigned miss_worst = 0;
+  int unsigned miss_worst_flow = 0;
+  longint unsigned misses_checked = 0;
+
+  always @(negedge clk) begin
+    if (bus.rst_n && cycle % 16 == 0 && miss_open.size() != 0) begin
+      int unsigned done[$];
+      foreach (miss_open[f]) begin
+        longint unsigned lat;
+        if (host.last_r_cycle.exists(f) && host.last_r_cycle[f] >= miss_open[f]) begin
+          lat = host.last_r_cycle[f] - miss_open[f];
+          misses_checked++;
+          if (lat > miss_worst) begin
+            miss_worst = lat;
+            miss_worst_flow = f;
+          end
+          check(lat <= MissCycles, $sformatf("miss of flow %0d at cycle %0d read after %0d cycles, bound %0d",
+                                             f, miss_open[f], lat, MissCycles));
+          done.push_back(f);
+        end else if (cycle - miss_open[f] > MissCycles) begin
+          check(1'b0, $sformatf("miss of flow %0d at cycle %0d not read within %0d cycles", f,
+                                miss_open[f], MissCycles));
+          done.push_back(f);
+        end
+      end
+      foreach (done[i]) miss_open.delete(done[i]);
+    end
+  end
+
   // HOST FAILURES
   // The host model reports a transfer whose last try failed, and the model takes it.
   always @(negedge clk) begin
@@ -347,6 +385,7 @@ module tb_atr_spill;
     cmd_busy.delete();
     acks_for.delete();
     ack_seq.delete();
+    miss_open.delete();
     repeat (low_cycles) @(negedge clk);
     law.reset();
     spill.reset();
@@ -850,6 +889,9 @@ module tb_atr_spill;
              host.miss_data_max, host.miss_fetches);
     $display("traffic: the longest miss was flow %0d, read done at cycle %0d", host.miss_max_flow,
              host.miss_max_cycle);
+    check(miss_open.size() == 0, $sformatf("%0d misses without their read", miss_open.size()));
+    $display("traffic: %0d misses checked, worst miss to read done %0d cycles (flow %0d), bound %0d",
+             misses_checked, miss_worst, miss_worst_flow, MissCycles);
     $display("traffic: feedback accepted on %0.2f%% of offered cycles over %0d cycles",
              100.0 * real'(fb_taken_cycles - taken0) / real'(fb_offered - offered0 > 0 ?
                                                             fb_offered - offered0 : 1),
@@ -1502,6 +1544,149 @@ module tb_atr_spill;
              fb_ready_low);
   endtask
 
+  // Backlogged flows of one slot with no ACKs and a window that does not close within the run.
+  // Only the fetch-back scanner swaps them, and a write-back must come at least
+  // ResidencyCycles after the flow's read. The install is after the read and the evict before
+  // the write-back, so the check can pass a swap that falls short by the install and the rows.
+  task automatic residency_run(int unsigned slot, int unsigned n, longint unsigned run_cycles);
+    int unsigned ids[$];
+    longint unsigned read_seen[int unsigned];
+    longint unsigned wb_seen[int unsigned];
+    longint unsigned grants0[int unsigned];
+    longint unsigned start, total, swaps, gap_min;
+    real bound_share, share_min;
+    for (int k = 0; k < n; k++) ids.push_back(slot + 4096 * k);
+    foreach (ids[i]) create(ids[i], 1);
+    foreach (ids[i]) ring_db(ids[i], 32'h4000_0000);
+    wait_cycles(20000);
+    foreach (ids[i]) begin
+      read_seen[ids[i]] = host.last_r_cycle.exists(ids[i]) ? host.last_r_cycle[ids[i]] : 0;
+      wb_seen[ids[i]] = host.last_wb_cycle.exists(ids[i]) ? host.last_wb_cycle[ids[i]] : 0;
+      grants0[ids[i]] = grant_count.exists(ids[i]) ? grant_count[ids[i]] : 0;
+    end
+    start = cycle;
+    swaps = 0;
+    gap_min = '1;
+    while (cycle - start < run_cycles) begin
+      @(negedge clk);
+      foreach (ids[i]) begin
+        int unsigned f;
+        f = ids[i];
+        if (host.last_wb_cycle.exists(f) && host.last_wb_cycle[f] != wb_seen[f]) begin
+          wb_seen[f] = host.last_wb_cycle[f];
+          if (read_seen[f] != 0 && read_seen[f] < wb_seen[f]) begin
+            swaps++;
+            if (wb_seen[f] - read_seen[f] < gap_min) gap_min = wb_seen[f] - read_seen[f];
+            check(wb_seen[f] - read_seen[f] >= ResidencyCycles,
+                  $sformatf("flow %0d written back %0d cycles after its read, residency %0d", f,
+                            wb_seen[f] - read_seen[f], ResidencyCycles));
+          end
+        end
+        if (host.last_r_cycle.exists(f)) read_seen[f] = host.last_r_cycle[f];
+      end
+    end
+    total = 0;
+    foreach (ids[i]) if (!grant_count.exists(ids[i])) grant_count[ids[i]] = 0;
+    foreach (ids[i]) total += grant_count[ids[i]] - grants0[ids[i]];
+    bound_share = real'(ResidencyCycles) / (real'(n) * real'(2 * ResidencyCycles + FetchCycles));
+    share_min = 1.0;
+    foreach (ids[i]) begin
+      real share;
+      share = real'(grant_count[ids[i]] - grants0[ids[i]]) / real'(total > 0 ? total : 1);
+      if (share < share_min) share_min = share;
+      check(share >= bound_share, $sformatf("flow %0d of %0d on slot %0d: %0.2f%% of %0d grants, bound %0.2f%%",
+                                            ids[i], n, slot, 100.0 * share, total, 100.0 * bound_share));
+    end
+    check(swaps >= n, $sformatf("%0d swaps of %0d flows in %0d cycles", swaps, n, run_cycles));
+    $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest read to write-back %0d cycles, %0d grants, smallest share %0.2f%% (bound %0.2f%%)",
+             n, slot, run_cycles, swaps, gap_min, total, 100.0 * share_min, 100.0 * bound_share);
+    foreach (ids[i]) destroy(ids[i]);
+  endtask
+
+  task automatic test_residency();
+    profile_t p;
+    spill_setup(3);
+    p = make_profile(Rate100G, Rate100G, 12);
+    p.wnd_init = p.wnd_ceil;
+    load_profile(0, p);
+    host.read_latency_min = 20;
+    host.read_latency_max = FetchBackReadCycles;
+    residency_run(7, 2, 300000);
+    residency_run(9, 8, 600000);
+    compare_counters();
+  endtask
+
+  // The fetch-back bound with FetchBackFlows recorded flows and every read answered in
+  // FetchBackReadCycles. Flows with backlog in slots 0 to 1,023 are evicted by creates while
+  // read data is held back, so all of them are recorded when the host starts answering, and
+  // each read must end within FetchBackCycles of that.
+  task automatic test_fetch_back_many();
+    longint unsigned wb_at[int unsigned];
+    longint unsigned worst, sum, start, release;
+    int unsigned done;
+    bit [1:0] resp;
+    bit [31:0] recorded;
+    base_setup(3, Rate100M, 8);
+    host.read_latency_min = FetchBackReadCycles;
+    host.read_latency_max = FetchBackReadCycles;
+    for (int unsigned b = 0; b < FetchBackFlows; b += 16) begin
+      for (int unsigned f = b; f < b + 16; f++) begin
+        push_command(make_cmd(CmdCreate, f, 1, 0), resp);
+        check(resp == 2'b00, "create push");
+      end
+      collect(16);
+    end
+    for (int unsigned f = 0; f < FetchBackFlows; f++) ring_db(f, 1 << 20);
+    wait_quiet(100000);
+    wait_cycles(2000);
+    start = cycle;
+    host.hold_reads_until = '1;
+    for (int unsigned b = 0; b < FetchBackFlows; b += 16) begin
+      for (int unsigned f = b; f < b + 16; f++) begin
+        push_command(make_cmd(CmdCreate, f + 4096, 1, 0), resp);
+        check(resp == 2'b00, "create push");
+      end
+      collect(16);
+    end
+    for (int unsigned f = 0; f < FetchBackFlows; f++) begin
+      longint unsigned at;
+      wait_write_back(f, start, 20000, at);
+      if (at != 0) wb_at[f] = at;
+    end
+    wait_cycles(1000);
+    axil.read_value(RegSpillRecorded, recorded);
+    check(recorded + FetchBackMax >= FetchBackFlows,
+          $sformatf("SPILL_RECORDED %0d when reads are let go, expected %0d less at most %0d taken",
+                    recorded, FetchBackFlows, FetchBackMax));
+    release = cycle;
+    host.hold_reads_until = cycle;
+    worst = 0;
+    sum = 0;
+    done = 0;
+    while (done < wb_at.size() && cycle - release < 4 * FetchBackCycles) begin
+      wait_cycles(64);
+      done = 0;
+      foreach (wb_at[f]) if (host.last_r_cycle.exists(f) && host.last_r_cycle[f] > wb_at[f]) done++;
+    end
+    foreach (wb_at[f]) begin
+      if (host.last_r_cycle.exists(f) && host.last_r_cycle[f] > wb_at[f]) begin
+        longint unsigned lat;
+        lat = host.last_r_cycle[f] - release;
+        sum += lat;
+        if (lat > worst) worst = lat;
+        check(lat <= FetchBackCycles, $sformatf("flow %0d fetched back %0d cycles after the reads were let go, bound %0d",
+                                                f, lat, FetchBackCycles));
+      end else begin
+        check(1'b0, $sformatf("flow %0d not fetched back", f));
+      end
+    end
+    $display("fetch-back: %0d flows recorded (SPILL_RECORDED %0d, the rest held in fetch entries), reads of %0d cycles: release to read done mean %0.1f, worst %0d cycles (bound %0d)",
+             wb_at.size(), recorded, FetchBackReadCycles,
+             real'(sum) / real'(wb_at.size() > 0 ? wb_at.size() : 1), worst, FetchBackCycles);
+    wait_cycles(2000);
+    expect_reg(RegSpillRecorded, 32'hFFFF_FFFF, 0, "SPILL_RECORDED");
+  endtask
+
   // WATCHDOG
   initial begin
     longint unsigned limit;
@@ -1557,6 +1742,8 @@ module tb_atr_spill;
       "reuse": test_reuse();
       "by_id": test_by_id();
       "backpressure": test_backpressure();
+      "residency": test_residency();
+      "fetch_back_many": test_fetch_back_many();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

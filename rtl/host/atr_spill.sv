@@ -359,9 +359,9 @@ module atr_spill
   endfunction
 
   // ALLOCATION
-  // One fetch entry is taken per cycle: the event stream first, then doorbells, commands and
-  // the scanner. A command in the control sequencer, or waiting for its fetch, keeps other
-  // takes off its slot.
+  // One fetch entry is taken per cycle: a command first, then the event stream, doorbells and
+  // the scanner. A pending command keeps other takes off its slot, and a command that found
+  // no free entry keeps the next one for itself.
   logic                   alloc_ev_req;
   logic                   alloc_db_req;
   logic                   alloc_ctl_req;
@@ -382,6 +382,7 @@ module atr_spill
   logic [FlowIdWidth-1:0] scan_flow;
   logic                   scan_cand;
   logic                   ctl_clear_req;
+  logic                   ctl_reserve;
 
 
   assign ev_slot_blocked = (ctl_cmd_active && slot_of(
@@ -400,11 +401,11 @@ module atr_spill
       scan_flow, wb_unsettled, wb_flow
   );
 
-  assign alloc_ev = alloc_ev_req && free_any;
-  assign alloc_db = alloc_db_req && free_any && !alloc_ev_req;
-  assign alloc_ctl = alloc_ctl_req && free_any && !alloc_ev_req && !alloc_db_req;
-  assign alloc_scan = alloc_scan_req && free_any && !alloc_ev_req && !alloc_db_req &&
-                      !alloc_ctl_req && !ctl_clear_req;
+  assign alloc_ctl = alloc_ctl_req && free_any;
+  assign alloc_ev = alloc_ev_req && free_any && !alloc_ctl_req && !ctl_reserve;
+  assign alloc_db = alloc_db_req && free_any && !alloc_ctl_req && !ctl_reserve && !alloc_ev_req;
+  assign alloc_scan = alloc_scan_req && free_any && !alloc_ctl_req && !ctl_reserve &&
+                      !alloc_ev_req && !alloc_db_req && !ctl_clear_req;
   assign alloc = alloc_ev || alloc_db || alloc_ctl || alloc_scan;
   always_comb begin
     alloc_flow = scan_flow;
@@ -758,6 +759,9 @@ module atr_spill
       .cand_take_i  (scan_take),
       .cand_skip_i  (scan_skip),
       .scan_enable_i(back_used < FetchCountWidth'(FetchBackMax)),
+      .res_valid_i  (ctl_res_we),
+      .res_set_i    (ctl_res_wdata.resident),
+      .res_slot_i   (res_waddr_q),
       .recorded_o   (recorded)
   );
 
@@ -831,6 +835,7 @@ module atr_spill
       .hold_o            (hold_streams),
       .outputs_empty_i   (ev_out_count == '0 && db_out_count == '0),
       .fetch_req_o       (alloc_ctl_req),
+      .reserve_o         (ctl_reserve),
       .fetch_grant_i     (alloc_ctl),
       .clear_req_o       (ctl_clear_req),
       .clear_grant_i     (ctl_clear_grant),

@@ -58,6 +58,7 @@ module atr_spill_ctl
     output logic hold_o,  // stream outputs drain ahead of an evict
     input logic outputs_empty_i,
     output logic fetch_req_o,  // a modify or destroy of a flow in host memory fetches it
+    output logic reserve_o,  // no other fetch entry is taken until the command has its own
     input logic fetch_grant_i,
     output logic clear_req_o,  // bitmap bit of the job's flow
     input logic clear_grant_i,
@@ -140,8 +141,6 @@ module atr_spill_ctl
   spill_res_t                     job_res_q;
   logic       [             31:0] job_writebacks_q;
   spill_cmd_e                     job_verdict_q;
-  logic                           cmd_wait_q;
-  logic       [    SlotWidth-1:0] cmd_slot_q;
   id_state_e                      job_state;
   logic       [  FlowIdWidth-1:0] occupant;
   logic                           job_on_chip;
@@ -169,20 +168,40 @@ module atr_spill_ctl
       .index_o(fail_index)
   );
 
-  atr_ffs #(
-      .WIDTH(FetchEntries)
+  // Installs and evicts each rotate over the fetch entries, so no entry waits behind a
+  // stream of others of lower index.
+  logic pick_wb_fail;
+  logic pick_fetch_fail;
+  logic pick_install;
+  logic pick_evict;
+  logic pick_cmd;
+  logic cmd_turn_q;  // an install or evict has gone since the waiting command's last job
+  logic cmd_reserve_q;  // the next free fetch entry is kept for the command
+  logic [FetchEntries-1:0] unused_install_grant;
+  logic [FetchEntries-1:0] unused_evict_grant;
+
+  atr_rr_arb #(
+      .N(FetchEntries)
   ) u_install_pick (
-      .bits_i (fe_ready_i),
-      .any_o  (install_found),
-      .index_o(install_index)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (fe_ready_i),
+      .ready_i    (pick_install),
+      .valid_o    (install_found),
+      .grant_o    (unused_install_grant),
+      .grant_idx_o(install_index)
   );
 
-  atr_ffs #(
-      .WIDTH(FetchEntries)
+  atr_rr_arb #(
+      .N(FetchEntries)
   ) u_evict_pick (
-      .bits_i (fe_evict_i),
-      .any_o  (evict_found),
-      .index_o(evict_index)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (fe_evict_i),
+      .ready_i    (pick_evict),
+      .valid_o    (evict_found),
+      .grant_o    (unused_evict_grant),
+      .grant_idx_o(evict_index)
   );
 
   always_comb begin
@@ -205,7 +224,7 @@ module atr_spill_ctl
   assign occupant = {job_res_q.tag, slot_of(job_flow_q)};
   assign job_on_chip = job_res_q.resident && job_res_q.tag == tag_of(job_flow_q);
   assign ctl_read = (ctl_q == CtlRead);
-  assign ctl_cmd_active = ((ctl_q != CtlIdle) && job_cmd_q) || cmd_wait_q;
+  assign ctl_cmd_active = cmd_valid_i;
   assign hold_streams = (ctl_q == CtlDrain) || (ctl_q == CtlEvict);
   assign evict_valid_o = (ctl_q == CtlEvict);
   assign evict_o = '{flow : occupant, entry: job_wb_q};
@@ -225,6 +244,41 @@ module atr_spill_ctl
     note_o.gen   = job_gen_q;
     note_o.word4 = (job_q == JobWbFail) ? FailWriteBack : FailFetch;
     note_o.word5 = job_count_q;
+  end
+
+  // JOB PICK
+  // Failures go first. A command that can go takes every other job while installs or evicts
+  // wait, so a stream of misses cannot hold it off.
+  logic idle;
+  logic other_job;
+
+  assign idle = (ctl_q == CtlIdle) && init_done_i;
+  assign other_job = install_found || (evict_found && wb_free_any_i);
+  assign pick_wb_fail = idle && wb_fail_valid_i;
+  assign pick_fetch_fail = idle && !wb_fail_valid_i && fail_found;
+  assign pick_cmd = idle && !wb_fail_valid_i && !fail_found && cmd_valid_i && cmd_clear &&
+      (cmd_turn_q || !other_job);
+  assign pick_install = idle && !wb_fail_valid_i && !fail_found && !pick_cmd && install_found;
+  assign pick_evict = idle && !wb_fail_valid_i && !fail_found && !pick_cmd && !install_found &&
+      evict_found && wb_free_any_i;
+
+  // The turn and the reservation end with the command's own job and its fetch entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_turn_q    <= 1'b0;
+      cmd_reserve_q <= 1'b0;
+    end else begin
+      if (pick_cmd) begin
+        cmd_turn_q <= 1'b0;
+      end else if ((pick_install || pick_evict) && cmd_valid_i) begin
+        cmd_turn_q <= 1'b1;
+      end
+      if (fetch_grant_i || ctl_q == CtlDone) begin
+        cmd_reserve_q <= 1'b0;
+      end else if (ctl_q == CtlFetch) begin
+        cmd_reserve_q <= 1'b1;
+      end
+    end
   end
 
   // INSTALL STREAM
@@ -397,8 +451,6 @@ module atr_spill_ctl
       job_res_q          <= '0;
       job_writebacks_q   <= '0;
       job_verdict_q      <= SpillCmdGo;
-      cmd_wait_q         <= 1'b0;
-      cmd_slot_q         <= '0;
       inst_reading_q     <= 1'b0;
       inst_beat_q        <= '0;
       inst_issued_q      <= 1'b0;
@@ -417,7 +469,7 @@ module atr_spill_ctl
         CtlIdle: begin
           if (!init_done_i) begin
             ctl_q <= CtlIdle;
-          end else if (wb_fail_valid_i) begin
+          end else if (pick_wb_fail) begin
             ctl_q       <= CtlRead;
             job_cmd_q   <= 1'b0;
             job_q       <= JobWbFail;
@@ -425,7 +477,7 @@ module atr_spill_ctl
             job_flow_q  <= wb_fail_flow_i;
             job_gen_q   <= wb_fail_gen_i;
             job_count_q <= wb_fail_count_i;
-          end else if (fail_found) begin
+          end else if (pick_fetch_fail) begin
             ctl_q       <= CtlRead;
             job_cmd_q   <= 1'b0;
             job_q       <= JobFetchFail;
@@ -433,25 +485,24 @@ module atr_spill_ctl
             job_flow_q  <= fe_flow_i[fail_index];
             job_gen_q   <= fe_gen_i[fail_index];
             job_count_q <= fe_held_i[fail_index] ? fe_count_i[fail_index] : '0;
-          end else if (install_found) begin
+          end else if (pick_install) begin
             ctl_q       <= CtlRead;
             job_cmd_q   <= 1'b0;
             job_q       <= JobInstall;
             job_fetch_q <= install_index;
             job_flow_q  <= fe_flow_i[install_index];
-          end else if (evict_found && wb_free_any_i) begin
+          end else if (pick_evict) begin
             ctl_q       <= CtlRead;
             job_cmd_q   <= 1'b0;
             job_q       <= JobEvict;
             job_fetch_q <= evict_index;
             job_flow_q  <= fe_flow_i[evict_index];
-          end else if (cmd_valid_i && cmd_clear) begin
+          end else if (pick_cmd) begin
             ctl_q      <= CtlRead;
             job_cmd_q  <= 1'b1;
             job_op_q   <= cmd_i.op;
             job_flow_q <= cmd_i.flow;
             job_gen_q  <= cmd_i.gen;
-            cmd_slot_q <= slot_of(cmd_i.flow);
           end
         end
 
@@ -562,17 +613,9 @@ module atr_spill_ctl
         end
 
         // The command is picked again once its fetch entry has installed and replayed.
-        CtlFetch: begin
-          ctl_q <= CtlIdle;
-          if (fetch_grant_i) begin
-            cmd_wait_q <= 1'b1;
-          end
-        end
+        CtlFetch: ctl_q <= CtlIdle;
 
-        CtlDone: begin
-          ctl_q      <= CtlIdle;
-          cmd_wait_q <= 1'b0;
-        end
+        CtlDone: ctl_q <= CtlIdle;
 
         default: ctl_q <= CtlIdle;
       endcase
@@ -584,8 +627,7 @@ module atr_spill_ctl
   assign fe_index_o = job_fetch_q;
   assign fe_evicted_o = !job_cmd_q && job_q == JobEvict &&
       ((ctl_q == CtlLatch && !res_rdata_i.resident) || evict_done);
-  assign fe_install_o = ctl_q == CtlIdle && init_done_i && !wb_fail_valid_i && !fail_found &&
-      install_found;
+  assign fe_install_o = pick_install;
   assign fe_install_index_o = install_index;
   assign fe_installed_o = ctl_q == CtlInstall && inst_pop && install_o.last;
 
@@ -617,7 +659,8 @@ module atr_spill_ctl
   assign wbc_we_o        = wbc_we;
   assign wbc_wdata_o     = wbc_wdata;
   assign gen_wdata_o     = gen_wdata;
-  assign cmd_slot_o      = cmd_slot_q;
+  assign cmd_slot_o      = slot_of(cmd_i.flow);
+  assign reserve_o       = cmd_reserve_q;
   assign cmd_active_o    = ctl_cmd_active;
   assign hold_o          = hold_streams;
   assign fetch_req_o     = alloc_ctl_req;
@@ -675,6 +718,7 @@ module atr_spill_ctl
   `ATR_ASSERT(GoOnChip_A,
               cmd_ready_o && job_verdict_q == SpillCmdGo && job_op_q != CmdCreate |-> job_on_chip)
   `ATR_ASSERT(FetchGrantInFetch_A, fetch_grant_i |-> ctl_q == CtlFetch)
-  `ATR_ASSERT(WaitHeldCommand_A, cmd_wait_q |-> cmd_valid_i && slot_of(cmd_i.flow) == cmd_slot_q)
+  `ATR_ASSERT(OneJob_A, $onehot0({pick_wb_fail, pick_fetch_fail, pick_install, pick_evict, pick_cmd}))
+  `ATR_ASSERT(CommandInJob_A, (ctl_q != CtlIdle && job_cmd_q) |-> cmd_valid_i)
 
 endmodule

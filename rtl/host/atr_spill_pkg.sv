@@ -30,6 +30,13 @@ package atr_spill_pkg;
   localparam int unsigned BitmapWordWidth = 8;
   localparam int unsigned BitmapBitWidth = 8;
 
+  // RESIDENCY
+  // A flow made resident is kept from fetch-back evicts for one to two periods of this length.
+  localparam int unsigned ResidencyCycles = 4096;
+  localparam int unsigned ResidencyWidth = 12;
+  localparam int unsigned YoungWords = SpillSlots / BitmapWordBits;
+  localparam int unsigned YoungWordWidth = SlotWidth - BitmapBitWidth;
+
   // ID STATE TABLE
   // Thirty-two IDs share a row, so a row fills a macro word and the table is 2,048 rows deep.
   localparam int unsigned IdsPerRow = 32;

@@ -25,6 +25,11 @@ module atr_spill_scan
     input  logic                   cand_skip_i,   // slot busy, try again on the next pass
     input  logic                   scan_enable_i,
 
+    // residency writes, which start and end a slot's protection from fetch-backs
+    input logic                 res_valid_i,
+    input logic                 res_set_i,
+    input logic [SlotWidth-1:0] res_slot_i,
+
     output logic [FlowIdWidth:0] recorded_o
 );
 
@@ -158,11 +163,55 @@ module atr_spill_scan
   assign ram_waddr = sweep_i ? sweep_word_i : upd_index;
   assign ram_wdata = sweep_i ? '0 : upd_word;
 
+  // RESIDENCY
+  // A slot made resident is marked in the bank of the current period, and a bank is cleared as
+  // its period comes round again, so a mark lasts between one and two periods. A fetch-back
+  // candidate whose slot is marked is passed over like a skipped one.
+  logic [ResidencyWidth-1:0] period_count_q;
+  logic                      period_bank_q;
+  logic                      period_end;
+  logic                      mark_bank;
+  logic [     WordBits-1:0]  young_q      [2][YoungWords];
+  logic [     WordBits-1:0]  young_word;
+  logic [YoungWordWidth-1:0] look_young_index;
+
+  assign period_end = (period_count_q == '1);
+  assign mark_bank  = period_end ? !period_bank_q : period_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_count_q <= '0;
+      period_bank_q  <= 1'b0;
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned w = 0; w < YoungWords; w++) begin
+          young_q[b][w] <= '0;
+        end
+      end
+    end else begin
+      period_count_q <= period_count_q + 1'b1;
+      if (period_end) begin
+        period_bank_q <= !period_bank_q;
+        for (int unsigned w = 0; w < YoungWords; w++) begin
+          young_q[!period_bank_q][w] <= '0;
+        end
+      end
+      if (res_valid_i && res_set_i) begin
+        young_q[mark_bank][res_slot_i[SlotWidth-1:BitWidth]][res_slot_i[BitWidth-1:0]] <= 1'b1;
+      end else if (res_valid_i) begin
+        young_q[0][res_slot_i[SlotWidth-1:BitWidth]][res_slot_i[BitWidth-1:0]] <= 1'b0;
+        young_q[1][res_slot_i[SlotWidth-1:BitWidth]][res_slot_i[BitWidth-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  assign look_young_index = look_word_q[YoungWordWidth-1:0];
+  assign young_word = young_q[0][look_young_index] | young_q[1][look_young_index];
+
   // bits below the pointer count only once the scan has wrapped past its word
   always_comb begin
-    look_bits = ram_rdata;
+    look_bits = ram_rdata & ~young_word;
     if (look_masked_q) begin
-      look_bits = ram_rdata & ({WordBits{1'b1}} << ptr_bit);
+      look_bits = look_bits & ({WordBits{1'b1}} << ptr_bit);
     end
   end
 
@@ -201,6 +250,7 @@ module atr_spill_scan
   `ATR_ASSERT(TakeOrSkip_A, !(cand_take_i && cand_skip_i))
   `ATR_ASSERT(TakeOnCandidate_A, (cand_take_i || cand_skip_i) |-> cand_valid_o)
   `ATR_ASSERT(NoUpdateInSweep_A, sweep_i |-> !op_valid_i && !upd_valid_q)
+  `ATR_ASSERT(TakeOld_A, cand_take_i |-> !young_word[cand_flow_o[BitWidth-1:0]])
   `ATR_ASSERT(RecordedBound_A, recorded_q <= (FlowIdWidth + 1)'(1 << FlowIdWidth))
 
 endmodule

@@ -23,7 +23,11 @@ module tb_atr_spill;
   localparam logic [15:0] ARecorded = 16'h0390;
   localparam logic [15:0] AError = 16'h0394;
   localparam int unsigned InitBound = 2 * 4096 + 64;
-  localparam int unsigned FetchBackBound = 65536;
+  localparam int unsigned FetchBackBound = 81920;
+  localparam int unsigned ResidencyCycles = 4096;
+  localparam int unsigned FetchCycles = 10128;  // fetch entry taken to its install
+  localparam int unsigned MissCycles = 53264;  // miss beat to its install
+  localparam int unsigned CommandCycles = 32496;  // modify or destroy to its verdict
 
   // DUT
   logic clk = 1'b0;
@@ -184,9 +188,21 @@ module tb_atr_spill;
   int unsigned      writebacks  [Ids];  // write-backs since create
   int unsigned      evicted_version[Ids];
   bit               failed_seen [Ids];
+  bit               failing     [Ids];  // failed, no reject of the flow seen since
+  int unsigned      notlive_maybe[Ids];  // doorbells taken while failing, merged or rejected
   logic [7:0]       gen_of      [Ids];
   int unsigned      evicted_at  [Ids];
   int unsigned      back_latency[Ids];  // eviction to the next install
+  int unsigned      install_at  [Ids];
+
+  // MISSES
+  // A beat of a live flow that is off chip opens a miss, and the flow's install closes it.
+  // Misses that met a host error are left out of the bound, as a retry adds a try.
+  int unsigned      miss_at[int unsigned];
+  bit               miss_error[int unsigned];
+  int unsigned      miss_worst = 0;
+  int unsigned      misses_checked = 0;
+  int unsigned      misses_with_error = 0;
 
   // LANE STAND-IN BY SLOT
   bit          occupied[Slots];
@@ -245,6 +261,28 @@ module tb_atr_spill;
   int unsigned ev_taken_at[logic [31:0]];  // by flow and sequence
   int unsigned ev_latency_max = 0;  // beat to lane, events passed as new
 
+  function automatic void open_miss(logic [15:0] flow);
+    if (!(occupied[flow[11:0]] && occ_flow[flow[11:0]] == flow) && !miss_at.exists(flow)) begin
+      miss_at[flow] = cycle;
+      miss_error[flow] = 1'b0;
+    end
+  endfunction
+
+  function automatic void close_miss(logic [15:0] flow);
+    if (!miss_at.exists(flow)) return;
+    if (miss_error[flow]) begin
+      misses_with_error++;
+    end else begin
+      misses_checked++;
+      if (cycle - miss_at[flow] > miss_worst) miss_worst = cycle - miss_at[flow];
+      check(cycle - miss_at[flow] <= MissCycles,
+            $sformatf("miss of flow %0d at %0d installed after %0d cycles, bound %0d", flow,
+                      miss_at[flow], cycle - miss_at[flow], MissCycles));
+    end
+    miss_at.delete(flow);
+    miss_error.delete(flow);
+  endfunction
+
   task automatic send_event(logic [15:0] flow);
     fb_desc_t desc;
     desc      = '0;
@@ -272,11 +310,15 @@ module tb_atr_spill;
       if (!init_done) ev_taken_before_init++;
       ev_taken++;
       ev_taken_at[{flow, ev.desc.seq}] = cycle;
+      // An event taken between the flow-failed record and the unit's ID write is parked and
+      // dropped, and one taken later is rejected, so both wait in the same list.
       case (rstate[flow])
         RLive: begin
           live_seqs[flow].push_back(ev.desc.seq);
           live_sent[flow]++;
+          open_miss(flow);
         end
+        RFailed: if (failing[flow]) live_seqs[flow].push_back(ev.desc.seq);
         default: ;
       endcase
       if (!ev_every_cycle) void'(ev_queue.pop_front());
@@ -289,6 +331,9 @@ module tb_atr_spill;
       if (rstate[flow] == RLive) begin
         if (!db_any[flow] || $signed(db.count - db_latest[flow]) > 0) db_latest[flow] = db.count;
         db_any[flow] = 1'b1;
+        open_miss(flow);
+      end else if (rstate[flow] == RFailed && failing[flow]) begin
+        notlive_maybe[flow]++;
       end else begin
         notlive_sent[flow]++;
       end
@@ -374,6 +419,7 @@ module tb_atr_spill;
         end
         default: begin
           check(rstate[flow] == RFailed, $sformatf("flow %0d rejected as failed", flow));
+          failing[flow] = 1'b0;
           if (live_seqs[flow].size() != 0 && live_seqs[flow][0] == ev_out.item.desc.seq) begin
             void'(live_seqs[flow].pop_front());
             late_reject[flow]++;
@@ -389,6 +435,7 @@ module tb_atr_spill;
       slot = flow[11:0];
       if (db_out.not_live) begin
         notlive_seen[flow]++;
+        failing[flow] = 1'b0;
       end else begin
         check(occupied[slot] && occ_flow[slot] == flow,
               $sformatf("doorbell of flow %0d passed while its slot holds %0d", flow, occ_flow[slot]));
@@ -413,6 +460,30 @@ module tb_atr_spill;
       grant_wait = grant_period;
     end
   end
+
+  // RESIDENCY WATCH
+  // While set, every evict of a watched flow must come ResidencyCycles or more after its
+  // install, and the time on chip is added up per flow.
+  bit          residency_watch = 1'b0;
+  bit          watched[int unsigned];
+  int unsigned on_chip_cycles[int unsigned];
+  int unsigned watch_from = 0;
+  int unsigned swaps = 0;
+  int unsigned swap_gap_min = '1;
+
+  function automatic void residency_evict(logic [15:0] flow);
+    int unsigned from;
+    if (!watched.exists(flow)) return;
+    from = (install_at[flow] > watch_from) ? install_at[flow] : watch_from;
+    on_chip_cycles[flow] += cycle - from;
+    if (install_at[flow] >= watch_from) begin
+      swaps++;
+      if (cycle - install_at[flow] < swap_gap_min) swap_gap_min = cycle - install_at[flow];
+      check(cycle - install_at[flow] >= ResidencyCycles,
+            $sformatf("flow %0d evicted %0d cycles after its install, residency %0d", flow,
+                      cycle - install_at[flow], ResidencyCycles));
+    end
+  endfunction
 
   // EVICT AND INSTALL
   typedef struct {
@@ -454,6 +525,7 @@ module tb_atr_spill;
       job.due = cycle + $urandom_range(1, evict_lat_max);
       evicted_version[flow] = occ_version[slot];
       evicted_at[flow] = cycle;
+      if (residency_watch) residency_evict(flow);
       writebacks[flow]++;
       evict_jobs.push_back(job);
       occupied[slot] = 1'b0;
@@ -483,6 +555,8 @@ module tb_atr_spill;
           check(install_beats[b] == pattern(flow, life[flow], b), $sformatf("install of flow %0d beat %0d differs", flow, b));
         end
         back_latency[flow] = cycle - evicted_at[flow];
+        install_at[flow] = cycle;
+        close_miss(flow);
         occupied[slot]    = 1'b1;
         occ_flow[slot]    = flow;
         occ_gen[slot]     = head.gen;
@@ -590,6 +664,7 @@ module tb_atr_spill;
       r.resp = pick_error(read_err_pct, forced);
       if (forced_read_errors.exists(addr)) forced_read_errors[addr] = forced;
       if (r.resp != Okay) read_errors++;
+      if (r.resp != Okay && miss_at.exists(flow)) miss_error[flow] = 1'b1;
       r.due = cycle + $urandom_range(1, read_lat_max);
       r.id = rd_req.id;
       r.addr = addr;
@@ -675,6 +750,7 @@ module tb_atr_spill;
           if (forced_write_errors.exists(b.addr)) forced_write_errors[b.addr] = forced;
           retry_due[b.addr] = (b.resp != Okay);
           if (b.resp != Okay) write_errors++;
+          if (b.resp != Okay && miss_at.exists(flow)) miss_error[flow] = 1'b1;
           b.due = cycle + $urandom_range(1, write_lat_max);
           bresps.push_back(b);
           void'(write_open.pop_front());
@@ -713,6 +789,9 @@ module tb_atr_spill;
       check(rstate[flow] == RLive, $sformatf("flow %0d failed while not live", flow));
       rstate[flow] = RFailed;
       failed_seen[flow] = 1'b1;
+      failing[flow] = 1'b1;
+      miss_at.delete(flow);
+      miss_error.delete(flow);
       if (note.word4 == 32'd1) fetches_failed++;
       if (note.word4 == 32'd2) begin
         writebacks_failed++;
@@ -760,6 +839,8 @@ module tb_atr_spill;
     check(verdict == SpillCmdGo, $sformatf("create of flow %0d: verdict %0d, expected go", flow, verdict));
     check(!occupied[flow[11:0]], $sformatf("create of flow %0d into a slot held by %0d", flow, occ_flow[flow[11:0]]));
     rstate[flow] = RLive;
+    failing[flow] = 1'b0;
+    install_at[flow] = cycle;
     life[flow]++;
     gen_of[flow] = gen;
     db_any[flow] = 1'b0;
@@ -907,9 +988,23 @@ module tb_atr_spill;
         check(live_seqs[f].size() == 0,
               $sformatf("%s: flow %0d has %0d events not applied", phase, f, live_seqs[f].size()));
       end
-      check(notlive_seen[f] == notlive_sent[f],
-            $sformatf("%s: flow %0d doorbells not live %0d, sent %0d", phase, f, notlive_seen[f], notlive_sent[f]));
+      check(notlive_seen[f] >= notlive_sent[f] && notlive_seen[f] <= notlive_sent[f] + notlive_maybe[f],
+            $sformatf("%s: flow %0d doorbells not live %0d, sent %0d and %0d while failing", phase, f,
+                      notlive_seen[f], notlive_sent[f], notlive_maybe[f]));
     end
+  endtask
+
+  task automatic check_misses(string phase);
+    foreach (miss_at[f]) begin
+      check(rstate[f] != RLive, $sformatf("%s: miss of flow %0d at %0d never installed", phase, f, miss_at[f]));
+    end
+    miss_at.delete();
+    miss_error.delete();
+    $display("%s: %0d misses within %0d cycles, worst %0d cycles to the install, %0d with host errors left out",
+             phase, misses_checked, MissCycles, miss_worst, misses_with_error);
+    misses_checked = 0;
+    misses_with_error = 0;
+    miss_worst = 0;
   endtask
 
   task automatic check_counters(string phase);
@@ -962,7 +1057,9 @@ module tb_atr_spill;
       db_any[f] = 1'b0;
       notlive_sent[f] = 0;
       notlive_seen[f] = 0;
+      notlive_maybe[f] = 0;
       failed_seen[f] = 1'b0;
+      failing[f] = 1'b0;
     end
     for (int s = 0; s < Slots; s++) occupied[s] = 1'b0;
     for (int i = 0; i < 64; i++) cnt[i] = 0;
@@ -974,6 +1071,8 @@ module tb_atr_spill;
     fetches_failed = 0;
     writebacks_failed = 0;
     cmd_offchip = 0;
+    miss_at.delete();
+    miss_error.delete();
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1507,6 +1606,53 @@ module tb_atr_spill;
     for (int i = 0; i < 64; i++) destroy(16'(1000 + i));
   endtask
 
+  // Backlogged flows of one slot with the lane granting nothing, so each keeps its work and only
+  // the fetch-back scanner swaps them. Every flow must be on chip for its share of the run.
+  task automatic case_residency(logic [11:0] slot, int unsigned n, int unsigned run);
+    logic [15:0] ids[$];
+    real bound_share, share_min;
+    for (int k = 0; k < n; k++) ids.push_back(16'(slot) + 16'(4096 * k));
+    foreach (ids[i]) create(ids[i], 8'(i + 1));
+    settle();
+    grant_stop = 1'b1;
+    foreach (ids[i]) send_doorbell(ids[i], 32'd65536);
+    repeat (20000) @(posedge clk);
+    watched.delete();
+    on_chip_cycles.delete();
+    foreach (ids[i]) begin
+      watched[ids[i]] = 1'b1;
+      on_chip_cycles[ids[i]] = 0;
+    end
+    swaps = 0;
+    swap_gap_min = '1;
+    watch_from = cycle;
+    residency_watch = 1'b1;
+    repeat (run) @(posedge clk);
+    residency_watch = 1'b0;
+    foreach (ids[i]) begin
+      if (on_chip(ids[i])) begin
+        on_chip_cycles[ids[i]] += cycle - ((install_at[ids[i]] > watch_from) ? install_at[ids[i]] : watch_from);
+      end
+    end
+    bound_share = real'(ResidencyCycles) / (real'(n) * real'(2 * ResidencyCycles + FetchCycles));
+    share_min = 1.0;
+    foreach (ids[i]) begin
+      real share;
+      share = real'(on_chip_cycles[ids[i]]) / real'(run);
+      if (share < share_min) share_min = share;
+      check(share >= bound_share, $sformatf("residency: flow %0d on chip %0.2f%% of %0d cycles, bound %0.2f%%",
+                                            ids[i], 100.0 * share, run, 100.0 * bound_share));
+    end
+    check(swaps >= n, $sformatf("residency: %0d swaps of %0d flows", swaps, n));
+    $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest install to evict %0d cycles, smallest share on chip %0.2f%% (bound %0.2f%%)",
+             n, slot, run, swaps, swap_gap_min, 100.0 * share_min, 100.0 * bound_share);
+    grant_stop = 1'b0;
+    settle();
+    check_flows("residency");
+    foreach (ids[i]) destroy(ids[i]);
+    settle();
+  endtask
+
   // Random traffic on flows that share slots, with host errors and back-pressure, and modify
   // commands with the right or a wrong generation among it.
   task automatic case_random(int unsigned beats, int unsigned flows);
@@ -1551,8 +1697,11 @@ module tb_atr_spill;
     end
     wait (commands_done);
     settle(400_000);
-    $display("random: %0d modify commands, longest wait %0d cycles", modifies, cmd_wait_max);
+    $display("random: %0d modify commands, longest wait %0d cycles, bound %0d", modifies, cmd_wait_max,
+             CommandCycles);
     check(modifies > 0, "random: no modify command issued");
+    check(cmd_wait_max <= CommandCycles, $sformatf("random: a modify waited %0d cycles", cmd_wait_max));
+    check_misses("random");
     check_flows("random");
     check_counters("random");
   endtask
@@ -1590,6 +1739,10 @@ module tb_atr_spill;
       case_commands();
       case_s11_s12();
       case_fetch_retry();
+      check_misses("cases");
+      case_residency(12'd300, 2, 200_000);
+      case_residency(12'd301, 8, 400_000);
+      check_misses("residency");
     end else begin
       read_err_pct = 2;
       write_err_pct = 2;
