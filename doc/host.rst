@@ -301,8 +301,12 @@ Every write of the ID state and residency tables, every evict and every
 install goes through one sequencer, a job at a time. A job reads its row, then
 acts and writes, so what it read is still current when it writes. Jobs are
 taken in this order: a failed write-back, a failed fetch, an install, an
-evict, a command. A fetch takes 16 read beats, so the few cycles of a job do
-not limit the fetch rate.
+evict, a command. Installs and evicts are each picked by a round-robin arbiter
+over the fetch entries. A fixed priority by entry number let low entries,
+which misses take again as soon as they are free, hold a high entry off for
+a long time when the sequencer was busy. A command that can go is taken ahead
+of installs and evicts when one of them has started since the command's last
+job (``cmd_turn_q``).
 
 * An evict first holds both stream outputs until they have drained, so every
   beat of the occupant that passed the lookup reaches its lane ahead of the
@@ -320,8 +324,11 @@ not limit the fetch rate.
   bit a destroy clears is not set again.
 * A modify or destroy of a live flow in host memory takes a fetch entry and
   is picked again once the flow is installed and replayed. Counters 40 and 41
-  do not count this fetch. From the take until the command completes, no
-  other fetch entry is taken on its slot, so the flow stays on chip.
+  do not count this fetch. While the command is offered, no other fetch entry
+  is taken on its slot, so the flow stays on chip once fetched. A command
+  takes a fetch entry ahead of both streams and the scanner, and one that
+  found none sets ``cmd_reserve_q``, which keeps every other take off until
+  the command has its entry.
 * The generation of a live flow on chip is kept beside its write-back count,
   written at the create and from the record header at the install. A modify
   or destroy whose generation differs completes with ``SpillCmdNoFlow`` and
@@ -348,7 +355,11 @@ Fetch-back
 
 The scanner looks for the first non-empty word at or after its pointer in
 the 256-bit summary, reads that word, and shows the first set bit at or after
-the pointer in the next cycle. It runs only while fewer than 8 fetch entries
+the pointer in the next cycle. The word is masked with the residency marks of
+its 256 slots, so a flow whose slot's occupant is still young is passed over.
+The marks are two banks of 4,096 flops (``young_q``), set by every residency
+write that makes a slot resident, cleared for the slot by one that does not,
+and cleared a bank at a time as a 4,096-cycle period begins. It runs only while fewer than 8 fetch entries
 are fetch-backs. A candidate is taken or skipped only in a cycle with no other
 bitmap update, because such an update may have cleared it. A skipped flow (its
 slot is being fetched for another ID) waits for the next pass.
@@ -543,8 +554,10 @@ under Verilator 5.052 with assertions on and random initial state.
        ``TEL_SAMPLE`` written under traffic and ring drops that meet the
        unit's own
    * - ``spill_cases``
-     - ``atr_spill`` alone, the spill model's cases S1 to S13, a hit run, and
-       beats of one flow offered in every cycle around its evict and install
+     - ``atr_spill`` alone, the spill model's cases S1 to S13, a hit run,
+       beats of one flow offered in every cycle around its evict and install,
+       and two and then eight backlogged flows of one slot that only the
+       scanner swaps
    * - ``spill_random``
      - ``atr_spill`` alone, 20,000 beats on 200 flows that share 48 slots,
        with 2% host errors and ``SPILL_RETRY`` 2, and modify commands among
@@ -585,19 +598,56 @@ while it was live and the latest of its doorbells. It checks that:
 * once traffic has settled, every live flow, on chip or in host memory, holds
   its latest producer count, granted exactly, with every event applied;
 * counters 42 to 45 match the evicts, error responses, failures and dropped
-  events seen, and counters 40 and 41 the installs and failed fetches.
+  events seen, and counters 40 and 41 the installs and failed fetches;
+* every miss without a host error is installed within the bound of "Misses
+  and parking", every modify completes within the bound of "Commands with
+  spill", and no flow is evicted by the scanner within its residency.
+
+Events and doorbells taken after a flow-failed record and before the first
+rejected beat of that flow may be parked and dropped or rejected, as the
+specification allows. The reference keeps such an event in the flow's list,
+where a reject or the drop count takes it, and allows each such doorbell to
+be rejected or not.
 
 ``make spill_cases`` measures the hit rate: 4,000 events and 4,000 doorbells
 for resident flows pass in 4,000 cycles, one beat per clock on each stream.
-Its S8 case measures a fetch-back 126 cycles after the eviction, with one flow
-recorded. Its command case checks modify and destroy of a flow in host memory
+Its S8 case measures a fetch-back 8,144 cycles after the eviction, with one
+flow recorded, because the flow that evicted it is within its residency. Its command case checks modify and destroy of a flow in host memory
 with the right and a wrong generation (answered once the flow is back and its
 parked events have replayed, with counters 40 and 41 unchanged), a destroy of
 a failed ID with a wrong generation, a destroy during which the fetch or the
 write-back it waits for fails, and a create that waits for the fetch entry of its slot. S10 has a create and
 a destroy that wait for a write response. The case also reads
 ``SPILL_ERROR``, ``SPILL_STATUS``, ``SPILL_RETRY`` and a refused
-``SPILL_BASE_LO`` write after the failure cases. The fetch-back bound of
-65,536 cycles with 1,024 recorded flows and 448-cycle reads is not measured.
+``SPILL_BASE_LO`` write after the failure cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bound
+     - Measured
+     - Make target
+   * - miss to install, worst
+     - 53,264 cycles
+     - 2,077 cycles (49 misses)
+     - ``spill_cases``
+   * - miss to install, worst, 2% host errors (267 misses with an error left out)
+     - 53,264 cycles
+     - 2,273 cycles (14,209 misses)
+     - ``spill_random``
+   * - modify among misses, longest wait
+     - 32,496 cycles
+     - 1,456 cycles (1,117 modifies)
+     - ``spill_random``
+   * - two backlogged flows of one slot, shortest install to evict, smallest share on chip
+     - 4,096 cycles, 11.2%
+     - 8,113 cycles, 48.8%
+     - ``spill_cases``
+   * - eight backlogged flows of one slot, the same
+     - 4,096 cycles, 2.8%
+     - 8,103 cycles, 8.1%
+     - ``spill_cases``
+
 At the top level the unit runs in the default build under the ``spill_*``
 tests of ``dv/spill``.

@@ -599,7 +599,8 @@ with ``retx`` 0, and is ``s = t32 - ts_echo`` as a signed difference.
      - the flow's event-rate bucket is empty
    * - 11
      - spill failed
-     - default build only: the flow's host record could not be fetched
+     - default build only: the flow's host record was lost (checked in the
+       place of cause 5)
 
 The path check against the flow's own path count is made after the
 generation check and before the sequence check.
@@ -1183,6 +1184,66 @@ beat wait with it, and the cycles are counted in ``COUNTER[46]`` and
 ``COUNTER[47]``. Back-pressure always ends, because a fetch needs nothing from
 either stream to finish.
 
+The spill unit's sequencer runs one job at a time: a failure, an install, an
+evict or a command. Failures go first and installs go ahead of evicts. Installs
+and evicts each rotate over the fetch entries, so an entry that waits for
+either is passed by at most 15 jobs of its kind. A command may take every
+other job (see "Commands with spill").
+
+We bound the time from a miss to its install under these conditions:
+
+* the host answers every read within L = 448 cycles (address to last beat)
+  and every write-back within L (last data beat to response), with no error;
+* every job ends within J = 64 cycles, and the lanes return an evicted record
+  within J of its evict op;
+* the parked events of one entry replay within 512 cycles.
+
+An entry taken for a miss reaches the end of its install within T_fetch:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+     - Reason
+   * - wait for the evict job
+     - 92 J + 2 (L + J + 16)
+     - the job running at the take, 15 evicts of other entries and 30 installs
+       (each other entry once before its evict and once after) go first, a
+       command may follow each of these 46 jobs, and 15 evicts use up the 8
+       write-back entries at most twice
+   * - evict job
+     - J
+     -
+   * - the flow's own write-back, if one is open
+     - L + J + 16
+     - rows, 16 beats and the response
+   * - read
+     - 32 + L
+     - one read is issued every two cycles
+   * - wait for the install job
+     - 32 J
+     - the running job and 15 installs, each maybe followed by a command
+   * - install job
+     - J
+     -
+   * - T_fetch
+     - 129 J + 4 L + 80 = 10,128
+     -
+
+An entry is free again within T_turn = T_fetch + 512 = 10,640 cycles of its
+take. A beat that misses can wait for a command of its own slot (at most
+T_cmd = 32,496 cycles, see "Commands with spill"), then for a free entry (at
+most T_turn, because every entry in use ends within it), and then for its own
+fetch. So a miss is installed within T_cmd + T_turn + T_fetch = 53,264 cycles
+of its beat. Each further command that reaches the spill unit meanwhile can
+add one T_turn, because it may keep the next free entry. With a host error,
+each try adds L plus a read pick.
+
+``make spill_cases`` and ``make spill_random`` check every miss against this
+bound at the unit, and ``make spill_traffic`` checks the end of each miss's
+read (the install follows it) in the default build.
+
 Fetch, evict and install
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1223,12 +1284,37 @@ Fetch-back
 A scanner walks the bitmap in rotation, skipping empty 256-bit words in one
 cycle, and gives each recorded flow it reaches a fetch entry, using at most 8
 of the 16 entries at a time and leaving the rest to misses. A fetch-back of a
-flow whose slot is being fetched for another ID is skipped until the next
-pass. So every recorded flow is fetched back within one pass of the scanner.
-While at most 1,024 flows are recorded and the host answers every read within
-448 cycles, a recorded flow is fetched back within 65,536 cycles of its
-eviction. With more recorded flows the pass grows by 1/8 of the read latency
-per flow, and nothing is lost.
+flow whose slot is being fetched for another ID, or whose slot's occupant is
+within its residency (below), is skipped until the next pass.
+
+Residency keeps two backlogged flows of one slot from evicting each other
+through the scanner with almost no grants in between. A flow made resident,
+by an install or a create, is not evicted by a fetch-back for at least R =
+4,096 cycles. The unit marks the slot in one of two banks. A counter of R
+cycles, running from reset, picks the bank of the current period, and a bank
+is cleared as its period begins again, so a mark lasts from R to 2R - 1
+cycles. An evict clears the slot's mark. Misses, doorbells and commands evict
+a marked flow as before, because residency limits only fetch-backs.
+
+For example, flows A and B share slot 7, both have backlog and nothing else
+touches the slot. A is installed at cycle 100, in period 0, and the evict
+before it recorded B. The scanner skips B in every pass until cycle 8,192,
+when period 2 begins and clears bank 0. Its next pass takes B, whose fetch
+evicts A, which is recorded, and installs B in period 2. B's mark lasts until
+period 4 begins at cycle 16,384, and A then comes back in the same way. With n such flows the scanner takes
+them in ID order, so each is on chip once in every n residencies. A residency
+lasts at least R, and from one install of the slot to the next at most 2R +
+T_fetch cycles pass, so each flow is on chip at least R / (n (2R + T_fetch))
+of the time: 11.2% for two flows and 2.8% for eight. With equal rates its
+share of the slot's grants has the same bound.
+
+While at most 1,024 flows are recorded, no miss or command competes for the
+sequencer and the host answers every read within L = 448 cycles, a fetch-back
+entry ends within L + 2J = 576 cycles (evict job, read and install job). The
+8 fetch-back entries then take 1,024 flows in 128 x 576 = 73,728 cycles, and a
+recorded flow is fetched back within 2R + 73,728 = 81,920 cycles of its
+eviction or of the install that evicted it, whichever is later. With more
+recorded flows a pass grows by 72 cycles per flow, and nothing is lost.
 
 Commands with spill
 ^^^^^^^^^^^^^^^^^^^
@@ -1251,6 +1337,27 @@ The command rules of "Commands" apply by ID rather than by slot:
 * Destroy of a failed ID completes with OK whatever its generation, because
   the record that held it is lost, and makes the ID absent. A write-back still
   in flight for a destroyed flow completes on its own.
+* A modify or destroy whose fetch fails for good finds the ID failed when it
+  is taken up again: the destroy completes with OK and makes the ID absent,
+  the modify completes with NO_FLOW.
+
+A command holds a turn at the fetch entries, so a stream of misses cannot keep
+it waiting:
+
+* From the cycle a command reaches the spill unit until it completes, no event,
+  doorbell or fetch-back takes a fetch entry on its slot.
+* In the sequencer, a command that can go takes the next job whenever an
+  install or an evict has gone since its own last job.
+* A modify or destroy that finds no free fetch entry keeps the next one to
+  become free, and no event, doorbell or fetch-back takes an entry until the
+  command has its own.
+
+Under the conditions of "Misses and parking" a modify or destroy of a flow in
+host memory completes within T_cmd = 2 T_turn + T_fetch + 512 + 9 J = 32,496
+cycles of reaching the spill unit. Its slot's fetch entry, if any, ends within
+one T_turn, a free entry appears within another, its own fetch takes T_fetch
+and its replays 512, and it takes three jobs, each within two jobs of being
+due. ``make spill_random`` checks every modify among misses against T_cmd.
 
 Host errors
 ^^^^^^^^^^^
@@ -1273,6 +1380,25 @@ OKAY response, so a retry writes the same record. When the last try fails:
 
 A write-back that fails for an ID destroyed meanwhile is counted in
 ``COUNTER[43]`` only, and changes no ID state.
+
+The ID becomes failed a few cycles after its flow-failed record leaves for the
+event ring. An event taken in between is parked and dropped (``COUNTER[45]``),
+and a doorbell is held and discarded. Once a beat of the flow has been
+rejected as failed, every later beat is.
+
+An event for a failed ID is rejected with cause 11 in the place of cause 5, so
+cause 0 to 4 go first and the generation is not checked. After a destroy makes
+the ID absent, its events get cause 5.
+
+The unit does not know the generation of a flow in host memory. A doorbell
+with a wrong generation is held and merged like any other, and the held count
+keeps the generation of the doorbell that set it. At the install the held
+count is applied once, as one doorbell, and counts in ``COUNTER[17]`` if it
+writes the count, in ``COUNTER[20]`` if it is not ahead, or in ``COUNTER[18]``
+if its generation differs from the record's. A doorbell merged into a held
+count counts in none of these, and neither does a held count discarded by a
+failure. Note that a wrong-generation doorbell whose count is ahead replaces
+a held count of the right generation, which is then lost.
 
 Reset
 ^^^^^

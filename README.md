@@ -301,22 +301,33 @@ failures.
   Buffered by `repair_design` before placement it meets timing with
   324.8 ps, on the output `attn_valid_o`. No layout has confirmed
   either figure (`doc/synthesis.rst`, "Spill unit").
-- A modify or destroy of a flow in host memory takes its fetch entry only in
-  a cycle in which neither stream takes one, and a command waits while its
-  slot has a fetch entry for another flow, so sustained misses can delay a
-  command without a bound. The longest command wait in `make spill_random`
-  (780 modify commands among the traffic) is 3,025 cycles.
+- The miss bound (53,264 cycles), the command bound (32,496 cycles) and the
+  fetch-back bound (81,920 cycles) of the specification assume that every
+  spill sequencer job ends within 64 cycles and that one fetch entry's
+  parked events replay within 512 cycles. Neither figure is checked on its
+  own, only the bounds end to end. The miss bound also grows by one fetch
+  entry's turn (10,640 cycles) for each further command that arrives while
+  the miss waits, because a command may keep the next free entry.
+- The residency marks of the spill unit are 8,192 flops with a decoder per
+  bank and a 16-to-1 word select in the scanner's look stage. They have no
+  synthesis or timing run.
+- A doorbell with a wrong generation for a flow in host memory replaces the
+  held count if its count is ahead, and the held count of the right
+  generation is then lost. The specification states this. Found by reading
+  the RTL, and no test covers it.
+- The top-level spill model takes an ID as failed at the host's last failed
+  response, before the unit writes its ID table. An event taken in between
+  would be parked and dropped by the unit but expected as a cause-11 reject.
+  The directed top-level tests keep the flow quiet there. The unit testbench
+  allows either outcome until the first rejected beat of the flow.
+- `rtl/host/atr_spill.sv` holds more than 600 lines of logic and has not been
+  split along its stages.
 - The review cases R2-1 and R2-5 run at the unit against a lane stand-in and
   at the top level (`spill_fetch_back`, `spill_after_reset`), and so do the
   spill cases S1 to S13 (`spill_s*`). The fetch-back bound (65,536 cycles with
   1,024 recorded flows and 448-cycle reads) is measured only with one recorded
   flow (`spill_fetch_back`: 541 cycles from the write-back to the end of the
   read, 6,589 to the next grant).
-- The spill testbench takes an ID as failed when the flow-failed record is
-  handed over, a few cycles before the unit writes the ID table. An event for
-  that flow arriving in those cycles would be parked and dropped by the unit
-  but expected as a reject by the testbench. The directed cases keep the flow
-  quiet there, and the random runs have not hit it.
 - Grant latency with a failed or probing path is not proven. The formal task
   `failover` (`make formal-grant_failover`, bound 19, depth 44) fails in step
   43 and is left out of `make formal`: a publish in the retire cycle of a pop
