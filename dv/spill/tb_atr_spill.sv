@@ -1622,7 +1622,7 @@ module tb_atr_spill;
   // each read must end within FetchBackCycles of that.
   task automatic test_fetch_back_many();
     longint unsigned wb_at[int unsigned];
-    longint unsigned worst, sum, start, release;
+    longint unsigned worst, sum, start, reads_let_go;
     int unsigned done;
     bit [1:0] resp;
     bit [31:0] recorded;
@@ -1658,12 +1658,12 @@ module tb_atr_spill;
     check(recorded + FetchBackMax >= FetchBackFlows,
           $sformatf("SPILL_RECORDED %0d when reads are let go, expected %0d less at most %0d taken",
                     recorded, FetchBackFlows, FetchBackMax));
-    release = cycle;
+    reads_let_go = cycle;
     host.hold_reads_until = cycle;
     worst = 0;
     sum = 0;
     done = 0;
-    while (done < wb_at.size() && cycle - release < 4 * FetchBackCycles) begin
+    while (done < wb_at.size() && cycle - reads_let_go < 4 * FetchBackCycles) begin
       wait_cycles(64);
       done = 0;
       foreach (wb_at[f]) if (host.last_r_cycle.exists(f) && host.last_r_cycle[f] > wb_at[f]) done++;
@@ -1671,7 +1671,7 @@ module tb_atr_spill;
     foreach (wb_at[f]) begin
       if (host.last_r_cycle.exists(f) && host.last_r_cycle[f] > wb_at[f]) begin
         longint unsigned lat;
-        lat = host.last_r_cycle[f] - release;
+        lat = host.last_r_cycle[f] - reads_let_go;
         sum += lat;
         if (lat > worst) worst = lat;
         check(lat <= FetchBackCycles, $sformatf("flow %0d fetched back %0d cycles after the reads were let go, bound %0d",
@@ -1680,7 +1680,7 @@ module tb_atr_spill;
         check(1'b0, $sformatf("flow %0d not fetched back", f));
       end
     end
-    $display("fetch-back: %0d flows recorded (SPILL_RECORDED %0d, the rest held in fetch entries), reads of %0d cycles: release to read done mean %0.1f, worst %0d cycles (bound %0d)",
+    $display("fetch-back: %0d flows recorded (SPILL_RECORDED %0d, the rest held in fetch entries), reads of %0d cycles: reads_let_go to read done mean %0.1f, worst %0d cycles (bound %0d)",
              wb_at.size(), recorded, FetchBackReadCycles,
              real'(sum) / real'(wb_at.size() > 0 ? wb_at.size() : 1), worst, FetchBackCycles);
     wait_cycles(2000);
