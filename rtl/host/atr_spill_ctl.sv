@@ -718,7 +718,8 @@ module atr_spill_ctl
   `ATR_ASSERT(GoOnChip_A,
               cmd_ready_o && job_verdict_q == SpillCmdGo && job_op_q != CmdCreate |-> job_on_chip)
   `ATR_ASSERT(FetchGrantInFetch_A, fetch_grant_i |-> ctl_q == CtlFetch)
-  `ATR_ASSERT(OneJob_A, $onehot0({pick_wb_fail, pick_fetch_fail, pick_install, pick_evict, pick_cmd}))
+  `ATR_ASSERT(OneJob_A, $onehot0({pick_wb_fail, pick_fetch_fail, pick_install, pick_evict, pick_cmd
+                                   }))
   `ATR_ASSERT(CommandInJob_A, (ctl_q != CtlIdle && job_cmd_q) |-> cmd_valid_i)
 
 endmodule

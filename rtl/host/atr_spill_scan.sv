@@ -171,8 +171,8 @@ module atr_spill_scan
   logic                      period_bank_q;
   logic                      period_end;
   logic                      mark_bank;
-  logic [     WordBits-1:0]  young_q      [2][YoungWords];
-  logic [     WordBits-1:0]  young_word;
+  logic [      WordBits-1:0] young_q          [2][YoungWords];
+  logic [      WordBits-1:0] young_word;
   logic [YoungWordWidth-1:0] look_young_index;
 
   assign period_end = (period_count_q == '1);
