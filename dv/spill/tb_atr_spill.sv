@@ -667,9 +667,9 @@ module tb_atr_spill;
 
   // Every counter with a model value: event rejects and accepts, doorbells, grants, commands,
   // epochs, and the spill counters the host port accounts for.
-  // The specification does not say how held doorbells are counted once merged, so with any
-  // held doorbell only the sum of COUNTER[17] and [20] is bounded: each held doorbell may have
-  // been counted once on its own or merged into another.
+  // A held doorbell merged into another counts nowhere, and the held count counts once at the
+  // install. The model counts each doorbell on its own, so with any held doorbell only the sum
+  // of COUNTER[17] and [20] is bounded.
   task automatic compare_counters();
     for (int i = 0; i < 28; i++) begin
       if (i == 23 || i == 24 || (i >= 12 && i < 16)) continue;
