@@ -1071,10 +1071,28 @@ stops after 400 failed checks.
        one slot left with bytes in flight fetch each other back for ever
    * - ``spill_fetch_back``
      - review R2-1 and S8
-     - pass: flow 5 written back at cycle 33,294, its read done at 33,835
-       (541 cycles later, bound 65,536) and granted again at 39,883 with no
-       event or doorbell of its own. The part with bytes in flight passes as
-       well
+     - pass: flow 5 written back at cycle 33,292, its read done at 41,233
+       (7,941 cycles later, bound 81,920, most of it the residency of flow
+       4,101) and granted again at 41,267 with no event or doorbell of its
+       own. The part with bytes in flight passes as well
+   * - ``spill_fetch_back_many``
+     - the fetch-back bound: flows 0 to 1,023 with backlog are evicted by
+       creates of flows 4,096 to 5,119 while read data is held back, then
+       the host answers every read in 448 cycles. Every read must end within
+       81,920 cycles of the release, and ``SPILL_RECORDED`` must read 0 after
+     - pass (27,270 checks): 1,016 flows recorded and 8 in fetch entries at
+       the release, reads done 32,425 cycles after it on average and 64,745
+       at most
+   * - ``spill_residency``
+     - two and then eight flows of one slot with backlog, no ACKs and a
+       window that stays open, swapped only by the scanner. Every write-back
+       of one of them must come at least 4,096 cycles after its read, and
+       every flow must get at least R / (n (2R + T_fetch)) of the grants
+       ("Fetch-back")
+     - pass: two flows in 300,000 cycles, 37 swaps, at least 7,792 cycles
+       from a read to the next write-back, smallest share 49.38% of 2,333
+       grants (bound 11.18%). Eight flows in 600,000 cycles, 73 swaps, at
+       least 7,798 cycles, smallest share 6.79% of 4,686 grants (bound 2.79%)
    * - ``spill_after_reset``
      - review R2-5 and S12, and ``SPILL_RETRY``, ``SPILL_STATUS``,
        ``SPILL_RECORDED`` and ``SPILL_ERROR`` read at their reset values and a

@@ -171,7 +171,11 @@ the target says otherwise.
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,157 notifications, 1,975 delivered alone, 28,989 in 32 coalesced records, 12,193 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,985 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 99.98% and grants on 97.44% of the 100,000 cycles | `host_stall` |
 | 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 97,352 events and 87,298 grants match the model, hit rate 89.46% | `spill_traffic` |
-| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 65,536 cycles | read done 541 cycles after its write-back, next grant after 6,589 | `spill_fetch_back` |
+| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 81,920 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 7,975 | `spill_fetch_back` |
+| 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 81,920 cycles | 64,745 cycles at most, 32,425 mean | `spill_fetch_back_many` |
+| two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share at least 11.18%, then 2.79% | 7,792 and 7,798 cycles at least, smallest share 49.38% and 6.79% | `spill_residency` |
+| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 53,264 cycles | 2,273 cycles (seed 3) | `spill_random` |
+| modify of a flow among misses, command to verdict at the spill unit | within 32,496 cycles | 1,456 cycles over 1,117 modifies (seed 3) | `spill_random` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
@@ -322,12 +326,10 @@ failures.
   allows either outcome until the first rejected beat of the flow.
 - `rtl/host/atr_spill.sv` holds more than 600 lines of logic and has not been
   split along its stages.
-- The review cases R2-1 and R2-5 run at the unit against a lane stand-in and
-  at the top level (`spill_fetch_back`, `spill_after_reset`), and so do the
-  spill cases S1 to S13 (`spill_s*`). The fetch-back bound (65,536 cycles with
-  1,024 recorded flows and 448-cycle reads) is measured only with one recorded
-  flow (`spill_fetch_back`: 541 cycles from the write-back to the end of the
-  read, 6,589 to the next grant).
+- The fetch-back bound is measured (`spill_fetch_back_many`) with 1,024 flows
+  recorded at one moment and no miss or command competing for the spill
+  sequencer, as the bound assumes. Under misses the bound does not hold as
+  stated, because fetch-back entries then wait behind the misses' jobs.
 - Grant latency with a failed or probing path is not proven. The formal task
   `failover` (`make formal-grant_failover`, bound 19, depth 44) fails in step
   43 and is left out of `make formal`: a publish in the retire cycle of a pop
