@@ -1680,7 +1680,7 @@ module tb_atr_spill;
         check(1'b0, $sformatf("flow %0d not fetched back", f));
       end
     end
-    $display("fetch-back: %0d flows recorded (SPILL_RECORDED %0d, the rest held in fetch entries), reads of %0d cycles: reads_let_go to read done mean %0.1f, worst %0d cycles (bound %0d)",
+    $display("fetch-back: %0d flows recorded (SPILL_RECORDED %0d, the rest held in fetch entries), reads of %0d cycles: release to read done mean %0.1f, worst %0d cycles (bound %0d)",
              wb_at.size(), recorded, FetchBackReadCycles,
              real'(sum) / real'(wb_at.size() > 0 ? wb_at.size() : 1), worst, FetchBackCycles);
     wait_cycles(2000);
