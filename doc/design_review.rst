@@ -150,9 +150,10 @@ says so.
        in a bitmap of one bit per ID and fetched back in rotation within
        the bound the specification states.
      - ``model`` (spill model, S8, without the time bound);
-       ``spill_fetch_back`` at the top (one recorded flow, fetched back 541
-       cycles after its write-back); the bound with 1,024 recorded flows is
-       not measured
+       ``spill_fetch_back`` at the top (one recorded flow, fetched back 7,941
+       cycles after its write-back, most of it the evicting flow's
+       residency); ``spill_fetch_back_many`` with 1,024 recorded flows
+       (64,745 cycles at most, bound 81,920)
    * - R2-2
      - With per-event byte counts, each lost or rejected ACK leaks its bytes
        into G - C for good, and a 64 KB window closes after about 16 losses.
