@@ -1062,13 +1062,15 @@ stops after 400 failed checks.
        port, feedback acceptance and the flows churned. After the rounds the
        test drains with ACKs on, then ``SPILL_STATUS`` must read 0 and every
        counter with a model value must match
-     - pass (852,360 checks, ``SPILL_STATUS`` 0 after the drain). Hit rate
-       89.46%, miss to read address 741 cycles mean, miss to the last read
-       beat 982 mean (141,599 at most, flow 12,147), read latency at the port
-       240 mean, feedback accepted on 12.12% of offered cycles over 3,208,429
-       cycles including the drain, 20 flows churned. An earlier run that
-       turned ACKs off before its end checks failed them, because flows of
-       one slot left with bytes in flight fetch each other back for ever
+     - fails on the drain, which has still seen a grant within 20,000 cycles
+       after 1,000,000 cycles (seed 1, known issues); every other check
+       passes (815,579), ``SPILL_STATUS`` reads 0 and the counters match.
+       Hit rate 89.94%, miss to read address 655 cycles mean, miss to the
+       last read beat 895 mean and 2,300 at most over 29,688 misses checked
+       against 53,264, read latency at the port 240 mean, feedback accepted
+       on 13.97% of offered cycles over 3,050,120 cycles including the drain,
+       20 flows churned. Before installs and evicts were picked in rotation
+       a miss waited 141,599 cycles for its read
    * - ``spill_fetch_back``
      - review R2-1 and S8
      - pass: flow 5 written back at cycle 33,292, its read done at 41,233

@@ -170,7 +170,7 @@ the target says otherwise.
 | steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% above | `top_badfb` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,157 notifications, 1,975 delivered alone, 28,989 in 32 coalesced records, 12,193 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,985 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 99.98% and grants on 97.44% of the 100,000 cycles | `host_stall` |
-| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 97,352 events and 87,298 grants match the model, hit rate 89.46% | `spill_traffic` |
+| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 97,221 events and 87,244 grants match the model, hit rate 89.94%; the drain check fails (known issues) | `spill_traffic` |
 | evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 81,920 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 7,975 | `spill_fetch_back` |
 | 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 81,920 cycles | 64,745 cycles at most, 32,425 mean | `spill_fetch_back_many` |
 | two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share at least 11.18%, then 2.79% | 7,792 and 7,798 cycles at least, smallest share 49.38% and 6.79% | `spill_residency` |
@@ -216,12 +216,20 @@ failures.
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
   carried with each event.
-- In `spill_traffic` (use case 5, spill part) feedback is accepted on 12.1%
-  of offered cycles, with 10.5% of events missing and about 1,000 cycles from
+- In `spill_traffic` (use case 5, spill part) feedback is accepted on 14.0%
+  of offered cycles, with 10.1% of events missing and about 900 cycles from
   a miss to its read data, which is what 16 fetch entries allow. Use case 5
-  gives no acceptance figure for spill. One miss waited 141,355 cycles for
-  its read, which the specification does not bound and which is not
-  explained.
+  gives no acceptance figure for spill. The worst miss took 2,300 cycles to
+  its read (29,688 misses checked, bound 53,264). It took 141,355 before the
+  spill sequencer picked installs and evicts in rotation, when a fixed
+  priority by fetch entry number held a high entry off behind low ones.
+- `spill_traffic` fails since fetch-backs respect residency: its drain, which
+  waits until no grant has been seen for 20,000 cycles, has not ended after
+  1,000,000 cycles (seed 1). Every model check of the run passes, and
+  `SPILL_STATUS` reads 0 after it. A flow skipped because its slot is young
+  waits a whole scanner pass, and with thousands of recorded flows a pass
+  can outlast the drain, but `SPILL_RECORDED` was not read and which flows
+  were still granted was not found, so the cause is not confirmed.
 - A top-level test of two IDs that share one slot and evict each other
   found that grants after an install carry the entropy of the slot's other
   flow, that a modify made while the flow was in host memory is followed by
