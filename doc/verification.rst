@@ -1061,7 +1061,10 @@ stops after 400 failed checks.
        the read address and to the last read beat, the read latency at the
        port, feedback acceptance and the flows churned. After the rounds the
        test drains with ACKs on, then ``SPILL_STATUS`` must read 0 and every
-       counter with a model value must match
+       counter with a model value must match. No flow may be left on chip
+       with backlog, an open window and nothing in flight. ``+DRAIN_TRACE``
+       prints the model's backlog, the recorded count and the scanner every
+       50,000 cycles of the drain
      - fails on the drain, which has still seen a grant within 20,000 cycles
        after 1,000,000 cycles (seed 1, known issues); every other check
        passes (815,579), ``SPILL_STATUS`` reads 0 and the counters match.
@@ -1071,6 +1074,12 @@ stops after 400 failed checks.
        on 13.97% of offered cycles over 3,050,120 cycles including the drain,
        20 flows churned. Before installs and evicts were picked in rotation
        a miss waited 141,599 cycles for its read
+   * - ``spill_traffic_small``
+     - ``spill_traffic`` on 16,384 IDs with 10,000 rounds
+     - fails (seed 1, known issues): the drain ends, but 2,113 flows are on
+       chip with backlog, an open window and nothing in flight, and flows 6,
+       10, 23 and 29 (12,288 to 16,384 bytes each) have had no grant in the
+       run. 180,206 other checks pass
    * - ``spill_fetch_back``
      - review R2-1 and S8
      - pass: flow 5 written back at cycle 33,292, its read done at 41,233

@@ -146,6 +146,7 @@ module tb_atr_spill;
   longint unsigned grants_off_chip = 0;
   longint unsigned granted_bytes[int unsigned];
   longint unsigned grant_count[int unsigned];
+  longint unsigned probe_count[int unsigned];
   longint unsigned last_grant_cycle[int unsigned];
   longint unsigned first_grant_after[int unsigned];
   longint unsigned grant_watch_from = 0;
@@ -270,6 +271,7 @@ module tb_atr_spill;
     if (!granted_bytes.exists(f)) granted_bytes[f] = 0;
     grant_count[f] = (grant_count.exists(f) ? grant_count[f] : 0) + 1;
     if (!g.probe) granted_bytes[f] += 64'(g.budget);
+    if (g.probe) probe_count[f] = (probe_count.exists(f) ? probe_count[f] : 0) + 1;
     last_grant_cycle[f] = cycle;
     last_grant_any = cycle;
     if (!first_grant_after.exists(f) && cycle >= grant_watch_from) first_grant_after[f] = cycle;
@@ -784,6 +786,63 @@ module tb_atr_spill;
     end
   endtask
 
+  // drain progress: the model's backlog, recent grants and the scanner
+  longint unsigned trace_grants0 = 0;
+  task automatic drain_trace();
+    int unsigned backlogged, inflight, young, recent, on_chip;
+    longint unsigned bytes;
+    string late;
+    backlogged = 0;
+    on_chip = 0;
+    inflight = 0;
+    bytes = 0;
+    recent = 0;
+    late = "";
+    foreach (law.flows[f]) begin
+      if (law.backlog(f) > 0) begin
+        backlogged++;
+        bytes += law.backlog(f);
+        if (spill.get(f).on_chip) begin
+          on_chip++;
+          if (on_chip <= 3) begin
+            atr_model_flow m;
+            m = law.flows[f];
+            late = $sformatf("%s [on chip %0d live %0d prod %0d granted %0d win %0d g %0d c %0d rate %0d last grant %0d]",
+                             late, f, m.live, m.prod, m.granted_flow, m.window[0], m.granted[0],
+                             m.completed[0], m.rate[0],
+                             last_grant_cycle.exists(f) ? last_grant_cycle[f] : 0);
+          end
+        end
+      end
+      for (int p = 0; p < 8; p++) if (law.flows[f].granted[p] != law.flows[f].completed[p]) begin
+        inflight++;
+        break;
+      end
+    end
+    foreach (last_grant_cycle[f]) begin
+      if (cycle - last_grant_cycle[f] < 50000) begin
+        recent++;
+        if (recent <= 8) begin
+          int unsigned fl;
+          fl = 0;
+          if (law.flows.exists(f)) for (int p = 0; p < 8; p++)
+            fl += law.flows[f].granted[p] - law.flows[f].completed[p];
+          late = $sformatf("%s %0d(slot %0d, n %0d, probes %0d, bl %0d, fl %0d, health %0d)", late,
+                           f, f % 4096, grant_count[f], probe_count.exists(f) ? probe_count[f] : 0,
+                           law.backlog(f), fl, law.flows.exists(f) ? int'(law.flows[f].health[0]) : -1);
+        end
+      end
+    end
+    young = 0;
+    for (int b = 0; b < 2; b++)
+      for (int w = 0; w < 16; w++) young += $countones(u_dut.gen_spill.u_spill.u_scan.young_q[b][w]);
+    $display("drain %0d: grants %0d, flows granted %0d, backlogged %0d (%0d bytes, %0d on chip), inflight %0d, recorded %0d, ptr %0d, young %0d, back %0d:%s",
+             cycle, grants - trace_grants0, recent, backlogged, bytes, on_chip, inflight,
+             u_dut.gen_spill.u_spill.u_scan.recorded_q, u_dut.gen_spill.u_spill.u_scan.ptr_q,
+             young, u_dut.gen_spill.u_spill.back_used, late);
+    trace_grants0 = grants;
+  endtask
+
   // Use case 5, spill part: creates over the whole ID space, traffic on random IDs, churn and
   // a profile switch.
   task automatic test_traffic();
@@ -865,12 +924,33 @@ module tb_atr_spill;
     begin
       longint unsigned drain_start;
       drain_start = cycle;
+      if ($test$plusargs("DRAIN_TRACE")) drain_trace();
       while (cycle - drain_start < 1_000_000 &&
              (fb_queue.size() > 0 || db_queue.size() > 0 || acks.size() > 0 || bus.fb_valid ||
               bus.db_valid || cycle - last_grant_any < 20000)) begin
         @(negedge clk);
+        if ($test$plusargs("DRAIN_TRACE") && (cycle - drain_start) % 50000 == 0) drain_trace();
       end
       check(cycle - drain_start < 1_000_000, "traffic drained within 1,000,000 cycles");
+    end
+
+    // an on-chip flow with backlog, an open window and nothing in flight must have been granted
+    begin
+      int unsigned stranded;
+      string first;
+      stranded = 0;
+      first = "";
+      foreach (law.flows[f]) begin
+        if (law.flows[f].live && law.backlog(f) > 0 && spill.get(f).on_chip &&
+            law.flows[f].granted[0] == law.flows[f].completed[0]) begin
+          stranded++;
+          if (stranded <= 4) first = $sformatf("%s %0d (backlog %0d, last grant %0d)", first, f,
+                                               law.backlog(f), last_grant_cycle.exists(f) ?
+                                               last_grant_cycle[f] : 0);
+        end
+      end
+      check(stranded == 0, $sformatf("%0d flows on chip with backlog and no grant after the drain:%s",
+                                     stranded, first));
     end
     ack_all = 1'b0;
     expect_spill_idle(100000);

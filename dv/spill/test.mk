@@ -13,13 +13,15 @@ spill_default_FLAGS := -Wno-WIDTH $(addprefix -G,$(PARAMS_default))
 SPILL_TESTS := spill_idle spill_traffic spill_fetch_back spill_after_reset spill_s1 spill_s2 \
                spill_s3 spill_s4 spill_s5 spill_s6 spill_s7 spill_s9 spill_s10 spill_s11 spill_s13 \
                spill_offchip_cmd spill_reuse spill_by_id spill_backpressure spill_residency \
-               spill_fetch_back_many
+               spill_fetch_back_many spill_traffic_small
 TESTS += $(SPILL_TESTS)
 $(foreach t,$(SPILL_TESTS),$(eval $(t)_IMAGE := spill_default))
 $(foreach t,$(SPILL_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t))))
 
 spill_traffic_PLUSARGS := +TEST=traffic +IDS=65536 +ROUNDS=40000 +WATCHDOG=8000000
 spill_traffic_TIMEOUT := 3600
+spill_traffic_small_PLUSARGS := +TEST=traffic +IDS=16384 +ROUNDS=10000 +WATCHDOG=4000000
+spill_traffic_small_TIMEOUT := 900
 spill_fetch_back_PLUSARGS := +TEST=fetch_back +WATCHDOG=1000000
 spill_fetch_back_TIMEOUT := 900
 spill_residency_PLUSARGS := +TEST=residency +WATCHDOG=2000000

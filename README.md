@@ -226,10 +226,20 @@ failures.
 - `spill_traffic` fails since fetch-backs respect residency: its drain, which
   waits until no grant has been seen for 20,000 cycles, has not ended after
   1,000,000 cycles (seed 1). Every model check of the run passes, and
-  `SPILL_STATUS` reads 0 after it. A flow skipped because its slot is young
-  waits a whole scanner pass, and with thousands of recorded flows a pass
-  can outlast the drain, but `SPILL_RECORDED` was not read and which flows
-  were still granted was not found, so the cause is not confirmed.
+  `SPILL_STATUS` reads 0 after it. The cause is not settled. The smaller copy
+  `spill_traffic_small` (16,384 IDs, 10,000 rounds) drains within 100,000
+  cycles and then finds 2,113 flows on chip with backlog, an open window and
+  nothing in flight (flow 6 holds 12,288 bytes and a window of 256 packets
+  and has had no grant in the run). `+DRAIN_TRACE` showed 2,159 flows with
+  backlog 50,000 cycles into the drain and 250 still recorded. The drain
+  ends only because nothing wakes these flows. A likely but unconfirmed
+  account of the full run is that the scanner keeps swapping such flows in
+  and out and some of those installs produce a grant, so no 20,000-cycle gap
+  appears. A flow fetched in for a held doorbell may install without
+  attention or without its held count. Neither has been traced in the RTL.
+- `spill_traffic_small` fails its check that no flow is left on chip with
+  backlog, an open window and nothing in flight after the drain (2,113
+  flows, seed 1, see above).
 - A top-level test of two IDs that share one slot and evict each other
   found that grants after an install carry the entropy of the slot's other
   flow, that a modify made while the flow was in host memory is followed by
