@@ -226,17 +226,24 @@ failures.
 - `spill_traffic` fails since fetch-backs respect residency: its drain, which
   waits until no grant has been seen for 20,000 cycles, has not ended after
   1,000,000 cycles (seed 1). Every model check of the run passes, and
-  `SPILL_STATUS` reads 0 after it. The cause is not settled. The smaller copy
+  `SPILL_STATUS` reads 0 after it. With `+DRAIN_TRACE` (seed 1) the drain
+  starts at cycle 4,785,270 with 10,125 flows recorded, no fetch-back entry in
+  use and 11,892 flows holding 149 MB of backlog in the model. Every 50,000
+  cycles the scanner then takes about 470 recorded flows (about 106 cycles a
+  flow, with ACK misses competing) and 1,300 grants follow, nearly all for the
+  flows it has just fetched back. At that pace the 10,125 flows need about
+  1,070,000 cycles, more than the drain allows. The specification promises a
+  pass of 72 cycles a flow only with no miss competing (729,000 cycles for
+  10,125 flows), so the drain's limit has no derived bound behind it. Why
+  10,125 flows are recorded when the rounds end, and how many were recorded
+  before residency, was not measured. The smaller copy
   `spill_traffic_small` (16,384 IDs, 10,000 rounds) drains within 100,000
   cycles and then finds 2,113 flows on chip with backlog, an open window and
   nothing in flight (flow 6 holds 12,288 bytes and a window of 256 packets
-  and has had no grant in the run). `+DRAIN_TRACE` showed 2,159 flows with
-  backlog 50,000 cycles into the drain and 250 still recorded. The drain
-  ends only because nothing wakes these flows. A likely but unconfirmed
-  account of the full run is that the scanner keeps swapping such flows in
-  and out and some of those installs produce a grant, so no 20,000-cycle gap
-  appears. A flow fetched in for a held doorbell may install without
-  attention or without its held count. Neither has been traced in the RTL.
+  and has had no grant in the run). The drain ends there only because
+  nothing wakes these flows. A flow fetched in for a held doorbell may
+  install without attention or without its held count. Neither has been
+  traced in the RTL.
 - `spill_traffic_small` fails its check that no flow is left on chip with
   backlog, an open window and nothing in flight after the drain (2,113
   flows, seed 1, see above).
