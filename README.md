@@ -231,8 +231,10 @@ failures.
   use and 11,892 flows holding 149 MB of backlog in the model. Every 50,000
   cycles the scanner then takes about 470 recorded flows (about 106 cycles a
   flow, with ACK misses competing) and 1,300 grants follow, nearly all for the
-  flows it has just fetched back. At that pace the 10,125 flows need about
-  1,070,000 cycles, more than the drain allows. The specification promises a
+  flows it has just fetched back. `SPILL_RECORDED` reaches 0 only at the
+  drain's limit (cycle 5,785,270), with 213 grants in its last 50,000
+  cycles and 4,080 flows still holding 53 MB of backlog that nothing
+  fetches or wakes. The specification promises a
   pass of 72 cycles a flow only with no miss competing (729,000 cycles for
   10,125 flows), so the drain's limit has no derived bound behind it. Why
   10,125 flows are recorded when the rounds end, and how many were recorded
