@@ -1149,20 +1149,49 @@ stops after 400 failed checks.
        the read address and to the last read beat, the read latency at the
        port, feedback acceptance and the flows churned. After the rounds the
        test drains with ACKs on, then ``SPILL_STATUS`` must read 0 and every
-       counter with a model value must match
-     - pass (852,360 checks, ``SPILL_STATUS`` 0 after the drain). Hit rate
-       89.46%, miss to read address 741 cycles mean, miss to the last read
-       beat 982 mean (141,599 at most, flow 12,147), read latency at the port
-       240 mean, feedback accepted on 12.12% of offered cycles over 3,208,429
-       cycles including the drain, 20 flows churned. An earlier run that
-       turned ACKs off before its end checks failed them, because flows of
-       one slot left with bytes in flight fetch each other back for ever
+       counter with a model value must match. No flow may be left on chip
+       with backlog, an open window and nothing in flight. ``+DRAIN_TRACE``
+       prints the model's backlog, the recorded count and the scanner every
+       50,000 cycles of the drain
+     - fails on the drain, which has still seen a grant within 20,000 cycles
+       after 1,000,000 cycles (seed 1, known issues); every other check
+       passes (815,579), ``SPILL_STATUS`` reads 0 and the counters match.
+       Hit rate 89.94%, miss to read address 655 cycles mean, miss to the
+       last read beat 895 mean and 2,300 at most over 29,688 misses checked
+       against 53,264, read latency at the port 240 mean, feedback accepted
+       on 13.97% of offered cycles over 3,050,120 cycles including the drain,
+       20 flows churned. Before installs and evicts were picked in rotation
+       a miss waited 141,599 cycles for its read
+   * - ``spill_traffic_small``
+     - ``spill_traffic`` on 16,384 IDs with 10,000 rounds
+     - fails (seed 1, known issues): the drain ends, but 2,113 flows are on
+       chip with backlog, an open window and nothing in flight, and flows 6,
+       10, 23 and 29 (12,288 to 16,384 bytes each) have had no grant in the
+       run. 180,206 other checks pass
    * - ``spill_fetch_back``
      - review R2-1 and S8
-     - pass: flow 5 written back at cycle 33,299, its read done at 33,797
-       (498 cycles later, bound 65,536) and granted again at 39,883 with no
-       event or doorbell of its own. The part with bytes in flight passes as
-       well
+     - pass: flow 5 written back at cycle 33,292, its read done at 41,233
+       (7,941 cycles later, bound 81,920, most of it the residency of flow
+       4,101) and granted again at 41,267 with no event or doorbell of its
+       own. The part with bytes in flight passes as well
+   * - ``spill_fetch_back_many``
+     - the fetch-back bound: flows 0 to 1,023 with backlog are evicted by
+       creates of flows 4,096 to 5,119 while read data is held back, then
+       the host answers every read in 448 cycles. Every read must end within
+       81,920 cycles of the release, and ``SPILL_RECORDED`` must read 0 after
+     - pass (27,270 checks): 1,016 flows recorded and 8 in fetch entries at
+       the release, reads done 32,425 cycles after it on average and 64,745
+       at most
+   * - ``spill_residency``
+     - two and then eight flows of one slot with backlog, no ACKs and a
+       window that stays open, swapped only by the scanner. Every write-back
+       of one of them must come at least 4,096 cycles after its read, and
+       every flow must get at least R / (n (2R + T_fetch)) of the grants
+       ("Fetch-back")
+     - pass: two flows in 300,000 cycles, 37 swaps, at least 7,792 cycles
+       from a read to the next write-back, smallest share 49.38% of 2,333
+       grants (bound 11.18%). Eight flows in 600,000 cycles, 73 swaps, at
+       least 7,798 cycles, smallest share 6.79% of 4,686 grants (bound 2.79%)
    * - ``spill_after_reset``
      - review R2-5 and S12, and ``SPILL_RETRY``, ``SPILL_STATUS``,
        ``SPILL_RECORDED`` and ``SPILL_ERROR`` read at their reset values and a

@@ -182,8 +182,12 @@ the target says otherwise.
 | steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% above | `top_badfb` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,996 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 100.00% and grants on 97.87% of the 100,000 cycles | `host_stall` |
-| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 97,352 events and 87,298 grants match the model, hit rate 89.46% | `spill_traffic` |
-| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 65,536 cycles | read done 498 cycles after its write-back, next grant after 6,584 | `spill_fetch_back` |
+| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 97,221 events and 87,244 grants match the model, hit rate 89.94%; the drain check fails (known issues) | `spill_traffic` |
+| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 81,920 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 7,975 | `spill_fetch_back` |
+| 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 81,920 cycles | 64,745 cycles at most, 32,425 mean | `spill_fetch_back_many` |
+| two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share at least 11.18%, then 2.79% | 7,792 and 7,798 cycles at least, smallest share 49.38% and 6.79% | `spill_residency` |
+| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 53,264 cycles | 2,273 cycles (seed 3) | `spill_random` |
+| modify of a flow among misses, command to verdict at the spill unit | within 32,496 cycles | 1,456 cycles over 1,117 modifies (seed 3) | `spill_random` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
@@ -237,12 +241,39 @@ failures.
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
   carried with each event.
-- In `spill_traffic` (use case 5, spill part) feedback is accepted on 12.1%
-  of offered cycles, with 10.5% of events missing and about 1,000 cycles from
+- In `spill_traffic` (use case 5, spill part) feedback is accepted on 14.0%
+  of offered cycles, with 10.1% of events missing and about 900 cycles from
   a miss to its read data, which is what 16 fetch entries allow. Use case 5
-  gives no acceptance figure for spill. One miss waited 141,355 cycles for
-  its read, which the specification does not bound and which is not
-  explained.
+  gives no acceptance figure for spill. The worst miss took 2,300 cycles to
+  its read (29,688 misses checked, bound 53,264). It took 141,355 before the
+  spill sequencer picked installs and evicts in rotation, when a fixed
+  priority by fetch entry number held a high entry off behind low ones.
+- `spill_traffic` fails since fetch-backs respect residency: its drain, which
+  waits until no grant has been seen for 20,000 cycles, has not ended after
+  1,000,000 cycles (seed 1). Every model check of the run passes, and
+  `SPILL_STATUS` reads 0 after it. With `+DRAIN_TRACE` (seed 1) the drain
+  starts at cycle 4,785,270 with 10,125 flows recorded, no fetch-back entry in
+  use and 11,892 flows holding 149 MB of backlog in the model. Every 50,000
+  cycles the scanner then takes about 470 recorded flows (about 106 cycles a
+  flow, with ACK misses competing) and 1,300 grants follow, nearly all for the
+  flows it has just fetched back. `SPILL_RECORDED` reaches 0 only at the
+  drain's limit (cycle 5,785,270), with 213 grants in its last 50,000
+  cycles and 4,080 flows still holding 53 MB of backlog that nothing
+  fetches or wakes. The specification promises a
+  pass of 72 cycles a flow only with no miss competing (729,000 cycles for
+  10,125 flows), so the drain's limit has no derived bound behind it. Why
+  10,125 flows are recorded when the rounds end, and how many were recorded
+  before residency, was not measured. The smaller copy
+  `spill_traffic_small` (16,384 IDs, 10,000 rounds) drains within 100,000
+  cycles and then finds 2,113 flows on chip with backlog, an open window and
+  nothing in flight (flow 6 holds 12,288 bytes and a window of 256 packets
+  and has had no grant in the run). The drain ends there only because
+  nothing wakes these flows. A flow fetched in for a held doorbell may
+  install without attention or without its held count. Neither has been
+  traced in the RTL.
+- `spill_traffic_small` fails its check that no flow is left on chip with
+  backlog, an open window and nothing in flight after the drain (2,113
+  flows, seed 1, see above).
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
@@ -310,22 +341,31 @@ failures.
   Buffered by `repair_design` before placement it meets timing with
   324.8 ps, on the output `attn_valid_o`. No layout has confirmed
   either figure (`doc/synthesis.rst`, "Spill unit").
-- A modify or destroy of a flow in host memory takes its fetch entry only in
-  a cycle in which neither stream takes one, and a command waits while its
-  slot has a fetch entry for another flow, so sustained misses can delay a
-  command without a bound. The longest command wait in `make spill_random`
-  (780 modify commands among the traffic) is 3,025 cycles.
-- The review cases R2-1 and R2-5 run at the unit against a lane stand-in and
-  at the top level (`spill_fetch_back`, `spill_after_reset`), and so do the
-  spill cases S1 to S13 (`spill_s*`). The fetch-back bound (65,536 cycles with
-  1,024 recorded flows and 448-cycle reads) is measured only with one recorded
-  flow (`spill_fetch_back`: 498 cycles from the write-back to the end of the
-  read, 6,584 to the next grant).
-- The spill testbench takes an ID as failed when the flow-failed record is
-  handed over, a few cycles before the unit writes the ID table. An event for
-  that flow arriving in those cycles would be parked and dropped by the unit
-  but expected as a reject by the testbench. The directed cases keep the flow
-  quiet there, and the random runs have not hit it.
+- The miss bound (53,264 cycles), the command bound (32,496 cycles) and the
+  fetch-back bound (81,920 cycles) of the specification assume that every
+  spill sequencer job ends within 64 cycles and that one fetch entry's
+  parked events replay within 512 cycles. Neither figure is checked on its
+  own, only the bounds end to end. The miss bound also grows by one fetch
+  entry's turn (10,640 cycles) for each further command that arrives while
+  the miss waits, because a command may keep the next free entry.
+- The residency marks of the spill unit are 8,192 flops with a decoder per
+  bank and a 16-to-1 word select in the scanner's look stage. They have no
+  synthesis or timing run.
+- A doorbell with a wrong generation for a flow in host memory replaces the
+  held count if its count is ahead, and the held count of the right
+  generation is then lost. The specification states this. Found by reading
+  the RTL, and no test covers it.
+- The top-level spill model takes an ID as failed at the host's last failed
+  response, before the unit writes its ID table. An event taken in between
+  would be parked and dropped by the unit but expected as a cause-11 reject.
+  The directed top-level tests keep the flow quiet there. The unit testbench
+  allows either outcome until the first rejected beat of the flow.
+- `rtl/host/atr_spill.sv` holds more than 600 lines of logic and has not been
+  split along its stages.
+- The fetch-back bound is measured (`spill_fetch_back_many`) with 1,024 flows
+  recorded at one moment and no miss or command competing for the spill
+  sequencer, as the bound assumes. Under misses the bound does not hold as
+  stated, because fetch-back entries then wait behind the misses' jobs.
 - The data-grant bound with a failed or probing path (`make
   formal-grant_failover`, bound 19, depth 44) passes for one flow, and the
   depth covers a flow that became healthy in the first step it can.
