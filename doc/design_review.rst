@@ -302,3 +302,122 @@ specification written with it.
      - none. The model of ``rto_paths8`` and ``rto_paths1`` applies the
        same re-arm rules and flags only checks before them, and the
        top-level scoreboard keeps no model value for ``COUNTER[32]``.
+
+Review of the changed specification
+-----------------------------------
+
+The changes to the spill install order, spill residency and bounds, the grant
+lane's attention handling, the wheel's live-node state, the host master's
+write channel and the timer share were given, as specification text only, to
+a reviewer who had no part in them. B-4 and B-5 above came from that review.
+The other findings follow. A row whose fix is not made says so, and each such
+row is in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C-1
+     - Slow flows (100 Mb/s, 64 KB quantum, a node waits up to 2.01 M
+       cycles) churn through spill. Every install into a slot that still
+       holds the evicted flow's node reschedules it, and the stale node
+       stays until its own due, so installs use up the pool margin. Once the
+       margin is 0 the next install's reschedule is refused, and the
+       installed flow, with backlog and a healthy path, waits for the old
+       node's due, up to about 5 ms.
+     - high
+     - Not made. A refused install or create reschedule must be kept and
+       retried when the margin rises, and the specification must state a
+       bound from an install to the first grant.
+     - none (open)
+   * - C-2
+     - Flow 4,101 generation 3 is in host memory with a held doorbell of
+       count 8,192. A late doorbell of generation 2 with a count ahead as a
+       signed difference replaces the held count. At the install its
+       generation does not match, it is rejected, and the 8,192 bytes are
+       never applied, so the flow goes idle with work posted.
+     - high
+     - Not made. A fetch entry must hold one count per generation seen, or
+       merge only a doorbell of the held count's generation.
+     - none (open)
+   * - C-3
+     - Flow A becomes healthy while flow B waits 12,600 cycles ahead with a
+       gap fall pending. B's attention op holds class choice for 4 cycles
+       during A's wait, and A's data grant comes 21 cycles after A became
+       healthy, against the 19 stated.
+     - high
+     - The data-grant bound now counts holds of class choice by attention
+       ops of other flows, at most two of 4 cycles, so it is 27 cycles with
+       them ("Data-grant bound"). The RTL is unchanged.
+     - ``formal-grant_failover`` covers one flow only; no test of the
+       two-flow case
+   * - C-4
+     - Under spill churn of backlogged flows an evict or install of a
+       scheduled slot comes every 10 to 20 cycles, and each owner op is
+       followed by an 8-cycle turn, so a waiting attention op never issues.
+       A 100 Mb/s flow's probe request then waits about 126,000 cycles for
+       its own pop.
+     - medium
+     - Not made. An attention op must get a turn after each owner op, and the
+       specification must say whether the attention server moves past a
+       candidate that cannot issue.
+     - none (open)
+   * - C-5
+     - A miss beat for slot 5 waits behind a modify of one off-chip flow of
+       slot 5, and a modify of another off-chip flow of slot 5 takes the next
+       entry first. The beat waits 21,856 cycles where the derivation adds
+       10,640 per further command, and repeated modifies of that slot hold
+       ``s_fb`` as long as they go on.
+     - medium
+     - Not made. A command of the miss's own slot must count as a further
+       ``T_cmd`` in the miss bound, or the waiting beat must take the entry
+       ahead of the next command of that slot.
+     - none (open)
+   * - C-6
+     - The write-back terms of ``T_fetch`` allow 16 beats, but all write-backs
+       share the W channel with the ring one burst at a time, so the last
+       beat can leave after 136 cycles. With every term at its maximum the
+       miss bound is 55,064 cycles, not 53,264.
+     - medium
+     - Not made. The write-back terms must use the W channel's share and the
+       bounds be recomputed.
+     - none (open)
+   * - C-7
+     - Two flows of one slot with 122 recorded flows between their IDs and
+       2,000 above: the scanner pass is about 144,000 cycles, so the share of
+       time on chip is 5.7%, against the 11.2% stated, which leaves the pass
+       out.
+     - medium
+     - Not made. The share must be derived with the scanner pass, or stated
+       only for a bitmap with no other recorded flows.
+     - none (open)
+   * - C-8
+     - An install's residency mark written in the first cycle of a period
+       meets the clear of the same bank. If the clear wins, the new flow has
+       no mark and may be evicted at once. If the set wins, a mark lasts R + 1
+       to 2R cycles, not R to 2R - 1.
+     - medium
+     - Not made. The specification must say which wins, and the RTL follow.
+     - none (open)
+   * - C-9
+     - Each reader addresses its live-node copy in the cycle of the node it
+       emits, so the transfer walk's node select drives the address pins of
+       32 macros. Full-size synthesis has that path at -2,094.5 ps.
+     - medium
+     - Not made. A registered copy of the select per macro group, or a read
+       stage, with the forwarding window restated.
+     - ``make synth SYN_BLOCK=atr_wheel`` (the miss is in the README)
+   * - C-10
+     - "Fetch, evict and install" let doorbells go straight to the doorbell
+       tables once the flow is installed, while "Install sequence" holds them
+       until its step 3 ends, so the two give different outcomes for a
+       doorbell between those steps.
+     - low
+     - "Fetch, evict and install" now says doorbells go to the tables from
+       the end of step 3 of "Install sequence" on, which the RTL follows.
+     - none
