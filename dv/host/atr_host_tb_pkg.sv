@@ -37,6 +37,36 @@ package atr_host_tb_pkg;
     longint unsigned b_cycle;
   } done_t;
 
+  typedef struct packed {
+    bit [255:0] data;
+    bit [31:0]  strb;
+    bit         last;
+  } write_beat_t;
+
+  typedef struct packed {
+    bit [3:0]  id;
+    bit [63:0] addr;
+    bit [7:0]  len;
+    bit [2:0]  size;
+    bit [1:0]  burst;
+  } address_t;
+
+  // Slave behaviours chosen by +HOST=<name>. Each keeps to AXI4 and to the latencies the
+  // specification allows.
+  typedef enum {
+    HostPlain,  // random readies and latencies
+    HostAwAfterW,  // awready only once the burst's wvalid is seen, wready only for an address
+    HostWFirst,  // wready while no awvalid is pending, data held until its address arrives
+    HostFast,  // every ready high, every answer in the next cycle
+    HostSlow,  // every answer at the longest latency, 448 cycles
+    HostReorder  // answers of different IDs returned youngest first
+  } host_mode_e;
+
+  localparam int unsigned SlowCycles = 448;  // longest read answer of "Fetch-back"
+  localparam int unsigned ReorderHoldCycles = 256;  // longest wait for another ID to overtake
+  localparam int unsigned StuckCycles = 1000;  // awvalid without the burst's data
+  localparam int unsigned WriteAheadBeats = 64;  // data the slave buffers ahead of addresses
+
   class atr_host_bfm;
     virtual atr_top_if vif;
     region_t regions[$];
@@ -68,14 +98,202 @@ package atr_host_tb_pkg;
     bit b_moved = 1'b0;
     bit quiet = 1'b0;  // counts violations without failing, for the self-test
 
+    host_mode_e mode = HostPlain;
+    write_beat_t write_ahead[$];  // beats taken before their address
+    longint unsigned beats_ahead = 0;
+    longint unsigned aw_waited = 0;  // cycles awvalid waited for its data
+    bit stuck_reported = 1'b0;
+    address_t aw_held, ar_held;  // payloads offered and not yet taken
+    write_beat_t w_held;
+    bit aw_waiting = 1'b0;
+    bit w_waiting = 1'b0;
+    bit ar_waiting = 1'b0;
+
     function new(virtual atr_top_if vif);
+      string name;
       this.vif = vif;
+      if ($value$plusargs("HOST=%s", name)) begin
+        case (name)
+          "plain": mode = HostPlain;
+          "aw_after_w": mode = HostAwAfterW;
+          "w_first": mode = HostWFirst;
+          "fast": mode = HostFast;
+          "slow": mode = HostSlow;
+          "reorder": mode = HostReorder;
+          default: check(1'b0, $sformatf("+HOST=%s names no host memory mode", name));
+        endcase
+        $display("host memory mode %s", mode.name());
+      end
     endfunction
 
     function void reset();
       bursts.delete();
       pending.delete();
       done_records.delete();
+      write_ahead.delete();
+      aw_waiting = 1'b0;
+      w_waiting = 1'b0;
+      ar_waiting = 1'b0;
+      aw_waited = 0;
+    endfunction
+
+    // READIES AND LATENCIES BY MODE
+    function bit offer(int unsigned percent);
+      return $urandom_range(99) < percent;
+    endfunction
+
+    function void set_readies();
+      case (mode)
+        HostFast: begin
+          vif.m_awready = 1'b1;
+          vif.m_wready = 1'b1;
+          vif.m_arready = 1'b1;
+        end
+        HostAwAfterW: begin
+          // Ready may depend on valid: the master's wvalid of this cycle is already stable.
+          vif.m_awready = offer(ready_percent) &&
+              (write_ahead.size() > 0 || (bursts.size() == 0 && vif.m_wvalid === 1'b1));
+          vif.m_wready = offer(ready_percent) && bursts.size() > 0;
+          vif.m_arready = offer(ready_percent);
+        end
+        HostWFirst: begin
+          vif.m_awready = offer(30);
+          vif.m_wready = write_ahead.size() < WriteAheadBeats &&
+              (vif.m_awvalid !== 1'b1 || offer(ready_percent));
+          vif.m_arready = offer(ready_percent);
+        end
+        default: begin
+          vif.m_awready = offer(ready_percent);
+          vif.m_wready = offer(ready_percent);
+          vif.m_arready = offer(ready_percent);
+        end
+      endcase
+    endfunction
+
+    function bit answers_at_once();
+      return mode inside {HostFast, HostSlow};
+    endfunction
+
+    function longint unsigned write_due(int unsigned low, int unsigned high);
+      case (mode)
+        HostFast: return vif.cycle + 1;
+        HostSlow: return vif.cycle + SlowCycles;
+        default: return vif.cycle + longint'($urandom_range(high, low));
+      endcase
+    endfunction
+
+    // The first beat of a read; the last follows beats - 1 cycles later when rready is high.
+    function longint unsigned read_due(int unsigned low, int unsigned high, int unsigned beats);
+      case (mode)
+        HostFast: return vif.cycle + 1;
+        HostSlow: return vif.cycle + SlowCycles - beats + 1;
+        default: return vif.cycle + longint'($urandom_range(high, low));
+      endcase
+    endfunction
+
+    // PROTOCOL CHECKS OF THE MASTER
+    // Called after the handshakes of a cycle are sampled.
+    function void check_channels();
+      address_t aw, ar;
+      write_beat_t w;
+      aw = '{id: vif.m_awid, addr: vif.m_awaddr, len: vif.m_awlen, size: vif.m_awsize,
+             burst: vif.m_awburst};
+      ar = '{id: vif.m_arid, addr: vif.m_araddr, len: vif.m_arlen, size: vif.m_arsize,
+             burst: vif.m_arburst};
+      w = '{data: vif.m_wdata, strb: vif.m_wstrb, last: vif.m_wlast};
+
+      // valid held and payload stable until ready
+      if (aw_waiting && (vif.m_awvalid !== 1'b1 || aw != aw_held)) begin
+        fail($sformatf("write address %h ID %0d withdrawn or changed before awready", aw_held.addr,
+                       aw_held.id));
+      end
+      if (w_waiting && (vif.m_wvalid !== 1'b1 || w != w_held)) begin
+        fail("write data withdrawn or changed before wready");
+      end
+      if (ar_waiting && (vif.m_arvalid !== 1'b1 || ar != ar_held)) begin
+        fail($sformatf("read address %h ID %0d withdrawn or changed before arready", ar_held.addr,
+                       ar_held.id));
+      end
+      aw_waiting = vif.m_awvalid === 1'b1 && !vif.m_awready;
+      w_waiting = vif.m_wvalid === 1'b1 && !vif.m_wready;
+      ar_waiting = vif.m_arvalid === 1'b1 && !vif.m_arready;
+      aw_held = aw;
+      w_held = w;
+      ar_held = ar;
+
+      // no burst crosses a 4 KB boundary
+      if (vif.m_awvalid === 1'b1 && vif.m_awready &&
+          (vif.m_awaddr % 4096) + (longint'(vif.m_awlen) + 1) * 32 > 4096) begin
+        fail($sformatf("write burst at %h of %0d beats crosses 4 KB", vif.m_awaddr,
+                       int'(vif.m_awlen) + 1));
+      end
+      if (vif.m_arvalid === 1'b1 && vif.m_arready &&
+          (vif.m_araddr % 4096) + (longint'(vif.m_arlen) + 1) * 32 > 4096) begin
+        fail($sformatf("read burst at %h of %0d beats crosses 4 KB", vif.m_araddr,
+                       int'(vif.m_arlen) + 1));
+      end
+
+      // AXI4 forbids wvalid to wait for awready
+      if (mode == HostAwAfterW && aw_waiting && vif.m_wvalid !== 1'b1 && write_ahead.size() == 0 &&
+          bursts.size() == 0) begin
+        aw_waited++;
+        if (aw_waited == StuckCycles && !stuck_reported) begin
+          stuck_reported = 1'b1;
+          fail($sformatf("awvalid high for %0d cycles (address %h ID %0d) with no wvalid: the master holds its data for awready",
+                         StuckCycles, aw_held.addr, aw_held.id));
+        end
+      end else begin
+        aw_waited = 0;
+      end
+    endfunction
+
+    // Takes the data beat of this cycle. A beat ahead of its address waits for it, which the
+    // address of the burst must already be offering.
+    function void take_write_beat();
+      write_beat_t w;
+      w = '{data: vif.m_wdata, strb: vif.m_wstrb, last: vif.m_wlast};
+      if (bursts.size() == 0) begin
+        beats_ahead++;
+        if (vif.m_awvalid !== 1'b1) fail("write data before its burst's address is offered");
+      end
+      write_ahead.push_back(w);
+    endfunction
+
+    // Pairs data beats taken with the oldest address still short of data.
+    function void pair_write_beats();
+      while (bursts.size() > 0 && write_ahead.size() > 0) write_beat(write_ahead.pop_front());
+    endfunction
+
+    virtual function void write_beat(write_beat_t w);
+      longint unsigned line;
+      bit [255:0] old;
+      line = (bursts[0].addr >> 5) + longint'(bursts[0].seen);
+      old = mem.exists(line) ? mem[line] : '0;
+      for (int k = 0; k < 32; k++) begin
+        if (w.strb[k]) old[8*k+:8] = w.data[8*k+:8];
+      end
+      mem[line] = old;
+      mem_ns[line] = vif.time_ns;
+      bursts[0].seen++;
+      if (w.last !== (bursts[0].seen == bursts[0].beats)) fail("wlast misplaced");
+      if (bursts[0].seen == bursts[0].beats) finish_burst(bursts.pop_front());
+    endfunction
+
+    // Among the responses due, one per ID in order, takes a random one, or in HostReorder the
+    // youngest, held back a while for another ID to overtake.
+    function int pick_response(ref int unsigned candidates[$]);
+      int pick;
+      if (candidates.size() == 0) return -1;
+      if (mode != HostReorder) return int'(candidates[$urandom_range(candidates.size() - 1)]);
+      pick = int'(candidates[candidates.size() - 1]);
+      if (candidates.size() == 1 && pending[pick].due + ReorderHoldCycles > vif.cycle) begin
+        bit other;
+        other = 1'b0;
+        foreach (pending[i]) if (pending[i].id != pending[pick].id) other = 1'b1;
+        foreach (bursts[i]) if (bursts[i].id != pending[pick].id) other = 1'b1;
+        if (other) return -1;
+      end
+      return pick;
     endfunction
 
     function void fail(string what);
@@ -124,13 +342,12 @@ package atr_host_tb_pkg;
           vif.m_bvalid = 1'b0;
           continue;
         end
-        vif.m_awready = $urandom_range(99) < ready_percent;
-        vif.m_wready = $urandom_range(99) < ready_percent;
-        vif.m_arready = $urandom_range(99) < ready_percent;
+        set_readies();
         if (b_moved) vif.m_bvalid = 1'b0;
         if (!vif.m_bvalid) offer_response();
         #(SampleDelay);
         sample();
+        check_channels();
       end
     endtask
 
@@ -143,10 +360,11 @@ package atr_host_tb_pkg;
         if (!blocked[pending[i].id] && pending[i].due <= vif.cycle) candidates.push_back(i);
         blocked[pending[i].id] = 1'b1;
       end
-      if (candidates.size() == 0 || $urandom_range(99) >= ready_percent) return;
+      if (candidates.size() == 0 || (!answers_at_once() && !offer(ready_percent))) return;
       begin
-        int unsigned pick;
-        pick = candidates[$urandom_range(candidates.size() - 1)];
+        int pick;
+        pick = pick_response(candidates);
+        if (pick < 0) return;
         if (pick != 0) reordered++;
         vif.m_bvalid = 1'b1;
         vif.m_bid = pending[pick].id;
@@ -171,64 +389,57 @@ package atr_host_tb_pkg;
           fail($sformatf("write of %0d beats at %h outside every region", b.beats, b.addr));
         end
         if (b.addr % RecordBytes != 0) fail($sformatf("write at %h not 32-byte aligned", b.addr));
-        if ((b.addr >> 5) == index_addr >> 5 && !is_record(b.addr)) begin
-          foreach (pending[i]) begin
-            if (!pending[i].index && is_record(pending[i].addr)) begin
-              fail($sformatf("index write at %h before the response of the record at %h",
-                             b.addr, pending[i].addr));
-            end
-          end
-          foreach (bursts[i]) begin
-            if (is_record(bursts[i].addr)) fail("index write before a record's data");
-          end
-          foreach (done_records[i]) begin
-            if (done_records[i].resp != 2'b00) begin
-              fail($sformatf("index write after the error response of the record at %h",
-                             done_records[i].addr));
-            end
-          end
-          done_records.delete();
-        end
+        check_index_write(b.addr);
         bursts.push_back(b);
       end
-      if (vif.m_wvalid === 1'b1 && vif.m_wready) begin
-        if (bursts.size() == 0) begin
-          fail("write data before its address");
-        end else begin
-          longint unsigned line;
-          bit [255:0] old;
-          line = (bursts[0].addr >> 5) + longint'(bursts[0].seen);
-          old = mem.exists(line) ? mem[line] : '0;
-          for (int k = 0; k < 32; k++) begin
-            if (vif.m_wstrb[k]) old[8*k+:8] = vif.m_wdata[8*k+:8];
-          end
-          mem[line] = old;
-          mem_ns[line] = vif.time_ns;
-          bursts[0].seen++;
-          if (vif.m_wlast !== (bursts[0].seen == bursts[0].beats)) fail("wlast misplaced");
-          if (bursts[0].seen == bursts[0].beats) finish_burst(bursts.pop_front());
-        end
-      end
+      if (vif.m_wvalid === 1'b1 && vif.m_wready) take_write_beat();
+      pair_write_beats();
       if (vif.m_bvalid && vif.m_bready === 1'b1) begin
         foreach (pending[i]) begin
           if (pending[i].id == vif.m_bid) begin
             response_t r;
             r = pending[i];
             pending.delete(i);
-            if (r.index) begin
-              if (r.resp == 2'b00) begin
-                index_b_cycles.push_back(vif.cycle);
-                index_values.push_back(read_word(index_addr));
-              end
-            end else if (is_record(r.addr)) begin
-              done_records.push_back('{addr: r.addr, resp: r.resp, aw_cycle: r.aw_cycle,
-                                       b_cycle: vif.cycle});
-            end
+            take_ring_response(r);
             break;
           end
         end
       end
       b_moved = vif.m_bvalid && vif.m_bready === 1'b1;
+    endfunction
+
+    // The producer index is written only after every record of its batch has its OKAY.
+    function void check_index_write(longint unsigned addr);
+      if ((addr >> 5) == index_addr >> 5 && !is_record(addr)) begin
+        foreach (pending[i]) begin
+          if (!pending[i].index && is_record(pending[i].addr)) begin
+            fail($sformatf("index write at %h before the response of the record at %h",
+                           addr, pending[i].addr));
+          end
+        end
+        foreach (bursts[i]) begin
+          if (is_record(bursts[i].addr)) fail("index write before a record's data");
+        end
+        foreach (done_records[i]) begin
+          if (done_records[i].resp != 2'b00) begin
+            fail($sformatf("index write after the error response of the record at %h",
+                           done_records[i].addr));
+          end
+        end
+        done_records.delete();
+      end
+    endfunction
+
+    function void take_ring_response(response_t r);
+      if (r.index) begin
+        if (r.resp == 2'b00) begin
+          index_b_cycles.push_back(vif.cycle);
+          index_values.push_back(read_word(index_addr));
+        end
+      end else if (is_record(r.addr)) begin
+        done_records.push_back('{addr: r.addr, resp: r.resp, aw_cycle: r.aw_cycle,
+                                 b_cycle: vif.cycle});
+      end
     endfunction
 
     function void finish_burst(burst_t b);
@@ -237,7 +448,7 @@ package atr_host_tb_pkg;
       r.addr = b.addr;
       r.aw_cycle = b.aw_cycle;
       r.index = (b.addr >> 5) == (index_addr >> 5) && !is_record(b.addr);
-      r.due = vif.cycle + longint'($urandom_range(latency_max, latency_min));
+      r.due = write_due(latency_min, latency_max);
       r.resp = 2'b00;
       if (r.index) begin
         index_writes++;

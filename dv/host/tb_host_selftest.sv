@@ -62,6 +62,42 @@ module tb_host_selftest;
     @(negedge clk);
   endtask
 
+  // Offers one burst, its data with the address or only once the address is taken, and
+  // returns whether both went through within max_cycles. On a time-out the valids drop.
+  task automatic write_split(longint unsigned addr, int unsigned beats, bit data_first,
+                             bit [255:0] data, int unsigned max_cycles, output bit done);
+    int unsigned sent, waited;
+    bit aw_done;
+    @(negedge clk);
+    bus.m_awvalid = 1'b1;
+    bus.m_awid = 4'd1;
+    bus.m_awaddr = addr;
+    bus.m_awlen = 8'(beats - 1);
+    bus.m_awsize = 3'd5;
+    bus.m_awburst = 2'b01;
+    bus.m_wvalid = data_first;
+    bus.m_wdata = data;
+    bus.m_wstrb = '1;
+    bus.m_wlast = beats == 1;
+    sent = 0;
+    waited = 0;
+    aw_done = 1'b0;
+    while ((!aw_done || sent < beats) && waited < max_cycles) begin
+      #(SampleDelay + 1);
+      if (bus.m_awvalid && bus.m_awready) aw_done = 1'b1;
+      if (bus.m_wvalid && bus.m_wready) sent++;
+      @(negedge clk);
+      waited++;
+      bus.m_awvalid = !aw_done;
+      bus.m_wvalid = sent < beats && (data_first || aw_done);
+      bus.m_wdata = data + 256'(sent);
+      bus.m_wlast = sent == beats - 1;
+    end
+    done = aw_done && sent == beats;
+    bus.m_awvalid = 1'b0;
+    bus.m_wvalid = 1'b0;
+  endtask
+
   function automatic bit [255:0] trace_record(int unsigned flow, longint unsigned t,
                                               int unsigned pos);
     bit [255:0] r;
@@ -140,6 +176,76 @@ module tb_host_selftest;
     v = host.violations;
     write_burst(RingBase + 32 * 16, '0, '1, 1'b1, resp);
     check(host.violations > v, "self-test: write outside the regions caught");
+
+    // data taken ahead of its address lands at that address
+    host.mode = HostWFirst;
+    host.beats_ahead = 0;
+    v = host.violations;
+    for (int i = 5; i < 9; i++) begin
+      bit done;
+      write_split(RingBase + 32 * i, 1, 1'b1, 256'(i) << 100, 200, done);
+      check(done && host.mem[(RingBase>>5)+i] == 256'(i) << 100,
+            $sformatf("self-test: record %0d written with its data ahead", i));
+    end
+    check(host.violations == v && host.beats_ahead > 0,
+          $sformatf("self-test: %0d beats ahead of their address, %0d violations",
+                    host.beats_ahead, host.violations - v));
+
+    // awready waiting for wvalid: a master holding its data for awready is caught, one that
+    // offers it goes through
+    host.mode = HostAwAfterW;
+    begin
+      bit done;
+      v = host.violations;
+      write_split(RingBase + 32 * 9, 1, 1'b0, '1, StuckCycles + 20, done);
+      check(!done && host.violations > v, "self-test: data held for awready caught");
+      repeat (2) @(negedge clk);
+      v = host.violations;
+      write_split(RingBase + 32 * 10, 1, 1'b1, 256'hABCD, 200, done);
+      check(done && host.violations == v && host.mem[(RingBase>>5)+10] == 256'hABCD,
+            $sformatf("self-test: data offered with its address taken once wvalid is seen (%0d, %0d violations)",
+                      done, host.violations - v));
+    end
+
+    // an address changed before awready: caught
+    host.mode = HostPlain;
+    host.ready_percent = 0;
+    v = host.violations;
+    @(negedge clk);
+    bus.m_awvalid = 1'b1;
+    bus.m_awaddr = RingBase + 32 * 11;
+    repeat (3) @(negedge clk);
+    bus.m_awaddr = RingBase + 32 * 12;
+    repeat (2) @(negedge clk);
+    bus.m_awvalid = 1'b0;
+    repeat (2) @(negedge clk);
+    check(host.violations > v, "self-test: address changed before awready caught");
+    host.ready_percent = 70;
+
+    // a burst across 4 KB: caught
+    host.regions.push_back('{base: RingBase + 4096 - 64, size: 128});
+    begin
+      bit done;
+      v = host.violations;
+      write_split(RingBase + 4096 - 32, 2, 1'b0, '0, 200, done);
+      check(done && host.violations > v, "self-test: burst across 4 KB caught");
+    end
+
+    // data offered with no address: caught
+    host.mode = HostWFirst;
+    v = host.violations;
+    @(negedge clk);
+    bus.m_wvalid = 1'b1;
+    bus.m_wlast = 1'b1;
+    do begin
+      #(SampleDelay + 1);
+      if (bus.m_wready) break;
+      @(negedge clk);
+    end while (1);
+    @(negedge clk);
+    bus.m_wvalid = 1'b0;
+    repeat (2) @(negedge clk);
+    check(host.violations > v, "self-test: data with no address offered caught");
 
     // ring model: samples skipped, an event sampled twice or early, a late write, shared times
     ring.quiet = 1'b1;

@@ -46,3 +46,10 @@ host_selftest_SRCS := rtl/pkg/atr_pkg.sv dv/unit/common/atr_tb_pkg.sv dv/model/a
                       dv/top/atr_top_if.sv dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv \
                       dv/host/tb_host_selftest.sv
 host_selftest_FLAGS := -Wno-WIDTH
+
+# The ring tests against the other behaviours of the host memory slave (+HOST=, see
+# atr_host_tb_pkg). Reordering across IDs needs a second write source, so it runs in the spill
+# tests only.
+HOST_MODES := aw_after_w w_first fast slow
+HOST_MODE_TESTS := host_stall host_error host_order
+$(foreach m,$(HOST_MODES),$(foreach t,$(HOST_MODE_TESTS),$(eval $(call RERUN_TEST,host_default,$(t),$(t)_$(m)))$(eval $(t)_$(m)_PLUSARGS += +HOST=$(m))))

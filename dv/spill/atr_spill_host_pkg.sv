@@ -129,9 +129,7 @@ package atr_spill_host_pkg;
           vif.m_rvalid = 1'b0;
           continue;
         end
-        vif.m_awready = $urandom_range(99) < ready_percent;
-        vif.m_wready = $urandom_range(99) < ready_percent;
-        vif.m_arready = $urandom_range(99) < ready_percent;
+        set_readies();
         if (b_moved) vif.m_bvalid = 1'b0;
         if (!vif.m_bvalid) offer_write_response();
         if (r_moved) vif.m_rvalid = 1'b0;
@@ -179,11 +177,12 @@ package atr_spill_host_pkg;
         end
         blocked[reads[i].id] = 1'b1;
       end
-      if (candidates.size() == 0 || $urandom_range(99) >= ready_percent) return;
+      if (candidates.size() == 0 || (!answers_at_once() && !offer(ready_percent))) return;
       begin
         int unsigned pick;
         longint unsigned line;
-        pick = candidates[$urandom_range(candidates.size() - 1)];
+        pick = candidates[mode == HostReorder ? candidates.size() - 1 :
+                                                $urandom_range(candidates.size() - 1)];
         if (pick != 0 && reads[pick].sent == 0) reads_reordered++;
         line = (reads[pick].addr >> 5) + longint'(reads[pick].sent);
         vif.m_rvalid = 1'b1;
@@ -197,6 +196,7 @@ package atr_spill_host_pkg;
     function void sample_all();
       sample_read();
       sample_write();
+      check_channels();
       r_moved = vif.m_rvalid && vif.m_rready === 1'b1;
       b_moved = vif.m_bvalid && vif.m_bready === 1'b1;
     endfunction
@@ -209,7 +209,7 @@ package atr_spill_host_pkg;
         r.flow = flow_of(r.addr);
         r.sent = 0;
         r.ar_cycle = vif.cycle;
-        r.due = vif.cycle + longint'($urandom_range(read_latency_max, read_latency_min));
+        r.due = read_due(read_latency_min, read_latency_max, int'(vif.m_arlen) + 1);
         r.resp = 2'b00;
         requests++;
         spill_reads++;
@@ -232,6 +232,7 @@ package atr_spill_host_pkg;
           end
           foreach (reads[i]) begin
             if (reads[i].flow == r.flow) fail($sformatf("second read of ID %0d outstanding", r.flow));
+            if (reads[i].id == r.id) fail($sformatf("second read with AXI ID %0d outstanding", r.id));
           end
           spill.fetch_issued(r.flow, read_tries.exists(r.flow));
           if (fail_reads.exists(r.flow) && fail_reads[r.flow] > 0) begin
@@ -335,48 +336,8 @@ package atr_spill_host_pkg;
         base_aw();
       end
 
-      if (vif.m_wvalid === 1'b1 && vif.m_wready) begin
-        if (bursts.size() == 0) begin
-          fail("write data before its address");
-        end else if (is_spill(bursts[0].addr)) begin
-          int unsigned k;
-          k = bursts[0].seen;
-          if (vif.m_wstrb != '1) fail($sformatf("write-back beat %0d strobes %h", k, vif.m_wstrb));
-          if (k < RecordBeats) wb_data[0].data[k] = vif.m_wdata;
-          bursts[0].seen++;
-          if (vif.m_wlast !== (bursts[0].seen == bursts[0].beats)) fail("wlast misplaced");
-          if (bursts[0].seen == bursts[0].beats) begin
-            write_back_t w;
-            burst_t b;
-            b = bursts.pop_front();
-            w = wb_data.pop_front();
-            if (w.retry && last_failed.exists(w.flow) && !same_record(w.flow, w)) begin
-              fail($sformatf("retry of ID %0d wrote another record than the failed try", w.flow));
-            end
-            if (!tries.exists(w.flow)) tries[w.flow] = 0;
-            spill.write_back_issued(w.flow, header_of(w.data[0]), w.retry, w.aw_cycle);
-            last_wb_cycle[w.flow] = vif.cycle;
-            wb_wait.push_back(w);
-            begin
-              response_t r;
-              r.id = b.id;
-              r.addr = b.addr;
-              r.aw_cycle = b.aw_cycle;
-              r.index = 1'b0;
-              r.due = vif.cycle + longint'($urandom_range(latency_max, latency_min));
-              r.resp = 2'b00;
-              if (fail_writes.exists(w.flow) && fail_writes[w.flow] > 0) begin
-                fail_writes[w.flow]--;
-                r.resp = spill_fail_resp;
-                spill_errors++;
-              end
-              pending.push_back(r);
-            end
-          end
-        end else begin
-          base_w();
-        end
-      end
+      if (vif.m_wvalid === 1'b1 && vif.m_wready) take_write_beat();
+      pair_write_beats();
 
       if (vif.m_bvalid && vif.m_bready === 1'b1) begin
         foreach (pending[i]) begin
@@ -438,28 +399,52 @@ package atr_spill_host_pkg;
       if (!in_region(b.addr, longint'(b.beats) * atr_host_tb_pkg::RecordBytes)) begin
         fail($sformatf("write of %0d beats at %h outside every region", b.beats, b.addr));
       end
+      check_index_write(b.addr);
       bursts.push_back(b);
     endfunction
 
-    function void base_w();
-      longint unsigned line;
-      bit [255:0] old;
-      line = (bursts[0].addr >> 5) + longint'(bursts[0].seen);
-      old = mem.exists(line) ? mem[line] : '0;
-      for (int k = 0; k < 32; k++) begin
-        if (vif.m_wstrb[k]) old[8*k+:8] = vif.m_wdata[8*k+:8];
+    // Write-back beats fill the buffer of the oldest write-back; ring beats go to memory.
+    virtual function void write_beat(write_beat_t beat);
+      int unsigned k;
+      if (!is_spill(bursts[0].addr)) begin
+        super.write_beat(beat);
+        return;
       end
-      mem[line] = old;
+      k = bursts[0].seen;
+      if (beat.strb != '1) fail($sformatf("write-back beat %0d strobes %h", k, beat.strb));
+      if (k < RecordBeats) wb_data[0].data[k] = beat.data;
       bursts[0].seen++;
-      if (vif.m_wlast !== (bursts[0].seen == bursts[0].beats)) fail("wlast misplaced");
-      if (bursts[0].seen == bursts[0].beats) finish_burst(bursts.pop_front());
+      if (beat.last !== (bursts[0].seen == bursts[0].beats)) fail("wlast misplaced");
+      if (bursts[0].seen == bursts[0].beats) begin
+        write_back_t w;
+        burst_t b;
+        response_t r;
+        b = bursts.pop_front();
+        w = wb_data.pop_front();
+        if (w.retry && last_failed.exists(w.flow) && !same_record(w.flow, w)) begin
+          fail($sformatf("retry of ID %0d wrote another record than the failed try", w.flow));
+        end
+        if (!tries.exists(w.flow)) tries[w.flow] = 0;
+        spill.write_back_issued(w.flow, header_of(w.data[0]), w.retry, w.aw_cycle);
+        last_wb_cycle[w.flow] = vif.cycle;
+        wb_wait.push_back(w);
+        r.id = b.id;
+        r.addr = b.addr;
+        r.aw_cycle = b.aw_cycle;
+        r.index = 1'b0;
+        r.due = write_due(latency_min, latency_max);
+        r.resp = 2'b00;
+        if (fail_writes.exists(w.flow) && fail_writes[w.flow] > 0) begin
+          fail_writes[w.flow]--;
+          r.resp = spill_fail_resp;
+          spill_errors++;
+        end
+        pending.push_back(r);
+      end
     endfunction
 
     function void base_b(response_t r);
-      if (r.index && r.resp == 2'b00) begin
-        index_b_cycles.push_back(vif.cycle);
-        index_values.push_back(read_word(index_addr));
-      end
+      take_ring_response(r);
     endfunction
 
     // Records of the ring that name a flow, as 8 words each

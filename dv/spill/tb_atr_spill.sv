@@ -5,6 +5,7 @@ module tb_atr_spill;
   import atr_model_pkg::*;
   import atr_tb_pkg::*;
   import atr_top_tb_pkg::*;
+  import atr_host_tb_pkg::*;
   import atr_spill_model_pkg::*;
   import atr_spill_host_pkg::*;
 
@@ -159,6 +160,7 @@ module tb_atr_spill;
   bit fb_moved = 1'b0;
   bit db_moved = 1'b0;
   fb_desc_t fb_taken[$];
+  atr_ring_model ring;  // trace records, in test wb_ring only
   longint unsigned fb_taken_cycle[$];
 
   always @(negedge clk) begin
@@ -199,6 +201,7 @@ module tb_atr_spill;
     end
     r = spill.feedback(d, bus.time_ns);
     if (r.ambiguous) check(1'b0, $sformatf("event of flow %0d too close to its create", d.flow));
+    if (r.accepted && ring != null) trace_candidate(d);
     fb_taken.push_back(d);
     fb_taken_cycle.push_back(cycle);
     if (fb_taken.size() > 64) begin
@@ -1502,6 +1505,149 @@ module tb_atr_spill;
              fb_ready_low);
   endtask
 
+  // WRITE-BACKS AND RING RECORDS TOGETHER
+  // Evictions between the two flows of each slot pair write back on ID 0 while trace and
+  // flow-failed records go to the ring on ID 1. Every record read from the ring must match one
+  // accepted event or one failed flow, once.
+  localparam int unsigned TraceSample = 3;
+
+  function automatic void trace_candidate(fb_desc_t d);
+    trace_event_t e;
+    atr_model_flow f;
+    f = law.flows[int'(d.flow)];
+    e.gen = d.gen;
+    e.path = d.path;
+    e.t_ns = bus.time_ns;
+    e.index = 0;
+    e.spell = 0;
+    e.choices = 3'b001;
+    e.payload = '{d.pos, 32'(f.rtt[d.path].srtt), 32'(f.cwnd[d.path]), f.flow_rate};
+    e.payload_mask = '{32'hFFFF_FFFF, 32'h0FFF_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF};
+    ring.add_event(int'(d.flow), e);
+  endfunction
+
+  bit [31:0] ring_cons = 0;
+  int unsigned failure_records[int unsigned];
+
+  task automatic consume_ring();
+    bit [31:0] prod;
+    axil.read_value(RegRingProd, prod);
+    check(prod - ring_cons <= (32'd1 << RingLog2), $sformatf("RING_PROD %0d, consumed %0d", prod,
+                                                             ring_cons));
+    while (ring_cons != prod) begin
+      longint unsigned line;
+      bit [255:0] rec;
+      line = (RingBase + 32 * longint'(ring_cons % (32'd1 << RingLog2))) >> 5;
+      rec = host.mem.exists(line) ? host.mem[line] : '0;
+      if (rec[7:0] == 8'd5 && !rec[8]) begin
+        ring.take(rec, host.mem_ns.exists(line) ? host.mem_ns[line] : 0);
+      end else if (rec[7:0] == 8'(RecordFlowFailed) && !rec[8]) begin
+        int unsigned f;
+        f = int'(rec[31:16]);
+        if (!failure_records.exists(f)) failure_records[f] = 0;
+        failure_records[f]++;
+        check(rec[39:32] == 8'd1 && rec[159:128] == 32'd2 && rec[191:160] == 32'd4096,
+              $sformatf("flow-failed record of flow %0d: gen %0d cause %0d count %0d, expected 1, 2, 4096",
+                        f, rec[39:32], rec[159:128], rec[191:160]));
+      end else begin
+        check(1'b0, $sformatf("ring record %0d of type %0d flag %0d flow %0d, expected trace or flow-failed",
+                              ring_cons, rec[7:0], rec[8], rec[31:16]));
+      end
+      ring_cons++;
+    end
+    axil.write_ok(RegRingCons, ring_cons);
+  endtask
+
+  task automatic test_wb_ring();
+    int unsigned pairs, rounds, fail_ids[$];
+    bit [31:0] value, traced, dropped, accepted, delivered;
+    longint unsigned t0, wb_before;
+    if (!$value$plusargs("PAIRS=%d", pairs)) pairs = 64;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 6000;
+    ring = new();
+    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
+    host.regions.push_back('{base: IndexAddr, size: 64'd32});
+    host.ring_base = RingBase;
+    host.ring_bytes = 64'(32) << RingLog2;
+    host.index_addr = IndexAddr;
+    base_setup(1);
+    ring_setup();
+    axil.write_ok(RegTelSample, TraceSample);
+
+    // both flows of each pair, the second create evicting the first
+    for (int unsigned i = 0; i < pairs; i++) begin
+      create(i, 1);
+      create(i + 4096, 1);
+      acks_for[i] = 1;
+      acks_for[i + 4096] = 1;
+    end
+    for (int unsigned j = 0; j < 4; j++) fail_ids.push_back(pairs + j);
+    foreach (fail_ids[j]) begin
+      create(fail_ids[j], 1);
+      ring_db(fail_ids[j], 4096);
+    end
+    wb_before = host.spill_writes;
+
+    // doorbells and events on random flows of the pairs, so each miss evicts the other flow
+    t0 = cycle;
+    for (int unsigned k = 0; k < rounds; k++) begin
+      int unsigned f;
+      f = $urandom_range(pairs - 1) + ($urandom_range(1) ? 4096 : 0);
+      if (flow_gen.exists(f) && !cmd_busy.exists(f)) begin
+        ring_db(f, 32'(law.flows[f].prod) + 4096);
+        fb_queue.push_back(make_cnp(f));
+      end
+      // the flows that fail are evicted in mid-traffic, every try of their write-back failing
+      if (k == rounds / 2) begin
+        foreach (fail_ids[j]) begin
+          host.fail_writes[fail_ids[j]] = 2;
+          create(fail_ids[j] + 4096, 1);
+        end
+      end
+      if (k % 100 == 99) consume_ring();
+      if (fb_queue.size() > 32 || db_queue.size() > 32) begin
+        while (fb_queue.size() > 8 || db_queue.size() > 8) @(negedge clk);
+      end
+    end
+    wait_quiet(200000);
+    while (acks.size() > 0 || cycle - last_grant_any < 5000) @(negedge clk);
+    expect_spill_idle(200000);
+    wait_cycles(2000);
+    consume_ring();
+    axil.read_value(RegRingStatus, value);
+    check(value[1] == 1'b0 && value[8:2] == 0 && !value[10],
+          $sformatf("RING_STATUS %h after the drain, expected no error and an empty queue", value));
+
+    // every record once, every sample delivered or counted as dropped
+    read_counter(CntEvents, accepted);
+    read_counter(CntTraceDropped, dropped);
+    read_counter(CntRingRecords, delivered);
+    traced = 32'(ring.traces);
+    $display("wb_ring: %0d write-backs, %0d host errors, %0d write responses and %0d reads answered out of order",
+             host.spill_writes - wb_before, host.spill_errors, host.reordered, host.reads_reordered);
+    $display("wb_ring: %0d accepted events, %0d trace records read, %0d dropped, %0d records delivered in %0d cycles",
+             accepted, traced, dropped, delivered, cycle - t0);
+    check(ring.mismatches == 0, $sformatf("%0d trace records match no accepted event", ring.mismatches));
+    check(traced + dropped == accepted / TraceSample,
+          $sformatf("%0d trace records and %0d dropped for %0d accepted events, one in %0d", traced,
+                    dropped, accepted, TraceSample));
+    check(delivered == ring_cons, $sformatf("COUNTER[34] %0d, %0d records read", delivered,
+                                            ring_cons));
+    expect_counter(CntRingErrors, 0);
+    foreach (fail_ids[j]) begin
+      check(failure_records.exists(fail_ids[j]) && failure_records[fail_ids[j]] == 1,
+            $sformatf("flow-failed records of flow %0d: %0d, expected 1", fail_ids[j],
+                      failure_records.exists(fail_ids[j]) ? failure_records[fail_ids[j]] : 0));
+      check(spill.state_of(fail_ids[j]) == IdFailed, $sformatf("flow %0d failed in the model", fail_ids[j]));
+    end
+    check(failure_records.size() == fail_ids.size(),
+          $sformatf("flow-failed records for %0d flows, expected %0d", failure_records.size(), fail_ids.size()));
+    check(host.spill_writes - wb_before > 2 * pairs && traced > 100,
+          "write-backs and trace records under traffic");
+    if (host.mode == HostReorder) check(host.reordered > 0, "write responses returned out of order");
+    compare_counters();
+  endtask
+
   // WATCHDOG
   initial begin
     longint unsigned limit;
@@ -1557,6 +1703,7 @@ module tb_atr_spill;
       "reuse": test_reuse();
       "by_id": test_by_id();
       "backpressure": test_backpressure();
+      "wb_ring": test_wb_ring();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

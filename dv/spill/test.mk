@@ -30,3 +30,20 @@ spill_selftest_SRCS := rtl/pkg/atr_pkg.sv dv/unit/common/atr_tb_pkg.sv dv/model/
                        dv/spill/atr_spill_model_pkg.sv dv/spill/atr_spill_host_pkg.sv \
                        dv/spill/tb_spill_selftest.sv
 spill_selftest_FLAGS := -Wno-WIDTH
+
+# Random traffic over 8,192 IDs, short enough to run in every host memory mode.
+spill_mix_IMAGE := spill_default
+spill_mix_PLUSARGS := +TEST=traffic +IDS=8192 +ROUNDS=4000
+spill_mix_TIMEOUT := 900
+TESTS += spill_mix
+
+# Write-backs and ring records in flight together, their responses returned youngest first.
+TESTS += spill_wb_ring
+spill_wb_ring_IMAGE := spill_default
+spill_wb_ring_PLUSARGS := +TEST=wb_ring +HOST=reorder
+spill_wb_ring_TIMEOUT := 900
+
+# The same tests against the other behaviours of the host memory slave (+HOST=).
+SPILL_MODES := aw_after_w w_first fast slow reorder
+SPILL_MODE_TESTS := spill_s3 spill_backpressure spill_mix
+$(foreach m,$(SPILL_MODES),$(foreach t,$(SPILL_MODE_TESTS),$(eval $(call RERUN_TEST,spill_default,$(t),$(t)_$(m)))$(eval $(t)_$(m)_PLUSARGS += +HOST=$(m))))
