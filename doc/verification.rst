@@ -754,8 +754,9 @@ the self-test).
        offered from the head of a random ID, so IDs overtake each other. It
        injects SLVERR or DECERR on the next record or producer index write on
        request, and checks size 5, INCR bursts, ``wlast``, 32-byte alignment,
-       data only after its address, one-beat records with ID 1, and that every
-       burst lies inside a programmed region (the ring and the index line)
+       one-beat records with ID 1, and that every burst lies inside a
+       programmed region (the ring and the index line). The channel checks
+       and the other slave behaviours are in "Host memory modes"
    * - ordering
      - at the address of a producer index write, every record written since
        the previous index write must have its response, and all of them OKAY.
@@ -1146,6 +1147,84 @@ ports are seen:
   not compared. The hit rate that ``spill_traffic`` prints counts an event as
   a miss when the testbench's residency view (from the host port) has its ID
   off chip at the beat.
+
+Host memory modes
+-----------------
+
+Both host memory models share one AXI4 slave (``atr_host_tb_pkg``), so the
+host and spill testbenches take the same behaviours. A test picks one with
+``+HOST=<mode>``, and without it the slave keeps the random behaviour
+described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Slave behaviour
+   * - ``plain``
+     - ``awready``, ``wready`` and ``arready`` high on 70% of cycles, write
+       responses 2 to 40 cycles after the last beat, reads 8 to 200 cycles
+       after the address (20 to 400 in ``spill_traffic`` and ``spill_mix``)
+   * - ``aw_after_w``
+     - ``awready`` only in a cycle in which ``wvalid`` is high for a burst
+       whose address the slave has not taken, ``wready`` only while a taken
+       address still needs data
+   * - ``w_first``
+     - ``wready`` high whenever no ``awvalid`` is pending (70% otherwise) and
+       ``awready`` on 30% of cycles, so data is taken ahead of its address
+       and held until the address arrives (at most 64 beats)
+   * - ``fast``
+     - every ready high, the first read beat and every write response in the
+       cycle after the request
+   * - ``slow``
+     - every write response 448 cycles after the last beat, and the last beat
+       of every read 448 cycles after its address when ``rready`` is high
+   * - ``reorder``
+     - write responses and reads of different IDs returned youngest first,
+       and a response held up to 256 cycles while another ID has a burst or
+       a response open, so that the other ID can overtake it
+
+The specification gives one host latency, reads answered within 448 cycles
+("Fetch-back"), and no bound for write responses, so ``slow`` uses 448
+cycles on both channels. Responses of one ID keep their order in every mode.
+
+The slave checks in every mode that each valid stays high with its payload
+unchanged until its ready (``awvalid``, ``wvalid``, ``arvalid``), that no
+burst crosses a 4 KB boundary, that a data beat taken ahead of its address
+is offered only while that address is presented, that no two reads with one
+ID are open, and ``wlast`` and the burst shapes as before. In ``aw_after_w`` a
+burst whose ``awvalid`` stays high for 1,000 cycles with no ``wvalid`` fails,
+because AXI4 forbids a master to hold its data for ``awready``. The index
+ordering checks of the host tests run in the spill tests as well.
+``host_selftest`` checks these against a scripted master: data taken ahead
+of its address lands at that address, a master that holds its data for
+``awready`` is caught and one that offers it goes through, and an address
+changed before ``awready``, a burst across 4 KB and data with no address
+presented are each caught.
+
+``host_stall``, ``host_error`` and ``host_order`` run again in ``aw_after_w``,
+``w_first``, ``fast`` and ``slow`` as ``<test>_<mode>``. The ring is their only
+write source and uses one ID, so ``reorder`` changes nothing there and is not
+run. ``spill_s3``, ``spill_backpressure`` and ``spill_mix`` run in all five
+modes the same way. ``spill_mix`` is ``spill_traffic`` cut to 8,192 IDs and
+4,000 rounds so that it fits every mode. The unit test ``spill_random`` drives
+the spill unit's own host ports, not AXI4, so it has no modes.
+
+``spill_wb_ring`` runs in ``reorder``. It creates 64 pairs of flows that
+share a slot, so that every miss evicts the other flow of its pair, and then
+sends doorbells and congestion notifications on random flows of the pairs
+with every grant acknowledged. ``TEL_SAMPLE`` is 3, so trace records on ID 1
+are written while write-backs are on ID 0. In the middle of the traffic four
+more flows are evicted with every try of their write-back failing (retry
+limit 1). The test reads the ring every 100 rounds. Every trace record must
+match by content an accepted event of its flow after the last one matched
+(the ring model above), every flow-failed record must name one of the four
+flows with cause 2 and count 4,096, exactly once each, and no other record
+may appear. Trace records read plus ``COUNTER[39]`` must equal one third of
+``COUNTER[16]``, ``COUNTER[34]`` the records read, ``COUNTER[37]`` 0 and
+``RING_STATUS`` no error. The spill model checks every write-back and fetch
+as in the other spill tests, the counters are compared, and at least one
+write response must have overtaken an older one of the other ID.
 
 Planned for the default build
 -----------------------------

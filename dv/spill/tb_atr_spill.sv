@@ -1559,11 +1559,12 @@ module tb_atr_spill;
   endtask
 
   task automatic test_wb_ring();
-    int unsigned pairs, rounds, fail_ids[$];
+    int unsigned pairs, rounds, fails, fail_ids[$];
     bit [31:0] value, traced, dropped, accepted, delivered;
     longint unsigned t0, wb_before;
     if (!$value$plusargs("PAIRS=%d", pairs)) pairs = 64;
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 6000;
+    if (!$value$plusargs("FAILS=%d", fails)) fails = 4;
     ring = new();
     host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
     host.regions.push_back('{base: IndexAddr, size: 64'd32});
@@ -1581,7 +1582,7 @@ module tb_atr_spill;
       acks_for[i] = 1;
       acks_for[i + 4096] = 1;
     end
-    for (int unsigned j = 0; j < 4; j++) fail_ids.push_back(pairs + j);
+    for (int unsigned j = 0; j < fails; j++) fail_ids.push_back(pairs + j);
     foreach (fail_ids[j]) begin
       create(fail_ids[j], 1);
       ring_db(fail_ids[j], 4096);
@@ -1602,6 +1603,7 @@ module tb_atr_spill;
         foreach (fail_ids[j]) begin
           host.fail_writes[fail_ids[j]] = 2;
           create(fail_ids[j] + 4096, 1);
+          $display("wb_ring: create of flow %0d done at cycle %0d", fail_ids[j] + 4096, cycle);
         end
       end
       if (k % 100 == 99) consume_ring();
@@ -1610,7 +1612,11 @@ module tb_atr_spill;
       end
     end
     wait_quiet(200000);
-    while (acks.size() > 0 || cycle - last_grant_any < 5000) @(negedge clk);
+    t0 = cycle;
+    while ((acks.size() > 0 || cycle - last_grant_any < 5000) && cycle - t0 < 500000) begin
+      @(negedge clk);
+    end
+    check(cycle - t0 < 500000, "grants and ACKs ended within 500,000 cycles");
     expect_spill_idle(200000);
     wait_cycles(2000);
     consume_ring();
@@ -1625,8 +1631,8 @@ module tb_atr_spill;
     traced = 32'(ring.traces);
     $display("wb_ring: %0d write-backs, %0d host errors, %0d write responses and %0d reads answered out of order",
              host.spill_writes - wb_before, host.spill_errors, host.reordered, host.reads_reordered);
-    $display("wb_ring: %0d accepted events, %0d trace records read, %0d dropped, %0d records delivered in %0d cycles",
-             accepted, traced, dropped, delivered, cycle - t0);
+    $display("wb_ring: %0d accepted events, %0d trace records read, %0d dropped, %0d records delivered",
+             accepted, traced, dropped, delivered);
     check(ring.mismatches == 0, $sformatf("%0d trace records match no accepted event", ring.mismatches));
     check(traced + dropped == accepted / TraceSample,
           $sformatf("%0d trace records and %0d dropped for %0d accepted events, one in %0d", traced,

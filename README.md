@@ -273,6 +273,16 @@ failures.
   were rejected for bytes (`spill_s3`, `spill_traffic`), so that change was
   taken back. The fix needs the replays, the grant lane's decisions and the
   two installs ordered together, and is open.
+- The six tests named `*_aw_after_w` (`host_stall`, `host_error`,
+  `host_order`, `spill_s3`, `spill_backpressure` and `spill_mix` against a
+  host memory that raises `awready` only once it sees `wvalid`) fail. The
+  master holds every data beat until the address of its burst is accepted,
+  which AXI4 forbids, so the first write burst never leaves: the slave
+  reports `awvalid` held for 1,000 cycles with no `wvalid` (cycle 16,483 in
+  `host_error_aw_after_w`, 10,616 in `spill_s3_aw_after_w`, seed 1), no
+  record or write-back is written, and the tests fail their own bounded
+  waits or the cycle watchdog. "Host memory master" in
+  `doc/interface.rst` still describes that behaviour.
 - `host_paths` compares the entropy of a failed-path record with a probe
   grant only when the path stays failed for one probe interval and the
   flow's next record is not folded, so whether the comparison runs depends
