@@ -1211,12 +1211,14 @@ modes the same way. ``spill_mix`` is ``spill_traffic`` cut to 8,192 IDs and
 the spill unit's own host ports, not AXI4, so it has no modes.
 
 ``spill_wb_ring`` runs in ``reorder``. It creates 64 pairs of flows that
-share a slot, so that every miss evicts the other flow of its pair, and then
-sends doorbells and congestion notifications on random flows of the pairs
-with every grant acknowledged. ``TEL_SAMPLE`` is 3, so trace records on ID 1
-are written while write-backs are on ID 0. In the middle of the traffic four
-more flows are evicted with every try of their write-back failing (retry
-limit 1). The test reads the ring every 100 rounds. Every trace record must
+share a slot, so that every miss evicts the other flow of its pair. In each
+of 3,000 rounds a random flow of the pairs gets a doorbell and four
+congestion notifications, so the first of them misses and the rest hit, and
+every grant is acknowledged. ``TEL_SAMPLE`` is 3, so trace records on ID 1
+are written while write-backs are on ID 0. In the middle of the traffic the
+creates of four more flows evict four others whose write-back fails every
+try (retry limit 1), and their completions are collected after the rounds.
+The test reads the ring every 100 rounds. Every trace record must
 match by content an accepted event of its flow after the last one matched
 (the ring model above), every flow-failed record must name one of the four
 flows with cause 2 and count 4,096, exactly once each, and no other record

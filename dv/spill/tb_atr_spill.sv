@@ -1563,7 +1563,7 @@ module tb_atr_spill;
     bit [31:0] value, traced, dropped, accepted, delivered;
     longint unsigned t0, wb_before;
     if (!$value$plusargs("PAIRS=%d", pairs)) pairs = 64;
-    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 6000;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3000;
     if (!$value$plusargs("FAILS=%d", fails)) fails = 4;
     ring = new();
     host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
@@ -1589,21 +1589,23 @@ module tb_atr_spill;
     end
     wb_before = host.spill_writes;
 
-    // doorbells and events on random flows of the pairs, so each miss evicts the other flow
+    // A doorbell and four events on a random flow of the pairs in each round, so that the
+    // first event misses and evicts the other flow of the pair while the rest hit.
     t0 = cycle;
     for (int unsigned k = 0; k < rounds; k++) begin
       int unsigned f;
       f = $urandom_range(pairs - 1) + ($urandom_range(1) ? 4096 : 0);
       if (flow_gen.exists(f) && !cmd_busy.exists(f)) begin
         ring_db(f, 32'(law.flows[f].prod) + 4096);
-        fb_queue.push_back(make_cnp(f));
+        for (int e = 0; e < 4; e++) fb_queue.push_back(make_cnp(f));
       end
       // the flows that fail are evicted in mid-traffic, every try of their write-back failing
       if (k == rounds / 2) begin
         foreach (fail_ids[j]) begin
+          bit [1:0] resp;
           host.fail_writes[fail_ids[j]] = 2;
-          create(fail_ids[j] + 4096, 1);
-          $display("wb_ring: create of flow %0d done at cycle %0d", fail_ids[j] + 4096, cycle);
+          push_command(make_cmd(CmdCreate, fail_ids[j] + 4096, 1, 0), resp);
+          check(resp == 2'b00, "create push");
         end
       end
       if (k % 100 == 99) consume_ring();
@@ -1611,6 +1613,7 @@ module tb_atr_spill;
         while (fb_queue.size() > 8 || db_queue.size() > 8) @(negedge clk);
       end
     end
+    collect(fail_ids.size(), 500000);
     wait_quiet(200000);
     t0 = cycle;
     while ((acks.size() > 0 || cycle - last_grant_any < 5000) && cycle - t0 < 500000) begin
