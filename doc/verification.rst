@@ -1228,6 +1228,61 @@ may appear. Trace records read plus ``COUNTER[39]`` must equal one third of
 as in the other spill tests, the counters are compared, and at least one
 write response must have overtaken an older one of the other ID.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Make target
+     - Last result (seed 1)
+     - Run time
+   * - ``host_selftest``
+     - pass (28 passed, 0 failed)
+     - under 1 s
+   * - ``host_error``, ``host_error_w_first``
+     - pass
+     - 12 s, 13 s
+   * - ``host_error_aw_after_w``
+     - fail: ``awvalid`` of the first ring record held 1,000 cycles with no
+       ``wvalid`` (cycle 16,483), no record written, every error round and
+       the drain fail (README, "Known issues")
+     - 127 s
+   * - ``spill_s3_fast``, ``_slow``, ``_w_first``, ``_reorder``
+     - pass (2,180 checks each)
+     - 2 to 3 s each
+   * - ``spill_s3_aw_after_w``
+     - fail: the write-back of flow 5 held the same way (cycle 10,616), no
+       write-back or read in the run
+     - 17 s
+   * - ``spill_backpressure`` and its ``_fast``, ``_slow``, ``_w_first`` and
+       ``_reorder`` copies
+     - pass (2,732 checks each)
+     - 2 to 3 s each
+   * - ``spill_mix`` and its ``_fast``, ``_slow``, ``_w_first`` and
+       ``_reorder`` copies
+     - pass: 9,493 to 9,705 events, 8,443 to 8,698 grants, 2,064 to 2,151
+       reads and 6,160 to 6,247 write-backs, every counter equal to the
+       model. In ``slow`` the last read beat came 449 cycles after the
+       address on average and 457 at most, in ``fast`` 17
+     - 42 to 52 s each
+   * - ``spill_wb_ring``
+     - fail on one grant (README, "Known issues"): 2,119 write-backs with 8
+       failed tries, 3,516 write responses and 765 reads answered out of
+       order, 4,969 trace records read for 14,909 accepted events with none
+       dropped, each matching an accepted event, and the four flow-failed
+       records once each
+     - about 15 s
+
+``spill_wb_ring`` was run with the image's binary and the row's arguments
+directly. ``host_stall``, ``host_order`` and their copies in every mode,
+``host_error_fast`` and ``host_error_slow``, ``spill_backpressure_aw_after_w``
+and ``spill_mix_aw_after_w`` have not been run yet. In ``slow`` a read's last
+beat comes one cycle later than the 448 cycles that "Fetch-back" allows, and
+up to 9 cycles later again while another read's beats hold the channel, so
+the mode is slightly slower than the specification's bound.
+The present master presents data only once its address is taken, so in
+``w_first`` no beat is taken ahead of its address yet, and the tests do not
+print how many were.
+
 Planned for the default build
 -----------------------------
 

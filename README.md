@@ -283,6 +283,18 @@ failures.
   record or write-back is written, and the tests fail their own bounded
   waits or the cycle watchdog. "Host memory master" in
   `doc/interface.rst` still describes that behaviour.
+- `spill_wb_ring` (write-backs and ring records together, responses returned
+  youngest first) fails on grants, not on the host side. With seed 1 every
+  one of 4,969 trace records matched an accepted event, each of the four
+  flow-failed records came once, and 3,516 write responses overtook an older
+  one of the other ID. But flow 4,153 was granted 4,096 bytes at cycle
+  67,788 with 32,768 bytes outstanding against the model's window of
+  32,544, so `COUNTER[21]` and `COUNTER[26]` exceed the model by that grant.
+  The same run with the plain slave fails the same way (flow 55 at cycle
+  119,634) and also counts one write-back more than the model in
+  `COUNTER[42]`. The flows of each slot pair evict each other all the time,
+  so this may be the open install order above (a decision reading the
+  previous occupant's PARAM_PATH), which has not been confirmed.
 - `host_paths` compares the entropy of a failed-path record with a probe
   grant only when the path stays failed for one probe interval and the
   flow's next record is not folded, so whether the comparison runs depends
