@@ -197,8 +197,9 @@ failures.
   specification leaves open, and it does not model a chain of such writes. In
   `host_paths` most path records are folded while the consumer is held off,
   so only one failed and one recovered record had their entropy compared with
-  a grant. No write response is reordered, because the ring is the only write
-  source and uses one ID.
+  a grant. No write response is reordered in the host tests, because the ring
+  is the only write source and uses one ID. `spill_wb_ring` reorders them
+  across IDs.
 - The coalescing tests drain for longer than `rto_ns` after the fabric stops,
   and the reference model has no timeouts. On the slower link
   (`+LINK=1000`, seed 1) `host_coal_count` reports nine grants on a closed
