@@ -1246,6 +1246,19 @@ write response must have overtaken an older one of the other ID.
        ``wvalid`` (cycle 16,483), no record written, every error round and
        the drain fail (README, "Known issues")
      - 127 s
+   * - ``host_error_slow``, ``host_order_fast``
+     - pass
+     - 18 s, 18 s
+   * - ``host_error_fast``
+     - fail through the testbench: an index write answered with DECERR
+       leaves its data in the model's memory, the consumer takes that index
+       and writes ``RING_CONS`` past ``RING_PROD`` (README, "Known issues")
+     - 97 s
+   * - ``host_order_slow``
+     - fail on the test's premise: 2,692 trace records dropped and counted
+       while the slow answers hold the overflow queue full, and every count
+       check passes (README, "Known issues")
+     - 17 s
    * - ``spill_s3_fast``, ``_slow``, ``_w_first``, ``_reorder``
      - pass (2,180 checks each)
      - 2 to 3 s each
@@ -1273,9 +1286,9 @@ write response must have overtaken an older one of the other ID.
      - about 15 s
 
 ``spill_wb_ring`` was run with the image's binary and the row's arguments
-directly. ``host_stall``, ``host_order`` and their copies in every mode,
-``host_error_fast`` and ``host_error_slow``, ``spill_backpressure_aw_after_w``
-and ``spill_mix_aw_after_w`` have not been run yet. In ``slow`` a read's last
+directly. ``host_stall`` and its four copies, ``host_order`` and its
+``aw_after_w`` and ``w_first`` copies, and ``spill_backpressure_aw_after_w``
+and ``spill_mix_aw_after_w`` have not been run on this change. In ``slow`` a read's last
 beat comes one cycle later than the 448 cycles that "Fetch-back" allows, and
 up to 9 cycles later again while another read's beats hold the channel, so
 the mode is slightly slower than the specification's bound.

@@ -296,6 +296,19 @@ failures.
   `COUNTER[42]`. The flows of each slot pair evict each other all the time,
   so this may be the open install order above (a decision reading the
   previous occupant's PARAM_PATH), which has not been confirmed.
+- `host_error_fast` fails through the testbench. The host memory model
+  writes the data of an index write to memory even when it answers DECERR,
+  the ring consumer reads that index (894, seed 1) while `RING_PROD` stays
+  at 893, and it writes `RING_CONS` past `RING_PROD`, after which the ring
+  has no free slot and the later error rounds and the drain fail. The model
+  should keep an errored index write out of memory, as it does for
+  write-backs. Other modes pass by their timing.
+- `host_order_slow` fails on its own premise. With every write answered 448
+  cycles after its last beat and one batch in flight, the ring delivers
+  about 16 records per two answers, so the overflow queue fills and 2,692
+  trace records are dropped and counted in `COUNTER[39]` (seed 1). The
+  count check passes, but `host_order` requires no drop while the ring has
+  room.
 - `host_paths` compares the entropy of a failed-path record with a probe
   grant only when the path stays failed for one probe interval and the
   flow's next record is not folded, so whether the comparison runs depends
