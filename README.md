@@ -276,8 +276,10 @@ failures.
   two installs ordered together, and is open.
 - The six tests named `*_aw_after_w` (`host_stall`, `host_error`,
   `host_order`, `spill_s3`, `spill_backpressure` and `spill_mix` against a
-  host memory that raises `awready` only once it sees `wvalid`) fail. The
-  master holds every data beat until the address of its burst is accepted,
+  host memory that raises `awready` only once it sees `wvalid`) are listed
+  as failing. `host_error_aw_after_w` and `spill_s3_aw_after_w` were run and
+  fail, and the other four write in the same way, so they are expected to
+  fail alike. The master holds every data beat until the address of its burst is accepted,
   which AXI4 forbids, so the first write burst never leaves: the slave
   reports `awvalid` held for 1,000 cycles with no `wvalid` (cycle 16,483 in
   `host_error_aw_after_w`, 10,616 in `spill_s3_aw_after_w`, seed 1), no
