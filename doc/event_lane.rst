@@ -41,7 +41,7 @@ Cycle 0 is the ``s_fb`` handshake. A stage takes one cycle unless the table says
      - 3
      - issue
      - arbiter: commands, then feedback, with feedback taking the slot after each command, and
-       timer ops in free slots and one slot in 16
+       timer ops in free slots and one slot in 16, or one in 2 while the timer sweep waits
    * - read
      - 4 to 5
      - read
@@ -264,14 +264,26 @@ arm of an armed flow is ignored, so no arm needs a read. A sweep reads both stor
 per cycle and, in the next cycle, queues a check of an armed slot whose deadline has passed
 (``t32 - deadline`` not negative) and clears its armed bit. A slot written in the compare cycle
 is left to the next sweep. Every slot is therefore compared at least once in ``Flows`` cycles
-while the four-entry check queue has room.
+while the four-entry check queue has room. While it has none the sweep waits. ``atr_rto``
+raises ``op_late_o`` one cycle after the sweep stops or a path op starts to wait, because
+every check waits behind the path ops. The arbiter then gives timer ops one slot in 2
+(``TimerShareLate``) instead of one in 16, which is what bounds the lateness when thousands of
+flows fall due together.
+
+Two least values over the valid profiles are kept, each found by a sweep of the profiles at
+one per cycle: ``cap`` (least ``rto_ns`` + 1) and ``pcap`` (least of ``rto_ns`` and
+``probe_ns``, + 1). A check result re-arms at its next deadline, no later than ``cap`` after
+its ``t32``, or ``pcap`` when it found a path due. The path op of that check may fail the path
+or make a probe request, and the path's next deadline is then one probe interval after the
+path op, which can come before ``cap`` runs out.
 
 Timer ops enter the arbiter with the slot as their flow. A check (``TimerCheck``) reads the flow
 row, path row 0 and GRANTED of every path. ``atr_ctx_timer`` computes every path's state from
 the modify-B image in one stage and reduces the next deadline over three side-band stages. At
 publish the check writes nothing, counts in ``COUNTER[32]``, and returns the armed bit, the due
 paths and the next deadline to ``atr_rto``, which queues one path op per due path. A check
-issues only while the due queue has room for its result, so results are never refused. A path
+issues only while the 16-entry due queue has room for its result, so results are never
+refused. Sixteen places cover the checks in flight at one slot in 2. A path
 op (``TimerPath``) checks its path again in modify A with the forwarded rows and applies the
 timeout or the probe request there. A timeout enters the rate path as an update whose floor
 and ceiling are both the clamped floor, which sets the window and recomputes the rates
@@ -281,14 +293,15 @@ A failed path draws its new entropy from a free-running LFSR in ``atr_ctx``. Not
 (``note_valid_o``, ``note_o``) leave at publish, one per path failure or recovery, and are never
 held.
 
-The unit test ``rto_paths8`` (4,096 flows, eight paths, ``make rto_paths8``) runs the timers
-against a stand-in of the lane. With every path of every flow in flight and making progress,
-flows started over one timeout interval of 1 ms and the lane taking a timer op every 16
-cycles, timer ops took 1.05% of the issue slots. No check came before its deadline, and the
-latest came 5,705 cycles after it (the slack is 8,192). The sweep alone accounts for up to
-``Flows`` cycles of that. When more timer ops fall due than one slot in 16 serves, as when
-thousands of flows start in the same few microseconds and stay in step, checks wait their turn
-and can exceed the slack.
+The unit test ``rto_paths8`` (4,096 flows, eight paths, ``make rto_paths8``, seed 1) runs the
+timers and the lane's arbiter with feedback waiting in every cycle. With every path of every
+flow in flight and making progress, and flows started over one timeout interval of 1 ms,
+timer ops took 1.06% of the issue slots. No check came before its deadline, and the latest
+came 4,165 cycles after it (the slack is 8,192). The sweep alone accounts for up to ``Flows``
+cycles of that. With all 4,096 flows armed in 4,096 cycles and every path timed out, the
+latest check came 74,109 cycles after its deadline and the latest timeout 74,142 cycles after
+its own, within ``TimerBound`` (78,336), and feedback kept 52.3% of the slots while timer ops
+waited.
 
 Commands
 --------
@@ -475,8 +488,11 @@ already left the rate path, and that no bubble enters it.
      - the latency probe and the random phase through the ingress split, then the spill cases
        of "Spill ops", eight paths
    * - ``rto_paths8``, ``rto_paths1``
-     - ``atr_rto`` alone with a stand-in of the lane: sparse and dense arms, a reset with
-       timers armed, and every path of 4,096 flows in flight (``rto_paths8``)
+     - ``atr_rto`` and the lane's arbiter (``atr_ctx_issue``) with a stand-in for the rest of
+       the lane: sparse and dense arms, a reset with timers armed, every path of 4,096 flows in
+       flight (``rto_paths8``), every flow falling due at once with every path timed out under
+       full feedback load, each check and timeout held to ``TimerBound``, and failed paths
+       probed with ``probe_ns`` below and above ``rto_ns``
 
 ``ctx_paths8`` runs with the path unit and ``ctx_paths1`` without it. Both add timer cases,
 whose expected values come from the bench's own timer rules applied to the model's rows: a
