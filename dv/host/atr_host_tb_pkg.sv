@@ -71,6 +71,7 @@ package atr_host_tb_pkg;
     virtual atr_top_if vif;
     region_t regions[$];
     bit [255:0] mem[longint unsigned];  // 32-byte lines by address / 32
+    bit [255:0] staged[longint unsigned];  // lines of the burst being written
     longint unsigned mem_ns[longint unsigned];  // time of the last write of each line
     int unsigned ready_percent = 70;  // awready, wready and bvalid offers
     int unsigned latency_min = 2;
@@ -131,6 +132,7 @@ package atr_host_tb_pkg;
       pending.delete();
       done_records.delete();
       write_ahead.delete();
+      staged.delete();
       aw_waiting = 1'b0;
       w_waiting = 1'b0;
       ar_waiting = 1'b0;
@@ -264,16 +266,18 @@ package atr_host_tb_pkg;
       while (bursts.size() > 0 && write_ahead.size() > 0) write_beat(write_ahead.pop_front());
     endfunction
 
+    // Beats are staged and reach memory only with an OKAY response, because a slave that answers
+    // DECERR or SLVERR has not stored them and the ring consumer must not read them.
     virtual function void write_beat(write_beat_t w);
       longint unsigned line;
       bit [255:0] old;
       line = (bursts[0].addr >> 5) + longint'(bursts[0].seen);
-      old = mem.exists(line) ? mem[line] : '0;
+      if (staged.exists(line)) old = staged[line];
+      else old = mem.exists(line) ? mem[line] : '0;
       for (int k = 0; k < 32; k++) begin
         if (w.strb[k]) old[8*k+:8] = w.data[8*k+:8];
       end
-      mem[line] = old;
-      mem_ns[line] = vif.time_ns;
+      staged[line] = old;
       bursts[0].seen++;
       if (w.last !== (bursts[0].seen == bursts[0].beats)) fail("wlast misplaced");
       if (bursts[0].seen == bursts[0].beats) finish_burst(bursts.pop_front());
@@ -467,6 +471,14 @@ package atr_host_tb_pkg;
         end
       end
       pending.push_back(r);
+
+      if (r.resp == 2'b00) begin
+        foreach (staged[line]) begin
+          mem[line] = staged[line];
+          mem_ns[line] = vif.time_ns;
+        end
+      end
+      staged.delete();
     endfunction
   endclass
 
