@@ -480,6 +480,14 @@ package atr_host_tb_pkg;
       end
       staged.delete();
     endfunction
+
+    // DATA AHEAD OF ADDRESSES
+    // A w_first run that took no beat ahead of its address has not tested the mode.
+    function void mode_report();
+      if (mode != HostWFirst) return;
+      $display("host memory: %0d data beats taken ahead of their address", beats_ahead);
+      check(beats_ahead > 0, "w_first: no data beat was taken ahead of its address");
+    endfunction
   endclass
 
   // RING REFERENCE MODEL

@@ -1243,6 +1243,7 @@ module tb_atr_host;
       default: check(1'b0, {"unknown test ", test});
     endcase
     check(reset_violations == 0, $sformatf("%0d reset or init violations", reset_violations));
+    host.mode_report();
     report();
   end
 

@@ -683,6 +683,7 @@ module tb_atr_spill;
     $display("events %0d (misses %0d), doorbells %0d, grants %0d, reads %0d, write-backs %0d, host errors %0d",
              fb_beats, fb_misses, db_beats, grants, host.spill_reads, host.spill_writes,
              host.spill_errors);
+    host.mode_report();
     report();
   endtask
 
