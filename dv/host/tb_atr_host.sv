@@ -857,14 +857,25 @@ module tb_atr_host;
   // RECORD ORDER, HOST ORDERING AND HISTOGRAMS
   task automatic test_order();
     bit [31:0] value;
+    int unsigned sample;
+
+    // The slow host delivers one batch of at most 16 records per two 448-cycle answers plus
+    // the batch's 16 beats, one record per 57 cycles. Events are accepted in about every
+    // cycle, so the sampling interval is doubled from that to keep the overflow queue from
+    // filling, which would drop trace records with room in the ring.
+    sample = 16;
+    if (host.mode == HostSlow) sample = 2 * (2 * SlowCycles + 16) / 16;
+    $display("order: TEL_SAMPLE %0d", sample);
+
     wr_ok(RegTelMask, 32'h0003);
     wr_ok(RegTelMatch, 32'h0001);
     tel_mask = 16'h0003;
     tel_match = 16'h0001;
     ring_setup(8, 4, 5_000, 0);
-    traffic_start(256, 16);
+    traffic_start(256, sample);
     rd_value(RegTelSample, value);
-    check(value == 16, $sformatf("order: TEL_SAMPLE reads %0d after a write of 16", value));
+    check(value == sample, $sformatf("order: TEL_SAMPLE reads %0d after a write of %0d", value,
+                                     sample));
     rd_value(RegTelMask, value);
     check(value == 3, $sformatf("order: TEL_MASK reads %0d after a write of 3", value));
     rd_value(RegBuild, value);
