@@ -184,11 +184,12 @@ package atr_host_tb_pkg;
       endcase
     endfunction
 
-    // The first beat of a read; the last follows beats - 1 cycles later when rready is high.
+    // The first beat of a read, except in HostSlow, where it is the cycle of the last beat at
+    // the latest and the read channel schedules the beats back from it.
     function longint unsigned read_due(int unsigned low, int unsigned high, int unsigned beats);
       case (mode)
         HostFast: return vif.cycle + 1;
-        HostSlow: return vif.cycle + SlowCycles - beats + 1;
+        HostSlow: return vif.cycle + SlowCycles;
         default: return vif.cycle + longint'($urandom_range(high, low));
       endcase
     endfunction

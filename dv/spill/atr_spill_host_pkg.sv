@@ -15,6 +15,7 @@ package atr_spill_host_pkg;
     bit [1:0]        resp;
     longint unsigned due;
     longint unsigned ar_cycle;
+    longint unsigned stalled;  // cycles the master or the test held the read channel
   } read_burst_t;
 
   // A write-back in flight: its data is committed to memory only on an OKAY response, so a
@@ -164,6 +165,10 @@ package atr_spill_host_pkg;
       int unsigned candidates[$];
       bit [15:0] blocked;
       if (vif.cycle < hold_reads_until) return;
+      if (mode == HostSlow) begin
+        offer_slow_read_beat();
+        return;
+      end
       blocked = '0;
       foreach (reads[i]) begin
         if (!blocked[reads[i].id] && reads[i].due <= vif.cycle) begin
@@ -193,6 +198,32 @@ package atr_spill_host_pkg;
       end
     endfunction
 
+    // Sends the oldest read's next beat only once some read would otherwise miss its last-beat
+    // deadline, so reads stay as late as the bound allows while queued reads still meet theirs.
+    function void offer_slow_read_beat();
+      longint unsigned beats_left;
+      longint unsigned line;
+      longint unsigned now;
+      bit send;
+
+      // The cycle count advances by a nonblocking update on this same edge, so the offer still
+      // sees the previous count, and the handshake is sampled with the new one.
+      now = vif.cycle + 1;
+      beats_left = 0;
+      send = 1'b0;
+      foreach (reads[i]) begin
+        beats_left += longint'(RecordBeats - reads[i].sent);
+        if (now + beats_left > reads[i].due) send = 1'b1;
+      end
+      if (!send) return;
+      line = (reads[0].addr >> 5) + longint'(reads[0].sent);
+      vif.m_rvalid = 1'b1;
+      vif.m_rid = reads[0].id;
+      vif.m_rdata = mem.exists(line) ? mem[line] : '0;
+      vif.m_rresp = reads[0].resp;
+      vif.m_rlast = reads[0].sent == RecordBeats - 1;
+    endfunction
+
     function void sample_all();
       sample_read();
       sample_write();
@@ -209,6 +240,7 @@ package atr_spill_host_pkg;
         r.flow = flow_of(r.addr);
         r.sent = 0;
         r.ar_cycle = vif.cycle;
+        r.stalled = 0;
         r.due = read_due(read_latency_min, read_latency_max, int'(vif.m_arlen) + 1);
         r.resp = 2'b00;
         requests++;
@@ -249,6 +281,9 @@ package atr_spill_host_pkg;
         reads.push_back(r);
       end
 
+      if ((vif.m_rvalid && vif.m_rready !== 1'b1) || vif.cycle < hold_reads_until) begin
+        foreach (reads[i]) reads[i].stalled++;
+      end
       if (vif.m_rvalid && vif.m_rready === 1'b1) begin
         foreach (reads[i]) begin
           if (reads[i].id == vif.m_rid) begin
@@ -263,6 +298,10 @@ package atr_spill_host_pkg;
 
     function void finish_read(read_burst_t r);
       longint unsigned line;
+      if (mode == HostSlow && vif.cycle - r.ar_cycle > SlowCycles + r.stalled) begin
+        fail($sformatf("read of ID %0d answered %0d cycles after its address, %0d of them held by the master",
+                       r.flow, vif.cycle - r.ar_cycle, r.stalled));
+      end
       if (!is_spill(r.addr)) return;
       line = r.addr >> 5;
       if (r.resp != 2'b00) begin
