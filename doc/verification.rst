@@ -1177,8 +1177,9 @@ described above.
      - every ready high, the first read beat and every write response in the
        cycle after the request
    * - ``slow``
-     - every write response 448 cycles after the last beat, and the last beat
-       of every read 448 cycles after its address when ``rready`` is high
+     - every write response 448 cycles after the last beat. Read beats go out
+       in address order, each read's last beat 448 cycles after its address,
+       or earlier where reads queued behind it would otherwise miss theirs
    * - ``reorder``
      - write responses and reads of different IDs returned youngest first,
        and a response held up to 256 cycles while another ID has a burst or
@@ -1194,8 +1195,14 @@ burst crosses a 4 KB boundary, that a data beat taken ahead of its address
 is offered only while that address is presented, that no two reads with one
 ID are open, and ``wlast`` and the burst shapes as before. In ``aw_after_w`` a
 burst whose ``awvalid`` stays high for 1,000 cycles with no ``wvalid`` fails,
-because AXI4 forbids a master to hold its data for ``awready``. The index
-ordering checks of the host tests run in the spill tests as well.
+because AXI4 forbids a master to hold its data for ``awready``. In ``slow`` a
+read whose last beat comes more than 448 cycles after its address fails, less
+the cycles in which the master held ``rready`` low against a beat or the test
+held the read channel. In ``w_first`` the tests print how many data beats were
+taken ahead of their address, and a run that took none fails, because it did
+not test the mode. The index ordering checks of the host tests run in the
+spill tests as well. A write answered with SLVERR or DECERR leaves host memory
+as it was, so the ring consumer never reads an index or record that failed.
 ``host_selftest`` checks these against a scripted master: data taken ahead
 of its address lands at that address, a master that holds its data for
 ``awready`` is caught and one that offers it goes through, and an address
@@ -1205,7 +1212,11 @@ presented are each caught.
 ``host_stall``, ``host_error`` and ``host_order`` run again in ``aw_after_w``,
 ``w_first``, ``fast`` and ``slow`` as ``<test>_<mode>``. The ring is their only
 write source and uses one ID, so ``reorder`` changes nothing there and is not
-run. ``spill_s3``, ``spill_backpressure`` and ``spill_mix`` run in all five
+run. In ``host_order_slow`` the trace sampling interval is 114 instead of 16.
+A batch of at most 16 records takes two 448-cycle answers and its 16 beats, so
+the slow host delivers about one record per 57 cycles, and events are accepted
+in about every cycle. The interval is twice that, so the overflow queue does
+not fill and the test's rule of no drop while the ring has room still holds. ``spill_s3``, ``spill_backpressure`` and ``spill_mix`` run in all five
 modes the same way. ``spill_mix`` is ``spill_traffic`` cut to 8,192 IDs and
 4,000 rounds so that it fits every mode. The unit test ``spill_random`` drives
 the spill unit's own host ports, not AXI4, so it has no modes.
@@ -1235,66 +1246,77 @@ write response must have overtaken an older one of the other ID.
    * - Make target
      - Last result (seed 1)
      - Run time
-   * - ``host_selftest``
-     - pass (28 passed, 0 failed)
-     - under 1 s
-   * - ``host_error``, ``host_error_w_first``
-     - pass
-     - 12 s, 13 s
-   * - ``host_error_aw_after_w``
-     - fail: ``awvalid`` of the first ring record held 1,000 cycles with no
-       ``wvalid`` (cycle 16,483), no record written, every error round and
-       the drain fail (README, "Known issues")
-     - 127 s
-   * - ``host_error_slow``, ``host_order_fast``
-     - pass
-     - 18 s, 18 s
-   * - ``host_error_fast``
-     - fail through the testbench: an index write answered with DECERR
-       leaves its data in the model's memory, the consumer takes that index
-       and writes ``RING_CONS`` past ``RING_PROD`` (README, "Known issues")
-     - 97 s
+   * - ``host_selftest``, ``spill_selftest``
+     - pass (28 and 26 passed, 0 failed)
+     - under 1 s each
+   * - ``host_error`` and its ``_aw_after_w``, ``_w_first``, ``_fast`` and
+       ``_slow`` copies
+     - pass. ``w_first`` took 1,287 beats ahead of their address
+     - 17, 15, 14, 13 and 17 s
+   * - ``host_order`` and its ``_aw_after_w``, ``_w_first`` and ``_fast``
+       copies
+     - pass: 3,748 trace records and ``COUNTER[39]`` 0 in ``host_order``.
+       ``w_first`` took 1,813 beats ahead of their address
+     - 21, 19, 18 and 20 s
    * - ``host_order_slow``
-     - fail on the test's premise: 2,692 trace records dropped and counted
-       while the slow answers hold the overflow queue full, and every count
-       check passes (README, "Known issues")
-     - 17 s
-   * - ``spill_s3_fast``, ``_slow``, ``_w_first``, ``_reorder``
-     - pass (2,180 checks each)
-     - 2 to 3 s each
-   * - ``spill_s3_aw_after_w``
-     - fail: the write-back of flow 5 held the same way (cycle 10,616), no
-       write-back or read in the run
-     - 17 s
-   * - ``spill_backpressure`` and its ``_fast``, ``_slow``, ``_w_first`` and
-       ``_reorder`` copies
-     - pass (2,732 checks each)
-     - 2 to 3 s each
-   * - ``spill_mix`` and its ``_fast``, ``_slow``, ``_w_first`` and
-       ``_reorder`` copies
-     - pass: 9,493 to 9,705 events, 8,443 to 8,698 grants, 2,064 to 2,151
-       reads and 6,160 to 6,247 write-backs, every counter equal to the
-       model. In ``slow`` the last read beat came 449 cycles after the
-       address on average and 457 at most, in ``fast`` 17
-     - 42 to 52 s each
+     - pass: ``TEL_SAMPLE`` 114, 526 trace records for 526 samples due,
+       ``COUNTER[39]`` 0
+     - 12 s
+   * - ``host_stall`` and its ``_aw_after_w``, ``_w_first``, ``_fast`` and
+       ``_slow`` copies
+     - pass: feedback accepted on 99.98% to 100.00% and grants on 97.79% to
+       97.88% of the 100,000 cycles, 520 to 626 trace records read and 1,873
+       to 1,979 dropped for 2,499 samples due. ``w_first`` took 450 beats
+       ahead of their address
+     - 29, 33, 35, 33 and 41 s
+   * - ``host_reset``
+     - pass
+     - 19 s
+   * - ``host_sample``
+     - fail: the close writes of 2 and 5 took effect 16 cycles apart, where
+       the test allows 12. Every ring and count check passes (README, "Known
+       issues")
+     - 15 s
+   * - ``spill_s3`` and ``spill_backpressure``, and their ``aw_after_w``,
+       ``w_first`` and ``slow`` copies
+     - pass (2,180 and 2,732 checks). ``w_first`` took 12 and 9 beats ahead
+       of their address
+     - 1 to 2 s each
+   * - ``spill_mix_aw_after_w``
+     - pass: 9,539 events, 8,529 grants, 2,116 reads and 6,212 write-backs,
+       every counter equal to the model
+     - 48 s
+   * - ``spill_mix_w_first``
+     - pass: 9,494 events, 8,446 grants, 2,155 reads and 6,251 write-backs,
+       3,291 beats taken ahead of their address
+     - 45 s
+   * - ``spill_mix_slow``
+     - pass: 9,442 events, 2,185 reads, last read beat 448 cycles after the
+       address on average and at most
+     - 64 s
    * - ``spill_wb_ring``
-     - fail on one grant (README, "Known issues"): 2,119 write-backs with 8
-       failed tries, 3,516 write responses and 765 reads answered out of
-       order, 4,969 trace records read for 14,909 accepted events with none
-       dropped, each matching an accepted event, and the four flow-failed
+     - pass: 2,029 write-backs with 8 failed tries, 3,750 write responses and
+       711 reads answered out of order, 4,973 trace records read for 14,923
+       accepted events with 1 dropped and counted, the four flow-failed
        records once each
-     - about 15 s
+     - 15 s
 
-``spill_wb_ring`` was run with the image's binary and the row's arguments
-directly. ``host_stall`` and its four copies, ``host_order`` and its
-``aw_after_w`` and ``w_first`` copies, and ``spill_backpressure_aw_after_w``
-and ``spill_mix_aw_after_w`` have not been run on this change. In ``slow`` a read's last
-beat comes one cycle later than the 448 cycles that "Fetch-back" allows, and
-up to 9 cycles later again while another read's beats hold the channel, so
-the mode is slightly slower than the specification's bound.
-The present master presents data only once its address is taken, so in
-``w_first`` no beat is taken ahead of its address yet, and the tests do not
-print how many were.
+Every run above is on the images built after the fixed master was merged,
+through ``make`` with the row's target and seed 1. Run times are the test's
+own wall time on the shared image, whose build took about 4 minutes. The tests not in the table
+(``host_coal_*``, ``host_paths``, ``host_idle``, the ``fast`` and ``reorder``
+copies of the spill tests, and ``spill_mix`` plain and in ``fast`` and
+``reorder``) were not run
+on this change.
+
+Before the merge, ``spill_wb_ring`` failed with seed 1 on one grant after a
+spill install (flow 4,153 granted 4,096 bytes at cycle 67,788 with 32,768
+bytes outstanding against the model's window of 32,544). The model follows
+"Fetch, evict and install" and "Grant decision": a flow gets attention only
+after its contexts are written and its parked events have replayed, and a
+decision uses the C and W of that flow. So such a grant is the engine's fault,
+and it fits the open install order (README, "Known issues"). With the present
+master the run's timing differs and the grant does not occur.
 
 Planned for the default build
 -----------------------------

@@ -279,44 +279,11 @@ failures.
   by the event lane read GRANTED before the grant lane had restored it and
   were rejected for bytes (`spill_s3`, `spill_traffic`), so that change was
   taken back. The fix needs the replays, the grant lane's decisions and the
-  two installs ordered together, and is open.
-- The six tests named `*_aw_after_w` (`host_stall`, `host_error`,
-  `host_order`, `spill_s3`, `spill_backpressure` and `spill_mix` against a
-  host memory that raises `awready` only once it sees `wvalid`) are listed
-  as failing. `host_error_aw_after_w` and `spill_s3_aw_after_w` were run and
-  fail, and the other four write in the same way, so they are expected to
-  fail alike. The master holds every data beat until the address of its burst is accepted,
-  which AXI4 forbids, so the first write burst never leaves: the slave
-  reports `awvalid` held for 1,000 cycles with no `wvalid` (cycle 16,483 in
-  `host_error_aw_after_w`, 10,616 in `spill_s3_aw_after_w`, seed 1), no
-  record or write-back is written, and the tests fail their own bounded
-  waits or the cycle watchdog. "Host memory master" in
-  `doc/interface.rst` still describes that behaviour.
-- `spill_wb_ring` (write-backs and ring records together, responses returned
-  youngest first) fails on grants, not on the host side. With seed 1 every
-  one of 4,969 trace records matched an accepted event, each of the four
-  flow-failed records came once, and 3,516 write responses overtook an older
-  one of the other ID. But flow 4,153 was granted 4,096 bytes at cycle
-  67,788 with 32,768 bytes outstanding against the model's window of
-  32,544, so `COUNTER[21]` and `COUNTER[26]` exceed the model by that grant.
-  The same run with the plain slave fails the same way (flow 55 at cycle
-  119,634) and also counts one write-back more than the model in
-  `COUNTER[42]`. The flows of each slot pair evict each other all the time,
-  so this may be the open install order above (a decision reading the
-  previous occupant's PARAM_PATH), which has not been confirmed.
-- `host_error_fast` fails through the testbench. The host memory model
-  writes the data of an index write to memory even when it answers DECERR,
-  the ring consumer reads that index (894, seed 1) while `RING_PROD` stays
-  at 893, and it writes `RING_CONS` past `RING_PROD`, after which the ring
-  has no free slot and the later error rounds and the drain fail. The model
-  should keep an errored index write out of memory, as it does for
-  write-backs. Other modes pass by their timing.
-- `host_order_slow` fails on its own premise. With every write answered 448
-  cycles after its last beat and one batch in flight, the ring delivers
-  about 16 records per two answers, so the overflow queue fills and 2,692
-  trace records are dropped and counted in `COUNTER[39]` (seed 1). The
-  count check passes, but `host_order` requires no drop while the ring has
-  room.
+  two installs ordered together, and is open. Before the host master's
+  write-channel fix, `spill_wb_ring` failed in the same way with seed 1, on
+  a grant right after an install on a path that the model held closed (flow
+  4,153, 32,768 bytes outstanding against a window of 32,544). It passes
+  with the present master, whose timing does not produce that grant.
 - `host_paths` compares the entropy of a failed-path record with a probe
   grant only when the path stays failed for one probe interval and the
   flow's next record is not folded, so whether the comparison runs depends
@@ -391,9 +358,15 @@ failures.
   `top_paths_throughput`, `top_paths_fail`, `top_paths_all_fail`,
   `top_quiet_path`, every `host_*` test, `spill_s3`, `spill_backpressure`,
   `spill_after_reset` and `spill_fetch_back` were run with the change and
-  pass. The other top-level tests were not run with it. The host and spill
-  memory models take a beat only after its address handshake, so at the top
-  no beat is yet taken before its address.
+  pass. The other top-level tests were not run with it. At the top, data
+  beats are taken ahead of their address only in the `w_first` host memory
+  mode (`host_*_w_first`, `spill_*_w_first`).
+- `host_sample` fails one check of its own timing on the default build with
+  the present host master: the two `TEL_SAMPLE` writes issued back to back
+  for the pair 2 and 5 took effect 16 cycles apart (cycle 39,446 to 39,462,
+  seed 1), where the test allows 12. The pair 1 and 11 was 4 cycles apart,
+  and every ring and count check passes. Why the second write's response
+  came later has not been looked into.
 - While timer ops fall behind, feedback gets one slot in two, so a mass
   timeout (every flow and path at once) halves feedback acceptance for up to
   `TimerBound` cycles (52.3% of slots in `rto_paths8`). Use case 1 has no such
