@@ -283,7 +283,10 @@ failures.
   write-channel fix, `spill_wb_ring` failed in the same way with seed 1, on
   a grant right after an install on a path that the model held closed (flow
   4,153, 32,768 bytes outstanding against a window of 32,544). It passes
-  with the present master, whose timing does not produce that grant.
+  with the present master (seeds 1 to 3), but the same test against the
+  plain slave, which has no row, finds two such grants with seed 1 and then
+  does not finish within its 2,000,000-cycle watchdog, for a reason not yet
+  known.
 - `host_paths` compares the entropy of a failed-path record with a probe
   grant only when the path stays failed for one probe interval and the
   flow's next record is not folded, so whether the comparison runs depends
