@@ -1316,9 +1316,8 @@ bytes outstanding against the model's window of 32,544). The model follows
 after its contexts are written and its parked events have replayed, and a
 decision uses the C and W of that flow. So such a grant is the engine's fault,
 and it fits the open install order (README, "Known issues"). With the present
-master the run's timing differs, and seeds 1, 2 and 3 pass. The same test with
-``+HOST=plain`` (seed 1, run from the image's binary, as no row has it) still
-finds two such grants, flows 4,103 and 4,112 of one pair at cycles 72,795 and
+master the run's timing differs, and seeds 1, 2 and 3 pass. The same test against
+the plain slave (``make spill_wb_ring_plain``, seed 1, 246 s) still finds two such grants, flows 4,103 and 4,112 of one pair at cycles 72,795 and
 107,592, and then runs into the 2,000,000-cycle watchdog with no other check
 failing.
 

@@ -43,6 +43,12 @@ spill_wb_ring_IMAGE := spill_default
 spill_wb_ring_PLUSARGS := +TEST=wb_ring +HOST=reorder
 spill_wb_ring_TIMEOUT := 900
 
+# The same against the plain slave.
+TESTS += spill_wb_ring_plain
+spill_wb_ring_plain_IMAGE := spill_default
+spill_wb_ring_plain_PLUSARGS := +TEST=wb_ring +HOST=plain
+spill_wb_ring_plain_TIMEOUT := 900
+
 # The same tests against the other behaviours of the host memory slave (+HOST=).
 SPILL_MODES := aw_after_w w_first fast slow reorder
 SPILL_MODE_TESTS := spill_s3 spill_backpressure spill_mix

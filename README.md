@@ -284,7 +284,7 @@ failures.
   a grant right after an install on a path that the model held closed (flow
   4,153, 32,768 bytes outstanding against a window of 32,544). It passes
   with the present master (seeds 1 to 3), but the same test against the
-  plain slave, which has no row, finds two such grants with seed 1 and then
+  plain slave (`spill_wb_ring_plain`) finds two such grants with seed 1 and then
   does not finish within its 2,000,000-cycle watchdog, for a reason not yet
   known.
 - `host_paths` compares the entropy of a failed-path record with a probe
