@@ -1216,8 +1216,10 @@ run. In ``host_order_slow`` the trace sampling interval is 114 instead of 16.
 A batch of at most 16 records takes two 448-cycle answers and its 16 beats, so
 the slow host delivers about one record per 57 cycles, and events are accepted
 in about every cycle. The interval is twice that, so the overflow queue does
-not fill and the test's rule of no drop while the ring has room still holds. ``spill_s3``, ``spill_backpressure`` and ``spill_mix`` run in all five
-modes the same way. ``spill_mix`` is ``spill_traffic`` cut to 8,192 IDs and
+not fill and the test's rule of no drop while the ring has room still holds.
+
+``spill_s3``, ``spill_backpressure`` and ``spill_mix`` run in all five modes
+the same way. ``spill_mix`` is ``spill_traffic`` cut to 8,192 IDs and
 4,000 rounds so that it fits every mode. The unit test ``spill_random`` drives
 the spill unit's own host ports, not AXI4, so it has no modes.
 
