@@ -1271,9 +1271,14 @@ write response must have overtaken an older one of the other ID.
        to 1,979 dropped for 2,499 samples due. ``w_first`` took 450 beats
        ahead of their address
      - 29, 33, 35, 33 and 41 s
-   * - ``host_reset``
+   * - ``host_reset``, ``host_coal_count``, ``host_coal_timer``,
+       ``host_coal_min``
      - pass
-     - 19 s
+     - 19, 74, 28 and 33 s
+   * - ``host_paths``
+     - pass: 15 failed and 8 recovered records, of which 4 and 5 had their
+       entropy compared with a grant
+     - 68 s
    * - ``host_sample``
      - fail: the close writes of 2 and 5 took effect 16 cycles apart, where
        the test allows 12. Every ring and count check passes (README, "Known
@@ -1306,7 +1311,7 @@ write response must have overtaken an older one of the other ID.
 Every run above is on the images built after the fixed master was merged,
 through ``make`` with the row's target and seed 1. Run times are the test's
 own wall time on the shared image, whose build took about 4 minutes. The tests not in the table
-(``host_coal_*``, ``host_paths``, ``host_idle``, the ``fast`` and ``reorder``
+(``host_idle`` on the minimal build, the ``fast`` and ``reorder``
 copies of the spill tests, and ``spill_mix`` plain and in ``fast`` and
 ``reorder``) were not run
 on this change.
