@@ -1284,11 +1284,14 @@ write response must have overtaken an older one of the other ID.
        the test allows 12. Every ring and count check passes (README, "Known
        issues")
      - 15 s
-   * - ``spill_s3`` and ``spill_backpressure``, and their ``aw_after_w``,
-       ``w_first`` and ``slow`` copies
+   * - ``spill_s3`` and ``spill_backpressure`` and their copies in all five
+       modes
      - pass (2,180 and 2,732 checks). ``w_first`` took 12 and 9 beats ahead
        of their address
-     - 1 to 2 s each
+     - 1 to 3 s each
+   * - ``spill_mix``, ``spill_mix_fast``, ``spill_mix_reorder``
+     - pass, every counter equal to the model
+     - 42, 40 and 48 s
    * - ``spill_mix_aw_after_w``
      - pass: 9,539 events, 8,529 grants, 2,116 reads and 6,212 write-backs,
        every counter equal to the model
@@ -1310,11 +1313,9 @@ write response must have overtaken an older one of the other ID.
 
 Every run above is on the images built after the fixed master was merged,
 through ``make`` with the row's target and seed 1. Run times are the test's
-own wall time on the shared image, whose build took about 4 minutes. The tests not in the table
-(``host_idle`` on the minimal build, the ``fast`` and ``reorder``
-copies of the spill tests, and ``spill_mix`` plain and in ``fast`` and
-``reorder``) were not run
-on this change.
+own wall time on the shared image, whose build took about 4 minutes.
+``host_idle`` runs on the minimal build's image, which was not rebuilt, and was
+not run on this change.
 
 Before the merge, ``spill_wb_ring`` failed with seed 1 on one grant after a
 spill install (flow 4,153 granted 4,096 bytes at cycle 67,788 with 32,768
