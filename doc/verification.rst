@@ -842,8 +842,9 @@ the self-test).
        offered from the head of a random ID, so IDs overtake each other. It
        injects SLVERR or DECERR on the next record or producer index write on
        request, and checks size 5, INCR bursts, ``wlast``, 32-byte alignment,
-       data only after its address, one-beat records with ID 1, and that every
-       burst lies inside a programmed region (the ring and the index line)
+       one-beat records with ID 1, and that every burst lies inside a
+       programmed region (the ring and the index line). The channel checks
+       and the other slave behaviours are in "Host memory modes"
    * - ordering
      - at the address of a producer index write, every record written since
        the previous index write must have its response, and all of them OKAY.
@@ -1263,6 +1264,187 @@ ports are seen:
   not compared. The hit rate that ``spill_traffic`` prints counts an event as
   a miss when the testbench's residency view (from the host port) has its ID
   off chip at the beat.
+
+Host memory modes
+-----------------
+
+Both host memory models share one AXI4 slave (``atr_host_tb_pkg``), so the
+host and spill testbenches take the same behaviours. A test picks one with
+``+HOST=<mode>``, and without it the slave keeps the random behaviour
+described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Slave behaviour
+   * - ``plain``
+     - ``awready``, ``wready`` and ``arready`` high on 70% of cycles, write
+       responses 2 to 40 cycles after the last beat, reads 8 to 200 cycles
+       after the address (20 to 400 in ``spill_traffic`` and ``spill_mix``)
+   * - ``aw_after_w``
+     - ``awready`` only in a cycle in which ``wvalid`` is high for a burst
+       whose address the slave has not taken, ``wready`` only while a taken
+       address still needs data
+   * - ``w_first``
+     - ``wready`` high whenever no ``awvalid`` is pending (70% otherwise) and
+       ``awready`` on 30% of cycles, so data is taken ahead of its address
+       and held until the address arrives (at most 64 beats)
+   * - ``fast``
+     - every ready high, the first read beat and every write response in the
+       cycle after the request
+   * - ``slow``
+     - every write response 448 cycles after the last beat. Read beats go out
+       in address order, each read's last beat 448 cycles after its address,
+       or earlier where reads queued behind it would otherwise miss theirs
+   * - ``reorder``
+     - write responses and reads of different IDs returned youngest first,
+       and a response held up to 256 cycles while another ID has a burst or
+       a response open, so that the other ID can overtake it
+
+The specification gives one host latency, reads answered within 448 cycles
+("Fetch-back"), and no bound for write responses, so ``slow`` uses 448
+cycles on both channels. Responses of one ID keep their order in every mode.
+
+The slave checks in every mode that each valid stays high with its payload
+unchanged until its ready (``awvalid``, ``wvalid``, ``arvalid``), that no
+burst crosses a 4 KB boundary, that a data beat taken ahead of its address
+is offered only while that address is presented, that no two reads with one
+ID are open, and ``wlast`` and the burst shapes as before. In ``aw_after_w`` a
+burst whose ``awvalid`` stays high for 1,000 cycles with no ``wvalid`` fails,
+because AXI4 forbids a master to hold its data for ``awready``. In ``slow`` a
+read whose last beat comes more than 448 cycles after its address fails, less
+the cycles in which the master held ``rready`` low against a beat or the test
+held the read channel. In ``w_first`` the tests print how many data beats were
+taken ahead of their address, and a run that took none fails, because it did
+not test the mode. The index ordering checks of the host tests run in the
+spill tests as well. A write answered with SLVERR or DECERR leaves host memory
+as it was, so the ring consumer never reads an index or record that failed.
+``host_selftest`` checks these against a scripted master: data taken ahead
+of its address lands at that address, a master that holds its data for
+``awready`` is caught and one that offers it goes through, and an address
+changed before ``awready``, a burst across 4 KB and data with no address
+presented are each caught.
+
+``host_stall``, ``host_error`` and ``host_order`` run again in ``aw_after_w``,
+``w_first``, ``fast`` and ``slow`` as ``<test>_<mode>``. The ring is their only
+write source and uses one ID, so ``reorder`` changes nothing there and is not
+run. In ``host_order_slow`` the trace sampling interval is 114 instead of 16.
+A batch of at most 16 records takes two 448-cycle answers and its 16 beats, so
+the slow host delivers about one record per 57 cycles, and events are accepted
+in about every cycle. The interval is twice that, so the overflow queue does
+not fill and the test's rule of no drop while the ring has room still holds.
+
+``spill_s3``, ``spill_backpressure`` and ``spill_mix`` run in all five modes
+the same way. ``spill_mix`` is ``spill_traffic`` cut to 8,192 IDs and
+4,000 rounds so that it fits every mode. The unit test ``spill_random`` drives
+the spill unit's own host ports, not AXI4, so it has no modes.
+
+``spill_wb_ring`` runs in ``reorder``. It creates 64 pairs of flows that
+share a slot, so that every miss evicts the other flow of its pair. In each
+of 3,000 rounds a random flow of the pairs gets a doorbell and four
+congestion notifications, so the first of them misses and the rest hit, and
+every grant is acknowledged. ``TEL_SAMPLE`` is 3, so trace records on ID 1
+are written while write-backs are on ID 0. In the middle of the traffic the
+creates of four more flows evict four others whose write-back fails every
+try (retry limit 1), and their completions are collected after the rounds.
+The test reads the ring every 100 rounds. Every trace record must
+match by content an accepted event of its flow after the last one matched
+(the ring model above), every flow-failed record must name one of the four
+flows with cause 2 and count 4,096, exactly once each, and no other record
+may appear. Trace records read plus ``COUNTER[39]`` must equal one third of
+``COUNTER[16]``, ``COUNTER[34]`` the records read, ``COUNTER[37]`` 0 and
+``RING_STATUS`` no error. The spill model checks every write-back and fetch
+as in the other spill tests, the counters are compared, and at least one
+write response must have overtaken an older one of the other ID.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Make target
+     - Last result (seed 1)
+     - Run time
+   * - ``host_selftest``, ``spill_selftest``
+     - pass (28 and 26 passed, 0 failed)
+     - under 1 s each
+   * - ``host_error`` and its ``_aw_after_w``, ``_w_first``, ``_fast`` and
+       ``_slow`` copies
+     - pass. ``w_first`` took 1,287 beats ahead of their address
+     - 17, 15, 14, 13 and 17 s
+   * - ``host_order`` and its ``_aw_after_w``, ``_w_first`` and ``_fast``
+       copies
+     - pass: 3,748 trace records and ``COUNTER[39]`` 0 in ``host_order``.
+       ``w_first`` took 1,813 beats ahead of their address
+     - 21, 19, 18 and 20 s
+   * - ``host_order_slow``
+     - pass: ``TEL_SAMPLE`` 114, 526 trace records for 526 samples due,
+       ``COUNTER[39]`` 0
+     - 12 s
+   * - ``host_stall`` and its ``_aw_after_w``, ``_w_first``, ``_fast`` and
+       ``_slow`` copies
+     - pass: feedback accepted on 99.98% to 100.00% and grants on 97.79% to
+       97.88% of the 100,000 cycles, 520 to 626 trace records read and 1,873
+       to 1,979 dropped for 2,499 samples due. ``w_first`` took 450 beats
+       ahead of their address
+     - 29, 33, 35, 33 and 41 s
+   * - ``host_reset``, ``host_coal_count``, ``host_coal_timer``,
+       ``host_coal_min``
+     - pass
+     - 19, 74, 28 and 33 s
+   * - ``host_paths``
+     - pass: 15 failed and 8 recovered records, of which 4 and 5 had their
+       entropy compared with a grant
+     - 68 s
+   * - ``host_sample``
+     - fail: the close writes of 2 and 5 took effect 16 cycles apart, where
+       the test allows 12. Every ring and count check passes (README, "Known
+       issues")
+     - 15 s
+   * - ``spill_s3`` and ``spill_backpressure`` and their copies in all five
+       modes
+     - pass (2,180 and 2,732 checks). ``w_first`` took 12 and 9 beats ahead
+       of their address
+     - 1 to 3 s each
+   * - ``spill_mix``, ``spill_mix_fast``, ``spill_mix_reorder``
+     - pass, every counter equal to the model
+     - 42, 40 and 48 s
+   * - ``spill_mix_aw_after_w``
+     - pass: 9,539 events, 8,529 grants, 2,116 reads and 6,212 write-backs,
+       every counter equal to the model
+     - 48 s
+   * - ``spill_mix_w_first``
+     - pass: 9,494 events, 8,446 grants, 2,155 reads and 6,251 write-backs,
+       3,291 beats taken ahead of their address
+     - 45 s
+   * - ``spill_mix_slow``
+     - pass: 9,442 events, 2,185 reads, last read beat 448 cycles after the
+       address on average and at most
+     - 64 s
+   * - ``spill_wb_ring``
+     - pass: 2,029 write-backs with 8 failed tries, 3,750 write responses and
+       711 reads answered out of order, 4,973 trace records read for 14,923
+       accepted events with 1 dropped and counted, the four flow-failed
+       records once each
+     - 15 s
+
+Every run above is on the images built after the fixed master was merged,
+through ``make`` with the row's target and seed 1. Run times are the test's
+own wall time on the shared image, whose build took about 4 minutes.
+``host_idle`` passes as well on the minimal build's image (1,271 checks,
+5 s).
+
+Before the merge, ``spill_wb_ring`` failed with seed 1 on one grant after a
+spill install (flow 4,153 granted 4,096 bytes at cycle 67,788 with 32,768
+bytes outstanding against the model's window of 32,544). The model follows
+"Fetch, evict and install" and "Grant decision": a flow gets attention only
+after its contexts are written and its parked events have replayed, and a
+decision uses the C and W of that flow. So such a grant is the engine's fault,
+and it fits the open install order (README, "Known issues"). With the present
+master the run's timing differs, and seeds 1, 2 and 3 pass. The same test against
+the plain slave (``make spill_wb_ring_plain``, seed 1, 246 s) still finds two such grants, flows 4,103 and 4,112 of one pair at cycles 72,795 and
+107,592, and then runs into the 2,000,000-cycle watchdog with no other check
+failing.
 
 Planned for the default build
 -----------------------------

@@ -226,8 +226,9 @@ failures.
   specification leaves open, and it does not model a chain of such writes. In
   `host_paths` most path records are folded while the consumer is held off,
   so only one failed and one recovered record had their entropy compared with
-  a grant. No write response is reordered, because the ring is the only write
-  source and uses one ID.
+  a grant. No write response is reordered in the host tests, because the ring
+  is the only write source and uses one ID. `spill_wb_ring` reorders them
+  across IDs.
 - The coalescing tests drain for longer than `rto_ns` after the fabric stops,
   and the reference model has no timeouts. On the slower link
   (`+LINK=1000`, seed 1) `host_coal_count` reports nine grants on a closed
@@ -301,6 +302,14 @@ failures.
   RTL and is checked by an assertion in simulation. The queue's port select
   adds a multiplexer to the attention inputs of the grant lane, on the
   run-state loop of the doorbell path, which has not been timed since.
+- `spill_wb_ring_plain` (the write-back and ring test against the plain
+  host slave, default build) fails with seed 1: two grants right after a spill
+  install on a path that the model holds closed (flows 4,103 and 4,112), and
+  then the 2,000,000-cycle watchdog with no other check failing. The cause
+  has not been found.
+- `host_sample` fails one timing check with seed 1: the `TEL_SAMPLE` writes
+  of one pair, issued back to back, took effect 16 cycles apart where the test
+  allows 12. Every ring and count check passes. The cause has not been found.
 - `host_paths` compares the entropy of a failed-path record with a probe
   grant only when the path stays failed for one probe interval and the
   flow's next record is not folded, so whether the comparison runs depends
@@ -423,9 +432,15 @@ failures.
   `top_paths_throughput`, `top_paths_fail`, `top_paths_all_fail`,
   `top_quiet_path`, every `host_*` test, `spill_s3`, `spill_backpressure`,
   `spill_after_reset` and `spill_fetch_back` were run with the change and
-  pass. The other top-level tests were not run with it. The host and spill
-  memory models take a beat only after its address handshake, so at the top
-  no beat is yet taken before its address.
+  pass. The other top-level tests were not run with it. At the top, data
+  beats are taken ahead of their address only in the `w_first` host memory
+  mode (`host_*_w_first`, `spill_*_w_first`).
+- `host_sample` fails one check of its own timing on the default build with
+  the present host master: the two `TEL_SAMPLE` writes issued back to back
+  for the pair 2 and 5 took effect 16 cycles apart (cycle 39,446 to 39,462,
+  seed 1), where the test allows 12. The pair 1 and 11 was 4 cycles apart,
+  and every ring and count check passes. Why the second write's response
+  came later has not been looked into.
 - While timer ops fall behind, feedback gets one slot in two, so a mass
   timeout (every flow and path at once) halves feedback acceptance for up to
   `TimerBound` cycles (52.3% of slots in `rto_paths8`). With creates waiting
