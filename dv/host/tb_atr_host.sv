@@ -652,13 +652,13 @@ module tb_atr_host;
   endtask
 
   // The register lock keeps the consumer's writes out, so the next bvalid is this write's.
-  task automatic tel_sample_set(int unsigned n);
+  task automatic tel_sample_set(int unsigned n, bit held = 1'b0);
     bit [1:0] resp;
-    consumer.lock.get(1);
+    if (!held) consumer.lock.get(1);
     tel_write_value = n;
     tel_write_pending = 1'b1;
     axil.write(RegTelSample, n, resp);
-    consumer.lock.put(1);
+    if (!held) consumer.lock.put(1);
     check(resp == 2'b00 && !tel_write_pending,
           $sformatf("TEL_SAMPLE write of %0d: response %0d, bvalid seen %0d", n, resp,
                     !tel_write_pending));
@@ -899,9 +899,14 @@ module tb_atr_host;
     ring_setup(8, 4, 5_000, 0);
     traffic_start(256, 16);
     first = spells.size();
+    // The consumer shares the register bus, so it is kept off it across a close pair.
     foreach (values[i]) begin
+      bit pair_first;
+      pair_first = (i + 1 < values.size()) && close[i+1];
       if (!close[i]) wait_cycles(8000);
-      tel_sample_set(values[i]);
+      if (pair_first) consumer.lock.get(1);
+      tel_sample_set(values[i], pair_first || close[i]);
+      if (close[i]) consumer.lock.put(1);
     end
     wait_cycles(8000);
     traffic_stop_and_drain(200000);
