@@ -66,6 +66,17 @@ module atr_ctx_fv
     end
   end
 
+  // The lane sets the own bit of a select when no older op holds the row, in every copy.
+  logic [Paths:0][Positions-1:0] m1_flow_copies;
+  logic [Positions-1:0] m2_path_own;
+
+  always_comb begin
+    for (int unsigned g = 0; g <= Paths; g++) begin
+      m1_flow_copies[g] = m1_flow_sel_i | Positions'(m1_flow_sel_i == '0);
+    end
+  end
+  assign m2_path_own = m2_path_sel_i | ((m2_path_sel_i == '0) ? Positions'(2) : '0);
+
   // UNITS
   flow_row_t m1_flow;
   path_row_t m1_path;
@@ -104,7 +115,7 @@ module atr_ctx_fv
       .ma_start_i   (ma_start_i),
       .lfsr_i       (lfsr_i),
       .ma_profile_i (ma_profile_i),
-      .m1_flow_sel_i(m1_flow_sel_i),
+      .m1_flow_sel_i(m1_flow_copies),
       .m1_path_sel_i(m1_path_sel_i),
       .m1_flow_o    (m1_flow),
       .m1_path_o    (m1_path),
@@ -113,7 +124,7 @@ module atr_ctx_fv
       .mb_img_i     (mb_img_i),
       .mb_verdict_i (mb_verdict_i),
       .mb_profile_i (mb_profile_i),
-      .m2_path_sel_i(m2_path_sel_i),
+      .m2_path_sel_i(m2_path_own),
       .m2_img_o     (m2_img),
       .m2_verdict_o (m2_verdict),
       .m2_kind_o    (m2_kind),

@@ -19,6 +19,7 @@ rtl/host/atr_spill_pkg.sv
 rtl/event/atr_sanitize.sv
 rtl/event/atr_rtt.sv
 rtl/event/atr_ccu_match.sv
+rtl/event/atr_ccu_gap.sv
 rtl/event/atr_ccu.sv
 rtl/event/atr_ctx_ingress.sv
 rtl/event/atr_ctx_issue.sv
@@ -27,6 +28,8 @@ rtl/event/atr_ctx_modify.sv
 rtl/event/atr_ctx_timer.sv
 rtl/event/atr_ctx_publish.sv
 rtl/event/atr_ctx_wb.sv
+rtl/event/atr_ctx_read.sv
+rtl/event/atr_ctx_band.sv
 rtl/event/atr_ctx_spill.sv
 rtl/event/atr_ctx.sv
 rtl/event/atr_rto.sv

@@ -30,7 +30,6 @@ module atr_ccu
   localparam int unsigned BetaProdWidth = InvMantWidth + 8;
   localparam int unsigned CwndProdWidth = CwndWidth + InvMantWidth;
   localparam int unsigned SumWidth = RateWidth + 3;
-  localparam int unsigned GapProdWidth = 32 + InvMantWidth;
   localparam int unsigned RecipExpWidth = 5;
   localparam int unsigned ShiftWidth = 7;
   localparam logic [MaxPaths-1:0] PathMask = MaxPaths'((64'd1 << Paths) - 64'd1);
@@ -47,11 +46,6 @@ module atr_ccu
 
   typedef logic [MaxPaths-1:0][RateWidth-1:0] rate_vec_t;
 
-  typedef enum logic [1:0] {
-    PickSum = 2'd0,
-    PickMin = 2'd1,
-    PickMax = 2'd2
-  } pick_e;
 
   function automatic logic sets_path(input logic valid, input ccu_kind_e kind);
     return valid && (kind inside {CcuUpdate, CcuEpoch, CcuCreate});
@@ -558,141 +552,22 @@ module atr_ccu
     rate_sum_q <= (rate_sum[SumWidth-1:RateWidth] != '0) ? '1 : rate_sum[RateWidth-1:0];
   end
 
-  // STAGE 8 FLOW RATE CLAMP AND RECIPROCALS
-  // The bounds take their own reciprocals beside the sum's, so the clamp costs no stage.
-  logic  [    RateWidth-1:0] flow_rate;
-  pick_e                     pick;
-  logic  [    RateWidth-1:0] flow_rate_q    [8:Stages];
-  pick_e                     pick_q         [    8:10];
-  logic  [             15:0] sum_recip_mant;
-  logic  [             15:0] min_recip_mant;
-  logic  [             15:0] max_recip_mant;
-  logic  [RecipExpWidth-1:0] sum_recip_exp;
-  logic  [RecipExpWidth-1:0] min_recip_exp;
-  logic  [RecipExpWidth-1:0] max_recip_exp;
-  logic  [             23:0] sum_recip_full;
-  logic  [             23:0] min_recip_full;
-  logic  [             23:0] max_recip_full;
+  // STAGES 8 TO 12 FLOW RATE CLAMP AND GAP
+  logic [RateWidth-1:0] flow_rate_out;
+  logic [ GapWidth-1:0] gap_out;
 
-  always_comb begin
-    if (rate_sum_q < rate_min_q[7]) begin
-      pick = (rate_min_q[7] <= rate_max_q[7]) ? PickMin : PickMax;
-    end else if (rate_sum_q > rate_max_q[7]) begin
-      pick = PickMax;
-    end else begin
-      pick = PickSum;
-    end
-    case (pick)
-      PickMin: flow_rate = rate_min_q[7];
-      PickMax: flow_rate = rate_max_q[7];
-      default: flow_rate = rate_sum_q;
-    endcase
-  end
-
-  atr_recip #(
-      .IN_WIDTH(RateWidth)
-  ) u_recip_sum (
-      .clk_i(clk_i),
-      .en_i (1'b1),
-      .x_i  (rate_sum_q),
-      .y_o  (sum_recip_full),
-      .y16_o(sum_recip_mant),
-      .e_o  (sum_recip_exp)
+  atr_ccu_gap u_gap (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (tag_q[7].valid),
+      .rate_sum_i   (rate_sum_q),
+      .rate_min_i   (rate_min_q[7]),
+      .rate_max_i   (rate_max_q[7]),
+      .gap_en_i     (tag_q[10].valid),
+      .clock_scale_i(clock_scale_q[10]),
+      .flow_rate_o  (flow_rate_out),
+      .gap_o        (gap_out)
   );
-
-  atr_recip #(
-      .IN_WIDTH(RateWidth)
-  ) u_recip_min (
-      .clk_i(clk_i),
-      .en_i (1'b1),
-      .x_i  (rate_min_q[7]),
-      .y_o  (min_recip_full),
-      .y16_o(min_recip_mant),
-      .e_o  (min_recip_exp)
-  );
-
-  atr_recip #(
-      .IN_WIDTH(RateWidth)
-  ) u_recip_max (
-      .clk_i(clk_i),
-      .en_i (1'b1),
-      .x_i  (rate_max_q[7]),
-      .y_o  (max_recip_full),
-      .y16_o(max_recip_mant),
-      .e_o  (max_recip_exp)
-  );
-
-  always_ff @(posedge clk_i) begin
-    flow_rate_q[8] <= flow_rate;
-    pick_q[8]      <= pick;
-    for (int unsigned k = 9; k <= Stages; k++) begin
-      flow_rate_q[k] <= flow_rate_q[k-1];
-    end
-    for (int unsigned k = 9; k <= 10; k++) begin
-      pick_q[k] <= pick_q[k-1];
-    end
-  end
-
-  // STAGE 11 GAP PRODUCT
-  logic [             15:0] gap_mant;
-  logic [RecipExpWidth-1:0] gap_exp;
-  logic [RecipExpWidth-1:0] gap_exp_q;
-  logic [ GapProdWidth-1:0] gap_prod;
-
-  always_comb begin
-    case (pick_q[10])
-      PickMin: begin
-        gap_mant = min_recip_mant;
-        gap_exp  = min_recip_exp;
-      end
-      PickMax: begin
-        gap_mant = max_recip_mant;
-        gap_exp  = max_recip_exp;
-      end
-      default: begin
-        gap_mant = sum_recip_mant;
-        gap_exp  = sum_recip_exp;
-      end
-    endcase
-  end
-
-  atr_mul #(
-      .A_WIDTH(32),
-      .B_WIDTH(InvMantWidth),
-      .STAGES (1)
-  ) u_mul_gap (
-      .clk_i(clk_i),
-      .en_i (tag_q[10].valid),
-      .a_i  (clock_scale_q[10]),
-      .b_i  (gap_mant),
-      .p_o  (gap_prod)
-  );
-
-  always_ff @(posedge clk_i) begin
-    gap_exp_q <= gap_exp;
-  end
-
-  // STAGE 12 GAP SHIFT
-  localparam int unsigned GapLeftWidth = GapProdWidth + 8;
-  logic [GapProdWidth-1:0] gap_right;
-  logic [GapLeftWidth-1:0] gap_left;
-  logic [    GapWidth-1:0] gap_next;
-  logic [    GapWidth-1:0] gap_q;
-
-  assign gap_right = gap_prod >> (gap_exp_q - RecipExpWidth'(8));
-  assign gap_left  = GapLeftWidth'(gap_prod) << (RecipExpWidth'(8) - gap_exp_q);
-
-  always_comb begin
-    if (gap_exp_q >= RecipExpWidth'(8)) begin
-      gap_next = (gap_right[GapProdWidth-1:GapWidth] != '0) ? '1 : gap_right[GapWidth-1:0];
-    end else begin
-      gap_next = (gap_left[GapLeftWidth-1:GapWidth] != '0) ? '1 : gap_left[GapWidth-1:0];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    gap_q <= gap_next;
-  end
 
   // TRACK REGISTERS
   always_ff @(posedge clk_i) begin
@@ -717,13 +592,12 @@ module atr_ccu
   assign out_o.cwnd      = cwnd_q[Stages];
   assign out_o.inv_srtt  = inv_q[Stages];
   assign out_o.rate      = rate_q[Stages];
-  assign out_o.flow_rate = flow_rate_q[Stages];
-  assign out_o.gap       = gap_q;
+  assign out_o.flow_rate = flow_rate_out;
+  assign out_o.gap       = gap_out;
   assign out_o.window    = window_q[Stages];
 
   logic unused_bits;
-  assign unused_bits = ^{in_i.npaths, in_i.profile, srtt_recip_full, sum_recip_full,
-                         min_recip_full, max_recip_full, beta_prod[7:0],
+  assign unused_bits = ^{in_i.npaths, in_i.profile, srtt_recip_full, beta_prod[7:0],
                          delay_prod[InvMantWidth-1:0], ecn_prod[AlphaWidth:0], 1'b0};
 
   // ASSERTIONS
@@ -757,11 +631,6 @@ module atr_ccu
   `ATR_ASSERT(
       WindowFloor_A,
       !(tag_q[4].valid && cwnd_clamped) || cwnd_next >= floor_q[4] || floor_q[4] > ceil_q[4])
-
-  // flow rate bounds
-  `ATR_ASSERT(
-      FlowRateRange_A,
-      !tag_q[7].valid || rate_min_q[7] > rate_max_q[7] || (flow_rate >= rate_min_q[7] && flow_rate <= rate_max_q[7]))
 
   `ATR_ASSERT(InputKnown_A, !in_valid_i || !$isunknown(in_i.kind))
   `ATR_ASSERT(

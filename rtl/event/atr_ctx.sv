@@ -88,9 +88,7 @@ module atr_ctx
 );
 
   localparam int unsigned BankRows = Flows / NumBanks;
-  localparam int unsigned RowWidth = FlowSlotWidth - 2;
   localparam int unsigned PathRows = BankRows * Paths;
-  localparam int unsigned PathRowWidth = $clog2(PathRows);
   localparam int unsigned Depth = CcuLatency;
   localparam int unsigned Positions = Depth + 3;  // modify A, modify B, rate-path input, side band
   localparam int unsigned Pub = Positions - 1;
@@ -98,39 +96,13 @@ module atr_ctx
   localparam int unsigned SweepWidth = $clog2(SweepCycles + 1);
   localparam int unsigned CmdDepth = 4;
   localparam int unsigned CmdCountWidth = $clog2(CmdDepth + 1);
-  localparam int unsigned PathSelWidth = (Paths > 1) ? $clog2(Paths) : 1;
+  localparam int unsigned Groups = Paths + 1;  // flow-row field groups, one per path and one common
 
   // ROW KEYS
   // The helpers take whole records and use a few fields of each.
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [FlowSlotWidth-1:0] slot_of(stage_t s);
     return s.op.flow[FlowSlotWidth-1:0];
-  endfunction
-
-  function automatic logic [1:0] bank_of(stage_t s);
-    return s.bank;
-  endfunction
-
-  function automatic logic [RowWidth-1:0] flow_index(stage_t s);
-    return s.op.flow[FlowSlotWidth-1:2];
-  endfunction
-
-  function automatic logic [PathRowWidth-1:0] path_index(stage_t s);
-    return PathRowWidth'(PathRowWidth'(flow_index(s)) * PathRowWidth'(Paths)) +
-        PathRowWidth'(s.op.path);
-  endfunction
-
-  function automatic logic same_flow(stage_t a, stage_t b);
-    return a.valid && a.ctx && b.valid && b.ctx && (slot_of(a) == slot_of(b));
-  endfunction
-
-  function automatic logic same_path(stage_t a, stage_t b);
-    return same_flow(a, b) && (a.op.path == b.op.path);
-  endfunction
-
-  // An op that samples its profile from the flow row.
-  function automatic logic profile_from_row(stage_t s);
-    return !s.op.is_cmd || !(s.op.cmd.op inside {CmdCreate, CmdModify});
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -158,13 +130,6 @@ module atr_ctx
   // PIPELINE REGISTERS
   stage_t                   iss;
   stage_t                   rd_q;
-  image_t                   rd_base_q;
-  logic                     rd_flow_base_q;
-  logic                     rd_path_base_q;
-  logic                     rd_flow_read_q;
-  logic                     rd_path_read_q;
-  logic                     rd_fresh_q;
-  granted_t                 rd_gr_q        [Paths];
   stage_t                   ma_q;
   image_t                   ma_img_q;
   logic      [PosWidth-1:0] ma_granted_q;
@@ -184,19 +149,25 @@ module atr_ctx
   logic                     cc_ecn_seen_q;
   stage_t                   sb_q           [Depth];
   image_t                   sb_img_q       [Depth];
-  verdict_t                 sb_verdict_q   [Depth];
-  ccu_kind_e                sb_kind_q      [Depth];
+  verdict_t                 pub_verdict;
+  ccu_kind_e                pub_kind;
 
   logic                     front_stall;
-  logic                     ccu_valid;
   logic                     ccu_ready;
   logic                     ccu_out_valid;
   ccu_out_t                 ccu_out;
   stage_t                   pub;
+  image_t                   pub_img_full;
   image_t                   pub_img;
 
   assign front_stall = cc_q.valid && !ccu_ready;
   assign pub         = sb_q[Depth-1];
+
+  // Only the build's paths are kept in the flow row, here and in every register the row passes.
+  always_comb begin
+    pub_img      = pub_img_full;
+    pub_img.flow = flow_fit(pub_img_full.flow, Paths);
+  end
 
   // POSITIONS
   // Ops from modify A to publish, youngest first, as sources of rows for younger ops.
@@ -279,7 +250,7 @@ module atr_ctx
     end
   end
 
-  assign order_hold = same_flow(rd_q, iss) && rd_q.op.is_cmd && profile_from_row(iss);
+  assign order_hold = same_flow(rd_q, iss, FlowSlotWidth) && rd_q.op.is_cmd && profile_from_row(iss);
 
   atr_ctx_issue #(
       .FlowSpaceLog2(FlowSpaceLog2),
@@ -327,10 +298,10 @@ module atr_ctx
   logic                 iss_path_busy;
   logic                 pub_flow;
   logic                 pub_path;
-  logic [Positions-1:0] rd_flow_sel;
+  logic [   Groups-1:0][Positions-1:0] rd_flow_sel;
   logic [Positions-1:0] rd_path_sel;
   logic [Positions-1:0] rd_prof_sel;
-  logic [Positions-1:0] m1_flow_sel;
+  logic [   Groups-1:0][Positions-1:0] m1_flow_sel;
   logic [Positions-1:0] m1_path_sel;
   logic [Positions-1:0] m2_path_sel;
   logic                 cc_pub_flow;
@@ -339,7 +310,8 @@ module atr_ctx
   atr_ctx_track #(
       .SlotWidth(FlowSlotWidth),
       .PathWidth(PathWidth),
-      .Positions(Positions)
+      .Positions(Positions),
+      .Groups   (Groups)
   ) u_track (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -368,97 +340,6 @@ module atr_ctx
       .cc_pub_path_o  (cc_pub_path)
   );
 
-  // READ DECISION
-  // A row is read from the SRAM unless an older op on it is in flight, it waits in the write
-  // buffer or it is published this cycle. A read of a bank whose buffer is full is held.
-  logic      [NumBanks-1:0] flow_hit;
-  logic      [NumBanks-1:0] path_hit;
-  logic      [NumBanks-1:0] flow_full;
-  logic      [NumBanks-1:0] path_full;
-  flow_row_t                flow_hit_data  [NumBanks];
-  path_row_t                path_hit_data  [NumBanks];
-  flow_row_t                flow_rdata     [NumBanks];
-  path_row_t                path_rdata     [NumBanks];
-  logic                     need_flow_read;
-  logic                     need_path_read;
-  logic                     iss_install;
-
-  assign iss_install = iss.valid && (iss.op.spill == SpillInstall);
-  assign need_flow_read = iss.valid && iss.ctx && !iss_install && !iss_flow_busy && !pub_flow &&
-      !flow_hit[bank_of(
-      iss
-  )];
-  assign need_path_read = iss.valid && iss.ctx && !iss_install && !iss_path_busy && !pub_path &&
-      !path_hit[bank_of(
-      iss
-  )];
-  assign wb_hold = iss.valid && ((need_flow_read && flow_full[bank_of(
-      iss
-  )]) || (need_path_read && path_full[bank_of(
-      iss
-  )]));
-
-  // BANKS
-  logic                flow_write;
-  logic                path_write;
-  logic [NumBanks-1:0] flow_read_bank;
-  logic [NumBanks-1:0] path_read_bank;
-
-  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
-    logic [$bits(flow_row_t)-1:0] flow_hit_bits;
-    logic [$bits(flow_row_t)-1:0] flow_rdata_bits;
-    logic [$bits(path_row_t)-1:0] path_hit_bits;
-    logic [$bits(path_row_t)-1:0] path_rdata_bits;
-
-    assign flow_read_bank[b] = iss_go && need_flow_read && (bank_of(iss) == 2'(b));
-    assign path_read_bank[b] = iss_go && need_path_read && (bank_of(iss) == 2'(b));
-
-    atr_ctx_wb #(
-        .Depth  (BankRows),
-        .Width  ($bits(flow_row_t)),
-        .Entries(WbEntries)
-    ) u_flow (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .init_i       (init_q && (32'(sweep_q) < BankRows)),
-        .init_index_i (RowWidth'(sweep_q)),
-        .read_i       (flow_read_bank[b]),
-        .index_i      (flow_index(iss)),
-        .hit_o        (flow_hit[b]),
-        .hit_data_o   (flow_hit_bits),
-        .rdata_o      (flow_rdata_bits),
-        .write_i      (flow_write && (bank_of(pub) == 2'(b))),
-        .write_index_i(flow_index(pub)),
-        .write_data_i (pub_img.flow),
-        .full_o       (flow_full[b])
-    );
-
-    atr_ctx_wb #(
-        .Depth  (PathRows),
-        .Width  ($bits(path_row_t)),
-        .Entries(WbEntries)
-    ) u_path (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .init_i       (init_q && (32'(sweep_q) < PathRows)),
-        .init_index_i (PathRowWidth'(sweep_q)),
-        .read_i       (path_read_bank[b]),
-        .index_i      (path_index(iss)),
-        .hit_o        (path_hit[b]),
-        .hit_data_o   (path_hit_bits),
-        .rdata_o      (path_rdata_bits),
-        .write_i      (path_write && (bank_of(pub) == 2'(b))),
-        .write_index_i(path_index(pub)),
-        .write_data_i (pub_img.path),
-        .full_o       (path_full[b])
-    );
-
-    assign flow_hit_data[b] = flow_row_t'(flow_hit_bits);
-    assign flow_rdata[b]    = flow_row_t'(flow_rdata_bits);
-    assign path_hit_data[b] = path_row_t'(path_hit_bits);
-    assign path_rdata[b]    = path_row_t'(path_rdata_bits);
-  end
-
   // GRANTED MIRROR
   assign gr_re_o   = iss_go && iss.ctx && (iss.op.spill == SpillNone);
   assign gr_addr_o = slot_of(iss);
@@ -472,7 +353,8 @@ module atr_ctx
   granted_t  inst_granted[Paths];
   logic      rd_install;
 
-  assign install_hold = iss_install && (iss.op.path == '0) && (iss_flow_busy || pub_flow);
+  assign install_hold = iss.valid && (iss.op.spill == SpillInstall) && (iss.op.path == '0) &&
+      (iss_flow_busy || pub_flow);
   assign rd_install   = rd_q.valid && (rd_q.op.spill == SpillInstall);
 
   if (SpillEn) begin : gen_spill
@@ -524,6 +406,51 @@ module atr_ctx
                             install_i, spill_ready};
   end
 
+  // READ STAGE
+  image_t    merged;
+  granted_t  rd_gr  [Paths];
+  granted_t  rd_own;
+  profile_t  rd_profile;
+  logic      flow_write;
+  logic      path_write;
+
+  atr_ctx_read #(
+      .Flows     (Flows),
+      .Paths     (Paths),
+      .Positions (Positions),
+      .SweepWidth(SweepWidth)
+  ) u_read (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stall_i        (front_stall),
+      .init_i         (init_q),
+      .sweep_i        (sweep_q),
+      .iss_i          (iss),
+      .iss_go_i       (iss_go),
+      .iss_flow_busy_i(iss_flow_busy),
+      .iss_path_busy_i(iss_path_busy),
+      .iss_pub_flow_i (pub_flow),
+      .iss_pub_path_i (pub_path),
+      .hold_o         (wb_hold),
+      .pos_img_i      (pos_img),
+      .flow_sel_i     (rd_flow_sel),
+      .path_sel_i     (rd_path_sel),
+      .prof_sel_i     (rd_prof_sel),
+      .pub_i          (pub),
+      .pub_img_i      (pub_img),
+      .flow_write_i   (flow_write),
+      .path_write_i   (path_write),
+      .inst_flow_i    (inst_flow),
+      .inst_path_i    (inst_path),
+      .gr_rdata_i     (gr_rdata_i),
+      .profile_i      (profile_i),
+      .rd_o           (rd_q),
+      .merged_o       (merged),
+      .rd_gr_o        (rd_gr),
+      .rd_own_o       (rd_own),
+      .rd_profile_o   (rd_profile)
+  );
+
   // REPLAY COUNT
   // Held ops and replayed events both count in COUNTER[23] and can meet in one cycle, so a
   // small count carries the extra one. Each held op costs an issue slot, so it drains.
@@ -545,108 +472,9 @@ module atr_ctx
     end
   end
 
-  // READ STAGE MERGE
-  // The selects name the op in flight that holds the row (the publishing op first, else the
-  // youngest), so the merge is one AND-OR level over the positions, the buffer copy and the SRAM.
-  image_t                      merged;
-  logic                        merged_flow_found;
-  logic                        merged_path_found;
-  granted_t                    rd_gr             [Paths];
-  granted_t                    rd_own;
-  logic     [PathSelWidth-1:0] rd_path_sel_index;
-
-  always_comb begin
-    merged = '0;
-    for (int unsigned i = 0; i < Positions; i++) begin
-      merged.flow |= pos_img[i].flow & {$bits(flow_row_t) {rd_flow_sel[i]}};
-      merged.path |= pos_img[i].path & {$bits(path_row_t) {rd_path_sel[i]}};
-    end
-    merged_flow_found = 1'b1;
-    merged_path_found = 1'b1;
-    if (rd_flow_sel == '0) begin
-      if (rd_flow_base_q) begin
-        merged.flow = rd_base_q.flow;
-      end else begin
-        merged.flow       = flow_rdata[bank_of(rd_q)];
-        merged_flow_found = rd_fresh_q && rd_flow_read_q;
-      end
-    end
-    if (rd_path_sel == '0) begin
-      if (rd_path_base_q) begin
-        merged.path = rd_base_q.path;
-      end else begin
-        merged.path       = path_rdata[bank_of(rd_q)];
-        merged_path_found = rd_fresh_q && rd_path_read_q;
-      end
-    end
-  end
-
-  assign rd_path_sel_index = (Paths > 1) ? PathSelWidth'(rd_q.op.path) : '0;
-  assign rd_gr = rd_fresh_q ? gr_rdata_i : rd_gr_q;
-  assign rd_own = rd_gr[rd_path_sel_index];
-
-  // PROFILE SAMPLE
-  // Taken from the youngest older op past modify A, else from the merged row.
-  logic     [ProfileWidth-1:0] rd_profile_index;
-  logic     [ProfileWidth-1:0] rd_profile_source;
-  profile_t                    rd_profile;
-
-  always_comb begin
-    rd_profile_source = '0;
-    for (int unsigned i = 1; i < Positions; i++) begin
-      rd_profile_source |= pos_img[i].flow.profile & {ProfileWidth{rd_prof_sel[i]}};
-    end
-    if (!profile_from_row(rd_q)) begin
-      rd_profile_index = rd_q.op.cmd.profile;
-    end else if (rd_prof_sel != '0) begin
-      rd_profile_index = rd_profile_source;
-    end else begin
-      rd_profile_index = merged.flow.profile;
-    end
-  end
-
-  assign rd_profile = profile_i[rd_profile_index];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_q           <= '0;
-      rd_flow_base_q <= 1'b0;
-      rd_path_base_q <= 1'b0;
-      rd_flow_read_q <= 1'b0;
-      rd_path_read_q <= 1'b0;
-      rd_fresh_q     <= 1'b0;
-    end else if (!front_stall) begin
-      rd_q           <= iss_go ? iss : '0;
-      rd_flow_base_q <= iss_install || pub_flow || flow_hit[bank_of(iss)];
-      rd_path_base_q <= iss_install || pub_path || path_hit[bank_of(iss)];
-      rd_flow_read_q <= need_flow_read;
-      rd_path_read_q <= need_path_read;
-      rd_fresh_q     <= iss_go;
-    end else begin
-      // The SRAM word is valid for one cycle only, so a stalled read keeps the merged row.
-      rd_flow_base_q <= merged_flow_found;
-      rd_path_base_q <= merged_path_found;
-      rd_fresh_q     <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!front_stall) begin
-      if (iss_install) begin
-        rd_base_q.flow <= inst_flow;
-        rd_base_q.path <= inst_path;
-      end else begin
-        rd_base_q.flow <= pub_flow ? pub_img.flow : flow_hit_data[bank_of(iss)];
-        rd_base_q.path <= pub_path ? pub_img.path : path_hit_data[bank_of(iss)];
-      end
-    end else begin
-      rd_base_q <= merged;
-      rd_gr_q   <= rd_gr;
-    end
-  end
-
   // MODIFY STAGES
   flow_row_t                    m1_flow_out;
+  flow_row_t                    m1_flow_fit;
   path_row_t                    m1_path_out;
   verdict_t                     m1_verdict;
   image_t                       m2_img;
@@ -698,6 +526,8 @@ module atr_ctx
       .m2_ecn_seen_o(m2_ecn_seen)
   );
 
+  assign m1_flow_fit = flow_fit(m1_flow_out, Paths);
+
   // MODIFY STAGE REGISTERS
   // A publish refreshes the rows of younger ops in flight, except fields they already set.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -720,84 +550,67 @@ module atr_ctx
       ma_gr_q <= rd_install ? inst_granted : rd_gr;
       mb_gr_q <= ma_gr_q;
       ma_profile_q <= rd_profile;
-      mb_img_q.flow <= same_flow(pub, ma_q) ? flow_late(m1_flow_out, pub_img.flow) : m1_flow_out;
-      mb_img_q.path <= same_path(
-          pub, ma_q
-      ) ? path_rtt_late(
+      mb_img_q.flow <= same_flow(pub, ma_q, FlowSlotWidth) ? flow_late(m1_flow_fit, pub_img.flow) : m1_flow_fit;
+      mb_img_q.path <= same_path(pub, ma_q, FlowSlotWidth) ? path_rtt_late(
           m1_path_out, pub_img.path
       ) : m1_path_out;
       mb_verdict_q <= m1_verdict;
       mb_profile_q <= ma_profile_q;
-      cc_img_q.flow <= same_flow(pub, mb_q) ? flow_late(m2_img.flow, pub_img.flow) : m2_img.flow;
-      cc_img_q.path <= same_path(pub, mb_q) ? path_late(m2_img.path, pub_img.path) : m2_img.path;
+      cc_img_q.flow <= same_flow(pub, mb_q, FlowSlotWidth) ? flow_late(m2_img.flow, pub_img.flow) : m2_img.flow;
+      cc_img_q.path <= same_path(pub, mb_q, FlowSlotWidth) ? path_late(m2_img.path, pub_img.path) : m2_img.path;
       cc_verdict_q <= m2_verdict;
       cc_profile_q <= mb_profile_q;
       cc_kind_q <= m2_kind;
       cc_ecn_seen_q <= m2_ecn_seen;
     end else begin
-      if (same_flow(pub, ma_q)) begin
+      if (same_flow(pub, ma_q, FlowSlotWidth)) begin
         ma_img_q.flow <= pub_img.flow;
       end
-      if (same_path(pub, ma_q)) begin
+      if (same_path(pub, ma_q, FlowSlotWidth)) begin
         ma_img_q.path <= pub_img.path;
       end
-      if (same_flow(pub, mb_q)) begin
+      if (same_flow(pub, mb_q, FlowSlotWidth)) begin
         mb_img_q.flow <= flow_late(mb_img_q.flow, pub_img.flow);
       end
-      if (same_path(pub, mb_q)) begin
+      if (same_path(pub, mb_q, FlowSlotWidth)) begin
         mb_img_q.path <= path_rtt_late(mb_img_q.path, pub_img.path);
       end
-      if (same_flow(pub, cc_q)) begin
+      if (same_flow(pub, cc_q, FlowSlotWidth)) begin
         cc_img_q.flow <= flow_late(cc_img_q.flow, pub_img.flow);
       end
-      if (same_path(pub, cc_q)) begin
+      if (same_path(pub, cc_q, FlowSlotWidth)) begin
         cc_img_q.path <= path_late(cc_img_q.path, pub_img.path);
       end
     end
   end
 
-  // RATE PATH
-  // Rejected ops and failed commands bypass the rate path in the side band and never enter it.
+  // RATE PATH AND SIDE BAND
+  logic    ccu_valid;
   ccu_in_t ccu_in;
-  image_t  cc_current;
 
-  always_comb begin
-    cc_current = cc_img_q;
-    if (cc_pub_flow) begin
-      cc_current.flow = flow_late(cc_img_q.flow, pub_img.flow);
-    end
-    if (cc_pub_path) begin
-      cc_current.path = path_late(cc_img_q.path, pub_img.path);
-    end
-  end
-
-  always_comb begin
-    ccu_in             = '0;
-    ccu_in.kind        = cc_kind_q;
-    // Take the ID from the row, because a timer op carries only the slot in op.flow.
-    ccu_in.flow        = cc_img_q.flow.flow;
-    ccu_in.path        = cc_q.op.path;
-    ccu_in.npaths      = cc_current.flow.npaths;
-    ccu_in.srtt        = cc_current.path.rtt.srtt;
-    ccu_in.rtt_min     = cc_current.path.rtt.rtt_min;
-    ccu_in.alpha       = cc_current.path.rtt.alpha;
-    ccu_in.ecn_seen    = cc_ecn_seen_q;
-    ccu_in.cwnd        = cc_current.path.cwnd;
-    ccu_in.inv_srtt    = cc_current.path.inv_srtt;
-    ccu_in.rate        = cc_current.flow.rate;
-    ccu_in.eligible    = cc_current.flow.eligible;
-    ccu_in.profile     = cc_profile_q;
-    ccu_in.clock_scale = config_i.clock_scale;
-    // A timeout enters as an update whose floor and ceiling are both the clamped floor, so
-    // the rate path sets the window to the floor and recomputes the rates.
-    if (cc_q.op.timer == TimerPath) begin
-      ccu_in.profile.wnd_ceil = (cc_profile_q.wnd_floor > cc_profile_q.wnd_ceil) ?
-          cc_profile_q.wnd_ceil : cc_profile_q.wnd_floor;
-      ccu_in.profile.wnd_floor = ccu_in.profile.wnd_ceil;
-    end
-  end
-
-  assign ccu_valid = cc_q.valid && (cc_kind_q != CcuNone);
+  atr_ctx_band #(
+      .SlotWidth(FlowSlotWidth)
+  ) u_band (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clock_scale_i(config_i.clock_scale),
+      .cc_i         (cc_q),
+      .cc_img_i     (cc_img_q),
+      .cc_verdict_i (cc_verdict_q),
+      .cc_profile_i (cc_profile_q),
+      .cc_kind_i    (cc_kind_q),
+      .cc_ecn_seen_i(cc_ecn_seen_q),
+      .cc_pub_flow_i(cc_pub_flow),
+      .cc_pub_path_i(cc_pub_path),
+      .ccu_valid_o  (ccu_valid),
+      .ccu_ready_i  (ccu_ready),
+      .ccu_o        (ccu_in),
+      .pub_img_i    (pub_img),
+      .sb_o         (sb_q),
+      .sb_img_o     (sb_img_q),
+      .pub_verdict_o(pub_verdict),
+      .pub_kind_o   (pub_kind)
+  );
 
   atr_ccu #(
       .Paths(Paths)
@@ -810,38 +623,6 @@ module atr_ctx
       .out_valid_o(ccu_out_valid),
       .out_o      (ccu_out)
   );
-
-  // SIDE BAND
-  // Carries every op beside the rate path, rejected ones included, so rows stay in order.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned k = 0; k < Depth; k++) begin
-        sb_q[k] <= '0;
-      end
-    end else begin
-      sb_q[0] <= (cc_q.valid && ccu_ready) ? cc_q : '0;
-      for (int unsigned k = 1; k < Depth; k++) begin
-        sb_q[k] <= sb_q[k-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    sb_img_q[0]     <= cc_current;
-    sb_verdict_q[0] <= cc_verdict_q;
-    sb_kind_q[0]    <= cc_kind_q;
-    for (int unsigned k = 1; k < Depth; k++) begin
-      sb_img_q[k]     <= sb_img_q[k-1];
-      sb_verdict_q[k] <= sb_verdict_q[k-1];
-      sb_kind_q[k]    <= sb_kind_q[k-1];
-      if (same_flow(pub, sb_q[k-1])) begin
-        sb_img_q[k].flow <= flow_late(sb_img_q[k-1].flow, pub_img.flow);
-      end
-      if (same_path(pub, sb_q[k-1])) begin
-        sb_img_q[k].path <= path_late(sb_img_q[k-1].path, pub_img.path);
-      end
-    end
-  end
 
   // TIMER CHECK
   timer_result_t pub_timer;
@@ -875,12 +656,12 @@ module atr_ctx
       .sweep_i        (sweep_q),
       .pub_i          (pub),
       .pub_img_i      (sb_img_q[Depth-1]),
-      .pub_verdict_i  (sb_verdict_q[Depth-1]),
-      .pub_kind_i     (sb_kind_q[Depth-1]),
+      .pub_verdict_i  (pub_verdict),
+      .pub_kind_i     (pub_kind),
       .ccu_valid_i    (ccu_out_valid),
       .ccu_i          (ccu_out),
       .replay_i       (replay_count),
-      .img_o          (pub_img),
+      .img_o          (pub_img_full),
       .flow_write_o   (flow_write),
       .path_write_o   (path_write),
       .pf_we_o        (pf_we_o),
@@ -914,21 +695,14 @@ module atr_ctx
   );
 
   // ASSERTIONS
-  `ATR_ASSERT(OneFlowRead_A, $onehot0(flow_read_bank))
-  `ATR_ASSERT(OnePathRead_A, $onehot0(path_read_bank))
-  `ATR_ASSERT(RowFound_A, rd_q.valid && rd_q.ctx |-> merged_flow_found && merged_path_found)
-  `ATR_ASSERT(NoBubbleToRatePath_A, ccu_valid |-> cc_kind_q != CcuNone)
   `ATR_ASSERT(NoInputDuringInit_A, init_q |-> !s_fb_tready_o && !cmd_ready_o)
-  `ATR_ASSERT(StallOnlyAtRatePath_A, front_stall |-> ccu_valid)
+  `ATR_ASSERT(StallOnlyAtRatePath_A, front_stall |-> cc_q.valid && cc_kind_q != CcuNone)
   `ATR_ASSERT(ProfileAfterCommand_A, ma_q.valid && ma_q.op.is_cmd && ma_q.ctx && profile_from_row(
-                                     rd_q) |-> !same_flow(ma_q, rd_q))
-  `ATR_ASSERT(CcuPubFlow_A, cc_pub_flow == same_flow(pub, cc_q))
-  `ATR_ASSERT(CcuPubPath_A, cc_pub_path == same_path(pub, cc_q))
-  `ATR_ASSERT(
-      CcuFlowOfRow_A,
-      ccu_valid |-> ccu_in.flow[FlowSlotWidth-1:0] == slot_of(cc_q) && (cc_q.op.timer != TimerNone || ccu_in.flow == cc_q.op.flow))
+                                     rd_q) |-> !same_flow(ma_q, rd_q, FlowSlotWidth))
+  `ATR_ASSERT(CcuPubFlow_A, cc_pub_flow == same_flow(pub, cc_q, FlowSlotWidth))
+  `ATR_ASSERT(CcuPubPath_A, cc_pub_path == same_path(pub, cc_q, FlowSlotWidth))
   `ATR_ASSERT(ReplayOwedBound_A, replay_owed_q < ReplayWidth'(4))
-  `ATR_ASSERT(InstallAlone_A, rd_install && rd_q.op.path == '0 |-> rd_flow_sel == '0)
+  `ATR_ASSERT(InstallAlone_A, rd_install && rd_q.op.path == '0 |-> rd_flow_sel[0] == '0)
 
   `ATR_STATIC_ASSERT(FlowCount_A, Flows >= 2 * NumBanks && (Flows & (Flows - 1)) == 0)
   `ATR_STATIC_ASSERT(PathCount_A, Paths >= 1 && Paths <= MaxPaths && (Paths & (Paths - 1)) == 0)

@@ -69,39 +69,28 @@ module atr_ctx_ingress
 
   // STAGE 2 DECODE AND STATELESS CHECKS
   logic [TsWidth-1:0] sample;
-  logic               sample_taken;
   logic               flow_range;
   logic               bad_kind;
   logic               bad_path;
   logic               future;
   logic               stale;
+  op_t                raw;
   op_t                decoded;
 
+  assign raw = fb_decode(beat.desc, beat.t32);
   assign sample = beat.t32 - beat.desc.ts_echo;
-  assign sample_taken = ((beat.desc.kind == FbAck) || (beat.desc.kind == FbProbeReply))
-      && !beat.desc.retx;
   assign flow_range = (32'(beat.desc.flow) >> FlowSpaceLog2) != 32'd0;
   assign bad_kind = (beat.desc.kind == FbReserved) || (beat.desc.kind > FbProbeReply);
   assign bad_path = 32'(beat.desc.path) >= Paths;
-  assign future = sample_taken && sample[TsWidth-1];
-  assign stale = sample_taken && !sample[TsWidth-1] && (sample > TsWidth'(max_rtt_i));
+  assign future = raw.sample_valid && sample[TsWidth-1];
+  assign stale = raw.sample_valid && !sample[TsWidth-1] && (sample > TsWidth'(max_rtt_i));
 
+  // A rejected op never reaches the filters or the telemetry tap, so its sample is cleared
+  // here as in the item that comes back from the spill unit.
   always_comb begin
-    decoded              = '0;
-    decoded.kind         = beat.desc.kind;
-    decoded.ecn          = beat.desc.ecn;
-    decoded.retx         = beat.desc.retx;
-    decoded.path         = beat.desc.path;
-    decoded.flow         = beat.desc.flow;
-    decoded.gen          = beat.desc.gen;
-    decoded.seq          = beat.desc.seq;
-    decoded.aux          = beat.desc.aux;
-    decoded.pos          = beat.desc.pos;
-    decoded.t32          = beat.t32;
-    decoded.sample_valid = sample_taken && !future && !stale;
-    decoded.sample       = sample[RttWidth-1:0];
+    decoded              = raw;
     decoded.early_reject = flow_range || bad_kind || bad_path || future || stale;
-    decoded.early_status = CplOk;
+    decoded.sample_valid = decoded.sample_valid && !decoded.early_reject;
     if (flow_range) begin
       decoded.early_cause = RejFlowRange;
     end else if (bad_kind) begin
@@ -127,12 +116,9 @@ module atr_ctx_ingress
   assign resident_ready = !resident_valid_q || out_ready_i;
 
   if (SpillEn) begin : gen_spill
-    logic [RttWidth-1:0] lane_sample;
-    logic                lane_taken;
-
     // The checked beat leaves straight from the skid, because the spill lookup registers it
     // in its first stage. The decoded fields are rebuilt from the item on its way back.
-    logic                unused_decode;
+    logic unused_decode;
     assign unused_decode = ^{decoded.kind, decoded.ecn, decoded.retx, decoded.path, decoded.flow,
                              decoded.gen, decoded.seq, decoded.aux, decoded.pos, decoded.t32,
                              decoded.sample_valid, decoded.sample, decoded.early_status,
@@ -151,27 +137,11 @@ module atr_ctx_ingress
     assign lane_take_o = lane_valid_i && lane_ready_o;
     assign replay_o = lane_take_o && (lane_i.kind == EvReplay);
 
-    // Rebuild the op from the item, with the RTT sample taken again from its own t32. An item
-    // without a stateless reject passed the range checks at decode, so they are not repeated.
-    assign lane_sample = RttWidth'(lane_i.item.t32 - lane_i.item.desc.ts_echo);
-    assign lane_taken = ((lane_i.item.desc.kind == FbAck) || (lane_i.item.desc.kind == FbProbeReply))
-        && !lane_i.item.desc.retx;
-
+    // Decode the item again from its own t32, with the verdict of the stateless checks it
+    // carries, because a MAX_RTT write since the beat's decode could change a repeated check.
     always_comb begin
-      resident_in_op = '0;
-      resident_in_op.kind = lane_i.item.desc.kind;
-      resident_in_op.ecn = lane_i.item.desc.ecn;
-      resident_in_op.retx = lane_i.item.desc.retx;
-      resident_in_op.path = lane_i.item.desc.path;
-      resident_in_op.flow = lane_i.item.desc.flow;
-      resident_in_op.gen = lane_i.item.desc.gen;
-      resident_in_op.seq = lane_i.item.desc.seq;
-      resident_in_op.aux = lane_i.item.desc.aux;
-      resident_in_op.pos = lane_i.item.desc.pos;
-      resident_in_op.t32 = lane_i.item.t32;
-      resident_in_op.sample_valid = lane_taken && !lane_i.item.early_reject;
-      resident_in_op.sample = lane_sample;
-      resident_in_op.early_status = CplOk;
+      resident_in_op = fb_decode(lane_i.item.desc, lane_i.item.t32);
+      resident_in_op.sample_valid = resident_in_op.sample_valid && !lane_i.item.early_reject;
       resident_in_op.early_reject = lane_i.item.early_reject;
       resident_in_op.early_cause = lane_i.item.early_cause;
       // A stateless cause comes first, then no flow and spill failure.

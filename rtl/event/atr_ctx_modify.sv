@@ -7,56 +7,68 @@ module atr_ctx_modify
 #(
     parameter int unsigned Paths = 1,
     parameter bit PathEn = 1'b0,
-    parameter int unsigned Positions = 15
+    parameter int unsigned Positions = 15,
+    localparam int unsigned Groups = Paths + 1
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         stall_i,
-    input  logic      [    SeqWidth-1:0] seq_ahead_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic stall_i,
+    input logic [SeqWidth-1:0] seq_ahead_i,
     // images of the ops from modify A (0) to publish, youngest first
-    input  image_t                       source_i     [Positions],
+    input image_t source_i[Positions],
     // Whole records come in, and each stage uses some of their fields.
     // verilator lint_off UNUSEDSIGNAL
     // modify A
-    input  stage_t                       ma_i,
-    input  image_t                       ma_img_i,
-    input  logic      [    PosWidth-1:0] ma_granted_i,
-    input  logic      [     TsWidth-1:0] ma_start_i,
-    input  logic      [EntropyWidth-1:0] lfsr_i,
-    input  profile_t                     ma_profile_i,
-    input  logic      [   Positions-1:0] m1_flow_sel_i,
-    input  logic      [   Positions-1:0] m1_path_sel_i,
-    output flow_row_t                    m1_flow_o,
-    output path_row_t                    m1_path_o,
-    output verdict_t                     m1_verdict_o,
+    input stage_t ma_i,
+    input image_t ma_img_i,
+    input logic [PosWidth-1:0] ma_granted_i,
+    input logic [TsWidth-1:0] ma_start_i,
+    input logic [EntropyWidth-1:0] lfsr_i,
+    input profile_t ma_profile_i,
+    input logic [Groups-1:0][Positions-1:0] m1_flow_sel_i,  // bit 0: own image
+    input logic [Positions-1:0] m1_path_sel_i,
+    output flow_row_t m1_flow_o,
+    output path_row_t m1_path_o,
+    output verdict_t m1_verdict_o,
     // modify B
-    input  stage_t                       mb_i,
-    input  image_t                       mb_img_i,
-    input  verdict_t                     mb_verdict_i,
-    input  profile_t                     mb_profile_i,
+    input stage_t mb_i,
+    input image_t mb_img_i,
+    input verdict_t mb_verdict_i,
+    input profile_t mb_profile_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic      [   Positions-1:0] m2_path_sel_i,
-    output image_t                       m2_img_o,
-    output verdict_t                     m2_verdict_o,
-    output ccu_kind_e                    m2_kind_o,
-    output logic                         m2_ecn_seen_o
+    input logic [Positions-1:0] m2_path_sel_i,  // bit 1: own image
+    output image_t m2_img_o,
+    output verdict_t m2_verdict_o,
+    output ccu_kind_e m2_kind_o,
+    output logic m2_ecn_seen_o
 );
 
   // MODIFY A FORWARD
-  // The selects are one-hot and registered, so the forward is a single AND-OR level.
-  flow_row_t m1_flow_source;
+  // The selects are one-hot and registered, so the forward is a single AND-OR level. Group 0
+  // takes the fields common to all paths and group p + 1 those of path p, each with its own
+  // copy of the select.
+  flow_row_t m1_flow_source [Groups];
   path_row_t m1_path_source;
   flow_row_t m1_flow;
   path_row_t m1_path;
 
   always_comb begin
-    m1_flow_source = '0;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      m1_flow_source[g] = ma_img_i.flow & {$bits(flow_row_t) {m1_flow_sel_i[g][0]}};
+      for (int unsigned i = 1; i < Positions; i++) begin
+        m1_flow_source[g] |= source_i[i].flow & {$bits(flow_row_t) {m1_flow_sel_i[g][i]}};
+      end
+    end
+    m1_flow = m1_flow_source[0];
+    for (int unsigned p = 0; p < Paths; p++) begin
+      m1_flow = flow_path_from(m1_flow, m1_flow_source[p+1], p);
+    end
+    m1_flow = flow_early(ma_img_i.flow, m1_flow);
+
     m1_path_source = '0;
     for (int unsigned i = 1; i < Positions; i++) begin
-      m1_flow_source |= source_i[i].flow & {$bits(flow_row_t) {m1_flow_sel_i[i]}};
       m1_path_source |= source_i[i].path & {$bits(path_row_t) {m1_path_sel_i[i]}};
     end
-    m1_flow = (m1_flow_sel_i != '0) ? flow_early(ma_img_i.flow, m1_flow_source) : ma_img_i.flow;
     m1_path = (m1_path_sel_i != '0) ? path_early(ma_img_i.path, m1_path_source) : ma_img_i.path;
   end
 
@@ -264,15 +276,13 @@ module atr_ctx_modify
   end
 
   // MODIFY B FORWARD
-  rtt_state_t m2_rtt_source;
   rtt_state_t m2_rtt;
 
   always_comb begin
-    m2_rtt_source = '0;
+    m2_rtt = mb_img_i.path.rtt & {$bits(rtt_state_t) {m2_path_sel_i[1]}};
     for (int unsigned i = 2; i < Positions; i++) begin
-      m2_rtt_source |= source_i[i].path.rtt & {$bits(rtt_state_t) {m2_path_sel_i[i]}};
+      m2_rtt |= source_i[i].path.rtt & {$bits(rtt_state_t) {m2_path_sel_i[i]}};
     end
-    m2_rtt = (m2_path_sel_i != '0) ? m2_rtt_source : mb_img_i.path.rtt;
   end
 
   // FILTERS
@@ -337,15 +347,24 @@ module atr_ctx_modify
   end
 
   // ASSERTIONS
-  `ATR_ASSERT(ForwardOneHot_A, $onehot0(m1_flow_sel_i) && $onehot0(m1_path_sel_i) && $onehot0
+  logic copies_equal;
+
+  always_comb begin
+    copies_equal = 1'b1;
+    for (int unsigned g = 1; g < Groups; g++) begin
+      copies_equal &= m1_flow_sel_i[g] == m1_flow_sel_i[0];
+    end
+  end
+
+  `ATR_ASSERT(ForwardOneHot_A, $onehot(m1_flow_sel_i[0]) && $onehot0(m1_path_sel_i) && $onehot
               (m2_path_sel_i))
+  `ATR_ASSERT(ForwardCopies_A, copies_equal)
   `ATR_ASSERT(
       CompletedWithinGranted_A,
       ma_i.valid && ma_i.ctx && m1_verdict_o.accept && !ma_i.op.is_cmd |-> (m1_flow_o.completed[path] - m1_flow.completed[path]) <= (ma_granted_i - m1_flow.completed[path]))
   `ATR_ASSERT(
       EvictFindsOccupant_A,
       ma_i.valid && ma_i.op.spill == SpillEvict && ma_i.op.path == '0 |-> m1_flow.live && m1_flow.flow == ma_i.op.flow)
-  `ATR_ASSERT(ForwardPastStage_A,
-              m1_flow_sel_i[0] == 1'b0 && m1_path_sel_i[0] == 1'b0 && m2_path_sel_i[1:0] == '0)
+  `ATR_ASSERT(ForwardPastStage_A, m1_path_sel_i[0] == 1'b0 && m2_path_sel_i[0] == 1'b0)
 
 endmodule

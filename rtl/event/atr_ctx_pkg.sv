@@ -34,6 +34,115 @@ package atr_ctx_pkg;
     logic [MaxPaths-1:0][RateWidth-1:0]         rate;
   } flow_row_t;
 
+  // STORED FLOW ROW
+  // The banks keep the common fields and those of the build's paths only. The weights of all
+  // paths are common, because PARAM_FLOW publishes the eight weights of the command.
+  typedef struct packed {
+    logic                                 live;
+    logic [FlowIdWidth-1:0] flow;
+    logic [GenWidth-1:0]                  gen;
+    logic [ProfileWidth-1:0]              profile;
+    logic [ClassWidth-1:0]                class_id;
+    logic [3:0]                           npaths;
+    logic [MaxPaths-1:0][WeightWidth-1:0] weight;
+    logic                                 seq_valid;
+    logic [SeqWidth-1:0]                  seq_hi;
+    logic [SeqMapWidth-1:0]               seq_map;
+    logic [TokenWidth-1:0]                tokens;
+    logic [TsWidth-1:0]                   tb_stamp;
+    logic [GapWidth-1:0]                  gap;
+  } flow_common_t;
+
+  typedef struct packed {
+    logic                         eligible;
+    logic [PosWidth-1:0]          completed;
+    logic [TsWidth-1:0]           progress;
+    logic [TimeoutCountWidth-1:0] timeouts;
+    health_e                      health;
+    logic [ProbeSeqWidth-1:0]     probe_seq;
+    logic [RateWidth-1:0]         rate;
+  } flow_path_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic flow_common_t flow_common(flow_row_t row);
+    return
+    '{
+        live: row.live,
+        flow : row.flow,
+        gen: row.gen,
+        profile: row.profile,
+        class_id: row.class_id,
+        npaths: row.npaths,
+        weight: row.weight,
+        seq_valid: row.seq_valid,
+        seq_hi: row.seq_hi,
+        seq_map: row.seq_map,
+        tokens: row.tokens,
+        tb_stamp: row.tb_stamp,
+        gap: row.gap
+    }
+    ;
+  endfunction
+
+  function automatic flow_path_t flow_path(flow_row_t row, int unsigned p);
+    return
+    '{
+        eligible: row.eligible[p],
+        completed: row.completed[p],
+        progress: row.progress[p],
+        timeouts: row.timeouts[p],
+        health: row.health[p],
+        probe_seq: row.probe_seq[p],
+        rate: row.rate[p]
+    }
+    ;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // A row with the common fields of common and no path fields.
+  function automatic flow_row_t flow_from_common(flow_common_t common);
+    flow_row_t result;
+    result           = '0;
+    result.live      = common.live;
+    result.flow      = common.flow;
+    result.gen       = common.gen;
+    result.profile   = common.profile;
+    result.class_id  = common.class_id;
+    result.npaths    = common.npaths;
+    result.weight    = common.weight;
+    result.seq_valid = common.seq_valid;
+    result.seq_hi    = common.seq_hi;
+    result.seq_map   = common.seq_map;
+    result.tokens    = common.tokens;
+    result.tb_stamp  = common.tb_stamp;
+    result.gap       = common.gap;
+    return result;
+  endfunction
+
+  function automatic flow_row_t flow_put_path(flow_row_t row, int unsigned p, flow_path_t path);
+    flow_row_t result;
+    result              = row;
+    result.eligible[p]  = path.eligible;
+    result.completed[p] = path.completed;
+    result.progress[p]  = path.progress;
+    result.timeouts[p]  = path.timeouts;
+    result.health[p]    = path.health;
+    result.probe_seq[p] = path.probe_seq;
+    result.rate[p]      = path.rate;
+    return result;
+  endfunction
+
+  // The row with the fields of paths at or above paths cleared. The event lane keeps only the
+  // build's paths, so the cleared fields are constant and their flops drop out.
+  function automatic flow_row_t flow_fit(flow_row_t row, int unsigned paths);
+    flow_row_t result;
+    result = flow_from_common(flow_common(row));
+    for (int unsigned p = 0; p < paths; p++) begin
+      result = flow_put_path(result, p, flow_path(row, p));
+    end
+    return result;
+  endfunction
+
   // PATH_CC ROW
   // entropy is modified in the first modify stage, rtt in the second, cwnd, inv_srtt and
   // window in the rate path.
@@ -86,6 +195,28 @@ package atr_ctx_pkg;
     cpl_status_e                  early_status;  // BAD_ARG or BAD_PROFILE of a command
   } op_t;
 
+  // FEEDBACK DECODE
+  // The op of a beat taken at t32, before the stateless checks. The caller clears sample_valid
+  // for a beat with a stateless reject.
+  function automatic op_t fb_decode(fb_desc_t desc, logic [TsWidth-1:0] t32);
+    op_t result;
+    result              = '0;
+    result.kind         = desc.kind;
+    result.ecn          = desc.ecn;
+    result.retx         = desc.retx;
+    result.path         = desc.path;
+    result.flow         = desc.flow;
+    result.gen          = desc.gen;
+    result.seq          = desc.seq;
+    result.aux          = desc.aux;
+    result.pos          = desc.pos;
+    result.t32          = t32;
+    result.sample_valid = ((desc.kind == FbAck) || (desc.kind == FbProbeReply)) && !desc.retx;
+    result.sample       = RttWidth'(t32 - desc.ts_echo);
+    result.early_status = CplOk;
+    return result;
+  endfunction
+
   // VERDICT OF THE MODIFY STAGES
   typedef struct packed {
     logic                accept;        // event accepted or command passed its checks
@@ -126,6 +257,27 @@ package atr_ctx_pkg;
     logic [1:0] bank;   // FLOW_CC and PATH_CC bank of the slot
     op_t        op;
   } stage_t;
+
+  // Two ops in flight on the same flow row or path row. The slot is the low slot_width bits
+  // of the flow ID.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic same_flow(stage_t a, stage_t b, int unsigned slot_width);
+    logic [FlowIdWidth-1:0] mask;
+    mask = FlowIdWidth'((32'd1 << slot_width) - 32'd1);
+    return a.valid && a.ctx && b.valid && b.ctx && (((a.op.flow ^ b.op.flow) & mask) == '0);
+  endfunction
+
+  function automatic logic same_path(stage_t a, stage_t b, int unsigned slot_width);
+    return same_flow(a, b, slot_width) && (a.op.path == b.op.path);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // An op that samples its profile from the flow row rather than from its command.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic profile_from_row(stage_t s);
+    return !s.op.is_cmd || !(s.op.cmd.op inside {CmdCreate, CmdModify});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // TIMER STATE OF ONE PATH
   typedef struct packed {
@@ -214,6 +366,11 @@ package atr_ctx_pkg;
     result.gap  = row.gap;
     result.rate = row.rate;
     return result;
+  endfunction
+
+  // The fields of path p from source, the rest from row.
+  function automatic flow_row_t flow_path_from(flow_row_t row, flow_row_t source, int unsigned p);
+    return flow_put_path(row, p, flow_path(source, p));
   endfunction
 
   function automatic path_row_t path_early(path_row_t row, path_row_t source);

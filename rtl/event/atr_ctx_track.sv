@@ -4,7 +4,8 @@
 module atr_ctx_track #(
     parameter int unsigned SlotWidth = 12,
     parameter int unsigned PathWidth = 3,
-    parameter int unsigned Positions = 15
+    parameter int unsigned Positions = 15,
+    parameter int unsigned Groups = 2  // copies of the row selects, one per field group
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,12 +28,12 @@ module atr_ctx_track #(
     output logic iss_pub_flow_o,
     output logic iss_pub_path_o,
     // one-hot selects over the positions, valid in the cycle they are used
-    output logic [Positions-1:0] rd_flow_sel_o,  // publish first, then youngest
+    output logic [Groups-1:0][Positions-1:0] rd_flow_sel_o,  // publish first, then youngest
     output logic [Positions-1:0] rd_path_sel_o,
     output logic [Positions-1:0] rd_prof_sel_o,  // youngest past modify A
-    output logic [Positions-1:0] m1_flow_sel_o,
+    output logic [Groups-1:0][Positions-1:0] m1_flow_sel_o,  // bit 0: own image
     output logic [Positions-1:0] m1_path_sel_o,
-    output logic [Positions-1:0] m2_path_sel_o,
+    output logic [Positions-1:0] m2_path_sel_o,  // bit 1: own image
     output logic cc_pub_flow_o,
     output logic cc_pub_path_o
 );
@@ -71,6 +72,17 @@ module atr_ctx_track #(
         result[i] = 1'b1;
         found     = 1'b1;
       end
+    end
+    return result;
+  endfunction
+
+  // Youngest set bit above own, else own.
+  function automatic logic [Positions-1:0] youngest_or_own(logic [Positions-1:0] hits,
+                                                           int unsigned own);
+    logic [Positions-1:0] result;
+    result = youngest(hits, own + 1);
+    if (result == '0) begin
+      result[own] = 1'b1;
     end
     return result;
   endfunction
@@ -148,34 +160,42 @@ module atr_ctx_track #(
     mb_hold = match(mb_tag, hold_tag);
   end
 
+  // NEXT FLOW SELECTS
+  logic [Positions-1:0] rd_flow_next;
+  logic [Positions-1:0] m1_flow_next;
+
+  always_comb begin
+    if (stall_i) begin
+      rd_flow_next = pub_first(rd_hold.flow);
+      m1_flow_next = youngest_or_own(ma_hold.flow, 0);
+    end else begin
+      rd_flow_next = iss_go_i ? pub_first(rd_run.flow) : '0;
+      m1_flow_next = youngest_or_own(ma_run.flow, 0);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_flow_sel_o <= '0;
       rd_path_sel_o <= '0;
       rd_prof_sel_o <= '0;
-      m1_flow_sel_o <= '0;
       m1_path_sel_o <= '0;
-      m2_path_sel_o <= '0;
+      m2_path_sel_o <= Positions'(2);
       cc_pub_flow_o <= 1'b0;
       cc_pub_path_o <= 1'b0;
     end else if (stall_i) begin
-      rd_flow_sel_o <= pub_first(rd_hold.flow);
       rd_path_sel_o <= pub_first(rd_hold.path);
       rd_prof_sel_o <= youngest(rd_hold.flow, 1);
-      m1_flow_sel_o <= youngest(ma_hold.flow, 1);
       m1_path_sel_o <= youngest(ma_hold.path, 1);
-      m2_path_sel_o <= youngest(mb_hold.path, 2);
+      m2_path_sel_o <= youngest_or_own(mb_hold.path, 1);
       cc_pub_flow_o <= now_tag[2].live && now_tag[Pub-1].live
           && (now_tag[2].slot == now_tag[Pub-1].slot);
       cc_pub_path_o <= now_tag[2].live && now_tag[Pub-1].live
           && (now_tag[2].slot == now_tag[Pub-1].slot) && (now_tag[2].path == now_tag[Pub-1].path);
     end else begin
-      rd_flow_sel_o <= iss_go_i ? pub_first(rd_run.flow) : '0;
       rd_path_sel_o <= iss_go_i ? pub_first(rd_run.path) : '0;
       rd_prof_sel_o <= iss_go_i ? youngest(rd_run.flow, 1) : '0;
-      m1_flow_sel_o <= youngest(ma_run.flow, 1);
       m1_path_sel_o <= youngest(ma_run.path, 1);
-      m2_path_sel_o <= youngest(mb_run.path, 2);
+      m2_path_sel_o <= youngest_or_own(mb_run.path, 1);
       cc_pub_flow_o <= now_tag[1].live && now_tag[Pub-1].live
           && (now_tag[1].slot == now_tag[Pub-1].slot);
       cc_pub_path_o <= now_tag[1].live && now_tag[Pub-1].live
@@ -183,13 +203,41 @@ module atr_ctx_track #(
     end
   end
 
+  // FLOW SELECT COPIES
+  // Each group of flow-row fields has its own copy of the flow selects, so no flop drives the
+  // whole row. The copies are kept because synthesis would otherwise merge them into one.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        rd_flow_sel_o[g] <= '0;
+        m1_flow_sel_o[g] <= Positions'(1);
+      end
+    end else begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        rd_flow_sel_o[g] <= rd_flow_next;
+        m1_flow_sel_o[g] <= m1_flow_next;
+      end
+    end
+  end
+
   // ASSERTIONS
-  `ATR_ASSERT(SelectsOneHot_A, $onehot0(rd_flow_sel_o) && $onehot0(rd_path_sel_o) && $onehot0
-              (rd_prof_sel_o) && $onehot0(m1_flow_sel_o) && $onehot0(m1_path_sel_o) && $onehot0
+  `ATR_ASSERT(SelectsOneHot_A, $onehot0(rd_flow_sel_o[0]) && $onehot0(rd_path_sel_o) && $onehot0
+              (rd_prof_sel_o) && $onehot(m1_flow_sel_o[0]) && $onehot0(m1_path_sel_o) && $onehot
               (m2_path_sel_o))
+  logic copies_equal;
+
+  always_comb begin
+    copies_equal = 1'b1;
+    for (int unsigned g = 1; g < Groups; g++) begin
+      copies_equal &= (rd_flow_sel_o[g] == rd_flow_sel_o[0]) && (m1_flow_sel_o[g] == m1_flow_sel_o[0]);
+    end
+  end
+
+  `ATR_ASSERT(CopiesEqual_A, copies_equal)
   `ATR_ASSERT(
       SelectsLive_A,
-      ((rd_flow_sel_o | rd_path_sel_o | m1_flow_sel_o | m1_path_sel_o | m2_path_sel_o) & ~live_i) == '0)
+      ((rd_flow_sel_o[0] | rd_path_sel_o | (m1_flow_sel_o[0] & ~Positions'(1)) | m1_path_sel_o | (m2_path_sel_o & ~Positions'(2))) & ~live_i) == '0)
 
   `ATR_STATIC_ASSERT(PositionCount_A, Positions > FirstBand + 1)
 
