@@ -9,10 +9,12 @@ PARAM_FLOW and PARAM_PATH for the grant lane, sets attention and counts the verd
 
 The unit is ``atr_ctx`` with ``atr_ctx_ingress`` (skid, decode, stateless checks, residency),
 ``atr_ctx_issue`` (arbiter, command micro-ops, issue register), ``atr_ctx_track`` (row matches
-between ops in flight), ``atr_ctx_wb`` (one write buffer in front of one single-port SRAM),
-``atr_ctx_modify`` (both modify stages, with ``atr_sanitize`` and ``atr_rtt``), ``atr_ccu`` (rate
-path), ``atr_ctx_timer`` (the timer check beside the rate path) and ``atr_ctx_publish`` (PARAM
-writes, attention, counters, notifications, commands out). The flow timers are ``atr_rto``,
+between ops in flight), ``atr_ctx_read`` (read decision, the banks with their write buffers
+and the read merge), ``atr_ctx_wb`` (one write buffer in front of one single-port SRAM),
+``atr_ctx_modify`` (both modify stages, with ``atr_sanitize`` and ``atr_rtt``), ``atr_ctx_band``
+(rate-path input and the side band), ``atr_ccu`` (rate path), ``atr_ctx_timer`` (the timer check
+beside the rate path) and ``atr_ctx_publish`` (PARAM writes, attention, counters, notifications,
+commands out). The flow timers are ``atr_rto``,
 which feeds timer ops to the arbiter and takes back the results of timer checks. Row layouts, the
 op record and the field groups are in ``atr_ctx_pkg``.
 
@@ -89,6 +91,14 @@ a single AND-OR level over 15 positions. The profile is selected by index in the
 and registered, so modify A starts from a registered profile. The refresh of the rate-path
 input by the publishing op uses a registered match as well.
 
+The flow selects of the read merge and of modify A are registered once per field group: one
+copy for the fields common to all paths (the weights included) and one for the fields of each
+path of the build. No flop then drives the whole flow row, whose fanout synthesis otherwise
+builds as a long buffer chain in front of the sanitize arithmetic. The copies carry a keep
+attribute, because synthesis merges equal flops. The selects of modify A and modify B have an
+own bit (position 0 and 1), set when no older op holds the row, so the forward needs no
+separate test for an empty select.
+
 The profile index of an op is final in the read stage only if no command of its flow is in
 modify A at that time. An event or destroy is therefore held at issue for one cycle when a
 command of its flow sits in the read register. Create and modify carry their own profile and
@@ -164,8 +174,16 @@ held reads. With the fold the same traffic spreads over the banks like random tr
 The flow row keeps the published gap and the path row the published window, because publish
 compares the new values with the old ones for attention. The completed bytes and the timer
 state of every path sit in the flow row, so a timer check reads one row, and they are flow
-fields for forwarding. The row widths do not depend on ``Paths``, so the minimal build stores
-seven unused rates and seven unused sets of path timer state per flow.
+fields for forwarding.
+
+The banks and write buffers store the flow row by the build's path count: the common fields
+(``flow_common_t``, 189 bits with the eight weights) and one ``flow_path_t`` of 103 bits per
+path, 292 bits with one path and 1,013 with eight. The pipeline keeps ``flow_row_t`` as its
+record, and the fields of paths at or above ``Paths`` are cleared wherever a row enters a
+register (read merge, modify A result, install rows, publish), so they are constant zero and
+synthesis removes their flops. These fields stay zero in a build anyway, because every op that
+writes path fields names a path below ``npaths``, which is at most ``Paths``. The weights of
+all eight paths are kept because PARAM_FLOW publishes the weights of the command as given.
 
 Moving the path timer state into the flow row grew the rows that every op carries, and no
 field was removed. The widths that set the flop count are:
@@ -179,7 +197,7 @@ field was removed. The widths that set the flop count are:
      - Held in
    * - ``flow_row_t``
      - 452
-     - 1,012
+     - 1,013 (292 stored and carried with one path)
      - 15 pipeline positions, read base, 16 flow write-buffer entries
    * - ``path_row_t``
      - 259
@@ -194,8 +212,8 @@ field was removed. The widths that set the flop count are:
      - 64 per path in the read and both modify stages
      - read, modify A, modify B
 
-So the images alone grew by about 17,000 flops at every size. Removing fields that no later
-stage reads is still open.
+So the images alone grew by about 17,000 flops at the eight-path size. Removing fields that
+no later stage reads is still open.
 
 Forwarding
 ----------
@@ -384,8 +402,12 @@ has left, so one evict is in the lane at a time. ``install_ready_o`` is low from
 of beat 15 until the last install micro-op has left the read stage. None of the readies
 depends on its valid, so the top can AND them with the other lanes'.
 
-The residency stage rebuilds the op from the item and takes the RTT sample again from the
-item's ``t32``. The decode register is left out in this build, so an event that hits in the
+The residency stage rebuilds the op from the item with the decode function of stage 2
+(``fb_decode``), so the RTT sample is taken again from the item's ``t32``. The item's
+``early_reject`` and cause are kept rather than checked again, because a write of ``MAX_RTT``
+since the beat's decode could change the stale check. In both builds an op with a stateless
+reject carries no RTT sample (``sample_valid`` clear). No stage reads the sample of a
+rejected op, since the filters and the telemetry tap take accepted events only. The decode register is left out in this build, so an event that hits in the
 lookup takes one cycle less than the lookup's stages on top of the lane's own latency. The stale check follows a
 write of ``MAX_RTT`` while a beat waits at ``ing_o``, and the beat itself is held. ``EvNew`` and ``EvReplay`` are events as before, and a replay counts in
 ``COUNTER[23]`` when the lane takes it. ``EvAbsent`` and ``EvFailed`` become ingress rejects

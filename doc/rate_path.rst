@@ -72,7 +72,9 @@ stage k during cycle t + k - 1 and its output is valid in cycle t + 12.
 The clamp of the flow rate picks the sum, ``rate_min`` or ``rate_max``, and the
 gap stage uses the reciprocal of the picked value. The bounds therefore take two
 extra reciprocal units in stage 8, which keeps the clamp off the critical chain.
-Without them the path needs 13 stages.
+Without them the path needs 13 stages. Stages 8 to 12 are the module
+``atr_ccu_gap``, which takes the sum and the bounds from stage 7 and holds no
+forwarding state.
 
 Stage 7 is the deepest: a one-hot select of the held rate row beside the 40-bit
 shift of ``P``, then the sum of eight 32-bit rates, which synthesis merges into one carry-save tree and a 35-bit add. Stage 5 has a

@@ -51,7 +51,7 @@ slack are not negative at both corners.
 A unit is built from the common list and its own sources, for example::
 
    make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f \
-     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu.sv"
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv"
 
 A unit built alone sees the 20% port budgets of ``syn/constraint.sdc``. When
 ``syn/ports/<block>.sdc`` exists it is read after them and replaces the delays
@@ -734,11 +734,12 @@ register was removed in between, so the change in ``u_ctx`` is the wider row.
      - Largest registers (bits)
    * - ``u_ctx``
      - 59,876
-     - 97,568
-     - flow banks ``gen_bank[*].u_flow`` 32,416, flow write buffers
-       ``u_flow.data_q`` 16,208, side band ``sb_img_q`` 14,880, path banks
-       7,264, flow read registers 4,052, path write buffers 3,632, position
-       images ``pos`` 2,017, ``u_ccu.rate_in_q`` 1,536, ``rd_base_q`` 1,240
+     - 97,568, and 51,581 with the flow row stored by path count
+     - flow banks ``u_read.gen_bank[*].u_flow`` 9,344 (32,416 before), side
+       band images (named ``pos_img``, the net they drive) 8,394 (14,880),
+       path banks 7,264, flow write buffers 4,672 (16,208), path write
+       buffers 3,632, position records ``pos`` 2,017, ``u_ccu.rate_in_q``
+       1,536, flow read registers 1,168 (4,052)
    * - ``u_wheel``
      - 22,988
      - 22,988
@@ -785,6 +786,10 @@ register was removed in between, so the change in ``u_ctx`` is the wider row.
      - write skid buffer 578, ``now_q`` 32
 
 The current total is 173,198 bits, of which 84,576 are rows of RAM wrappers.
+The second ``u_ctx`` figure comes from a later run of the same command, after
+the event lane stored the flow row by the build's path count. That run
+totalled 127,029 bits, and the other units differed from the table by the
+changes other work had made to them in between.
 
 We removed no register from the event lane's side band and write buffers or
 from the PACE buffers. We read the forwarding of both lanes, and every field
@@ -807,22 +812,21 @@ of these registers has a reader.
 
 The census keeps only flops that have a reader, so a field that no stage
 reads never appears in it. We found two reductions that need a change of
-structure rather than the removal of a field, and we did not make them.
+structure rather than the removal of a field.
 
-* The flow row is laid out for eight paths in every build. With one path, 749
-  of its 1,013 bits (weight, eligibility, completed bytes, progress, timeout
-  count, health, probe sequence and rate of paths 1 to 7) are carried through
-  the banks, the write buffers and the side band. The census keeps them because
-  stages of the lane read all eight entries (the weights, for example, are
-  published to PARAM_FLOW). Storing only the build's paths would remove nearly
-  three quarters of the flow banks and flow write buffers and 60% of the side
-  band at the layout sizes, but it changes the row layout of the package, and the upper
-  entries must first be shown to stay zero with one path.
+* The flow row was laid out for eight paths in every build, so with one path
+  749 of its 1,013 bits were carried through the banks, the write buffers and
+  the side band. The event lane now stores the common fields and the fields of
+  the build's paths only (292 bits with one path), and clears the fields of the
+  other paths wherever a row enters a register, so synthesis drops their flops.
+  The eight weights stay in the common part, because PARAM_FLOW publishes them
+  as the command gave them.
 * The PACE forward register ``fwd_data_q`` copies a buffer entry for one
   cycle. The bank that is read does not drain in that cycle, and a write to
   the same row in the same cycle is excluded, so the entry is unchanged in
   the next cycle and its index could be registered instead (264 bits at one
-  path). This moves the 8:1 entry select into the cycle of the read data.
+  path). This moves the 8:1 entry select into the cycle of the read data. It
+  is not made.
 
 The doorbell path was laid out at 32 flows with::
 

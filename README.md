@@ -117,7 +117,10 @@ assigned, and M047 drew a fault that does not compile, so these six are kept
 as no fault and are not run. The draw now skips such stuck-at faults. M033 is
 waived, with its reason in the row. A later unit adds its rows with `scripts/mutants.py
 draw`, which takes a `--unit` and `--glob` pair for each unit and draws over all
-of them with one shuf.
+of them with one shuf. A row whose line has moved within its file is found by its
+text. When a file is split, a row whose line leaves it moves to the same line in
+the new file, with its text as renamed there: M019 and M022 moved this way from
+`atr_ctx.sv` to `atr_ctx_read.sv`, and M014 from `atr_ccu.sv` to `atr_ccu_gap.sv`.
 
 CI runs the test command with `make -j` on every core. Tests that differ only
 in plusargs share one build (the top-level suite, the scheduler with the wheel,
@@ -345,10 +348,10 @@ failures.
   completed bytes, progress times, timeout counts and health moved into it,
   and `atr_rto` adds 8,192 flops. Every field of the event lane's side band
   and write buffers and of the PACE buffers has a reader, so none was removed.
-  With one path, 749 bits of the flow row belong to paths 1 to 7 and are still
-  stored and carried, and the PACE forward register could hold an entry index
-  instead of a row. Both need a change of structure (`doc/synthesis.rst`,
-  "Flops by unit").
+  The event lane now stores and carries the flow row by the build's path
+  count (292 bits with one path, the eight weights kept for PARAM_FLOW). The
+  PACE forward register could still hold an entry index instead of a row,
+  which needs a change of structure (`doc/synthesis.rst`, "Flops by unit").
 - The full-size top is not synthesized as one block, because a run of it ran
   out of memory, so full-size synthesis goes unit by unit (`make synth
   SYN_BLOCK=<unit> SYNTH_HIERARCHICAL=1`, see `doc/synthesis.rst`). At full
