@@ -431,8 +431,38 @@ the sanitize arithmetic and the row merge into ``mb_img_q`` take the other
 slew or capacitance limit. The fix belongs in the RTL: copies of the select
 register for each group of row fields, so that no one flop drives the whole
 row, or a register between the merge and the sanitize arithmetic. Neither was
-made, so the event lane misses 2.60 ns at the slow corner at full size, by
+made then, so the event lane missed 2.60 ns at the slow corner at full size, by
 221.9 ps at best (area script).
+
+The event lane now registers the flow selects of the read merge and of modify
+A once per field group (the common fields, and the fields of each path), each
+copy with a keep attribute so that synthesis does not merge them, and an own
+bit replaces the test for an empty select (see the event lane notes, "Timing").
+No flop then drives more than about 190 bits of the row. A third run at full
+size, in the default build with the spill ops, ran with::
+
+   make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_CORES=2 \
+     SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1
+
+It took 1 hour 40 minutes on two cores beside about twenty other jobs, with a
+peak of 2.3 GB, and gave 427,851 cells and 558,202 um^2 (macros included). All
+135 select copies (9 groups of 15 positions) are kept in the netlist. The
+worst setup slack is -424.7 ps and the total -13.5 ns, so the event lane still
+misses 2.60 ns at full size. The worst path no longer starts at a forwarding
+select. It runs in the rate path, from ``u_ccu.rate_shift_q`` through the
+shift of the path rate product, the select of the held rate row and the sum of
+eight 32-bit rates into ``u_ccu.rate_sum_q`` (stage 7, arrival 3,015 ps).
+Every failing endpoint is in ``u_ccu``. OpenSTA, run by hand on the netlist of
+that run outside ``make synth``, gave the worst endpoint outside ``u_ccu`` at
++270.8 ps (``pf_wdata_o``), the worst path into ``mb_img_q`` (modify A with the
+sanitize arithmetic) at +393.9 ps, into ``cc_img_q`` (modify B) at +892.2 ps
+and into ``ma_img_q`` (read merge) at +1,112.8 ps. The
+rate path alone was timed at one path only (633.5 ps above), where the sum
+has one term. Adding a stage would break the 20-cycle budget from handshake to
+PARAM write, which ``ctx_paths8`` measures at exactly 20, so the fix has to
+shorten stage 7 itself, for example by keeping the sum of the other paths'
+rates with the row so that the stage adds two terms instead of eight. That fix
+is not made.
 
 Synthesis builds no buffer tree, so a net that drives many macro pins is timed
 with one gate driving all of them. Both failing units fail on such nets. In
