@@ -45,12 +45,13 @@ stage k during cycle t + k - 1 and its output is valid in cycle t + 12.
      - held ``cwnd`` and ``inv_srtt`` (other kinds)
      - ``cwnd``, and ``inv_srtt`` of modify and destroy
    * - 6
-     - ``P = cwnd * mant``, shift amount, window bytes
-     -
+     - ``P = cwnd * mant``, shift amount, window bytes, carry-save sum of the
+       held eligible rates
+     - held ``rate[]``
      - ``window``
    * - 7
-     - path rate shift and saturation, rate row, eligible sum
-     - held ``rate[]``
+     - path rate shift and saturation, rate row, final add of the sum
+     - own rate of the op ahead
      - ``rate[]``
    * - 8
      - flow rate clamp, reciprocals of sum, ``rate_min`` and ``rate_max`` (1 of 3)
@@ -76,10 +77,19 @@ Without them the path needs 13 stages. Stages 8 to 12 are the module
 ``atr_ccu_gap``, which takes the sum and the bounds from stage 7 and holds no
 forwarding state.
 
-Stage 7 is the deepest: a one-hot select of the held rate row beside the 40-bit
-shift of ``P``, then the sum of eight 32-bit rates, which synthesis merges into one carry-save tree and a 35-bit add. Stage 5 has a
-24-bit subtract followed by two compares. The reciprocal stages and the 28x16
-multiply of stage 2 are the other long paths.
+The flow rate sum is split between stages 6 and 7. Stage 6 selects the held
+rate row and reduces the eligible rates that the op keeps to two 35-bit
+vectors with six 3:2 compressors, written out by hand. Two rates are not known
+in stage 6: the op's own, which stage 7 shifts out of ``P``, and the own rate of
+the op directly ahead when that op is the source of the row, which is
+computed in the same cycle. Stage 7 adds the two vectors and these two rates
+through two more compressors and one 35-bit add, then saturates to 32 bits.
+The sum is exact before the saturation, so the result equals that of the
+plain eight-term sum. The path to ``rate_sum_q`` is then the shift of ``P``,
+one compressor and the add.
+
+Stage 5 has a 24-bit subtract followed by two compares. The reciprocal stages
+and the 28x16 multiply of stage 2 are the other long paths.
 
 Kinds
 -----
@@ -149,7 +159,7 @@ pipeline or that left it in the last 16 cycles. The path fields (``cwnd`` and
      - 5 to 12
      - update, epoch, create
    * - ``rate[]``
-     - 7
+     - 6 (own rate of the op ahead at 7)
      - 7 to 12
      - every kind but ``CcuNone``
 
@@ -158,7 +168,9 @@ guarantees for every pair except the one below. Modify and destroy leave the
 path fields unchanged, so they are no source for them. A bubble is never a
 source. The match itself is computed one stage early from the op tags, which
 move in lock step, and the consuming stage only applies the registered one-hot
-select.
+select. When the rate row comes from the op directly ahead, stage 6 takes that
+op's row without its own rate, and the own rate is added in stage 7 from a
+register.
 
 The history depth of 16 covers a read lead of 3 cycles, use up to stage 7, two
 cycles of stalls in the event lane between read and arrival, and a margin of 4.

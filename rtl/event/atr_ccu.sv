@@ -36,6 +36,7 @@ module atr_ccu
 
   `ATR_STATIC_ASSERT(Latency_A, Stages == CcuLatency)
   `ATR_STATIC_ASSERT(PathCount_A, Paths >= 1 && Paths <= MaxPaths)
+  `ATR_STATIC_ASSERT(SumTree_A, MaxPaths == 8)
 
   typedef struct packed {
     logic                         valid;
@@ -46,6 +47,10 @@ module atr_ccu
 
   typedef logic [MaxPaths-1:0][RateWidth-1:0] rate_vec_t;
 
+  typedef struct packed {
+    logic [SumWidth-1:0] sum;
+    logic [SumWidth-1:0] carry;
+  } sum_pair_t;
 
   function automatic logic sets_path(input logic valid, input ccu_kind_e kind);
     return valid && (kind inside {CcuUpdate, CcuEpoch, CcuCreate});
@@ -53,6 +58,35 @@ module atr_ccu
 
   function automatic logic sets_rate(input logic valid, input ccu_kind_e kind);
     return valid && (kind inside {CcuUpdate, CcuEpoch, CcuCreate, CcuModify, CcuDestroy});
+  endfunction
+
+  // Paths whose rate an op replaces by its own.
+  function automatic logic [MaxPaths-1:0] own_paths(input ccu_kind_e kind,
+                                                    input logic [PathWidth-1:0] path);
+    logic [MaxPaths-1:0] paths;
+    paths = '0;
+    if (kind inside {CcuUpdate, CcuEpoch, CcuCreate}) begin
+      paths[path] = 1'b1;
+    end
+    return paths & PathMask;
+  endfunction
+
+  // Paths whose held rate an op keeps.
+  function automatic logic [MaxPaths-1:0] kept_paths(input ccu_kind_e kind,
+                                                     input logic [PathWidth-1:0] path);
+    if (kind == CcuDestroy || (kind == CcuCreate && path == '0)) begin
+      return '0;
+    end
+    return ~own_paths(kind, path) & PathMask;
+  endfunction
+
+  // 3:2 compressor, carries already moved up one bit.
+  function automatic sum_pair_t compress(input logic [SumWidth-1:0] a, input logic [SumWidth-1:0] b,
+                                         input logic [SumWidth-1:0] c);
+    sum_pair_t pair;
+    pair.sum   = a ^ b ^ c;
+    pair.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return pair;
   endfunction
 
   function automatic logic [CwndWidth-1:0] clamp_window(input logic [CwndWidth-1:0] x,
@@ -101,7 +135,7 @@ module atr_ccu
 
   // SOURCE LISTS
   logic [Positions-1:2]                  path_source;
-  logic [Positions-1:6]                  rate_source;
+  logic [Positions-2:5]                  rate_source;
   logic [Positions-1:2][FlowIdWidth-1:0] flow_list;
   logic [Positions-1:2][  PathWidth-1:0] path_list;
 
@@ -111,7 +145,7 @@ module atr_ccu
       flow_list[k]   = tag_q[k].flow;
       path_list[k]   = tag_q[k].path;
     end
-    for (int unsigned k = 6; k < Positions; k++) begin
+    for (int unsigned k = 5; k < Positions - 1; k++) begin
       rate_source[k] = sets_rate(tag_q[k].valid, tag_q[k].kind);
     end
   end
@@ -119,8 +153,8 @@ module atr_ccu
   // OPERAND DELAY LINES
   logic      [ CwndWidth-1:0] cwnd_in_q    [ 1:4];
   inv_t                       inv_in_q     [ 1:4];
-  rate_vec_t                  rate_in_q    [ 1:6];
-  logic      [  MaxPaths-1:0] eligible_q   [ 1:6];
+  rate_vec_t                  rate_in_q    [ 1:5];
+  logic      [  MaxPaths-1:0] eligible_q   [ 1:5];
   logic      [AlphaWidth-1:0] alpha_q      [ 1:3];
   logic                       ecn_seen_q   [ 1:4];
   logic      [           7:0] beta_q       [ 1:2];
@@ -161,7 +195,7 @@ module atr_ccu
       ceil_q[k]     <= ceil_q[k-1];
       init_q[k]     <= init_q[k-1];
     end
-    for (int unsigned k = 2; k <= 6; k++) begin
+    for (int unsigned k = 2; k <= 5; k++) begin
       rate_in_q[k]  <= rate_in_q[k-1];
       eligible_q[k] <= eligible_q[k-1];
     end
@@ -436,6 +470,31 @@ module atr_ccu
     endcase
   end
 
+  // Held rate row, selected two stages ahead of the sum.
+  localparam int unsigned RateSources = Positions - 6;
+  logic [RateSources-1:0] rate_select;
+  logic [RateSources-1:0] rate_select_q;
+
+  atr_ccu_match #(
+      .Sources  (RateSources),
+      .MatchPath(1'b0)
+  ) u_match_rate (
+      .flow_i     (tag_q[4].flow),
+      .path_i     (tag_q[4].path),
+      .source_i   (rate_source[Positions-2:5]),
+      .flow_list_i(flow_list[Positions-2:5]),
+      .path_list_i(path_list[Positions-2:5]),
+      .select_o   (rate_select)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_select_q <= '0;
+    end else begin
+      rate_select_q <= rate_select;
+    end
+  end
+
   // STAGE 6 PATH RATE PRODUCT
   logic [CwndProdWidth-1:0] path_prod;
   logic [   ShiftWidth-1:0] rate_shift_q;
@@ -461,29 +520,69 @@ module atr_ccu
     end
   end
 
-  // Rates of the flow row.
-  localparam int unsigned RateSources = Positions - 6;
-  logic [RateSources-1:0] rate_select;
-  logic [RateSources-1:0] rate_select_q;
+  // STAGE 6 HELD RATE ROW AND PARTIAL SUM
+  // The sum of the eligible rates is taken here, as two carry-save vectors, except for
+  // the rates that are computed in stage 7: the op's own and that of the op directly ahead
+  // when it is the source. Stage 7 adds those two, which keeps the wide tree out of it.
+  rate_vec_t far_rate;
+  rate_vec_t far_rate_q;
+  rate_vec_t ahead_kept;  // row of the op in stage 7 without its own rate
+  logic [MaxPaths-1:0] ahead_own;
+  rate_vec_t row_held;
+  logic [MaxPaths-1:0] next_own;
+  logic [MaxPaths-1:0] summed;
+  logic [MaxPaths-1:0][SumWidth-1:0] term;
+  sum_pair_t level_1a;
+  sum_pair_t level_1b;
+  sum_pair_t level_2a;
+  sum_pair_t level_2b;
+  sum_pair_t level_3;
+  sum_pair_t partial;
+  sum_pair_t partial_q;
+  logic near_q;
+  logic near_use_q;
+  logic own_use_q;
 
-  atr_ccu_match #(
-      .Sources  (RateSources),
-      .MatchPath(1'b0)
-  ) u_match_rate (
-      .flow_i     (tag_q[5].flow),
-      .path_i     (tag_q[5].path),
-      .source_i   (rate_source[Positions-1:6]),
-      .flow_list_i(flow_list[Positions-1:6]),
-      .path_list_i(path_list[Positions-1:6]),
-      .select_o   (rate_select)
-  );
+  always_comb begin
+    far_rate = (rate_select_q == '0) ? rate_in_q[5] : '0;
+    for (int unsigned i = 1; i < RateSources; i++) begin
+      if (rate_select_q[i]) begin
+        far_rate = far_rate | rate_q[i+6];
+      end
+    end
+  end
+
+  assign row_held = rate_select_q[0] ? ahead_kept : far_rate;
+  assign next_own = own_paths(tag_q[5].kind, tag_q[5].path);
+  assign summed   = eligible_q[5] & kept_paths(tag_q[5].kind, tag_q[5].path);
+
+  always_comb begin
+    for (int unsigned q = 0; q < MaxPaths; q++) begin
+      term[q] = summed[q] ? SumWidth'(row_held[q]) : '0;
+    end
+  end
+
+  // carry-save tree of eight terms
+  assign level_1a = compress(term[0], term[1], term[2]);
+  assign level_1b = compress(term[3], term[4], term[5]);
+  assign level_2a = compress(level_1a.sum, level_1a.carry, level_1b.sum);
+  assign level_2b = compress(level_1b.carry, term[6], term[7]);
+  assign level_3  = compress(level_2a.sum, level_2a.carry, level_2b.sum);
+  assign partial  = compress(level_3.sum, level_3.carry, level_2b.carry);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rate_select_q <= '0;
+      near_q <= 1'b0;
     end else begin
-      rate_select_q <= rate_select;
+      near_q <= rate_select_q[0];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    far_rate_q <= far_rate;
+    partial_q  <= partial;
+    near_use_q <= rate_select_q[0] && ((summed & ahead_own) != '0);
+    own_use_q  <= (eligible_q[5] & next_own) != '0;
   end
 
   // STAGE 7 PATH RATE AND SUM
@@ -491,8 +590,14 @@ module atr_ccu
   logic      [    LeftWidth-1:0] rate_left;
   logic      [CwndProdWidth-1:0] rate_right;
   logic      [    RateWidth-1:0] own_rate;
+  logic      [    RateWidth-1:0] own_rate_q;
   rate_vec_t                     rate_base;
+  logic      [     MaxPaths-1:0] kept_slot;
   rate_vec_t                     rate_next;
+  logic      [     SumWidth-1:0] near_term;
+  logic      [     SumWidth-1:0] own_term;
+  sum_pair_t                     level_4;
+  sum_pair_t                     level_5;
   logic      [     SumWidth-1:0] rate_sum;
   logic      [    RateWidth-1:0] rate_sum_q;
 
@@ -507,48 +612,27 @@ module atr_ccu
     end
   end
 
+  // rate row
+  assign rate_base = near_q ? rate_q[RateFinal] : far_rate_q;
+  assign ahead_own = own_paths(tag_q[6].kind, tag_q[6].path);
+  assign kept_slot = kept_paths(tag_q[6].kind, tag_q[6].path);
+
   always_comb begin
-    rate_base = '0;
-    if (rate_select_q == '0) begin
-      rate_base = rate_in_q[6];
-    end
-    for (int unsigned i = 0; i < RateSources; i++) begin
-      if (rate_select_q[i]) begin
-        rate_base = rate_base | rate_q[i+7];
-      end
+    for (int unsigned q = 0; q < MaxPaths; q++) begin
+      ahead_kept[q] = kept_slot[q] ? rate_base[q] : '0;
+      rate_next[q]  = ahead_own[q] ? own_rate : ahead_kept[q];
     end
   end
 
-  always_comb begin
-    rate_next = rate_base;
-    case (tag_q[6].kind)
-      CcuUpdate, CcuEpoch: rate_next[tag_q[6].path] = own_rate;
-      CcuCreate: begin
-        if (tag_q[6].path == '0) begin
-          rate_next = '0;
-        end
-        rate_next[tag_q[6].path] = own_rate;
-      end
-      CcuDestroy: rate_next = '0;
-      default: ;
-    endcase
-    for (int unsigned q = 0; q < MaxPaths; q++) begin
-      if (!PathMask[q]) begin
-        rate_next[q] = '0;
-      end
-    end
-  end
-
-  always_comb begin
-    rate_sum = '0;
-    for (int unsigned q = 0; q < MaxPaths; q++) begin
-      if (eligible_q[6][q]) begin
-        rate_sum = rate_sum + SumWidth'(rate_next[q]);
-      end
-    end
-  end
+  // sum of the partial vectors and the two late rates
+  assign near_term = near_use_q ? SumWidth'(own_rate_q) : '0;
+  assign own_term  = own_use_q ? SumWidth'(own_rate) : '0;
+  assign level_4   = compress(partial_q.sum, partial_q.carry, near_term);
+  assign level_5   = compress(level_4.sum, level_4.carry, own_term);
+  assign rate_sum  = level_5.sum + level_5.carry;
 
   always_ff @(posedge clk_i) begin
+    own_rate_q <= own_rate;
     rate_sum_q <= (rate_sum[SumWidth-1:RateWidth] != '0) ? '1 : rate_sum[RateWidth-1:0];
   end
 
@@ -614,7 +698,7 @@ module atr_ccu
   `ATR_ASSERT(InvSelectLive_A, (inv_select_q & ~live[Positions:3]) == '0)
   `ATR_ASSERT(EpochSelectLive_A, (epoch_select_q & ~live[Positions:5]) == '0)
   `ATR_ASSERT(LateSelectLive_A, (late_select_q & ~live[Positions:5]) == '0)
-  `ATR_ASSERT(RateSelectLive_A, (rate_select_q & ~live[Positions:7]) == '0)
+  `ATR_ASSERT(RateSelectLive_A, (rate_select_q & ~live[Positions-1:6]) == '0)
   `ATR_ASSERT(SelectOneHot_A, $onehot0(inv_select_q) && $onehot0(epoch_select_q) && $onehot0
               (late_select_q) && $onehot0(rate_select_q))
 
