@@ -544,7 +544,10 @@ module atr_ccu
   logic own_use_q;
 
   always_comb begin
-    far_rate = (rate_select_q == '0) ? rate_in_q[5] : '0;
+    far_rate = '0;
+    if (rate_select_q == '0) begin
+      far_rate = rate_in_q[5];
+    end
     for (int unsigned i = 1; i < RateSources; i++) begin
       if (rate_select_q[i]) begin
         far_rate = far_rate | rate_q[i+6];
