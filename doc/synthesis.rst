@@ -173,6 +173,10 @@ an ideal clock and no wire load.
      - 55,301
      - 7,481
      - 633.5 ps
+   * - ``atr_ccu`` (eight paths)
+     - 67,727
+     - 10,451
+     - 695.5 ps
 
 The worst ``atr_ccu`` path runs from the input ``in_i`` through the excess
 delay subtraction into ``excess_q``. The stage delays below are arrival times
@@ -203,6 +207,20 @@ at the register input (clock to output included), from the same netlist.
    * - 32 x 16 multiply with its operand select (``u_mul_gap``)
      - 1,829 ps
      - 750 ps
+
+The eight-path figure is from::
+
+   make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv" \
+     SYN_PARAMS="Paths=8" SYN_CORES=2
+
+Its worst path runs from a forwarding select of ``inv_srtt`` into the excess
+multiply of stage 2 (arrival 1,896 ps). The flow rate sum reaches
+``rate_sum_q`` at 1,860 ps (slack 718.6 ps) and the carry-save vectors of
+stage 6 reach ``partial_q`` at 878 ps. These two arrivals were read with
+OpenSTA from the same netlist outside ``make synth``. Before the sum was split
+between stages 6 and 7, the same command gave 67,839 cells and a worst slack
+of -386.9 ps, from ``rate_shift_q`` into ``rate_sum_q`` (arrival 2,965 ps).
 
 The full-size top is not synthesized as one block. Earlier runs of
 ``atr_top`` at the sizes of ``rtl/atr_min.f`` (4,096 flows, one path, 1,024
@@ -456,13 +474,15 @@ Every failing endpoint is in ``u_ccu``. OpenSTA, run by hand on the netlist of
 that run outside ``make synth``, gave the worst endpoint outside ``u_ccu`` at
 +270.8 ps (``pf_wdata_o``), the worst path into ``mb_img_q`` (modify A with the
 sanitize arithmetic) at +393.9 ps, into ``cc_img_q`` (modify B) at +892.2 ps
-and into ``ma_img_q`` (read merge) at +1,112.8 ps. The
-rate path alone was timed at one path only (633.5 ps above), where the sum
-has one term. Adding a stage would break the 20-cycle budget from handshake to
-PARAM write, which ``ctx_paths8`` measures at exactly 20, so the fix has to
-shorten stage 7 itself, for example by keeping the sum of the other paths'
-rates with the row so that the stage adds two terms instead of eight. That fix
-is not made.
+and into ``ma_img_q`` (read merge) at +1,112.8 ps. Adding a stage would break the 20-cycle budget from handshake to PARAM write,
+which ``ctx_paths8`` measures at exactly 20, so stage 7 itself was shortened.
+Stage 6 now reduces the held eligible rates to two carry-save vectors, and
+stage 7 adds them to the op's own rate and the own rate of the op ahead
+through two compressors and one add (see the rate path notes). The rate path
+alone at eight paths went from -386.9 ps to +695.5 ps (above), and the
+handshake to PARAM write stays at 20 cycles. The event lane has not been
+synthesized at full size since this change, so the -424.7 ps above is the
+last full-size figure and belongs to the old stage 7.
 
 Synthesis builds no buffer tree, so a net that drives many macro pins is timed
 with one gate driving all of them. Both failing units fail on such nets. In
