@@ -80,7 +80,8 @@ module atr_ccu
     return ~own_paths(kind, path) & PathMask;
   endfunction
 
-  // 3:2 compressor, carries already moved up one bit.
+  // 3:2 compressor, carries already moved up one bit. The carry out of the top bit is
+  // dropped, which is exact because eight 32-bit rates sum to less than 2^SumWidth.
   function automatic sum_pair_t compress(input logic [SumWidth-1:0] a, input logic [SumWidth-1:0] b,
                                          input logic [SumWidth-1:0] c);
     sum_pair_t pair;
