@@ -174,9 +174,9 @@ an ideal clock and no wire load.
      - 7,481
      - 633.5 ps
    * - ``atr_ccu`` (eight paths)
-     - 67,727
-     - 10,451
-     - 695.5 ps
+     - 67,979
+     - 10,473
+     - 620.5 ps
 
 The worst ``atr_ccu`` path runs from the input ``in_i`` through the excess
 delay subtraction into ``excess_q``. The stage delays below are arrival times
@@ -214,10 +214,10 @@ The eight-path figure is from::
      SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv" \
      SYN_PARAMS="Paths=8" SYN_CORES=2
 
-Its worst path runs from a forwarding select of ``inv_srtt`` into the excess
-multiply of stage 2 (arrival 1,896 ps). The flow rate sum reaches
-``rate_sum_q`` at 1,860 ps (slack 718.6 ps) and the carry-save vectors of
-stage 6 reach ``partial_q`` at 878 ps. These two arrivals were read with
+Its worst path runs from the clamp pick of ``atr_ccu_gap`` into the gap
+multiply (arrival 1,960 ps). The flow rate sum reaches ``rate_sum_q`` at
+1,878 ps (slack 712.4 ps) and the carry-save vectors of stage 6 reach
+``partial_q`` at 871 ps. These two arrivals were read with
 OpenSTA from the same netlist outside ``make synth``. Before the sum was split
 between stages 6 and 7, the same command gave 67,839 cells and a worst slack
 of -386.9 ps, from ``rate_shift_q`` into ``rate_sum_q`` (arrival 2,965 ps).
@@ -479,7 +479,7 @@ which ``ctx_paths8`` measures at exactly 20, so stage 7 itself was shortened.
 Stage 6 now reduces the held eligible rates to two carry-save vectors, and
 stage 7 adds them to the op's own rate and the own rate of the op ahead
 through two compressors and one add (see the rate path notes). The rate path
-alone at eight paths went from -386.9 ps to +695.5 ps (above), and the
+alone at eight paths went from -386.9 ps to +620.5 ps (above), and the
 handshake to PARAM write stays at 20 cycles. The event lane has not been
 synthesized at full size since this change, so the -424.7 ps above is the
 last full-size figure and belongs to the old stage 7.

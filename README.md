@@ -177,7 +177,7 @@ the target says otherwise.
 | evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 65,536 cycles | read done 541 cycles after its write-back, next grant after 6,589 | `spill_fetch_back` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
-| worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +695.5 ps (67,727 cells); flow rate sum into `rate_sum_q` +718.6 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
+| worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
 | worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | -424.7 ps (427,851 cells), missed in rate-path stage 7 before the sum was split; not run since | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
 | layout of the doorbell path at 32 flows: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +960.1 / +1,529.4 ps, hold +47.5 / +21.5 ps (WC / BC), 15,188 cells | `make pnr SYN_BLOCK=atr_db` (see `doc/synthesis.rst`) |
@@ -374,7 +374,7 @@ failures.
   the rate path, where eight 32-bit path rates were summed after the shift of
   the path rate product. Stage 6 now takes the held rates as two carry-save
   vectors, and stage 7 adds only the two rates it computes, with no added
-  cycle. The rate path alone at eight paths went from -386.9 ps to +695.5 ps
+  cycle. The rate path alone at eight paths went from -386.9 ps to +620.5 ps
   (`make synth SYN_BLOCK=atr_ccu ... SYN_PARAMS="Paths=8"`, see
   `doc/synthesis.rst`). The event lane has not been run at full size since,
   so whether it now meets 2.60 ns is not known. The wheel has no full-size figures after two
