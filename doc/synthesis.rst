@@ -51,7 +51,7 @@ slack are not negative at both corners.
 A unit is built from the common list and its own sources, for example::
 
    make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f \
-     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu.sv"
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv"
 
 A unit built alone sees the 20% port budgets of ``syn/constraint.sdc``. When
 ``syn/ports/<block>.sdc`` exists it is read after them and replaces the delays
@@ -173,6 +173,10 @@ an ideal clock and no wire load.
      - 55,301
      - 7,481
      - 633.5 ps
+   * - ``atr_ccu`` (eight paths)
+     - 67,979
+     - 10,473
+     - 620.5 ps
 
 The worst ``atr_ccu`` path runs from the input ``in_i`` through the excess
 delay subtraction into ``excess_q``. The stage delays below are arrival times
@@ -203,6 +207,20 @@ at the register input (clock to output included), from the same netlist.
    * - 32 x 16 multiply with its operand select (``u_mul_gap``)
      - 1,829 ps
      - 750 ps
+
+The eight-path figure is from::
+
+   make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv" \
+     SYN_PARAMS="Paths=8" SYN_CORES=2
+
+Its worst path runs from the clamp pick of ``atr_ccu_gap`` into the gap
+multiply (arrival 1,960 ps). The flow rate sum reaches ``rate_sum_q`` at
+1,878 ps (slack 712.4 ps) and the carry-save vectors of stage 6 reach
+``partial_q`` at 871 ps. These two arrivals were read with
+OpenSTA from the same netlist outside ``make synth``. Before the sum was split
+between stages 6 and 7, the same command gave 67,839 cells and a worst slack
+of -386.9 ps, from ``rate_shift_q`` into ``rate_sum_q`` (arrival 2,965 ps).
 
 The full-size top is not synthesized as one block. Earlier runs of
 ``atr_top`` at the sizes of ``rtl/atr_min.f`` (4,096 flows, one path, 1,024
@@ -432,8 +450,40 @@ the sanitize arithmetic and the row merge into ``mb_img_q`` take the other
 slew or capacitance limit. The fix belongs in the RTL: copies of the select
 register for each group of row fields, so that no one flop drives the whole
 row, or a register between the merge and the sanitize arithmetic. Neither was
-made, so the event lane misses 2.60 ns at the slow corner at full size, by
+made then, so the event lane missed 2.60 ns at the slow corner at full size, by
 221.9 ps at best (area script).
+
+The event lane now registers the flow selects of the read merge and of modify
+A once per field group (the common fields, and the fields of each path), each
+copy with a keep attribute so that synthesis does not merge them, and an own
+bit replaces the test for an empty select (see the event lane notes, "Timing").
+No flop then drives more than about 190 bits of the row. A third run at full
+size, in the default build with the spill ops, ran with::
+
+   make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_CORES=2 \
+     SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1
+
+It took 1 hour 40 minutes on two cores beside about twenty other jobs, with a
+peak of 2.3 GB, and gave 427,851 cells and 558,202 um^2 (macros included). All
+135 select copies (9 groups of 15 positions) are kept in the netlist. The
+worst setup slack is -424.7 ps and the total -13.5 ns, so the event lane still
+misses 2.60 ns at full size. The worst path no longer starts at a forwarding
+select. It runs in the rate path, from ``u_ccu.rate_shift_q`` through the
+shift of the path rate product, the select of the held rate row and the sum of
+eight 32-bit rates into ``u_ccu.rate_sum_q`` (stage 7, arrival 3,015 ps).
+Every failing endpoint is in ``u_ccu``. OpenSTA, run by hand on the netlist of
+that run outside ``make synth``, gave the worst endpoint outside ``u_ccu`` at
++270.8 ps (``pf_wdata_o``), the worst path into ``mb_img_q`` (modify A with the
+sanitize arithmetic) at +393.9 ps, into ``cc_img_q`` (modify B) at +892.2 ps
+and into ``ma_img_q`` (read merge) at +1,112.8 ps. Adding a stage would break the 20-cycle budget from handshake to PARAM write,
+which ``ctx_paths8`` measures at exactly 20, so stage 7 itself was shortened.
+Stage 6 now reduces the held eligible rates to two carry-save vectors, and
+stage 7 adds them to the op's own rate and the own rate of the op ahead
+through two compressors and one add (see the rate path notes). The rate path
+alone at eight paths went from -386.9 ps to +620.5 ps (above), and the
+handshake to PARAM write stays at 20 cycles. The event lane has not been
+synthesized at full size since this change, so the -424.7 ps above is the
+last full-size figure and belongs to the old stage 7.
 
 Synthesis builds no buffer tree, so a net that drives many macro pins is timed
 with one gate driving all of them. Both failing units fail on such nets. In
@@ -803,11 +853,12 @@ register was removed in between, so the change in ``u_ctx`` is the wider row.
      - Largest registers (bits)
    * - ``u_ctx``
      - 59,876
-     - 97,568
-     - flow banks ``gen_bank[*].u_flow`` 32,416, flow write buffers
-       ``u_flow.data_q`` 16,208, side band ``sb_img_q`` 14,880, path banks
-       7,264, flow read registers 4,052, path write buffers 3,632, position
-       images ``pos`` 2,017, ``u_ccu.rate_in_q`` 1,536, ``rd_base_q`` 1,240
+     - 97,568, and 51,581 with the flow row stored by path count
+     - flow banks ``u_read.gen_bank[*].u_flow`` 9,344 (32,416 before), side
+       band images (named ``pos_img``, the net they drive) 8,394 (14,880),
+       path banks 7,264, flow write buffers 4,672 (16,208), path write
+       buffers 3,632, position records ``pos`` 2,017, ``u_ccu.rate_in_q``
+       1,536, flow read registers 1,168 (4,052)
    * - ``u_wheel``
      - 22,988
      - 22,988
@@ -853,9 +904,14 @@ register was removed in between, so the change in ``u_ctx`` is the wider row.
      - 880
      - write skid buffer 578, ``now_q`` 32
 
-The current total is 173,198 bits, of which 84,576 are rows of RAM wrappers. The ``u_wheel`` row
-predates the wheel's live-node RAMs, which replaced its tickets and ticket
-masks, and has not been taken again.
+The current total is 173,198 bits, of which 84,576 are rows of RAM wrappers.
+The second ``u_ctx`` figure comes from a later run of the same command, after
+the event lane stored the flow row by the build's path count. That run
+totalled 127,029 bits, and the other units differed from the table by the
+changes other work had made to them in between.
+
+The ``u_wheel`` row predates the wheel's live-node RAMs, which replaced its
+tickets and ticket masks, and has not been taken again.
 
 We removed no register from the event lane's side band and write buffers or
 from the PACE buffers. We read the forwarding of both lanes, and every field
@@ -878,22 +934,21 @@ of these registers has a reader.
 
 The census keeps only flops that have a reader, so a field that no stage
 reads never appears in it. We found two reductions that need a change of
-structure rather than the removal of a field, and we did not make them.
+structure rather than the removal of a field.
 
-* The flow row is laid out for eight paths in every build. With one path, 749
-  of its 1,013 bits (weight, eligibility, completed bytes, progress, timeout
-  count, health, probe sequence and rate of paths 1 to 7) are carried through
-  the banks, the write buffers and the side band. The census keeps them because
-  stages of the lane read all eight entries (the weights, for example, are
-  published to PARAM_FLOW). Storing only the build's paths would remove nearly
-  three quarters of the flow banks and flow write buffers and 60% of the side
-  band at the layout sizes, but it changes the row layout of the package, and the upper
-  entries must first be shown to stay zero with one path.
+* The flow row was laid out for eight paths in every build, so with one path
+  749 of its 1,013 bits were carried through the banks, the write buffers and
+  the side band. The event lane now stores the common fields and the fields of
+  the build's paths only (292 bits with one path), and clears the fields of the
+  other paths wherever a row enters a register, so synthesis drops their flops.
+  The eight weights stay in the common part, because PARAM_FLOW publishes them
+  as the command gave them.
 * The PACE forward register ``fwd_data_q`` copies a buffer entry for one
   cycle. The bank that is read does not drain in that cycle, and a write to
   the same row in the same cycle is excluded, so the entry is unchanged in
   the next cycle and its index could be registered instead (264 bits at one
-  path). This moves the 8:1 entry select into the cycle of the read data.
+  path). This moves the 8:1 entry select into the cycle of the read data. It
+  is not made.
 
 The doorbell path was laid out at 32 flows with::
 

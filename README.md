@@ -121,7 +121,10 @@ assigned, and M047 drew a fault that does not compile, so these six are kept
 as no fault and are not run. The draw now skips such stuck-at faults. M033 is
 waived, with its reason in the row. A later unit adds its rows with `scripts/mutants.py
 draw`, which takes a `--unit` and `--glob` pair for each unit and draws over all
-of them with one shuf.
+of them with one shuf. A row whose line has moved within its file is found by its
+text. When a file is split, a row whose line leaves it moves to the same line in
+the new file, with its text as renamed there: M019 and M022 moved this way from
+`atr_ctx.sv` to `atr_ctx_read.sv`, and M014 from `atr_ccu.sv` to `atr_ccu_gap.sv`.
 
 CI runs the test command with `make -j` on every core. Tests that differ only
 in plusargs share one build (the top-level suite, the scheduler with the wheel,
@@ -190,6 +193,8 @@ the target says otherwise.
 | modify of a flow among misses, command to verdict at the spill unit | within 32,496 cycles | 1,456 cycles over 1,117 modifies (seed 3) | `spill_random` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
+| worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
+| worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | -424.7 ps (427,851 cells), missed in rate-path stage 7 before the sum was split; not run since | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
 | worst setup slack at the slow corner, calendar wheel at 4,096 flows, hierarchy kept | 0 or more at 2.60 ns | -2,735.1 ps, missed (102,523 cells, 6,713 flops, 624 macros) | `make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYNTH_HIERARCHICAL=1` |
 | layout of the doorbell path at 32 flows: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +960.1 / +1,529.4 ps, hold +47.5 / +21.5 ps (WC / BC), 15,188 cells | `make pnr SYN_BLOCK=atr_db` (see `doc/synthesis.rst`) |
@@ -454,10 +459,10 @@ failures.
   completed bytes, progress times, timeout counts and health moved into it,
   and `atr_rto` adds 8,192 flops. Every field of the event lane's side band
   and write buffers and of the PACE buffers has a reader, so none was removed.
-  With one path, 749 bits of the flow row belong to paths 1 to 7 and are still
-  stored and carried, and the PACE forward register could hold an entry index
-  instead of a row. Both need a change of structure (`doc/synthesis.rst`,
-  "Flops by unit").
+  The event lane now stores and carries the flow row by the build's path
+  count (292 bits with one path, the eight weights kept for PARAM_FLOW). The
+  PACE forward register could still hold an entry index instead of a row,
+  which needs a change of structure (`doc/synthesis.rst`, "Flops by unit").
 - The full-size top is not synthesized as one block, because a run of it ran
   out of memory, so full-size synthesis goes unit by unit (`make synth
   SYN_BLOCK=<unit> SYNTH_HIERARCHICAL=1`, see `doc/synthesis.rst`). At full
@@ -467,13 +472,22 @@ failures.
   Buffered by `repair_design` before placement they reach 771.1 ps and
   335.9 ps, which no layout has confirmed yet. The run-state loops of the
   doorbell path and the event lane have 1,427.5 ps and 1,079.4 ps of slack.
-  The event lane (`atr_ctx`) misses 2.60 ns at full size after two attempts:
-  by 221.9 ps area-mapped (total -92.4 ns) and by 290.8 ps speed-mapped,
-  buffered or not. Its worst path runs from a forwarding select of
-  `atr_ctx_track`, whose fanout ABC builds as a chain of 19 buffers, through
-  the sanitize arithmetic of the modify stage into `mb_img_q`. The fix
-  (copies of the select register, or a register before the sanitize
-  arithmetic) is not made. The calendar wheel at full size now finishes
+  The event lane (`atr_ctx`) misses 2.60 ns at full size after three
+  attempts. The first two (one path) failed by 221.9 ps area-mapped and by
+  290.8 ps speed-mapped on a forwarding select of `atr_ctx_track` whose fanout
+  ABC built as a chain of 19 buffers before the sanitize arithmetic. The
+  selects are now copied per field group. The third run, in the default build
+  with the spill ops (`make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f
+  SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1"
+  SYNTH_HIERARCHICAL=1`), failed by 424.7 ps (total -13.5 ns) on stage 7 of
+  the rate path, where eight 32-bit path rates were summed after the shift of
+  the path rate product. Stage 6 now takes the held rates as two carry-save
+  vectors, and stage 7 adds only the two rates it computes, with no added
+  cycle. The rate path alone at eight paths went from -386.9 ps to +620.5 ps
+  (`make synth SYN_BLOCK=atr_ccu ... SYN_PARAMS="Paths=8"`, see
+  `doc/synthesis.rst`). The event lane has not been run at full size since,
+  so whether it now meets 2.60 ns is not known.
+  The calendar wheel at full size now finishes
   synthesis (7 to 12 minutes, 102,523 cells, 624 macros) but misses 2.60 ns
   after two attempts, by 2,735.1 ps at best (`make synth SYN_BLOCK=atr_wheel
   SYNTH_HIERARCHICAL=1`, second run), and by 1,449.9 ps after
