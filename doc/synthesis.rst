@@ -1013,6 +1013,52 @@ jobs, with a peak of 7.8 GB in detailed routing.
      - 1,286.7 ps
      - 7.6 ps
 
+Two units of the event lane were laid out whole, with no size parameter
+(``atr_sanitize`` at its default of one path)::
+
+   make pnr SYN_BLOCK=atr_rtt SYN_FLIST=rtl/atr_common.f \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_rtt.sv" SYN_PARAMS= SYN_CORES=2
+   make pnr SYN_BLOCK=atr_sanitize SYN_FLIST=rtl/atr_common.f \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ctx_pkg.sv rtl/event/atr_sanitize.sv" \
+     SYN_PARAMS= SYN_CORES=2 CORE_UTILIZATION=20
+
+At the default utilization of 40% the 1,461 pins of ``atr_sanitize`` did not
+fit the die perimeter and pin placement stopped, so it was run again at 20%.
+Each run took under 15 minutes on two cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Unrouted nets
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``atr_rtt``
+     - 3,915
+     - 0
+     - 0
+     - 54.4 ps
+     - 87.8 ps
+     - 865.1 ps
+     - 53.4 ps
+   * - ``atr_sanitize``, one path
+     - 2,966
+     - 0
+     - 0
+     - 181.1 ps
+     - 88.5 ps
+     - 930.5 ps
+     - 53.8 ps
+
+The register unit ``atr_csr`` synthesized to 92,830 cells at 32 flows (16,021
+flops, most of them the profiles and their shadow copies, which do not shrink
+with the flow count). Its layout was stopped at global placement, because a
+run of that size does not finish here within the time a run has.
+
 The host memory master ``atr_hmem`` was tried alone with::
 
    make pnr SYN_BLOCK=atr_hmem SYN_FLIST=rtl/atr_common.f \

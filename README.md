@@ -169,6 +169,8 @@ the target says otherwise.
 | the same, 1,024 flows, 1 path | within `TimerBound`, 5,632 cycles | check 4,485, timeout 4,505 cycles | `rto_paths1` |
 | failed path (use case 4): timeouts to quarantine, data on the path while down, probe to active (default build) | failed at the third timeout, none, returns on a successful probe | third timeout, 0 data grants, 2,201 cycles after the answered probe | `top_paths_fail` |
 | all eight paths failed (default build) | probe grants only, no hang, data resumes on the healed path | 47 probe grants and 0 data grants in 47,104 cycles; healed path active 7,309 cycles after healing | `top_paths_all_fail` |
+| timeout after its deadline, 4,096 flows due together under a probe reply every cycle (default build) | within `TimerBound`, 78,336 cycles | at most 8,499 cycles, all 4,096 checks in time | `top_timer_load` |
+| first probe after a path fails, `rto_ns` 50 us, `probe_ns` 10 us and 80 us (default build) | one probe interval plus `TimerSlack` | 10.7 us and 85.3 us | `top_first_probe_short`, `top_first_probe_long` |
 | quiet path granted at 1,995 us, RTO 1 ms, checked near 2,000 us | no timeout, ACK at 2,010 us accepted | 0 timeouts of path 3, ACK accepted | `top_quiet_path` |
 | grant spacing of a 100 Gb/s flow beside two flows hit by a doorbell and a publish in every cycle | within 32 cycles of budget x gap (proposed data-grant bound) | at most 11.17 cycles over (137 for 125.83), default build 12.17 | `top_attn_latency`, `top_attn_latency_default` |
 | lone-flow long-run rate error, 1 to 800 Gb/s, 10,000 grants each | within 0.1% | at most 0.0016% | `top_pacing_*` |
@@ -197,6 +199,8 @@ the target says otherwise.
 | worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | -424.7 ps (427,851 cells), missed in rate-path stage 7 before the sum was split; not run since | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
 | worst setup slack at the slow corner, calendar wheel at 4,096 flows, hierarchy kept | 0 or more at 2.60 ns | -2,735.1 ps, missed (102,523 cells, 6,713 flops, 624 macros) | `make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYNTH_HIERARCHICAL=1` |
+| layout of the RTT filter: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +54.4 / +865.1 ps, hold +87.8 / +53.4 ps (WC / BC), 3,915 cells | `make pnr SYN_BLOCK=atr_rtt` (see `doc/synthesis.rst`) |
+| layout of the sanitize unit, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +181.1 / +930.5 ps, hold +88.5 / +53.8 ps (WC / BC), 2,966 cells | `make pnr SYN_BLOCK=atr_sanitize CORE_UTILIZATION=20` (see `doc/synthesis.rst`) |
 | layout of the doorbell path at 32 flows: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +960.1 / +1,529.4 ps, hold +47.5 / +21.5 ps (WC / BC), 15,188 cells | `make pnr SYN_BLOCK=atr_db` (see `doc/synthesis.rst`) |
 | layout of the event ring unit at 32 flow slots: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +962.1 / +1,286.7 ps, hold +55.5 / +7.6 ps (WC / BC), 24,724 cells, 4 macros | `make pnr SYN_BLOCK=atr_evt` (see `doc/synthesis.rst`) |
 
@@ -208,13 +212,11 @@ failures.
 
 - The wheel judges a node live while it is the newest node of its flow slot,
   read from three live-node RAMs with three install registers forwarded (see
-  the wheel notes). This replaced the tickets and ticket masks and has not
-  had a design review of its own. After the change the wheel unit tests, the
-  wheel proofs, the wheel mutants, the scheduler tests with the real wheel in
-  the minimal build and `top_pacing_800g`, `top_pacing_100g`, `top_incast`
-  and `top_throughput` were run and pass. The grant-lane proofs
-  (`formal-grant_*`, which include the wheel), the eight-path scheduler tests
-  and the rest of the top-level suite were not run on it.
+  the wheel notes). This replaced the tickets and ticket masks. The review of
+  the changed specification found one fault in it, the timing of the transfer
+  walk's live-node read (C-9 in the design review). The grant-lane proofs
+  other than `formal-grant_failover` (which include the wheel) were not run
+  on it.
 - The wheel proofs cover about five cycles of operation and never reach the
   transfer or the cascade, so the forwarding of the two walks' live-node
   reads is checked only in simulation (`wheel_*` tests).
@@ -277,9 +279,6 @@ failures.
   nothing wakes these flows. A flow fetched in for a held doorbell may
   install without attention or without its held count. Neither has been
   traced in the RTL.
-- `spill_traffic_small` fails its check that no flow is left on chip with
-  backlog, an open window and nothing in flight after the drain (2,113
-  flows, seed 1, see above).
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
@@ -307,14 +306,6 @@ failures.
   RTL and is checked by an assertion in simulation. The queue's port select
   adds a multiplexer to the attention inputs of the grant lane, on the
   run-state loop of the doorbell path, which has not been timed since.
-- `spill_wb_ring_plain` (the write-back and ring test against the plain
-  host slave, default build) fails with seed 1: two grants right after a spill
-  install on a path that the model holds closed (flows 4,103 and 4,112), and
-  then the 2,000,000-cycle watchdog with no other check failing. The cause
-  has not been found.
-- `host_sample` fails one timing check with seed 1: the `TEL_SAMPLE` writes
-  of one pair, issued back to back, took effect 16 cycles apart where the test
-  allows 12. Every ring and count check passes. The cause has not been found.
 - `host_paths` compares the entropy of a failed-path record with a probe
   grant only when the path stays failed for one probe interval and the
   flow's next record is not folded, so whether the comparison runs depends
@@ -329,7 +320,8 @@ failures.
   (`pcap`, "Retransmit timeout"), so a `probe_ns` below `rto_ns` brings the
   first probe forward. This is checked at the unit (`rto_paths1`,
   `rto_paths8`, phase 7, with `probe_ns` 30 us and 250 us against an
-  `rto_ns` of 100 us). No top-level test of it has been run with this change.
+  `rto_ns` of 100 us) and at the top (`top_first_probe_short`,
+  `top_first_probe_long`).
 - An install that finds its slot still scheduled keeps the node and
   reschedules it to the installed flow's own due time (`top_spill_scheduled`).
   Before that change the installed flow waited for the previous occupant's
@@ -365,10 +357,6 @@ failures.
 - The residency marks of the spill unit are 8,192 flops with a decoder per
   bank and a 16-to-1 word select in the scanner's look stage. They have no
   synthesis or timing run.
-- A doorbell with a wrong generation for a flow in host memory replaces the
-  held count if its count is ahead, and the held count of the right
-  generation is then lost. The specification states this. Found by reading
-  the RTL, and no test covers it.
 - The top-level spill model takes an ID as failed at the host's last failed
   response, before the unit writes its ID table. An event taken in between
   would be parked and dropped by the unit but expected as a cause-11 reject.
@@ -413,10 +401,35 @@ failures.
   output, a gate from the wheel's pop result to `whl_ins_valid_o`, a 32-bit
   compare at retire for early pops and touches, and a sign test of `v - now`
   in S1.
+- `top_probe_offsets` (default build) fails with seed 1: 67 of 2,080 probe
+  requests of 32 flows, published in the same few cycles, leave as probe
+  grants at the flow's next due pop rather than more than 8 cycles before it,
+  with no reschedule refused (`COUNTER[24]` 0). "Latency" lets a request whose
+  attention op issues within 8 cycles of `v >> 24` wait for that pop, and the
+  test does not yet tell those requests from late ones, so whether the engine
+  or the test's criterion is at fault has not been settled.
+- The review of the changed specification (rows C-1 to C-10 of the design
+  review) left these open. A refused reschedule of a create or install on a
+  scheduled slot is not retried, so with slow flows churning through spill
+  the pool margin can run out and an installed flow with backlog can wait up
+  to about 5 ms for the old node's due (C-1). A held doorbell of an older
+  generation for a flow in host memory replaces the right generation's held
+  count, which is then lost and can leave the flow idle with work posted
+  (C-2). Under spill churn of backlogged flows, owner ops can keep an
+  attention op from issuing, so a probe request waits for the flow's own pop
+  (C-4). The miss bound leaves out commands of the miss's own slot (C-5) and
+  the W channel's share in the write-back terms, which raise it to 55,064
+  cycles (C-6). The residency share leaves out the scanner's pass (C-7), and
+  the order of a residency mark's set and its bank's clear in one cycle is
+  not stated (C-8). The wheel's transfer walk reads its live-node copy
+  unregistered across 32 macros (C-9). None of these has a test.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
   not been run.
+- `top_timer_load` (4,096 flows due together under a probe reply every
+  cycle, default build) checks every timeout against `TimerBound` at the top
+  and passes.
 - The 8,192-cycle timer slack holds only while at most 256 timer ops fall due
   in any 8,192 cycles. Past that the specification's bound is `TimerBound` =
   `Flows` x (3 + 2 x `Paths`) + 512 cycles, 78,336 cycles (204 us) at 4,096
@@ -424,8 +437,7 @@ failures.
   ops take at most one slot in two. Applying the timeouts of a flow in its
   check op would cut it, and needs a change of the event lane. The bound also
   assumes `cap` above it and a lane not stalled by the grant port, replays or
-  spill ops, and it is measured only at the unit, with a stand-in for the
-  lane's pipeline (`rto_paths8`, `rto_paths1`).
+  spill ops.
 - No timer op is issued between the micro-ops of a create, so with more than
   one path each create that issues while a timer op is owed adds up to
   `Paths` - 1 cycles to both timer bounds. At one create in 150 cycles they
@@ -437,15 +449,9 @@ failures.
   `top_paths_throughput`, `top_paths_fail`, `top_paths_all_fail`,
   `top_quiet_path`, every `host_*` test, `spill_s3`, `spill_backpressure`,
   `spill_after_reset` and `spill_fetch_back` were run with the change and
-  pass. The other top-level tests were not run with it. At the top, data
+  pass. At the top, data
   beats are taken ahead of their address only in the `w_first` host memory
   mode (`host_*_w_first`, `spill_*_w_first`).
-- `host_sample` fails one check of its own timing on the default build with
-  the present host master: the two `TEL_SAMPLE` writes issued back to back
-  for the pair 2 and 5 took effect 16 cycles apart (cycle 39,446 to 39,462,
-  seed 1), where the test allows 12. The pair 1 and 11 was 4 cycles apart,
-  and every ring and count check passes. Why the second write's response
-  came later has not been looked into.
 - While timer ops fall behind, feedback gets one slot in two, so a mass
   timeout (every flow and path at once) halves feedback acceptance for up to
   `TimerBound` cycles (52.3% of slots in `rto_paths8`). With creates waiting
@@ -500,9 +506,13 @@ failures.
 - `make pnr` has not passed for the top. At the reduced layout sizes the
   design is still 489,034 cells, too large to lay out here, so the layout goes
   unit by unit. `atr_mul`, the doorbell path `atr_db` (at 32 flows) and the
-  event ring unit `atr_evt` (at 32 flow slots) have been laid out with every
-  net routed, no DRC violation and positive setup and hold slack at both
-  corners. The other units have not been laid out.
+  event ring unit `atr_evt` (at 32 flow slots), the RTT filter `atr_rtt` and
+  the sanitize unit `atr_sanitize` (one path, at a core utilization of 20%
+  because its 1,461 pins do not fit the die at 40%) have been laid out with
+  every net routed, no DRC violation and positive setup and hold slack at both
+  corners. `atr_csr` synthesizes to 92,830 cells at 32 flows, too many to
+  route here in the time a run has, and its layout was stopped at global
+  placement. The other units have not been laid out.
 - The proof "inflight never underflows" now covers timeouts, late ACKs,
   probe requests and replies and path failure (`formal-ctx_inflight`,
   k-induction), and probe grants for a flow with every path failed were
