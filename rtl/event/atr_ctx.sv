@@ -137,10 +137,10 @@ module atr_ctx
   image_t                   ma_img_q;
   logic      [PosWidth-1:0] ma_granted_q;
   logic      [ TsWidth-1:0] ma_start_q;
-  granted_t                 ma_gr_q        [Paths];
+  granted_t                 ma_gr_q       [Paths];
   profile_t                 ma_profile_q;
   stage_t                   mb_q;
-  granted_t                 mb_gr_q        [Paths];
+  granted_t                 mb_gr_q       [Paths];
   image_t                   mb_img_q;
   verdict_t                 mb_verdict_q;
   profile_t                 mb_profile_q;
@@ -150,8 +150,8 @@ module atr_ctx
   profile_t                 cc_profile_q;
   ccu_kind_e                cc_kind_q;
   logic                     cc_ecn_seen_q;
-  stage_t                   sb_q           [Depth];
-  image_t                   sb_img_q       [Depth];
+  stage_t                   sb_q          [Depth];
+  image_t                   sb_img_q      [Depth];
   verdict_t                 pub_verdict;
   ccu_kind_e                pub_kind;
 
@@ -253,7 +253,11 @@ module atr_ctx
     end
   end
 
-  assign order_hold = same_flow(rd_q, iss, FlowSlotWidth) && rd_q.op.is_cmd && profile_from_row(iss);
+  assign order_hold = same_flow(
+      rd_q, iss, FlowSlotWidth
+  ) && rd_q.op.is_cmd && profile_from_row(
+      iss
+  );
 
   atr_ctx_issue #(
       .FlowSpaceLog2(FlowSpaceLog2),
@@ -298,18 +302,18 @@ module atr_ctx
   end
 
   // ROW MATCHES
-  logic                 iss_flow_busy;
-  logic                 iss_path_busy;
-  logic                 pub_flow;
-  logic                 pub_path;
+  logic                                iss_flow_busy;
+  logic                                iss_path_busy;
+  logic                                pub_flow;
+  logic                                pub_path;
   logic [   Groups-1:0][Positions-1:0] rd_flow_sel;
-  logic [Positions-1:0] rd_path_sel;
-  logic [Positions-1:0] rd_prof_sel;
+  logic [Positions-1:0]                rd_path_sel;
+  logic [Positions-1:0]                rd_prof_sel;
   logic [   Groups-1:0][Positions-1:0] m1_flow_sel;
-  logic [Positions-1:0] m1_path_sel;
-  logic [Positions-1:0] m2_path_sel;
-  logic                 cc_pub_flow;
-  logic                 cc_pub_path;
+  logic [Positions-1:0]                m1_path_sel;
+  logic [Positions-1:0]                m2_path_sel;
+  logic                                cc_pub_flow;
+  logic                                cc_pub_path;
 
   atr_ctx_track #(
       .SlotWidth(FlowSlotWidth),
@@ -352,22 +356,23 @@ module atr_ctx
   // An install waits at issue until no op of its slot is in flight, so no older row can be
   // forwarded into or refreshed over the restored rows. Its later micro-ops only meet earlier
   // ones, which carry the same flow row.
-  flow_row_t inst_flow;
-  path_row_t inst_path;
-  granted_t  inst_granted[Paths];
-  logic      rd_install;
+  flow_row_t                   inst_flow;
+  path_row_t                   inst_path;
+  granted_t                    inst_granted                        [Paths];
+  logic                        rd_install;
 
-  logic                   fence;
+  logic                        fence;
   // verilator lint_off UNUSEDSIGNAL
-  logic [FlowIdWidth-1:0] fence_flow;  // the fence is by slot
+  logic      [FlowIdWidth-1:0] fence_flow;  // the fence is by slot
   // verilator lint_on UNUSEDSIGNAL
-  logic                   fence_hold;
+  logic                        fence_hold;
 
-  assign fence_hold = iss.valid && iss.ctx && (iss.op.spill == SpillNone) && fence &&
-      (slot_of(iss) == fence_flow[FlowSlotWidth-1:0]);
+  assign fence_hold = iss.valid && iss.ctx && (iss.op.spill == SpillNone) && fence && (slot_of(
+      iss
+  ) == fence_flow[FlowSlotWidth-1:0]);
   assign install_hold = (iss.valid && (iss.op.spill == SpillInstall) && (iss.op.path == '0) &&
                          (iss_flow_busy || pub_flow)) || fence_hold;
-  assign rd_install   = rd_q.valid && (rd_q.op.spill == SpillInstall);
+  assign rd_install = rd_q.valid && (rd_q.op.spill == SpillInstall);
 
   if (SpillEn) begin : gen_spill
     atr_ctx_spill #(
@@ -426,12 +431,12 @@ module atr_ctx
   end
 
   // READ STAGE
-  image_t    merged;
-  granted_t  rd_gr  [Paths];
-  granted_t  rd_own;
-  profile_t  rd_profile;
-  logic      flow_write;
-  logic      path_write;
+  image_t   merged;
+  granted_t rd_gr      [Paths];
+  granted_t rd_own;
+  profile_t rd_profile;
+  logic     flow_write;
+  logic     path_write;
 
   atr_ctx_read #(
       .Flows     (Flows),
@@ -569,14 +574,28 @@ module atr_ctx
       ma_gr_q <= rd_install ? inst_granted : rd_gr;
       mb_gr_q <= ma_gr_q;
       ma_profile_q <= rd_profile;
-      mb_img_q.flow <= same_flow(pub, ma_q, FlowSlotWidth) ? flow_late(m1_flow_fit, pub_img.flow) : m1_flow_fit;
-      mb_img_q.path <= same_path(pub, ma_q, FlowSlotWidth) ? path_rtt_late(
+      mb_img_q.flow <= same_flow(
+          pub, ma_q, FlowSlotWidth
+      ) ? flow_late(
+          m1_flow_fit, pub_img.flow
+      ) : m1_flow_fit;
+      mb_img_q.path <= same_path(
+          pub, ma_q, FlowSlotWidth
+      ) ? path_rtt_late(
           m1_path_out, pub_img.path
       ) : m1_path_out;
       mb_verdict_q <= m1_verdict;
       mb_profile_q <= ma_profile_q;
-      cc_img_q.flow <= same_flow(pub, mb_q, FlowSlotWidth) ? flow_late(m2_img.flow, pub_img.flow) : m2_img.flow;
-      cc_img_q.path <= same_path(pub, mb_q, FlowSlotWidth) ? path_late(m2_img.path, pub_img.path) : m2_img.path;
+      cc_img_q.flow <= same_flow(
+          pub, mb_q, FlowSlotWidth
+      ) ? flow_late(
+          m2_img.flow, pub_img.flow
+      ) : m2_img.flow;
+      cc_img_q.path <= same_path(
+          pub, mb_q, FlowSlotWidth
+      ) ? path_late(
+          m2_img.path, pub_img.path
+      ) : m2_img.path;
       cc_verdict_q <= m2_verdict;
       cc_profile_q <= mb_profile_q;
       cc_kind_q <= m2_kind;

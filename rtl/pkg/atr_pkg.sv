@@ -64,24 +64,24 @@ package atr_pkg;
   } fb_kind_e;
 
   typedef struct packed {
-    logic [TsWidth-1:0]     ts_echo;  // [127:96] echoed send time, ns
-    logic [PosWidth-1:0]    pos;  // [95:64] path byte position acknowledged or lost
-    logic [SeqWidth-1:0]    seq;  // [63:48] per-flow event sequence
-    logic [15:0]            aux;  // [47:32] lost bytes of a NACK
-    logic [GenWidth-1:0]    gen;  // [31:24]
-    logic [FlowIdWidth-1:0] flow;  // [23:8]
-    logic [PathWidth-1:0]   path;  // [7:5]
-    logic                   ecn;  // [4]
-    logic                   retx;  // [3]
-    logic [2:0]             kind;  // [2:0] fb_kind_e, other codes malformed
+    logic [TsWidth-1:0]           ts_echo;  // [127:96] echoed send time, ns
+    logic [PosWidth-1:0]          pos;      // [95:64] path byte position acknowledged or lost
+    logic [SeqWidth-1:0]          seq;      // [63:48] per-flow event sequence
+    logic [15:0]                  aux;      // [47:32] lost bytes of a NACK
+    logic [GenWidth-1:0]          gen;      // [31:24]
+    logic [FlowIdWidth-1:0] flow;           // [23:8]
+    logic [PathWidth-1:0]         path;     // [7:5]
+    logic                         ecn;      // [4]
+    logic                         retx;     // [3]
+    logic [2:0]                   kind;     // [2:0] fb_kind_e, other codes malformed
   } fb_desc_t;
 
   // DOORBELL DESCRIPTOR (64 bits)
   typedef struct packed {
-    logic [7:0]             reserved;  // [63:56] ignored
-    logic [GenWidth-1:0]    gen;  // [55:48]
-    logic [FlowIdWidth-1:0] flow;  // [47:32]
-    logic [PosWidth-1:0]    count;  // [31:0] absolute producer byte count
+    logic [7:0]                   reserved;  // [63:56] ignored
+    logic [GenWidth-1:0]          gen;       // [55:48]
+    logic [FlowIdWidth-1:0] flow;            // [47:32]
+    logic [PosWidth-1:0]          count;     // [31:0] absolute producer byte count
   } db_desc_t;
 
   // A producer count is ahead of another when their difference modulo 2^32 is positive as a
@@ -94,12 +94,12 @@ package atr_pkg;
 
   // GRANT DESCRIPTOR (64 bits)
   typedef struct packed {
-    logic [BudgetWidth-1:0]  budget;  // [63:44] bytes, 0 for a probe
-    logic [EntropyWidth-1:0] entropy;  // [43:28]
-    logic                    probe;  // [27]
-    logic [PathWidth-1:0]    path;  // [26:24]
-    logic [GenWidth-1:0]     gen;  // [23:16]
-    logic [FlowIdWidth-1:0]  flow;  // [15:0]
+    logic [BudgetWidth-1:0]       budget;   // [63:44] bytes, 0 for a probe
+    logic [EntropyWidth-1:0]      entropy;  // [43:28]
+    logic                         probe;    // [27]
+    logic [PathWidth-1:0]         path;     // [26:24]
+    logic [GenWidth-1:0]          gen;      // [23:16]
+    logic [FlowIdWidth-1:0] flow;           // [15:0]
   } grant_desc_t;
 
   // REJECT CAUSES, IN PRIORITY ORDER
@@ -152,32 +152,32 @@ package atr_pkg;
 
   // PROFILES
   typedef struct packed {
-    logic                   valid;
-    logic [3:0]             mtu_log2;  // 8..13
-    logic [4:0]             quantum_log2;  // 8..16
-    logic [2:0]             srtt_shift;  // 1..7
-    logic [2:0]             clamp_shift;  // 0..7
-    logic [3:0]             alpha_shift;  // 1..15
-    logic [15:0]            ai;  // 1/256 packet per epoch
-    logic [7:0]             beta;  // UQ0.8
-    logic [RttWidth-1:0]    target_ns;
-    logic [CwndWidth-1:0]   wnd_init;
-    logic [CwndWidth-1:0]   wnd_floor;
-    logic [CwndWidth-1:0]   wnd_ceil;
-    logic [RttWidth-1:0]    init_rtt_ns;
-    logic [RateWidth-1:0]   rate_min;
-    logic [RateWidth-1:0]   rate_max;
-    logic [31:0]            min_window_ns;
-    logic [23:0]            burst_cycles;
-    logic [TokenWidth-1:0]  tb_depth;  // 0 disables the event-rate limit
-    logic [4:0]             tb_shift;  // one token per 2^tb_shift ns
-    logic [31:0]            rto_ns;  // 0 disables timeouts
-    logic [31:0]            probe_ns;  // 0 means rto_ns
+    logic                  valid;
+    logic [3:0]            mtu_log2;       // 8..13
+    logic [4:0]            quantum_log2;   // 8..16
+    logic [2:0]            srtt_shift;     // 1..7
+    logic [2:0]            clamp_shift;    // 0..7
+    logic [3:0]            alpha_shift;    // 1..15
+    logic [15:0]           ai;             // 1/256 packet per epoch
+    logic [7:0]            beta;           // UQ0.8
+    logic [RttWidth-1:0]   target_ns;
+    logic [CwndWidth-1:0]  wnd_init;
+    logic [CwndWidth-1:0]  wnd_floor;
+    logic [CwndWidth-1:0]  wnd_ceil;
+    logic [RttWidth-1:0]   init_rtt_ns;
+    logic [RateWidth-1:0]  rate_min;
+    logic [RateWidth-1:0]  rate_max;
+    logic [31:0]           min_window_ns;
+    logic [23:0]           burst_cycles;
+    logic [TokenWidth-1:0] tb_depth;       // 0 disables the event-rate limit
+    logic [4:0]            tb_shift;       // one token per 2^tb_shift ns
+    logic [31:0]           rto_ns;         // 0 disables timeouts
+    logic [31:0]           probe_ns;       // 0 means rto_ns
   } profile_t;
 
   // GLOBAL CONFIGURATION
   typedef struct packed {
-    logic [31:0]                             clock_scale;  // UQ8.24 cycles per ns
+    logic [31:0]                             clock_scale;    // UQ8.24 cycles per ns
     logic [RttWidth-1:0]                     max_rtt_ns;
     logic [SeqWidth-1:0]                     seq_ahead;
     logic [NumClasses-1:0][QuantumWidth-1:0] class_quantum;
@@ -200,14 +200,14 @@ package atr_pkg;
   } cpl_status_e;
 
   typedef struct packed {
-    cmd_op_e                             op;
-    logic [FlowIdWidth-1:0]              flow;
-    logic [GenWidth-1:0]                 gen;
-    logic [ProfileWidth-1:0]             profile;
-    logic [ClassWidth-1:0]               class_id;
-    logic [3:0]                          npaths;  // 1..MaxPaths
-    logic [TagWidth-1:0]                 tag;
-    logic [EntropyWidth-1:0]             entropy;
+    cmd_op_e                              op;
+    logic [FlowIdWidth-1:0] flow;
+    logic [GenWidth-1:0]                  gen;
+    logic [ProfileWidth-1:0]              profile;
+    logic [ClassWidth-1:0]                class_id;
+    logic [3:0]                           npaths;    // 1..MaxPaths
+    logic [TagWidth-1:0]                  tag;
+    logic [EntropyWidth-1:0]              entropy;
     logic [MaxPaths-1:0][WeightWidth-1:0] weight;
   } cmd_t;
 
@@ -218,10 +218,10 @@ package atr_pkg;
   } cmd_pass_t;
 
   typedef struct packed {
-    cpl_status_e             status;
-    cmd_op_e                 op;
-    logic [TagWidth-1:0]     tag;
-    logic [FlowIdWidth-1:0]  flow;
+    cpl_status_e                  status;
+    cmd_op_e                      op;
+    logic [TagWidth-1:0]          tag;
+    logic [FlowIdWidth-1:0] flow;
   } cpl_t;
 
   // BAD_ARG of a command, for the spill unit's check and the event lane's
@@ -234,23 +234,23 @@ package atr_pkg;
 
   // PUBLISHED TABLES (event lane writes, grant lane reads)
   typedef struct packed {
-    logic [GapWidth-1:0]                  gap;  // cycles per byte
+    logic [GapWidth-1:0]                  gap;       // cycles per byte
     logic [MaxPaths-1:0]                  eligible;
     logic [MaxPaths-1:0][WeightWidth-1:0] weight;
-    logic [MaxPaths-1:0][ScoreWidth-1:0]  score;  // path unit, 0 without it
+    logic [MaxPaths-1:0][ScoreWidth-1:0]  score;     // path unit, 0 without it
   } param_flow_t;
 
   typedef struct packed {
-    logic [PosWidth-1:0]     completed;  // C
-    logic [PosWidth-1:0]     window;  // bytes
-    logic [EntropyWidth-1:0] entropy;
-    logic                    probing;  // path unit: a probe may be requested
+    logic [PosWidth-1:0]      completed;  // C
+    logic [PosWidth-1:0]      window;     // bytes
+    logic [EntropyWidth-1:0]  entropy;
+    logic                     probing;    // path unit: a probe may be requested
     logic [ProbeSeqWidth-1:0] probe_seq;  // probe requests, modulo 4
   } param_path_t;
 
   // grant lane writes, event lane reads
   typedef struct packed {
-    logic [PosWidth-1:0] granted;  // G
+    logic [PosWidth-1:0] granted;   // G
     logic [TsWidth-1:0]  start_ns;  // time of the last grant that found the path empty
   } granted_t;
 
@@ -264,9 +264,9 @@ package atr_pkg;
 
   // PATH HEALTH (path unit)
   typedef enum logic [1:0] {
-    HealthActive = 2'd0,
+    HealthActive  = 2'd0,
     HealthSuspect = 2'd1,
-    HealthFailed = 2'd2,
+    HealthFailed  = 2'd2,
     HealthProbing = 2'd3
   } health_e;
 
@@ -283,14 +283,14 @@ package atr_pkg;
   } record_e;
 
   typedef struct packed {
-    record_e                kind;
+    record_e                      kind;
     logic [FlowIdWidth-1:0] flow;
-    logic [GenWidth-1:0]    gen;
-    logic [PathWidth-1:0]   path;
-    logic [31:0]            word4;
-    logic [31:0]            word5;
-    logic [31:0]            word6;
-    logic [31:0]            word7;
+    logic [GenWidth-1:0]          gen;
+    logic [PathWidth-1:0]         path;
+    logic [31:0]                  word4;
+    logic [31:0]                  word5;
+    logic [31:0]                  word6;
+    logic [31:0]                  word7;
   } note_t;
 
   // TELEMETRY TAP (event lane to atr_tel): one accepted event and its state after it
@@ -340,21 +340,21 @@ package atr_pkg;
 
   typedef struct packed {
     logic [InvMantWidth-1:0] mant;  // UQ0.16 of 1/x normalized to [0.5, 1)
-    logic [InvExpWidth-1:0]  exp;  // 1/x = mant * 2^-16 * 2^-exp
+    logic [InvExpWidth-1:0]  exp;   // 1/x = mant * 2^-16 * 2^-exp
   } inv_t;
 
   typedef struct packed {
     ccu_kind_e                          kind;
-    logic [FlowIdWidth-1:0]             flow;  // slot index in the low bits
+    logic [FlowIdWidth-1:0] flow;                     // slot index in the low bits
     logic [PathWidth-1:0]               path;
     logic [3:0]                         npaths;
-    logic [SrttWidth-1:0]               srtt;  // after this op
-    logic [RttWidth-1:0]                rtt_min;  // after this op
-    logic [AlphaWidth-1:0]              alpha;  // after this op
-    logic                               ecn_seen;  // marks since the last epoch
-    logic [CwndWidth-1:0]               cwnd;  // merged value from the read stage
-    inv_t                               inv_srtt;  // merged value from the read stage
-    logic [MaxPaths-1:0][RateWidth-1:0] rate;  // merged per-path rates of the flow row
+    logic [SrttWidth-1:0]               srtt;         // after this op
+    logic [RttWidth-1:0]                rtt_min;      // after this op
+    logic [AlphaWidth-1:0]              alpha;        // after this op
+    logic                               ecn_seen;     // marks since the last epoch
+    logic [CwndWidth-1:0]               cwnd;         // merged value from the read stage
+    inv_t                               inv_srtt;     // merged value from the read stage
+    logic [MaxPaths-1:0][RateWidth-1:0] rate;         // merged per-path rates of the flow row
     logic [MaxPaths-1:0]                eligible;
     profile_t                           profile;
     logic [31:0]                        clock_scale;
@@ -366,7 +366,7 @@ package atr_pkg;
     logic [MaxPaths-1:0][RateWidth-1:0] rate;
     logic [RateWidth-1:0]               flow_rate;  // clamped sum
     logic [GapWidth-1:0]                gap;
-    logic [PosWidth-1:0]                window;  // bytes
+    logic [PosWidth-1:0]                window;     // bytes
   } ccu_out_t;
 
   // REGISTER MAP (byte addresses)
