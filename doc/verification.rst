@@ -1164,10 +1164,11 @@ stops after 400 failed checks.
        a miss waited 141,599 cycles for its read
    * - ``spill_traffic_small``
      - ``spill_traffic`` on 16,384 IDs with 10,000 rounds
-     - fails (seed 1, known issues): the drain ends, but 2,113 flows are on
-       chip with backlog, an open window and nothing in flight, and flows 6,
-       10, 23 and 29 (12,288 to 16,384 bytes each) have had no grant in the
-       run. 180,206 other checks pass
+     - pass (seed 1): no flow is left on chip with backlog after the drain,
+       188,970 checks. 27,606 events and 25,155 grants, hit rate 93.08%,
+       worst miss to read done 2,958 cycles (bound 53,264). Without the
+       install order (the grant lane's install after the event lane's PARAM
+       writes) 2,172 flows were left on chip blocked, with no attention bit
    * - ``spill_fetch_back``
      - review R2-1 and S8
      - pass: flow 5 written back at cycle 33,292, its read done at 41,233

@@ -264,16 +264,7 @@ failures.
   10,125 flows), so the drain's limit has no derived bound behind it. Why
   10,125 flows are recorded when the rounds end, and how many were recorded
   before residency, was not measured. The smaller copy
-  `spill_traffic_small` (16,384 IDs, 10,000 rounds) drains within 100,000
-  cycles and then finds 2,113 flows on chip with backlog, an open window and
-  nothing in flight (flow 6 holds 12,288 bytes and a window of 256 packets
-  and has had no grant in the run). The drain ends there only because
-  nothing wakes these flows. A flow fetched in for a held doorbell may
-  install without attention or without its held count. Neither has been
-  traced in the RTL.
-- `spill_traffic_small` fails its check that no flow is left on chip with
-  backlog, an open window and nothing in flight after the drain (2,113
-  flows, seed 1, see above).
+  `spill_traffic_small` (16,384 IDs, 10,000 rounds) drains and passes.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
