@@ -272,13 +272,19 @@ failures.
   10,125 flows), so the drain's limit has no derived bound behind it. Why
   10,125 flows are recorded when the rounds end, and how many were recorded
   before residency, was not measured. The smaller copy
-  `spill_traffic_small` (16,384 IDs, 10,000 rounds) drains within 100,000
-  cycles and then finds 2,113 flows on chip with backlog, an open window and
-  nothing in flight (flow 6 holds 12,288 bytes and a window of 256 packets
-  and has had no grant in the run). The drain ends there only because
-  nothing wakes these flows. A flow fetched in for a held doorbell may
-  install without attention or without its held count. Neither has been
-  traced in the RTL.
+  `spill_traffic_small` (16,384 IDs, 10,000 rounds) drains and passes,
+  with the check that no flow is left on chip with backlog, an open window
+  and nothing in flight. Run with the same testbench on the design before
+  the spill install order, it left 2,172 such flows blocked with their
+  attention bit clear. The grant lane's install then did not wait for the
+  event lane's publish and could block the flow on the previous occupant's
+  windows, which fits, but no single flow was traced there.
+- An evict that reaches the doorbell path goes ahead of doorbells still in
+  its input skid buffer, and the spill unit waits only for its own output
+  queue before issuing the evict. A doorbell passed for an on-chip flow just
+  before its evict could then be rejected as not live and its count lost.
+  Found by reading the RTL. It has not been shown to happen, and no test
+  covers it.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
