@@ -1154,15 +1154,14 @@ stops after 400 failed checks.
        with backlog, an open window and nothing in flight. ``+DRAIN_TRACE``
        prints the model's backlog, the recorded count and the scanner every
        50,000 cycles of the drain
-     - fails on the drain, which has still seen a grant within 20,000 cycles
-       after 1,000,000 cycles (seed 1, known issues); every other check
-       passes (815,579), ``SPILL_STATUS`` reads 0 and the counters match.
-       Hit rate 89.94%, miss to read address 655 cycles mean, miss to the
-       last read beat 895 mean and 2,300 at most over 29,688 misses checked
-       against 53,264, read latency at the port 240 mean, feedback accepted
-       on 13.97% of offered cycles over 3,050,120 cycles including the drain,
-       20 flows churned. Before installs and evicts were picked in rotation
-       a miss waited 141,599 cycles for its read
+     - pass (seed 1, 833,686 checks, ``SPILL_STATUS`` 0 after the drain). Hit
+       rate 91.14%, miss to read address 1,114 cycles mean and 3,058 at most,
+       miss to the last read beat 1,351 mean and 3,436 at most over 29,828
+       misses checked against 53,264, feedback accepted on 11.26% of offered
+       cycles over 3,168,789 cycles including the drain. With the residency
+       change alone, before the install order, the drain did not end within
+       1,000,000 cycles. Before installs and evicts were picked in rotation a
+       miss waited 141,599 cycles for its read
    * - ``spill_traffic_small``
      - ``spill_traffic`` on 16,384 IDs with 10,000 rounds
      - pass (seed 1): no flow is left on chip with backlog after the drain,

@@ -187,7 +187,7 @@ the target says otherwise.
 | steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% above | `top_badfb` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,996 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 100.00% and grants on 97.87% of the 100,000 cycles | `host_stall` |
-| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 97,221 events and 87,244 grants match the model, hit rate 89.94%; the drain check fails (known issues) | `spill_traffic` |
+| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 110,111 events and 100,072 grants match the model, hit rate 91.14%, no flow left with work after the drain | `spill_traffic` |
 | evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 81,920 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 7,975 | `spill_fetch_back` |
 | 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 81,920 cycles | 64,745 cycles at most, 32,425 mean | `spill_fetch_back_many` |
 | two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share at least 11.18%, then 2.79% | 7,792 and 7,798 cycles at least, smallest share 49.38% and 6.79% | `spill_residency` |
@@ -249,29 +249,23 @@ failures.
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
   carried with each event.
-- In `spill_traffic` (use case 5, spill part) feedback is accepted on 14.0%
-  of offered cycles, with 10.1% of events missing and about 900 cycles from
-  a miss to its read data, which is what 16 fetch entries allow. Use case 5
-  gives no acceptance figure for spill. The worst miss took 2,300 cycles to
-  its read (29,688 misses checked, bound 53,264). It took 141,355 before the
-  spill sequencer picked installs and evicts in rotation, when a fixed
-  priority by fetch entry number held a high entry off behind low ones.
-- `spill_traffic` fails since fetch-backs respect residency: its drain, which
-  waits until no grant has been seen for 20,000 cycles, has not ended after
-  1,000,000 cycles (seed 1). Every model check of the run passes, and
-  `SPILL_STATUS` reads 0 after it. With `+DRAIN_TRACE` (seed 1) the drain
-  starts at cycle 4,785,270 with 10,125 flows recorded, no fetch-back entry in
-  use and 11,892 flows holding 149 MB of backlog in the model. Every 50,000
-  cycles the scanner then takes about 470 recorded flows (about 106 cycles a
-  flow, with ACK misses competing) and 1,300 grants follow, nearly all for the
-  flows it has just fetched back. `SPILL_RECORDED` reaches 0 only at the
-  drain's limit (cycle 5,785,270), with 213 grants in its last 50,000
-  cycles and 4,080 flows still holding 53 MB of backlog that nothing
-  fetches or wakes. The specification promises a
-  pass of 72 cycles a flow only with no miss competing (729,000 cycles for
-  10,125 flows), so the drain's limit has no derived bound behind it. Why
-  10,125 flows are recorded when the rounds end, and how many were recorded
-  before residency, was not measured. The smaller copy
+- In `spill_traffic` (use case 5, spill part) feedback is accepted on 11.3%
+  of offered cycles, with 8.9% of events missing and about 1,350 cycles from
+  a miss to its last read beat on average, which is what 16 fetch entries
+  allow. Use case 5 gives no acceptance figure for spill. A miss once took
+  141,355 cycles to its read, before the spill sequencer picked installs and
+  evicts in rotation, when a fixed priority by fetch entry number held a high
+  entry off behind low ones.
+- `spill_traffic` passes on the merged design (seed 1): 833,686 checks,
+  110,111 events and 100,072 grants against the model, hit rate 91.14%, the
+  worst miss 3,436 cycles to its read over 29,828 misses (bound 53,264), and
+  feedback accepted on 11.26% of offered cycles over 3,168,789 cycles with
+  the drain. On the residency change alone, before the install order was
+  merged, its drain did not end within 1,000,000 cycles: 10,125 flows were
+  recorded when it started, and the scanner took about one per 106 cycles
+  with misses competing. The specification bounds a fetch-back only with no
+  miss competing, so the drain's limit still has no derived bound behind it.
+  The smaller copy
   `spill_traffic_small` (16,384 IDs, 10,000 rounds) drains and passes,
   with the check that no flow is left on chip with backlog, an open window
   and nothing in flight. Run with the same testbench on the design before
