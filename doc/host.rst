@@ -340,10 +340,40 @@ job (``cmd_turn_q``).
   changes nothing. A destroy of a failed ID makes it absent and completes with
   ``SpillCmdOffChip``, whatever its generation.
 
-The sequencer is ``atr_spill_ctl``. The fetch entries with their reads and
-the fetch buffer are ``atr_spill_fetch``, the park lists and their engine
-``atr_spill_park``, the write-back buffer ``atr_spill_wb`` and the bitmap
-with its scanner ``atr_spill_scan``.
+The unit is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``atr_spill``
+     - init sweep, counters, error count, and the wiring of the others
+   * - ``atr_spill_regs``
+     - ``SPILL_*`` registers
+   * - ``atr_spill_tables``
+     - ID state and residency tables (one read copy each for the event
+       stream, the doorbell stream and the sequencer), and the generation and
+       write-back count of each slot
+   * - ``atr_spill_ev``
+     - event lookup stage and event output queue
+   * - ``atr_spill_db``
+     - doorbell lookup stage and doorbell output queue
+   * - ``atr_spill_alloc``
+     - fetch entry allocation, slot blocking by a command or an unsettled
+       write-back, and the order of bitmap updates
+   * - ``atr_spill_fetch``
+     - fetch entries, their reads and the fetch buffer
+   * - ``atr_spill_park``
+     - park lists and the engine that replays or drops them
+   * - ``atr_spill_wb``
+     - write-back buffer
+   * - ``atr_spill_scan``
+     - record bitmap, scanner and residency marks
+   * - ``atr_spill_pick``
+     - the sequencer's job pick and the command's turn and reservation
+   * - ``atr_spill_ctl``
+     - the sequencer, its table writes and the install stream
 
 Write-backs and reads
 ~~~~~~~~~~~~~~~~~~~~~

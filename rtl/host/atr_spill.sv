@@ -85,12 +85,8 @@ module atr_spill
     output logic [NumCounters-1:0] cnt_inc_o
 );
 
-  localparam int unsigned IdRows = 1 << IdRowWidth;
-  localparam int unsigned ResWidth = $bits(spill_res_t);
   localparam int unsigned FetchCountWidth = FetchIdxWidth + 1;
   localparam int unsigned FetchBufAddrWidth = FetchIdxWidth + BeatIdxWidth;
-  localparam int unsigned OutDepth = 2;
-  localparam int unsigned OutCountWidth = 2;
   localparam int unsigned ErrorPendingWidth = 2;
   localparam logic [BeatIdxWidth-1:0] LastBeat = BeatIdxWidth'(RecordBeats - 1);
 
@@ -128,68 +124,30 @@ module atr_spill
   logic [                   WbIdxWidth:0] wb_used;
   logic [             ParkCountWidth-1:0] park_used;
   logic [                  FlowIdWidth:0] recorded;
-  logic                                   base_locked;
   logic [              AxilDataWidth-1:0] error_reg;
   logic [                  FlowIdWidth:0] live_count;
-  logic                                   write_base_lo;
-  logic                                   write_base_hi;
-  logic                                   write_retry;
 
-  assign base_locked = (live_count != '0) || (fetch_used != '0) || (wb_used != '0);
-  assign write_base_lo = (reg_write_addr_i == RegSpillBaseLo) && !base_locked;
-  assign write_base_hi = (reg_write_addr_i == RegSpillBaseHi) && !base_locked;
-  assign write_retry = (reg_write_addr_i == RegSpillRetry);
-  assign reg_write_hit_o = write_base_lo || write_base_hi || write_retry;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      base_q  <= '0;
-      retry_q <= SpillRetryReset;
-    end else if (reg_write_i) begin
-      if (write_base_lo) begin
-        base_q[31:RecordOffsetBits] <= reg_wdata_i[31:RecordOffsetBits];
-      end
-      if (write_base_hi) begin
-        base_q[AxiAddrWidth-1:32] <= reg_wdata_i;
-      end
-      if (write_retry) begin
-        retry_q <= reg_wdata_i[RetryWidth-1:0];
-      end
-    end
-  end
-
-  always_comb begin
-    reg_read_hit_o = 1'b1;
-    reg_rdata_o    = '0;
-    case (reg_read_addr_i)
-      RegSpillBaseLo: reg_rdata_o = {base_q[31:RecordOffsetBits], RecordOffsetBits'(0)};
-      RegSpillBaseHi: reg_rdata_o = base_q[AxiAddrWidth-1:32];
-      RegSpillRetry: reg_rdata_o = AxilDataWidth'(retry_q);
-      RegSpillStatus: begin
-        reg_rdata_o[4:0]   = fetch_used;
-        reg_rdata_o[11:8]  = wb_used;
-        reg_rdata_o[24:16] = park_used;
-      end
-      RegSpillRecorded: reg_rdata_o = AxilDataWidth'(recorded);
-      RegSpillError: reg_rdata_o = error_reg;
-      default: reg_read_hit_o = 1'b0;
-    endcase
-  end
+  atr_spill_regs u_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .reg_write_i     (reg_write_i),
+      .reg_write_addr_i(reg_write_addr_i),
+      .reg_wdata_i     (reg_wdata_i),
+      .reg_write_hit_o (reg_write_hit_o),
+      .reg_read_addr_i (reg_read_addr_i),
+      .reg_read_hit_o  (reg_read_hit_o),
+      .reg_rdata_o     (reg_rdata_o),
+      .base_o          (base_q),
+      .retry_o         (retry_q),
+      .fetch_used_i    (fetch_used),
+      .wb_used_i       (wb_used),
+      .park_used_i     (park_used),
+      .recorded_i      (recorded),
+      .error_i         (error_reg),
+      .live_i          (live_count)
+  );
 
   // ID STATE AND RESIDENCY TABLES
-  // Each stream and the control sequencer read their own copy, and every copy takes the
-  // same writes. Only the sweep and the control sequencer write them.
-  logic                         id_we;
-  logic       [ IdRowWidth-1:0] id_waddr_q;
-  logic       [  IdRowBits-1:0] id_wdata;
-  logic                         res_we;
-  logic       [  SlotWidth-1:0] res_waddr_q;
-  spill_res_t                   res_wdata;
-  logic                         ctl_id_we;
-  logic       [  IdRowBits-1:0] ctl_id_wdata;
-  logic                         ctl_res_we;
-  spill_res_t                   ctl_res_wdata;
-
   logic                         ev_take;
   logic                         db_take;
   logic                         ctl_read;
@@ -200,144 +158,61 @@ module atr_spill
   spill_res_t                   db_res_rdata;
   spill_res_t                   ctl_res_rdata;
   logic       [FlowIdWidth-1:0] job_flow;
+  logic                         ctl_id_we;
+  logic       [  IdRowBits-1:0] ctl_id_wdata;
+  logic                         ctl_res_we;
+  spill_res_t                   ctl_res_wdata;
+  logic       [  SlotWidth-1:0] res_waddr;
+  logic                         wbc_we;
+  logic       [           31:0] wbc_wdata;
+  logic       [           31:0] wbc_rdata;
+  logic       [   GenWidth-1:0] gen_wdata;
+  logic       [   GenWidth-1:0] gen_rdata;
+  logic       [FlowIdWidth-1:0] ev_flow;
+  logic       [FlowIdWidth-1:0] db_flow;
 
-  assign id_we     = sweep_q || ctl_id_we;
-  assign id_wdata  = ctl_id_wdata;
-  assign res_we    = sweep_q || ctl_res_we;
-  assign res_wdata = ctl_res_wdata;
-
-  // Each write address bit drives the macros of three copies, so it comes straight from a
-  // register. The sequencer writes two cycles after it picks a job at the earliest, and the
-  // register has taken the job's flow by then.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      id_waddr_q  <= '0;
-      res_waddr_q <= '0;
-    end else if (sweep_q) begin
-      id_waddr_q  <= IdRowWidth'(sweep_index_q + 1'b1);
-      res_waddr_q <= sweep_index_q + 1'b1;
-    end else begin
-      id_waddr_q  <= id_row(job_flow);
-      res_waddr_q <= slot_of(job_flow);
-    end
-  end
-
-  atr_sram_1r1w #(
-      .DEPTH      (IdRows),
-      .WIDTH      (IdRowBits),
-      .WRITE_FIRST(1'b1)
-  ) u_id_ev (
-      .clk_i  (clk_i),
-      .re_i   (ev_take),
-      .raddr_i(id_row(ev_i.desc.flow)),
-      .rdata_o(ev_id_rdata),
-      .we_i   (id_we),
-      .waddr_i(id_waddr_q),
-      .wdata_i(id_wdata)
+  atr_spill_tables u_tables (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sweep_i        (sweep_q),
+      .sweep_index_i  (sweep_index_q),
+      .ev_re_i        (ev_take),
+      .ev_flow_i      (ev_i.desc.flow),
+      .ev_id_rdata_o  (ev_id_rdata),
+      .ev_res_rdata_o (ev_res_rdata),
+      .db_re_i        (db_take),
+      .db_flow_i      (db_i.flow),
+      .db_id_rdata_o  (db_id_rdata),
+      .db_res_rdata_o (db_res_rdata),
+      .ctl_re_i       (ctl_read),
+      .job_flow_i     (job_flow),
+      .ctl_id_rdata_o (ctl_id_rdata),
+      .ctl_res_rdata_o(ctl_res_rdata),
+      .wbc_rdata_o    (wbc_rdata),
+      .gen_rdata_o    (gen_rdata),
+      .id_we_i        (ctl_id_we),
+      .id_wdata_i     (ctl_id_wdata),
+      .res_we_i       (ctl_res_we),
+      .res_wdata_i    (ctl_res_wdata),
+      .wbc_we_i       (wbc_we),
+      .wbc_wdata_i    (wbc_wdata),
+      .gen_wdata_i    (gen_wdata),
+      .res_waddr_o    (res_waddr)
   );
 
-  atr_sram_1r1w #(
-      .DEPTH      (IdRows),
-      .WIDTH      (IdRowBits),
-      .WRITE_FIRST(1'b1)
-  ) u_id_db (
-      .clk_i  (clk_i),
-      .re_i   (db_take),
-      .raddr_i(id_row(db_i.flow)),
-      .rdata_o(db_id_rdata),
-      .we_i   (id_we),
-      .waddr_i(id_waddr_q),
-      .wdata_i(id_wdata)
-  );
-
-  atr_sram_1r1w #(
-      .DEPTH      (IdRows),
-      .WIDTH      (IdRowBits),
-      .WRITE_FIRST(1'b1)
-  ) u_id_ctl (
-      .clk_i  (clk_i),
-      .re_i   (ctl_read),
-      .raddr_i(id_row(job_flow)),
-      .rdata_o(ctl_id_rdata),
-      .we_i   (id_we),
-      .waddr_i(id_waddr_q),
-      .wdata_i(id_wdata)
-  );
-
-  atr_sram_1r1w #(
-      .DEPTH      (SpillSlots),
-      .WIDTH      (ResWidth),
-      .WRITE_FIRST(1'b1)
-  ) u_res_ev (
-      .clk_i  (clk_i),
-      .re_i   (ev_take),
-      .raddr_i(slot_of(ev_i.desc.flow)),
-      .rdata_o(ev_res_rdata),
-      .we_i   (res_we),
-      .waddr_i(res_waddr_q),
-      .wdata_i(res_wdata)
-  );
-
-  atr_sram_1r1w #(
-      .DEPTH      (SpillSlots),
-      .WIDTH      (ResWidth),
-      .WRITE_FIRST(1'b1)
-  ) u_res_db (
-      .clk_i  (clk_i),
-      .re_i   (db_take),
-      .raddr_i(slot_of(db_i.flow)),
-      .rdata_o(db_res_rdata),
-      .we_i   (res_we),
-      .waddr_i(res_waddr_q),
-      .wdata_i(res_wdata)
-  );
-
-  atr_sram_1r1w #(
-      .DEPTH      (SpillSlots),
-      .WIDTH      (ResWidth),
-      .WRITE_FIRST(1'b1)
-  ) u_res_ctl (
-      .clk_i  (clk_i),
-      .re_i   (ctl_read),
-      .raddr_i(slot_of(job_flow)),
-      .rdata_o(ctl_res_rdata),
-      .we_i   (res_we),
-      .waddr_i(res_waddr_q),
-      .wdata_i(res_wdata)
-  );
-
-  // generation and write-backs since create of the flow in each slot
-  logic                wbc_we;
-  logic [        31:0] wbc_wdata;
-  logic [        31:0] wbc_rdata;
-  logic [GenWidth-1:0] gen_wdata;
-  logic [GenWidth-1:0] gen_rdata;
-
-  atr_sram_1r1w #(
-      .DEPTH(SpillSlots),
-      .WIDTH(GenWidth + 32)
-  ) u_writebacks (
-      .clk_i  (clk_i),
-      .re_i   (ctl_read),
-      .raddr_i(slot_of(job_flow)),
-      .rdata_o({gen_rdata, wbc_rdata}),
-      .we_i   (wbc_we),
-      .waddr_i(slot_of(job_flow)),
-      .wdata_i({gen_wdata, wbc_wdata})
-  );
 
   // FETCH ENTRIES
   logic         [              FetchEntries-1:0] fe_valid;
-  fetch_phase_e                                  fe_phase     [  FetchEntries];
-  logic         [               FlowIdWidth-1:0] fe_flow      [  FetchEntries];
+  fetch_phase_e                                  fe_phase        [  FetchEntries];
+  logic         [               FlowIdWidth-1:0] fe_flow         [  FetchEntries];
   logic         [              FetchEntries-1:0] fe_held;
-  logic         [                  PosWidth-1:0] fe_count     [  FetchEntries];
-  logic         [                  GenWidth-1:0] fe_gen       [  FetchEntries];
-  logic         [              FetchEntries-1:0] fe_in_phase  [             9];
+  logic         [                  PosWidth-1:0] fe_count        [  FetchEntries];
+  logic         [                  GenWidth-1:0] fe_gen          [  FetchEntries];
+  logic         [              FetchEntries-1:0] fe_in_phase     [             9];
   logic         [           FetchCountWidth-1:0] back_used;
   logic         [            SpillWbEntries-1:0] wb_busy;
   logic         [            SpillWbEntries-1:0] wb_unsettled;
-  logic         [               FlowIdWidth-1:0] wb_flow      [SpillWbEntries];
+  logic         [               FlowIdWidth-1:0] wb_flow         [SpillWbEntries];
   logic                                          free_any;
   logic         [             FetchIdxWidth-1:0] free_index;
   logic                                          rd_error;
@@ -345,320 +220,162 @@ module atr_spill
   logic         [FetchIdxWidth+BeatIdxWidth-1:0] fbuf_raddr;
   logic         [              AxiDataWidth-1:0] fbuf_rdata;
 
-  // A flow whose evicted rows or bitmap bit are still to come takes no fetch entry, so the
-  // bit is never set after the entry has cleared it.
-  function automatic logic unsettled(logic [FlowIdWidth-1:0] flow,
-                                     logic [SpillWbEntries-1:0] pending,
-                                     logic [FlowIdWidth-1:0] flows[SpillWbEntries]);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned w = 0; w < SpillWbEntries; w++) begin
-      hit |= pending[w] && flows[w] == flow;
-    end
-    return hit;
-  endfunction
-
   // ALLOCATION
-  // One fetch entry is taken per cycle: a command first, then the event stream, doorbells and
-  // the scanner. A pending command keeps other takes off its slot, and a command that found
-  // no free entry keeps the next one for itself.
-  logic                   alloc_ev_req;
-  logic                   alloc_db_req;
-  logic                   alloc_ctl_req;
-  logic                   alloc_scan_req;
-  logic                   alloc_ev;
-  logic                   alloc_db;
-  logic                   alloc_ctl;
-  logic                   alloc_scan;
-  logic                   alloc;
-  logic [FlowIdWidth-1:0] alloc_flow;
-  logic                   ctl_cmd_active;
-  logic [  SlotWidth-1:0] cmd_slot;
-  logic                   ev_slot_blocked;
-  logic                   db_slot_blocked;
-  logic                   scan_slot_blocked;
-  logic [FlowIdWidth-1:0] ev_flow;
-  logic [FlowIdWidth-1:0] db_flow;
-  logic [FlowIdWidth-1:0] scan_flow;
-  logic                   scan_cand;
-  logic                   ctl_clear_req;
-  logic                   ctl_reserve;
+  logic                                          alloc_ev_req;
+  logic                                          alloc_db_req;
+  logic                                          alloc_ctl_req;
+  logic                                          alloc_ev;
+  logic                                          alloc_db;
+  logic                                          alloc_ctl;
+  logic                                          alloc_scan;
+  logic                                          alloc;
+  logic         [               FlowIdWidth-1:0] alloc_flow;
+  logic                                          ctl_cmd_active;
+  logic         [                 SlotWidth-1:0] cmd_slot;
+  logic                                          ev_slot_blocked;
+  logic                                          db_slot_blocked;
+  logic         [               FlowIdWidth-1:0] scan_flow;
+  logic                                          scan_cand;
+  logic                                          scan_skip;
+  logic                                          ctl_clear_req;
+  logic                                          ctl_clear_grant;
+  logic                                          ctl_reserve;
+  logic                                          scan_op_valid;
+  logic                                          scan_op_set;
+  logic         [               FlowIdWidth-1:0] scan_op_flow;
+  logic                                          wb_set_valid;
+  logic                                          wb_set_ready;
+  logic         [               FlowIdWidth-1:0] wb_set_flow;
 
-
-  assign ev_slot_blocked = (ctl_cmd_active && slot_of(
-      ev_flow
-  ) == cmd_slot) || unsettled(
-      ev_flow, wb_unsettled, wb_flow
+  atr_spill_alloc u_alloc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fe_valid_i       (fe_valid),
+      .fe_flow_i        (fe_flow),
+      .free_any_i       (free_any),
+      .back_used_i      (back_used),
+      .wb_unsettled_i   (wb_unsettled),
+      .wb_flow_i        (wb_flow),
+      .ev_req_i         (alloc_ev_req),
+      .ev_flow_i        (ev_flow),
+      .ev_blocked_o     (ev_slot_blocked),
+      .ev_grant_o       (alloc_ev),
+      .db_req_i         (alloc_db_req),
+      .db_flow_i        (db_flow),
+      .db_blocked_o     (db_slot_blocked),
+      .db_grant_o       (alloc_db),
+      .ctl_req_i        (alloc_ctl_req),
+      .job_flow_i       (job_flow),
+      .ctl_reserve_i    (ctl_reserve),
+      .cmd_active_i     (ctl_cmd_active),
+      .cmd_slot_i       (cmd_slot),
+      .ctl_grant_o      (alloc_ctl),
+      .scan_cand_i      (scan_cand),
+      .scan_flow_i      (scan_flow),
+      .scan_grant_o     (alloc_scan),
+      .scan_skip_o      (scan_skip),
+      .alloc_o          (alloc),
+      .alloc_flow_o     (alloc_flow),
+      .wb_set_valid_i   (wb_set_valid),
+      .wb_set_ready_o   (wb_set_ready),
+      .wb_set_flow_i    (wb_set_flow),
+      .ctl_clear_req_i  (ctl_clear_req),
+      .ctl_clear_grant_o(ctl_clear_grant),
+      .op_valid_o       (scan_op_valid),
+      .op_set_o         (scan_op_set),
+      .op_flow_o        (scan_op_flow)
   );
-  assign db_slot_blocked = (ctl_cmd_active && slot_of(
-      db_flow
-  ) == cmd_slot) || unsettled(
-      db_flow, wb_unsettled, wb_flow
-  );
-  assign scan_slot_blocked = (ctl_cmd_active && slot_of(
-      scan_flow
-  ) == cmd_slot) || unsettled(
-      scan_flow, wb_unsettled, wb_flow
-  );
-
-  assign alloc_ctl = alloc_ctl_req && free_any;
-  assign alloc_ev = alloc_ev_req && free_any && !alloc_ctl_req && !ctl_reserve;
-  assign alloc_db = alloc_db_req && free_any && !alloc_ctl_req && !ctl_reserve && !alloc_ev_req;
-  assign alloc_scan = alloc_scan_req && free_any && !alloc_ctl_req && !ctl_reserve &&
-                      !alloc_ev_req && !alloc_db_req && !ctl_clear_req;
-  assign alloc = alloc_ev || alloc_db || alloc_ctl || alloc_scan;
-  always_comb begin
-    alloc_flow = scan_flow;
-    if (alloc_ev) begin
-      alloc_flow = ev_flow;
-    end else if (alloc_db) begin
-      alloc_flow = db_flow;
-    end else if (alloc_ctl) begin
-      alloc_flow = job_flow;
-    end
-  end
 
   // EVENT LOOKUP
-  // Stage B holds the beat with its ID state and residency. Both are patched by the table
-  // write of the current cycle, so a decision never uses a value older than that write.
-  logic           evb_valid_q;
-  logic           evb_fresh_q;
-  spill_event_t   evb_item_q;
-  id_state_e      evb_state_q;
-  spill_res_t     evb_res_q;
-  id_state_e      evb_state;
-  spill_res_t     evb_res;
-  fe_match_t      evb_match;
-  logic           evb_pass;
-  spill_ev_kind_e evb_kind;
-  logic           evb_park;
-  logic           evb_need_alloc;
-  logic           evb_stall;
-  logic           evb_done;
-  logic           park_free;
-  logic           ev_out_room;
-  logic           hold_streams;
-  logic           replay_valid;
-  spill_event_t   replay_item;
+  logic                                  evb_park;
+  logic         [     FetchIdxWidth-1:0] evb_entry;
+  logic                                  evb_hit;
+  spill_event_t                          evb_item;
+  logic                                  evb_held;
+  logic                                  park_free;
+  logic                                  hold_streams;
+  logic                                  replay_valid;
+  spill_event_t                          replay_item;
+  logic                                  replay_take;
+  logic         [SpillOutCountWidth-1:0] ev_out_count;
 
-  assign ev_flow = evb_item_q.desc.flow;
-
-  always_comb begin
-    evb_state = evb_fresh_q ? id_field(ev_id_rdata, ev_flow) : evb_state_q;
-    evb_res   = evb_fresh_q ? ev_res_rdata : evb_res_q;
-    if (ctl_id_we && id_row(job_flow) == id_row(ev_flow)) begin
-      evb_state = id_field(ctl_id_wdata, ev_flow);
-    end
-    if (ctl_res_we && slot_of(job_flow) == slot_of(ev_flow)) begin
-      evb_res = ctl_res_wdata;
-    end
-  end
-
-  assign evb_match = fe_match(ev_flow, fe_valid, fe_flow);
-
-  always_comb begin
-    evb_pass       = 1'b0;
-    evb_kind       = EvNew;
-    evb_park       = 1'b0;
-    evb_need_alloc = 1'b0;
-    evb_stall      = 1'b0;
-    if (!evb_valid_q) begin
-      evb_stall = 1'b0;
-    end else if (evb_item_q.early_reject) begin
-      evb_pass = 1'b1;
-    end else if (evb_state == IdAbsent) begin
-      evb_pass = 1'b1;
-      evb_kind = EvAbsent;
-    end else if (evb_state == IdFailed) begin
-      evb_pass = 1'b1;
-      evb_kind = EvFailed;
-    end else if (evb_match.id_hit) begin
-      evb_park  = park_free;
-      evb_stall = !park_free;
-    end else if (evb_res.resident && evb_res.tag == tag_of(ev_flow)) begin
-      evb_pass = 1'b1;
-    end else if (evb_match.slot_other || ev_slot_blocked || !park_free) begin
-      evb_stall = 1'b1;
-    end else begin
-      evb_need_alloc = 1'b1;
-      evb_park       = alloc_ev;
-      evb_stall      = !alloc_ev;
-    end
-  end
-
-  assign alloc_ev_req = evb_valid_q && evb_need_alloc;
-  assign evb_done = evb_valid_q && (evb_pass ? (ev_out_room && !replay_valid) : evb_park);
-  assign ev_ready_o = init_done_q && (!evb_valid_q || evb_done);
-  assign ev_take = ev_valid_i && ev_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evb_valid_q <= 1'b0;
-      evb_fresh_q <= 1'b0;
-      evb_item_q  <= '0;
-      evb_state_q <= IdAbsent;
-      evb_res_q   <= '0;
-    end else begin
-      evb_state_q <= evb_state;
-      evb_res_q   <= evb_res;
-      evb_fresh_q <= ev_take;
-      if (ev_take) begin
-        evb_valid_q <= 1'b1;
-        evb_item_q  <= ev_i;
-      end else if (evb_done) begin
-        evb_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // EVENT OUTPUT
-  // Replays go first. Nothing enters while an evict waits for the output to drain. An event
-  // that finds the queue empty goes to the lane in the same cycle, so a hit leaves one cycle
-  // after its beat, and the queue keeps it only while the lane is not ready.
-  logic                              ev_push;
-  logic                              ev_in_ready;
-  logic          [OutCountWidth-1:0] ev_out_count;
-  spill_ev_out_t                     ev_push_data;
-  logic                              replay_take;
-  logic                              ev_queue_valid;
-  spill_ev_out_t                     ev_queue_data;
-  logic                              ev_bypass;
-
-  assign ev_out_room = ev_in_ready && !hold_streams;
-  assign replay_take = replay_valid && ev_out_room;
-  assign ev_push = replay_take || (evb_done && evb_pass);
-  assign ev_bypass = ev_push && !ev_queue_valid && ev_out_ready_i;
-  always_comb begin
-    ev_push_data.kind = evb_kind;
-    ev_push_data.item = evb_item_q;
-    if (replay_take) begin
-      ev_push_data.kind = EvReplay;
-      ev_push_data.item = replay_item;
-    end
-  end
-
-  atr_fifo #(
-      .DEPTH(OutDepth),
-      .WIDTH($bits(spill_ev_out_t))
-  ) u_ev_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ev_push && !ev_bypass),
-      .in_ready_o (ev_in_ready),
-      .in_data_i  (ev_push_data),
-      .out_valid_o(ev_queue_valid),
-      .out_ready_i(ev_out_ready_i),
-      .out_data_o (ev_queue_data),
-      .count_o    (ev_out_count)
+  atr_spill_ev u_ev (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_done_i   (init_done_q),
+      .ev_valid_i    (ev_valid_i),
+      .ev_ready_o    (ev_ready_o),
+      .ev_i          (ev_i),
+      .ev_out_valid_o(ev_out_valid_o),
+      .ev_out_ready_i(ev_out_ready_i),
+      .ev_out_o      (ev_out_o),
+      .take_o        (ev_take),
+      .flow_o        (ev_flow),
+      .id_rdata_i    (ev_id_rdata),
+      .res_rdata_i   (ev_res_rdata),
+      .job_flow_i    (job_flow),
+      .id_we_i       (ctl_id_we),
+      .id_wdata_i    (ctl_id_wdata),
+      .res_we_i      (ctl_res_we),
+      .res_wdata_i   (ctl_res_wdata),
+      .fe_valid_i    (fe_valid),
+      .fe_flow_i     (fe_flow),
+      .slot_blocked_i(ev_slot_blocked),
+      .alloc_req_o   (alloc_ev_req),
+      .alloc_i       (alloc_ev),
+      .park_free_i   (park_free),
+      .park_o        (evb_park),
+      .park_entry_o  (evb_entry),
+      .park_hit_o    (evb_hit),
+      .item_o        (evb_item),
+      .replay_valid_i(replay_valid),
+      .replay_item_i (replay_item),
+      .replay_take_o (replay_take),
+      .hold_i        (hold_streams),
+      .out_count_o   (ev_out_count),
+      .held_o        (evb_held)
   );
 
-  assign ev_out_valid_o = ev_queue_valid || ev_push;
-  assign ev_out_o       = ev_queue_valid ? ev_queue_data : ev_push_data;
-
   // DOORBELL LOOKUP
-  logic       dbb_valid_q;
-  logic       dbb_fresh_q;
-  db_desc_t   dbb_item_q;
-  id_state_e  dbb_state_q;
-  spill_res_t dbb_res_q;
-  id_state_e  dbb_state;
-  spill_res_t dbb_res;
-  fe_match_t  dbb_match;
-  logic       dbb_pass;
-  logic       dbb_not_live;
-  logic       dbb_merge;
-  logic       dbb_need_alloc;
-  logic       dbb_stall;
-  logic       dbb_done;
-  logic       db_out_room;
+  logic                          dbb_merge;
+  logic [     FetchIdxWidth-1:0] dbb_entry;
+  logic [          PosWidth-1:0] dbb_count;
+  logic [          GenWidth-1:0] dbb_gen;
+  logic                          dbb_held;
+  logic [SpillOutCountWidth-1:0] db_out_count;
 
-  assign db_flow = dbb_item_q.flow;
-
-  always_comb begin
-    dbb_state = dbb_fresh_q ? id_field(db_id_rdata, db_flow) : dbb_state_q;
-    dbb_res   = dbb_fresh_q ? db_res_rdata : dbb_res_q;
-    if (ctl_id_we && id_row(job_flow) == id_row(db_flow)) begin
-      dbb_state = id_field(ctl_id_wdata, db_flow);
-    end
-    if (ctl_res_we && slot_of(job_flow) == slot_of(db_flow)) begin
-      dbb_res = ctl_res_wdata;
-    end
-  end
-
-  assign dbb_match = fe_match(db_flow, fe_valid, fe_flow);
-
-  always_comb begin
-    dbb_pass       = 1'b0;
-    dbb_not_live   = 1'b0;
-    dbb_merge      = 1'b0;
-    dbb_need_alloc = 1'b0;
-    dbb_stall      = 1'b0;
-    if (!dbb_valid_q) begin
-      dbb_stall = 1'b0;
-    end else if (dbb_state != IdLive) begin
-      dbb_pass     = 1'b1;
-      dbb_not_live = 1'b1;
-    end else if (dbb_match.id_hit) begin
-      if (fe_phase[dbb_match.id_index] == FeInstall) begin
-        dbb_stall = 1'b1;
-      end else if (fe_phase[dbb_match.id_index] == FeReplay) begin
-        dbb_pass = 1'b1;
-      end else begin
-        dbb_merge = 1'b1;
-      end
-    end else if (dbb_res.resident && dbb_res.tag == tag_of(db_flow)) begin
-      dbb_pass = 1'b1;
-    end else if (dbb_match.slot_other || db_slot_blocked) begin
-      dbb_stall = 1'b1;
-    end else begin
-      dbb_need_alloc = 1'b1;
-      dbb_stall      = !alloc_db;
-    end
-  end
-
-  assign alloc_db_req = dbb_valid_q && dbb_need_alloc;
-  assign dbb_done = dbb_valid_q && (dbb_pass ? db_out_room : (dbb_merge || alloc_db));
-  assign db_ready_o = init_done_q && (!dbb_valid_q || dbb_done);
-  assign db_take = db_valid_i && db_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dbb_valid_q <= 1'b0;
-      dbb_fresh_q <= 1'b0;
-      dbb_item_q  <= '0;
-      dbb_state_q <= IdAbsent;
-      dbb_res_q   <= '0;
-    end else begin
-      dbb_state_q <= dbb_state;
-      dbb_res_q   <= dbb_res;
-      dbb_fresh_q <= db_take;
-      if (db_take) begin
-        dbb_valid_q <= 1'b1;
-        dbb_item_q  <= db_i;
-      end else if (dbb_done) begin
-        dbb_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  logic                     db_in_ready;
-  logic [OutCountWidth-1:0] db_out_count;
-
-  assign db_out_room = db_in_ready && !hold_streams;
-
-  atr_fifo #(
-      .DEPTH(OutDepth),
-      .WIDTH($bits(spill_db_out_t))
-  ) u_db_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (dbb_done && dbb_pass),
-      .in_ready_o (db_in_ready),
-      .in_data_i  ({dbb_not_live, dbb_item_q}),
-      .out_valid_o(db_out_valid_o),
-      .out_ready_i(db_out_ready_i),
-      .out_data_o (db_out_o),
-      .count_o    (db_out_count)
+  atr_spill_db u_db (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_done_i   (init_done_q),
+      .db_valid_i    (db_valid_i),
+      .db_ready_o    (db_ready_o),
+      .db_i          (db_i),
+      .db_out_valid_o(db_out_valid_o),
+      .db_out_ready_i(db_out_ready_i),
+      .db_out_o      (db_out_o),
+      .take_o        (db_take),
+      .flow_o        (db_flow),
+      .id_rdata_i    (db_id_rdata),
+      .res_rdata_i   (db_res_rdata),
+      .job_flow_i    (job_flow),
+      .id_we_i       (ctl_id_we),
+      .id_wdata_i    (ctl_id_wdata),
+      .res_we_i      (ctl_res_we),
+      .res_wdata_i   (ctl_res_wdata),
+      .fe_valid_i    (fe_valid),
+      .fe_phase_i    (fe_phase),
+      .fe_flow_i     (fe_flow),
+      .slot_blocked_i(db_slot_blocked),
+      .alloc_req_o   (alloc_db_req),
+      .alloc_i       (alloc_db),
+      .merge_o       (dbb_merge),
+      .merge_entry_o (dbb_entry),
+      .count_o       (dbb_count),
+      .gen_o         (dbb_gen),
+      .hold_i        (hold_streams),
+      .out_count_o   (db_out_count),
+      .held_o        (dbb_held)
   );
 
   // PARKED EVENTS
@@ -675,8 +392,8 @@ module atr_spill
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .append_valid_i    (evb_park),
-      .append_entry_i    (evb_match.id_hit ? evb_match.id_index : free_index),
-      .append_item_i     (evb_item_q),
+      .append_entry_i    (evb_hit ? evb_entry : free_index),
+      .append_item_i     (evb_item),
       .free_any_o        (park_free),
       .serve_start_i     (serve_start),
       .serve_entry_i     (serve_entry),
@@ -706,45 +423,6 @@ module atr_spill
   assign attn_slot_o  = slot_of(fe_flow[serve_done_entry]);
 
   // RECORD BITMAP AND SCANNER
-  logic                        scan_op_valid;
-  logic                        scan_op_set;
-  logic      [FlowIdWidth-1:0] scan_op_flow;
-  logic                        wb_set_valid;
-  logic                        wb_set_ready;
-  logic      [FlowIdWidth-1:0] wb_set_flow;
-  logic                        ctl_clear_grant;
-  logic                        scan_take;
-  logic                        scan_skip;
-  fe_match_t                   scan_match;
-
-  // Takes clear their flow's bit first, then evicted flows with work set theirs.
-  always_comb begin
-    scan_op_valid   = 1'b1;
-    scan_op_set     = 1'b0;
-    scan_op_flow    = alloc_flow;
-    wb_set_ready    = 1'b0;
-    ctl_clear_grant = 1'b0;
-    if (alloc) begin
-      scan_op_valid = 1'b1;
-    end else if (wb_set_valid) begin
-      scan_op_set  = 1'b1;
-      scan_op_flow = wb_set_flow;
-      wb_set_ready = 1'b1;
-    end else if (ctl_clear_req) begin
-      scan_op_flow    = job_flow;
-      ctl_clear_grant = 1'b1;
-    end else begin
-      scan_op_valid = 1'b0;
-    end
-  end
-
-  assign scan_match = fe_match(scan_flow, fe_valid, fe_flow);
-  assign alloc_scan_req = scan_cand && (back_used < FetchCountWidth'(FetchBackMax)) &&
-                          !scan_match.id_hit && !scan_match.slot_other && !scan_slot_blocked;
-  assign scan_take = alloc_scan;
-  assign scan_skip = scan_cand && !alloc && !wb_set_valid && !ctl_clear_req &&
-                     (scan_match.id_hit || scan_match.slot_other);
-
   atr_spill_scan u_scan (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -756,12 +434,12 @@ module atr_spill
       .op_flow_i    (scan_op_flow),
       .cand_valid_o (scan_cand),
       .cand_flow_o  (scan_flow),
-      .cand_take_i  (scan_take),
+      .cand_take_i  (alloc_scan),
       .cand_skip_i  (scan_skip),
       .scan_enable_i(back_used < FetchCountWidth'(FetchBackMax)),
       .res_valid_i  (ctl_res_we),
       .res_set_i    (ctl_res_wdata.resident),
-      .res_slot_i   (res_waddr_q),
+      .res_slot_i   (res_waddr),
       .recorded_o   (recorded)
   );
 
@@ -886,12 +564,12 @@ module atr_spill
       .alloc_flow_i   (alloc_flow),
       .alloc_back_i   (alloc_scan),
       .alloc_held_i   (alloc_db),
-      .alloc_count_i  (dbb_item_q.count),
-      .alloc_gen_i    (alloc_db ? dbb_item_q.gen : alloc_ev ? evb_item_q.desc.gen : '0),
-      .merge_i        (dbb_valid_q && dbb_merge),
-      .merge_index_i  (dbb_match.id_index),
-      .merge_count_i  (dbb_item_q.count),
-      .merge_gen_i    (dbb_item_q.gen),
+      .alloc_count_i  (dbb_count),
+      .alloc_gen_i    (alloc_db ? dbb_gen : alloc_ev ? evb_item.desc.gen : '0),
+      .merge_i        (dbb_merge),
+      .merge_index_i  (dbb_entry),
+      .merge_count_i  (dbb_count),
+      .merge_gen_i    (dbb_gen),
       .wb_busy_i      (wb_busy),
       .wb_flow_i      (wb_flow),
       .evicted_i      (fe_evicted),
@@ -984,28 +662,12 @@ module atr_spill
     cnt_inc_o[CntHostError]   = error_count;
     cnt_inc_o[CntFlowFailed]  = ctl_failed;
     cnt_inc_o[CntParkDropped] = park_drop;
-    cnt_inc_o[CntFbHeld]      = evb_valid_q && evb_stall;
-    cnt_inc_o[CntDbHeld]      = dbb_valid_q && dbb_stall;
+    cnt_inc_o[CntFbHeld]      = evb_held;
+    cnt_inc_o[CntDbHeld]      = dbb_held;
   end
 
-  logic unused_match;
-  assign unused_match = ^scan_match.id_index;
-
   // CHECKS
-  `ATR_ASSERT(SweepWriteData_A, sweep_q |-> ctl_id_wdata == '0 && ctl_res_wdata == '0)
-  `ATR_ASSERT(SweepWriteAddr_A,
-              sweep_q |-> id_waddr_q == IdRowWidth'(sweep_index_q) && res_waddr_q == sweep_index_q)
-  `ATR_ASSERT(IdWriteAddr_A, ctl_id_we |-> id_waddr_q == id_row(job_flow))
-  `ATR_ASSERT(ResWriteAddr_A, ctl_res_we |-> res_waddr_q == slot_of(job_flow))
   `ATR_ASSERT(NoStreamInSweep_A, !init_done_q |-> !ev_ready_o && !db_ready_o)
   `ATR_ASSERT(NoMasterInSweep_A, !init_done_q |-> !rd_req_valid_o && !wr_req_valid_o)
-  `ATR_ASSERT(OneAllocPerCycle_A, $onehot0({alloc_ev, alloc_db, alloc_ctl, alloc_scan}))
-  `ATR_ASSERT(AllocNewId_A, alloc |-> !fe_match(alloc_flow, fe_valid, fe_flow).id_hit)
-  `ATR_ASSERT(AllocFreeSlot_A, alloc |-> !fe_match(alloc_flow, fe_valid, fe_flow).slot_other)
-  `ATR_ASSERT(BackBound_A, back_used <= FetchCountWidth'(FetchBackMax))
-  `ATR_ASSERT(EvOutNoOverflow_A, ev_push |-> ev_in_ready)
-  `ATR_ASSERT(EvHeld_A, ev_out_valid_o && !ev_out_ready_i |=> ev_out_valid_o && $stable(ev_out_o))
-  `ATR_ASSERT(ParkedBelongToFetch_A, evb_park |-> evb_match.id_hit || alloc_ev)
-  `ATR_ASSERT(DrainHoldsOutputs_A, hold_streams |-> !(evb_done && evb_pass) && !replay_take)
 
 endmodule

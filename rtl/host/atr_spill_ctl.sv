@@ -147,78 +147,52 @@ module atr_spill_ctl
 
   logic                           evict_done;
 
-  logic                           fail_found;
+  logic                           pick_wb_fail;
+  logic                           pick_fetch_fail;
   logic       [FetchIdxWidth-1:0] fail_index;
-  logic                           install_found;
+  logic                           pick_install;
   logic       [FetchIdxWidth-1:0] install_index;
-  logic                           evict_found;
+  logic                           pick_evict;
   logic       [FetchIdxWidth-1:0] evict_index;
-  logic                           cmd_wb_busy;
-  logic                           cmd_wb_unsettled;
+  logic                           pick_cmd;
   logic                           cmd_clear;
-  fe_match_t                      cmd_match;
+  logic                           cmd_reserve;
   logic                           fail_note;
   fe_match_t                      cancel_match;
 
-  atr_ffs #(
-      .WIDTH(FetchEntries)
-  ) u_fail_pick (
-      .bits_i (fe_fail_i),
-      .any_o  (fail_found),
-      .index_o(fail_index)
+  // JOB PICK
+  // Failures go first, and a command that can go takes every other job.
+  atr_spill_pick u_pick (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .idle_i           ((ctl_q == CtlIdle) && init_done_i),
+      .fetch_i          (ctl_q == CtlFetch),
+      .done_i           (ctl_q == CtlDone),
+      .fetch_grant_i    (fetch_grant_i),
+      .fe_valid_i       (fe_valid_i),
+      .fe_flow_i        (fe_flow_i),
+      .fe_fail_i        (fe_fail_i),
+      .fe_ready_i       (fe_ready_i),
+      .fe_evict_i       (fe_evict_i),
+      .wb_busy_i        (wb_busy_i),
+      .wb_unsettled_i   (wb_unsettled_i),
+      .wb_flow_i        (wb_flow_i),
+      .wb_free_any_i    (wb_free_any_i),
+      .wb_fail_valid_i  (wb_fail_valid_i),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_op_i         (cmd_i.op),
+      .cmd_flow_i       (cmd_i.flow),
+      .pick_wb_fail_o   (pick_wb_fail),
+      .pick_fetch_fail_o(pick_fetch_fail),
+      .fail_index_o     (fail_index),
+      .pick_install_o   (pick_install),
+      .install_index_o  (install_index),
+      .pick_evict_o     (pick_evict),
+      .evict_index_o    (evict_index),
+      .pick_cmd_o       (pick_cmd),
+      .cmd_clear_o      (cmd_clear),
+      .reserve_o        (cmd_reserve)
   );
-
-  // Installs and evicts each rotate over the fetch entries, so no entry waits behind a
-  // stream of others of lower index.
-  logic pick_wb_fail;
-  logic pick_fetch_fail;
-  logic pick_install;
-  logic pick_evict;
-  logic pick_cmd;
-  logic cmd_turn_q;  // an install or evict has gone since the waiting command's last job
-  logic cmd_reserve_q;  // the next free fetch entry is kept for the command
-  logic [FetchEntries-1:0] unused_install_grant;
-  logic [FetchEntries-1:0] unused_evict_grant;
-
-  atr_rr_arb #(
-      .N(FetchEntries)
-  ) u_install_pick (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (fe_ready_i),
-      .ready_i    (pick_install),
-      .valid_o    (install_found),
-      .grant_o    (unused_install_grant),
-      .grant_idx_o(install_index)
-  );
-
-  atr_rr_arb #(
-      .N(FetchEntries)
-  ) u_evict_pick (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (fe_evict_i),
-      .ready_i    (pick_evict),
-      .valid_o    (evict_found),
-      .grant_o    (unused_evict_grant),
-      .grant_idx_o(evict_index)
-  );
-
-  always_comb begin
-    cmd_wb_busy      = 1'b0;
-    cmd_wb_unsettled = 1'b0;
-    for (int unsigned w = 0; w < SpillWbEntries; w++) begin
-      cmd_wb_busy |= wb_busy_i[w] && (wb_flow_i[w] == cmd_i.flow);
-      cmd_wb_unsettled |= wb_unsettled_i[w] && (wb_flow_i[w] == cmd_i.flow);
-    end
-  end
-
-  // A create needs its slot and its ID free of fetches and write-backs, a destroy or modify
-  // needs its slot free of fetches and its ID's evicted rows and bitmap bit settled.
-  assign cmd_match = fe_match(cmd_i.flow, fe_valid_i, fe_flow_i);
-  assign cmd_clear = (cmd_i.op == CmdCreate) ?
-      (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_busy && wb_free_any_i) :
-      (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_unsettled);
 
   assign job_state = id_field(job_row_q, job_flow_q);
   assign occupant = {job_res_q.tag, slot_of(job_flow_q)};
@@ -244,41 +218,6 @@ module atr_spill_ctl
     note_o.gen   = job_gen_q;
     note_o.word4 = (job_q == JobWbFail) ? FailWriteBack : FailFetch;
     note_o.word5 = job_count_q;
-  end
-
-  // JOB PICK
-  // Failures go first. A command that can go takes every other job while installs or evicts
-  // wait, so a stream of misses cannot hold it off.
-  logic idle;
-  logic other_job;
-
-  assign idle = (ctl_q == CtlIdle) && init_done_i;
-  assign other_job = install_found || (evict_found && wb_free_any_i);
-  assign pick_wb_fail = idle && wb_fail_valid_i;
-  assign pick_fetch_fail = idle && !wb_fail_valid_i && fail_found;
-  assign pick_cmd = idle && !wb_fail_valid_i && !fail_found && cmd_valid_i && cmd_clear &&
-      (cmd_turn_q || !other_job);
-  assign pick_install = idle && !wb_fail_valid_i && !fail_found && !pick_cmd && install_found;
-  assign pick_evict = idle && !wb_fail_valid_i && !fail_found && !pick_cmd && !install_found &&
-      evict_found && wb_free_any_i;
-
-  // The turn and the reservation end with the command's own job and its fetch entry.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_turn_q    <= 1'b0;
-      cmd_reserve_q <= 1'b0;
-    end else begin
-      if (pick_cmd) begin
-        cmd_turn_q <= 1'b0;
-      end else if ((pick_install || pick_evict) && cmd_valid_i) begin
-        cmd_turn_q <= 1'b1;
-      end
-      if (fetch_grant_i || ctl_q == CtlDone) begin
-        cmd_reserve_q <= 1'b0;
-      end else if (ctl_q == CtlFetch) begin
-        cmd_reserve_q <= 1'b1;
-      end
-    end
   end
 
   // INSTALL STREAM
@@ -660,7 +599,7 @@ module atr_spill_ctl
   assign wbc_wdata_o     = wbc_wdata;
   assign gen_wdata_o     = gen_wdata;
   assign cmd_slot_o      = slot_of(cmd_i.flow);
-  assign reserve_o       = cmd_reserve_q;
+  assign reserve_o       = cmd_reserve;
   assign cmd_active_o    = ctl_cmd_active;
   assign hold_o          = hold_streams;
   assign fetch_req_o     = alloc_ctl_req;
@@ -695,9 +634,6 @@ module atr_spill_ctl
   assign live_o  = live_q;
   assign error_o = error_q;
 
-  logic unused_match;
-  assign unused_match = ^cmd_match.id_index;
-
   logic unused_head;
   assign unused_head = ^{inst_head.granted, inst_head.count, inst_head.zero, inst_head.written,
                          inst_head.flow};
@@ -718,8 +654,6 @@ module atr_spill_ctl
   `ATR_ASSERT(GoOnChip_A,
               cmd_ready_o && job_verdict_q == SpillCmdGo && job_op_q != CmdCreate |-> job_on_chip)
   `ATR_ASSERT(FetchGrantInFetch_A, fetch_grant_i |-> ctl_q == CtlFetch)
-  `ATR_ASSERT(OneJob_A, $onehot0({pick_wb_fail, pick_fetch_fail, pick_install, pick_evict, pick_cmd
-                                   }))
   `ATR_ASSERT(CommandInJob_A, (ctl_q != CtlIdle && job_cmd_q) |-> cmd_valid_i)
 
 endmodule

@@ -23,6 +23,8 @@ package atr_spill_pkg;
   localparam int unsigned RecordOffsetBits = 9;
   localparam int unsigned HeadBits = 128;
   localparam int unsigned RetryWidth = 4;
+  localparam int unsigned SpillOutDepth = 2;  // stream output queues
+  localparam int unsigned SpillOutCountWidth = 2;
 
   // RECORD BITMAP
   localparam int unsigned BitmapWords = 256;

@@ -1,7 +1,10 @@
 SPILL_SRCS := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/event/atr_ctx_pkg.sv \
               rtl/grant/atr_sched_pkg.sv rtl/host/atr_host_pkg.sv rtl/host/atr_spill_pkg.sv \
               rtl/host/atr_spill_scan.sv rtl/host/atr_spill_park.sv rtl/host/atr_spill_wb.sv \
-              rtl/host/atr_spill_fetch.sv rtl/host/atr_spill_ctl.sv rtl/host/atr_spill.sv $(COMMON_TB) \
+              rtl/host/atr_spill_fetch.sv rtl/host/atr_spill_pick.sv rtl/host/atr_spill_ctl.sv \
+              rtl/host/atr_spill_regs.sv \
+              rtl/host/atr_spill_alloc.sv rtl/host/atr_spill_tables.sv \
+              rtl/host/atr_spill_ev.sv rtl/host/atr_spill_db.sv rtl/host/atr_spill.sv $(COMMON_TB) \
               dv/unit/spill/tb_atr_spill.sv
 
 # The testbench mixes 64-bit host addresses with 32-bit model values, so width warnings are

@@ -1,0 +1,164 @@
+// Doorbell lookup of the spill unit: one beat held with its ID state, passed, held or merged.
+`include "atr_assert.svh"
+
+module atr_spill_db
+  import atr_pkg::*;
+  import atr_spill_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // doorbell stream
+    input  logic          db_valid_i,
+    output logic          db_ready_o,
+    input  db_desc_t      db_i,
+    output logic          db_out_valid_o,
+    input  logic          db_out_ready_i,
+    output spill_db_out_t db_out_o,
+
+    // ID state and residency of the beat, read in its take cycle
+    output logic                         take_o,
+    output logic       [FlowIdWidth-1:0] flow_o,
+    input  logic       [  IdRowBits-1:0] id_rdata_i,
+    input  spill_res_t                   res_rdata_i,
+
+    // table write of the current cycle
+    input logic       [FlowIdWidth-1:0] job_flow_i,
+    input logic                         id_we_i,
+    input logic       [  IdRowBits-1:0] id_wdata_i,
+    input logic                         res_we_i,
+    input spill_res_t                   res_wdata_i,
+
+    // fetch entries and allocation
+    input  logic         [FetchEntries-1:0] fe_valid_i,
+    input  fetch_phase_e                    fe_phase_i    [FetchEntries],
+    input  logic         [ FlowIdWidth-1:0] fe_flow_i     [FetchEntries],
+    input  logic                            slot_blocked_i,
+    output logic                            alloc_req_o,
+    input  logic                            alloc_i,
+
+    // a doorbell held in the flow's fetch entry
+    output logic                     merge_o,
+    output logic [FetchIdxWidth-1:0] merge_entry_o,
+    output logic [     PosWidth-1:0] count_o,        // of the held beat
+    output logic [     GenWidth-1:0] gen_o,
+
+    input  logic                          hold_i,       // drain ahead of an evict
+    output logic [SpillOutCountWidth-1:0] out_count_o,
+    output logic                          held_o        // counts in COUNTER[47]
+);
+
+  // DOORBELL LOOKUP
+  logic       dbb_valid_q;
+  logic       dbb_fresh_q;
+  db_desc_t   dbb_item_q;
+  id_state_e  dbb_state_q;
+  spill_res_t dbb_res_q;
+  id_state_e  dbb_state;
+  spill_res_t dbb_res;
+  fe_match_t  dbb_match;
+  logic       dbb_pass;
+  logic       dbb_not_live;
+  logic       dbb_merge;
+  logic       dbb_need_alloc;
+  logic       dbb_stall;
+  logic       dbb_done;
+  logic       db_out_room;
+
+  assign flow_o = dbb_item_q.flow;
+
+  always_comb begin
+    dbb_state = dbb_fresh_q ? id_field(id_rdata_i, flow_o) : dbb_state_q;
+    dbb_res   = dbb_fresh_q ? res_rdata_i : dbb_res_q;
+    if (id_we_i && id_row(job_flow_i) == id_row(flow_o)) begin
+      dbb_state = id_field(id_wdata_i, flow_o);
+    end
+    if (res_we_i && slot_of(job_flow_i) == slot_of(flow_o)) begin
+      dbb_res = res_wdata_i;
+    end
+  end
+
+  assign dbb_match = fe_match(flow_o, fe_valid_i, fe_flow_i);
+
+  always_comb begin
+    dbb_pass       = 1'b0;
+    dbb_not_live   = 1'b0;
+    dbb_merge      = 1'b0;
+    dbb_need_alloc = 1'b0;
+    dbb_stall      = 1'b0;
+    if (!dbb_valid_q) begin
+      dbb_stall = 1'b0;
+    end else if (dbb_state != IdLive) begin
+      dbb_pass     = 1'b1;
+      dbb_not_live = 1'b1;
+    end else if (dbb_match.id_hit) begin
+      if (fe_phase_i[dbb_match.id_index] == FeInstall) begin
+        dbb_stall = 1'b1;
+      end else if (fe_phase_i[dbb_match.id_index] == FeReplay) begin
+        dbb_pass = 1'b1;
+      end else begin
+        dbb_merge = 1'b1;
+      end
+    end else if (dbb_res.resident && dbb_res.tag == tag_of(flow_o)) begin
+      dbb_pass = 1'b1;
+    end else if (dbb_match.slot_other || slot_blocked_i) begin
+      dbb_stall = 1'b1;
+    end else begin
+      dbb_need_alloc = 1'b1;
+      dbb_stall      = !alloc_i;
+    end
+  end
+
+  assign alloc_req_o = dbb_valid_q && dbb_need_alloc;
+  assign dbb_done = dbb_valid_q && (dbb_pass ? db_out_room : (dbb_merge || alloc_i));
+  assign db_ready_o = init_done_i && (!dbb_valid_q || dbb_done);
+  assign take_o = db_valid_i && db_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbb_valid_q <= 1'b0;
+      dbb_fresh_q <= 1'b0;
+      dbb_item_q  <= '0;
+      dbb_state_q <= IdAbsent;
+      dbb_res_q   <= '0;
+    end else begin
+      dbb_state_q <= dbb_state;
+      dbb_res_q   <= dbb_res;
+      dbb_fresh_q <= take_o;
+      if (take_o) begin
+        dbb_valid_q <= 1'b1;
+        dbb_item_q  <= db_i;
+      end else if (dbb_done) begin
+        dbb_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // DOORBELL OUTPUT
+  logic db_in_ready;
+
+  assign db_out_room = db_in_ready && !hold_i;
+
+  atr_fifo #(
+      .DEPTH(SpillOutDepth),
+      .WIDTH($bits(spill_db_out_t))
+  ) u_db_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (dbb_done && dbb_pass),
+      .in_ready_o (db_in_ready),
+      .in_data_i  ({dbb_not_live, dbb_item_q}),
+      .out_valid_o(db_out_valid_o),
+      .out_ready_i(db_out_ready_i),
+      .out_data_o (db_out_o),
+      .count_o    (out_count_o)
+  );
+
+  assign merge_o       = dbb_valid_q && dbb_merge;
+  assign merge_entry_o = dbb_match.id_index;
+  assign count_o       = dbb_item_q.count;
+  assign gen_o         = dbb_item_q.gen;
+  assign held_o        = dbb_valid_q && dbb_stall;
+
+endmodule

@@ -124,7 +124,8 @@ draw`, which takes a `--unit` and `--glob` pair for each unit and draws over all
 of them with one shuf. A row whose line has moved within its file is found by its
 text. When a file is split, a row whose line leaves it moves to the same line in
 the new file, with its text as renamed there: M019 and M022 moved this way from
-`atr_ctx.sv` to `atr_ctx_read.sv`, and M014 from `atr_ccu.sv` to `atr_ccu_gap.sv`.
+`atr_ctx.sv` to `atr_ctx_read.sv`, M014 from `atr_ccu.sv` to `atr_ccu_gap.sv`, and
+M049 from `atr_spill.sv` to `atr_spill_ev.sv`.
 
 CI runs the test command with `make -j` on every core. Tests that differ only
 in plusargs share one build (the top-level suite, the scheduler with the wheel,
@@ -362,8 +363,6 @@ failures.
   would be parked and dropped by the unit but expected as a cause-11 reject.
   The directed top-level tests keep the flow quiet there. The unit testbench
   allows either outcome until the first rejected beat of the flow.
-- `rtl/host/atr_spill.sv` holds more than 600 lines of logic and has not been
-  split along its stages.
 - The fetch-back bound is measured (`spill_fetch_back_many`) with 1,024 flows
   recorded at one moment and no miss or command competing for the spill
   sequencer, as the bound assumes. Under misses the bound does not hold as
