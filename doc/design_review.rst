@@ -342,9 +342,13 @@ row is in the README's known issues.
        generation does not match, it is rejected, and the 8,192 bytes are
        never applied, so the flow goes idle with work posted.
      - high
-     - Not made. A fetch entry must hold one count per generation seen, or
-       merge only a doorbell of the held count's generation.
-     - none (open)
+     - A fetch entry holds the count of the generation of its first held
+       doorbell and merges only doorbells of that generation. A doorbell of
+       another generation waits at the head of the stream until the install
+       has finished step 3 and then goes to the doorbell path, which applies
+       or rejects it by generation ("Misses and parking", "Host errors").
+     - ``spill_cases`` (held generation case) and ``spill_held_gen``, both
+       failing on the design before the fix
    * - C-3
      - Flow A becomes healthy while flow B waits 12,600 cycles ahead with a
        gap fall pending. B's attention op holds class choice for 4 cycles
@@ -374,36 +378,57 @@ row is in the README's known issues.
        10,640 per further command, and repeated modifies of that slot hold
        ``s_fb`` as long as they go on.
      - medium
-     - Not made. A command of the miss's own slot must count as a further
-       ``T_cmd`` in the miss bound, or the waiting beat must take the entry
-       ahead of the next command of that slot.
-     - none (open)
+     - The miss bound now holds only while no further command arrives. Each
+       further command of the miss's own slot adds one ``T_cmd`` and each
+       command of another slot one ``T_turn``, and back to back commands of
+       one slot hold the beat as long as they go on ("Misses and parking").
+       The RTL is unchanged.
+     - none (no test sends further commands of the slot of a waiting miss)
    * - C-6
      - The write-back terms of ``T_fetch`` allow 16 beats, but all write-backs
        share the W channel with the ring one burst at a time, so the last
        beat can leave after 136 cycles. With every term at its maximum the
        miss bound is 55,064 cycles, not 53,264.
      - medium
-     - Not made. The write-back terms must use the W channel's share and the
-       bounds be recomputed.
-     - none (open)
+     - The write-back terms of ``T_fetch`` use W = 256 cycles, the bursts of
+       all 8 write-back entries each after one ring burst of 16 beats, with a
+       write beat taken in every cycle. ``T_fetch`` is 10,848, ``T_turn``
+       11,360, ``T_cmd`` 34,656 and the miss bound 56,864 cycles. W assumes
+       that no write-back entry goes ahead of the same write-back twice,
+       which the write-back source's pick by lowest entry does not ensure.
+     - ``spill_cases``, ``spill_random`` and ``spill_traffic_small`` check
+       misses and commands against the new figures; no test comes near
+       them
    * - C-7
      - Two flows of one slot with 122 recorded flows between their IDs and
        2,000 above: the scanner pass is about 144,000 cycles, so the share of
        time on chip is 5.7%, against the 11.2% stated, which leaves the pass
        out.
      - medium
-     - Not made. The share must be derived with the scanner pass, or stated
-       only for a bitmap with no other recorded flows.
-     - none (open)
+     - The share is derived with the scanner pass P(m) under the fetch-back
+       bound's conditions, and stated for two flows of a slot only: at least
+       R / (2 (2R + P(m))), 22.0% with no other flows recorded and 1.1% for
+       the case of the finding ("Fetch-back"). Deriving it showed that with
+       more than two flows the scanner takes whichever recorded flow of the
+       slot its pass reaches when the mark ends, not the next in ID order, so
+       the specification now states no share per flow for them. The RTL is
+       unchanged.
+     - ``spill_cases`` and ``spill_residency`` check the two-flow share with
+       no other flows recorded; the case with other recorded flows has no
+       test
    * - C-8
      - An install's residency mark written in the first cycle of a period
        meets the clear of the same bank. If the clear wins, the new flow has
        no mark and may be evicted at once. If the set wins, a mark lasts R + 1
        to 2R cycles, not R to 2R - 1.
      - medium
-     - Not made. The specification must say which wins, and the RTL follow.
-     - none (open)
+     - The set wins. A bank is cleared in the first cycle of its period, a
+       mark made in that cycle is kept, and a mark is seen by the scanner
+       for R + 1 to 2R cycles after it is made ("Fetch-back"). The scanner
+       now clears a bank in the first cycle of its period rather than in the
+       last cycle of the one before.
+     - ``spill_cases`` (residency edge case: a mark made at period count 0
+       is still set 2R cycles later and clear one cycle after)
    * - C-9
      - Each reader addresses its live-node copy in the cycle of the node it
        emits, so the transfer walk's node select drives the address pins of

@@ -232,8 +232,9 @@ through its two-entry output queue and leaves two cycles after its beat.
      - passed with ``not_live``
    * - a fetch entry for the ID
      - parked at the tail of its list
-     - merged into the held count, held during the install, passed once
-       replays have started
+     - merged into the held count if it has the held count's generation
+       (``dbb_gen_other`` low), otherwise held until replays have started;
+       held during the install, passed once replays have started
    * - resident, tag matches
      - passed
      - passed
@@ -394,7 +395,9 @@ the pointer in the next cycle. The word is masked with the residency marks of
 its 256 slots, so a flow whose slot's occupant is still young is passed over.
 The marks are two banks of 4,096 flops (``young_q``), set by every residency
 write that makes a slot resident, cleared for the slot by one that does not,
-and cleared a bank at a time as a 4,096-cycle period begins. It runs only while fewer than 8 fetch entries
+and cleared a bank at a time in the first cycle of its 4,096-cycle period
+(``period_start``). The mark is written after the clear in the same block, so
+a mark made in that cycle is kept. It runs only while fewer than 8 fetch entries
 are fetch-backs. A candidate is taken or skipped only in a cycle with no other
 bitmap update, because such an update may have cleared it. A skipped flow (its
 slot is being fetched for another ID) waits for the next pass.
@@ -604,8 +607,9 @@ under Verilator 5.052 with assertions on and random initial state.
    * - ``spill_cases``
      - ``atr_spill`` alone, the spill model's cases S1 to S13, a hit run,
        beats of one flow offered in every cycle around its evict and install,
-       and two and then eight backlogged flows of one slot that only the
-       scanner swaps
+       a late doorbell of an older generation beside a held count, an install
+       whose residency mark falls in the first cycle of a period, and two and
+       then eight backlogged flows of one slot that only the scanner swaps
    * - ``spill_random``
      - ``atr_spill`` alone, 20,000 beats on 200 flows that share 48 slots,
        with 2% host errors and ``SPILL_RETRY`` 2, and modify commands among
@@ -692,24 +696,29 @@ a destroy that wait for a write response. The case also reads
      - Measured
      - Make target
    * - miss to install, worst
-     - 53,264 cycles
-     - 2,077 cycles (49 misses)
+     - 56,864 cycles
+     - 3,600 cycles (53 misses)
      - ``spill_cases``
    * - miss to install, worst, 2% host errors (267 misses with an error left out)
-     - 53,264 cycles
+     - 56,864 cycles
      - 2,273 cycles (14,209 misses)
      - ``spill_random``
    * - modify among misses, longest wait
-     - 32,496 cycles
+     - 34,656 cycles
      - 1,456 cycles (1,117 modifies)
      - ``spill_random``
    * - two backlogged flows of one slot, shortest install to evict, smallest share on chip
-     - 4,096 cycles, 11.2%
-     - 8,113 cycles, 48.8%
+     - 4,096 cycles, 22.05%
+     - 8,104 cycles, 48.75%
      - ``spill_cases``
    * - eight backlogged flows of one slot, the same
-     - 4,096 cycles, 2.8%
-     - 8,103 cycles, 8.1%
+     - 4,096 cycles, no share stated
+     - 8,109 cycles, 4.06%
+     - ``spill_cases``
+   * - residency mark made in the first cycle of a period, install to the
+       fetch-back's evict
+     - more than 2R = 8,192 cycles from the mark
+     - 8,200 cycles
      - ``spill_cases``
 
 At the top level the unit runs in the default build under the ``spill_*``

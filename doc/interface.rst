@@ -1331,18 +1331,24 @@ An event for a live flow that is not on chip is a miss. The event is parked,
 and the flow gets a fetch entry (16 in all) unless it has one already. Parked
 events (256 entries) are kept in one list per fetch entry in arrival order.
 A doorbell for a flow that is not on chip is held in the flow's fetch entry,
-starting a fetch if there is none. Held doorbells merge into one count per
-flow, the later of the two as a signed difference, so a late or duplicated
-doorbell cannot move the held count back. A slot has at most one fetch entry
-at a time.
+starting a fetch if there is none. The entry holds one count, of the
+generation of the first doorbell it held. A later doorbell of that generation
+merges into it, and the later of the two as a signed difference is kept, so a
+late or duplicated doorbell cannot move the held count back. A doorbell of
+another generation is not merged. It waits at the head of the doorbell stream
+until the flow's install has finished step 3 of "Install sequence", and then
+goes to the doorbell path as an ordinary doorbell, which applies it or rejects
+it by its generation. If the flow fails meanwhile, the doorbell is rejected as
+one of a failed ID. A slot has at most one fetch entry at a time.
 
 Nothing is dropped when an entry is missing. ``s_fb_tready_o`` stays low while
 the event at the head of the stream needs a park entry or a fetch entry and
 none is free, or needs a fetch entry while its slot is being fetched for
 another ID. ``s_db_tready_o`` stays low on the same conditions for a doorbell
-that needs a fetch entry. Events and doorbells of other flows behind the held
-beat wait with it, and the cycles are counted in ``COUNTER[46]`` and
-``COUNTER[47]``. Back-pressure always ends, because a fetch needs nothing from
+that needs a fetch entry, and while a doorbell of another generation than its
+entry's held count waits for the install. Events and doorbells of other flows
+behind the held beat wait with it, and the cycles are counted in
+``COUNTER[46]`` and ``COUNTER[47]``. Back-pressure always ends, because a fetch needs nothing from
 either stream to finish.
 
 The spill unit's sequencer runs one job at a time: a failure, an install, an
@@ -1354,7 +1360,8 @@ other job (see "Commands with spill").
 We bound the time from a miss to its install under these conditions:
 
 * the host answers every read within L = 448 cycles (address to last beat)
-  and every write-back within L (last data beat to response), with no error;
+  and every write-back within L (last data beat to response), with no error,
+  and takes a write beat in every cycle;
 * every job ends within J = 64 cycles, and the lanes return an evicted record
   within J of its evict op;
 * the parked events of one entry replay within 512 cycles.
@@ -1368,7 +1375,7 @@ An entry taken for a miss reaches the end of its install within T_fetch:
      - Cycles
      - Reason
    * - wait for the evict job
-     - 92 J + 2 (L + J + 16)
+     - 92 J + 2 (L + J + W)
      - the job running at the take, 15 evicts of other entries and 30 installs
        (each other entry once before its evict and once after) go first, a
        command may follow each of these 46 jobs, and 15 evicts use up the 8
@@ -1377,8 +1384,8 @@ An entry taken for a miss reaches the end of its install within T_fetch:
      - J
      -
    * - the flow's own write-back, if one is open
-     - L + J + 16
-     - rows, 16 beats and the response
+     - L + J + W
+     - rows, the write channel and the response
    * - read
      - 32 + L
      - one read is issued every two cycles
@@ -1389,17 +1396,29 @@ An entry taken for a miss reaches the end of its install within T_fetch:
      - J
      -
    * - T_fetch
-     - 129 J + 4 L + 80 = 10,128
+     - 129 J + 4 L + 3 W + 32 = 10,848
      -
 
-An entry is free again within T_turn = T_fetch + 512 = 10,640 cycles of its
+W is the time from a write-back's rows to its last data beat. The write-back
+source sends one burst at a time, and the master serves it and the event
+ring in turn, a whole burst at a time, so the ring sends at most one burst of
+at most 16 beats ahead of each write-back burst. A write-back waits for the
+bursts of the other 7 write-back entries at most, so W = 8 (16 + 16) = 256
+cycles. The write-back source takes the lowest entry whose rows are in, so W
+assumes that no entry refills and goes ahead of the same write-back twice.
+
+An entry is free again within T_turn = T_fetch + 512 = 11,360 cycles of its
 take. A beat that misses can wait for a command of its own slot (at most
-T_cmd = 32,496 cycles, see "Commands with spill"), then for a free entry (at
+T_cmd = 34,656 cycles, see "Commands with spill"), then for a free entry (at
 most T_turn, because every entry in use ends within it), and then for its own
-fetch. So a miss is installed within T_cmd + T_turn + T_fetch = 53,264 cycles
-of its beat. Each further command that reaches the spill unit meanwhile can
-add one T_turn, because it may keep the next free entry. With a host error,
-each try adds L plus a read pick.
+fetch. So a miss is installed within T_cmd + T_turn + T_fetch = 56,864 cycles
+of its beat, when no further command reaches the spill unit while the beat
+waits. A further command of the beat's own slot keeps every fetch entry off
+the slot until it completes, so it adds one T_cmd. A further command of
+another slot adds one T_turn, because it may keep the next free entry. Back
+to back commands of one slot therefore hold the beat, and ``s_fb`` behind it,
+for as long as they go on. With a host error, each try adds L plus a read
+pick.
 
 ``make spill_cases`` and ``make spill_random`` check every miss against this
 bound at the unit, and ``make spill_traffic`` checks the end of each miss's
@@ -1506,24 +1525,46 @@ within its residency (below), is skipped until the next pass.
 
 Residency keeps two backlogged flows of one slot from evicting each other
 through the scanner with almost no grants in between. A flow made resident,
-by an install or a create, is not evicted by a fetch-back for at least R =
-4,096 cycles. The unit marks the slot in one of two banks. A counter of R
-cycles, running from reset, picks the bank of the current period, and a bank
-is cleared as its period begins again, so a mark lasts from R to 2R - 1
-cycles. An evict clears the slot's mark. Misses, doorbells and commands evict
-a marked flow as before, because residency limits only fetch-backs.
+by an install or a create, is not evicted by a fetch-back for more than R =
+4,096 cycles. The unit marks the slot in one of two banks when it writes the
+slot's residency, which for an install is before the first record beat goes
+to the lanes. Periods of R cycles are counted from the first cycle after
+reset, and period k uses bank k mod 2. A bank is cleared in the first cycle
+of its period, and a mark made in that same cycle is kept, so a just
+installed flow is never open to a fetch-back at once. A mark made in cycle c
+of period k is seen by the scanner from cycle c + 1 through the first cycle of
+period k + 2, which is R + 1 to 2R cycles. An evict clears the slot's mark.
+Misses, doorbells and commands evict a marked flow as before, because
+residency limits only fetch-backs.
 
 For example, flows A and B share slot 7, both have backlog and nothing else
 touches the slot. A is installed at cycle 100, in period 0, and the evict
-before it recorded B. The scanner skips B in every pass until cycle 8,192,
-when period 2 begins and clears bank 0. Its next pass takes B, whose fetch
-evicts A, which is recorded, and installs B in period 2. B's mark lasts until
-period 4 begins at cycle 16,384, and A then comes back in the same way. With n such flows the scanner takes
-them in ID order, so each is on chip once in every n residencies. A residency
-lasts at least R, and from one install of the slot to the next at most 2R +
-T_fetch cycles pass, so each flow is on chip at least R / (n (2R + T_fetch))
-of the time: 11.2% for two flows and 2.8% for eight. With equal rates its
-share of the slot's grants has the same bound.
+before it recorded B. The scanner skips B in every pass through cycle 8,192,
+the first cycle of period 2, in which bank 0 is cleared. Its next pass takes
+B, whose fetch evicts A, which is recorded, and installs B in period 2. B's
+mark lasts through cycle 16,384, and A then comes back in the same way.
+
+The share of time on chip depends on the scanner's pass, so it is stated
+under the conditions of the fetch-back bound below (no miss or command
+competing, reads within L). With m flows recorded in all, a pass takes at
+most P(m) = 576 ⌈m / 8⌉ + 8 m + 512 cycles: the 8 fetch-back entries take the
+flows 8 at a time, each within L + 2J = 576 cycles, each flow costs at most
+two looks of two cycles and two bitmap updates of one cycle (its take, and
+the flow that its take evicts), and each of the 256 words is looked at once
+more. A residency lasts more than R, and from one install of the slot to the
+next at most 2R + P(m) cycles pass (the mark, then one pass to a recorded
+flow of the slot and its fetch).
+
+With two such flows each takes every other residency, so each is on chip at
+least R / (2 (2R + P(m))) of the time: 22.0% with no other flows recorded (m
+= 1), and 1.1% for two flows of one slot among 2,123 recorded flows (P is
+170,712 cycles). With equal rates its share of the slot's grants has the same
+bound. With more than two, the scanner passes over the slot's recorded flows
+while the mark lasts, and takes the first one its pass reaches after the
+mark ends, which depends on where the pass stands then. The flows are
+therefore not taken in a fixed rotation, and no share per flow is
+guaranteed. The slot still changes hands within 2R + P(m) cycles, and every
+residency lasts more than R.
 
 While at most 1,024 flows are recorded, no miss or command competes for the
 sequencer and the host answers every read within L = 448 cycles, a fetch-back
@@ -1570,7 +1611,7 @@ it waiting:
   command has its own.
 
 Under the conditions of "Misses and parking" a modify or destroy of a flow in
-host memory completes within T_cmd = 2 T_turn + T_fetch + 512 + 9 J = 32,496
+host memory completes within T_cmd = 2 T_turn + T_fetch + 512 + 9 J = 34,656
 cycles of reaching the spill unit. Its slot's fetch entry, if any, ends within
 one T_turn, a free entry appears within another, its own fetch takes T_fetch
 and its replays 512, and it takes three jobs, each within two jobs of being
@@ -1607,15 +1648,23 @@ An event for a failed ID is rejected with cause 11 in the place of cause 5, so
 cause 0 to 4 go first and the generation is not checked. After a destroy makes
 the ID absent, its events get cause 5.
 
-The unit does not know the generation of a flow in host memory. A doorbell
-with a wrong generation is held and merged like any other, and the held count
-keeps the generation of the doorbell that set it. At the install the held
-count is applied once, as one doorbell, and counts in ``COUNTER[17]`` if it
-writes the count, in ``COUNTER[20]`` if it is not ahead, or in ``COUNTER[18]``
-if its generation differs from the record's. A doorbell merged into a held
-count counts in none of these, and neither does a held count discarded by a
-failure. Note that a wrong-generation doorbell whose count is ahead replaces
-a held count of the right generation, which is then lost.
+The unit does not know the generation of a flow in host memory, so the held
+count may be of a wrong generation. At the install the held count is applied
+once, as one doorbell, and counts in ``COUNTER[17]`` if it writes the count,
+in ``COUNTER[20]`` if it is not ahead, or in ``COUNTER[18]`` if its generation
+differs from the record's. A doorbell merged into a held count counts in none
+of these, and neither does a held count discarded by a failure. A doorbell of
+another generation than the held count waits and then counts in the doorbell
+path like any doorbell, or in ``COUNTER[18]`` if the flow has failed. Its
+waiting cycles count in ``COUNTER[47]``.
+
+For example, let flow 4101 (generation 3) be in host memory with a held count
+of 8,192, and let a late doorbell of generation 2 with a count of 12,288
+arrive. It waits, the install applies 8,192 (``COUNTER[17]``), and the late
+doorbell then reaches the doorbell path and counts in ``COUNTER[18]``. Had
+the generation 2 doorbell come first, it would hold the count, the doorbell
+of generation 3 would wait, the install would reject 12,288 by generation and
+the doorbell path would then apply 8,192.
 
 Reset
 ^^^^^

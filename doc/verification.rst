@@ -1157,7 +1157,8 @@ stops after 400 failed checks.
      - pass (seed 1, 833,686 checks, ``SPILL_STATUS`` 0 after the drain). Hit
        rate 91.14%, miss to read address 1,114 cycles mean and 3,058 at most,
        miss to the last read beat 1,351 mean and 3,436 at most over 29,828
-       misses checked against 53,264, feedback accepted on 11.26% of offered
+       misses checked against the bound then stated, 53,264 (56,864 since),
+       feedback accepted on 11.26% of offered
        cycles over 3,168,789 cycles including the drain. With the residency
        change alone, before the install order, the drain did not end within
        1,000,000 cycles. Before installs and evicts were picked in rotation a
@@ -1187,8 +1188,9 @@ stops after 400 failed checks.
      - two and then eight flows of one slot with backlog, no ACKs and a
        window that stays open, swapped only by the scanner. Every write-back
        of one of them must come at least 4,096 cycles after its read, and
-       every flow must get at least R / (n (2R + T_fetch)) of the grants
-       ("Fetch-back")
+       with two flows each must get at least R / (2 (2R + P(1))) of the
+       grants ("Fetch-back"); with eight the share is printed, as no bound is
+       stated for more than two
      - pass: two flows in 300,000 cycles, 37 swaps, at least 7,792 cycles
        from a read to the next write-back, smallest share 49.38% of 2,333
        grants (bound 11.18%). Eight flows in 600,000 cycles, 73 swaps, at

@@ -38,9 +38,14 @@ package atr_spill_model_pkg;
 
   // Residency and the bounds of "Misses and parking" and "Commands with spill"
   localparam int unsigned ResidencyCycles = 4096;
-  localparam int unsigned FetchCycles = 10128;  // fetch entry taken to its install
-  localparam int unsigned MissCycles = 53264;  // miss beat to its install
-  localparam int unsigned CommandCycles = 32496;  // off-chip modify or destroy to completion
+  localparam int unsigned MissCycles = 56864;  // miss beat to its install
+  localparam int unsigned CommandCycles = 34656;  // off-chip modify or destroy to completion
+  localparam int unsigned FetchBackEntryCycles = 576;  // fetch-back entry with nothing competing
+
+  // Scanner pass over m recorded flows with nothing competing ("Fetch-back").
+  function automatic int unsigned scan_pass(int unsigned m);
+    return FetchBackEntryCycles * ((m + 7) / 8) + 8 * m + 512;
+  endfunction
 
   typedef enum logic [1:0] {
     IdAbsent = 2'd0,

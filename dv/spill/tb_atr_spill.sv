@@ -1553,6 +1553,31 @@ module tb_atr_spill;
     compare_counters();
   endtask
 
+  // A late doorbell of an older generation meets a held doorbell of flow B in host memory. Its
+  // count is ahead, and it must neither replace the held count nor be lost: the held 8,192
+  // bytes are granted, and the late doorbell is rejected by generation after the install.
+  task automatic test_held_gen();
+    longint unsigned wb_cycle, t0;
+    base_setup();
+    create(FlowB, 2);
+    destroy(FlowB);
+    create(FlowB, 3);
+    t0 = cycle;
+    create(FlowA, 1);  // evicts B
+    wait_write_back(FlowB, t0, 20000, wb_cycle);
+    wait_quiet(2000);
+    host.hold_reads_until = cycle + 1500;
+    ring_db(FlowB, 8192);
+    db_queue.push_back('{reserved: 8'd0, gen: 8'd2, flow: 16'(FlowB), count: 32'd12288});
+    wait_granted(FlowB, 8192, 100000);
+    wait_quiet(20000);
+    wait_cycles(5000);
+    check(granted_of(FlowB) == 8192, $sformatf("flow B granted %0d, expected 8192",
+                                               granted_of(FlowB)));
+    expect_counter(CntDoorbellGen, 1);
+    compare_counters();
+  endtask
+
   // Commands, events and doorbells are judged by ID, not by slot: flow 4,101 is absent while
   // flow 5 holds slot 5, and a create into a slot whose flow was destroyed evicts nothing.
   task automatic test_by_id();
@@ -1672,18 +1697,26 @@ module tb_atr_spill;
     total = 0;
     foreach (ids[i]) if (!grant_count.exists(ids[i])) grant_count[ids[i]] = 0;
     foreach (ids[i]) total += grant_count[ids[i]] - grants0[ids[i]];
-    bound_share = real'(ResidencyCycles) / (real'(n) * real'(2 * ResidencyCycles + FetchCycles));
+    bound_share = real'(ResidencyCycles) / (real'(n) * real'(2 * ResidencyCycles + scan_pass(n - 1)));
     share_min = 1.0;
     foreach (ids[i]) begin
       real share;
       share = real'(grant_count[ids[i]] - grants0[ids[i]]) / real'(total > 0 ? total : 1);
       if (share < share_min) share_min = share;
-      check(share >= bound_share, $sformatf("flow %0d of %0d on slot %0d: %0.2f%% of %0d grants, bound %0.2f%%",
-                                            ids[i], n, slot, 100.0 * share, total, 100.0 * bound_share));
+      // the specification bounds the share only for two flows of a slot
+      if (n == 2) begin
+        check(share >= bound_share, $sformatf("flow %0d of %0d on slot %0d: %0.2f%% of %0d grants, bound %0.2f%%",
+                                              ids[i], n, slot, 100.0 * share, total, 100.0 * bound_share));
+      end
     end
     check(swaps >= n, $sformatf("%0d swaps of %0d flows in %0d cycles", swaps, n, run_cycles));
-    $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest read to write-back %0d cycles, %0d grants, smallest share %0.2f%% (bound %0.2f%%)",
-             n, slot, run_cycles, swaps, gap_min, total, 100.0 * share_min, 100.0 * bound_share);
+    if (n == 2) begin
+      $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest read to write-back %0d cycles, %0d grants, smallest share %0.2f%% (bound %0.2f%%)",
+               n, slot, run_cycles, swaps, gap_min, total, 100.0 * share_min, 100.0 * bound_share);
+    end else begin
+      $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest read to write-back %0d cycles, %0d grants, smallest share %0.2f%% (no bound)",
+               n, slot, run_cycles, swaps, gap_min, total, 100.0 * share_min);
+    end
     foreach (ids[i]) destroy(ids[i]);
   endtask
 
@@ -1976,6 +2009,7 @@ module tb_atr_spill;
       "s13": test_s13();
       "offchip_cmd": test_offchip_cmd();
       "reuse": test_reuse();
+      "held_gen": test_held_gen();
       "by_id": test_by_id();
       "backpressure": test_backpressure();
       "residency": test_residency();

@@ -12,7 +12,7 @@ spill_default_FLAGS := -Wno-WIDTH $(addprefix -G,$(PARAMS_default))
 
 SPILL_TESTS := spill_idle spill_traffic spill_fetch_back spill_after_reset spill_s1 spill_s2 \
                spill_s3 spill_s4 spill_s5 spill_s6 spill_s7 spill_s9 spill_s10 spill_s11 spill_s13 \
-               spill_offchip_cmd spill_reuse spill_by_id spill_backpressure spill_residency \
+               spill_offchip_cmd spill_reuse spill_held_gen spill_by_id spill_backpressure spill_residency \
                spill_fetch_back_many spill_traffic_small
 TESTS += $(SPILL_TESTS)
 $(foreach t,$(SPILL_TESTS),$(eval $(t)_IMAGE := spill_default))

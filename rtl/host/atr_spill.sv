@@ -366,6 +366,8 @@ module atr_spill
       .fe_valid_i    (fe_valid),
       .fe_phase_i    (fe_phase),
       .fe_flow_i     (fe_flow),
+      .fe_held_i     (fe_held),
+      .fe_gen_i      (fe_gen),
       .slot_blocked_i(db_slot_blocked),
       .alloc_req_o   (alloc_db_req),
       .alloc_i       (alloc_db),

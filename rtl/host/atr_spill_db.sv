@@ -34,6 +34,8 @@ module atr_spill_db
     input  logic         [FetchEntries-1:0] fe_valid_i,
     input  fetch_phase_e                    fe_phase_i    [FetchEntries],
     input  logic         [ FlowIdWidth-1:0] fe_flow_i     [FetchEntries],
+    input  logic         [FetchEntries-1:0] fe_held_i,
+    input  logic         [    GenWidth-1:0] fe_gen_i      [FetchEntries],
     input  logic                            slot_blocked_i,
     output logic                            alloc_req_o,
     input  logic                            alloc_i,
@@ -58,6 +60,7 @@ module atr_spill_db
   id_state_e  dbb_state;
   spill_res_t dbb_res;
   fe_match_t  dbb_match;
+  logic       dbb_gen_other;
   logic       dbb_pass;
   logic       dbb_not_live;
   logic       dbb_merge;
@@ -81,6 +84,11 @@ module atr_spill_db
 
   assign dbb_match = fe_match(flow_o, fe_valid_i, fe_flow_i);
 
+  // The entry keeps the count of one generation. A doorbell of another generation waits for the
+  // install and then goes to the doorbell path, which judges it against the restored generation.
+  assign dbb_gen_other = fe_held_i[dbb_match.id_index] &&
+                         fe_gen_i[dbb_match.id_index] != dbb_item_q.gen;
+
   always_comb begin
     dbb_pass       = 1'b0;
     dbb_not_live   = 1'b0;
@@ -97,6 +105,8 @@ module atr_spill_db
         dbb_stall = 1'b1;
       end else if (fe_phase_i[dbb_match.id_index] == FeReplay) begin
         dbb_pass = 1'b1;
+      end else if (dbb_gen_other) begin
+        dbb_stall = 1'b1;
       end else begin
         dbb_merge = 1'b1;
       end
@@ -160,5 +170,10 @@ module atr_spill_db
   assign count_o       = dbb_item_q.count;
   assign gen_o         = dbb_item_q.gen;
   assign held_o        = dbb_valid_q && dbb_stall;
+
+  // CHECKS
+  `ATR_ASSERT(
+      MergeOwnGen_A,
+      merge_o |-> !fe_held_i[dbb_match.id_index] || fe_gen_i[dbb_match.id_index] == dbb_item_q.gen)
 
 endmodule

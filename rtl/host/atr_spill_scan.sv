@@ -164,20 +164,20 @@ module atr_spill_scan
   assign ram_wdata = sweep_i ? '0 : upd_word;
 
   // RESIDENCY
-  // A slot made resident is marked in the bank of the current period, and a bank is cleared as
-  // its period comes round again, so a mark lasts between one and two periods. A fetch-back
+  // A slot made resident is marked in the bank of the current period, and a bank is cleared in
+  // the first cycle of its period, so a mark lasts between one and two periods. A fetch-back
   // candidate whose slot is marked is passed over like a skipped one.
   logic [ResidencyWidth-1:0] period_count_q;
   logic                      period_bank_q;
-  logic                      period_end;
-  logic                      mark_bank;
+  logic                      period_start;
   logic [      WordBits-1:0] young_q          [2][YoungWords];
   logic [      WordBits-1:0] young_word;
   logic [YoungWordWidth-1:0] look_young_index;
 
-  assign period_end = (period_count_q == '1);
-  assign mark_bank  = period_end ? !period_bank_q : period_bank_q;
+  assign period_start = (period_count_q == '0);
 
+  // The mark is written after the clear, so a mark made in the first cycle of a period is kept
+  // and a flow installed then is not open to a fetch-back at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_count_q <= '0;
@@ -189,14 +189,16 @@ module atr_spill_scan
       end
     end else begin
       period_count_q <= period_count_q + 1'b1;
-      if (period_end) begin
+      if (period_count_q == '1) begin
         period_bank_q <= !period_bank_q;
+      end
+      if (period_start) begin
         for (int unsigned w = 0; w < YoungWords; w++) begin
-          young_q[!period_bank_q][w] <= '0;
+          young_q[period_bank_q][w] <= '0;
         end
       end
       if (res_valid_i && res_set_i) begin
-        young_q[mark_bank][res_slot_i[SlotWidth-1:BitWidth]][res_slot_i[BitWidth-1:0]] <= 1'b1;
+        young_q[period_bank_q][res_slot_i[SlotWidth-1:BitWidth]][res_slot_i[BitWidth-1:0]] <= 1'b1;
       end else if (res_valid_i) begin
         young_q[0][res_slot_i[SlotWidth-1:BitWidth]][res_slot_i[BitWidth-1:0]] <= 1'b0;
         young_q[1][res_slot_i[SlotWidth-1:BitWidth]][res_slot_i[BitWidth-1:0]] <= 1'b0;
@@ -251,6 +253,8 @@ module atr_spill_scan
   `ATR_ASSERT(TakeOnCandidate_A, (cand_take_i || cand_skip_i) |-> cand_valid_o)
   `ATR_ASSERT(NoUpdateInSweep_A, sweep_i |-> !op_valid_i && !upd_valid_q)
   `ATR_ASSERT(TakeOld_A, cand_take_i |-> !young_word[cand_flow_o[BitWidth-1:0]])
+  `ATR_ASSERT(MarkKept_A, res_valid_i && res_set_i |=> young_q[$past(period_bank_q)][$past
+                          (res_slot_i[SlotWidth-1:BitWidth])][$past(res_slot_i[BitWidth-1:0])])
   `ATR_ASSERT(RecordedBound_A, recorded_q <= (FlowIdWidth + 1)'(1 << FlowIdWidth))
 
 endmodule

@@ -25,9 +25,9 @@ module tb_atr_spill;
   localparam int unsigned InitBound = 2 * 4096 + 64;
   localparam int unsigned FetchBackBound = 81920;
   localparam int unsigned ResidencyCycles = 4096;
-  localparam int unsigned FetchCycles = 10128;  // fetch entry taken to its install
-  localparam int unsigned MissCycles = 53264;  // miss beat to its install
-  localparam int unsigned CommandCycles = 32496;  // modify or destroy to its verdict
+  localparam int unsigned MissCycles = 56864;  // miss beat to its install
+  localparam int unsigned CommandCycles = 34656;  // modify or destroy to its verdict
+  localparam int unsigned FetchBackEntry = 576;  // fetch-back entry with nothing competing
 
   // DUT
   logic clk = 1'b0;
@@ -294,11 +294,11 @@ module tb_atr_spill;
     ev_queue.push_back(desc);
   endtask
 
-  task automatic send_doorbell(logic [15:0] flow, logic [31:0] count);
+  task automatic send_doorbell(logic [15:0] flow, logic [31:0] count, int gen = -1);
     db_desc_t desc;
     desc       = '0;
     desc.flow  = flow;
-    desc.gen   = gen_of[flow];
+    desc.gen   = (gen < 0) ? gen_of[flow] : 8'(gen);
     desc.count = count;
     db_queue.push_back(desc);
   endtask
@@ -329,8 +329,10 @@ module tb_atr_spill;
       if (!init_done) db_taken_before_init++;
       db_taken++;
       if (rstate[flow] == RLive) begin
-        if (!db_any[flow] || $signed(db.count - db_latest[flow]) > 0) db_latest[flow] = db.count;
-        db_any[flow] = 1'b1;
+        if (db.gen == gen_of[flow] && (!db_any[flow] || $signed(db.count - db_latest[flow]) > 0)) begin
+          db_latest[flow] = db.count;
+          db_any[flow] = 1'b1;
+        end
         open_miss(flow);
       end else if (rstate[flow] == RFailed && failing[flow]) begin
         notlive_maybe[flow]++;
@@ -439,7 +441,8 @@ module tb_atr_spill;
       end else begin
         check(occupied[slot] && occ_flow[slot] == flow,
               $sformatf("doorbell of flow %0d passed while its slot holds %0d", flow, occ_flow[slot]));
-        if ($signed(db_out.desc.count - occ_count[slot]) > 0) begin
+        // the doorbell path rejects a doorbell of another generation
+        if (db_out.desc.gen == occ_gen[slot] && $signed(db_out.desc.count - occ_count[slot]) > 0) begin
           occ_count[slot] = db_out.desc.count;
           grant_queue.push_back(slot);
         end
@@ -564,7 +567,8 @@ module tb_atr_spill;
         occ_granted[slot] = head.granted;
         occ_version[slot] = install_beats[1][31:0];
         occ_life[slot]    = life[flow];
-        if (install.held_valid && $signed(install.held_count - occ_count[slot]) > 0) begin
+        if (install.held_valid && install.held_gen == head.gen &&
+            $signed(install.held_count - occ_count[slot]) > 0) begin
           occ_count[slot] = install.held_count;
         end
         installs_seen++;
@@ -1606,8 +1610,137 @@ module tb_atr_spill;
     for (int i = 0; i < 64; i++) destroy(16'(1000 + i));
   endtask
 
+  // A late doorbell of an older generation for a flow in host memory with a held count: the
+  // held count of the flow's own generation must be applied at the install.
+  localparam logic [15:0] Late = 16'd4406;  // slot 310
+  localparam logic [15:0] Other = 16'd310;
+
+  task automatic case_held_gen();
+    create(Late, 8'd2);
+    destroy(Late);
+    create(Late, 8'd3);
+    create(Other, 8'd1);  // evicts Late
+    settle();
+    hold_reads = 1'b1;
+    send_doorbell(Late, 32'd8192);
+    send_doorbell(Late, 32'd12288, 2);
+    repeat (300) @(posedge clk);
+    hold_reads = 1'b0;
+    settle();
+    check(on_chip(Late) && occ_count[Late[11:0]] == 32'd8192,
+          $sformatf("held generation: flow %0d on chip %0d with count %0d, expected 8192", Late,
+                    on_chip(Late), occ_count[Late[11:0]]));
+    check_flows("held generation");
+    destroy(Late);
+    settle();
+  endtask
+
+  // An install whose residency mark is made in the first cycle of a period, beside a recorded
+  // flow of the same slot. The mark is kept over the bank's clear in that cycle and lasts 2R
+  // cycles, so the recorded flow is not fetched back until the first cycle of the period after
+  // next has passed.
+  int unsigned mark_cycle = 0;
+  int unsigned mark_count = 0;
+  bit          mark_seen = 1'b0;
+  logic [11:0] mark_slot = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_scan.res_valid_i && u_dut.u_scan.res_set_i &&
+        u_dut.u_scan.res_slot_i == mark_slot && !mark_seen) begin
+      mark_seen = 1'b1;
+      mark_cycle = cycle;
+      mark_count = int'(u_dut.u_scan.period_count_q);
+    end
+  end
+
+  // A fetch of 'fetched' whose read is held and released so that its install's mark falls
+  // 'offset' cycles after the release, at period count 'target'.
+  task automatic fetch_at_phase(logic [15:0] fetched, int unsigned offset, int unsigned target);
+    hold_reads = 1'b1;
+    mark_slot = fetched[11:0];
+    mark_seen = 1'b0;
+    send_event(fetched);
+    while (reads.size() == 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    while ((int'(u_dut.u_scan.period_count_q) + offset) % ResidencyCycles != target) @(negedge clk);
+    hold_reads = 1'b0;
+  endtask
+
+  localparam logic [15:0] Held = 16'd302;  // in host memory with backlog
+  localparam logic [15:0] Fresh = 16'd4398;  // installed at the period edge
+
+  task automatic case_residency_edge();
+    int unsigned release_at;
+    int unsigned offset;
+    int unsigned evict_seen_at;
+    bit young_end;
+    bit young_after;
+    host_pct = 100;
+    out_pct = 100;
+    create(Fresh, 8'd1);
+    create(Held, 8'd1);  // evicts Fresh
+    settle();
+
+    // calibrate: release at any count and measure the release to the mark
+    fetch_at_phase(Fresh, 0, 100);
+    release_at = cycle;
+    while (!mark_seen) @(posedge clk);
+    offset = mark_cycle - release_at;
+    settle();
+    send_event(Held);  // evicts Fresh, no work
+    settle();
+
+    // Held gets backlog, then the fetch of Fresh evicts it and records it
+    grant_stop = 1'b1;
+    send_doorbell(Held, 32'd65536);
+    repeat (200) @(posedge clk);
+    fetch_at_phase(Fresh, offset, 0);
+    while (!mark_seen) @(posedge clk);
+    check(mark_count == 0, $sformatf("residency edge: mark made at period count %0d, expected 0 (offset %0d)",
+                                     mark_count, offset));
+    evict_seen_at = 0;
+    fork
+      begin
+        // the slot's mark is seen through cycle mark + 2R and cleared after it
+        while (cycle < mark_cycle + 2 * ResidencyCycles) @(posedge clk);
+        young_end = u_dut.u_scan.young_q[0][Fresh[11:8]][Fresh[7:0]] ||
+                    u_dut.u_scan.young_q[1][Fresh[11:8]][Fresh[7:0]];
+        @(posedge clk);
+        young_after = u_dut.u_scan.young_q[0][Fresh[11:8]][Fresh[7:0]] ||
+                      u_dut.u_scan.young_q[1][Fresh[11:8]][Fresh[7:0]];
+      end
+      begin
+        while (!on_chip(Fresh) && cycle < mark_cycle + 1000) @(posedge clk);
+        while (on_chip(Fresh) && cycle < mark_cycle + 4 * ResidencyCycles) @(posedge clk);
+        evict_seen_at = cycle;
+      end
+    join
+    check(young_end, "residency edge: mark gone before the end of its second period");
+    check(!young_after, "residency edge: mark still set after the first cycle of the period after next");
+    check(!on_chip(Fresh), "residency edge: recorded flow never fetched back");
+    check(evict_seen_at > mark_cycle + 2 * ResidencyCycles,
+          $sformatf("residency edge: installed flow evicted %0d cycles after its mark, residency %0d",
+                    evict_seen_at - mark_cycle, 2 * ResidencyCycles));
+    $display("residency edge: mark at period count %0d, evicted by the fetch-back %0d cycles after it",
+             mark_count, evict_seen_at - mark_cycle);
+    grant_stop = 1'b0;
+    host_pct = 80;
+    out_pct = 90;
+    settle();
+    check_flows("residency edge");
+    destroy(Held);
+    destroy(Fresh);
+    settle();
+  endtask
+
+  // Scanner pass over m recorded flows with nothing competing ("Fetch-back").
+  function automatic int unsigned scan_pass(int unsigned m);
+    return FetchBackEntry * ((m + 7) / 8) + 8 * m + 512;
+  endfunction
+
   // Backlogged flows of one slot with the lane granting nothing, so each keeps its work and only
-  // the fetch-back scanner swaps them. Every flow must be on chip for its share of the run.
+  // the fetch-back scanner swaps them. With two flows each must be on chip for its share of the run.
   task automatic case_residency(logic [11:0] slot, int unsigned n, int unsigned run);
     logic [15:0] ids[$];
     real bound_share, share_min;
@@ -1634,18 +1767,26 @@ module tb_atr_spill;
         on_chip_cycles[ids[i]] += cycle - ((install_at[ids[i]] > watch_from) ? install_at[ids[i]] : watch_from);
       end
     end
-    bound_share = real'(ResidencyCycles) / (real'(n) * real'(2 * ResidencyCycles + FetchCycles));
+    bound_share = real'(ResidencyCycles) / (real'(n) * real'(2 * ResidencyCycles + scan_pass(n - 1)));
     share_min = 1.0;
     foreach (ids[i]) begin
       real share;
       share = real'(on_chip_cycles[ids[i]]) / real'(run);
       if (share < share_min) share_min = share;
-      check(share >= bound_share, $sformatf("residency: flow %0d on chip %0.2f%% of %0d cycles, bound %0.2f%%",
-                                            ids[i], 100.0 * share, run, 100.0 * bound_share));
+      // the specification bounds the share only for two flows of a slot
+      if (n == 2) begin
+        check(share >= bound_share, $sformatf("residency: flow %0d on chip %0.2f%% of %0d cycles, bound %0.2f%%",
+                                              ids[i], 100.0 * share, run, 100.0 * bound_share));
+      end
     end
     check(swaps >= n, $sformatf("residency: %0d swaps of %0d flows", swaps, n));
-    $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest install to evict %0d cycles, smallest share on chip %0.2f%% (bound %0.2f%%)",
-             n, slot, run, swaps, swap_gap_min, 100.0 * share_min, 100.0 * bound_share);
+    if (n == 2) begin
+      $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest install to evict %0d cycles, smallest share on chip %0.2f%% (bound %0.2f%%)",
+               n, slot, run, swaps, swap_gap_min, 100.0 * share_min, 100.0 * bound_share);
+    end else begin
+      $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest install to evict %0d cycles, smallest share on chip %0.2f%% (no bound)",
+               n, slot, run, swaps, swap_gap_min, 100.0 * share_min);
+    end
     grant_stop = 1'b0;
     settle();
     check_flows("residency");
@@ -1739,6 +1880,8 @@ module tb_atr_spill;
       case_commands();
       case_s11_s12();
       case_fetch_retry();
+      case_held_gen();
+      case_residency_edge();
       check_misses("cases");
       case_residency(12'd300, 2, 200_000);
       case_residency(12'd301, 8, 400_000);

@@ -192,8 +192,8 @@ the target says otherwise.
 | evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 81,920 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 7,975 | `spill_fetch_back` |
 | 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 81,920 cycles | 64,745 cycles at most, 32,425 mean | `spill_fetch_back_many` |
 | two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share at least 11.18%, then 2.79% | 7,792 and 7,798 cycles at least, smallest share 49.38% and 6.79% | `spill_residency` |
-| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 53,264 cycles | 2,273 cycles (seed 3) | `spill_random` |
-| modify of a flow among misses, command to verdict at the spill unit | within 32,496 cycles | 1,456 cycles over 1,117 modifies (seed 3) | `spill_random` |
+| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 2,273 cycles (seed 3) | `spill_random` |
+| modify of a flow among misses, command to verdict at the spill unit | within 34,656 cycles | 1,456 cycles over 1,117 modifies (seed 3) | `spill_random` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
@@ -259,7 +259,8 @@ failures.
   entry off behind low ones.
 - `spill_traffic` passes on the merged design (seed 1): 833,686 checks,
   110,111 events and 100,072 grants against the model, hit rate 91.14%, the
-  worst miss 3,436 cycles to its read over 29,828 misses (bound 53,264), and
+  worst miss 3,436 cycles to its read over 29,828 misses (bound 53,264 then,
+  56,864 since), and
   feedback accepted on 11.26% of offered cycles over 3,168,789 cycles with
   the drain. On the residency change alone, before the install order was
   merged, its drain did not end within 1,000,000 cycles: 10,125 flows were
@@ -348,13 +349,14 @@ failures.
   Buffered by `repair_design` before placement it meets timing with
   324.8 ps, on the output `attn_valid_o`. No layout has confirmed
   either figure (`doc/synthesis.rst`, "Spill unit").
-- The miss bound (53,264 cycles), the command bound (32,496 cycles) and the
+- The miss bound (56,864 cycles), the command bound (34,656 cycles) and the
   fetch-back bound (81,920 cycles) of the specification assume that every
   spill sequencer job ends within 64 cycles and that one fetch entry's
   parked events replay within 512 cycles. Neither figure is checked on its
   own, only the bounds end to end. The miss bound also grows by one fetch
-  entry's turn (10,640 cycles) for each further command that arrives while
-  the miss waits, because a command may keep the next free entry.
+  entry's turn (11,360 cycles) for each further command of another slot that
+  arrives while the miss waits, and by one command bound for each further
+  command of its own slot.
 - The residency marks of the spill unit are 8,192 flops with a decoder per
   bank and a 16-to-1 word select in the scanner's look stage. They have no
   synthesis or timing run.
@@ -411,17 +413,22 @@ failures.
   review) left these open. A refused reschedule of a create or install on a
   scheduled slot is not retried, so with slow flows churning through spill
   the pool margin can run out and an installed flow with backlog can wait up
-  to about 5 ms for the old node's due (C-1). A held doorbell of an older
-  generation for a flow in host memory replaces the right generation's held
-  count, which is then lost and can leave the flow idle with work posted
-  (C-2). Under spill churn of backlogged flows, owner ops can keep an
-  attention op from issuing, so a probe request waits for the flow's own pop
-  (C-4). The miss bound leaves out commands of the miss's own slot (C-5) and
-  the W channel's share in the write-back terms, which raise it to 55,064
-  cycles (C-6). The residency share leaves out the scanner's pass (C-7), and
-  the order of a residency mark's set and its bank's clear in one cycle is
-  not stated (C-8). The wheel's transfer walk reads its live-node copy
-  unregistered across 32 macros (C-9). None of these has a test.
+  to about 5 ms for the old node's due (C-1). Under spill churn of
+  backlogged flows, owner ops can keep an attention op from issuing, so a
+  probe request waits for the flow's own pop (C-4). The wheel's transfer walk
+  reads its live-node copy unregistered across 32 macros (C-9). None of these
+  has a test. C-5 to C-7 were settled in the specification only: back to back
+  commands of one slot hold a waiting miss, and `s_fb` behind it, for as long
+  as they go on (C-5), and the write-back term W of the miss bound assumes
+  that no write-back entry goes ahead of the same write-back twice, which the
+  write-back source's pick by lowest entry does not ensure (C-6).
+- With more than two backlogged flows of one slot swapped only by the
+  scanner, the flow taken when a residency ends is the first recorded flow of
+  the slot that the scanner's pass reaches, not the next in ID order, so no
+  share per flow is guaranteed and the specification states one only for two
+  flows. Eight flows in `spill_cases` had a smallest share on chip of 4.06%
+  (8.13% before the residency clear moved to the first cycle of a period).
+  Found while deriving the share with the scanner pass.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
