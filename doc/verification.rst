@@ -1166,15 +1166,15 @@ stops after 400 failed checks.
    * - ``spill_traffic_small``
      - ``spill_traffic`` on 16,384 IDs with 10,000 rounds
      - pass (seed 1): no flow is left on chip with backlog after the drain,
-       188,970 checks. 27,606 events and 25,155 grants, hit rate 93.08%,
-       worst miss to read done 2,958 cycles (bound 53,264). Without the
+       188,445 checks. 27,456 events and 24,947 grants, hit rate 93.05%,
+       worst miss to read done 3,251 cycles (bound 56,864). Without the
        install order (the grant lane's install after the event lane's PARAM
        writes) 2,172 flows were left on chip blocked, with no attention bit
    * - ``spill_fetch_back``
      - review R2-1 and S8
      - pass: flow 5 written back at cycle 33,292, its read done at 41,233
        (7,941 cycles later, bound 81,920, most of it the residency of flow
-       4,101) and granted again at 41,267 with no event or doorbell of its
+       4,101) and granted again at 41,295 with no event or doorbell of its
        own. The part with bytes in flight passes as well
    * - ``spill_fetch_back_many``
      - the fetch-back bound: flows 0 to 1,023 with backlog are evicted by
@@ -1191,10 +1191,10 @@ stops after 400 failed checks.
        with two flows each must get at least R / (2 (2R + P(1))) of the
        grants ("Fetch-back"); with eight the share is printed, as no bound is
        stated for more than two
-     - pass: two flows in 300,000 cycles, 37 swaps, at least 7,792 cycles
-       from a read to the next write-back, smallest share 49.38% of 2,333
-       grants (bound 11.18%). Eight flows in 600,000 cycles, 73 swaps, at
-       least 7,798 cycles, smallest share 6.79% of 4,686 grants (bound 2.79%)
+     - pass: two flows in 300,000 cycles, 37 swaps, at least 7,790 cycles
+       from a read to the next write-back, smallest share 49.21% of 2,333
+       grants (bound 22.05%). Eight flows in 600,000 cycles, 73 swaps, at
+       least 7,786 cycles, smallest share 6.80% of 4,603 grants (no bound)
    * - ``spill_after_reset``
      - review R2-5 and S12, and ``SPILL_RETRY``, ``SPILL_STATUS``,
        ``SPILL_RECORDED`` and ``SPILL_ERROR`` read at their reset values and a
@@ -1220,6 +1220,16 @@ stops after 400 failed checks.
        1 misses and is rejected after the install, and the new flow is
        granted exactly its own 8,192 bytes
      - pass (2,221 checks)
+
+   * - ``spill_held_gen``
+     - review C-2: flow 4,101 is created with generation 2, destroyed,
+       created with generation 3 and evicted. A doorbell of generation 3 with
+       a count of 8,192 is held, then a doorbell of generation 2 with a count
+       of 12,288 arrives while the read is held back. The flow must be
+       granted exactly 8,192 bytes, and ``COUNTER[18]`` must count the late
+       doorbell once
+     - pass (2,185 checks, 2 grants). On the design before the fix it fails
+       with flow 4,101 granted 0 bytes
 
    * - ``spill_by_id``
      - with flow 5 live, a modify and a destroy of flow 4,101 complete with
