@@ -396,9 +396,9 @@ row is in the README's known issues.
        11,360, ``T_cmd`` 34,656 and the miss bound 56,864 cycles. W assumes
        that no write-back entry goes ahead of the same write-back twice,
        which the write-back source's pick by lowest entry does not ensure.
-     - ``spill_cases``, ``spill_random`` and ``spill_traffic_small`` check
-       misses and commands against the new figures; no test comes near
-       them
+     - ``spill_cases``, ``spill_random``, ``spill_traffic_small`` and
+       ``spill_traffic`` check misses and commands against the new figures;
+       no test comes near them
    * - C-7
      - Two flows of one slot with 122 recorded flows between their IDs and
        2,000 above: the scanner pass is about 144,000 cycles, so the share of

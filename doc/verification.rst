@@ -1157,8 +1157,9 @@ stops after 400 failed checks.
      - pass (seed 1, 833,686 checks, ``SPILL_STATUS`` 0 after the drain). Hit
        rate 91.14%, miss to read address 1,114 cycles mean and 3,058 at most,
        miss to the last read beat 1,351 mean and 3,436 at most over 29,828
-       misses checked against the bound then stated, 53,264 (56,864 since),
-       feedback accepted on 11.26% of offered
+       misses checked against the bound then stated, 53,264 (a rerun against
+       56,864 after the held-generation and residency changes gave the same
+       figures), feedback accepted on 11.26% of offered
        cycles over 3,168,789 cycles including the drain. With the residency
        change alone, before the install order, the drain did not end within
        1,000,000 cycles. Before installs and evicts were picked in rotation a

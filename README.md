@@ -260,7 +260,8 @@ failures.
 - `spill_traffic` passes on the merged design (seed 1): 833,686 checks,
   110,111 events and 100,072 grants against the model, hit rate 91.14%, the
   worst miss 3,436 cycles to its read over 29,828 misses (bound 53,264 then,
-  56,864 since), and
+  56,864 since, against which a rerun after the held-generation and
+  residency changes gave the same figures), and
   feedback accepted on 11.26% of offered cycles over 3,168,789 cycles with
   the drain. On the residency change alone, before the install order was
   merged, its drain did not end within 1,000,000 cycles: 10,125 flows were
