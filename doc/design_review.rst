@@ -395,7 +395,8 @@ row is in the README's known issues.
        write beat taken in every cycle. ``T_fetch`` is 10,848, ``T_turn``
        11,360, ``T_cmd`` 34,656 and the miss bound 56,864 cycles. W assumes
        that no write-back entry goes ahead of the same write-back twice,
-       which the write-back source's pick by lowest entry does not ensure.
+       which the write-back source's pick by lowest entry does not ensure,
+       and counts no idle cycles between bursts.
      - ``spill_cases``, ``spill_random``, ``spill_traffic_small`` and
        ``spill_traffic`` check misses and commands against the new figures;
        no test comes near them

@@ -1404,8 +1404,10 @@ source sends one burst at a time, and the master serves it and the event
 ring in turn, a whole burst at a time, so the ring sends at most one burst of
 at most 16 beats ahead of each write-back burst. A write-back waits for the
 bursts of the other 7 write-back entries at most, so W = 8 (16 + 16) = 256
-cycles. The write-back source takes the lowest entry whose rows are in, so W
-assumes that no entry refills and goes ahead of the same write-back twice.
+cycles. W counts one cycle per beat and leaves out the cycles between two
+bursts. The write-back source takes the lowest entry whose rows are in, so W
+also assumes that no entry refills and goes ahead of the same write-back
+twice.
 
 An entry is free again within T_turn = T_fetch + 512 = 11,360 cycles of its
 take. A beat that misses can wait for a command of its own slot (at most

@@ -422,7 +422,8 @@ failures.
   commands of one slot hold a waiting miss, and `s_fb` behind it, for as long
   as they go on (C-5), and the write-back term W of the miss bound assumes
   that no write-back entry goes ahead of the same write-back twice, which the
-  write-back source's pick by lowest entry does not ensure (C-6).
+  write-back source's pick by lowest entry does not ensure, and leaves out
+  the idle cycles between two write bursts, which were not counted (C-6).
 - With more than two backlogged flows of one slot swapped only by the
   scanner, the flow taken when a residency ends is the first recorded flow of
   the slot that the scanner's pass reaches, not the next in ID order, so no
