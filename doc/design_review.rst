@@ -392,9 +392,8 @@ row is in the README's known issues.
      - medium
      - The write-back terms of ``T_fetch`` use W = 256 cycles, the bursts of
        all 8 write-back entries each after one ring burst of 16 beats, with a
-       write beat taken in every cycle. That is 120 cycles per term more than
-       the 136 of the finding, which did not put a ring burst ahead of each
-       write-back burst. ``T_fetch`` is 10,848, ``T_turn``
+       write beat taken in every cycle. The finding gave 136 cycles per term
+       without its derivation, and the term here is 120 cycles longer. ``T_fetch`` is 10,848, ``T_turn``
        11,360, ``T_cmd`` 34,656 and the miss bound 56,864 cycles. W assumes
        that no write-back entry goes ahead of the same write-back twice,
        which the write-back source's pick by lowest entry does not ensure,
