@@ -1549,11 +1549,11 @@ mark lasts through cycle 16,384, and A then comes back in the same way.
 The share of time on chip depends on the scanner's pass, so it is stated
 under the conditions of the fetch-back bound below (no miss or command
 competing, reads within L). With m flows recorded in all, a pass takes at
-most P(m) = 576 ⌈m / 8⌉ + 8 m + 512 cycles: the 8 fetch-back entries take the
-flows 8 at a time, each within L + 2J = 576 cycles, each flow costs at most
-two looks of two cycles and two bitmap updates of one cycle (its take, and
-the flow that its take evicts), and each of the 256 words is looked at once
-more. A residency lasts more than R, and from one install of the slot to the
+most P(m) = 576 ceil(m / 8) + 8 m + 512 cycles: the 8 fetch-back entries take
+the flows 8 at a time, each within L + 2J = 576 cycles, each flow costs at
+most two looks of two cycles and two bitmap updates of one cycle (its take,
+and the flow that its take evicts), and each of the 256 words is looked at
+once more. A residency lasts more than R, and from one install of the slot to the
 next at most 2R + P(m) cycles pass (the mark, then one pass to a recorded
 flow of the slot and its fetch).
 
