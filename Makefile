@@ -40,9 +40,23 @@ SLANG_LINT := -Wextra -Wconversion -Wno-useless-cast -Werror
 
 # SIMULATION
 # Every test is built with assertions on and run from random initial state with a fixed seed.
-# scripts/sim.mk sets the C++ optimization.
-VERILATOR_SIM := --binary --assert --timing --x-assign unique --x-initial unique --timescale 1ns/100ps \
-                 -Wno-SYNCASYNCNET -MAKEFLAGS '-f $(CURDIR)/scripts/sim.mk'
+# scripts/verilate.sh compiles the C++ and scripts/sim.mk sets its optimization. Small output
+# files keep the testbench's initial block apart from the design's evaluation, so that only the
+# first is built at -O0.
+VERILATOR_SIM := --cc --exe --main --assert --timing --x-assign unique --x-initial unique \
+                 --timescale 1ns/100ps --output-split 2000 -Wno-SYNCASYNCNET
+
+# COVERAGE=1 instruments the builds for line and branch coverage, and BUILD_DIR moves the
+# builds and results of tests out of build.
+BUILD_DIR ?= build
+export BUILD_DIR
+ifeq ($(COVERAGE),1)
+VERILATOR_SIM += --coverage-line
+export COVERAGE
+endif
+
+# The Verilator runtime objects of each set of flags compile once, into RUNTIME_CACHE.
+export RUNTIME_CACHE ?= $(CURDIR)/build/runtime
 
 # With ccache on the path, every C++ compile goes through one cache under build/, so the
 # Verilator runtime and the files a mutant leaves unchanged compile once. The sloppiness lets
@@ -53,7 +67,7 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all lint lint-common test elab elab-common mutants model clean
+.PHONY: all lint lint-common test elab elab-common mutants model coverage clean
 
 # CI sets CI_START, and each of its targets then reports when it finished
 FINISHED = $(if $(CI_START),@echo "$@ finished $$(($$(date +%s) - $(CI_START))) s into the run")
@@ -136,6 +150,26 @@ build/elab/%.log: FORCE
 elab-%: FORCE
 	@scripts/elab.sh $(TOP) rtl/atr_$*.f build/elab/$*.log $(PARAMS_$*)
 	@$(foreach u,$(UNWIRED_$*),scripts/elab.sh $(u) rtl/atr_$*.f build/elab/$*_$(u).log &&) true
+
+# COVERAGE
+# The tests run once more, instrumented, under build/cov. Each build is reported over its own
+# top-level tests (those of its images) and every unit test, by unit, against the exclusions
+# of dv/coverage_exclusions.tsv. COVER_TESTS picks a subset, which leaves units without points.
+COVER_DIR := build/cov
+TOP_IMAGES_min := top_min host_min
+TOP_IMAGES_default := top_default host_default spill_default
+TOP_LEVEL_TESTS = $(foreach t,$(TESTS),$(if $(filter $(TOP_IMAGES_$(1)),$($(t)_IMAGE)),$(t)))
+SELFTESTS := model_selftest host_selftest spill_selftest
+UNIT_TESTS = $(filter-out $(SELFTESTS) $(foreach b,$(BUILDS),$(call TOP_LEVEL_TESTS,$(b))),$(TESTS))
+COVER_TESTS ?= $(filter-out $(SELFTESTS),$(TESTS))
+
+coverage:
+	-@$(MAKE) --no-print-directory -k BUILD_DIR=$(COVER_DIR) COVERAGE=1 $(COVER_TESTS)
+	@status=0; $(foreach b,$(BUILDS),$(PYTHON) scripts/coverage.py --build $(b) \
+	  --filelist rtl/atr_$(b).f --exclusions dv/coverage_exclusions.tsv --dir $(COVER_DIR) \
+	  --report $(COVER_DIR)/$(b).txt \
+	  $(filter $(COVER_TESTS),$(UNIT_TESTS) $(call TOP_LEVEL_TESTS,$(b))) || status=1;) \
+	  exit $$status
 
 # MUTANTS AND MODELS
 # Every enabled fault of dv/mutants/table.tsv is a target mutant-<id>. Its test runs first in

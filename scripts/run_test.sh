@@ -2,7 +2,8 @@
 # Usage: run_test.sh NAME TOP SEED TIMEOUT PLUSARGS IMAGE -- VERILATOR_ARGS...
 # Writes build/NAME/status as one word: pass, build, timeout, crash, noline or fail, and
 # build/NAME/time as the build and run wall times in seconds. With an IMAGE the binary comes
-# from build/image-IMAGE, built once by build_image.sh.
+# from build/image-IMAGE, built once by build_image.sh. BUILD_DIR replaces build, and with
+# COVERAGE=1 the run writes NAME/coverage.dat there.
 set -euo pipefail
 
 name=$1
@@ -13,9 +14,16 @@ plusargs=$5
 image=$6
 shift 7
 
-dir=build/$name
+build=${BUILD_DIR:-build}
+dir=$build/$name
 mkdir -p "$dir"
-rm -f "$dir/status" "$dir/time"
+rm -f "$dir/status" "$dir/time" "$dir/coverage.dat"
+
+# Instrumented builds run slower, so the time limit doubles.
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  plusargs+=" +verilator+coverage+file+$dir/coverage.dat"
+  limit=$((limit * 2))
+fi
 start=$SECONDS
 built=$start
 
@@ -32,12 +40,12 @@ finish() {
 
 binary=$dir/obj/V$top
 if [[ -n $image ]]; then
-  binary=build/image-$image/obj/V$top
-  if [[ $(cat "build/image-$image/status" 2> /dev/null) != built ]]; then
-    cp "build/image-$image/build.log" "$dir/build.log" 2> /dev/null || true
+  binary=$build/image-$image/obj/V$top
+  if [[ $(cat "$build/image-$image/status" 2> /dev/null) != built ]]; then
+    cp "$build/image-$image/build.log" "$dir/build.log" 2> /dev/null || true
     finish build build.log
   fi
-elif ! verilator "$@" --top-module "$top" -Mdir "$dir/obj" -o "V$top" > "$dir/build.log" 2>&1; then
+elif ! scripts/verilate.sh "$dir" "$top" "$@" > "$dir/build.log" 2>&1; then
   built=$SECONDS
   finish build build.log
 fi

@@ -1,16 +1,20 @@
 # Read after the makefile Verilator writes for a simulation, to set how its C++ is optimized.
 OPT_FAST := -O1
-OPT_SLOW := -O1
+OPT_SLOW := -O0
 OPT_GLOBAL := -O1
 
-# Verilator puts a testbench's initial block, with every task it calls, into one coroutine.
-# gcc needs many minutes to optimize one of tens of thousands of lines, and the block does little
-# work per clock, so a file that holds a coroutine that long is built at -O0, without the
-# precompiled header, which holds -O1 code.
-LONG_COROUTINE_LINES := 10000
-LONG_COROUTINE_FILES := $(shell awk 'FNR == 1 { start = 0 } \
-  /^VlCoroutine .*\{$$/ { start = FNR } \
-  /^}/ { if (start && FNR - start > $(LONG_COROUTINE_LINES)) print FILENAME; start = 0 }' \
+# Verilator puts a testbench's initial block, with every task it calls inlined, into a few long
+# functions, coroutines or plain ones. gcc needs minutes to optimize each of them at -O1 (134 s
+# against 14 s at -O0 for one of 25,000 lines), and the block does little work per clock, so a
+# file that holds one longer than LONG_INITIAL_LINES is built at -O0, without the precompiled
+# header, which holds -O1 code.
+LONG_INITIAL_LINES := 5000
+LONG_INITIAL_FILES := $(shell awk 'FNR == 1 { start = 0 } \
+  /^(VlCoroutine|void) [A-Za-z0-9_]*___eval_initial__.*\{$$/ { start = FNR } \
+  /^}/ { if (start && FNR - start > $(LONG_INITIAL_LINES)) print FILENAME; start = 0 }' \
   $(wildcard *.cpp) | sort -u)
-$(LONG_COROUTINE_FILES:.cpp=.o): private OPT_FAST := -O0
-$(LONG_COROUTINE_FILES:.cpp=.o): private VK_PCH_I_FAST :=
+$(LONG_INITIAL_FILES:.cpp=.o): private OPT_FAST := -O0
+$(LONG_INITIAL_FILES:.cpp=.o): private VK_PCH_I_FAST :=
+
+# Verilator runtime objects, shared between builds through scripts/runtime_cache.sh
+$(VK_GLOBAL_OBJS): OBJCACHE := $(dir $(lastword $(MAKEFILE_LIST)))runtime_cache.sh

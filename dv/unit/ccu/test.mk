@@ -30,4 +30,4 @@ ccu_rate_TOP := tb_atr_ccu
 ccu_rate_SRCS := $(ccu_ops_SRCS)
 ccu_rate_FLAGS := -GPATHS=8 -GMODE=2
 ccu_rate_SEED := 17
-ccu_rate_PLUSARGS := +rate_file=build/ccu_rate/rate_vectors.txt
+ccu_rate_PLUSARGS = +rate_file=$(BUILD_DIR)/ccu_rate/rate_vectors.txt

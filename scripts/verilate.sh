@@ -1,0 +1,13 @@
+#!/usr/bin/env bash
+# Usage: verilate.sh DIR TOP VERILATOR_ARGS...
+# Writes the C++ of TOP to DIR/obj and compiles it to DIR/obj/VTOP. The compile is a make of
+# its own started here rather than by Verilator, which would force it to one job; started from
+# a recipe it shares the caller's job server, so a long build spreads over idle slots.
+set -euo pipefail
+
+dir=$1
+top=$2
+shift 2
+
+verilator "$@" --top-module "$top" -Mdir "$dir/obj" -o "V$top"
+make --no-print-directory -C "$dir/obj" -f "V$top.mk" -f "$PWD/scripts/sim.mk" "V$top"
