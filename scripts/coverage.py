@@ -62,7 +62,7 @@ def read_points(path):
 
 
 def read_exclusions(path):
-    """Rules of the exclusion file: a text pattern or a line range, each with its reason."""
+    """Rules of the exclusion file: a text pattern, a function or a line range, with reasons."""
     rules = []
     for number, text in enumerate(Path(path).read_text().splitlines(), start=1):
         if not text.strip() or text.startswith("#"):
@@ -75,6 +75,16 @@ def read_exclusions(path):
         builds = builds.split(",")
         if kind == "text":
             rules.append(("text", re.compile(where), builds, reason))
+        elif kind == "function":
+            file, _, name = where.partition(":")
+            source = (ROOT / file).read_text().splitlines()
+            start = next((i for i, text in enumerate(source, start=1)
+                          if re.search(rf"\bfunction\b.*\b{re.escape(name)}\s*\(", text)), None)
+            if start is None:
+                sys.exit(f"coverage: {path}:{number}: no function {name} in {file}")
+            end = next(i for i, text in enumerate(source, start=1)
+                       if i > start and re.match(r"\s*endfunction\b", text))
+            rules.append(("lines", (file, start, end), builds, reason))
         elif kind == "lines":
             file, _, span = where.partition(":")
             first, _, last = span.partition("-")
