@@ -40,11 +40,9 @@ SLANG_LINT := -Wextra -Wconversion -Wno-useless-cast -Werror
 
 # SIMULATION
 # Every test is built with assertions on and run from random initial state with a fixed seed.
-# scripts/verilate.sh compiles the C++ and scripts/sim.mk sets its optimization. Small output
-# files keep the testbench's initial block apart from the design's evaluation, so that only the
-# first is built at -O0.
+# scripts/verilate.sh compiles the C++ and scripts/sim.mk sets its optimization.
 VERILATOR_SIM := --cc --exe --main --assert --timing --x-assign unique --x-initial unique \
-                 --timescale 1ns/100ps --output-split 2000 -Wno-SYNCASYNCNET
+                 --timescale 1ns/100ps --output-split 10000 -Wno-SYNCASYNCNET
 
 # COVERAGE=1 instruments the builds for line and branch coverage, and BUILD_DIR moves the
 # builds and results of tests out of build.
@@ -58,9 +56,9 @@ endif
 # The Verilator runtime objects of each set of flags compile once, into RUNTIME_CACHE.
 export RUNTIME_CACHE ?= $(CURDIR)/build/runtime
 
-# With ccache on the path, every C++ compile goes through one cache under build/, so the
-# Verilator runtime and the files a mutant leaves unchanged compile once. The sloppiness lets
-# it cache the precompiled headers and the headers Verilator has just written.
+# With ccache on the path, every other C++ compile goes through one cache under build/, so the
+# files a mutant leaves unchanged compile once. The sloppiness lets it cache the precompiled
+# headers and the headers Verilator has just written.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache

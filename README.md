@@ -103,7 +103,8 @@ make lint test elab mutants
 ```
 
 Other targets: `make formal` (SymbiYosys proofs), `make model` (Murphi models of
-the lane pipelines and the spill protocol, Debian package rumur), `make synth` and `make pnr` (the
+the lane pipelines and the spill protocol, Debian package rumur), `make coverage`
+(see "Coverage" below), `make synth` and `make pnr` (the
 OpenROAD flow on ASAP7, with `FLOW_HOME` set). A single test runs by its name,
 for example `make top_pacing_800g`, and a single mutant by its row, for example
 `make mutant-M012`.
@@ -126,29 +127,50 @@ text. When a file is split, a row whose line leaves it moves to the same line in
 the new file, with its text as renamed there: M019 and M022 moved this way from
 `atr_ctx.sv` to `atr_ctx_read.sv`, and M014 from `atr_ccu.sv` to `atr_ccu_gap.sv`.
 
-CI runs the test command with `make -j` on every core. Tests that differ only
-in plusargs share one build (the top-level suite, the scheduler with the wheel,
-and each wheel size), every C++ compile goes through ccache under `build/`, and
-tests start in the order of their time limits, longest first. A testbench's
-initial block becomes one long coroutine in Verilator's output, and gcc takes
-many minutes to optimize it, so `scripts/sim.mk` builds only that file at -O0.
+CI (`.ci/run`) runs `make -j test mutants` on every core, and lint and
+elaboration beside it in a make of their own. In one make they would start
+only once every test had been started, because make walks its goals in order
+and waits at each job for a free slot. That is why they used to finish after
+19 to 24 minutes, although `make lint` takes 10 s and the elaboration of the
+minimal and default builds 97 s and 136 s (`make elab-min`, `make
+elab-default`, on a loaded machine).
+
+Tests that differ only in plusargs share one build (the top-level suites, the
+scheduler with the wheel, each wheel size and the host master), and tests start
+in the order of their time limits, longest first. Verilator writes the C++ and
+`scripts/verilate.sh` compiles it in a make that joins the caller's job server,
+so a long build spreads over idle slots, where Verilator's own build runs one
+job at a time. The Verilator runtime objects are compiled once for each set of
+flags into `build/runtime` (`scripts/runtime_cache.sh`), and with ccache on the
+path every other compile goes through it.
+
+Verilator inlines every task call of a testbench's initial block, so the block
+fills a few functions of 5,000 to 27,000 lines each, coroutines or plain
+functions. gcc takes 134 s to build one of 25,000 lines at -O1 and 14 s at -O0,
+and the block does little work per clock, so `scripts/sim.mk` builds every file
+holding such a function at -O0, and the code that runs once (Verilator's slow
+files) as well. Output files are split at 10,000 statements.
+
 A second top-level image reruns the suite with one line in its `test.mk`, for
 example `$(call RERUN_TESTS,top_default,top,top8,$(TOP_TESTS))`. Each test
 writes its build and run wall times to `build/<test>/time`, and CI prints when
 each target finished and the slowest jobs.
 
-| Targets | Finished, minutes into a clean run | Measured with |
-|---|---|---|
-| lint | 19 | `.ci/run` |
-| elab | 25 | `.ci/run` |
-| mutants (41 faults) | 25 | `.ci/run` |
-| test, and the whole run | 27 | `.ci/run` |
+Measured on this machine with other work running (load average 20 to 28 on
+eight cores), so wall times are long and CPU times are the better comparison.
 
-These times come from one clean run in a fresh clone on eight cores, with
-nothing else running. Make interleaves the targets, so lint and elab finish
-late only because they wait for job slots. The four top-level images (minimal,
-default, host and spill) take 3 to 4 minutes each to build, and
-`top_pacing_1g` runs for 8 minutes.
+| Job | Before | After | Measured with |
+|---|---|---|---|
+| lint, both builds and the common blocks | not separable | 10 s | `make lint` |
+| elaboration, minimal and default | not separable | 97 s and 136 s | `make elab-min`, `make elab-default` |
+| `ctx_spill`, build | 3,016 s and 1,668 s wall, one job | 440 s wall, sharing three jobs with `ctx_paths8` (967 s of CPU for the two) | `make ctx_spill ctx_paths8` |
+| `ctx_paths1`, build and run | 516 s wall, 155 s CPU | 160 s wall at two jobs, 139 s CPU | `make ctx_paths1` |
+| one 25,000-line function of the `ctx_spill` initial block | 134 s at -O1 | 14 s at -O0 | gcc alone |
+| `top_pacing_1g`, 300 and 1,300 of its grants | 17 s and 72 s (11,000 cycles/s) | not run | the `top_min` image |
+
+The `ctx_paths1` figures were taken side by side in a clean copy of the tree
+and in this one, with the runtime objects already in `build/runtime`. Split at
+2,000 statements the same build took 189 s of CPU.
 
 ## Measured results
 
@@ -203,6 +225,47 @@ the target says otherwise.
 | layout of the sanitize unit, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +181.1 / +930.5 ps, hold +88.5 / +53.8 ps (WC / BC), 2,966 cells | `make pnr SYN_BLOCK=atr_sanitize CORE_UTILIZATION=20` (see `doc/synthesis.rst`) |
 | layout of the doorbell path at 32 flows: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +960.1 / +1,529.4 ps, hold +47.5 / +21.5 ps (WC / BC), 15,188 cells | `make pnr SYN_BLOCK=atr_db` (see `doc/synthesis.rst`) |
 | layout of the event ring unit at 32 flow slots: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +962.1 / +1,286.7 ps, hold +55.5 / +7.6 ps (WC / BC), 24,724 cells, 4 macros | `make pnr SYN_BLOCK=atr_evt` (see `doc/synthesis.rst`) |
+
+## Coverage
+
+`make coverage` builds the tests once more with Verilator's line coverage
+(`--coverage-line`) under `build/cov`, runs each once and reports every build
+by unit in `build/cov/<build>.txt`. Line coverage gives a point for each block
+and one for each arm of every `if`, `case` and `?:`, so the branch figures come
+from the same build. A unit is the file name after `atr_` up to the next
+underscore, and `rtl/common` is one unit. The minimal build is reported over
+the unit tests and the tests of its images `top_min` and `host_min`, the
+default build over the unit tests and `top_default`, `host_default` and
+`spill_default`. The target is 90% of the line points and 90% of the branch
+points of every unit. A test that does not pass (other than a known failure),
+a missing coverage file and a file of the build's list without any point all
+fail the target. Points left out are listed with their reasons in
+`dv/coverage_exclusions.tsv`. Instrumented runs get twice the usual time
+limit, and `COVER_TESTS` picks a subset.
+
+The full list has not been run instrumented yet. Over a subset of 16 unit
+tests (the common blocks, `db_alias`, `db_direct`, `ccu_rtt`, `rto_paths1` and
+`ctx_paths1`, `make coverage COVER_TESTS=...`) the units they reach stand as
+follows. Both builds read the same here, because only unit tests ran, and the
+other units have no points yet, so the target fails as it should.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| ccu | 77 of 77, 100.0% | 88 of 96, 91.7% |
+| common | 37 of 37, 100.0% (52 points excluded) | 78 of 78, 100.0% |
+| ctx | 175 of 182, 96.2% | 212 of 238, 89.1% |
+| db | 24 of 24, 100.0% | 38 of 38, 100.0% |
+| rto | 10 of 10, 100.0% | 48 of 48, 100.0% |
+| rtt | 1 of 1, 100.0% | 16 of 16, 100.0% |
+| sanitize | 17 of 18, 94.4% | 12 of 12, 100.0% |
+
+An instrumented build and run of `ctx_paths1` took 234 s of CPU against 189 s
+without coverage (with the same output split), about a quarter more, and the
+first 15 tests took 864 s of CPU at two jobs. A coverage run builds every
+image again, so the whole of `make coverage` should cost about 1.25 times the
+test part of CI, which puts it at up to about 47 minutes on eight cores if the
+test part takes the whole of the 2,258-s clean run. That is an estimate from
+the subset, not a measurement.
 
 ## Known issues
 
@@ -531,10 +594,26 @@ failures.
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
 - `make formal`, coverage and `make pnr` do not run in CI yet. A clean CI run
-  took 27 minutes on eight cores (lint, test and elab included) on a quiet
-  machine, and 46 minutes (2,765 s, 139 tests and 43 mutants) with the spill
-  tests added, on a machine that ran a layout for part of the run. Both are
-  over the ten-minute aim for lint, test and elab, and the second is over the
-  half hour. Most of it goes to the four top-level images, the long pacing
-  and spill traffic tests and the event-lane unit builds. Coverage and formal would take the whole run past
-  the half hour.
+  took 27 minutes on eight cores on a quiet machine, and 46 minutes (2,765 s,
+  139 tests and 43 mutants) with the spill tests added on a machine that ran a
+  layout for part of the run (2,258 s on a quieter one), over the ten-minute
+  aim for lint, test and elab and over the half hour for the whole run. No
+  clean run has been made since lint and elaboration moved into their own make
+  and the builds into the job server (see "Running" for the figures of single
+  jobs), so the present total is not known. The runs, not the builds, now
+  bound it. `top_pacing_1g` needs 7.9 million cycles for its 10,000 grants,
+  because 256 bytes is the smallest quantum a profile takes, which at the
+  11,000 cycles/s of the `top_min` image is about 12 minutes, and
+  `spill_traffic` runs about 13 minutes. Neither is shortened, so lint, test
+  and elab cannot finish within ten minutes. The top-level images build the
+  testbench's initial block in the same -O0 file as the assertion sampling
+  (`_eval_sample`), which took 18% of a `top_pacing_1g` profile, with a further
+  tenth in word accessors that -O1 would inline. Splitting the output at 2,000
+  statements moves the sampling out of that file but makes unit builds about a
+  third dearer in CPU, and its gain on the runs has not been measured.
+- `make coverage` has been run on 16 unit tests only (see "Coverage"). There
+  the event lane (`ctx`) reaches 89.1% of its branch points, below the 90%
+  target. A full run would cost about as much as the test part of CI again,
+  so coverage is not in CI. Unit tests count towards both builds, so a branch
+  of one build's parameters that a unit test reaches at other parameters
+  counts for both.
