@@ -32,15 +32,16 @@ top_badfb_PLUSARGS := +TEST=badfb
 top_badfb_TIMEOUT := 900
 top_badfb_SEED := 3
 
-# Quanta are chosen so that 10,000 grants fit the run time: 256 bytes at 1 Gb/s is already
-# 7.9 million cycles.
+# Quanta are chosen so that 10,000 grants fit the run time. At 1 and 10 Gb/s they are the
+# smallest a profile takes (256 bytes), which at 1 Gb/s is still 7.9 million cycles. The largest
+# (64 KiB) is run at 800 Gb/s.
 top_pacing_1g_PLUSARGS := +TEST=pacing +RATE=1 +QLOG=8 +WATCHDOG=9000000
 top_pacing_1g_TIMEOUT := 1800
-top_pacing_10g_PLUSARGS := +TEST=pacing +RATE=10 +QLOG=10
+top_pacing_10g_PLUSARGS := +TEST=pacing +RATE=10 +QLOG=8
 top_pacing_10g_TIMEOUT := 900
 top_pacing_100g_PLUSARGS := +TEST=pacing +RATE=100 +QLOG=12
 top_pacing_100g_TIMEOUT := 900
-top_pacing_400g_PLUSARGS := +TEST=pacing +RATE=400 +QLOG=16 +WATCHDOG=6000000
+top_pacing_400g_PLUSARGS := +TEST=pacing +RATE=400 +QLOG=14
 top_pacing_400g_TIMEOUT := 1200
 top_pacing_400g_4k_PLUSARGS := +TEST=pacing +RATE=400 +QLOG=12
 top_pacing_800g_PLUSARGS := +TEST=pacing +RATE=800 +QLOG=16

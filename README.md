@@ -167,6 +167,8 @@ eight cores), so wall times are long and CPU times are the better comparison.
 | `ctx_paths1`, build and run | 516 s wall, 155 s CPU | 160 s wall at two jobs, 139 s CPU | `make ctx_paths1` |
 | one 25,000-line function of the `ctx_spill` initial block | 134 s at -O1 | 14 s at -O0 | gcc alone |
 | `top_pacing_1g`, 300 and 1,300 of its grants | 17 s and 72 s (11,000 cycles/s) | not run | the `top_min` image |
+| `top_pacing_10g`, run | quantum 1,024, 3.1 million cycles, not timed | quantum 256, 0.79 million cycles, 48 s | `make top_pacing_10g` |
+| `top_pacing_400g`, run | quantum 65,536, 5.0 million cycles, not timed | quantum 16,384, 1.26 million cycles, 73 s | `make top_pacing_400g` |
 
 The `ctx_paths1` figures were taken side by side in a clean copy of the tree
 and in this one, with the runtime objects already in `build/runtime`. Split at
@@ -195,7 +197,7 @@ the target says otherwise.
 | first probe after a path fails, `rto_ns` 50 us, `probe_ns` 10 us and 80 us (default build) | one probe interval plus `TimerSlack` | 10.7 us and 85.3 us | `top_first_probe_short`, `top_first_probe_long` |
 | quiet path granted at 1,995 us, RTO 1 ms, checked near 2,000 us | no timeout, ACK at 2,010 us accepted | 0 timeouts of path 3, ACK accepted | `top_quiet_path` |
 | grant spacing of a 100 Gb/s flow beside two flows hit by a doorbell and a publish in every cycle | within 32 cycles of budget x gap (proposed data-grant bound) | at most 11.17 cycles over (137 for 125.83), default build 12.17 | `top_attn_latency`, `top_attn_latency_default` |
-| lone-flow long-run rate error, 1 to 800 Gb/s, 10,000 grants each | within 0.1% | at most 0.0016% | `top_pacing_*` |
+| lone-flow long-run rate error, 1 to 800 Gb/s, 10,000 grants each | within 0.1% | at most 0.0021% (10 Gb/s, quantum 256) | `top_pacing_*` |
 | lone-flow grant spacing against budget x gap | within 8 cycles | at most 7.5 cycles | `top_pacing_*` |
 | event to the insertion that uses it, 64-to-1 incast | at most 24 cycles | 0 misses at 24 cycles | `top_incast` |
 | feedback handshake to PARAM write | at most 20 cycles | 20 cycles | `ctx_paths8` |
@@ -605,7 +607,10 @@ failures.
   because 256 bytes is the smallest quantum a profile takes, which at the
   11,000 cycles/s of the `top_min` image is about 12 minutes, and
   `spill_traffic` runs about 13 minutes. Neither is shortened, so lint, test
-  and elab cannot finish within ten minutes. The top-level images build the
+  and elab cannot finish within ten minutes. The pacing runs at 10 and
+  400 Gb/s now use quanta of 256 and 16,384 bytes, which cut them to a quarter
+  of their cycles with the same rates and 10,000 grants each. The largest
+  quantum (64 KiB) is still run at 800 Gb/s. The top-level images build the
   testbench's initial block in the same -O0 file as the assertion sampling
   (`_eval_sample`), which took 18% of a `top_pacing_1g` profile, with a further
   tenth in word accessors that -O1 would inline. Splitting the output at 2,000
