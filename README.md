@@ -161,18 +161,19 @@ eight cores), so wall times are long and CPU times are the better comparison.
 
 | Job | Before | After | Measured with |
 |---|---|---|---|
-| lint, both builds and the common blocks | not separable | 10 s | `make lint` |
-| elaboration, minimal and default | not separable | 97 s and 136 s | `make elab-min`, `make elab-default` |
+| lint, both builds and the common blocks | reported 19 to 24 minutes into a CI run | 10 s on its own | `make lint` |
+| elaboration, minimal and default | reported 25 to 36 minutes into a CI run | 97 s and 136 s on their own | `make elab-min`, `make elab-default` |
 | `ctx_spill`, build | 3,016 s and 1,668 s wall, one job | 440 s wall, sharing three jobs with `ctx_paths8` (967 s of CPU for the two) | `make ctx_spill ctx_paths8` |
 | `ctx_paths1`, build and run | 516 s wall, 155 s CPU | 160 s wall at two jobs, 139 s CPU | `make ctx_paths1` |
 | one 25,000-line function of the `ctx_spill` initial block | 134 s at -O1 | 14 s at -O0 | gcc alone |
 | `top_pacing_1g`, 300 and 1,300 of its grants | 17 s and 72 s (11,000 cycles/s) | not run | the `top_min` image |
-| `top_pacing_10g`, run | quantum 1,024, 3.1 million cycles, not timed | quantum 256, 0.79 million cycles, 48 s | `make top_pacing_10g` |
-| `top_pacing_400g`, run | quantum 65,536, 5.0 million cycles, not timed | quantum 16,384, 1.26 million cycles, 73 s | `make top_pacing_400g` |
+| `top_pacing_10g`, run | quantum 1,024, 3.1 million cycles, not timed | quantum 256, 0.79 million cycles, 48 s | the `top_min` image with its plusargs |
+| `top_pacing_400g`, run | quantum 65,536, 5.0 million cycles, not timed | quantum 16,384, 1.26 million cycles, 73 s | the `top_min` image with its plusargs |
 
-The `ctx_paths1` figures were taken side by side in a clean copy of the tree
-and in this one, with the runtime objects already in `build/runtime`. Split at
-2,000 statements the same build took 189 s of CPU.
+The old `ctx_paths1` figure was taken in a clean copy of the tree side by side
+with a build split at 2,000 statements, which took 189 s of CPU, and the
+figure at 10,000 statements shortly after. Both new builds found the runtime
+objects already in `build/runtime`.
 
 ## Measured results
 
