@@ -1,4 +1,5 @@
 # Read after the makefile Verilator writes for a simulation, to set how its C++ is optimized.
+# The slow files hold code that runs once, at construction and the first evaluation.
 OPT_FAST := -O1
 OPT_SLOW := -O0
 OPT_GLOBAL := -O1
