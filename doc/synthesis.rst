@@ -427,6 +427,36 @@ In ``atr_sched`` the worst path from an input ends at a PACE bank address
 (``whl_pop_valid_i``, 697.2 ps) and the worst path to an output starts in the
 command register (``cmd_q`` to ``dc_addr_o``, 801.6 ps).
 
+``atr_sched`` was run again in the default build, with the touch and
+early-pop logic, the spill ops and eight paths, on the sources of commit
+``88a25a8``::
+
+   make synth SYN_BLOCK=atr_sched SYN_FLIST=rtl/atr_default.f SYN_CORES=2 \
+     SYN_PARAMS="Paths=8 PathEn=1" SYNTH_HIERARCHICAL=1 \
+     SYN_THROUGH="rs_slot_i* rs_state_o* atn_valid_i* atn_slot_i*"
+
+It took 53 minutes beside other jobs, with a peak of 2.4 GB, and gave
+277,839 cells, 27,588 flops, 112 macros (64 fakeregfile 128 x 64 and 48
+fakeram7 256 x 256) and 183,987 um^2. The worst setup slack is 328.9 ps, and
+596.9 ps after ``repair_design``, so the unit meets 2.60 ns at full size. The
+worst path starts at the command register ``cmd_q``, whose slot bits reach
+the run-state select of ``u_state`` through a tree of eight buffers, and runs
+through the op choice and the PACE bank address select to the address of a
+PACE macro, which one AO21x1 gate drives to 12 pins (406 ps). After buffering
+it runs from ``cmd_q`` into ``u_drr.deficit_q``. From the same netlist:
+
+* the worst path to ``whl_ins_valid_o`` runs from ``whl_pop_slot_i`` through
+  the touch's slot compare (326.8 ps after the input, 1,233.2 ps of slack
+  under the 520 ps budgets), and the worst path from any wheel pop input ends
+  at a PACE macro address with 502.4 ps,
+* the touch registers have 1,428.0 ps (``touch_slot_q``), ``s1_q``
+  1,247.0 ps, the S2 gates of ``u_decide`` 1,022.9 ps and ``s5_q``
+  1,451.5 ps,
+* ``rs_slot_i`` to ``rs_state_o`` takes 632.9 ps (587.3 ps in
+  ``syn/ports/atr_sched.sdc``), ``atn_valid_i`` to the attention bits
+  413.2 ps and ``atn_slot_i`` to the attention bits 615.1 ps, setup included.
+  The loops keep 1,033.8 ps and more under the port budgets of that file.
+
 The wheel did not finish in this attempt. ``atr_wheel`` (hierarchy kept,
 area script) mapped all its submodules in 17 minutes, and its top module,
 which then held the ticket masks and tickets, was still in ABC after 57
@@ -481,9 +511,51 @@ Stage 6 now reduces the held eligible rates to two carry-save vectors, and
 stage 7 adds them to the op's own rate and the own rate of the op ahead
 through two compressors and one add (see the rate path notes). The rate path
 alone at eight paths went from -386.9 ps to +620.5 ps (above), and the
-handshake to PARAM write stays at 20 cycles. The event lane has not been
-synthesized at full size since this change, so the -424.7 ps above is the
-last full-size figure and belongs to the old stage 7.
+handshake to PARAM write stays at 20 cycles. 
+A fourth run, with the same command and ``SYN_CORES=2``, took the sources of
+commit ``88a25a8``, which have the carry-save stages 6 and 7. It took 55
+minutes beside other jobs, with a peak of 1.7 GB, and then buffered with
+``syn/synth_buffered.tcl`` in 7 minutes. The event lane now meets 2.60 ns at
+full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Flops
+     - Macros
+     - Area (um^2)
+     - Worst setup slack
+     - Buffered
+   * - third
+     - 427,851
+     - not counted
+     - not counted
+     - 558,202
+     - -424.7 ps
+     - not run
+   * - fourth
+     - 428,748
+     - 68,163
+     - 160
+     - 558,201
+     - 172.0 ps
+     - 199.8 ps
+
+The macros of the fourth run are 96 fakeram7 2048 x 39 and 64 fakeram7
+256 x 256. Its worst path starts at the issue register ``u_issue.iss_o``,
+whose bit drives 46 pins through one INVx1 gate (243 ps), and runs through
+the row compare of a flow write buffer and the read decision to the read
+enable of a path bank, which one NOR2x1 gate drives to 25 pins (782 ps), and
+ends at the row-select register of that bank's tiled RAM. The total negative
+slack is zero. OpenSTA on the same netlist gives 1,293.3 ps into
+``u_ccu.rate_sum_q`` (stage 7, -424.7 ps in the third run), 1,712.3 ps into
+the carry-save vectors ``u_ccu.partial_q`` (stage 6), 402.7 ps into
+``mb_img_q``, 818.7 ps into ``cc_img_q`` and 1,182.0 ps into ``ma_img_q``.
+After ``repair_design`` the worst path runs from a side band verdict register
+(``u_band.sb_verdict_q``) to ``pf_wdata_o`` under the 520 ps output budget.
+These are figures without wires, and the event lane has not been laid out.
 
 Synthesis builds no buffer tree, so a net that drives many macro pins is timed
 with one gate driving all of them. Both failing units fail on such nets. In
@@ -702,6 +774,84 @@ The figures are without wires, and the unit has not been laid out. The
 stream copies of the tables take their read addresses from ``ev_i`` and
 ``db_i``, with up to 48 macro pins on a flow ID bit, which the unit built
 alone times under the 520 ps input budget.
+
+Spill ops at the top and the residency marks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two spill blocks of the top and the spill unit's scanner were each
+synthesized on their own, at the sizes of the default build, with the
+hierarchy kept, and then buffered with ``syn/synth_buffered.tcl``. All three
+read the whole default list, so they need no ``SYN_FILES``::
+
+   make synth SYN_BLOCK=atr_spill_merge SYN_FLIST=rtl/atr_default.f \
+     SYN_PARAMS="Paths=8" SYNTH_HIERARCHICAL=1 SYN_CORES=2
+   make synth SYN_BLOCK=atr_spill_cmd SYN_FLIST=rtl/atr_default.f \
+     SYN_PARAMS="FlowSpaceLog2=16 Paths=8" SYNTH_HIERARCHICAL=1 SYN_CORES=2
+   make synth SYN_BLOCK=atr_spill_scan SYN_FLIST=rtl/atr_default.f \
+     SYN_PARAMS= SYNTH_HIERARCHICAL=1 SYN_CORES=2
+
+The sources were those of commit ``88a25a8``. The merge and the command
+check took about a minute each and the scanner 9 minutes, with peaks of 0.6 GB
+or less. Buffering changed no slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Flops
+     - Macros
+     - Area (um^2)
+     - Worst setup slack
+     - Buffered
+   * - ``atr_spill_merge`` (attention queue and port select included)
+     - 4,839
+     - 984
+     - 0
+     - 711
+     - 1,336.5 ps
+     - 1,336.5 ps
+   * - ``atr_spill_cmd``
+     - 2,019
+     - 434
+     - 0
+     - 299
+     - 1,358.5 ps
+     - 1,358.5 ps
+   * - ``atr_spill_scan``
+     - 59,827
+     - 8,780
+     - 8
+     - 10,079
+     - 1,155.5 ps
+     - 1,155.5 ps
+
+The worst path of each block is port to port or ends at a port.
+
+* In ``atr_spill_merge`` it runs from ``lane_atn_valid_i`` through the
+  attention port select to ``atn_slot_o`` (223.5 ps after the input). The
+  select adds 175.1 ps from ``lane_atn_valid_i`` to ``atn_valid_o`` and
+  53.4 ps from ``lane_atn_slot_i`` to ``atn_slot_o``. It sits on the
+  run-state loops (see "Paths between units"). Summed with the segments of
+  the callers from that section and those of the scheduler's latest run
+  (see "Full-size units, second attempt"), the loops take about 1,610 ps
+  (doorbell path) and 1,958 ps (event lane) of the period. The worst case is
+  the select's valid-to-slot delay followed by the scheduler's 615.1 ps from
+  ``atn_slot_i``. The worst path into a flop starts
+  at ``sched_beat_valid_i`` and has 1,764.3 ps.
+* In ``atr_spill_cmd`` it runs from ``spill_ready_i`` to ``cmd_ready_o``
+  (201.5 ps after the input). The worst path into a flop runs from ``cmd_i``
+  into ``check_ask_q`` (1,744.6 ps).
+* In ``atr_spill_scan`` it runs from a bitmap macro output through the mark
+  mask and the first-set-bit search to ``cand_flow_o`` (924.5 ps). Of the
+  8,780 flops, 8,192 are the residency marks (``young_q``). The worst path
+  into a mark comes from ``res_slot_i`` through the bank and word decode
+  (1,617.6 ps), and the worst path from a mark runs through the 16-to-1 word
+  select to ``cand_flow_o`` (1,307.8 ps). The worst path between flops runs
+  from ``ptr_q`` into the write-first register of the bitmap (1,248.2 ps).
+
+The figures come from OpenSTA on the netlists of these runs. They are
+without wires, and none of the blocks has been laid out.
 
 Top at the layout sizes
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -222,7 +222,8 @@ the target says otherwise.
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
-| worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | -424.7 ps (427,851 cells), missed in rate-path stage 7 before the sum was split; not run since | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
+| worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | +172.0 ps, +199.8 ps buffered (428,748 cells, 68,163 flops, 160 macros) | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
+| worst setup slack at the slow corner, spill merge, spill command check and spill scanner alone (default build) | 0 or more at 2.60 ns | +1,336.5 ps, +1,358.5 ps, +1,155.5 ps (4,839, 2,019 and 59,827 cells), unchanged by buffering | `make synth SYN_BLOCK=atr_spill_merge SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8" SYNTH_HIERARCHICAL=1`, likewise `atr_spill_cmd` (`FlowSpaceLog2=16 Paths=8`) and `atr_spill_scan` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
 | worst setup slack at the slow corner, calendar wheel at 4,096 flows, hierarchy kept | 0 or more at 2.60 ns | -2,735.1 ps, missed (102,523 cells, 6,713 flops, 624 macros) | `make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYNTH_HIERARCHICAL=1` |
 | layout of the RTT filter: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +54.4 / +865.1 ps, hold +87.8 / +53.4 ps (WC / BC), 3,915 cells | `make pnr SYN_BLOCK=atr_rtt` (see `doc/synthesis.rst`) |
@@ -361,7 +362,8 @@ failures.
   the formal task `ctx_reject` (`make formal-ctx_reject`) timed out at its
   900 s limit on a machine with a load average near 20, so it is undecided;
   it took 402 s before. `ctx_inflight` passed.
-- The event lane's evict and install ops have no synthesis or timing run. An
+- The event lane's evict and install ops are in the full-size synthesis of
+  the event lane, which meets 2.60 ns (`doc/synthesis.rst`). An
   install's first micro-op waits in the issue register until no op of its
   slot is in flight, up to 20 cycles, and holds every op behind it.
 - The spill command check reads the active profile's valid bit when the
@@ -374,7 +376,12 @@ failures.
   cycle of the doorbell path's port per spill op. This was reasoned from the
   RTL and is checked by an assertion in simulation. The queue's port select
   adds a multiplexer to the attention inputs of the grant lane, on the
-  run-state loop of the doorbell path, which has not been timed since.
+  run-state loops. Synthesized alone at full size (`make synth
+  SYN_BLOCK=atr_spill_merge`), it adds at most 223.5 ps there, which puts
+  the loops at about 1,610 ps (doorbell path) and 1,958 ps (event lane) of
+  the 2,600 ps period, summed from the units' own runs. The loops have not been timed with the units
+  together (`doc/synthesis.rst`, "Spill ops at the top and the residency
+  marks").
 - `host_paths` compares the entropy of a failed-path record with a probe
   grant only when the path stays failed for one probe interval and the
   flow's next record is not folded, so whether the comparison runs depends
@@ -397,8 +404,10 @@ failures.
   pop, 125,004 cycles in that test, and with it the first grant comes 189
   cycles after the doorbell that fetched the flow (seed 1). The grant-lane, doorbell-path and merge
   logic of the install order (the wait for the event lane's publish, the
-  event lane's slot fence, the held last-beat handshake) has no synthesis or
-  timing run.
+  event lane's slot fence, the held last-beat handshake) is in the
+  full-size runs of `atr_sched`, `atr_ctx` and `atr_spill_merge`, which meet
+  2.60 ns before wires. The doorbell path's part was not synthesized with
+  these runs.
 - The install order costs time that has not been measured. The spill unit's
   sequencer and the installing flow's doorbells wait from the last record beat
   until the grant lane has retired the install (the event lane's install ops
@@ -425,8 +434,11 @@ failures.
   arrives while the miss waits, and by one command bound for each further
   command of its own slot.
 - The residency marks of the spill unit are 8,192 flops with a decoder per
-  bank and a 16-to-1 word select in the scanner's look stage. They have no
-  synthesis or timing run.
+  bank and a 16-to-1 word select in the scanner's look stage. The scanner
+  synthesized alone at full size (`make synth SYN_BLOCK=atr_spill_scan`)
+  meets 2.60 ns with 1,155.5 ps, and the worst paths into and out of a mark
+  have 1,617.6 ps and 1,307.8 ps. These are figures without wires, and the
+  scanner has not been laid out.
 - The top-level spill model takes an ID as failed at the host's last failed
   response, before the unit writes its ID table. An event taken in between
   would be parked and dropped by the unit but expected as a cause-11 reject.
@@ -464,11 +476,16 @@ failures.
   spill op on a scheduled slot. `sched_mix`, with commands among its traffic,
   measured at most 7, and the figure is reasoned rather than proven. Holds are longer while the wheel's insertion port is low or
   `m_gnt_tready` is low.
-- The touch and early-pop logic of the grant lane has had no
-  synthesis run. It adds a slot compare and a drop on the insertion queue's
-  output, a gate from the wheel's pop result to `whl_ins_valid_o`, a 32-bit
-  compare at retire for early pops and touches, and a sign test of `v - now`
-  in S1.
+- The touch and early-pop logic of the grant lane adds a slot compare and a
+  drop on the insertion queue's output, a gate from the wheel's pop result
+  to `whl_ins_valid_o`, a 32-bit compare at retire for early pops and
+  touches, and a sign test of `v - now` in S1. `atr_sched` with it meets
+  2.60 ns at full size in the default build with 328.9 ps (596.9 ps
+  buffered, `make synth SYN_BLOCK=atr_sched SYN_FLIST=rtl/atr_default.f
+  SYN_PARAMS="Paths=8 PathEn=1" SYNTH_HIERARCHICAL=1`, sources of `88a25a8`).
+  The path from the wheel's pop slot to `whl_ins_valid_o` takes 326.8 ps
+  after the input and the touch registers have 1,428.0 ps. The scheduler is
+  being split, so these figures hold for that commit only.
 - `top_probe_offsets` (default build) fails with seed 1: 67 of 2,080 probe
   requests of 32 flows, published in the same few cycles, leave as probe
   grants at the flow's next due pop rather than more than 8 cycles before it,
@@ -546,27 +563,25 @@ failures.
 - The full-size top is not synthesized as one block, because a run of it ran
   out of memory, so full-size synthesis goes unit by unit (`make synth
   SYN_BLOCK=<unit> SYNTH_HIERARCHICAL=1`, see `doc/synthesis.rst`). At full
-  size `atr_sched` (512.9 ps) and `atr_csr` (1,453.7 ps) pass at the slow
-  corner. `atr_db` (-240.0 ps) and `atr_rto` (-398.3 ps) fail, in both cases
+  size `atr_sched` (512.9 ps with one path, 328.9 ps in the default build)
+  and `atr_csr` (1,453.7 ps) pass at the slow corner. `atr_db` (-240.0 ps) and `atr_rto` (-398.3 ps) fail, in both cases
   on address nets that one gate drives to 64 RAM macros without buffering.
   Buffered by `repair_design` before placement they reach 771.1 ps and
   335.9 ps, which no layout has confirmed yet. The run-state loops of the
   doorbell path and the event lane have 1,427.5 ps and 1,079.4 ps of slack.
-  The event lane (`atr_ctx`) misses 2.60 ns at full size after three
-  attempts. The first two (one path) failed by 221.9 ps area-mapped and by
-  290.8 ps speed-mapped on a forwarding select of `atr_ctx_track` whose fanout
-  ABC built as a chain of 19 buffers before the sanitize arithmetic. The
-  selects are now copied per field group. The third run, in the default build
-  with the spill ops (`make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f
-  SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1"
-  SYNTH_HIERARCHICAL=1`), failed by 424.7 ps (total -13.5 ns) on stage 7 of
-  the rate path, where eight 32-bit path rates were summed after the shift of
-  the path rate product. Stage 6 now takes the held rates as two carry-save
-  vectors, and stage 7 adds only the two rates it computes, with no added
-  cycle. The rate path alone at eight paths went from -386.9 ps to +620.5 ps
-  (`make synth SYN_BLOCK=atr_ccu ... SYN_PARAMS="Paths=8"`, see
-  `doc/synthesis.rst`). The event lane has not been run at full size since,
-  so whether it now meets 2.60 ns is not known.
+  The event lane (`atr_ctx`) meets 2.60 ns at full size in the default
+  build with the spill ops, with 172.0 ps before and 199.8 ps after
+  buffering (428,748 cells, 68,163 flops, 160 macros, `make synth
+  SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8
+  FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1`, fourth run, on
+  the sources of `88a25a8`). Its worst path ends at the read row register of
+  a path bank, behind a read enable that one gate drives to 25 pins. The
+  three earlier runs failed, by 221.9 ps and 290.8 ps (one path) on a
+  forwarding select whose fanout ABC built as a chain of 19 buffers, which is
+  now copied per field group, and by 424.7 ps on stage 7 of the rate path,
+  which now takes the held rates as two carry-save vectors and has
+  1,293.3 ps. These are figures without wires, and the event lane has not
+  been laid out.
   The calendar wheel at full size now finishes
   synthesis (7 to 12 minutes, 102,523 cells, 624 macros) but misses 2.60 ns
   after two attempts, by 2,735.1 ps at best (`make synth SYN_BLOCK=atr_wheel
