@@ -437,7 +437,10 @@ row is in the README's known issues.
        32 macros. Full-size synthesis has that path at -2,094.5 ps.
      - medium
      - Not made. A registered copy of the select per macro group, or a read
-       stage, with the forwarding window restated.
+       stage, with the forwarding window restated. A version that formed the
+       read address from flops met timing on this path (+906.6 ps) but left
+       the wheel worse as a whole, so it was not kept (synthesis notes,
+       "Calendar wheel at full size").
      - ``make synth SYN_BLOCK=atr_wheel`` (the miss is in the README)
    * - C-10
      - "Fetch, evict and install" let doorbells go straight to the doorbell

@@ -644,9 +644,27 @@ these nets and inserts no buffer in the unplaced netlist. The worst slack by gro
 second run is -2,735.1 ps (ready link RAMs), -2,270.0 ps (``u_xfer.emit_o``),
 -2,094.5 ps (read address of the transfer's live-node RAM, from the walker's
 node select), -1,161.6 ps (non-empty bits) and -1,063.8 ps (fine next RAM).
-The live-node RAMs of the cascade and the pop meet timing. A fix needs
-registered copies of these drivers, one per group of macros, or a layout with
-buffering, and was not made.
+The live-node RAMs of the cascade and the pop meet timing.
+
+A third attempt drove these nets from flops without a change of behaviour:
+the walker formed the live-node read address from flops only (the held or
+current node), the link read enables stopped waiting for the end-of-walk
+compare, the I2 entry got a kept copy for each list, the ready lists chose
+their link write addresses a cycle ahead, and the non-empty bits of a claimed
+fine slot were cleared a cycle later from registers. The ``wheel_*`` tests,
+``formal-wheel_safety``, ``formal-wheel_progress`` and ``top_throughput``
+passed on it. With the same command the changed nets met timing (the
+transfer's live-node read address +906.6 ps, the non-empty bits +862.3 ps),
+but the wheel as a whole came out worse, -3,912.8 ps (104,541 cells) and
+-3,862.5 ps after ``repair_design``. ABC then mapped two nets that the attempt
+did not change to one gate driving 131 pins each: the pop's link read address
+(from ``pop_class_i`` to both ready link RAMs) and the walker's node select
+(to both fine next RAMs, then the end-of-walk compare and the claim). Both
+are loops of a linked list that moves one node per clock, so a registered
+copy would cost a cycle per node, and they need copies of the select logic
+per group of macros or the buffer trees of a layout. Because the overall
+figure was worse, the change was not kept, and the best figure of the wheel
+stays that of the second run.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~

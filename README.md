@@ -589,9 +589,11 @@ failures.
   `repair_design` (`syn/synth_buffered.tcl`) on the same netlist. Every failing path we read runs through a net that one
   flop or gate drives to 65 to 317 pins, mostly RAM macro pins (ready link
   RAM write addresses, the walker's next-RAM and live-node read addresses,
-  the I2 entry registers). Registered copies of those drivers per group of
-  macros were not made. See the synthesis notes, "Calendar wheel at full
-  size".
+  the I2 entry registers). A third attempt drove several of those nets from
+  flops and met timing on them, but ABC then mapped two list-walk loops to
+  gates driving 131 pins each and the wheel came out at -3,912.8 ps
+  (-3,862.5 ps buffered), so that change was not kept. See the synthesis
+  notes, "Calendar wheel at full size".
 - `make pnr` has not passed for the top. At the reduced layout sizes the
   design is still 489,034 cells, too large to lay out here, so the layout goes
   unit by unit. `atr_mul`, the doorbell path `atr_db` (at 32 flows) and the
