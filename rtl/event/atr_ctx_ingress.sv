@@ -37,22 +37,36 @@ module atr_ctx_ingress
 );
 
   typedef struct packed {
-    fb_desc_t           desc;
-    logic [TsWidth-1:0] t32;
+    fb_desc_t              desc;
+    logic [TsWidth-1:0]    t32;
+    logic [OrderWidth-1:0] order;
   } beat_t;
 
   // STAGE 1 SKID
   // The time is captured with the beat, so the RTT sample uses the handshake cycle. The skid
   // sees a beat only in a cycle where it transfers, because the time changes while a beat waits.
-  beat_t skid_in;
-  beat_t beat;
-  logic  skid_ready;
-  logic  beat_valid;
-  logic  beat_ready;
+  beat_t                  skid_in;
+  beat_t                  beat;
+  logic                   skid_ready;
+  logic                   beat_valid;
+  logic                   beat_ready;
+  logic  [OrderWidth-1:0] order_q;
 
   assign skid_in.desc  = s_fb_tdata_i;
   assign skid_in.t32   = t32_i;
+  assign skid_in.order = order_q;
   assign s_fb_tready_o = skid_ready && enable_i;
+
+  // BEAT ORDER
+  // Every beat is numbered as it transfers, and telemetry counts the same handshakes, so the
+  // number tells it where an event stood at the port after the spill unit has parked it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q <= '0;
+    end else if (s_fb_tvalid_i && s_fb_tready_o) begin
+      order_q <= order_q + OrderWidth'(1);
+    end
+  end
 
   atr_skid #(
       .WIDTH($bits(beat_t))
@@ -89,6 +103,7 @@ module atr_ctx_ingress
   // here as in the item that comes back from the spill unit.
   always_comb begin
     decoded              = raw;
+    decoded.order        = beat.order;
     decoded.early_reject = flow_range || bad_kind || bad_path || future || stale;
     decoded.sample_valid = decoded.sample_valid && !decoded.early_reject;
     if (flow_range) begin
@@ -123,13 +138,14 @@ module atr_ctx_ingress
                              decoded.gen, decoded.seq, decoded.aux, decoded.pos, decoded.t32,
                              decoded.sample_valid, decoded.sample, decoded.early_status,
                              decoded.spill, decoded.timer, decoded.is_cmd, decoded.cmd,
-                             decoded.last};
+                             decoded.last, decoded.order};
 
     assign ing_valid_o = beat_valid;
     assign ing_o.desc = beat.desc;
     assign ing_o.t32 = beat.t32;
     assign ing_o.early_reject = decoded.early_reject;
     assign ing_o.early_cause = decoded.early_cause;
+    assign ing_o.order = beat.order;
     assign beat_ready = ing_ready_i;
 
     assign lane_ready_o = resident_ready && enable_i;
@@ -144,6 +160,7 @@ module atr_ctx_ingress
       resident_in_op.sample_valid = resident_in_op.sample_valid && !lane_i.item.early_reject;
       resident_in_op.early_reject = lane_i.item.early_reject;
       resident_in_op.early_cause = lane_i.item.early_cause;
+      resident_in_op.order = lane_i.item.order;
       // A stateless cause comes first, then no flow and spill failure.
       if (!lane_i.item.early_reject && (lane_i.kind == EvAbsent)) begin
         resident_in_op.early_reject = 1'b1;
@@ -209,7 +226,7 @@ module atr_ctx_ingress
   `ATR_ASSERT(OutHeld_A, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_op_o))
   // The stale check follows a MAX_RTT write while the beat waits, so only the beat is held.
   `ATR_ASSERT(IngHeld_A, ing_valid_o && !ing_ready_i |=> ing_valid_o && $stable(ing_o.desc)
-                         && $stable(ing_o.t32))
+                         && $stable(ing_o.t32) && $stable(ing_o.order))
   `ATR_ASSERT(NoBeatBeforeEnable_A, !enable_i |-> !s_fb_tready_o)
   `ATR_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 

@@ -193,6 +193,7 @@ package atr_ctx_pkg;
     logic                         early_reject;  // stateless verdict at ingress
     reject_e                      early_cause;
     cpl_status_e                  early_status;  // BAD_ARG or BAD_PROFILE of a command
+    logic [OrderWidth-1:0]        order;         // beat order of a feedback op
   } op_t;
 
   // FEEDBACK DECODE

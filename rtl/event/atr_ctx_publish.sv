@@ -283,6 +283,7 @@ module atr_ctx_publish
     tap_o.srtt      = img_o.path.rtt.srtt;
     tap_o.cwnd      = img_o.path.cwnd;
     tap_o.rate      = ccu_i.flow_rate;
+    tap_o.order     = pub_i.op.order;
   end
 
   // TIMER CHECK RESULTS

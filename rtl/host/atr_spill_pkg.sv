@@ -104,6 +104,7 @@ package atr_spill_pkg;
     logic [TsWidth-1:0] t32;           // time_ns_i[31:0] when the beat transferred
     logic               early_reject;  // a stateless cause already applies
     reject_e            early_cause;
+    logic [OrderWidth-1:0] order;      // beat order at the port
   } spill_event_t;
 
   typedef enum logic [1:0] {

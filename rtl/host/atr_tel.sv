@@ -8,7 +8,7 @@ module atr_tel
     input logic clk_i,
     input logic rst_ni,
 
-    // feedback beats at the port and events leaving the event lane, in beat order
+    // feedback beats at the port and events leaving the event lane with their beat numbers
     input logic     beat_i,
     input logic     event_i,
     input logic     tap_valid_i,  // accepted event
@@ -36,7 +36,6 @@ module atr_tel
   localparam int unsigned Cells = MaxPaths * Bins;
   localparam int unsigned CellWidth = PathWidth + BinWidth;
   localparam int unsigned RttBinBase = 6;  // bin 0 holds samples below 128 ns
-  localparam int unsigned LaneWidth = 10;  // events between the port and the tap
   localparam int unsigned DropWidth = 3;
 
   // REGISTERS
@@ -92,36 +91,49 @@ module atr_tel
     end
   end
 
-  // EVENTS IN THE LANE
-  // A TEL_SAMPLE write applies to events whose beats transfer after its execute cycle. The
-  // lane keeps beat order, so the events still inside it at the write are exactly the next
-  // ones to leave, and those are counted under the value before the write.
-  logic                 write_sample_now;
-  logic [LaneWidth-1:0] lane_events_q;
-  logic [LaneWidth-1:0] lane_events_d;
-  logic [LaneWidth-1:0] older_events_q;
-  logic                 switch_pending_q;
-  logic                 tap_switch;
+  // BEAT ORDER
+  // A TEL_SAMPLE write applies to events whose beats transfer after its execute cycle. Every
+  // event carries the number of its beat, and its age in beats is compared with the beats
+  // counted since each write. The lane keeps beat order except for events the spill unit has
+  // parked, so the first event at or after the written beat ends the previous value's events
+  // but for parked ones, which are counted under the value before when they replay.
+  logic                  write_sample_now;
+  logic [OrderWidth-1:0] next_order_q;  // number of the next beat
+  logic [OrderWidth-1:0] since_pending_q;  // beats since the write that waits, saturating
+  logic [OrderWidth-1:0] since_current_q;  // beats since the write of the value in force
+  logic [OrderWidth-1:0] since_pending_d;
+  logic [OrderWidth-1:0] tap_age;
+  logic                  switch_pending_q;
+  logic                  tap_switch;
+  logic                  tap_previous;
 
   assign write_sample_now = reg_write_i && write_sample;
-  assign lane_events_d = lane_events_q + LaneWidth'(beat_i) - LaneWidth'(event_i);
-  assign tap_switch = tap_valid_i && switch_pending_q && (older_events_q == '0);
+  assign tap_age = next_order_q - tap_i.order;
+  assign since_pending_d = since_pending_q + OrderWidth'(beat_i && since_pending_q != '1);
+  assign tap_switch = event_i && switch_pending_q && (tap_age <= since_pending_q);
+  assign tap_previous = tap_valid_i && !tap_switch && (tap_age > since_current_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_events_q    <= '0;
-      older_events_q   <= '0;
+      next_order_q     <= '0;
+      since_pending_q  <= '0;
+      since_current_q  <= '1;
       switch_pending_q <= 1'b0;
     end else begin
-      lane_events_q <= lane_events_d;
-
-      if (write_sample_now) begin
-        older_events_q <= lane_events_d;
-      end else if (event_i && older_events_q != '0) begin
-        older_events_q <= older_events_q - LaneWidth'(1);
-      end
+      next_order_q <= next_order_q + OrderWidth'(beat_i);
 
       // a write in the cycle of a switch starts the next wait
+      if (write_sample_now) begin
+        since_pending_q <= '0;
+      end else begin
+        since_pending_q <= since_pending_d;
+      end
+      if (tap_switch) begin
+        since_current_q <= since_pending_d;
+      end else if (beat_i && since_current_q != '1) begin
+        since_current_q <= since_current_q + OrderWidth'(1);
+      end
+
       if (write_sample_now) begin
         switch_pending_q <= 1'b1;
       end else if (tap_switch) begin
@@ -133,16 +145,19 @@ module atr_tel
   // INPUT REGISTER
   logic            in_valid_q;
   logic            in_switch_q;
+  logic            in_previous_q;  // counted under the value before the one in force
   logic     [31:0] in_sample_q;  // value of a switch, taken before a write in its cycle
   tel_tap_t        in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q  <= 1'b0;
-      in_switch_q <= 1'b0;
+      in_valid_q    <= 1'b0;
+      in_switch_q   <= 1'b0;
+      in_previous_q <= 1'b0;
     end else begin
-      in_valid_q  <= tap_valid_i;
-      in_switch_q <= tap_switch;
+      in_valid_q    <= tap_valid_i;
+      in_switch_q   <= tap_switch;
+      in_previous_q <= tap_previous;
     end
   end
 
@@ -154,6 +169,9 @@ module atr_tel
       in_sample_q <= sample_q;
     end
   end
+
+  logic unused_order;
+  assign unused_order = ^in_q.order;
 
   // BIN SELECTION
   logic                        selected;
@@ -249,33 +267,54 @@ module atr_tel
   end
 
   // SAMPLING
-  // The count runs over every accepted event under the value in force at its beat, held in
-  // active_q. The first event after a write starts the new count. A sample that finds the
+  // The count runs over accepted events under the value in force at their beats, held in
+  // active_q. The first event after a write starts the new count, and the value before it
+  // keeps its own count for parked events that replay later. A sample that finds the
   // previous trace record still waiting for a free notification cycle is dropped.
   logic  [31:0] active_q;
-  logic  [31:0] period;
   logic  [31:0] sample_count_q;
+  logic  [31:0] previous_q;
+  logic  [31:0] previous_count_q;
+  logic  [31:0] period;
   logic  [31:0] count_base;
+  logic  [31:0] count_next;
   logic         sample_hit;
   logic         trace_valid_q;
   note_t        trace_q;
 
-  assign period = in_switch_q ? in_sample_q : active_q;
-  assign count_base = in_switch_q ? '0 : sample_count_q;
+  always_comb begin
+    if (in_previous_q) begin
+      period     = previous_q;
+      count_base = previous_count_q;
+    end else if (in_switch_q) begin
+      period     = in_sample_q;
+      count_base = '0;
+    end else begin
+      period     = active_q;
+      count_base = sample_count_q;
+    end
+  end
+
   assign sample_hit = in_valid_q && period != '0 && count_base + 32'd1 >= period;
+  assign count_next = (period == '0 || sample_hit) ? '0 : count_base + 32'(in_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q       <= '0;
-      sample_count_q <= '0;
-      trace_valid_q  <= 1'b0;
+      active_q         <= '0;
+      sample_count_q   <= '0;
+      previous_q       <= '0;
+      previous_count_q <= '0;
+      trace_valid_q    <= 1'b0;
     end else begin
-      active_q <= period;
-
-      if (period == '0 || sample_hit) begin
-        sample_count_q <= '0;
+      if (in_switch_q) begin
+        previous_q       <= active_q;
+        previous_count_q <= sample_count_q;
+        active_q         <= in_sample_q;
+        sample_count_q   <= count_next;
+      end else if (in_previous_q) begin
+        previous_count_q <= count_next;
       end else begin
-        sample_count_q <= count_base + 32'(in_valid_q);
+        sample_count_q <= count_next;
       end
 
       if (sample_hit) begin
@@ -327,11 +366,12 @@ module atr_tel
   `ATR_ASSERT(TraceHeld_A,
               trace_valid_o && !trace_ready_i && !own_drop |=> trace_valid_o && $stable(trace_o))
   `ATR_ASSERT(SampleCountBound_A, active_q != '0 |-> sample_count_q < active_q)
-  `ATR_ASSERT(LaneEventsNoUnderflow_A, event_i |-> lane_events_q != '0 || beat_i)
-  `ATR_ASSERT(LaneEventsNoOverflow_A, beat_i |-> lane_events_q != '1 || event_i)
+  `ATR_ASSERT(PreviousCountBound_A, previous_q != '0 |-> previous_count_q < previous_q)
   `ATR_ASSERT(TapIsEvent_A, tap_valid_i |-> event_i)
-  `ATR_ASSERT(OlderWithinLane_A, older_events_q <= lane_events_q)
-  `ATR_COVER(SwitchBehindOlder_C, tap_switch && $past(older_events_q != '0))
+  `ATR_ASSERT(TapNotAhead_A, event_i |-> tap_age != '0)
+  `ATR_ASSERT(OneCountPerEvent_A, !(in_switch_q && in_previous_q))
+  `ATR_COVER(SwitchBehindPending_C, tap_switch && $past(switch_pending_q && !tap_switch))
+  `ATR_COVER(CountedUnderPrevious_C, in_previous_q && in_valid_q)
   `ATR_ASSERT(TraceKind_A, trace_valid_o |-> trace_o.kind == RecTrace)
   `ATR_ASSERT(DropsWaitingBound_A, drops_waiting_q < DropWidth'(4))
   `ATR_COVER(TraceDropped_C, own_drop)

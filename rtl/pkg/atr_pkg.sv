@@ -7,6 +7,7 @@ package atr_pkg;
   localparam int unsigned PathWidth = 3;
   localparam int unsigned MaxPaths = 8;
   localparam int unsigned SeqWidth = 16;
+  localparam int unsigned OrderWidth = 24;  // feedback beat order, modulo 2^24
   localparam int unsigned TimeWidth = 64;
   localparam int unsigned TsWidth = 32;
   localparam int unsigned PosWidth = 32;  // byte positions, counts modulo 2^32
@@ -305,6 +306,7 @@ package atr_pkg;
     logic [SrttWidth-1:0]         srtt;
     logic [CwndWidth-1:0]         cwnd;
     logic [RateWidth-1:0]         rate;       // flow rate
+    logic [OrderWidth-1:0]        order;      // beat order, valid for every event
   } tel_tap_t;
 
   // EVENT-LANE OPS

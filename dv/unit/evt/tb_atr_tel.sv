@@ -6,7 +6,7 @@ module tb_atr_tel;
   import atr_host_pkg::*;
   import atr_tb_pkg::*;
 
-  localparam int unsigned Cycles = 60000;
+  localparam int unsigned Cycles = 400000;
   localparam logic [15:0] ATelMatch = 16'h03C0;
   localparam logic [15:0] ATelMask = 16'h03C4;
   localparam logic [15:0] ATelSample = 16'h03C8;
@@ -60,8 +60,14 @@ module tb_atr_tel;
   int unsigned match = 0;
   int unsigned mask = 0;
   int unsigned settings[$] = '{0};  // TEL_SAMPLE after reset and after each write
-  int unsigned counted = 0;  // setting whose count runs
-  int unsigned count = 0;
+  int unsigned current_setting = 0;  // latest setting whose first event has left the lane
+  int unsigned spell_of[int unsigned];  // setting to the count it runs under, from its switch
+  int unsigned spell_value[$] = '{0, 0};  // count 0 stands for none before the first switch
+  int unsigned spell_count[$] = '{0, 0};
+  int unsigned current_spell = 1;
+  int unsigned previous_spell = 0;
+  int unsigned counted_previous = 0;  // accepted events counted under the value before
+  int unsigned merged = 0;  // settings whose events joined the count before them
   int unsigned rtt_hist[8][16];
   int unsigned ecn_hist[8][16];
   tel_tap_t expected[$];
@@ -77,7 +83,9 @@ module tb_atr_tel;
 
   // EVENT LANE
   // Beats enter a lane that keeps their order and lets each one out 4 to 40 cycles later,
-  // accepted (a tap) or rejected. Each event keeps the setting in force at its beat.
+  // accepted (a tap) or rejected. Each event keeps the setting in force at its beat. A few
+  // beats are parked as on a spill miss: they leave 100 to 3,000 cycles later, after every
+  // unparked event of an earlier beat and in any order among themselves.
   typedef struct {
     tel_tap_t    tap;
     bit          accepted;
@@ -85,7 +93,60 @@ module tb_atr_tel;
     longint unsigned leave;
   } lane_entry_t;
   lane_entry_t lane[$];
+  lane_entry_t parked[$];
+  int leaving_parked = -1;  // the parked entry presented on the tap, or -1
   longint unsigned now = 0;
+  int unsigned park_pct = 0;
+  logic [OrderWidth-1:0] next_order = '0;
+  int unsigned parked_taps = 0;
+
+  // The spill unit's replays go ahead of new events. A parked beat never overtakes an
+  // unparked one that transferred before it.
+  function automatic int parked_ready();
+    for (int i = 0; i < parked.size(); i++) begin
+      if (parked[i].leave <= now &&
+          (lane.size() == 0 || $signed(lane[0].tap.order - parked[i].tap.order) > 0)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // An event leaving the lane. The first one whose beat follows the latest write starts that
+  // write's count; settings written between it and the count before were never in force and
+  // their events join the count before. An accepted event whose beat precedes the setting in
+  // force is counted under the value before it.
+  function automatic void decide(lane_entry_t l);
+    int unsigned latest;
+    int unsigned spell;
+    latest = settings.size() - 1;
+    if (latest != current_setting && l.setting == latest) begin
+      for (int unsigned k = current_setting + 1; k < latest; k++) begin
+        spell_of[k] = current_spell;
+        merged++;
+      end
+      previous_spell = current_spell;
+      spell_value.push_back(settings[latest]);
+      spell_count.push_back(0);
+      current_spell = spell_value.size() - 1;
+      spell_of[latest] = current_spell;
+      current_setting = latest;
+    end
+    if (!l.accepted) return;
+    if (l.setting > current_setting || spell_of[l.setting] == current_spell) begin
+      spell = current_spell;
+    end else begin
+      spell = previous_spell;
+      counted_previous++;
+    end
+    if (spell_value[spell] != 0) begin
+      spell_count[spell]++;
+      if (spell_count[spell] == spell_value[spell]) begin
+        spell_count[spell] = 0;
+        expected.push_back(l.tap);
+      end
+    end
+  endfunction
 
   function automatic int unsigned rtt_bin(logic [RttWidth-1:0] s);
     int msb;
@@ -139,45 +200,52 @@ module tb_atr_tel;
       if (trace_drop) drop_counts++;
       if (ring_drop) ring_drops++;
 
-      if (tap_valid) begin
+      if (lane_event) begin
         lane_entry_t l;
-        l = lane.pop_front();
-        if ((l.tap.flow & mask[15:0]) == match[15:0]) begin
+        if (leaving_parked >= 0) begin
+          l = parked[leaving_parked];
+          parked.delete(leaving_parked);
+          parked_taps += l.accepted;
+        end else begin
+          l = lane.pop_front();
+        end
+        check(l.accepted == tap_valid && l.tap == tap, "lane model and tap agree");
+        if (tap_valid && (l.tap.flow & mask[15:0]) == match[15:0]) begin
           if (l.tap.rtt_valid) begin
             rtt_hist[l.tap.path][rtt_bin(l.tap.rtt)]++;
           end
           ecn_hist[l.tap.path][l.tap.alpha[15:12]]++;
         end
-        if (l.setting != counted) begin
-          counted = l.setting;
-          count = 0;
-        end
-        if (settings[counted] != 0) begin
-          count++;
-          if (count == settings[counted]) begin
-            count = 0;
-            expected.push_back(l.tap);
-          end
-        end
-      end else if (lane_event) begin
-        void'(lane.pop_front());
+        decide(l);
       end
 
       // a beat in the cycle of a write belongs to the value before it
       if (beat) begin
         lane_entry_t l;
         l.tap = random_tap();
+        l.tap.order = next_order;
+        next_order++;
         l.accepted = $urandom_range(1, 100) <= 80;
         l.setting = settings.size() - 1;
-        l.leave = now + $urandom_range(4, 40);
-        if (lane.size() > 0 && lane[$].leave > l.leave) l.leave = lane[$].leave;
-        lane.push_back(l);
+        if ($urandom_range(1, 100) <= park_pct) begin
+          l.leave = now + $urandom_range(100, 3000);
+          parked.push_back(l);
+        end else begin
+          l.leave = now + $urandom_range(4, 40);
+          if (lane.size() > 0 && lane[$].leave > l.leave) l.leave = lane[$].leave;
+          lane.push_back(l);
+        end
       end
       if (reg_write && reg_write_addr == ATelSample) settings.push_back(reg_wdata);
     end
 
     beat <= taps_on && $urandom_range(1, 100) <= tap_pct;
-    if (lane.size() > 0 && lane[0].leave <= now && $urandom_range(1, 100) <= 90) begin
+    leaving_parked = parked_ready();
+    if (leaving_parked >= 0) begin
+      lane_event <= 1'b1;
+      tap_valid <= parked[leaving_parked].accepted;
+      tap <= parked[leaving_parked].tap;
+    end else if (lane.size() > 0 && lane[0].leave <= now && $urandom_range(1, 100) <= 90) begin
       lane_event <= 1'b1;
       tap_valid <= lane[0].accepted;
       tap <= lane[0].tap;
@@ -213,7 +281,7 @@ module tb_atr_tel;
   task automatic quiet(int unsigned cycles);
     taps_on = 1'b0;
     repeat (3) @(posedge clk);
-    while (lane.size() > 0) @(posedge clk);
+    while (lane.size() > 0 || parked.size() > 0) @(posedge clk);
     repeat (cycles) @(posedge clk);
   endtask
 
@@ -334,6 +402,25 @@ module tb_atr_tel;
     write_reg(ATelSample, 3);
     repeat (2000) @(posedge clk);
 
+    // The same with beats parked as on spill misses, some writes close behind the last. A
+    // parked event keeps the value of its beat while that value or the one after it is in
+    // force, and its count runs on when it replays.
+    park_pct = 4;
+    for (int i = 0; i < 120; i++) begin
+      write_reg(ATelSample, $urandom_range(1, 6));
+      if ($urandom_range(1, 4) == 1) repeat ($urandom_range(0, 12)) @(posedge clk);
+      else repeat ($urandom_range(60, 1500)) @(posedge clk);
+    end
+    quiet(4);
+    park_pct = 0;
+    check(parked_taps > 500, $sformatf("%0d parked events accepted", parked_taps));
+    check(counted_previous > 100, $sformatf("%0d events counted under the value before",
+                                            counted_previous));
+    check(merged > 5, $sformatf("%0d settings never in force", merged));
+    taps_on = 1'b1;
+    write_reg(ATelSample, 3);
+    repeat (2000) @(posedge clk);
+
     // a mask bit outside the match selects nothing
     clear_histograms();
     set_selection(16'h1000, 16'h000F, 0);
@@ -351,6 +438,8 @@ module tb_atr_tel;
           drops, ring_drops));
     $display("tel: %0d trace records, %0d samples dropped, %0d ring drops, %0d settings",
              traces, drops, ring_drops, settings.size());
+    $display("tel: %0d parked events accepted, %0d counted under the value before, %0d settings never in force",
+             parked_taps, counted_previous, merged);
     report();
   end
 
