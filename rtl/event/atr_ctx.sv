@@ -48,6 +48,7 @@ module atr_ctx
     input logic cmd_valid_i,
     output logic cmd_ready_o,
     input cmd_t cmd_i,
+    input logic cmd_bad_profile_i,  // BAD_PROFILE read by the spill command check (SpillEn)
     output logic cmd_valid_o,
     input logic cmd_ready_i,
     output cmd_pass_t cmd_o,
@@ -241,16 +242,22 @@ module atr_ctx
   logic                     wb_held_q;
   logic                     cmd_push;
   logic [CmdCountWidth-1:0] cmd_queued;
-  logic [  NumProfiles-1:0] profile_valid;
+  logic                     cmd_bad_profile;
   logic                     install_hold;
   logic                     spill_valid;
   logic                     spill_ready;
   op_t                      spill_op;
 
-  always_comb begin
-    for (int unsigned i = 0; i < NumProfiles; i++) begin
-      profile_valid[i] = profile_i[i].valid;
-    end
+  // The spill unit has already taken the ID of a command on the check's reading of the valid
+  // bit, so with it the lane uses that reading. A second one could differ after a commit.
+  if (SpillEn) begin : gen_profile_checked
+    assign cmd_bad_profile = cmd_bad_profile_i;
+  end else begin : gen_profile_here
+    assign cmd_bad_profile = (cmd_i.op inside {CmdCreate, CmdModify}) &&
+        !profile_i[cmd_i.profile].valid;
+
+    logic unused_bad_profile;
+    assign unused_bad_profile = cmd_bad_profile_i;
   end
 
   assign order_hold = same_flow(
@@ -269,7 +276,6 @@ module atr_ctx
       .rst_ni         (rst_ni),
       .enable_i       (init_done_q),
       .t32_i          (time_ns_i[TsWidth-1:0]),
-      .profile_valid_i(profile_valid),
       .fb_beat_i      (SpillEn ? lane_take : (s_fb_tvalid_i && s_fb_tready_o)),
       .fb_valid_i     (fb_valid),
       .fb_ready_o     (fb_ready),
@@ -277,6 +283,7 @@ module atr_ctx
       .cmd_valid_i    (cmd_valid_i),
       .cmd_ready_o    (cmd_ready_o),
       .cmd_i          (cmd_i),
+      .cmd_bad_profile_i(cmd_bad_profile),
       .tmr_valid_i    (tmr_valid_i),
       .tmr_ready_o    (tmr_ready_o),
       .tmr_check_i    (tmr_check_i),

@@ -17,7 +17,6 @@ module atr_ctx_issue
     input  logic                       rst_ni,
     input  logic                       enable_i,
     input  logic   [      TsWidth-1:0] t32_i,
-    input  logic   [  NumProfiles-1:0] profile_valid_i,
     // feedback from ingress
     input  logic                       fb_beat_i,        // s_fb handshake
     input  logic                       fb_valid_i,
@@ -27,6 +26,7 @@ module atr_ctx_issue
     input  logic                       cmd_valid_i,
     output logic                       cmd_ready_o,
     input  cmd_t                       cmd_i,
+    input  logic                       cmd_bad_profile_i,  // the valid bit as read once
     // timer ops
     input  logic                       tmr_valid_i,
     output logic                       tmr_ready_o,
@@ -130,7 +130,7 @@ module atr_ctx_issue
     cmd_op.t32    = t32_i;
     if (cmd_bad_arg) begin
       cmd_op.early_status = CplBadArg;
-    end else if ((cmd_i.op inside {CmdCreate, CmdModify}) && !profile_valid_i[cmd_i.profile]) begin
+    end else if (cmd_bad_profile_i) begin
       cmd_op.early_status = CplBadProfile;
     end else begin
       cmd_op.early_status = CplOk;

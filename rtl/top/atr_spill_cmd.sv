@@ -27,6 +27,7 @@ module atr_spill_cmd
     output logic lane_valid_o,
     input  logic lane_ready_i,
     output cmd_t lane_o,
+    output logic lane_bad_profile_o,  // the check's reading, used by the lanes
 
     // completions of the lanes and to the completion queue
     input  logic lane_cpl_valid_i,
@@ -49,7 +50,9 @@ module atr_spill_cmd
 
   // STATELESS CHECKS
   // A command that fails BAD_ARG or BAD_PROFILE must change nothing, so it goes to the lanes
-  // without the unit, and the lanes answer it.
+  // without the unit, and the lanes answer it. The valid bit is read here only, and the
+  // reading goes with the command, because a commit before the lanes would otherwise leave the
+  // unit's ID state and the lanes' answer apart.
   logic bad_arg;
   logic bad_profile;
 
@@ -59,8 +62,10 @@ module atr_spill_cmd
   // CHECK STAGE
   logic       check_valid_q;
   logic       check_ask_q;
+  logic       check_bad_profile_q;
   cmd_t       check_q;
   logic       result_valid_q;
+  logic       result_bad_profile_q;
   cmd_t       result_q;
   spill_cmd_e verdict_q;
   logic       check_done;
@@ -91,12 +96,14 @@ module atr_spill_cmd
 
   always_ff @(posedge clk_i) begin
     if (cmd_valid_i && cmd_ready_o) begin
-      check_q     <= cmd_i;
-      check_ask_q <= !bad_arg && !bad_profile;
+      check_q             <= cmd_i;
+      check_ask_q         <= !bad_arg && !bad_profile;
+      check_bad_profile_q <= bad_profile;
     end
     if (check_done) begin
-      result_q  <= check_q;
-      verdict_q <= check_ask_q ? spill_verdict_i : SpillCmdGo;
+      result_q             <= check_q;
+      result_bad_profile_q <= check_bad_profile_q;
+      verdict_q            <= check_ask_q ? spill_verdict_i : SpillCmdGo;
     end
   end
 
@@ -110,6 +117,7 @@ module atr_spill_cmd
   assign result_go    = verdict_q == SpillCmdGo;
   assign lane_valid_o = result_valid_q && result_go && order_ready;
   assign lane_o       = result_q;
+  assign lane_bad_profile_o = result_bad_profile_q;
   assign result_done  = result_valid_q && order_ready && (!result_go || lane_ready_i);
 
   always_comb begin
@@ -155,7 +163,8 @@ module atr_spill_cmd
       LaneCplMatches_A,
       lane_cpl_valid_i && lane_cpl_ready_o |-> lane_cpl_i.tag == order_head.cpl.tag && lane_cpl_i.flow == order_head.cpl.flow)
   `ATR_ASSERT(SpillHeld_A, spill_valid_o && !spill_ready_i |=> spill_valid_o && $stable(spill_o))
-  `ATR_ASSERT(LaneHeld_A, lane_valid_o && !lane_ready_i |=> lane_valid_o && $stable(lane_o))
+  `ATR_ASSERT(LaneHeld_A, lane_valid_o && !lane_ready_i |=> lane_valid_o && $stable(lane_o) &&
+                          $stable(lane_bad_profile_o))
   `ATR_ASSERT(NoAnswerUnasked_A, spill_ready_i |-> spill_valid_o)
 
 endmodule

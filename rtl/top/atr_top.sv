@@ -134,6 +134,7 @@ module atr_top
   logic lane_cmd_valid;
   logic lane_cmd_ready;
   cmd_t lane_cmd;
+  logic lane_cmd_bad_profile;
   logic lane_cpl_valid;
   logic lane_cpl_ready;
   cpl_t lane_cpl;
@@ -398,6 +399,7 @@ module atr_top
       .cmd_valid_i       (lane_cmd_valid),
       .cmd_ready_o       (lane_cmd_ready),
       .cmd_i             (lane_cmd),
+      .cmd_bad_profile_i (lane_cmd_bad_profile),
       .cmd_valid_o       (ctx_cmd_valid),
       .cmd_ready_i       (ctx_cmd_ready),
       .cmd_o             (ctx_cmd),
@@ -866,6 +868,7 @@ module atr_top
         .lane_valid_o    (lane_cmd_valid),
         .lane_ready_i    (lane_cmd_ready),
         .lane_o          (lane_cmd),
+        .lane_bad_profile_o(lane_cmd_bad_profile),
         .lane_cpl_valid_i(lane_cpl_valid),
         .lane_cpl_ready_o(lane_cpl_ready),
         .lane_cpl_i      (lane_cpl),
@@ -925,6 +928,7 @@ module atr_top
     assign lane_cmd_valid                     = csr_cmd_valid;
     assign csr_cmd_ready                      = lane_cmd_ready;
     assign lane_cmd                           = csr_cmd;
+    assign lane_cmd_bad_profile               = 1'b0;
     assign cpl_valid                          = lane_cpl_valid;
     assign lane_cpl_ready                     = cpl_ready;
     assign cpl                                = lane_cpl;

@@ -44,6 +44,7 @@ module tb_atr_ctx #(
   logic                          cmd_valid = 1'b0;
   logic                          cmd_ready;
   cmd_t                          cmd = '0;
+  logic                          cmd_bad_profile = 1'b0;
   logic                          cmd_out_valid;
   logic                          cmd_out_ready = 1'b1;
   cmd_pass_t                     cmd_out;
@@ -127,6 +128,7 @@ module tb_atr_ctx #(
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),
+      .cmd_bad_profile_i(cmd_bad_profile),
       .cmd_valid_o  (cmd_out_valid),
       .cmd_ready_i  (cmd_out_ready),
       .cmd_o        (cmd_out),
@@ -980,12 +982,24 @@ module tb_atr_ctx #(
     fb_valid <= 1'b0;
   endtask
 
+  // BAD_PROFILE as the spill unit's command check reads it when the command is offered,
+  // unless a case sets the reading itself
+  bit bad_profile_forced = 1'b0;
+  bit bad_profile_reading = 1'b0;
+
+  function automatic logic check_reading(cmd_t c);
+    if (!(c.op inside {CmdCreate, CmdModify})) return 1'b0;
+    if (bad_profile_forced) return bad_profile_reading;
+    return !profiles[c.profile].valid;
+  endfunction
+
   task automatic command(cmd_t c);
     time_frozen = (c.op == CmdCreate);
     @(posedge clk);
     model_command(c, time_ns);
     cmd_valid <= 1'b1;
     cmd       <= c;
+    cmd_bad_profile <= check_reading(c);
     @(posedge clk);
     while (!cmd_ready) @(posedge clk);
     cmd_valid <= 1'b0;
@@ -999,6 +1013,7 @@ module tb_atr_ctx #(
       model_command(run[i], time_ns);
       cmd_valid <= 1'b1;
       cmd       <= run[i];
+      cmd_bad_profile <= check_reading(run[i]);
       @(posedge clk);
       while (!cmd_ready) @(posedge clk);
     end
@@ -1024,6 +1039,61 @@ module tb_atr_ctx #(
     end
     next_seq[flow%FLOWS] = 16'($urandom_range(0, 65535));
     command(c);
+  endtask
+
+  // PROFILE VALID BIT READ ONCE
+  // A commit changes the valid bit of profile 3 between the command check and the lane. With
+  // SPILL the lane must follow the check's reading, on which the spill unit has already set
+  // the ID state. Without it the lane reads the bit itself and the reading is ignored.
+  task automatic profile_read_once();
+    int unsigned flow;
+    cmd_t c;
+    flow = 0;
+    for (int unsigned f = FLOWS - 1; f > 0; f--) begin
+      if (!model.is_live(f) && !slot_live(f % FLOWS)) begin
+        flow = f;
+        break;
+      end
+    end
+    check(flow != 0, "a free slot for the profile cases");
+    $display("[%0d] profile valid bit read once, flow %0d", cycle, flow);
+    profiles[3] = profiles[0];
+    model.active[3] = profiles[3];
+    bad_profile_forced = 1'b1;
+
+    // read valid by the check, invalid at the lane
+    profiles[3].valid = 1'b0;
+    bad_profile_reading = 1'b0;
+    if (SPILL) model.active[3].valid = 1'b1;
+    else model.active[3].valid = 1'b0;
+    create(flow, 1, 3);
+    drain();
+    model.active[3].valid = 1'b0;
+    check(model.is_live(flow) == SPILL, $sformatf("flow %0d live %0d after its create",
+                                                  flow, model.is_live(flow)));
+
+    // the flow goes again, whichever answer it got
+    c = '0;
+    c.op = CmdDestroy;
+    c.flow = FlowIdWidth'(flow);
+    c.gen = gen_of[flow%FLOWS];
+    command(c);
+    drain();
+
+    // read invalid by the check, valid at the lane
+    profiles[3].valid = 1'b1;
+    bad_profile_reading = 1'b1;
+    if (SPILL) model.active[3].valid = 1'b0;
+    else model.active[3].valid = 1'b1;
+    create(flow, 1, 3);
+    drain();
+    model.active[3].valid = 1'b1;
+    check(model.is_live(flow) == !SPILL, $sformatf("flow %0d live %0d after its create",
+                                                   flow, model.is_live(flow)));
+    c.gen = gen_of[flow%FLOWS];
+    command(c);
+    drain();
+    bad_profile_forced = 1'b0;
   endtask
 
   // TIMER DRIVERS
@@ -2197,6 +2267,8 @@ module tb_atr_ctx #(
     check_counters("timers");
 
     end
+
+    profile_read_once();
 
     // random traffic on fixed seeds
     $display("[%0d] random", cycle);

@@ -92,6 +92,7 @@ module tb_atr_ctx_standin #(
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),
+      .cmd_bad_profile_i(1'b0),
       .cmd_valid_o  (cmd_out_valid),
       .cmd_ready_i  (cmd_out_ready),
       .cmd_o        (cmd_out),
