@@ -92,11 +92,11 @@ module atr_tel
   end
 
   // BEAT ORDER
-  // A TEL_SAMPLE write applies to events whose beats transfer after its execute cycle. Every
-  // event carries the number of its beat, and its age in beats is compared with the beats
-  // counted since each write. The lane keeps beat order except for events the spill unit has
-  // parked, so the first event at or after the written beat ends the previous value's events
-  // but for parked ones, which are counted under the value before when they replay.
+  // A TEL_SAMPLE write applies to events whose beats transfer after its execute cycle. Each
+  // event carries its beat number, and its age in beats is compared with the beats counted
+  // since the waiting write and since the write of the value in force. The lane keeps beat
+  // order for every event the spill unit has not parked, so the first event no older than the
+  // waiting write makes it take over, and an older one after that was parked across it.
   logic                  write_sample_now;
   logic [OrderWidth-1:0] next_order_q;  // number of the next beat
   logic [OrderWidth-1:0] since_pending_q;  // beats since the write that waits, saturating

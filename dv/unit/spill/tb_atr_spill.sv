@@ -303,12 +303,38 @@ module tb_atr_spill;
     db_queue.push_back(desc);
   endtask
 
+  // BEAT ORDER
+  // Each event taken carries the next number, and every item that leaves must carry the
+  // number of an event of its flow and sequence number not yet seen, parked or not.
+  logic [OrderWidth-1:0] ev_order = '0;
+  logic [OrderWidth-1:0] orders_of[logic [31:0]][$];
+  longint unsigned order_checks = 0;
+
+  function automatic void check_order(logic [15:0] flow, logic [15:0] seq, logic [OrderWidth-1:0] order);
+    bit found;
+    found = 1'b0;
+    if (orders_of.exists({flow, seq})) begin
+      foreach (orders_of[{flow, seq}][i]) begin
+        if (orders_of[{flow, seq}][i] == order) begin
+          orders_of[{flow, seq}].delete(i);
+          found = 1'b1;
+          break;
+        end
+      end
+    end
+    check(found, $sformatf("event %0d of flow %0d left with beat number %0d, not one it was taken with",
+                           seq, flow, order));
+    order_checks++;
+  endfunction
+
   always @(posedge clk) begin
     if (ev_valid && ev_ready) begin
       logic [15:0] flow;
       flow = ev.desc.flow;
       if (!init_done) ev_taken_before_init++;
       ev_taken++;
+      orders_of[{flow, ev.desc.seq}].push_back(ev.order);
+      if (!ev_every_cycle) ev_order++;
       ev_taken_at[{flow, ev.desc.seq}] = cycle;
       // An event taken between the flow-failed record and the unit's ID write is parked and
       // dropped, and one taken later is rejected, so both wait in the same list.
@@ -344,7 +370,8 @@ module tb_atr_spill;
   always @(negedge clk) begin
     if (!ev_every_cycle) begin
       ev_valid = ev_queue.size() != 0 && ($urandom_range(99) < src_pct);
-      if (ev_valid) ev = '{desc: ev_queue[0], t32: cycle, early_reject: 1'b0, early_cause: reject_e'(0)};
+      if (ev_valid) ev = '{desc: ev_queue[0], t32: cycle, early_reject: 1'b0, early_cause: reject_e'(0),
+                           order: ev_order};
     end
     if (!db_every_cycle) begin
       db_valid = db_queue.size() != 0 && ($urandom_range(99) < src_pct);
@@ -391,6 +418,7 @@ module tb_atr_spill;
       logic [11:0] slot;
       flow = ev_out.item.desc.flow;
       slot = flow[11:0];
+      check_order(flow, ev_out.item.desc.seq, ev_out.item.order);
       case (ev_out.kind)
         EvNew, EvReplay: begin
           if (ev_out.kind == EvNew && ev_taken_at.exists({flow, ev_out.item.desc.seq}) &&
@@ -1752,6 +1780,8 @@ module tb_atr_spill;
     check_counters("end");
     $display("counters 40 to 47: %0d %0d %0d %0d %0d %0d %0d %0d", cnt[40], cnt[41], cnt[42], cnt[43],
              cnt[44], cnt[45], cnt[46], cnt[47]);
+    $display("beat numbers checked on %0d items leaving the unit", order_checks);
+    check(order_checks > 1000, "beat numbers checked");
     report();
   end
 
