@@ -106,17 +106,32 @@ notification or a flow-failed record.
 
 The sample count must follow the beats on ``s_fb`` rather than the lane's
 output, because a ``TEL_SAMPLE`` write lands while earlier events are still in
-the lane. We keep two counts for this:
+the lane, and the spill unit parks events of a missing flow behind later
+events of other flows. The ingress numbers every beat as it transfers (24
+bits), the number travels in the spill unit's event record through parking
+and replay and in the lane's op record, and the tap carries it for every
+event that leaves publish, accepted or not. ``atr_tel`` counts the same beats
+and keeps two saturating counts of beats: those since the write that waits
+to take over, and those since the write of the value in force. An event's age
+in beats, the beat count less its number, is compared with them:
 
-* the events in the lane, up by one for every feedback beat and down by one
-  for every event that leaves publish (``tap_event_o``, accepted or not);
-* the older events, loaded from the first count when ``TEL_SAMPLE`` is
-  written and counted down as events leave.
+* an event no older than the waiting write's count makes that write take
+  over. The lane keeps beat order for every event it has not parked, so at
+  that moment every unparked event of an earlier beat has left;
+* an accepted event older than the count of the value in force was parked
+  across a takeover and is counted under the previous value, kept in
+  ``previous_q`` with its own count;
+* every other accepted event is counted under ``active_q``.
 
-The lane holds events in beat order, so the older events are exactly the next
-ones to leave. They are counted under the value in force before the write,
-held in ``active_q``. The first accepted event after them starts the new count
-with the written value. ``COUNTER[39]`` takes one increment per cycle, so a
+At a takeover ``active_q`` and its count move to the previous value, and the
+value written last (read in the takeover cycle, before a write in that cycle)
+starts from zero. A second write before the takeover only restarts the
+waiting count, so the values between merge into the one before, as the
+specification states. An event parked across two takeovers lands on the
+previous value as well. The counts saturate, so an event more than 2^23
+beats old looks young and is counted under the value in force.
+
+``COUNTER[39]`` takes one increment per cycle, so a
 drop in ``atr_tel`` and a drop of an older trace record in the ring intake in
 the same cycle would count once. ``atr_tel`` takes the ring's drop pulse and
 keeps the extra one in a small count (at most three) that drains in the next
@@ -533,10 +548,13 @@ entry of an 8-entry order queue, which holds the completion itself for a
 command answered at once, or waits for the lanes' completion otherwise. While
 the queue is full, commands wait in the check stage.
 
-The profile valid bit is read when the command enters the check stage, and
-the event lane reads it again a few cycles later. A profile made invalid
-between the two reads would leave a create that the unit made live but the
-lanes refused with BAD_PROFILE.
+The profile valid bit is read once, when the command enters the check stage.
+The reading travels with the command to the event lane
+(``lane_bad_profile_o`` to ``cmd_bad_profile_i``), which takes BAD_PROFILE
+from it in this build instead of reading the bit again at issue. A commit
+between the two places therefore cannot leave an ID that the unit made live
+for a create that the lanes refused, or a flow on chip that the unit holds
+absent.
 
 Verification
 ------------
@@ -570,7 +588,9 @@ under Verilator 5.052 with assertions on and random initial state.
      - ``atr_tel`` alone, behind a model of the event lane that lets events
        out 4 to 40 cycles after their beats in beat order, with
        ``TEL_SAMPLE`` written under traffic and ring drops that meet the
-       unit's own
+       unit's own. In its last phase 4% of beats are parked for 100 to 3,000
+       cycles, and 120 writes follow each other after 0 to 12 or 60 to 1,500
+       cycles
    * - ``spill_cases``
      - ``atr_spill`` alone, the spill model's cases S1 to S13, a hit run,
        beats of one flow offered in every cycle around its evict and install,

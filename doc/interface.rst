@@ -966,6 +966,14 @@ Ordering where requests meet
   generation. Grants between the push and the completion may.
 * A profile commit and ops in flight: an op uses the active profile as it was
   when the op issued.
+* A profile commit and a create or modify: BAD_PROFILE is decided on one
+  reading of the active copy's ``valid``, taken after the command reaches the
+  head of the command queue and before the event lane issues its first op.
+  With the spill unit the reading is taken before the unit's check by ID, and
+  the completion and the ID state both follow it. A command that passed it
+  is carried out with the active copy as its op issues, even if a commit has
+  cleared ``valid`` since, and the flow then runs on those values like any
+  flow whose profile is committed invalid later.
 * A read and a write on AXI4-Lite pending together: the write goes first.
 * ``IRQ_STATUS``: a set and a write-one-to-clear of the same bit in one cycle
   leave it set.
@@ -1967,10 +1975,25 @@ transfers. A write of ``TEL_SAMPLE`` is in force from the cycle in which
 accepted event whose beat transfers in that cycle or later makes the first
 trace record. Events whose beats transferred before that cycle are counted
 under the previous value, even when the engine decides them after the write.
-When a second write of ``TEL_SAMPLE`` is in force before every event that
-transferred ahead of the first has been decided, which takes writes a few
-tens of cycles apart, the events between the two writes are counted under the
-value before the first.
+The written value takes over when the first event whose beat transferred in
+or after that cycle is decided, accepted or not. When a second write of
+``TEL_SAMPLE`` is in force before that, which takes writes a few tens of
+cycles apart while beats arrive, the first value never takes over. The events
+between the two writes are then counted under the value before the first,
+and its count runs on.
+
+With the spill unit, an event parked on a miss (see "Misses and parking") is
+decided only when it replays, behind events of other flows whose beats
+transferred later. It is counted at its replay, after those events. It is
+counted under the value of its beat while that value is in force, and
+otherwise under the value that the one in force took over from. In both cases
+the count of that value runs on. For example, with ``TEL_SAMPLE`` 4 in force
+and two accepted events counted under it, let an event of flow 9 be parked,
+let a write of 2 take over, and let 30 events under 2 be decided before the
+replay. The replayed event, if accepted, is then the third under 4, and the
+next accepted event whose beat came before the write of 2 is the fourth and
+makes a trace record. The beat order travels with each event modulo 2^24 beats, so an event that waits
+for more than 2^23 later beats is counted under the value in force.
 
 A sample of 0 ns falls in bin 0. A trace record waits in a one-entry register
 for a cycle in which the event lane sends no notification to the ring, and its
