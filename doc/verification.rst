@@ -1236,6 +1236,33 @@ stops after 400 failed checks.
        was seen low, and every event is accepted once the reads return
      - pass (2,732 checks, ``COUNTER[46]`` 3,873 of 12,066 cycles with
        ready low, seeds 2 and 3 alike)
+   * - ``spill_sample``
+     - 16 pairs of flows that share a slot and 24 flows on chip, ring of 256
+       read every four rounds, 200 rounds. In each round three congestion
+       notifications of the evicted flow of a pair park behind its miss,
+       ``TEL_SAMPLE`` is written 0 to 2 times (1 to 5) with 20 notifications
+       of flows on chip after each write and 20 more after that, and the
+       flow's read data is held until those have left, and the round ends
+       once ``SPILL_STATUS`` reads 0, so the parked events replay alone in
+       the lane. Every notification carries its own ``pos``. The
+       test counts the unparked events in beat order and the parked ones
+       after them, under the value of their beat or, after a later takeover,
+       under the value before the one in force, and adds only the sampled
+       events to the ring model. Every trace record must match a sampled
+       event of its flow, the trace records read plus ``COUNTER[39]`` must
+       equal the samples due, and the counters must match the model
+     - pass (4,739 checks): 8,600 accepted events, 600 of them parked, 396 of those counted under the value before, 3,760 trace records read for 3,760 samples due, none dropped
+   * - ``spill_profile_race``
+     - A create of flow 8,197 passes the command check on profile 1 and waits
+       at the spill unit while flow 5's fetch of the same slot has its read
+       held, and a commit makes profile 1 invalid meanwhile: it must complete
+       with OK after flow 5's read data, and a destroy and a new create of
+       the ID must then complete with OK. Then 25 modifies of absent IDs fill
+       the completion and order queues, a create of flow 300 on invalid
+       profile 2 leaves the command queue (``CMD_STATUS`` 0) behind them, and
+       a commit makes profile 2 valid: it must complete with BAD_PROFILE, and
+       a later create of flow 300 with OK. The counters must match the model
+     - pass (3,331 checks)
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:
@@ -1397,10 +1424,12 @@ write response must have overtaken an older one of the other ID.
        entropy compared with a grant
      - 68 s
    * - ``host_sample``
-     - fail: the close writes of 2 and 5 took effect 16 cycles apart, where
-       the test allows 12. Every ring and count check passes (README, "Known
-       issues")
-     - 15 s
+     - pass (5,978 checks): 7,243 trace records read and 2,287 dropped for
+       9,530 to 9,533 samples due. The close writes of 1 and 11 took effect
+       4 cycles apart with 4 accepted events between. An earlier run failed
+       because the close writes of 2 and 5 took effect 16 cycles apart, where
+       the test allows 12
+     - 35 s under a load near 20
    * - ``spill_s3`` and ``spill_backpressure`` and their copies in all five
        modes
      - pass (2,180 and 2,732 checks). ``w_first`` took 12 and 9 beats ahead

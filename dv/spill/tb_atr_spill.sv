@@ -195,17 +195,20 @@ module tb_atr_spill;
 
   function automatic void on_feedback(fb_desc_t d);
     fb_result_t r;
+    bit parked;
     if (first_fb_transfer == 0) first_fb_transfer = cycle;
     fb_beats++;
     fb_taken_cycles++;
-    if (spill.misses(int'(d.flow))) begin
+    parked = spill.misses(int'(d.flow));
+    if (parked) begin
       fb_misses++;
       if (!host.miss_since.exists(int'(d.flow))) host.miss_since[int'(d.flow)] = cycle;
       if (!miss_open.exists(int'(d.flow))) miss_open[int'(d.flow)] = cycle;
     end
     r = spill.feedback(d, bus.time_ns);
     if (r.ambiguous) check(1'b0, $sformatf("event of flow %0d too close to its create", d.flow));
-    if (r.accepted && ring != null) trace_candidate(d);
+    if (r.accepted && ring != null && !sampling) trace_candidate(d);
+    if (r.accepted && sampling) sample_note(d, parked);
     fb_taken.push_back(d);
     fb_taken_cycle.push_back(cycle);
     if (fb_taken.size() > 64) begin
@@ -1923,6 +1926,246 @@ module tb_atr_spill;
     compare_counters();
   endtask
 
+  // SAMPLING WITH PARKED EVENTS
+  // Trace sampling while misses park events behind events of flows on chip. Each round parks
+  // three notifications of an evicted flow, writes TEL_SAMPLE up to twice while they wait,
+  // sends notifications of flows on chip and then releases the read and waits until the
+  // parked ones have replayed.
+  // Unparked events are counted in beat order as they leave the lane, and the parked ones
+  // after them, each under the value of its beat, or under the value before the one in force
+  // when two writes have taken effect since its beat. Every notification carries its own pos,
+  // so a trace record matches one event only.
+  bit sampling = 1'b0;
+  typedef struct {
+    int unsigned  flow;
+    trace_event_t e;
+    int unsigned  setting;  // TEL_SAMPLE writes before its beat
+    bit           parked;
+  } sample_event_t;
+  sample_event_t round_events[$];
+  int unsigned sample_settings[$];  // TEL_SAMPLE after reset and after each write
+  int unsigned sample_current_setting = 0;
+  int unsigned sample_spell_of[int unsigned];
+  int unsigned sample_spell_value[$];
+  int unsigned sample_spell_count[$];
+  int unsigned sample_current_spell = 0;
+  int unsigned sample_previous_spell = 0;
+  longint unsigned samples_due = 0;
+  longint unsigned parked_accepted = 0;
+  longint unsigned parked_under_previous = 0;
+  bit [31:0] next_cnp_pos = 32'd1000;
+
+  function automatic void sample_note(fb_desc_t d, bit parked);
+    sample_event_t x;
+    atr_model_flow f;
+    f = law.flows[int'(d.flow)];
+    x.flow = int'(d.flow);
+    x.e.gen = d.gen;
+    x.e.path = d.path;
+    x.e.t_ns = bus.time_ns;
+    x.e.index = 0;
+    x.e.spell = 0;
+    x.e.choices = 3'b001;
+    x.e.payload = '{d.pos, 32'(f.rtt[d.path].srtt), 32'(f.cwnd[d.path]), f.flow_rate};
+    x.e.payload_mask = '{32'hFFFF_FFFF, 32'h0FFF_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF};
+    x.setting = sample_settings.size() - 1;
+    x.parked = parked;
+    round_events.push_back(x);
+  endfunction
+
+  // One accepted event leaving the lane, with the latest TEL_SAMPLE write at that time.
+  function automatic void sample_decide(sample_event_t x, int unsigned latest);
+    int unsigned spell;
+    if (latest != sample_current_setting && x.setting == latest) begin
+      for (int unsigned k = sample_current_setting + 1; k < latest; k++) begin
+        sample_spell_of[k] = sample_current_spell;
+      end
+      sample_previous_spell = sample_current_spell;
+      sample_spell_value.push_back(sample_settings[latest]);
+      sample_spell_count.push_back(0);
+      sample_current_spell = sample_spell_value.size() - 1;
+      sample_spell_of[latest] = sample_current_spell;
+      sample_current_setting = latest;
+    end
+    if (x.setting > sample_current_setting ||
+        sample_spell_of[x.setting] == sample_current_spell) begin
+      spell = sample_current_spell;
+    end else begin
+      spell = sample_previous_spell;
+      if (x.parked) parked_under_previous++;
+    end
+    if (x.parked) parked_accepted++;
+    if (sample_spell_value[spell] == 0) return;
+    sample_spell_count[spell]++;
+    if (sample_spell_count[spell] == sample_spell_value[spell]) begin
+      sample_spell_count[spell] = 0;
+      x.e.spell = spell;
+      ring.add_event(x.flow, x.e);
+      samples_due++;
+    end
+  endfunction
+
+  task automatic sample_write(int unsigned value);
+    wait_quiet(20000);
+    wait_cycles(100);
+    axil.write_ok(RegTelSample, value);
+    sample_settings.push_back(value);
+    wait_cycles(20);
+  endtask
+
+  function automatic fb_desc_t numbered_cnp(int unsigned flow);
+    fb_desc_t d;
+    d = make_cnp(flow);
+    d.pos = next_cnp_pos;
+    next_cnp_pos++;
+    return d;
+  endfunction
+
+  task automatic test_sample();
+    int unsigned pairs, rounds, hits[$];
+    bit [31:0] value, traced, dropped, accepted;
+    longint unsigned t0;
+    if (!$value$plusargs("PAIRS=%d", pairs)) pairs = 16;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 200;
+    ring = new();
+    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
+    host.regions.push_back('{base: IndexAddr, size: 64'd32});
+    host.ring_base = RingBase;
+    host.ring_bytes = 64'(32) << RingLog2;
+    host.index_addr = IndexAddr;
+    base_setup(1);
+    ring_setup();
+    for (int unsigned i = 0; i < pairs; i++) begin
+      create(1000 + i, 1);
+      create(1000 + i + 4096, 1);
+    end
+    for (int unsigned i = 0; i < 24; i++) begin
+      hits.push_back(2000 + 3 * i);
+      create(2000 + 3 * i, 1);
+    end
+    sample_settings = '{0};
+    sample_spell_value = '{0, 0};
+    sample_spell_count = '{0, 0};
+    sample_spell_of[0] = 1;
+    sample_current_spell = 1;
+    sample_previous_spell = 0;
+    sampling = 1'b1;
+    sample_write(3);
+
+    for (int unsigned k = 0; k < rounds; k++) begin
+      int unsigned j, x, writes, latest;
+      j = $urandom_range(pairs - 1);
+      x = spill.get(1000 + j).on_chip ? 1000 + j + 4096 : 1000 + j;
+      check(spill.misses(x), $sformatf("round %0d: flow %0d off chip", k, x));
+      round_events.delete();
+
+      // Three events of the flow park behind its miss. Its read data is held until the other
+      // events of the round have left, so the parked ones replay alone.
+      host.hold_reads_until = '1;
+      for (int e = 0; e < 3; e++) fb_queue.push_back(numbered_cnp(x));
+      writes = $urandom_range(0, 2);
+      for (int unsigned w = 0; w < writes; w++) begin
+        sample_write($urandom_range(1, 5));
+        for (int e = 0; e < 20; e++) fb_queue.push_back(numbered_cnp(hits[$urandom_range(hits.size() - 1)]));
+      end
+      for (int e = 0; e < 20; e++) fb_queue.push_back(numbered_cnp(hits[$urandom_range(hits.size() - 1)]));
+      wait_quiet(20000);
+      wait_cycles(100);
+      host.hold_reads_until = cycle;
+
+      // The parked events replay once the flow is installed, alone in the lane.
+      t0 = cycle;
+      expect_spill_idle(100000);
+      wait_cycles(200);
+      check(!spill.misses(x), $sformatf("round %0d: flow %0d installed", k, x));
+
+      latest = sample_settings.size() - 1;
+      foreach (round_events[i]) if (!round_events[i].parked) sample_decide(round_events[i], round_events[i].setting);
+      foreach (round_events[i]) if (round_events[i].parked) sample_decide(round_events[i], latest);
+      if (k % 4 == 3) consume_ring();
+    end
+    wait_cycles(2000);
+    consume_ring();
+    sampling = 1'b0;
+
+    read_counter(CntEvents, accepted);
+    read_counter(CntTraceDropped, dropped);
+    traced = 32'(ring.traces);
+    $display("sample: %0d accepted events, %0d parked and accepted, %0d of them under the value before, %0d trace records read, %0d dropped, %0d samples due",
+             accepted, parked_accepted, parked_under_previous, traced, dropped, samples_due);
+    check(ring.mismatches == 0, $sformatf("%0d trace records match no sampled event", ring.mismatches));
+    check(64'(traced) + 64'(dropped) == samples_due,
+          $sformatf("%0d trace records and %0d dropped for %0d samples due", traced, dropped, samples_due));
+    check(parked_accepted >= 3 * rounds, $sformatf("%0d parked events accepted, expected %0d", parked_accepted, 3 * rounds));
+    check(parked_under_previous > 0, "parked events counted under the value before");
+    axil.read_value(RegRingStatus, value);
+    check(value[1] == 1'b0, $sformatf("RING_STATUS %h, expected no error", value));
+    compare_counters();
+  endtask
+
+  // PROFILE VALID BIT BETWEEN THE CHECK AND THE LANES
+  // The command check reads the valid bit once, and the spill unit and the lanes both follow
+  // that reading. First a create passes the check while its slot is being fetched and waits
+  // there while a commit makes its profile invalid. Then a create fails the check and waits
+  // behind a full completion queue while a commit makes its profile valid. The model judges
+  // each create on the reading of the check.
+  task automatic test_profile_race();
+    localparam int unsigned FlowC = FlowA + 8192;
+    localparam int unsigned FlowD = 300;
+    longint unsigned wb_cycle;
+    bit [1:0] resp;
+    profile_t valid_profile, invalid_profile;
+    bit [31:0] data;
+    base_setup();
+    valid_profile = make_profile(Rate100G, Rate100G, 12);
+    invalid_profile = valid_profile;
+    invalid_profile.valid = 1'b0;
+    load_profile(1, valid_profile);
+    load_profile(2, invalid_profile);
+
+    // valid at the check, invalid at the lanes
+    evict_a_by_create_b(wb_cycle);
+    wait_cycles(1000);
+    host.hold_reads_until = cycle + 4000;
+    fb_queue.push_back(make_cnp(FlowA));
+    wait_quiet(2000);
+    push_command(make_cmd(CmdCreate, FlowC, 1, 1), resp);
+    check(resp == 2'b00, "create of flow C pushed");
+    wait_cycles(200);
+    load_profile(1, invalid_profile);
+    check(cycle < host.hold_reads_until, "profile 1 made invalid while flow A's read is held");
+    law.active[1].valid = 1'b1;
+    collect(1, 50000);
+    law.active[1].valid = 1'b0;
+    check(host.last_r_cycle.exists(FlowA) && host.last_r_cycle[FlowA] < last_cpl_cycle,
+          "create of flow C completed after flow A's read data");
+    destroy(FlowC);
+    create(FlowC, 2);
+    destroy(FlowC);
+
+    // Invalid at the check, valid at the lanes. Modifies of absent IDs, answered by the spill
+    // unit, fill the completion queue (16) and the order queue (8), and the 25th waits in the
+    // result stage, so the create waits in the check stage with its reading taken.
+    for (int unsigned i = 0; i < 25; i++) begin
+      push_command(make_cmd(CmdModify, 30000 + i, 1, 0), resp);
+      check(resp == 2'b00, "modify pushed");
+    end
+    push_command(make_cmd(CmdCreate, FlowD, 1, 2), resp);
+    check(resp == 2'b00, "create of flow D pushed");
+    wait_cycles(200);
+    axil.read_value(RegCmdStatus, data);
+    check(data[4:0] == 0, $sformatf("CMD_STATUS %h, expected the create out of the queue", data));
+    load_profile(2, valid_profile);
+    collect(25, 50000);
+    law.active[2].valid = 1'b0;
+    collect(1, 50000);
+    law.active[2].valid = 1'b1;
+    create(FlowD, 2, 2);
+    destroy(FlowD);
+    wait_cycles(1000);
+    compare_counters();
+  endtask
+
   // WATCHDOG
   initial begin
     longint unsigned limit;
@@ -1981,6 +2224,8 @@ module tb_atr_spill;
       "residency": test_residency();
       "fetch_back_many": test_fetch_back_many();
       "wb_ring": test_wb_ring();
+      "sample": test_sample();
+      "profile_race": test_profile_race();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

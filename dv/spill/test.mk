@@ -60,3 +60,12 @@ spill_wb_ring_plain_TIMEOUT := 900
 SPILL_MODES := aw_after_w w_first fast slow reorder
 SPILL_MODE_TESTS := spill_s3 spill_backpressure spill_mix
 $(foreach m,$(SPILL_MODES),$(foreach t,$(SPILL_MODE_TESTS),$(eval $(call RERUN_TEST,spill_default,$(t),$(t)_$(m)))$(eval $(t)_$(m)_PLUSARGS += +HOST=$(m))))
+
+# Trace sampling with events parked on misses, and the profile valid bit changed between the
+# command check and the lanes.
+TESTS += spill_sample spill_profile_race
+spill_sample_IMAGE := spill_default
+spill_sample_PLUSARGS := +TEST=sample
+spill_sample_TIMEOUT := 900
+spill_profile_race_IMAGE := spill_default
+spill_profile_race_PLUSARGS := +TEST=profile_race

@@ -245,10 +245,17 @@ failures.
   timeout opens the path, so the model departs there and not the engine
   (`COUNTER[28]` was not read to confirm the timeouts). On the
   default link no grant meets the check.
-- Telemetry counts events in beat order because the event lane keeps beat
-  order. Once `atr_spill` parks events, they leave the lane behind later
-  events of other flows, and the count in `atr_tel` will need the beat order
-  carried with each event.
+- Telemetry counts an event that the spill unit parked when it replays,
+  behind later events of other flows, under the `TEL_SAMPLE` value of its
+  beat, or under the value before the one in force once a later write has
+  taken over ("Telemetry" in the specification). A count in beat order
+  across a park would need the tap of every later event held until the
+  parked one is decided. The beat number is 24 bits, so an event parked for
+  more than 2^23 later beats is counted under the value in force; this limit
+  is reasoned, not run. `spill_sample` lets the parked events replay alone
+  in the lane, so the top-level check sees their place in the count only
+  there. Where a replay falls among other events is checked at the unit
+  (`tel`) against a lane model, not against the RTL of the spill unit.
 - In `spill_traffic` (use case 5, spill part) feedback is accepted on 11.3%
   of offered cycles, with 8.9% of events missing and about 1,350 cycles from
   a miss to its last read beat on average, which is what 16 fetch entries
@@ -295,11 +302,17 @@ failures.
 - The event lane's evict and install ops have no synthesis or timing run. An
   install's first micro-op waits in the issue register until no op of its
   slot is in flight, up to 20 cycles, and holds every op behind it.
-- The spill command check reads the active profile's valid bit when the
-  command enters it, and the event lane reads it again a few cycles later. A
-  profile made invalid between the two reads would leave an ID that the spill
-  unit made live for a create that the lanes refused with BAD_PROFILE. This
-  was found by reading the RTL and has not been run.
+- With the spill unit the profile valid bit of a create or modify is read
+  once, by the spill command check, and the event lane takes BAD_PROFILE
+  from that reading. `spill_profile_race` holds a create at the spill unit
+  behind a held read while a commit clears the valid bit, and holds another
+  behind a full completion queue while a commit sets it. The second case
+  relies on the completion queue (16) and the order queue (8) to keep the
+  create before the lanes, and the test only checks that it has left the
+  command queue. The test has not been run on the design before this
+  change, where by reading the RTL both cases would fail. A create that passes on a profile committed invalid before
+  its op issues runs on the invalid copy's fields, as the specification now
+  states.
 - The spill unit's attention requests wait in a 16-entry queue for an idle
   attention port of the grant lane. That it never overflows rests on one idle
   cycle of the doorbell path's port per spill op. This was reasoned from the
