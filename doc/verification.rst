@@ -1241,17 +1241,18 @@ stops after 400 failed checks.
        read every four rounds, 200 rounds. In each round three congestion
        notifications of the evicted flow of a pair park behind its miss,
        ``TEL_SAMPLE`` is written 0 to 2 times (1 to 5) with 20 notifications
-       of flows on chip after each write and 20 more after that, and the
-       flow's read data is held until those have left, and the round ends
-       once ``SPILL_STATUS`` reads 0, so the parked events replay alone in
-       the lane. Every notification carries its own ``pos``. The
-       test counts the unparked events in beat order and the parked ones
+       of flows on chip after each write and 20 more after that. The flow's
+       read data is held until those have left, and the round ends once
+       ``SPILL_STATUS`` reads 0, so the parked events replay alone in the
+       lane. Every notification carries its own ``pos``. The test counts the unparked events in beat order and the parked ones
        after them, under the value of their beat or, after a later takeover,
        under the value before the one in force, and adds only the sampled
        events to the ring model. Every trace record must match a sampled
        event of its flow, the trace records read plus ``COUNTER[39]`` must
        equal the samples due, and the counters must match the model
-     - pass (4,739 checks): 8,600 accepted events, 600 of them parked, 396 of those counted under the value before, 3,760 trace records read for 3,760 samples due, none dropped
+     - pass (4,739 checks): 8,600 accepted events, 600 of them parked and
+       396 of those counted under the value before, 3,760 trace records
+       read for 3,760 samples due, none dropped
    * - ``spill_profile_race``
      - A create of flow 8,197 passes the command check on profile 1 and waits
        at the spill unit while flow 5's fetch of the same slot has its read
