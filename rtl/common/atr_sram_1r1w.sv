@@ -5,6 +5,10 @@ module atr_sram_1r1w #(
     parameter int unsigned DEPTH = 1024,
     parameter int unsigned WIDTH = 32,
     parameter bit WRITE_FIRST = 1'b0,  // same-address read returns the new data
+    // Builds without ATR_SRAM_MACROS do not read FORCE_MACROS.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit FORCE_MACROS = 1'b0,  // tile on macros at 4,096 bits or fewer too
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                 clk_i,
@@ -75,9 +79,9 @@ module atr_sram_1r1w #(
     return best;
   endfunction
 
-  // Arrays of at most 4,096 bits stay in flops.
+  // Arrays of at most 4,096 bits stay in flops unless FORCE_MACROS is set.
 `ifdef ATR_SRAM_MACROS
-  localparam bit UseMacros = DEPTH * WIDTH > 4096;
+  localparam bit UseMacros = FORCE_MACROS || DEPTH * WIDTH > 4096;
 `else
   localparam bit UseMacros = 1'b0;
 `endif

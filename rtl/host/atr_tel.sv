@@ -181,59 +181,122 @@ module atr_tel
   end
 
   // HISTOGRAMS
-  // Each histogram is 128 cells of 32 bits in flops, updated in place, so one event per clock
-  // needs no forwarding. Cells saturate and a clear wins over the increments of its cycle.
-  logic                 rtt_inc_q;
-  logic                 ecn_inc_q;
-  logic [CellWidth-1:0] rtt_cell_q;
-  logic [CellWidth-1:0] ecn_cell_q;
-  logic [         31:0] rtt_hist_q [Cells];
-  logic [         31:0] ecn_hist_q [Cells];
-  logic                 clear;
+  // Each histogram is held twice in RAM, one copy for its read-modify-write and one read every
+  // cycle at the selected cell, so neither an event every clock nor a register read takes a
+  // port from the other. Both copies take the same writes. A flop per cell marks the cells
+  // written since the last clear, so a clear takes one cycle and an unmarked cell reads 0.
+  //
+  // An increment reads its cell in the cycle after the bin is chosen and writes it in the next.
+  // The RAM forwards a write to a read of the same cell in that cycle, and the mark is
+  // forwarded with it, so back-to-back increments of one bin see each other. A clear in the
+  // read cycle makes the increment start from 0.
+  localparam int unsigned Histograms = 2;  // RTT, ECN
+
+  logic                                  clear;
+  logic [ CellWidth-1:0]                 sel_cell;
+  logic [ CellWidth-1:0]                 sel_cell_d;
+  logic [Histograms-1:0]                 hist_inc;
+  logic [Histograms-1:0][ CellWidth-1:0] hist_cell;
+  logic [Histograms-1:0][          31:0] hist_read_data;
 
   assign clear = reg_write_i && write_clear;
+  assign sel_cell = {hist_sel_q[7:5], hist_sel_q[3:0]};
+  assign sel_cell_d = (reg_write_i && write_hist_sel) ? {reg_wdata_i[7:5], reg_wdata_i[3:0]} :
+      sel_cell;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rtt_inc_q <= 1'b0;
-      ecn_inc_q <= 1'b0;
-    end else begin
-      rtt_inc_q <= in_valid_q && selected && in_q.rtt_valid;
-      ecn_inc_q <= in_valid_q && selected;
+  assign hist_inc[0]  = in_valid_q && selected && in_q.rtt_valid;
+  assign hist_cell[0] = {in_q.path, rtt_bin};
+  assign hist_inc[1]  = in_valid_q && selected;
+  assign hist_cell[1] = {in_q.path, ecn_bin};
+
+  for (genvar h = 0; h < Histograms; h++) begin : gen_hist
+    logic                 read_inc_q;
+    logic [CellWidth-1:0] read_cell_q;
+    logic                 write_inc_q;
+    logic [CellWidth-1:0] write_cell_q;
+    logic                 write_marked_q;
+    logic [    Cells-1:0] marked_q;
+    logic                 read_marked;
+    logic [         31:0] count_rdata;
+    logic [         31:0] count;
+    logic [         31:0] count_next;
+    logic [         31:0] copy_rdata;
+    logic                 sel_marked;
+
+    // read stage
+    assign read_marked = marked_q[read_cell_q] || (write_inc_q && write_cell_q == read_cell_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_inc_q     <= 1'b0;
+        write_inc_q    <= 1'b0;
+        write_marked_q <= 1'b0;
+      end else begin
+        read_inc_q     <= hist_inc[h];
+        write_inc_q    <= read_inc_q;
+        write_marked_q <= read_inc_q && read_marked && !clear;
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    rtt_cell_q <= {in_q.path, rtt_bin};
-    ecn_cell_q <= {in_q.path, ecn_bin};
-  end
+    always_ff @(posedge clk_i) begin
+      read_cell_q  <= hist_cell[h];
+      write_cell_q <= read_cell_q;
+    end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned c = 0; c < Cells; c++) begin
-        rtt_hist_q[c] <= '0;
-        ecn_hist_q[c] <= '0;
-      end
-    end else if (clear) begin
-      for (int unsigned c = 0; c < Cells; c++) begin
-        rtt_hist_q[c] <= '0;
-        ecn_hist_q[c] <= '0;
-      end
-    end else begin
-      if (rtt_inc_q && rtt_hist_q[rtt_cell_q] != '1) begin
-        rtt_hist_q[rtt_cell_q] <= rtt_hist_q[rtt_cell_q] + 32'd1;
-      end
-      if (ecn_inc_q && ecn_hist_q[ecn_cell_q] != '1) begin
-        ecn_hist_q[ecn_cell_q] <= ecn_hist_q[ecn_cell_q] + 32'd1;
+    // write stage, saturating
+    assign count = write_marked_q ? count_rdata : '0;
+    assign count_next = (count == '1) ? count : count + 32'd1;
+
+    // marks, a clear winning over the write of its cycle
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        marked_q <= '0;
+      end else if (clear) begin
+        marked_q <= '0;
+      end else if (write_inc_q) begin
+        marked_q[write_cell_q] <= 1'b1;
       end
     end
+
+    atr_sram_1r1w #(
+        .DEPTH       (Cells),
+        .WIDTH       (32),
+        .WRITE_FIRST (1'b1),
+        .FORCE_MACROS(1'b1)
+    ) u_count (
+        .clk_i  (clk_i),
+        .re_i   (read_inc_q),
+        .raddr_i(read_cell_q),
+        .rdata_o(count_rdata),
+        .we_i   (write_inc_q),
+        .waddr_i(write_cell_q),
+        .wdata_i(count_next)
+    );
+
+    // register copy
+    atr_sram_1r1w #(
+        .DEPTH       (Cells),
+        .WIDTH       (32),
+        .WRITE_FIRST (1'b1),
+        .FORCE_MACROS(1'b1)
+    ) u_copy (
+        .clk_i  (clk_i),
+        .re_i   (1'b1),
+        .raddr_i(sel_cell_d),
+        .rdata_o(copy_rdata),
+        .we_i   (write_inc_q),
+        .waddr_i(write_cell_q),
+        .wdata_i(count_next)
+    );
+
+    assign sel_marked = marked_q[sel_cell];
+    assign hist_read_data[h] = sel_marked ? copy_rdata : '0;
+
+    `ATR_COVER(SameCellBackToBack_C, read_inc_q && write_inc_q && read_cell_q == write_cell_q)
+    `ATR_COVER(ClearMeetsIncrement_C, clear && read_inc_q)
   end
 
   // REGISTER READS
-  logic [CellWidth-1:0] read_cell;
-
-  assign read_cell = {hist_sel_q[7:5], hist_sel_q[3:0]};
-
   always_comb begin
     reg_read_hit_o = 1'b1;
     reg_rdata_o    = '0;
@@ -242,7 +305,7 @@ module atr_tel
       RegTelMask:     reg_rdata_o[FlowIdWidth-1:0] = mask_q;
       RegTelSample:   reg_rdata_o = sample_q;
       RegTelHistSel:  reg_rdata_o[7:0] = hist_sel_q;
-      RegTelHistData: reg_rdata_o = hist_sel_q[4] ? ecn_hist_q[read_cell] : rtt_hist_q[read_cell];
+      RegTelHistData: reg_rdata_o = hist_read_data[hist_sel_q[4]];
       RegTelClear:    reg_rdata_o = '0;
       default:        reg_read_hit_o = 1'b0;
     endcase

@@ -72,6 +72,12 @@ module tb_atr_tel;
   int unsigned tap_pct = 70;
   int unsigned ready_pct = 80;
   int unsigned ring_drop_pct = 0;
+  int unsigned accept_pct = 80;
+  int unsigned leave_pct = 90;
+  int unsigned hot_pct = 0;  // taps on one RTT and one ECN cell of one path
+  int unsigned hot_path = 0;
+  int unsigned hot_rtt_bin = 0;
+  int unsigned hot_ecn_bin = 0;
   longint unsigned ring_drop_at[$];  // the ring drops a record it took two cycles later
   bit taps_on = 1'b0;
 
@@ -86,6 +92,28 @@ module tb_atr_tel;
   } lane_entry_t;
   lane_entry_t lane[$];
   longint unsigned now = 0;
+
+  // HISTOGRAM HISTORY
+  // Counts of selected taps by cycle, for the clear and for reads under traffic. A clear drops
+  // or keeps each tap of the three cycles before it, so those set an upper bound.
+  typedef struct {
+    longint unsigned at;
+    bit              rtt_valid;
+    int unsigned     path;
+    int unsigned     rtt_bin;
+    int unsigned     ecn_bin;
+  } tap_record_t;
+  localparam int unsigned ClearWindow = 3;
+  tap_record_t recent_taps[$];
+  int unsigned rtt_extra[8][16];
+  int unsigned ecn_extra[8][16];
+  int unsigned clears_under_traffic = 0;
+  int unsigned taps_in_clear_window = 0;
+  int unsigned same_cell_pairs = 0;  // taps of one ECN cell in consecutive cycles
+  bit last_tap_selected = 1'b0;
+  int unsigned last_ecn_cell = 0;
+  int unsigned hot_rtt_count[longint unsigned];  // by cycle, the last 64 cycles
+  int unsigned hot_ecn_count[longint unsigned];
 
   function automatic int unsigned rtt_bin(logic [RttWidth-1:0] s);
     int msb;
@@ -109,6 +137,12 @@ module tb_atr_tel;
       default: t.rtt = 24'($urandom) >> $urandom_range(0, 23);
     endcase
     t.alpha = 16'($urandom);
+    if ($urandom_range(1, 100) <= hot_pct) begin
+      t.path = 3'(hot_path);
+      t.rtt_valid = 1'b1;
+      t.rtt = (hot_rtt_bin == 0) ? 24'($urandom_range(0, 127)) : 24'(1) << (hot_rtt_bin + 6);
+      t.alpha[15:12] = 4'(hot_ecn_bin);
+    end
     t.pos = $urandom;
     t.srtt = 28'($urandom);
     t.cwnd = 24'($urandom);
@@ -119,6 +153,30 @@ module tb_atr_tel;
   always @(posedge clk) begin
     now++;
     if (rst_n) begin
+      // a clear covers the taps of its own cycle
+      if (reg_write && reg_write_addr == ATelClear) begin
+        for (int p = 0; p < 8; p++) begin
+          for (int b = 0; b < 16; b++) begin
+            rtt_hist[p][b] = 0;
+            ecn_hist[p][b] = 0;
+            rtt_extra[p][b] = 0;
+            ecn_extra[p][b] = 0;
+          end
+        end
+        foreach (recent_taps[i]) begin
+          if (recent_taps[i].at + ClearWindow >= now) begin
+            if (recent_taps[i].rtt_valid) begin
+              rtt_extra[recent_taps[i].path][recent_taps[i].rtt_bin]++;
+            end
+            ecn_extra[recent_taps[i].path][recent_taps[i].ecn_bin]++;
+            taps_in_clear_window++;
+          end
+        end
+        if (recent_taps.size() > 0 && recent_taps[$].at + ClearWindow >= now) begin
+          clears_under_traffic++;
+        end
+      end
+
       // trace records in the order of the samples; a sample skipped here was dropped
       if (trace_valid && trace_ready) begin
         tel_tap_t e;
@@ -143,10 +201,26 @@ module tb_atr_tel;
         lane_entry_t l;
         l = lane.pop_front();
         if ((l.tap.flow & mask[15:0]) == match[15:0]) begin
+          tap_record_t r;
           if (l.tap.rtt_valid) begin
             rtt_hist[l.tap.path][rtt_bin(l.tap.rtt)]++;
           end
           ecn_hist[l.tap.path][l.tap.alpha[15:12]]++;
+          r.at = now;
+          r.rtt_valid = l.tap.rtt_valid;
+          r.path = l.tap.path;
+          r.rtt_bin = rtt_bin(l.tap.rtt);
+          r.ecn_bin = l.tap.alpha[15:12];
+          recent_taps.push_back(r);
+          if (recent_taps.size() > 8) void'(recent_taps.pop_front());
+          if (last_tap_selected && recent_taps.size() > 1 && recent_taps[$-1].at + 1 == now &&
+              last_ecn_cell == {l.tap.path, l.tap.alpha[15:12]}) begin
+            same_cell_pairs++;
+          end
+          last_ecn_cell = {l.tap.path, l.tap.alpha[15:12]};
+          last_tap_selected = 1'b1;
+        end else begin
+          last_tap_selected = 1'b0;
         end
         if (l.setting != counted) begin
           counted = l.setting;
@@ -167,17 +241,23 @@ module tb_atr_tel;
       if (beat) begin
         lane_entry_t l;
         l.tap = random_tap();
-        l.accepted = $urandom_range(1, 100) <= 80;
+        l.accepted = $urandom_range(1, 100) <= accept_pct;
         l.setting = settings.size() - 1;
         l.leave = now + $urandom_range(4, 40);
         if (lane.size() > 0 && lane[$].leave > l.leave) l.leave = lane[$].leave;
         lane.push_back(l);
       end
       if (reg_write && reg_write_addr == ATelSample) settings.push_back(reg_wdata);
+      hot_rtt_count[now] = rtt_hist[hot_path][hot_rtt_bin];
+      hot_ecn_count[now] = ecn_hist[hot_path][hot_ecn_bin];
+      if (now >= 64) begin
+        hot_rtt_count.delete(now - 64);
+        hot_ecn_count.delete(now - 64);
+      end
     end
 
     beat <= taps_on && $urandom_range(1, 100) <= tap_pct;
-    if (lane.size() > 0 && lane[0].leave <= now && $urandom_range(1, 100) <= 90) begin
+    if (lane.size() > 0 && lane[0].leave <= now && $urandom_range(1, 100) <= leave_pct) begin
       lane_event <= 1'b1;
       tap_valid <= lane[0].accepted;
       tap <= lane[0].tap;
@@ -229,10 +309,12 @@ module tb_atr_tel;
     write_reg(ATelSample, new_sample);
   endtask
 
-  task automatic check_histograms(string phase);
+  task automatic check_histograms(string phase, int unsigned min_used = 21);
     logic [31:0] data;
     int unsigned mismatches;
     int unsigned nonzero;
+    int unsigned low;
+    int unsigned high;
     quiet(4);
     mismatches = 0;
     nonzero = 0;
@@ -241,30 +323,25 @@ module tb_atr_tel;
         for (int b = 0; b < 16; b++) begin
           write_reg(ATelHistSel, (p << 5) | (kind << 4) | b);
           read_reg(ATelHistData, data);
-          if (data != (kind ? ecn_hist[p][b] : rtt_hist[p][b])) begin
+          low = kind ? ecn_hist[p][b] : rtt_hist[p][b];
+          high = low + (kind ? ecn_extra[p][b] : rtt_extra[p][b]);
+          if (data < low || data > high) begin
             mismatches++;
-            check(1'b0, $sformatf("%s: %s bin %0d of path %0d reads %0d, expected %0d", phase,
-                                  kind ? "ECN" : "RTT", b, p, data,
-                                  kind ? ecn_hist[p][b] : rtt_hist[p][b]));
+            check(1'b0, $sformatf("%s: %s bin %0d of path %0d reads %0d, expected %0d to %0d",
+                                  phase, kind ? "ECN" : "RTT", b, p, data, low, high));
           end
           nonzero += (data != 0);
         end
       end
     end
     check(mismatches == 0, $sformatf("%s: histograms", phase));
-    check(nonzero > 20, $sformatf("%s: %0d bins in use", phase, nonzero));
+    check(nonzero >= min_used, $sformatf("%s: %0d bins in use", phase, nonzero));
     taps_on = 1'b1;
   endtask
 
   task automatic clear_histograms();
     quiet(4);
     write_reg(ATelClear, 32'd1);
-    for (int p = 0; p < 8; p++) begin
-      for (int b = 0; b < 16; b++) begin
-        rtt_hist[p][b] = 0;
-        ecn_hist[p][b] = 0;
-      end
-    end
     taps_on = 1'b1;
   endtask
 
@@ -278,6 +355,11 @@ module tb_atr_tel;
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+`ifdef ATR_SRAM_MACROS
+    // two copies of each histogram, one 128 x 64 macro each
+    check(atr_macro_census_pkg::count_under("tb_atr_tel.u_dut.") == 4, $sformatf(
+          "%0d macros placed", atr_macro_census_pkg::count_under("tb_atr_tel.u_dut.")));
+`endif
 
     // reset values, masks and the unmapped neighbours
     read_reg(ATelMatch, data);
@@ -340,6 +422,49 @@ module tb_atr_tel;
     repeat (3000) @(posedge clk);
     check_histograms_zero();
 
+    // one cell of each histogram at the full event rate, alone and among others
+    clear_histograms();
+    hot_path = $urandom_range(0, 7);
+    hot_rtt_bin = $urandom_range(0, 15);
+    hot_ecn_bin = $urandom_range(0, 15);
+    hot_pct = 100;
+    tap_pct = 100;
+    accept_pct = 100;
+    leave_pct = 100;
+    set_selection(0, 0, 0);
+    same_cell_pairs = 0;
+    repeat (3000) @(posedge clk);
+    check(same_cell_pairs > 2000, $sformatf("%0d back-to-back taps of one cell",
+                                            same_cell_pairs));
+    check_histograms("one cell at the full rate", 2);
+    hot_pct = 60;
+    repeat (3000) @(posedge clk);
+    check_histograms("one cell among others", 21);
+
+    // register reads of the cells being incremented, the selection changed under traffic
+    repeat (100) @(posedge clk);
+    read_under_traffic();
+
+    // clears under traffic, each followed by a check
+    for (int i = 0; i < 12; i++) begin
+      repeat ($urandom_range(50, 300)) @(posedge clk);
+      write_reg(ATelClear, 32'd1);
+      repeat ($urandom_range(0, 30)) @(posedge clk);
+      check_histograms($sformatf("clear %0d under traffic", i), 2);
+    end
+    check(clears_under_traffic >= 12 && taps_in_clear_window >= 30, $sformatf(
+          "%0d clears met %0d taps in their window", clears_under_traffic, taps_in_clear_window));
+    for (int p = 0; p < 8; p++) begin
+      for (int b = 0; b < 16; b++) begin
+        rtt_extra[p][b] = 0;
+        ecn_extra[p][b] = 0;
+      end
+    end
+    hot_pct = 0;
+    tap_pct = 70;
+    accept_pct = 80;
+    leave_pct = 90;
+
     quiet(10);
     ready_pct = 100;
     repeat (10) @(posedge clk);
@@ -353,6 +478,50 @@ module tb_atr_tel;
              traces, drops, ring_drops, settings.size());
     report();
   end
+
+  // Each read must return the count of some cycle at most ReadLag cycles back, and reads of
+  // one cell never go down. A HIST_SEL write is followed by its read two cycles later, as the
+  // register block allows at the earliest.
+  localparam int unsigned ReadLag = 6;
+
+  task automatic read_under_traffic();
+    logic [31:0] data;
+    logic [31:0] last;
+    int lag;
+    int unsigned max_lag;
+    int unsigned reads;
+    bit ecn;
+    max_lag = 0;
+    reads = 0;
+    for (int round = 0; round < 40; round++) begin
+      ecn = round[0];
+      reg_write_addr <= ATelHistSel;
+      reg_wdata <= 32'((hot_path << 5) | (int'(ecn) << 4) | (ecn ? hot_ecn_bin : hot_rtt_bin));
+      reg_write <= 1'b1;
+      @(posedge clk);
+      reg_write <= 1'b0;
+      reg_read_addr <= ATelHistData;
+      @(posedge clk);
+      last = '0;
+      repeat ($urandom_range(1, 20)) begin
+        @(posedge clk);
+        #1;
+        data = reg_rdata;
+        lag = -1;
+        for (int d = ReadLag; d >= 0; d--) begin
+          if (ecn && hot_ecn_count.exists(now - d) && hot_ecn_count[now - d] == data) lag = d;
+          if (!ecn && hot_rtt_count.exists(now - d) && hot_rtt_count[now - d] == data) lag = d;
+        end
+        check(lag >= 0, $sformatf("%s cell read %0d at cycle %0d, model %0d", ecn ? "ECN" : "RTT",
+                                  data, now, ecn ? hot_ecn_count[now] : hot_rtt_count[now]));
+        check(data >= last, "reads of one cell never go down");
+        if (lag > int'(max_lag)) max_lag = lag;
+        last = data;
+        reads++;
+      end
+    end
+    $display("tel: %0d reads under traffic, lag at most %0d cycles", reads, max_lag);
+  endtask
 
   task automatic check_histograms_zero();
     logic [31:0] data;

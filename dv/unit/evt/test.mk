@@ -24,6 +24,13 @@ tel_SRCS := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/host/atr_host_pkg.sv rtl/
             $(COMMON_TB) dv/unit/evt/tb_atr_tel.sv
 tel_FLAGS := $(EVT_FLAGS)
 
+# The same test with the histograms on the macro models of a layout build.
+TESTS += tel_macros
+tel_macros_TOP := tb_atr_tel
+tel_macros_SRCS := $(tel_SRCS) $(wildcard dv/unit/common/macros/*.sv)
+tel_macros_FLAGS := $(EVT_FLAGS) +define+ATR_SRAM_MACROS
+tel_macros_SEED := 3
+
 # The host master alone against slaves of several handshake orders and latencies.
 IMAGES += hmem
 hmem_TOP := tb_atr_hmem
