@@ -96,8 +96,28 @@ costs up to three cycles after a deadline is written.
 Telemetry
 ---------
 
-The histograms are 2 x 128 cells of 32 bits in flops, incremented in place two
-cycles after the tap. The tap is an input of ``atr_tel`` for each accepted
+The histograms are 2 x 128 cells of 32 bits in RAM (``atr_sram_1r1w``). Each
+is held twice, because an event every clock takes the read and the write port
+of one copy for its read-modify-write:
+
+* the count copy is read in the second cycle after the tap and written in the
+  third, with the incremented and saturated value;
+* the register copy takes the same writes and is read in every cycle at the
+  cell that ``TEL_HIST_SEL`` selects (at the new cell in the cycle of a write
+  to it), so ``TEL_HIST_DATA`` needs no port of the count copy.
+
+Both copies forward a write to a read of the same cell in its cycle
+(``WRITE_FIRST``), which covers back-to-back increments of one cell. A
+``TEL_CLEAR`` cannot rewrite the RAM in one cycle, so each cell has a flop
+that marks it as written since the last clear. A clear resets every mark, an
+unmarked cell counts and reads as 0, and the first increment after a clear
+writes 1 over the stale word. The mark is forwarded like the data, and an
+increment that reads its cell in the cycle of a clear starts from 0. A clear
+therefore drops the tap of the third cycle before it and keeps the taps of the
+two cycles before it, and a tap reaches ``TEL_HIST_DATA`` three cycles later. The RAMs are 128 x 32, which a layout build places on one
+fakeregfile 128 x 64 macro each (``FORCE_MACROS``), four in all.
+
+The tap is an input of ``atr_tel`` for each accepted
 event (``tap_valid_i`` and ``tel_tap_t``): flow, generation, path, whether an
 RTT sample was taken and its value, and the state after the event (``alpha``,
 ``pos``, ``srtt``, ``cwnd`` and the flow rate). ``atr_top`` merges the trace
@@ -570,7 +590,15 @@ under Verilator 5.052 with assertions on and random initial state.
      - ``atr_tel`` alone, behind a model of the event lane that lets events
        out 4 to 40 cycles after their beats in beat order, with
        ``TEL_SAMPLE`` written under traffic and ring drops that meet the
-       unit's own
+       unit's own. Taps of one RTT and one ECN cell in every cycle, alone and
+       among others, reads of those cells under the increments (each must
+       return the model's count of one of the last six cycles, and never
+       less than the read before), and twelve clears under traffic, each
+       checked against the counts after it plus the taps of the three cycles
+       before it
+   * - ``tel_macros``
+     - the same on the fakeregfile models of a layout build
+       (``ATR_SRAM_MACROS``), with the four macros counted
    * - ``spill_cases``
      - ``atr_spill`` alone, the spill model's cases S1 to S13, a hit run,
        beats of one flow offered in every cycle around its evict and install,

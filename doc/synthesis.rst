@@ -1097,7 +1097,8 @@ fixed part keeps a narrow array from being cut into many thin macros.
   4,096 bits stay in flops unless a macro fits them exactly.
 * ``atr_sram_1r1w`` uses the fakeregfile macros (32 x 46, 64 x 64 and
   128 x 64), with both clocks on ``clk_i`` and ``wmask_in`` tied high. Arrays
-  of at most 4,096 bits stay in flops. The Liberty views give no rule for a
+  of at most 4,096 bits stay in flops unless ``FORCE_MACROS`` is set, as it
+  is for the telemetry histograms. The Liberty views give no rule for a
   read of the word being written, and we take the macro to return the old
   word. ``WRITE_FIRST`` forwarding stays outside the macros.
 
