@@ -192,21 +192,21 @@ module atr_tel
   // read cycle makes the increment start from 0.
   localparam int unsigned Histograms = 2;  // RTT, ECN
 
-  logic                                  clear;
-  logic [ CellWidth-1:0]                 sel_cell;
-  logic [ CellWidth-1:0]                 sel_cell_d;
-  logic [Histograms-1:0]                 hist_inc;
-  logic [Histograms-1:0][ CellWidth-1:0] hist_cell;
-  logic [Histograms-1:0][          31:0] hist_read_data;
+  logic                                 clear;
+  logic [ CellWidth-1:0]                sel_cell;
+  logic [ CellWidth-1:0]                sel_cell_d;
+  logic [Histograms-1:0]                hist_inc;
+  logic [Histograms-1:0][CellWidth-1:0] hist_cell;
+  logic [Histograms-1:0][         31:0] hist_read_data;
 
   assign clear = reg_write_i && write_clear;
   assign sel_cell = {hist_sel_q[7:5], hist_sel_q[3:0]};
   assign sel_cell_d = (reg_write_i && write_hist_sel) ? {reg_wdata_i[7:5], reg_wdata_i[3:0]} :
       sel_cell;
 
-  assign hist_inc[0]  = in_valid_q && selected && in_q.rtt_valid;
+  assign hist_inc[0] = in_valid_q && selected && in_q.rtt_valid;
   assign hist_cell[0] = {in_q.path, rtt_bin};
-  assign hist_inc[1]  = in_valid_q && selected;
+  assign hist_inc[1] = in_valid_q && selected;
   assign hist_cell[1] = {in_q.path, ecn_bin};
 
   for (genvar h = 0; h < Histograms; h++) begin : gen_hist
