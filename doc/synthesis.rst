@@ -1070,10 +1070,82 @@ and pin placement stops. With ``CORE_UTILIZATION=25`` the run reached clock
 tree synthesis, where hold repair on the input flops of the skid buffers
 stopped at the flow's buffer limit after 1,216 buffers, with a worst hold
 slack of -43.4 ps. The unit is mostly wide ports straight into registers, so
-its hold budget belongs to the top, and it was not laid out alone. A layout of
-the telemetry unit (``SYN_BLOCK=atr_tel``, files ``atr_pkg``, ``atr_host_pkg``
-and ``atr_tel``) was stopped after about four hours at half of detailed
-routing, with 5,040 violations left and 14.8 GB in use, and has no result.
+its hold budget belongs to the top, and it was not laid out alone.
+
+A first layout of the telemetry unit was stopped after about four hours at
+half of detailed routing, with 5,040 violations left and 14.8 GB in use. Its
+histograms were then 2 x 128 cells of 32 bits in flops, each behind one
+128-to-1 multiplexer for the register read and another for the increment, and
+we took that for the cause of the congestion. They are now four 128 x 32 RAMs
+(two copies of each histogram, see the host notes) on fakeregfile 128 x 64
+macros. The unit was synthesized with::
+
+   make synth SYN_BLOCK=atr_tel SYN_FLIST=rtl/atr_common.f \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/host/atr_host_pkg.sv rtl/host/atr_tel.sv" \
+     SYN_CORES=2
+
+and once more with ``SYN_PARAMS="Flows=32 Paths=1 FineSlots=8 CoarseSlots=8"``,
+the sizes the layout takes. ``atr_tel`` has no parameters of its own and its
+sizes come from the package, so both runs build the same unit. The flop
+version is the unit as it was laid out the first time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``atr_tel``
+     - Cells
+     - Flops
+     - Macros
+     - Area
+     - Setup WC
+   * - histograms in flops
+     - 61,786
+     - 8,714
+     - 0
+     - 8,295 um^2
+     - 1,125.1 ps
+   * - histograms in RAM
+     - 5,381
+     - 925
+     - 4
+     - 1,853 um^2
+     - 1,128.7 ps
+
+The RAM version gave the same netlist with and without the layout sizes, and
+the flop version was synthesized without them only. The area includes the four macros (1,100 um^2). The worst path
+of the RAM version runs from ``reg_read_addr_i`` to ``reg_rdata_o``, through
+the register decode only, under the 20% port budgets.
+
+The RAM version was then laid out with::
+
+   make pnr SYN_BLOCK=atr_tel SYN_FLIST=rtl/atr_common.f \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/host/atr_host_pkg.sv rtl/host/atr_tel.sv" \
+     SYN_CORES=2
+
+It took 42 minutes on two cores beside other jobs, 31 minutes of it in
+detailed routing, with a peak of 6.2 GB. Global routing had no overflow, and
+detailed routing went from 1,212 violations after the first iteration to none
+after the sixth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Unrouted nets
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``atr_tel``
+     - 7,591
+     - 0
+     - 0
+     - 762.1 ps
+     - 30.2 ps
+     - 1,281.7 ps
+     - 10.0 ps
 
 RAM tiling
 ----------
@@ -1158,6 +1230,11 @@ The choices for the shapes of the design are listed below.
      - 8
    * - ``atr_sram_1r1w``
      - 128 x 50
+     - fakeregfile 128 x 64
+     - 1 x 1
+     - 1
+   * - ``atr_sram_1r1w``, ``FORCE_MACROS``
+     - 128 x 32
      - fakeregfile 128 x 64
      - 1 x 1
      - 1

@@ -203,6 +203,7 @@ the target says otherwise.
 | layout of the sanitize unit, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +181.1 / +930.5 ps, hold +88.5 / +53.8 ps (WC / BC), 2,966 cells | `make pnr SYN_BLOCK=atr_sanitize CORE_UTILIZATION=20` (see `doc/synthesis.rst`) |
 | layout of the doorbell path at 32 flows: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +960.1 / +1,529.4 ps, hold +47.5 / +21.5 ps (WC / BC), 15,188 cells | `make pnr SYN_BLOCK=atr_db` (see `doc/synthesis.rst`) |
 | layout of the event ring unit at 32 flow slots: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +962.1 / +1,286.7 ps, hold +55.5 / +7.6 ps (WC / BC), 24,724 cells, 4 macros | `make pnr SYN_BLOCK=atr_evt` (see `doc/synthesis.rst`) |
+| layout of the telemetry unit: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +762.1 / +1,281.7 ps, hold +30.2 / +10.0 ps (WC / BC), 7,591 cells, 4 macros | `make pnr SYN_BLOCK=atr_tel` (see `doc/synthesis.rst`) |
 
 ## Known issues
 
@@ -512,7 +513,12 @@ failures.
   every net routed, no DRC violation and positive setup and hold slack at both
   corners. `atr_csr` synthesizes to 92,830 cells at 32 flows, too many to
   route here in the time a run has, and its layout was stopped at global
-  placement. The other units have not been laid out.
+  placement. A first layout of the telemetry unit `atr_tel` was stopped at half of detailed
+  routing with 5,040 violations after four hours while its histograms were
+  8,192 flops (61,786 cells). They are now four 128 x 32 RAMs on fakeregfile
+  128 x 64 macros, the unit synthesizes to 5,381 cells, and its layout passed
+  in 42 minutes with 7,591 cells (see the synthesis notes). The other units
+  have not been laid out.
 - The proof "inflight never underflows" now covers timeouts, late ACKs,
   probe requests and replies and path failure (`formal-ctx_inflight`,
   k-induction), and probe grants for a flow with every path failed were
@@ -526,6 +532,8 @@ failures.
   of about 20 (`formal-grant_probe` 27 minutes), so these two and
   `formal-grant_failover` have a 45-minute limit.
   See `doc/formal.rst`.
+- No test reaches the saturation of a telemetry bin at 2^32 - 1 counts, so
+  it has been reviewed in the RTL only.
 - Sticky flags drain at about one flag every five cycles, so 4,096 flagged
   slots take about 20,000 cycles to yield their coalesced records.
 - The event lane stalls an epoch op for one cycle when it directly follows an
