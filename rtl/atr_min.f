@@ -44,6 +44,9 @@ rtl/grant/atr_sched_drr.sv
 rtl/grant/atr_sched_pace.sv
 rtl/grant/atr_sched_state.sv
 rtl/grant/atr_sched_decide.sv
+rtl/grant/atr_sched_issue.sv
+rtl/grant/atr_sched_retire.sv
+rtl/grant/atr_sched_record.sv
 rtl/grant/atr_sched.sv
 rtl/host/atr_host_pkg.sv
 rtl/host/atr_hmem.sv

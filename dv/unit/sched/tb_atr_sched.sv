@@ -247,7 +247,7 @@ module tb_atr_sched #(
   int unsigned hold_longest = 0;
 
   always @(posedge clk) begin
-    if (!rst_n || !u_dut.class_hold) begin
+    if (!rst_n || !u_dut.u_issue.class_hold) begin
       hold_run <= 0;
     end else if (gnt_ready && ins_ready) begin
       hold_run <= hold_run + 1;

@@ -1,0 +1,406 @@
+// Retire stage of the grant lane scheduler: table writes, grants, completions and wheel inserts.
+`include "atr_assert.svh"
+
+module atr_sched_retire
+  import atr_pkg::*;
+  import atr_sched_pkg::*;
+#(
+    parameter int unsigned Flows = 4096,
+    parameter int unsigned Paths = 1,
+    parameter int unsigned GrantDepth = 8,
+    parameter int unsigned InsertDepth = 8,
+    parameter int unsigned CplDepth = 4,
+    parameter type pace_t = logic,
+    parameter type op_t = logic,
+    parameter type result_t = logic,
+    localparam int unsigned FlowSlotWidth = $clog2(Flows)
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic        [           CycleWidth-1:0] now_i,
+    input  logic                                    sweeping_i,
+    input  logic        [        FlowSlotWidth-1:0] sweep_slot_i,
+    // S5
+    input  logic                                    s5_valid_i,
+    // The op travels whole and retire reads only a few of its fields.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  op_t                                     s5_op_i,
+    input  result_t                                 s5_result_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                    retire_o,
+    output run_state_e                              retire_state_o,
+    output logic                                    own_attn_o,
+    output logic                                    clear_retire_o,
+    output logic                                    turn_start_o,
+    output logic                                    pace_we_o,
+    output pace_t                                   pace_wdata_o,
+    // touch
+    input  logic                                    touch_issue_i,
+    input  logic        [        FlowSlotWidth-1:0] touch_issue_slot_i,
+    input  logic                                    touch_far_i,
+    input  logic                                    pop_live_i,
+    input  logic        [        FlowSlotWidth-1:0] pop_slot_i,
+    input  logic                                    pop_quiet_i,
+    output logic                                    touch_popped_o,
+    output logic                                    touch_busy_o,
+    output logic                                    touch_hold_o,
+    output logic        [$clog2(InsertDepth+1)-1:0] resched_queued_o,
+    // wheel insertion
+    output logic                                    whl_ins_valid_o,
+    input  logic                                    whl_ins_ready_i,
+    output logic        [        FlowSlotWidth-1:0] whl_ins_slot_o,
+    output logic        [           CycleWidth-1:0] whl_ins_due_o,
+    output logic        [           ClassWidth-1:0] whl_ins_class_o,
+    output logic                                    whl_ins_resched_o,
+    output logic        [$clog2(InsertDepth+1)-1:0] insert_count_o,
+    // GRANTED writes and timer arming
+    output logic        [                Paths-1:0] gr_we_o,
+    output logic        [        FlowSlotWidth-1:0] gr_addr_o,
+    output granted_t                                gr_wdata_o        [Paths],
+    output logic                                    arm_valid_o,
+    output logic        [        FlowSlotWidth-1:0] arm_slot_o,
+    output logic        [              TsWidth-1:0] arm_time_o,
+    // grants and completions
+    output logic                                    m_gnt_tvalid_o,
+    input  logic                                    m_gnt_tready_i,
+    output grant_desc_t                             m_gnt_tdata_o,
+    output logic        [ $clog2(GrantDepth+1)-1:0] grant_count_o,
+    output logic                                    stall_o,
+    output logic                                    cpl_valid_o,
+    input  logic                                    cpl_ready_i,
+    output cpl_t                                    cpl_o,
+    output logic        [   $clog2(CplDepth+1)-1:0] cpl_count_o,
+    output logic        [          NumCounters-1:0] cnt_inc_o,
+    output logic        [          BudgetWidth-1:0] grant_bytes_o
+);
+
+  function automatic logic lane_kind(sched_op_e kind);
+    return kind == SchedCommand || kind == SchedEvict || kind == SchedInstall;
+  endfunction
+
+  // TOUCH STATE
+  logic                                   touch_retire;
+  logic                                   touch_popped;
+  logic                                   touch_cancel;
+  logic                                   touch_dropped;
+  logic                                   touch_move;
+  logic                                   touch_leaves;
+  logic                                   touch_busy_q;
+  logic                                   touch_queued_q;
+  logic                                   touch_cancel_q;
+  logic       [        FlowSlotWidth-1:0] touch_slot_q;
+
+  // INSERTION QUEUE HEAD
+  logic       [$clog2(InsertDepth+1)-1:0] resched_queued_q;
+  logic                                   head_resched;
+  logic       [        FlowSlotWidth-1:0] head_slot;
+  logic                                   head_drop;
+  logic                                   head_hold;
+
+  // S5 RETIRE
+  logic                                   earlier;
+  logic                                   moved_earlier;
+  logic                                   resched_now;
+  logic                                   reset_attn;
+  logic                                   lane_on_scheduled;
+  logic                                   retire;
+  run_state_e                             retire_state;
+  logic                                   insert_now;
+  logic                                   insert_direct;
+  logic                                   insert_queue;
+  logic       [        FlowSlotWidth-1:0] insert_slot;
+  logic       [           CycleWidth-1:0] insert_due;
+  logic       [           ClassWidth-1:0] insert_class;
+  logic                                   pace_we;
+  pace_t                                  pace_wdata;
+
+  // An early pop keeps the earlier of its two dues and writes v only when it moved. A touch
+  // moves its node only for a waiting probe or an earlier due.
+  assign moved_earlier = $signed(s5_result_i.due - s5_result_i.due_before) < 0;
+  assign earlier = s5_result_i.recompute && moved_earlier;
+  assign touch_move = touch_retire && s5_result_i.resched && !touch_cancel &&
+                      (s5_result_i.probe_waiting || moved_earlier);
+  assign resched_now = s5_result_i.resched && (s5_op_i.kind != SchedResched || touch_move);
+
+  // A touch overtaken by the pop of its own node leaves the slot to that pop.
+  assign retire = s5_valid_i && !touch_dropped;
+  assign retire_state = s5_result_i.state;
+
+  // An op that leaves its flow scheduled after the event lane set attention past its PARAM read
+  // sets the bit again, which its S4 clear dropped, so a touch reads the new probe request or
+  // gap.
+  assign reset_attn = retire && retire_state == RunScheduled && !lane_on_scheduled &&
+                      s5_op_i.late_event;
+  assign own_attn_o = (s5_valid_i && s5_result_i.own_attn) || reset_attn;
+  assign pace_we = s5_valid_i && (s5_result_i.pace_we || earlier);
+
+  // An op that leaves its flow scheduled clears the flow's bit at retire and drops a doorbell
+  // set of that cycle. The flow's next pop reads every table after this cycle, and a set here
+  // would otherwise start a reschedule op that stops every pop. A command or spill op that
+  // found the flow scheduled evaluated nothing, so a bit set while it ran stays for the
+  // attention server.
+  assign lane_on_scheduled = lane_kind(s5_op_i.kind) && s5_op_i.found == RunScheduled;
+  assign clear_retire_o = retire && retire_state == RunScheduled && !lane_on_scheduled &&
+                          !s5_op_i.late_event;
+
+  assign retire_o = retire;
+  assign retire_state_o = retire_state;
+  assign pace_we_o = pace_we;
+  assign pace_wdata_o = pace_wdata;
+
+  // An evict carries the row as it found it into the record and leaves the slot without a
+  // live flow.
+  always_comb begin
+    pace_wdata = s5_result_i.pace;
+    if (s5_result_i.evict) begin
+      pace_wdata.flow.live = 1'b0;
+    end
+  end
+
+  assign insert_now   = s5_valid_i && (s5_result_i.insert || resched_now);
+  assign insert_slot  = s5_op_i.slot;
+  assign insert_class = s5_result_i.pace.flow.class_id;
+
+  always_comb begin
+    if (resched_now) begin
+      insert_due = now_i;
+    end else if (s5_result_i.recompute && !earlier) begin
+      insert_due = s5_result_i.due_before;
+    end else begin
+      insert_due = s5_result_i.due;
+    end
+  end
+
+  // TOUCH
+  // An attention op on a scheduled flow is a touch. Only one is active at a time, from its
+  // issue until its reschedule has left the insertion queue. The pop of its node may return
+  // meanwhile and is decided as usual, so the touch then moves nothing.
+  assign touch_retire = s5_valid_i && s5_op_i.kind == SchedResched;
+  assign touch_popped = touch_busy_q && pop_live_i && pop_slot_i == touch_slot_q;
+  assign touch_cancel = touch_cancel_q || touch_popped;
+  assign touch_dropped = touch_retire && touch_cancel;
+  assign touch_leaves  = (touch_retire && !touch_move) ||
+                         (touch_queued_q && head_resched && head_slot == touch_slot_q &&
+                          (head_drop || (whl_ins_valid_o && whl_ins_ready_i)));
+  assign touch_hold_o = touch_far_i || (touch_retire && s5_result_i.resched);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_busy_q   <= 1'b0;
+      touch_queued_q <= 1'b0;
+      touch_cancel_q <= 1'b0;
+    end else if (touch_issue_i) begin
+      // The run state read at issue does not yet show a pop of the slot returning this cycle.
+      touch_busy_q   <= 1'b1;
+      touch_queued_q <= 1'b0;
+      touch_cancel_q <= pop_live_i && pop_slot_i == touch_issue_slot_i;
+    end else begin
+      if (touch_popped) begin
+        touch_cancel_q <= 1'b1;
+      end
+      if (touch_move) begin
+        touch_queued_q <= 1'b1;
+      end
+      if (touch_leaves) begin
+        touch_busy_q   <= 1'b0;
+        touch_queued_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (touch_issue_i) begin
+      touch_slot_q <= touch_issue_slot_i;
+    end
+  end
+
+  assign touch_popped_o = touch_popped;
+  assign touch_busy_o = touch_busy_q;
+
+  // After an owner op, or a touch that held class choice, class choice gives the pops a turn.
+  assign turn_start_o = (s5_valid_i && lane_on_scheduled) || (touch_retire && s5_result_i.resched);
+
+  // WHEEL INSERTION
+  // Reschedules and early pops always go through the queue, so the compare that picks the due
+  // stays off the wheel's input path.
+  logic                                         ins_fifo_valid;
+  logic                                         ins_fifo_ready;
+  logic [FlowSlotWidth+CycleWidth+ClassWidth:0] ins_fifo_data;
+
+  assign insert_direct = s5_valid_i && s5_result_i.insert && !s5_result_i.recompute &&
+                         !ins_fifo_valid;
+  assign insert_queue = insert_now && (ins_fifo_valid || resched_now ||
+                                       s5_result_i.recompute || !whl_ins_ready_i);
+
+  atr_fifo #(
+      .DEPTH(InsertDepth),
+      .WIDTH(FlowSlotWidth + CycleWidth + ClassWidth + 1)
+  ) u_ins_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (insert_queue),
+      .in_ready_o (ins_fifo_ready),
+      .in_data_i  ({insert_slot, insert_due, insert_class, resched_now}),
+      .out_valid_o(ins_fifo_valid),
+      .out_ready_i((whl_ins_valid_o && whl_ins_ready_i) || head_drop),
+      .out_data_o (ins_fifo_data),
+      .count_o    (insert_count_o)
+  );
+
+  // A reschedule goes to the wheel only while no pop is in flight, so the wheel never judges
+  // the old node live before the reschedule and returns it after. Class choice is held
+  // meanwhile. A touch whose node has been popped in the meantime is dropped instead.
+  assign head_resched = ins_fifo_data[0];
+  assign head_slot = ins_fifo_data[FlowSlotWidth+CycleWidth+ClassWidth:CycleWidth+ClassWidth+1];
+  assign head_drop    = ins_fifo_valid && head_resched && touch_queued_q && head_slot == touch_slot_q &&
+                        touch_cancel;
+  assign head_hold = head_resched && !pop_quiet_i;
+
+  always_comb begin
+    if (ins_fifo_valid) begin
+      whl_ins_valid_o = !head_drop && !head_hold;
+      {whl_ins_slot_o, whl_ins_due_o, whl_ins_class_o, whl_ins_resched_o} = ins_fifo_data;
+    end else begin
+      whl_ins_valid_o   = insert_direct;
+      whl_ins_slot_o    = insert_slot;
+      whl_ins_due_o     = insert_due;
+      whl_ins_class_o   = insert_class;
+      whl_ins_resched_o = 1'b0;
+    end
+  end
+
+  // A reschedule still queued for the wheel names the old node, so that node must not be popped
+  // before the reschedule arrives.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resched_queued_q <= '0;
+    end else begin
+      resched_queued_q <= resched_queued_q + (insert_queue && resched_now) -
+                          ((whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o) ||
+                           head_drop);
+    end
+  end
+
+  assign resched_queued_o = resched_queued_q;
+
+  // GRANTED WRITES
+  always_comb begin
+    if (sweeping_i) begin
+      gr_we_o   = '1;
+      gr_addr_o = sweep_slot_i;
+      for (int unsigned p = 0; p < Paths; p++) begin
+        gr_wdata_o[p] = '0;
+      end
+    end else begin
+      gr_we_o   = s5_valid_i ? s5_result_i.granted_we : '0;
+      gr_addr_o = s5_op_i.slot;
+      for (int unsigned p = 0; p < Paths; p++) begin
+        gr_wdata_o[p].granted  = s5_result_i.pace.granted[p];
+        gr_wdata_o[p].start_ns = s5_result_i.pace.start_ns[p];
+      end
+    end
+  end
+
+  // TIMER ARMING
+  // The start time written to GRANTED is the op's own time stamp.
+  assign arm_valid_o = s5_valid_i && s5_result_i.arm;
+  assign arm_slot_o  = s5_op_i.slot;
+  assign arm_time_o  = s5_op_i.time_ns;
+
+  // GRANTS
+  logic grant_fifo_ready;
+  logic grant_fifo_valid;
+  logic grant_accept;
+  logic stall_q;
+
+  atr_fifo #(
+      .DEPTH(GrantDepth),
+      .WIDTH($bits(grant_desc_t))
+  ) u_grant_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s5_valid_i && s5_result_i.grant),
+      .in_ready_o (grant_fifo_ready),
+      .in_data_i  (s5_result_i.desc),
+      .out_valid_o(grant_fifo_valid),
+      .out_ready_i(m_gnt_tready_i),
+      .out_data_o (m_gnt_tdata_o),
+      .count_o    (grant_count_o)
+  );
+
+  assign m_gnt_tvalid_o = grant_fifo_valid;
+  assign grant_accept   = m_gnt_tvalid_o && m_gnt_tready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= 1'b0;
+    end else begin
+      stall_q <= m_gnt_tvalid_o && !m_gnt_tready_i;
+    end
+  end
+
+  assign stall_o = stall_q;
+
+  // COMPLETIONS
+  logic cpl_fifo_ready;
+
+  atr_fifo #(
+      .DEPTH(CplDepth),
+      .WIDTH($bits(cpl_t))
+  ) u_cpl_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s5_valid_i && s5_result_i.cpl),
+      .in_ready_o (cpl_fifo_ready),
+      .in_data_i  (s5_result_i.cpl_data),
+      .out_valid_o(cpl_valid_o),
+      .out_ready_i(cpl_ready_i),
+      .out_data_o (cpl_o),
+      .count_o    (cpl_count_o)
+  );
+
+  // COUNTERS
+  always_comb begin
+    cnt_inc_o = '0;
+    cnt_inc_o[CntGrants] = grant_accept && !m_gnt_tdata_o.probe;
+    cnt_inc_o[CntProbeGrants] = grant_accept && m_gnt_tdata_o.probe;
+    cnt_inc_o[CntGrantBytesLow] = grant_accept && !m_gnt_tdata_o.probe;
+  end
+
+  assign grant_bytes_o = grant_accept ? m_gnt_tdata_o.budget : '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic arm_written;
+
+  always_comb begin
+    arm_written = 1'b0;
+    for (int unsigned p = 0; p < Paths; p++) begin
+      if (32'(s5_result_i.desc.path) == p && gr_we_o[p] && gr_addr_o == arm_slot_o &&
+          gr_wdata_o[p].start_ns == arm_time_o) begin
+        arm_written = 1'b1;
+      end
+    end
+  end
+`endif
+
+  `ATR_ASSERT(GrantHeld_A, m_gnt_tvalid_o && !m_gnt_tready_i |=> m_gnt_tvalid_o && $stable
+                           (m_gnt_tdata_o))
+  `ATR_ASSERT(CplHeld_A, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o))
+  `ATR_ASSERT(InsertHeld_A, whl_ins_valid_o && !whl_ins_ready_i |=> whl_ins_valid_o && $stable
+                            ({whl_ins_slot_o, whl_ins_due_o, whl_ins_class_o, whl_ins_resched_o}))
+  `ATR_ASSERT(GrantQueueRoom_A, s5_valid_i && s5_result_i.grant |-> grant_fifo_ready)
+  `ATR_ASSERT(InsertQueueRoom_A, insert_queue |-> ins_fifo_ready)
+  `ATR_ASSERT(CplQueueRoom_A, s5_valid_i && s5_result_i.cpl |-> cpl_fifo_ready)
+  `ATR_ASSERT(ReschedWhenQuiet_A, whl_ins_valid_o && whl_ins_resched_o |-> pop_quiet_i)
+  `ATR_ASSERT(TouchWritesNothing_A,
+              touch_retire |-> !pace_we && gr_we_o == '0 && !s5_result_i.grant && !s5_result_i.cpl)
+  `ATR_ASSERT(TouchAlone_A, touch_issue_i |-> !touch_busy_q)
+  `ATR_ASSERT(ArmWithGranted_A, arm_valid_o |-> arm_written)
+  `ATR_ASSERT(ProbeBudgetZero_A,
+              m_gnt_tvalid_o && m_gnt_tdata_o.probe |-> m_gnt_tdata_o.budget == '0)
+  `ATR_ASSERT(
+      EvictNoGrant_A,
+      s5_valid_i && s5_result_i.evict |-> !s5_result_i.grant && !s5_result_i.insert && s5_result_i.granted_we == '0)
+
+endmodule
