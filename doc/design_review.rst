@@ -331,10 +331,13 @@ row is in the README's known issues.
        installed flow, with backlog and a healthy path, waits for the old
        node's due, up to about 5 ms.
      - high
-     - Not made. A refused install or create reschedule must be kept and
-       retried when the margin rises, and the specification must state a
-       bound from an install to the first grant.
-     - none (open)
+     - A refused reschedule is now kept for its slot and retried by the
+       slot's attention op once the wheel has gone 256 cycles without a
+       refusal. "Refused reschedules" states the bound from an install or
+       create to its first grant: 320 cycles after the last refusal once the
+       wheel has room, and never later than the old node's due. The retry
+       wait stands in for the margin, which the grant lane cannot see.
+     - ``sched_model_refused`` (wheel contract model); no top-level test
    * - C-2
      - Flow 4,101 generation 3 is in host memory with a held doorbell of
        count 8,192. A late doorbell of generation 2 with a count ahead as a
@@ -363,10 +366,12 @@ row is in the README's known issues.
        A 100 Mb/s flow's probe request then waits about 126,000 cycles for
        its own pop.
      - medium
-     - Not made. An attention op must get a turn after each owner op, and the
-       specification must say whether the attention server moves past a
-       candidate that cannot issue.
-     - none (open)
+     - After each owner op a waiting attention op on a flow in the wheel goes
+       before the next owner op. "Attention server" says the server stays on
+       a candidate that cannot issue, except a kept reschedule during its
+       retry wait, and bounds the attention op at 64 cycles and a probe
+       request of a flow in the wheel at 96 cycles to its probe grant.
+     - ``sched_path8_churn`` (modifies of scheduled flows back to back)
    * - C-5
      - A miss beat for slot 5 waits behind a modify of one off-chip flow of
        slot 5, and a modify of another off-chip flow of slot 5 takes the next

@@ -263,8 +263,9 @@ checker keeps a copy of the PACE fields it needs (live, npaths, Gf, G per path
 and the integer part of v), taken from the PACE writes at retire.
 
 The checker reads these internal signals of ``atr_sched``: ``u_state.state_q``,
-``u_state.attn_q``, ``s5_valid_q``, ``s5_q.slot``, ``s5_result_q.insert``,
-``pace_we`` and ``pace_wdata``. With ``WheelChecks`` the harness also gives
+``u_state.attn_q``, ``u_retire.touch_busy_q``, ``u_retire.touch_slot_q``,
+``s5_valid_q``, ``s5_q.slot``, ``s5_result_q.insert``, ``pace_we`` and
+``pace_wdata``. With ``WheelChecks`` the harness also gives
 the wheel's checker the signals listed for it under Calendar wheel.
 
 =========================  ===================================================================

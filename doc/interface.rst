@@ -893,13 +893,63 @@ it reads and the start and budget of the flow's last data grant, and that
 value becomes ``v``. So a flow waiting in the wheel sends its probe grant
 one round trip after the attention op, and a gap fall moves its due earlier
 as the last grant's start and budget give. Moving a node to a new due takes a
-fresh wheel node. When the wheel refuses it (``COUNTER[24]``), the flow keeps
-its old due and the probe request or gap fall waits for that pop.
-The wheel refuses a reschedule only when its pool
-of ``2 x Flows`` nodes has no node to spare, that is when its free nodes are
-no more than the flow slots without a node. A refused reschedule leaves the
-old due time and counts in ``COUNTER[24]``. An accepted one makes the old
-node stale, and a stale node never produces a grant.
+fresh wheel node. The wheel refuses a reschedule only when its pool of ``2 x
+Flows`` nodes has no node to spare, that is when its free nodes are no more
+than the flow slots without a node. An accepted reschedule makes the old node
+stale, and a stale node never produces a grant. A refused one counts in
+``COUNTER[24]`` and is kept for a retry ("Refused reschedules").
+
+Attention server
+^^^^^^^^^^^^^^^^
+
+The attention server takes the set bits of the attention bitmap in slot
+order, from one past the last slot it served. It stays on the slot it has
+found until that slot's attention op issues, so a candidate that cannot issue
+yet holds back the bits behind it. The one exception is a slot with a kept
+reschedule during the retry wait, which the server passes over with its bit
+left set ("Refused reschedules").
+
+An attention op on a flow that waits in the wheel issues only when no command
+or spill op on such a flow (an owner op) is in the pipeline or waits to issue,
+and owner ops in turn wait for it. After each owner op that issues, an
+attention op that the server has found on a flow in the wheel goes before the
+next owner op, so a stream of owner ops cannot hold it off. Pops go ahead of
+attention ops until the server's candidate has waited 63 cycles. With
+``m_gnt_tready`` high, an attention op therefore issues within 64 cycles of
+the server finding its bit, whatever commands and spill ops arrive. The one
+owner op that may run first takes at most 12 cycles and the pop turn after it
+8, both within that wait.
+
+A probe request published for a flow that waits in the wheel with ``v >> 24``
+more than 8 cycles ahead has its probe grant on ``m_gnt`` within 96 cycles of
+the publish when no other attention bit is set, no other flow is due and
+``m_gnt_tready`` is high. The figure adds 3 cycles for the server's scan, the
+64 above and 29 for the attention op, its reschedule and the early pop of the
+new node.
+
+Refused reschedules
+^^^^^^^^^^^^^^^^^^^
+
+A reschedule that the wheel refuses is kept for its slot, and the slot's
+attention bit is set. The server passes over a slot with a kept reschedule
+until 256 cycles (``RetryCycles``) have passed since the wheel last refused a
+reschedule of any slot. The slot's next attention op then moves its node to a
+fresh one due at once, whatever ``v``, and holds class choice as an attention
+op that moves a node does. A kept reschedule ends when the wheel takes a retry
+or when the slot's node pops, and the pop is then decided as usual. While the
+wheel goes on refusing, one retry reaches it every 256 to 320 cycles, and each
+retry holds class choice once.
+
+A create or install that finds its slot still holding a node of the previous
+flow reschedules that node to now. Its first grant, for a flow with backlog,
+an open path and ``now >= v >> 24``, follows the data-grant bound from the
+op's retire when the wheel takes the reschedule. When the wheel refuses it,
+the first grant comes within 320 cycles of the wheel's last refusal once the
+wheel has a node to spare, if no other kept reschedule takes that node first,
+and in any case within the data-grant bound of the old node's due. That due
+is at most the longest node wait, ``budget * gap`` at ``rate_min`` with the
+largest quantum, 2.01 M cycles at 100 Mb/s and a 64 KB quantum. Other kept
+reschedules are retried one at a time in slot order.
 
 Holds of class choice
 ^^^^^^^^^^^^^^^^^^^^^
@@ -915,8 +965,8 @@ a command or spill op on a flow that waits in  12 cycles: pops in flight return,
 the wheel                                      runs, and a create or install hands the
                                                wheel a node due at once
 an attention op on a flow whose ``v >> 24`` is  4 cycles, from three cycles after the op
-more than 8 cycles ahead                       issues until the wheel takes the node it
-                                               moves, or 3 when it moves none
+more than 8 cycles ahead, or that retries a    issues until the wheel takes the node it
+kept reschedule                                moves, or 3 when it moves none
 =============================================  ==========================================
 
 Both figures assume that ``m_gnt_tready`` stays high and that the wheel takes
@@ -1454,8 +1504,8 @@ previous occupant left, and the three take their parts in this order:
    GRANTED entry and the path-choice credits, and sets the flow's attention
    bit. A slot that still holds a wheel node of the previous occupant keeps
    it, rescheduled to the installed flow's own due time. The wheel may refuse
-   the reschedule, as it may any, and the node then pops at its old due time
-   and is judged then.
+   the reschedule, as it may any, and the reschedule is then kept and retried
+   ("Refused reschedules").
 #. The spill unit takes the install as done only now, and the parked events
    replay in arrival order. The flow's attention bit is set again after the
    last one.

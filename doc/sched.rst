@@ -10,12 +10,18 @@ PACE and GRANTED, pushing the grant and reinserting the flow into the wheel.
 Nothing in the pipeline stalls. The lane holds by not issuing, and every op
 that issues has room reserved in the queues behind it.
 
-The unit is split into five modules:
+The unit is split into eight modules:
 
-* ``atr_sched`` holds the issue logic, the op registers of the pipeline, the
-  init sweep, retire and the output queues;
+* ``atr_sched`` holds the command register, the op registers of the pipeline,
+  the init sweep and the table reads, and wires the others;
+* ``atr_sched_issue`` chooses the op of S0, keeps the pop queue and the pop
+  turn, and holds class choice (``atr_sched_drr`` inside);
 * ``atr_sched_decide`` holds the data of stages S1 to S4, makes the decision
   and, with the path unit, keeps the path-choice table;
+* ``atr_sched_retire`` retires the op of S5, keeps the touch and the kept
+  reschedules' retry wait, and holds the insertion, grant and completion
+  queues;
+* ``atr_sched_record`` sends the evict record and takes the install record;
 * ``atr_sched_state`` keeps the run state of every slot, the attention bitmap
   and its server (``atr_ffs_rot``);
 * ``atr_sched_pace`` keeps PACE in four single-port banks with write buffers;
@@ -38,7 +44,11 @@ Stage S0 takes at most one op per clock, in this order:
 An attention op on a scheduled flow is a touch (see "Touch"). It issues only
 when no other touch is active, no command or spill op owns a scheduled slot or
 waits to, no reschedule is queued and the pop turn is over. A waiting command
-thus goes first, and a stream of touches cannot hold it off.
+thus goes first, and a stream of touches cannot hold it off. In turn, once an
+owner op has issued, a touch that the server has found goes before the next
+owner op (``attn_turn_q``), which then neither issues nor holds class choice
+until the touch has issued. A stream of owner ops cannot hold a touch off
+either.
 
 S0 issues the reads of PACE and DOORBELL_COUNT for the op's slot, and S1 those
 of PARAM_FLOW and PARAM_PATH. An op issues only when the bank of its slot can take a read, the
@@ -216,8 +226,7 @@ slot a fresh node and makes the old one stale, and the early pop of the new
 node does the work the attention asked for. A flow due within 8 cycles is left
 to its own pop, and so is a publish that carried neither (an ACK in the retire
 cycle of a decision, for example), which keeps stale nodes, and so refusals,
-down. A refused reschedule leaves the old node, and the request waits for its
-pop.
+down. A refused reschedule is kept (see "Kept reschedules").
 
 The touch owns no state the pop could spoil, so it does not stop pops. The pop
 of its own node may return while it is in the pipeline. That pop issues beside
@@ -250,6 +259,20 @@ node left by the previous flow of the slot can be far ahead of the new ``v``.
 With that, the node of a live scheduled flow is never due later than ``v >> 24``
 unless a reschedule was refused, which is what the touch's 8-cycle test relies
 on. After an owner op retires, pops get the same turn of 8 cycles.
+
+Kept reschedules
+~~~~~~~~~~~~~~~~
+
+The wheel answers a reschedule in the cycle after it takes it
+(``whl_resched_refused_i``). A refusal sets the slot's bit in a kept bitmap in
+``atr_sched_state`` and its attention bit, and restarts a retry wait of 256
+cycles (``RetryCycles``). During the wait the server passes over a kept slot
+that is scheduled (``skip_attn``), moving its pointer without clearing the
+bit. After it, the slot's touch carries ``kept`` and moves the node to ``now_i``
+whatever ``v``, holding class choice from S3 as a touch on a far flow does. The
+bit clears when the wheel takes a reschedule of the slot or a live pop of the
+slot returns. The refusal comes one cycle after the reschedule left the queue,
+when no pop was in flight, so it never meets a pop of the slot.
 
 Class choice is held (``class_hold``) only for owner ops and for touches that
 move a node. The longest hold is 12 cycles for an owner op (up to three cycles
@@ -306,7 +329,8 @@ G3    The bitmap lets a clear win over a set in the same cycle, but the op that
 G4    The event lane sets attention for a blocked or in-pipeline flow, and the
       compare of G1 applies.
 G5    An attention op issues only when its slot is not in the pipeline. The
-      server waits on such a slot instead of clearing it. A scheduled slot
+      server waits on such a slot instead of clearing it, and passes over only
+      a kept slot during the retry wait. A scheduled slot
       gets a touch, which writes nothing and moves the node only to ``now_i``.
 G6    Each publisher looks up the run state in its write cycle, and the tables
       are write-first (see "Cancel rule"). ``atr_db`` does so since its

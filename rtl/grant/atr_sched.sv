@@ -66,6 +66,7 @@ module atr_sched
     input  logic                                    whl_pop_live_i,
     input  logic                [FlowSlotWidth-1:0] whl_pop_slot_i,
     input  logic                [   CycleWidth-1:0] whl_pop_due_i,
+    input  logic                                    whl_resched_refused_i,
     output logic                [  NumCounters-1:0] cnt_inc_o,
     output logic                [  BudgetWidth-1:0] grant_bytes_o,
     // timer arming, a grant that found its path empty
@@ -118,6 +119,7 @@ module atr_sched
     logic [TsWidth-1:0]       time_ns;
     logic                     attn_hit;
     logic                     late_event;  // event-lane set after the PARAM read
+    logic                     kept;        // a touch that retries a kept reschedule
   } op_t;
 
   typedef struct packed {
@@ -246,6 +248,12 @@ module atr_sched
   logic       [        FlowSlotWidth-1:0] attn_slot;
   logic                                   take_pop;
   logic                                   take_attn;
+  logic                                   skip_attn;
+  logic                                   attn_kept;
+  logic                                   kept_set;
+  logic                                   kept_clear;
+  logic       [        FlowSlotWidth-1:0] kept_slot;
+  logic                                   retry_hold;
   logic       [        FlowSlotWidth-1:0] pop_slot;
   logic                                   pop_quiet;
   logic                                   s0_valid;
@@ -292,10 +300,14 @@ module atr_sched
       .clear_decide_slot_i(s4_q.slot),
       .clear_retire_i     (clear_retire),
       .scan_i             (init_done_q),
-      .served_i           (take_attn),
+      .served_i           (take_attn || skip_attn),
       .served_slot_i      (attn_slot),
       .found_o            (attn_found),
-      .found_slot_o       (attn_slot)
+      .found_slot_o       (attn_slot),
+      .kept_set_i         (kept_set),
+      .kept_clear_i       (kept_clear),
+      .kept_slot_i        (kept_slot),
+      .found_kept_o       (attn_kept)
   );
 
   assign look_slot[0] = cmd_q.cmd.flow[FlowSlotWidth-1:0];
@@ -335,14 +347,17 @@ module atr_sched
       .look_state_i    (look_state),
       .attn_marked_i   (look_attn[1]),
       .attn_found_i    (attn_found),
+      .attn_kept_i     (attn_kept),
       .attn_slot_i     (attn_slot),
       .touch_busy_i    (touch_busy),
       .touch_hold_i    (touch_hold),
       .resched_queued_i(resched_queued),
       .turn_start_i    (turn_start),
+      .retry_hold_i    (retry_hold),
       .take_cmd_o      (take_cmd),
       .take_pop_o      (take_pop),
       .take_attn_o     (take_attn),
+      .skip_attn_o     (skip_attn),
       .pop_slot_o      (pop_slot),
       .pop_quiet_o     (pop_quiet),
       .whl_ready_i     (whl_ready_i),
@@ -385,6 +400,7 @@ module atr_sched
       s0_op.kind  = (look_state[1] == RunScheduled) ? SchedResched : SchedWake;
       s0_op.slot  = attn_slot;
       s0_op.found = look_state[1];
+      s0_op.kept  = attn_kept && look_state[1] == RunScheduled;
     end
     s0_op.attn_hit = s0_op.attn_hit || attn_seen(s0_op.slot, atn_valid_i, atn_slot_i);
   end
@@ -490,6 +506,13 @@ module atr_sched
       .touch_far_o(touch_far)
   );
 
+  // A touch that retries a kept reschedule holds class choice from S3, as one that moves its
+  // node for a probe request does.
+  logic kept_far;
+
+  assign kept_far = (s3_valid_q && s3_q.kind == SchedResched && s3_q.kept) ||
+                    (s4_valid_q && s4_q.kind == SchedResched && s4_q.kept);
+
   // S5 RETIRE
   atr_sched_retire #(
       .Flows      (Flows),
@@ -518,7 +541,7 @@ module atr_sched
       .pace_wdata_o      (pace_wdata),
       .touch_issue_i     (touch_issue),
       .touch_issue_slot_i(attn_slot),
-      .touch_far_i       (touch_far),
+      .touch_far_i       (touch_far || kept_far),
       .pop_live_i        (pop_live),
       .pop_slot_i        (whl_pop_slot_i),
       .pop_quiet_i       (pop_quiet),
@@ -526,6 +549,11 @@ module atr_sched
       .touch_busy_o      (touch_busy),
       .touch_hold_o      (touch_hold),
       .resched_queued_o  (resched_queued),
+      .resched_refused_i (whl_resched_refused_i),
+      .kept_set_o        (kept_set),
+      .kept_clear_o      (kept_clear),
+      .kept_slot_o       (kept_slot),
+      .retry_hold_o      (retry_hold),
       .whl_ins_valid_o   (whl_ins_valid_o),
       .whl_ins_ready_i   (whl_ins_ready_i),
       .whl_ins_slot_o    (whl_ins_slot_o),

@@ -35,16 +35,19 @@ module atr_sched_issue
     input  run_state_e                                               look_state_i    [2],
     input  logic                                                     attn_marked_i,
     input  logic                                                     attn_found_i,
+    input  logic                                                     attn_kept_i,
     input  logic       [        FlowSlotWidth-1:0]                   attn_slot_i,
     // touch and reschedules
     input  logic                                                     touch_busy_i,
     input  logic                                                     touch_hold_i,
     input  logic       [$clog2(InsertDepth+1)-1:0]                   resched_queued_i,
     input  logic                                                     turn_start_i,
+    input  logic                                                     retry_hold_i,
     // issue
     output logic                                                     take_cmd_o,
     output logic                                                     take_pop_o,
     output logic                                                     take_attn_o,
+    output logic                                                     skip_attn_o,
     output logic       [        FlowSlotWidth-1:0]                   pop_slot_o,
     output logic                                                     pop_quiet_o,
     // wheel pops
@@ -119,6 +122,10 @@ module atr_sched_issue
   logic [5:0] attn_wait_q;
   logic attn_force;
   logic [$clog2(PopTurnCycles+1)-1:0] pop_turn_q;
+  logic attn_skip;
+  logic touch_waiting;
+  logic attn_turn_q;
+  logic attn_yield;
 
   assign lane_open = init_done_i && !stall_i &&
                      (32'(grant_count_i) + 32'(inflight_i) < GrantDepth) &&
@@ -126,9 +133,30 @@ module atr_sched_issue
 
   assign pop_quiet = (pop_outstanding_q == '0) && !whl_pop_valid_i;
 
+  // A kept reschedule is retried only once the wheel has gone RetryCycles without a refusal.
+  // Until then the server passes over its slot and leaves the bit set.
+  assign attn_skip = attn_found_i && attn_marked_i && look_state_i[1] == RunScheduled &&
+                     attn_kept_i && retry_hold_i;
+
+  // Once an op on a scheduled slot has issued, a touch found waiting goes before the next such
+  // op, so a stream of them cannot keep every touch out.
+  assign touch_waiting = attn_found_i && attn_marked_i && look_state_i[1] == RunScheduled &&
+                         !attn_skip;
+  assign attn_yield = attn_turn_q && touch_waiting;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attn_turn_q <= 1'b0;
+    end else if (take_attn) begin
+      attn_turn_q <= 1'b0;
+    end else if (take_cmd && look_state_i[0] == RunScheduled) begin
+      attn_turn_q <= 1'b1;
+    end
+  end
+
   // An op on a scheduled slot also waits out the pop turn, in which class choice may pop in
   // the issue cycle. A touch needs no quiet wheel to issue, only to hand its reschedule over.
-  assign owner_turn = pop_quiet && (pop_turn_q == '0) && !touch_busy_i;
+  assign owner_turn = pop_quiet && (pop_turn_q == '0) && !touch_busy_i && !attn_yield;
   assign touch_open = !touch_busy_i && (pop_turn_q == '0) && !owner_inflight_i && !owner_waiting &&
                       (resched_queued_i == '0);
 
@@ -145,7 +173,7 @@ module atr_sched_issue
                               (look_state_i[0] != RunScheduled || owner_turn);
 
   assign attn_ready_to_issue = attn_found_i && attn_marked_i && look_state_i[1] != RunPipeline &&
-                               bank_open_i[attn_bank] &&
+                               !attn_skip && bank_open_i[attn_bank] &&
                                (look_state_i[1] != RunScheduled || touch_open);
 
   assign pop_ready_to_issue = pop_head_valid && bank_open_i[pop_bank];
@@ -153,7 +181,7 @@ module atr_sched_issue
   // A command that cannot issue for want of completion room, or that waits for a touch, must
   // not hold up the pops.
   assign owner_waiting = cmd_hold_i && look_state_i[0] == RunScheduled && lane_op_ready &&
-                         !touch_busy_i;
+                         !touch_busy_i && !attn_yield;
 
   assign attn_force = attn_wait_q == 6'(AttnForceCycles);
 
@@ -178,7 +206,7 @@ module atr_sched_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       attn_wait_q <= '0;
-    end else if (take_attn) begin
+    end else if (take_attn || attn_skip) begin
       attn_wait_q <= '0;
     end else if (attn_found_i && !attn_force) begin
       attn_wait_q <= attn_wait_q + 1'b1;
@@ -188,6 +216,7 @@ module atr_sched_issue
   assign take_cmd_o  = take_cmd;
   assign take_pop_o  = take_pop;
   assign take_attn_o = take_attn;
+  assign skip_attn_o = attn_skip;
   assign pop_slot_o  = pop_head_slot;
   assign pop_quiet_o = pop_quiet;
 

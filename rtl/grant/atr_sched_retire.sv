@@ -45,6 +45,12 @@ module atr_sched_retire
     output logic                                    touch_busy_o,
     output logic                                    touch_hold_o,
     output logic        [$clog2(InsertDepth+1)-1:0] resched_queued_o,
+    // kept reschedules
+    input  logic                                    resched_refused_i,
+    output logic                                    kept_set_o,
+    output logic                                    kept_clear_o,
+    output logic        [        FlowSlotWidth-1:0] kept_slot_o,
+    output logic                                    retry_hold_o,
     // wheel insertion
     output logic                                    whl_ins_valid_o,
     input  logic                                    whl_ins_ready_i,
@@ -115,12 +121,13 @@ module atr_sched_retire
   pace_t                                  pace_wdata;
 
   // An early pop keeps the earlier of its two dues and writes v only when it moved. A touch
-  // moves its node only for a waiting probe or an earlier due.
+  // moves its node only for a waiting probe or an earlier due, or to retry a kept reschedule.
   assign moved_earlier = $signed(s5_result_i.due - s5_result_i.due_before) < 0;
   assign earlier = s5_result_i.recompute && moved_earlier;
-  assign touch_move = touch_retire && s5_result_i.resched && !touch_cancel &&
-                      (s5_result_i.probe_waiting || moved_earlier);
-  assign resched_now = s5_result_i.resched && (s5_op_i.kind != SchedResched || touch_move);
+  assign touch_move = touch_retire && !touch_cancel &&
+                      ((s5_result_i.resched && (s5_result_i.probe_waiting || moved_earlier)) ||
+                       s5_op_i.kept);
+  assign resched_now = (s5_result_i.resched && s5_op_i.kind != SchedResched) || touch_move;
 
   // A touch overtaken by the pop of its own node leaves the slot to that pop.
   assign retire = s5_valid_i && !touch_dropped;
@@ -182,7 +189,7 @@ module atr_sched_retire
   assign touch_leaves  = (touch_retire && !touch_move) ||
                          (touch_queued_q && head_resched && head_slot == touch_slot_q &&
                           (head_drop || (whl_ins_valid_o && whl_ins_ready_i)));
-  assign touch_hold_o = touch_far_i || (touch_retire && s5_result_i.resched);
+  assign touch_hold_o = touch_far_i || (touch_retire && (s5_result_i.resched || s5_op_i.kept));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,7 +225,8 @@ module atr_sched_retire
   assign touch_busy_o = touch_busy_q;
 
   // After an owner op, or a touch that held class choice, class choice gives the pops a turn.
-  assign turn_start_o = (s5_valid_i && lane_on_scheduled) || (touch_retire && s5_result_i.resched);
+  assign turn_start_o = (s5_valid_i && lane_on_scheduled) ||
+                        (touch_retire && (s5_result_i.resched || s5_op_i.kept));
 
   // WHEEL INSERTION
   // Reschedules and early pops always go through the queue, so the compare that picks the due
@@ -282,6 +290,41 @@ module atr_sched_retire
   end
 
   assign resched_queued_o = resched_queued_q;
+
+  // KEPT RESCHEDULES
+  // The wheel answers a reschedule in the cycle after it takes it. A refusal keeps the slot's
+  // reschedule for a retry, and retries wait until RetryCycles have passed without a refusal,
+  // so a full pool costs class choice one short hold per RetryCycles.
+  localparam int unsigned RetryCycles = 256;
+
+  logic                             fired_q;
+  logic [        FlowSlotWidth-1:0] fired_slot_q;
+  logic [$clog2(RetryCycles+1)-1:0] retry_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired_q      <= 1'b0;
+      retry_wait_q <= '0;
+    end else begin
+      fired_q <= whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o;
+      if (resched_refused_i) begin
+        retry_wait_q <= ($clog2(RetryCycles + 1))'(RetryCycles);
+      end else if (retry_wait_q != '0) begin
+        retry_wait_q <= retry_wait_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o) begin
+      fired_slot_q <= whl_ins_slot_o;
+    end
+  end
+
+  assign kept_set_o   = fired_q && resched_refused_i;
+  assign kept_clear_o = fired_q && !resched_refused_i;
+  assign kept_slot_o  = fired_slot_q;
+  assign retry_hold_o = retry_wait_q != '0;
 
   // GRANTED WRITES
   always_comb begin
@@ -396,6 +439,7 @@ module atr_sched_retire
   `ATR_ASSERT(TouchWritesNothing_A,
               touch_retire |-> !pace_we && gr_we_o == '0 && !s5_result_i.grant && !s5_result_i.cpl)
   `ATR_ASSERT(TouchAlone_A, touch_issue_i |-> !touch_busy_q)
+  `ATR_ASSERT(RefusalOfReschedule_A, resched_refused_i |-> fired_q)
   `ATR_ASSERT(ArmWithGranted_A, arm_valid_o |-> arm_written)
   `ATR_ASSERT(ProbeBudgetZero_A,
               m_gnt_tvalid_o && m_gnt_tdata_o.probe |-> m_gnt_tdata_o.budget == '0)

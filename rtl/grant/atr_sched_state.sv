@@ -37,13 +37,19 @@ module atr_sched_state
     input logic served_i,  // pointer moves past served_slot_i
     input logic [FlowSlotWidth-1:0] served_slot_i,
     output logic found_o,
-    output logic [FlowSlotWidth-1:0] found_slot_o
+    output logic [FlowSlotWidth-1:0] found_slot_o,
+    // kept reschedules
+    input logic kept_set_i,  // refused, also sets attention
+    input logic kept_clear_i,  // taken by the wheel
+    input logic [FlowSlotWidth-1:0] kept_slot_i,
+    output logic found_kept_o  // of look_slot_i[1]
 );
 
   localparam int unsigned DoorbellPort = 1;  // attention port 0 is the event lane
 
   run_state_e [        Flows-1:0] state_q;
   logic       [        Flows-1:0] attn_q;
+  logic       [        Flows-1:0] kept_q;
   logic       [FlowSlotWidth-1:0] pointer_q;
   logic                           scan_valid;
 
@@ -100,6 +106,10 @@ module atr_sched_state
     if (clear_decide_i) begin
       attn_d[clear_decide_slot_i] = 1'b0;
     end
+    // A refusal's set goes last, because no op in flight has seen it.
+    if (kept_set_i) begin
+      attn_d[kept_slot_i] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -109,6 +119,28 @@ module atr_sched_state
       attn_q <= attn_d;
     end
   end
+
+  // KEPT RESCHEDULES
+  // A slot whose reschedule the wheel refused keeps that reschedule until the wheel takes a
+  // retry or the node pops. The refusal comes a cycle after the reschedule left, when no pop
+  // can be in flight, so it never meets a pop of its slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q <= '0;
+    end else begin
+      if (kept_set_i) begin
+        kept_q[kept_slot_i] <= 1'b1;
+      end
+      if (kept_clear_i) begin
+        kept_q[kept_slot_i] <= 1'b0;
+      end
+      if (pop_busy_i) begin
+        kept_q[pop_slot_i] <= 1'b0;
+      end
+    end
+  end
+
+  assign found_kept_o = kept_q[look_slot_i[1]];
 
   // SERVER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -139,6 +171,8 @@ module atr_sched_state
   `ATR_ASSERT(RetireNotPipeline_A, retire_i |-> retire_state_i != RunPipeline)
   `ATR_ASSERT(ScanLatency_A, found_o |-> scan_valid)
   `ATR_ASSERT(ClearAtRetire_A, clear_retire_i |-> retire_i && retire_state_i == RunScheduled)
+  `ATR_ASSERT(KeptNotPopped_A, !(kept_set_i && pop_busy_i && kept_slot_i == pop_slot_i))
+  `ATR_ASSERT(KeptOfScheduled_A, kept_set_i |-> state_q[kept_slot_i] == RunScheduled)
   `ATR_ASSERT(OwnSetKept_A, !(own_set_i && clear_retire_i && own_set_slot_i == retire_slot_i))
 
 endmodule

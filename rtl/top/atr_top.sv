@@ -551,6 +551,7 @@ module atr_top
       .whl_pop_live_i    (whl_pop_live),
       .whl_pop_slot_i    (whl_pop_slot),
       .whl_pop_due_i     (whl_pop_due),
+      .whl_resched_refused_i(whl_resched_refused),
       .cnt_inc_o         (sched_cnt_inc),
       .grant_bytes_o     (grant_bytes),
       .arm_valid_o       (sched_arm_valid),

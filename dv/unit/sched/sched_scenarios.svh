@@ -1339,6 +1339,206 @@ task automatic scenario_late();
   end
 endtask
 
+// KEPT RESCHEDULES
+// A kept reschedule is retried RetryCycles after the last refusal, and once the wheel takes it
+// the flow pops at once and is granted within the data-grant bound.
+localparam longint unsigned RetryCycles = 256;
+localparam longint unsigned KeptGrantBound = RetryCycles + 64;
+
+// Waits for the flow's next grant and checks it against the last refusal and the cycle the
+// wheel stopped refusing.
+task automatic kept_first_grant(string what, int unsigned flow, int unsigned count_before,
+                                longint unsigned open_cycle, longint unsigned old_due);
+  longint unsigned last_refusal;
+  longint unsigned took;
+  wait_grants(flow, count_before + 1, 4 * KeptGrantBound);
+  if (grants_of[flow].size() <= count_before) begin
+    $display("%s: flow %0d state %s, attention %0d, kept %0d, node %0d, backlog %0d, refusals %0d, last at %0d, now %0d",
+             what, flow, u_dut.u_state.state_q[flow].name(), u_dut.u_state.attn_q[flow],
+             u_dut.u_state.kept_q[flow], current_node[flow], model.backlog(flow),
+             refusal_cycles.size(), refusal_cycles[$], cycle);
+    return;
+  end
+  last_refusal = refusal_cycles[$];
+  took = grants_of[flow][count_before].cycle - last_refusal;
+  $display("%s: first grant %0d cycles after the last refusal, %0d after the wheel had room, old due %0d cycles later",
+           what, took, grants_of[flow][count_before].cycle - open_cycle,
+           old_due - grants_of[flow][count_before].cycle);
+  check(took <= KeptGrantBound, $sformatf("%s: first grant %0d cycles after the last refusal",
+                                          what, took));
+endtask
+
+// Refusals go on for a while, each retry RetryCycles to RetryCycles + 64 after the last.
+task automatic kept_retries(string what, int unsigned cycles);
+  int unsigned first;
+  first = refusal_cycles.size();
+  tick(cycles);
+  check(refusal_cycles.size() >= first + cycles / int'(KeptGrantBound), $sformatf(
+        "%s: %0d retries refused in %0d cycles", what, refusal_cycles.size() - first, cycles));
+  for (int unsigned i = first + 1; i < refusal_cycles.size(); i++) begin
+    longint unsigned gap;
+    gap = refusal_cycles[i] - refusal_cycles[i-1];
+    check(gap >= RetryCycles && gap <= KeptGrantBound, $sformatf(
+          "%s: retry %0d cycles after the refusal before it", what, gap));
+  end
+endtask
+
+// The due of the slot's valid node in the wheel contract model.
+function automatic longint unsigned node_due(int unsigned slot);
+  foreach (waiting[i]) begin
+    if (waiting[i].slot == slot && current_node[slot] == int'(waiting[i].id)) begin
+      return cycle + longint'($signed(waiting[i].due - now));
+    end
+  end
+  return 0;
+endfunction
+
+task automatic scenario_refused();
+  spill_record_t saved;
+  int unsigned flow;
+  int unsigned count_before;
+  longint unsigned old_due;
+  longint unsigned open_cycle;
+  set_profile(3, rate_profile(Rate1G, 16, 256));
+  set_profile(4, rate_profile(Rate800G, 12, 256));
+
+  // A slow flow with backlog waits in the wheel, far ahead, and is evicted.
+  flow = 15;
+  command(CmdCreate, flow, 1, 3, 1);
+  doorbell(flow, 1 << 20);
+  wait_grants(flow, 1, 2000);
+  tick(50);
+  check(u_dut.u_state.state_q[flow] == RunScheduled, "1 Gb/s flow waits in the wheel");
+  old_due = node_due(flow);
+  check(old_due > cycle + 50000, $sformatf("its node is due %0d cycles ahead", old_due - cycle));
+  check_evict(flow, 3'd2, saved);
+
+  // The flow installed has its own due now, and the install finds the slot scheduled and the
+  // pool full. Its reschedule is kept.
+  saved.body.pace.vtime = {now, 24'(0)};
+  saved.body.pace.last_start = {now, 24'(0)};
+  refuse_percent = 100;
+  count_before = grants_of[flow].size();
+  restore_reference(flow, saved, saved.head.count + 8 * 4096);
+  spill_install(flow, saved);
+  kept_retries("install", 3000);
+  check(grants_of[flow].size() == count_before, "no grant while the pool stays full");
+  refuse_percent = 0;
+  open_cycle = cycle;
+  kept_first_grant("install", flow, count_before, open_cycle, old_due);
+
+  // A create on a slot that still holds the destroyed flow's node.
+  flow = 16;
+  command(CmdCreate, flow, 1, 3, 2);
+  doorbell(flow, 1 << 20);
+  wait_grants(flow, 1, 2000);
+  tick(50);
+  old_due = node_due(flow);
+  check(u_dut.u_state.state_q[flow] == RunScheduled && old_due > cycle + 50000,
+        "second slow flow waits in the wheel");
+  command(CmdDestroy, flow, 1, 0, 0);
+  refuse_percent = 100;
+  command(CmdCreate, flow, 2, 4, 5);
+  count_before = grants_of[flow].size();
+  doorbell(flow, 16 * 4096);
+  kept_retries("create", 2000);
+  check(grants_of[flow].size() == count_before, "no grant for the new flow while the pool is full");
+  refuse_percent = 0;
+  open_cycle = cycle;
+  kept_first_grant("create", flow, count_before, open_cycle, old_due);
+  wait_grants(flow, count_before + 16, 20000);
+
+  // Several kept reschedules at once are retried one at a time in slot order.
+  for (int unsigned f = 40; f < 44; f++) begin
+    command(CmdCreate, f, 1, 3, f % 8);
+    doorbell(f, 1 << 20);
+  end
+  for (int unsigned f = 40; f < 44; f++) wait_grants(f, 1, 4000);
+  tick(50);
+  for (int unsigned f = 40; f < 44; f++) command(CmdDestroy, f, 1, 0, 0);
+  refuse_percent = 100;
+  for (int unsigned f = 40; f < 44; f++) begin
+    command(CmdCreate, f, 2, 4, f % 8);
+    doorbell(f, 4 * 4096);
+  end
+  tick(1000);
+  for (int unsigned f = 40; f < 44; f++) begin
+    check(grants_of[f].size() == 1 && u_dut.u_state.kept_q[f], $sformatf(
+          "flow %0d: kept, no grant while the pool is full", f));
+  end
+  refuse_percent = 0;
+  open_cycle = cycle;
+  for (int unsigned f = 40; f < 44; f++) wait_grants(f, 2, 4 * KeptGrantBound);
+  $display("refused: %0d reschedules, %0d refused, %0d cycles for four kept creates", reschedules,
+           refused, cycle - open_cycle);
+  check(cycle - open_cycle <= 4 * KeptGrantBound, "four kept creates granted in turn");
+endtask
+
+// OWNER-OP CHURN
+// Modifies of flows that wait in the wheel come back to back. A probe request of another flow
+// in the wheel still reaches its probe grant within ChurnProbeBound cycles of its publish.
+localparam longint unsigned ChurnProbeBound = 96;
+
+task automatic scenario_churn();
+  logic [MaxPaths-1:0][WeightWidth-1:0] weight;
+  int unsigned flow;
+  int unsigned npaths;
+  int unsigned owners_before;
+  longint unsigned worst;
+  npaths = (Paths < 4) ? Paths : 4;
+  weight = '0;
+  set_profile(3, rate_profile(Rate1G, 12, 256));
+
+  // The probing flow and four owner flows wait in the wheel, far ahead.
+  flow = 32;
+  ref_create(flow, npaths, 3, weight);
+  publish_ref(flow, 4'b0000);
+  doorbell(flow, 64 * 4096);
+  for (int unsigned f = 50; f < 54; f++) begin
+    command(CmdCreate, f, 1, 3, f % 8);
+    doorbell(f, 64 * 4096);
+  end
+  wait_grants(flow, 1, 2000);
+  for (int unsigned f = 50; f < 54; f++) wait_grants(f, 1, 2000);
+  tick(100);
+  check(u_dut.u_state.state_q[flow] == RunScheduled, "probing flow waits in the wheel");
+
+  // Back-to-back modifies of the owner flows, with probe requests of the probing flow among
+  // them.
+  owners_before = owner_issues;
+  for (int unsigned k = 0; k < 400; k++) begin
+    command(CmdModify, 50 + k % 4, 1, 3, (k + 1) % 8, 1'b0);
+  end
+  tick(300);
+  worst = 0;
+  for (int unsigned r = 0; r < 8; r++) begin
+    int unsigned p;
+    int unsigned seen;
+    longint unsigned start;
+    p = r % npaths;
+    seen = probe_total(flow);
+    path_ref[flow].probing[p] = 1'b1;
+    path_ref[flow].probe_seq[p] = path_ref[flow].probe_seq[p] + 1'b1;
+    start = cycle;
+    pub_queue[0].push_back(ref_item(flow, 4'b1111));
+    while (probe_total(flow) == seen && cycle - start < 100000) tick();
+    check(cmd_queue.size() > 0, "owner ops still queued at the probe grant");
+    check(probe_total(flow) == seen + 1 && cycle - start <= ChurnProbeBound, $sformatf(
+          "probe request %0d: probe grant %0d cycles after its publish", r, cycle - start));
+    if (cycle - start > worst) worst = cycle - start;
+    path_ref[flow].probing[p] = 1'b0;
+    pub_queue[0].push_back(ref_item(flow, 4'b0000));
+    tick(150);
+  end
+  $display("churn: %0d owner ops, worst probe request to probe grant %0d cycles (bound %0d)",
+           owner_issues - owners_before, worst, ChurnProbeBound);
+  wait_cpl();
+  check(owner_issues - owners_before >= 100, "owner ops ran during the probes");
+  for (int unsigned f = 50; f < 54; f++) command(CmdDestroy, f, 1, 0, 0);
+  command(CmdDestroy, flow, 1, 0, 0);
+  path_ref[flow].on = 1'b0;
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "rate": scenario_rate();
@@ -1353,6 +1553,8 @@ task automatic run_scenario(string name);
     "spill": scenario_spill();
     "storm": scenario_storm();
     "late": scenario_late();
+    "refused": scenario_refused();
+    "churn": scenario_churn();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask

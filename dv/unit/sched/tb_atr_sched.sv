@@ -139,6 +139,7 @@ module tb_atr_sched #(
       .whl_pop_live_i   (pop_live),
       .whl_pop_slot_i   (pop_slot),
       .whl_pop_due_i    (pop_due),
+      .whl_resched_refused_i(wheel_refused),
       .cnt_inc_o        (cnt_inc),
       .grant_bytes_o    (grant_bytes),
       .arm_valid_o      (arm_valid),
@@ -367,6 +368,7 @@ module tb_atr_sched #(
   logic model_ins_ready;
   logic wheel_init_done;
   logic wheel_refused;
+  logic model_refused;  // answers a refused reschedule in the next cycle, as the wheel does
 
   // With the real wheel the model only tracks which slots hold a valid node and checks the
   // contract from the scheduler's side.
@@ -400,7 +402,7 @@ module tb_atr_sched #(
     assign pop_live = pop_pipe_live[POP_LATENCY-1];
     assign pop_slot = slot_t'(pop_pipe_slot[POP_LATENCY-1]);
     assign pop_due = pop_pipe_due[POP_LATENCY-1];
-    assign wheel_refused = 1'b0;
+    assign wheel_refused = model_refused;
     assign wheel_init_done = 1'b1;
   end
 
@@ -428,6 +430,13 @@ module tb_atr_sched #(
     end
   end
 
+  // Cycles of the refusals, from either wheel
+  longint unsigned refusal_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && wheel_refused) refusal_cycles.push_back(cycle);
+  end
+
   function automatic void wheel_reset();
     waiting.delete();
     for (int c = 0; c < NumClasses; c++) ready_list[c].delete();
@@ -443,7 +452,9 @@ module tb_atr_sched #(
     logic popped_live;
     int unsigned popped_slot;
     logic [31:0] popped_due;
+    logic refusing;
 
+    refusing = 1'b0;
     popped_valid = 1'b0;
     popped_live  = 1'b0;
     popped_slot  = 0;
@@ -481,6 +492,7 @@ module tb_atr_sched #(
                 "reschedule of slot %0d, which holds no valid node", ins_slot));
           if (stale_nodes[ins_slot] >= 3 || $urandom_range(99) < refuse_percent) begin
             accept = 1'b0;
+            refusing = 1'b1;
             refused++;
           end else begin
             stale_nodes[ins_slot]++;
@@ -510,6 +522,7 @@ module tb_atr_sched #(
     for (int c = 0; c < NumClasses; c++) ready_next[c] = ready_list[c].size() > 0;
     model_ready <= rst_n ? ready_next : '0;
     model_ins_ready <= rst_n && ($urandom_range(99) < ins_ready_percent);
+    model_refused <= rst_n && refusing;
     pop_pipe_valid[0] <= popped_valid;
     pop_pipe_live[0] <= popped_live;
     pop_pipe_slot[0] <= popped_slot;
@@ -580,6 +593,7 @@ module tb_atr_sched #(
   int unsigned probe_counts = 0;
   int unsigned probes_from_pop = 0;
   int unsigned probes_from_wake = 0;
+  int unsigned owner_issues = 0;  // commands and spill ops issued on scheduled slots
   int unsigned probes_from_resched = 0;
   int unsigned owner_ops = 0;  // attention ops issued on a scheduled flow
 
@@ -691,6 +705,11 @@ module tb_atr_sched #(
       if (path_ref[a.slot].on) arm_queue[a.slot].push_back(a);
     end
     if (rst_n && u_dut.s0_valid && u_dut.s0_op.kind == atr_sched_pkg::SchedResched) owner_ops++;
+    if (rst_n && u_dut.s0_valid && u_dut.s0_op.found == RunScheduled &&
+        u_dut.s0_op.kind inside {atr_sched_pkg::SchedCommand, atr_sched_pkg::SchedEvict,
+                                 atr_sched_pkg::SchedInstall}) begin
+      owner_issues++;
+    end
     if (rst_n && u_dut.s5_valid_q && u_dut.s5_result_q.desc.probe) begin
       case (u_dut.s5_q.kind)
         atr_sched_pkg::SchedPop: probes_from_pop++;

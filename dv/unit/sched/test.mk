@@ -39,8 +39,15 @@ sched_model_gating_lat3_SRCS := $(SCHED_SRCS)
 sched_model_gating_lat3_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
 sched_model_gating_lat3_PLUSARGS := +test=gating
 
+# Reschedules refused for a while, then taken: kept and retried (model wheel)
+TESTS += sched_model_refused
+sched_model_refused_TOP := tb_atr_sched
+sched_model_refused_SRCS := $(SCHED_SRCS)
+sched_model_refused_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
+sched_model_refused_PLUSARGS := +test=refused
+
 # Default build: eight paths with the path unit, from one image
-SCHED_PATH_TESTS := rate gating commands mix paths probe spill storm late
+SCHED_PATH_TESTS := rate gating commands mix paths probe spill storm late churn
 IMAGES += sched_path8
 sched_path8_TOP := tb_atr_sched
 sched_path8_SRCS := $(SCHED_SRCS)

@@ -181,6 +181,8 @@ the target says otherwise.
 | longest hold of class choice, two flows with a publish in every retire cycle | at most 12 cycles | 4 cycles | `sched_storm` |
 | grant spacing of 100 Gb/s flows beside that storm | within 32 cycles of budget x gap | at most 9 cycles over | `sched_storm` |
 | probe request written in S2 to S5 of a decision, to its probe grant | no figure (attention latency and one round trip) | 19 to 21 cycles after that decision's retire | `sched_path8_late` |
+| probe request of a flow in the wheel among back-to-back modifies of scheduled flows, to its probe grant | within 96 cycles ("Attention server") | at most 35 cycles over 8 requests | `sched_path8_churn` |
+| install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant | within 320 cycles of the last refusal once the wheel has room ("Refused reschedules") | 273 cycles for both | `sched_model_refused` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
@@ -379,13 +381,30 @@ failures.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
-  finds its slot scheduled reschedules the old node to now for that reason,
-  and if the wheel refuses that reschedule (no spare node in the pool) the new flow waits for the old node's due, which can be
-  10.9 ms away. Reasoned from the RTL, not run.
-- A touch whose reschedule the wheel refuses leaves a probe request or gap
-  fall waiting for the flow's old due, as "Latency" in the specification
-  states. The wheel contract model of `sched_model_mix` refuses reschedules,
-  but no test checks what a refused touch delays.
+  finds its slot scheduled reschedules the old node to now for that reason.
+  A reschedule the wheel refuses is kept and retried once the wheel has gone
+  256 cycles without a refusal ("Refused reschedules" in the specification).
+  The grant lane cannot see the wheel's pool margin, so the retry wait stands
+  in for it, and while the pool stays full one retry every 256 to 320 cycles
+  is refused and counted in `COUNTER[24]`. `sched_model_refused` checks the
+  bound for an install and a create with the wheel contract model refusing
+  (first grant 273 cycles after the last refusal, bound 320) and four kept
+  creates retried in turn. No top-level test fills the real wheel's pool, and
+  a refused touch (probe request or gap fall) is retried the same way but has
+  no test of its delay.
+- The kept reschedules add a bitmap of one bit per flow slot, with a read at
+  the attention server's candidate, to `atr_sched_state`, and the wheel's
+  refusal output now drives the scheduler (`whl_resched_refused_i`). The
+  synthesis figure of `atr_sched_state` above is from before that change, and
+  neither has had a synthesis run since.
+- An attention op on a flow in the wheel now goes before the next command or
+  spill op on such a flow once one has issued, so owner ops cannot keep it
+  out. `sched_path8_churn` runs 400 modifies of scheduled flows back to back
+  with eight probe requests of a flow in the wheel among them, and the worst
+  probe request took 35 cycles to its probe grant against the stated 96 (the
+  same test on the design before the change waited 1,329 cycles, until the
+  modifies ran out). The churn of the review (evicts and installs of
+  scheduled slots) is not run at the unit or the top.
 - The event-lane attention port does not tell a probe request or a gap fall
   from any other publish, so every publish in the retire cycle of a decision
   or in S2 to S4 of it starts a touch. A touch moves
@@ -409,15 +428,10 @@ failures.
   test does not yet tell those requests from late ones, so whether the engine
   or the test's criterion is at fault has not been settled.
 - The review of the changed specification (rows C-1 to C-10 of the design
-  review) left these open. A refused reschedule of a create or install on a
-  scheduled slot is not retried, so with slow flows churning through spill
-  the pool margin can run out and an installed flow with backlog can wait up
-  to about 5 ms for the old node's due (C-1). A held doorbell of an older
-  generation for a flow in host memory replaces the right generation's held
-  count, which is then lost and can leave the flow idle with work posted
-  (C-2). Under spill churn of backlogged flows, owner ops can keep an
-  attention op from issuing, so a probe request waits for the flow's own pop
-  (C-4). The miss bound leaves out commands of the miss's own slot (C-5) and
+  review) left these open. C-1 and C-4 are fixed (see above). A held
+  doorbell of an older generation for a flow in host memory replaces the
+  right generation's held count, which is then lost and can leave the flow
+  idle with work posted (C-2). The miss bound leaves out commands of the miss's own slot (C-5) and
   the W channel's share in the write-back terms, which raise it to 55,064
   cycles (C-6). The residency share leaves out the scanner's pass (C-7), and
   the order of a residency mark's set and its bank's clear in one cycle is
