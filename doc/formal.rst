@@ -199,9 +199,13 @@ Not covered
   and its progress bounds only in a narrowed environment with one flow.
 * The grant latency bound with a failed or probing path (``failover``) is
   proved only for one flow and the first steps after its create, as described
-  under "Path failure and probes". The other grant tasks have not been run
-  since the touch replaced the reschedule op. The holds of class choice and the pop turn
-  are tested only by ``sched_storm`` and ``sched_mix``.
+  under "Path failure and probes". The tasks marked not run in "Tasks" below
+  have not been run since the touch replaced the reschedule op. The holds of
+  class choice and the pop turn are tested only by ``sched_storm`` and
+  ``sched_mix``.
+* Kept reschedules and the attention turn after owner ops are in the RTL the
+  tasks ran on, but the harness never fills the wheel's pool (it would take
+  16 accepted reschedules), so no proof reaches a refused reschedule.
 * The whole of ``atr_ctx``, as described above. The inflight properties are
   proved on modify A alone, so the GRANTED mirror read, the forward network
   that feeds the merged rows, the timer check that queues path ops and the
@@ -315,11 +319,33 @@ post-init state, and every depth below counts from reset. A create retires in
 step 23 at the earliest, so a depth of ``d`` covers ``d - 23`` cycles of
 traffic after the first flow exists.
 
-Every task uses ``abc bmc3``. The wall and solver times are from one rerun
-after the retire clear and the pop turn (see "Cancel rule" and "Reschedule" in
-``doc/sched.rst``), with two to four proofs of ours at a time on an eight-core
-host with a load of 12 to 21 from other work. A pass is bounded to the depth
-given.
+Every task uses ``abc bmc3``. A pass is bounded to the depth given. The
+results below are from the current design: the scheduler split into its
+issue, retire and record units, refused reschedules kept and retried, and a
+waiting touch let before the next owner op. Each task ran from one copy of
+that RTL through the machine's job slots, on an eight-core host with a load
+of 19 to 30 from other work.
+
+===============  =====  ====================================  =========  ======
+Task             Depth  Result                                Wall time  Solver
+===============  =====  ====================================  =========  ======
+``ownership``    31     not run (no job slot in the time)
+``wayback``      32     not run (no job slot in the time)
+``publish``      32     pass                                  5.1 min    51 s
+``doorbell``     34     not run (no job slot in the time)
+``progress``     43     not run (no job slot in the time)
+``tight``        34     not run (no job slot in the time)
+``failover``     44     pass, bound 19                        23.2 min   1142 s
+``probe``        42     not run (no job slot in the time)
+``probetight``   36     fails in step 32, as expected         2.5 min    9 s
+===============  =====  ====================================  =========  ======
+
+``probetight`` fails on ``ProbeProgress_A`` in step 32 as it did before, and
+for the reason given under "Path failure and probes". The table below is from
+one rerun after the retire clear and the pop turn (see "Cancel rule" and
+"Reschedule" in ``doc/sched.rst``), before the touch replaced the reschedule
+op, with two to four proofs of ours at a time on an eight-core host with a
+load of 12 to 21 from other work. It gives the environments.
 
 ===============  ===============================================  =====  =========================  =========  ======
 Task             Environment                                      Depth  Result                     Wall time  Solver
@@ -501,8 +527,9 @@ touch on a flow far enough ahead. The RTL has changed since in the touch's
 issue and cancel conditions, the pop turn and which touches move a node, and
 late sets now lead to a touch. On the final RTL ``failover`` passes at bound
 19 to depth 44 again (12.0 min, 626 s of solver time, on a host with a load of
-about 8). The other grant tasks have not been run on it, because no proof slot
-came free in the time left. Depth 46 was not run on either design.
+about 8). With kept reschedules and the attention turn it passes at bound 19
+to depth 44 once more (23.2 min, 1,142 s of solver time, on a host with a load
+of about 19 to 30). Depth 46 was not run on any of these designs.
 
 ``probe`` checks ``ProbeProgress_A`` alone, with up to three probe requests
 per path. With a bound of 12 it passes to depth 42. A bound of 12 can first be

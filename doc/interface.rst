@@ -915,10 +915,11 @@ and owner ops in turn wait for it. After each owner op that issues, an
 attention op that the server has found on a flow in the wheel goes before the
 next owner op, so a stream of owner ops cannot hold it off. Pops go ahead of
 attention ops until the server's candidate has waited 63 cycles. With
-``m_gnt_tready`` high, an attention op therefore issues within 64 cycles of
-the server finding its bit, whatever commands and spill ops arrive. The one
-owner op that may run first takes at most 12 cycles and the pop turn after it
-8, both within that wait.
+``m_gnt_tready`` high and the wheel taking insertions as "Holds of class
+choice" assumes, an attention op therefore issues within 64 cycles of the
+server finding its bit, whatever commands and spill ops arrive. The one owner
+op that may run first takes at most 12 cycles and the pop turn after it 8,
+both within that wait.
 
 A probe request published for a flow that waits in the wheel with ``v >> 24``
 more than 8 cycles ahead has its probe grant on ``m_gnt`` within 96 cycles of
@@ -942,8 +943,9 @@ retry holds class choice once.
 
 A create or install that finds its slot still holding a node of the previous
 flow reschedules that node to now. Its first grant, for a flow with backlog,
-an open path and ``now >= v >> 24``, follows the data-grant bound from the
-op's retire when the wheel takes the reschedule. When the wheel refuses it,
+an open path and ``now >= v >> 24``, follows within the data-grant bound of
+the wheel taking the reschedule, which it does within the op's hold of class
+choice. When the wheel refuses it,
 the first grant comes within 320 cycles of the wheel's last refusal once the
 wheel has a node to spare, if no other kept reschedule takes that node first,
 and in any case within the data-grant bound of the old node's due. That due
