@@ -330,7 +330,7 @@ of 19 to 30 from other work.
 Task             Depth  Result                                Wall time  Solver
 ===============  =====  ====================================  =========  ======
 ``ownership``    31     not run (no job slot in the time)
-``wayback``      32     not run (no job slot in the time)
+``wayback``      32     pass                                  2.7 min    41 s
 ``publish``      32     pass                                  5.1 min    51 s
 ``doorbell``     34     not run (no job slot in the time)
 ``progress``     43     not run (no job slot in the time)

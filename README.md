@@ -216,9 +216,10 @@ failures.
   read from three live-node RAMs with three install registers forwarded (see
   the wheel notes). This replaced the tickets and ticket masks. The review of
   the changed specification found one fault in it, the timing of the transfer
-  walk's live-node read (C-9 in the design review). The grant-lane proofs
-  other than `formal-grant_failover` (which include the wheel) were not run
-  on it.
+  walk's live-node read (C-9 in the design review). Of the grant-lane
+  proofs (which include the wheel) only `formal-grant_failover`,
+  `formal-grant_publish`, `formal-grant_wayback` and
+  `formal-grant_probetight` have been run on it (see below).
 - The wheel proofs cover about five cycles of operation and never reach the
   transfer or the cascade, so the forwarding of the two walks' live-node
   reads is checked only in simulation (`wheel_*` tests).
@@ -374,10 +375,15 @@ failures.
   formal-grant_failover`, bound 19, depth 44) passes for one flow, and the
   depth covers a flow that became healthy in the first step it can.
   Contention between flows and backpressure on `m_gnt` are not in that
-  environment. The other grant tasks (`ownership`, `wayback`, `publish`,
-  `doorbell`, `progress`, `tight`, `probe`, `probetight`) have not been run
-  since the touch replaced the reschedule op, so the slot-ownership proofs do
-  not yet cover a pop that issues beside a touch.
+  environment. On the current design (split scheduler, kept reschedules,
+  attention turn) `failover` passes at depth 44 (23.2 min), `publish` and
+  `wayback` pass at depth 32 (5.1 and 2.7 min) and `probetight` fails in
+  step 32 as it is meant to (`doc/formal.rst`). `ownership`, `doorbell`,
+  `progress`, `tight` and `probe` waited for a job slot for over an hour on a host with a load of
+  19 to 30 and have not been run since the touch replaced the reschedule op,
+  so the slot-ownership proofs do not yet cover a pop that issues beside a
+  touch. No proof reaches a refused reschedule, because the harness never
+  fills the wheel's pool.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
@@ -426,7 +432,10 @@ failures.
   with no reschedule refused (`COUNTER[24]` 0). "Latency" lets a request whose
   attention op issues within 8 cycles of `v >> 24` wait for that pop, and the
   test does not yet tell those requests from late ones, so whether the engine
-  or the test's criterion is at fault has not been settled.
+  or the test's criterion is at fault has not been settled. It has not been
+  rerun since an attention op was given a turn after each command or spill op
+  on a scheduled flow, because no job slot came free for the default-build
+  image in the time, so whether that change alters it is not known.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). A held
   doorbell of an older generation for a flow in host memory replaces the
