@@ -332,7 +332,7 @@ Task             Depth  Result                                Wall time  Solver
 ``ownership``    31     not run (no job slot in the time)
 ``wayback``      32     pass                                  2.7 min    41 s
 ``publish``      32     pass                                  5.1 min    51 s
-``doorbell``     34     not run (no job slot in the time)
+``doorbell``     34     pass                                  3.8 min    100 s
 ``progress``     43     not run (no job slot in the time)
 ``tight``        34     not run (no job slot in the time)
 ``failover``     44     pass, bound 19                        23.2 min   1142 s

@@ -218,8 +218,8 @@ failures.
   the changed specification found one fault in it, the timing of the transfer
   walk's live-node read (C-9 in the design review). Of the grant-lane
   proofs (which include the wheel) only `formal-grant_failover`,
-  `formal-grant_publish`, `formal-grant_wayback` and
-  `formal-grant_probetight` have been run on it (see below).
+  `formal-grant_publish`, `formal-grant_wayback`, `formal-grant_doorbell`
+  and `formal-grant_probetight` have been run on it (see below).
 - The wheel proofs cover about five cycles of operation and never reach the
   transfer or the cascade, so the forwarding of the two walks' live-node
   reads is checked only in simulation (`wheel_*` tests).
@@ -377,9 +377,10 @@ failures.
   Contention between flows and backpressure on `m_gnt` are not in that
   environment. On the current design (split scheduler, kept reschedules,
   attention turn) `failover` passes at depth 44 (23.2 min), `publish` and
-  `wayback` pass at depth 32 (5.1 and 2.7 min) and `probetight` fails in
-  step 32 as it is meant to (`doc/formal.rst`). `ownership`, `doorbell`,
-  `progress`, `tight` and `probe` waited for a job slot for over an hour on a host with a load of
+  `wayback` at depth 32 (5.1 and 2.7 min) and `doorbell` at depth 34 (3.8
+  min), and `probetight` fails in step 32 as it is meant to
+  (`doc/formal.rst`). `ownership`, `progress`, `tight` and `probe` waited for
+  a job slot for over an hour on a host with a load of
   19 to 30 and have not been run since the touch replaced the reschedule op,
   so the slot-ownership proofs do not yet cover a pop that issues beside a
   touch. No proof reaches a refused reschedule, because the harness never
