@@ -199,8 +199,8 @@ Not covered
   and its progress bounds only in a narrowed environment with one flow.
 * The grant latency bound with a failed or probing path (``failover``) is
   proved only for one flow and the first steps after its create, as described
-  under "Path failure and probes". The tasks marked not run in "Tasks" below
-  have not been run since the touch replaced the reschedule op. The holds of
+  under "Path failure and probes". ``probe`` has not been decided since the
+  touch replaced the reschedule op. The holds of
   class choice and the pop turn are tested only by ``sched_storm`` and
   ``sched_mix``.
 * Kept reschedules and the attention turn after owner ops are in the RTL the
@@ -329,19 +329,22 @@ of 19 to 30 from other work.
 ===============  =====  ====================================  =========  ======
 Task             Depth  Result                                Wall time  Solver
 ===============  =====  ====================================  =========  ======
-``ownership``    31     not run (no job slot in the time)
+``ownership``    31     pass                                  3.9 min    54 s
 ``wayback``      32     pass                                  2.7 min    41 s
 ``publish``      32     pass                                  5.1 min    51 s
 ``doorbell``     34     pass                                  3.8 min    100 s
-``progress``     43     not run (no job slot in the time)
-``tight``        34     not run (no job slot in the time)
+``progress``     43     pass, bound 16                        8.2 min    333 s
+``tight``        34     fails in step 33, as expected         3.4 min    15 s
 ``failover``     44     pass, bound 19                        23.2 min   1142 s
-``probe``        42     not run (no job slot in the time)
+``probe``        42     undecided, stopped after step 37
 ``probetight``   36     fails in step 32, as expected         2.5 min    9 s
 ===============  =====  ====================================  =========  ======
 
-``probetight`` fails on ``ProbeProgress_A`` in step 32 as it did before, and
-for the reason given under "Path failure and probes". The table below is from
+``tight`` fails on ``Progress_A`` in step 33 and ``probetight`` on
+``ProbeProgress_A`` in step 32, as they did before and for the reasons given
+under "Grant latency" and "Path failure and probes". ``probe`` got a job slot
+only at the end of the time we had and was stopped unfinished after step 37,
+so it is undecided, not a pass. The table below is from
 one rerun after the retire clear and the pop turn (see "Cancel rule" and
 "Reschedule" in ``doc/sched.rst``), before the touch replaced the reschedule
 op, with two to four proofs of ours at a time on an eight-core host with a

@@ -217,9 +217,8 @@ failures.
   the wheel notes). This replaced the tickets and ticket masks. The review of
   the changed specification found one fault in it, the timing of the transfer
   walk's live-node read (C-9 in the design review). Of the grant-lane
-  proofs (which include the wheel) only `formal-grant_failover`,
-  `formal-grant_publish`, `formal-grant_wayback`, `formal-grant_doorbell`
-  and `formal-grant_probetight` have been run on it (see below).
+  proofs (which include the wheel) all but `formal-grant_probe` have been
+  run on it (see below).
 - The wheel proofs cover about five cycles of operation and never reach the
   transfer or the cascade, so the forwarding of the two walks' live-node
   reads is checked only in simulation (`wheel_*` tests).
@@ -376,15 +375,13 @@ failures.
   depth covers a flow that became healthy in the first step it can.
   Contention between flows and backpressure on `m_gnt` are not in that
   environment. On the current design (split scheduler, kept reschedules,
-  attention turn) `failover` passes at depth 44 (23.2 min), `publish` and
-  `wayback` at depth 32 (5.1 and 2.7 min) and `doorbell` at depth 34 (3.8
-  min), and `probetight` fails in step 32 as it is meant to
-  (`doc/formal.rst`). `ownership`, `progress`, `tight` and `probe` waited for
-  a job slot for over an hour on a host with a load of
-  19 to 30 and have not been run since the touch replaced the reschedule op,
-  so the slot-ownership proofs do not yet cover a pop that issues beside a
-  touch. No proof reaches a refused reschedule, because the harness never
-  fills the wheel's pool.
+  attention turn) `ownership` passes at depth 31, `publish` and `wayback` at
+  32, `doorbell` at 34, `progress` (bound 16) at 43 and `failover` at 44, and
+  `tight` and `probetight` fail in steps 33 and 32 as they are meant to
+  (`doc/formal.rst`). `probe` waited for a job slot for over an hour on a
+  host with a load of 19 to 30 and was stopped unfinished, so the probe bound
+  of 12 cycles is undecided on this design. No proof reaches a refused
+  reschedule, because the harness never fills the wheel's pool.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
