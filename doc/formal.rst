@@ -199,9 +199,13 @@ Not covered
   and its progress bounds only in a narrowed environment with one flow.
 * The grant latency bound with a failed or probing path (``failover``) is
   proved only for one flow and the first steps after its create, as described
-  under "Path failure and probes". The other grant tasks have not been run
-  since the touch replaced the reschedule op. The holds of class choice and the pop turn
-  are tested only by ``sched_storm`` and ``sched_mix``.
+  under "Path failure and probes". ``probe`` has not been decided since the
+  touch replaced the reschedule op. The holds of
+  class choice and the pop turn are tested only by ``sched_storm`` and
+  ``sched_mix``.
+* Kept reschedules and the attention turn after owner ops are in the RTL the
+  tasks ran on, but the harness never fills the wheel's pool (it would take
+  16 accepted reschedules), so no proof reaches a refused reschedule.
 * The whole of ``atr_ctx``, as described above. The inflight properties are
   proved on modify A alone, so the GRANTED mirror read, the forward network
   that feeds the merged rows, the timer check that queues path ops and the
@@ -263,8 +267,9 @@ checker keeps a copy of the PACE fields it needs (live, npaths, Gf, G per path
 and the integer part of v), taken from the PACE writes at retire.
 
 The checker reads these internal signals of ``atr_sched``: ``u_state.state_q``,
-``u_state.attn_q``, ``s5_valid_q``, ``s5_q.slot``, ``s5_result_q.insert``,
-``pace_we`` and ``pace_wdata``. With ``WheelChecks`` the harness also gives
+``u_state.attn_q``, ``u_retire.touch_busy_q``, ``u_retire.touch_slot_q``,
+``s5_valid_q``, ``s5_q.slot``, ``s5_result_q.insert``, ``pace_we`` and
+``pace_wdata``. With ``WheelChecks`` the harness also gives
 the wheel's checker the signals listed for it under Calendar wheel.
 
 =========================  ===================================================================
@@ -314,11 +319,36 @@ post-init state, and every depth below counts from reset. A create retires in
 step 23 at the earliest, so a depth of ``d`` covers ``d - 23`` cycles of
 traffic after the first flow exists.
 
-Every task uses ``abc bmc3``. The wall and solver times are from one rerun
-after the retire clear and the pop turn (see "Cancel rule" and "Reschedule" in
-``doc/sched.rst``), with two to four proofs of ours at a time on an eight-core
-host with a load of 12 to 21 from other work. A pass is bounded to the depth
-given.
+Every task uses ``abc bmc3``. A pass is bounded to the depth given. The
+results below are from the current design: the scheduler split into its
+issue, retire and record units, refused reschedules kept and retried, and a
+waiting touch let before the next owner op. Each task ran from one copy of
+that RTL through the machine's job slots, on an eight-core host with a load
+of 19 to 30 from other work.
+
+===============  =====  ====================================  =========  ======
+Task             Depth  Result                                Wall time  Solver
+===============  =====  ====================================  =========  ======
+``ownership``    31     pass                                  3.9 min    54 s
+``wayback``      32     pass                                  2.7 min    41 s
+``publish``      32     pass                                  5.1 min    51 s
+``doorbell``     34     pass                                  3.8 min    100 s
+``progress``     43     pass, bound 16                        8.2 min    333 s
+``tight``        34     fails in step 33, as expected         3.4 min    15 s
+``failover``     44     pass, bound 19                        23.2 min   1142 s
+``probe``        42     undecided, stopped after step 37
+``probetight``   36     fails in step 32, as expected         2.5 min    9 s
+===============  =====  ====================================  =========  ======
+
+``tight`` fails on ``Progress_A`` in step 33 and ``probetight`` on
+``ProbeProgress_A`` in step 32, as they did before and for the reasons given
+under "Grant latency" and "Path failure and probes". ``probe`` got a job slot
+only at the end of the time we had and was stopped unfinished after step 37,
+so it is undecided, not a pass. The table below is from
+one rerun after the retire clear and the pop turn (see "Cancel rule" and
+"Reschedule" in ``doc/sched.rst``), before the touch replaced the reschedule
+op, with two to four proofs of ours at a time on an eight-core host with a
+load of 12 to 21 from other work. It gives the environments.
 
 ===============  ===============================================  =====  =========================  =========  ======
 Task             Environment                                      Depth  Result                     Wall time  Solver
@@ -500,8 +530,9 @@ touch on a flow far enough ahead. The RTL has changed since in the touch's
 issue and cancel conditions, the pop turn and which touches move a node, and
 late sets now lead to a touch. On the final RTL ``failover`` passes at bound
 19 to depth 44 again (12.0 min, 626 s of solver time, on a host with a load of
-about 8). The other grant tasks have not been run on it, because no proof slot
-came free in the time left. Depth 46 was not run on either design.
+about 8). With kept reschedules and the attention turn it passes at bound 19
+to depth 44 once more (23.2 min, 1,142 s of solver time, on a host with a load
+of about 19 to 30). Depth 46 was not run on any of these designs.
 
 ``probe`` checks ``ProbeProgress_A`` alone, with up to three probe requests
 per path. With a bound of 12 it passes to depth 42. A bound of 12 can first be

@@ -1,6 +1,7 @@
 SCHED_SRCS := -f rtl/atr_common.f rtl/pkg/atr_pkg.sv rtl/event/atr_ctx_pkg.sv \
               rtl/grant/atr_sched_pkg.sv rtl/host/atr_spill_pkg.sv rtl/grant/atr_sched_drr.sv rtl/grant/atr_sched_pace.sv \
-              rtl/grant/atr_sched_state.sv rtl/grant/atr_sched_decide.sv \
+              rtl/grant/atr_sched_state.sv rtl/grant/atr_sched_decide.sv rtl/grant/atr_sched_issue.sv \
+              rtl/grant/atr_sched_retire.sv rtl/grant/atr_sched_record.sv \
               rtl/grant/atr_sched.sv \
               rtl/grant/atr_wheel_pkg.sv rtl/grant/atr_wheel_walk.sv rtl/grant/atr_wheel_free.sv \
               rtl/grant/atr_wheel_ready.sv rtl/grant/atr_wheel_coarse.sv rtl/grant/atr_wheel.sv \
@@ -38,8 +39,15 @@ sched_model_gating_lat3_SRCS := $(SCHED_SRCS)
 sched_model_gating_lat3_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
 sched_model_gating_lat3_PLUSARGS := +test=gating
 
+# Reschedules refused for a while, then taken: kept and retried (model wheel)
+TESTS += sched_model_refused
+sched_model_refused_TOP := tb_atr_sched
+sched_model_refused_SRCS := $(SCHED_SRCS)
+sched_model_refused_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
+sched_model_refused_PLUSARGS := +test=refused
+
 # Default build: eight paths with the path unit, from one image
-SCHED_PATH_TESTS := rate gating commands mix paths probe spill storm late
+SCHED_PATH_TESTS := rate gating commands mix paths probe spill storm late churn
 IMAGES += sched_path8
 sched_path8_TOP := tb_atr_sched
 sched_path8_SRCS := $(SCHED_SRCS)

@@ -207,6 +207,8 @@ the target says otherwise.
 | longest hold of class choice, two flows with a publish in every retire cycle | at most 12 cycles | 4 cycles | `sched_storm` |
 | grant spacing of 100 Gb/s flows beside that storm | within 32 cycles of budget x gap | at most 9 cycles over | `sched_storm` |
 | probe request written in S2 to S5 of a decision, to its probe grant | no figure (attention latency and one round trip) | 19 to 21 cycles after that decision's retire | `sched_path8_late` |
+| probe request of a flow in the wheel among back-to-back modifies of scheduled flows, to its probe grant | within 96 cycles ("Attention server") | at most 35 cycles over 8 requests | `sched_path8_churn` |
+| install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant | within 320 cycles of the last refusal once the wheel has room ("Refused reschedules") | 273 cycles for both | `sched_model_refused` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
@@ -283,9 +285,9 @@ failures.
   read from three live-node RAMs with three install registers forwarded (see
   the wheel notes). This replaced the tickets and ticket masks. The review of
   the changed specification found one fault in it, the timing of the transfer
-  walk's live-node read (C-9 in the design review). The grant-lane proofs
-  other than `formal-grant_failover` (which include the wheel) were not run
-  on it.
+  walk's live-node read (C-9 in the design review). Of the grant-lane
+  proofs (which include the wheel) all but `formal-grant_probe` have been
+  run on it (see below).
 - The wheel proofs cover about five cycles of operation and never reach the
   transfer or the cascade, so the forwarding of the two walks' live-node
   reads is checked only in simulation (`wheel_*` tests).
@@ -466,20 +468,41 @@ failures.
   formal-grant_failover`, bound 19, depth 44) passes for one flow, and the
   depth covers a flow that became healthy in the first step it can.
   Contention between flows and backpressure on `m_gnt` are not in that
-  environment. The other grant tasks (`ownership`, `wayback`, `publish`,
-  `doorbell`, `progress`, `tight`, `probe`, `probetight`) have not been run
-  since the touch replaced the reschedule op, so the slot-ownership proofs do
-  not yet cover a pop that issues beside a touch.
+  environment. On the current design (split scheduler, kept reschedules,
+  attention turn) `ownership` passes at depth 31, `publish` and `wayback` at
+  32, `doorbell` at 34, `progress` (bound 16) at 43 and `failover` at 44, and
+  `tight` and `probetight` fail in steps 33 and 32 as they are meant to
+  (`doc/formal.rst`). `probe` waited for a job slot for over an hour on a
+  host with a load of 19 to 30 and was stopped unfinished, so the probe bound
+  of 12 cycles is undecided on this design. No proof reaches a refused
+  reschedule, because the harness never fills the wheel's pool.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
-  finds its slot scheduled reschedules the old node to now for that reason,
-  and if the wheel refuses that reschedule (no spare node in the pool) the new flow waits for the old node's due, which can be
-  10.9 ms away. Reasoned from the RTL, not run.
-- A touch whose reschedule the wheel refuses leaves a probe request or gap
-  fall waiting for the flow's old due, as "Latency" in the specification
-  states. The wheel contract model of `sched_model_mix` refuses reschedules,
-  but no test checks what a refused touch delays.
+  finds its slot scheduled reschedules the old node to now for that reason.
+  A reschedule the wheel refuses is kept and retried once the wheel has gone
+  256 cycles without a refusal ("Refused reschedules" in the specification).
+  The grant lane cannot see the wheel's pool margin, so the retry wait stands
+  in for it, and while the pool stays full one retry every 256 to 320 cycles
+  is refused and counted in `COUNTER[24]`. `sched_model_refused` checks the
+  bound for an install and a create with the wheel contract model refusing
+  (first grant 273 cycles after the last refusal, bound 320) and four kept
+  creates retried in turn. No top-level test fills the real wheel's pool, and
+  a refused touch (probe request or gap fall) is retried the same way but has
+  no test of its delay.
+- The kept reschedules add a bitmap of one bit per flow slot, with a read at
+  the attention server's candidate, to `atr_sched_state`, and the wheel's
+  refusal output now drives the scheduler (`whl_resched_refused_i`). The
+  synthesis figure of `atr_sched_state` above is from before that change, and
+  neither has had a synthesis run since.
+- An attention op on a flow in the wheel now goes before the next command or
+  spill op on such a flow once one has issued, so owner ops cannot keep it
+  out. `sched_path8_churn` runs 400 modifies of scheduled flows back to back
+  with eight probe requests of a flow in the wheel among them, and the worst
+  probe request took 35 cycles to its probe grant against the stated 96 (the
+  same test on the design before the change waited 1,329 cycles, until the
+  modifies ran out). The churn of the review (evicts and installs of
+  scheduled slots) is not run at the unit or the top.
 - The event-lane attention port does not tell a probe request or a gap fall
   from any other publish, so every publish in the retire cycle of a decision
   or in S2 to S4 of it starts a touch. A touch moves
@@ -506,16 +529,14 @@ failures.
   with no reschedule refused (`COUNTER[24]` 0). "Latency" lets a request whose
   attention op issues within 8 cycles of `v >> 24` wait for that pop, and the
   test does not yet tell those requests from late ones, so whether the engine
-  or the test's criterion is at fault has not been settled.
+  or the test's criterion is at fault has not been settled. It has not been
+  rerun since an attention op was given a turn after each command or spill op
+  on a scheduled flow, because no job slot came free for the default-build
+  image in the time, so whether that change alters it is not known.
 - The review of the changed specification (rows C-1 to C-10 of the design
-  review) left these open. A refused reschedule of a create or install on a
-  scheduled slot is not retried, so with slow flows churning through spill
-  the pool margin can run out and an installed flow with backlog can wait up
-  to about 5 ms for the old node's due (C-1). Under spill churn of
-  backlogged flows, owner ops can keep an attention op from issuing, so a
-  probe request waits for the flow's own pop (C-4). The wheel's transfer walk
-  reads its live-node copy unregistered across 32 macros (C-9). None of these
-  has a test. C-5 to C-7 were settled in the specification only: back to back
+  review) left these open. C-1 and C-4 are fixed (see above). The wheel's
+  transfer walk reads its live-node copy unregistered across 32 macros
+  (C-9). C-5 to C-7 were settled in the specification only: back to back
   commands of one slot hold a waiting miss, and `s_fb` behind it, for as long
   as they go on (C-5), and the write-back term W of the miss bound assumes
   that no write-back entry goes ahead of the same write-back twice, which the
