@@ -10,12 +10,15 @@ PACE and GRANTED, pushing the grant and reinserting the flow into the wheel.
 Nothing in the pipeline stalls. The lane holds by not issuing, and every op
 that issues has room reserved in the queues behind it.
 
-The unit is split into five modules:
+The unit is split into five modules, and the path unit adds a sixth:
 
 * ``atr_sched`` holds the issue logic, the op registers of the pipeline, the
   init sweep, retire and the output queues;
-* ``atr_sched_decide`` holds the data of stages S1 to S4, makes the decision
-  and, with the path unit, keeps the path-choice table;
+* ``atr_sched_decide`` holds the data of stages S1 to S4 and makes the
+  decision;
+* ``atr_path_choose`` (path unit only, inside ``atr_sched_decide``) keeps the
+  path-choice table, raises the credits, picks the data path and the probe
+  path, and writes the row at retire;
 * ``atr_sched_state`` keeps the run state of every slot, the attention bitmap
   and its server (``atr_ffs_rot``);
 * ``atr_sched_pace`` keeps PACE in four single-port banks with write buffers;
@@ -356,7 +359,7 @@ next op on it issues after the previous one has retired.
 Path-choice table
 -----------------
 
-With the path unit the scheduler keeps one row per slot in an ``atr_sram_1r1w``
+With the path unit, ``atr_path_choose`` keeps one row per slot in an ``atr_sram_1r1w``
 (4,096 x 112 bits with eight paths). It is read in S1 with PARAM and written at
 retire by data grants (new credits), probe grants (the sent ``probe_seq``) and
 creates (all 0). A slot is in the pipeline at most once, and the next op of a

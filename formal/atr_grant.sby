@@ -35,15 +35,15 @@ probe: timeout 2700
 abc bmc3
 
 [script]
-ownership: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G TableChecks=0 -G WheelChecks=1
-wayback: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=2
-progress: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G StaticPaths=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G ProgressBound=16
-tight: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G StaticPaths=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G ProgressBound=9
-publish: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=2 -G CreatesOnly=1 -G SchedAttn=0 -G GrantReady=1
-doorbell: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=2 -G CreatesOnly=1 -G StaticPaths=1 -G SchedAttn=0 -G GrantReady=1
-failover: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G PathHealth=1 -G MaxProbes=1 -G ProgressBound=19
-probe: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G PathHealth=1 -G ProbeBound=12
-probetight: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G PathHealth=1 -G ProbeBound=8
+ownership: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_path_choose.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G TableChecks=0 -G WheelChecks=1
+wayback: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_path_choose.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=2
+progress: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_path_choose.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G StaticPaths=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G ProgressBound=16
+tight: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_path_choose.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G StaticPaths=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G ProgressBound=9
+publish: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_path_choose.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=2 -G CreatesOnly=1 -G SchedAttn=0 -G GrantReady=1
+doorbell: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_path_choose.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=2 -G CreatesOnly=1 -G StaticPaths=1 -G SchedAttn=0 -G GrantReady=1
+failover: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_path_choose.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G PathHealth=1 -G MaxProbes=1 -G ProgressBound=19
+probe: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_path_choose.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G PathHealth=1 -G ProbeBound=12
+probetight: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_sram_sp.sv atr_sram_1r1w.sv atr_fifo.sv atr_mul.sv atr_ffs.sv atr_ffs_rot.sv atr_ctx_pkg.sv atr_sched_pkg.sv atr_spill_pkg.sv atr_sched_state.sv atr_sched_pace.sv atr_sched_drr.sv atr_path_choose.sv atr_sched_decide.sv atr_sched.sv atr_wheel_pkg.sv atr_wheel_walk.sv atr_wheel_free.sv atr_wheel_ready.sv atr_wheel_coarse.sv atr_wheel.sv atr_wheel_sva.sv atr_grant_sva.sv atr_grant_fv.sv --top atr_grant_fv -G UsedSlots=1 -G CreatesOnly=1 -G WakingDoorbells=1 -G SchedAttn=0 -G GrantReady=1 -G PathHealth=1 -G ProbeBound=8
 prep -top atr_grant_fv
 memory_map
 opt -fast
@@ -66,6 +66,7 @@ setundef -anyseq
 ../rtl/grant/atr_sched_state.sv
 ../rtl/grant/atr_sched_pace.sv
 ../rtl/grant/atr_sched_drr.sv
+../rtl/path/atr_path_choose.sv
 ../rtl/grant/atr_sched_decide.sv
 ../rtl/grant/atr_sched.sv
 ../rtl/grant/atr_wheel_pkg.sv

@@ -1,4 +1,5 @@
 -f rtl/atr_min.f
+rtl/path/atr_path_choose.sv
 rtl/host/atr_tel.sv
 rtl/host/atr_spill_scan.sv
 rtl/host/atr_spill_park.sv

@@ -60,31 +60,12 @@ module atr_sched_decide
   localparam int unsigned TouchLeadCycles = 8;
 
   // TYPES
-  // Path-choice row of a slot: credits and the probe sequence last sent, per path.
   typedef struct packed {
-    logic [Paths-1:0][CreditWidth-1:0]   credit;
-    logic [Paths-1:0][ProbeSeqWidth-1:0] sent;
-  } choice_t;
-
-  typedef struct packed {
-    logic [Paths-1:0][ShareWidth-1:0]    share;      // effective weight e
-    logic [Paths-1:0][CreditWidth-1:0]   credit;
-    logic [Paths-1:0][CreditWidth-1:0]   raised;     // credit + e
-    logic [Paths-1:0][ProbeSeqWidth-1:0] sent;
-    logic [Paths-1:0][ProbeSeqWidth-1:0] probe_seq;
-    logic [Paths-1:0]                    pending;    // probe request not yet sent
-  } path_gate_t;
-
-  typedef struct packed {
-    choice_t                             row;
-    logic [Paths-1:0][CreditWidth-1:0]   raised;
-    logic [Paths-1:0][ProbeSeqWidth-1:0] probe_seq;
-    logic [Paths-1:0]                    pick;           // one-hot data path
-    logic [ShareSumWidth-1:0]            share_sum;
-    logic                                probe;
-    logic                                probe_more;
-    logic [PathIdxWidth-1:0]             probe_path;
-    logic [EntropyWidth-1:0]             probe_entropy;
+    logic [Paths-1:0]        pick;           // one-hot data path
+    logic                    probe;
+    logic                    probe_more;
+    logic [PathIdxWidth-1:0] probe_path;
+    logic [EntropyWidth-1:0] probe_entropy;
   } path_budget_t;
 
   typedef struct packed {
@@ -113,7 +94,6 @@ module atr_sched_decide
     logic [CycleWidth-1:0]              floor_diff;    // v - floor, integer parts
     logic                               early;
     logic                               ahead;
-    path_gate_t                         paths;
   } gate_t;
 
   typedef struct packed {
@@ -155,41 +135,55 @@ module atr_sched_decide
 
   assign result_o = s5_result_q;
 
-  // PATH-CHOICE TABLE
-  // Read in S1 beside PARAM and written at retire. A slot is in the pipeline at most once, so
-  // a read never meets the write of its own slot.
-  choice_t                     choice_rdata;
-  logic                        s4_choice_we;
-  choice_t                     s4_choice;
-  logic                        s5_choice_we_q;
-  choice_t                     s5_choice_q;
-  logic    [FlowSlotWidth-1:0] s5_slot_q;
+  // PATH CHOICE
+  // The path unit keeps the choice rows. Without it every grant takes path 0 and no probe is
+  // sent.
+  logic           [       Paths-1:0] s3_pick;
+  logic                              s3_probe;
+  logic                              s3_probe_more;
+  logic           [PathIdxWidth-1:0] s3_probe_path;
+  logic                              s4_choice_grant;
+  logic                              s4_choice_clear;
+  logic                              s4_choice_restore;
+  logic                              probe_grant;
+  choice_record_t                    s4_choice_row;
 
-  always_ff @(posedge clk_i) begin
-    s5_choice_we_q <= s4_choice_we;
-    s5_choice_q    <= s4_choice;
-    s5_slot_q      <= s4_op_i.slot;
-  end
-
-  if (PathEn) begin : gen_choice
-    atr_sram_1r1w #(
-        .DEPTH(Flows),
-        .WIDTH($bits(choice_t))
-    ) u_choice (
-        .clk_i  (clk_i),
-        .re_i   (s1_valid_i),
-        .raddr_i(s1_op_i.slot),
-        .rdata_o(choice_rdata),
-        .we_i   (s5_valid_i && s5_choice_we_q),
-        .waddr_i(s5_slot_q),
-        .wdata_i(s5_choice_q)
+  if (PathEn) begin : gen_choose
+    atr_path_choose #(
+        .Flows(Flows),
+        .Paths(Paths)
+    ) u_choose (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .s1_valid_i     (s1_valid_i),
+        .s1_slot_i      (s1_op_i.slot),
+        .pf_rdata_i     (pf_rdata_i),
+        .pp_rdata_i     (pp_rdata_i),
+        .s3_open_i      (s3_gate_q.open),
+        .s3_pick_o      (s3_pick),
+        .s3_probe_o     (s3_probe),
+        .s3_probe_more_o(s3_probe_more),
+        .s3_probe_path_o(s3_probe_path),
+        .s4_valid_i     (s4_valid_i),
+        .s4_slot_i      (s4_op_i.slot),
+        .s4_grant_i     (s4_choice_grant),
+        .s4_probe_sent_i(probe_grant),
+        .s4_clear_i     (s4_choice_clear),
+        .s4_restore_i   (s4_choice_restore),
+        .restore_i      (restore_i.choice),
+        .s4_row_o       (s4_choice_row),
+        .s5_valid_i     (s5_valid_i)
     );
-  end else begin : gen_no_choice
-    // Without the path unit every grant takes path 0 and no probe is sent.
-    logic unused_choice;
+  end else begin : gen_no_choose
+    assign s3_pick       = Paths'(s3_gate_q.open[0]);
+    assign s3_probe      = 1'b0;
+    assign s3_probe_more = 1'b0;
+    assign s3_probe_path = '0;
+    assign s4_choice_row = '0;
 
-    assign choice_rdata  = '0;
-    assign unused_choice = ^{s1_valid_i, s5_valid_i, s5_choice_we_q, s5_choice_q, s5_slot_q};
+    logic unused_choose;
+    assign unused_choose = ^{s1_valid_i, s5_valid_i, s4_choice_grant, probe_grant, s4_choice_clear,
+                             s4_choice_restore};
   end
 
   // S1 READ
@@ -250,19 +244,6 @@ module atr_sched_decide
       s2_gate.open[p] = pf_rdata_i.eligible[p] && r.enabled[p] &&
           (granted_behind ? $signed(excess) < -$signed(Wrap) : excess[PosWidth+1]);
       s2_gate.empty[p] = r.pace.granted[p] == pp_rdata_i[p].completed;
-    end
-    // Credits are raised by the effective weights of every path here, and only the open ones
-    // keep the raise in S4.
-    if (PathEn) begin
-      for (int unsigned p = 0; p < Paths; p++) begin
-        s2_gate.paths.share[p] = path_share(pf_rdata_i.weight[p], pf_rdata_i.score[p]);
-        s2_gate.paths.credit[p] = choice_rdata.credit[p];
-        s2_gate.paths.raised[p] = credit_add(choice_rdata.credit[p], s2_gate.paths.share[p]);
-        s2_gate.paths.sent[p] = choice_rdata.sent[p];
-        s2_gate.paths.probe_seq[p] = pp_rdata_i[p].probe_seq;
-        s2_gate.paths.pending[p] = pp_rdata_i[p].probing &&
-            pp_rdata_i[p].probe_seq != choice_rdata.sent[p];
-      end
     end
     s2_gate.big  = (r.backlog >> s2_gate.quantum_log2) != '0;
     s2_gate.zero = r.backlog == '0;
@@ -365,33 +346,7 @@ module atr_sched_decide
     s3_budget.sum_high = save_sum[VtimeWidth-1:LowWidth];
     s3_budget.carry_high = save_carry[VtimeWidth-1:LowWidth];
 
-    s3_budget.paths.row.credit = g.paths.credit;
-    s3_budget.paths.row.sent = g.paths.sent;
-    s3_budget.paths.raised = g.paths.raised;
-    s3_budget.paths.probe_seq = g.paths.probe_seq;
-
-    // Data path: the open path with the largest raised credit, the lower index on a tie. Every
-    // pair is compared at once, so the choice is one compare deep.
-    if (PathEn) begin
-      for (int unsigned p = 0; p < Paths; p++) begin
-        logic wins;
-        wins = g.open[p];
-        for (int unsigned q = 0; q < Paths; q++) begin
-          if (q < p && g.open[q] && $signed(g.paths.raised[p]) <= $signed(g.paths.raised[q])) begin
-            wins = 1'b0;
-          end
-          if (q > p && g.open[q] && $signed(g.paths.raised[p]) < $signed(g.paths.raised[q])) begin
-            wins = 1'b0;
-          end
-        end
-        s3_budget.paths.pick[p] = wins;
-        if (g.open[p]) begin
-          s3_budget.paths.share_sum += ShareSumWidth'(g.paths.share[p]);
-        end
-      end
-    end else begin
-      s3_budget.paths.pick = Paths'(g.open[0]);
-    end
+    s3_budget.paths.pick = s3_pick;
     s3_budget.any_open = |s3_budget.paths.pick;
     s3_budget.path = '0;
     s3_budget.entropy = '0;
@@ -403,23 +358,16 @@ module atr_sched_decide
     end
     s3_budget.empty = |(s3_budget.paths.pick & g.empty);
 
-    // Probe path: the lowest with a request not yet sent.
-    s3_budget.paths.probe = |g.paths.pending;
-    s3_budget.paths.probe_more = (g.paths.pending & (g.paths.pending - 1'b1)) != '0;
-    for (int unsigned p = Paths; p > 0; p--) begin
-      if (g.paths.pending[p-1]) begin
-        s3_budget.paths.probe_path = PathIdxWidth'(p - 1);
-      end
-    end
+    s3_budget.paths.probe = s3_probe;
+    s3_budget.paths.probe_more = s3_probe_more;
+    s3_budget.paths.probe_path = s3_probe_path;
     s3_budget.paths.probe_entropy = g.entropy[s3_budget.paths.probe_path];
   end
 
   // S4 DECIDE
   // This is the final decision. A set of the slot's attention bit since the reads turns a
   // decision to go idle or blocked into a return to the ready list.
-  logic                              s4_hit;
-  logic                              probe_grant;
-  logic [Paths-1:0][CreditWidth-1:0] credit_next;
+  logic s4_hit;
 
   assign s4_hit = s4_op_i.attn_hit || (atn_valid_i[0] && atn_slot_i[0] == s4_op_i.slot) ||
                   (atn_valid_i[1] && atn_slot_i[1] == s4_op_i.slot);
@@ -454,18 +402,9 @@ module atr_sched_decide
     s4_result.desc.entropy = b.entropy;
     s4_result.desc.probe = 1'b0;
     s4_result.desc.budget = b.budget;
-    s4_choice_we = 1'b0;
-    s4_choice = b.paths.row;
-
-    // New credits of a data grant: open paths keep their raise and the chosen one gives back
-    // the sum.
-    for (int unsigned p = 0; p < Paths; p++) begin
-      credit_next[p] = b.paths.row.credit[p];
-      if (b.open[p]) begin
-        credit_next[p] = b.paths.pick[p] ? credit_sub(b.paths.raised[p], b.paths.share_sum) :
-            b.paths.raised[p];
-      end
-    end
+    s4_choice_grant = 1'b0;
+    s4_choice_clear = 1'b0;
+    s4_choice_restore = 1'b0;
 
     unique case (s4_op_i.kind)
       SchedPop, SchedWake: begin
@@ -515,10 +454,7 @@ module atr_sched_decide
             s4_result.pace.start_ns[b.path] = s4_op_i.time_ns;
             s4_result.arm = 1'b1;
           end
-          if (PathEn) begin
-            s4_choice_we = 1'b1;
-            s4_choice.credit = credit_next;
-          end
+          s4_choice_grant = 1'b1;
         end
       end
 
@@ -539,10 +475,7 @@ module atr_sched_decide
         s4_result.evict   = 1'b1;
         s4_result.pace_we = 1'b1;
         s4_result.state   = (s4_op_i.found == RunScheduled) ? RunScheduled : RunIdle;
-        for (int unsigned p = 0; p < Paths; p++) begin
-          s4_result.choice.credit[p] = b.paths.row.credit[p];
-          s4_result.choice.sent[p]   = b.paths.row.sent[p];
-        end
+        s4_result.choice  = s4_choice_row;
       end
 
       // Plain writes of the restored rows, then attention. A scheduled slot keeps its node, which
@@ -554,10 +487,8 @@ module atr_sched_decide
         for (int unsigned p = 0; p < Paths; p++) begin
           s4_result.pace.granted[p]  = restore_i.granted[p].granted;
           s4_result.pace.start_ns[p] = restore_i.granted[p].start_ns;
-          s4_choice.credit[p]        = restore_i.choice.credit[p];
-          s4_choice.sent[p]          = restore_i.choice.sent[p];
         end
-        s4_choice_we = PathEn;
+        s4_choice_restore = 1'b1;
         s4_result.state = (s4_op_i.found == RunScheduled) ? RunScheduled : RunIdle;
         s4_result.own_attn = 1'b1;
         // The node left by the previous flow of the slot may be far ahead of the new v.
@@ -587,8 +518,7 @@ module atr_sched_decide
               s4_result.pace.flow.vtime = {s4_op_i.now, FracWidth'(0)};
               s4_result.pace.flow.last_start = {s4_op_i.now, FracWidth'(0)};
               s4_result.granted_we = '1;
-              s4_choice_we = PathEn;
-              s4_choice = '0;
+              s4_choice_clear = 1'b1;
               if (s4_op_i.found == RunScheduled) begin
                 s4_result.resched = 1'b1;
                 s4_result.due = now_i;
@@ -633,8 +563,6 @@ module atr_sched_decide
       s4_result.desc.budget = '0;
       s4_result.desc.path = PathWidth'(b.paths.probe_path);
       s4_result.desc.entropy = b.paths.probe_entropy;
-      s4_choice_we = 1'b1;
-      s4_choice.sent[b.paths.probe_path] = b.paths.probe_seq[b.paths.probe_path];
     end
   end
 
@@ -645,15 +573,13 @@ module atr_sched_decide
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic                    budget_in_backlog;
+  logic budget_in_backlog;
 
-  logic                    data_grant;
-  logic                    data_path_open;
-  logic [PathIdxWidth-1:0] probe_path;
-  logic                    probe_requested;
-  logic                    probe_recorded;
-  logic                    probe_leaves_pace;
-  logic                    arm_on_empty;
+  logic data_grant;
+  logic data_path_open;
+  logic probe_requested;
+  logic probe_leaves_pace;
+  logic arm_on_empty;
 
   assign data_grant = s4_result.grant && !s4_result.desc.probe;
   assign budget_in_backlog = s4_result.desc.budget != '0 &&
@@ -661,11 +587,7 @@ module atr_sched_decide
   assign data_path_open = s4_budget_q.open[s4_budget_q.path] &&
       s4_budget_q.paths.pick[s4_budget_q.path] &&
       32'(s4_result.desc.path) == 32'(s4_budget_q.path);
-  assign probe_path = s4_budget_q.paths.probe_path;
-  assign probe_requested = s4_budget_q.pace.flow.live && s4_op_i.kind != SchedCommand &&
-      s4_budget_q.paths.row.sent[probe_path] != s4_budget_q.paths.probe_seq[probe_path];
-  assign probe_recorded = s4_choice_we &&
-      s4_choice.sent[probe_path] == s4_budget_q.paths.probe_seq[probe_path];
+  assign probe_requested = s4_budget_q.pace.flow.live && s4_op_i.kind != SchedCommand;
   assign probe_leaves_pace = s4_result.granted_we == '0 && !s4_result.arm && !s4_result.pace_we;
   assign arm_on_empty = s4_result.grant && s4_result.granted_we[s4_budget_q.path] &&
       s4_budget_q.empty;
@@ -678,7 +600,6 @@ module atr_sched_decide
   `ATR_ASSERT(ProbeBudgetZero_A,
               s4_valid_i && s4_result.desc.probe |-> s4_result.grant && s4_result.desc.budget == '0)
   `ATR_ASSERT(ProbeOnRequest_A, s4_valid_i && s4_result.desc.probe |-> probe_requested)
-  `ATR_ASSERT(ProbeRecorded_A, s4_valid_i && s4_result.desc.probe |-> probe_recorded)
   `ATR_ASSERT(ProbeLeavesPace_A, s4_valid_i && s4_result.desc.probe |-> probe_leaves_pace)
   `ATR_ASSERT(ArmOnEmptyPath_A, s4_valid_i && s4_result.arm |-> arm_on_empty)
 

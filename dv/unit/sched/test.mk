@@ -1,6 +1,6 @@
 SCHED_SRCS := -f rtl/atr_common.f rtl/pkg/atr_pkg.sv rtl/event/atr_ctx_pkg.sv \
               rtl/grant/atr_sched_pkg.sv rtl/host/atr_spill_pkg.sv rtl/grant/atr_sched_drr.sv rtl/grant/atr_sched_pace.sv \
-              rtl/grant/atr_sched_state.sv rtl/grant/atr_sched_decide.sv \
+              rtl/grant/atr_sched_state.sv rtl/path/atr_path_choose.sv rtl/grant/atr_sched_decide.sv \
               rtl/grant/atr_sched.sv \
               rtl/grant/atr_wheel_pkg.sv rtl/grant/atr_wheel_walk.sv rtl/grant/atr_wheel_free.sv \
               rtl/grant/atr_wheel_ready.sv rtl/grant/atr_wheel_coarse.sv rtl/grant/atr_wheel.sv \
