@@ -75,7 +75,9 @@ gap stage uses the reciprocal of the picked value. The bounds therefore take two
 extra reciprocal units in stage 8, which keeps the clamp off the critical chain.
 Without them the path needs 13 stages. Stages 8 to 12 are the module
 ``atr_ccu_gap``, which takes the sum and the bounds from stage 7 and holds no
-forwarding state.
+forwarding state. The two multiplies of the delay decrease factor in stages 2
+and 3 (excess delay times the held reciprocal, then the fraction times beta)
+are the module ``atr_ccu_delay``, which also holds no forwarding state.
 
 The flow rate sum is split between stages 6 and 7. Stage 6 selects the held
 rate row and reduces the eligible rates that the op keeps to two 35-bit

@@ -51,7 +51,7 @@ slack are not negative at both corners.
 A unit is built from the common list and its own sources, for example::
 
    make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f \
-     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv"
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv"
 
 A unit built alone sees the 20% port budgets of ``syn/constraint.sdc``. When
 ``syn/ports/<block>.sdc`` exists it is read after them and replaces the delays
@@ -211,7 +211,7 @@ at the register input (clock to output included), from the same netlist.
 The eight-path figure is from::
 
    make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f \
-     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv" \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" \
      SYN_PARAMS="Paths=8" SYN_CORES=2
 
 Its worst path runs from the clamp pick of ``atr_ccu_gap`` into the gap

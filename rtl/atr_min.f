@@ -20,6 +20,7 @@ rtl/event/atr_sanitize.sv
 rtl/event/atr_rtt.sv
 rtl/event/atr_ccu_match.sv
 rtl/event/atr_ccu_gap.sv
+rtl/event/atr_ccu_delay.sv
 rtl/event/atr_ccu.sv
 rtl/event/atr_ctx_ingress.sv
 rtl/event/atr_ctx_issue.sv

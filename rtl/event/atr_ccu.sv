@@ -26,7 +26,6 @@ module atr_ccu
   localparam int unsigned RateFinal = 7;
 
   localparam int unsigned ThresholdWidth = SrttWidth + 2;
-  localparam int unsigned ExcessProdWidth = SrttWidth + InvMantWidth;
   localparam int unsigned BetaProdWidth = InvMantWidth + 8;
   localparam int unsigned CwndProdWidth = CwndWidth + InvMantWidth;
   localparam int unsigned SumWidth = RateWidth + 3;
@@ -281,10 +280,8 @@ module atr_ccu
     end
   end
 
-  // STAGE 2 EXCESS TIMES HELD RECIPROCAL
-  inv_t                       inv_held;
-  logic [    InvExpWidth-1:0] inv_held_exp_q;
-  logic [ExcessProdWidth-1:0] excess_prod;
+  // STAGES 2 AND 3 DELAY FRACTION TIMES BETA
+  inv_t inv_held;
 
   always_comb begin
     inv_held = (inv_select_q == '0) ? inv_in_q[1] : '0;
@@ -298,41 +295,16 @@ module atr_ccu
     end
   end
 
-  atr_mul #(
-      .A_WIDTH(SrttWidth),
-      .B_WIDTH(InvMantWidth),
-      .STAGES (1)
-  ) u_mul_excess (
-      .clk_i(clk_i),
-      .en_i (tag_q[1].valid),
-      .a_i  (excess_q),
-      .b_i  (inv_held.mant),
-      .p_o  (excess_prod)
-  );
+  logic [BetaProdWidth-1:0] beta_prod;
 
-  always_ff @(posedge clk_i) begin
-    inv_held_exp_q <= inv_held.exp;
-  end
-
-  // STAGE 3 DELAY FRACTION TIMES BETA
-  logic [ExcessProdWidth-1:0] excess_shifted;
-  logic [   InvMantWidth-1:0] delay_fraction;
-  logic [  BetaProdWidth-1:0] beta_prod;
-
-  assign excess_shifted = excess_prod >> inv_held_exp_q;
-  assign delay_fraction = (excess_shifted[ExcessProdWidth-1:InvMantWidth] != '0) ? '1 :
-                          excess_shifted[InvMantWidth-1:0];
-
-  atr_mul #(
-      .A_WIDTH(InvMantWidth),
-      .B_WIDTH(8),
-      .STAGES (1)
-  ) u_mul_beta (
-      .clk_i(clk_i),
-      .en_i (tag_q[2].valid),
-      .a_i  (delay_fraction),
-      .b_i  (beta_q[2]),
-      .p_o  (beta_prod)
+  atr_ccu_delay u_delay (
+      .clk_i      (clk_i),
+      .excess_en_i(tag_q[1].valid),
+      .excess_i   (excess_q),
+      .inv_i      (inv_held),
+      .beta_en_i  (tag_q[2].valid),
+      .beta_i     (beta_q[2]),
+      .beta_prod_o(beta_prod)
   );
 
   // Held window for an epoch op.

@@ -5,7 +5,7 @@ ccu_rtt_TOP := tb_atr_rtt
 ccu_rtt_SRCS := $(CCU_SRCS) rtl/event/atr_rtt.sv dv/unit/ccu/tb_atr_rtt.sv
 
 ccu_ops_TOP := tb_atr_ccu
-ccu_ops_SRCS := $(CCU_SRCS) rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv dv/unit/ccu/tb_atr_ccu.sv \
+ccu_ops_SRCS := $(CCU_SRCS) rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv dv/unit/ccu/tb_atr_ccu.sv \
                 formal/atr_ccu_sva.sv formal/atr_ccu_bind.sv
 ccu_ops_FLAGS := -GPATHS=8 -GMODE=0
 ccu_ops_SEED := 3
