@@ -12,9 +12,10 @@ The unit is ``atr_ctx`` with ``atr_ctx_ingress`` (skid, decode, stateless checks
 between ops in flight), ``atr_ctx_read`` (read decision, the banks with their write buffers
 and the read merge), ``atr_ctx_wb`` (one write buffer in front of one single-port SRAM),
 ``atr_ctx_modify`` (both modify stages, with ``atr_sanitize`` and ``atr_rtt``), ``atr_ctx_band``
-(rate-path input and the side band), ``atr_ccu`` (rate path), ``atr_ctx_timer`` (the timer check
-beside the rate path) and ``atr_ctx_publish`` (PARAM writes, attention, counters, notifications,
-commands out). The flow timers are ``atr_rto``,
+(rate-path input stage, ``atr_ccu`` for the rate path, and the side band), ``atr_ctx_timer`` (the
+timer check beside the rate path) and ``atr_ctx_publish`` (PARAM writes, attention, counters and
+the replay count, notifications, commands out). With the path unit, ``atr_path_health`` decides
+path health inside modify A and ``atr_path_score`` derives the path scores inside publish. The flow timers are ``atr_rto``,
 which feeds timer ops to the arbiter and takes back the results of timer checks. Row layouts, the
 op record and the field groups are in ``atr_ctx_pkg``.
 
@@ -307,7 +308,7 @@ timeout or the probe request there. A timeout enters the rate path as an update 
 and ceiling are both the clamped floor, which sets the window and recomputes the rates
 without a new kind in ``atr_ccu``. A probe request travels in the side band only.
 
-A failed path draws its new entropy from a free-running LFSR in ``atr_ctx``. Notifications
+A failed path draws its new entropy from a free-running LFSR in ``atr_path_health``. Notifications
 (``note_valid_o``, ``note_o``) leave at publish, one per path failure or recovery, and are never
 held.
 

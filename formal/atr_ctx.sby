@@ -12,8 +12,8 @@ timeout 900
 smtbmc yices
 
 [script]
-reject: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_fifo.sv atr_ctx_pkg.sv atr_sanitize.sv atr_rtt.sv atr_ctx_modify.sv atr_ctx_publish.sv atr_ctx_sva.sv atr_ctx_bind.sv atr_ctx_fv.sv --top atr_ctx_fv
-inflight: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_fifo.sv atr_ctx_pkg.sv atr_sanitize.sv atr_rtt.sv atr_ctx_modify.sv atr_ctx_publish.sv atr_ctx_sva.sv atr_ctx_bind.sv atr_ctx_fv.sv --top atr_ctx_fv -G PathEn=1
+reject: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_fifo.sv atr_ctx_pkg.sv atr_sanitize.sv atr_rtt.sv atr_path_health.sv atr_path_score.sv atr_ctx_modify.sv atr_ctx_publish.sv atr_ctx_sva.sv atr_ctx_bind.sv atr_ctx_fv.sv --top atr_ctx_fv
+inflight: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_fifo.sv atr_ctx_pkg.sv atr_sanitize.sv atr_rtt.sv atr_path_health.sv atr_path_score.sv atr_ctx_modify.sv atr_ctx_publish.sv atr_ctx_sva.sv atr_ctx_bind.sv atr_ctx_fv.sv --top atr_ctx_fv -G PathEn=1
 prep -top atr_ctx_fv
 
 [files]
@@ -23,6 +23,8 @@ prep -top atr_ctx_fv
 ../rtl/event/atr_ctx_pkg.sv
 ../rtl/event/atr_sanitize.sv
 ../rtl/event/atr_rtt.sv
+../rtl/path/atr_path_health.sv
+../rtl/path/atr_path_score.sv
 ../rtl/event/atr_ctx_modify.sv
 ../rtl/event/atr_ctx_publish.sv
 atr_ctx_sva.sv

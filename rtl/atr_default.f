@@ -1,4 +1,6 @@
 -f rtl/atr_min.f
+rtl/path/atr_path_health.sv
+rtl/path/atr_path_score.sv
 rtl/path/atr_path_choose.sv
 rtl/host/atr_tel.sv
 rtl/host/atr_spill_scan.sv

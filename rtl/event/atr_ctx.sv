@@ -146,25 +146,19 @@ module atr_ctx
   profile_t                 mb_profile_q;
   stage_t                   cc_q;
   image_t                   cc_img_q;
-  verdict_t                 cc_verdict_q;
-  profile_t                 cc_profile_q;
-  ccu_kind_e                cc_kind_q;
-  logic                     cc_ecn_seen_q;
   stage_t                   sb_q          [Depth];
   image_t                   sb_img_q      [Depth];
   verdict_t                 pub_verdict;
   ccu_kind_e                pub_kind;
 
   logic                     front_stall;
-  logic                     ccu_ready;
   logic                     ccu_out_valid;
   ccu_out_t                 ccu_out;
   stage_t                   pub;
   image_t                   pub_img_full;
   image_t                   pub_img;
 
-  assign front_stall = cc_q.valid && !ccu_ready;
-  assign pub         = sb_q[Depth-1];
+  assign pub = sb_q[Depth-1];
 
   // Only the build's paths are kept in the flow row, here and in every register the row passes.
   always_comb begin
@@ -238,7 +232,6 @@ module atr_ctx
   logic                     iss_go;
   logic                     wb_hold;
   logic                     order_hold;
-  logic                     wb_held_q;
   logic                     cmd_push;
   logic [CmdCountWidth-1:0] cmd_queued;
   logic [  NumProfiles-1:0] profile_valid;
@@ -292,14 +285,6 @@ module atr_ctx
       .iss_o          (iss),
       .iss_go_o       (iss_go)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_held_q <= 1'b0;
-    end else begin
-      wb_held_q <= wb_hold;
-    end
-  end
 
   // ROW MATCHES
   logic                                iss_flow_busy;
@@ -475,48 +460,15 @@ module atr_ctx
       .rd_profile_o   (rd_profile)
   );
 
-  // REPLAY COUNT
-  // Held ops and replayed events both count in COUNTER[23] and can meet in one cycle, so a
-  // small count carries the extra one. Each held op costs an issue slot, so it drains.
-  localparam int unsigned ReplayWidth = 3;
-
-  logic [ReplayWidth-1:0] replay_owed_q;
-  logic [ReplayWidth-1:0] replay_total;
-  logic                   replay_count;
-
-  assign replay_total = replay_owed_q + ReplayWidth'(wb_hold && !wb_held_q) +
-      ReplayWidth'(lane_replay);
-  assign replay_count = replay_total != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      replay_owed_q <= '0;
-    end else begin
-      replay_owed_q <= replay_total - ReplayWidth'(replay_count);
-    end
-  end
-
   // MODIFY STAGES
-  flow_row_t                    m1_flow_out;
-  flow_row_t                    m1_flow_fit;
-  path_row_t                    m1_path_out;
-  verdict_t                     m1_verdict;
-  image_t                       m2_img;
-  verdict_t                     m2_verdict;
-  ccu_kind_e                    m2_kind;
-  logic                         m2_ecn_seen;
-
-  // ENTROPY SOURCE
-  // A free-running LFSR (x^16 + x^14 + x^13 + x^11 + 1) gives a failed path its new entropy.
-  logic      [EntropyWidth-1:0] lfsr_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lfsr_q <= EntropyWidth'(16'hACE1);
-    end else begin
-      lfsr_q <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
-    end
-  end
+  flow_row_t m1_flow_out;
+  flow_row_t m1_flow_fit;
+  path_row_t m1_path_out;
+  verdict_t  m1_verdict;
+  image_t    m2_img;
+  verdict_t  m2_verdict;
+  ccu_kind_e m2_kind;
+  logic      m2_ecn_seen;
 
   atr_ctx_modify #(
       .Paths    (Paths),
@@ -532,7 +484,6 @@ module atr_ctx
       .ma_img_i     (ma_img_q),
       .ma_granted_i (ma_granted_q),
       .ma_start_i   (ma_start_q),
-      .lfsr_i       (lfsr_q),
       .ma_profile_i (ma_profile_q),
       .m1_flow_sel_i(m1_flow_sel),
       .m1_path_sel_i(m1_path_sel),
@@ -558,11 +509,9 @@ module atr_ctx
     if (!rst_ni) begin
       ma_q <= '0;
       mb_q <= '0;
-      cc_q <= '0;
     end else if (!front_stall) begin
       ma_q <= rd_q;
       mb_q <= ma_q;
-      cc_q <= mb_q;
     end
   end
 
@@ -586,20 +535,6 @@ module atr_ctx
       ) : m1_path_out;
       mb_verdict_q <= m1_verdict;
       mb_profile_q <= ma_profile_q;
-      cc_img_q.flow <= same_flow(
-          pub, mb_q, FlowSlotWidth
-      ) ? flow_late(
-          m2_img.flow, pub_img.flow
-      ) : m2_img.flow;
-      cc_img_q.path <= same_path(
-          pub, mb_q, FlowSlotWidth
-      ) ? path_late(
-          m2_img.path, pub_img.path
-      ) : m2_img.path;
-      cc_verdict_q <= m2_verdict;
-      cc_profile_q <= mb_profile_q;
-      cc_kind_q <= m2_kind;
-      cc_ecn_seen_q <= m2_ecn_seen;
     end else begin
       if (same_flow(pub, ma_q, FlowSlotWidth)) begin
         ma_img_q.flow <= pub_img.flow;
@@ -613,53 +548,35 @@ module atr_ctx
       if (same_path(pub, mb_q, FlowSlotWidth)) begin
         mb_img_q.path <= path_rtt_late(mb_img_q.path, pub_img.path);
       end
-      if (same_flow(pub, cc_q, FlowSlotWidth)) begin
-        cc_img_q.flow <= flow_late(cc_img_q.flow, pub_img.flow);
-      end
-      if (same_path(pub, cc_q, FlowSlotWidth)) begin
-        cc_img_q.path <= path_late(cc_img_q.path, pub_img.path);
-      end
     end
   end
 
   // RATE PATH AND SIDE BAND
-  logic    ccu_valid;
-  ccu_in_t ccu_in;
-
   atr_ctx_band #(
-      .SlotWidth(FlowSlotWidth)
+      .SlotWidth(FlowSlotWidth),
+      .Paths    (Paths)
   ) u_band (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clock_scale_i(config_i.clock_scale),
-      .cc_i         (cc_q),
-      .cc_img_i     (cc_img_q),
-      .cc_verdict_i (cc_verdict_q),
-      .cc_profile_i (cc_profile_q),
-      .cc_kind_i    (cc_kind_q),
-      .cc_ecn_seen_i(cc_ecn_seen_q),
+      .mb_i         (mb_q),
+      .m2_img_i     (m2_img),
+      .m2_verdict_i (m2_verdict),
+      .mb_profile_i (mb_profile_q),
+      .m2_kind_i    (m2_kind),
+      .m2_ecn_seen_i(m2_ecn_seen),
+      .stall_o      (front_stall),
+      .cc_o         (cc_q),
+      .cc_img_o     (cc_img_q),
       .cc_pub_flow_i(cc_pub_flow),
       .cc_pub_path_i(cc_pub_path),
-      .ccu_valid_o  (ccu_valid),
-      .ccu_ready_i  (ccu_ready),
-      .ccu_o        (ccu_in),
+      .ccu_valid_o  (ccu_out_valid),
+      .ccu_o        (ccu_out),
       .pub_img_i    (pub_img),
       .sb_o         (sb_q),
       .sb_img_o     (sb_img_q),
       .pub_verdict_o(pub_verdict),
       .pub_kind_o   (pub_kind)
-  );
-
-  atr_ccu #(
-      .Paths(Paths)
-  ) u_ccu (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ccu_valid),
-      .in_ready_o (ccu_ready),
-      .in_i       (ccu_in),
-      .out_valid_o(ccu_out_valid),
-      .out_o      (ccu_out)
   );
 
   // TIMER CHECK
@@ -698,7 +615,8 @@ module atr_ctx
       .pub_kind_i     (pub_kind),
       .ccu_valid_i    (ccu_out_valid),
       .ccu_i          (ccu_out),
-      .replay_i       (replay_count),
+      .hold_i         (wb_hold),
+      .lane_replay_i  (lane_replay),
       .img_o          (pub_img_full),
       .flow_write_o   (flow_write),
       .path_write_o   (path_write),
@@ -734,12 +652,10 @@ module atr_ctx
 
   // ASSERTIONS
   `ATR_ASSERT(NoInputDuringInit_A, init_q |-> !s_fb_tready_o && !cmd_ready_o)
-  `ATR_ASSERT(StallOnlyAtRatePath_A, front_stall |-> cc_q.valid && cc_kind_q != CcuNone)
   `ATR_ASSERT(ProfileAfterCommand_A, ma_q.valid && ma_q.op.is_cmd && ma_q.ctx && profile_from_row(
                                      rd_q) |-> !same_flow(ma_q, rd_q, FlowSlotWidth))
   `ATR_ASSERT(CcuPubFlow_A, cc_pub_flow == same_flow(pub, cc_q, FlowSlotWidth))
   `ATR_ASSERT(CcuPubPath_A, cc_pub_path == same_path(pub, cc_q, FlowSlotWidth))
-  `ATR_ASSERT(ReplayOwedBound_A, replay_owed_q < ReplayWidth'(4))
   `ATR_ASSERT(InstallAlone_A, rd_install && rd_q.op.path == '0 |-> rd_flow_sel[0] == '0)
 
   `ATR_STATIC_ASSERT(FlowCount_A, Flows >= 2 * NumBanks && (Flows & (Flows - 1)) == 0)

@@ -23,7 +23,6 @@ module atr_ctx_modify
     input image_t ma_img_i,
     input logic [PosWidth-1:0] ma_granted_i,
     input logic [TsWidth-1:0] ma_start_i,
-    input logic [EntropyWidth-1:0] lfsr_i,
     input profile_t ma_profile_i,
     input logic [Groups-1:0][Positions-1:0] m1_flow_sel_i,  // bit 0: own image
     input logic [Positions-1:0] m1_path_sel_i,
@@ -142,7 +141,6 @@ module atr_ctx_modify
   path_timer_t                         path_state;
   logic        [        PathWidth-1:0] path;
   logic        [TimeoutCountWidth-1:0] timeouts_next;
-  logic        [     EntropyWidth-1:0] entropy_next;
 
   assign path = ma_i.op.path;
   assign path_state = path_timer(
@@ -163,112 +161,126 @@ module atr_ctx_modify
   // verilator lint_on UNUSEDSIGNAL
   assign timeouts_next = (m1_flow.timeouts[path] == '1) ? m1_flow.timeouts[path] :
       m1_flow.timeouts[path] + TimeoutCountWidth'(1);
-  assign entropy_next = (lfsr_i == m1_path.entropy) ? lfsr_i ^ EntropyWidth'(1) : lfsr_i;
 
   // MODIFY A RESULT
+  // Health changes are left to the path unit, which takes these rows after the common fields.
+  flow_row_t m1_flow_common;
+  path_row_t m1_path_common;
+  verdict_t  m1_verdict_common;
+  flow_row_t m1_flow_health;
+  path_row_t m1_path_health;
+  verdict_t  m1_verdict_health;
+
   always_comb begin
-    m1_flow_o = m1_flow;
-    m1_path_o = m1_path;
-    m1_verdict_o = '0;
-    m1_verdict_o.cause = san_cause;
-    m1_verdict_o.status = m1_status;
+    m1_flow_common = m1_flow;
+    m1_path_common = m1_path;
+    m1_verdict_common = '0;
+    m1_verdict_common.cause = san_cause;
+    m1_verdict_common.status = m1_status;
     if (ma_i.op.spill == SpillInstall) begin
       // The rows are the record's. Only earlier micro-ops of the same install are in flight on
       // the slot, so what is forwarded is the same record.
-      m1_verdict_o.accept = 1'b1;
+      m1_verdict_common.accept = 1'b1;
     end else if (ma_i.op.spill == SpillEvict) begin
-      m1_flow_o.live      = 1'b0;
-      m1_verdict_o.accept = 1'b1;
+      m1_flow_common.live      = 1'b0;
+      m1_verdict_common.accept = 1'b1;
     end else if (ma_i.op.timer == TimerPath) begin
       if (path_state.timeout) begin
-        m1_verdict_o.accept       = 1'b1;
-        m1_verdict_o.advanced     = 1'b1;
-        m1_verdict_o.timeout      = 1'b1;
-        m1_verdict_o.lost         = ma_granted_i - m1_flow.completed[path];
-        m1_flow_o.completed[path] = ma_granted_i;
-        m1_flow_o.timeouts[path]  = timeouts_next;
-        if (PathEn) begin
-          if (timeouts_next == '1) begin
-            m1_verdict_o.failed      = 1'b1;
-            m1_flow_o.health[path]   = HealthFailed;
-            m1_flow_o.eligible[path] = 1'b0;
-            m1_flow_o.progress[path] = ma_i.op.t32;
-            m1_path_o.entropy        = entropy_next;
-          end else begin
-            m1_flow_o.health[path] = HealthSuspect;
-          end
-        end
-      end else if (path_state.probe) begin
-        m1_verdict_o.accept       = 1'b1;
-        m1_verdict_o.probe        = 1'b1;
-        m1_flow_o.health[path]    = HealthProbing;
-        m1_flow_o.probe_seq[path] = m1_flow.probe_seq[path] + ProbeSeqWidth'(1);
-        m1_flow_o.progress[path]  = ma_i.op.t32;
+        m1_verdict_common.accept       = 1'b1;
+        m1_verdict_common.advanced     = 1'b1;
+        m1_verdict_common.timeout      = 1'b1;
+        m1_verdict_common.lost         = ma_granted_i - m1_flow.completed[path];
+        m1_flow_common.completed[path] = ma_granted_i;
+        m1_flow_common.timeouts[path]  = timeouts_next;
       end
     end else if (ma_i.op.timer == TimerCheck) begin
-      m1_verdict_o.cause = RejFlowRange;
+      m1_verdict_common.cause = RejFlowRange;
     end else if (!ma_i.op.is_cmd) begin
-      m1_verdict_o.accept = san_accept;
+      m1_verdict_common.accept = san_accept;
       if (san_accept) begin
-        m1_flow_o.seq_valid   = san_seq_valid;
-        m1_flow_o.seq_hi      = san_seq_hi;
-        m1_flow_o.seq_map     = san_seq_map;
-        m1_flow_o.tokens      = san_tokens;
-        m1_flow_o.tb_stamp    = san_tb_stamp;
-        m1_verdict_o.advanced = san_advanced;
+        m1_flow_common.seq_valid   = san_seq_valid;
+        m1_flow_common.seq_hi      = san_seq_hi;
+        m1_flow_common.seq_map     = san_seq_map;
+        m1_flow_common.tokens      = san_tokens;
+        m1_flow_common.tb_stamp    = san_tb_stamp;
+        m1_verdict_common.advanced = san_advanced;
         if (san_advanced) begin
-          m1_flow_o.completed[path] = ma_i.op.pos;
-          m1_flow_o.progress[path]  = ma_i.op.t32;
+          m1_flow_common.completed[path] = ma_i.op.pos;
+          m1_flow_common.progress[path]  = ma_i.op.t32;
           if (ma_i.op.kind == FbAck) begin
-            m1_flow_o.timeouts[path] = '0;
-            if (m1_flow.health[path] == HealthSuspect) begin
-              m1_flow_o.health[path] = HealthActive;
-            end
+            m1_flow_common.timeouts[path] = '0;
           end
-        end
-        if (PathEn && ma_i.op.kind == FbProbeReply &&
-            (m1_flow.health[path] inside {HealthFailed, HealthProbing})) begin
-          m1_verdict_o.recovered   = 1'b1;
-          m1_flow_o.health[path]   = HealthActive;
-          m1_flow_o.timeouts[path] = '0;
-          m1_flow_o.eligible[path] = {1'b0, path} < m1_flow.npaths;
         end
       end
     end else if (m1_status == CplOk) begin
-      m1_verdict_o.accept = 1'b1;
+      m1_verdict_common.accept = 1'b1;
       case (ma_i.op.cmd.op)
         CmdCreate: begin
-          m1_flow_o.live            = 1'b1;
-          m1_flow_o.flow            = ma_i.op.flow;
-          m1_flow_o.gen             = ma_i.op.gen;
-          m1_flow_o.profile         = ma_i.op.cmd.profile;
-          m1_flow_o.class_id        = ma_i.op.cmd.class_id;
-          m1_flow_o.npaths          = ma_i.op.cmd.npaths;
-          m1_flow_o.weight          = ma_i.op.cmd.weight;
-          m1_flow_o.eligible        = path_mask;
-          m1_flow_o.seq_valid       = 1'b0;
-          m1_flow_o.seq_hi          = '0;
-          m1_flow_o.seq_map         = '0;
-          m1_flow_o.tokens          = ma_profile_i.tb_depth;
-          m1_flow_o.tb_stamp        = ma_i.op.t32;
-          m1_flow_o.completed[path] = '0;
-          m1_flow_o.progress[path]  = ma_i.op.t32;
-          m1_flow_o.timeouts[path]  = '0;
-          m1_flow_o.health[path]    = HealthActive;
-          m1_flow_o.probe_seq[path] = '0;
-          m1_path_o.entropy         = ma_i.op.cmd.entropy + EntropyWidth'(ma_i.op.path);
+          m1_flow_common.live            = 1'b1;
+          m1_flow_common.flow            = ma_i.op.flow;
+          m1_flow_common.gen             = ma_i.op.gen;
+          m1_flow_common.profile         = ma_i.op.cmd.profile;
+          m1_flow_common.class_id        = ma_i.op.cmd.class_id;
+          m1_flow_common.npaths          = ma_i.op.cmd.npaths;
+          m1_flow_common.weight          = ma_i.op.cmd.weight;
+          m1_flow_common.eligible        = path_mask;
+          m1_flow_common.seq_valid       = 1'b0;
+          m1_flow_common.seq_hi          = '0;
+          m1_flow_common.seq_map         = '0;
+          m1_flow_common.tokens          = ma_profile_i.tb_depth;
+          m1_flow_common.tb_stamp        = ma_i.op.t32;
+          m1_flow_common.completed[path] = '0;
+          m1_flow_common.progress[path]  = ma_i.op.t32;
+          m1_flow_common.timeouts[path]  = '0;
+          m1_flow_common.health[path]    = HealthActive;
+          m1_flow_common.probe_seq[path] = '0;
+          m1_path_common.entropy         = ma_i.op.cmd.entropy + EntropyWidth'(ma_i.op.path);
         end
         CmdModify: begin
-          m1_flow_o.profile  = ma_i.op.cmd.profile;
-          m1_flow_o.class_id = ma_i.op.cmd.class_id;
-          m1_flow_o.weight   = ma_i.op.cmd.weight;
+          m1_flow_common.profile  = ma_i.op.cmd.profile;
+          m1_flow_common.class_id = ma_i.op.cmd.class_id;
+          m1_flow_common.weight   = ma_i.op.cmd.weight;
         end
         default: begin
-          m1_flow_o.live     = 1'b0;
-          m1_flow_o.eligible = '0;
+          m1_flow_common.live     = 1'b0;
+          m1_flow_common.eligible = '0;
         end
       endcase
     end
+  end
+
+  // PATH HEALTH
+  if (PathEn) begin : gen_health
+    atr_path_health u_health (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .timer_i    (ma_i.op.spill == SpillNone && ma_i.op.timer == TimerPath),
+        .event_i    (ma_i.op.spill == SpillNone && ma_i.op.timer == TimerNone && !ma_i.op.is_cmd),
+        .kind_i     (ma_i.op.kind),
+        .path_i     (path),
+        .t32_i      (ma_i.op.t32),
+        .probe_due_i(path_state.probe),
+        .flow_i     (m1_flow_common),
+        .path_row_i (m1_path_common),
+        .verdict_i  (m1_verdict_common),
+        .flow_o     (m1_flow_health),
+        .path_row_o (m1_path_health),
+        .verdict_o  (m1_verdict_health)
+    );
+  end else begin : gen_no_health
+    // Without the path unit no path is quarantined, so no probe comes due.
+    assign m1_flow_health    = m1_flow_common;
+    assign m1_path_health    = m1_path_common;
+    assign m1_verdict_health = m1_verdict_common;
+
+    logic unused_health;
+    assign unused_health = path_state.probe;
+  end
+
+  always_comb begin
+    m1_flow_o = m1_flow_health;
+    m1_path_o = m1_path_health;
+    m1_verdict_o = m1_verdict_health;
     m1_verdict_o.elig_changed = m1_flow_o.eligible != m1_flow.eligible;
     m1_verdict_o.write_flow = m1_verdict_o.accept;
     m1_verdict_o.write_path = m1_verdict_o.accept && (ma_i.op.spill != SpillEvict) &&

@@ -28,7 +28,8 @@ module atr_ctx_publish
     // verilator lint_off UNUSEDSIGNAL
     input ccu_out_t ccu_i,  // the flow rate is not published
     // verilator lint_on UNUSEDSIGNAL
-    input logic replay_i,
+    input logic hold_i,  // the read stage holds an op for write-buffer room
+    input logic lane_replay_i,
     output image_t img_o,  // final row
     output logic flow_write_o,
     output logic path_write_o,
@@ -129,35 +130,16 @@ module atr_ctx_publish
   end
 
   // PATH SCORES
-  // score = max(0, 3 - (top - msb(rate))) over eligible paths with a rate, where top is the
-  // largest msb among them.
-  localparam int unsigned MsbWidth = $clog2(RateWidth);
-
-  logic [MaxPaths-1:0]                 scored;
-  logic [MaxPaths-1:0][  MsbWidth-1:0] msb;
-  logic [MsbWidth-1:0]                 top;
   logic [MaxPaths-1:0][ScoreWidth-1:0] score;
 
-  always_comb begin
-    top = '0;
-    for (int unsigned p = 0; p < MaxPaths; p++) begin
-      scored[p] = PathEn && img_o.flow.eligible[p] && (img_o.flow.rate[p] != '0);
-      msb[p] = '0;
-      for (int unsigned b = 0; b < RateWidth; b++) begin
-        if (img_o.flow.rate[p][b]) begin
-          msb[p] = MsbWidth'(b);
-        end
-      end
-      if (scored[p] && msb[p] > top) begin
-        top = msb[p];
-      end
-    end
-    for (int unsigned p = 0; p < MaxPaths; p++) begin
-      score[p] = '0;
-      if (scored[p] && (top - msb[p]) < MsbWidth'(3)) begin
-        score[p] = ScoreWidth'(MsbWidth'(3) - (top - msb[p]));
-      end
-    end
+  if (PathEn) begin : gen_score
+    atr_path_score u_score (
+        .eligible_i(img_o.flow.eligible),
+        .rate_i    (img_o.flow.rate),
+        .score_o   (score)
+    );
+  end else begin : gen_no_score
+    assign score = '0;
   end
 
   // PARAM TABLES
@@ -222,6 +204,30 @@ module atr_ctx_publish
       .count_o    (cmd_queued_o)
   );
 
+  // REPLAY COUNT
+  // Held ops and replayed events both count in COUNTER[23] and can meet in one cycle, so a
+  // small count carries the extra one. Each held op costs an issue slot, so it drains.
+  localparam int unsigned ReplayWidth = 3;
+
+  logic                   held_q;
+  logic [ReplayWidth-1:0] replay_owed_q;
+  logic [ReplayWidth-1:0] replay_total;
+  logic                   replay_count;
+
+  assign replay_total = replay_owed_q + ReplayWidth'(hold_i && !held_q) +
+      ReplayWidth'(lane_replay_i);
+  assign replay_count = replay_total != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q        <= 1'b0;
+      replay_owed_q <= '0;
+    end else begin
+      held_q        <= hold_i;
+      replay_owed_q <= replay_total - ReplayWidth'(replay_count);
+    end
+  end
+
   // COUNTERS
   // Every verdict is counted here, so one event never counts twice.
   logic nack;
@@ -248,7 +254,7 @@ module atr_ctx_publish
       cnt_inc_o[CntTimeoutBytes] = pub_verdict_i.timeout;
       cnt_inc_o[CntPathFailures] = pub_verdict_i.failed;
     end
-    cnt_inc_o[CntReplays] = replay_i;
+    cnt_inc_o[CntReplays] = replay_count;
   end
 
   assign nack_bytes_o    = nack ? pub_i.op.aux : '0;
@@ -314,6 +320,7 @@ module atr_ctx_publish
       RejectWritesNothing_A,
       pub_i.valid && !pub_verdict_i.accept |-> !pf_we_o && (pp_we_o == '0) && !flow_write_o && !path_write_o)
   `ATR_ASSERT(CmdFifoRoom_A, cmd_push_o |-> cmd_fifo_ready)
+  `ATR_ASSERT(ReplayOwedBound_A, replay_owed_q < ReplayWidth'(4))
   `ATR_ASSERT(RatePathInStep_A, ccu_valid_i == (pub_i.valid && live))
   `ATR_ASSERT(CmdOutHeld_A, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
   `ATR_ASSERT_KNOWN(CountersKnown_A, cnt_inc_o)

@@ -690,21 +690,21 @@ module tb_atr_ctx #(
       ccu_in_t in;
       logic path_busy;
       logic flow_busy;
-      if (u_dut.u_ccu.out_valid_o) begin
+      if (u_dut.u_band.u_ccu.out_valid_o) begin
         if (ccu_inside.size() == 0) begin
           check(1'b0, "rate-path output without an op inside");
         end else begin
           tag = ccu_inside.pop_front();
-          left_rate[tag.flow] = u_dut.u_ccu.out_o.rate;
+          left_rate[tag.flow] = u_dut.u_band.u_ccu.out_o.rate;
           if (tag.kind inside {CcuUpdate, CcuEpoch, CcuCreate}) begin
-            left_cwnd[tag.flow][tag.path] = u_dut.u_ccu.out_o.cwnd;
-            left_inv[tag.flow][tag.path]  = u_dut.u_ccu.out_o.inv_srtt;
+            left_cwnd[tag.flow][tag.path] = u_dut.u_band.u_ccu.out_o.cwnd;
+            left_inv[tag.flow][tag.path]  = u_dut.u_band.u_ccu.out_o.inv_srtt;
           end
         end
       end
-      in = u_dut.u_ccu.in_i;
-      if (u_dut.u_ccu.in_valid_i && !u_dut.u_ccu.in_ready_o) ccu_stalls++;
-      if (u_dut.u_ccu.in_valid_i && u_dut.u_ccu.in_ready_o) begin
+      in = u_dut.u_band.u_ccu.in_i;
+      if (u_dut.u_band.u_ccu.in_valid_i && !u_dut.u_band.u_ccu.in_ready_o) ccu_stalls++;
+      if (u_dut.u_band.u_ccu.in_valid_i && u_dut.u_band.u_ccu.in_ready_o) begin
         check(in.kind != CcuNone, "no bubble enters the rate path");
         tag.flow  = 32'(in.flow) % FLOWS;
         tag.path  = 32'(in.path);
@@ -1411,7 +1411,7 @@ module tb_atr_ctx #(
   int unsigned wb_starts = 0;
 
   always @(posedge clk) begin
-    if (rst_n && init_done && u_dut.wb_hold && !u_dut.wb_held_q) wb_starts++;
+    if (rst_n && init_done && u_dut.wb_hold && !u_dut.u_publish.held_q) wb_starts++;
   end
 
   initial begin

@@ -1004,12 +1004,12 @@ module tb_atr_ctx_standin #(
       check(seen_counts[i] == expected_counts[i], $sformatf(
             "counter %0d: %0d, model %0d", i, seen_counts[i], expected_counts[i]));
     end
-    check(u_dut.u_ccu.mismatches == 0, "rate-path operands match the rows left by older ops");
-    check(u_dut.u_ccu.checks > 1000, "rate-path operand checks made");
+    check(u_dut.u_band.u_ccu.mismatches == 0, "rate-path operands match the rows left by older ops");
+    check(u_dut.u_band.u_ccu.checks > 1000, "rate-path operand checks made");
     $display(
         "events accepted %0d, epochs %0d, replays %0d, rate-path stalls %0d, operand checks %0d",
         seen_counts[CntEvents], seen_counts[CntEpochs], seen_counts[CntReplays],
-        u_dut.u_ccu.stalls, u_dut.u_ccu.checks);
+        u_dut.u_band.u_ccu.stalls, u_dut.u_band.u_ccu.checks);
     report();
   end
 

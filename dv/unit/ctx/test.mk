@@ -1,7 +1,8 @@
 CTX_RTL := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/event/atr_ctx_pkg.sv rtl/grant/atr_sched_pkg.sv \
            rtl/host/atr_spill_pkg.sv rtl/event/atr_ctx_wb.sv rtl/event/atr_ctx_read.sv rtl/event/atr_ctx_band.sv \
            rtl/event/atr_ctx_ingress.sv rtl/event/atr_ctx_issue.sv rtl/event/atr_ctx_track.sv \
-           rtl/event/atr_sanitize.sv rtl/event/atr_ctx_modify.sv rtl/event/atr_ctx_timer.sv rtl/event/atr_ctx_publish.sv rtl/event/atr_ctx_spill.sv \
+           rtl/event/atr_sanitize.sv rtl/path/atr_path_health.sv rtl/path/atr_path_score.sv \
+           rtl/event/atr_ctx_modify.sv rtl/event/atr_ctx_timer.sv rtl/event/atr_ctx_publish.sv rtl/event/atr_ctx_spill.sv \
            rtl/event/atr_ctx.sv
 CTX_CCU := rtl/event/atr_rtt.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv \
            formal/atr_ccu_sva.sv formal/atr_ccu_bind.sv formal/atr_ctx_sva.sv formal/atr_ctx_bind.sv
