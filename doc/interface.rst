@@ -1169,6 +1169,69 @@ A timed-out path, in one op ordered with the flow's events:
 A late ACK after a timeout never moves C past G: its ``pos`` is at or below
 the new C, or it is rejected by the bytes check.
 
+Path unit
+~~~~~~~~~
+
+The path unit (``atr_path``, ``PathEn``) sits between the event lane and the
+grant lane and has one half in each. The event-lane half decides the health of
+a path in modify A, for the timer op of the path and for every accepted ACK or
+probe reply on it, and derives the path scores at publish. The grant-lane half
+keeps one path-choice row per slot and picks the path of every data grant and
+probe grant in the decision stages. The two halves share no signal. They meet
+only in the published tables, which the event lane writes at publish and the
+grant lane reads in its decision:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table field
+     - Written by the event-lane half
+     - Used by the grant-lane half
+   * - PARAM_FLOW ``eligible``
+     - cleared for a path at its failure, set again at its recovery
+     - open test of the data path (with the window)
+   * - PARAM_FLOW ``score``
+     - scores from the final path rates
+     - effective weights of the round robin
+   * - PARAM_PATH ``entropy``
+     - new value at a failure
+     - entropy of the data or probe grant
+   * - PARAM_PATH ``probing``, ``probe_seq``
+     - a probe request sets ``probing`` and increments ``probe_seq``
+     - pending probe test against the value last sent
+
+The unit is three modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Lane and stage
+     - Takes
+     - Gives
+   * - ``atr_path_health``
+     - event lane, modify A
+     - the op's kind, path and ``t32``, whether its timer check found a probe
+       due, and the flow row, path row and verdict of the common modify logic
+     - those rows and verdict with the health, eligible bit, timeout count,
+       ``probe_seq``, ``progress`` and entropy of the path, and the failed,
+       recovered and probe flags
+   * - ``atr_path_score``
+     - event lane, publish
+     - the eligible set and path rates of the final flow row
+     - the eight scores of PARAM_FLOW
+   * - ``atr_path_choose``
+     - grant lane, S1 to S5
+     - the slot (S1), PARAM_FLOW weights and scores and PARAM_PATH probe
+       fields (S2), the open set (S3), the row update of the final decision
+       (S4: data grant, probe grant, create or install with its restored row)
+     - the one-hot data path and the probe path (S3), the row as read for an
+       evict record (S4)
+
+A build without the unit has none of these modules. Every flow then has one
+path, whose health stays active, the scores are 0, no probe is requested, and
+every grant uses path 0.
+
 Path health (path unit)
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -17,10 +17,11 @@ ports and registers is specified in `doc/interface.rst`.
  s_fb ---> atr_ctx (event lane) -- commands --> atr_db (doorbell path) <--- atr_spill <--- s_db
            ingress -> atr_spill -> issue, sanitize,  |  DOORBELL_COUNT        (lookup)
            read/modify/write, atr_rtt,               v
-           atr_ccu (rate path), health  +---- atr_sched (grant lane) -----> m_gnt
-               ^   |  PARAM_FLOW        |  DRR, PACE, gating, virtual time,
-     timer ops |   |  PARAM_PATH -----> |  path choice, probes, run state,
-               |   |  <----- GRANTED -- |  attention bitmap
+           atr_ccu (rate path)          +---- atr_sched (grant lane) -----> m_gnt
+          [atr_path: health, scores]    |  DRR, PACE, gating, virtual time,
+               ^   |  PARAM_FLOW        |  [atr_path: path choice, probes],
+     timer ops |   |  PARAM_PATH -----> |  run state, attention bitmap
+               |   |  <----- GRANTED -- |
            atr_rto |  --- attention --> |       pop ^       | insert
   (flow timers) <--|------------ arm -- |       atr_wheel (calendar)
                    |                    +-----------------------------------+
@@ -29,6 +30,9 @@ ports and registers is specified in `doc/interface.rst`.
                                                                           ^
    atr_spill: ID states, fetch entries, parked events, write-backs -------+ records
    atr_spill_merge: evicts and installs between atr_spill and the three lanes
+   [atr_path] (path unit): health, quarantine, probe requests and new entropy in modify A
+   and scores at publish of the event lane, path choice and probe picks in the grant lane's
+   decision, the two halves joined only by PARAM_FLOW and PARAM_PATH
 ```
 
 ## Features
@@ -111,20 +115,28 @@ for example `make top_pacing_800g`, and a single mutant by its row, for example
 `make mutants` applies each fault of `dv/mutants/table.tsv` to a copy of the
 tree and runs the test named in its row, once that test has passed on the
 unchanged tree. The faults are deliberate test bugs and never a switch in the
-design. The table holds 43 faults, 22 of them in control logic: 30 from the
+design. The table holds 47 faults, 24 of them in control logic: 30 from the
 core units, six from the event ring, host master and telemetry, two from the
-flow timers, one from the path choice and four from the spill unit. M051 and
+flow timers, one from the scheduler's use of the chosen path, four from the
+spill unit and four from the path unit (M053 to M056, two in control). M051 and
 M052 in the host master are killed by `evt_small`. Rows M004
 and M007 drew a fault that left the line unchanged, M016 drew an assertion
 line, M039 and M042 drew a stuck-at fault equal to the constant already
 assigned, and M047 drew a fault that does not compile, so these six are kept
 as no fault and are not run. The draw now skips such stuck-at faults. M033 is
-waived, with its reason in the row. A later unit adds its rows with `scripts/mutants.py
+waived, with its reason in the row. M053 (the path-choice row written at every
+retire) survived `sched_path8_paths` and is waived as reasoned equivalent, with
+the reasoning in its row and no eqy proof, so two rows are waived. M054 first
+named `sched_path8_paths`, which sends no probe grant, and survived it. Its row
+names `sched_path8_probe`, which kills it. A later unit adds its rows with `scripts/mutants.py
 draw`, which takes a `--unit` and `--glob` pair for each unit and draws over all
 of them with one shuf. A row whose line has moved within its file is found by its
 text. When a file is split, a row whose line leaves it moves to the same line in
 the new file, with its text as renamed there: M019 and M022 moved this way from
 `atr_ctx.sv` to `atr_ctx_read.sv`, and M014 from `atr_ccu.sv` to `atr_ccu_gap.sv`.
+When the path unit was taken out of the event lane and the scheduler, the rows
+whose lines moved within their files (M012, M013, M016, M021, M031, M032, M036
+and M045) were set to the new line of the same text.
 
 CI runs the test command with `make -j` on every core. Tests that differ only
 in plusargs share one build (the top-level suite, the scheduler with the wheel,
@@ -167,7 +179,7 @@ the target says otherwise.
 | the same, 1,024 flows, 1 path | within `TimerBound`, 5,632 cycles | check 4,486, timeout 4,506 cycles | `rto_paths1` |
 | timer check and timeout after the deadline, 4,096 flows due together, 8 paths, a create waiting from every 150 cycles (unit) | within 82,172 cycles (`TimerBound` plus 7 cycles per create) | check 77,624, timeout 77,665 cycles; feedback kept 49.4% of slots meanwhile | `rto_paths8` |
 | the same, 1,024 flows, 1 path | within `TimerBound`, 5,632 cycles | check 4,485, timeout 4,505 cycles | `rto_paths1` |
-| failed path (use case 4): timeouts to quarantine, data on the path while down, probe to active (default build) | failed at the third timeout, none, returns on a successful probe | third timeout, 0 data grants, 2,201 cycles after the answered probe | `top_paths_fail` |
+| failed path (use case 4): timeouts to quarantine, data on the path while down, probe to active (default build) | failed at the third timeout, none, returns on a successful probe | third timeout, 0 data grants, 2,128 cycles after the answered probe | `top_paths_fail` |
 | all eight paths failed (default build) | probe grants only, no hang, data resumes on the healed path | 47 probe grants and 0 data grants in 47,104 cycles; healed path active 7,309 cycles after healing | `top_paths_all_fail` |
 | timeout after its deadline, 4,096 flows due together under a probe reply every cycle (default build) | within `TimerBound`, 78,336 cycles | at most 8,499 cycles, all 4,096 checks in time | `top_timer_load` |
 | first probe after a path fails, `rto_ns` 50 us, `probe_ns` 10 us and 80 us (default build) | one probe interval plus `TimerSlack` | 10.7 us and 85.3 us | `top_first_probe_short`, `top_first_probe_long` |
@@ -195,7 +207,7 @@ the target says otherwise.
 | modify of a flow among misses, command to verdict at the spill unit | within 32,496 cycles | 1,456 cycles over 1,117 modifies (seed 3) | `spill_random` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
-| worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
+| worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
 | worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | -424.7 ps (427,851 cells), missed in rate-path stage 7 before the sum was split; not run since | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
 | worst setup slack at the slow corner, calendar wheel at 4,096 flows, hierarchy kept | 0 or more at 2.60 ns | -2,735.1 ps, missed (102,523 cells, 6,713 flops, 624 macros) | `make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYNTH_HIERARCHICAL=1` |
@@ -364,6 +376,11 @@ failures.
   allows either outcome until the first rejected beat of the flow.
 - `rtl/host/atr_spill.sv` holds more than 600 lines of logic and has not been
   split along its stages.
+- The deadline of a failed or probing path (the probe interval in place of
+  the RTO) is still found by the event lane's timer function `path_timer` in
+  `atr_ctx_pkg`, which takes `PathEn` as an input, and not inside the path
+  unit. With `PathEn` 0 its quarantine term is constant, so the minimal build
+  keeps no logic of it.
 - The fetch-back bound is measured (`spill_fetch_back_many`) with 1,024 flows
   recorded at one moment and no miss or command competing for the spill
   sequencer, as the bound assumes. Under misses the bound does not hold as
