@@ -10,14 +10,17 @@ PACE and GRANTED, pushing the grant and reinserting the flow into the wheel.
 Nothing in the pipeline stalls. The lane holds by not issuing, and every op
 that issues has room reserved in the queues behind it.
 
-The unit is split into eight modules:
+The unit is split into eight modules, and the path unit adds a ninth:
 
 * ``atr_sched`` holds the command register, the op registers of the pipeline,
   the init sweep and the table reads, and wires the others;
 * ``atr_sched_issue`` chooses the op of S0, keeps the pop queue and the pop
   turn, and holds class choice (``atr_sched_drr`` inside);
-* ``atr_sched_decide`` holds the data of stages S1 to S4, makes the decision
-  and, with the path unit, keeps the path-choice table;
+* ``atr_sched_decide`` holds the data of stages S1 to S4 and makes the
+  decision;
+* ``atr_path_choose`` (path unit only, inside ``atr_sched_decide``) keeps the
+  path-choice table, raises the credits, picks the data path and the probe
+  path, and writes the row at retire;
 * ``atr_sched_retire`` retires the op of S5, keeps the touch and the kept
   reschedules' retry wait, and holds the insertion, grant and completion
   queues;
@@ -380,7 +383,7 @@ next op on it issues after the previous one has retired.
 Path-choice table
 -----------------
 
-With the path unit the scheduler keeps one row per slot in an ``atr_sram_1r1w``
+With the path unit, ``atr_path_choose`` keeps one row per slot in an ``atr_sram_1r1w``
 (4,096 x 112 bits with eight paths). It is read in S1 with PARAM and written at
 retire by data grants (new credits), probe grants (the sent ``probe_seq``) and
 creates (all 0). A slot is in the pipeline at most once, and the next op of a
