@@ -237,7 +237,7 @@ module atr_tel
     logic                 read_marked;
     logic [         31:0] count_rdata;
     logic [         31:0] count;
-    logic [         31:0] count_next;
+    logic [         31:0] bin_next;
     logic [         31:0] copy_rdata;
     logic                 sel_marked;
 
@@ -263,7 +263,7 @@ module atr_tel
 
     // write stage, saturating
     assign count = write_marked_q ? count_rdata : '0;
-    assign count_next = (count == '1) ? count : count + 32'd1;
+    assign bin_next = (count == '1) ? count : count + 32'd1;
 
     // marks, a clear winning over the write of its cycle
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -288,7 +288,7 @@ module atr_tel
         .rdata_o(count_rdata),
         .we_i   (write_inc_q),
         .waddr_i(write_cell_q),
-        .wdata_i(count_next)
+        .wdata_i(bin_next)
     );
 
     // register copy
@@ -304,7 +304,7 @@ module atr_tel
         .rdata_o(copy_rdata),
         .we_i   (write_inc_q),
         .waddr_i(write_cell_q),
-        .wdata_i(count_next)
+        .wdata_i(bin_next)
     );
 
     assign sel_marked = marked_q[sel_cell];
