@@ -163,7 +163,9 @@ module tb_atr_spill;
   bit fb_moved = 1'b0;
   bit db_moved = 1'b0;
   fb_desc_t fb_taken[$];
-  atr_ring_model ring;  // trace records, in test wb_ring only
+  atr_ring_model ring;  // trace records, in tests wb_ring and tel_parked only
+  int unsigned trace_every = 0;  // candidates for trace records: every Nth accepted event, 0 all
+  longint unsigned trace_count = 0;  // accepted events, in beat order
   longint unsigned fb_taken_cycle[$];
 
   always @(negedge clk) begin
@@ -205,7 +207,10 @@ module tb_atr_spill;
     end
     r = spill.feedback(d, bus.time_ns);
     if (r.ambiguous) check(1'b0, $sformatf("event of flow %0d too close to its create", d.flow));
-    if (r.accepted && ring != null) trace_candidate(d);
+    if (r.accepted && ring != null) begin
+      trace_count++;
+      if (trace_every == 0 || trace_count % trace_every == 0) trace_candidate(d);
+    end
     fb_taken.push_back(d);
     fb_taken_cycle.push_back(cycle);
     if (fb_taken.size() > 64) begin
@@ -1923,6 +1928,226 @@ module tb_atr_spill;
     compare_counters();
   endtask
 
+  // DOORBELL GENERATIONS OFF CHIP
+  // Flow A (generation 1) is in host memory. A doorbell of generation 2 is held, applied at
+  // the install and rejected for generation, so it grants nothing. Then, with A off chip again
+  // and its read held, a doorbell of the right generation is followed by one of generation 0
+  // whose count is ahead. The right count must be applied after the install and granted in
+  // full, and the other rejected for generation.
+  task automatic test_db_gen();
+    longint unsigned wb_cycle, t0, r_cycle;
+    db_desc_t d;
+    base_setup();
+    create(FlowA, 1);
+    ring_db(FlowA, 4096);
+    wait_granted(FlowA, 4096, 50000);
+    t0 = cycle;
+    create(FlowB, 3);
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+
+    // wrong generation alone
+    d = '{reserved: 8'd0, gen: 8'd2, flow: 16'(FlowA), count: 32'd8192};
+    db_queue.push_back(d);
+    wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
+    wait_quiet(2000);
+    wait_cycles(3000);
+    check(granted_of(FlowA) == 4096, $sformatf("flow A granted %0d after a doorbell of generation 2, expected 4096",
+                                               granted_of(FlowA)));
+    expect_counter(CntDoorbellGen, 1);
+
+    // a held count of the right generation, then an older generation ahead of it
+    ring_db(FlowB, 4096);
+    t0 = cycle;
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+    wait_granted(FlowB, 4096, 50000);
+    wait_quiet(2000);
+    host.hold_reads_until = cycle + 1500;
+    ring_db(FlowA, 8192);
+    d = '{reserved: 8'd0, gen: 8'd0, flow: 16'(FlowA), count: 32'd16384};
+    db_queue.push_back(d);
+    wait_granted(FlowA, 8192, 100000);
+    wait_cycles(20000);
+    $display("db_gen: flow A granted %0d bytes, producer count of generation 1 is 8192", granted_of(FlowA));
+    check(granted_of(FlowA) == 8192, $sformatf("flow A granted %0d, expected 8192 from the doorbell of generation 1",
+                                               granted_of(FlowA)));
+    expect_counter(CntDoorbellGen, 2);
+    compare_counters();
+  endtask
+
+  // CREATE ON A PROFILE MADE INVALID
+  // In each trial flow A of a slot is off chip with a miss waiting on its held read, so a create
+  // of a third ID of the slot, naming profile 1, waits for that fetch entry. Profile 1 is
+  // committed invalid at an offset after the create's push, before or after the read returns.
+  // An op uses the active profile as it was when the op issued, so OK and BAD_PROFILE are both
+  // allowed, but a refused create changes nothing: its events and doorbells are rejected as for
+  // an absent ID and a create of it with a valid profile completes with OK. An accepted create
+  // leaves a flow that is granted its doorbell.
+  localparam int unsigned CreateOffsets[14] = '{0, 1, 2, 4, 8, 16, 32, 64, 200, 600, 1200, 1450,
+                                               1600, 4000};
+
+  task automatic test_create_invalid();
+    profile_t good, bad;
+    int unsigned refused, accepted, slot, a, b, x;
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit [31:0] args[3];
+    cmd_t c;
+    cmd_result_t r;
+    longint unsigned start, wb_cycle, push_cycle;
+    base_setup();
+    good = make_profile(Rate800G, Rate800G, 12);
+    bad = good;
+    bad.valid = 1'b0;
+    refused = 0;
+    accepted = 0;
+    foreach (CreateOffsets[i]) begin
+      slot = 21 + 16 * i;
+      a = slot;
+      b = slot + 4096;
+      x = slot + 8192;
+      load_profile(1, good);
+      create(a, 1);
+      start = cycle;
+      create(b, 3);
+      wait_write_back(a, start, 20000, wb_cycle);
+      wait_quiet(2000);
+      load_profile(1, bad, 1'b0);
+
+      // a miss on A holds slot's fetch entry while the create of X waits for it
+      host.hold_reads_until = cycle + 1500;
+      fb_queue.push_back(make_cnp(a));
+      wait_quiet(2000);
+      c = make_cmd(CmdCreate, x, 1, 1);
+      args = '{{1'b0, c.class_id, c.profile, c.gen, c.flow}, {c.entropy, c.tag, 4'b0, c.npaths},
+               c.weight};
+      for (int w = 0; w < 3; w++) begin
+        axil.write(RegCmdArg0 + 16'(4 * w), args[w], resp);
+        void'(law.reg_write(RegCmdArg0 + 16'(4 * w), args[w], 4'hF));
+        args_written[w] = args[w];
+      end
+      push_cycle = cycle;
+      axil.write(RegCmdPush, 32'(c.op), resp);
+      check(resp == 2'b00, "create push");
+      wait_cycles(CreateOffsets[i]);
+      axil.write(RegProfileCommit, 32'd1 << 1, resp);
+      check(resp == 2'b00, "commit of the invalid profile");
+
+      // the completion, booked in the model under the profile the engine chose
+      start = cycle;
+      do begin
+        axil.read_value(RegCplData, data);
+      end while (!data[0] && cycle - start < 50000);
+      check(data[0] && data[5:4] == 2'(CmdCreate) && data[31:16] == 16'(x) &&
+            (data[3:1] == 3'(CplOk) || data[3:1] == 3'(CplBadProfile)),
+            $sformatf("offset %0d: completion %h for the create of flow %0d, expected OK or BAD_PROFILE",
+                      CreateOffsets[i], data, x));
+      if (data[3:1] == 3'(CplBadProfile)) begin
+        void'(law.reg_write(RegProfileCommit, 32'd1 << 1, 4'hF));
+        r = spill.command(c, bus.time_ns, bus.time_ns);
+        refused++;
+      end else begin
+        r = spill.command(c, bus.time_ns, bus.time_ns);
+        void'(law.reg_write(RegProfileCommit, 32'd1 << 1, 4'hF));
+        if (r.cpl.status == CplOk) begin
+          flow_gen[x] = 8'd1;
+          spill.created_on_chip(x);
+        end
+        accepted++;
+      end
+      $display("create_invalid: offset %0d, create of flow %0d pushed at %0d, completion %0s read at %0d",
+               CreateOffsets[i], x, push_cycle, (data[3:1] == 3'(CplBadProfile)) ? "BAD_PROFILE" : "OK",
+               cycle);
+
+      // what the completion said must hold
+      load_profile(1, good);
+      if (data[3:1] == 3'(CplBadProfile)) begin
+        fb_queue.push_back(make_cnp(x));
+        fb_queue[$].gen = 8'd1;
+        db_queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(x), count: 32'd4096});
+        wait_quiet(5000);
+        wait_cycles(3000);
+        check(granted_of(x) == 0, $sformatf("offset %0d: refused flow %0d granted %0d bytes",
+                                            CreateOffsets[i], x, granted_of(x)));
+        run_command(make_cmd(CmdCreate, x, 1, 1), 50000);
+      end
+      ring_db(x, 4096);
+      wait_granted(x, 4096, 50000);
+      check(granted_of(x) == 4096, $sformatf("offset %0d: flow %0d granted %0d, expected 4096",
+                                             CreateOffsets[i], x, granted_of(x)));
+      wait_quiet(2000);
+    end
+    $display("create_invalid: %0d creates refused with BAD_PROFILE, %0d accepted", refused, accepted);
+    wait_cycles(2000);
+    compare_counters();
+  endtask
+
+  // TRACE RECORDS AROUND PARKED EVENTS
+  // TEL_SAMPLE is N. Flow A is off chip with its read held, and events of A and of on-chip
+  // flows alternate, so A's events park and are decided after the later ones of the other
+  // flows. Accepted events are counted in the order their beats transfer, so the trace records
+  // must sample exactly every Nth accepted event in beat order. Each record is matched by
+  // content against those events alone.
+  task automatic test_tel_parked();
+    int unsigned others[$], sample, rounds;
+    bit [31:0] traced, dropped, accepted;
+    longint unsigned wb_cycle, t0, accepted_from;
+    if (!$value$plusargs("SAMPLE=%d", sample)) sample = 4;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 24;
+    ring = new();
+    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
+    host.regions.push_back('{base: IndexAddr, size: 64'd32});
+    host.ring_base = RingBase;
+    host.ring_bytes = 64'(32) << RingLog2;
+    host.index_addr = IndexAddr;
+    base_setup();
+    ring_setup();
+    for (int unsigned i = 0; i < 4; i++) begin
+      others.push_back(16 + i);
+      create(16 + i, 1);
+    end
+    create(FlowA, 1);
+    t0 = cycle;
+    create(FlowB, 3);
+    wait_write_back(FlowA, t0, 20000, wb_cycle);
+    wait_quiet(2000);
+    wait_cycles(500);
+
+    // sampling in force well ahead of the first event
+    read_counter(CntEvents, accepted);
+    accepted_from = 64'(accepted);
+    axil.write_ok(RegTelSample, sample);
+    trace_every = sample;
+    trace_count = 0;
+    wait_cycles(200);
+
+    // A's read held while its events park behind its miss
+    host.hold_reads_until = cycle + 3000;
+    for (int unsigned k = 0; k < rounds; k++) begin
+      fb_queue.push_back(make_cnp((k % 3 == 0) ? FlowA : others[k % others.size()]));
+      fb_queue[$].pos = 32'(1000 + k);
+    end
+    wait_quiet(20000);
+    expect_spill_idle(20000);
+    wait_cycles(2000);
+    consume_ring();
+
+    read_counter(CntEvents, accepted);
+    read_counter(CntTraceDropped, dropped);
+    traced = 32'(ring.traces);
+    $display("tel_parked: %0d events offered, %0d accepted since TEL_SAMPLE %0d, %0d trace records read, %0d dropped",
+             rounds, 64'(accepted) - accepted_from, sample, traced, dropped);
+    check(ring.mismatches == 0, $sformatf("%0d trace records sample no Nth accepted event in beat order",
+                                          ring.mismatches));
+    check(64'(traced) + 64'(dropped) == trace_count / sample,
+          $sformatf("%0d trace records and %0d dropped, expected %0d", traced, dropped,
+                    trace_count / sample));
+    check(64'(accepted) - accepted_from == trace_count,
+          $sformatf("COUNTER[16] rose by %0d, the model accepted %0d", 64'(accepted) - accepted_from,
+                    trace_count));
+    trace_every = 0;
+    compare_counters();
+  endtask
+
   // WATCHDOG
   initial begin
     longint unsigned limit;
@@ -1981,6 +2206,9 @@ module tb_atr_spill;
       "residency": test_residency();
       "fetch_back_many": test_fetch_back_many();
       "wb_ring": test_wb_ring();
+      "db_gen": test_db_gen();
+      "create_invalid": test_create_invalid();
+      "tel_parked": test_tel_parked();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

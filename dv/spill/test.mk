@@ -60,3 +60,21 @@ spill_wb_ring_plain_TIMEOUT := 900
 SPILL_MODES := aw_after_w w_first fast slow reorder
 SPILL_MODE_TESTS := spill_s3 spill_backpressure spill_mix
 $(foreach m,$(SPILL_MODES),$(foreach t,$(SPILL_MODE_TESTS),$(eval $(call RERUN_TEST,spill_default,$(t),$(t)_$(m)))$(eval $(t)_$(m)_PLUSARGS += +HOST=$(m))))
+
+# Doorbells of a wrong and of an older generation held for a flow in host memory, a create on
+# a profile made invalid while the create waits for its slot, and trace records sampled while
+# events of a missing flow are parked.
+SPILL_NEW_TESTS := spill_db_gen spill_create_invalid spill_tel_parked
+TESTS += $(SPILL_NEW_TESTS)
+$(foreach t,$(SPILL_NEW_TESTS),$(eval $(t)_IMAGE := spill_default))
+spill_db_gen_PLUSARGS := +TEST=db_gen
+spill_create_invalid_PLUSARGS := +TEST=create_invalid
+spill_tel_parked_PLUSARGS := +TEST=tel_parked
+
+# SEEDS 2 AND 3
+# Every spill test of the engine except spill_traffic runs again with seeds 2 and 3 as
+# <test>_seed2 and <test>_seed3, on the same image and with the same limits.
+SPILL_SEED_TESTS := $(filter-out spill_traffic,$(SPILL_TESTS)) spill_mix spill_wb_ring \
+                    spill_wb_ring_plain \
+                    $(foreach m,$(SPILL_MODES),$(foreach t,$(SPILL_MODE_TESTS),$(t)_$(m)))
+$(foreach s,2 3,$(foreach t,$(SPILL_SEED_TESTS),$(eval $(call RERUN_TEST,spill_default,$(t),$(t)_seed$(s)))$(eval $(t)_seed$(s)_SEED := $(s))))
