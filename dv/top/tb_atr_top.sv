@@ -2840,6 +2840,7 @@ module tb_atr_top;
       "attn_latency": test_attn_latency();
       "gap_fall": test_gap_fall();
       "probe_offsets": test_probe_offsets();
+      "grant_bound": test_grant_bound();
       "timer_load": test_timer_load();
       "first_probe": test_first_probe();
       default: check(1'b0, $sformatf("unknown test %s", test));

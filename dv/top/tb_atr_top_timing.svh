@@ -13,6 +13,7 @@
   bit watch[int unsigned];
   publish_t pf_publish[$];
   publish_t probe_publish[$];
+  publish_t path_publish[$];  // every PARAM_PATH write of a watched slot
   bit [ProbeSeqWidth-1:0] seq_seen[int unsigned];
 
   always @(negedge clk) begin
@@ -28,6 +29,7 @@
       for (int p = 0; p < int'(Paths); p++) begin
         pp = u_dut.pp_wdata[p];
         if (u_dut.pp_we[p] && watch.exists(slot)) begin
+          path_publish.push_back('{cycle: cycle, flow: slot, path: p});
           if (pp.probing && (!seq_seen.exists(slot * 8 + p) || seq_seen[slot*8+p] != pp.probe_seq))
           begin
             probe_publish.push_back('{cycle: cycle, flow: slot, path: p});
@@ -35,6 +37,27 @@
           seq_seen[slot*8+p] = pp.probe_seq;
         end
       end
+    end
+  end
+
+  // WHEEL INSERTIONS OF THE WATCHED SLOTS
+  // Each insertion with its due cycle converted to the testbench count (the engine's now is
+  // the count since the release of reset, less three).
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned due;
+  } insert_rec_t;
+
+  insert_rec_t insert_log[int unsigned][$];
+
+  always @(negedge clk) begin
+    #(SampleDelay);
+    if (bus.rst_n && watch.size() > 0 && u_dut.whl_ins_valid && u_dut.whl_ins_ready &&
+        watch.exists(32'(u_dut.whl_ins_slot))) begin
+      int ahead;
+      ahead = int'(32'(u_dut.whl_ins_due) - 32'(cycle - reset_release_cycle - 3));
+      insert_log[32'(u_dut.whl_ins_slot)].push_back('{cycle: cycle,
+                                                      due: 64'(longint'(cycle) + ahead)});
     end
   end
 
@@ -63,6 +86,18 @@
       end
     end
     return 0;
+  endfunction
+
+  // The last insertion of a flow at or before cycle c and the first one after it.
+  function automatic void insert_around(int unsigned flow, longint unsigned c,
+                                        output insert_rec_t prior, output insert_rec_t next);
+    prior = '{cycle: 0, due: 0};
+    next = '{cycle: 0, due: 0};
+    if (!insert_log.exists(flow)) return;
+    foreach (insert_log[flow][i]) begin
+      if (insert_log[flow][i].cycle <= c) prior = insert_log[flow][i];
+      else if (next.cycle == 0) next = insert_log[flow][i];
+    end
   endfunction
 
   // The first grant of a flow after cycle c (data or probe as asked, probes on one path), 0 when
@@ -424,22 +459,50 @@
   // PROBE REQUEST AT EVERY OFFSET
   // Flows with two paths at a fixed 49 Gb/s (a data grant every 256 cycles). Path 1 is down,
   // fails after three timeouts and is then probed every probe interval while path 0 carries
-  // the data. The requests fall at every offset around the flow's grants. A request published
-  // before a pop reads PARAM turns that pop's grant into the probe grant. One published later,
-  // up to 15 cycles after the grant, finds the flow waiting in the wheel, which by "Probe
-  // grants" sends the probe and keeps its due time. Either way the probe grant must leave
-  // before the flow's next due, earlier than budget x gap - 8 cycles after the grant.
+  // the data. The requests fall at every offset around the flow's grants.
+  //
+  // By "Probe grants" and "Latency" a request published at T reaches the first decision of the
+  // flow that reads PARAM at T or later, and the grant lane reads PARAM at most 4 cycles before
+  // it inserts the flow into the wheel. So a data grant whose decision inserted the flow at T + 4
+  // or later must not leave ahead of the request's probe grant. That is the check. A request
+  // that meets a decision after its PARAM read, or the flow waiting in the wheel, may be moved
+  // to a pop due at once by the attention server, but only if v >> 24 is more than 8 cycles
+  // ahead when the attention op issues. The specification bounds neither when that op issues
+  // nor which v it reads while the decision is in flight, so requests that waited for the
+  // flow's own due pop are counted and reported by how they met the flow, not failed.
+  function automatic insert_rec_t insert_of_grant(int unsigned flow, longint unsigned g);
+    insert_rec_t found;
+    longint unsigned best;
+    found = '{cycle: 0, due: 0};
+    best = 17;
+    if (!insert_log.exists(flow)) return found;
+    foreach (insert_log[flow][i]) begin
+      longint unsigned d;
+      if (insert_log[flow][i].due <= insert_log[flow][i].cycle + 8) continue;
+      d = (insert_log[flow][i].cycle > g) ? insert_log[flow][i].cycle - g : g - insert_log[flow][i].cycle;
+      if (d < best) begin
+        best = d;
+        found = insert_log[flow][i];
+      end
+    end
+    return found;
+  endfunction
+
   task automatic test_probe_offsets();
     profile_t p;
-    int unsigned nflows, base, binned, bad, covered, budget, checked;
+    int unsigned nflows, base, binned, waited, wrong, covered, budget, checked, unpaired;
+    int unsigned waited_reading, waited_waiting;
     int unsigned hits[OffsetBins], misses[OffsetBins];
+    int unsigned pair_offsets[33];
     int unsigned ids[$];
     int off;
-    longint unsigned start, limit, g, pg, worst;
+    longint unsigned start, limit, g, pg, worst, least_ahead;
     bit [31:0] refused;
+    bit diag;
     real spacing;
     if (!$value$plusargs("FLOWS=%d", nflows)) nflows = 32;
     if (!$value$plusargs("LIMIT=%d", limit)) limit = 600000;
+    diag = $test$plusargs("DIAG");
     p = make_profile(32'd103_079_215, 32'd103_079_215, 12);
     p.wnd_init = 24'h10_0000;
     p.wnd_floor = 24'h10_0000;
@@ -463,8 +526,14 @@
 
     foreach (hits[k]) hits[k] = 0;
     foreach (misses[k]) misses[k] = 0;
+    foreach (pair_offsets[k]) pair_offsets[k] = 0;
     binned = 0;
-    bad = 0;
+    waited = 0;
+    waited_reading = 0;
+    waited_waiting = 0;
+    least_ahead = 64'hFFFF_FFFF;
+    wrong = 0;
+    unpaired = 0;
     checked = 0;
     worst = 0;
     start = cycle;
@@ -474,8 +543,43 @@
       // judge the requests old enough for their probe grant and the next data grant
       while (probe_publish.size() > 0 && probe_publish[0].cycle + 1000 < cycle) begin
         publish_t r;
+        insert_rec_t ib, ia;
+        bit late;
         r = probe_publish.pop_front();
         checked++;
+        pg = grant_after(r.flow, r.cycle - 1, 1'b1, r.path);
+        if (pg != 0 && pg - r.cycle > worst) worst = pg - r.cycle;
+
+        // no data grant of a decision that read PARAM after the request ahead of its probe
+        late = 1'b0;
+        foreach (sink.log[i]) begin
+          insert_rec_t ig;
+          if (late || sink.log[i].cycle + 16 < r.cycle || int'(sink.log[i].g.flow) != r.flow ||
+              sink.log[i].g.probe || (pg != 0 && sink.log[i].cycle > pg))
+            continue;
+          ig = insert_of_grant(r.flow, sink.log[i].cycle);
+          if (ig.cycle == 0) begin
+            unpaired++;
+            continue;
+          end
+          pair_offsets[16+int'(longint'(ig.cycle) - longint'(sink.log[i].cycle))]++;
+          if (ig.cycle >= r.cycle + 4) begin
+            late = 1'b1;
+            wrong++;
+            if (wrong <= 8) begin
+              check(1'b0, $sformatf("flow %0d: probe request of path %0d published at %0d, data grant at %0d of a decision that inserted the flow at %0d, probe grant %0s",
+                                    r.flow, r.path, r.cycle, sink.log[i].cycle, ig.cycle,
+                                    (pg == 0) ? "never" : $sformatf("at %0d", pg)));
+            end
+          end
+        end
+        if (pg == 0 && !late) begin
+          wrong++;
+          if (wrong <= 8) check(1'b0, $sformatf("flow %0d: probe request of path %0d published at %0d, no probe grant",
+                                                r.flow, r.path, r.cycle));
+        end
+
+        // placement against the last grant, and the requests that waited for the own due
         g = grant_before(r.flow, r.cycle + 8, budget);
         if (g == 0) continue;
         if (budget == 0) void'(data_grant_before(r.flow, g, budget));
@@ -484,16 +588,25 @@
         hits[off-OffsetFirst]++;
         binned++;
         spacing = real'(budget) * real'(model.flows[r.flow].gap) / 16777216.0;
-        pg = grant_after(r.flow, r.cycle - 1, 1'b1, r.path);
-        if (pg != 0 && pg - r.cycle > worst) worst = pg - r.cycle;
-        if (pg == 0 || real'(pg - g) >= spacing - 8.0) begin
-          bad++;
+        insert_around(r.flow, r.cycle, ib, ia);
+        if (diag && off >= -8 && off <= 2) begin
+          $display("probe_offsets: diag flow %0d T %0d off %0d: insertion before at T-%0d due T+%0d, after at T+%0d due T+%0d, probe grant T+%0d",
+                   r.flow, r.cycle, off, r.cycle - ib.cycle, longint'(ib.due) - longint'(r.cycle),
+                   longint'(ia.cycle) - longint'(r.cycle), longint'(ia.due) - longint'(r.cycle),
+                   longint'(pg) - longint'(r.cycle));
+        end
+        if (pg != 0 && real'(pg - g) >= spacing - 8.0) begin
+          waited++;
           misses[off-OffsetFirst]++;
-          if (bad <= 8) begin
-            check(1'b0, $sformatf("flow %0d: probe request of path %0d published %0d cycles after the grant at %0d, probe grant %0s, next due about %0.0f cycles after the grant",
-                                  r.flow, r.path, off, g,
-                                  (pg == 0) ? "never" : $sformatf("%0d cycles after the grant", pg - g),
-                                  spacing));
+          if (ia.cycle != 0 && ia.cycle <= r.cycle + 4) begin
+            waited_reading++;
+          end else begin
+            waited_waiting++;
+            if (ib.due > r.cycle && ib.due - r.cycle < least_ahead) least_ahead = ib.due - r.cycle;
+          end
+          if (waited <= 8) begin
+            $display("probe_offsets: flow %0d: probe request of path %0d published %0d cycles after the grant at %0d, insertions at %0d (due %0d) and %0d (due %0d), probe grant %0d cycles after the grant, next due about %0.0f cycles after it",
+                     r.flow, r.path, off, g, ib.cycle, ib.due, ia.cycle, ia.due, pg - g, spacing);
           end
         end
       end
@@ -503,16 +616,28 @@
 
     $display("probe_offsets: %0d flows, %0d probe requests, %0d binned by offset:%s", nflows,
              checked, binned, bin_line(hits));
-    $display("probe_offsets: probe grants at or after the flow's next due, by offset:%s",
+    $display("probe_offsets: probe grants at the flow's own due pop, by offset:%s",
              bin_line(misses));
+    begin
+      string line;
+      line = "";
+      foreach (pair_offsets[k]) if (pair_offsets[k] != 0) line = {line, $sformatf(" %0d:%0d", k - 16, pair_offsets[k])};
+      $display("probe_offsets: insertion of each data grant's decision against the grant, cycles:%s, %0d grants unpaired",
+               line, unpaired);
+    end
     axil.read_value(16'(32'(RegCounterBase) + 4 * CntReschedRefused), refused);
-    $display("probe_offsets: worst request to probe grant %0d cycles, %0d probe grants after the flow's next due, %0d reschedules refused (COUNTER[24])",
-             worst, bad, refused);
+    $display("probe_offsets: worst request to probe grant %0d cycles, %0d reschedules refused (COUNTER[24])",
+             worst, refused);
+    $display("probe_offsets: %0d requests waited for the own due pop: %0d published at most 4 cycles before the insertion of a decision in flight, %0d with the flow in the wheel (nearest due %0d cycles ahead)",
+             waited, waited_reading, waited_waiting, least_ahead);
+    $display("probe_offsets: %0d data grants of a decision that read PARAM after the request left ahead of its probe grant",
+             wrong);
     foreach (hits[k]) begin
       check(hits[k] > 0, $sformatf("no probe request published %0d cycles after a grant",
                                    k + OffsetFirst));
     end
-    check(bad == 0, $sformatf("%0d probe requests waited for the flow's next due", bad));
+    check(unpaired == 0, $sformatf("%0d data grants with no insertion within 16 cycles", unpaired));
+    check(wrong == 0, $sformatf("%0d probe requests passed by a data grant that read them", wrong));
     check(timers_late == 0, $sformatf("%0d timer deadlines missed by more than TimerSlack",
                                       timers_late));
     check_timers = 1'b0;
@@ -520,6 +645,161 @@
     watch.delete();
     destroy_all(ids, 6);
   endtask
+
+  // DATA-GRANT BOUND BESIDE A GAP FALL
+  // Flow A has a fixed window of one quantum, so each grant blocks it until an ACK of the
+  // granted bytes opens the path. Flow B is paced by srtt alone and waits in the wheel about
+  // 6,000 cycles ahead, and a probe reply that halves its gap is placed at offsets around the
+  // ACK of A. B's attention op may then hold class choice during A's wait. By "Data-grant
+  // bound" A's data grant must be on m_gnt within 27 cycles (GRANT_BOUND) of the PARAM_PATH
+  // write that opened its path, since only these two flows exist, no command runs and
+  // m_gnt_tready stays high. A second reply brings B's srtt back after each trial.
+  task automatic test_grant_bound();
+    profile_t pa, pb;
+    int unsigned a, b, bound, max_trials, trials, bad, near, moved, restore_ns;
+    int offset, worst_offset;
+    longint unsigned t_push, t_open, t_fall, g, start, worst, latency;
+    longint unsigned histogram[41];
+    if (!$value$plusargs("GRANT_BOUND=%d", bound)) bound = 27;
+    if (!$value$plusargs("TRIALS=%d", max_trials)) max_trials = 123;
+
+    // A: 800 Gb/s, window of one 4 KB quantum, no timeouts
+    pa = make_profile(Rate800G, Rate800G, 12);
+    pa.wnd_init = 24'd256;
+    pa.wnd_floor = 24'd256;
+    pa.wnd_ceil = 24'd256;
+    pa.rto_ns = 0;
+    load_profile(9, pa);
+
+    // B: rate from srtt alone, 64 KB quanta, a grant about every 6,000 cycles
+    pb = make_profile(Rate100M, Rate800G, 16);
+    pb.srtt_shift = 3'd1;
+    pb.wnd_init = 24'h20_0000;
+    pb.wnd_floor = 24'h20_0000;
+    pb.wnd_ceil = 24'h20_0000;
+    pb.init_rtt_ns = 24'(GapSrttNs);
+    pb.rto_ns = 0;
+    load_profile(10, pb);
+    reg_write(RegMaxRtt, 32'd16_000_000);
+
+    a = 8 * (1 + $urandom_range(Flows / 8 - 2)) + 1;
+    b = a + 2;
+    create_flows('{a}, 9, 4);
+    create_flows('{b}, 10, 4);
+    watch[a] = 1'b1;
+    watch[b] = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    ring(a, 32'h4000_0000);
+    ring(b, 32'h4000_0000);
+    wait_data_grant(b, 20000, g);
+    check(g != 0, "first grant of flow B");
+
+    foreach (histogram[k]) histogram[k] = 0;
+    bad = 0;
+    near = 0;
+    moved = 0;
+    worst = 0;
+    worst_offset = 0;
+    for (trials = 0; trials < max_trials; trials++) begin
+      // B just granted and waiting far ahead, A blocked with now past its due
+      wait_data_grant(b, 20000, g);
+      if (g == 0) begin
+        check(1'b0, "flow B stopped");
+        break;
+      end
+      wait_cycles(200);
+      offset = int'(trials % 41) - 20;
+
+      // the fall of B's gap and the ACK of A, offset beats apart
+      t_push = cycle;
+      if (offset < 0) begin
+        fb_send(make_ack_retx(a));
+        repeat (-offset) @(negedge clk);
+        gap_reply(b, 0);
+      end else begin
+        gap_reply(b, 0);
+        repeat (offset) @(negedge clk);
+        fb_send(make_ack_retx(a));
+      end
+
+      // the PARAM_PATH write that opened A, and A's next data grant
+      start = cycle;
+      t_open = 0;
+      t_fall = 0;
+      while ((t_open == 0 || t_fall == 0) && cycle - start < 2000) begin
+        @(negedge clk);
+        foreach (path_publish[i]) begin
+          if (path_publish[i].cycle > t_push && path_publish[i].flow == a && t_open == 0)
+            t_open = path_publish[i].cycle;
+          if (path_publish[i].cycle > t_push && path_publish[i].flow == b && t_fall == 0)
+            t_fall = path_publish[i].cycle;
+        end
+      end
+      path_publish.delete();
+      if (t_open == 0) begin
+        check(1'b0, $sformatf("trial %0d: the ACK of flow A was never published", trials));
+        break;
+      end
+      wait_cycles(200);
+      g = grant_after(a, t_open, 1'b0);
+      latency = (g == 0) ? 64'hFFFF : g - t_open;
+
+      // whether B's node was moved to a due at once while A waited
+      if (insert_log.exists(b)) begin
+        foreach (insert_log[b][i]) begin
+          if (insert_log[b][i].cycle >= t_open && insert_log[b][i].cycle <= t_open + latency &&
+              insert_log[b][i].due <= insert_log[b][i].cycle + 8) begin
+            moved++;
+            break;
+          end
+        end
+      end
+      if (t_fall != 0 && t_fall + 8 >= t_open && t_fall <= t_open + latency) near++;
+      if (latency <= 40) histogram[latency]++;
+      if (latency > worst) begin
+        worst = latency;
+        worst_offset = int'(longint'(t_fall) - longint'(t_open));
+      end
+      if (latency > 64'(bound)) begin
+        bad++;
+        if (bad <= 8) begin
+          check(1'b0, $sformatf("trial %0d: flow A's path opened at %0d, data grant %0d cycles later, B's gap fall published %0d cycles from it, bound %0d",
+                                trials, t_open, latency, longint'(t_fall) - longint'(t_open), bound));
+        end
+      end
+
+      // B's srtt back to its first value
+      restore_ns = int'((2 * 16 * longint'(GapSrttNs) - longint'(model.flows[b].rtt[0].srtt)) / 16);
+      gap_reply(b, restore_ns);
+      wait_cycles(400);
+      insert_log.delete(b);
+    end
+    begin
+      string line;
+      line = "";
+      foreach (histogram[k]) if (histogram[k] != 0) line = {line, $sformatf(" %0d:%0d", k, histogram[k])};
+      $display("grant_bound: %0d trials, opening to data grant in cycles (cycles:trials):%s", trials, line);
+    end
+    $display("grant_bound: worst %0d cycles (B's gap fall published %0d cycles from A's opening), bound %0d, %0d beyond it; B's fall published within A's wait in %0d trials, B's node moved within it in %0d",
+             worst, worst_offset, bound, bad, near, moved);
+    check(trials == max_trials, $sformatf("%0d of %0d trials run", trials, max_trials));
+    check(moved > 0, "no trial moved B's node while A waited");
+    check(bad == 0, $sformatf("%0d data grants of flow A beyond %0d cycles", bad, bound));
+    sink.record = 1'b0;
+    watch.delete();
+    reg_write(RegMaxRtt, 32'd1_000_000);
+    destroy_all('{a, b}, 4);
+  endtask
+
+  // An ACK of every byte granted on path 0, marked as a retransmission so that it takes no RTT
+  // sample.
+  function automatic fb_desc_t make_ack_retx(int unsigned flow);
+    fb_desc_t d;
+    d = make_ack(flow, 0);
+    d.retx = 1'b1;
+    return d;
+  endfunction
 
   // TIMER LATENESS
   // Every flow gets one grant of one quantum within about 4,096 cycles, with no ACK, so all

@@ -122,3 +122,11 @@ top_spill_alias_TIMEOUT := 900
 # An install that finds its slot still scheduled, because the evicted flow's node has not popped.
 top_spill_scheduled_PLUSARGS := +TEST=spill_scheduled +WATCHDOG=1500000
 top_spill_scheduled_TIMEOUT := 900
+
+# DATA-GRANT BOUND
+# A flow whose window opens while another waits in the wheel with a gap fall published around
+# it, at every offset from 20 beats before to 20 after.
+TESTS += top_grant_bound
+top_grant_bound_IMAGE := top_default
+top_grant_bound_PLUSARGS := +TEST=grant_bound +WATCHDOG=2000000
+top_grant_bound_TIMEOUT := 900
