@@ -344,7 +344,7 @@ row is in the README's known issues.
      - high
      - Not made. A fetch entry must hold one count per generation seen, or
        merge only a doorbell of the held count's generation.
-     - none (open)
+     - ``spill_db_gen`` (not yet run)
    * - C-3
      - Flow A becomes healthy while flow B waits 12,600 cycles ahead with a
        gap fall pending. B's attention op holds class choice for 4 cycles
@@ -354,8 +354,8 @@ row is in the README's known issues.
      - The data-grant bound now counts holds of class choice by attention
        ops of other flows, at most two of 4 cycles, so it is 27 cycles with
        them ("Data-grant bound"). The RTL is unchanged.
-     - ``formal-grant_failover`` covers one flow only; no test of the
-       two-flow case
+     - ``formal-grant_failover`` covers one flow only; ``top_grant_bound``
+       takes the two-flow case (not yet run)
    * - C-4
      - Under spill churn of backlogged flows an evict or install of a
        scheduled slot comes every 10 to 20 cycles, and each owner op is

@@ -656,20 +656,38 @@ other rows are from the earlier run and were not repeated.
        build 13 of 117, all with the write 4 to 2 cycles before the grant;
        the next grant comes 376 cycles after it, at the old gap. Every other
        offset passes
+   * - ``top_grant_bound``
+     - review C-3, default build. Flow A has a window of one 4 KB quantum at
+       800 Gb/s, so each grant blocks it until an ACK opens its path. Flow B
+       is paced by an srtt of 8 ms with 64 KB quanta and waits about 6,000
+       cycles in the wheel. In 123 trials a probe reply that halves B's gap
+       is offered from 20 beats before to 20 beats after A's ACK. A's data
+       grant must be on ``m_gnt`` within 27 cycles of the PARAM_PATH write
+       that opened its path ("Data-grant bound", with attention holds of
+       another flow), and at least one trial must see B's node moved while A
+       waits
+     - gap fall of a waiting flow beside a flow that becomes grantable
+     - not yet run
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it
        fails and is then probed every probe interval while path 0 carries the
        data. Each probe request is placed by its PARAM_PATH write against the
-       flow's last grant, from 8 cycles before to 15 after it, and its probe
-       grant must leave before the flow's next due ("Probe grants"). Every
-       offset must be hit
+       flow's last grant, from 8 cycles before to 15 after it, and every
+       offset must be hit. Each data grant is paired with the wheel insertion
+       of its decision (within 16 cycles). A data grant whose decision
+       inserted the flow 4 or more cycles after the request's write read the
+       request ("Latency"), so it must not leave before the probe grant, and
+       every request needs a probe grant. Requests that wait for the flow's
+       own due pop are counted by whether a decision of the flow was in
+       flight (its insertion at most 4 cycles after the write) or the flow
+       was waiting, since the specification does not bound when the
+       attention op issues (README, "Known issues")
      - probe requests in S2 to S4 and after retire
-     - fail (seed 1): 4,416 requests, 315 binned, every offset hit. 19 fail,
-       all written 4 to 2 cycles before a data grant, whose probe grant
-       leaves 250 to 259 cycles after that grant, at the next pop. The bin at
-       -8 also takes requests answered by an attention op 8 cycles after
-       their write
+     - not yet run with this criterion. With seed 1 on the earlier criterion
+       (probe grant more than 8 cycles before the next due), 67 of 2,080
+       requests of 32 flows failed, all written 4 to 2 cycles before a data
+       grant, with no reschedule refused
    * - ``top_timer_load``
      - default build, all 4,096 flows on one path, ``rto_ns`` 250 us, one
        grant of 4 KB each and no ACK, so every timer falls due within about
@@ -1056,8 +1074,14 @@ Spill tests
 Results are from one run of each test with seed 1 on the shared binary of
 ``make image-spill_default``, and ``make spill_selftest``, with the spill
 unit, the event lane's evict, install and replay ops and the top's merge of
-them in place. Seeds 2 and 3 were also run once each for every test except
-``spill_traffic``, with the same results.
+them in place. Every spill test of the engine except ``spill_traffic``
+also runs with seeds 2 and 3 as ``<test>_seed2`` and ``<test>_seed3``
+(``dv/spill/test.mk``). On the present main, 102 of the 117 runs of seeds 1
+to 3 were made on one image: 101 pass and ``spill_s3_w_first_seed2`` fails
+its mode check, because the slave took no beat ahead of its address in that
+run's five write-backs. The 15 runs of ``spill_residency``,
+``spill_fetch_back_many``, ``spill_traffic_small``, ``spill_fetch_back`` and
+``spill_wb_ring_plain`` were not made on it.
 
 The spill tests (``dv/spill/tb_atr_spill.sv``) run on one build of the
 default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
@@ -1227,6 +1251,35 @@ stops after 400 failed checks.
        granted exactly its 8,192 bytes, an event of flow 5 is rejected, and
        no read or write-back is issued
      - pass (2,188 checks, 3 grants, no host transfer)
+   * - ``spill_db_gen``
+     - review C-2. Flow 5 (generation 1) in host memory gets a doorbell of
+       generation 2, which is held, applied at the install and rejected
+       (``COUNTER[18]``), so nothing more is granted. Then, with flow 5 off
+       chip again and its read held, a doorbell of 8,192 of generation 1 is
+       followed by one of 16,384 of generation 0. The count of generation 1
+       must be applied after the install and flow 5 granted exactly 8,192
+       bytes, with ``COUNTER[18]`` at 2
+     - not yet run
+   * - ``spill_create_invalid``
+     - in 14 trials a create of a third ID of a slot, naming profile 1,
+       waits for the slot's fetch entry (a miss of the evicted flow with its
+       read held for 1,500 cycles), and profile 1 is committed invalid 0 to
+       4,000 cycles after the push. OK and BAD_PROFILE are both allowed ("A
+       profile commit and ops in flight"), but a refused create changes
+       nothing: an event and a doorbell of the ID are rejected as for an
+       absent ID, nothing is granted, and a create with the valid profile
+       completes with OK. An accepted flow is granted its doorbell. Counters
+       against the model
+     - not yet run
+   * - ``spill_tel_parked``
+     - ``TEL_SAMPLE`` 4 and 24 congestion notifications, every third of
+       flow 5 whose read is held, so its eight events park and are decided
+       after the later events of four flows on chip. Trace records must
+       sample exactly every fourth accepted event in beat order
+       ("Telemetry"), matched by flow, generation, ``pos`` and the model's
+       values after the event, and records plus ``COUNTER[39]`` must equal
+       the samples due
+     - not yet run
 
    * - ``spill_backpressure``
      - 300 events for 20 flows that are all off chip, offered back to back

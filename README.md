@@ -401,13 +401,45 @@ failures.
   output, a gate from the wheel's pop result to `whl_ins_valid_o`, a 32-bit
   compare at retire for early pops and touches, and a sign test of `v - now`
   in S1.
-- `top_probe_offsets` (default build) fails with seed 1: 67 of 2,080 probe
-  requests of 32 flows, published in the same few cycles, leave as probe
-  grants at the flow's next due pop rather than more than 8 cycles before it,
-  with no reschedule refused (`COUNTER[24]` 0). "Latency" lets a request whose
-  attention op issues within 8 cycles of `v >> 24` wait for that pop, and the
-  test does not yet tell those requests from late ones, so whether the engine
-  or the test's criterion is at fault has not been settled.
+- Every spill test of the engine except `spill_traffic` runs with seeds 2
+  and 3 as well (`<test>_seed2`, `<test>_seed3`). `spill_s3_w_first_seed2`
+  fails its mode check: in that run's five write-backs the `w_first` slave
+  took no data beat ahead of its address, so the run did not test the mode.
+  This is a gap of the testbench's stimulus, not an engine fault. A slave
+  that holds `awready` until a beat is waiting, which the specification
+  allows, would make the mode certain, but it changes the `host_*_w_first`
+  tests as well and has not been run.
+- `top_probe_offsets` (default build) now checks only what the specification
+  decides. The grant lane reads PARAM at most 4 cycles before it inserts a
+  flow into the wheel ("Latency"), so a data grant whose decision inserted the
+  flow 4 or more cycles after a probe request's PARAM_PATH write has read that
+  request and must not leave ahead of its probe grant, and every request must
+  get one. A request that meets a decision after its PARAM read, or the flow
+  waiting in the wheel, goes to the attention server, which moves the flow to
+  a pop due at once only if `v >> 24` is more than 8 cycles ahead when the op
+  issues. The specification states neither when that op issues after the
+  publish nor which `v` it reads while a decision of the flow is between its
+  PARAM read and its retire, so requests that wait for the flow's own due pop
+  are counted and printed by how they met the flow, but not failed. With seed
+  1 on the earlier criterion, 67 of 2,080 requests waited for the own due pop.
+  The test with the changed criterion has not been run yet, so it stays in
+  the known failures until it has.
+- New tests from the specification that have been lint-checked with the
+  default build but not yet run: `top_grant_bound` (review C-3, a flow whose
+  path opens while another waits in the wheel with a gap fall around it, data
+  grant within 27 cycles), `spill_db_gen` (review C-2), `spill_create_invalid`
+  and `spill_tel_parked`. Each is listed in `dv/known_failures.txt` until it
+  has run. By the specification's own note under "Host errors" and the open
+  review row C-2, `spill_db_gen` is expected to fail on the present design,
+  because the held count of generation 1 is replaced by the later doorbell of
+  generation 0 and lost. `spill_create_invalid` targets the spill command
+  check's early read of the profile's valid bit (listed above), and
+  `spill_tel_parked` the count of parked events in lane order rather than
+  beat order (listed above).
+- The runs of seeds 1 to 3 of `spill_residency`, `spill_fetch_back_many`,
+  `spill_traffic_small`, `spill_fetch_back` and `spill_wb_ring_plain` have not
+  been made on the present main. They are in the suite as `<test>_seed2` and
+  `<test>_seed3`.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. A refused reschedule of a create or install on a
   scheduled slot is not retried, so with slow flows churning through spill
