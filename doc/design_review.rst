@@ -344,7 +344,7 @@ row is in the README's known issues.
      - high
      - Not made. A fetch entry must hold one count per generation seen, or
        merge only a doorbell of the held count's generation.
-     - ``spill_db_gen`` (not yet run)
+     - ``spill_db_gen`` (fails, fix not made)
    * - C-3
      - Flow A becomes healthy while flow B waits 12,600 cycles ahead with a
        gap fall pending. B's attention op holds class choice for 4 cycles

@@ -1259,7 +1259,8 @@ stops after 400 failed checks.
        followed by one of 16,384 of generation 0. The count of generation 1
        must be applied after the install and flow 5 granted exactly 8,192
        bytes, with ``COUNTER[18]`` at 2
-     - not yet run
+     - fail (seed 1): flow 5 granted 4,096 of 8,192 bytes, the held count
+       of generation 1 replaced by the one of generation 0
    * - ``spill_create_invalid``
      - in 14 trials a create of a third ID of a slot, naming profile 1,
        waits for the slot's fetch entry (a miss of the evicted flow with its
@@ -1270,7 +1271,9 @@ stops after 400 failed checks.
        absent ID, nothing is granted, and a create with the valid profile
        completes with OK. An accepted flow is granted its doorbell. Counters
        against the model
-     - not yet run
+     - fail (seed 1): 12 creates refused with BAD_PROFILE (offsets 0 to
+       1,450) and 2 accepted. After every refusal the create with the valid
+       profile completed with EXISTS and the flow got no grant
    * - ``spill_tel_parked``
      - ``TEL_SAMPLE`` 4 and 24 congestion notifications, every third of
        flow 5 whose read is held, so its eight events park and are decided
@@ -1279,7 +1282,9 @@ stops after 400 failed checks.
        ("Telemetry"), matched by flow, generation, ``pos`` and the model's
        values after the event, and records plus ``COUNTER[39]`` must equal
        the samples due
-     - not yet run
+     - fail (seed 1): 24 events accepted, 6 trace records, none dropped, 4
+       of them on events counted in the lane's order (flow 17 at ``pos``
+       1,005 and 1,017, flow 5 at 1,009 and 1,021)
 
    * - ``spill_backpressure``
      - 300 events for 20 flows that are all off chip, offered back to back

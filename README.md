@@ -248,7 +248,7 @@ failures.
 - Telemetry counts events in beat order because the event lane keeps beat
   order. Once `atr_spill` parks events, they leave the lane behind later
   events of other flows, and the count in `atr_tel` will need the beat order
-  carried with each event.
+  carried with each event. `spill_tel_parked` fails on it.
 - In `spill_traffic` (use case 5, spill part) feedback is accepted on 11.3%
   of offered cycles, with 8.9% of events missing and about 1,350 cycles from
   a miss to its last read beat on average, which is what 16 fetch entries
@@ -298,8 +298,8 @@ failures.
 - The spill command check reads the active profile's valid bit when the
   command enters it, and the event lane reads it again a few cycles later. A
   profile made invalid between the two reads would leave an ID that the spill
-  unit made live for a create that the lanes refused with BAD_PROFILE. This
-  was found by reading the RTL and has not been run.
+  unit made live for a create that the lanes refused with BAD_PROFILE.
+  `spill_create_invalid` shows it (see below).
 - The spill unit's attention requests wait in a 16-entry queue for an idle
   attention port of the grant lane. That it never overflows rests on one idle
   cycle of the doorbell path's port per spill op. This was reasoned from the
@@ -424,18 +424,21 @@ failures.
   1 on the earlier criterion, 67 of 2,080 requests waited for the own due pop.
   The test with the changed criterion has not been run yet, so it stays in
   the known failures until it has.
-- New tests from the specification that have been lint-checked with the
-  default build but not yet run: `top_grant_bound` (review C-3, a flow whose
-  path opens while another waits in the wheel with a gap fall around it, data
-  grant within 27 cycles), `spill_db_gen` (review C-2), `spill_create_invalid`
-  and `spill_tel_parked`. Each is listed in `dv/known_failures.txt` until it
-  has run. By the specification's own note under "Host errors" and the open
-  review row C-2, `spill_db_gen` is expected to fail on the present design,
-  because the held count of generation 1 is replaced by the later doorbell of
-  generation 0 and lost. `spill_create_invalid` targets the spill command
-  check's early read of the profile's valid bit (listed above), and
-  `spill_tel_parked` the count of parked events in lane order rather than
-  beat order (listed above).
+- New tests from the specification. `spill_db_gen` (review C-2) fails with
+  seed 1: after a held doorbell of 8,192 of generation 1, a later one of
+  16,384 of generation 0 replaces it, so flow 5 is granted 4,096 of its 8,192
+  bytes. The specification's note under "Host errors" still states that loss,
+  and the review asks for it to be fixed. `spill_create_invalid` fails with
+  seed 1: a create that waits for its slot's fetch entry while its profile is
+  committed invalid completes with BAD_PROFILE, as allowed, but the ID is left
+  live in the spill unit, so a create of it with a valid profile completes
+  with EXISTS and the flow is never granted (12 of 14 trials, every one that
+  was refused). `spill_tel_parked` fails with seed 1: with `TEL_SAMPLE` 4 and
+  the events of a missing flow parked, 4 of 6 trace records sample events
+  counted in the lane's order, where "Telemetry" counts in beat order.
+  `top_grant_bound` (review C-3, data grant within 27 cycles of a path
+  opening while another flow's gap falls) has been lint-checked but not run,
+  and is listed in `dv/known_failures.txt` until it has.
 - The runs of seeds 1 to 3 of `spill_residency`, `spill_fetch_back_many`,
   `spill_traffic_small`, `spill_fetch_back` and `spill_wb_ring_plain` have not
   been made on the present main. They are in the suite as `<test>_seed2` and
