@@ -667,7 +667,9 @@ other rows are from the earlier run and were not repeated.
        another flow), and at least one trial must see B's node moved while A
        waits
      - gap fall of a waiting flow beside a flow that becomes grantable
-     - not yet run
+     - pass (seed 1, ``make top_grant_bound``, 51 s): opening to data grant
+       8 to 11 cycles in all 123 trials (bound 27), B's gap fall published
+       within A's wait in 54 trials and B's node moved within it in 24
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it

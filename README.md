@@ -436,9 +436,10 @@ failures.
   was refused). `spill_tel_parked` fails with seed 1: with `TEL_SAMPLE` 4 and
   the events of a missing flow parked, 4 of 6 trace records sample events
   counted in the lane's order, where "Telemetry" counts in beat order.
-  `top_grant_bound` (review C-3, data grant within 27 cycles of a path
-  opening while another flow's gap falls) has been lint-checked but not run,
-  and is listed in `dv/known_failures.txt` until it has.
+  `top_grant_bound` (review C-3) passes with seed 1: over 123 trials the
+  data grant of a flow whose path opens came 8 to 11 cycles after the
+  opening PARAM_PATH write (bound 27), and the other flow's node was moved by
+  its gap fall during that wait in 24 trials.
 - The runs of seeds 1 to 3 of `spill_residency`, `spill_fetch_back_many`,
   `spill_traffic_small`, `spill_fetch_back` and `spill_wb_ring_plain` have not
   been made on the present main. They are in the suite as `<test>_seed2` and
