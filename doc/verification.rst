@@ -686,10 +686,12 @@ other rows are from the earlier run and were not repeated.
        was waiting, since the specification does not bound when the
        attention op issues (README, "Known issues")
      - probe requests in S2 to S4 and after retire
-     - not yet run with this criterion. With seed 1 on the earlier criterion
-       (probe grant more than 8 cycles before the next due), 67 of 2,080
-       requests of 32 flows failed, all written 4 to 2 cycles before a data
-       grant, with no reschedule refused
+     - fail (seed 1, 74 s): 2,080 requests, 219 binned, every offset hit,
+       every data grant paired (insertion 1 or 0 cycles before it). 3 requests
+       were passed by a data grant whose insertion came exactly 4 cycles after
+       the write. 67 waited for the own due pop: 10 with a decision in flight,
+       57 with the flow in the wheel at least 219 cycles ahead. ``COUNTER[24]``
+       0
    * - ``top_timer_load``
      - default build, all 4,096 flows on one path, ``rto_ns`` 250 us, one
        grant of 4 KB each and no ACK, so every timer falls due within about

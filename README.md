@@ -422,8 +422,15 @@ failures.
   PARAM read and its retire, so requests that wait for the flow's own due pop
   are counted and printed by how they met the flow, but not failed. With seed
   1 on the earlier criterion, 67 of 2,080 requests waited for the own due pop.
-  The test with the changed criterion has not been run yet, so it stays in
-  the known failures until it has.
+  With the changed criterion and seed 1 the test fails on 3 of 2,080
+  requests, each passed by a data grant whose decision inserted the flow
+  exactly 4 cycles after the request's write, the edge of the rule, so the
+  sampling edge needs a check as well. Of the 67 requests that waited for the
+  own due pop, 10 met a decision in flight and 57 were published with the flow
+  already in the wheel, its due at least 219 cycles ahead and no reschedule
+  refused. Those 57 are allowed only if the attention op issued more than 211
+  cycles after the publish, which the specification does not exclude but
+  should.
 - New tests from the specification. `spill_db_gen` (review C-2) fails with
   seed 1: after a held doorbell of 8,192 of generation 1, a later one of
   16,384 of generation 0 replaces it, so flow 5 is granted 4,096 of its 8,192
