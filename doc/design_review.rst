@@ -361,8 +361,8 @@ row is in the README's known issues.
      - The data-grant bound now counts holds of class choice by attention
        ops of other flows, at most two of 4 cycles, so it is 27 cycles with
        them ("Data-grant bound"). The RTL is unchanged.
-     - ``formal-grant_failover`` covers one flow only; no test of the
-       two-flow case
+     - ``formal-grant_failover`` covers one flow only; ``top_grant_bound``
+       passes the two-flow case (worst 11 cycles)
    * - C-4
      - Under spill churn of backlogged flows an evict or install of a
        scheduled slot comes every 10 to 20 cycles, and each owner op is

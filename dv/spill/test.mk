@@ -69,3 +69,21 @@ spill_sample_PLUSARGS := +TEST=sample
 spill_sample_TIMEOUT := 900
 spill_profile_race_IMAGE := spill_default
 spill_profile_race_PLUSARGS := +TEST=profile_race
+
+# Doorbells of a wrong and of an older generation held for a flow in host memory, a create on
+# a profile made invalid while the create waits for its slot, and trace records sampled while
+# events of a missing flow are parked.
+SPILL_NEW_TESTS := spill_db_gen spill_create_invalid spill_tel_parked
+TESTS += $(SPILL_NEW_TESTS)
+$(foreach t,$(SPILL_NEW_TESTS),$(eval $(t)_IMAGE := spill_default))
+spill_db_gen_PLUSARGS := +TEST=db_gen
+spill_create_invalid_PLUSARGS := +TEST=create_invalid
+spill_tel_parked_PLUSARGS := +TEST=tel_parked
+
+# SEEDS 2 AND 3
+# Every spill test of the engine except spill_traffic runs again with seeds 2 and 3 as
+# <test>_seed2 and <test>_seed3, on the same image and with the same limits.
+SPILL_SEED_TESTS := $(filter-out spill_traffic,$(SPILL_TESTS)) spill_mix spill_wb_ring \
+                    spill_wb_ring_plain \
+                    $(foreach m,$(SPILL_MODES),$(foreach t,$(SPILL_MODE_TESTS),$(t)_$(m)))
+$(foreach s,2 3,$(foreach t,$(SPILL_SEED_TESTS),$(eval $(call RERUN_TEST,spill_default,$(t),$(t)_seed$(s)))$(eval $(t)_seed$(s)_SEED := $(s))))

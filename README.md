@@ -540,16 +540,56 @@ failures.
   The path from the wheel's pop slot to `whl_ins_valid_o` takes 326.8 ps
   after the input and the touch registers have 1,428.0 ps. The scheduler is
   being split, so these figures hold for that commit only.
-- `top_probe_offsets` (default build) fails with seed 1: 67 of 2,080 probe
-  requests of 32 flows, published in the same few cycles, leave as probe
-  grants at the flow's next due pop rather than more than 8 cycles before it,
-  with no reschedule refused (`COUNTER[24]` 0). "Latency" lets a request whose
-  attention op issues within 8 cycles of `v >> 24` wait for that pop, and the
-  test does not yet tell those requests from late ones, so whether the engine
-  or the test's criterion is at fault has not been settled. It has not been
-  rerun since an attention op was given a turn after each command or spill op
-  on a scheduled flow, because no job slot came free for the default-build
-  image in the time, so whether that change alters it is not known.
+- Every spill test of the engine except `spill_traffic` runs with seeds 2
+  and 3 as well (`<test>_seed2`, `<test>_seed3`). `spill_s3_w_first_seed2`
+  fails its mode check: in that run's five write-backs the `w_first` slave
+  took no data beat ahead of its address, so the run did not test the mode.
+  This is a gap of the testbench's stimulus, not an engine fault. A slave
+  that holds `awready` until a beat is waiting, which the specification
+  allows, would make the mode certain, but it changes the `host_*_w_first`
+  tests as well and has not been run.
+- `top_probe_offsets` (default build) now checks only what the specification
+  decides. The grant lane reads PARAM at most 4 cycles before it inserts a
+  flow into the wheel ("Latency"), so a data grant whose decision inserted the
+  flow 4 or more cycles after a probe request's PARAM_PATH write has read that
+  request and must not leave ahead of its probe grant, and every request must
+  get one. A request that meets a decision after its PARAM read, or the flow
+  waiting in the wheel, goes to the attention server, which moves the flow to
+  a pop due at once only if `v >> 24` is more than 8 cycles ahead when the op
+  issues. The specification states neither when that op issues after the
+  publish nor which `v` it reads while a decision of the flow is between its
+  PARAM read and its retire, so requests that wait for the flow's own due pop
+  are counted and printed by how they met the flow, but not failed. With seed
+  1 on the earlier criterion, 67 of 2,080 requests waited for the own due pop.
+  With the changed criterion and seed 1 the test fails on 3 of 2,080
+  requests, each passed by a data grant whose decision inserted the flow
+  exactly 4 cycles after the request's write, the edge of the rule, so the
+  sampling edge needs a check as well. Of the 67 requests that waited for the
+  own due pop, 10 met a decision in flight and 57 were published with the flow
+  already in the wheel, its due at least 219 cycles ahead and no reschedule
+  refused. Those 57 are allowed only if the attention op issued more than 211
+  cycles after the publish, which the specification does not exclude but
+  should.
+- New tests from the specification. `spill_db_gen` (review C-2) fails with
+  seed 1: after a held doorbell of 8,192 of generation 1, a later one of
+  16,384 of generation 0 replaces it, so flow 5 is granted 4,096 of its 8,192
+  bytes. The specification's note under "Host errors" still states that loss,
+  and the review asks for it to be fixed. `spill_create_invalid` fails with
+  seed 1: a create that waits for its slot's fetch entry while its profile is
+  committed invalid completes with BAD_PROFILE, as allowed, but the ID is left
+  live in the spill unit, so a create of it with a valid profile completes
+  with EXISTS and the flow is never granted (12 of 14 trials, every one that
+  was refused). `spill_tel_parked` fails with seed 1: with `TEL_SAMPLE` 4 and
+  the events of a missing flow parked, 4 of 6 trace records sample events
+  counted in the lane's order, where "Telemetry" counts in beat order.
+  `top_grant_bound` (review C-3) passes with seed 1: over 123 trials the
+  data grant of a flow whose path opens came 8 to 11 cycles after the
+  opening PARAM_PATH write (bound 27), and the other flow's node was moved by
+  its gap fall during that wait in 24 trials.
+- The runs of seeds 1 to 3 of `spill_residency`, `spill_fetch_back_many`,
+  `spill_traffic_small`, `spill_fetch_back` and `spill_wb_ring_plain` have not
+  been made on the present main. They are in the suite as `<test>_seed2` and
+  `<test>_seed3`.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). The wheel's
   transfer walk reads its live-node copy unregistered across 32 macros
