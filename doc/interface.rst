@@ -437,7 +437,10 @@ address handshake uses the old values, one that transfers more than 32 cycles
 after the write response uses the new values, and one in between uses either
 set whole, because an event samples its profile several cycles after its beat
 transfers. The grant lane follows the same rule for the quantum and burst
-allowance of a grant.
+allowance of a grant. Apart from the command check and the timer's
+``cap`` ("Retransmit timeout"), nothing reads ``valid``, so every op of a live
+flow uses the active copy's fields as they are, whether or not the profile is
+valid.
 
 .. list-table::
    :header-rows: 1
@@ -1024,8 +1027,7 @@ Ordering where requests meet
   With the spill unit the reading is taken before the unit's check by ID, and
   the completion and the ID state both follow it. A command that passed it
   is carried out with the active copy as its op issues, even if a commit has
-  cleared ``valid`` since, and the flow then runs on those values like any
-  flow whose profile is committed invalid later.
+  cleared ``valid`` since, and the flow then runs on those values.
 * A read and a write on AXI4-Lite pending together: the write goes first.
 * ``IRQ_STATUS``: a set and a write-one-to-clear of the same bit in one cycle
   leave it set.
@@ -2133,33 +2135,38 @@ Trace records take the overflow path like other records but never use the
 sticky flags: a trace record that finds the ring and the queue full is dropped
 and counted in ``COUNTER[39]``, so telemetry never backpressures the lane.
 
-Accepted events are counted over all flows in the order in which their beats
-transfer on ``s_fb``, and rejected events are not counted. Each event is
-counted under the ``TEL_SAMPLE`` value in force in the cycle its beat
-transfers. A write of ``TEL_SAMPLE`` is in force from the cycle in which
-``s_axil_bvalid_o`` rises for it. The count restarts there, so the Nth
-accepted event whose beat transfers in that cycle or later makes the first
-trace record. Events whose beats transferred before that cycle are counted
-under the previous value, even when the engine decides them after the write.
-The written value takes over when the first event whose beat transferred in
-or after that cycle is decided, accepted or not. When a second write of
-``TEL_SAMPLE`` is in force before that, which takes writes a few tens of
-cycles apart while beats arrive, the first value never takes over. The events
-between the two writes are then counted under the value before the first,
-and its count runs on.
+Accepted events are counted over all flows in the order in which the engine
+decides them, and rejected events are not counted. Without the spill unit this
+is the order in which their beats transfer on ``s_fb``. A write of
+``TEL_SAMPLE`` is in force from the cycle in which ``s_axil_bvalid_o`` rises
+for it, and every event belongs to the value in force in the cycle its beat
+transfers. The value whose count runs is the current value. A written value
+becomes the current value when the first event whose beat transferred in or
+after its cycle is decided, accepted or not, and its count starts there, so
+the Nth accepted event that belongs to it makes the first trace record.
+Events whose beats transferred before the write are counted under the value
+that was current before, even when the engine decides them after the write.
+When a second write is in force before the first value has become current,
+the first value never becomes current, and its events are counted under the
+current value, whose count runs on. This takes two writes a few tens of
+cycles apart while beats arrive, or, with the spill unit, up to the miss bound
+apart when every beat after the first write is parked.
 
 With the spill unit, an event parked on a miss (see "Misses and parking") is
 decided only when it replays, behind events of other flows whose beats
-transferred later. It is counted at its replay, after those events. It is
-counted under the value of its beat while that value is in force, and
-otherwise under the value that the one in force took over from. In both cases
-the count of that value runs on. For example, with ``TEL_SAMPLE`` 4 in force
-and two accepted events counted under it, let an event of flow 9 be parked,
-let a write of 2 take over, and let 30 events under 2 be decided before the
-replay. The replayed event, if accepted, is then the third under 4, and the
-next accepted event whose beat came before the write of 2 is the fourth and
-makes a trace record. The beat order travels with each event modulo 2^24 beats, so an event that waits
-for more than 2^23 later beats is counted under the value in force.
+transferred later, and it is counted at its replay. It is counted under the
+value it belongs to if that is the current value, and otherwise under the
+value that the current one took over from. In both cases the count of that
+value runs on. For example, with ``TEL_SAMPLE`` 4 current and two accepted
+events counted under it, let an event of flow 9 be parked, let a write of 2
+become current, and let 30 events under 2 be decided before the replay. The
+replayed event, if accepted, is then the third under 4, and the next accepted
+event whose beat came before the write of 2 is the fourth and makes a trace
+record. If instead a write of 8 has also become current before the replay, the
+replayed event is counted under 2, the value that 8 took over from. The beat
+order travels with each event modulo 2^24 beats. An event that waits for
+fewer than 2^24 later beats is counted as above, and one that waits longer is
+counted under the current value or the one before it.
 
 A sample of 0 ns falls in bin 0. A trace record waits in a one-entry register
 for a cycle in which the event lane sends no notification to the ring, and its
