@@ -159,7 +159,9 @@ package atr_host_tb_pkg;
           vif.m_arready = offer(ready_percent);
         end
         HostWFirst: begin
-          vif.m_awready = offer(30);
+          // The first address waits until a data beat is taken ahead of it, so every run of
+          // the mode has one.
+          vif.m_awready = offer(30) && (beats_ahead > 0 || write_ahead.size() > 0);
           vif.m_wready = write_ahead.size() < WriteAheadBeats &&
               (vif.m_awvalid !== 1'b1 || offer(ready_percent));
           vif.m_arready = offer(ready_percent);
