@@ -125,7 +125,6 @@ module tb_atr_rto #(
       .rst_ni         (rst_n),
       .enable_i       (enable),
       .t32_i          (now_ns[TsWidth-1:0]),
-      .profile_valid_i('1),
       .fb_beat_i      (fb_beat),
       .fb_valid_i     (fb_load && enable),
       .fb_ready_o     (fb_ready),
