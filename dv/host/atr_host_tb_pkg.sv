@@ -353,6 +353,11 @@ package atr_host_tb_pkg;
         if (b_moved) vif.m_bvalid = 1'b0;
         if (!vif.m_bvalid) offer_response();
         #(SampleDelay);
+        // A reset asserted at this edge clears the master's valids at once, which AXI allows.
+        if (!vif.rst_n) begin
+          reset();
+          continue;
+        end
         sample();
         check_channels();
       end
