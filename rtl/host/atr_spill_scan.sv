@@ -209,12 +209,97 @@ module atr_spill_scan
   assign look_young_index = look_word_q[YoungWordWidth-1:0];
   assign young_word = young_q[0][look_young_index] | young_q[1][look_young_index];
 
-  // bits below the pointer count only once the scan has wrapped past its word
+  // RESERVATIONS
+  // Each slot holds one tag. The first recorded flow of a slot that a look passes over for
+  // residency reserves the slot, and once the mark has ended only that tag can be taken. Any
+  // clear of the reserved flow's bit frees the slot, so the flows of one slot take turns in
+  // ID order. The RAM is read with the bitmap word and written in the look or update cycle.
+  localparam int unsigned ResTagWidth = SpillTagWidth;
+  localparam int unsigned ResBits = WordBits * (1 + ResTagWidth);
+
+  logic                      res_ram_re;
+  logic [YoungWordWidth-1:0] res_ram_raddr;
+  logic [       ResBits-1:0] res_ram_rdata;
+  logic                      res_ram_we;
+  logic [YoungWordWidth-1:0] res_ram_waddr;
+  logic [       ResBits-1:0] res_ram_wdata;
+  logic [      WordBits-1:0] hold_valid;
+  logic [   ResTagWidth-1:0] hold_tag         [WordBits];
+  logic [   ResTagWidth-1:0] look_tag;
+  logic [      WordBits-1:0] hold_ok;
+  logic [      WordBits-1:0] pass_mask;
+  logic [      WordBits-1:0] reserve_bits;
+  logic [      WordBits-1:0] look_valid_next;
+  logic [      WordBits-1:0] upd_valid_next;
+  logic [   ResTagWidth-1:0] upd_tag;
+  logic                      upd_release;
+  logic [   ResBits-1:0]     look_wdata;
+  logic [   ResBits-1:0]     upd_wdata;
+
+  atr_sram_1r1w #(
+      .DEPTH      (YoungWords),
+      .WIDTH      (ResBits),
+      .WRITE_FIRST(1'b1)
+  ) u_reserve (
+      .clk_i  (clk_i),
+      .re_i   (res_ram_re),
+      .raddr_i(res_ram_raddr),
+      .rdata_o(res_ram_rdata),
+      .we_i   (res_ram_we),
+      .waddr_i(res_ram_waddr),
+      .wdata_i(res_ram_wdata)
+  );
+
+  assign look_tag = look_word_q[WordWidth-1:YoungWordWidth];
+  assign upd_tag  = upd_flow_q[FlowIdWidth-1:SlotWidth];
+
   always_comb begin
-    look_bits = ram_rdata & ~young_word;
-    if (look_masked_q) begin
-      look_bits = look_bits & ({WordBits{1'b1}} << ptr_bit);
+    hold_valid = res_ram_rdata[WordBits-1:0];
+    for (int unsigned b = 0; b < WordBits; b++) begin
+      hold_tag[b] = res_ram_rdata[WordBits+b*ResTagWidth+:ResTagWidth];
+      hold_ok[b]  = !hold_valid[b] || (hold_tag[b] == look_tag);
     end
+  end
+
+  // bits below the pointer count only once the scan has wrapped past its word
+  assign pass_mask = look_masked_q ? ({WordBits{1'b1}} << ptr_bit) : {WordBits{1'b1}};
+  // A candidate skipped because its slot is busy reserves too. Its slot is then fetching for
+  // another ID that is not yet marked, and without the reservation the pass would go on past
+  // it and could reach it at the same point in every later pass.
+  always_comb begin
+    reserve_bits = ram_rdata & young_word & ~hold_valid & pass_mask;
+    if (cand_valid_o && cand_skip_i && !hold_valid[look_bit]) begin
+      reserve_bits[look_bit] = 1'b1;
+    end
+  end
+  assign upd_release = !upd_set_q && hold_valid[upd_bit] && (hold_tag[upd_bit] == upd_tag);
+
+  always_comb begin
+    look_valid_next = hold_valid | reserve_bits;
+    look_wdata      = res_ram_rdata;
+    look_wdata[WordBits-1:0] = look_valid_next;
+    for (int unsigned b = 0; b < WordBits; b++) begin
+      if (reserve_bits[b]) begin
+        look_wdata[WordBits+b*ResTagWidth+:ResTagWidth] = look_tag;
+      end
+    end
+    upd_valid_next = hold_valid;
+    upd_valid_next[upd_bit] = 1'b0;
+    upd_wdata = res_ram_rdata;
+    upd_wdata[WordBits-1:0] = upd_valid_next;
+  end
+
+  assign res_ram_re    = ram_re;
+  assign res_ram_raddr = ram_raddr[YoungWordWidth-1:0];
+  assign res_ram_we    = sweep_i || (upd_valid_q && upd_release) ||
+                         (look_valid_q && (reserve_bits != '0));
+  assign res_ram_waddr = sweep_i ? sweep_word_i[YoungWordWidth-1:0] :
+                         upd_valid_q ? upd_index[YoungWordWidth-1:0] :
+                         look_word_q[YoungWordWidth-1:0];
+  assign res_ram_wdata = sweep_i ? '0 : upd_valid_q ? upd_wdata : look_wdata;
+
+  always_comb begin
+    look_bits = ram_rdata & ~young_word & hold_ok & pass_mask;
   end
 
   atr_ffs #(
@@ -253,6 +338,8 @@ module atr_spill_scan
   `ATR_ASSERT(TakeOnCandidate_A, (cand_take_i || cand_skip_i) |-> cand_valid_o)
   `ATR_ASSERT(NoUpdateInSweep_A, sweep_i |-> !op_valid_i && !upd_valid_q)
   `ATR_ASSERT(TakeOld_A, cand_take_i |-> !young_word[cand_flow_o[BitWidth-1:0]])
+  `ATR_ASSERT(TakeReserved_A, cand_take_i |-> hold_ok[cand_flow_o[BitWidth-1:0]])
+  `ATR_ASSERT(LookApartFromUpdate_A, !(look_valid_q && upd_valid_q))
   `ATR_ASSERT(MarkKept_A, res_valid_i && res_set_i |=> young_q[$past(period_bank_q)][$past
                           (res_slot_i[SlotWidth-1:BitWidth])][$past(res_slot_i[BitWidth-1:0])])
   `ATR_ASSERT(RecordedBound_A, recorded_q <= (FlowIdWidth + 1)'(1 << FlowIdWidth))

@@ -23,11 +23,13 @@ module tb_atr_spill;
   localparam logic [15:0] ARecorded = 16'h0390;
   localparam logic [15:0] AError = 16'h0394;
   localparam int unsigned InitBound = 2 * 4096 + 64;
-  localparam int unsigned FetchBackBound = 81920;
+  localparam int unsigned FetchBackBound = 149248;  // 2R + P(1,024)
   localparam int unsigned ResidencyCycles = 4096;
   localparam int unsigned MissCycles = 56864;  // miss beat to its install
   localparam int unsigned CommandCycles = 34656;  // modify or destroy to its verdict
-  localparam int unsigned FetchBackEntry = 576;  // fetch-back entry with nothing competing
+  localparam int unsigned JobCycles = 64;
+  localparam int unsigned ReadCycles = 448;
+  localparam int unsigned RingCycles = 256;
 
   // DUT
   logic clk = 1'b0;
@@ -501,6 +503,7 @@ module tb_atr_spill;
   int unsigned watch_from = 0;
   int unsigned swaps = 0;
   int unsigned swap_gap_min = '1;
+  logic [15:0] install_order[$];
 
   function automatic void residency_evict(logic [15:0] flow);
     int unsigned from;
@@ -587,6 +590,7 @@ module tb_atr_spill;
         end
         back_latency[flow] = cycle - evicted_at[flow];
         install_at[flow] = cycle;
+        if (residency_watch && watched.exists(flow)) install_order.push_back(flow);
         close_miss(flow);
         occupied[slot]    = 1'b1;
         occ_flow[slot]    = flow;
@@ -1764,14 +1768,17 @@ module tb_atr_spill;
 
   // Scanner pass over m recorded flows with nothing competing ("Fetch-back").
   function automatic int unsigned scan_pass(int unsigned m);
-    return FetchBackEntry * ((m + 7) / 8) + 8 * m + 512;
+    return (2 * JobCycles + 8) * m + 2 * ReadCycles + 2 * JobCycles + RingCycles + 512;
   endfunction
 
   // Backlogged flows of one slot with the lane granting nothing, so each keeps its work and only
-  // the fetch-back scanner swaps them. With two flows each must be on chip for its share of the run.
+  // the fetch-back scanner swaps them. Each flow must be on chip for at least the specification's
+  // minimum over the run, floor((T - D) / C) residencies of D = R + 1 - J cycles, where
+  // C = n (2R + P(n - 1)) bounds the time between two installs of one flow.
   task automatic case_residency(logic [11:0] slot, int unsigned n, int unsigned run);
     logic [15:0] ids[$];
     real bound_share, share_min;
+    int unsigned rotation, least, held_min;
     for (int k = 0; k < n; k++) ids.push_back(16'(slot) + 16'(4096 * k));
     foreach (ids[i]) create(ids[i], 8'(i + 1));
     settle();
@@ -1786,6 +1793,7 @@ module tb_atr_spill;
     end
     swaps = 0;
     swap_gap_min = '1;
+    install_order.delete();
     watch_from = cycle;
     residency_watch = 1'b1;
     repeat (run) @(posedge clk);
@@ -1795,26 +1803,34 @@ module tb_atr_spill;
         on_chip_cycles[ids[i]] += cycle - ((install_at[ids[i]] > watch_from) ? install_at[ids[i]] : watch_from);
       end
     end
-    bound_share = real'(ResidencyCycles) / (real'(n) * real'(2 * ResidencyCycles + scan_pass(n - 1)));
+    rotation = n * (2 * ResidencyCycles + scan_pass(n - 1));
+    held_min = ResidencyCycles + 1 - JobCycles;
+    least = ((run - held_min) / rotation) * held_min;
+    bound_share = real'(held_min) / real'(rotation);
     share_min = 1.0;
     foreach (ids[i]) begin
       real share;
       share = real'(on_chip_cycles[ids[i]]) / real'(run);
       if (share < share_min) share_min = share;
-      // the specification bounds the share only for two flows of a slot
-      if (n == 2) begin
-        check(share >= bound_share, $sformatf("residency: flow %0d on chip %0.2f%% of %0d cycles, bound %0.2f%%",
-                                              ids[i], 100.0 * share, run, 100.0 * bound_share));
-      end
+      check(on_chip_cycles[ids[i]] >= least,
+            $sformatf("residency: flow %0d of %0d on chip %0d of %0d cycles, minimum %0d", ids[i], n,
+                      on_chip_cycles[ids[i]], run, least));
     end
+    check(least > 0, $sformatf("residency: run of %0d cycles too short for %0d flows", run, n));
+
+    // flows of one slot are taken in cyclic ID order
+    for (int i = 1; i < install_order.size(); i++) begin
+      int unsigned earlier, later;
+      earlier = install_order[i-1] / 4096;
+      later = install_order[i] / 4096;
+      check(later == (earlier + 1) % n, $sformatf("residency: flow %0d installed after flow %0d, not the next in ID order",
+                                                 install_order[i], install_order[i-1]));
+    end
+    check(install_order.size() >= n, $sformatf("residency: %0d installs of %0d flows", install_order.size(), n));
     check(swaps >= n, $sformatf("residency: %0d swaps of %0d flows", swaps, n));
-    if (n == 2) begin
-      $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest install to evict %0d cycles, smallest share on chip %0.2f%% (bound %0.2f%%)",
-               n, slot, run, swaps, swap_gap_min, 100.0 * share_min, 100.0 * bound_share);
-    end else begin
-      $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest install to evict %0d cycles, smallest share on chip %0.2f%% (no bound)",
-               n, slot, run, swaps, swap_gap_min, 100.0 * share_min);
-    end
+    $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest install to evict %0d cycles, smallest share on chip %0.2f%% (minimum over the run %0.2f%%, long-run %0.2f%%)",
+             n, slot, run, swaps, swap_gap_min, 100.0 * share_min, 100.0 * real'(least) / real'(run),
+             100.0 * bound_share);
     grant_stop = 1'b0;
     settle();
     check_flows("residency");
@@ -1912,6 +1928,7 @@ module tb_atr_spill;
       case_residency_edge();
       check_misses("cases");
       case_residency(12'd300, 2, 200_000);
+      case_residency(12'd302, 3, 300_000);
       case_residency(12'd301, 8, 400_000);
       check_misses("residency");
     end else begin
