@@ -117,12 +117,21 @@ module atr_spill_wb
       .index_o(set_index)
   );
 
-  atr_ffs #(
-      .WIDTH(SpillWbEntries)
+  // Bursts are picked in turn from the last one sent, so no entry waits behind more than
+  // SpillWbEntries - 1 others.
+  logic [SpillWbEntries-1:0] issue_grant;
+  logic                      issue_take;
+
+  atr_rr_arb #(
+      .N(SpillWbEntries)
   ) u_issue (
-      .bits_i (issue_ready),
-      .any_o  (issue_found),
-      .index_o(issue_index)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (issue_ready),
+      .ready_i    (issue_take),
+      .valid_o    (issue_found),
+      .grant_o    (issue_grant),
+      .grant_idx_o(issue_index)
   );
 
   atr_ffs #(
@@ -206,6 +215,7 @@ module atr_spill_wb
   logic                       resp_take;
   logic                       resp_error;
 
+  assign issue_take  = !pick_valid_q && !stream_q && issue_found;
   assign req_valid_o = pick_valid_q;
   assign req_o.id = WriteId;
   assign req_o.addr  = {base_i, RecordOffsetBits'(0)} +
@@ -249,7 +259,7 @@ module atr_spill_wb
       read_issued_q  <= 1'b0;
       read_last_q    <= 1'b0;
     end else begin
-      if (!pick_valid_q && !stream_q && issue_found) begin
+      if (issue_take) begin
         pick_valid_q <= 1'b1;
         pick_q       <= issue_index;
       end else if (aw_done) begin
@@ -365,7 +375,7 @@ module atr_spill_wb
   assign used_o = used_q;
 
   logic unused_order;
-  assign unused_order = ^order_count;
+  assign unused_order = ^{order_count, issue_grant};
 
   // CHECKS
   `ATR_ASSERT(AllocHasRoom_A, alloc_valid_i |-> !valid_q[alloc_index_i])
