@@ -456,3 +456,117 @@ row is in the README's known issues.
      - "Fetch, evict and install" now says doorbells go to the tables from
        the end of step 3 of "Install sequence" on, which the RTL follows.
      - none
+
+Review of the spill and telemetry changes
+-----------------------------------------
+
+The changed specification text of the spill scanner's residency, the bounds
+of "Misses and parking" and "Fetch-back", the held doorbell generation and
+the telemetry beat ages was given to a reviewer, who read the RTL only to pin
+down terms. The rows below cover the spill findings and keep the review's
+numbers. The telemetry findings and the profile finding are not in this
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D-1
+     - Three backlogged flows share slot 7 and only the scanner swaps them.
+       Marks end at fixed phases, so the scanner can stand at the same point
+       at every mark end and take two of the flows in turn and never the
+       third, against the fetch-back bound that the same section states.
+     - high
+     - Each slot holds a reservation (valid and the 4-bit tag, 4,096 x 5
+       bits in a 16-word RAM read with the bitmap word). The first recorded
+       flow of the slot that a look passes over for residency, or skips
+       because the slot is being fetched for another ID, reserves the slot,
+       only the reserved tag can then be taken, and any clear of its bitmap
+       bit releases it. The flows of a slot are taken in cyclic ID order.
+       "Fetch-back" states the minimum time on chip per flow for n flows and
+       the bound k (2R + P(m)) for a slot with k recorded flows.
+     - ``spill_cases`` (residency with 2, 3 and 8 flows on one slot: every
+       flow's time on chip against the stated minimum, and the install
+       order against cyclic ID order); ``spill_residency`` checks the grant
+       share of every flow of 2 and 8 against the same minimum
+   * - D-2
+     - 1,024 recorded flows, each take evicts an occupant, every job takes
+       J = 64 cycles. The sequencer runs one job at a time, so the jobs alone
+       take 131,072 cycles against the 73,728 allowed, and an evict can also
+       wait for a write-back entry, which the conditions did not bound.
+     - medium
+     - P(m) = (2J + 8) m + 2J + W + 2L + 512, which is the proposed
+       formula with one write-back entry's turn (832 cycles) at the start of
+       a pass, and "every write-back answered within L" is a condition.
+       The 8 cycles per flow are two looks of two cycles and two bitmap
+       updates that each cost the scanner at most two cycles.
+     - ``spill_cases`` (S8, fetch-back latency against 149,248) and
+       ``spill_fetch_back_many`` (1,024 flows against 149,248); the
+       residency cases of D-1 use P(m) in their minimum
+   * - D-3
+     - With m = 1,024 the new P(m) implied a bound of 90,624 cycles while the
+       next paragraph stated 81,920, and the testbenches checked 81,920.
+     - medium
+     - The bound is stated once, k (2R + P(m)), which is 149,248 cycles for
+       a flow alone in its slot's rotation among at most 1,024 recorded
+       flows, and the constants of both testbenches are taken from it.
+     - as D-2
+   * - D-4
+     - The write-back source took the lowest entry whose rows were in, so
+       entry 7 could be passed over for as long as misses kept evicting,
+       and its flow's miss had no bound. W also left out the cycles between
+       bursts.
+     - medium
+     - The write-back source picks by rotation from the last burst sent, so
+       a write-back waits for at most 7 others, and the assumption sentence
+       is gone. The text notes that ring and trace bursts are one beat, so
+       the ring allowance covers the idle cycles between a pair of bursts.
+     - ``spill_cases`` and ``spill_random`` (every miss against 56,864
+       cycles); no test holds one write-back entry behind refilling others
+   * - D-9
+     - A doorbell of the held generation that arrives after install step 1
+       would merge into a count already applied, and its count would be
+       lost, where "Install sequence" and the RTL hold it until step 3.
+     - medium
+     - A doorbell of the held generation merges only if it arrives before
+       the install starts, and later ones wait as "Install sequence" says.
+       Specification only.
+     - none
+   * - D-10
+     - A doorbell of another generation in the window between a fetch's
+       final failure and the ID becoming failed was "held and discarded" in
+       "Host errors" and counted in ``COUNTER[18]`` in "Misses and parking".
+     - medium
+     - "Host errors" says that a doorbell of the held generation is
+       discarded with the held count, and one of another generation waits
+       and counts in ``COUNTER[18]`` once the ID is failed. Specification
+       only, and the RTL was not read against it.
+     - none
+   * - D-11
+     - A late doorbell of another generation for a flow in host memory holds
+       ``s_db`` for every flow until that flow's install, while "Doorbells"
+       called late doorbells harmless.
+     - medium
+     - The wait is bounded in "Misses and parking" (within T_fetch under its
+       conditions, unbounded without them), and "Doorbells" says that a late
+       doorbell never moves the count back and points to the stall.
+       The second held pair of the reviewer's fix is not made.
+     - none
+   * - D-12
+     - The mark is made up to one install job before the flow can be
+       granted, so a residency gives at least R + 1 - J cycles on chip, and
+       the stated 22.0% was 21.7%.
+     - low
+     - The share uses D = R + 1 - J.
+     - ``spill_cases`` (as D-1)
+   * - D-14
+     - Back-to-back commands of one slot hold a waiting miss, and ``s_fb``
+       behind it, for as long as they go on.
+     - low
+     - Not made. The outcome stays stated in "Misses and parking".
+     - none

@@ -755,13 +755,21 @@ a destroy that wait for a write response. The case also reads
      - 34,656 cycles
      - 1,456 cycles (1,117 modifies)
      - ``spill_random``
-   * - two backlogged flows of one slot, shortest install to evict, smallest share on chip
-     - 4,096 cycles, 22.05%
+   * - two backlogged flows of one slot over 200,000 cycles, shortest install to evict, smallest share on chip
+     - 4,096 cycles, 18.15% (floor((T - D) / C) D of T, "Fetch-back")
      - 8,104 cycles, 48.75%
      - ``spill_cases``
-   * - eight backlogged flows of one slot, the same
-     - 4,096 cycles, no share stated
-     - 8,109 cycles, 4.06%
+   * - three backlogged flows of one slot over 300,000 cycles, the same
+     - 4,096 cycles, 12.10%
+     - 8,107 cycles, 32.50%
+     - ``spill_cases``
+   * - eight backlogged flows of one slot over 400,000 cycles, the same
+     - 4,096 cycles, 4.03%
+     - 8,098 cycles, 12.18%
+     - ``spill_cases``
+   * - installs of the backlogged flows of one slot (2, 3 and 8 flows)
+     - cyclic ID order
+     - in order (23, 36 and 48 swaps)
      - ``spill_cases``
    * - residency mark made in the first cycle of a period, install to the
        fetch-back's evict

@@ -804,8 +804,11 @@ A doorbell is rejected for flow range when ``flow >= 2^FlowSpaceLog2`` and
 for generation when the flow's slot holds no live flow with this ID or
 ``gen`` differs. Otherwise its
 count is written only if ``count - P`` read as signed is above 0, and
-ignored (``COUNTER[20]``) if not, so a late or duplicated doorbell is
-harmless. A doorbell that writes the count of an idle flow wakes it.
+ignored (``COUNTER[20]``) if not, so a late or duplicated doorbell never
+moves the count back. A doorbell that writes the count of an idle flow wakes
+it. With the spill unit, a late doorbell of another generation for a flow in
+host memory also holds the doorbell stream until that flow's install (see
+"Misses and parking").
 
 Grant decision
 ~~~~~~~~~~~~~~
@@ -1456,13 +1459,18 @@ events (256 entries) are kept in one list per fetch entry in arrival order.
 A doorbell for a flow that is not on chip is held in the flow's fetch entry,
 starting a fetch if there is none. The entry holds one count, of the
 generation of the first doorbell it held. A later doorbell of that generation
-merges into it, and the later of the two as a signed difference is kept, so a
-late or duplicated doorbell cannot move the held count back. A doorbell of
-another generation is not merged. It waits at the head of the doorbell stream
-until the flow's install has finished step 3 of "Install sequence", and then
-goes to the doorbell path as an ordinary doorbell, which applies it or rejects
-it by its generation. If the flow fails meanwhile, the doorbell is rejected as
-one of a failed ID. A slot has at most one fetch entry at a time.
+that arrives before the install starts merges into it, and the later of the
+two as a signed difference is kept, so a late or duplicated doorbell cannot
+move the held count back. One that arrives after the install has started waits
+as "Install sequence" describes. A doorbell of another generation is not
+merged. It waits at the head of the doorbell stream until the flow's install
+has finished step 3 of "Install sequence", and then goes to the doorbell path
+as an ordinary doorbell, which applies it or rejects it by its generation. If
+the flow fails meanwhile, the doorbell is rejected as one of a failed ID. The
+doorbells of every flow behind it wait with it. Under the conditions below the
+wait ends within T_fetch of the doorbell's arrival, and without them it has no
+bound (a read that is never answered holds it until the fetch fails). A slot
+has at most one fetch entry at a time.
 
 Nothing is dropped when an entry is missing. ``s_fb_tready_o`` stays low while
 the event at the head of the stream needs a park entry or a fetch entry and
@@ -1526,11 +1534,12 @@ W is the time from a write-back's rows to its last data beat. The write-back
 source sends one burst at a time, and the master serves it and the event
 ring in turn, a whole burst at a time, so the ring sends at most one burst of
 at most 16 beats ahead of each write-back burst. A write-back waits for the
-bursts of the other 7 write-back entries at most, so W = 8 (16 + 16) = 256
-cycles. W counts one cycle per beat and leaves out the cycles between two
-bursts. The write-back source takes the lowest entry whose rows are in, so W
-also assumes that no entry refills and goes ahead of the same write-back
-twice.
+bursts of the other 7 write-back entries at most, because the write-back
+source picks among the entries whose rows are in by rotation from the last
+one sent. So W = 8 (16 + 16) = 256 cycles. Ring and trace bursts are one
+beat each ("Ring, batches and interrupt"), so the allowance of 16 ring beats
+per write-back burst also covers up to 15 idle cycles between the two bursts
+of a turn.
 
 An entry is free again within T_turn = T_fetch + 512 = 11,360 cycles of its
 take. A beat that misses can wait for a command of its own slot (at most
@@ -1669,35 +1678,81 @@ the first cycle of period 2, in which bank 0 is cleared. Its next pass takes
 B, whose fetch evicts A, which is recorded, and installs B in period 2. B's
 mark lasts through cycle 16,384, and A then comes back in the same way.
 
-The share of time on chip depends on the scanner's pass, so it is stated
-under the conditions of the fetch-back bound below (no miss or command
-competing, reads within L). With m flows recorded in all, a pass takes at
-most P(m) = 576 ceil(m / 8) + 8 m + 512 cycles: the 8 fetch-back entries take
-the flows 8 at a time, each within L + 2J = 576 cycles, each flow costs at
-most two looks of two cycles and two bitmap updates of one cycle (its take,
-and the flow that its take evicts), and each of the 256 words is looked at
-once more. A residency lasts more than R, and from one install of the slot to the
-next at most 2R + P(m) cycles pass (the mark, then one pass to a recorded
-flow of the slot and its fetch).
+Each slot also holds one reservation, the tag of one recorded flow of the
+slot. The first recorded flow of a slot that the scanner passes over because
+the slot is marked, or skips because the slot is being fetched for another
+ID, reserves the slot if no reservation is held. While it is held, the
+scanner takes no other flow of the slot. It is released when the reserved
+flow's bit is cleared, by its fetch-back or otherwise (a miss, a doorbell, a
+command, a destroy or a failure). The scanner moves on from the flow it took,
+so the recorded flows of one slot are taken in cyclic ID order and the
+backlogged flows of a slot take turns.
 
-With two such flows each takes every other residency, so each is on chip at
-least R / (2 (2R + P(m))) of the time: 22.0% with no other flows recorded (m
-= 1), and 1.1% for two flows of one slot among 2,123 recorded flows (P is
-170,712 cycles). With equal rates its share of the slot's grants has the same
-bound. With more than two, the scanner passes over the slot's recorded flows
-while the mark lasts, and takes the first one its pass reaches after the
-mark ends, which depends on where the pass stands then. The flows are
-therefore not taken in a fixed rotation, and no share per flow is
-guaranteed. The slot still changes hands within 2R + P(m) cycles, and every
-residency lasts more than R.
+The share and the fetch-back bound are stated under these conditions: no
+miss or command competes for the sequencer, and the host answers every read
+and every write-back within L = 448 cycles. With m flows recorded in all, a
+pass of the scanner takes at most P(m) = (2J + 8) m + 2J + W + 2L + 512
+cycles:
 
-While at most 1,024 flows are recorded, no miss or command competes for the
-sequencer and the host answers every read within L = 448 cycles, a fetch-back
-entry ends within L + 2J = 576 cycles (evict job, read and install job). The
-8 fetch-back entries then take 1,024 flows in 128 x 576 = 73,728 cycles, and a
-recorded flow is fetched back within 2R + 73,728 = 81,920 cycles of its
-eviction or of the install that evicted it, whichever is later. With more
-recorded flows a pass grows by 72 cycles per flow, and nothing is lost.
+* every take costs an evict job and an install job, and the sequencer runs
+  one job at a time (2J per flow);
+* every flow costs at most two looks of two cycles and two bitmap updates
+  (its take, and the set for the flow that its take evicts). An update costs
+  the scanner two cycles at most, its own and a look that it forces to be
+  made again (8 per flow);
+* an evict waits for a free write-back entry only at the start of the pass,
+  for one entry's turn of 2J + W + L = 832 cycles (evict job, rows, write
+  burst and response), because later evicts come no faster than one per
+  2J + 8 cycles and 8 entries are released faster than that;
+* the read of the last flow takes L, and each of the 256 words is looked at
+  once more (512).
+
+A residency lasts more than R, and from one install of the slot to the next
+at most 2R + P(m) cycles pass (the mark, then one pass to a recorded flow of
+the slot and its fetch). With n backlogged flows on a slot, each flow is
+installed again within C = n (2R + P(m)) cycles, and each residency gives it
+at least D = R + 1 - J cycles on chip, because the mark is made up to one
+install job before the flow can be granted. Over any T cycles each flow is
+therefore on chip for at least floor((T - D) / C) D cycles, which tends to a
+share of D / C. With equal rates its share of the slot's grants has the same
+bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flows on the slot (n)
+     - Recorded flows (m)
+     - P(m)
+     - C
+     - D / C
+   * - 2
+     - 1
+     - 1,928
+     - 20,240
+     - 19.9%
+   * - 3
+     - 2
+     - 2,064
+     - 30,768
+     - 13.1%
+   * - 8
+     - 7
+     - 2,744
+     - 87,488
+     - 4.6%
+   * - 2
+     - 2,123
+     - 290,520
+     - 597,424
+     - 0.68%
+
+Under the same conditions, a recorded flow is fetched back within
+k (2R + P(m)) cycles of its eviction or of the install that evicted it,
+whichever is later, where k is the number of recorded flows of its slot, the
+flow itself included. For a flow that is alone in its slot's rotation among at
+most 1,024 recorded flows this is 2R + P(1,024) = 149,248 cycles. Nothing is
+lost with more recorded flows, and a pass grows by 2J + 8 = 136 cycles per
+flow.
 
 Commands with spill
 ^^^^^^^^^^^^^^^^^^^
@@ -1765,9 +1820,12 @@ A write-back that fails for an ID destroyed meanwhile is counted in
 ``COUNTER[43]`` only, and changes no ID state.
 
 The ID becomes failed a few cycles after its flow-failed record leaves for the
-event ring. An event taken in between is parked and dropped (``COUNTER[45]``),
-and a doorbell is held and discarded. Once a beat of the flow has been
-rejected as failed, every later beat is.
+event ring. An event taken in between is parked and dropped (``COUNTER[45]``).
+A doorbell of the held count's generation taken in between merges into the
+held count and is discarded with it. A doorbell of another generation waits,
+and once the ID is failed it is rejected as one of a failed ID and counts in
+``COUNTER[18]``. Once a beat of the flow has been rejected as failed, every
+later beat is.
 
 An event for a failed ID is rejected with cause 11 in the place of cause 5, so
 cause 0 to 4 go first and the generation is not checked. After a destroy makes

@@ -454,7 +454,7 @@ failures.
   324.8 ps, on the output `attn_valid_o`. No layout has confirmed
   either figure (`doc/synthesis.rst`, "Spill unit").
 - The miss bound (56,864 cycles), the command bound (34,656 cycles) and the
-  fetch-back bound (81,920 cycles) of the specification assume that every
+  fetch-back bound (149,248 cycles) of the specification assume that every
   spill sequencer job ends within 64 cycles and that one fetch entry's
   parked events replay within 512 cycles. Neither figure is checked on its
   own, only the bounds end to end. The miss bound also grows by one fetch
@@ -593,19 +593,24 @@ failures.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). The wheel's
   transfer walk reads its live-node copy unregistered across 32 macros
-  (C-9). C-5 to C-7 were settled in the specification only: back to back
-  commands of one slot hold a waiting miss, and `s_fb` behind it, for as long
-  as they go on (C-5), and the write-back term W of the miss bound assumes
-  that no write-back entry goes ahead of the same write-back twice, which the
-  write-back source's pick by lowest entry does not ensure, and leaves out
-  the idle cycles between two write bursts, which were not counted (C-6).
-- With more than two backlogged flows of one slot swapped only by the
-  scanner, the flow taken when a residency ends is the first recorded flow of
-  the slot that the scanner's pass reaches, not the next in ID order, so no
-  share per flow is guaranteed and the specification states one only for two
-  flows. Eight flows in `spill_cases` had a smallest share on chip of 4.06%
-  (8.13% before the residency clear moved to the first cycle of a period).
-  Found while deriving the share with the scanner pass.
+  (C-9). C-5 was settled in the specification only: back to back commands
+  of one slot hold a waiting miss, and `s_fb` behind it, for as long as they
+  go on (also D-14, not made). C-6 and C-7 are closed by D-4 and D-1.
+- The review of the spill and telemetry changes (rows D-1 to D-14 of the
+  design review) left these open in the spill unit. A late doorbell of
+  another generation for a flow in host memory still holds `s_db` for every
+  flow until that flow's install, within T_fetch under the miss bound's
+  conditions and without a bound otherwise (D-11, stated, the second held
+  pair not built). D-9 and D-10 changed the specification only, and no test
+  sends a doorbell into the install or into the failure window of D-10.
+- The slot reservations of the fetch-back scanner are a 16 x 1,280-bit RAM
+  (4,096 slots of a valid bit and a 4-bit tag), which layout builds tile on
+  fakeregfile macros. The scanner has not been synthesized or laid out with
+  it, so its area and the timing of the look stage through the tag compare
+  are not known.
+- No test holds one write-back entry behind others that refill, so the
+  rotating write-back pick (D-4) is checked only through the miss bounds of
+  `spill_cases` and `spill_random`, which no run comes near.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
