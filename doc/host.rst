@@ -747,13 +747,13 @@ a destroy that wait for a write response. The case also reads
      - 56,864 cycles
      - 3,600 cycles (53 misses)
      - ``spill_cases``
-   * - miss to install, worst, 2% host errors (267 misses with an error left out)
+   * - miss to install, worst, 2% host errors (288 misses with an error left out)
      - 56,864 cycles
-     - 2,273 cycles (14,209 misses)
+     - 1,907 cycles (14,147 misses)
      - ``spill_random``
    * - modify among misses, longest wait
      - 34,656 cycles
-     - 1,456 cycles (1,117 modifies)
+     - 1,269 cycles (1,081 modifies)
      - ``spill_random``
    * - two backlogged flows of one slot over 200,000 cycles, shortest install to evict, smallest share on chip
      - 4,096 cycles, 18.15% (floor((T - D) / C) D of T, "Fetch-back")

@@ -231,8 +231,8 @@ the target says otherwise.
 | evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 81,920 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 8,003 | `spill_fetch_back` |
 | 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 81,920 cycles | 64,745 cycles at most, 32,425 mean | `spill_fetch_back_many` |
 | two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share at least 22.05% with two flows (none stated for eight) | 7,790 and 7,786 cycles at least, smallest share 49.21% and 6.80% | `spill_residency` |
-| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 2,273 cycles (seed 3) | `spill_random` |
-| modify of a flow among misses, command to verdict at the spill unit | within 34,656 cycles | 1,456 cycles over 1,117 modifies (seed 3) | `spill_random` |
+| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 1,907 cycles (seed 3) | `spill_random` |
+| modify of a flow among misses, command to verdict at the spill unit | within 34,656 cycles | 1,269 cycles over 1,081 modifies (seed 3) | `spill_random` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
