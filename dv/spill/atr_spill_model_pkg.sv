@@ -30,8 +30,9 @@ package atr_spill_model_pkg;
   localparam int unsigned RecordHostError = 4;
 
   // The bound of "Fetch-back" holds while at most this many flows are recorded and the host
-  // answers every read within FetchBackReadCycles.
-  localparam int unsigned FetchBackCycles = 81920;
+  // answers every read and write-back within FetchBackReadCycles. It is 2R + P(1,024) for a
+  // flow alone in its slot's rotation.
+  localparam int unsigned FetchBackCycles = 149248;
   localparam int unsigned FetchBackFlows = 1024;
   localparam int unsigned FetchBackReadCycles = 448;
   localparam int unsigned FetchBackMax = 8;  // fetch entries the scanner may hold
@@ -40,11 +41,12 @@ package atr_spill_model_pkg;
   localparam int unsigned ResidencyCycles = 4096;
   localparam int unsigned MissCycles = 56864;  // miss beat to its install
   localparam int unsigned CommandCycles = 34656;  // off-chip modify or destroy to completion
-  localparam int unsigned FetchBackEntryCycles = 576;  // fetch-back entry with nothing competing
+  localparam int unsigned JobCycles = 64;
+  localparam int unsigned RingCycles = 256;  // W, rows to the last write beat
 
   // Scanner pass over m recorded flows with nothing competing ("Fetch-back").
   function automatic int unsigned scan_pass(int unsigned m);
-    return FetchBackEntryCycles * ((m + 7) / 8) + 8 * m + 512;
+    return (2 * JobCycles + 8) * m + 2 * JobCycles + RingCycles + 2 * FetchBackReadCycles + 512;
   endfunction
 
   typedef enum logic [1:0] {

@@ -1671,6 +1671,7 @@ module tb_atr_spill;
     longint unsigned wb_seen[int unsigned];
     longint unsigned grants0[int unsigned];
     longint unsigned start, total, swaps, gap_min;
+    longint unsigned rotation, held_min;
     real bound_share, share_min;
     for (int k = 0; k < n; k++) ids.push_back(slot + 4096 * k);
     foreach (ids[i]) create(ids[i], 1);
@@ -1705,26 +1706,24 @@ module tb_atr_spill;
     total = 0;
     foreach (ids[i]) if (!grant_count.exists(ids[i])) grant_count[ids[i]] = 0;
     foreach (ids[i]) total += grant_count[ids[i]] - grants0[ids[i]];
-    bound_share = real'(ResidencyCycles) / (real'(n) * real'(2 * ResidencyCycles + scan_pass(n - 1)));
+    // Each flow is on chip for at least floor((T - D) / C) residencies of D cycles, and with
+    // equal rates its share of the grants is at least that part of the run.
+    rotation = n * (2 * ResidencyCycles + scan_pass(n - 1));
+    held_min = ResidencyCycles + 1 - JobCycles;
+    bound_share = real'(((run_cycles - held_min) / rotation) * held_min) / real'(run_cycles);
+    check(bound_share > 0.0, $sformatf("run of %0d cycles too short for %0d flows", run_cycles, n));
     share_min = 1.0;
     foreach (ids[i]) begin
       real share;
       share = real'(grant_count[ids[i]] - grants0[ids[i]]) / real'(total > 0 ? total : 1);
       if (share < share_min) share_min = share;
-      // the specification bounds the share only for two flows of a slot
-      if (n == 2) begin
-        check(share >= bound_share, $sformatf("flow %0d of %0d on slot %0d: %0.2f%% of %0d grants, bound %0.2f%%",
-                                              ids[i], n, slot, 100.0 * share, total, 100.0 * bound_share));
-      end
+      check(share >= bound_share, $sformatf("flow %0d of %0d on slot %0d: %0.2f%% of %0d grants, bound %0.2f%%",
+                                            ids[i], n, slot, 100.0 * share, total, 100.0 * bound_share));
     end
     check(swaps >= n, $sformatf("%0d swaps of %0d flows in %0d cycles", swaps, n, run_cycles));
-    if (n == 2) begin
-      $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest read to write-back %0d cycles, %0d grants, smallest share %0.2f%% (bound %0.2f%%)",
-               n, slot, run_cycles, swaps, gap_min, total, 100.0 * share_min, 100.0 * bound_share);
-    end else begin
-      $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest read to write-back %0d cycles, %0d grants, smallest share %0.2f%% (no bound)",
-               n, slot, run_cycles, swaps, gap_min, total, 100.0 * share_min);
-    end
+    $display("residency: %0d flows on slot %0d, %0d cycles: %0d swaps, shortest read to write-back %0d cycles, %0d grants, smallest share %0.2f%% (bound %0.2f%%, long-run %0.2f%%)",
+             n, slot, run_cycles, swaps, gap_min, total, 100.0 * share_min, 100.0 * bound_share,
+             100.0 * real'(held_min) / real'(rotation));
     foreach (ids[i]) destroy(ids[i]);
   endtask
 

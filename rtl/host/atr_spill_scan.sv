@@ -233,8 +233,8 @@ module atr_spill_scan
   logic [      WordBits-1:0] upd_valid_next;
   logic [   ResTagWidth-1:0] upd_tag;
   logic                      upd_release;
-  logic [   ResBits-1:0]     look_wdata;
-  logic [   ResBits-1:0]     upd_wdata;
+  logic [       ResBits-1:0] look_wdata;
+  logic [       ResBits-1:0] upd_wdata;
 
   atr_sram_1r1w #(
       .DEPTH      (YoungWords),
