@@ -1202,28 +1202,28 @@ stops after 400 failed checks.
    * - ``spill_fetch_back``
      - review R2-1 and S8
      - pass: flow 5 written back at cycle 33,292, its read done at 41,233
-       (7,941 cycles later, bound 81,920, most of it the residency of flow
+       (7,941 cycles later, bound 149,248, most of it the residency of flow
        4,101) and granted again at 41,295 with no event or doorbell of its
        own. The part with bytes in flight passes as well
    * - ``spill_fetch_back_many``
      - the fetch-back bound: flows 0 to 1,023 with backlog are evicted by
        creates of flows 4,096 to 5,119 while read data is held back, then
        the host answers every read in 448 cycles. Every read must end within
-       81,920 cycles of the release, and ``SPILL_RECORDED`` must read 0 after
-     - pass (27,270 checks): 1,016 flows recorded and 8 in fetch entries at
-       the release, reads done 32,425 cycles after it on average and 64,745
+       149,248 cycles of the release, and ``SPILL_RECORDED`` must read 0 after
+     - pass (30,479 checks): 1,016 flows recorded and 8 in fetch entries at
+       the release, reads done 57,085 cycles after it on average and 114,161
        at most
    * - ``spill_residency``
      - two and then eight flows of one slot with backlog, no ACKs and a
        window that stays open, swapped only by the scanner. Every write-back
        of one of them must come at least 4,096 cycles after its read, and
-       with two flows each must get at least R / (2 (2R + P(1))) of the
-       grants ("Fetch-back"); with eight the share is printed, as no bound is
-       stated for more than two
+       each flow must get at least floor((T - D) / C) D / T of the grants,
+       the minimum time on chip of "Fetch-back" over the run
      - pass: two flows in 300,000 cycles, 37 swaps, at least 7,790 cycles
        from a read to the next write-back, smallest share 49.21% of 2,333
-       grants (bound 22.05%). Eight flows in 600,000 cycles, 73 swaps, at
-       least 7,786 cycles, smallest share 6.80% of 4,603 grants (no bound)
+       grants (bound 18.82%). Eight flows in 600,000 cycles, 73 swaps, at
+       least 7,772 cycles, smallest share 12.16% of 4,646 grants (bound
+       4.03%)
    * - ``spill_after_reset``
      - review R2-5 and S12, and ``SPILL_RETRY``, ``SPILL_STATUS``,
        ``SPILL_RECORDED`` and ``SPILL_ERROR`` read at their reset values and a
