@@ -747,21 +747,29 @@ a destroy that wait for a write response. The case also reads
      - 56,864 cycles
      - 3,600 cycles (53 misses)
      - ``spill_cases``
-   * - miss to install, worst, 2% host errors (267 misses with an error left out)
+   * - miss to install, worst, 2% host errors (288 misses with an error left out)
      - 56,864 cycles
-     - 2,273 cycles (14,209 misses)
+     - 1,907 cycles (14,147 misses)
      - ``spill_random``
    * - modify among misses, longest wait
      - 34,656 cycles
-     - 1,456 cycles (1,117 modifies)
+     - 1,269 cycles (1,081 modifies)
      - ``spill_random``
-   * - two backlogged flows of one slot, shortest install to evict, smallest share on chip
-     - 4,096 cycles, 22.05%
+   * - two backlogged flows of one slot over 200,000 cycles, shortest install to evict, smallest share on chip
+     - 4,096 cycles, 18.15% (floor((T - D) / C) D of T, "Fetch-back")
      - 8,104 cycles, 48.75%
      - ``spill_cases``
-   * - eight backlogged flows of one slot, the same
-     - 4,096 cycles, no share stated
-     - 8,109 cycles, 4.06%
+   * - three backlogged flows of one slot over 300,000 cycles, the same
+     - 4,096 cycles, 12.10%
+     - 8,107 cycles, 32.50%
+     - ``spill_cases``
+   * - eight backlogged flows of one slot over 400,000 cycles, the same
+     - 4,096 cycles, 4.03%
+     - 8,098 cycles, 12.18%
+     - ``spill_cases``
+   * - installs of the backlogged flows of one slot (2, 3 and 8 flows)
+     - cyclic ID order
+     - in order (23, 36 and 48 swaps)
      - ``spill_cases``
    * - residency mark made in the first cycle of a period, install to the
        fetch-back's evict

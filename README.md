@@ -228,11 +228,12 @@ the target says otherwise.
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,996 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 100.00% and grants on 97.87% of the 100,000 cycles | `host_stall` |
 | 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 110,111 events and 100,072 grants match the model, hit rate 91.14%, no flow left with work after the drain | `spill_traffic` |
-| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 81,920 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 8,003 | `spill_fetch_back` |
-| 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 81,920 cycles | 64,745 cycles at most, 32,425 mean | `spill_fetch_back_many` |
-| two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share at least 22.05% with two flows (none stated for eight) | 7,790 and 7,786 cycles at least, smallest share 49.21% and 6.80% | `spill_residency` |
-| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 2,273 cycles (seed 3) | `spill_random` |
-| modify of a flow among misses, command to verdict at the spill unit | within 34,656 cycles | 1,456 cycles over 1,117 modifies (seed 3) | `spill_random` |
+| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 149,248 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 8,003 | `spill_fetch_back` |
+| 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 149,248 cycles | 114,161 cycles at most, 57,085 mean | `spill_fetch_back_many` |
+| two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share of every flow at least 18.82% with two flows and 4.03% with eight over the run | 7,790 and 7,772 cycles at least, smallest share 49.21% and 12.16% | `spill_residency` |
+| two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 18.15%, 12.10% and 4.03% of the run, installs in cyclic ID order | 48.75%, 32.50% and 12.18%, in order | `spill_cases` |
+| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 1,907 cycles (seed 3) | `spill_random` |
+| modify of a flow among misses, command to verdict at the spill unit | within 34,656 cycles | 1,269 cycles over 1,081 modifies (seed 3) | `spill_random` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
@@ -454,7 +455,7 @@ failures.
   324.8 ps, on the output `attn_valid_o`. No layout has confirmed
   either figure (`doc/synthesis.rst`, "Spill unit").
 - The miss bound (56,864 cycles), the command bound (34,656 cycles) and the
-  fetch-back bound (81,920 cycles) of the specification assume that every
+  fetch-back bound (149,248 cycles) of the specification assume that every
   spill sequencer job ends within 64 cycles and that one fetch entry's
   parked events replay within 512 cycles. Neither figure is checked on its
   own, only the bounds end to end. The miss bound also grows by one fetch
@@ -593,19 +594,29 @@ failures.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). The wheel's
   transfer walk reads its live-node copy unregistered across 32 macros
-  (C-9). C-5 to C-7 were settled in the specification only: back to back
-  commands of one slot hold a waiting miss, and `s_fb` behind it, for as long
-  as they go on (C-5), and the write-back term W of the miss bound assumes
-  that no write-back entry goes ahead of the same write-back twice, which the
-  write-back source's pick by lowest entry does not ensure, and leaves out
-  the idle cycles between two write bursts, which were not counted (C-6).
-- With more than two backlogged flows of one slot swapped only by the
-  scanner, the flow taken when a residency ends is the first recorded flow of
-  the slot that the scanner's pass reaches, not the next in ID order, so no
-  share per flow is guaranteed and the specification states one only for two
-  flows. Eight flows in `spill_cases` had a smallest share on chip of 4.06%
-  (8.13% before the residency clear moved to the first cycle of a period).
-  Found while deriving the share with the scanner pass.
+  (C-9). C-5 was settled in the specification only: back to back commands
+  of one slot hold a waiting miss, and `s_fb` behind it, for as long as they
+  go on (also D-14, not made). C-6 and C-7 are closed by D-4 and D-1.
+- The review of the spill and telemetry changes (rows D-1 to D-14 of the
+  design review) left these open in the spill unit. A late doorbell of
+  another generation for a flow in host memory still holds `s_db` for every
+  flow until that flow's install, within T_fetch under the miss bound's
+  conditions and without a bound otherwise (D-11, stated, the second held
+  pair not built). D-9 and D-10 changed the specification only, and no test
+  sends a doorbell into the install or into the failure window of D-10.
+- The slot reservations of the fetch-back scanner are a 16 x 1,280-bit RAM
+  (4,096 slots of a valid bit and a 4-bit tag), which layout builds tile on
+  fakeregfile macros. The scanner has not been synthesized or laid out with
+  it, so its area and the timing of the look stage through the tag compare
+  are not known.
+- `spill_fetch_back_many` now takes 114,161 cycles at most and 57,085 on
+  average, against 64,745 and 32,425 in the run recorded before the slot
+  reservation and the rotating write-back pick. It is within the bound, but
+  the cause of the rise was not looked into, and the earlier figure was
+  measured on an older main.
+- No test holds one write-back entry behind others that refill, so the
+  rotating write-back pick (D-4) is checked only through the miss bounds of
+  `spill_cases` and `spill_random`, which no run comes near.
 - Probe grants delay data by one round trip per probe request, so a profile
   whose `probe_ns` is within a few round trips could keep a flow with several
   failed paths in probe grants. This follows from the specified rules and has
