@@ -253,6 +253,8 @@ module atr_sched
   logic                                   kept_set;
   logic                                   kept_clear;
   logic       [        FlowSlotWidth-1:0] kept_slot;
+  logic                                   slot_kept;
+  logic                                   any_kept;
   logic                                   retry_hold;
   logic       [        FlowSlotWidth-1:0] pop_slot;
   logic                                   pop_quiet;
@@ -307,7 +309,10 @@ module atr_sched
       .kept_set_i         (kept_set),
       .kept_clear_i       (kept_clear),
       .kept_slot_i        (kept_slot),
-      .found_kept_o       (attn_kept)
+      .retry_hold_i       (retry_hold),
+      .found_kept_o       (attn_kept),
+      .slot_kept_o        (slot_kept),
+      .any_kept_o         (any_kept)
   );
 
   assign look_slot[0] = cmd_q.cmd.flow[FlowSlotWidth-1:0];
@@ -550,6 +555,8 @@ module atr_sched
       .touch_hold_o      (touch_hold),
       .resched_queued_o  (resched_queued),
       .resched_refused_i (whl_resched_refused_i),
+      .slot_kept_i       (slot_kept),
+      .any_kept_i        (any_kept),
       .kept_set_o        (kept_set),
       .kept_clear_o      (kept_clear),
       .kept_slot_o       (kept_slot),

@@ -133,8 +133,9 @@ module atr_sched_issue
 
   assign pop_quiet = (pop_outstanding_q == '0) && !whl_pop_valid_i;
 
-  // A kept reschedule is retried only once the wheel has gone RetryCycles without a refusal.
-  // Until then the server passes over its slot and leaves the bit set.
+  // A kept reschedule is retried only once RetryCycles have passed since the last refused retry.
+  // The scan hides kept slots meanwhile, and one found just before the wait began is passed
+  // over with its bit left set.
   assign attn_skip = attn_found_i && attn_marked_i && look_state_i[1] == RunScheduled &&
                      attn_kept_i && retry_hold_i;
 

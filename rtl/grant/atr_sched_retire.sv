@@ -47,6 +47,8 @@ module atr_sched_retire
     output logic        [$clog2(InsertDepth+1)-1:0] resched_queued_o,
     // kept reschedules
     input  logic                                    resched_refused_i,
+    input  logic                                    slot_kept_i,
+    input  logic                                    any_kept_i,
     output logic                                    kept_set_o,
     output logic                                    kept_clear_o,
     output logic        [        FlowSlotWidth-1:0] kept_slot_o,
@@ -293,13 +295,19 @@ module atr_sched_retire
 
   // KEPT RESCHEDULES
   // The wheel answers a reschedule in the cycle after it takes it. A refusal keeps the slot's
-  // reschedule for a retry, and retries wait until RetryCycles have passed without a refusal,
-  // so a full pool costs class choice one short hold per RetryCycles.
+  // reschedule for a retry, and retries wait until RetryCycles have passed since the last
+  // refused retry, so a full pool costs class choice one short hold per RetryCycles.
+  // Only the refusal of a slot already kept, or the first refusal while none is kept, starts
+  // the wait. Fresh refusals arriving faster than RetryCycles would otherwise hold every
+  // retry off.
   localparam int unsigned RetryCycles = 256;
 
   logic                             fired_q;
   logic [        FlowSlotWidth-1:0] fired_slot_q;
   logic [$clog2(RetryCycles+1)-1:0] retry_wait_q;
+  logic                             retry_restart;
+
+  assign retry_restart = resched_refused_i && (slot_kept_i || !any_kept_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,7 +315,7 @@ module atr_sched_retire
       retry_wait_q <= '0;
     end else begin
       fired_q <= whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o;
-      if (resched_refused_i) begin
+      if (retry_restart) begin
         retry_wait_q <= ($clog2(RetryCycles + 1))'(RetryCycles);
       end else if (retry_wait_q != '0) begin
         retry_wait_q <= retry_wait_q - 1'b1;

@@ -42,7 +42,10 @@ module atr_sched_state
     input logic kept_set_i,  // refused, also sets attention
     input logic kept_clear_i,  // taken by the wheel
     input logic [FlowSlotWidth-1:0] kept_slot_i,
-    output logic found_kept_o  // of look_slot_i[1]
+    input logic retry_hold_i,  // kept slots hidden from the scan
+    output logic found_kept_o,  // of look_slot_i[1]
+    output logic slot_kept_o,  // of kept_slot_i, before this cycle's update
+    output logic any_kept_o
 );
 
   localparam int unsigned DoorbellPort = 1;  // attention port 0 is the event lane
@@ -141,8 +144,18 @@ module atr_sched_state
   end
 
   assign found_kept_o = kept_q[look_slot_i[1]];
+  assign slot_kept_o  = kept_q[kept_slot_i];
+  assign any_kept_o   = |kept_q;
 
   // SERVER
+  // During the retry wait the scan does not see the bits of kept slots, so the pointer stays
+  // where the last op was served and the retries that follow go in slot order from there.
+  // Passing over them instead would leave the pointer wherever the wait ended, and a slot
+  // could miss every turn.
+  logic [Flows-1:0] scan_bits;
+
+  assign scan_bits = attn_q & ~(kept_q & {Flows{retry_hold_i}});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pointer_q <= '0;
@@ -156,7 +169,7 @@ module atr_sched_state
   ) u_scan (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .bits_i (attn_q),
+      .bits_i (scan_bits),
       .valid_i(scan_i),
       .ptr_i  (pointer_q),
       .valid_o(scan_valid),

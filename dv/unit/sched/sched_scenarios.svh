@@ -1474,6 +1474,107 @@ task automatic scenario_refused();
   check(cycle - open_cycle <= 4 * KeptGrantBound, "four kept creates granted in turn");
 endtask
 
+// REFUSALS OF FRESH RESCHEDULES
+// Gap falls of flows in the wheel are refused every 200 cycles, faster than RetryCycles. Only
+// refused retries restart the wait, so the kept create is still retried, and every retry
+// comes within RetryStreamBound of the refused retry before it: 331 cycles from refusal to
+// retry and up to 67 for each attention op served ahead, at most three here.
+localparam longint unsigned RetryStreamBound = 331 + 3 * 67;
+
+task automatic scenario_refused_stream();
+  int unsigned flow;
+  int unsigned count_before;
+  int unsigned first;
+  int unsigned kept_count;
+  longint unsigned old_due;
+  longint unsigned create_refusal;
+  longint unsigned last_retry;
+  longint unsigned last_refusal;
+  longint unsigned took;
+  int unsigned flow_retries;
+  int unsigned retries;
+  set_profile(3, rate_profile(Rate1G, 16, 256));
+  set_profile(4, rate_profile(Rate800G, 12, 256));
+
+  // Slow flows wait in the wheel far ahead, one of them to be destroyed and created again.
+  flow = 16;
+  command(CmdCreate, flow, 1, 3, 1);
+  doorbell(flow, 1 << 20);
+  for (int unsigned f = 100; f < 116; f++) begin
+    command(CmdCreate, f, 1, 3, f % 8);
+    doorbell(f, 1 << 20);
+  end
+  wait_grants(flow, 1, 2000);
+  for (int unsigned f = 100; f < 116; f++) wait_grants(f, 1, 4000);
+  tick(50);
+  old_due = node_due(flow);
+  check(u_dut.u_state.state_q[flow] == RunScheduled && old_due > cycle + 50000,
+        "slow flow waits in the wheel");
+  for (int unsigned f = 100; f < 116; f++) begin
+    check(u_dut.u_state.state_q[f] == RunScheduled, $sformatf("flow %0d waits in the wheel", f));
+  end
+  command(CmdDestroy, flow, 1, 0, 0);
+
+  // The create's reschedule is refused and kept, then a gap fall every 200 cycles.
+  refuse_percent = 100;
+  first = refusal_cycles.size();
+  command(CmdCreate, flow, 2, 4, 5);
+  count_before = grants_of[flow].size();
+  doorbell(flow, 16 * 4096);
+  while (refusal_cycles.size() == first) tick();
+  create_refusal = refusal_cycles[first];
+  check(refusal_slots[first] == flow && u_dut.u_state.kept_q[flow], "the create is kept");
+  for (int unsigned f = 100; f < 116; f++) begin
+    publish_gap(f, model.flows[f].gap / 8);
+    tick(200);
+  end
+
+  // Every retry against the one before, and the kept create among them
+  last_retry = create_refusal;
+  retries = 0;
+  flow_retries = 0;
+  for (int unsigned i = first + 1; i < refusal_cycles.size(); i++) begin
+    if (!refusal_retried[i]) continue;
+    check(refusal_cycles[i] - last_retry <= RetryStreamBound, $sformatf(
+          "retry of slot %0d %0d cycles after the refused retry before it", refusal_slots[i],
+          refusal_cycles[i] - last_retry));
+    if (refusal_slots[i] == flow) begin
+      if (flow_retries == 0) begin
+        check(refusal_cycles[i] - create_refusal <= RetryStreamBound, $sformatf(
+              "first retry of the create %0d cycles after its refusal",
+              refusal_cycles[i] - create_refusal));
+      end
+      flow_retries++;
+    end
+    last_retry = refusal_cycles[i];
+    retries++;
+  end
+  for (int unsigned i = first; i < refusal_cycles.size(); i++) begin
+    $display("refused_stream: refusal at %0d of slot %0d%s", refusal_cycles[i] - create_refusal,
+             refusal_slots[i], refusal_retried[i] ? ", a retry" : "");
+  end
+  kept_count = 0;
+  for (int unsigned f = 100; f < 116; f++) kept_count += u_dut.u_state.kept_q[f];
+  $display("refused_stream: %0d refusals, %0d retries, %0d of the create, %0d touches kept",
+           refusal_cycles.size() - first, retries, flow_retries, kept_count);
+  check(flow_retries >= 2, $sformatf("the create retried %0d times among the refused touches",
+                                     flow_retries));
+  check(refusal_cycles.size() - first - retries >= 8, "fresh touches were refused");
+  check(grants_of[flow].size() == count_before, "no grant while the pool stays full");
+
+  // Once the wheel takes reschedules, the kept ones are retried in turn.
+  refuse_percent = 0;
+  last_refusal = refusal_cycles[$];
+  wait_grants(flow, count_before + 1, 8 * KeptGrantBound);
+  check(grants_of[flow].size() > count_before, "the kept create is granted");
+  if (grants_of[flow].size() > count_before) begin
+    took = grants_of[flow][count_before].cycle - last_refusal;
+    $display("refused_stream: first grant %0d cycles after the last refusal", took);
+    check(took <= RetryStreamBound + 64'(kept_count + 1) * 67 + 27, $sformatf(
+          "first grant %0d cycles after the last refusal", took));
+  end
+endtask
+
 // OWNER-OP CHURN
 // Modifies of flows that wait in the wheel come back to back. A probe request of another flow
 // in the wheel still reaches its probe grant within ChurnProbeBound cycles of its publish.
@@ -1554,6 +1655,7 @@ task automatic run_scenario(string name);
     "storm": scenario_storm();
     "late": scenario_late();
     "refused": scenario_refused();
+    "refused_stream": scenario_refused_stream();
     "churn": scenario_churn();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase

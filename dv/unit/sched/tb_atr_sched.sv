@@ -432,9 +432,15 @@ module tb_atr_sched #(
 
   // Cycles of the refusals, from either wheel
   longint unsigned refusal_cycles[$];
+  int unsigned     refusal_slots[$];
+  bit              refusal_retried[$];  // the slot had a kept reschedule already
 
   always @(posedge clk) begin
-    if (rst_n && wheel_refused) refusal_cycles.push_back(cycle);
+    if (rst_n && wheel_refused) begin
+      refusal_cycles.push_back(cycle);
+      refusal_slots.push_back(int'(u_dut.u_retire.fired_slot_q));
+      refusal_retried.push_back(u_dut.u_state.kept_q[u_dut.u_retire.fired_slot_q]);
+    end
   end
 
   function automatic void wheel_reset();

@@ -47,6 +47,13 @@ sched_model_refused_SRCS := $(SCHED_SRCS)
 sched_model_refused_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
 sched_model_refused_PLUSARGS := +test=refused
 
+# Refused touches faster than the retry wait, with a kept create (model wheel)
+TESTS += sched_model_refused_stream
+sched_model_refused_stream_TOP := tb_atr_sched
+sched_model_refused_stream_SRCS := $(SCHED_SRCS)
+sched_model_refused_stream_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
+sched_model_refused_stream_PLUSARGS := +test=refused_stream
+
 # Default build: eight paths with the path unit, from one image
 SCHED_PATH_TESTS := rate gating commands mix paths probe spill storm late churn
 IMAGES += sched_path8
