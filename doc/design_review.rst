@@ -456,3 +456,155 @@ row is in the README's known issues.
      - "Fetch, evict and install" now says doorbells go to the tables from
        the end of step 3 of "Install sequence" on, which the RTL follows.
      - none
+
+Review of the grant-lane and path-unit changes
+----------------------------------------------
+
+The grant-lane text of the specification ("Probe requests and gap falls",
+"Attention server", "Refused reschedules", the new row of "Holds of class
+choice", "Path unit" and step 3 of "Install sequence") was given to a
+reviewer who had no part in it. The reviewer worked each case by hand against
+the text and the RTL, and ran nothing, so the cycle figures of the cases are
+reasoned. The findings follow. A row whose fix is not made, in full or in
+part, is in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E-1
+     - With a pop every clock, an owner op that reaches the lane at cycle 61
+       of an attention op's wait still goes first (no owner op had issued
+       since the last attention op), holds class choice for 12 and is
+       followed by the 8-cycle pop turn, so the attention op issues near
+       cycle 81, not within 64.
+     - medium
+     - The rule is kept and the bound restated with its derivation ("Attention
+       server"): 63 + 12 + 8 + 1 = 84 cycles from the server's last find, 64
+       when no owner op goes first. The figures built on the 64 (probe bound,
+       retry interval) are derived again.
+     - none for the 84-cycle case; ``sched_path8_churn`` checks the probe
+       bound under back-to-back modifies with no flow due
+   * - E-2
+     - With the pool full, the reschedule of a touch for a probe request is
+       refused and kept, so the probe grant of a flow 1.9 M cycles ahead waits
+       at least for a retry, and while the pool stays full for the node's
+       own due. The 96-cycle bound named none of the conditions that exclude
+       this.
+     - medium
+     - The 96 now also requires a node to spare and no kept reschedule of
+       the slot, and its parts are given (70 cycles with no flow due). The
+       refused case is stated: the probe grant goes at the early pop of the
+       first retry the wheel takes, within 19 cycles of that take, or at the
+       node's own due.
+     - ``sched_path8_churn`` (accepted case); the refused case has no test
+   * - E-3
+     - (a) Every refusal restarted the 256-cycle wait, so fresh touches
+       refused every 200 cycles kept a refused create from ever being
+       retried, and a freed node went to the next fresh reschedule. (b) The
+       stated 256 to 320 left out the scan, the wheel's take and any
+       attention op served ahead.
+     - medium
+     - (a) In the RTL a refusal now starts the wait only when no other
+       reschedule is kept or when its slot already has a kept one (a refused
+       retry). With that change alone the new test showed a second fault.
+       The server passed over kept slots during the wait, so the pointer was
+       wherever the wait ended, and the kept create got none of 12 retries.
+       The scan now hides kept slots during the wait, and retries go in slot
+       order from the last slot served. Attention ops served between retries
+       still move that point, so a kept reschedule can still be passed by
+       (the 16 kept gap falls of the test got no retry while the stream
+       lasted). Free nodes are still not reserved for kept reschedules, so a
+       fresh reschedule may take a freed node first. Those two parts are not
+       made, for want of time and because the second changes the wheel's pool
+       rule, and the text states both. (b)
+       The interval is 331 cycles with a pop every clock, plus 20 for an
+       owner op that goes first and 87 for each attention op served ahead.
+     - ``sched_model_refused_stream`` (refused gap falls every 200 cycles
+       and a kept create); ``sched_model_refused`` checks 256 to 320 with no
+       flow due. The 331 with a pop every clock has no test.
+   * - E-4
+     - The 320 cycles given for a refused create's first grant were the
+       latest issue time of the retry, not the grant, and the proviso named
+       only kept reschedules as taking the freed node.
+     - medium
+     - The text now gives the wheel's take of the retry within 331 cycles of
+       the refusal that last started the wait, under the stated conditions and with any other
+       reschedule able to take the node first, and the first grant as
+       "Data-grant bound" gives from that take.
+     - ``sched_model_refused``, ``sched_model_refused_stream``
+   * - E-5
+     - Step 3 of "Install sequence" and its example moved the previous
+       occupant's node to the installed flow's own due, while "Refused
+       reschedules" and the RTL move it to now.
+     - medium
+     - Step 3 and the example now say the node is moved to now and its pop is
+       decided as usual, an early pop reinserting the flow at its own due.
+     - ``sched_model_refused`` checks the first grant of a kept install, not
+       the node's due
+   * - E-6
+     - The text said the server stays on the slot it found, but the scan looks
+       again from the pointer every cycle, so a bit set later below the
+       candidate is served first and the first candidate waits again.
+     - medium
+     - The text now describes the scan as it is, states the 84 from the
+       server's last find, and gives the worst case, (d + 1) x 87 cycles for a
+       bit with d slots between the server's point and its own. The candidate
+       is not registered in the RTL.
+     - none
+   * - E-7
+     - The text did not say whether an install restores the ``probe_seq``
+       last sent, so an evicted probing flow might send a second probe grant
+       for the same request after its install.
+     - medium
+     - "Path choice" defines the path-choice row as the credit and the
+       ``probe_seq`` last sent for each path, and "Records" and "Probe
+       grants" say both travel in the record and are restored at install, as
+       the RTL does.
+     - ``sched_path8_spill`` round-trips the grant-lane bits of a record;
+       no test sends a probe request across an evict
+   * - E-8
+     - The owner-op rule read as a circular wait, each side waiting for the
+       other.
+     - low
+     - Reworded as turns: an owner op that arrives while no owner op has
+       issued since the last attention op goes first, and after any owner op
+       the found attention op goes before the next one.
+     - none
+   * - E-9
+     - A kept reschedule also ends when the wheel takes a create or install of
+       the slot, which the text left out.
+     - low
+     - Added: it ends when the wheel takes a reschedule of the slot (a retry,
+       or a create or install) or when the slot's node pops.
+     - none
+   * - E-10
+     - The longest node wait was given only at 100 Mb/s, while ``rate_min``
+       has no lower clamp and the old node's due comes from the previous
+       flow's profile.
+     - low
+     - The wait is given at the smallest ``rate_min`` among the previous
+       flow's profiles, with 2.01 M cycles at 100 Mb/s as the example and
+       16.8 M cycles at the saturated gap. The reviewer proposed capping it
+       by the wheel's reach, but the wheel keeps a node's true due beyond its
+       coarse horizon, so no cap applies.
+     - none
+   * - E-11
+     - "Path unit" said the two halves meet only in the published tables, but
+       a probe request or recovery also sets the flow's attention bit, and a
+       recovery clears ``probing``.
+     - low
+     - Both added as proposed.
+     - none
+   * - E-12
+     - "Path unit" used internal stage names (modify A, S1 to S5) that the
+       interface specification does not define.
+     - low
+     - The module and stage table moved to the grant-lane notes ("Path unit
+       modules"). The table of shared fields stays.
+     - none

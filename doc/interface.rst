@@ -906,55 +906,98 @@ Attention server
 ^^^^^^^^^^^^^^^^
 
 The attention server takes the set bits of the attention bitmap in slot
-order, from one past the last slot it served. It stays on the slot it has
-found until that slot's attention op issues, so a candidate that cannot issue
-yet holds back the bits behind it. The one exception is a slot with a kept
-reschedule during the retry wait, which the server passes over with its bit
-left set ("Refused reschedules").
+order. In every cycle it looks again for the first set bit at or after one
+past the last slot it served, and that bit is its candidate. A bit set
+meanwhile between that point and the candidate therefore becomes the
+candidate and is served first. During the retry wait the server does not see
+the bits of slots with a kept reschedule, which stay set ("Refused
+reschedules").
 
-An attention op on a flow that waits in the wheel issues only when no command
-or spill op on such a flow (an owner op) is in the pipeline or waits to issue,
-and owner ops in turn wait for it. After each owner op that issues, an
-attention op that the server has found on a flow in the wheel goes before the
-next owner op, so a stream of owner ops cannot hold it off. Pops go ahead of
-attention ops until the server's candidate has waited 63 cycles. With
-``m_gnt_tready`` high and the wheel taking insertions as "Holds of class
-choice" assumes, an attention op therefore issues within 64 cycles of the
-server finding its bit, whatever commands and spill ops arrive. The one owner
-op that may run first takes at most 12 cycles and the pop turn after it 8,
-both within that wait.
+A command or spill op on a flow that waits in the wheel (an owner op) and an
+attention op on such a flow take turns. While no owner op has issued since the
+last attention op, an owner op that reaches the lane before the candidate's
+attention op issues goes first. After any owner op issues, the candidate's
+attention op goes before the next owner op, so a stream of owner ops cannot
+hold it off. Pops go ahead of attention ops until the candidate has waited 63
+cycles.
+
+With ``m_gnt_tready`` high and the wheel taking insertions as "Holds of class
+choice" assumes, an attention op therefore issues within 84 cycles of the
+server's last find of its bit, whatever commands and spill ops arrive. Pops
+can take the first 63 cycles. The one owner op that may go first can issue as
+late as cycle 63 and holds class choice for up to 12, and the pop turn after
+it takes 8, so the op issues by 63 + 12 + 8 + 1 = 84. When no owner op goes
+first the figure is 64. Each bit served ahead of a slot adds up to 87 cycles
+(its own 84 and a scan of 3), and at most one is served for each slot that
+lies between the server's point and the slot at the first find. A bit with d
+such slots therefore waits at most (d + 1) x 87 cycles from its first find to
+its attention op.
 
 A probe request published for a flow that waits in the wheel with ``v >> 24``
 more than 8 cycles ahead has its probe grant on ``m_gnt`` within 96 cycles of
-the publish when no other attention bit is set, no other flow is due and
-``m_gnt_tready`` is high. The figure adds 3 cycles for the server's scan, the
-64 above and 29 for the attention op, its reschedule and the early pop of the
-new node.
+the publish when the wheel has a node to spare, the slot has no kept
+reschedule, no other attention bit is set, no other flow is due and
+``m_gnt_tready`` is high. With no flow due no pop goes ahead of the attention
+op. The parts are 3 cycles for the server's scan, 21 for the one owner op that
+may go first with its pop turn, 7 until the wheel takes the new node, 8 for a
+pop turn, 12 for one more owner op and 19 for the early pop of the new node,
+70 in all (``sched_path8_churn`` checks 96 with back-to-back modifies).
+
+When the wheel refuses the reschedule, or the slot already has a kept
+reschedule, the probe grant goes out at the early pop of the first retry that
+the wheel takes ("Refused reschedules"), within 19 cycles of that take when no
+other flow is due, or at the pop of the node at the flow's own due, whichever
+comes first.
 
 Refused reschedules
 ^^^^^^^^^^^^^^^^^^^
 
 A reschedule that the wheel refuses is kept for its slot, and the slot's
-attention bit is set. The server passes over a slot with a kept reschedule
-until 256 cycles (``RetryCycles``) have passed since the wheel last refused a
-reschedule of any slot. The slot's next attention op then moves its node to a
-fresh one due at once, whatever ``v``, and holds class choice as an attention
-op that moves a node does. A kept reschedule ends when the wheel takes a retry
-or when the slot's node pops, and the pop is then decided as usual. While the
-wheel goes on refusing, one retry reaches it every 256 to 320 cycles, and each
-retry holds class choice once.
+attention bit is set. A refusal starts a retry wait of 256 cycles
+(``RetryCycles``) when no other reschedule is kept or when its slot already
+has a kept reschedule (a refused retry, or a create or install on that slot).
+Other refusals leave the wait as it is, so fresh reschedules refused more
+often than every 256 cycles do not hold the retries off. During the wait the
+server does not see the bit of a slot with a kept reschedule. After it, the
+slot's next attention op moves its node to a fresh one due at once, whatever
+``v``, and holds class choice as an attention op that moves a node does. A kept
+reschedule ends when the wheel takes a reschedule of the slot (a retry, or a
+create or install) or when the slot's node pops, and the pop is then decided
+as usual. Kept reschedules are retried one at a time, in slot order from one
+past the last slot the server served, and each retry holds class choice once.
+Attention ops served between two retries move that point, so a kept
+reschedule that the point keeps passing is not retried and ends at its
+slot's pop.
+
+While the wheel goes on refusing, a retry reaches it within 331 cycles of the
+refusal that last started the wait when no other attention bit is set and no
+owner op goes first. That is 256 cycles of wait, 3 for the scan, 64 until the op
+issues with a pop every clock, 7 until the wheel takes the node and 1 for its
+answer. An owner op that goes first adds up to 20 cycles, and each attention
+op served ahead adds up to 87 ("Attention server").
 
 A create or install that finds its slot still holding a node of the previous
 flow reschedules that node to now. Its first grant, for a flow with backlog,
 an open path and ``now >= v >> 24``, follows within the data-grant bound of
 the wheel taking the reschedule, which it does within the op's hold of class
-choice. When the wheel refuses it,
-the first grant comes within 320 cycles of the wheel's last refusal once the
-wheel has a node to spare, if no other kept reschedule takes that node first,
-and in any case within the data-grant bound of the old node's due. That due
-is at most the longest node wait, ``budget * gap`` at ``rate_min`` with the
-largest quantum, 2.01 M cycles at 100 Mb/s and a 64 KB quantum. Other kept
-reschedules are retried one at a time in slot order.
+choice. When the wheel refuses it, the wheel takes a retry within 331 cycles
+of the refusal that last started the wait once it has a node to spare, if no other reschedule takes
+that node first, no other attention bit is set and no owner op goes first
+(with the additions above otherwise). The first grant then follows as
+"Data-grant bound" gives from that cycle, which is within 19 cycles (27 with
+attention holds) when no other flow is due. In any case it comes within the
+data-grant bound of the old node's due. That due is at most the longest node
+wait, ``budget * gap`` at the smallest ``rate_min`` among the profiles the
+slot's previous flow used, with the largest quantum. It is 2.01 M cycles at
+100 Mb/s and a 64 KB quantum. A lower ``rate_min`` gives a longer wait, up to
+the saturated gap of 2^32 - 1 (about 256 cycles a byte), at which a 64 KB
+quantum waits 16.8 M cycles. The wheel keeps such a due beyond its coarse
+horizon.
+
+A free node is not reserved for a kept reschedule. While the pool stays at
+its margin, a node that a stale pop frees goes to the next reschedule that
+reaches the wheel, which may be a fresh one, so a kept reschedule can then
+wait for its own node's due.
 
 Holds of class choice
 ^^^^^^^^^^^^^^^^^^^^^
@@ -969,9 +1012,9 @@ Cause                                          Longest hold
 a command or spill op on a flow that waits in  12 cycles: pops in flight return, the op
 the wheel                                      runs, and a create or install hands the
                                                wheel a node due at once
-an attention op on a flow whose ``v >> 24`` is  4 cycles, from three cycles after the op
-more than 8 cycles ahead, or that retries a    issues until the wheel takes the node it
-kept reschedule                                moves, or 3 when it moves none
+an attention op on a flow whose ``v >> 24``    4 cycles, from three cycles after the op
+is more than 8 cycles ahead, or that retries   issues until the wheel takes the node it
+a kept reschedule                              moves, or 3 when it moves none
 =============================================  ==========================================
 
 Both figures assume that ``m_gnt_tready`` stays high and that the wheel takes
@@ -1236,12 +1279,13 @@ Path unit
 
 The path unit (``atr_path``, ``PathEn``) sits between the event lane and the
 grant lane and has one half in each. The event-lane half decides the health of
-a path in modify A, for the timer op of the path and for every accepted ACK or
+a path for the timer op of the path and for every accepted ACK or
 probe reply on it, and derives the path scores at publish. The grant-lane half
 keeps one path-choice row per slot and picks the path of every data grant and
-probe grant in the decision stages. The two halves share no signal. They meet
-only in the published tables, which the event lane writes at publish and the
-grant lane reads in its decision:
+probe grant in its decisions. The two halves share no signal. They meet in the
+published tables, which the event lane writes at publish and the grant lane
+reads in its decision, and in the flow's attention bit, which a probe request
+or a recovery sets:
 
 .. list-table::
    :header-rows: 1
@@ -1259,36 +1303,13 @@ grant lane reads in its decision:
      - new value at a failure
      - entropy of the data or probe grant
    * - PARAM_PATH ``probing``, ``probe_seq``
-     - a probe request sets ``probing`` and increments ``probe_seq``
+     - a probe request sets ``probing`` and increments ``probe_seq``, and a
+       recovery clears ``probing``
      - pending probe test against the value last sent
 
-The unit is three modules:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Lane and stage
-     - Takes
-     - Gives
-   * - ``atr_path_health``
-     - event lane, modify A
-     - the op's kind, path and ``t32``, whether its timer check found a probe
-       due, and the flow row, path row and verdict of the common modify logic
-     - those rows and verdict with the health, eligible bit, timeout count,
-       ``probe_seq``, ``progress`` and entropy of the path, and the failed,
-       recovered and probe flags
-   * - ``atr_path_score``
-     - event lane, publish
-     - the eligible set and path rates of the final flow row
-     - the eight scores of PARAM_FLOW
-   * - ``atr_path_choose``
-     - grant lane, S1 to S5
-     - the slot (S1), PARAM_FLOW weights and scores and PARAM_PATH probe
-       fields (S2), the open set (S3), the row update of the final decision
-       (S4: data grant, probe grant, create or install with its restored row)
-     - the one-hot data path and the probe path (S3), the row as read for an
-       evict record (S4)
+The unit is three modules (``atr_path_health``, ``atr_path_score`` and
+``atr_path_choose``), whose stages are given in the grant lane and event lane
+notes.
 
 A build without the unit has none of these modules. Every flow then has one
 path, whose health stays active, the scores are 0, no probe is requested, and
@@ -1340,8 +1361,9 @@ and 0 otherwise. The effective weight of path p is ``e[p] = (w[p] + 1) <<
 score[p]`` (1 to 128), with ``w`` the weight field of the flow, so a path at
 half the rate of the fastest gets about half the share.
 
-The grant lane keeps per flow a signed credit ``k[p]`` per path (12 bits,
-0 at create). For every data grant, with O the set of open paths at the
+The grant lane keeps per flow a path-choice row, which holds for each path a
+signed credit ``k[p]`` (12 bits, 0 at create) and the ``probe_seq`` of the
+last probe grant sent on it ("Probe grants"). For every data grant, with O the set of open paths at the
 decision: ``k[p] += e[p]`` for every p in O, the grant goes to the p in O with
 the largest ``k[p]`` (the lowest index on a tie), and ``k[p] -= sum of e[q]
 over O`` for that p. Credits of paths outside O are kept. Both steps saturate
@@ -1357,7 +1379,8 @@ no effect on G, on the granted count of the flow or on its virtual time. The
 grant lane sends one probe grant for each probe request: at a decision of the
 flow, a probing path whose published ``probe_seq`` differs from the value the
 grant lane last sent on it gets a probe grant (the lowest such path), and that
-value becomes ``probe_seq``. The value last sent is 0 at create on every path.
+value becomes ``probe_seq``. The value last sent is 0 at create on every path,
+and an install restores it from the record.
 Requests that reach the grant lane before the first of them is sent make one
 probe grant.
 
@@ -1421,9 +1444,10 @@ write-back is one INCR write burst of the same shape with every strobe set.
 The first 16 bytes of a record form its header. The rest holds the flow's
 contexts (FLOW_CC, PACE, the PATH_CC rows and the GRANTED entries of every
 path) in a layout private to the engine, and a fetch must return exactly the
-bytes the last write-back wrote. The path-choice credits ``k[p]`` of "Path
-choice (path unit)" travel in the record as well, so an install restores them
-as the evict found them.
+bytes the last write-back wrote. The path-choice row of "Path choice (path
+unit)", the credits ``k[p]`` and the ``probe_seq`` last sent on each path,
+travels in the record as well, so an install restores both as the evict found
+them and sends no second probe grant for a request already sent.
 
 .. list-table::
    :header-rows: 1
@@ -1597,11 +1621,13 @@ previous occupant left, and the three take their parts in this order:
    already due gets a deadline of now). The values are those the record holds,
    which are the values the flow last published before its evict.
 #. Once that PARAM_FLOW write has been made, the grant lane writes PACE, every
-   GRANTED entry and the path-choice credits, and sets the flow's attention
+   GRANTED entry and the path-choice row, and sets the flow's attention
    bit. A slot that still holds a wheel node of the previous occupant keeps
-   it, rescheduled to the installed flow's own due time. The wheel may refuse
-   the reschedule, as it may any, and the reschedule is then kept and retried
-   ("Refused reschedules").
+   it, rescheduled to now, and the pop of that node is decided as any other:
+   a data grant when the installed flow is due, else an early pop that sends
+   a pending probe grant and reinserts the flow at its own due ("Probe
+   requests and gap falls"). The wheel may refuse the reschedule, as it may
+   any, and the reschedule is then kept and retried ("Refused reschedules").
 #. The spill unit takes the install as done only now, and the parked events
    replay in arrival order. The flow's attention bit is set again after the
    last one.
@@ -1635,7 +1661,8 @@ For example, let flow 5 be evicted while its wheel node still waits, and let
 flow 4101 (slot 5) have a held doorbell count of 8,192 and one parked ACK.
 Step 1 sets ``DOORBELL_COUNT`` to 8,192. If the node of flow 5 pops during
 step 2, the grant lane finds no live flow and grants nothing. If it is still
-in the wheel at step 3, it is moved to flow 4101's due time. Step 2 writes
+in the wheel at step 3, it is moved to a node due at once, and its pop
+reinserts flow 4101 at its own due unless flow 4101 is due already. Step 2 writes
 flow 4101's PARAM_PATH entries and then PARAM_FLOW. Step 3 writes its PACE and
 GRANTED rows and sets attention, so the first grant of flow 4101 carries an
 entropy written in step 2. The parked ACK replays only after step 3, and its

@@ -268,11 +268,18 @@ Kept reschedules
 
 The wheel answers a reschedule in the cycle after it takes it
 (``whl_resched_refused_i``). A refusal sets the slot's bit in a kept bitmap in
-``atr_sched_state`` and its attention bit, and restarts a retry wait of 256
-cycles (``RetryCycles``). During the wait the server passes over a kept slot
-that is scheduled (``skip_attn``), moving its pointer without clearing the
-bit. After it, the slot's touch carries ``kept`` and moves the node to ``now_i``
-whatever ``v``, holding class choice from S3 as a touch on a far flow does. The
+``atr_sched_state`` and its attention bit. It restarts a retry wait of 256
+cycles (``RetryCycles``) when the slot's kept bit was already set or no kept
+bit was set at all (``retry_restart``, from ``slot_kept`` and ``any_kept`` of
+``atr_sched_state``). A refusal of a fresh reschedule while others are kept
+leaves the wait alone, because a stream of them would otherwise hold every
+retry off. During the wait the scan is given the attention bits with those of
+kept slots masked (``scan_bits``), so the pointer stays at the last slot
+served and the retries after the wait go in slot order from there. A kept
+slot found in the scan's latency just as the wait begins is passed over
+(``skip_attn``), which moves the pointer without clearing the bit. After the
+wait, the slot's touch carries ``kept`` and moves the node to ``now_i`` whatever
+``v``, holding class choice from S3 as a touch on a far flow does. The
 bit clears when the wheel takes a reschedule of the slot or a live pop of the
 slot returns. The refusal comes one cycle after the reschedule left the queue,
 when no pop was in flight, so it never meets a pop of the slot.
@@ -332,8 +339,8 @@ G3    The bitmap lets a clear win over a set in the same cycle, but the op that
 G4    The event lane sets attention for a blocked or in-pipeline flow, and the
       compare of G1 applies.
 G5    An attention op issues only when its slot is not in the pipeline. The
-      server waits on such a slot instead of clearing it, and passes over only
-      a kept slot during the retry wait. A scheduled slot
+      server waits on such a slot instead of clearing it, and hides only a
+      kept slot during the retry wait. A scheduled slot
       gets a touch, which writes nothing and moves the node only to ``now_i``.
 G6    Each publisher looks up the run state in its write cycle, and the tables
       are write-first (see "Cancel rule"). ``atr_db`` does so since its
@@ -397,6 +404,38 @@ Field          Bits       Use
 ``credit``     12 x path  signed credit of the weighted round robin
 ``sent``       2 x path   ``probe_seq`` of the last probe grant
 =============  =========  ===========================================
+
+Path unit modules
+-----------------
+
+The path unit is three modules, one in the event lane's modify stage A, one
+at its publish and one in the decision stages of the grant lane:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Lane and stage
+     - Takes
+     - Gives
+   * - ``atr_path_health``
+     - event lane, modify A
+     - the op's kind, path and ``t32``, whether its timer check found a probe
+       due, and the flow row, path row and verdict of the common modify logic
+     - those rows and verdict with the health, eligible bit, timeout count,
+       ``probe_seq``, ``progress`` and entropy of the path, and the failed,
+       recovered and probe flags
+   * - ``atr_path_score``
+     - event lane, publish
+     - the eligible set and path rates of the final flow row
+     - the eight scores of PARAM_FLOW
+   * - ``atr_path_choose``
+     - grant lane, S1 to S5
+     - the slot (S1), PARAM_FLOW weights and scores and PARAM_PATH probe
+       fields (S2), the open set (S3), the row update of the final decision
+       (S4: data grant, probe grant, create or install with its restored row)
+     - the one-hot data path and the probe path (S3), the row as read for an
+       evict record (S4)
 
 Class choice
 ------------
@@ -579,13 +618,19 @@ Test                      Checks
                           flow settles and data resumes on the recovered path),
                           a request on a flow waiting in the wheel, a request
                           after destroy
-``sched_storm``            four flows at 100 Gb/s keep every grant spacing within
+``sched_storm``           four flows at 100 Gb/s keep every grant spacing within
                           32 cycles of budget x gap while a doorbell, and then a
                           publish, is written in the retire cycle of every op of
                           two busy flows, and then while eight flows waiting in
                           the wheel get a gap fall every other cycle
 ``sched_model_*``         the mix with 4,096 flows and pop latency 3, the mix
                           with pop latency 1, the gating test with pop latency 3
+``sched_model_refused*``  with every reschedule refused, a kept install and a
+                          kept create retried 256 to 320 cycles apart and
+                          granted within 320 of the last refusal, four kept
+                          creates in turn, and (``_stream``) a kept create
+                          still retried while fresh gap falls are refused
+                          every 200 cycles
 ``sched_spill``           evict of an idle flow against the reference's
                           record, no grant for the evicted slot with attention
                           and a count ahead, install then evict of a record

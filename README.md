@@ -220,7 +220,8 @@ the target says otherwise.
 | grant spacing of 100 Gb/s flows beside that storm | within 32 cycles of budget x gap | at most 9 cycles over | `sched_storm` |
 | probe request written in S2 to S5 of a decision, to its probe grant | no figure (attention latency and one round trip) | 19 to 21 cycles after that decision's retire | `sched_path8_late` |
 | probe request of a flow in the wheel among back-to-back modifies of scheduled flows, to its probe grant | within 96 cycles ("Attention server") | at most 35 cycles over 8 requests | `sched_path8_churn` |
-| install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant | within 320 cycles of the last refusal once the wheel has room ("Refused reschedules") | 273 cycles for both | `sched_model_refused` |
+| install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant, no other flow due | within 331 + 19 = 350 cycles of the last refusal once the wheel has room ("Refused reschedules"); the test checks 320 | 273 cycles for both | `sched_model_refused` |
+| kept create with the pool full while fresh gap falls are refused every 200 cycles, retry spacing and first grant | each retry within 331 + 3 x 67 cycles of the refusal that started the wait ("Refused reschedules") | retries 267 cycles apart, first grant 200 cycles after the last refusal | `sched_model_refused_stream` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
@@ -497,11 +498,13 @@ failures.
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
   finds its slot scheduled reschedules the old node to now for that reason.
-  A reschedule the wheel refuses is kept and retried once the wheel has gone
-  256 cycles without a refusal ("Refused reschedules" in the specification).
-  The grant lane cannot see the wheel's pool margin, so the retry wait stands
-  in for it, and while the pool stays full one retry every 256 to 320 cycles
-  is refused and counted in `COUNTER[24]`. `sched_model_refused` checks the
+  A reschedule the wheel refuses is kept and retried once 256 cycles have
+  passed since the last refused retry ("Refused reschedules" in the
+  specification). A refused fresh reschedule starts that wait only when no
+  other reschedule is kept. The grant lane cannot see the wheel's pool
+  margin, so the retry wait stands in for it, and while the pool stays full
+  one retry within 331 cycles of the last is refused and counted in
+  `COUNTER[24]` (256 to 320 cycles with no flow due). `sched_model_refused` checks the
   bound for an install and a create with the wheel contract model refusing
   (first grant 273 cycles after the last refusal, bound 320) and four kept
   creates retried in turn. No top-level test fills the real wheel's pool, and
@@ -590,6 +593,22 @@ failures.
   `spill_traffic_small`, `spill_fetch_back` and `spill_wb_ring_plain` have not
   been made on the present main. They are in the suite as `<test>_seed2` and
   `<test>_seed3`.
+- The review of the grant-lane and path-unit changes (rows E-1 to E-12 of
+  the design review) left these open. The attention bound is restated, not
+  met as first written: an attention op issues within 84 cycles of the
+  server's last find, not 64, because an owner op that arrives late in the
+  wait still goes first (E-1). The server does not keep its candidate, so a
+  bit set later between the server's point and the candidate goes first, and
+  a bit waits up to (d + 1) x 87 cycles for d slots between (E-6). A free
+  node is not reserved for kept reschedules, so while the pool stays at its
+  margin a fresh reschedule can take a node freed by a stale pop, and a kept
+  one can then wait until its own node's due, up to 2.01 M cycles at 100 Mb/s
+  (E-3). Kept reschedules are retried in slot order from the server's last
+  served slot, which attention ops served between retries move, so a kept
+  one can be passed by on every retry. In `sched_model_refused_stream` the 16
+  kept gap falls of slots 100 to 115 got none of the 11 retries while fresh
+  gap falls went on, all of which went to the kept create of slot 16 (E-3). The 84, the 331-cycle retry interval with a pop every clock, the
+  refused probe case and the (d + 1) x 87 are derived and have no test.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). The wheel's
   transfer walk reads its live-node copy unregistered across 32 macros
