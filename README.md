@@ -220,7 +220,7 @@ the target says otherwise.
 | grant spacing of 100 Gb/s flows beside that storm | within 32 cycles of budget x gap | at most 9 cycles over | `sched_storm` |
 | probe request written in S2 to S5 of a decision, to its probe grant | no figure (attention latency and one round trip) | 19 to 21 cycles after that decision's retire | `sched_path8_late` |
 | probe request of a flow in the wheel among back-to-back modifies of scheduled flows, to its probe grant | within 96 cycles ("Attention server") | at most 35 cycles over 8 requests | `sched_path8_churn` |
-| install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant, no other flow due | within 331 + 19 = 350 cycles of the last refusal once the wheel has room ("Refused reschedules"); the test checks 320 | 273 cycles for both | `sched_model_refused` |
+| install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant, no other flow due | within 331 + 19 = 350 cycles of the last refusal once the wheel has room ("Refused reschedules"); the test checks 320 | 276 cycles for both | `sched_model_refused` |
 | kept create with the pool full while fresh gap falls are refused every 200 cycles, retry spacing and first grant | each retry within 331 + 3 x 67 cycles of the refusal that started the wait ("Refused reschedules") | retries 267 cycles apart, first grant 200 cycles after the last refusal | `sched_model_refused_stream` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
@@ -506,7 +506,7 @@ failures.
   one retry within 331 cycles of the last is refused and counted in
   `COUNTER[24]` (256 to 320 cycles with no flow due). `sched_model_refused` checks the
   bound for an install and a create with the wheel contract model refusing
-  (first grant 273 cycles after the last refusal, bound 320) and four kept
+  (first grant 276 cycles after the last refusal, bound 320) and four kept
   creates retried in turn. No top-level test fills the real wheel's pool, and
   a refused touch (probe request or gap fall) is retried the same way but has
   no test of its delay.
