@@ -493,7 +493,9 @@ failures.
   (`doc/formal.rst`). `probe` waited for a job slot for over an hour on a
   host with a load of 19 to 30 and was stopped unfinished, so the probe bound
   of 12 cycles is undecided on this design. No proof reaches a refused
-  reschedule, because the harness never fills the wheel's pool.
+  reschedule, because the harness never fills the wheel's pool. None of
+  these proofs has been run since a refusal starts the retry wait only for
+  a refused retry and the scan hides kept slots during it.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
@@ -513,7 +515,9 @@ failures.
 - The kept reschedules add a bitmap of one bit per flow slot, with a read at
   the attention server's candidate, to `atr_sched_state`, and the wheel's
   refusal output now drives the scheduler (`whl_resched_refused_i`). The
-  synthesis figure of `atr_sched_state` above is from before that change, and
+  scan's input is now masked by that bitmap during the retry wait, and its OR
+  over every slot decides whether a refusal starts the wait. The synthesis
+  figure of `atr_sched_state` above is from before these changes, and
   neither has had a synthesis run since.
 - An attention op on a flow in the wheel now goes before the next command or
   spill op on such a flow once one has issued, so owner ops cannot keep it
