@@ -526,8 +526,9 @@ part, is in the README's known issues.
        The interval is 331 cycles with a pop every clock, plus 20 for an
        owner op that goes first and 87 for each attention op served ahead.
      - ``sched_model_refused_stream`` (refused gap falls every 200 cycles
-       and a kept create); ``sched_model_refused`` checks 256 to 320 with no
-       flow due. The 331 with a pop every clock has no test.
+       and a kept create, which on the RTL before the change got 0 retries
+       and failed); ``sched_model_refused`` checks 256 to 320 with no flow
+       due. The 331 with a pop every clock has no test.
    * - E-4
      - The 320 cycles given for a refused create's first grant were the
        latest issue time of the retry, not the grant, and the proviso named
