@@ -960,8 +960,8 @@ Other refusals leave the wait as it is, so fresh reschedules refused more
 often than every 256 cycles do not hold the retries off. During the wait the
 server does not see the bit of a slot with a kept reschedule. After it, the
 slot's next attention op moves its node to a fresh one due at once, whatever
-``v``, and holds class choice as an attention op that moves a node does. A kept
-reschedule ends when the wheel takes a reschedule of the slot (a retry, or a
+``v``, and holds class choice as an attention op that moves a node does. A
+kept reschedule ends when the wheel takes a reschedule of the slot (a retry, or a
 create or install) or when the slot's node pops, and the pop is then decided
 as usual. Kept reschedules are retried one at a time, in slot order from one
 past the last slot the server served, and each retry holds class choice once.
@@ -971,9 +971,9 @@ slot's pop.
 
 While the wheel goes on refusing, a retry reaches it within 331 cycles of the
 refusal that last started the wait when no other attention bit is set and no
-owner op goes first. That is 256 cycles of wait, 3 for the scan, 64 until the op
-issues with a pop every clock, 7 until the wheel takes the node and 1 for its
-answer. An owner op that goes first adds up to 20 cycles, and each attention
+owner op goes first. That is 256 cycles of wait, 3 for the scan, 64 until the
+op issues with a pop every clock, 7 until the wheel takes the node and 1 for
+its answer. An owner op that goes first adds up to 20 cycles, and each attention
 op served ahead adds up to 87 ("Attention server").
 
 A create or install that finds its slot still holding a node of the previous
@@ -981,9 +981,9 @@ flow reschedules that node to now. Its first grant, for a flow with backlog,
 an open path and ``now >= v >> 24``, follows within the data-grant bound of
 the wheel taking the reschedule, which it does within the op's hold of class
 choice. When the wheel refuses it, the wheel takes a retry within 331 cycles
-of the refusal that last started the wait once it has a node to spare, if no other reschedule takes
-that node first, no other attention bit is set and no owner op goes first
-(with the additions above otherwise). The first grant then follows as
+of the refusal that last started the wait once it has a node to spare, if no
+other reschedule takes that node first, no other attention bit is set and no
+owner op goes first (with the additions above otherwise). The first grant then follows as
 "Data-grant bound" gives from that cycle, which is within 19 cycles (27 with
 attention holds) when no other flow is due. In any case it comes within the
 data-grant bound of the old node's due. That due is at most the longest node
@@ -1279,8 +1279,8 @@ Path unit
 
 The path unit (``atr_path``, ``PathEn``) sits between the event lane and the
 grant lane and has one half in each. The event-lane half decides the health of
-a path for the timer op of the path and for every accepted ACK or
-probe reply on it, and derives the path scores at publish. The grant-lane half
+a path for the timer op of the path and for every accepted ACK or probe reply
+on it, and derives the path scores at publish. The grant-lane half
 keeps one path-choice row per slot and picks the path of every data grant and
 probe grant in its decisions. The two halves share no signal. They meet in the
 published tables, which the event lane writes at publish and the grant lane
@@ -1308,8 +1308,7 @@ or a recovery sets:
      - pending probe test against the value last sent
 
 The unit is three modules (``atr_path_health``, ``atr_path_score`` and
-``atr_path_choose``), whose stages are given in the grant lane and event lane
-notes.
+``atr_path_choose``), whose stages are given in the grant-lane notes.
 
 A build without the unit has none of these modules. Every flow then has one
 path, whose health stays active, the scores are 0, no probe is requested, and
@@ -1363,10 +1362,10 @@ half the rate of the fastest gets about half the share.
 
 The grant lane keeps per flow a path-choice row, which holds for each path a
 signed credit ``k[p]`` (12 bits, 0 at create) and the ``probe_seq`` of the
-last probe grant sent on it ("Probe grants"). For every data grant, with O the set of open paths at the
-decision: ``k[p] += e[p]`` for every p in O, the grant goes to the p in O with
-the largest ``k[p]`` (the lowest index on a tie), and ``k[p] -= sum of e[q]
-over O`` for that p. Credits of paths outside O are kept. Both steps saturate
+last probe grant sent on it ("Probe grants"). For every data grant, with O
+the set of open paths at the decision: ``k[p] += e[p]`` for every p in O, the
+grant goes to the p in O with the largest ``k[p]`` (the lowest index on a
+tie), and ``k[p] -= sum of e[q] over O`` for that p. Credits of paths outside O are kept. Both steps saturate
 to the range -2,048 to 2,047. A probe grant leaves the credits as they are.
 Without the path unit every grant uses path 0, and a flow whose path 0 is not
 open is blocked.
@@ -1662,8 +1661,8 @@ flow 4101 (slot 5) have a held doorbell count of 8,192 and one parked ACK.
 Step 1 sets ``DOORBELL_COUNT`` to 8,192. If the node of flow 5 pops during
 step 2, the grant lane finds no live flow and grants nothing. If it is still
 in the wheel at step 3, it is moved to a node due at once, and its pop
-reinserts flow 4101 at its own due unless flow 4101 is due already. Step 2 writes
-flow 4101's PARAM_PATH entries and then PARAM_FLOW. Step 3 writes its PACE and
+reinserts flow 4101 at its own due unless flow 4101 is due already. Step 2
+writes flow 4101's PARAM_PATH entries and then PARAM_FLOW. Step 3 writes its PACE and
 GRANTED rows and sets attention, so the first grant of flow 4101 carries an
 entropy written in step 2. The parked ACK replays only after step 3, and its
 bytes are checked against flow 4101's restored granted count, not flow 5's.
