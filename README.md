@@ -632,11 +632,16 @@ failures.
   fakeregfile macros. The scanner has not been synthesized or laid out with
   it, so its area and the timing of the look stage through the tag compare
   are not known.
-- `spill_fetch_back_many` now takes 114,161 cycles at most and 57,085 on
-  average, against 64,745 and 32,425 in the run recorded before the slot
-  reservation and the rotating write-back pick. It is within the bound, but
-  the cause of the rise was not looked into, and the earlier figure was
-  measured on an older main.
+- `spill_fetch_back_many` takes 114,161 cycles at most and 57,085 on
+  average, against 64,745 and 32,425 in an earlier run. The design before the
+  slot reservation and the rotating write-back pick gives exactly the same
+  figures (run on three earlier trees), so the rise came earlier, and against
+  the old bound of 81,920 the test failed there. The likely cause is the
+  install order, which holds the sequencer from an install's last record beat
+  until the grant lane retires it, about 111 cycles per fetched-back flow in
+  all against 63 before. This was not traced further. The bound of 149,248
+  cycles counts two sequencer jobs per flow, as the review found it must
+  (D-2), and the test passes against it.
 - No test holds one write-back entry behind others that refill, so the
   rotating write-back pick (D-4) is checked only through the miss bounds of
   `spill_cases` and `spill_random`, which no run comes near.
