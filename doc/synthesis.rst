@@ -1222,6 +1222,39 @@ Each run took under 15 minutes on two cores.
      - 930.5 ps
      - 53.8 ps
 
+The timer unit was laid out at 32 flows and one path with::
+
+   make pnr SYN_BLOCK=atr_rto SYN_FLIST=rtl/atr_common.f \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ctx_pkg.sv rtl/event/atr_rto.sv" \
+     SYN_PARAMS="Flows=32" SYN_CORES=2 CORE_UTILIZATION=11
+
+Its 5,933 pins (the sixteen active profiles come in as ports) need a die
+perimeter of 570 um, which a core utilization of 20% does not give, so the
+run took 11%. The first detailed routing was killed by the system at 8.0 GB
+when the machine ran short of memory, and the run was taken up again from the
+global routing result. Detailed routing then reached no violation, and the
+whole layout took 2 hours 19 minutes of stage time on two cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Unrouted nets
+     - DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``atr_rto`` at 32 flows, one path
+     - 18,370
+     - 0
+     - 0
+     - 379.8 ps
+     - 24.4 ps
+     - 1,336.5 ps
+     - 16.2 ps
+
 The register unit ``atr_csr`` synthesized to 92,830 cells at 32 flows (16,021
 flops, most of them the profiles and their shadow copies, which do not shrink
 with the flow count). Its layout was stopped at global placement, because a

@@ -247,6 +247,7 @@ the target says otherwise.
 | layout of the doorbell path at 32 flows: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +960.1 / +1,529.4 ps, hold +47.5 / +21.5 ps (WC / BC), 15,188 cells | `make pnr SYN_BLOCK=atr_db` (see `doc/synthesis.rst`) |
 | layout of the event ring unit at 32 flow slots: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +962.1 / +1,286.7 ps, hold +55.5 / +7.6 ps (WC / BC), 24,724 cells, 4 macros | `make pnr SYN_BLOCK=atr_evt` (see `doc/synthesis.rst`) |
 | layout of the telemetry unit: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +762.1 / +1,281.7 ps, hold +30.2 / +10.0 ps (WC / BC), 7,591 cells, 4 macros | `make pnr SYN_BLOCK=atr_tel` (see `doc/synthesis.rst`) |
+| layout of the timer unit at 32 flows, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +379.8 / +1,336.5 ps, hold +24.4 / +16.2 ps (WC / BC), 18,370 cells | `make pnr SYN_BLOCK=atr_rto SYN_PARAMS="Flows=32" CORE_UTILIZATION=11` (see `doc/synthesis.rst`) |
 
 ## Coverage
 
@@ -728,9 +729,10 @@ failures.
 - `make pnr` has not passed for the top. At the reduced layout sizes the
   design is still 489,034 cells, too large to lay out here, so the layout goes
   unit by unit. `atr_mul`, the doorbell path `atr_db` (at 32 flows) and the
-  event ring unit `atr_evt` (at 32 flow slots), the RTT filter `atr_rtt` and
+  event ring unit `atr_evt` (at 32 flow slots), the RTT filter `atr_rtt`,
   the sanitize unit `atr_sanitize` (one path, at a core utilization of 20%
-  because its 1,461 pins do not fit the die at 40%) have been laid out with
+  because its 1,461 pins do not fit the die at 40%) and the timer unit
+  `atr_rto` (32 flows, one path, at 11% for its 5,933 pins) have been laid out with
   every net routed, no DRC violation and positive setup and hold slack at both
   corners. `atr_csr` synthesizes to 92,830 cells at 32 flows, too many to
   route here in the time a run has, and its layout was stopped at global
