@@ -199,8 +199,7 @@ Not covered
   and its progress bounds only in a narrowed environment with one flow.
 * The grant latency bound with a failed or probing path (``failover``) is
   proved only for one flow and the first steps after its create, as described
-  under "Path failure and probes". ``probe`` has not been decided since the
-  touch replaced the reschedule op. The holds of
+  under "Path failure and probes". The holds of
   class choice and the pop turn are tested only by ``sched_storm`` and
   ``sched_mix``.
 * Kept reschedules and the attention turn after owner ops are in the RTL the
@@ -321,30 +320,30 @@ traffic after the first flow exists.
 
 Every task uses ``abc bmc3``. A pass is bounded to the depth given. The
 results below are from the current design: the scheduler split into its
-issue, retire and record units, refused reschedules kept and retried, and a
-waiting touch let before the next owner op. Each task ran from one copy of
-that RTL through the machine's job slots, on an eight-core host with a load
-of 19 to 30 from other work.
+issue, retire and record units, refused reschedules kept and retried (a
+refusal restarts the retry wait only after a refused retry, and kept slots
+are hidden from the attention scan during the wait), a waiting touch let
+before the next owner op, and the path choice in the path unit's
+``atr_path_choose``. The tasks ran three at a time on an eight-core host
+while a CI run took the other cores (``make formal-grant_<task>``).
 
 ===============  =====  ====================================  =========  ======
 Task             Depth  Result                                Wall time  Solver
 ===============  =====  ====================================  =========  ======
-``ownership``    31     pass                                  3.9 min    54 s
-``wayback``      32     pass                                  2.7 min    41 s
-``publish``      32     pass                                  5.1 min    51 s
-``doorbell``     34     pass                                  3.8 min    100 s
-``progress``     43     pass, bound 16                        8.2 min    333 s
-``tight``        34     fails in step 33, as expected         3.4 min    15 s
-``failover``     44     pass, bound 19                        23.2 min   1142 s
-``probe``        42     undecided, stopped after step 37
-``probetight``   36     fails in step 32, as expected         2.5 min    9 s
+``ownership``    31     pass                                  5.2 min    248 s
+``wayback``      32     pass                                  5.7 min    243 s
+``publish``      32     pass                                  4.0 min    193 s
+``doorbell``     34     pass                                  5.0 min    240 s
+``progress``     43     pass, bound 16                        13.5 min   473 s
+``tight``        34     fails in step 33, as expected         3.2 min    156 s
+``failover``     44     pass, bound 19                        23.0 min   822 s
+``probe``        42     pass, bound 12                        13.6 min   487 s
+``probetight``   36     fails in step 32, as expected         2.8 min    141 s
 ===============  =====  ====================================  =========  ======
 
 ``tight`` fails on ``Progress_A`` in step 33 and ``probetight`` on
 ``ProbeProgress_A`` in step 32, as they did before and for the reasons given
-under "Grant latency" and "Path failure and probes". ``probe`` got a job slot
-only at the end of the time we had and was stopped unfinished after step 37,
-so it is undecided, not a pass. The table below is from
+under "Grant latency" and "Path failure and probes". The table below is from
 one rerun after the retire clear and the pop turn (see "Cancel rule" and
 "Reschedule" in ``doc/sched.rst``), before the touch replaced the reschedule
 op, with two to four proofs of ours at a time on an eight-core host with a

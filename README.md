@@ -300,9 +300,8 @@ failures.
   read from three live-node RAMs with three install registers forwarded (see
   the wheel notes). This replaced the tickets and ticket masks. The review of
   the changed specification found one fault in it, the timing of the transfer
-  walk's live-node read (C-9 in the design review). Of the grant-lane
-  proofs (which include the wheel) all but `formal-grant_probe` have been
-  run on it (see below).
+  walk's live-node read (C-9 in the design review). Every grant-lane proof
+  (which include the wheel) has been run on it (see below).
 - The wheel proofs cover about five cycles of operation and never reach the
   transfer or the cascade, so the forwarding of the two walks' live-node
   reads is checked only in simulation (`wheel_*` tests).
@@ -386,7 +385,9 @@ failures.
 - After the spill ops were added to the event lane's modify and publish stages,
   the formal task `ctx_reject` (`make formal-ctx_reject`) timed out at its
   900 s limit on a machine with a load average near 20, so it is undecided;
-  it took 402 s before. `ctx_inflight` passed.
+  it took 402 s before. On the present design its induction step passed in
+  72 s and its base case was still running at the 900 s limit, beside a CI
+  run, so it is still undecided.
 - The event lane's evict and install ops are in the full-size synthesis of
   the event lane, which meets 2.60 ns (`doc/synthesis.rst`). An
   install's first micro-op waits in the issue register until no op of its
@@ -488,16 +489,13 @@ failures.
   formal-grant_failover`, bound 19, depth 44) passes for one flow, and the
   depth covers a flow that became healthy in the first step it can.
   Contention between flows and backpressure on `m_gnt` are not in that
-  environment. On the current design (split scheduler, kept reschedules,
-  attention turn) `ownership` passes at depth 31, `publish` and `wayback` at
-  32, `doorbell` at 34, `progress` (bound 16) at 43 and `failover` at 44, and
-  `tight` and `probetight` fail in steps 33 and 32 as they are meant to
-  (`doc/formal.rst`). `probe` waited for a job slot for over an hour on a
-  host with a load of 19 to 30 and was stopped unfinished, so the probe bound
-  of 12 cycles is undecided on this design. No proof reaches a refused
-  reschedule, because the harness never fills the wheel's pool. None of
-  these proofs has been run since a refusal starts the retry wait only for
-  a refused retry and the scan hides kept slots during it.
+  environment. On the current design (split scheduler, kept reschedules
+  with their retry wait, attention turn, path choice in the path unit)
+  `ownership` passes at depth 31, `publish` and `wayback` at 32, `doorbell`
+  at 34, `progress` (bound 16) at 43, `probe` (bound 12) at 42 and
+  `failover` at 44, and `tight` and `probetight` fail in steps 33 and 32 as
+  they are meant to (`doc/formal.rst`). No proof reaches a refused
+  reschedule, because the harness never fills the wheel's pool.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
@@ -745,8 +743,7 @@ failures.
 - The proof "inflight never underflows" now covers timeouts, late ACKs,
   probe requests and replies and path failure (`formal-ctx_inflight`,
   k-induction), and probe grants for a flow with every path failed were
-  proven within 12 cycles (`formal-grant_probe`, bounded, depth 42) before the
-  touch replaced the reschedule op. The data-grant
+  proven within 12 cycles (`formal-grant_probe`, bounded, depth 42). The data-grant
   bound with a failed or probing path passes at depth 44 for one flow (see
   above). Formal proofs
   are bounded and shallow for the wheel (16 and 20 steps) and the grant lane
