@@ -1438,7 +1438,7 @@ a fetch. Events are rejected with cause 5 (no flow) for an absent ID and cause
 ``COUNTER[18]``.
 
 Records
-^^^^^^^
+~~~~~~~
 
 Each ID owns a 512-byte record at ``SPILL_BASE + 512 x f``. A fetch is one
 INCR read burst of 16 beats of 32 bytes (``arlen`` 15, ``arsize`` 5), and a
@@ -1476,7 +1476,7 @@ AXI IDs of fetches and write-backs are those of the host port, and the rules
 below do not depend on the order in which responses return.
 
 Misses and parking
-^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~
 
 An event for a live flow that is not on chip is a miss. The event is parked,
 and the flow gets a fetch entry (16 in all) unless it has one already. Parked
@@ -1584,7 +1584,7 @@ bound at the unit, and ``make spill_traffic`` checks the end of each miss's
 read (the install follows it) in the default build.
 
 Fetch, evict and install
-^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 A fetch entry moves through these steps:
 
@@ -1614,7 +1614,7 @@ cannot be full. The bit is cleared when the flow gets a fetch entry for any
 reason, and when it is destroyed or fails.
 
 Install sequence
-^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~
 
 An install restores the flow in the doorbell path, the event lane and the
 grant lane. Each writes its own tables with plain writes, whatever the
@@ -1677,7 +1677,7 @@ entropy written in step 2. The parked ACK replays only after step 3, and its
 bytes are checked against flow 4101's restored granted count, not flow 5's.
 
 Fetch-back
-^^^^^^^^^^
+~~~~~~~~~~
 
 A scanner walks the bitmap in rotation, skipping empty 256-bit words in one
 cycle, and gives each recorded flow it reaches a fetch entry, using at most 8
@@ -1783,7 +1783,7 @@ lost with more recorded flows, and a pass grows by 2J + 8 = 136 cycles per
 flow.
 
 Commands with spill
-^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~
 
 The command rules of "Commands" apply by ID rather than by slot:
 
@@ -1826,7 +1826,7 @@ and its replays 512, and it takes three jobs, each within two jobs of being
 due. ``make spill_random`` checks every modify among misses against T_cmd.
 
 Host errors
-^^^^^^^^^^^
+~~~~~~~~~~~
 
 A read or write response other than OKAY is an error and counts in
 ``COUNTER[43]``. The transfer is issued again, up to ``SPILL_RETRY.limit``
@@ -1878,7 +1878,7 @@ of generation 3 would wait, the install would reject 12,288 by generation and
 the doorbell path would then apply 8,192.
 
 Reset
-^^^^^
+~~~~~
 
 A reset drops every fetch, write-back, parked event and held doorbell. The
 host port must be reset with the engine, as AXI requires of both sides of an
@@ -1891,7 +1891,7 @@ cycles. After the sweep every ID is absent, so no record written before the
 reset is read again.
 
 Registers
-^^^^^^^^^
+~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1939,7 +1939,7 @@ fetch or write-back is in flight, completes with SLVERR and changes nothing.
 Offsets 0x0398 to 0x03BC are unmapped.
 
 Counters
-^^^^^^^^
+~~~~~~~~
 
 Counters 32 to 63 sit at ``0x0500 + 4(i - 32)``, follow the rules of
 "Counters" and are cleared by ``COUNTER_CLEAR``. Spill uses 40 to 47.
