@@ -157,28 +157,28 @@ Every RAM below is an ``atr_sram_1r1w``. Each port has the one user shown, or
 users that never meet. An assertion per list RAM checks this in simulation.
 Each port of a live node copy is driven by a single enable, so it needs none.
 
-==================  ===========  =========  ===============================  ===============================
-RAM                 Entries      Width      Write                            Read
-==================  ===========  =========  ===============================  ===============================
-fine head, ins      FineSlots    entry      insertion into an empty slot     transfer claim
-fine next, ins      2 x Flows    entry      insertion into a busy slot       transfer walk
-fine tail, ins (2)  FineSlots    node       insertion                        insertion (I1), transfer claim
-fine head, casc     FineSlots    entry      cascade into an empty slot       transfer claim
-fine next, casc     2 x Flows    entry      cascade into a busy slot         transfer walk
-fine tail, casc (2) FineSlots    node       cascade (C2)                     cascade (C1), transfer claim
-coarse head, ins    CoarseSlots  entry      insertion into an empty slot     cascade claim
-coarse next, ins    2 x Flows    entry      insertion into a busy slot       cascade walk
-coarse tail, ins    CoarseSlots  node       insertion                        insertion (I1) or cascade claim
-coarse head, reins  CoarseSlots  entry      re-insertion into an empty slot  cascade claim
-coarse next, reins  2 x Flows    entry      re-insertion into a busy slot    cascade walk
-coarse tail, reins  CoarseSlots  node       re-insertion                     re-insertion or cascade claim
-ready next, xfer    2 x Flows    entry      transfer                         pop
-ready next, ins     2 x Flows    entry      insertion                        pop
-free bank 0 to 3    Flows / 2    node       init sweep or one free           free list prefetch
-live, xfer          Flows        node       install entry 1                  transfer walk, a cycle ahead
-live, casc          Flows        node       install entry 1                  cascade walk, a cycle ahead
-live, pop           Flows        node       install entry 1                  pop, with ``pop_valid_i``
-==================  ===========  =========  ===============================  ===============================
+===================  ===========  =========  ===============================  ===============================
+RAM                  Entries      Width      Write                            Read
+===================  ===========  =========  ===============================  ===============================
+fine head, ins       FineSlots    entry      insertion into an empty slot     transfer claim
+fine next, ins       2 x Flows    entry      insertion into a busy slot       transfer walk
+fine tail, ins (2)   FineSlots    node       insertion                        insertion (I1), transfer claim
+fine head, casc      FineSlots    entry      cascade into an empty slot       transfer claim
+fine next, casc      2 x Flows    entry      cascade into a busy slot         transfer walk
+fine tail, casc (2)  FineSlots    node       cascade (C2)                     cascade (C1), transfer claim
+coarse head, ins     CoarseSlots  entry      insertion into an empty slot     cascade claim
+coarse next, ins     2 x Flows    entry      insertion into a busy slot       cascade walk
+coarse tail, ins     CoarseSlots  node       insertion                        insertion (I1) or cascade claim
+coarse head, reins   CoarseSlots  entry      re-insertion into an empty slot  cascade claim
+coarse next, reins   2 x Flows    entry      re-insertion into a busy slot    cascade walk
+coarse tail, reins   CoarseSlots  node       re-insertion                     re-insertion or cascade claim
+ready next, xfer     2 x Flows    entry      transfer                         pop
+ready next, ins      2 x Flows    entry      insertion                        pop
+free bank 0 to 3     Flows / 2    node       init sweep or one free           free list prefetch
+live, xfer           Flows        node       install entry 1                  transfer walk, a cycle ahead
+live, casc           Flows        node       install entry 1                  cascade walk, a cycle ahead
+live, pop            Flows        node       install entry 1                  pop, with ``pop_valid_i``
+===================  ===========  =========  ===============================  ===============================
 
 An entry is the node number followed by the node's due, class and slot (60
 bits in the default build, 44 in the formal build). The two coarse tail
