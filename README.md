@@ -32,7 +32,7 @@ ports and registers is specified in `doc/interface.rst`.
    atr_spill_merge: evicts and installs between atr_spill and the three lanes
    [atr_path] (path unit): health, quarantine, probe requests and new entropy in modify A
    and scores at publish of the event lane, path choice and probe picks in the grant lane's
-   decision, the two halves joined only by PARAM_FLOW and PARAM_PATH
+   decision, the two halves joined by PARAM_FLOW, PARAM_PATH and the attention bitmap
 ```
 
 ## Features
@@ -85,7 +85,8 @@ ports and registers is specified in `doc/interface.rst`.
   entries, the occupant of the slot is evicted and written back, and the
   fetched record is installed before the parked events replay in order. An
   evicted flow with work is recorded in a bitmap and fetched back by a
-  scanner. Host errors are retried, and a flow lost to them is failed and
+  scanner, which gives a just-installed flow a residency and lets the flows
+  of one slot take turns. Host errors are retried, and a flow lost to them is failed and
   reported through the ring.
 
 ## Builds
