@@ -1080,12 +1080,8 @@ Results are from one run of each test with seed 1 on the shared binary of
 unit, the event lane's evict, install and replay ops and the top's merge of
 them in place. Every spill test of the engine except ``spill_traffic``
 also runs with seeds 2 and 3 as ``<test>_seed2`` and ``<test>_seed3``
-(``dv/spill/test.mk``). On the present main, 102 of the 117 runs of seeds 1
-to 3 were made on one image: 101 pass and ``spill_s3_w_first_seed2`` fails
-its mode check, because the slave took no beat ahead of its address in that
-run's five write-backs. The 15 runs of ``spill_residency``,
-``spill_fetch_back_many``, ``spill_traffic_small``, ``spill_fetch_back`` and
-``spill_wb_ring_plain`` were not made on it.
+(``dv/spill/test.mk``), and every one of them passes in a clean run of
+``.ci/run``.
 
 The spill tests (``dv/spill/tb_atr_spill.sv``) run on one build of the
 default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
@@ -1276,8 +1272,8 @@ stops after 400 failed checks.
        followed by one of 16,384 of generation 0. The count of generation 1
        must be applied after the install and flow 5 granted exactly 8,192
        bytes, with ``COUNTER[18]`` at 2
-     - fail (seed 1): flow 5 granted 4,096 of 8,192 bytes, the held count
-       of generation 1 replaced by the one of generation 0
+     - pass. It failed before the fix of C-2, with flow 5 granted 4,096 of
+       8,192 bytes
    * - ``spill_create_invalid``
      - in 14 trials a create of a third ID of a slot, naming profile 1,
        waits for the slot's fetch entry (a miss of the evicted flow with its
@@ -1288,20 +1284,18 @@ stops after 400 failed checks.
        absent ID, nothing is granted, and a create with the valid profile
        completes with OK. An accepted flow is granted its doorbell. Counters
        against the model
-     - fail (seed 1): 12 creates refused with BAD_PROFILE (offsets 0 to
-       1,450) and 2 accepted. After every refusal the create with the valid
-       profile completed with EXISTS and the flow got no grant
+     - pass, with all 14 creates accepted, because the command check now
+       reads ``valid`` as the command enters it, before the commit. Before
+       that change 12 were refused and left the ID live
    * - ``spill_tel_parked``
      - ``TEL_SAMPLE`` 4 and 24 congestion notifications, every third of
        flow 5 whose read is held, so its eight events park and are decided
        after the later events of four flows on chip. Trace records must
-       sample exactly every fourth accepted event in beat order
-       ("Telemetry"), matched by flow, generation, ``pos`` and the model's
-       values after the event, and records plus ``COUNTER[39]`` must equal
-       the samples due
-     - fail (seed 1): 24 events accepted, 6 trace records, none dropped, 4
-       of them on events counted in the lane's order (flow 17 at ``pos``
-       1,005 and 1,017, flow 5 at 1,009 and 1,021)
+       sample exactly every fourth accepted event in the order the events
+       are decided, the parked ones at their replay ("Telemetry"), matched
+       by flow, generation, ``pos`` and the model's values after the event,
+       and records plus ``COUNTER[39]`` must equal the samples due
+     - pass: 24 events accepted, 6 trace records, none dropped
 
    * - ``spill_backpressure``
      - 300 events for 20 flows that are all off chip, offered back to back

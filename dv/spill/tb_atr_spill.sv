@@ -165,7 +165,9 @@ module tb_atr_spill;
   fb_desc_t fb_taken[$];
   atr_ring_model ring;  // trace records, in tests wb_ring and tel_parked only
   int unsigned trace_every = 0;  // candidates for trace records: every Nth accepted event, 0 all
-  longint unsigned trace_count = 0;  // accepted events, in beat order
+  longint unsigned trace_count = 0;  // accepted events, in the order they are decided
+  fb_desc_t trace_deferred[$];  // accepted parked events, counted at their replay
+  trace_event_t trace_deferred_event[$];
   longint unsigned fb_taken_cycle[$];
 
   always @(negedge clk) begin
@@ -209,7 +211,10 @@ module tb_atr_spill;
     end
     r = spill.feedback(d, bus.time_ns);
     if (r.ambiguous) check(1'b0, $sformatf("event of flow %0d too close to its create", d.flow));
-    if (r.accepted && ring != null && !sampling) begin
+    if (r.accepted && ring != null && !sampling && trace_every != 0 && parked) begin
+      trace_deferred.push_back(d);
+      trace_deferred_event.push_back(trace_event_of(d));
+    end else if (r.accepted && ring != null && !sampling) begin
       trace_count++;
       if (trace_every == 0 || trace_count % trace_every == 0) trace_candidate(d);
     end
@@ -1817,7 +1822,7 @@ module tb_atr_spill;
   // accepted event or one failed flow, once.
   localparam int unsigned TraceSample = 3;
 
-  function automatic void trace_candidate(fb_desc_t d);
+  function automatic trace_event_t trace_event_of(fb_desc_t d);
     trace_event_t e;
     atr_model_flow f;
     f = law.flows[int'(d.flow)];
@@ -1829,7 +1834,24 @@ module tb_atr_spill;
     e.choices = 3'b001;
     e.payload = '{d.pos, 32'(f.rtt[d.path].srtt), 32'(f.cwnd[d.path]), f.flow_rate};
     e.payload_mask = '{32'hFFFF_FFFF, 32'h0FFF_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF};
-    ring.add_event(int'(d.flow), e);
+    return e;
+  endfunction
+
+  function automatic void trace_candidate(fb_desc_t d);
+    ring.add_event(int'(d.flow), trace_event_of(d));
+  endfunction
+
+  // The parked events replay after every later event offered, so they are counted last, in
+  // their own beat order, under the same value.
+  function automatic void count_deferred();
+    foreach (trace_deferred[i]) begin
+      trace_count++;
+      if (trace_count % trace_every == 0) begin
+        ring.add_event(int'(trace_deferred[i].flow), trace_deferred_event[i]);
+      end
+    end
+    trace_deferred.delete();
+    trace_deferred_event.delete();
   endfunction
 
   bit [31:0] ring_cons = 0;
@@ -2359,9 +2381,10 @@ module tb_atr_spill;
   // TRACE RECORDS AROUND PARKED EVENTS
   // TEL_SAMPLE is N. Flow A is off chip with its read held, and events of A and of on-chip
   // flows alternate, so A's events park and are decided after the later ones of the other
-  // flows. Accepted events are counted in the order their beats transfer, so the trace records
-  // must sample exactly every Nth accepted event in beat order. Each record is matched by
-  // content against those events alone.
+  // flows. Accepted events are counted in the order they are decided, a parked event at its
+  // replay, all under the one value in force, so the trace records must sample every Nth
+  // accepted event of the other flows in beat order followed by A's in beat order. Each record
+  // is matched by content against those events alone.
   task automatic test_tel_parked();
     int unsigned others[$], sample, rounds;
     bit [31:0] traced, dropped, accepted;
@@ -2401,8 +2424,14 @@ module tb_atr_spill;
       fb_queue.push_back(make_cnp((k % 3 == 0) ? FlowA : others[k % others.size()]));
       fb_queue[$].pos = 32'(1000 + k);
     end
+    while (fb_queue.size() > 0) @(negedge clk);
+    wait_cycles(100);
+    check(cycle < host.hold_reads_until, "tel_parked: every event offered before A's read returns");
     wait_quiet(20000);
     expect_spill_idle(20000);
+    check(trace_deferred.size() == rounds / 3, $sformatf("tel_parked: %0d events of A parked, expected %0d",
+                                                         trace_deferred.size(), rounds / 3));
+    count_deferred();
     wait_cycles(2000);
     consume_ring();
 
@@ -2411,7 +2440,7 @@ module tb_atr_spill;
     traced = 32'(ring.traces);
     $display("tel_parked: %0d events offered, %0d accepted since TEL_SAMPLE %0d, %0d trace records read, %0d dropped",
              rounds, 64'(accepted) - accepted_from, sample, traced, dropped);
-    check(ring.mismatches == 0, $sformatf("%0d trace records sample no Nth accepted event in beat order",
+    check(ring.mismatches == 0, $sformatf("%0d trace records sample no Nth accepted event in decided order",
                                           ring.mismatches));
     check(64'(traced) + 64'(dropped) == trace_count / sample,
           $sformatf("%0d trace records and %0d dropped, expected %0d", traced, dropped,

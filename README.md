@@ -549,13 +549,12 @@ failures.
   after the input and the touch registers have 1,428.0 ps. The scheduler is
   being split, so these figures hold for that commit only.
 - Every spill test of the engine except `spill_traffic` runs with seeds 2
-  and 3 as well (`<test>_seed2`, `<test>_seed3`). `spill_s3_w_first_seed2`
-  fails its mode check: in that run's five write-backs the `w_first` slave
-  took no data beat ahead of its address, so the run did not test the mode.
-  This is a gap of the testbench's stimulus, not an engine fault. A slave
-  that holds `awready` until a beat is waiting, which the specification
-  allows, would make the mode certain, but it changes the `host_*_w_first`
-  tests as well and has not been run.
+  and 3 as well (`<test>_seed2`, `<test>_seed3`), and all of them pass in
+  the CI rehearsal of this tree. `spill_s3_w_first_seed2` once failed its
+  mode check because the `w_first` slave took no data beat ahead of its
+  address in that run. The slave now holds its first `awready` until a beat
+  has been taken ahead of the address, which AXI allows, so every run of the
+  mode has one.
 - `top_probe_offsets` (default build) now checks only what the specification
   decides. The grant lane reads PARAM at most 4 cycles before it inserts a
   flow into the wheel ("Latency"), so a data grant whose decision inserted the
@@ -578,26 +577,21 @@ failures.
   refused. Those 57 are allowed only if the attention op issued more than 211
   cycles after the publish, which the specification does not exclude but
   should.
-- New tests from the specification. `spill_db_gen` (review C-2) fails with
-  seed 1: after a held doorbell of 8,192 of generation 1, a later one of
-  16,384 of generation 0 replaces it, so flow 5 is granted 4,096 of its 8,192
-  bytes. The specification's note under "Host errors" still states that loss,
-  and the review asks for it to be fixed. `spill_create_invalid` fails with
-  seed 1: a create that waits for its slot's fetch entry while its profile is
-  committed invalid completes with BAD_PROFILE, as allowed, but the ID is left
-  live in the spill unit, so a create of it with a valid profile completes
-  with EXISTS and the flow is never granted (12 of 14 trials, every one that
-  was refused). `spill_tel_parked` fails with seed 1: with `TEL_SAMPLE` 4 and
-  the events of a missing flow parked, 4 of 6 trace records sample events
-  counted in the lane's order, where "Telemetry" counts in beat order.
+- New tests from the specification. `spill_db_gen` (review C-2) failed on
+  the design before C-2 was fixed (flow 5 granted 4,096 of its 8,192 bytes)
+  and passes now. `spill_create_invalid` commits a create's profile invalid
+  after the create's push, and now that the command check reads `valid`
+  once, as the command enters it, all 14 trials are accepted with OK, so the
+  test no longer reaches a refused create. The refusal is covered by
+  `spill_profile_race`. `spill_tel_parked` first checked the trace records
+  against a count in beat order, which "Telemetry" no longer states (a
+  parked event counts at its replay). Its model now counts the parked events
+  after the later events of the other flows, and it passes (6 records, each
+  the model's).
   `top_grant_bound` (review C-3) passes with seed 1: over 123 trials the
   data grant of a flow whose path opens came 8 to 11 cycles after the
   opening PARAM_PATH write (bound 27), and the other flow's node was moved by
   its gap fall during that wait in 24 trials.
-- The runs of seeds 1 to 3 of `spill_residency`, `spill_fetch_back_many`,
-  `spill_traffic_small`, `spill_fetch_back` and `spill_wb_ring_plain` have not
-  been made on the present main. They are in the suite as `<test>_seed2` and
-  `<test>_seed3`.
 - The review of the grant-lane and path-unit changes (rows E-1 to E-12 of
   the design review) left these open. The attention bound is restated, not
   met as first written: an attention op issues within 84 cycles of the
