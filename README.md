@@ -753,20 +753,19 @@ failures.
   slots take about 20,000 cycles to yield their coalesced records.
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
-- `make formal`, coverage and `make pnr` do not run in CI yet. A clean CI run
-  took 27 minutes on eight cores on a quiet machine, and 46 minutes (2,765 s,
-  139 tests and 43 mutants) with the spill tests added on a machine that ran a
-  layout for part of the run (2,258 s on a quieter one), over the ten-minute
-  aim for lint, test and elab and over the half hour for the whole run. No
-  clean run has been made since lint and elaboration moved into their own make
-  and the builds into the job server (see "Running" for the figures of single
-  jobs), so the present total is not known. The runs, not the builds, now
-  bound it. `top_pacing_1g` needs 7.9 million cycles for its 10,000 grants,
-  because 256 bytes is the smallest quantum a profile takes, which at the
-  11,000 cycles/s of the `top_min` image is about 12 minutes, and
-  `spill_traffic` runs about 13 minutes. Neither is shortened, so lint, test
-  and elab cannot finish within ten minutes. The pacing runs at 10 and
-  400 Gb/s now use quanta of 256 and 16,384 bytes, which cut them to a quarter
+- `make formal`, coverage and `make pnr` do not run in CI yet. A clean run
+  of `.ci/run` on eight cores took 3,167 s (53 minutes) with 280 tests
+  (278 passed, 2 known failures) and 47 mutant faults, with lint done at
+  21 s, elaboration at 337 s, the mutants at 2,603 s and the tests at
+  3,166 s. That is within ten minutes for lint and elab but over it for the
+  tests, and over the half hour for the whole run. The seeds 2 and 3 of the
+  spill tests added 117 runs. The runs bound it: `spill_traffic` took
+  1,737 s and `top_pacing_1g` 647 s, the wheel random runs about 520 s each,
+  and the four top-level images 540 to 674 s to build. `top_pacing_1g` needs
+  7.9 million cycles for its 10,000 grants, because 256 bytes is the
+  smallest quantum a profile takes. Neither it nor `spill_traffic` is
+  shortened, so lint, test and elab cannot finish within ten minutes. The
+  pacing runs at 10 and 400 Gb/s now use quanta of 256 and 16,384 bytes, which cut them to a quarter
   of their cycles with the same rates and 10,000 grants each. The largest
   quantum (64 KiB) is still run at 800 Gb/s. The top-level images build the
   testbench's initial block in the same -O0 file as the assertion sampling
