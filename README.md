@@ -333,12 +333,12 @@ failures.
   default link no grant meets the check.
 - Telemetry counts an event that the spill unit parked when it replays,
   behind later events of other flows, under the `TEL_SAMPLE` value of its
-  beat, or under the value before the one in force once a later write has
-  taken over ("Telemetry" in the specification). A count in beat order
-  across a park would need the tap of every later event held until the
-  parked one is decided. The beat number is 24 bits, so an event parked for
-  more than 2^23 later beats is counted under the value in force; this limit
-  is reasoned, not run. `spill_sample` lets the parked events replay alone
+  beat, or under the value the current one took over from once a later
+  write has become current ("Telemetry" in the specification). A count in
+  beat order across a park would need the tap of every later event held
+  until the parked one is decided. The beat number is 24 bits, so an event
+  parked for 2^24 or more later beats may be counted under either value;
+  this limit is reasoned, not run. `spill_sample` lets the parked events replay alone
   in the lane, so the top-level check sees their place in the count only
   there. Where a replay falls among other events is checked at the unit
   (`tel`) against a lane model, not against the RTL of the spill unit.
