@@ -554,7 +554,10 @@ failures.
   mode check because the `w_first` slave took no data beat ahead of its
   address in that run. The slave now holds its first `awready` until a beat
   has been taken ahead of the address, which AXI allows, so every run of the
-  mode has one.
+  mode has one. `spill_traffic` runs with seed 1 only in the suite (29 minutes a
+  run). Run once by hand on the same image with seeds 2 and 3, it passed
+  both (833,748 and 832,960 checks, worst miss 3,239 and 3,490 cycles to its
+  read against 56,864).
 - `top_probe_offsets` (default build) now checks only what the specification
   decides. The grant lane reads PARAM at most 4 cycles before it inserts a
   flow into the wheel ("Latency"), so a data grant whose decision inserted the
