@@ -71,16 +71,10 @@ module atr_spill_db
 
   assign flow_o = dbb_item_q.flow;
 
-  always_comb begin
-    dbb_state = dbb_fresh_q ? id_field(id_rdata_i, flow_o) : dbb_state_q;
-    dbb_res   = dbb_fresh_q ? res_rdata_i : dbb_res_q;
-    if (id_we_i && id_row(job_flow_i) == id_row(flow_o)) begin
-      dbb_state = id_field(id_wdata_i, flow_o);
-    end
-    if (res_we_i && slot_of(job_flow_i) == slot_of(flow_o)) begin
-      dbb_res = res_wdata_i;
-    end
-  end
+  assign dbb_state = id_state_now(dbb_fresh_q, id_rdata_i, dbb_state_q, flow_o, id_we_i, job_flow_i,
+                                 id_wdata_i);
+  assign dbb_res = res_now(dbb_fresh_q, res_rdata_i, dbb_res_q, flow_o, res_we_i, job_flow_i,
+                         res_wdata_i);
 
   assign dbb_match = fe_match(flow_o, fe_valid_i, fe_flow_i);
 

@@ -74,16 +74,10 @@ module atr_spill_ev
 
   assign flow_o = evb_item_q.desc.flow;
 
-  always_comb begin
-    evb_state = evb_fresh_q ? id_field(id_rdata_i, flow_o) : evb_state_q;
-    evb_res   = evb_fresh_q ? res_rdata_i : evb_res_q;
-    if (id_we_i && id_row(job_flow_i) == id_row(flow_o)) begin
-      evb_state = id_field(id_wdata_i, flow_o);
-    end
-    if (res_we_i && slot_of(job_flow_i) == slot_of(flow_o)) begin
-      evb_res = res_wdata_i;
-    end
-  end
+  assign evb_state = id_state_now(evb_fresh_q, id_rdata_i, evb_state_q, flow_o, id_we_i, job_flow_i,
+                                 id_wdata_i);
+  assign evb_res = res_now(evb_fresh_q, res_rdata_i, evb_res_q, flow_o, res_we_i, job_flow_i,
+                         res_wdata_i);
 
   assign evb_match = fe_match(flow_o, fe_valid_i, fe_flow_i);
 

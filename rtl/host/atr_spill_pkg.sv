@@ -231,4 +231,23 @@ package atr_spill_pkg;
     return match;
   endfunction
 
+  // HELD BEAT READS
+  // A beat held in a lookup stage takes its ID state and residency from the table read of its
+  // take cycle or from its own register, patched by the table write of the current cycle, so a
+  // decision never uses a value older than that write.
+  function automatic id_state_e id_state_now(logic fresh, logic [IdRowBits-1:0] rdata,
+                                             id_state_e held, logic [FlowIdWidth-1:0] flow,
+                                             logic we, logic [FlowIdWidth-1:0] job_flow,
+                                             logic [IdRowBits-1:0] wdata);
+    if (we && id_row(job_flow) == id_row(flow)) return id_field(wdata, flow);
+    return fresh ? id_field(rdata, flow) : held;
+  endfunction
+
+  function automatic spill_res_t res_now(logic fresh, spill_res_t rdata, spill_res_t held,
+                                         logic [FlowIdWidth-1:0] flow, logic we,
+                                         logic [FlowIdWidth-1:0] job_flow, spill_res_t wdata);
+    if (we && slot_of(job_flow) == slot_of(flow)) return wdata;
+    return fresh ? rdata : held;
+  endfunction
+
 endpackage
