@@ -449,6 +449,16 @@ module tb_atr_spill;
     spill.retry_limit = retry_limit;
   endtask
 
+  // A fresh ring model, and the ring and its index as regions of the host memory model
+  function automatic void ring_model_setup();
+    ring = new();
+    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
+    host.regions.push_back('{base: IndexAddr, size: 64'd32});
+    host.ring_base = RingBase;
+    host.ring_bytes = 64'(32) << RingLog2;
+    host.index_addr = IndexAddr;
+  endfunction
+
   task automatic ring_setup();
     axil.write_ok(RegRingBaseLo, RingBase[31:0]);
     axil.write_ok(RegRingBaseHi, RingBase[63:32]);
@@ -1893,12 +1903,7 @@ module tb_atr_spill;
     if (!$value$plusargs("PAIRS=%d", pairs)) pairs = 64;
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3000;
     if (!$value$plusargs("FAILS=%d", fails)) fails = 4;
-    ring = new();
-    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
-    host.regions.push_back('{base: IndexAddr, size: 64'd32});
-    host.ring_base = RingBase;
-    host.ring_bytes = 64'(32) << RingLog2;
-    host.index_addr = IndexAddr;
+    ring_model_setup();
     base_setup(1);
     ring_setup();
     axil.write_ok(RegTelSample, TraceSample);
@@ -2086,12 +2091,7 @@ module tb_atr_spill;
     longint unsigned t0;
     if (!$value$plusargs("PAIRS=%d", pairs)) pairs = 16;
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 200;
-    ring = new();
-    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
-    host.regions.push_back('{base: IndexAddr, size: 64'd32});
-    host.ring_base = RingBase;
-    host.ring_bytes = 64'(32) << RingLog2;
-    host.index_addr = IndexAddr;
+    ring_model_setup();
     base_setup(1);
     ring_setup();
     for (int unsigned i = 0; i < pairs; i++) begin
@@ -2391,12 +2391,7 @@ module tb_atr_spill;
     longint unsigned wb_cycle, t0, accepted_from;
     if (!$value$plusargs("SAMPLE=%d", sample)) sample = 4;
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 24;
-    ring = new();
-    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
-    host.regions.push_back('{base: IndexAddr, size: 64'd32});
-    host.ring_base = RingBase;
-    host.ring_bytes = 64'(32) << RingLog2;
-    host.index_addr = IndexAddr;
+    ring_model_setup();
     base_setup();
     ring_setup();
     for (int unsigned i = 0; i < 4; i++) begin
