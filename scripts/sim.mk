@@ -6,14 +6,11 @@ OPT_GLOBAL := -O1
 
 # Verilator puts a testbench's initial block, with every task it calls inlined, into a few long
 # functions, coroutines or plain ones. gcc needs minutes to optimize each of them at -O1 (134 s
-# against 14 s at -O0 for one of 25,000 lines), and the block does little work per clock, so a
-# file that holds one longer than LONG_INITIAL_LINES is built at -O0, without the precompiled
-# header, which holds -O1 code.
-LONG_INITIAL_LINES := 5000
-LONG_INITIAL_FILES := $(shell awk 'FNR == 1 { start = 0 } \
-  /^(VlCoroutine|void) [A-Za-z0-9_]*___eval_initial__.*\{$$/ { start = FNR } \
-  /^}/ { if (start && FNR - start > $(LONG_INITIAL_LINES)) print FILENAME; start = 0 }' \
-  $(wildcard *.cpp) | sort -u)
+# against 14 s at -O0 for one of 25,000 lines), and the block does little work per clock.
+# scripts/split_initial.py has moved each of them to a file of its own, named *__InitialN.cpp,
+# and these are built at -O0, without the precompiled header, which holds -O1 code. The rest of
+# the file they came from, which holds the assertion sampling run every clock, stays at -O1.
+LONG_INITIAL_FILES := $(wildcard *__Initial[0-9]*.cpp)
 $(LONG_INITIAL_FILES:.cpp=.o): private OPT_FAST := -O0
 $(LONG_INITIAL_FILES:.cpp=.o): private VK_PCH_I_FAST :=
 

@@ -2,7 +2,9 @@
 # Usage: verilate.sh DIR TOP VERILATOR_ARGS...
 # Writes the C++ of TOP to DIR/obj and compiles it to DIR/obj/VTOP. The compile is a make of
 # its own started here rather than by Verilator, which would force it to one job; started from
-# a recipe it shares the caller's job server, so a long build spreads over idle slots.
+# a recipe it shares the caller's job server, so a long build spreads over idle slots. The long
+# functions of the testbench's initial block move to files of their own first, which sim.mk
+# builds at -O0.
 set -euo pipefail
 
 dir=$1
@@ -10,4 +12,5 @@ top=$2
 shift 2
 
 verilator "$@" --top-module "$top" -Mdir "$dir/obj" -o "V$top"
+python3 scripts/split_initial.py "$dir/obj" "V$top"
 make --no-print-directory -C "$dir/obj" -f "V$top.mk" -f "$PWD/scripts/sim.mk" "V$top"
