@@ -12,5 +12,5 @@ top=$2
 shift 2
 
 verilator "$@" --top-module "$top" -Mdir "$dir/obj" -o "V$top"
-python3 scripts/split_initial.py "$dir/obj" "V$top"
+python3 scripts/arrange_model.py "$dir/obj" "V$top"
 make --no-print-directory -C "$dir/obj" -f "V$top.mk" -f "$PWD/scripts/sim.mk" "V$top"

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Move the long initial-block functions of a Verilated model into files of their own."""
+"""Arrange the C++ of a Verilated model for a parallel build of few long files."""
 
 import re
 import sys
@@ -8,6 +8,7 @@ from pathlib import Path
 LONG_LINES = 5000
 INITIAL = re.compile(r"^(VlCoroutine|void) \w*___eval_initial__\w*\(.*\{$")
 FUNCTION = re.compile(r"^[A-Za-z].*\)( const)? \{$")
+CLASS_LIST = re.compile(r"^(VM_CLASSES_(FAST|SLOW)) \+= \\$")
 
 
 def functions(lines):
@@ -54,23 +55,37 @@ def main():
     obj = Path(sys.argv[1])
     prefix = sys.argv[2]
     classes = obj / f"{prefix}_classes.mk"
-    listed = {}
+    text = classes.read_text().splitlines()
+
+    # class lists, with the lines they take
+    lists = {}
     current = None
-    for text in classes.read_text().splitlines():
-        match = re.match(r"^(VM_CLASSES_(FAST|SLOW)) \+= \\$", text)
+    for number, line in enumerate(text):
+        match = CLASS_LIST.match(line)
         if match:
             current = match.group(1)
-        elif current and text.startswith("  "):
-            listed[text.strip().rstrip("\\").strip()] = current
+            lists.setdefault(current, []).append((number, None))
+        elif current and line.startswith("  "):
+            lists[current].append((number, line.strip().rstrip("\\").strip()))
         else:
             current = None
-    added = []
-    for stem, group in listed.items():
-        for new in split(obj / f"{stem}.cpp"):
-            added.append(f"{group} += {new}")
-    if added:
-        with classes.open("a") as out:
-            out.write("\n".join(added) + "\n")
+
+    # Long initial functions move out first. Then each list is sorted by file size, largest
+    # first, so that make starts the longest compiles while the short ones fill the other jobs.
+    rewritten = {}
+    for group, entries in lists.items():
+        stems = [stem for _, stem in entries if stem]
+        for stem in list(stems):
+            if "__Initial" not in stem:
+                stems += split(obj / f"{stem}.cpp")
+        stems.sort(key=lambda s: -(obj / f"{s}.cpp").stat().st_size)
+        for number, _ in entries:
+            rewritten[number] = []
+        rewritten[entries[0][0]] = [f"{group} += \\"] + [f"  {s} \\" for s in stems] + [""]
+    out = []
+    for number, line in enumerate(text):
+        out += rewritten.get(number, [line])
+    classes.write_text("\n".join(out) + "\n")
     return 0
 
 
