@@ -159,11 +159,17 @@ flags into `build/runtime` (`scripts/runtime_cache.sh`), and with ccache on the
 path every other compile goes through it.
 
 Verilator inlines every task call of a testbench's initial block, so the block
-fills a few functions of 5,000 to 27,000 lines each, coroutines or plain
+fills a few functions of 5,000 to 113,000 lines each, coroutines or plain
 functions. gcc takes 134 s to build one of 25,000 lines at -O1 and 14 s at -O0,
-and the block does little work per clock, so `scripts/sim.mk` builds every file
-holding such a function at -O0, and the code that runs once (Verilator's slow
-files) as well. Output files are split at 10,000 statements.
+and the block does little work per clock. After Verilator has run,
+`scripts/arrange_model.py` moves every such function of over 5,000 lines into
+a file of its own (`*__InitialN.cpp`), which `scripts/sim.mk` builds at -O0,
+as it does the code that runs once (Verilator's slow files). The rest of the
+file the function came from stays at -O1. That file holds the assertion
+sampling (`_eval_sample`), which runs every clock, and it used to be built at
+-O0 with the initial block. The script also lists the files of the model
+largest first, so that the longest compiles of an image start first. Output
+files are split at 10,000 statements.
 
 A second top-level image reruns the suite with one line in its `test.mk`, for
 example `$(call RERUN_TESTS,top_default,top,top8,$(TOP_TESTS))`. Each test
