@@ -35,23 +35,23 @@ sched_model_mix_lat1_SRCS := $(SCHED_SRCS)
 sched_model_mix_lat1_FLAGS := -GFLOWS=256 -GPOP_LATENCY=1
 sched_model_mix_lat1_PLUSARGS := +test=mix
 sched_model_mix_lat1_SEED := 3
-sched_model_gating_lat3_TOP := tb_atr_sched
-sched_model_gating_lat3_SRCS := $(SCHED_SRCS)
-sched_model_gating_lat3_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
+sched_model_gating_lat3_IMAGE := sched_model
 sched_model_gating_lat3_PLUSARGS := +test=gating
+
+# The gating and refusal tests share one build of the model wheel at 256 flows, pop latency 3
+IMAGES += sched_model
+sched_model_TOP := tb_atr_sched
+sched_model_SRCS := $(SCHED_SRCS)
+sched_model_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
 
 # Reschedules refused for a while, then taken: kept and retried (model wheel)
 TESTS += sched_model_refused
-sched_model_refused_TOP := tb_atr_sched
-sched_model_refused_SRCS := $(SCHED_SRCS)
-sched_model_refused_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
+sched_model_refused_IMAGE := sched_model
 sched_model_refused_PLUSARGS := +test=refused
 
 # Refused touches faster than the retry wait, with a kept create (model wheel)
 TESTS += sched_model_refused_stream
-sched_model_refused_stream_TOP := tb_atr_sched
-sched_model_refused_stream_SRCS := $(SCHED_SRCS)
-sched_model_refused_stream_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
+sched_model_refused_stream_IMAGE := sched_model
 sched_model_refused_stream_PLUSARGS := +test=refused_stream
 
 # Default build: eight paths with the path unit, from one image

@@ -11,15 +11,17 @@ SPILL_SRCS := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/event/atr_ctx_pkg.sv \
 # off for it. The RTL is linted on its own with -Wall.
 SPILL_FLAGS := -Wno-WIDTH
 
+# Both tests run on one build
+IMAGES += spill_unit
+spill_unit_TOP := tb_atr_spill
+spill_unit_SRCS := $(SPILL_SRCS)
+spill_unit_FLAGS := $(SPILL_FLAGS)
+
 TESTS += spill_cases spill_random
-spill_cases_TOP := tb_atr_spill
-spill_cases_SRCS := $(SPILL_SRCS)
-spill_cases_FLAGS := $(SPILL_FLAGS)
+spill_cases_IMAGE := spill_unit
 spill_cases_PLUSARGS := +test=cases
 spill_cases_TIMEOUT := 900
-spill_random_TOP := tb_atr_spill
-spill_random_SRCS := $(SPILL_SRCS)
-spill_random_FLAGS := $(SPILL_FLAGS)
+spill_random_IMAGE := spill_unit
 spill_random_PLUSARGS := +test=random
 spill_random_SEED := 3
 spill_random_TIMEOUT := 900
