@@ -150,7 +150,8 @@ minimal and default builds 97 s and 136 s (`make elab-min`, `make
 elab-default`, on a loaded machine).
 
 Tests that differ only in plusargs share one build (the top-level suites, the
-scheduler with the wheel, each wheel size and the host master), and tests start
+scheduler with the wheel and with the model wheel at 256 flows, each wheel
+size, the spill unit and the host master), and tests start
 in the order of their time limits, longest first. Verilator writes the C++ and
 `scripts/verilate.sh` compiles it in a make that joins the caller's job server,
 so a long build spreads over idle slots, where Verilator's own build runs one
@@ -189,6 +190,14 @@ eight cores), so wall times are long and CPU times are the better comparison.
 | `top_pacing_1g`, 300 and 1,300 of its grants | 17 s and 72 s (11,000 cycles/s) | not run | the `top_min` image |
 | `top_pacing_10g`, run | quantum 1,024, 3.1 million cycles, not timed | quantum 256, 0.79 million cycles, 48 s | the `top_min` image with its plusargs |
 | `top_pacing_400g`, run | quantum 65,536, 5.0 million cycles, not timed | quantum 16,384, 1.26 million cycles, 73 s | the `top_min` image with its plusargs |
+| `spill_traffic` with `+ROUNDS=4000` (2.96 million cycles), run | 428.6 s CPU | 291.3 s CPU, the same log | the `spill_default` image, sampling at -O0 and at -O1 |
+| `wheel_random`, its first 1.5 million cycles (`+watchdog=1500000`) | 50.2 s CPU | 14.9 s CPU, the same log | the `wheel_4k` image, sampling at -O0 and at -O1 |
+| mutant M038 (`tel`), build | 35 s wall for the baseline build | 9 s wall, 12 of 13 compiles from ccache | `make tel mutant-M038` |
+| mutant M029 (`sched_mix`), build of `sched_min` | 8 s wall for the cached baseline | 64 s wall, 28 of 56 compiles from ccache | `make sched_mix mutant-M029` |
+
+A mutant changes the numbering of Verilator's temporaries in the model's root
+header, which every file of the model includes through the precompiled header,
+so only the files that do not include it come from ccache.
 
 The old `ctx_paths1` figure was taken in a clean copy of the tree side by side
 with a build split at 2,000 statements, which took 189 s of CPU, and the
@@ -776,12 +785,18 @@ failures.
   shortened, so lint, test and elab cannot finish within ten minutes. The
   pacing runs at 10 and 400 Gb/s now use quanta of 256 and 16,384 bytes, which cut them to a quarter
   of their cycles with the same rates and 10,000 grants each. The largest
-  quantum (64 KiB) is still run at 800 Gb/s. The top-level images build the
-  testbench's initial block in the same -O0 file as the assertion sampling
-  (`_eval_sample`), which took 18% of a `top_pacing_1g` profile, with a further
-  tenth in word accessors that -O1 would inline. Splitting the output at 2,000
-  statements moves the sampling out of that file but makes unit builds about a
-  third dearer in CPU, and its gain on the runs has not been measured.
+  quantum (64 KiB) is still run at 800 Gb/s. The assertion sampling
+  (`_eval_sample`) used to be built at -O0 with the testbench's initial block.
+  It took 16% of a shortened `spill_traffic` profile and 30% of a
+  `wheel_random` one, with a further 16% and 33% in word accessors and copies
+  that -O1 inlines (18% and a tenth in `top_pacing_1g`). With the sampling at
+  -O1 the RTL evaluation takes 73% of the `spill_traffic` profile, led by the
+  wide flow rows of the event lane (the two `nba_comb` functions of `u_ctx`,
+  24%), and the testbench with its coroutines and containers about a tenth, so
+  a faster run needs a faster model of the event lane. In `wheel_random` the
+  sampled copies of the formal checker's per-flow state (`atr_wheel_sva`) are
+  the largest item. No clean CI run has been made since, so the new total is
+  not known.
 - `make coverage` has been run on 16 unit tests only (see "Coverage"). There
   the event lane (`ctx`) reaches 89.1% of its branch points, below the 90%
   target. A full run would cost about as much as the test part of CI again,
