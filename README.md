@@ -192,6 +192,7 @@ eight cores), so wall times are long and CPU times are the better comparison.
 | `top_pacing_400g`, run | quantum 65,536, 5.0 million cycles, not timed | quantum 16,384, 1.26 million cycles, 73 s | the `top_min` image with its plusargs |
 | `spill_traffic` with `+ROUNDS=4000` (3.1 million cycles of the full run's 3.17 million), run | 428.6 s CPU | 291.3 s CPU, the same log | the `spill_default` image, sampling at -O0 and at -O1 |
 | `wheel_random`, its first 1.5 million cycles (`+watchdog=1500000`) | 50.2 s CPU | 14.9 s CPU, the same log | the `wheel_4k` image, sampling at -O0 and at -O1 |
+| `top_pacing_1g`, run (7.9 million cycles) | 647 s wall in the last clean CI run (about 11,000 cycles/s) | 368 s wall, 301 s CPU (26,000 cycles/s, load about 11) | `make top_pacing_1g` |
 | mutant M038 (`tel`), build | 35 s wall for the baseline build | 9 s wall, 12 of 13 compiles from ccache | `make tel mutant-M038` |
 | mutant M029 (`sched_mix`), build of `sched_min` | 8 s wall for the cached baseline | 64 s wall, 28 of 56 compiles from ccache | `make sched_mix mutant-M029` |
 
