@@ -1566,18 +1566,24 @@ beat each ("Ring, batches and interrupt"), so the allowance of 16 ring beats
 per write-back burst also covers up to 15 idle cycles between the two bursts
 of a turn.
 
+A command keeps every fetch entry off its slot until it completes (see
+"Commands with spill"). When a command completes while the event or doorbell
+at the head of its stream waits for a fetch entry on the command's slot, that
+beat has the slot's turn. Until the beat no longer waits, which is when it
+has taken its entry or has left the head of its stream, the next command of
+the slot is not taken up and keeps no entry off the slot from that beat. So
+at most one command of a beat's own slot completes while the beat waits for
+its fetch entry, however many follow back to back. Commands are taken up in
+order, so commands of other slots behind a held command wait with it.
+
 An entry is free again within T_turn = T_fetch + 512 = 11,360 cycles of its
 take. A beat that misses can wait for a command of its own slot (at most
 T_cmd = 34,656 cycles, see "Commands with spill"), then for a free entry (at
 most T_turn, because every entry in use ends within it), and then for its own
 fetch. So a miss is installed within T_cmd + T_turn + T_fetch = 56,864 cycles
-of its beat, when no further command reaches the spill unit while the beat
-waits. A further command of the beat's own slot keeps every fetch entry off
-the slot until it completes, so it adds one T_cmd. A further command of
-another slot adds one T_turn, because it may keep the next free entry. Back
-to back commands of one slot therefore hold the beat, and ``s_fb`` behind it,
-for as long as they go on. With a host error, each try adds L plus a read
-pick.
+of its beat, when no command of another slot reaches the spill unit while the
+beat waits. Each such command adds one T_turn, because it may keep the next
+free entry. With a host error, each try adds L plus a read pick.
 
 ``make spill_cases`` and ``make spill_random`` check every miss against this
 bound at the unit, and ``make spill_traffic`` checks the end of each miss's
@@ -1595,12 +1601,22 @@ A fetch entry moves through these steps:
    all, one record each), cancels its timer and issues the write-back. An
    evict waits for a free write-back entry. The occupant of a slot whose own
    parked events are still replaying is not evicted until they are done.
+   Every doorbell of the occupant that the spill unit has passed on is
+   applied before the evict reads the DOORBELL entries, so its count is in
+   the evicted record.
 #. The read is issued once the flow has no write-back without its response.
    AXI does not order a read after a write, so a read issued earlier could
    return the record as it was before the write-back.
 #. When the read data has arrived and the slot is free, the flow is installed
    as "Install sequence" describes. Doorbells for the flow go straight to the
    doorbell tables from the end of step 3 of "Install sequence" on.
+
+The doorbell order around an evict is kept in two places. Once the evict job
+has read the occupant's residency, the spill unit passes no doorbell on until
+the doorbell path has taken the evict. The doorbell path issues the evict
+only after every doorbell that reached its input in the same cycle as the
+evict or earlier, and these doorbells go ahead of commands waiting there. A
+doorbell passed on after the evict was taken is issued after it.
 
 Replays go ahead of new events in the event lane. Until the last parked event
 of the flow has replayed, a new event for it is parked behind the others, so
@@ -1811,7 +1827,10 @@ A command holds a turn at the fetch entries, so a stream of misses cannot keep
 it waiting:
 
 * From the cycle a command reaches the spill unit until it completes, no event,
-  doorbell or fetch-back takes a fetch entry on its slot.
+  doorbell or fetch-back takes a fetch entry on its slot. The exception is a
+  beat that has the slot's turn ("Misses and parking"). A command of that slot
+  waits without being taken up until the beat no longer waits, and then holds
+  the slot as above.
 * In the sequencer, a command that can go takes the next job whenever an
   install or an evict has gone since its own last job.
 * A modify or destroy that finds no free fetch entry keeps the next one to
@@ -1823,7 +1842,10 @@ host memory completes within T_cmd = 2 T_turn + T_fetch + 512 + 9 J = 34,656
 cycles of reaching the spill unit. Its slot's fetch entry, if any, ends within
 one T_turn, a free entry appears within another, its own fetch takes T_fetch
 and its replays 512, and it takes three jobs, each within two jobs of being
-due. ``make spill_random`` checks every modify among misses against T_cmd.
+due. A command held for a turn first waits until the beat has taken its
+entry, at most one T_turn more, so it completes within T_cmd + T_turn =
+46,016 cycles. ``make spill_random`` checks every modify among misses against
+T_cmd.
 
 Host errors
 ~~~~~~~~~~~
