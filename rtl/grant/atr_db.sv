@@ -103,10 +103,15 @@ module atr_db
   logic                              cmd_credit;
   logic                              issue_db;
   logic                              issue_cmd;
-  logic                              evict_in_ready;
+  logic        [                1:0] db_held_q;  // doorbells in the input buffer
+  logic        [                1:0] db_held_next;
+  logic                              db_take;
+  logic                              evict_take;
   logic                              evict_head_valid;
   logic        [    FlowIdWidth-1:0] evict_head_flow;
   logic        [EvictEntryWidth-1:0] evict_head_entry;
+  logic        [                1:0] evict_ahead_q;  // doorbells that go before the evict
+  logic                              evict_go;
   logic                              install_in_ready;
   logic                              install_head_valid;
   db_install_t                       install_head;
@@ -184,7 +189,7 @@ module atr_db
   // INPUT BUFFERS
   assign s_db_tready_o   = init_done_q && db_in_ready;
   assign cmd_ready_o     = init_done_q && cmd_in_ready;
-  assign evict_ready_o   = init_done_q && evict_in_ready;
+  assign evict_ready_o   = init_done_q && !evict_head_valid;
   assign install_ready_o = init_done_q && install_in_ready;
 
   atr_skid #(
@@ -213,18 +218,41 @@ module atr_db
       .out_data_o (cmd_head)
   );
 
-  atr_skid #(
-      .WIDTH(FlowIdWidth + EvictEntryWidth)
-  ) u_evict_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (evict_valid_i && init_done_q),
-      .in_ready_o (evict_in_ready),
-      .in_data_i  ({evict_flow_i, evict_entry_i}),
-      .out_valid_o(evict_head_valid),
-      .out_ready_i(issue_evict),
-      .out_data_o ({evict_head_flow, evict_head_entry})
-  );
+  // EVICT REGISTER
+  // An evict goes behind every doorbell that reached the input buffer in its take cycle or
+  // earlier. Those doorbells were passed before the spill unit sent the evict and may be the
+  // occupant's, so the evict must read the count they write.
+  assign db_take = s_db_tvalid_i && s_db_tready_o;
+  assign evict_take = evict_valid_i && evict_ready_o;
+  assign db_held_next = db_held_q + 2'(db_take) - 2'(issue_db);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      db_held_q        <= '0;
+      evict_head_valid <= 1'b0;
+      evict_ahead_q    <= '0;
+    end else begin
+      db_held_q <= db_held_next;
+      if (evict_take) begin
+        evict_head_valid <= 1'b1;
+        evict_ahead_q    <= db_held_next;
+      end else begin
+        if (issue_evict) begin
+          evict_head_valid <= 1'b0;
+        end
+        if (issue_db && evict_ahead_q != '0) begin
+          evict_ahead_q <= evict_ahead_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (evict_take) begin
+      evict_head_flow  <= evict_flow_i;
+      evict_head_entry <= evict_entry_i;
+    end
+  end
 
   atr_skid #(
       .WIDTH($bits(db_install_t))
@@ -244,17 +272,19 @@ module atr_db
   // has room for it and for every such op behind issue, so the pipeline never stalls on the
   // output. The same credit bounds the doorbell wait: after OutDepth commands in a row the
   // credit is spent until the oldest one leaves the queue, and the doorbell takes that cycle.
-  // Doorbells wait while a spill op waits, so that an install takes effect before every
-  // doorbell accepted after it.
+  // Doorbells wait while an install waits, so that it takes effect before every doorbell
+  // accepted after it, and while an evict whose doorbells ahead have issued waits. An evict
+  // still waiting for doorbells ahead lets a waiting install go first.
   assign cmd_in_flight = 2'(read_valid_q && read_op_q.is_cmd) +
       2'(decide_valid_q && decide_op_q.is_cmd) + 2'(out_push_q);
   assign cmd_credit = (32'(out_count) + 32'(cmd_in_flight)) < OutDepth;
   assign spill_pending = evict_head_valid || install_head_valid;
-  assign issue_evict = evict_head_valid && cmd_credit;
-  assign issue_install = install_head_valid && !evict_head_valid && cmd_credit;
+  assign evict_go = evict_head_valid && evict_ahead_q == '0;
+  assign issue_evict = evict_go && cmd_credit;
+  assign issue_install = install_head_valid && !evict_go && cmd_credit;
   assign issue_cmd = cmd_head_valid && !spill_pending && cmd_credit;
   assign issue_pass = issue_evict || issue_install || issue_cmd;
-  assign issue_db = db_head_valid && !spill_pending && !issue_cmd;
+  assign issue_db = db_head_valid && !install_head_valid && !evict_go && !issue_cmd;
 
   always_comb begin
     issue_op = '0;
@@ -505,7 +535,8 @@ module atr_db
     if (!rst_ni) begin
       db_wait_q <= 0;
     end else begin
-      db_wait_q <= (db_head_valid && !issue_db && !spill_pending) ? db_wait_q + 1 : 0;
+      db_wait_q <= (db_head_valid && !issue_db && !install_head_valid && !evict_go) ?
+          db_wait_q + 1 : 0;
     end
   end
 `endif
@@ -516,7 +547,9 @@ module atr_db
   `ATR_ASSERT(
       NoInputBeforeInit_A,
       !init_done_q |-> !s_db_tready_o && !cmd_ready_o && !evict_ready_o && !install_ready_o && !issue_db && !issue_pass)
-  `ATR_ASSERT(NoDoorbellBesideSpill_A, spill_pending |-> !issue_db)
+  `ATR_ASSERT(NoDoorbellBesideSpill_A, install_head_valid || evict_go |-> !issue_db)
+  `ATR_ASSERT(HeldCount_A, init_done_q |-> 32'(db_held_q) == 32'(db_head_valid) + 32'(!db_in_ready))
+  `ATR_ASSERT(AheadHeld_A, evict_head_valid |-> evict_ahead_q <= db_held_q)
   `ATR_ASSERT(EvictReadsOnly_A, decide_evict |=> !write_dc_q)
   `ATR_ASSERT(OneCount_A, $onehot0(cnt_inc_o))
   `ATR_ASSERT(DoorbellCounted_A, decide_valid_q && !decide_op_q.is_cmd |=> $onehot(cnt_inc_o))

@@ -120,6 +120,10 @@ module tb_atr_db #(
   int unsigned installs_taken = 0;
   int unsigned installs_issued = 0;
   int unsigned evict_count = 0;
+  int unsigned db_taken_total = 0;
+  int unsigned db_issued_total = 0;
+  int unsigned evict_after[$];  // doorbells taken up to each evict's handshake
+  int unsigned evict_order_checks = 0;
   int unsigned held_applied = 0;
   longint unsigned db_sent_cycle[$];
   longint unsigned cmd_sent_cycle[$];
@@ -232,6 +236,9 @@ module tb_atr_db #(
     db_sent_installs.delete();
     cmd_sent.delete();
     evict_sent.delete();
+    evict_after.delete();
+    db_taken_total = 0;
+    db_issued_total = 0;
     install_sent.delete();
     installs_taken = 0;
     installs_issued = 0;
@@ -433,12 +440,21 @@ module tb_atr_db #(
         check(installs_issued >= db_sent_installs.pop_front(),
               "an install takes effect before every doorbell accepted after it");
         ref_doorbell(db_sent.pop_front());
+        db_issued_total++;
         if (cycle - sent_at > db_wait_max) db_wait_max = int'(cycle - sent_at);
       end
     end
     if (rst_n && u_dut.issue_evict) begin
-      if (evict_sent.size() == 0) check(0, "evict issued that was never sent");
-      else ref_evict(evict_sent.pop_front());
+      if (evict_sent.size() == 0) begin
+        check(0, "evict issued that was never sent");
+      end else begin
+        int unsigned ahead = evict_after.pop_front();
+        check(db_issued_total >= ahead, $sformatf(
+              "evict issued after %0d doorbells, %0d reached the path with it or before it",
+              db_issued_total, ahead));
+        evict_order_checks++;
+        ref_evict(evict_sent.pop_front());
+      end
     end
     if (rst_n && u_dut.issue_install) begin
       if (install_sent.size() == 0) begin
@@ -471,7 +487,9 @@ module tb_atr_db #(
       db_sent.push_back(db_data);
       db_sent_installs.push_back(installs_taken);
       db_sent_cycle.push_back(cycle);
+      db_taken_total++;
     end
+    if (evict_taken) evict_after.push_back(db_taken_total);
     if (cmd_taken) begin
       cmd_sent.push_back(cmd_in);
       cmd_sent_cycle.push_back(cycle);
@@ -863,6 +881,52 @@ module tb_atr_db #(
     change_run_state = 1'b1;
   endtask
 
+  // A doorbell that reaches the path with an evict or up to three cycles before it, while
+  // commands of another flow hold it in the input buffer, is applied before the evict reads
+  // the entries.
+  task automatic test_evict_order();
+    int unsigned base_accept;
+    int unsigned base_gen;
+    logic [15:0] a = 16'd12;
+    logic [15:0] other = 16'd13;
+    for (int s = 0; s < Flows; s++) run_state[s] = RunIdle;
+    change_run_state = 1'b0;
+    db_rate = 100;
+    cmd_rate = 100;
+    out_rate = 100;
+    cmd_queue.push_back(make_command(CmdCreate, a, 8'd5, CplOk));
+    drain();
+    push_db(a, 8'd5, 32'd100);
+    drain();
+    for (int lag = 0; lag < 4; lag++) begin
+      base_accept = tally[CntDoorbells];
+      base_gen = tally[CntDoorbellGen];
+      for (int k = 0; k < 3; k++) begin
+        cmd_queue.push_back(make_command(CmdModify, other, 8'd0, CplNoFlow));
+      end
+      run(2);
+      db_valid = 1'b1;
+      db_data  = '{reserved: 8'h3C, flow: a, gen: 8'd5, count: 32'(200 + lag)};
+      for (int k = 0; k <= lag; k++) begin
+        if (k == lag) begin
+          evict_valid = 1'b1;
+          evict_flow  = a;
+          evict_entry = 3'(lag);
+        end
+        run(1);
+      end
+      drain();
+      check(tally[CntDoorbells] - base_accept == 1 && tally[CntDoorbellGen] == base_gen,
+            $sformatf("doorbell %0d cycles ahead of the evict applied before it", lag));
+      check(ref_count[a] == 32'(200 + lag), $sformatf(
+            "evicted count %0d, the doorbell %0d cycles ahead wrote %0d", ref_count[a], lag,
+            200 + lag));
+      push_install(a, 8'd5, 32'(200 + lag), 1'b0, 8'd0, 32'd0);
+      drain();
+    end
+    change_run_state = 1'b1;
+  endtask
+
   // Commands offered every cycle with the output always ready: doorbells still get through
   // within a bound, and so do the commands.
   task automatic test_bounded_wait();
@@ -896,9 +960,11 @@ module tb_atr_db #(
     do_reset(2);
     test_directed();
     test_spill_directed();
+    test_evict_order();
     test_bounded_wait();
     spill_rate = 5;
     test_random(RandomCycles, 3);
+    check(evict_order_checks == evict_count, "every evict checked against the doorbells ahead");
     check(evict_count > 50 && held_applied > 10, $sformatf(
           "%0d evicts and %0d held counts applied", evict_count, held_applied));
     check(tally[CntDoorbells] > RandomCycles / 20, $sformatf(
