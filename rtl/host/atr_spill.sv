@@ -234,6 +234,9 @@ module atr_spill
   logic         [                 SlotWidth-1:0] cmd_slot;
   logic                                          ev_slot_blocked;
   logic                                          db_slot_blocked;
+  logic                                          ev_turn_q;
+  logic                                          db_turn_q;
+  logic                                          cmd_hold;
   logic         [               FlowIdWidth-1:0] scan_flow;
   logic                                          scan_cand;
   logic                                          scan_skip;
@@ -269,6 +272,8 @@ module atr_spill
       .ctl_reserve_i    (ctl_reserve),
       .cmd_active_i     (ctl_cmd_active),
       .cmd_slot_i       (cmd_slot),
+      .ev_turn_i        (ev_turn_q),
+      .db_turn_i        (db_turn_q),
       .ctl_grant_o      (alloc_ctl),
       .scan_cand_i      (scan_cand),
       .scan_flow_i      (scan_flow),
@@ -292,6 +297,7 @@ module atr_spill
   logic                                  evb_hit;
   spill_event_t                          evb_item;
   logic                                  evb_held;
+  logic                                  evb_wait;
   logic                                  park_free;
   logic                                  hold_streams;
   logic                                  replay_valid;
@@ -333,7 +339,8 @@ module atr_spill
       .replay_take_o (replay_take),
       .hold_i        (hold_streams),
       .out_count_o   (ev_out_count),
-      .held_o        (evb_held)
+      .held_o        (evb_held),
+      .entry_wait_o  (evb_wait)
   );
 
   // DOORBELL LOOKUP
@@ -342,6 +349,7 @@ module atr_spill
   logic [          PosWidth-1:0] dbb_count;
   logic [          GenWidth-1:0] dbb_gen;
   logic                          dbb_held;
+  logic                          dbb_wait;
   logic [SpillOutCountWidth-1:0] db_out_count;
 
   atr_spill_db u_db (
@@ -377,8 +385,30 @@ module atr_spill
       .gen_o         (dbb_gen),
       .hold_i        (hold_streams),
       .out_count_o   (db_out_count),
-      .held_o        (dbb_held)
+      .held_o        (dbb_held),
+      .entry_wait_o  (dbb_wait)
   );
+
+  // TURNS OF WAITING BEATS
+  // A command that completes while a stream's head beat waits for a fetch entry on its slot
+  // gives that beat a turn. Until the beat stops waiting, a command of the slot is not picked
+  // and the beat is not blocked by it, so back to back commands of one slot cannot hold a
+  // miss for longer than one command.
+  logic cmd_done;
+
+  assign cmd_done = cmd_valid_i && cmd_ready_o;
+  assign cmd_hold = (ev_turn_q && slot_of(ev_flow) == cmd_slot) ||
+                    (db_turn_q && slot_of(db_flow) == cmd_slot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_turn_q <= 1'b0;
+      db_turn_q <= 1'b0;
+    end else begin
+      ev_turn_q <= evb_wait && (ev_turn_q || (cmd_done && slot_of(ev_flow) == cmd_slot));
+      db_turn_q <= dbb_wait && (db_turn_q || (cmd_done && slot_of(db_flow) == cmd_slot));
+    end
+  end
 
   // PARKED EVENTS
   logic                     serve_start;
@@ -497,6 +527,7 @@ module atr_spill
       .cmd_ready_o       (cmd_ready_o),
       .cmd_i             (cmd_i),
       .cmd_verdict_o     (cmd_verdict_o),
+      .cmd_hold_i        (cmd_hold),
       .read_o            (ctl_read),
       .job_flow_o        (job_flow),
       .id_rdata_i        (ctl_id_rdata),

@@ -30,6 +30,8 @@ module atr_spill_alloc
     input  logic                   ctl_reserve_i,
     input  logic                   cmd_active_i,
     input  logic [  SlotWidth-1:0] cmd_slot_i,
+    input  logic                   ev_turn_i,     // the event beat passes the command's hold
+    input  logic                   db_turn_i,     // the doorbell beat passes the command's hold
     output logic                   ctl_grant_o,
     input  logic                   scan_cand_i,
     input  logic [FlowIdWidth-1:0] scan_flow_i,
@@ -71,12 +73,12 @@ module atr_spill_alloc
   logic alloc_scan_req;
   logic scan_slot_blocked;
 
-  assign ev_blocked_o = (cmd_active_i && slot_of(
+  assign ev_blocked_o = (cmd_active_i && !ev_turn_i && slot_of(
       ev_flow_i
   ) == cmd_slot_i) || unsettled(
       ev_flow_i, wb_unsettled_i, wb_flow_i
   );
-  assign db_blocked_o = (cmd_active_i && slot_of(
+  assign db_blocked_o = (cmd_active_i && !db_turn_i && slot_of(
       db_flow_i
   ) == cmd_slot_i) || unsettled(
       db_flow_i, wb_unsettled_i, wb_flow_i

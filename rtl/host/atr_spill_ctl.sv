@@ -36,6 +36,7 @@ module atr_spill_ctl
     output logic       cmd_ready_o,
     input  spill_cmd_t cmd_i,
     output spill_cmd_e cmd_verdict_o,
+    input  logic       cmd_hold_i,     // the command waits for a miss's turn
 
     // table reads and writes of the job's flow
     output logic                         read_o,
@@ -179,7 +180,7 @@ module atr_spill_ctl
       .wb_flow_i        (wb_flow_i),
       .wb_free_any_i    (wb_free_any_i),
       .wb_fail_valid_i  (wb_fail_valid_i),
-      .cmd_valid_i      (cmd_valid_i),
+      .cmd_valid_i      (cmd_valid_i && !cmd_hold_i),
       .cmd_op_i         (cmd_i.op),
       .cmd_flow_i       (cmd_i.flow),
       .pick_wb_fail_o   (pick_wb_fail),
@@ -655,5 +656,22 @@ module atr_spill_ctl
               cmd_ready_o && job_verdict_q == SpillCmdGo && job_op_q != CmdCreate |-> job_on_chip)
   `ATR_ASSERT(FetchGrantInFetch_A, fetch_grant_i |-> ctl_q == CtlFetch)
   `ATR_ASSERT(CommandInJob_A, (ctl_q != CtlIdle && job_cmd_q) |-> cmd_valid_i)
+
+  // A turn begins only when a command completes, so it never holds a command already begun.
+`ifndef SYNTHESIS
+  logic cmd_begun_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_begun_q <= 1'b0;
+    end else if (cmd_ready_o) begin
+      cmd_begun_q <= 1'b0;
+    end else if (pick_cmd) begin
+      cmd_begun_q <= 1'b1;
+    end
+  end
+`endif
+
+  `ATR_ASSERT(HoldNotBegun_A, cmd_valid_i && cmd_hold_i |-> !cmd_begun_q)
 
 endmodule

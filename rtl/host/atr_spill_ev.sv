@@ -50,7 +50,8 @@ module atr_spill_ev
     output logic                                  replay_take_o,
     input  logic                                  hold_i,
     output logic         [SpillOutCountWidth-1:0] out_count_o,
-    output logic                                  held_o           // counts in COUNTER[46]
+    output logic                                  held_o,          // counts in COUNTER[46]
+    output logic                                  entry_wait_o     // held for a fetch entry
 );
 
   // EVENT LOOKUP
@@ -184,6 +185,7 @@ module atr_spill_ev
   assign park_hit_o     = evb_match.id_hit;
   assign item_o         = evb_item_q;
   assign held_o         = evb_valid_q && evb_stall;
+  assign entry_wait_o   = evb_valid_q && evb_stall && !evb_match.id_hit;
 
   // CHECKS
   `ATR_ASSERT(EvOutNoOverflow_A, ev_push |-> ev_in_ready)

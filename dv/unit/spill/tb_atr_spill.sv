@@ -1647,6 +1647,64 @@ module tb_atr_spill;
   localparam logic [15:0] Late = 16'd4406;  // slot 310
   localparam logic [15:0] Other = 16'd310;
 
+  // MISS TURN
+  // Modifies of an on-chip flow are offered back to back, with no idle cycle between them,
+  // while an event of another flow of the same slot misses. At most one of them may complete
+  // between the miss's beat and its install.
+  localparam logic [15:0] TurnWaiting = 16'd4437;  // slot 341, in host memory
+  localparam logic [15:0] TurnBusy = 16'd341;
+  localparam int unsigned TurnCommands = 200;
+
+  task automatic case_turn();
+    int unsigned completed = 0;
+    int unsigned during_miss = 0;
+    bit miss_seen = 1'b0;
+    create(TurnWaiting, 8'd31);
+    create(TurnBusy, 8'd32);  // evicts the waiting flow, which has no work
+    settle();
+    check(!on_chip(TurnWaiting) && on_chip(TurnBusy), "turn: flows placed");
+
+    fork
+      begin
+        @(negedge clk);
+        cmd_valid = 1'b1;
+        cmd.op = CmdModify;
+        cmd.flow = TurnBusy;
+        cmd.gen = gen_of[TurnBusy];
+        while (completed < TurnCommands) begin
+          @(posedge clk);
+          if (install_valid && install_ready && install.last && install.flow == TurnBusy) begin
+            cmd_offchip++;
+          end
+          if (cmd_valid && cmd_ready) begin
+            check(cmd_verdict == SpillCmdGo && on_chip(TurnBusy), $sformatf(
+                  "turn: modify %0d of flow %0d verdict %0d, on chip %0d", completed, TurnBusy,
+                  cmd_verdict, on_chip(TurnBusy)));
+            completed++;
+            if (miss_at.exists(TurnWaiting)) during_miss++;
+          end
+        end
+        @(negedge clk);
+        cmd_valid = 1'b0;
+      end
+      begin
+        while (completed < 4) @(posedge clk);
+        send_event(TurnWaiting);
+        while (!miss_seen) begin
+          @(posedge clk);
+          miss_seen = on_chip(TurnWaiting);
+        end
+      end
+    join
+    settle();
+    $display("turn: %0d of %0d back to back modifies of slot %0d completed during the miss",
+             during_miss, TurnCommands, TurnBusy);
+    check(during_miss <= 1, $sformatf(
+          "turn: %0d modifies of the miss's slot completed while it waited, at most 1 allowed",
+          during_miss));
+    check(completed == TurnCommands, "turn: every modify completed");
+  endtask
+
   task automatic case_held_gen();
     create(Late, 8'd2);
     destroy(Late);
@@ -1925,6 +1983,7 @@ module tb_atr_spill;
       case_s11_s12();
       case_fetch_retry();
       case_held_gen();
+      case_turn();
       case_residency_edge();
       check_misses("cases");
       case_residency(12'd300, 2, 200_000);
