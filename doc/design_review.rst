@@ -610,8 +610,14 @@ down terms. The rows keep the review's numbers.
      - Back-to-back commands of one slot hold a waiting miss, and ``s_fb``
        behind it, for as long as they go on.
      - low
-     - Not made. The outcome stays stated in "Misses and parking".
-     - none
+     - A command that completes while the head beat of the event or doorbell
+       stream waits for a fetch entry on its slot gives that beat a turn.
+       The next command of the slot is not taken up until the beat no longer
+       waits, so at most one command of the slot completes during the wait
+       ("Misses and parking"), and a held command gets one T_turn more
+       ("Commands with spill").
+     - ``spill_cases`` (200 modifies of one slot offered back to back at the
+       unit during a miss of that slot)
 
 Review of the grant-lane and path-unit changes
 ----------------------------------------------

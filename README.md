@@ -368,12 +368,17 @@ failures.
   attention bit clear. The grant lane's install then did not wait for the
   event lane's publish and could block the flow on the previous occupant's
   windows, which fits, but no single flow was traced there.
-- An evict that reaches the doorbell path goes ahead of doorbells still in
-  its input skid buffer, and the spill unit waits only for its own output
-  queue before issuing the evict. A doorbell passed for an on-chip flow just
-  before its evict could then be rejected as not live and its count lost.
-  Found by reading the RTL. It has not been shown to happen, and no test
-  covers it.
+- An evict used to reach the doorbell path ahead of doorbells still in its
+  input buffer, so a doorbell passed for an on-chip flow just before its
+  evict could be rejected as not live and its count lost. The doorbell path
+  now issues an evict only after every doorbell that reached it with the
+  evict or before it. The case is tested at the unit only (`db_alias` and
+  `db_direct`, a doorbell 0 to 3 cycles ahead of an evict behind commands of
+  another flow, and the order of every evict of the random phase), which
+  failed on the design before the change. No top-level test places a
+  doorbell in that buffer when an evict arrives, because it needs commands
+  issued there in the two cycles before the evict, which the top-level
+  testbench cannot time.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
@@ -614,9 +619,14 @@ failures.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). The wheel's
   transfer walk reads its live-node copy unregistered across 32 macros
-  (C-9). C-5 was settled in the specification only: back to back commands
-  of one slot hold a waiting miss, and `s_fb` behind it, for as long as they
-  go on (also D-14, not made). C-6 and C-7 are closed by D-4 and D-1.
+  (C-9). C-5 and D-14 are closed by the turn of a waiting miss ("Misses and
+  parking"), tested at the unit only (`spill_cases`), where the modifies
+  are offered back to back. At the top the command check leaves an idle
+  cycle between two commands, in which a waiting miss can already take a
+  free entry, so no top-level test holds a miss behind commands of its
+  slot. Commands of other slots are not bounded in number by the turn: each
+  may still keep the next free entry and add one T_turn to a miss. C-6 and
+  C-7 are closed by D-4 and D-1.
 - The review of the spill and telemetry changes (rows D-1 to D-14 of the
   design review) left these open in the spill unit. A late doorbell of
   another generation for a flow in host memory still holds `s_db` for every
