@@ -236,6 +236,8 @@ the target says otherwise.
 | two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 18.15%, 12.10% and 4.03% of the run, installs in cyclic ID order | 48.75%, 32.50% and 12.18%, in order | `spill_cases` |
 | miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 1,907 cycles (seed 3) | `spill_random` |
 | modify of a flow among misses, command to verdict at the spill unit | within 34,656 cycles | 1,269 cycles over 1,081 modifies (seed 3) | `spill_random` |
+| modifies of a miss's slot offered back to back at the spill unit, completed while the miss waits | at most 1 ("Misses and parking") | 1 of 200 | `spill_cases` |
+| doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (222 and 74 evicts) | `db_alias`, `db_direct` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
