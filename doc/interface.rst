@@ -912,9 +912,9 @@ The attention server takes the set bits of the attention bitmap in slot
 order. In every cycle it looks again for the first set bit at or after one
 past the last slot it served, and that bit is its candidate. A bit set
 meanwhile between that point and the candidate therefore becomes the
-candidate and is served first. During the retry wait the server does not see
-the bits of slots with a kept reschedule, which stay set ("Refused
-reschedules").
+candidate and is served first. The server does not see the bits of slots
+with a kept reschedule, which stay set, except the bit of the next retry once
+the retry wait is over ("Refused reschedules").
 
 A command or spill op on a flow that waits in the wheel (an owner op) and an
 attention op on such a flow take turns. While no owner op has issued since the
@@ -938,69 +938,92 @@ its attention op.
 
 A probe request published for a flow that waits in the wheel with ``v >> 24``
 more than 8 cycles ahead has its probe grant on ``m_gnt`` within 96 cycles of
-the publish when the wheel has a node to spare, the slot has no kept
-reschedule, no other attention bit is set, no other flow is due and
+the publish when the wheel has a node to spare, no reschedule is kept, no
+other attention bit is set, no other flow is due and
 ``m_gnt_tready`` is high. With no flow due no pop goes ahead of the attention
 op. The parts are 3 cycles for the server's scan, 21 for the one owner op that
 may go first with its pop turn, 7 until the wheel takes the new node, 8 for a
 pop turn, 12 for one more owner op and 19 for the early pop of the new node,
 70 in all (``sched_path8_churn`` checks 96 with back-to-back modifies).
 
-When the wheel refuses the reschedule, or the slot already has a kept
-reschedule, the probe grant goes out at the early pop of the first retry that
-the wheel takes ("Refused reschedules"), within 19 cycles of that take when no
-other flow is due, or at the pop of the node at the flow's own due, whichever
+When the reschedule is kept instead ("Refused reschedules"), the probe grant
+goes out at the early pop of the first retry that the wheel takes, within 19
+cycles of that take when no other flow is due, or at the pop of the node at the flow's own due, whichever
 comes first.
 
 Refused reschedules
 ^^^^^^^^^^^^^^^^^^^
 
 A reschedule that the wheel refuses is kept for its slot, and the slot's
-attention bit is set. A refusal starts a retry wait of 256 cycles
-(``RetryCycles``) when no other reschedule is kept or when its slot already
-has a kept reschedule (a refused retry, or a create or install on that slot).
-Other refusals leave the wait as it is, so fresh reschedules refused more
-often than every 256 cycles do not hold the retries off. During the wait the
-server does not see the bit of a slot with a kept reschedule. After it, the
-slot's next attention op moves its node to a fresh one due at once, whatever
-``v``, and holds class choice as an attention op that moves a node does. A
-kept reschedule ends when the wheel takes a reschedule of the slot (a retry, or a
-create or install) or when the slot's node pops, and the pop is then decided
-as usual. Kept reschedules are retried one at a time, in slot order from one
-past the last slot the server served, and each retry holds class choice once.
-Attention ops served between two retries move that point, so a kept
-reschedule that the point keeps passing is not retried and ends at its
-slot's pop.
+attention bit is set. While any reschedule is kept, a fresh reschedule (a
+touch, or the reschedule of a create or install) is not handed to the wheel.
+It is kept at once in the same way, so a node that the wheel frees goes to a
+kept reschedule. The same holds in the cycle after a reschedule is handed to
+the wheel, before its answer is known. A reschedule kept without reaching the
+wheel is not counted in ``COUNTER[24]``. A kept reschedule ends when the wheel
+takes a reschedule of its slot or when the slot's node pops, and the pop is
+then decided as usual.
 
-While the wheel goes on refusing, a retry reaches it within 331 cycles of the
-refusal that last started the wait when no other attention bit is set and no
-owner op goes first. That is 256 cycles of wait, 3 for the scan, 64 until the
-op issues with a pop every clock, 7 until the wheel takes the node and 1 for
-its answer. An owner op that goes first adds up to 20 cycles, and each attention
-op served ahead adds up to 87 ("Attention server").
+Kept reschedules are retried one at a time, in slot order from one past the
+slot of the last retry. Only retries move that point, so no slot is retried
+twice while another stays kept without a retry. A kept slot is therefore
+retried within K retries, where K is the number of slots that hold a kept
+reschedule at some time during its wait, itself included, and K is at most
+``Flows``. Each refusal by the wheel starts a retry wait of 256 cycles
+(``RetryCycles``). During the wait the attention server does not see the bit of any kept slot. After it, the server sees the bit of
+the next slot in retry order, and that slot's attention op moves its node to
+a fresh one due at once, whatever ``v``, and holds class choice as an
+attention op that moves a node does. Attention ops of other slots are served
+as usual meanwhile and do not change the retry order.
+
+Timing of retries, with a pop every clock, no other attention bit set and no
+owner op going first:
+
+=========================================  =====================================
+Interval                                   Bound
+=========================================  =====================================
+refusal to the next retry reaching the     331 cycles: 256 of wait, 3 for the
+wheel                                      scan, 64 until the op issues, 7 until
+                                           the wheel takes the node and 1 for
+                                           its answer
+a retry taken to the next retry reaching   75 cycles: the same without the wait
+the wheel
+a slot kept to its own retry reaching the  K x 331 cycles, with K as above
+wheel, while the wheel refuses
+=========================================  =====================================
+
+An owner op that goes first adds up to 20 cycles to a retry, and each
+attention op served ahead adds up to 87 ("Attention server"). With 17 slots
+kept and the wheel refusing every retry, each kept slot is retried within
+17 x 331 = 5,627 cycles.
+
+A node that the wheel frees while reschedules are kept is taken by the next
+retry, because no fresh reschedule reaches the wheel meanwhile. That retry
+comes within 331 cycles of the refusal that last started the wait. The kept
+reschedules therefore take the freed nodes in retry order, one per retry. A
+kept slot whose retry finds the pool at its margin waits for its next turn,
+K retries later. Its kept reschedule ends at the latest when its node pops,
+so the wait never exceeds that node's due.
 
 A create or install that finds its slot still holding a node of the previous
 flow reschedules that node to now. Its first grant, for a flow with backlog,
 an open path and ``now >= v >> 24``, follows within the data-grant bound of
 the wheel taking the reschedule, which it does within the op's hold of class
-choice. When the wheel refuses it, the wheel takes a retry within 331 cycles
-of the refusal that last started the wait once it has a node to spare, if no
-other reschedule takes that node first, no other attention bit is set and no
-owner op goes first (with the additions above otherwise). The first grant then follows as
-"Data-grant bound" gives from that cycle, which is within 19 cycles (27 with
-attention holds) when no other flow is due. In any case it comes within the
-data-grant bound of the old node's due. That due is at most the longest node
+choice. When the reschedule is kept instead, its retries reach the wheel as
+given above, and the first one that finds a node to spare is taken. When it
+is the only kept reschedule, that is within 331 cycles of the refusal that
+last started the wait once the wheel has a node to spare, if no other
+attention bit is set and no owner op goes first (with the additions above
+otherwise). The first grant then follows as "Data-grant bound" gives from
+that cycle, which is within 19 cycles (27 with attention holds) when no other
+flow is due. In any case it comes within the data-grant bound of the old
+node's due. That due is at most the longest node
 wait, ``budget * gap`` at the smallest ``rate_min`` among the profiles the
 slot's previous flow used, with the largest quantum. It is 2.01 M cycles at
 100 Mb/s and a 64 KB quantum. A lower ``rate_min`` gives a longer wait, up to
 the saturated gap of 2^32 - 1 (about 256 cycles a byte), at which a 64 KB
 quantum waits 16.8 M cycles. The wheel keeps such a due beyond its coarse
 horizon.
-
-A free node is not reserved for a kept reschedule. While the pool stays at
-its margin, a node that a stale pop frees goes to the next reschedule that
-reaches the wheel, which may be a fresh one, so a kept reschedule can then
-wait for its own node's due.
 
 Holds of class choice
 ^^^^^^^^^^^^^^^^^^^^^
