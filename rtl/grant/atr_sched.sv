@@ -253,7 +253,7 @@ module atr_sched
   logic                                   kept_set;
   logic                                   kept_clear;
   logic       [        FlowSlotWidth-1:0] kept_slot;
-  logic                                   slot_kept;
+  logic                                   attn_retry;
   logic                                   any_kept;
   logic                                   retry_hold;
   logic       [        FlowSlotWidth-1:0] pop_slot;
@@ -310,8 +310,9 @@ module atr_sched
       .kept_clear_i       (kept_clear),
       .kept_slot_i        (kept_slot),
       .retry_hold_i       (retry_hold),
+      .retry_issue_i      (take_attn && s0_op.kept),
       .found_kept_o       (attn_kept),
-      .slot_kept_o        (slot_kept),
+      .found_retry_o      (attn_retry),
       .any_kept_o         (any_kept)
   );
 
@@ -353,12 +354,12 @@ module atr_sched
       .attn_marked_i   (look_attn[1]),
       .attn_found_i    (attn_found),
       .attn_kept_i     (attn_kept),
+      .attn_retry_i    (attn_retry),
       .attn_slot_i     (attn_slot),
       .touch_busy_i    (touch_busy),
       .touch_hold_i    (touch_hold),
       .resched_queued_i(resched_queued),
       .turn_start_i    (turn_start),
-      .retry_hold_i    (retry_hold),
       .take_cmd_o      (take_cmd),
       .take_pop_o      (take_pop),
       .take_attn_o     (take_attn),
@@ -555,7 +556,6 @@ module atr_sched
       .touch_hold_o      (touch_hold),
       .resched_queued_o  (resched_queued),
       .resched_refused_i (whl_resched_refused_i),
-      .slot_kept_i       (slot_kept),
       .any_kept_i        (any_kept),
       .kept_set_o        (kept_set),
       .kept_clear_o      (kept_clear),

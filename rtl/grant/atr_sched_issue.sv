@@ -36,13 +36,13 @@ module atr_sched_issue
     input  logic                                                     attn_marked_i,
     input  logic                                                     attn_found_i,
     input  logic                                                     attn_kept_i,
+    input  logic                                                     attn_retry_i,  // the next retry
     input  logic       [        FlowSlotWidth-1:0]                   attn_slot_i,
     // touch and reschedules
     input  logic                                                     touch_busy_i,
     input  logic                                                     touch_hold_i,
     input  logic       [$clog2(InsertDepth+1)-1:0]                   resched_queued_i,
     input  logic                                                     turn_start_i,
-    input  logic                                                     retry_hold_i,
     // issue
     output logic                                                     take_cmd_o,
     output logic                                                     take_pop_o,
@@ -133,11 +133,11 @@ module atr_sched_issue
 
   assign pop_quiet = (pop_outstanding_q == '0) && !whl_pop_valid_i;
 
-  // A kept reschedule is retried only once RetryCycles have passed since the last refused retry.
-  // The scan hides kept slots meanwhile, and one found just before the wait began is passed
-  // over with its bit left set.
+  // A kept slot goes only as the next retry, once the retry wait is over. One found as the
+  // wait began, or before a slot kept ahead of it took over as the target, is passed over with
+  // its bit left set.
   assign attn_skip = attn_found_i && attn_marked_i && look_state_i[1] == RunScheduled &&
-                     attn_kept_i && retry_hold_i;
+                     attn_kept_i && !attn_retry_i;
 
   // Once an op on a scheduled slot has issued, a touch found waiting goes before the next such
   // op, so a stream of them cannot keep every touch out.

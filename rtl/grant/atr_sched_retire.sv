@@ -47,7 +47,6 @@ module atr_sched_retire
     output logic        [$clog2(InsertDepth+1)-1:0] resched_queued_o,
     // kept reschedules
     input  logic                                    resched_refused_i,
-    input  logic                                    slot_kept_i,
     input  logic                                    any_kept_i,
     output logic                                    kept_set_o,
     output logic                                    kept_clear_o,
@@ -101,9 +100,12 @@ module atr_sched_retire
   // INSERTION QUEUE HEAD
   logic       [$clog2(InsertDepth+1)-1:0] resched_queued_q;
   logic                                   head_resched;
+  logic                                   head_retry;
   logic       [        FlowSlotWidth-1:0] head_slot;
   logic                                   head_drop;
   logic                                   head_hold;
+  logic                                   head_defer;
+  logic                                   fired_q;  // a reschedule left the queue
 
   // S5 RETIRE
   logic                                   earlier;
@@ -190,7 +192,7 @@ module atr_sched_retire
   assign touch_dropped = touch_retire && touch_cancel;
   assign touch_leaves  = (touch_retire && !touch_move) ||
                          (touch_queued_q && head_resched && head_slot == touch_slot_q &&
-                          (head_drop || (whl_ins_valid_o && whl_ins_ready_i)));
+                          (head_drop || head_defer || (whl_ins_valid_o && whl_ins_ready_i)));
   assign touch_hold_o = touch_far_i || (touch_retire && (s5_result_i.resched || s5_op_i.kept));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,7 +237,7 @@ module atr_sched_retire
   // stays off the wheel's input path.
   logic                                         ins_fifo_valid;
   logic                                         ins_fifo_ready;
-  logic [FlowSlotWidth+CycleWidth+ClassWidth:0] ins_fifo_data;
+  logic [FlowSlotWidth+CycleWidth+ClassWidth+1:0] ins_fifo_data;
 
   assign insert_direct = s5_valid_i && s5_result_i.insert && !s5_result_i.recompute &&
                          !ins_fifo_valid;
@@ -244,15 +246,15 @@ module atr_sched_retire
 
   atr_fifo #(
       .DEPTH(InsertDepth),
-      .WIDTH(FlowSlotWidth + CycleWidth + ClassWidth + 1)
+      .WIDTH(FlowSlotWidth + CycleWidth + ClassWidth + 2)
   ) u_ins_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (insert_queue),
       .in_ready_o (ins_fifo_ready),
-      .in_data_i  ({insert_slot, insert_due, insert_class, resched_now}),
+      .in_data_i  ({insert_slot, insert_due, insert_class, s5_op_i.kept, resched_now}),
       .out_valid_o(ins_fifo_valid),
-      .out_ready_i((whl_ins_valid_o && whl_ins_ready_i) || head_drop),
+      .out_ready_i((whl_ins_valid_o && whl_ins_ready_i) || head_drop || head_defer),
       .out_data_o (ins_fifo_data),
       .count_o    (insert_count_o)
   );
@@ -261,15 +263,25 @@ module atr_sched_retire
   // the old node live before the reschedule and returns it after. Class choice is held
   // meanwhile. A touch whose node has been popped in the meantime is dropped instead.
   assign head_resched = ins_fifo_data[0];
-  assign head_slot = ins_fifo_data[FlowSlotWidth+CycleWidth+ClassWidth:CycleWidth+ClassWidth+1];
+  assign head_retry = ins_fifo_data[1];
+  assign head_slot = ins_fifo_data[FlowSlotWidth+CycleWidth+ClassWidth+1:CycleWidth+ClassWidth+2];
   assign head_drop    = ins_fifo_valid && head_resched && touch_queued_q && head_slot == touch_slot_q &&
                         touch_cancel;
   assign head_hold = head_resched && !pop_quiet_i;
 
+  // While any reschedule is kept, or the wheel has yet to answer the one handed over in the
+  // cycle before, a fresh reschedule is kept at once instead of going to the wheel. A node the
+  // wheel frees then goes to a retry. The deferral is made at the same point and with the same
+  // timing as a handover, so its keep looks like a refusal to the kept logic.
+  assign head_defer = ins_fifo_valid && head_resched && !head_retry && !head_drop && !head_hold &&
+                      (any_kept_i || fired_q);
+
   always_comb begin
     if (ins_fifo_valid) begin
-      whl_ins_valid_o = !head_drop && !head_hold;
-      {whl_ins_slot_o, whl_ins_due_o, whl_ins_class_o, whl_ins_resched_o} = ins_fifo_data;
+      whl_ins_valid_o = !head_drop && !head_hold && !head_defer;
+      {whl_ins_slot_o, whl_ins_due_o, whl_ins_class_o} =
+          ins_fifo_data[FlowSlotWidth+CycleWidth+ClassWidth+1:2];
+      whl_ins_resched_o = head_resched;
     end else begin
       whl_ins_valid_o   = insert_direct;
       whl_ins_slot_o    = insert_slot;
@@ -287,7 +299,7 @@ module atr_sched_retire
     end else begin
       resched_queued_q <= resched_queued_q + (insert_queue && resched_now) -
                           ((whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o) ||
-                           head_drop);
+                           head_drop || head_defer);
     end
   end
 
@@ -295,27 +307,27 @@ module atr_sched_retire
 
   // KEPT RESCHEDULES
   // The wheel answers a reschedule in the cycle after it takes it. A refusal keeps the slot's
-  // reschedule for a retry, and retries wait until RetryCycles have passed since the last
-  // refused retry, so a full pool costs class choice one short hold per RetryCycles.
-  // Only the refusal of a slot already kept, or the first refusal while none is kept, starts
-  // the wait. Fresh refusals arriving faster than RetryCycles would otherwise hold every
-  // retry off.
+  // reschedule for a retry and starts the wait, so a full pool costs class choice one short
+  // hold per RetryCycles. Fresh reschedules reach the wheel only while none is kept, so every
+  // refusal is of a retry or of the first reschedule to be kept.
   localparam int unsigned RetryCycles = 256;
 
-  logic                             fired_q;
+  logic                             deferred_q;
   logic [        FlowSlotWidth-1:0] fired_slot_q;
   logic [$clog2(RetryCycles+1)-1:0] retry_wait_q;
-  logic                             retry_restart;
+  logic                             fire;
 
-  assign retry_restart = resched_refused_i && (slot_kept_i || !any_kept_i);
+  assign fire = (whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o) || head_defer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fired_q      <= 1'b0;
+      deferred_q   <= 1'b0;
       retry_wait_q <= '0;
     end else begin
-      fired_q <= whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o;
-      if (retry_restart) begin
+      fired_q    <= fire;
+      deferred_q <= head_defer;
+      if (resched_refused_i) begin
         retry_wait_q <= ($clog2(RetryCycles + 1))'(RetryCycles);
       end else if (retry_wait_q != '0) begin
         retry_wait_q <= retry_wait_q - 1'b1;
@@ -324,13 +336,13 @@ module atr_sched_retire
   end
 
   always_ff @(posedge clk_i) begin
-    if (whl_ins_valid_o && whl_ins_ready_i && whl_ins_resched_o) begin
-      fired_slot_q <= whl_ins_slot_o;
+    if (fire) begin
+      fired_slot_q <= head_slot;
     end
   end
 
-  assign kept_set_o   = fired_q && resched_refused_i;
-  assign kept_clear_o = fired_q && !resched_refused_i;
+  assign kept_set_o   = fired_q && (resched_refused_i || deferred_q);
+  assign kept_clear_o = fired_q && !resched_refused_i && !deferred_q;
   assign kept_slot_o  = fired_slot_q;
   assign retry_hold_o = retry_wait_q != '0;
 
@@ -447,7 +459,9 @@ module atr_sched_retire
   `ATR_ASSERT(TouchWritesNothing_A,
               touch_retire |-> !pace_we && gr_we_o == '0 && !s5_result_i.grant && !s5_result_i.cpl)
   `ATR_ASSERT(TouchAlone_A, touch_issue_i |-> !touch_busy_q)
-  `ATR_ASSERT(RefusalOfReschedule_A, resched_refused_i |-> fired_q)
+  `ATR_ASSERT(RefusalOfReschedule_A, resched_refused_i |-> fired_q && !deferred_q)
+  `ATR_ASSERT(FreshNotWhileKept_A, whl_ins_valid_o && whl_ins_resched_o && !head_retry |->
+                                   !any_kept_i && !fired_q)
   `ATR_ASSERT(ArmWithGranted_A, arm_valid_o |-> arm_written)
   `ATR_ASSERT(ProbeBudgetZero_A,
               m_gnt_tvalid_o && m_gnt_tdata_o.probe |-> m_gnt_tdata_o.budget == '0)

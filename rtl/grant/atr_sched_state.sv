@@ -43,8 +43,9 @@ module atr_sched_state
     input logic kept_clear_i,  // taken by the wheel
     input logic [FlowSlotWidth-1:0] kept_slot_i,
     input logic retry_hold_i,  // kept slots hidden from the scan
+    input logic retry_issue_i,  // a retry issued for issue_slot_i
     output logic found_kept_o,  // of look_slot_i[1]
-    output logic slot_kept_o,  // of kept_slot_i, before this cycle's update
+    output logic found_retry_o,  // look_slot_i[1] is the next retry, wait over
     output logic any_kept_o
 );
 
@@ -127,34 +128,91 @@ module atr_sched_state
   // A slot whose reschedule the wheel refused keeps that reschedule until the wheel takes a
   // retry or the node pops. The refusal comes a cycle after the reschedule left, when no pop
   // can be in flight, so it never meets a pop of its slot.
+  localparam int unsigned GroupWidth = (Flows < 64) ? Flows : 64;
+  localparam int unsigned Groups = Flows / GroupWidth;
+
+  logic [ Flows-1:0] kept_d;
+  logic [Groups-1:0] kept_group_d;
+  logic [Groups-1:0] kept_group_q;
+
+  always_comb begin
+    kept_d = kept_q;
+    if (kept_set_i) begin
+      kept_d[kept_slot_i] = 1'b1;
+    end
+    if (kept_clear_i) begin
+      kept_d[kept_slot_i] = 1'b0;
+    end
+    if (pop_busy_i) begin
+      kept_d[pop_slot_i] = 1'b0;
+    end
+  end
+
+  // The OR over every slot is split at the flops, one group of 64 slots a bit, so that it
+  // stays off the paths that read it. The group bits follow the kept bits in the same cycle.
+  for (genvar g = 0; g < Groups; g++) begin : gen_kept_group
+    assign kept_group_d[g] = |kept_d[g*GroupWidth+:GroupWidth];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      kept_q <= '0;
+      kept_q       <= '0;
+      kept_group_q <= '0;
     end else begin
-      if (kept_set_i) begin
-        kept_q[kept_slot_i] <= 1'b1;
-      end
-      if (kept_clear_i) begin
-        kept_q[kept_slot_i] <= 1'b0;
-      end
-      if (pop_busy_i) begin
-        kept_q[pop_slot_i] <= 1'b0;
-      end
+      kept_q       <= kept_d;
+      kept_group_q <= kept_group_d;
     end
   end
 
   assign found_kept_o = kept_q[look_slot_i[1]];
-  assign slot_kept_o  = kept_q[kept_slot_i];
-  assign any_kept_o   = |kept_q;
+  assign any_kept_o   = |kept_group_q;
+
+  // RETRY ORDER
+  // Kept slots are retried in slot order from one past the last retry, and only a retry moves
+  // that point. The target is three cycles old, and a slot kept meanwhile ahead of it takes
+  // over as the target when the scan sees it.
+  logic [FlowSlotWidth-1:0] retry_pointer_q;
+  logic                     target_valid;
+  logic                     target_found;
+  logic [FlowSlotWidth-1:0] target_slot;
+  logic                     target_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_pointer_q <= '0;
+    end else if (retry_issue_i) begin
+      retry_pointer_q <= (32'(issue_slot_i) == Flows - 1) ? '0 : issue_slot_i + 1'b1;
+    end
+  end
+
+  atr_ffs_rot #(
+      .WIDTH(Flows)
+  ) u_retry_scan (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (kept_q),
+      .valid_i(scan_i),
+      .ptr_i  (retry_pointer_q),
+      .valid_o(target_valid),
+      .found_o(target_found),
+      .index_o(target_slot)
+  );
+
+  assign target_open   = target_valid && target_found && !retry_hold_i;
+  assign found_retry_o = target_open && look_slot_i[1] == target_slot;
 
   // SERVER
-  // During the retry wait the scan does not see the bits of kept slots, so the pointer stays
-  // where the last op was served and the retries that follow go in slot order from there.
-  // Passing over them instead would leave the pointer wherever the wait ended, and a slot
-  // could miss every turn.
+  // The scan does not see the bits of kept slots, except that of the retry target once the
+  // retry wait is over. The server's own pointer then has no say in which kept slot goes next.
+  logic [Flows-1:0] target_mask;
   logic [Flows-1:0] scan_bits;
 
-  assign scan_bits = attn_q & ~(kept_q & {Flows{retry_hold_i}});
+  always_comb begin
+    target_mask = '0;
+    target_mask[target_slot] = target_open;
+  end
+
+  assign scan_bits = attn_q & ~(kept_q & ~target_mask);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,5 +245,7 @@ module atr_sched_state
   `ATR_ASSERT(KeptNotPopped_A, !(kept_set_i && pop_busy_i && kept_slot_i == pop_slot_i))
   `ATR_ASSERT(KeptOfScheduled_A, kept_set_i |-> state_q[kept_slot_i] == RunScheduled)
   `ATR_ASSERT(OwnSetKept_A, !(own_set_i && clear_retire_i && own_set_slot_i == retire_slot_i))
+  `ATR_ASSERT(RetryOfKept_A, retry_issue_i |-> issue_busy_i && kept_q[issue_slot_i])
+  `ATR_ASSERT(KeptGroups_A, (|kept_group_q) == (|kept_q))
 
 endmodule

@@ -1475,24 +1475,33 @@ task automatic scenario_refused();
 endtask
 
 // REFUSALS OF FRESH RESCHEDULES
-// Gap falls of flows in the wheel are refused every 200 cycles, faster than RetryCycles. Only
-// refused retries restart the wait, so the kept create is still retried, and every retry
-// comes within RetryStreamBound of the refused retry before it: 331 cycles from refusal to
-// retry and up to 67 for each attention op served ahead, at most three here.
+// A create is refused and kept, then gap falls of 16 flows in the wheel come every 200 cycles,
+// faster than RetryCycles. While a reschedule is kept the fresh ones never reach the wheel and
+// are kept at once, and the 17 kept slots are retried in turn. Retries come within
+// RetryStreamBound of the refusal before: 331 cycles from refusal to retry and up to 67 for
+// each attention op served ahead, at most three here. Each kept slot is retried within
+// KeptSlots retries and KeptSlots x RetryStreamBound cycles of its keep. Once the wheel takes
+// reschedules, the first retry is taken within 331 cycles of the last refusal and each later
+// one within 75 of the take before.
 localparam longint unsigned RetryStreamBound = 331 + 3 * 67;
+localparam longint unsigned KeptSlots = 17;
+localparam longint unsigned KeptTakenBound = 331 + (KeptSlots - 1) * 75;
 
 task automatic scenario_refused_stream();
   int unsigned flow;
   int unsigned count_before;
   int unsigned first;
+  int unsigned first_keep;
+  int unsigned first_handover;
+  int unsigned fresh_before;
   int unsigned kept_count;
+  int unsigned slots[$];
   longint unsigned old_due;
   longint unsigned create_refusal;
-  longint unsigned last_retry;
   longint unsigned last_refusal;
   longint unsigned took;
-  int unsigned flow_retries;
-  int unsigned retries;
+  longint unsigned worst_wait;
+  int unsigned worst_retries;
   set_profile(3, rate_profile(Rate1G, 16, 256));
   set_profile(4, rate_profile(Rate800G, 12, 256));
 
@@ -1518,6 +1527,9 @@ task automatic scenario_refused_stream();
   // The create's reschedule is refused and kept, then a gap fall every 200 cycles.
   refuse_percent = 100;
   first = refusal_cycles.size();
+  first_keep = keep_cycles.size();
+  first_handover = handover_cycles.size();
+  fresh_before = fresh_while_kept;
   command(CmdCreate, flow, 2, 4, 5);
   count_before = grants_of[flow].size();
   doorbell(flow, 16 * 4096);
@@ -1528,50 +1540,86 @@ task automatic scenario_refused_stream();
     publish_gap(f, model.flows[f].gap / 8);
     tick(200);
   end
+  tick(int'(KeptSlots * RetryStreamBound));
 
-  // Every retry against the one before, and the kept create among them
-  last_retry = create_refusal;
-  retries = 0;
-  flow_retries = 0;
+  // Every slot kept, and no fresh reschedule handed to the wheel meanwhile
+  for (int unsigned i = first_keep; i < keep_cycles.size(); i++) begin
+    if (!(keep_slots[i] inside {slots})) slots.push_back(keep_slots[i]);
+  end
+  check(64'(slots.size()) == KeptSlots, $sformatf("%0d slots kept, expected %0d", slots.size(),
+                                             KeptSlots));
+  for (int unsigned f = 100; f < 116; f++) begin
+    check(f inside {slots}, $sformatf("gap fall of flow %0d kept", f));
+  end
+  check(fresh_while_kept == fresh_before, $sformatf(
+        "%0d fresh reschedules handed to the wheel while others were kept",
+        fresh_while_kept - fresh_before));
+
+  // Every retry against the refusal before it
   for (int unsigned i = first + 1; i < refusal_cycles.size(); i++) begin
-    if (!refusal_retried[i]) continue;
-    check(refusal_cycles[i] - last_retry <= RetryStreamBound, $sformatf(
-          "retry of slot %0d %0d cycles after the refused retry before it", refusal_slots[i],
-          refusal_cycles[i] - last_retry));
-    if (refusal_slots[i] == flow) begin
-      if (flow_retries == 0) begin
-        check(refusal_cycles[i] - create_refusal <= RetryStreamBound, $sformatf(
-              "first retry of the create %0d cycles after its refusal",
-              refusal_cycles[i] - create_refusal));
+    check(refusal_retried[i], $sformatf("refusal at %0d of slot %0d, not a retry",
+                                        refusal_cycles[i] - create_refusal, refusal_slots[i]));
+    check(refusal_cycles[i] - refusal_cycles[i-1] <= RetryStreamBound, $sformatf(
+          "retry of slot %0d %0d cycles after the refusal before it", refusal_slots[i],
+          refusal_cycles[i] - refusal_cycles[i-1]));
+  end
+
+  // Every kept slot retried within KeptSlots retries of its keep
+  worst_wait = 0;
+  worst_retries = 0;
+  for (int unsigned i = first_keep; i < keep_cycles.size(); i++) begin
+    int unsigned retries;
+    bit found;
+    retries = 0;
+    found = 1'b0;
+    for (int unsigned h = first_handover; h < handover_cycles.size() && !found; h++) begin
+      if (handover_cycles[h] <= keep_cycles[i]) continue;
+      if (handover_slots[h] == keep_slots[i]) begin
+        found = 1'b1;
+        if (handover_cycles[h] - keep_cycles[i] > worst_wait) begin
+          worst_wait = handover_cycles[h] - keep_cycles[i];
+        end
+        check(handover_cycles[h] - keep_cycles[i] <= KeptSlots * RetryStreamBound, $sformatf(
+              "slot %0d kept at %0d, retried %0d cycles later", keep_slots[i],
+              keep_cycles[i] - create_refusal, handover_cycles[h] - keep_cycles[i]));
+      end else if (handover_retry[h]) begin
+        retries++;
       end
-      flow_retries++;
     end
-    last_retry = refusal_cycles[i];
-    retries++;
+    if (retries > worst_retries) worst_retries = retries;
+    check(found, $sformatf("slot %0d kept at %0d, not retried in %0d cycles", keep_slots[i],
+                           keep_cycles[i] - create_refusal, cycle - keep_cycles[i]));
+    check(64'(retries) < KeptSlots, $sformatf("slot %0d kept at %0d, %0d other retries first",
+                                         keep_slots[i], keep_cycles[i] - create_refusal,
+                                         retries));
   end
   for (int unsigned i = first; i < refusal_cycles.size(); i++) begin
     $display("refused_stream: refusal at %0d of slot %0d%s", refusal_cycles[i] - create_refusal,
              refusal_slots[i], refusal_retried[i] ? ", a retry" : "");
   end
-  kept_count = 0;
-  for (int unsigned f = 100; f < 116; f++) kept_count += u_dut.u_state.kept_q[f];
-  $display("refused_stream: %0d refusals, %0d retries, %0d of the create, %0d touches kept",
-           refusal_cycles.size() - first, retries, flow_retries, kept_count);
-  check(flow_retries >= 2, $sformatf("the create retried %0d times among the refused touches",
-                                     flow_retries));
-  check(refusal_cycles.size() - first - retries >= 8, "fresh touches were refused");
+  $display("refused_stream: %0d slots kept, %0d refusals, longest wait for a retry %0d cycles (bound %0d), at most %0d other retries first",
+           slots.size(), refusal_cycles.size() - first, worst_wait,
+           KeptSlots * RetryStreamBound, worst_retries);
   check(grants_of[flow].size() == count_before, "no grant while the pool stays full");
 
-  // Once the wheel takes reschedules, the kept ones are retried in turn.
+  // Once the wheel takes reschedules, the kept ones are taken in turn.
   refuse_percent = 0;
   last_refusal = refusal_cycles[$];
   wait_grants(flow, count_before + 1, 8 * KeptGrantBound);
+  while (u_dut.u_state.kept_q != '0 && cycle < last_refusal + 2 * KeptTakenBound) tick();
+  kept_count = 0;
+  foreach (slots[i]) kept_count += u_dut.u_state.kept_q[slots[i]];
+  $display("refused_stream: kept reschedules all taken %0d cycles after the last refusal (bound %0d), %0d still kept",
+           cycle - last_refusal, KeptTakenBound, kept_count);
+  check(kept_count == 0 && cycle - last_refusal <= KeptTakenBound, $sformatf(
+        "kept reschedules taken %0d cycles after the last refusal, %0d still kept",
+        cycle - last_refusal, kept_count));
   check(grants_of[flow].size() > count_before, "the kept create is granted");
   if (grants_of[flow].size() > count_before) begin
     took = grants_of[flow][count_before].cycle - last_refusal;
     $display("refused_stream: first grant %0d cycles after the last refusal", took);
-    check(took <= RetryStreamBound + 64'(kept_count + 1) * 67 + 27, $sformatf(
-          "first grant %0d cycles after the last refusal", took));
+    check(took <= KeptTakenBound + 27, $sformatf("first grant %0d cycles after the last refusal",
+                                                 took));
   end
 endtask
 

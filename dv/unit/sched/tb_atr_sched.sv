@@ -443,6 +443,30 @@ module tb_atr_sched #(
     end
   end
 
+  // Reschedules handed to the wheel, and the cycles at which slots start to hold a kept
+  // reschedule, read from the lane's kept bits. A reschedule of a slot without a kept one
+  // while another slot has one is a fresh reschedule that takes a node from the kept ones.
+  longint unsigned handover_cycles[$];
+  int unsigned     handover_slots[$];
+  bit              handover_retry[$];
+  int unsigned     fresh_while_kept = 0;
+  longint unsigned keep_cycles[$];
+  int unsigned     keep_slots[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ins_valid && ins_ready && ins_resched) begin
+      handover_cycles.push_back(cycle);
+      handover_slots.push_back(int'(ins_slot));
+      handover_retry.push_back(u_dut.u_state.kept_q[ins_slot]);
+      if (!u_dut.u_state.kept_q[ins_slot] && u_dut.u_state.kept_q != '0) fresh_while_kept++;
+    end
+    if (rst_n && u_dut.u_retire.kept_set_o &&
+        !u_dut.u_state.kept_q[u_dut.u_retire.kept_slot_o]) begin
+      keep_cycles.push_back(cycle);
+      keep_slots.push_back(int'(u_dut.u_retire.kept_slot_o));
+    end
+  end
+
   function automatic void wheel_reset();
     waiting.delete();
     for (int c = 0; c < NumClasses; c++) ready_list[c].delete();
