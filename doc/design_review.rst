@@ -675,16 +675,22 @@ part, is in the README's known issues.
        order from the last slot served. Attention ops served between retries
        still move that point, so a kept reschedule can still be passed by
        (the 16 kept gap falls of the test got no retry while the stream
-       lasted). Free nodes are still not reserved for kept reschedules, so a
-       fresh reschedule may take a freed node first. Those two parts are not
-       made, for want of time and because the second changes the wheel's pool
-       rule, and the text states both. (b)
-       The interval is 331 cycles with a pop every clock, plus 20 for an
-       owner op that goes first and 87 for each attention op served ahead.
-     - ``sched_model_refused_stream`` (refused gap falls every 200 cycles
-       and a kept create, which on the RTL before the change got 0 retries
-       and failed); ``sched_model_refused`` checks 256 to 320 with no flow
-       due. The 331 with a pop every clock has no test.
+       lasted). Both are now made in the grant lane, with the wheel's pool
+       rule unchanged. Kept slots are retried in slot order from a retry
+       pointer that only retries move, so each is retried within K retries
+       for K slots kept during its wait. While any reschedule is kept, a fresh
+       one is kept at once without reaching the wheel, so a freed node goes
+       to a retry. A kept slot whose retry finds the pool at its margin still
+       waits a full round, and its wait is still bounded only by its node's
+       due. (b) The interval is 331 cycles with a pop every clock, plus 20
+       for an owner op that goes first and 87 for each attention op served
+       ahead.
+     - ``sched_model_refused_stream`` (a kept create and 16 gap falls kept
+       behind it, every kept slot retried within 17 retries, no fresh
+       reschedule handed to the wheel while one is kept; it fails on the RTL
+       before the round-robin change); ``sched_model_refused_busy`` (331
+       with a pop every clock); ``sched_model_refused`` checks 256 to 320
+       with no flow due.
    * - E-4
      - The 320 cycles given for a refused create's first grant were the
        latest issue time of the retry, not the grant, and the proviso named

@@ -268,21 +268,39 @@ Kept reschedules
 
 The wheel answers a reschedule in the cycle after it takes it
 (``whl_resched_refused_i``). A refusal sets the slot's bit in a kept bitmap in
-``atr_sched_state`` and its attention bit. It restarts a retry wait of 256
-cycles (``RetryCycles``) when the slot's kept bit was already set or no kept
-bit was set at all (``retry_restart``, from ``slot_kept`` and ``any_kept`` of
-``atr_sched_state``). A refusal of a fresh reschedule while others are kept
-leaves the wait alone, because a stream of them would otherwise hold every
-retry off. During the wait the scan is given the attention bits with those of
-kept slots masked (``scan_bits``), so the pointer stays at the last slot
-served and the retries after the wait go in slot order from there. A kept
-slot found in the scan's latency just as the wait begins is passed over
-(``skip_attn``), which moves the pointer without clearing the bit. After the
-wait, the slot's touch carries ``kept`` and moves the node to ``now_i`` whatever
-``v``, holding class choice from S3 as a touch on a far flow does. The
-bit clears when the wheel takes a reschedule of the slot or a live pop of the
-slot returns. The refusal comes one cycle after the reschedule left the queue,
-when no pop was in flight, so it never meets a pop of the slot.
+``atr_sched_state`` and its attention bit, and restarts a retry wait of 256
+cycles (``RetryCycles``). The bit clears when the wheel takes a reschedule of
+the slot or a live pop of the slot returns. The refusal comes one cycle after
+the reschedule left the queue, when no pop was in flight, so it never meets a
+pop of the slot.
+
+While any kept bit is set, or in the cycle after a reschedule left the queue
+(``fired_q``), the head of the insertion queue does not hand a fresh
+reschedule to the wheel (``head_defer`` in ``atr_sched_retire``). Each queue
+entry carries a retry flag, set by a touch with ``kept``, and only those
+entries pass. A deferred entry leaves the queue in the cycle a handover would
+have been made and is kept in the next cycle as if the wheel had refused it,
+except that the wait does not restart and ``COUNTER[24]`` does not count it.
+So every refusal is of a retry or of the first reschedule to be kept, and a
+node that the wheel frees goes to a retry.
+
+"Any kept bit" is an OR over 4,096 bits. We split it at the flops: 64 group
+bits (``kept_group_q``) are registered from the next value of the kept bits,
+so their OR equals that of the kept bits in every cycle and the wide OR stays
+off the paths that read it.
+
+Retries follow a pointer of their own (``retry_pointer_q``), which moves to
+one past the slot of a retry when the retry issues and is moved by nothing
+else. A second rotating find-first (``u_retry_scan``, the attention server's
+64 x 64 structure) looks for the first kept bit at or after that pointer, and
+its result, three cycles old, is the retry target. The attention scan is given
+the attention bits with those of kept slots masked, except the target's once
+the wait is over (``scan_bits``), so the server's own pointer has no say in
+which kept slot goes next. A kept slot found that is not the target when it
+reaches S0, because the wait began or a slot kept ahead of it took over, is
+passed over (``skip_attn``), which moves the server's pointer without clearing
+the bit. The target's touch carries ``kept`` and moves the node to ``now_i``
+whatever ``v``, holding class choice from S3 as a touch on a far flow does.
 
 Class choice is held (``class_hold``) only for owner ops and for touches that
 move a node. The longest hold is 12 cycles for an owner op (up to three cycles

@@ -1623,6 +1623,145 @@ task automatic scenario_refused_stream();
   end
 endtask
 
+// RETRIES UNDER A POP EVERY CLOCK
+// Sixteen 800 Gb/s flows with a 256-byte quantum are due in every cycle, more than the lane's
+// round trip needs, so the wheel pops every clock while a kept create is retried. With no other attention bit and no owner op, each
+// retry is answered within RetryBusyBound cycles of the refusal before it, and once the wheel
+// takes reschedules the next retry is taken within that bound of the last refusal. Then, with
+// no flow due, a probe request of a flow in the wheel is refused and kept, and its probe grant
+// follows the wheel's take of the retry within KeptProbeBound cycles.
+localparam longint unsigned RetryBusyBound = 331;
+localparam longint unsigned KeptProbeBound = 19;
+
+task automatic scenario_refused_busy();
+  logic [MaxPaths-1:0][WeightWidth-1:0] weight;
+  int unsigned busy[16];
+  int unsigned flow;
+  int unsigned probe_flow;
+  int unsigned first;
+  int unsigned first_handover;
+  int unsigned count_before;
+  int unsigned pops;
+  int unsigned seen;
+  int unsigned window;
+  longint unsigned last_refusal;
+  longint unsigned worst;
+  longint unsigned taken;
+  longint unsigned probe_cycle;
+  set_profile(3, rate_profile(Rate1G, 16, 256));
+  set_profile(4, rate_profile(Rate800G, 12, 256));
+  set_profile(5, rate_profile(Rate800G, 8, 256));
+  foreach (busy[i]) busy[i] = 60 + i;
+
+  // A slow flow waits in the wheel far ahead, to be destroyed and created again.
+  flow = 16;
+  command(CmdCreate, flow, 1, 3, 1);
+  doorbell(flow, 1 << 20);
+  wait_grants(flow, 1, 2000);
+  tick(50);
+  check(u_dut.u_state.state_q[flow] == RunScheduled && node_due(flow) > cycle + 50000,
+        "slow flow waits in the wheel");
+  foreach (busy[i]) begin
+    command(CmdCreate, busy[i], 1, 5, i % 8);
+    doorbell(busy[i], 1 << 30);
+  end
+  foreach (busy[i]) wait_grants(busy[i], 1, 2000);
+  tick(200);
+  command(CmdDestroy, flow, 1, 0, 0);
+
+  // The create is refused and kept, and retried while the busy flows pop every clock.
+  refuse_percent = 100;
+  first = refusal_cycles.size();
+  command(CmdCreate, flow, 2, 4, 5);
+  count_before = grants_of[flow].size();
+  doorbell(flow, 16 * 4096);
+  while (refusal_cycles.size() == first) tick();
+  check(refusal_slots[first] == flow, "the create is refused");
+  pops = 0;
+  window = 3000;
+  for (int unsigned n = 0; n < window; n++) begin
+    pops += int'(pop_req);
+    tick();
+  end
+  worst = 0;
+  for (int unsigned i = first + 1; i < refusal_cycles.size(); i++) begin
+    if (refusal_cycles[i] - refusal_cycles[i-1] > worst) begin
+      worst = refusal_cycles[i] - refusal_cycles[i-1];
+    end
+    check(refusal_slots[i] == flow && refusal_cycles[i] - refusal_cycles[i-1] <= RetryBusyBound,
+          $sformatf("retry of slot %0d %0d cycles after the refusal before it", refusal_slots[i],
+                    refusal_cycles[i] - refusal_cycles[i-1]));
+  end
+  $display("refused_busy: %0d retries in %0d cycles, pops in %0d of them, longest refusal to refusal %0d cycles (bound %0d)",
+           refusal_cycles.size() - first - 1, window, pops, worst, RetryBusyBound);
+  check(refusal_cycles.size() - first >= 9, "the create is retried while the pool stays full");
+  check(pops * 100 >= window * 95, $sformatf("pops in %0d of %0d cycles", pops, window));
+  check(grants_of[flow].size() == count_before, "no grant while the pool stays full");
+
+  // The wheel takes reschedules again.
+  refuse_percent = 0;
+  last_refusal = refusal_cycles[$];
+  first_handover = handover_cycles.size();
+  while (u_dut.u_state.kept_q[flow] && cycle < last_refusal + 4 * RetryBusyBound) tick();
+  taken = 0;
+  for (int unsigned h = first_handover; h < handover_cycles.size(); h++) begin
+    if (handover_slots[h] == flow && handover_cycles[h] > last_refusal && taken == 0) begin
+      taken = handover_cycles[h];
+    end
+  end
+  $display("refused_busy: retry taken %0d cycles after the last refusal (bound %0d)",
+           taken - last_refusal, RetryBusyBound);
+  check(!u_dut.u_state.kept_q[flow] && taken != 0 && taken - last_refusal <= RetryBusyBound,
+        $sformatf("retry taken %0d cycles after the last refusal", taken - last_refusal));
+  wait_grants(flow, count_before + 1, 4000);
+  foreach (busy[i]) command(CmdDestroy, busy[i], 1, 0, 0);
+  command(CmdDestroy, flow, 2, 0, 0);
+  tick(3000);
+
+  // A probe request of a flow far ahead in the wheel, refused and kept, no flow due
+  weight = '0;
+  probe_flow = 33;
+  ref_create(probe_flow, 1, 3, weight);
+  publish_ref(probe_flow, 4'b0000);
+  doorbell(probe_flow, 64 * 4096);
+  wait_grants(probe_flow, 1, 2000);
+  tick(100);
+  check(u_dut.u_state.state_q[probe_flow] == RunScheduled && node_due(probe_flow) > cycle + 50000,
+        "probing flow waits in the wheel");
+  refuse_percent = 100;
+  first = refusal_cycles.size();
+  seen = probe_total(probe_flow);
+  path_ref[probe_flow].probing[0] = 1'b1;
+  path_ref[probe_flow].probe_seq[0] = path_ref[probe_flow].probe_seq[0] + 1'b1;
+  pub_queue[0].push_back(ref_item(probe_flow, 4'b1111));
+  tick(1000);
+  check(refusal_cycles.size() > first && refusal_slots[first] == probe_flow,
+        "the touch for the probe request is refused");
+  check(u_dut.u_state.kept_q[probe_flow] && probe_total(probe_flow) == seen,
+        "kept, no probe grant while the pool is full");
+  refuse_percent = 0;
+  first_handover = handover_cycles.size();
+  probe_cycle = 0;
+  while (probe_total(probe_flow) == seen && cycle < refusal_cycles[$] + 4 * RetryBusyBound) tick();
+  probe_cycle = cycle;
+  taken = 0;
+  for (int unsigned h = first_handover; h < handover_cycles.size(); h++) begin
+    if (handover_slots[h] == probe_flow && taken == 0) taken = handover_cycles[h];
+  end
+  check(probe_total(probe_flow) == seen + 1 && taken != 0, "probe grant after the retry");
+  if (taken != 0) begin
+    $display("refused_busy: probe grant %0d cycles after the wheel took the retry (bound %0d), %0d after the last refusal",
+             probe_cycle - taken, KeptProbeBound, probe_cycle - refusal_cycles[$]);
+    check(probe_cycle - taken <= KeptProbeBound, $sformatf(
+          "probe grant %0d cycles after the wheel took the retry", probe_cycle - taken));
+  end
+  path_ref[probe_flow].probing[0] = 1'b0;
+  pub_queue[0].push_back(ref_item(probe_flow, 4'b0000));
+  tick(200);
+  command(CmdDestroy, probe_flow, 1, 0, 0);
+  path_ref[probe_flow].on = 1'b0;
+endtask
+
 // OWNER-OP CHURN
 // Modifies of flows that wait in the wheel come back to back. A probe request of another flow
 // in the wheel still reaches its probe grant within ChurnProbeBound cycles of its publish.
@@ -1704,6 +1843,7 @@ task automatic run_scenario(string name);
     "late": scenario_late();
     "refused": scenario_refused();
     "refused_stream": scenario_refused_stream();
+    "refused_busy": scenario_refused_busy();
     "churn": scenario_churn();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase

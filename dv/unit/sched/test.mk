@@ -54,6 +54,13 @@ sched_model_refused_stream_SRCS := $(SCHED_SRCS)
 sched_model_refused_stream_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3
 sched_model_refused_stream_PLUSARGS := +test=refused_stream
 
+# Retries while the wheel pops every clock, and a kept touch for a probe request (model wheel)
+TESTS += sched_model_refused_busy
+sched_model_refused_busy_TOP := tb_atr_sched
+sched_model_refused_busy_SRCS := $(SCHED_SRCS)
+sched_model_refused_busy_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3 -GPATHS=8 -GPATH_EN=1
+sched_model_refused_busy_PLUSARGS := +test=refused_busy
+
 # Default build: eight paths with the path unit, from one image
 SCHED_PATH_TESTS := rate gating commands mix paths probe spill storm late churn
 IMAGES += sched_path8

@@ -502,17 +502,19 @@ failures.
   the node never being due later than `v >> 24`. A create or install that
   finds its slot scheduled reschedules the old node to now for that reason.
   A reschedule the wheel refuses is kept and retried once 256 cycles have
-  passed since the last refused retry ("Refused reschedules" in the
-  specification). A refused fresh reschedule starts that wait only when no
-  other reschedule is kept. The grant lane cannot see the wheel's pool
+  passed since the last refusal ("Refused reschedules" in the
+  specification). While any reschedule is kept, fresh ones are kept at once
+  without reaching the wheel, and kept slots are retried in slot order from a
+  pointer that only retries move. The grant lane cannot see the wheel's pool
   margin, so the retry wait stands in for it, and while the pool stays full
   one retry within 331 cycles of the last is refused and counted in
   `COUNTER[24]` (256 to 320 cycles with no flow due). `sched_model_refused` checks the
   bound for an install and a create with the wheel contract model refusing
   (first grant 276 cycles after the last refusal, bound 320) and four kept
-  creates retried in turn. No top-level test fills the real wheel's pool, and
-  a refused touch (probe request or gap fall) is retried the same way but has
-  no test of its delay.
+  creates retried in turn. `sched_model_refused_stream` checks the retry of
+  every kept slot and that no fresh reschedule reaches the wheel while one is
+  kept. No top-level test fills the real wheel's pool, and a kept touch for a
+  probe request is retried the same way but has no test of its delay.
 - The kept reschedules add a bitmap of one bit per flow slot, with a read at
   the attention server's candidate, to `atr_sched_state`, and the wheel's
   refusal output now drives the scheduler (`whl_resched_refused_i`). The
@@ -601,16 +603,18 @@ failures.
   server's last find, not 64, because an owner op that arrives late in the
   wait still goes first (E-1). The server does not keep its candidate, so a
   bit set later between the server's point and the candidate goes first, and
-  a bit waits up to (d + 1) x 87 cycles for d slots between (E-6). A free
-  node is not reserved for kept reschedules, so while the pool stays at its
-  margin a fresh reschedule can take a node freed by a stale pop, and a kept
-  one can then wait until its own node's due, up to 2.01 M cycles at 100 Mb/s
-  (E-3). Kept reschedules are retried in slot order from the server's last
-  served slot, which attention ops served between retries move, so a kept
-  one can be passed by on every retry. In `sched_model_refused_stream` the 16
-  kept gap falls of slots 100 to 115 got none of the 11 retries while fresh
-  gap falls went on, all of which went to the kept create of slot 16 (E-3). The 84, the 331-cycle retry interval with a pop every clock, the
-  refused probe case and the (d + 1) x 87 are derived and have no test.
+  a bit waits up to (d + 1) x 87 cycles for d slots between (E-6). Kept
+  reschedules are now retried round robin, every kept slot within K retries
+  for K slots kept during its wait, and freed nodes go to retries only (E-3).
+  A kept slot whose retry finds the pool at its margin still waits for its
+  next turn, so while the pool stays full and frees fewer nodes than there
+  are retries, a kept reschedule can still last until its own node's due, up
+  to 2.01 M cycles at 100 Mb/s. The K x 331 bound is checked by
+  `sched_model_refused_stream` only with the wheel contract model, which
+  refuses at will rather than from a pool. The 84, the 331-cycle retry
+  interval with a pop every clock, the 75-cycle interval after a take with a
+  pop every clock, the refused probe case and the (d + 1) x 87 are derived
+  and have no test.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). The wheel's
   transfer walk reads its live-node copy unregistered across 32 macros
