@@ -653,12 +653,13 @@ part, is in the README's known issues.
        own due. The 96-cycle bound named none of the conditions that exclude
        this.
      - medium
-     - The 96 now also requires a node to spare and no kept reschedule of
-       the slot, and its parts are given (70 cycles with no flow due). The
+     - The 96 now also requires a node to spare and no kept reschedule
+       (of any slot, since a fresh touch is kept while any is), and its parts are given (70 cycles with no flow due). The
        refused case is stated: the probe grant goes at the early pop of the
        first retry the wheel takes, within 19 cycles of that take, or at the
        node's own due.
-     - ``sched_path8_churn`` (accepted case); the refused case has no test
+     - ``sched_path8_churn`` (accepted case); ``sched_model_refused_busy``
+       (refused case, probe grant 11 cycles after the take)
    * - E-3
      - (a) Every refusal restarted the 256-cycle wait, so fresh touches
        refused every 200 cycles kept a refused create from ever being

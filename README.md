@@ -222,7 +222,11 @@ the target says otherwise.
 | probe request written in S2 to S5 of a decision, to its probe grant | no figure (attention latency and one round trip) | 19 to 21 cycles after that decision's retire | `sched_path8_late` |
 | probe request of a flow in the wheel among back-to-back modifies of scheduled flows, to its probe grant | within 96 cycles ("Attention server") | at most 35 cycles over 8 requests | `sched_path8_churn` |
 | install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant, no other flow due | within 331 + 19 = 350 cycles of the last refusal once the wheel has room ("Refused reschedules"); the test checks 320 | 276 cycles for both | `sched_model_refused` |
-| kept create with the pool full while fresh gap falls are refused every 200 cycles, retry spacing and first grant | each retry within 331 + 3 x 67 cycles of the refusal that started the wait ("Refused reschedules") | retries 267 cycles apart, first grant 200 cycles after the last refusal | `sched_model_refused_stream` |
+| kept create and 16 gap falls kept behind it, every reschedule refused, retry spacing | each retry within 331 + 3 x 67 cycles of the refusal before ("Refused reschedules") | retries 267 cycles apart | `sched_model_refused_stream` |
+| same, retry of every kept slot | within 17 retries and 17 x (331 + 3 x 67) = 9,044 cycles of its keep, no fresh reschedule handed to the wheel while one is kept | at most 5 other retries first, longest wait 1,525 cycles, no fresh handover | `sched_model_refused_stream` |
+| same, once the wheel takes reschedules, all kept taken and the create's first grant | all taken within 331 + 16 x 75 = 1,531 cycles of the last refusal, grant within 1,558 | all taken after 508 cycles, first grant after 366 | `sched_model_refused_stream` |
+| kept create retried while the wheel pops every clock (2,964 pops in 3,000 cycles) | each refusal within 331 cycles of the one before, retry taken within 331 cycles of the last refusal | longest 329 cycles, taken after 328 | `sched_model_refused_busy` |
+| probe request of a flow in the wheel whose touch is kept, no flow due, to its probe grant | within 19 cycles of the wheel's take of the retry | 11 cycles | `sched_model_refused_busy` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
@@ -611,10 +615,10 @@ failures.
   are retries, a kept reschedule can still last until its own node's due, up
   to 2.01 M cycles at 100 Mb/s. The K x 331 bound is checked by
   `sched_model_refused_stream` only with the wheel contract model, which
-  refuses at will rather than from a pool. The 84, the 331-cycle retry
-  interval with a pop every clock, the 75-cycle interval after a take with a
-  pop every clock, the refused probe case and the (d + 1) x 87 are derived
-  and have no test.
+  refuses at will rather than from a pool. The 84, the 75-cycle interval
+  after a take with a pop every clock and the (d + 1) x 87 are derived and
+  have no test. `sched_model_refused_busy` checks the 331-cycle retry
+  interval with a pop every clock and the refused probe case.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). The wheel's
   transfer walk reads its live-node copy unregistered across 32 macros
