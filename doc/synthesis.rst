@@ -457,6 +457,22 @@ it runs from ``cmd_q`` into ``u_drr.deficit_q``. From the same netlist:
   413.2 ps and ``atn_slot_i`` to the attention bits 615.1 ps, setup included.
   The loops keep 1,033.8 ps and more under the port budgets of that file.
 
+``atr_sched`` was run again with the same command on the sources of commit
+``f53f8a4``, after the kept reschedules got a retry scan of their own
+(``u_retry_scan``, a second 64 x 64 rotating find-first over the kept bits),
+64 registered group bits for the OR over the kept bits, a target decode on
+the attention scan's input and a retry flag in the insertion queue. It took
+39 minutes beside other jobs, with a peak of 3.2 GB, and gave 335,969 cells,
+32,038 flops, 112 macros (the same 64 fakeregfile 128 x 64 and 48 fakeram7
+256 x 256) and 191,066 um^2. The worst setup slack is 131.3 ps, so the unit
+still meets 2.60 ns at full size, and no port path fails its budget. The
+worst path now starts at the attention scan's found index
+(``u_state/u_scan/index_o``), which a tree of five buffers spreads over the
+run-state and kept-bit selects, and runs through the retry compare, the op
+choice and the PACE bank address select to a PACE macro address, which one
+AO21x1 gate drives to 12 pins (406 ps). We did not run ``repair_design`` on
+this netlist.
+
 The wheel did not finish in this attempt. ``atr_wheel`` (hierarchy kept,
 area script) mapped all its submodules in 17 minutes, and its top module,
 which then held the ticket masks and tickets, was still in ABC after 57

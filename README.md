@@ -246,6 +246,7 @@ the target says otherwise.
 | worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | +172.0 ps, +199.8 ps buffered (428,748 cells, 68,163 flops, 160 macros) | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, spill merge, spill command check and spill scanner alone (default build) | 0 or more at 2.60 ns | +1,336.5 ps, +1,358.5 ps, +1,155.5 ps (4,839, 2,019 and 59,827 cells), unchanged by buffering | `make synth SYN_BLOCK=atr_spill_merge SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8" SYNTH_HIERARCHICAL=1`, likewise `atr_spill_cmd` (`FlowSpaceLog2=16 Paths=8`) and `atr_spill_scan` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
+| worst setup slack at the slow corner, grant lane at full size, default build with the retry scan of kept reschedules | 0 or more at 2.60 ns | +131.3 ps (335,969 cells, 32,038 flops, 112 macros) | `make synth SYN_BLOCK=atr_sched SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, calendar wheel at 4,096 flows, hierarchy kept | 0 or more at 2.60 ns | -2,735.1 ps, missed (102,523 cells, 6,713 flops, 624 macros) | `make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYNTH_HIERARCHICAL=1` |
 | layout of the RTT filter: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +54.4 / +865.1 ps, hold +87.8 / +53.4 ps (WC / BC), 3,915 cells | `make pnr SYN_BLOCK=atr_rtt` (see `doc/synthesis.rst`) |
 | layout of the sanitize unit, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +181.1 / +930.5 ps, hold +88.5 / +53.8 ps (WC / BC), 2,966 cells | `make pnr SYN_BLOCK=atr_sanitize CORE_UTILIZATION=20` (see `doc/synthesis.rst`) |
@@ -519,13 +520,16 @@ failures.
   every kept slot and that no fresh reschedule reaches the wheel while one is
   kept. No top-level test fills the real wheel's pool, and a kept touch for a
   probe request is retried the same way but has no test of its delay.
-- The kept reschedules add a bitmap of one bit per flow slot, with a read at
-  the attention server's candidate, to `atr_sched_state`, and the wheel's
-  refusal output now drives the scheduler (`whl_resched_refused_i`). The
-  scan's input is now masked by that bitmap during the retry wait, and its OR
-  over every slot decides whether a refusal starts the wait. The synthesis
-  figure of `atr_sched_state` above is from before these changes, and
-  neither has had a synthesis run since.
+- The kept reschedules add a bitmap of one bit per flow slot to
+  `atr_sched_state`, with a read at the attention server's candidate, a
+  second rotating find-first that picks the next retry, 64 registered group
+  bits for the OR over the bitmap and a decode of the retry target on the
+  attention scan's input. `atr_sched` with them meets 2.60 ns at full size in
+  the default build with 131.3 ps (sources of `f53f8a4`, `doc/synthesis.rst`),
+  down from 328.9 ps on `88a25a8`. The worst path now starts at the
+  attention scan's found index. The figure of `atr_sched_state` alone above
+  is from before these changes, and `repair_design` was not run on the new
+  netlist.
 - An attention op on a flow in the wheel now goes before the next command or
   spill op on such a flow once one has issued, so owner ops cannot keep it
   out. `sched_path8_churn` runs 400 modifies of scheduled flows back to back
