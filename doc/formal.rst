@@ -341,6 +341,25 @@ Task             Depth  Result                                Wall time  Solver
 ``probetight``   36     fails in step 32, as expected         2.8 min    141 s
 ===============  =====  ====================================  =========  ======
 
+After the kept reschedules got their own retry order and fresh reschedules
+were kept while any is kept (commit ``f53f8a4``), the grant tasks were run
+again with the depths above, one or two at a time on a host shared with
+other builds. The harness still never fills the wheel's pool, so these runs
+show that the change breaks no property but reach no kept reschedule.
+
+===============  =====  ====================================  =========  ======
+Task             Depth  Result                                Wall time  Solver
+===============  =====  ====================================  =========  ======
+``ownership``    31     pass                                  4.5 min    186 s
+``wayback``      32     pass                                  4.4 min    195 s
+``publish``      32     pass                                  3.8 min    216 s
+``failover``     44     pass, bound 19                        12.8 min   654 s
+``tight``        34     fails in step 33, as expected         3.3 min    182 s
+===============  =====  ====================================  =========  ======
+
+``doorbell``, ``progress``, ``probe`` and ``probetight`` were not run on
+that commit, because no slot for them came free in time.
+
 ``tight`` fails on ``Progress_A`` in step 33 and ``probetight`` on
 ``ProbeProgress_A`` in step 32, as they did before and for the reasons given
 under "Grant latency" and "Path failure and probes". The table below is from

@@ -501,7 +501,11 @@ failures.
   at 34, `progress` (bound 16) at 43, `probe` (bound 12) at 42 and
   `failover` at 44, and `tight` and `probetight` fail in steps 33 and 32 as
   they are meant to (`doc/formal.rst`). No proof reaches a refused
-  reschedule, because the harness never fills the wheel's pool.
+  reschedule, because the harness never fills the wheel's pool. After the
+  change to the retry order of kept reschedules (`f53f8a4`), `ownership`,
+  `wayback`, `publish` and `failover` pass again at the same depths and
+  `tight` fails in step 33. `doorbell`, `progress`, `probe` and
+  `probetight` have not been run on that change.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
@@ -622,7 +626,9 @@ failures.
   refuses at will rather than from a pool. The 84, the 75-cycle interval
   after a take with a pop every clock and the (d + 1) x 87 are derived and
   have no test. `sched_model_refused_busy` checks the 331-cycle retry
-  interval with a pop every clock and the refused probe case.
+  interval with a pop every clock and the refused probe case. The top-level
+  tests `top_churn`, `top_attn_latency`, `top_gap_fall` and
+  `top_throughput` have not been run on that change.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). The wheel's
   transfer walk reads its live-node copy unregistered across 32 macros
