@@ -621,7 +621,12 @@ failures.
   A kept slot whose retry finds the pool at its margin still waits for its
   next turn, so while the pool stays full and frees fewer nodes than there
   are retries, a kept reschedule can still last until its own node's due, up
-  to 2.01 M cycles at 100 Mb/s. The K x 331 bound is checked by
+  to 2.01 M cycles at 100 Mb/s. While any reschedule is kept, every fresh
+  one (gap fall, probe request, create or install on a scheduled slot) waits
+  its turn in the retry order, and retries go one at a time, up to 75 cycles
+  apart with a pop every clock even when the wheel has nodes to spare, so
+  one refusal can slow the reaction to a burst of gap falls. That rate has
+  not been measured. The K x 331 bound is checked by
   `sched_model_refused_stream` only with the wheel contract model, which
   refuses at will rather than from a pool. The 84, the 75-cycle interval
   after a take with a pop every clock and the (d + 1) x 87 are derived and
