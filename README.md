@@ -631,9 +631,10 @@ failures.
   refuses at will rather than from a pool. The 84, the 75-cycle interval
   after a take with a pop every clock and the (d + 1) x 87 are derived and
   have no test. `sched_model_refused_busy` checks the 331-cycle retry
-  interval with a pop every clock and the refused probe case. The top-level
-  tests `top_churn`, `top_attn_latency`, `top_gap_fall` and
-  `top_throughput` have not been run on that change.
+  interval with a pop every clock and the refused probe case. Of the
+  top-level tests only `top_churn`, `top_attn_latency`, `top_gap_fall` and
+  `top_throughput` of the minimal build have been run on that change (all
+  pass), and none of them fills the real wheel's pool.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). The wheel's
   transfer walk reads its live-node copy unregistered across 32 macros
