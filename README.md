@@ -222,7 +222,11 @@ the target says otherwise.
 | probe request written in S2 to S5 of a decision, to its probe grant | no figure (attention latency and one round trip) | 19 to 21 cycles after that decision's retire | `sched_path8_late` |
 | probe request of a flow in the wheel among back-to-back modifies of scheduled flows, to its probe grant | within 96 cycles ("Attention server") | at most 35 cycles over 8 requests | `sched_path8_churn` |
 | install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant, no other flow due | within 331 + 19 = 350 cycles of the last refusal once the wheel has room ("Refused reschedules"); the test checks 320 | 276 cycles for both | `sched_model_refused` |
-| kept create with the pool full while fresh gap falls are refused every 200 cycles, retry spacing and first grant | each retry within 331 + 3 x 67 cycles of the refusal that started the wait ("Refused reschedules") | retries 267 cycles apart, first grant 200 cycles after the last refusal | `sched_model_refused_stream` |
+| kept create and 16 gap falls kept behind it, every reschedule refused, retry spacing | each retry within 331 + 3 x 67 cycles of the refusal before ("Refused reschedules") | retries 267 cycles apart | `sched_model_refused_stream` |
+| same, retry of every kept slot | within 17 retries and 17 x (331 + 3 x 67) = 9,044 cycles of its keep, no fresh reschedule handed to the wheel while one is kept | at most 5 other retries first, longest wait 1,525 cycles, no fresh handover | `sched_model_refused_stream` |
+| same, once the wheel takes reschedules, all kept taken and the create's first grant | all taken within 331 + 16 x 75 = 1,531 cycles of the last refusal, grant within 1,558 | all taken after 508 cycles, first grant after 366 | `sched_model_refused_stream` |
+| kept create retried while the wheel pops every clock (2,964 pops in 3,000 cycles) | each refusal within 331 cycles of the one before, retry taken within 331 cycles of the last refusal | longest 329 cycles, taken after 328 | `sched_model_refused_busy` |
+| probe request of a flow in the wheel whose touch is kept, no flow due, to its probe grant | within 19 cycles of the wheel's take of the retry | 11 cycles | `sched_model_refused_busy` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
@@ -244,6 +248,7 @@ the target says otherwise.
 | worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | +172.0 ps, +199.8 ps buffered (428,748 cells, 68,163 flops, 160 macros) | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, spill merge, spill command check and spill scanner alone (default build) | 0 or more at 2.60 ns | +1,336.5 ps, +1,358.5 ps, +1,155.5 ps (4,839, 2,019 and 59,827 cells), unchanged by buffering | `make synth SYN_BLOCK=atr_spill_merge SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8" SYNTH_HIERARCHICAL=1`, likewise `atr_spill_cmd` (`FlowSpaceLog2=16 Paths=8`) and `atr_spill_scan` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
+| worst setup slack at the slow corner, grant lane at full size, default build with the retry scan of kept reschedules | 0 or more at 2.60 ns | +131.3 ps (335,969 cells, 32,038 flops, 112 macros) | `make synth SYN_BLOCK=atr_sched SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, calendar wheel at 4,096 flows, hierarchy kept | 0 or more at 2.60 ns | -2,735.1 ps, missed (102,523 cells, 6,713 flops, 624 macros) | `make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYNTH_HIERARCHICAL=1` |
 | layout of the RTT filter: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +54.4 / +865.1 ps, hold +87.8 / +53.4 ps (WC / BC), 3,915 cells | `make pnr SYN_BLOCK=atr_rtt` (see `doc/synthesis.rst`) |
 | layout of the sanitize unit, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +181.1 / +930.5 ps, hold +88.5 / +53.8 ps (WC / BC), 2,966 cells | `make pnr SYN_BLOCK=atr_sanitize CORE_UTILIZATION=20` (see `doc/synthesis.rst`) |
@@ -503,30 +508,39 @@ failures.
   at 34, `progress` (bound 16) at 43, `probe` (bound 12) at 42 and
   `failover` at 44, and `tight` and `probetight` fail in steps 33 and 32 as
   they are meant to (`doc/formal.rst`). No proof reaches a refused
-  reschedule, because the harness never fills the wheel's pool.
+  reschedule, because the harness never fills the wheel's pool. After the
+  change to the retry order of kept reschedules (`f53f8a4`), `ownership`,
+  `wayback`, `publish` and `failover` pass again at the same depths and
+  `tight` fails in step 33. `doorbell`, `progress`, `probe` and
+  `probetight` have not been run on that change.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
   finds its slot scheduled reschedules the old node to now for that reason.
   A reschedule the wheel refuses is kept and retried once 256 cycles have
-  passed since the last refused retry ("Refused reschedules" in the
-  specification). A refused fresh reschedule starts that wait only when no
-  other reschedule is kept. The grant lane cannot see the wheel's pool
+  passed since the last refusal ("Refused reschedules" in the
+  specification). While any reschedule is kept, fresh ones are kept at once
+  without reaching the wheel, and kept slots are retried in slot order from a
+  pointer that only retries move. The grant lane cannot see the wheel's pool
   margin, so the retry wait stands in for it, and while the pool stays full
   one retry within 331 cycles of the last is refused and counted in
   `COUNTER[24]` (256 to 320 cycles with no flow due). `sched_model_refused` checks the
   bound for an install and a create with the wheel contract model refusing
   (first grant 276 cycles after the last refusal, bound 320) and four kept
-  creates retried in turn. No top-level test fills the real wheel's pool, and
-  a refused touch (probe request or gap fall) is retried the same way but has
-  no test of its delay.
-- The kept reschedules add a bitmap of one bit per flow slot, with a read at
-  the attention server's candidate, to `atr_sched_state`, and the wheel's
-  refusal output now drives the scheduler (`whl_resched_refused_i`). The
-  scan's input is now masked by that bitmap during the retry wait, and its OR
-  over every slot decides whether a refusal starts the wait. The synthesis
-  figure of `atr_sched_state` above is from before these changes, and
-  neither has had a synthesis run since.
+  creates retried in turn. `sched_model_refused_stream` checks the retry of
+  every kept slot and that no fresh reschedule reaches the wheel while one is
+  kept. No top-level test fills the real wheel's pool, and a kept touch for a
+  probe request is retried the same way but has no test of its delay.
+- The kept reschedules add a bitmap of one bit per flow slot to
+  `atr_sched_state`, with a read at the attention server's candidate, a
+  second rotating find-first that picks the next retry, 64 registered group
+  bits for the OR over the bitmap and a decode of the retry target on the
+  attention scan's input. `atr_sched` with them meets 2.60 ns at full size in
+  the default build with 131.3 ps (sources of `f53f8a4`, `doc/synthesis.rst`),
+  down from 328.9 ps on `88a25a8`. The worst path now starts at the
+  attention scan's found index. The figure of `atr_sched_state` alone above
+  is from before these changes, and `repair_design` was not run on the new
+  netlist.
 - An attention op on a flow in the wheel now goes before the next command or
   spill op on such a flow once one has issued, so owner ops cannot keep it
   out. `sched_path8_churn` runs 400 modifies of scheduled flows back to back
@@ -608,16 +622,26 @@ failures.
   server's last find, not 64, because an owner op that arrives late in the
   wait still goes first (E-1). The server does not keep its candidate, so a
   bit set later between the server's point and the candidate goes first, and
-  a bit waits up to (d + 1) x 87 cycles for d slots between (E-6). A free
-  node is not reserved for kept reschedules, so while the pool stays at its
-  margin a fresh reschedule can take a node freed by a stale pop, and a kept
-  one can then wait until its own node's due, up to 2.01 M cycles at 100 Mb/s
-  (E-3). Kept reschedules are retried in slot order from the server's last
-  served slot, which attention ops served between retries move, so a kept
-  one can be passed by on every retry. In `sched_model_refused_stream` the 16
-  kept gap falls of slots 100 to 115 got none of the 11 retries while fresh
-  gap falls went on, all of which went to the kept create of slot 16 (E-3). The 84, the 331-cycle retry interval with a pop every clock, the
-  refused probe case and the (d + 1) x 87 are derived and have no test.
+  a bit waits up to (d + 1) x 87 cycles for d slots between (E-6). Kept
+  reschedules are now retried round robin, every kept slot within K retries
+  for K slots kept during its wait, and freed nodes go to retries only (E-3).
+  A kept slot whose retry finds the pool at its margin still waits for its
+  next turn, so while the pool stays full and frees fewer nodes than there
+  are retries, a kept reschedule can still last until its own node's due, up
+  to 2.01 M cycles at 100 Mb/s. While any reschedule is kept, every fresh
+  one (gap fall, probe request, create or install on a scheduled slot) waits
+  its turn in the retry order, and retries go one at a time, up to 75 cycles
+  apart with a pop every clock even when the wheel has nodes to spare, so
+  one refusal can slow the reaction to a burst of gap falls. That rate has
+  not been measured. The K x 331 bound is checked by
+  `sched_model_refused_stream` only with the wheel contract model, which
+  refuses at will rather than from a pool. The 84, the 75-cycle interval
+  after a take with a pop every clock and the (d + 1) x 87 are derived and
+  have no test. `sched_model_refused_busy` checks the 331-cycle retry
+  interval with a pop every clock and the refused probe case. Of the
+  top-level tests only `top_churn`, `top_attn_latency`, `top_gap_fall` and
+  `top_throughput` of the minimal build have been run on that change (all
+  pass), and none of them fills the real wheel's pool.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). The wheel's
   transfer walk reads its live-node copy unregistered across 32 macros
