@@ -778,3 +778,144 @@ part, is in the README's known issues.
      - The module and stage table moved to the grant-lane notes ("Path unit
        modules"). The table of shared fields stays.
      - none
+
+Review of the evict order, the miss turn and the kept-reschedule order
+----------------------------------------------------------------------
+
+The changed text of "Misses and parking", "Fetch, evict and install",
+"Commands with spill", "Attention server" and "Refused reschedules" was
+reviewed against the requirements and the rest of the specification only.
+Neither the RTL nor the tests were read and nothing was run, so every cycle
+figure below is reasoned from the specification's own numbers. No fix is made
+yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F-1
+     - The turn rule names one waiting beat, but both stream heads can wait
+       on the same slot. Let modify C1 of ID 12293 run in slot 5, with modify
+       C2 of ID 5 next, and let the event head (ID 4101) and the doorbell
+       head (ID 8197) both wait for a fetch entry on slot 5 when C1 completes
+       at cycle c. If both beats have the turn, the event takes its entry by
+       c + T_turn, the doorbell waits for that entry to end (one more T_turn)
+       and C2 is held until c + 2 T_turn, so it completes up to T_cmd + 2
+       T_turn = 57,376 cycles after reaching the unit, against 46,016. If
+       only one has it, C2 is taken up once the event has its entry, the
+       doorbell waits through C1 and C2, two commands of its slot complete
+       during its wait, and its install comes up to 2 T_cmd + 2 T_turn +
+       T_fetch = 102,880 cycles after its beat (C1, the event's take, C2, a
+       free entry and its fetch), against 56,864.
+     - high
+     - Not fixed. Proposed: state which beat has the turn when both heads
+       wait on the slot and give the held command's bound for both (T_cmd +
+       2 T_turn), or pass the turn to the second head only after the next
+       command, and restate the miss bound to match.
+     - no test
+   * - F-2
+     - The evict text orders only doorbells that the spill unit has passed
+       on, and holds every doorbell from the evict job's residency read
+       until the doorbell path takes the evict. It does not say what becomes
+       of a doorbell of the occupant that was found on chip before that read
+       and is passed on after it. Let a doorbell of flow 5 raising its count
+       by 4,096 be found on chip in the cycle in which the evict job for the
+       miss of flow 4101 reads slot 5's residency. It is held, passed on
+       after the doorbell path has taken the evict and issued after it, so
+       its count is not in the record (step 1). The doorbell path then either
+       writes it into the slot's entries, which flow 4101's install
+       overwrites, or rejects it because the slot holds no live flow 5. If it
+       was flow 5's last doorbell, those 4,096 bytes are never granted.
+     - high
+     - Not fixed. Proposed: state that a doorbell held across an evict is
+       looked up again once the evict is taken, so one of the evicted flow
+       goes to a fetch entry as a doorbell of a flow not on chip, or that the
+       residency read waits until no doorbell found on chip is between its
+       lookup and the doorbell path.
+     - no test
+   * - F-3
+     - Keeping every fresh reschedule while one is kept costs each move two
+       attention ops (the fresh op and its retry), about 67 + 75 = 142 cycles
+       of the server with a pop every clock, where a move handed to the
+       wheel costs about 67. Let 4,096 flows in the wheel each make one probe
+       request or gap fall every 409,600 cycles, one move per 100 cycles in
+       all, which the server meets while nothing is kept. After one refusal,
+       with stale pops freeing nodes from the next cycle on, the kept set
+       grows by about one slot per 200 cycles and does not drain while the
+       load lasts. It levels at 1,000 to 1,200 kept slots, with a probe grant
+       140,000 to 170,000 cycles after its request, although the wheel has
+       nodes to spare throughout. The text does not state that the kept state can
+       outlast the refusal that started it.
+     - medium
+     - Not fixed. Proposed: keep a fresh reschedule only while the wheel's
+       spare nodes are no more than the kept reschedules (the wheel or the
+       lane would count them), or let the fresh op of a kept slot count as
+       its retry, and state the rate at which kept reschedules drain.
+     - no test
+   * - F-4
+     - K is at most ``Flows``, so the last row of the retry table allows
+       4,096 x 331 = 1,355,776 cycles (about 3.5 ms at 384 MHz) while the
+       wheel refuses. ``probe_seq`` is counted modulo 4. With ``probe_ns`` of
+       500 us (192,000 cycles) a probing path whose flow is kept, with its
+       node due 2.01 M cycles ahead (100 Mb/s, 64 KB quantum), gets
+       requests at t, t + 192,000, t + 384,000 and t + 576,000, and the
+       fourth brings ``probe_seq`` back to the value last sent. The retry's
+       early pop near t + 1.3 M cycles then finds no pending probe, so four
+       requests make no probe grant, against "Probe grants" (requests that
+       reach the grant lane before the first is sent make one probe grant),
+       and the failed path's recovery (use case 4) waits for a fifth
+       request. The node's own due (up to 16.8 M cycles) allows the same
+       before this change.
+     - medium
+     - Not fixed. Proposed: mark a probe as pending in the grant lane at the
+       publish of each request and clear it at the probe grant, or state the
+       limit (three probe intervals must exceed the longest kept wait) in
+       "Probe grants".
+     - no test
+   * - F-5
+     - The first-grant rule gives 331 cycles from the refusal that last
+       started the wait "when it is the only kept reschedule". Let A be
+       refused at cycle 0, an install on slot C be kept at cycle 5 without
+       reaching the wheel, and two stale pops free nodes at cycles 10 and
+       11. A's retry takes a node by cycle 331, after which C is the only
+       kept reschedule, and C's retry reaches the wheel by 331 + 75 = 406,
+       not 331. A reschedule kept in the cycle after an accepted hand-off
+       has no refusal to measure from, and no row of the retry table covers
+       it.
+     - medium
+     - Not fixed. Proposed: bound a kept create or install as 331 cycles
+       after the refusal plus 75 for each kept slot ahead of it in retry
+       order, and add a row for a reschedule kept with no refusal pending
+       (75 cycles from its keep, with no other slot kept).
+     - no test
+   * - F-6
+     - The 96-cycle probe bound requires a node to spare and no kept
+       reschedule at the publish, but the owner op that may go first can
+       use that node. Let the wheel have exactly one node to spare at the
+       publish of flow B's request, and let a create on slot C, which still
+       holds a node of its previous flow, go first. Its reschedule takes the
+       node, and B's move is refused about 32 cycles after the publish (3 +
+       21 + 7 + 1) and kept. B's probe grant then waits for the early pop of
+       a retry that comes after the 256-cycle wait. It comes more than 288
+       cycles after the publish, by 382 when a node frees in time, and
+       otherwise at B's own due.
+     - medium
+     - Not fixed. Proposed: state the conditions at the move rather than at
+       the publish (a node to spare when the wheel takes B's node), or
+       require two nodes to spare when an owner op may go first.
+     - no test
+   * - F-7
+     - "Refused reschedules" lists a touch among the fresh reschedules, but
+       the term is defined nowhere in the specification. Step 3 of "Install
+       sequence" still says the install's reschedule is kept only when the
+       wheel refuses it, while "Refused reschedules" now also keeps it
+       without reaching the wheel whenever another reschedule is kept.
+     - low
+     - Not fixed. Proposed: name the attention op that moves a node instead
+       of a touch, and point step 3 to both ways of keeping.
+     - no test
