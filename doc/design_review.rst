@@ -919,3 +919,22 @@ yet.
      - Not fixed. Proposed: name the attention op that moves a node instead
        of a touch, and point step 3 to both ways of keeping.
      - no test
+   * - F-8
+     - After the wait the retry slot's bit is only made visible to the scan,
+       whose point has moved on meanwhile. Let slot 100 be the only kept slot,
+       refused at cycle 0, and let the server serve a wake of slot 200 during
+       the wait. At cycle 256 the scan looks from 201, and with doorbell wakes
+       setting the bits of slots 201 to 4,095 and 0 to 99 as it goes (one
+       doorbell a cycle over idle flows, as in use case 1), up to 3,995 ops
+       of 87 cycles, 347,565 cycles in all, go ahead of the retry. A refused
+       retry starts the next wait, during which the point can pass the next
+       retry slot again, so each of the K retries can cost a full turn of the
+       scan. At K = 4,096 that exceeds the longest node wait (16.8 M
+       cycles), so the node's own due is the only bound left. The table's figures name the condition (no other attention bit)
+       but not that one turn of the scan is added per retry.
+     - medium
+     - Not fixed. Proposed: once the wait is over, make the next retry the
+       server's candidate ahead of the scan, so a retry waits at most for
+       the op in progress (331 + 20 + 87 cycles), or state the full-turn
+       bound, (Flows - 1) x 87 cycles per retry.
+     - no test

@@ -672,7 +672,9 @@ failures.
   set from draining while nodes are spare (F-3). The K x 331 wait can
   exceed three probe intervals, after which the 2-bit `probe_seq` can hide
   a request (F-4). The first-grant and 96-cycle probe bounds fail as
-  worded in the cases of F-5 and F-6, and F-7 is wording.
+  worded in the cases of F-5 and F-6, and F-7 is wording. A retry's bit is
+  found by the ordinary scan, whose point can pass it during every wait, so
+  under wake traffic each retry can wait a full turn of the scan (F-8).
 - The slot reservations of the fetch-back scanner are a 16 x 1,280-bit RAM
   (4,096 slots of a valid bit and a 4-bit tag), which layout builds tile on
   fakeregfile macros. The scanner has not been synthesized or laid out with
