@@ -238,7 +238,11 @@ the target says otherwise.
 | probe request written in S2 to S5 of a decision, to its probe grant | no figure (attention latency and one round trip) | 19 to 21 cycles after that decision's retire | `sched_path8_late` |
 | probe request of a flow in the wheel among back-to-back modifies of scheduled flows, to its probe grant | within 96 cycles ("Attention server") | at most 35 cycles over 8 requests | `sched_path8_churn` |
 | install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant, no other flow due | within 331 + 19 = 350 cycles of the last refusal once the wheel has room ("Refused reschedules"); the test checks 320 | 276 cycles for both | `sched_model_refused` |
-| kept create with the pool full while fresh gap falls are refused every 200 cycles, retry spacing and first grant | each retry within 331 + 3 x 67 cycles of the refusal that started the wait ("Refused reschedules") | retries 267 cycles apart, first grant 200 cycles after the last refusal | `sched_model_refused_stream` |
+| kept create and 16 gap falls kept behind it, every reschedule refused, retry spacing | each retry within 331 + 3 x 67 cycles of the refusal before ("Refused reschedules") | retries 267 cycles apart | `sched_model_refused_stream` |
+| same, retry of every kept slot | within 17 retries and 17 x (331 + 3 x 67) = 9,044 cycles of its keep, no fresh reschedule handed to the wheel while one is kept | at most 5 other retries first, longest wait 1,525 cycles, no fresh handover | `sched_model_refused_stream` |
+| same, once the wheel takes reschedules, all kept taken and the create's first grant | all taken within 331 + 16 x 75 = 1,531 cycles of the last refusal, grant within 1,558 | all taken after 508 cycles, first grant after 366 | `sched_model_refused_stream` |
+| kept create retried while the wheel pops every clock (2,964 pops in 3,000 cycles) | each refusal within 331 cycles of the one before, retry taken within 331 cycles of the last refusal | longest 329 cycles, taken after 328 | `sched_model_refused_busy` |
+| probe request of a flow in the wheel whose touch is kept, no flow due, to its probe grant | within 19 cycles of the wheel's take of the retry | 11 cycles | `sched_model_refused_busy` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
@@ -252,12 +256,15 @@ the target says otherwise.
 | two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 18.15%, 12.10% and 4.03% of the run, installs in cyclic ID order | 48.75%, 32.50% and 12.18%, in order | `spill_cases` |
 | miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 1,907 cycles (seed 3) | `spill_random` |
 | modify of a flow among misses, command to verdict at the spill unit | within 34,656 cycles | 1,269 cycles over 1,081 modifies (seed 3) | `spill_random` |
+| modifies of a miss's slot offered back to back at the spill unit, completed while the miss waits | at most 1 ("Misses and parking") | 1 of 200 | `spill_cases` |
+| doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (222 and 74 evicts) | `db_alias`, `db_direct` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
 | worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | +172.0 ps, +199.8 ps buffered (428,748 cells, 68,163 flops, 160 macros) | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, spill merge, spill command check and spill scanner alone (default build) | 0 or more at 2.60 ns | +1,336.5 ps, +1,358.5 ps, +1,155.5 ps (4,839, 2,019 and 59,827 cells), unchanged by buffering | `make synth SYN_BLOCK=atr_spill_merge SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8" SYNTH_HIERARCHICAL=1`, likewise `atr_spill_cmd` (`FlowSpaceLog2=16 Paths=8`) and `atr_spill_scan` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
+| worst setup slack at the slow corner, grant lane at full size, default build with the retry scan of kept reschedules | 0 or more at 2.60 ns | +131.3 ps (335,969 cells, 32,038 flops, 112 macros) | `make synth SYN_BLOCK=atr_sched SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, calendar wheel at 4,096 flows, hierarchy kept | 0 or more at 2.60 ns | -2,735.1 ps, missed (102,523 cells, 6,713 flops, 624 macros) | `make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYNTH_HIERARCHICAL=1` |
 | layout of the RTT filter: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +54.4 / +865.1 ps, hold +87.8 / +53.4 ps (WC / BC), 3,915 cells | `make pnr SYN_BLOCK=atr_rtt` (see `doc/synthesis.rst`) |
 | layout of the sanitize unit, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +181.1 / +930.5 ps, hold +88.5 / +53.8 ps (WC / BC), 2,966 cells | `make pnr SYN_BLOCK=atr_sanitize CORE_UTILIZATION=20` (see `doc/synthesis.rst`) |
@@ -384,12 +391,17 @@ failures.
   attention bit clear. The grant lane's install then did not wait for the
   event lane's publish and could block the flow on the previous occupant's
   windows, which fits, but no single flow was traced there.
-- An evict that reaches the doorbell path goes ahead of doorbells still in
-  its input skid buffer, and the spill unit waits only for its own output
-  queue before issuing the evict. A doorbell passed for an on-chip flow just
-  before its evict could then be rejected as not live and its count lost.
-  Found by reading the RTL. It has not been shown to happen, and no test
-  covers it.
+- An evict used to reach the doorbell path ahead of doorbells still in its
+  input buffer, so a doorbell passed for an on-chip flow just before its
+  evict could be rejected as not live and its count lost. The doorbell path
+  now issues an evict only after every doorbell that reached it with the
+  evict or before it. The case is tested at the unit only (`db_alias` and
+  `db_direct`, a doorbell 0 to 3 cycles ahead of an evict behind commands of
+  another flow, and the order of every evict of the random phase), which
+  failed on the design before the change. No top-level test places a
+  doorbell in that buffer when an evict arrives, because it needs commands
+  issued there in the two cycles before the evict, which the top-level
+  testbench cannot time.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
@@ -512,30 +524,39 @@ failures.
   at 34, `progress` (bound 16) at 43, `probe` (bound 12) at 42 and
   `failover` at 44, and `tight` and `probetight` fail in steps 33 and 32 as
   they are meant to (`doc/formal.rst`). No proof reaches a refused
-  reschedule, because the harness never fills the wheel's pool.
+  reschedule, because the harness never fills the wheel's pool. After the
+  change to the retry order of kept reschedules (`f53f8a4`), `ownership`,
+  `wayback`, `publish` and `failover` pass again at the same depths and
+  `tight` fails in step 33. `doorbell`, `progress`, `probe` and
+  `probetight` have not been run on that change.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
   finds its slot scheduled reschedules the old node to now for that reason.
   A reschedule the wheel refuses is kept and retried once 256 cycles have
-  passed since the last refused retry ("Refused reschedules" in the
-  specification). A refused fresh reschedule starts that wait only when no
-  other reschedule is kept. The grant lane cannot see the wheel's pool
+  passed since the last refusal ("Refused reschedules" in the
+  specification). While any reschedule is kept, fresh ones are kept at once
+  without reaching the wheel, and kept slots are retried in slot order from a
+  pointer that only retries move. The grant lane cannot see the wheel's pool
   margin, so the retry wait stands in for it, and while the pool stays full
   one retry within 331 cycles of the last is refused and counted in
   `COUNTER[24]` (256 to 320 cycles with no flow due). `sched_model_refused` checks the
   bound for an install and a create with the wheel contract model refusing
   (first grant 276 cycles after the last refusal, bound 320) and four kept
-  creates retried in turn. No top-level test fills the real wheel's pool, and
-  a refused touch (probe request or gap fall) is retried the same way but has
-  no test of its delay.
-- The kept reschedules add a bitmap of one bit per flow slot, with a read at
-  the attention server's candidate, to `atr_sched_state`, and the wheel's
-  refusal output now drives the scheduler (`whl_resched_refused_i`). The
-  scan's input is now masked by that bitmap during the retry wait, and its OR
-  over every slot decides whether a refusal starts the wait. The synthesis
-  figure of `atr_sched_state` above is from before these changes, and
-  neither has had a synthesis run since.
+  creates retried in turn. `sched_model_refused_stream` checks the retry of
+  every kept slot and that no fresh reschedule reaches the wheel while one is
+  kept. No top-level test fills the real wheel's pool, and a kept touch for a
+  probe request is retried the same way but has no test of its delay.
+- The kept reschedules add a bitmap of one bit per flow slot to
+  `atr_sched_state`, with a read at the attention server's candidate, a
+  second rotating find-first that picks the next retry, 64 registered group
+  bits for the OR over the bitmap and a decode of the retry target on the
+  attention scan's input. `atr_sched` with them meets 2.60 ns at full size in
+  the default build with 131.3 ps (sources of `f53f8a4`, `doc/synthesis.rst`),
+  down from 328.9 ps on `88a25a8`. The worst path now starts at the
+  attention scan's found index. The figure of `atr_sched_state` alone above
+  is from before these changes, and `repair_design` was not run on the new
+  netlist.
 - An attention op on a flow in the wheel now goes before the next command or
   spill op on such a flow once one has issued, so owner ops cannot keep it
   out. `sched_path8_churn` runs 400 modifies of scheduled flows back to back
@@ -617,22 +638,37 @@ failures.
   server's last find, not 64, because an owner op that arrives late in the
   wait still goes first (E-1). The server does not keep its candidate, so a
   bit set later between the server's point and the candidate goes first, and
-  a bit waits up to (d + 1) x 87 cycles for d slots between (E-6). A free
-  node is not reserved for kept reschedules, so while the pool stays at its
-  margin a fresh reschedule can take a node freed by a stale pop, and a kept
-  one can then wait until its own node's due, up to 2.01 M cycles at 100 Mb/s
-  (E-3). Kept reschedules are retried in slot order from the server's last
-  served slot, which attention ops served between retries move, so a kept
-  one can be passed by on every retry. In `sched_model_refused_stream` the 16
-  kept gap falls of slots 100 to 115 got none of the 11 retries while fresh
-  gap falls went on, all of which went to the kept create of slot 16 (E-3). The 84, the 331-cycle retry interval with a pop every clock, the
-  refused probe case and the (d + 1) x 87 are derived and have no test.
+  a bit waits up to (d + 1) x 87 cycles for d slots between (E-6). Kept
+  reschedules are now retried round robin, every kept slot within K retries
+  for K slots kept during its wait, and freed nodes go to retries only (E-3).
+  A kept slot whose retry finds the pool at its margin still waits for its
+  next turn, so while the pool stays full and frees fewer nodes than there
+  are retries, a kept reschedule can still last until its own node's due, up
+  to 2.01 M cycles at 100 Mb/s. While any reschedule is kept, every fresh
+  one (gap fall, probe request, create or install on a scheduled slot) waits
+  its turn in the retry order, and retries go one at a time, up to 75 cycles
+  apart with a pop every clock even when the wheel has nodes to spare, so
+  one refusal can slow the reaction to a burst of gap falls. That rate has
+  not been measured. The K x 331 bound is checked by
+  `sched_model_refused_stream` only with the wheel contract model, which
+  refuses at will rather than from a pool. The 84, the 75-cycle interval
+  after a take with a pop every clock and the (d + 1) x 87 are derived and
+  have no test. `sched_model_refused_busy` checks the 331-cycle retry
+  interval with a pop every clock and the refused probe case. Of the
+  top-level tests only `top_churn`, `top_attn_latency`, `top_gap_fall` and
+  `top_throughput` of the minimal build have been run on that change (all
+  pass), and none of them fills the real wheel's pool.
 - The review of the changed specification (rows C-1 to C-10 of the design
   review) left these open. C-1 and C-4 are fixed (see above). The wheel's
   transfer walk reads its live-node copy unregistered across 32 macros
-  (C-9). C-5 was settled in the specification only: back to back commands
-  of one slot hold a waiting miss, and `s_fb` behind it, for as long as they
-  go on (also D-14, not made). C-6 and C-7 are closed by D-4 and D-1.
+  (C-9). C-5 and D-14 are closed by the turn of a waiting miss ("Misses and
+  parking"), tested at the unit only (`spill_cases`), where the modifies
+  are offered back to back. At the top the command check leaves an idle
+  cycle between two commands, in which a waiting miss can already take a
+  free entry, so no top-level test holds a miss behind commands of its
+  slot. Commands of other slots are not bounded in number by the turn: each
+  may still keep the next free entry and add one T_turn to a miss. C-6 and
+  C-7 are closed by D-4 and D-1.
 - The review of the spill and telemetry changes (rows D-1 to D-14 of the
   design review) left these open in the spill unit. A late doorbell of
   another generation for a flow in host memory still holds `s_db` for every
@@ -640,6 +676,21 @@ failures.
   conditions and without a bound otherwise (D-11, stated, the second held
   pair not built). D-9 and D-10 changed the specification only, and no test
   sends a doorbell into the install or into the failure window of D-10.
+- The review of the evict order, the miss turn and the kept-reschedule order
+  (rows F-1 to F-7 of the design review) was made from the specification
+  alone, and none of its rows is fixed or tested yet. When both stream heads
+  wait on the slot of a completing command, the turn rule does not say which
+  has it, and either reading breaks the 46,016-cycle command bound or the
+  56,864-cycle miss bound (F-1). A doorbell of an evicted flow found on chip
+  before the evict's residency read and passed on after it is left
+  undecided and can lose its count (F-2). Once one reschedule is kept, every
+  move costs two attention ops, so a steady load of moves can keep the kept
+  set from draining while nodes are spare (F-3). The K x 331 wait can
+  exceed three probe intervals, after which the 2-bit `probe_seq` can hide
+  a request (F-4). The first-grant and 96-cycle probe bounds fail as
+  worded in the cases of F-5 and F-6, and F-7 is wording. A retry's bit is
+  found by the ordinary scan, whose point can pass it during every wait, so
+  under wake traffic each retry can wait a full turn of the scan (F-8).
 - The slot reservations of the fetch-back scanner are a 16 x 1,280-bit RAM
   (4,096 slots of a valid bit and a 4-bit tag), which layout builds tile on
   fakeregfile macros. The scanner has not been synthesized or laid out with
