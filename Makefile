@@ -42,7 +42,7 @@ SLANG_LINT := -Wextra -Wconversion -Wno-useless-cast -Werror
 # Every test is built with assertions on and run from random initial state with a fixed seed.
 # scripts/verilate.sh compiles the C++ and scripts/sim.mk sets its optimization.
 VERILATOR_SIM := --cc --exe --main --assert --timing --x-assign unique --x-initial unique \
-                 --timescale 1ns/100ps --output-split 10000 -Wno-SYNCASYNCNET
+                 --timescale 1ns/100ps --output-split 10000 -Wno-SYNCASYNCNET +incdir+dv/model
 
 # COVERAGE=1 instruments the builds for line and branch coverage, and BUILD_DIR moves the
 # builds and results of tests out of build.

@@ -11,7 +11,10 @@ and the RTL disagree, the interface specification decides which one is fixed.
 Reference model
 ---------------
 
-The model is the package ``atr_model_pkg`` (``dv/model/atr_model_pkg.sv``). Its
+The model is the package ``atr_model_pkg``. It is one package in three files:
+the control law and engine state in ``dv/model/atr_model_pkg.sv``, the spill
+part in ``dv/model/atr_model_spill.svh`` and the ring part in
+``dv/model/atr_model_ring.svh``, which the first includes. Its
 free functions follow the specification's "Control law" bit for bit, with
 64-bit arithmetic throughout so that no intermediate value wraps by accident.
 Unit testbenches call them directly.
@@ -1088,8 +1091,9 @@ default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
 written from the specification and the top's ports alone. Nothing is read by
 hierarchical reference, so every check is made at the ports and registers.
 
-The reference is ``atr_spill_model_pkg``. It keeps the ID state table (absent,
-live, failed) and a view of residency by ``ID[11:0]``, and calls
+The reference is ``atr_spill_model``, the spill part of ``atr_model_pkg``. It
+keeps the ID state table (absent, live, failed) and a view of residency by
+``ID[11:0]``, and calls
 ``atr_model`` for everything that residency does not change, so a flow's
 congestion state, verdicts and grants are those of the same flow without
 spill. On top of it the model gives cause 11 for a failed ID after the

@@ -1,6 +1,7 @@
 // Self-test of the host memory model and the ring model with a scripted master in place of the engine.
 module tb_host_selftest;
   import atr_pkg::*;
+  import atr_model_pkg::*;
   import atr_tb_pkg::*;
   import atr_top_tb_pkg::*;
   import atr_host_tb_pkg::*;

@@ -1459,4 +1459,8 @@ package atr_model_pkg;
 
   endclass
 
+  `include "atr_model_spill.svh"
+
+  `include "atr_model_ring.svh"
+
 endpackage

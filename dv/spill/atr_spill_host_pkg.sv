@@ -5,7 +5,7 @@ package atr_spill_host_pkg;
   import atr_tb_pkg::*;
   import atr_top_tb_pkg::*;
   import atr_host_tb_pkg::*;
-  import atr_spill_model_pkg::*;
+  import atr_model_pkg::*;
 
   typedef struct {
     bit [3:0]        id;

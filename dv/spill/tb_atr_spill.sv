@@ -6,7 +6,6 @@ module tb_atr_spill;
   import atr_tb_pkg::*;
   import atr_top_tb_pkg::*;
   import atr_host_tb_pkg::*;
-  import atr_spill_model_pkg::*;
   import atr_spill_host_pkg::*;
 
   parameter int unsigned Flows = 4096;

@@ -5,7 +5,6 @@ module tb_spill_selftest;
   import atr_model_pkg::*;
   import atr_tb_pkg::*;
   import atr_top_tb_pkg::*;
-  import atr_spill_model_pkg::*;
   import atr_spill_host_pkg::*;
 
   localparam longint unsigned SpillBase = 64'h0000_0040_0000_0000;

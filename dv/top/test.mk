@@ -1,5 +1,5 @@
 TOP_TB_FILES := dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv dv/top/atr_top_if.sv \
-                dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv dv/spill/atr_spill_model_pkg.sv \
+                dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv \
                 dv/spill/atr_spill_host_pkg.sv dv/top/tb_atr_top.sv
 TOP_TB_SRCS := -f rtl/atr_min.f $(TOP_TB_FILES)
 # The host memory packages mix 32-bit sizes with 64-bit addresses, so width warnings are off.

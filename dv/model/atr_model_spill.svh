@@ -1,8 +1,4 @@
-// Transaction-level reference model of spill: ID states, residency, host errors and commands.
-package atr_spill_model_pkg;
-
-  import atr_pkg::*;
-  import atr_model_pkg::*;
+// Spill part of the reference model: ID states, residency, host errors and commands.
 
   // SPILL REGISTERS AND COUNTERS
   localparam logic [AxilAddrWidth-1:0] RegSpillBaseLo = 16'h0380;
@@ -378,5 +374,3 @@ package atr_spill_model_pkg;
       return counter.exists(i) ? counter[i] : 0;
     endfunction
   endclass
-
-endpackage
