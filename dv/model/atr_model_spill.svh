@@ -363,7 +363,7 @@
       e.on_chip = 1'b0;
       if (law.flows.exists(id)) law.flows[id].live = 1'b0;
       count(CntFlowsFailed);
-      count(CntParkedDropped, dropped);
+      count(CntParkedDropped, 64'(dropped));
       spill_error = {1'b1, 14'b0, write_back, 16'(id)};
       law.irq_status[4] = 1'b1;
       failed_flows.push_back(id);
