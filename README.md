@@ -258,8 +258,9 @@ by unit in `build/cov/<build>.txt`. Line coverage gives a point for each block
 and one for each arm of every `if`, `case` and `?:`, so the branch figures come
 from the same build. A unit is the file name after `atr_` up to the next
 underscore, and `rtl/common` is one unit. The minimal build is reported over
-the unit tests and the tests of its image `top_min`, the default build over
-the unit tests and the tests of `top_default`. The target is 90% of the line points and 90% of the branch
+the unit tests and the tests of its images `top_min` and `host_min`, the
+default build over the unit tests and `top_default`, `host_default` and
+`spill_default`. The target is 90% of the line points and 90% of the branch
 points of every unit. A test that does not pass (other than a known failure),
 a missing coverage file and a file of the build's list without any point all
 fail the target. Points left out are listed with their reasons in
