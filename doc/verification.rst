@@ -1088,8 +1088,9 @@ also runs with seeds 2 and 3 as ``<test>_seed2`` and ``<test>_seed3``
 
 The spill tests (``dv/spill/tb_atr_spill.sv``) run on one build of the
 default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
-written from the specification and the top's ports alone. Nothing is read by
-hierarchical reference, so every check is made at the ports and registers.
+written from the specification and the top's ports alone. Every check is made
+at the ports and registers. Only the progress line of the traffic test reads
+the spill block's scan state by hierarchical reference.
 
 The reference is ``atr_spill_model``, the spill part of ``atr_model_pkg``. It
 keeps the ID state table (absent, live, failed) and a view of residency by
