@@ -1,8 +1,4 @@
-// Transaction-level reference model of spill: ID states, residency, host errors and commands.
-package atr_spill_model_pkg;
-
-  import atr_pkg::*;
-  import atr_model_pkg::*;
+// Spill part of the reference model: ID states, residency, host errors and commands.
 
   // SPILL REGISTERS AND COUNTERS
   localparam logic [AxilAddrWidth-1:0] RegSpillBaseLo = 16'h0380;
@@ -367,7 +363,7 @@ package atr_spill_model_pkg;
       e.on_chip = 1'b0;
       if (law.flows.exists(id)) law.flows[id].live = 1'b0;
       count(CntFlowsFailed);
-      count(CntParkedDropped, dropped);
+      count(CntParkedDropped, 64'(dropped));
       spill_error = {1'b1, 14'b0, write_back, 16'(id)};
       law.irq_status[4] = 1'b1;
       failed_flows.push_back(id);
@@ -378,5 +374,3 @@ package atr_spill_model_pkg;
       return counter.exists(i) ? counter[i] : 0;
     endfunction
   endclass
-
-endpackage
