@@ -638,13 +638,13 @@ module tb_atr_host;
     db.queue.push_back(d);
   endfunction
 
-  // Flow IDs below 4,096 in random order, so spill never evicts.
+  // Flow IDs below 4,096 and below Flows in random order, so spill never evicts.
   function automatic void pick_ids(int unsigned n, ref int unsigned ids[$]);
     int unsigned all[$];
-    for (int unsigned f = 0; f < 4096; f++) all.push_back(f);
+    for (int unsigned f = 0; f < 4096 && f < Flows; f++) all.push_back(f);
     all.shuffle();
     ids.delete();
-    for (int unsigned i = 0; i < n; i++) ids.push_back(all[i]);
+    for (int unsigned i = 0; i < n && i < all.size(); i++) ids.push_back(all[i]);
   endfunction
 
   task automatic read_counter(int unsigned i, output bit [31:0] value);
