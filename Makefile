@@ -222,6 +222,56 @@ pnr:
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check run >/dev/null
 	@syn/report.sh pnr $(SYN_WORK)/pnr $(SYN_BLOCK)
 
+# GATE-LEVEL SIMULATION
+# gls-B synthesizes the top of build B (min or default) at its layout sizes GLS_PARAMS_B with
+# the flow of make synth, and then runs its netlist on the ASAP7 cell models of the platform
+# and the RAM models of dv/gls. The netlist takes test GLS_TEST_B of the host testbench in
+# Verilator, through the stand-in top of dv/gls, and the start from X of
+# dv/gls/tb_gls_xstart.sv in Icarus. gls-rtl-B runs the same test on the RTL at the same
+# sizes. Synthesis alone takes 40 minutes or more and several GB, so CI runs none of this.
+# The spill unit has exactly 4,096 slots and a 16-bit flow space, so the default build keeps
+# both and is cut down in paths and wheel slots only.
+GLS_PARAMS_min := Flows=32 FlowSpaceLog2=12 Paths=1 FineSlots=8 CoarseSlots=8 SpillEn=0 \
+                  PathEn=0 TelEn=0
+GLS_PARAMS_default := Flows=4096 FlowSpaceLog2=16 Paths=2 FineSlots=8 CoarseSlots=8 SpillEn=1 \
+                      PathEn=1 TelEn=1
+GLS_TEST_min := +TEST=idle
+GLS_TEST_default := +TEST=reset
+GLS_TIMEOUT ?= 14400
+GLS_WORK = $(CURDIR)/build/gls/$*
+GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELL_FILES = $(sort $(wildcard $(GLS_CELLS)/*RVT*.v)) $(GLS_CELLS)/empty.v
+GLS_PKGS := +incdir+rtl/common $(filter %_pkg.sv,$(shell cat rtl/atr_min.f))
+GLS_TB = $(filter-out -f rtl/atr_min.f,$(call HOST_TB_SRCS,min))
+# The cell models carry timing checks that Verilator skips and timescales of their own.
+GLS_FLAGS = -Wno-WIDTH -Wno-SPECIFYIGN -Wno-TIMESCALEMOD $(addprefix -G,$(GLS_PARAMS_$*)) \
+            $(addprefix +define+ATR_NETLIST_,$(GLS_PARAMS_$*))
+
+.PHONY: gls gls-rtl
+
+gls: gls-min gls-default
+
+gls-rtl: gls-rtl-min gls-rtl-default
+
+gls-%: FORCE
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	$(SYN_FLOW) SYN_BUILD=$* SYN_PARAMS='$(GLS_PARAMS_$*)' WORK_HOME=$(GLS_WORK)/synth synth
+	@scripts/gls.sh netlist $(GLS_WORK)
+	@BUILD_DIR=build/gls/$* scripts/build_image.sh netlist tb_atr_host -- $(VERILATOR_SIM) \
+	  $(GLS_FLAGS) $(GLS_PKGS) $(GLS_CELL_FILES) dv/gls/atr_gls_rams.sv \
+	  $(GLS_WORK)/atr_top_netlist.v dv/gls/atr_top_gls.sv $(GLS_TB)
+	@BUILD_DIR=build/gls/$* scripts/run_test.sh host tb_atr_host 1 $(GLS_TIMEOUT) \
+	  '$(GLS_TEST_$*)' netlist --
+	@scripts/gls.sh xstart $(GLS_WORK) $(GLS_CELL_FILES) dv/gls/atr_gls_rams.sv
+	@scripts/gls.sh report $(GLS_WORK)
+
+gls-rtl-%: FORCE
+	@BUILD_DIR=build/gls/$* scripts/build_image.sh rtl tb_atr_host -- $(VERILATOR_SIM) \
+	  -Wno-WIDTH $(addprefix -G,$(GLS_PARAMS_$*)) $(call HOST_TB_SRCS,$*)
+	@BUILD_DIR=build/gls/$* scripts/run_test.sh rtl_host tb_atr_host 1 $(GLS_TIMEOUT) \
+	  '$(GLS_TEST_$*)' rtl --
+	@test "$$(cat build/gls/$*/rtl_host/status)" = pass
+
 # FORMAL
 # Each word of FORMAL_TASKS is <unit>_<task>, a task of formal/atr_<unit>.sby that runs in
 # build/formal/<unit>_<task>. sby returns non-zero for a failed, undecided or timed-out task,
