@@ -224,11 +224,12 @@ pnr:
 
 # GATE-LEVEL SIMULATION
 # gls-B synthesizes the top of build B (min or default) at its layout sizes GLS_PARAMS_B with
-# the flow of make synth, and then runs its netlist on the ASAP7 cell models of the platform
-# and the RAM models of dv/gls. The netlist takes test GLS_TEST_B of the host testbench in
-# Verilator, through the stand-in top of dv/gls, and the start from X of
-# dv/gls/tb_gls_xstart.sv in Icarus. gls-rtl-B runs the same test on the RTL at the same
-# sizes. Synthesis alone takes 40 minutes or more and several GB, so CI runs none of this.
+# the flow of make synth. The netlist then takes test GLS_TEST_B of the host testbench in
+# Verilator, through the stand-in top of dv/gls, with each cell replaced by the function of its
+# Liberty view, and the start from X of dv/gls/tb_gls_xstart.sv in Icarus on the ASAP7 cell
+# models of the platform. Both use the macro models of dv/unit/common/macros. gls-rtl-B runs
+# the same test on the RTL at the same sizes. Synthesis alone takes 40 minutes or more and
+# several GB, so CI runs none of this.
 # The spill unit has exactly 4,096 slots and a 16-bit flow space, so the default build keeps
 # both and is cut down in paths and wheel slots only.
 GLS_PARAMS_min := Flows=32 FlowSpaceLog2=12 Paths=1 FineSlots=8 CoarseSlots=8 SpillEn=0 \
@@ -241,10 +242,17 @@ GLS_TIMEOUT ?= 14400
 GLS_WORK = $(CURDIR)/build/gls/$*
 GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_FILES = $(sort $(wildcard $(GLS_CELLS)/*RVT*.v)) $(GLS_CELLS)/empty.v
+GLS_MACROS := dv/unit/common/macros/atr_macro_census_pkg.sv \
+              $(filter-out %_pkg.sv,$(sort $(wildcard dv/unit/common/macros/*.sv)))
 GLS_PKGS := +incdir+rtl/common $(filter %_pkg.sv,$(shell cat rtl/atr_min.f))
 GLS_TB = $(filter-out -f rtl/atr_min.f,$(call HOST_TB_SRCS,min))
-# The cell models carry timing checks that Verilator skips and timescales of their own.
-GLS_FLAGS = -Wno-WIDTH -Wno-SPECIFYIGN -Wno-TIMESCALEMOD $(addprefix -G,$(GLS_PARAMS_$*)) \
+GLS_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
+           asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
+           asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz \
+           asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
+           $(patsubst %,fakeram7_%.lib,$(shell sed -n 's/^SYN_MACROS = //p' syn/config.mk)) \
+           $(patsubst %,fakeregfile_%.lib,$(shell sed -n 's/^SYN_REGFILES = //p' syn/config.mk)))
+GLS_FLAGS = -Wno-WIDTH $(addprefix -G,$(GLS_PARAMS_$*)) \
             $(addprefix +define+ATR_NETLIST_,$(GLS_PARAMS_$*))
 
 .PHONY: gls gls-rtl
@@ -257,12 +265,13 @@ gls-%: FORCE
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	$(SYN_FLOW) SYN_BUILD=$* SYN_PARAMS='$(GLS_PARAMS_$*)' WORK_HOME=$(GLS_WORK)/synth synth
 	@scripts/gls.sh netlist $(GLS_WORK)
+	@scripts/gls.sh flatten $(GLS_WORK) $(GLS_LIBS)
 	@BUILD_DIR=build/gls/$* scripts/build_image.sh netlist tb_atr_host -- $(VERILATOR_SIM) \
-	  $(GLS_FLAGS) $(GLS_PKGS) $(GLS_CELL_FILES) dv/gls/atr_gls_rams.sv \
-	  $(GLS_WORK)/atr_top_netlist.v dv/gls/atr_top_gls.sv $(GLS_TB)
+	  $(GLS_FLAGS) $(GLS_PKGS) $(GLS_MACROS) $(GLS_WORK)/atr_top_netlist_flat.v \
+	  dv/gls/atr_top_gls.sv $(GLS_TB)
 	@BUILD_DIR=build/gls/$* scripts/run_test.sh host tb_atr_host 1 $(GLS_TIMEOUT) \
 	  '$(GLS_TEST_$*)' netlist --
-	@scripts/gls.sh xstart $(GLS_WORK) $(GLS_CELL_FILES) dv/gls/atr_gls_rams.sv
+	@scripts/gls.sh xstart $(GLS_WORK) $(GLS_CELL_FILES) $(GLS_MACROS)
 	@scripts/gls.sh report $(GLS_WORK)
 
 gls-rtl-%: FORCE

@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
-# Usage: gls.sh netlist DIR | gls.sh xstart DIR MODEL_FILES... | gls.sh report DIR
+# Usage: gls.sh netlist DIR | gls.sh flatten DIR LIBERTY_FILES... | gls.sh xstart DIR MODEL_FILES...
+#        | gls.sh report DIR
 # Steps of make gls-B on DIR, which is build/gls/B. netlist renames the module of the flow's
-# netlist and records its figures, xstart runs dv/gls/tb_gls_xstart.sv on it in Icarus, and
-# report prints the figures and fails unless the Verilator test and both X-start runs passed.
+# netlist and records its figures. flatten replaces each standard cell by the function of its
+# Liberty view, for Verilator, and leaves the macros as instances. xstart runs
+# dv/gls/tb_gls_xstart.sv on the netlist with the cell models in Icarus, and report prints the
+# figures and fails unless the Verilator test and both X-start runs passed.
 set -euo pipefail
 
 step=$1
@@ -43,6 +46,29 @@ case $step in
         echo "$stem $time ${peak:-unknown}"
       done
     } > "$dir/netlist.txt"
+    ;;
+
+  flatten)
+    # A cell without a function would flatten to nothing and leave its outputs undriven,
+    # which the check finds.
+    need "$dir/atr_top_netlist.v"
+    script=""
+    for lib in "$@"; do
+      case $lib in
+        */fake*) script+="read_liberty -lib $lib"$'\n' ;;
+        *) script+="read_liberty -ignore_miss_func $lib"$'\n' ;;
+      esac
+    done
+    script+="read_verilog $dir/atr_top_netlist.v
+hierarchy -check -top atr_top_netlist
+flatten
+opt_clean
+select -assert-none t:*_ASAP7_75t_R
+check -assert
+write_verilog -noattr $dir/atr_top_netlist_flat.v"
+    start=$SECONDS
+    yosys -q -l "$dir/flatten.log" -p "$script" > /dev/null
+    echo "flatten $((SECONDS - start)) s" >> "$dir/netlist.txt"
     ;;
 
   xstart)
