@@ -256,23 +256,30 @@ GLS_FLAGS = -Wno-WIDTH $(addprefix -G,$(GLS_PARAMS_$*)) \
             $(addprefix +define+ATR_NETLIST_,$(GLS_PARAMS_$*))
 
 .PHONY: gls gls-rtl
+.SECONDARY: $(foreach b,$(BUILDS),gls-synth-$(b) gls-test-$(b) gls-xstart-$(b))
 
 gls: gls-min gls-default
 
 gls-rtl: gls-rtl-min gls-rtl-default
 
-gls-%: FORCE
+gls-%: gls-test-% gls-xstart-%
+	@scripts/gls.sh report $(GLS_WORK)
+
+gls-synth-%: FORCE
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	$(SYN_FLOW) SYN_BUILD=$* SYN_PARAMS='$(GLS_PARAMS_$*)' WORK_HOME=$(GLS_WORK)/synth synth
 	@scripts/gls.sh netlist $(GLS_WORK)
+
+gls-test-%: gls-synth-%
 	@scripts/gls.sh flatten $(GLS_WORK) $(GLS_LIBS)
 	@BUILD_DIR=build/gls/$* scripts/build_image.sh netlist tb_atr_host -- $(VERILATOR_SIM) \
 	  $(GLS_FLAGS) $(GLS_PKGS) $(GLS_MACROS) $(GLS_WORK)/atr_top_netlist_flat.v \
 	  dv/gls/atr_top_gls.sv $(GLS_TB)
 	@BUILD_DIR=build/gls/$* scripts/run_test.sh host tb_atr_host 1 $(GLS_TIMEOUT) \
 	  '$(GLS_TEST_$*)' netlist --
+
+gls-xstart-%: gls-synth-%
 	@scripts/gls.sh xstart $(GLS_WORK) $(GLS_CELL_FILES) $(GLS_MACROS)
-	@scripts/gls.sh report $(GLS_WORK)
 
 gls-rtl-%: FORCE
 	@BUILD_DIR=build/gls/$* scripts/build_image.sh rtl tb_atr_host -- $(VERILATOR_SIM) \
