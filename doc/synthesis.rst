@@ -995,6 +995,65 @@ on one core, most of it in detailed routing of a 690 um^2 core with 82 pins.
      - 1,528.4 ps
      - 38.4 ps
 
+Netlist simulation
+------------------
+
+``make gls-min`` and ``make gls-default`` check the synthesized netlist of
+the top. Each target synthesizes ``atr_top`` of its build at the sizes below
+with the flow of ``make synth``, under ``build/gls/<build>/synth``, and runs
+the flat netlist in two ways.
+
+* One test of the host testbench runs in Verilator (``make gls-test-<build>``).
+  ``dv/gls/atr_top_gls.sv`` takes the place of ``atr_top``, with the same
+  parameters and ports, and instantiates the netlist, renamed
+  ``atr_top_netlist``. It stops at elaboration when the testbench asks for
+  other sizes than those the netlist was built at. Yosys first replaces every
+  standard cell by the function of its Liberty view and fails if a cell has
+  none. The test keeps all its checks against the reference model.
+* A start from X runs in Icarus (``make gls-xstart-<build>``) on the ASAP7 RVT
+  cell models of the platform (``platforms/asap7/verilog/stdcell`` under
+  ``FLOW_HOME``, with ``empty.v``). ``dv/gls/tb_gls_xstart.sv`` holds
+  ``rst_ni`` low for 16 cycles from time 0 and every other input idle and
+  known, while every flop starts unknown. From the third cycle of reset every
+  valid and ready output must be low and ``irq_o`` known, and for 500 cycles
+  after the release all 14 control outputs must be known. A second run leaves
+  ``rst_ni`` unknown, and the target fails unless every check of that run
+  fails.
+
+The macros of the default build take the behavioural models of
+``dv/unit/common/macros``, which make their outputs unknown after every cycle
+without a read. ``make gls-rtl-<build>`` runs the same host test on the RTL at
+the same sizes. None of these targets runs in CI, because synthesis of the
+top alone takes 40 minutes or more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Sizes
+     - Host test
+   * - minimal
+     - 32 flows, ``FlowSpaceLog2`` 12, one path, 8 fine and 8 coarse slots
+     - ``+TEST=idle``
+   * - default
+     - 4,096 flows, ``FlowSpaceLog2`` 16, two paths, 8 fine and 8 coarse
+       slots, spill, path and telemetry units
+     - ``+TEST=reset``
+
+The minimal build uses the layout sizes. The default build cannot go below
+4,096 flows, because the spill unit has exactly 4,096 slots and a 16-bit flow
+space, which the top checks at elaboration. It is reduced to two paths, the
+fewest that leave the path unit a choice, and to the wheel sizes of the
+layout.
+Its RAMs stay over 4,096 bits and are placed as macros.
+
+The host testbench is used because it drives and checks the ports only. The
+top-level testbench reads the published table writes, the wheel inserts and
+stage 5 of the grant lane inside ``atr_top``, and the spill testbench reads
+registers of the spill scanner, none of which is kept by name in the flat
+netlist. The host testbench draws its flow IDs below ``Flows``, so its tests
+run with 32 flows.
+
 Flops by unit
 -------------
 

@@ -17,7 +17,11 @@ module atr_macro_1r1w_model #(
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
+  // Icarus takes no package function called as a statement, and its netlist runs count no
+  // macros.
+`ifndef __ICARUS__
   initial atr_macro_census_pkg::enrol($sformatf("%m"));
+`endif
 
   // READ
   // On one clock a read of the word being written returns the old word. The output is made

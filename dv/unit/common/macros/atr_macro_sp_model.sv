@@ -14,7 +14,11 @@ module atr_macro_sp_model #(
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
+  // Icarus takes no package function called as a statement, and its netlist runs count no
+  // macros.
+`ifndef __ICARUS__
   initial atr_macro_census_pkg::enrol($sformatf("%m"));
+`endif
 
   // The output is made unknown after every cycle that is not a read, so a caller that relies
   // on it holding reads garbage in simulation. An unknown control corrupts the whole array.
