@@ -876,8 +876,10 @@ Top at the layout sizes
 
 The top at the layout sizes was synthesized by ``make pnr`` with the default
 ``PNR_PARAMS`` and timed at the slow corner with the script of ``make synth``.
-No macro is placed at these sizes. Synthesis took 37 minutes on one core, with
-a peak of 2.0 GB.
+No macro is placed at these sizes. On the later sources of ``make gls-min``
+the event ring queue places four fakeregfile 64 x 64 macros at the same sizes
+(see "Netlist simulation"). Synthesis took 37 minutes on one core, with a peak
+of 2.0 GB.
 
 .. list-table::
    :header-rows: 1

@@ -110,7 +110,10 @@ make lint test elab mutants
 Other targets: `make formal` (SymbiYosys proofs), `make model` (Murphi models of
 the lane pipelines and the spill protocol, Debian package rumur), `make coverage`
 (see "Coverage" below), `make synth` and `make pnr` (the
-OpenROAD flow on ASAP7, with `FLOW_HOME` set). A single test runs by its name,
+OpenROAD flow on ASAP7, with `FLOW_HOME` set), and `make gls-min` and
+`make gls-default`, which synthesize the top at reduced sizes and run its
+netlist in one host test and from an unknown start (see the synthesis notes,
+"Netlist simulation"). A single test runs by its name,
 for example `make top_pacing_800g`, and a single mutant by its row, for example
 `make mutant-M012`.
 
