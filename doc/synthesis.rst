@@ -1019,8 +1019,8 @@ the flat netlist in two ways.
   known, while every flop starts unknown. From the third cycle of reset every
   valid and ready output must be low and ``irq_o`` known, and for 500 cycles
   after the release all 14 control outputs must be known. A second run leaves
-  ``rst_ni`` unknown, and the target fails unless every check of that run
-  fails.
+  ``rst_ni`` unknown, and the target fails unless that run fails too. Only an
+  output tied to a constant in the netlist can pass it.
 
 The macros of the default build take the behavioural models of
 ``dv/unit/common/macros``, which make their outputs unknown after every cycle

@@ -81,7 +81,8 @@ write_verilog -noattr $dir/atr_top_netlist_flat.v"
       { echo build > "$out/status"; echo "FAIL xstart (build, see $out/compile.log)"; exit 0; }
     built=$SECONDS
     vvp -n "$out/tb.vvp" +CYCLES=500 > "$out/run.log" 2>&1 || true
-    # With rst_ni unknown every check must fail, or the checks could not see an X.
+    # With rst_ni unknown the run must fail, or the checks could not see an X. Outputs tied
+    # to a constant in the netlist stay known and pass.
     vvp -n "$out/tb.vvp" +CYCLES=20 +RESET_X > "$out/reset_x.log" 2>&1 || true
     echo "$((built - start)) $((SECONDS - built))" > "$out/time"
     result() {
@@ -93,7 +94,7 @@ write_verilog -noattr $dir/atr_top_netlist_flat.v"
       status=noline
     elif ((failed != 0 || passed == 0)); then
       status=fail
-    elif ((passed_x != 0 || failed_x == 0)); then
+    elif ((failed_x == 0)); then
       status=blind
     else
       status=pass

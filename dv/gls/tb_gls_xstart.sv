@@ -186,7 +186,7 @@ module tb_gls_xstart;
   endtask
 
   // MAIN
-  // +RESET_X leaves rst_ni unknown, so every check must fail.
+  // +RESET_X leaves rst_ni unknown, so every output not tied to a constant must fail.
   initial begin
     int cycles;
     int unknown;
