@@ -1046,8 +1046,7 @@ The minimal build uses the layout sizes. The default build cannot go below
 4,096 flows, because the spill unit has exactly 4,096 slots and a 16-bit flow
 space, which the top checks at elaboration. It is reduced to two paths, the
 fewest that leave the path unit a choice, and to the wheel sizes of the
-layout.
-Its RAMs stay over 4,096 bits and are placed as macros.
+layout. Its RAMs over 4,096 bits are placed as macros.
 
 The host testbench is used because it drives and checks the ports only. The
 top-level testbench reads the published table writes, the wheel inserts and
@@ -1055,6 +1054,47 @@ stage 5 of the grant lane inside ``atr_top``, and the spill testbench reads
 registers of the spill scanner, none of which is kept by name in the flat
 netlist. The host testbench draws its flow IDs below ``Flows``, so its tests
 run with 32 flows.
+
+Netlist results
+~~~~~~~~~~~~~~~
+
+The minimal build was synthesized by ``make gls-synth-min`` on a machine with
+a load of 20 to 30. Yosys took 70 minutes of wall time (41 minutes of CPU),
+with a peak of 2.1 GB. The netlist has 553,171 cells, 100,537 of them flops
+(18,853 with asynchronous reset), and 79,846 um^2. It holds four fakeregfile
+64 x 64 macros, which make up the event ring queue. Yosys turns it into
+270 MB of gate-level Verilog for Verilator in 333 s, with a peak of 6.6 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Result
+   * - start from X, minimal build
+     - ``make gls-xstart-min``
+     - passed: 7,196 checks in 516 cycles, none failed. With ``rst_ni``
+       unknown 442 of 476 checks failed, and the 34 that passed are those
+       of ``m_axi_arvalid_o``, which a tie cell holds low in this build.
+       Icarus took 69 s to compile and 344 s for both runs.
+   * - host test on the netlist, minimal build
+     - ``make gls-test-min``
+     - not run
+   * - host test on the RTL at the same sizes
+     - ``make gls-rtl-min``
+     - passed: 159 checks, 29,997 feedback beats accepted and 30,983 grants
+       checked against the model
+   * - default build
+     - ``make gls-default``
+     - not run, synthesis stopped after 43 minutes
+
+The host test has not been run on the netlist, because its Verilator build
+could not end in the time available. A trial build of the spill scanner's
+netlist (59,827 cells) in the same way took 13 minutes on the same machine,
+and the top is about nine times as large. The synthesis of the default build
+was stopped after 43 minutes, still in the memory passes of Yosys, for the
+same reason. Its test, ``+TEST=reset``, has not been run at these sizes on the
+RTL either.
 
 Flops by unit
 -------------

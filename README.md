@@ -252,6 +252,7 @@ the target says otherwise.
 | layout of the event ring unit at 32 flow slots: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +962.1 / +1,286.7 ps, hold +55.5 / +7.6 ps (WC / BC), 24,724 cells, 4 macros | `make pnr SYN_BLOCK=atr_evt` (see `doc/synthesis.rst`) |
 | layout of the telemetry unit: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +762.1 / +1,281.7 ps, hold +30.2 / +10.0 ps (WC / BC), 7,591 cells, 4 macros | `make pnr SYN_BLOCK=atr_tel` (see `doc/synthesis.rst`) |
 | layout of the timer unit at 32 flows, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +379.8 / +1,336.5 ps, hold +24.4 / +16.2 ps (WC / BC), 18,370 cells | `make pnr SYN_BLOCK=atr_rto SYN_PARAMS="Flows=32" CORE_UTILIZATION=11` (see `doc/synthesis.rst`) |
+| control outputs of the synthesized top (32 flows, one path, 8 + 8 slots) from an unknown start in Icarus | valids and readies low in reset, all 14 known for 500 cycles after it | all low and known, 7,196 checks; with `rst_ni` unknown 442 of 476 checks fail | `make gls-xstart-min` |
 
 ## Coverage
 
@@ -759,6 +760,17 @@ failures.
   slots take about 20,000 cycles to yield their coalesced records.
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
+- The synthesized top has not passed a top-level test yet. `make gls-test-min`
+  was not run, because the Verilator build of the flat netlist (553,171
+  cells, 270 MB of gate-level Verilog) could not end in the time available. A
+  trial build of the spill scanner's netlist (59,827 cells) the same way took
+  13 minutes. The host test it runs, `+TEST=idle` at 32 flows, passes on the
+  RTL (`make gls-rtl-min`). The top-level and spill testbenches read internal
+  nets of the top, so only the host testbench can run on a netlist.
+- `make gls-default` has not been run. Its synthesis at 4,096 flows, two
+  paths and 8 + 8 wheel slots with every unit was stopped after 43 minutes,
+  still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
+  not been run at these sizes on the RTL either (`make gls-rtl-default`).
 - `make formal`, coverage and `make pnr` do not run in CI yet. A clean run
   of `.ci/run` on eight cores took 3,167 s (53 minutes) with 280 tests
   (278 passed, 2 known failures) and 47 mutant faults, with lint done at
