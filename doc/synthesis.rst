@@ -1058,11 +1058,12 @@ run with 32 flows.
 Netlist results
 ~~~~~~~~~~~~~~~
 
-The minimal build was synthesized by ``make gls-synth-min`` on a machine with
-a load of 20 to 30. Yosys took 70 minutes of wall time (41 minutes of CPU),
+The minimal build was synthesized with the flow command of
+``make gls-synth-min``, given ``PNR_PARAMS``, which leave the other parameters
+at the same values, on a machine with a load of 20 to 30. Yosys took 70 minutes of wall time (41 minutes of CPU),
 with a peak of 2.1 GB. The netlist has 553,171 cells, 100,537 of them flops
 (18,853 with asynchronous reset), and 79,846 um^2. It holds four fakeregfile
-64 x 64 macros, which make up the event ring queue. Yosys turns it into
+64 x 64 macros, which hold the event ring queue. Yosys turns it into
 270 MB of gate-level Verilog for Verilator in 333 s, with a peak of 6.6 GB.
 
 .. list-table::
