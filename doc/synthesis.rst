@@ -1077,7 +1077,7 @@ with a peak of 2.1 GB. The netlist has 553,171 cells, 100,537 of them flops
      - passed: 7,196 checks in 516 cycles, none failed. With ``rst_ni``
        unknown 442 of 476 checks failed, and the 34 that passed are those
        of ``m_axi_arvalid_o``, which a tie cell holds low in this build.
-       Icarus took 69 s to compile and 344 s for both runs.
+       Icarus took 111 s to compile and 323 s for both runs.
    * - host test on the netlist, minimal build
      - ``make gls-test-min``
      - not run
