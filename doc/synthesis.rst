@@ -892,8 +892,10 @@ Top at the layout sizes
 
 The top at the layout sizes was synthesized by ``make pnr`` with the default
 ``PNR_PARAMS`` and timed at the slow corner with the script of ``make synth``.
-No macro is placed at these sizes. Synthesis took 37 minutes on one core, with
-a peak of 2.0 GB.
+No macro is placed at these sizes. On the later sources of ``make gls-min``
+the event ring queue places four fakeregfile 64 x 64 macros at the same sizes
+(see "Netlist simulation"). Synthesis took 37 minutes on one core, with a peak
+of 2.0 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1010,6 +1012,106 @@ on one core, most of it in detailed routing of a 690 um^2 core with 82 pins.
      - 43.8 ps
      - 1,528.4 ps
      - 38.4 ps
+
+Netlist simulation
+------------------
+
+``make gls-min`` and ``make gls-default`` check the synthesized netlist of
+the top. Each target synthesizes ``atr_top`` of its build at the sizes below
+with the flow of ``make synth``, under ``build/gls/<build>/synth``, and runs
+the flat netlist in two ways.
+
+* One test of the host testbench runs in Verilator (``make gls-test-<build>``).
+  ``dv/gls/atr_top_gls.sv`` takes the place of ``atr_top``, with the same
+  parameters and ports, and instantiates the netlist, renamed
+  ``atr_top_netlist``. It stops at elaboration when the testbench asks for
+  other sizes than those the netlist was built at. Yosys first replaces every
+  standard cell by the function of its Liberty view and fails if a cell has
+  none. The test keeps all its checks against the reference model.
+* A start from X runs in Icarus (``make gls-xstart-<build>``) on the ASAP7 RVT
+  cell models of the platform (``platforms/asap7/verilog/stdcell`` under
+  ``FLOW_HOME``, with ``empty.v``). ``dv/gls/tb_gls_xstart.sv`` holds
+  ``rst_ni`` low for 16 cycles from time 0 and every other input idle and
+  known, while every flop starts unknown. From the third cycle of reset every
+  valid and ready output must be low and ``irq_o`` known, and for 500 cycles
+  after the release all 14 control outputs must be known. A second run leaves
+  ``rst_ni`` unknown, and the target fails unless that run fails too. Only an
+  output tied to a constant in the netlist can pass it.
+
+The macros of the default build take the behavioural models of
+``dv/unit/common/macros``, which make their outputs unknown after every cycle
+without a read. ``make gls-rtl-<build>`` runs the same host test on the RTL at
+the same sizes. None of these targets runs in CI, because synthesis of the
+top alone takes 40 minutes or more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Sizes
+     - Host test
+   * - minimal
+     - 32 flows, ``FlowSpaceLog2`` 12, one path, 8 fine and 8 coarse slots
+     - ``+TEST=idle``
+   * - default
+     - 4,096 flows, ``FlowSpaceLog2`` 16, two paths, 8 fine and 8 coarse
+       slots, spill, path and telemetry units
+     - ``+TEST=reset``
+
+The minimal build uses the layout sizes. The default build cannot go below
+4,096 flows, because the spill unit has exactly 4,096 slots and a 16-bit flow
+space, which the top checks at elaboration. It is reduced to two paths, the
+fewest that leave the path unit a choice, and to the wheel sizes of the
+layout. Its RAMs over 4,096 bits are placed as macros.
+
+The host testbench is used because it drives and checks the ports only. The
+top-level testbench reads the published table writes, the wheel inserts and
+stage 5 of the grant lane inside ``atr_top``, and the spill testbench reads
+registers of the spill scanner, none of which is kept by name in the flat
+netlist. The host testbench draws its flow IDs below ``Flows``, so its tests
+run with 32 flows.
+
+Netlist results
+~~~~~~~~~~~~~~~
+
+The minimal build was synthesized with the flow command of
+``make gls-synth-min``, given ``PNR_PARAMS``, which leave the other parameters
+at the same values, on a machine with a load of 20 to 30. Yosys took 70 minutes of wall time (41 minutes of CPU),
+with a peak of 2.1 GB. The netlist has 553,171 cells, 100,537 of them flops
+(18,853 with asynchronous reset), and 79,846 um^2. It holds four fakeregfile
+64 x 64 macros, which hold the event ring queue. Yosys turns it into
+270 MB of gate-level Verilog for Verilator in 333 s, with a peak of 6.6 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Result
+   * - start from X, minimal build
+     - ``make gls-xstart-min``
+     - passed: 7,196 checks in 516 cycles, none failed. With ``rst_ni``
+       unknown 442 of 476 checks failed, and the 34 that passed are those
+       of ``m_axi_arvalid_o``, which a tie cell holds low in this build.
+       Icarus took 111 s to compile and 323 s for both runs.
+   * - host test on the netlist, minimal build
+     - ``make gls-test-min``
+     - not run
+   * - host test on the RTL at the same sizes
+     - ``make gls-rtl-min``
+     - passed: 159 checks, 29,997 feedback beats accepted and 30,983 grants
+       checked against the model
+   * - default build
+     - ``make gls-default``
+     - not run, synthesis stopped after 43 minutes
+
+The host test has not been run on the netlist, because its Verilator build
+could not end in the time available. A trial build of the spill scanner's
+netlist (59,827 cells) in the same way took 13 minutes on the same machine,
+and the top is about nine times as large. The synthesis of the default build
+was stopped after 43 minutes, still in the memory passes of Yosys, for the
+same reason. Its test, ``+TEST=reset``, has not been run at these sizes on the
+RTL either.
 
 Flops by unit
 -------------
