@@ -44,12 +44,19 @@ SLANG_LINT := -Wextra -Wconversion -Wno-useless-cast -Werror
 VERILATOR_SIM := --cc --exe --main --assert --timing --x-assign unique --x-initial unique \
                  --timescale 1ns/100ps --output-split 10000 -Wno-SYNCASYNCNET
 
-# COVERAGE=1 instruments the builds for line and branch coverage, and BUILD_DIR moves the
-# builds and results of tests out of build.
+# COVERAGE=1 instruments the builds for line and branch coverage and for cover points, and is
+# set by a coverage goal (see COVERAGE below). BUILD_DIR moves the builds and results of tests
+# out of build. The cover points of the test plan are bound into the top level from dv/cover,
+# so they join every build whose sources name a build's file list.
 BUILD_DIR ?= build
 export BUILD_DIR
+COVER_SRCS :=
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+COVERAGE := 1
+endif
 ifeq ($(COVERAGE),1)
-VERILATOR_SIM += --coverage-line
+VERILATOR_SIM += --coverage-line --coverage-user
+COVER_SRCS = $(if $(filter rtl/atr_min.f rtl/atr_default.f,$(1)),dv/cover/atr_top_cover.sv)
 export COVERAGE
 endif
 
@@ -119,7 +126,8 @@ TEST_ORDER := $(shell printf '%s\n' $(foreach t,$(TESTS),$(or $($(t)_TIMEOUT),30
 define IMAGE_RULES
 .PHONY: image-$(1)
 image-$(1):
-	@scripts/build_image.sh $(1) $$($(1)_TOP) -- $(VERILATOR_SIM) $$($(1)_FLAGS) $$($(1)_SRCS)
+	@scripts/build_image.sh $(1) $$($(1)_TOP) -- $(VERILATOR_SIM) $$($(1)_FLAGS) $$($(1)_SRCS) \
+	  $$(call COVER_SRCS,$$($(1)_SRCS))
 endef
 $(foreach i,$(IMAGES),$(eval $(call IMAGE_RULES,$(i))))
 
@@ -128,7 +136,7 @@ define TEST_RULES
 $(1): $(if $($(1)_IMAGE),image-$($(1)_IMAGE))
 	@scripts/run_test.sh $(1) $$(or $$($(1)_TOP),$$($$($(1)_IMAGE)_TOP)) $$(or $$($(1)_SEED),1) \
 	  $$(or $$($(1)_TIMEOUT),300) '$$($(1)_PLUSARGS)' '$$($(1)_IMAGE)' -- \
-	  $(VERILATOR_SIM) $$($(1)_FLAGS) $$($(1)_SRCS)
+	  $(VERILATOR_SIM) $$($(1)_FLAGS) $$($(1)_SRCS) $$(call COVER_SRCS,$$($(1)_SRCS))
 endef
 $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
 
@@ -150,10 +158,13 @@ elab-%: FORCE
 	@$(foreach u,$(UNWIRED_$*),scripts/elab.sh $(u) rtl/atr_$*.f build/elab/$*_$(u).log &&) true
 
 # COVERAGE
-# The tests run once more, instrumented, under build/cov. Each build is reported over its own
-# top-level tests (those of its images) and every unit test, by unit, against the exclusions
-# of dv/coverage_exclusions.tsv. COVER_TESTS picks a subset, which leaves units without points.
-COVER_DIR := build/cov
+# A make with coverage among its goals builds every test instrumented, and coverage reads the
+# results of those same runs, so `make test coverage` runs each test once for its verdict and
+# its coverage. Instrumentation costs little against running the suite twice (see "Coverage" in
+# doc/verification.rst). Each build is reported over its own top-level tests (those of its
+# images) and every unit test, by unit, against the exclusions of dv/coverage_exclusions.tsv,
+# with the hits of every cover point. COVER_TESTS picks a subset, which leaves units without
+# points. The mutant copies are built without instrumentation.
 TOP_IMAGES_min := top_min host_min
 TOP_IMAGES_default := top_default host_default spill_default
 TOP_LEVEL_TESTS = $(foreach t,$(TESTS),$(if $(filter $(TOP_IMAGES_$(1)),$($(t)_IMAGE)),$(t)))
@@ -161,13 +172,13 @@ SELFTESTS := model_selftest host_selftest spill_selftest
 UNIT_TESTS = $(filter-out $(SELFTESTS) $(foreach b,$(BUILDS),$(call TOP_LEVEL_TESTS,$(b))),$(TESTS))
 COVER_TESTS ?= $(filter-out $(SELFTESTS),$(TESTS))
 
-coverage:
-	-@$(MAKE) --no-print-directory -k BUILD_DIR=$(COVER_DIR) COVERAGE=1 $(COVER_TESTS)
+coverage: $(COVER_TESTS)
 	@status=0; $(foreach b,$(BUILDS),$(PYTHON) scripts/coverage.py --build $(b) \
-	  --filelist rtl/atr_$(b).f --exclusions dv/coverage_exclusions.tsv --dir $(COVER_DIR) \
-	  --report $(COVER_DIR)/$(b).txt \
+	  --filelist rtl/atr_$(b).f --exclusions dv/coverage_exclusions.tsv --dir $(BUILD_DIR) \
+	  --report $(BUILD_DIR)/coverage_$(b).txt \
 	  $(filter $(COVER_TESTS),$(UNIT_TESTS) $(call TOP_LEVEL_TESTS,$(b))) || status=1;) \
 	  exit $$status
+	$(FINISHED)
 
 # MUTANTS AND MODELS
 # Every enabled fault of dv/mutants/table.tsv is a target mutant-<id>. Its test runs first in

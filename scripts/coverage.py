@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL by unit, from the coverage files of instrumented tests."""
+"""Line and branch coverage of the RTL by unit and the hits of every cover point, from the coverage
+files of instrumented tests."""
 
 import argparse
 import re
@@ -9,6 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TARGET = 90.0
+COVER_DIR = "dv/cover/"
 
 # A unit is the file stem without its prefix, up to the first underscore, except the blocks of
 # rtl/common, which form one unit.
@@ -147,6 +149,11 @@ def main():
     # per file, then per unit
     table = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
     misses = defaultdict(list)
+    # cover properties of the design and of the test plan, merged over instances and tests
+    covers = sorted((p for p in merged if p[3] == "user" and
+                     (p[0] in files or p[0].startswith(COVER_DIR))), key=lambda p: (p[0], p[1]))
+    if not any(p[0].startswith(COVER_DIR) for p in covers):
+        problems.append(f"no cover point of {COVER_DIR} in any test")
     for file in files:
         source = (ROOT / file).read_text().splitlines()
         unit = unit_of(file)
@@ -181,6 +188,15 @@ def main():
                 failed = True
             cells.append(f"{hit:>6}/{total:<6}{share:5.1f}%" if total else f"{'none':>15}")
         lines.append(f"{unit:<10} {cells[0]:>15} {cells[1]:>15} {row['excluded']:>9}")
+    lines += ["", "cover points:"]
+    for point in covers:
+        file, line, _, _, name = point
+        lines.append(f"  {name:<28} {merged[point]:>10}  {file}:{line}")
+    never = [p for p in covers if merged[p] == 0]
+    if never:
+        failed = True
+    lines.append(f"{len(covers)} cover points, {len(never)} never hit")
+    lines += [f"never hit: {p[4]} {p[0]}:{p[1]}" for p in never]
     lines.append("")
     for unit in sorted(misses):
         lines += [f"missed in {unit}:"] + [f"  {text}" for text in misses[unit]]
@@ -188,7 +204,7 @@ def main():
         lines += ["", "problems:"] + [f"  {text}" for text in problems]
     verdict = "fail" if failed or problems else "pass"
     lines.append(f"coverage {args.build}: {verdict} (target {TARGET:.0f}% of lines and of "
-                 "branches in every unit)")
+                 "branches in every unit, and every cover point hit)")
 
     Path(args.report).write_text("\n".join(lines) + "\n")
     summary = [text for text in lines if not text.startswith("  ") and

@@ -240,8 +240,9 @@ def run_row(row):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     path.write_text("\n".join(lines))
-    subprocess.run(["make", "-s", "-C", str(tree), row["test"]], capture_output=True,
-                   text=True, check=False)
+    # built plain even when the caller's make instruments its own tests for coverage
+    subprocess.run(["make", "-s", "-C", str(tree), "COVERAGE=0", row["test"]],
+                   capture_output=True, text=True, check=False)
     status = status_of(tree, row["test"])
 
     # keep the logs, drop the binaries
