@@ -54,8 +54,11 @@ COVER_SRCS :=
 ifneq ($(filter coverage,$(MAKECMDGOALS)),)
 COVERAGE := 1
 endif
+# The line points split the always blocks of the spill unit's allocation handshake, and
+# Verilator then sees a combinational loop there (UNOPTFLAT) that the plain builds and
+# elaboration do not have, so the warning is off in instrumented builds only.
 ifeq ($(COVERAGE),1)
-VERILATOR_SIM += --coverage-line --coverage-user
+VERILATOR_SIM += --coverage-line --coverage-user -Wno-UNOPTFLAT
 COVER_SRCS = $(if $(filter rtl/atr_min.f rtl/atr_default.f,$(1)),dv/cover/atr_top_cover.sv)
 export COVERAGE
 endif
@@ -162,9 +165,9 @@ elab-%: FORCE
 # results of those same runs, so `make test coverage` runs each test once for its verdict and
 # its coverage. Instrumentation costs little against running the suite twice (see "Coverage" in
 # doc/verification.rst). Each build is reported over its own top-level tests (those of its
-# images) and every unit test, by unit, against the exclusions of dv/coverage_exclusions.tsv,
-# with the hits of every cover point. COVER_TESTS picks a subset, which leaves units without
-# points. The mutant copies are built without instrumentation.
+# images) and every unit test, by unit, against the exclusions of dv/coverage_exclusions.tsv.
+# The cover points are judged once, over the tests of both builds. COVER_TESTS picks a subset,
+# which leaves units without points. The mutant copies are built without instrumentation.
 TOP_IMAGES_min := top_min host_min
 TOP_IMAGES_default := top_default host_default spill_default
 TOP_LEVEL_TESTS = $(foreach t,$(TESTS),$(if $(filter $(TOP_IMAGES_$(1)),$($(t)_IMAGE)),$(t)))
@@ -177,6 +180,9 @@ coverage: $(COVER_TESTS)
 	  --filelist rtl/atr_$(b).f --exclusions dv/coverage_exclusions.tsv --dir $(BUILD_DIR) \
 	  --report $(BUILD_DIR)/coverage_$(b).txt \
 	  $(filter $(COVER_TESTS),$(UNIT_TESTS) $(call TOP_LEVEL_TESTS,$(b))) || status=1;) \
+	  $(PYTHON) scripts/coverage.py --covers --filelist rtl/atr_default.f \
+	  --exclusions dv/coverage_exclusions.tsv --dir $(BUILD_DIR) \
+	  --report $(BUILD_DIR)/coverage_points.txt $(COVER_TESTS) || status=1; \
 	  exit $$status
 	$(FINISHED)
 

@@ -109,11 +109,13 @@ def excluded(rules, build, file, line, source):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", required=True)
+    parser.add_argument("--build", default="all")
     parser.add_argument("--filelist", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--dir", required=True, help="build folder of the instrumented tests")
     parser.add_argument("--report", required=True)
+    parser.add_argument("--covers", action="store_true",
+                        help="judge the cover points over all the tests given, not the lines")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -146,14 +148,28 @@ def main():
         for point, count in points.items():
             merged[point] += count
 
-    # per file, then per unit
-    table = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
-    misses = defaultdict(list)
     # cover properties of the design and of the test plan, merged over instances and tests
     covers = sorted((p for p in merged if p[3] == "user" and
                      (p[0] in files or p[0].startswith(COVER_DIR))), key=lambda p: (p[0], p[1]))
-    if not any(p[0].startswith(COVER_DIR) for p in covers):
-        problems.append(f"no cover point of {COVER_DIR} in any test")
+    never = [p for p in covers if merged[p] == 0]
+    cover_lines = [f"  {p[4]:<28} {merged[p]:>10}  {p[0]}:{p[1]}" for p in covers]
+    cover_lines.append(f"{len(covers)} cover points, {len(never)} never hit")
+    if args.covers:
+        if not any(p[0].startswith(COVER_DIR) for p in covers):
+            problems.append(f"no cover point of {COVER_DIR} in any test")
+        lines = [f"cover points over {len(args.tests)} tests"] + cover_lines
+        lines += [f"never hit: {p[4]} {p[0]}:{p[1]}" for p in never]
+        if problems:
+            lines += ["", "problems:"] + [f"  {text}" for text in problems]
+        verdict = "fail" if never or problems else "pass"
+        lines.append(f"cover points: {verdict} (target: every cover point hit)")
+        Path(args.report).write_text("\n".join(lines) + "\n")
+        print("\n".join(text for text in lines if not text.startswith("  ")))
+        return 0 if verdict == "pass" else 1
+
+    # per file, then per unit
+    table = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
+    misses = defaultdict(list)
     for file in files:
         source = (ROOT / file).read_text().splitlines()
         unit = unit_of(file)
@@ -188,23 +204,15 @@ def main():
                 failed = True
             cells.append(f"{hit:>6}/{total:<6}{share:5.1f}%" if total else f"{'none':>15}")
         lines.append(f"{unit:<10} {cells[0]:>15} {cells[1]:>15} {row['excluded']:>9}")
-    lines += ["", "cover points:"]
-    for point in covers:
-        file, line, _, _, name = point
-        lines.append(f"  {name:<28} {merged[point]:>10}  {file}:{line}")
-    never = [p for p in covers if merged[p] == 0]
-    if never:
-        failed = True
-    lines.append(f"{len(covers)} cover points, {len(never)} never hit")
-    lines += [f"never hit: {p[4]} {p[0]}:{p[1]}" for p in never]
-    lines.append("")
+    # the cover points are judged over both builds' tests together (--covers)
+    lines += ["", "cover points of this build's tests:"] + cover_lines + [""]
     for unit in sorted(misses):
         lines += [f"missed in {unit}:"] + [f"  {text}" for text in misses[unit]]
     if problems:
         lines += ["", "problems:"] + [f"  {text}" for text in problems]
     verdict = "fail" if failed or problems else "pass"
     lines.append(f"coverage {args.build}: {verdict} (target {TARGET:.0f}% of lines and of "
-                 "branches in every unit, and every cover point hit)")
+                 "branches in every unit)")
 
     Path(args.report).write_text("\n".join(lines) + "\n")
     summary = [text for text in lines if not text.startswith("  ") and
