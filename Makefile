@@ -75,7 +75,7 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all lint lint-common test elab elab-common mutants model coverage clean
+.PHONY: all lint lint-common test elab elab-common mutants model coverage coverage-report clean
 
 # CI sets CI_START, and each of its targets then reports when it finished
 FINISHED = $(if $(CI_START),@echo "$@ finished $$(($$(date +%s) - $(CI_START))) s into the run")
@@ -175,7 +175,7 @@ SELFTESTS := model_selftest host_selftest spill_selftest
 UNIT_TESTS = $(filter-out $(SELFTESTS) $(foreach b,$(BUILDS),$(call TOP_LEVEL_TESTS,$(b))),$(TESTS))
 COVER_TESTS ?= $(filter-out $(SELFTESTS),$(TESTS))
 
-coverage: $(COVER_TESTS)
+define COVERAGE_REPORT
 	@status=0; $(foreach b,$(BUILDS),$(PYTHON) scripts/coverage.py --build $(b) \
 	  --filelist rtl/atr_$(b).f --exclusions dv/coverage_exclusions.tsv --dir $(BUILD_DIR) \
 	  --report $(BUILD_DIR)/coverage_$(b).txt \
@@ -184,7 +184,15 @@ coverage: $(COVER_TESTS)
 	  --exclusions dv/coverage_exclusions.tsv --dir $(BUILD_DIR) \
 	  --report $(BUILD_DIR)/coverage_points.txt $(COVER_TESTS) || status=1; \
 	  exit $$status
+endef
+
+coverage: $(COVER_TESTS)
+	$(COVERAGE_REPORT)
 	$(FINISHED)
+
+# The report alone, from the results already in BUILD_DIR
+coverage-report:
+	$(COVERAGE_REPORT)
 
 # MUTANTS AND MODELS
 # Every enabled fault of dv/mutants/table.tsv is a target mutant-<id>. Its test runs first in
