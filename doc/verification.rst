@@ -1545,6 +1545,246 @@ the plain slave (``make spill_wb_ring_plain``, seed 1, 246 s) still finds two su
 107,592, and then runs into the 2,000,000-cycle watchdog with no other check
 failing.
 
+Coverage
+--------
+
+We take line, branch and cover-point coverage from the runs that give the
+tests their verdicts. A make with ``coverage`` among its goals builds every
+test with ``--coverage-line --coverage-user``, each run writes
+``build/<test>/coverage.dat``, and ``scripts/coverage.py`` merges the files per
+build once the tests are done. CI runs ``make test coverage mutants``, so no
+test runs twice. ``make test`` alone builds the tests without instrumentation,
+and the mutant copies are always built without it. ``make coverage`` alone runs
+the tests it needs (``COVER_TESTS``, every test but the three self-tests) and
+reports, and ``BUILD_DIR=build/cov`` keeps such a run apart from the plain
+results.
+
+Line coverage gives a point for each block and one for each arm of every
+``if``, ``case`` and ``?:``, so the branch figures come from the same build. A
+unit is the file name after ``atr_`` up to the next underscore, and
+``rtl/common`` is one unit. The minimal build is reported over the unit tests
+and the tests of the images ``top_min`` and ``host_min``, the default build
+over the unit tests and ``top_default``, ``host_default`` and ``spill_default``.
+Unit tests count towards both builds. The reports are
+``build/coverage_min.txt`` and ``build/coverage_default.txt``, with every
+missed point and every cover point's hits.
+
+The target is 90% of the line points and 90% of the branch points of every
+unit, and at least one hit of every cover point. A test that does not pass
+(other than a known failure), a missing coverage file, a file of the build's
+list without any point and a build without the cover points of the plan all
+fail it. Points left out are listed in ``dv/coverage_exclusions.tsv``, each
+with its reason. Only these kinds are left out:
+
+* assertion, assumption and cover macros and the reports of failed immediate
+  assertions, which check the design and are not design logic,
+* constant functions that run during elaboration only (the macro plans of the
+  RAM wrappers),
+* arms fixed at elaboration by a generate parameter, such as the padding leaves
+  of the search tree,
+* defaults of a ``case`` that no value can reach, and arms that exist only at
+  the parameters of the other build.
+
+A unit under the target gets tests, not exclusions.
+
+Cost of the instrumentation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measured the instrumentation on two unit tests, each built and run once
+plain and once instrumented at the same time on the same shared host (load
+about 20 to 30 on eight cores), with the plain and the instrumented build
+starting together. The figures are wall and CPU seconds of the make target
+(``BUILD_DIR=build/meas/plain`` and ``build/meas/cov``, the second with
+``COVERAGE=1``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Plain
+     - Instrumented
+     - Increase
+   * - ``ctx_paths8``, build (wall)
+     - 1,510 s
+     - 1,798 s
+     - 19%
+   * - ``ctx_paths8``, run of the binary (CPU)
+     - 2.33 s
+     - 3.33 s
+     - 43%
+   * - ``db_alias``, build and run (wall)
+     - 593 s
+     - 691 s
+     - 16%
+   * - ``db_alias``, build and run (CPU, user and system)
+     - 223 s
+     - 288 s
+     - 29%
+
+TOP_COST
+
+Instrumentation thus adds about a fifth to a third to a build and somewhat
+under half to a run, while a separate coverage run would repeat every build
+and every run. We therefore build once instrumented in CI and take both the
+verdicts and the coverage from that run. Instrumented runs get twice the usual
+time limit in ``scripts/run_test.sh``, so a test near its limit does not fail
+for the instrumentation alone. The cycle watchdogs are unchanged.
+
+Cover points
+~~~~~~~~~~~~
+
+The plan's cover points are ``cover property`` statements in
+``dv/cover/atr_top_cover.sv``, bound into ``atr_top``. They join every build
+whose sources name ``rtl/atr_min.f`` or ``rtl/atr_default.f``, which are the
+top-level images, so only the top-level tests reach them. Most take the
+increment of a counter, because the counters of the specification name the
+outcomes that the use cases and corner cases ask for. The rest watch the ports
+and three internal strobes. The cover macros of the RTL (``ATR_COVER``) are
+reported the same way, over unit and top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Points
+     - Condition
+     - From
+   * - ``RejectFlowRange_C`` to ``RejectRate_C``
+     - an event rejected for each cause 0 to 10 (``COUNTER[0]`` to ``[10]``)
+     - bad feedback (use case 3), a reused flow ID (cause 6)
+   * - ``RejectSpillFailed_C`` (default)
+     - an event rejected for a failed spill (``COUNTER[11]``)
+     - spill cases S6 and S7
+   * - ``EventAccepted_C``, ``Epoch_C``, ``NackBytes_C``, ``Replay_C``
+     - ``COUNTER[16]``, ``[27]``, ``[30]`` and ``[23]``
+     - reaction to congestion (use case 2)
+   * - ``DoorbellAccepted_C``, ``DoorbellGen_C``, ``DoorbellRange_C``,
+       ``DoorbellStale_C``
+     - ``COUNTER[17]`` to ``[20]``
+     - doorbells of every verdict
+   * - ``DataGrant_C``, ``ReschedRefused_C``
+     - ``COUNTER[21]`` and ``[24]``
+     - pacing (use case 1)
+   * - ``EventBesideGrant_C``, ``EventBesideDoorbell_C``, ``GrantHeld_C``
+     - an event and a grant taken in one cycle, an event and a doorbell taken in
+       one cycle, a grant held by ``m_gnt_tready_i``
+     - line rate (use case 1)
+   * - ``Timeout_C``, ``TimeoutBytes_C``, ``TimerCheck_C``
+     - ``COUNTER[28]``, ``[33]`` and ``[32]``
+     - timeouts (use case 4)
+   * - ``CoarseInsert_C``, ``CoarseStale_C``
+     - an insertion into the coarse wheel, and a stale node dropped by the
+       coarse cascade because its flow was rescheduled while it waited there
+     - a rate change during a coarse wait
+   * - ``CreateOk_C``, ``ModifyOk_C``, ``DestroyOk_C``, ``CplExists_C``,
+       ``CplNoFlow_C``, ``CplBadProfile_C``, ``CplBadArg_C``
+     - a completion of each command with OK, and of every other status
+     - flow churn (use case 5)
+   * - ``ProfileCommit_C``, ``CommitBesideEvent_C``
+     - a profile commit, and one in the cycle of an accepted event
+     - profiles switched mid-run (use case 5)
+   * - ``RingRecord_C``, ``RingOverflow_C``, ``RingFlagged_C``, ``RingError_C``,
+       ``RingIrq_C``, ``IrqRaised_C``
+     - ``COUNTER[34]`` to ``[38]`` and ``irq_o``
+     - a full event ring (use case 5)
+   * - ``ProbeGrant_C``, ``PathFailure_C``, ``PathRecovery_C`` (default)
+     - ``COUNTER[22]``, ``[29]`` and ``[31]``
+     - a failed path (use case 4)
+   * - ``TraceDropped_C`` (default)
+     - ``COUNTER[39]``
+     - telemetry
+   * - ``MissFetch_C`` to ``DoorbellHeld_C`` (default)
+     - ``COUNTER[40]`` to ``[47]``
+     - 65,536 flows that spill (use case 5)
+
+Three corner cases of the requirements have no cover point. A timestamp wrap
+and ECN, NACK and a timeout on one flow in one cycle have no single strobe in
+the design to watch, and all eight paths failed shows only as a
+``PARAM_FLOW`` write with no eligible path, which a destroy makes as well.
+Their directed tests are ``top_corner``, ``top_triple`` and
+``top_paths_all_fail``.
+
+Results
+~~~~~~~
+
+Only the 72 unit tests have been run instrumented so far. They ran with
+``make -k BUILD_DIR=build/cov COVERAGE=1 <tests>``, all passed, and the
+figures below are from ``make coverage-report BUILD_DIR=build/cov
+COVER_TESTS="<the 72 unit tests>"``, which makes the same report as
+``make coverage``. Because unit tests count towards both builds, the two
+builds read the same here, and the minimal build lacks the units marked
+default only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ccu
+     - 77 of 77, 100.0%
+     - 94 of 96, 97.9%
+   * - common
+     - 37 of 37, 100.0% (52 points excluded)
+     - 78 of 78, 100.0%
+   * - csr
+     - 94 of 95, 98.9%
+     - 64 of 64, 100.0%
+   * - ctx
+     - 197 of 197, 100.0%
+     - 255 of 262, 97.3%
+   * - db
+     - 24 of 24, 100.0%
+     - 38 of 38, 100.0%
+   * - evt
+     - 71 of 71, 100.0%
+     - 120 of 124, 96.8%
+   * - hmem
+     - 9 of 9, 100.0%
+     - 19 of 20, 95.0%
+   * - path (default only)
+     - 21 of 21, 100.0%
+     - 36 of 38, 94.7%
+   * - rto
+     - 10 of 10, 100.0%
+     - 48 of 48, 100.0%
+   * - rtt
+     - 1 of 1, 100.0%
+     - 16 of 16, 100.0%
+   * - sanitize
+     - 18 of 18, 100.0%
+     - 12 of 12, 100.0%
+   * - sched
+     - 143 of 144, 99.3%
+     - 189 of 194, 97.4%
+   * - spill (default only)
+     - 156 of 159, 98.1%
+     - 224 of 232, 96.6%
+   * - tel (default only)
+     - 43 of 44, 97.7%
+     - 47 of 48, 97.9%
+   * - wheel
+     - 59 of 60, 98.3%
+     - 121 of 122, 99.2%
+   * - top
+     - not run
+     - not run
+
+Every unit that the unit tests reach is above the target, so no unit test and
+no exclusion was added. The points still missed are listed in
+``build/cov/coverage_<build>.txt``. Among them are the LFSR of the path unit
+drawing the entropy it replaces (``atr_path_health.sv`` line 39), which no
+test forces, and an ACK that heals a suspect path (line 68), which the unit
+tests do not send and the top-level path tests do.
+
+The top-level tests have not been run instrumented, so the ``top`` unit
+(``atr_top``, ``atr_spill_cmd`` and ``atr_spill_merge``) has no points and
+both reports fail for it. For the same reason the cover points of
+``dv/cover/atr_top_cover.sv`` have no hits yet, and the cover-point check
+fails. The 17 cover macros of the RTL that the unit tests reach were all hit.
+The fewest hits were 3 for ``DrainAfterFold_C`` (``atr_evt_intake``) and 46
+for ``ClearMeetsIncrement_C`` (``atr_tel``).
+
 Planned for the default build
 -----------------------------
 
@@ -1690,4 +1930,3 @@ Not covered
   value and is not checked. Paths at or above a flow's count cannot be
   created in the minimal build (one path), so the ``PARAM_PATH`` writes for
   them are checked only by the model self-test.
-* Coverage collection is not set up yet.

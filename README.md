@@ -104,7 +104,7 @@ slots), set by `PNR_PARAMS` in the Makefile.
 The test command, which CI runs, is:
 
 ```
-make lint test elab mutants
+make lint test coverage elab mutants
 ```
 
 Other targets: `make formal` (SymbiYosys proofs), `make model` (Murphi models of
@@ -252,44 +252,13 @@ the target says otherwise.
 
 ## Coverage
 
-`make coverage` builds the tests once more with Verilator's line coverage
-(`--coverage-line`) under `build/cov`, runs each once and reports every build
-by unit in `build/cov/<build>.txt`. Line coverage gives a point for each block
-and one for each arm of every `if`, `case` and `?:`, so the branch figures come
-from the same build. A unit is the file name after `atr_` up to the next
-underscore, and `rtl/common` is one unit. The minimal build is reported over
-the unit tests and the tests of its images `top_min` and `host_min`, the
-default build over the unit tests and `top_default`, `host_default` and
-`spill_default`. The target is 90% of the line points and 90% of the branch
-points of every unit. A test that does not pass (other than a known failure),
-a missing coverage file and a file of the build's list without any point all
-fail the target. Points left out are listed with their reasons in
-`dv/coverage_exclusions.tsv`. Instrumented runs get twice the usual time
-limit, and `COVER_TESTS` picks a subset.
-
-The full list has not been run instrumented yet. Over a subset of 16 unit
-tests (the common blocks, `db_alias`, `db_direct`, `ccu_rtt`, `rto_paths1` and
-`ctx_paths1`, `make coverage COVER_TESTS=...`) the units they reach stand as
-follows. Both builds read the same here, because only unit tests ran, and the
-other units have no points yet, so the target fails as it should.
-
-| Unit | Lines | Branches |
-|---|---|---|
-| ccu | 77 of 77, 100.0% | 88 of 96, 91.7% |
-| common | 37 of 37, 100.0% (52 points excluded) | 78 of 78, 100.0% |
-| ctx | 175 of 182, 96.2% | 212 of 238, 89.1% |
-| db | 24 of 24, 100.0% | 38 of 38, 100.0% |
-| rto | 10 of 10, 100.0% | 48 of 48, 100.0% |
-| rtt | 1 of 1, 100.0% | 16 of 16, 100.0% |
-| sanitize | 17 of 18, 94.4% | 12 of 12, 100.0% |
-
-An instrumented build and run of `ctx_paths1` took 234 s of CPU against 189 s
-without coverage (with the same output split), about a quarter more, and the
-first 15 tests took 864 s of CPU at two jobs. A coverage run builds every
-image again, so the whole of `make coverage` should cost about 1.25 times the
-test part of CI, which puts it at up to about 47 minutes on eight cores if the
-test part takes the whole of the 2,258-s clean run. That is an estimate from
-the subset, not a measurement.
+`make test coverage` builds every test instrumented for Verilator's line,
+branch and cover-point coverage, takes the verdicts and the coverage from the
+same runs, and reports each build by unit in `build/coverage_<build>.txt`. CI
+runs it this way. The target is 90% of the lines and of the branches of every
+unit and a hit of every cover point of the test plan. The flow, its cost, the
+cover points, the exclusions (`dv/coverage_exclusions.tsv`) and the results
+are in `doc/verification.rst` ("Coverage").
 
 ## Known issues
 
@@ -756,8 +725,8 @@ failures.
   slots take about 20,000 cycles to yield their coalesced records.
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
-- `make formal`, coverage and `make pnr` do not run in CI yet. A clean run
-  of `.ci/run` on eight cores took 3,167 s (53 minutes) with 280 tests
+- `make formal` and `make pnr` do not run in CI yet. A clean run
+  of `.ci/run` on eight cores, before coverage joined it, took 3,167 s (53 minutes) with 280 tests
   (278 passed, 2 known failures) and 47 mutant faults, with lint done at
   21 s, elaboration at 337 s, the mutants at 2,603 s and the tests at
   3,166 s. That is within ten minutes for lint and elab but over it for the
@@ -776,9 +745,17 @@ failures.
   tenth in word accessors that -O1 would inline. Splitting the output at 2,000
   statements moves the sampling out of that file but makes unit builds about a
   third dearer in CPU, and its gain on the runs has not been measured.
-- `make coverage` has been run on 16 unit tests only (see "Coverage"). There
-  the event lane (`ctx`) reaches 89.1% of its branch points, below the 90%
-  target. A full run would cost about as much as the test part of CI again,
-  so coverage is not in CI. Unit tests count towards both builds, so a branch
-  of one build's parameters that a unit test reaches at other parameters
-  counts for both.
+- The top-level tests have not been run instrumented yet, because no slot for
+  a top-level build came free in the run that measured coverage. The `top`
+  unit (`atr_top`, `atr_spill_cmd` and `atr_spill_merge`) and the test plan's
+  cover points therefore have no figures, and `make coverage` fails until
+  they are run. The first CI run with coverage gives them.
+- A CI run with the tests instrumented has not been timed. From the unit
+  measurements in `doc/verification.rst` ("Cost of the instrumentation") it
+  should take about a fifth to a third longer per build and up to about half
+  longer per run than the plain run above.
+- Instrumented builds turn off Verilator's UNOPTFLAT warning, because the
+  line points split the spill unit's allocation handshake into pieces that
+  Verilator takes for a combinational loop. Plain builds keep the warning.
+- Unit tests count towards both builds, so a branch of one build's parameters
+  that a unit test reaches at other parameters counts for both.
