@@ -1621,7 +1621,11 @@ starting together. The figures are wall and CPU seconds of the make target
      - 288 s
      - 29%
 
-TOP_COST
+One top-level image was measured plain: ``top_min`` built in 165 s wall at
+four jobs (310 s of CPU for the build and ``top_doorbell``, which ran in
+3 s). Its instrumented build did not get a slot in time. The instrumented
+``top_default`` and ``spill_default`` images built in 206 s and 292 s wall at
+four jobs, which are other images and are not a like-for-like comparison.
 
 Instrumentation thus adds about a fifth to a third to a build and somewhat
 under half to a run, while a separate coverage run would repeat every build
@@ -1707,83 +1711,152 @@ Their directed tests are ``top_corner``, ``top_triple`` and
 Results
 ~~~~~~~
 
-Only the 72 unit tests have been run instrumented so far. They ran with
-``make -k BUILD_DIR=build/cov COVERAGE=1 <tests>``, all passed, and the
-figures below are from ``make coverage-report BUILD_DIR=build/cov
-COVER_TESTS="<the 72 unit tests>"``, which makes the same report as
-``make coverage``. Because unit tests count towards both builds, the two
-builds read the same here, and the minimal build lacks the units marked
-default only.
+Not every test has been run instrumented yet. The run behind these figures
+took 117 of the 277 tests of ``COVER_TESTS``: the 72 unit tests, 20 tests of
+``top_default`` and 25 tests of ``spill_default``, each with
+``make -k BUILD_DIR=build/cov COVERAGE=1 <tests>``. All of them passed except
+``top_probe_offsets``, a known failure, which stops at its first error and
+writes no coverage file. The report notes such a test and does not count it
+as a problem. No test of ``top_min``, ``host_min`` or
+``host_default`` ran, and neither did the seed and host-mode reruns of the
+spill tests, ``spill_traffic``, ``spill_mix`` or the pacing tests. The tables
+come from ``make coverage-report BUILD_DIR=build/cov COVER_TESTS="<the 117
+tests>"``, which makes the same report as ``make coverage``.
+
+In the default build every unit is above the target. The minimal build has
+the same unit figures where only unit tests reach a unit (its column says
+"same"), but no top-level test, so its ``top`` unit has no points and its
+report fails. The minimal-build lines match the default column.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Lines
-     - Branches
+     - Default, lines
+     - Default, branches
+     - Minimal, branches
    * - ccu
      - 77 of 77, 100.0%
      - 94 of 96, 97.9%
+     - same
    * - common
-     - 37 of 37, 100.0% (52 points excluded)
+     - 37 of 37, 100.0% (52 excluded)
      - 78 of 78, 100.0%
+     - same
    * - csr
      - 94 of 95, 98.9%
      - 64 of 64, 100.0%
+     - same
    * - ctx
      - 197 of 197, 100.0%
+     - 261 of 262, 99.6%
      - 255 of 262, 97.3%
    * - db
      - 24 of 24, 100.0%
      - 38 of 38, 100.0%
+     - same
    * - evt
      - 71 of 71, 100.0%
      - 120 of 124, 96.8%
+     - same
    * - hmem
      - 9 of 9, 100.0%
+     - 20 of 20, 100.0%
      - 19 of 20, 95.0%
-   * - path (default only)
+   * - path
      - 21 of 21, 100.0%
-     - 36 of 38, 94.7%
+     - 37 of 38, 97.4%
+     - not in the build
    * - rto
      - 10 of 10, 100.0%
      - 48 of 48, 100.0%
+     - same
    * - rtt
      - 1 of 1, 100.0%
      - 16 of 16, 100.0%
+     - same
    * - sanitize
      - 18 of 18, 100.0%
      - 12 of 12, 100.0%
+     - same
    * - sched
      - 143 of 144, 99.3%
+     - 190 of 194, 97.9%
      - 189 of 194, 97.4%
-   * - spill (default only)
-     - 156 of 159, 98.1%
-     - 224 of 232, 96.6%
-   * - tel (default only)
+   * - spill
+     - 178 of 180, 98.9%
+     - 251 of 258, 97.3%
+     - not in the build
+   * - tel
      - 43 of 44, 97.7%
      - 47 of 48, 97.9%
+     - not in the build
+   * - top
+     - 15 of 15, 100.0%
+     - 2 of 2, 100.0% (2 excluded)
+     - no points
    * - wheel
      - 59 of 60, 98.3%
      - 121 of 122, 99.2%
-   * - top
-     - not run
-     - not run
+     - same
 
-Every unit that the unit tests reach is above the target, so no unit test and
-no exclusion was added. The points still missed are listed in
-``build/cov/coverage_<build>.txt``. Among them are the LFSR of the path unit
-drawing the entropy it replaces (``atr_path_health.sv`` line 39), which no
-test forces, and an ACK that heals a suspect path (line 68), which the unit
-tests do not send and the top-level path tests do.
+No unit was under the target, so no unit test was added. One exclusion was
+added. The trace-drop count in ``atr_top`` takes the telemetry arm in the
+default build and the other arm in the minimal build, chosen by ``TelEn``.
+The points still missed are listed in ``build/cov/coverage_<build>.txt``.
+Among them is the LFSR of the path unit drawing the entropy it replaces
+(``atr_path_health.sv`` line 39), which no test forces.
 
-The top-level tests have not been run instrumented, so the ``top`` unit
-(``atr_top``, ``atr_spill_cmd`` and ``atr_spill_merge``) has no points and
-both reports fail for it. For the same reason the cover points of
-``dv/cover/atr_top_cover.sv`` have no hits yet, and the cover-point check
-fails. The 17 cover macros of the RTL that the unit tests reach were all hit.
-The fewest hits were 3 for ``DrainAfterFold_C`` (``atr_evt_intake``) and 46
-for ``ClearMeetsIncrement_C`` (``atr_tel``).
+Of the 57 cover points of the plan that exist in the default build, 47 were
+hit and 10 were not. All 17 cover macros of the RTL were hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hits
+   * - ``EventAccepted_C``, ``DataGrant_C``, ``FeedbackHeld_C``,
+       ``DoorbellHeld_C``
+     - 262,685, 70,827, 92,082, 94,200
+   * - ``RejectKind_C``, ``RejectTsFuture_C``, ``RejectTsStale_C``,
+       ``RejectNoFlow_C``, ``RejectGen_C``, ``RejectDuplicate_C``
+     - 715, 663, 664, 21, 13, 659
+   * - ``Epoch_C``, ``NackBytes_C``, ``Replay_C``
+     - 12,695, 1,432, 7,813
+   * - ``DoorbellAccepted_C``, ``DoorbellGen_C``, ``DoorbellStale_C``
+     - 7,565, 18, 46
+   * - ``EventBesideGrant_C``, ``EventBesideDoorbell_C``, ``GrantHeld_C``
+     - 6,649, 6,576, 1,747
+   * - ``Timeout_C``, ``TimeoutBytes_C``, ``TimerCheck_C``
+     - 4,131, 4,131, 8,258
+   * - ``CoarseInsert_C``, ``CoarseStale_C``
+     - 8, 1
+   * - ``CreateOk_C``, ``ModifyOk_C``, ``DestroyOk_C``, ``CplExists_C``,
+       ``CplNoFlow_C``, ``CplBadProfile_C``, ``CplBadArg_C``
+     - 4,798, 12, 4,137, 3, 33, 3, 2
+   * - ``ProfileCommit_C``, ``CommitBesideEvent_C``
+     - 131, 24
+   * - ``RingRecord_C``, ``RingOverflow_C``, ``RingIrq_C``, ``IrqRaised_C``
+     - 8,743, 14, 1,872, 2,643
+   * - ``ProbeGrant_C``, ``PathFailure_C``, ``PathRecovery_C``
+     - 106, 11, 2
+   * - ``RejectSpillFailed_C``, ``MissFetch_C``, ``BackFetch_C``,
+       ``WriteBack_C``, ``HostError_C``, ``FlowFailed_C``, ``ParkDropped_C``
+     - 2, 1,730, 4, 1,900, 13, 6, 3
+   * - ``RejectFlowRange_C``, ``RejectPath_C``, ``RejectSeqWindow_C``,
+       ``RejectBytes_C``, ``RejectRate_C``, ``DoorbellRange_C``,
+       ``ReschedRefused_C``, ``RingFlagged_C``, ``RingError_C``,
+       ``TraceDropped_C``
+     - 0 (never hit in this run)
+
+Of the ten points not hit, the flow-range reject cannot happen in the default
+build, whose flow space covers every 16-bit ID, and is expected from the
+minimal build's ``top_badfb``. The others are expected from tests that did not
+run here (``top_badfb`` at the minimal build's single path for cause 2, the
+host tests for the ring's sticky flags, write errors and trace drops). This
+has not been checked, and ``ReschedRefused_C`` may stay at 0, because no
+top-level test is known to make the wheel refuse a reschedule. Until the full
+run shows them hit, the cover-point check fails.
 
 Planned for the default build
 -----------------------------

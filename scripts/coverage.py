@@ -120,6 +120,7 @@ def main():
     args = parser.parse_args()
 
     problems = []
+    notes = []
     known = set()
     known_file = ROOT / "dv" / "known_failures.txt"
     if known_file.exists():
@@ -138,7 +139,11 @@ def main():
         if state != "pass" and not (test in known and state == "fail"):
             problems.append(f"{test}: test {state}")
         if not data.exists():
-            problems.append(f"{test}: no coverage file {data}")
+            # a known failure that stops on its first error writes no coverage file
+            if test in known and state == "fail":
+                notes.append(f"{test}: known failure, no coverage file")
+            else:
+                problems.append(f"{test}: no coverage file {data}")
             continue
         try:
             points = read_points(data)
@@ -157,7 +162,7 @@ def main():
     if args.covers:
         if not any(p[0].startswith(COVER_DIR) for p in covers):
             problems.append(f"no cover point of {COVER_DIR} in any test")
-        lines = [f"cover points over {len(args.tests)} tests"] + cover_lines
+        lines = [f"cover points over {len(args.tests)} tests"] + notes + cover_lines
         lines += [f"never hit: {p[4]} {p[0]}:{p[1]}" for p in never]
         if problems:
             lines += ["", "problems:"] + [f"  {text}" for text in problems]
@@ -191,7 +196,7 @@ def main():
             else:
                 misses[unit].append(f"{file}:{line} {kind} {comment}")
 
-    lines = [f"coverage of the {args.build} build over {len(args.tests)} tests",
+    lines = [f"coverage of the {args.build} build over {len(args.tests)} tests"] + notes + [
              f"{'unit':<10} {'lines':>15} {'branches':>15} {'excluded':>9}"]
     failed = False
     for unit in sorted(table):

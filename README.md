@@ -745,11 +745,16 @@ failures.
   tenth in word accessors that -O1 would inline. Splitting the output at 2,000
   statements moves the sampling out of that file but makes unit builds about a
   third dearer in CPU, and its gain on the runs has not been measured.
-- The top-level tests have not been run instrumented yet, because no slot for
-  a top-level build came free in the run that measured coverage. The `top`
-  unit (`atr_top`, `atr_spill_cmd` and `atr_spill_merge`) and the test plan's
-  cover points therefore have no figures, and `make coverage` fails until
-  they are run. The first CI run with coverage gives them.
+- Coverage has been measured over 117 of the 277 tests only (the unit tests
+  and parts of `top_default` and `spill_default`, see `doc/verification.rst`,
+  "Coverage"), because few slots for top-level builds came free. No test of
+  the minimal build's top level ran, so its `top` unit has no points. Ten
+  cover points of the plan were not hit in that run (`RejectFlowRange_C`,
+  `RejectPath_C`, `RejectSeqWindow_C`, `RejectBytes_C`, `RejectRate_C`,
+  `DoorbellRange_C`, `ReschedRefused_C`, `RingFlagged_C`, `RingError_C`,
+  `TraceDropped_C`), so `make coverage` fails until a full run hits them.
+  `ReschedRefused_C` may need a new top-level test, because no top-level test
+  is known to make the wheel refuse a reschedule.
 - A CI run with the tests instrumented has not been timed. From the unit
   measurements in `doc/verification.rst` ("Cost of the instrumentation") it
   should take about a fifth to a third longer per build and up to about half
