@@ -1557,7 +1557,8 @@ test runs twice. ``make test`` alone builds the tests without instrumentation,
 and the mutant copies are always built without it. ``make coverage`` alone runs
 the tests it needs (``COVER_TESTS``, every test but the three self-tests) and
 reports, and ``BUILD_DIR=build/cov`` keeps such a run apart from the plain
-results.
+results. ``make coverage-report`` makes the report alone from the results
+already in ``BUILD_DIR``.
 
 Line coverage gives a point for each block and one for each arm of every
 ``if``, ``case`` and ``?:``, so the branch figures come from the same build. A
@@ -1567,13 +1568,14 @@ and the tests of the images ``top_min`` and ``host_min``, the default build
 over the unit tests and ``top_default``, ``host_default`` and ``spill_default``.
 Unit tests count towards both builds. The reports are
 ``build/coverage_min.txt`` and ``build/coverage_default.txt``, with every
-missed point and every cover point's hits.
+missed point, and ``build/coverage_points.txt``, which judges the cover points
+once over the tests of both builds.
 
 The target is 90% of the line points and 90% of the branch points of every
 unit, and at least one hit of every cover point. A test that does not pass
-(other than a known failure), a missing coverage file, a file of the build's
-list without any point and a build without the cover points of the plan all
-fail it. Points left out are listed in ``dv/coverage_exclusions.tsv``, each
+(other than a known failure), a missing coverage file (other than that of a
+known failure), a file of the build's list without any point and a run
+without the cover points of the plan all fail it. Points left out are listed in ``dv/coverage_exclusions.tsv``, each
 with its reason. Only these kinds are left out:
 
 * assertion, assumption and cover macros and the reports of failed immediate
