@@ -1623,15 +1623,34 @@ starting together. The figures are wall and CPU seconds of the make target
      - 288 s
      - 29%
 
-One top-level image was measured plain: ``top_min`` built in 165 s wall at
-four jobs (310 s of CPU for the build and ``top_doorbell``, which ran in
-3 s). Its instrumented build did not get a slot in time. The instrumented
-``top_default`` and ``spill_default`` images built in 206 s and 292 s wall at
-four jobs, which are other images and are not a like-for-like comparison.
+The top-level image ``top_min`` was measured the same way, but the plain and
+the instrumented make ran one after the other (load about 8 and about 15),
+each at four jobs with ``top_doorbell`` as the test.
 
-Instrumentation thus adds about a fifth to a third to a build and somewhat
-under half to a run, while a separate coverage run would repeat every build
-and every run. We therefore build once instrumented in CI and take both the
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Plain
+     - Instrumented
+     - Increase
+   * - ``top_min`` build and ``top_doorbell`` (wall)
+     - 169 s
+     - 336 s
+     - 99%
+   * - ``top_min`` build and ``top_doorbell`` (CPU, user and system)
+     - 310 s
+     - 559 s
+     - 80%
+   * - ``top_doorbell`` run (wall)
+     - 3 s
+     - 10 s
+     - 3.3 times
+
+Instrumentation thus adds about a fifth to a third to a unit build, somewhat
+under half to a unit run and about four fifths to a top-level build and short
+run, while a separate coverage run would repeat every build and every run at
+the instrumented cost. We therefore build once instrumented in CI and take both the
 verdicts and the coverage from that run. Instrumented runs get twice the usual
 time limit in ``scripts/run_test.sh``, so a test near its limit does not fail
 for the instrumentation alone. The cycle watchdogs are unchanged.

@@ -755,10 +755,11 @@ failures.
   `TraceDropped_C`), so `make coverage` fails until a full run hits them.
   `ReschedRefused_C` may need a new top-level test, because no top-level test
   is known to make the wheel refuse a reschedule.
-- A CI run with the tests instrumented has not been timed. From the unit
+- A CI run with the tests instrumented has not been timed. From the
   measurements in `doc/verification.rst` ("Cost of the instrumentation") it
-  should take about a fifth to a third longer per build and up to about half
-  longer per run than the plain run above.
+  should take a fifth to a third longer per unit build, up to half longer per
+  unit run and about four fifths more CPU per top-level image than the plain
+  run above, which puts the whole run further over the half hour.
 - Instrumented builds turn off Verilator's UNOPTFLAT warning, because the
   line points split the spill unit's allocation handshake into pieces that
   Verilator takes for a combinational loop. Plain builds keep the warning.
