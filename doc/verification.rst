@@ -1733,21 +1733,24 @@ Results
 ~~~~~~~
 
 Not every test has been run instrumented yet. The run behind these figures
-took 117 of the 277 tests of ``COVER_TESTS``: the 72 unit tests, 20 tests of
-``top_default`` and 25 tests of ``spill_default``, each with
+took 136 of the 277 tests of ``COVER_TESTS``: the 72 unit tests, 19 tests of
+``top_min``, 20 tests of ``top_default`` and 25 tests of ``spill_default``, each with
 ``make -k BUILD_DIR=build/cov COVERAGE=1 <tests>``. All of them passed except
 ``top_probe_offsets``, a known failure, which stops at its first error and
 writes no coverage file. The report notes such a test and does not count it
-as a problem. No test of ``top_min``, ``host_min`` or
-``host_default`` ran, and neither did the seed and host-mode reruns of the
+as a problem. No test of ``host_min`` or ``host_default``
+ran, nor ``top_pacing_800g`` of ``top_min``, and neither did the seed and host-mode reruns of the
 spill tests, ``spill_traffic``, ``spill_mix`` or the pacing tests. The tables
-come from ``make coverage-report BUILD_DIR=build/cov COVER_TESTS="<the 117
+come from ``make coverage-report BUILD_DIR=build/cov COVER_TESTS="<the 136
 tests>"``, which makes the same report as ``make coverage``.
 
-In the default build every unit is above the target. The minimal build has
-the same unit figures where only unit tests reach a unit (its column says
-"same"), but no top-level test, so its ``top`` unit has no points and its
-report fails. The minimal-build lines match the default column.
+In the default build every unit is above the target. In the minimal build the
+units have the figures of the unit tests (the column says "same" where they
+match the default build), and the ``top`` unit has 8 of 9 lines (88.9%) and 2
+of 2 branches, under the target, so its report fails. The missed point is the
+``evt_read_hit`` else-if arm of the read mux in ``atr_top`` (line 713), which
+the tests of ``host_min`` may reach. The minimal-build lines match the default
+column for every other unit.
 
 .. list-table::
    :header-rows: 1
@@ -1815,15 +1818,18 @@ report fails. The minimal-build lines match the default column.
    * - top
      - 15 of 15, 100.0%
      - 2 of 2, 100.0% (2 excluded)
-     - no points
+     - 2 of 2, 100.0% (6 excluded), lines 8 of 9, 88.9%
    * - wheel
      - 59 of 60, 98.3%
      - 121 of 122, 99.2%
      - same
 
-No unit was under the target, so no unit test was added. One exclusion was
-added. The trace-drop count in ``atr_top`` takes the telemetry arm in the
-default build and the other arm in the minimal build, chosen by ``TelEn``.
+No unit test was added, because every unit that unit tests reach is above the
+target. Two exclusions were added, both of arms that belong to the other
+build. The trace-drop count in ``atr_top`` takes the telemetry arm in the
+default build and the other arm in the minimal build, chosen by ``TelEn``, and
+the spill note and spill read arms of ``atr_top`` are tied off in the minimal
+build.
 The points still missed are listed in ``build/cov/coverage_<build>.txt``.
 Among them is the LFSR of the path unit drawing the entropy it replaces
 (``atr_path_health.sv`` line 39), which no test forces.
@@ -1870,13 +1876,13 @@ hit and 10 were not. All 17 cover macros of the RTL were hit.
        ``TraceDropped_C``
      - 0 (never hit in this run)
 
-Of the ten points not hit, the flow-range reject cannot happen in the default
-build, whose flow space covers every 16-bit ID, and is expected from the
-minimal build's ``top_badfb``. The others are expected from tests that did not
-run here (``top_badfb`` at the minimal build's single path for cause 2, the
-host tests for the ring's sticky flags, write errors and trace drops). This
-has not been checked, and ``ReschedRefused_C`` may stay at 0, because no
-top-level test is known to make the wheel refuse a reschedule. Until the full
+The ten points not hit were not hit by the 19 tests of ``top_min`` either,
+including ``top_badfb``, so we do not know yet which test reaches them. The
+flow-range reject cannot happen in the default build, whose flow space covers
+every 16-bit ID. The host tests that did not run may reach the ring's sticky
+flags, write errors and trace drops. No top-level test is known to make the
+wheel refuse a reschedule or to send an event past the sequence window, a
+wrong byte count or one over the event rate at the top level. Until the full
 run shows them hit, the cover-point check fails.
 
 Planned for the default build

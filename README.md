@@ -745,16 +745,17 @@ failures.
   tenth in word accessors that -O1 would inline. Splitting the output at 2,000
   statements moves the sampling out of that file but makes unit builds about a
   third dearer in CPU, and its gain on the runs has not been measured.
-- Coverage has been measured over 117 of the 277 tests only (the unit tests
-  and parts of `top_default` and `spill_default`, see `doc/verification.rst`,
-  "Coverage"), because few slots for top-level builds came free. No test of
-  the minimal build's top level ran, so its `top` unit has no points. Ten
+- Coverage has been measured over 136 of the 277 tests only (the unit tests
+  and parts of `top_min`, `top_default` and `spill_default`, see
+  `doc/verification.rst`, "Coverage"), because few slots for top-level builds
+  came free. The minimal build's `top` unit has 8 of 9 lines (88.9%), under
+  the target, with the `evt_read_hit` arm of the read mux missed. Ten
   cover points of the plan were not hit in that run (`RejectFlowRange_C`,
   `RejectPath_C`, `RejectSeqWindow_C`, `RejectBytes_C`, `RejectRate_C`,
   `DoorbellRange_C`, `ReschedRefused_C`, `RingFlagged_C`, `RingError_C`,
   `TraceDropped_C`), so `make coverage` fails until a full run hits them.
-  `ReschedRefused_C` may need a new top-level test, because no top-level test
-  is known to make the wheel refuse a reschedule.
+  Several may need new top-level tests, because none of the 19 `top_min`
+  tests that ran (`top_badfb` among them) reaches them.
 - A CI run with the tests instrumented has not been timed. From the
   measurements in `doc/verification.rst` ("Cost of the instrumentation") it
   should take a fifth to a third longer per unit build, up to half longer per
