@@ -1739,7 +1739,8 @@ took 136 of the 277 tests of ``COVER_TESTS``: the 72 unit tests, 19 tests of
 ``top_probe_offsets``, a known failure, which stops at its first error and
 writes no coverage file. The report notes such a test and does not count it
 as a problem. No test of ``host_min`` or ``host_default``
-ran, nor ``top_pacing_800g`` of ``top_min``, and neither did the seed and host-mode reruns of the
+ran (``top_pacing_800g`` of ``top_min`` passed after the report was made and
+is not in it), and neither did the seed and host-mode reruns of the
 spill tests, ``spill_traffic``, ``spill_mix`` or the pacing tests. The tables
 come from ``make coverage-report BUILD_DIR=build/cov COVER_TESTS="<the 136
 tests>"``, which makes the same report as ``make coverage``.
