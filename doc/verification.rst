@@ -1550,6 +1550,347 @@ the plain slave (``make spill_wb_ring_plain``, seed 1, 246 s) still finds two su
 107,592, and then runs into the 2,000,000-cycle watchdog with no other check
 failing.
 
+Coverage
+--------
+
+We take line, branch and cover-point coverage from the runs that give the
+tests their verdicts. A make with ``coverage`` among its goals builds every
+test with ``--coverage-line --coverage-user``, each run writes
+``build/<test>/coverage.dat``, and ``scripts/coverage.py`` merges the files per
+build once the tests are done. CI runs ``make test coverage mutants``, so no
+test runs twice. ``make test`` alone builds the tests without instrumentation,
+and the mutant copies are always built without it. ``make coverage`` alone runs
+the tests it needs (``COVER_TESTS``, every test but the three self-tests) and
+reports, and ``BUILD_DIR=build/cov`` keeps such a run apart from the plain
+results. ``make coverage-report`` makes the report alone from the results
+already in ``BUILD_DIR``.
+
+Line coverage gives a point for each block and one for each arm of every
+``if``, ``case`` and ``?:``, so the branch figures come from the same build. A
+unit is the file name after ``atr_`` up to the next underscore, and
+``rtl/common`` is one unit. The minimal build is reported over the unit tests
+and the tests of the images ``top_min`` and ``host_min``, the default build
+over the unit tests and ``top_default``, ``host_default`` and ``spill_default``.
+Unit tests count towards both builds. The reports are
+``build/coverage_min.txt`` and ``build/coverage_default.txt``, with every
+missed point, and ``build/coverage_points.txt``, which judges the cover points
+once over the tests of both builds.
+
+The target is 90% of the line points and 90% of the branch points of every
+unit, and at least one hit of every cover point. A test that does not pass
+(other than a known failure), a missing coverage file (other than that of a
+known failure), a file of the build's list without any point and a run
+without the cover points of the plan all fail it. Points left out are listed in ``dv/coverage_exclusions.tsv``, each
+with its reason. Only these kinds are left out:
+
+* assertion, assumption and cover macros and the reports of failed immediate
+  assertions, which check the design and are not design logic,
+* constant functions that run during elaboration only (the macro plans of the
+  RAM wrappers),
+* arms fixed at elaboration by a generate parameter, such as the padding leaves
+  of the search tree,
+* defaults of a ``case`` that no value can reach, and arms that exist only at
+  the parameters of the other build.
+
+A unit under the target gets tests, not exclusions.
+
+Cost of the instrumentation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measured the instrumentation on two unit tests, each built and run once
+plain and once instrumented at the same time on the same shared host (load
+about 20 to 30 on eight cores), with the plain and the instrumented build
+starting together. The figures are wall and CPU seconds of the make target
+(``BUILD_DIR=build/meas/plain`` and ``build/meas/cov``, the second with
+``COVERAGE=1``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Plain
+     - Instrumented
+     - Increase
+   * - ``ctx_paths8``, build (wall)
+     - 1,510 s
+     - 1,798 s
+     - 19%
+   * - ``ctx_paths8``, run of the binary (CPU)
+     - 2.33 s
+     - 3.33 s
+     - 43%
+   * - ``db_alias``, build and run (wall)
+     - 593 s
+     - 691 s
+     - 16%
+   * - ``db_alias``, build and run (CPU, user and system)
+     - 223 s
+     - 288 s
+     - 29%
+
+The top-level image ``top_min`` was measured the same way, but the plain and
+the instrumented make ran one after the other (load about 8 and about 15),
+each at four jobs with ``top_doorbell`` as the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Plain
+     - Instrumented
+     - Increase
+   * - ``top_min`` build and ``top_doorbell`` (wall)
+     - 169 s
+     - 336 s
+     - 99%
+   * - ``top_min`` build and ``top_doorbell`` (CPU, user and system)
+     - 310 s
+     - 559 s
+     - 80%
+   * - ``top_doorbell`` run (wall)
+     - 3 s
+     - 10 s
+     - 3.3 times
+
+Instrumentation thus adds about a fifth to a third to a unit build, somewhat
+under half to a unit run and about four fifths to a top-level build and short
+run, while a separate coverage run would repeat every build and every run at
+the instrumented cost. We therefore build once instrumented in CI and take both the
+verdicts and the coverage from that run. Instrumented runs get twice the usual
+time limit in ``scripts/run_test.sh``, so a test near its limit does not fail
+for the instrumentation alone. The cycle watchdogs are unchanged.
+
+Cover points
+~~~~~~~~~~~~
+
+The plan's cover points are ``cover property`` statements in
+``dv/cover/atr_top_cover.sv``, bound into ``atr_top``. They join every build
+whose sources name ``rtl/atr_min.f`` or ``rtl/atr_default.f``, which are the
+top-level images, so only the top-level tests reach them. Most take the
+increment of a counter, because the counters of the specification name the
+outcomes that the use cases and corner cases ask for. The rest watch the ports
+and three internal strobes. The cover macros of the RTL (``ATR_COVER``) are
+reported the same way, over unit and top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Points
+     - Condition
+     - From
+   * - ``RejectFlowRange_C`` to ``RejectRate_C``
+     - an event rejected for each cause 0 to 10 (``COUNTER[0]`` to ``[10]``)
+     - bad feedback (use case 3), a reused flow ID (cause 6)
+   * - ``RejectSpillFailed_C`` (default)
+     - an event rejected for a failed spill (``COUNTER[11]``)
+     - spill cases S6 and S7
+   * - ``EventAccepted_C``, ``Epoch_C``, ``NackBytes_C``, ``Replay_C``
+     - ``COUNTER[16]``, ``[27]``, ``[30]`` and ``[23]``
+     - reaction to congestion (use case 2)
+   * - ``DoorbellAccepted_C``, ``DoorbellGen_C``, ``DoorbellRange_C``,
+       ``DoorbellStale_C``
+     - ``COUNTER[17]`` to ``[20]``
+     - doorbells of every verdict
+   * - ``DataGrant_C``, ``ReschedRefused_C``
+     - ``COUNTER[21]`` and ``[24]``
+     - pacing (use case 1)
+   * - ``EventBesideGrant_C``, ``EventBesideDoorbell_C``, ``GrantHeld_C``
+     - an event and a grant taken in one cycle, an event and a doorbell taken in
+       one cycle, a grant held by ``m_gnt_tready_i``
+     - line rate (use case 1)
+   * - ``Timeout_C``, ``TimeoutBytes_C``, ``TimerCheck_C``
+     - ``COUNTER[28]``, ``[33]`` and ``[32]``
+     - timeouts (use case 4)
+   * - ``CoarseInsert_C``, ``CoarseStale_C``
+     - an insertion into the coarse wheel, and a stale node dropped by the
+       coarse cascade because its flow was rescheduled while it waited there
+     - a rate change during a coarse wait
+   * - ``CreateOk_C``, ``ModifyOk_C``, ``DestroyOk_C``, ``CplExists_C``,
+       ``CplNoFlow_C``, ``CplBadProfile_C``, ``CplBadArg_C``
+     - a completion of each command with OK, and of every other status
+     - flow churn (use case 5)
+   * - ``ProfileCommit_C``, ``CommitBesideEvent_C``
+     - a profile commit, and one in the cycle of an accepted event
+     - profiles switched mid-run (use case 5)
+   * - ``RingRecord_C``, ``RingOverflow_C``, ``RingFlagged_C``, ``RingError_C``,
+       ``RingIrq_C``, ``IrqRaised_C``
+     - ``COUNTER[34]`` to ``[38]`` and ``irq_o``
+     - a full event ring (use case 5)
+   * - ``ProbeGrant_C``, ``PathFailure_C``, ``PathRecovery_C`` (default)
+     - ``COUNTER[22]``, ``[29]`` and ``[31]``
+     - a failed path (use case 4)
+   * - ``TraceDropped_C`` (default)
+     - ``COUNTER[39]``
+     - telemetry
+   * - ``MissFetch_C`` to ``DoorbellHeld_C`` (default)
+     - ``COUNTER[40]`` to ``[47]``
+     - 65,536 flows that spill (use case 5)
+
+Three corner cases of the requirements have no cover point. A timestamp wrap
+and ECN, NACK and a timeout on one flow in one cycle have no single strobe in
+the design to watch, and all eight paths failed shows only as a
+``PARAM_FLOW`` write with no eligible path, which a destroy makes as well.
+Their directed tests are ``top_corner``, ``top_triple`` and
+``top_paths_all_fail``.
+
+Results
+~~~~~~~
+
+Not every test has been run instrumented yet. The run behind these figures
+took 136 of the 277 tests of ``COVER_TESTS``: the 72 unit tests, 19 tests of
+``top_min``, 20 tests of ``top_default`` and 25 tests of ``spill_default``, each with
+``make -k BUILD_DIR=build/cov COVERAGE=1 <tests>``. All of them passed except
+``top_probe_offsets``, a known failure, which stops at its first error and
+writes no coverage file. The report notes such a test and does not count it
+as a problem. No test of ``host_min`` or ``host_default``
+ran (``top_pacing_800g`` of ``top_min`` passed after the report was made and
+is not in it), and neither did the seed and host-mode reruns of the
+spill tests, ``spill_traffic``, ``spill_mix`` or the pacing tests. The tables
+come from ``make coverage-report BUILD_DIR=build/cov COVER_TESTS="<the 136
+tests>"``, which makes the same report as ``make coverage``.
+
+In the default build every unit is above the target. In the minimal build the
+units have the figures of the unit tests (the column says "same" where they
+match the default build), and the ``top`` unit has 8 of 9 lines (88.9%) and 2
+of 2 branches, under the target, so its report fails. The missed point is the
+``evt_read_hit`` else-if arm of the read mux in ``atr_top`` (line 713), which
+the tests of ``host_min`` may reach. The minimal-build lines match the default
+column for every other unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Default, lines
+     - Default, branches
+     - Minimal, branches
+   * - ccu
+     - 77 of 77, 100.0%
+     - 94 of 96, 97.9%
+     - same
+   * - common
+     - 37 of 37, 100.0% (52 excluded)
+     - 78 of 78, 100.0%
+     - same
+   * - csr
+     - 94 of 95, 98.9%
+     - 64 of 64, 100.0%
+     - same
+   * - ctx
+     - 197 of 197, 100.0%
+     - 261 of 262, 99.6%
+     - 255 of 262, 97.3%
+   * - db
+     - 24 of 24, 100.0%
+     - 38 of 38, 100.0%
+     - same
+   * - evt
+     - 71 of 71, 100.0%
+     - 120 of 124, 96.8%
+     - same
+   * - hmem
+     - 9 of 9, 100.0%
+     - 20 of 20, 100.0%
+     - 19 of 20, 95.0%
+   * - path
+     - 21 of 21, 100.0%
+     - 37 of 38, 97.4%
+     - not in the build
+   * - rto
+     - 10 of 10, 100.0%
+     - 48 of 48, 100.0%
+     - same
+   * - rtt
+     - 1 of 1, 100.0%
+     - 16 of 16, 100.0%
+     - same
+   * - sanitize
+     - 18 of 18, 100.0%
+     - 12 of 12, 100.0%
+     - same
+   * - sched
+     - 143 of 144, 99.3%
+     - 190 of 194, 97.9%
+     - 189 of 194, 97.4%
+   * - spill
+     - 178 of 180, 98.9%
+     - 251 of 258, 97.3%
+     - not in the build
+   * - tel
+     - 43 of 44, 97.7%
+     - 47 of 48, 97.9%
+     - not in the build
+   * - top
+     - 15 of 15, 100.0%
+     - 2 of 2, 100.0% (2 excluded)
+     - 2 of 2, 100.0% (6 excluded), lines 8 of 9, 88.9%
+   * - wheel
+     - 59 of 60, 98.3%
+     - 121 of 122, 99.2%
+     - same
+
+No unit test was added, because every unit that unit tests reach is above the
+target. Two exclusions were added, both of arms that belong to the other
+build. The trace-drop count in ``atr_top`` takes the telemetry arm in the
+default build and the other arm in the minimal build, chosen by ``TelEn``, and
+the spill note and spill read arms of ``atr_top`` are tied off in the minimal
+build.
+The points still missed are listed in ``build/cov/coverage_<build>.txt``.
+Among them is the LFSR of the path unit drawing the entropy it replaces
+(``atr_path_health.sv`` line 39), which no test forces.
+
+Of the 57 cover points of the plan that exist in the default build, 47 were
+hit and 10 were not. All 17 cover macros of the RTL were hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hits
+   * - ``EventAccepted_C``, ``DataGrant_C``, ``FeedbackHeld_C``,
+       ``DoorbellHeld_C``
+     - 262,685, 70,827, 92,082, 94,200
+   * - ``RejectKind_C``, ``RejectTsFuture_C``, ``RejectTsStale_C``,
+       ``RejectNoFlow_C``, ``RejectGen_C``, ``RejectDuplicate_C``
+     - 715, 663, 664, 21, 13, 659
+   * - ``Epoch_C``, ``NackBytes_C``, ``Replay_C``
+     - 12,695, 1,432, 7,813
+   * - ``DoorbellAccepted_C``, ``DoorbellGen_C``, ``DoorbellStale_C``
+     - 7,565, 18, 46
+   * - ``EventBesideGrant_C``, ``EventBesideDoorbell_C``, ``GrantHeld_C``
+     - 6,649, 6,576, 1,747
+   * - ``Timeout_C``, ``TimeoutBytes_C``, ``TimerCheck_C``
+     - 4,131, 4,131, 8,258
+   * - ``CoarseInsert_C``, ``CoarseStale_C``
+     - 8, 1
+   * - ``CreateOk_C``, ``ModifyOk_C``, ``DestroyOk_C``, ``CplExists_C``,
+       ``CplNoFlow_C``, ``CplBadProfile_C``, ``CplBadArg_C``
+     - 4,798, 12, 4,137, 3, 33, 3, 2
+   * - ``ProfileCommit_C``, ``CommitBesideEvent_C``
+     - 131, 24
+   * - ``RingRecord_C``, ``RingOverflow_C``, ``RingIrq_C``, ``IrqRaised_C``
+     - 8,743, 14, 1,872, 2,643
+   * - ``ProbeGrant_C``, ``PathFailure_C``, ``PathRecovery_C``
+     - 106, 11, 2
+   * - ``RejectSpillFailed_C``, ``MissFetch_C``, ``BackFetch_C``,
+       ``WriteBack_C``, ``HostError_C``, ``FlowFailed_C``, ``ParkDropped_C``
+     - 2, 1,730, 4, 1,900, 13, 6, 3
+   * - ``RejectFlowRange_C``, ``RejectPath_C``, ``RejectSeqWindow_C``,
+       ``RejectBytes_C``, ``RejectRate_C``, ``DoorbellRange_C``,
+       ``ReschedRefused_C``, ``RingFlagged_C``, ``RingError_C``,
+       ``TraceDropped_C``
+     - 0 (never hit in this run)
+
+The ten points not hit were not hit by the 19 tests of ``top_min`` either,
+including ``top_badfb``, so we do not know yet which test reaches them. The
+flow-range reject cannot happen in the default build, whose flow space covers
+every 16-bit ID. The host tests that did not run may reach the ring's sticky
+flags, write errors and trace drops. No top-level test is known to make the
+wheel refuse a reschedule or to send an event past the sequence window, a
+wrong byte count or one over the event rate at the top level. Until the full
+run shows them hit, the cover-point check fails.
+
 Planned for the default build
 -----------------------------
 
@@ -1695,4 +2036,3 @@ Not covered
   value and is not checked. Paths at or above a flow's count cannot be
   created in the minimal build (one path), so the ``PARAM_PATH`` writes for
   them are checked only by the model self-test.
-* Coverage collection is not set up yet.

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL by unit, from the coverage files of instrumented tests."""
+"""Line and branch coverage of the RTL by unit and the hits of every cover point, from the coverage
+files of instrumented tests."""
 
 import argparse
 import re
@@ -9,6 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TARGET = 90.0
+COVER_DIR = "dv/cover/"
 
 # A unit is the file stem without its prefix, up to the first underscore, except the blocks of
 # rtl/common, which form one unit.
@@ -107,15 +109,18 @@ def excluded(rules, build, file, line, source):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", required=True)
+    parser.add_argument("--build", default="all")
     parser.add_argument("--filelist", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--dir", required=True, help="build folder of the instrumented tests")
     parser.add_argument("--report", required=True)
+    parser.add_argument("--covers", action="store_true",
+                        help="judge the cover points over all the tests given, not the lines")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
     problems = []
+    notes = []
     known = set()
     known_file = ROOT / "dv" / "known_failures.txt"
     if known_file.exists():
@@ -134,7 +139,11 @@ def main():
         if state != "pass" and not (test in known and state == "fail"):
             problems.append(f"{test}: test {state}")
         if not data.exists():
-            problems.append(f"{test}: no coverage file {data}")
+            # a known failure that stops on its first error writes no coverage file
+            if test in known and state == "fail":
+                notes.append(f"{test}: known failure, no coverage file")
+            else:
+                problems.append(f"{test}: no coverage file {data}")
             continue
         try:
             points = read_points(data)
@@ -143,6 +152,25 @@ def main():
             continue
         for point, count in points.items():
             merged[point] += count
+
+    # cover properties of the design and of the test plan, merged over instances and tests
+    covers = sorted((p for p in merged if p[3] == "user" and
+                     (p[0] in files or p[0].startswith(COVER_DIR))), key=lambda p: (p[0], p[1]))
+    never = [p for p in covers if merged[p] == 0]
+    cover_lines = [f"  {p[4]:<28} {merged[p]:>10}  {p[0]}:{p[1]}" for p in covers]
+    cover_lines.append(f"{len(covers)} cover points, {len(never)} never hit")
+    if args.covers:
+        if not any(p[0].startswith(COVER_DIR) for p in covers):
+            problems.append(f"no cover point of {COVER_DIR} in any test")
+        lines = [f"cover points over {len(args.tests)} tests"] + notes + cover_lines
+        lines += [f"never hit: {p[4]} {p[0]}:{p[1]}" for p in never]
+        if problems:
+            lines += ["", "problems:"] + [f"  {text}" for text in problems]
+        verdict = "fail" if never or problems else "pass"
+        lines.append(f"cover points: {verdict} (target: every cover point hit)")
+        Path(args.report).write_text("\n".join(lines) + "\n")
+        print("\n".join(text for text in lines if not text.startswith("  ")))
+        return 0 if verdict == "pass" else 1
 
     # per file, then per unit
     table = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
@@ -168,7 +196,7 @@ def main():
             else:
                 misses[unit].append(f"{file}:{line} {kind} {comment}")
 
-    lines = [f"coverage of the {args.build} build over {len(args.tests)} tests",
+    lines = [f"coverage of the {args.build} build over {len(args.tests)} tests"] + notes + [
              f"{'unit':<10} {'lines':>15} {'branches':>15} {'excluded':>9}"]
     failed = False
     for unit in sorted(table):
@@ -181,7 +209,8 @@ def main():
                 failed = True
             cells.append(f"{hit:>6}/{total:<6}{share:5.1f}%" if total else f"{'none':>15}")
         lines.append(f"{unit:<10} {cells[0]:>15} {cells[1]:>15} {row['excluded']:>9}")
-    lines.append("")
+    # the cover points are judged over both builds' tests together (--covers)
+    lines += ["", "cover points of this build's tests:"] + cover_lines + [""]
     for unit in sorted(misses):
         lines += [f"missed in {unit}:"] + [f"  {text}" for text in misses[unit]]
     if problems:
