@@ -224,20 +224,38 @@ pnr:
 
 # FORMAL
 # Each word of FORMAL_TASKS is <unit>_<task>, a task of formal/atr_<unit>.sby that runs in
-# build/formal/<unit>_<task>. sby returns non-zero for a failed, undecided or timed-out task,
-# so any of them fails the target. Tasks are independent and can run with -j.
+# build/formal/<unit>_<task>. scripts/formal_check.py judges each from its status and log: a
+# proof passes only as PASS, and a task named in FORMAL_FAILS_<unit>_<task> passes only when
+# exactly that assertion fails in exactly that step. A failed, undecided, timed-out or missing
+# result fails the target. Tasks are independent and can run with -j.
 SBY ?= sby
 FORMAL_TASKS := wheel_safety wheel_progress ccu_bounds ctx_reject ctx_inflight \
                 grant_ownership grant_wayback grant_publish grant_doorbell grant_progress \
                 grant_tight grant_failover grant_probe grant_probetight
+FORMAL_FAILS_grant_tight := Progress_A 33
+FORMAL_FAILS_grant_probetight := ProbeProgress_A 32
+
+# Each task file sets its own timeout. This guard, above the longest of them, only stops a run
+# that hangs outside the solvers.
+FORMAL_GUARD := 3000
+
+formal_unit = $(firstword $(subst _, ,$(1)))
+formal_task = $(lastword $(subst _, ,$(1)))
 
 .PHONY: formal
 
-formal: $(FORMAL_TASKS:%=formal-%)
-	@for t in $(FORMAL_TASKS); do printf '%-24s %s\n' $$t "$$(cat build/formal/$$t/status)"; done
+formal:
+	@status=0; $(MAKE) --no-print-directory -k $(FORMAL_TASKS:%=formal-%) || status=1; \
+	  for t in $(FORMAL_TASKS); do cat build/formal/$$t.result 2> /dev/null || \
+	    { printf '%-20s FAILED (no result)\n' $$t; status=1; }; done; \
+	  exit $$status
+	$(FINISHED)
 
 formal-%: FORCE
 	@mkdir -p build/formal
-	cd formal && $(SBY) -f -d ../build/formal/$* atr_$(firstword $(subst _, ,$*)).sby \
-	  $(lastword $(subst _, ,$*)) > /dev/null || \
-	  { tail -n 20 $(CURDIR)/build/formal/$*/logfile.txt >&2; exit 1; }
+	@rm -rf build/formal/$* build/formal/$*.result
+	@cd formal && timeout $(FORMAL_GUARD) $(SBY) -f -d ../build/formal/$* \
+	  atr_$(call formal_unit,$*).sby $(call formal_task,$*) > /dev/null 2>&1 || true
+	@$(PYTHON) scripts/formal_check.py formal/atr_$(call formal_unit,$*).sby \
+	  $(call formal_task,$*) build/formal/$* $* $(if $(FORMAL_FAILS_$*),--fails $(FORMAL_FAILS_$*)) || \
+	  { tail -n 20 build/formal/$*/logfile.txt >&2; exit 1; }
