@@ -6,6 +6,7 @@ module atr_ctx_fv
     parameter  int unsigned Flows         = 16,
     parameter  int unsigned Paths         = 2,
     parameter  bit          PathEn        = 1'b0,  // path unit
+    parameter  bit          Forward       = 1'b1,  // rows forwarded from the later stages
     localparam int unsigned Positions     = CcuLatency + 3,
     localparam int unsigned SweepWidth    = $clog2(Flows + 1),
     localparam int unsigned FlowSlotWidth = $clog2(Flows)
@@ -53,8 +54,8 @@ module atr_ctx_fv
 
   // STAGE INPUTS
   // The lane registers one-hot selects that never point at the op itself. The verdict at
-  // publish is the one the modify stage gave, which writes nothing for a reject, and the
-  // side band carries it unchanged.
+  // publish is the one the modify stage gave, which writes nothing and reports no path failure
+  // or recovery for a reject, and the side band carries it unchanged.
   always_comb begin
     if (rst_n) begin
       SelectOneHot_M : assume ((m1_flow_sel_i & (m1_flow_sel_i - 1'b1)) == '0 &&
@@ -62,20 +63,27 @@ module atr_ctx_fv
                                (m2_path_sel_i & (m2_path_sel_i - 1'b1)) == '0);
       SelectPast_M : assume (!m1_flow_sel_i[0] && !m1_path_sel_i[0] && m2_path_sel_i[1:0] == '0);
       VerdictFromModify_M : assume (pub_verdict_i.accept ||
-                                    !(pub_verdict_i.write_flow || pub_verdict_i.write_path));
+                                    !(pub_verdict_i.write_flow || pub_verdict_i.write_path ||
+                                      pub_verdict_i.failed || pub_verdict_i.recovered));
     end
   end
 
   // The lane sets the own bit of a select when no older op holds the row, in every copy.
+  // Without Forward every op takes its own image. Its rows are free, so the merged rows still
+  // take any value, and the forward network drops out of the model.
   logic [Paths:0][Positions-1:0] m1_flow_copies;
-  logic [Positions-1:0] m2_path_own;
+  logic [Positions-1:0] m1_path_pick, m2_path_pick, m2_path_own;
+
+  assign m1_path_pick = Forward ? m1_path_sel_i : '0;
+  assign m2_path_pick = Forward ? m2_path_sel_i : '0;
 
   always_comb begin
     for (int unsigned g = 0; g <= Paths; g++) begin
-      m1_flow_copies[g] = m1_flow_sel_i | Positions'(m1_flow_sel_i == '0);
+      m1_flow_copies[g] = Forward ? (m1_flow_sel_i | Positions'(m1_flow_sel_i == '0)) :
+                                    Positions'(1);
     end
   end
-  assign m2_path_own = m2_path_sel_i | ((m2_path_sel_i == '0) ? Positions'(2) : '0);
+  assign m2_path_own = m2_path_pick | ((m2_path_pick == '0) ? Positions'(2) : '0);
 
   // UNITS
   flow_row_t m1_flow;
@@ -115,7 +123,7 @@ module atr_ctx_fv
       .ma_start_i   (ma_start_i),
       .ma_profile_i (ma_profile_i),
       .m1_flow_sel_i(m1_flow_copies),
-      .m1_path_sel_i(m1_path_sel_i),
+      .m1_path_sel_i(m1_path_pick),
       .m1_flow_o    (m1_flow),
       .m1_path_o    (m1_path),
       .m1_verdict_o (m1_verdict),

@@ -29,7 +29,8 @@ module atr_ctx_modify_sva
 
   assign ma_reject = ma_i.valid && !ma_i.op.is_cmd && !m1_verdict_o.accept;
   assign ma_kept = m1_flow_o == m1_flow && m1_path_o == m1_path && !m1_verdict_o.write_flow &&
-                   !m1_verdict_o.write_path && !m1_verdict_o.advanced;
+                   !m1_verdict_o.write_path && !m1_verdict_o.advanced && !m1_verdict_o.failed &&
+                   !m1_verdict_o.recovered;
 
   always_comb begin
     mb_expect = mb_img_i;
@@ -108,23 +109,43 @@ module atr_ctx_publish_sva
     input logic             init_i,
     input stage_t           pub_i,
     input verdict_t         pub_verdict_i,
-    input logic             flow_write_o,
-    input logic             path_write_o,
-    input logic             pf_we_o,
-    input logic [Paths-1:0] pp_we_o,
-    input logic             atn_valid_o
+    input logic                   flow_write_o,
+    input logic                   path_write_o,
+    input logic                   pf_we_o,
+    input logic [      Paths-1:0] pp_we_o,
+    input logic                   atn_valid_o,
+    input logic [NumCounters-1:0] cnt_inc_o,
+    input logic                   note_valid_o,
+    input logic                   res_valid_o,
+    input logic                   cmd_push_o
 );
 
-  logic pub_reject, pub_quiet;
+  logic pub_reject, pub_quiet, event_reject, cause_counted;
+  logic [NumCounters-1:0] cause_only, counted;
 
   assign pub_reject = pub_i.valid && !pub_i.op.is_cmd && !pub_verdict_i.accept && !init_i;
   assign pub_quiet = !flow_write_o && !path_write_o && !pf_we_o && pp_we_o == '0 &&
                      !atn_valid_o;
 
+  // COUNTED ONCE
+  // A rejected event raises its cause counter alone. The replay count runs on its own and is
+  // left out of the comparison.
+  assign event_reject = pub_reject && pub_i.op.timer == TimerNone && pub_i.op.spill == SpillNone;
+
+  always_comb begin
+    cause_only = '0;
+    cause_only[CntRejectBase+6'(pub_verdict_i.cause)] = 1'b1;
+    counted = cnt_inc_o;
+    counted[CntReplays] = 1'b0;
+  end
+
+  assign cause_counted = counted == cause_only && !note_valid_o && !res_valid_o && !cmd_push_o;
+
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
       RejectWritesNothing_A : assert (!pub_reject || pub_quiet);
+      RejectCountsCause_A : assert (!event_reject || cause_counted);
     end
   end
 `else
@@ -132,6 +153,7 @@ module atr_ctx_publish_sva
   default disable iff (!rst_ni);
 
   RejectWritesNothing_A : assert property (pub_reject |-> pub_quiet);
+  RejectCountsCause_A : assert property (event_reject |-> cause_counted);
 `endif
 
 endmodule
