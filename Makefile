@@ -258,4 +258,5 @@ formal-%: FORCE
 	  atr_$(call formal_unit,$*).sby $(call formal_task,$*) > /dev/null 2>&1 || true
 	@$(PYTHON) scripts/formal_check.py formal/atr_$(call formal_unit,$*).sby \
 	  $(call formal_task,$*) build/formal/$* $* $(if $(FORMAL_FAILS_$*),--fails $(FORMAL_FAILS_$*)) || \
-	  { tail -n 20 build/formal/$*/logfile.txt >&2; exit 1; }
+	  { if [ -f build/formal/$*/logfile.txt ]; then tail -n 20 build/formal/$*/logfile.txt >&2; fi; \
+	    exit 1; }

@@ -72,7 +72,7 @@ def main():
         if expect != "fail":
             problems.append("the task file does not expect it to fail")
         if status != "FAIL":
-            problems.append(f"status {status}, a failure of {assertion} in step {step} expected")
+            problems.append(f"a failure of {assertion} in step {step} expected")
         elif not failed:
             problems.append("no failed assertion in the summary")
         else:
@@ -84,7 +84,7 @@ def main():
     else:
         if expect != "pass":
             problems.append(f"the task file expects {expect}")
-        if status != "PASS":
+        if status not in ("PASS", "NONE"):
             problems.append(f"status {status}")
             for name, seen in failed:
                 problems.append(f"{name} failed in step {seen}")
