@@ -72,7 +72,8 @@ def main():
         if expect != "fail":
             problems.append("the task file does not expect it to fail")
         if status != "FAIL":
-            problems.append(f"a failure of {assertion} in step {step} expected")
+            seen = "" if status == "NONE" else f"status {status}, "
+            problems.append(f"{seen}a failure of {assertion} in step {step} expected")
         elif not failed:
             problems.append("no failed assertion in the summary")
         else:
