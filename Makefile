@@ -251,6 +251,12 @@ formal:
 	  exit $$status
 	$(FINISHED)
 
+# Deliberate test bugs of dv/sva/faults.tsv, each applied to a copy of the tree, show that the
+# simulation tests evaluate the bound formal checkers.
+.PHONY: sva-faults
+sva-faults:
+	@$(PYTHON) scripts/sva_faults.py
+
 formal-%: FORCE
 	@mkdir -p build/formal
 	@rm -rf build/formal/$* build/formal/$*.result
