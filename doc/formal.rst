@@ -25,38 +25,118 @@ they are not part of these proofs.
 Running
 -------
 
-``make formal`` runs every task listed in ``FORMAL_TASKS`` and leaves each in
-``build/formal/<unit>_<task>``. A task that fails, errors, times out or ends
-undecided fails the target, and the target prints the status of every task at
-the end. The tasks are independent, so ``make -j2 formal`` runs two at a time.
-The rate-path time below is from one such run on a busy eight-core host,
-which took about 3 minutes. The wheel times are from a later run of the two
-wheel tasks alone (``make -j2 formal-wheel_safety formal-wheel_progress``),
-beside other jobs. The event lane times are from a
-busier host, as noted below, and the grant lane tasks took up to 27 minutes
-each on a host with a load of about 20.
+``make formal`` runs every task in ``FORMAL_TASKS`` and leaves each in
+``build/formal/<unit>_<task>``. ``scripts/formal_check.py`` then judges each
+task from the status and log that SymbiYosys leaves there:
+
+* a proof passes only with the status PASS,
+* ``grant_tight`` and ``grant_probetight`` show that a latency bound is
+  reached within the depth. Each passes only when it fails on the assertion
+  and in the step given for it in the Makefile (``FORMAL_FAILS_<task>``).
+  Any other outcome, a pass included, fails it,
+* a task that errors, times out, ends undecided or leaves no status or log
+  fails.
+
+Every task file sets a timeout. The target fails when any task fails, and it
+ends with one line per task giving its result, mode, depth and wall time.
+``make formal-<unit>_<task>`` runs one task alone. CI runs ``make -j4
+formal`` beside the tests.
 
 Results
 -------
 
-===============  ==============  ==========================  =====================  ===========
-Unit             Task            Engine                      Mode and depth         Wall time
-===============  ==============  ==========================  =====================  ===========
-atr_wheel        safety          abc bmc3                    bounded, 16 steps      63 s
-atr_wheel        progress        abc bmc3                    bounded, 20 steps      80 s
-atr_ccu          bounds          smtbmc bitwuzla             k-induction, k = 16    93 s
-atr_ctx          reject          smtbmc yices                k-induction, k = 4     402 s
-atr_ctx          inflight        smtbmc yices                k-induction, k = 2     172 s
-===============  ==============  ==========================  =====================  ===========
+The sizes are those of the formal build (16 flows, 2 paths, 8 fine and 8
+coarse slots) wherever the unit has them. The rate path has no flow or slot
+count and the event lane stages no slot count, so those tasks give only the
+sizes they have. Several grant lane environments name fewer of the 16 slots
+in their commands and writes (``UsedSlots``), as listed under "Tasks" below.
 
-Every task passes. The two wheel tasks are bounded proofs, and the rate path
-and the event lane stages are proved for all depths.
+====================  ==================  ================  =======  ==========================  =========
+Task                  Sizes               Mode and depth    Timeout  Result                      Wall time
+====================  ==================  ================  =======  ==========================  =========
+``wheel_safety``      16 flows, 8 + 8     bounded, 16       900 s    pass (earlier)              63 s
+                      slots
+``wheel_progress``    16 flows, 8 + 8     bounded, 20       900 s    pass, bound 4 (earlier)     80 s
+                      slots
+``ccu_bounds``        2 paths             k-induction, 16   900 s    pass (earlier)              93 s
+``ctx_reject``        16 flows, 2 paths   k-induction, 2    600 s    not run since the change    -
+``ctx_inflight``      16 flows, 2 paths   k-induction, 2    600 s    not run since the change    -
+``grant_ownership``   16 flows, 2 paths,  bounded, 31       900 s    pass                        5.2 min
+                      8 + 8 slots
+``grant_wayback``     as above            bounded, 32       900 s    pass                        5.7 min
+``grant_publish``     as above            bounded, 32       900 s    pass                        4.0 min
+``grant_doorbell``    as above            bounded, 34       900 s    pass                        5.0 min
+``grant_progress``    as above            bounded, 43       2,700 s  pass, bound 16              13.5 min
+``grant_tight``       as above            bounded, 34       900 s    fails in step 33, expected  3.2 min
+``grant_failover``    as above            bounded, 44       2,700 s  pass, bound 19              23.0 min
+``grant_probe``       as above            bounded, 42       2,700 s  pass, bound 12              13.6 min
+``grant_probetight``  as above            bounded, 36       900 s    fails in step 32, expected  2.8 min
+====================  ==================  ================  =======  ==========================  =========
 
-The two event lane times are from a host with a load of about 20 on its eight
-cores. There the base case of ``reject`` took 393 s, against an induction step
-of 56 s, where it had taken 21 s in all on a quieter host. Both event lane
-tasks therefore have a timeout of 900 s rather than 600 s, and ``reject``
-keeps its depth of 4. A smaller depth was not tried.
+Every figure was measured by ``make formal-<task>``. The grant lane figures
+are from one run on the present grant lane RTL, three tasks at a time on an
+eight-core host while a CI run took the other cores. Their expected failures
+were judged by hand then, before ``scripts/formal_check.py`` existed. The
+rows marked "earlier" come from earlier runs that this table does not repeat,
+and their RTL may have changed since. The rate path ran in a ``make -j2
+formal`` on a busy host and the wheel tasks beside other jobs.
+The two event lane tasks have not run since ``RejectCountsCause_A`` was added
+and ``reject`` was rebuilt without the forward network (see "Event lane").
+
+The grant tasks take most of the time, 76 minutes together in the run above.
+However many run at a time, ``make formal`` cannot end before ``failover``
+(23 minutes there), which is far above the few minutes it should take in CI.
+
+Simulation
+----------
+
+Every property is also written as concurrent SVA and bound into the unit's
+simulation tests, where Verilator runs it with ``--assert``.
+
+=========================  ============================================================
+Checker                    Tests that run it
+=========================  ============================================================
+``atr_wheel_sva``          the wheel tests (``atr_wheel_bind.sv``)
+``atr_ccu_sva``            ``ccu_ops``, ``ccu_fwd``, ``ccu_fwd_p1``, ``ccu_fwd_p3``,
+                           ``ccu_rate``, ``ctx_paths8``, ``ctx_paths1``, ``ctx_spill``
+                           (``atr_ccu_bind.sv``)
+``atr_ctx_modify_sva``,    ``ctx_paths8``, ``ctx_paths1``, ``ctx_spill``
+``atr_ctx_publish_sva``    (``atr_ctx_bind.sv``)
+``atr_grant_sva``          every scheduler test (``atr_grant_bind.sv``)
+=========================  ============================================================
+
+The timer phase of ``ctx_paths8`` (8 paths with the path unit) sends a
+timeout followed by a late ACK and an ACK past G, fails a path by three
+timeouts, and follows it with a probe request and a probe reply, so the
+inflight properties meet every kind of path op there.
+
+Four properties do not run in simulation. ``WayBack_A``, ``Progress_A`` and
+``ProbeProgress_A`` of the grant lane need the published tables, which the
+scheduler has no view of, so the bind file leaves them out (``CheckTables``
+0). The wheel's ``Progress_A`` is left out (``ProgressBound`` 0) because the
+unit tests do not pop in every cycle.
+
+To show that the bound checkers are evaluated, ``scripts/sva_faults.py``
+applies each deliberate test bug of ``dv/sva/faults.tsv`` to a copy of the
+tree and runs the named test, which must stop on the named assertion.
+
+====  ===============================  ==========================================  ========================  ==========================
+Row   Line                             Fault                                       Test                      Stops on
+====  ===============================  ==========================================  ========================  ==========================
+S01   ``atr_wheel_free.sv:137``        ``out_count_q`` drops the fetched node      ``wheel_small_directed``  ``PoolKept_A``
+S02   ``atr_ccu.sv:188``               ``rate_max`` one above the profile's        ``ccu_ops``               ``FlowRateMax_A``
+S03   ``atr_ccu.sv:184``               ``wnd_ceil`` one above the profile's        ``ccu_ops``               ``WindowCeil_A``
+S04   ``atr_ctx_modify.sv:285``        a rejected event writes its flow row        ``ctx_paths8``            ``RejectKeepsRows_A``
+S05   ``atr_ctx_publish.sv:246``       a reject counts as an accepted event        ``ctx_paths8``            ``RejectCountsCause_A``
+S06   ``atr_ctx_modify.sv:193``        a timeout sets C one past G                 ``ctx_paths8``            ``InflightNotNegative_A``
+S07   ``atr_sched_decide.sv:443``      a grant leaves the flow scheduled with no   ``sched_commands``        ``ScheduledOwned_A``
+                                       node
+====  ===============================  ==========================================  ========================  ==========================
+
+Each row was run once with ``make sva-faults`` (``scripts/sva_faults.py``)
+and every test stopped on its named assertion. S06 also breaks
+``TimeoutClearsInflight_A`` in the same cycle, but the test stops on the
+first failure it reports, which is ``InflightNotNegative_A``.
 
 Calendar wheel
 --------------
@@ -142,7 +222,8 @@ harness drives ``atr_ctx_modify`` and ``atr_ctx_publish`` with free inputs.
 Property                         Meaning
 ===============================  ==========================================================
 ``RejectKeepsRows_A``            A rejected event leaves the merged flow and path rows
-                                 unchanged and sets no write and no advance.
+                                 unchanged and sets no write, no advance and no path
+                                 failure or recovery.
 ``RejectSkipsRatePath_A``        A rejected event leaves modify B with its verdict unchanged,
                                  kind ``CcuNone`` and only the forwarded RTT state.
 ``CompletedNotPastGranted_A``    After an accepted ACK or NACK, ``C - G`` is not above 0,
@@ -156,6 +237,10 @@ Property                         Meaning
                                  timeout leaves it, does not move C.
 ``RejectWritesNothing_A``        At publish, a rejected event writes no row, no PARAM entry
                                  and raises no attention.
+``RejectCountsCause_A``          At publish, a rejected event raises ``COUNTER[cause]`` and
+                                 no other counter, and gives no notification, timer result
+                                 or command completion. The replay count is left out,
+                                 because it runs on its own.
 ===============================  ==========================================================
 
 ``CompletedNotPastGranted_A`` and ``InflightNotNegative_A`` are the step of
@@ -167,30 +252,22 @@ one of the free ops, with its path state, the GRANTED start time, the profile's
 ``rto_ns`` and ``probe_ns`` and the LFSR all free. The ``inflight`` task builds
 both stages with the path unit (``PathEn`` 1), so timeouts also make paths
 suspect and failed, probe requests make them probing and probe replies return
-them to active. The ``reject`` task keeps the build without the path unit.
-The harness assumes what the lane guarantees around these stages: the forward
-selects are one-hot and never point at the op itself, and the
-verdict at publish writes nothing when it rejects. The second assumption is
-what ``RejectKeepsRows_A`` proves at modify A. The side band that carries the
-verdict from modify B to publish, and the GRANTED mirror read, are not part of
-the proof.
+them to active. The harness assumes what the lane guarantees around these
+stages: the forward selects are one-hot and never point at the op itself, and
+the verdict at publish writes nothing and reports no path failure or recovery
+when it rejects. The second assumption is what ``RejectKeepsRows_A`` proves at
+modify A. The side band that carries the verdict from modify B to publish, and
+the GRANTED mirror read, are not part of the proof.
 
-Simulation
-----------
+Both tasks check every property above. The ``inflight`` task builds the stages
+with the path unit and the forward network. The ``reject`` task builds them
+without the path unit and without forwarding (``Forward`` 0), so every op takes
+its own image. Because that image is free, the merged rows still take every
+value the forward network could give them, and the reject properties, which
+are stated on the merged rows, lose nothing. With the forward network in the
+model the base case of ``reject`` at depth 4 did not finish within 900 s
+beside other work, and at depth 2 within 600 s.
 
-Every property also runs as concurrent SVA in Verilator. The checkers and
-their bind files are part of the sources of the wheel tests, the rate-path
-tests, the event-lane tests (``ctx_paths8``, ``ctx_paths1``) and the scheduler
-tests, which all pass with them. The bind files use names that exist in every build, so the same files serve
-the default and the small builds and the top-level tests. The wheel progress
-check is off in the bind file (``ProgressBound`` 0) because the unit tests do
-not pop in every cycle.
-
-The inflight properties of the event lane ran in ``ctx_paths8`` and
-``ctx_paths1``, and both passed. The timer phase of ``ctx_paths8`` (8 paths
-with the path unit) sends a timeout followed by a late ACK and an ACK past G,
-fails a path by three timeouts, and follows it with a probe request and a
-probe reply.
 
 Not covered
 -----------
@@ -318,66 +395,36 @@ post-init state, and every depth below counts from reset. A create retires in
 step 23 at the earliest, so a depth of ``d`` covers ``d - 23`` cycles of
 traffic after the first flow exists.
 
-Every task uses ``abc bmc3``. A pass is bounded to the depth given. The
-results below are from the current design: the scheduler split into its
-issue, retire and record units, refused reschedules kept and retried (a
-refusal restarts the retry wait only after a refused retry, and kept slots
-are hidden from the attention scan during the wait), a waiting touch let
-before the next owner op, and the path choice in the path unit's
-``atr_path_choose``. The tasks ran three at a time on an eight-core host
-while a CI run took the other cores (``make formal-grant_<task>``).
+Every task uses ``abc bmc3``, and a pass is bounded to its depth. Their
+results are in the table under "Results". The environments are these, all in
+the formal build:
 
-===============  =====  ====================================  =========  ======
-Task             Depth  Result                                Wall time  Solver
-===============  =====  ====================================  =========  ======
-``ownership``    31     pass                                  5.2 min    248 s
-``wayback``      32     pass                                  5.7 min    243 s
-``publish``      32     pass                                  4.0 min    193 s
-``doorbell``     34     pass                                  5.0 min    240 s
-``progress``     43     pass, bound 16                        13.5 min   473 s
-``tight``        34     fails in step 33, as expected         3.2 min    156 s
-``failover``     44     pass, bound 19                        23.0 min   822 s
-``probe``        42     pass, bound 12                        13.6 min   487 s
-``probetight``   36     fails in step 32, as expected         2.8 min    141 s
-===============  =====  ====================================  =========  ======
+===============  ===============================================
+Task             Environment
+===============  ===============================================
+``ownership``    all slots, without ``WayBack_A`` and progress
+``wayback``      slots 0 and 1, every property but progress
+``publish``      slots 0 and 1, creates only
+``doorbell``     as ``publish``, paths published before create
+``progress``     slot 0, creates only, paths published before
+                 create, doorbells only where they wake, bound 16
+``tight``        as ``progress`` with a bound of 9
+``failover``     as ``progress`` with path health, one probe
+                 request per path, publishes after create,
+                 bound 19
+``probe``        as ``failover``, probe latency only, three
+                 probe requests per path, bound 12
+``probetight``   as ``probe`` with a bound of 8
+===============  ===============================================
 
 ``tight`` fails on ``Progress_A`` in step 33 and ``probetight`` on
-``ProbeProgress_A`` in step 32, as they did before and for the reasons given
-under "Grant latency" and "Path failure and probes". The table below is from
-one rerun after the retire clear and the pop turn (see "Cancel rule" and
-"Reschedule" in ``doc/sched.rst``), before the touch replaced the reschedule
-op, with two to four proofs of ours at a time on an eight-core host with a
-load of 12 to 21 from other work. It gives the environments.
-
-===============  ===============================================  =====  =========================  =========  ======
-Task             Environment                                      Depth  Result                     Wall time  Solver
-===============  ===============================================  =====  =========================  =========  ======
-``ownership``    all slots, without ``WayBack_A`` and progress    31     pass                       11.4 min   250 s
-``wayback``      slots 0 and 1, every property but progress       32     pass                       9.0 min    101 s
-``publish``      slots 0 and 1, creates only                      32     pass                       7.8 min    84 s
-``doorbell``     as ``publish``, paths published before create    34     pass                       9.8 min    223 s
-``progress``     slot 0, creates only, paths published before     43     pass, bound 16             24.4 min   934 s
-                 create, doorbells only where they wake
-``tight``        as ``progress`` with a bound of 9                34     fails in step 33           3.8 min    16 s
-``failover``     as ``progress`` with path health, one probe      44     pass, bound 19             12.0 min   626 s
-                 request per path, publishes after create
-``probe``        as ``failover``, probe latency only, three       42     pass, bound 12             27.2 min   1128 s
-                 probe requests per path
-``probetight``   as ``probe`` with a bound of 8                   36     fails in step 32           5.2 min    20 s
-===============  ===============================================  =====  =========================  =========  ======
-
-The rest of each wall time is the model build and, for a failure, the replay
-of the trace.
-
-``make formal`` runs every task above. ``tight`` and ``probetight`` are
-expected to fail, and sby counts that as success although their status reads
-FAIL. ``tight``, ``failover``, ``probe`` and ``probetight`` write their trace
-with the Yosys simulator (``vcd_sim``) rather than a replay in smtbmc, which
-saves several minutes. The grant tasks above took 109 min of wall time
-together, so ``make -j2 formal`` spends about 55 min on them on such a host.
-``progress``, ``failover`` and ``probe`` have a timeout of 45 minutes, because
-``progress`` and ``probe`` timed out at 15 minutes once on this host, in steps
-41 and 39 of their 43 and 42, and ``probe`` then took 27 minutes.
+``ProbeProgress_A`` in step 32, for the reasons given under "Grant latency"
+and "Path failure and probes". ``tight``, ``failover``, ``probe`` and
+``probetight`` write their trace with the Yosys simulator (``vcd_sim``)
+rather than a replay in smtbmc, which saves several minutes. ``progress``,
+``failover`` and ``probe`` have a timeout of 45 minutes, because ``progress``
+and ``probe`` once timed out at 15 minutes on a host with a load of about 20,
+in steps 41 and 39 of their 43 and 42.
 
 The ``ownership`` task also runs the wheel's own checker (``WheelChecks``), with
 the scheduler side of the wheel contract asserted. Depth 32 was not tried.

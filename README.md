@@ -107,7 +107,9 @@ The test command, which CI runs, is:
 make lint test elab mutants
 ```
 
-Other targets: `make formal` (SymbiYosys proofs), `make model` (Murphi models of
+CI also runs `make formal` (SymbiYosys proofs, see `doc/formal.rst`). Other
+targets: `make sva-faults` (deliberate faults that the bound formal checkers
+must catch in simulation), `make model` (Murphi models of
 the lane pipelines and the spill protocol, Debian package rumur), `make coverage`
 (see "Coverage" below), `make synth` and `make pnr` (the
 OpenROAD flow on ASAP7, with `FLOW_HOME` set). A single test runs by its name,
@@ -383,12 +385,13 @@ failures.
   event lane's residency register, because a beat inside the spill unit may
   be parked or dropped. Order between a command and an event still inside
   the ingress or the spill unit is left to the spill unit's command check.
-- After the spill ops were added to the event lane's modify and publish stages,
-  the formal task `ctx_reject` (`make formal-ctx_reject`) timed out at its
-  900 s limit on a machine with a load average near 20, so it is undecided;
-  it took 402 s before. On the present design its induction step passed in
-  72 s and its base case was still running at the 900 s limit, beside a CI
-  run, so it is still undecided.
+- The formal task `ctx_reject` (`make formal-ctx_reject`) was undecided: at
+  depth 4 its base case ran past 900 s beside a CI run, and at depth 2 with the
+  new `RejectCountsCause_A` it timed out at 600 s on a host with a load of
+  about 30. It is now built without the event lane's forward network, whose
+  free rows give the merged rows no value the op's own free image cannot, and
+  has not run since, so it is still undecided. `ctx_inflight` has not run
+  since `RejectCountsCause_A` was added either.
 - The event lane's evict and install ops are in the full-size synthesis of
   the event lane, which meets 2.60 ns (`doc/synthesis.rst`). An
   install's first micro-op waits in the issue register until no op of its
@@ -745,18 +748,23 @@ failures.
   bound with a failed or probing path passes at depth 44 for one flow (see
   above). Formal proofs
   are bounded and shallow for the wheel (16 and 20 steps) and the grant lane
-  (31 to 44 steps). `formal-ctx_reject` takes about 7 minutes on a loaded
-  machine, and `formal-grant_progress` took 24 minutes on a host with a load
-  of about 20 (`formal-grant_probe` 27 minutes), so these two and
+  (31 to 44 steps). `formal-grant_progress` took 24 minutes on a host with a
+  load of about 20 (`formal-grant_probe` 27 minutes), so these two and
   `formal-grant_failover` have a 45-minute limit.
   See `doc/formal.rst`.
+- `make formal` runs in CI, but it takes far longer than the few minutes it
+  should. The grant lane tasks took 76 minutes together in their last run,
+  and `formal-grant_failover` alone 23 minutes, so the proofs set the length
+  of a CI run. The grant lane's `WayBack_A`, `Progress_A` and `ProbeProgress_A`
+  and the wheel's `Progress_A` are not run in simulation, because the unit
+  tests have no view of the published tables and do not pop in every cycle.
 - No test reaches the saturation of a telemetry bin at 2^32 - 1 counts, so
   it has been reviewed in the RTL only.
 - Sticky flags drain at about one flag every five cycles, so 4,096 flagged
   slots take about 20,000 cycles to yield their coalesced records.
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
-- `make formal`, coverage and `make pnr` do not run in CI yet. A clean run
+- Coverage and `make pnr` do not run in CI yet. A clean run
   of `.ci/run` on eight cores took 3,167 s (53 minutes) with 280 tests
   (278 passed, 2 known failures) and 47 mutant faults, with lint done at
   21 s, elaboration at 337 s, the mutants at 2,603 s and the tests at
