@@ -8,7 +8,8 @@ depth 2
 timeout 600
 
 [engines]
-smtbmc yices
+reject: abc pdr
+inflight: smtbmc yices
 
 [script]
 reject: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_fifo.sv atr_ctx_pkg.sv atr_sanitize.sv atr_rtt.sv atr_path_health.sv atr_path_score.sv atr_ctx_modify.sv atr_ctx_publish.sv atr_ctx_sva.sv atr_ctx_bind.sv atr_ctx_fv.sv --top atr_ctx_fv -G Forward=0

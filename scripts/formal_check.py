@@ -16,13 +16,16 @@ def task_options(sby_file, task):
         if line.startswith("[") and line.endswith("]"):
             section = line[1:-1]
             continue
-        if section != "options":
+        if section not in ("options", "engines"):
             continue
         match = re.match(r"^([\w ]+):\s*(.*)$", line)
         if match:
             if task not in match.group(1).split():
                 continue
             line = match.group(2)
+        if section == "engines":
+            options.setdefault("engine", line)
+            continue
         key, _, value = line.partition(" ")
         options[key] = value.strip()
     return options
@@ -41,7 +44,12 @@ def main():
     options = task_options(args.sby_file, args.task)
     mode = options.get("mode", "?")
     depth = options.get("depth", "?")
-    kind = f"k-induction, depth {depth}" if mode == "prove" else f"bounded, depth {depth}"
+    if mode == "prove" and options.get("engine", "").startswith("abc pdr"):
+        kind = "unbounded (pdr)"
+    elif mode == "prove":
+        kind = f"k-induction, depth {depth}"
+    else:
+        kind = f"bounded, depth {depth}"
     expect = options.get("expect", "pass").lower()
 
     workdir = pathlib.Path(args.workdir)
