@@ -54,13 +54,13 @@ in their commands and writes (``UsedSlots``), as listed under "Tasks" below.
 ====================  ==================  ================  =======  ==========================  =========
 Task                  Sizes               Mode and depth    Timeout  Result                      Wall time
 ====================  ==================  ================  =======  ==========================  =========
-``wheel_safety``      16 flows, 8 + 8     bounded, 16       900 s    pass (earlier)              63 s
+``wheel_safety``      16 flows, 8 + 8     bounded, 16       900 s    pass                        139 s
                       slots
-``wheel_progress``    16 flows, 8 + 8     bounded, 20       900 s    pass, bound 4 (earlier)     80 s
+``wheel_progress``    16 flows, 8 + 8     bounded, 20       900 s    pass, bound 4               144 s
                       slots
-``ccu_bounds``        2 paths             k-induction, 16   900 s    pass (earlier)              93 s
-``ctx_reject``        16 flows, 2 paths   k-induction, 2    600 s    not run since the change    -
-``ctx_inflight``      16 flows, 2 paths   k-induction, 2    600 s    not run since the change    -
+``ccu_bounds``        2 paths             k-induction, 16   900 s    pass                        343 s
+``ctx_reject``        16 flows, 2 paths   unbounded, pdr    600 s    pass                        73 s
+``ctx_inflight``      16 flows, 2 paths   k-induction, 2    600 s    timed out, undecided        601 s
 ``grant_ownership``   16 flows, 2 paths,  bounded, 31       900 s    pass                        5.2 min
                       8 + 8 slots
 ``grant_wayback``     as above            bounded, 32       900 s    pass                        5.7 min
@@ -73,15 +73,19 @@ Task                  Sizes               Mode and depth    Timeout  Result     
 ``grant_probetight``  as above            bounded, 36       900 s    fails in step 32, expected  2.8 min
 ====================  ==================  ================  =======  ==========================  =========
 
-Every figure was measured by ``make formal-<task>``. The grant lane figures
-are from one run on the present grant lane RTL, three tasks at a time on an
-eight-core host while a CI run took the other cores. Their expected failures
-were judged by hand then, before ``scripts/formal_check.py`` existed. The
-rows marked "earlier" come from earlier runs that this table does not repeat,
-and their RTL may have changed since. The rate path ran in a ``make -j2
-formal`` on a busy host and the wheel tasks beside other jobs.
-The two event lane tasks have not run since ``RejectCountsCause_A`` was added
-and ``reject`` was rebuilt without the forward network (see "Event lane").
+Every figure was measured by ``make formal-<task>``. The wheel, rate path
+and event lane figures are from one ``make -j4`` of seven tasks on an
+eight-core host with a load of 7 to 12, and ``ctx_reject`` ran alone just
+after. The grant lane figures are from an earlier run on the present grant
+lane RTL, three tasks at a time while a CI run took the other cores, and
+their expected failures were judged by hand then, before
+``scripts/formal_check.py`` existed.
+
+``ctx_inflight`` passed in 172 s in an earlier run, before
+``RejectCountsCause_A`` was added and ``RejectKeepsRows_A`` widened to path
+failure and recovery. With them it timed out at its 600 s limit in the base
+case and the induction step alike, so it is undecided and fails ``make
+formal``. Whether the new checks or the load caused it was not found out.
 
 The grant tasks take most of the time, 76 minutes together in the run above.
 However many run at a time, ``make formal`` cannot end before ``failover``
@@ -260,13 +264,17 @@ modify A. The side band that carries the verdict from modify B to publish, and
 the GRANTED mirror read, are not part of the proof.
 
 Both tasks check every property above. The ``inflight`` task builds the stages
-with the path unit and the forward network. The ``reject`` task builds them
-without the path unit and without forwarding (``Forward`` 0), so every op takes
-its own image. Because that image is free, the merged rows still take every
-value the forward network could give them, and the reject properties, which
-are stated on the merged rows, lose nothing. With the forward network in the
-model the base case of ``reject`` at depth 4 did not finish within 900 s
-beside other work, and at depth 2 within 600 s.
+with the path unit and the forward network and proves them by k-induction
+with smtbmc and yices. The ``reject`` task builds them without the path unit
+and without forwarding (``Forward`` 0), so every op takes its own image.
+Because that image is free, the merged rows still take every value the
+forward network could give them, and the reject properties, which are stated
+on the merged rows, lose nothing. It is proved with ``abc pdr``, which
+converges on every property within three frames, so the proof holds for all
+depths. With smtbmc and yices the same task did not finish: with the forward
+network the base case ran past 900 s at depth 4 and past 600 s at depth 2, and
+without it the base case at depth 2 was still running after five minutes on a
+host with a load of about 12, when it was stopped.
 
 
 Not covered

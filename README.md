@@ -390,8 +390,10 @@ failures.
   new `RejectCountsCause_A` it timed out at 600 s on a host with a load of
   about 30. It is now built without the event lane's forward network, whose
   free rows give the merged rows no value the op's own free image cannot, and
-  has not run since, so it is still undecided. `ctx_inflight` has not run
-  since `RejectCountsCause_A` was added either.
+  it is proved with `abc pdr` for all depths in 73 s. `ctx_inflight`, which checks
+  the same properties with the forward network and the path unit, now times
+  out at its 600 s limit (it passed in 172 s before `RejectCountsCause_A` was
+  added), so it is undecided and `make formal` fails.
 - The event lane's evict and install ops are in the full-size synthesis of
   the event lane, which meets 2.60 ns (`doc/synthesis.rst`). An
   install's first micro-op waits in the issue register until no op of its
