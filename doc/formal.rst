@@ -67,19 +67,20 @@ Task                  Sizes               Mode and depth    Timeout  Result     
 ``grant_publish``     as above            bounded, 32       900 s    pass                        4.0 min
 ``grant_doorbell``    as above            bounded, 34       900 s    pass                        5.0 min
 ``grant_progress``    as above            bounded, 43       2,700 s  pass, bound 16              13.5 min
-``grant_tight``       as above            bounded, 34       900 s    fails in step 33, expected  3.2 min
+``grant_tight``       as above            bounded, 34       900 s    fails in step 33, expected  353 s
 ``grant_failover``    as above            bounded, 44       2,700 s  pass, bound 19              23.0 min
 ``grant_probe``       as above            bounded, 42       2,700 s  pass, bound 12              13.6 min
-``grant_probetight``  as above            bounded, 36       900 s    fails in step 32, expected  2.8 min
+``grant_probetight``  as above            bounded, 36       900 s    fails in step 32, expected  314 s
 ====================  ==================  ================  =======  ==========================  =========
 
 Every figure was measured by ``make formal-<task>``. The wheel, rate path
-and event lane figures are from one ``make -j4`` of seven tasks on an
-eight-core host with a load of 7 to 12, and ``ctx_reject`` ran alone just
-after. The grant lane figures are from an earlier run on the present grant
-lane RTL, three tasks at a time while a CI run took the other cores, and
-their expected failures were judged by hand then, before
-``scripts/formal_check.py`` existed.
+and event lane figures and those of ``tight`` and ``probetight`` are from one
+``make -j4`` of seven tasks on an eight-core host with a load of 7 to 13, and
+``ctx_reject`` ran alone just after. ``scripts/formal_check.py`` judged
+``tight`` and ``probetight`` in that run, each failing on its named assertion
+in its named step. The other grant lane figures are from an earlier run on
+the present grant lane RTL, three tasks at a time while a CI run took the
+other cores, and were not repeated.
 
 ``ctx_inflight`` passed in 172 s in an earlier run, before
 ``RejectCountsCause_A`` was added and ``RejectKeepsRows_A`` widened to path
@@ -87,9 +88,10 @@ failure and recovery. With them it timed out at its 600 s limit in the base
 case and the induction step alike, so it is undecided and fails ``make
 formal``. Whether the new checks or the load caused it was not found out.
 
-The grant tasks take most of the time, 76 minutes together in the run above.
-However many run at a time, ``make formal`` cannot end before ``failover``
-(23 minutes there), which is far above the few minutes it should take in CI.
+The grant tasks take most of the time, about 76 minutes together in the
+earlier run. However many run at a time, ``make formal`` cannot end before
+``failover`` (23 minutes there), which is far above the few minutes it should
+take in CI.
 
 Simulation
 ----------
