@@ -9,7 +9,7 @@ timeout 600
 
 [engines]
 reject: abc pdr
-inflight: smtbmc yices
+inflight: abc pdr
 
 [script]
 reject: read_slang -D FORMAL -D SYNTHESIS atr_pkg.sv atr_fifo.sv atr_ctx_pkg.sv atr_sanitize.sv atr_rtt.sv atr_path_health.sv atr_path_score.sv atr_ctx_modify.sv atr_ctx_publish.sv atr_ctx_sva.sv atr_ctx_bind.sv atr_ctx_fv.sv --top atr_ctx_fv -G Forward=0
