@@ -60,7 +60,7 @@ Task                  Sizes               Mode and depth    Timeout  Result     
                       slots
 ``ccu_bounds``        2 paths             k-induction, 16   900 s    pass                        343 s
 ``ctx_reject``        16 flows, 2 paths   unbounded, pdr    600 s    pass                        73 s
-``ctx_inflight``      16 flows, 2 paths   k-induction, 2    600 s    timed out, undecided        601 s
+``ctx_inflight``      16 flows, 2 paths   unbounded, pdr    600 s    pass (copy, see below)      79 s
 ``grant_ownership``   16 flows, 2 paths,  bounded, 31       900 s    pass                        5.2 min
                       8 + 8 slots
 ``grant_wayback``     as above            bounded, 32       900 s    pass                        5.7 min
@@ -82,11 +82,13 @@ in its named step. The other grant lane figures are from an earlier run on
 the present grant lane RTL, three tasks at a time while a CI run took the
 other cores, and were not repeated.
 
-``ctx_inflight`` passed in 172 s in an earlier run, before
-``RejectCountsCause_A`` was added and ``RejectKeepsRows_A`` widened to path
-failure and recovery. With them it timed out at its 600 s limit in the base
-case and the induction step alike, so it is undecided and fails ``make
-formal``. Whether the new checks or the load caused it was not found out.
+``ctx_inflight`` passed in 172 s with smtbmc and yices in an earlier run,
+before ``RejectCountsCause_A`` was added and ``RejectKeepsRows_A`` widened to
+path failure and recovery. With them it timed out at 600 s in that ``make
+-j4``. It now uses ``abc pdr`` too. Its figure is from sby run on a copy of
+``atr_ctx.sby`` that differed only in that engine, just before the task file
+took it, and the summary line is the one ``scripts/formal_check.py`` gave for
+that run.
 
 The grant tasks take most of the time, about 76 minutes together in the
 earlier run. However many run at a time, ``make formal`` cannot end before
@@ -266,14 +268,13 @@ modify A. The side band that carries the verdict from modify B to publish, and
 the GRANTED mirror read, are not part of the proof.
 
 Both tasks check every property above. The ``inflight`` task builds the stages
-with the path unit and the forward network and proves them by k-induction
-with smtbmc and yices. The ``reject`` task builds them without the path unit
+with the path unit and the forward network. The ``reject`` task builds them without the path unit
 and without forwarding (``Forward`` 0), so every op takes its own image.
 Because that image is free, the merged rows still take every value the
 forward network could give them, and the reject properties, which are stated
-on the merged rows, lose nothing. It is proved with ``abc pdr``, which
-converges on every property within three frames, so the proof holds for all
-depths. With smtbmc and yices the same task did not finish: with the forward
+on the merged rows, lose nothing. Both tasks are proved with ``abc pdr``,
+which converges on every property within three frames, so the proofs hold for
+all depths. With smtbmc and yices the same task did not finish: with the forward
 network the base case ran past 900 s at depth 4 and past 600 s at depth 2, and
 without it the base case at depth 2 was still running after five minutes on a
 host with a load of about 12, when it was stopped.

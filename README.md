@@ -390,10 +390,11 @@ failures.
   new `RejectCountsCause_A` it timed out at 600 s on a host with a load of
   about 30. It is now built without the event lane's forward network, whose
   free rows give the merged rows no value the op's own free image cannot, and
-  it is proved with `abc pdr` for all depths in 73 s. `ctx_inflight`, which checks
-  the same properties with the forward network and the path unit, now times
-  out at its 600 s limit (it passed in 172 s before `RejectCountsCause_A` was
-  added), so it is undecided and `make formal` fails.
+  it is proved with `abc pdr` for all depths in 73 s. `ctx_inflight`, which
+  checks the same properties with the forward network and the path unit, timed
+  out at 600 s with yices after `RejectCountsCause_A` was added. It now uses
+  `abc pdr` too, which proved it in 79 s on a copy of the task file, but
+  `make formal-ctx_inflight` has not run with that engine.
 - The event lane's evict and install ops are in the full-size synthesis of
   the event lane, which meets 2.60 ns (`doc/synthesis.rst`). An
   install's first micro-op waits in the issue register until no op of its
