@@ -60,7 +60,7 @@ Task                  Sizes               Mode and depth    Timeout  Result     
                       slots
 ``ccu_bounds``        2 paths             k-induction, 16   900 s    pass                        343 s
 ``ctx_reject``        16 flows, 2 paths   unbounded, pdr    600 s    pass                        73 s
-``ctx_inflight``      16 flows, 2 paths   unbounded, pdr    600 s    pass (copy, see below)      79 s
+``ctx_inflight``      16 flows, 2 paths   unbounded, pdr    600 s    pass                        50 s
 ``grant_ownership``   16 flows, 2 paths,  bounded, 31       900 s    pass                        5.2 min
                       8 + 8 slots
 ``grant_wayback``     as above            bounded, 32       900 s    pass                        5.7 min
@@ -76,7 +76,7 @@ Task                  Sizes               Mode and depth    Timeout  Result     
 Every figure was measured by ``make formal-<task>``. The wheel, rate path
 and event lane figures and those of ``tight`` and ``probetight`` are from one
 ``make -j4`` of seven tasks on an eight-core host with a load of 7 to 13, and
-``ctx_reject`` ran alone just after. ``scripts/formal_check.py`` judged
+``ctx_reject`` and ``ctx_inflight`` ran alone after it. ``scripts/formal_check.py`` judged
 ``tight`` and ``probetight`` in that run, each failing on its named assertion
 in its named step. The other grant lane figures are from an earlier run on
 the present grant lane RTL, three tasks at a time while a CI run took the
@@ -85,10 +85,7 @@ other cores, and were not repeated.
 ``ctx_inflight`` passed in 172 s with smtbmc and yices in an earlier run,
 before ``RejectCountsCause_A`` was added and ``RejectKeepsRows_A`` widened to
 path failure and recovery. With them it timed out at 600 s in that ``make
--j4``. It now uses ``abc pdr`` too. Its figure is from sby run on a copy of
-``atr_ctx.sby`` that differed only in that engine, just before the task file
-took it, and the summary line is the one ``scripts/formal_check.py`` gave for
-that run.
+-j4``. It now uses ``abc pdr`` too and ran alone after ``ctx_reject``.
 
 The grant tasks take most of the time, about 76 minutes together in the
 earlier run. However many run at a time, ``make formal`` cannot end before

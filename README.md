@@ -393,8 +393,7 @@ failures.
   it is proved with `abc pdr` for all depths in 73 s. `ctx_inflight`, which
   checks the same properties with the forward network and the path unit, timed
   out at 600 s with yices after `RejectCountsCause_A` was added. It now uses
-  `abc pdr` too, which proved it in 79 s on a copy of the task file, but
-  `make formal-ctx_inflight` has not run with that engine.
+  `abc pdr` too and passes in 50 s (`make formal-ctx_inflight`).
 - The event lane's evict and install ops are in the full-size synthesis of
   the event lane, which meets 2.60 ns (`doc/synthesis.rst`). An
   install's first micro-op waits in the issue register until no op of its
