@@ -353,12 +353,13 @@ Task             Depth  Result                                Wall time  Solver
 ``ownership``    31     pass                                  4.5 min    186 s
 ``wayback``      32     pass                                  4.4 min    195 s
 ``publish``      32     pass                                  3.8 min    216 s
-``failover``     44     pass, bound 19                        12.8 min   654 s
+``doorbell``     34     pass                                  3.9 min    246 s
+``progress``     43     pass, bound 16                        7.0 min    421 s
 ``tight``        34     fails in step 33, as expected         3.3 min    182 s
+``failover``     44     pass, bound 19                        12.8 min   654 s
+``probe``        42     pass, bound 12                        10.5 min   616 s
+``probetight``   36     fails in step 32, as expected         2.4 min    169 s
 ===============  =====  ====================================  =========  ======
-
-``doorbell``, ``progress``, ``probe`` and ``probetight`` were not run on
-that commit, because no slot for them came free in time.
 
 ``tight`` fails on ``Progress_A`` in step 33 and ``probetight`` on
 ``ProbeProgress_A`` in step 32, as they did before and for the reasons given

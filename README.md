@@ -502,10 +502,9 @@ failures.
   `failover` at 44, and `tight` and `probetight` fail in steps 33 and 32 as
   they are meant to (`doc/formal.rst`). No proof reaches a refused
   reschedule, because the harness never fills the wheel's pool. After the
-  change to the retry order of kept reschedules (`f53f8a4`), `ownership`,
-  `wayback`, `publish` and `failover` pass again at the same depths and
-  `tight` fails in step 33. `doorbell`, `progress`, `probe` and
-  `probetight` have not been run on that change.
+  change to the retry order of kept reschedules (`f53f8a4`), every grant
+  task passes again at the same depth, and `tight` and `probetight` fail in
+  steps 33 and 32.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
