@@ -2447,6 +2447,7 @@ module tb_atr_spill;
     compare_counters();
   endtask
 
+`include "tests_spec.svh"
 
   // WATCHDOG
   initial begin
@@ -2512,6 +2513,9 @@ module tb_atr_spill;
       "db_gen": test_db_gen();
       "create_invalid": test_create_invalid();
       "tel_parked": test_tel_parked();
+      "spec_db_evict": test_spec_db_evict();
+      "spec_db_install": test_spec_db_install();
+      "spec_db_fail": test_spec_db_fail();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -8,7 +8,7 @@ SPILL_TB_SRCS := -f rtl/atr_default.f dv/unit/common/atr_tb_pkg.sv dv/model/atr_
 IMAGES += spill_default
 spill_default_TOP := tb_atr_spill
 spill_default_SRCS := $(SPILL_TB_SRCS)
-spill_default_FLAGS := -Wno-WIDTH $(addprefix -G,$(PARAMS_default))
+spill_default_FLAGS := -Wno-WIDTH +incdir+dv/spill $(addprefix -G,$(PARAMS_default))
 
 SPILL_TESTS := spill_idle spill_traffic spill_fetch_back spill_after_reset spill_s1 spill_s2 \
                spill_s3 spill_s4 spill_s5 spill_s6 spill_s7 spill_s9 spill_s10 spill_s11 spill_s13 \
@@ -87,3 +87,12 @@ SPILL_SEED_TESTS := $(filter-out spill_traffic,$(SPILL_TESTS)) spill_mix spill_w
                     spill_wb_ring_plain \
                     $(foreach m,$(SPILL_MODES),$(foreach t,$(SPILL_MODE_TESTS),$(t)_$(m)))
 $(foreach s,2 3,$(foreach t,$(SPILL_SEED_TESTS),$(eval $(call RERUN_TEST,spill_default,$(t),$(t)_seed$(s)))$(eval $(t)_seed$(s)_SEED := $(s))))
+
+# Doorbells of a flow around its evict, into its install and into the failure window of its
+# fetch, each against the rules of "Spill" alone.
+SPILL_SPEC_TESTS := spill_spec_db_evict spill_spec_db_install spill_spec_db_fail
+TESTS += $(SPILL_SPEC_TESTS)
+$(foreach t,$(SPILL_SPEC_TESTS),$(eval $(t)_IMAGE := spill_default))
+$(foreach t,$(SPILL_SPEC_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t))))
+spill_spec_db_evict_TIMEOUT := 900
+spill_spec_db_install_TIMEOUT := 900

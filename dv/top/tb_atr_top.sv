@@ -2760,6 +2760,7 @@ module tb_atr_top;
                                                 spill_host.violations));
   endtask
   `include "tb_atr_top_timing.svh"
+  `include "tests_spec.svh"
 
   // WATCHDOG
   initial begin
@@ -2843,6 +2844,7 @@ module tb_atr_top;
       "grant_bound": test_grant_bound();
       "timer_load": test_timer_load();
       "first_probe": test_first_probe();
+      "spec_refused": test_spec_refused();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

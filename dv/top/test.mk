@@ -131,3 +131,11 @@ TESTS += top_grant_bound
 top_grant_bound_IMAGE := top_default
 top_grant_bound_PLUSARGS := +TEST=grant_bound +WATCHDOG=2000000
 top_grant_bound_TIMEOUT := 900
+
+# REFUSED RESCHEDULE
+# Every slot waits in the wheel with a stale node beside it, so the reschedule of a create is
+# refused until one stale node pops, and the first grant is checked against that pop.
+TESTS += top_spec_refused
+top_spec_refused_IMAGE := top_min
+top_spec_refused_PLUSARGS := +TEST=spec_refused +WATCHDOG=3000000
+top_spec_refused_TIMEOUT := 1800

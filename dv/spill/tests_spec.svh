@@ -1,0 +1,369 @@
+  // DOORBELLS AROUND EVICTS, INSTALLS AND FAILURES
+  // Doorbell beats of one flow as they transfer on s_db, with their cycles.
+  int unsigned spec_db_flow = 32'hFFFF_FFFF;
+  db_desc_t spec_db_seen[$];
+  longint unsigned spec_db_seen_cycle[$];
+  longint unsigned spec_fb_cycle = 0;  // last feedback beat of spec_fb_flow
+  int unsigned spec_fb_flow = 32'hFFFF_FFFF;
+
+  always @(negedge clk) begin
+    db_desc_t d;
+    fb_desc_t f;
+    #(SampleDelay + 1);
+    d = db_desc_t'(bus.db_data);
+    f = fb_desc_t'(bus.fb_data);
+    if (bus.rst_n && bus.db_valid && bus.db_ready && int'(d.flow) == spec_db_flow) begin
+      spec_db_seen.push_back(d);
+      spec_db_seen_cycle.push_back(cycle);
+    end
+    if (bus.rst_n && bus.fb_valid && bus.fb_ready && int'(f.flow) == spec_fb_flow) spec_fb_cycle = cycle;
+  end
+
+  function automatic record_header_t spec_header(int unsigned flow);
+    longint unsigned line;
+    line = (SpillBase + 64'(SpillRecordBytes) * 64'(flow)) >> 5;
+    return header_of(host.mem.exists(line) ? host.mem[line] : '0);
+  endfunction
+
+  function automatic db_desc_t spec_db(int unsigned flow, int unsigned gen, int unsigned count);
+    db_desc_t d;
+    d = '0;
+    d.flow = 16'(flow);
+    d.gen = 8'(gen);
+    d.count = count;
+    return d;
+  endfunction
+
+  // Queues a feedback beat and a doorbell so that the driver presents the doorbell 'offset'
+  // cycles after the feedback beat (before it when negative). Both streams are otherwise idle
+  // and ready, so each beat transfers in the cycle it is presented.
+  task automatic spec_pair(fb_desc_t f, db_desc_t d, int offset, db_desc_t lead[$]);
+    int first, last;
+    first = (offset < 0) ? offset : 0;
+    last = (offset > 0) ? offset : 0;
+    for (int t = first - lead.size(); t <= last; t++) begin
+      @(negedge clk);
+      #(SampleDelay + 2);
+      if (t == 0) fb_queue.push_back(f);
+      if (t >= offset - lead.size() && t < offset) db_queue.push_back(lead[t-offset+lead.size()]);
+      if (t == offset) db_queue.push_back(d);
+    end
+  endtask
+
+  // A doorbell of flow A offered from 4 cycles before to 48 cycles after the event of flow B
+  // whose miss evicts A. In the second pass four doorbells of other on-chip flows go just ahead
+  // of it on s_db. Each doorbell raises A's count by 256 bytes, and no later doorbell repairs a
+  // lost one, so A must be granted exactly its last count once it is back on chip. Every
+  // doorbell names a live flow with its own generation and is ahead, so COUNTER[17] takes each
+  // of them once and COUNTER[18] and [20] stay at 0.
+  task automatic test_spec_db_evict();
+    int unsigned count, doorbells, lost, in_record, held, iteration;
+    int unsigned others[4];
+    int unsigned other_count;
+    longint unsigned t0, at, wb_a, r_b;
+    string lost_list;
+    bit [31:0] value;
+    base_setup(3, Rate800G, 12);
+    host.read_latency_min = 8;
+    host.read_latency_max = 40;
+    ack_delay_cycles = 20;
+    acks_for[FlowA] = 1;
+    foreach (others[i]) begin
+      others[i] = 100 + i;
+      acks_for[others[i]] = 1;
+      create(others[i], 1);
+    end
+    create(FlowB, 3);
+    t0 = cycle;
+    create(FlowA, 1);
+    wait_write_back(FlowB, t0, 20000, at);
+    wait_cycles(2000);
+    spec_db_flow = FlowA;
+    spec_fb_flow = FlowB;
+    count = 0;
+    other_count = 0;
+    doorbells = 0;
+    lost = 0;
+    in_record = 0;
+    held = 0;
+    iteration = 0;
+    lost_list = "";
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int offset = -4; offset <= 48; offset++) begin
+        db_desc_t lead[$];
+        record_header_t h;
+        int db_offset;
+        iteration++;
+        if (!spill.get(FlowA).on_chip) begin
+          check(1'b0, $sformatf("iteration %0d: flow A not on chip at the start", iteration));
+          break;
+        end
+        wait_quiet(5000);
+        wait_cycles(300);
+        count += 256;
+        if (pass == 1) begin
+          other_count += 256;
+          foreach (others[i]) lead.push_back(spec_db(others[i], 1, other_count));
+        end
+        spec_db_seen.delete();
+        spec_db_seen_cycle.delete();
+        t0 = cycle;
+        spec_pair(make_cnp(FlowB), spec_db(FlowA, 1, count), offset, lead);
+        doorbells++;
+
+        // flow B's miss evicts A and installs B
+        wait_write_back(FlowA, t0, 30000, wb_a);
+        wait_fetch(FlowB, t0, 30000, r_b);
+        wait_quiet(5000);
+        wait_cycles(1500);
+        h = spec_header(FlowA);
+        db_offset = (spec_db_seen_cycle.size() > 0) ? int'(spec_db_seen_cycle[0]) - int'(spec_fb_cycle) : 9999;
+        check(h.producer == count || h.producer == count - 256,
+              $sformatf("iteration %0d: record of flow A holds producer count %0d, doorbells %0d and %0d",
+                        iteration, h.producer, count - 256, count));
+        if (h.producer == count) in_record++;
+        if (host.last_r_cycle.exists(FlowA) && host.last_r_cycle[FlowA] > wb_a) held++;
+
+        // flow A back on chip by a miss of its own, unless its held doorbell fetched it already
+        if (!spill.get(FlowA).on_chip) fb_queue.push_back(make_cnp(FlowA));
+        wait_granted(FlowA, count, 40000);
+        wait_quiet(5000);
+        wait_cycles(1500);
+        if (granted_of(FlowA) != count) begin
+          lost++;
+          if (lost <= 8) lost_list = $sformatf("%s [doorbell %0d cycles after the miss beat, granted %0d of %0d, record %0d]",
+                                               lost_list, db_offset, granted_of(FlowA), count, h.producer);
+          // the next iteration starts from what the engine holds
+          count = 32'(granted_of(FlowA));
+          if (law.flows.exists(FlowA)) law.flows[FlowA].prod = count;
+        end
+      end
+    end
+    check(lost == 0, $sformatf("%0d of %0d doorbells lost:%s", lost, doorbells, lost_list));
+    read_counter(CntDoorbellGen, value);
+    check(value == 0, $sformatf("COUNTER[18] = %0d, expected 0", value));
+    read_counter(CntDoorbellStale, value);
+    check(value == 0, $sformatf("COUNTER[20] = %0d, expected 0", value));
+    read_counter(CntDoorbells, value);
+    check(value == doorbells + 4 * 53,
+          $sformatf("COUNTER[17] = %0d, expected %0d", value, doorbells + 4 * 53));
+    $display("db_evict: %0d doorbells, %0d in the evicted record, %0d held for a fetch of their own, %0d lost",
+             doorbells, in_record, held, lost);
+  endtask
+
+  // A held doorbell count starts the fetch of flow A, whose read data is held until cycle H.
+  // A second doorbell of the same generation is offered at H + offset, from before the last
+  // read beat to after the install. It either merges into the held count or waits for step 3 of
+  // "Install sequence", so A must be granted the second count. COUNTER[18] and [20] stay at 0,
+  // and COUNTER[17] takes one or two per iteration.
+  task automatic test_spec_db_install();
+    int unsigned count, iteration, lost, cnt17_lo;
+    longint unsigned t0, at, hold, last_beat;
+    bit [31:0] value;
+    string lost_list;
+    int unsigned a, b;
+    base_setup(3, Rate800G, 12);
+    host.read_latency_min = 8;
+    host.read_latency_max = 20;
+    ack_delay_cycles = 20;
+    acks_for[FlowA] = 1;
+    acks_for[FlowB] = 1;
+    create(FlowA, 1);
+    t0 = cycle;
+    create(FlowB, 3);
+    wait_write_back(FlowA, t0, 20000, at);
+    wait_cycles(2000);
+    a = FlowA;
+    b = FlowB;
+    count = 0;
+    iteration = 0;
+    lost = 0;
+    lost_list = "";
+    for (int offset = -8; offset <= 72; offset += 2) begin
+      int unsigned first_count, second_count;
+      int db_offset;
+      iteration++;
+      wait_quiet(5000);
+      wait_cycles(300);
+      spec_db_flow = a;
+      spec_db_seen.delete();
+      spec_db_seen_cycle.delete();
+      first_count = count + 4096;
+      second_count = count + 8192;
+      t0 = cycle;
+      hold = cycle + 400;
+      host.hold_reads_until = hold;
+      db_queue.push_back(spec_db(a, 1, first_count));
+      while (cycle < hold + offset - 1) @(negedge clk);
+      #(SampleDelay + 2);
+      db_queue.push_back(spec_db(a, 1, second_count));
+      wait_fetch(a, t0, 20000, last_beat);
+      wait_granted(a, second_count, 40000);
+      wait_quiet(5000);
+      wait_cycles(1500);
+      db_offset = (spec_db_seen_cycle.size() > 1) ? int'(spec_db_seen_cycle[1]) - int'(last_beat) : 9999;
+      if (granted_of(a) != second_count) begin
+        lost++;
+        if (lost <= 8) lost_list = $sformatf("%s [second doorbell %0d cycles after the last read beat, granted %0d of %0d]",
+                                             lost_list, db_offset, granted_of(a), second_count);
+      end
+      check(spec_db_seen.size() == 2, $sformatf("iteration %0d: %0d doorbells of flow %0d seen", iteration,
+                                                spec_db_seen.size(), a));
+      count = 32'(granted_of(a));
+      if (law.flows.exists(a)) law.flows[a].prod = count;
+
+      // the other flow of the slot comes back by a miss and evicts this one
+      fb_queue.push_back(make_cnp(a == FlowA ? FlowB : FlowA));
+      t0 = cycle;
+      wait_write_back(a, t0 - 1, 30000, at);
+      wait_quiet(5000);
+      wait_cycles(1500);
+      // the flow in host memory is now the other one; its count continues from its own
+      if (a == FlowA) begin
+        a = FlowB;
+        b = FlowA;
+      end else begin
+        a = FlowA;
+        b = FlowB;
+      end
+      count = 32'(granted_of(a));
+    end
+    check(lost == 0, $sformatf("%0d of %0d second doorbells lost:%s", lost, iteration, lost_list));
+    read_counter(CntDoorbellGen, value);
+    check(value == 0, $sformatf("COUNTER[18] = %0d, expected 0", value));
+    read_counter(CntDoorbellStale, value);
+    check(value == 0, $sformatf("COUNTER[20] = %0d, expected 0", value));
+    read_counter(CntDoorbells, value);
+    cnt17_lo = iteration;
+    check(value >= cnt17_lo && value <= 2 * iteration,
+          $sformatf("COUNTER[17] = %0d, expected %0d to %0d", value, cnt17_lo, 2 * iteration));
+    $display("db_install: %0d iterations, %0d second doorbells lost, COUNTER[17] %0d", iteration, lost, value);
+  endtask
+
+  // The fetch of flow A fails for good (two tries, SPILL_RETRY 1) with its read data held. Nine
+  // doorbells of generation 1 are taken before the failure, then one of generation 2 and twenty
+  // of generation 1 follow. The first nine merge into the held count, the generation 2 doorbell
+  // waits for the failure, and it and every doorbell behind it are then rejected as beats of a
+  // failed ID ("Host errors"). So COUNTER[18] takes exactly 21, COUNTER[17] and [20] nothing, the
+  // flow-failed record carries the ninth count and A is never granted again.
+  // In a second phase flow C has a stream of generation 1 doorbells, one every 4 cycles, across
+  // its own failed fetch. Those merged into the held count count nowhere, those taken once the ID
+  // is failed count in COUNTER[18], and the record carries a count that was sent.
+  task automatic test_spec_db_fail();
+    longint unsigned wb_cycle, t0, hold, fail_cycle;
+    bit found;
+    bit [31:0] w[8];
+    bit [31:0] c17, c18, c20, c17_0, c18_0, c20_0;
+    int unsigned counts[$];
+    int unsigned flow_c, flow_d, after, late;
+    longint unsigned granted_a;
+    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
+    host.regions.push_back('{base: IndexAddr, size: 64'd32});
+    host.ring_base = RingBase;
+    host.ring_bytes = 64'(32) << RingLog2;
+    host.index_addr = IndexAddr;
+    base_setup(1);
+    ring_setup();
+    host.read_latency_min = 8;
+    host.read_latency_max = 20;
+    evict_a_by_create_b(wb_cycle);
+    wait_cycles(2000);
+    granted_a = granted_of(FlowA);
+    read_counter(CntDoorbells, c17_0);
+    read_counter(CntDoorbellGen, c18_0);
+    read_counter(CntDoorbellStale, c20_0);
+
+    // phase 1
+    spec_db_flow = FlowA;
+    spec_db_seen.delete();
+    spec_db_seen_cycle.delete();
+    host.fail_reads[FlowA] = 2;
+    hold = cycle + 1500;
+    host.hold_reads_until = hold;
+    for (int i = 0; i < 9; i++) db_queue.push_back(spec_db(FlowA, 1, 8192 + 256 * i));
+    wait_cycles(100);
+    check(spec_db_seen.size() == 9, $sformatf("%0d of 9 doorbells taken before the failure", spec_db_seen.size()));
+    db_queue.push_back(spec_db(FlowA, 2, 65536));
+    for (int i = 9; i < 29; i++) db_queue.push_back(spec_db(FlowA, 1, 8192 + 256 * i));
+    while (spill.state_of(FlowA) != IdFailed && cycle < hold + 20000) @(negedge clk);
+    check(spill.state_of(FlowA) == IdFailed, "fetch of flow A failed for good");
+    fail_cycle = cycle;
+    wait_quiet(20000);
+    wait_cycles(3000);
+    read_counter(CntDoorbells, c17);
+    read_counter(CntDoorbellGen, c18);
+    read_counter(CntDoorbellStale, c20);
+    check(c17 == c17_0 && c20 == c20_0, $sformatf("COUNTER[17] and [20] rose by %0d and %0d, expected 0 and 0",
+                                                  c17 - c17_0, c20 - c20_0));
+    check(c18 - c18_0 == 21, $sformatf("COUNTER[18] rose by %0d, expected 21", c18 - c18_0));
+    find_failure_record(FlowA, found, w);
+    check(found, "flow-failed record of flow A in the ring");
+    if (found) begin
+      check(w[4] == 32'd1 && w[5] == 32'(8192 + 256 * 8) && w[1][7:0] == 8'd1,
+            $sformatf("flow-failed record cause %0d count %0d gen %0d, expected 1, %0d, 1", w[4], w[5],
+                      w[1][7:0], 8192 + 256 * 8));
+    end
+    check(granted_of(FlowA) == granted_a, $sformatf("flow A granted %0d bytes after its failure",
+                                                    granted_of(FlowA) - granted_a));
+    $display("db_fail: phase 1 failure at cycle %0d, COUNTER[18] +%0d, record count %0d", fail_cycle,
+             c18 - c18_0, w[5]);
+
+    // phase 2: flow C (slot 6) evicted by flow D, then a doorbell stream across its failure
+    flow_c = 6;
+    flow_d = 4102;
+    create(flow_c, 1);
+    acks_for[flow_c] = 1;
+    ring_db(flow_c, 4096);
+    wait_granted(flow_c, 4096, 50000);
+    wait_cycles(2 * ack_delay_cycles);
+    wait_quiet(10000);
+    t0 = cycle;
+    create(flow_d, 3);
+    wait_write_back(flow_c, t0, 20000, wb_cycle);
+    wait_cycles(2000);
+    read_counter(CntDoorbells, c17_0);
+    read_counter(CntDoorbellGen, c18_0);
+    read_counter(CntDoorbellStale, c20_0);
+    spec_db_flow = flow_c;
+    spec_db_seen.delete();
+    spec_db_seen_cycle.delete();
+    host.fail_reads[flow_c] = 2;
+    hold = cycle + 600;
+    host.hold_reads_until = hold;
+    fail_cycle = 0;
+    for (int i = 0; i < 500; i++) begin
+      counts.push_back(8192 + 256 * i);
+      db_queue.push_back(spec_db(flow_c, 1, 8192 + 256 * i));
+      wait_cycles(4);
+      if (spill.state_of(flow_c) == IdFailed && fail_cycle == 0) fail_cycle = cycle;
+    end
+    check(spill.state_of(flow_c) == IdFailed, "fetch of flow C failed for good");
+    wait_quiet(20000);
+    wait_cycles(3000);
+    read_counter(CntDoorbells, c17);
+    read_counter(CntDoorbellGen, c18);
+    read_counter(CntDoorbellStale, c20);
+    check(c17 == c17_0 && c20 == c20_0, $sformatf("flow C: COUNTER[17] and [20] rose by %0d and %0d, expected 0 and 0",
+                                                  c17 - c17_0, c20 - c20_0));
+    find_failure_record(flow_c, found, w);
+    check(found, "flow-failed record of flow C in the ring");
+    after = 0;
+    late = 0;
+    foreach (spec_db_seen[i]) begin
+      if (found && spec_db_seen[i].count > w[5]) after++;
+      if (spec_db_seen_cycle[i] > fail_cycle + 1000) late++;
+    end
+    if (found) begin
+      bit sent;
+      sent = 1'b0;
+      foreach (counts[i]) if (counts[i] == w[5]) sent = 1'b1;
+      check(sent,
+            $sformatf("flow C record count %0d is not a count that was sent", w[5]));
+    end
+    check(c18 - c18_0 <= after && c18 - c18_0 >= late,
+          $sformatf("flow C: COUNTER[18] rose by %0d, expected %0d to %0d (doorbells after the record's count, and those 1,000 cycles after the failure)",
+                    c18 - c18_0, late, after));
+    check(granted_of(flow_c) == 4096, $sformatf("flow C granted %0d, expected 4096", granted_of(flow_c)));
+    $display("db_fail: phase 2 %0d doorbells, failure near cycle %0d, record count %0d, COUNTER[18] +%0d (%0d after the record's count, %0d late)",
+             spec_db_seen.size(), fail_cycle, w[5], c18 - c18_0, after, late);
+  endtask
