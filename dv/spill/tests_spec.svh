@@ -161,7 +161,6 @@
     longint unsigned t0, at, hold, last_beat;
     bit [31:0] value;
     string lost_list;
-    int unsigned a, b;
     base_setup(3, Rate800G, 12);
     host.read_latency_min = 8;
     host.read_latency_max = 20;
@@ -173,8 +172,7 @@
     create(FlowB, 3);
     wait_write_back(FlowA, t0, 20000, at);
     wait_cycles(2000);
-    a = FlowA;
-    b = FlowB;
+    spec_db_flow = FlowA;
     count = 0;
     iteration = 0;
     lost = 0;
@@ -185,7 +183,6 @@
       iteration++;
       wait_quiet(5000);
       wait_cycles(300);
-      spec_db_flow = a;
       spec_db_seen.delete();
       spec_db_seen_cycle.delete();
       first_count = count + 4096;
@@ -193,40 +190,31 @@
       t0 = cycle;
       hold = cycle + 400;
       host.hold_reads_until = hold;
-      db_queue.push_back(spec_db(a, 1, first_count));
+      db_queue.push_back(spec_db(FlowA, 1, first_count));
       while (cycle < hold + offset - 1) @(negedge clk);
       #(SampleDelay + 2);
-      db_queue.push_back(spec_db(a, 1, second_count));
-      wait_fetch(a, t0, 20000, last_beat);
-      wait_granted(a, second_count, 40000);
+      db_queue.push_back(spec_db(FlowA, 1, second_count));
+      wait_fetch(FlowA, t0, 20000, last_beat);
+      wait_granted(FlowA, second_count, 40000);
       wait_quiet(5000);
       wait_cycles(1500);
       db_offset = (spec_db_seen_cycle.size() > 1) ? int'(spec_db_seen_cycle[1]) - int'(last_beat) : 9999;
-      if (granted_of(a) != second_count) begin
+      if (granted_of(FlowA) != second_count) begin
         lost++;
         if (lost <= 8) lost_list = $sformatf("%s [second doorbell %0d cycles after the last read beat, granted %0d of %0d]",
-                                             lost_list, db_offset, granted_of(a), second_count);
+                                             lost_list, db_offset, granted_of(FlowA), second_count);
       end
       check(spec_db_seen.size() == 2, $sformatf("iteration %0d: %0d doorbells of flow %0d seen", iteration,
-                                                spec_db_seen.size(), a));
-      count = 32'(granted_of(a));
-      if (law.flows.exists(a)) law.flows[a].prod = count;
+                                                spec_db_seen.size(), FlowA));
+      count = 32'(granted_of(FlowA));
+      if (law.flows.exists(FlowA)) law.flows[FlowA].prod = count;
 
-      // the other flow of the slot comes back by a miss and evicts this one
-      fb_queue.push_back(make_cnp(a == FlowA ? FlowB : FlowA));
+      // flow B comes back by a miss and evicts flow A again
+      fb_queue.push_back(make_cnp(FlowB));
       t0 = cycle;
-      wait_write_back(a, t0 - 1, 30000, at);
+      wait_write_back(FlowA, t0 - 1, 30000, at);
       wait_quiet(5000);
       wait_cycles(1500);
-      // the flow in host memory is now the other one; its count continues from its own
-      if (a == FlowA) begin
-        a = FlowB;
-        b = FlowA;
-      end else begin
-        a = FlowA;
-        b = FlowB;
-      end
-      count = 32'(granted_of(a));
     end
     check(lost == 0, $sformatf("%0d of %0d second doorbells lost:%s", lost, iteration, lost_list));
     read_counter(CntDoorbellGen, value);
@@ -243,12 +231,12 @@
   // The fetch of flow A fails for good (two tries, SPILL_RETRY 1) with its read data held. Nine
   // doorbells of generation 1 are taken before the failure, then one of generation 2 and twenty
   // of generation 1 follow. The first nine merge into the held count, the generation 2 doorbell
-  // waits for the failure, and it and every doorbell behind it are then rejected as beats of a
+  // waits for the failure, and it and every doorbell behind it are then rejected as beats of FlowA
   // failed ID ("Host errors"). So COUNTER[18] takes exactly 21, COUNTER[17] and [20] nothing, the
   // flow-failed record carries the ninth count and A is never granted again.
-  // In a second phase flow C has a stream of generation 1 doorbells, one every 4 cycles, across
+  // In FlowA second phase flow C has FlowA stream of generation 1 doorbells, one every 4 cycles, across
   // its own failed fetch. Those merged into the held count count nowhere, those taken once the ID
-  // is failed count in COUNTER[18], and the record carries a count that was sent.
+  // is failed count in COUNTER[18], and the record carries FlowA count that was sent.
   task automatic test_spec_db_fail();
     longint unsigned wb_cycle, t0, hold, fail_cycle;
     bit found;
