@@ -569,7 +569,7 @@ down terms. The rows keep the review's numbers.
      - A doorbell of the held generation merges only if it arrives before
        the install starts, and later ones wait as "Install sequence" says.
        Specification only.
-     - none
+     - ``spill_spec_db_install``, not run yet
    * - D-10
      - A doorbell of another generation in the window between a fetch's
        final failure and the ID becoming failed was "held and discarded" in
@@ -579,7 +579,7 @@ down terms. The rows keep the review's numbers.
        discarded with the held count, and one of another generation waits
        and counts in ``COUNTER[18]`` once the ID is failed. Specification
        only, and the RTL was not read against it.
-     - none
+     - ``spill_spec_db_fail``, not run yet
    * - D-11
      - A late doorbell of another generation for a flow in host memory holds
        ``s_db`` for every flow until that flow's install, while "Doorbells"

@@ -670,6 +670,18 @@ other rows are from the earlier run and were not repeated.
      - pass (seed 1, ``make top_grant_bound``, 51 s): opening to data grant
        8 to 11 cycles in all 123 trials (bound 27), B's gap fall published
        within A's wait in 54 trials and B's node moved within it in 24
+   * - ``top_spec_refused``
+     - minimal build. All 4,096 flows wait in the wheel at 100 Mb/s with
+       64 KB quanta, and a modify to 200 Mb/s moves 4,095 of them earlier,
+       which leaves a stale node each. Flow 4,095 at 6.5 Gb/s takes the last
+       node to spare with a modify to 2.5 times its rate, just after a grant,
+       so its stale node is due at T one grant spacing later. Flow 0 is
+       destroyed and created again with backlog: its reschedule must be
+       refused, its first grant must come after T and within 8 + 331 + 27
+       cycles of it, and ``COUNTER[24]`` must count one refusal every 256 to
+       331 cycles until then ("Refused reschedules")
+     - the create of a slot whose node waits, with the pool at its margin
+     - not run yet
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it
@@ -1333,6 +1345,41 @@ stops after 400 failed checks.
        a commit makes profile 2 valid: it must complete with BAD_PROFILE, and
        a later create of flow 300 with OK. The counters must match the model
      - pass (3,331 checks)
+   * - ``spill_spec_db_evict``
+     - flow 5 on chip and flow 4,101 in host memory. An event of flow 4,101
+       misses and evicts flow 5, and a doorbell of flow 5 raising its count
+       by 256 bytes is offered from 4 cycles before to 48 cycles after that
+       event, once alone and once behind four doorbells of other flows, 106
+       rounds in all. No later doorbell repairs a lost one, so flow 5 must be
+       granted exactly its last count once it is back on chip, the record
+       written back must hold the count before or after the doorbell, and
+       ``COUNTER[17]`` must take every doorbell with ``COUNTER[18]`` and
+       ``[20]`` at 0 ("Doorbells", "Fetch, evict and install")
+     - not run yet
+   * - ``spill_spec_db_install``
+     - flow 5 in host memory with its read data held until cycle H. A
+       doorbell of generation 1 starts the fetch, and a second one of the
+       same generation with a higher count is offered at H - 8 to H + 72
+       cycles, around the last read beat and the install, 41 rounds. It
+       either merges into the held count or waits for step 3 of "Install
+       sequence", so flow 5 must be granted the second count. ``COUNTER[17]``
+       takes one or two per round, ``COUNTER[18]`` and ``[20]`` none (review
+       D-9)
+     - not run yet
+   * - ``spill_spec_db_fail``
+     - review D-10. Both reads of flow 5 fail (``SPILL_RETRY`` 1) with the
+       data held. Nine doorbells of generation 1 are taken first, then one of
+       generation 2 and twenty of generation 1. The nine merge, the doorbell of
+       generation 2 waits for the failure, and it and the twenty behind it
+       are rejected as beats of a failed ID: ``COUNTER[18]`` rises by exactly
+       21, ``COUNTER[17]`` and ``[20]`` not at all, the flow-failed record
+       carries cause 1, generation 1 and the ninth count, and flow 5 is never
+       granted again. Then flow 6 gets a doorbell of generation 1 every 4
+       cycles across its own failed fetch: ``COUNTER[17]`` and ``[20]`` stay,
+       the record carries a count that was sent, and ``COUNTER[18]`` lies
+       between the doorbells taken 1,000 cycles after the failure and those
+       above the record's count ("Host errors")
+     - not run yet
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:

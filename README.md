@@ -372,8 +372,34 @@ failures.
   its input skid buffer, and the spill unit waits only for its own output
   queue before issuing the evict. A doorbell passed for an on-chip flow just
   before its evict could then be rejected as not live and its count lost.
-  Found by reading the RTL. It has not been shown to happen, and no test
-  covers it.
+  Found by reading the RTL. `spill_spec_db_evict` offers the doorbell at
+  every cycle from 4 before to 48 after the event that evicts the flow and
+  checks that the flow is granted its last count once it is back. That test
+  has not been run yet.
+- `spill_spec_db_install` (review D-9), `spill_spec_db_fail` (review D-10)
+  and `top_spec_refused` (a create refused by a wheel pool at its margin,
+  "Refused reschedules") were written from the specification and have not
+  been run yet, so they are not in `dv/known_failures.txt` and a failure of
+  any of them in `make test` is new.
+- The specification leaves some points of these tests open, so the tests
+  allow for them. It does not say which doorbells of an evicted flow its
+  record must hold, only that none is lost, so `spill_spec_db_evict` accepts
+  the count before or after the doorbell in the record. It gives no cycle
+  bound from a fetch's last failed response to the flow-failed record and to
+  the ID becoming failed, so `spill_spec_db_fail` counts as rejected only the
+  doorbells taken 1,000 cycles after the failure. It does not say whether
+  the flow-failed record of a failed fetch carries the held count's
+  generation or another, so the test uses one generation for both. It says
+  that a refused reschedule counts in `COUNTER[24]` but not in so many words
+  that each refused retry does, which `top_spec_refused` assumes. The
+  84-cycle attention bound and the (d + 1) x 87 figure run from the
+  server's find of a bit to the op's issue, which are not seen at the ports,
+  so no top-level test checks them.
+- No test holds one write-back entry behind others that refill (review
+  D-4). Under the conditions of the miss bound the host takes a write beat
+  every cycle and the sequencer issues at most one evict per job, so the
+  write-back source does not stay busy long enough for the pick order to
+  show at the ports.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
