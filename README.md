@@ -396,10 +396,9 @@ failures.
   server's find of a bit to the op's issue, which are not seen at the ports,
   so no top-level test checks them.
 - No test holds one write-back entry behind others that refill (review
-  D-4). Under the conditions of the miss bound the host takes a write beat
-  every cycle and the sequencer issues at most one evict per job, so the
-  write-back source does not stay busy long enough for the pick order to
-  show at the ports.
+  D-4). It needs evicts that come faster than the write channel drains
+  their 16-beat bursts while the host takes a beat every cycle, as the miss
+  bound assumes, and no such sequence has been built at the ports.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
