@@ -139,3 +139,8 @@ TESTS += top_spec_refused
 top_spec_refused_IMAGE := top_min
 top_spec_refused_PLUSARGS := +TEST=spec_refused +WATCHDOG=3000000
 top_spec_refused_TIMEOUT := 1800
+# The same with 4 KiB quanta at a sixteenth of the rates, so the waits are the same.
+TESTS += top_spec_refused_4k
+top_spec_refused_4k_IMAGE := top_min
+top_spec_refused_4k_PLUSARGS := +TEST=spec_refused +QLOG=12 +WATCHDOG=3000000
+top_spec_refused_4k_TIMEOUT := 1800

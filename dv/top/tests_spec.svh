@@ -8,15 +8,18 @@
   // lateness, 331 cycles to the retry and the 27-cycle data-grant bound. COUNTER[24] counts the
   // refusal and, while the wheel goes on refusing, each retry, at most one every 256 cycles and
   // at least one every 331.
+  // Rates for 64 KiB quanta. +QLOG= takes smaller quanta at rates scaled down with them, so
+  // every wait stays the same.
   localparam logic [31:0] SpecRate100M = 32'h0003_3333;
   localparam logic [31:0] SpecRate200M = 32'h0006_6666;
   localparam logic [31:0] SpecRateX = 32'h00D0_0000;  // 31,000 cycles per 64 KiB grant
   localparam logic [31:0] SpecRateXFast = 32'h0208_0000;  // 2.5 times SpecRateX
   localparam int unsigned SpecRetryLate = 8 + 331 + 27;
+  int unsigned spec_qlog = 16;
 
   function automatic profile_t spec_slow_profile(logic [31:0] rate);
     profile_t p;
-    p = make_profile(rate, rate, 16);
+    p = make_profile(rate >> (16 - spec_qlog), rate >> (16 - spec_qlog), spec_qlog);
     p.wnd_init = 24'hFF_FFFF;
     p.wnd_ceil = 24'hFF_FFFF;
     p.rto_ns = 0;
@@ -53,6 +56,7 @@
     longint unsigned start, gx, t_x, w2, t_push, t_cpl, g0;
     bit [1:0] resp;
     flow_x = Flows - 1;
+    if (!$value$plusargs("QLOG=%d", spec_qlog)) spec_qlog = 16;
     load_profile(0, spec_slow_profile(SpecRate100M));
     load_profile(1, spec_slow_profile(SpecRate200M));
     load_profile(2, spec_slow_profile(SpecRateX));
@@ -88,7 +92,7 @@
 
     // X moves right after a grant, so its stale node is due one grant spacing later
     wait_data_grant(flow_x, 100000, gx);
-    w2 = (64'd65536 * 64'(model.flows[flow_x].gap) + 64'hFF_FFFF) >> 24;
+    w2 = ((64'd1 << spec_qlog) * 64'(model.flows[flow_x].gap) + 64'hFF_FFFF) >> 24;
     t_x = gx + w2;
     run_command(make_cmd(CmdModify, flow_x, 1, 3));
     spec_read_counter(24, refused1);
@@ -120,6 +124,6 @@
     end
     $display("spec_refused: X granted at %0d, stale node due at %0d, create of flow 0 at %0d to %0d, first grant at %0d (%0d after the due), COUNTER[24] %0d",
              gx, t_x, t_push, t_cpl, g0, longint'(g0) - longint'(t_x), refused2);
-    check(data_grant_before(0, g0, budget) == g0 && budget == 65536,
+    check(data_grant_before(0, g0, budget) == g0 && budget == 32'd1 << spec_qlog,
           $sformatf("flow 0 first grant budget %0d", budget));
   endtask
