@@ -679,9 +679,13 @@ other rows are from the earlier run and were not repeated.
        destroyed and created again with backlog: its reschedule must be
        refused, its first grant must come after T and within 8 + 331 + 27
        cycles of it, and ``COUNTER[24]`` must count one refusal every 256 to
-       331 cycles until then ("Refused reschedules")
+       331 cycles until then ("Refused reschedules"). ``top_spec_refused_4k``
+       takes 4 KB quanta at a sixteenth of the rates, with the same waits
      - the create of a slot whose node waits, with the pool at its margin
-     - not run yet
+     - fail (seed 1, ``make top_spec_refused``, 11 s): the assertion
+       ``DeficitBounded_A`` of the deficit round robin fails at 904,595 ns,
+       while the 4,096 flows are created and woken, before the refusal.
+       ``top_spec_refused_4k`` not run yet
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it

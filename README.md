@@ -376,11 +376,18 @@ failures.
   every cycle from 4 before to 48 after the event that evicts the flow and
   checks that the flow is granted its last count once it is back. That test
   has not been run yet.
+- `top_spec_refused` fails with seed 1 on an assertion of the grant lane
+  (`DeficitBounded_A` in the deficit round robin) at 904,595 ns, before it
+  reaches the refused reschedule it checks. Its inputs are legal: all 4,096
+  flows of the minimal build, in classes `flow % 8` with the reset quanta of
+  65,536 bytes, are created on a profile of 100 Mb/s with 64 KB quanta and
+  each gets one doorbell of 2^30 bytes. The specification gives no limit on
+  how many flows of one class may be woken together. `top_spec_refused_4k`
+  runs the same test with 4 KB quanta and a sixteenth of the rates.
 - `spill_spec_db_install` (review D-9), `spill_spec_db_fail` (review D-10)
-  and `top_spec_refused` (a create refused by a wheel pool at its margin,
-  "Refused reschedules") were written from the specification and have not
-  been run yet, so they are not in `dv/known_failures.txt` and a failure of
-  any of them in `make test` is new.
+  and `top_spec_refused_4k` were written from the specification and have
+  not been run yet, so they are not in `dv/known_failures.txt` and a failure
+  of any of them in `make test` is new.
 - The specification leaves some points of these tests open, so the tests
   allow for them. It does not say which doorbells of an evicted flow its
   record must hold, only that none is lost, so `spill_spec_db_evict` accepts
