@@ -685,7 +685,10 @@ other rows are from the earlier run and were not repeated.
      - fail (seed 1, ``make top_spec_refused``, 11 s): the assertion
        ``DeficitBounded_A`` of the deficit round robin fails at 904,595 ns,
        while the 4,096 flows are created and woken, before the refusal.
-       ``top_spec_refused_4k`` not run yet
+       ``top_spec_refused_4k`` fails (seed 1, 19 s): the 4,096 moves complete
+       with ``COUNTER[24]`` at 0, the create of flow 0 is not refused
+       (``COUNTER[24]`` 0) and flow 0 is granted 17 cycles after its
+       completion, 30,784 cycles before the stale node's due
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it

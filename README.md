@@ -382,12 +382,25 @@ failures.
   flows of the minimal build, in classes `flow % 8` with the reset quanta of
   65,536 bytes, are created on a profile of 100 Mb/s with 64 KB quanta and
   each gets one doorbell of 2^30 bytes. The specification gives no limit on
-  how many flows of one class may be woken together. `top_spec_refused_4k`
-  runs the same test with 4 KB quanta and a sixteenth of the rates.
-- `spill_spec_db_install` (review D-9), `spill_spec_db_fail` (review D-10)
-  and `top_spec_refused_4k` were written from the specification and have
-  not been run yet, so they are not in `dv/known_failures.txt` and a failure
-  of any of them in `make test` is new.
+  how many flows of one class may be woken together.
+- `top_spec_refused_4k` (the same test with 4 KB quanta and a sixteenth of
+  the rates) fails with seed 1. All 4,096 flows had their first grant by
+  cycle 94,633 and wait about 2 M cycles ahead. 4,095 modifies to twice the
+  rate and one of flow 4,095 to 2.5 times its rate completed with
+  `COUNTER[24]` at 0. By "Probe requests and gap falls" each moved a node
+  and left a stale one, so the pool of 8,192 nodes held 4,096 live and
+  4,096 stale nodes. Flow 0 was then destroyed and created again (pushed at
+  187,675, completed at 187,727) and given a doorbell. Its reschedule had
+  to be refused and its first grant to come between the due of flow 4,095's
+  stale node at 218,528 and 366 cycles later ("Refused reschedules"). It
+  was granted at 187,744 and `COUNTER[24]` stayed at 0. Either a modify's
+  gap fall did not move the node, the pool frees or holds nodes otherwise
+  than the specification counts, or the doorbell woke the new flow past its
+  kept node. The test cannot tell these apart at the ports.
+- `spill_spec_db_install` (review D-9) and `spill_spec_db_fail` (review
+  D-10) were written from the specification and have not been run yet, so
+  they are not in `dv/known_failures.txt` and a failure of either in `make
+  test` is new.
 - The specification leaves some points of these tests open, so the tests
   allow for them. It does not say which doorbells of an evicted flow its
   record must hold, only that none is lost, so `spill_spec_db_evict` accepts
