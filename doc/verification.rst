@@ -1362,7 +1362,8 @@ stops after 400 failed checks.
        written back must hold the count before or after the doorbell, and
        ``COUNTER[17]`` must take every doorbell with ``COUNTER[18]`` and
        ``[20]`` at 0 ("Doorbells", "Fetch, evict and install")
-     - not run yet
+     - pass (seed 1, 55 s, 2,907 checks): 106 doorbells, none lost, 18 of
+       them in the evicted record
    * - ``spill_spec_db_install``
      - flow 5 in host memory with its read data held until cycle H. A
        doorbell of generation 1 starts the fetch, and a second one of the

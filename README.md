@@ -374,8 +374,9 @@ failures.
   before its evict could then be rejected as not live and its count lost.
   Found by reading the RTL. `spill_spec_db_evict` offers the doorbell at
   every cycle from 4 before to 48 after the event that evicts the flow and
-  checks that the flow is granted its last count once it is back. That test
-  has not been run yet.
+  checks that the flow is granted its last count once it is back. It passes
+  with seed 1 (`make spill_spec_db_evict`, 55 s): none of 106 doorbells was
+  lost and 18 were in the evicted record, so the hazard was not shown.
 - `top_spec_refused` fails with seed 1 on an assertion of the grant lane
   (`DeficitBounded_A` in the deficit round robin) at 904,595 ns, before it
   reaches the refused reschedule it checks. Its inputs are legal: all 4,096
