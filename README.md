@@ -377,6 +377,54 @@ failures.
   doorbell in that buffer when an evict arrives, because it needs commands
   issued there in the two cycles before the evict, which the top-level
   testbench cannot time.
+  At the top, `spill_spec_db_evict` offers a doorbell of the evicted flow at
+  every cycle from 4 before to 48 after the event that evicts it and checks
+  that the flow is granted its last count once it is back. It passed with
+  seed 1 on the design before the change (`make spill_spec_db_evict`, 55 s):
+  none of 106 doorbells was lost and 18 were in the evicted record.
+- `top_spec_refused` fails with seed 1 on an assertion of the grant lane
+  (`DeficitBounded_A` in the deficit round robin) at 904,595 ns, before it
+  reaches the refused reschedule it checks. Its inputs are legal: all 4,096
+  flows of the minimal build, in classes `flow % 8` with the reset quanta of
+  65,536 bytes, are created on a profile of 100 Mb/s with 64 KB quanta and
+  each gets one doorbell of 2^30 bytes. The specification gives no limit on
+  how many flows of one class may be woken together.
+- `top_spec_refused_4k` (the same test with 4 KB quanta and a sixteenth of
+  the rates) fails with seed 1. All 4,096 flows had their first grant by
+  cycle 94,633 and wait about 2 M cycles ahead. 4,095 modifies to twice the
+  rate and one of flow 4,095 to 2.5 times its rate completed with
+  `COUNTER[24]` at 0. By "Probe requests and gap falls" each moved a node
+  and left a stale one, so the pool of 8,192 nodes held 4,096 live and
+  4,096 stale nodes. Flow 0 was then destroyed and created again (pushed at
+  187,675, completed at 187,727) and given a doorbell. Its reschedule had
+  to be refused and its first grant to come between the due of flow 4,095's
+  stale node at 218,528 and 366 cycles later ("Refused reschedules"). It
+  was granted at 187,744 and `COUNTER[24]` stayed at 0. Either a modify's
+  gap fall did not move the node, the pool frees or holds nodes otherwise
+  than the specification counts, or the doorbell woke the new flow past its
+  kept node. The test cannot tell these apart at the ports.
+- `spill_spec_db_install` (review D-9) and `spill_spec_db_fail` (review
+  D-10) were written from the specification and have not been run yet, so
+  they are not in `dv/known_failures.txt` and a failure of either in `make
+  test` is new.
+- The specification leaves some points of these tests open, so the tests
+  allow for them. It does not say which doorbells of an evicted flow its
+  record must hold, only that none is lost, so `spill_spec_db_evict` accepts
+  the count before or after the doorbell in the record. It gives no cycle
+  bound from a fetch's last failed response to the flow-failed record and to
+  the ID becoming failed, so `spill_spec_db_fail` counts as rejected only the
+  doorbells taken 1,000 cycles after the failure. It does not say whether
+  the flow-failed record of a failed fetch carries the held count's
+  generation or another, so the test uses one generation for both. It says
+  that a refused reschedule counts in `COUNTER[24]` but not in so many words
+  that each refused retry does, which `top_spec_refused` assumes. The
+  84-cycle attention bound and the (d + 1) x 87 figure run from the
+  server's find of a bit to the op's issue, which are not seen at the ports,
+  so no top-level test checks them.
+- No test holds one write-back entry behind others that refill (review
+  D-4). It needs evicts that come faster than the write channel drains
+  their 16-beat bursts while the host takes a beat every cycle, as the miss
+  bound assumes, and no such sequence has been built at the ports.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
