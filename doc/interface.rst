@@ -1618,6 +1618,15 @@ only after every doorbell that reached its input in the same cycle as the
 evict or earlier, and these doorbells go ahead of commands waiting there. A
 doorbell passed on after the evict was taken is issued after it.
 
+A doorbell held in the doorbell lookup takes its flow's residency again in
+every cycle, including the residency write of that cycle. A doorbell of the
+occupant that was found on chip before the evict job's residency read and is
+then held by it is never passed on as a doorbell of a flow on chip. From the
+cycle in which the doorbell path takes the evict, the slot reads as not
+resident, so the doorbell is looked up again as a doorbell of a flow not on
+chip. It waits for the slot's fetch entry, takes one of its own and is
+applied to the flow after its fetch-back, as every miss is.
+
 Replays go ahead of new events in the event lane. Until the last parked event
 of the flow has replayed, a new event for it is parked behind the others, so
 the flow's events take effect in arrival order. Order between different

@@ -402,6 +402,8 @@ module tb_atr_spill;
     if (trace && rst_n) begin
       if (ev_valid && ev_ready) $display("%0d ev in flow %0d seq %0d", cycle, ev.desc.flow, ev.desc.seq);
       if (ev_out_valid && ev_out_ready) $display("%0d ev out flow %0d seq %0d kind %0d", cycle, ev_out.item.desc.flow, ev_out.item.desc.seq, ev_out.kind);
+      if (db_valid && db_ready) $display("%0d db in flow %0d count %0d", cycle, db.flow, db.count);
+      if (db_out_valid && db_out_ready) $display("%0d db out flow %0d count %0d not live %0d", cycle, db_out.desc.flow, db_out.desc.count, db_out.not_live);
       if (evict_valid && evict_ready) $display("%0d evict flow %0d entry %0d", cycle, evict.flow, evict.entry);
       if (install_valid && install_ready) $display("%0d install flow %0d beat %0d", cycle, install.flow, install.beat);
       if (rd_req_valid && rd_req_ready) $display("%0d read id %0d addr %h", cycle, rd_req.id, rd_req.addr);
@@ -1705,6 +1707,100 @@ module tb_atr_spill;
     check(completed == TurnCommands, "turn: every modify completed");
   endtask
 
+  // EVICT ORDER
+  // One doorbell of the occupant is offered at every offset around the beat of a miss on its
+  // slot, so that its lookup falls in each cycle around the evict job's residency read. It is
+  // the flow's last doorbell, so its count must reach the evicted record or the flow after its
+  // fetch-back.
+  localparam logic [15:0] OrderFirst = 16'd350;
+  localparam logic [15:0] OrderSecond = 16'd4446;  // slot 350
+  localparam int OrderEarliest = -6;
+  localparam int OrderLatest = 40;
+
+  int unsigned order_found_at_read = 0;  // occupant's doorbell found on chip at the read
+  int unsigned order_held = 0;  // and held by the drain until its evict
+  bit          order_watch = 1'b0;
+  bit          order_pending = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && order_watch) begin
+      if (u_dut.u_db.dbb_valid_q && u_dut.u_db.dbb_pass && !u_dut.u_db.dbb_not_live &&
+          u_dut.u_ctl.ctl_q == u_dut.u_ctl.CtlRead && u_dut.u_ctl.job_q == u_dut.u_ctl.JobEvict &&
+          !u_dut.u_ctl.job_cmd_q && u_dut.u_db.dbb_item_q.flow[11:0] == OrderFirst[11:0]) begin
+        order_found_at_read++;
+      end
+      if (u_dut.u_db.dbb_valid_q && u_dut.u_db.dbb_pass && u_dut.hold_streams &&
+          u_dut.u_db.dbb_item_q.flow == u_dut.u_ctl.occupant) begin
+        order_pending = 1'b1;
+      end
+      if (order_pending && evict_valid && evict_ready) begin
+        order_held++;
+        order_pending = 1'b0;
+      end
+    end
+  end
+
+  function automatic logic [31:0] flow_count(logic [15:0] flow);
+    spill_head_t head;
+    if (on_chip(flow)) return occ_count[flow[11:0]];
+    head = memory[record_addr(flow)][127:0];
+    return head.count;
+  endfunction
+
+  task automatic case_evict_order();
+    logic [15:0] occupant;
+    logic [15:0] missing;
+    logic [31:0] count = 32'd0;
+    int unsigned lost = 0;
+    logic [31:0] status;
+    create(OrderSecond, 8'd5);
+    create(OrderFirst, 8'd6);  // evicts the second flow
+    settle();
+    src_pct = 100;
+    order_watch = 1'b1;
+    for (int pass = 0; pass < 2; pass++) begin
+      out_pct = (pass == 0) ? 100 : 60;
+      for (int offset = OrderEarliest; offset <= OrderLatest; offset++) begin
+        occupant = on_chip(OrderFirst) ? OrderFirst : OrderSecond;
+        missing = (occupant == OrderFirst) ? OrderSecond : OrderFirst;
+        count += 32'd4096;
+        @(negedge clk);
+        if (offset < 0) begin
+          send_doorbell(occupant, count);
+          repeat (-offset) @(negedge clk);
+          send_event(missing);
+        end else begin
+          send_event(missing);
+          repeat (offset) @(negedge clk);
+          send_doorbell(occupant, count);
+        end
+        // A doorbell waiting in the lookup stage for the slot's fetch entry is not in
+        // SPILL_STATUS and may take its own entry just after the settle, so the settle is
+        // repeated until the stage and the status stay empty.
+        do begin
+          settle();
+          repeat (200) @(posedge clk);
+          read_reg(AStatus, status);
+        end while (status != 0 || u_dut.u_db.dbb_valid_q || u_dut.u_ev.evb_valid_q);
+        if (flow_count(occupant) != count) lost++;
+        check(flow_count(occupant) == count, $sformatf(
+              "evict order: doorbell %0d of flow %0d at offset %0d (out %0d%%) not kept, flow holds %0d",
+              count, occupant, offset, out_pct, flow_count(occupant)));
+      end
+    end
+    order_watch = 1'b0;
+    src_pct = 85;
+    out_pct = 90;
+    $display("evict order: %0d offsets, %0d doorbells found on chip at the evict's residency read, %0d held until the evict, %0d lost",
+             2 * (OrderLatest - OrderEarliest + 1), order_found_at_read, order_held, lost);
+    check(order_found_at_read != 0, "evict order: no doorbell found on chip at the evict's residency read");
+    check(order_held != 0, "evict order: no doorbell of the occupant held across its evict");
+    check_flows("evict order");
+    destroy(OrderFirst);
+    destroy(OrderSecond);
+    settle();
+  endtask
+
   task automatic case_held_gen();
     create(Late, 8'd2);
     destroy(Late);
@@ -1984,6 +2080,7 @@ module tb_atr_spill;
       case_fetch_retry();
       case_held_gen();
       case_turn();
+      case_evict_order();
       case_residency_edge();
       check_misses("cases");
       case_residency(12'd300, 2, 200_000);
