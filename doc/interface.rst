@@ -1567,14 +1567,15 @@ per write-back burst also covers up to 15 idle cycles between the two bursts
 of a turn.
 
 A command keeps every fetch entry off its slot until it completes (see
-"Commands with spill"). When a command completes while the event or doorbell
-at the head of its stream waits for a fetch entry on the command's slot, that
-beat has the slot's turn. Until the beat no longer waits, which is when it
-has taken its entry or has left the head of its stream, the next command of
-the slot is not taken up and keeps no entry off the slot from that beat. So
-at most one command of a beat's own slot completes while the beat waits for
-its fetch entry, however many follow back to back. Commands are taken up in
-order, so commands of other slots behind a held command wait with it.
+"Commands with spill"). When a command completes, the event and the doorbell
+at the heads of their streams each have the slot's turn if they wait for a
+fetch entry on the command's slot, so both heads can have it at once. Until
+no beat with the turn waits, which is when each has taken its entry or has
+left the head of its stream, the next command of the slot is not taken up
+and keeps no entry off the slot from those beats. So at most one command of
+a beat's own slot completes while the beat waits for its fetch entry,
+however many follow back to back. Commands are taken up in order, so
+commands of other slots behind a held command wait with it.
 
 An entry is free again within T_turn = T_fetch + 512 = 11,360 cycles of its
 take. A beat that misses can wait for a command of its own slot (at most
@@ -1585,9 +1586,18 @@ of its beat, when no command of another slot reaches the spill unit while the
 beat waits. Each such command adds one T_turn, because it may keep the next
 free entry. With a host error, each try adds L plus a read pick.
 
-``make spill_cases`` and ``make spill_random`` check every miss against this
-bound at the unit, and ``make spill_traffic`` checks the end of each miss's
-read (the install follows it) in the default build.
+Two heads that miss on one slot for different flows take its fetch entries
+one after the other. The second waits for the first one's entry to end, so
+it is installed within T_cmd + 2 T_turn + T_fetch = 68,224 cycles of its
+beat. The same bound holds for a beat that reaches the head of its stream
+while a command of its slot is held for the other head's turn, because the
+hold ends within one T_turn of that beat.
+
+``make spill_cases`` and ``make spill_random`` check every miss against
+56,864 cycles at the unit, and ``make spill_traffic`` checks the end of each
+miss's read (the install follows it) in the default build. ``make
+spill_cases`` also checks the second of two heads missing on one slot
+against 68,224 cycles and its held command against 57,376.
 
 Fetch, evict and install
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1851,9 +1861,11 @@ host memory completes within T_cmd = 2 T_turn + T_fetch + 512 + 9 J = 34,656
 cycles of reaching the spill unit. Its slot's fetch entry, if any, ends within
 one T_turn, a free entry appears within another, its own fetch takes T_fetch
 and its replays 512, and it takes three jobs, each within two jobs of being
-due. A command held for a turn first waits until the beat has taken its
-entry, at most one T_turn more, so it completes within T_cmd + T_turn =
-46,016 cycles. ``make spill_random`` checks every modify among misses against
+due. A command held for a turn first waits until every beat with the turn
+has taken its entry. That is one T_turn for the first head and one more for
+the second, which waits for the first one's entry on the slot, so a held
+command, and every command behind it, completes within T_cmd + 2 T_turn =
+57,376 cycles. ``make spill_random`` checks every modify among misses against
 T_cmd.
 
 Host errors

@@ -1705,6 +1705,122 @@ module tb_atr_spill;
           "turn: %0d modifies of the miss's slot completed while it waited, at most 1 allowed",
           during_miss));
     check(completed == TurnCommands, "turn: every modify completed");
+    case_turn_both();
+  endtask
+
+  // Both stream heads wait on the slot when a modify completes, an event of one flow in host
+  // memory and a doorbell of another. Both take the turn, so the next modify is held until the
+  // second has its entry. Each miss sees at most one modify of its slot complete, the held
+  // modify completes within T_cmd + 2 T_turn of being offered, the first beat to take its entry
+  // is installed within the miss bound and the second within one T_turn more.
+  localparam logic [15:0] TurnOther = 16'd8533;  // slot 341, in host memory
+  localparam int unsigned TurnCycles = 11360;
+  localparam int unsigned HeldCommandCycles = CommandCycles + 2 * TurnCycles;
+  localparam int unsigned SecondMissCycles = MissCycles + TurnCycles;
+
+  bit          turn_watch = 1'b0;
+  bit          both_turns_seen = 1'b0;
+  int unsigned turn_beat_at[logic [15:0]];
+  int unsigned turn_install_at[logic [15:0]];
+  logic [15:0] turn_installs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && turn_watch) begin
+      if (u_dut.ev_turn_q && u_dut.db_turn_q) both_turns_seen = 1'b1;
+      if (ev_valid && ev_ready && ev.desc.flow == TurnWaiting && !turn_beat_at.exists(TurnWaiting)) begin
+        turn_beat_at[TurnWaiting] = cycle;
+      end
+      if (db_valid && db_ready && db.flow == TurnOther && !turn_beat_at.exists(TurnOther)) begin
+        turn_beat_at[TurnOther] = cycle;
+      end
+      if (install_valid && install_ready && install.last &&
+          (install.flow == TurnWaiting || install.flow == TurnOther) &&
+          !turn_install_at.exists(install.flow)) begin
+        turn_install_at[install.flow] = cycle;
+        turn_installs.push_back(install.flow);
+      end
+    end
+  end
+
+  task automatic case_turn_both();
+    int unsigned completed = 0;
+    int unsigned during_event = 0;
+    int unsigned during_doorbell = 0;
+    int unsigned offered_at = 0;
+    int unsigned held_worst = 0;
+    bit both_installed = 1'b0;
+    create(TurnOther, 8'd33);  // evicts the busy flow
+    send_event(TurnBusy);  // fetches it back and evicts the other flow
+    settle();
+    check(!on_chip(TurnWaiting) && !on_chip(TurnOther) && on_chip(TurnBusy), "turn, both heads: flows placed");
+    turn_watch = 1'b1;
+
+    fork
+      begin
+        @(negedge clk);
+        cmd_valid = 1'b1;
+        cmd.op = CmdModify;
+        cmd.flow = TurnBusy;
+        cmd.gen = gen_of[TurnBusy];
+        offered_at = cycle;
+        while (completed < TurnCommands) begin
+          @(posedge clk);
+          if (install_valid && install_ready && install.last && install.flow == TurnBusy) begin
+            cmd_offchip++;
+          end
+          if (cmd_valid && cmd_ready) begin
+            check(cmd_verdict == SpillCmdGo && on_chip(TurnBusy), $sformatf(
+                  "turn, both heads: modify %0d of flow %0d verdict %0d, on chip %0d", completed,
+                  TurnBusy, cmd_verdict, on_chip(TurnBusy)));
+            if (cycle - offered_at > held_worst) held_worst = cycle - offered_at;
+            check(cycle - offered_at <= HeldCommandCycles, $sformatf(
+                  "turn, both heads: modify %0d completed %0d cycles after it was offered, bound %0d",
+                  completed, cycle - offered_at, HeldCommandCycles));
+            completed++;
+            if (miss_at.exists(TurnWaiting)) during_event++;
+            if (miss_at.exists(TurnOther)) during_doorbell++;
+            offered_at = cycle + 1;
+          end
+        end
+        @(negedge clk);
+        cmd_valid = 1'b0;
+      end
+      begin
+        while (completed < 4) @(posedge clk);
+        send_event(TurnWaiting);
+        send_doorbell(TurnOther, 32'd4096);
+        while (!both_installed) begin
+          @(posedge clk);
+          both_installed = turn_install_at.exists(TurnWaiting) && turn_install_at.exists(TurnOther);
+        end
+      end
+    join
+    turn_watch = 1'b0;
+    settle();
+
+    $display("turn, both heads: %0d and %0d of %0d modifies completed during the event's and the doorbell's miss, held modify worst %0d cycles (bound %0d)",
+             during_event, during_doorbell, TurnCommands, held_worst, HeldCommandCycles);
+    check(both_turns_seen, "turn, both heads: the two heads never held the turn together");
+    check(during_event <= 1 && during_doorbell <= 1, $sformatf(
+          "turn, both heads: %0d and %0d modifies of the slot completed during the misses, at most 1 each",
+          during_event, during_doorbell));
+    check(completed == TurnCommands, "turn, both heads: every modify completed");
+    if (turn_installs.size() == 2) begin
+      logic [15:0] first;
+      logic [15:0] second;
+      first = turn_installs[0];
+      second = turn_installs[1];
+      $display("turn, both heads: flow %0d installed %0d cycles after its beat (bound %0d), flow %0d %0d cycles (bound %0d)",
+               first, turn_install_at[first] - turn_beat_at[first], MissCycles, second,
+               turn_install_at[second] - turn_beat_at[second], SecondMissCycles);
+      check(turn_install_at[first] - turn_beat_at[first] <= MissCycles,
+            $sformatf("turn, both heads: first miss installed after %0d cycles", turn_install_at[first] - turn_beat_at[first]));
+      check(turn_install_at[second] - turn_beat_at[second] <= SecondMissCycles,
+            $sformatf("turn, both heads: second miss installed after %0d cycles", turn_install_at[second] - turn_beat_at[second]));
+    end else begin
+      check(1'b0, $sformatf("turn, both heads: %0d of the two misses installed", turn_installs.size()));
+    end
+    check_flows("turn, both heads");
   endtask
 
   // EVICT ORDER

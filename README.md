@@ -237,6 +237,8 @@ the target says otherwise.
 | miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 1,907 cycles (seed 3) | `spill_random` |
 | modify of a flow among misses, command to verdict at the spill unit | within 34,656 cycles | 1,269 cycles over 1,081 modifies (seed 3) | `spill_random` |
 | modifies of a miss's slot offered back to back at the spill unit, completed while the miss waits | at most 1 ("Misses and parking") | 1 of 200 | `spill_cases` |
+| the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 57,376 cycles, installs within 56,864 and 68,224 cycles | 1 and 1 of 200, held modify 220 cycles, installs 65 and 147 cycles | `spill_cases` |
+| last doorbell of the occupant offered at every offset from 6 cycles before to 40 after a miss's beat on its slot (94 rounds) | count kept in the evicted record or in the flow after its fetch-back | 0 lost, 2 found on chip at the evict job's residency read, 2 held across the evict | `spill_cases` |
 | doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (222 and 74 evicts) | `db_alias`, `db_direct` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
@@ -380,7 +382,11 @@ failures.
   failed on the design before the change. No top-level test places a
   doorbell in that buffer when an evict arrives, because it needs commands
   issued there in the two cycles before the evict, which the top-level
-  testbench cannot time.
+  testbench cannot time. A doorbell of the occupant found on chip before the
+  evict job's residency read and held by the drain is looked up again once
+  the evict is taken and goes to a fetch entry. `spill_cases` builds it at
+  the unit (two such doorbells over 94 offsets), and it passed on the design
+  as it was, so the RTL was not changed for it.
 - The work flag of an evicted record carries the grant lane's backlog
   (`P - Gf`), the event lane's probing paths and inflight on any path, which
   the top's beat merge finds by comparing C and G of the merged record. A
@@ -471,8 +477,7 @@ failures.
   parked events replay within 512 cycles. Neither figure is checked on its
   own, only the bounds end to end. The miss bound also grows by one fetch
   entry's turn (11,360 cycles) for each further command of another slot that
-  arrives while the miss waits, and by one command bound for each further
-  command of its own slot.
+  arrives while the miss waits.
 - The residency marks of the spill unit are 8,192 flops with a decoder per
   bank and a 16-to-1 word select in the scanner's look stage. The scanner
   synthesized alone at full size (`make synth SYN_BLOCK=atr_spill_scan`)
@@ -627,8 +632,12 @@ failures.
   cycle between two commands, in which a waiting miss can already take a
   free entry, so no top-level test holds a miss behind commands of its
   slot. Commands of other slots are not bounded in number by the turn: each
-  may still keep the next free entry and add one T_turn to a miss. C-6 and
-  C-7 are closed by D-4 and D-1.
+  may still keep the next free entry and add one T_turn to a miss. Both
+  stream heads take the turn when both wait on the slot, which `spill_cases`
+  builds with an event and a doorbell of two flows in host memory. The
+  68,224-cycle bound of a beat that reaches the head of its stream while a
+  command of its slot is held for the other head's turn is derived only, and
+  no test builds that case. C-6 and C-7 are closed by D-4 and D-1.
 - The review of the spill and telemetry changes (rows D-1 to D-14 of the
   design review) left these open in the spill unit. A late doorbell of
   another generation for a flow in host memory still holds `s_db` for every
