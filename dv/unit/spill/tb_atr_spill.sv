@@ -402,6 +402,8 @@ module tb_atr_spill;
     if (trace && rst_n) begin
       if (ev_valid && ev_ready) $display("%0d ev in flow %0d seq %0d", cycle, ev.desc.flow, ev.desc.seq);
       if (ev_out_valid && ev_out_ready) $display("%0d ev out flow %0d seq %0d kind %0d", cycle, ev_out.item.desc.flow, ev_out.item.desc.seq, ev_out.kind);
+      if (db_valid && db_ready) $display("%0d db in flow %0d count %0d", cycle, db.flow, db.count);
+      if (db_out_valid && db_out_ready) $display("%0d db out flow %0d count %0d not live %0d", cycle, db_out.desc.flow, db_out.desc.count, db_out.not_live);
       if (evict_valid && evict_ready) $display("%0d evict flow %0d entry %0d", cycle, evict.flow, evict.entry);
       if (install_valid && install_ready) $display("%0d install flow %0d beat %0d", cycle, install.flow, install.beat);
       if (rd_req_valid && rd_req_ready) $display("%0d read id %0d addr %h", cycle, rd_req.id, rd_req.addr);
@@ -1703,6 +1705,216 @@ module tb_atr_spill;
           "turn: %0d modifies of the miss's slot completed while it waited, at most 1 allowed",
           during_miss));
     check(completed == TurnCommands, "turn: every modify completed");
+    case_turn_both();
+  endtask
+
+  // Both stream heads wait on the slot when a modify completes, an event of one flow in host
+  // memory and a doorbell of another. Both take the turn, so the next modify is held until the
+  // second has its entry. Each miss sees at most one modify of its slot complete, the held
+  // modify completes within T_cmd + 2 T_turn of being offered, the first beat to take its entry
+  // is installed within the miss bound and the second within one T_turn more.
+  localparam logic [15:0] TurnOther = 16'd8533;  // slot 341, in host memory
+  localparam int unsigned TurnCycles = 11360;
+  localparam int unsigned HeldCommandCycles = CommandCycles + 2 * TurnCycles;
+  localparam int unsigned SecondMissCycles = MissCycles + TurnCycles;
+
+  bit          turn_watch = 1'b0;
+  bit          both_turns_seen = 1'b0;
+  int unsigned turn_beat_at[logic [15:0]];
+  int unsigned turn_install_at[logic [15:0]];
+  logic [15:0] turn_installs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && turn_watch) begin
+      if (u_dut.ev_turn_q && u_dut.db_turn_q) both_turns_seen = 1'b1;
+      if (ev_valid && ev_ready && ev.desc.flow == TurnWaiting && !turn_beat_at.exists(TurnWaiting)) begin
+        turn_beat_at[TurnWaiting] = cycle;
+      end
+      if (db_valid && db_ready && db.flow == TurnOther && !turn_beat_at.exists(TurnOther)) begin
+        turn_beat_at[TurnOther] = cycle;
+      end
+      if (install_valid && install_ready && install.last &&
+          (install.flow == TurnWaiting || install.flow == TurnOther) &&
+          !turn_install_at.exists(install.flow)) begin
+        turn_install_at[install.flow] = cycle;
+        turn_installs.push_back(install.flow);
+      end
+    end
+  end
+
+  task automatic case_turn_both();
+    int unsigned completed = 0;
+    int unsigned during_event = 0;
+    int unsigned during_doorbell = 0;
+    int unsigned offered_at = 0;
+    int unsigned held_worst = 0;
+    bit both_installed = 1'b0;
+    create(TurnOther, 8'd33);  // evicts the busy flow
+    send_event(TurnBusy);  // fetches it back and evicts the other flow
+    settle();
+    check(!on_chip(TurnWaiting) && !on_chip(TurnOther) && on_chip(TurnBusy), "turn, both heads: flows placed");
+    turn_watch = 1'b1;
+
+    fork
+      begin
+        @(negedge clk);
+        cmd_valid = 1'b1;
+        cmd.op = CmdModify;
+        cmd.flow = TurnBusy;
+        cmd.gen = gen_of[TurnBusy];
+        offered_at = cycle;
+        while (completed < TurnCommands) begin
+          @(posedge clk);
+          if (install_valid && install_ready && install.last && install.flow == TurnBusy) begin
+            cmd_offchip++;
+          end
+          if (cmd_valid && cmd_ready) begin
+            check(cmd_verdict == SpillCmdGo && on_chip(TurnBusy), $sformatf(
+                  "turn, both heads: modify %0d of flow %0d verdict %0d, on chip %0d", completed,
+                  TurnBusy, cmd_verdict, on_chip(TurnBusy)));
+            if (cycle - offered_at > held_worst) held_worst = cycle - offered_at;
+            check(cycle - offered_at <= HeldCommandCycles, $sformatf(
+                  "turn, both heads: modify %0d completed %0d cycles after it was offered, bound %0d",
+                  completed, cycle - offered_at, HeldCommandCycles));
+            completed++;
+            if (miss_at.exists(TurnWaiting)) during_event++;
+            if (miss_at.exists(TurnOther)) during_doorbell++;
+            offered_at = cycle + 1;
+          end
+        end
+        @(negedge clk);
+        cmd_valid = 1'b0;
+      end
+      begin
+        while (completed < 4) @(posedge clk);
+        send_event(TurnWaiting);
+        send_doorbell(TurnOther, 32'd4096);
+        while (!both_installed) begin
+          @(posedge clk);
+          both_installed = turn_install_at.exists(TurnWaiting) && turn_install_at.exists(TurnOther);
+        end
+      end
+    join
+    turn_watch = 1'b0;
+    settle();
+
+    $display("turn, both heads: %0d and %0d of %0d modifies completed during the event's and the doorbell's miss, held modify worst %0d cycles (bound %0d)",
+             during_event, during_doorbell, TurnCommands, held_worst, HeldCommandCycles);
+    check(both_turns_seen, "turn, both heads: the two heads never held the turn together");
+    check(during_event <= 1 && during_doorbell <= 1, $sformatf(
+          "turn, both heads: %0d and %0d modifies of the slot completed during the misses, at most 1 each",
+          during_event, during_doorbell));
+    check(completed == TurnCommands, "turn, both heads: every modify completed");
+    if (turn_installs.size() == 2) begin
+      logic [15:0] first;
+      logic [15:0] second;
+      first = turn_installs[0];
+      second = turn_installs[1];
+      $display("turn, both heads: flow %0d installed %0d cycles after its beat (bound %0d), flow %0d %0d cycles (bound %0d)",
+               first, turn_install_at[first] - turn_beat_at[first], MissCycles, second,
+               turn_install_at[second] - turn_beat_at[second], SecondMissCycles);
+      check(turn_install_at[first] - turn_beat_at[first] <= MissCycles,
+            $sformatf("turn, both heads: first miss installed after %0d cycles", turn_install_at[first] - turn_beat_at[first]));
+      check(turn_install_at[second] - turn_beat_at[second] <= SecondMissCycles,
+            $sformatf("turn, both heads: second miss installed after %0d cycles", turn_install_at[second] - turn_beat_at[second]));
+    end else begin
+      check(1'b0, $sformatf("turn, both heads: %0d of the two misses installed", turn_installs.size()));
+    end
+    check_flows("turn, both heads");
+  endtask
+
+  // EVICT ORDER
+  // One doorbell of the occupant is offered at every offset around the beat of a miss on its
+  // slot, so that its lookup falls in each cycle around the evict job's residency read. It is
+  // the flow's last doorbell, so its count must reach the evicted record or the flow after its
+  // fetch-back.
+  localparam logic [15:0] OrderFirst = 16'd350;
+  localparam logic [15:0] OrderSecond = 16'd4446;  // slot 350
+  localparam int OrderEarliest = -6;
+  localparam int OrderLatest = 40;
+
+  int unsigned order_found_at_read = 0;  // occupant's doorbell found on chip at the read
+  int unsigned order_held = 0;  // and held by the drain until its evict
+  bit          order_watch = 1'b0;
+  bit          order_pending = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && order_watch) begin
+      if (u_dut.u_db.dbb_valid_q && u_dut.u_db.dbb_pass && !u_dut.u_db.dbb_not_live &&
+          u_dut.u_ctl.ctl_q == u_dut.u_ctl.CtlRead && u_dut.u_ctl.job_q == u_dut.u_ctl.JobEvict &&
+          !u_dut.u_ctl.job_cmd_q && u_dut.u_db.dbb_item_q.flow[11:0] == OrderFirst[11:0]) begin
+        order_found_at_read++;
+      end
+      if (u_dut.u_db.dbb_valid_q && u_dut.u_db.dbb_pass && u_dut.hold_streams &&
+          u_dut.u_db.dbb_item_q.flow == u_dut.u_ctl.occupant) begin
+        order_pending = 1'b1;
+      end
+      if (order_pending && evict_valid && evict_ready) begin
+        order_held++;
+        order_pending = 1'b0;
+      end
+    end
+  end
+
+  function automatic logic [31:0] flow_count(logic [15:0] flow);
+    spill_head_t head;
+    if (on_chip(flow)) return occ_count[flow[11:0]];
+    head = memory[record_addr(flow)][127:0];
+    return head.count;
+  endfunction
+
+  task automatic case_evict_order();
+    logic [15:0] occupant;
+    logic [15:0] missing;
+    logic [31:0] count = 32'd0;
+    int unsigned lost = 0;
+    logic [31:0] status;
+    create(OrderSecond, 8'd5);
+    create(OrderFirst, 8'd6);  // evicts the second flow
+    settle();
+    src_pct = 100;
+    order_watch = 1'b1;
+    for (int pass = 0; pass < 2; pass++) begin
+      out_pct = (pass == 0) ? 100 : 60;
+      for (int offset = OrderEarliest; offset <= OrderLatest; offset++) begin
+        occupant = on_chip(OrderFirst) ? OrderFirst : OrderSecond;
+        missing = (occupant == OrderFirst) ? OrderSecond : OrderFirst;
+        count += 32'd4096;
+        @(negedge clk);
+        if (offset < 0) begin
+          send_doorbell(occupant, count);
+          repeat (-offset) @(negedge clk);
+          send_event(missing);
+        end else begin
+          send_event(missing);
+          repeat (offset) @(negedge clk);
+          send_doorbell(occupant, count);
+        end
+        // A doorbell waiting in the lookup stage for the slot's fetch entry is not in
+        // SPILL_STATUS and may take its own entry just after the settle, so the settle is
+        // repeated until the stage and the status stay empty.
+        do begin
+          settle();
+          repeat (200) @(posedge clk);
+          read_reg(AStatus, status);
+        end while (status != 0 || u_dut.u_db.dbb_valid_q || u_dut.u_ev.evb_valid_q);
+        if (flow_count(occupant) != count) lost++;
+        check(flow_count(occupant) == count, $sformatf(
+              "evict order: doorbell %0d of flow %0d at offset %0d (out %0d%%) not kept, flow holds %0d",
+              count, occupant, offset, out_pct, flow_count(occupant)));
+      end
+    end
+    order_watch = 1'b0;
+    src_pct = 85;
+    out_pct = 90;
+    $display("evict order: %0d offsets, %0d doorbells found on chip at the evict's residency read, %0d held until the evict, %0d lost",
+             2 * (OrderLatest - OrderEarliest + 1), order_found_at_read, order_held, lost);
+    check(order_found_at_read != 0, "evict order: no doorbell found on chip at the evict's residency read");
+    check(order_held != 0, "evict order: no doorbell of the occupant held across its evict");
+    check_flows("evict order");
+    destroy(OrderFirst);
+    destroy(OrderSecond);
+    settle();
   endtask
 
   task automatic case_held_gen();
@@ -1984,6 +2196,7 @@ module tb_atr_spill;
       case_fetch_retry();
       case_held_gen();
       case_turn();
+      case_evict_order();
       case_residency_edge();
       check_misses("cases");
       case_residency(12'd300, 2, 200_000);
