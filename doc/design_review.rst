@@ -813,11 +813,12 @@ yet.
        T_fetch = 102,880 cycles after its beat (C1, the event's take, C2, a
        free entry and its fetch), against 56,864.
      - high
-     - Not fixed. Proposed: state which beat has the turn when both heads
-       wait on the slot and give the held command's bound for both (T_cmd +
-       2 T_turn), or pass the turn to the second head only after the next
-       command, and restate the miss bound to match.
-     - no test
+     - Both heads take the turn, as the RTL already did. The next command
+       of the slot is not taken up until neither waits. The specification
+       now gives the held command T_cmd + 2 T_turn = 57,376 cycles, the first
+       head 56,864 and the second head T_cmd + 2 T_turn + T_fetch = 68,224.
+     - ``spill_cases`` (``case_turn_both``: 200 modifies with both heads
+       waiting, one modify during each miss, worst held modify 220 cycles)
    * - F-2
      - The evict text orders only doorbells that the spill unit has passed
        on, and holds every doorbell from the evict job's residency read
@@ -832,12 +833,13 @@ yet.
        overwrites, or rejects it because the slot holds no live flow 5. If it
        was flow 5's last doorbell, those 4,096 bytes are never granted.
      - high
-     - Not fixed. Proposed: state that a doorbell held across an evict is
-       looked up again once the evict is taken, so one of the evicted flow
-       goes to a fetch entry as a doorbell of a flow not on chip, or that the
-       residency read waits until no doorbell found on chip is between its
-       lookup and the doorbell path.
-     - no test
+     - A doorbell held in the lookup takes its flow's residency again every
+       cycle, including that cycle's write, so one of the occupant found on
+       chip before the read is looked up again as off chip once the evict is
+       taken and goes to a fetch entry. The RTL already did this. Stated in
+       "Fetch, evict and install".
+     - ``spill_cases`` (``case_evict_order``: 94 offsets, two doorbells held
+       across the evict, none lost)
    * - F-3
      - Keeping every fresh reschedule while one is kept costs each move two
        attention ops (the fresh op and its retry), about 67 + 75 = 142 cycles
