@@ -712,20 +712,18 @@ failures.
   pair not built). D-9 and D-10 changed the specification only, and no test
   sends a doorbell into the install or into the failure window of D-10.
 - The review of the evict order, the miss turn and the kept-reschedule order
-  (rows F-1 to F-7 of the design review) was made from the specification
-  alone, and none of its rows is fixed or tested yet. When both stream heads
-  wait on the slot of a completing command, the turn rule does not say which
-  has it, and either reading breaks the 46,016-cycle command bound or the
-  56,864-cycle miss bound (F-1). A doorbell of an evicted flow found on chip
-  before the evict's residency read and passed on after it is left
-  undecided and can lose its count (F-2). Once one reschedule is kept, every
-  move costs two attention ops, so a steady load of moves can keep the kept
-  set from draining while nodes are spare (F-3). The K x 331 wait can
-  exceed three probe intervals, after which the 2-bit `probe_seq` can hide
-  a request (F-4). The first-grant and 96-cycle probe bounds fail as
-  worded in the cases of F-5 and F-6, and F-7 is wording. A retry's bit is
-  found by the ordinary scan, whose point can pass it during every wait, so
-  under wake traffic each retry can wait a full turn of the scan (F-8).
+  (rows F-1 to F-8 of the design review) was made from the specification
+  alone. F-1 and F-2 are settled: both stream heads take the turn, with the
+  bounds restated, and a doorbell held across an evict is looked up again
+  as off chip, which the RTL already did (`spill_cases`). The others are
+  not fixed or tested. Once one reschedule is kept, every move costs two
+  attention ops, so a steady load of moves can keep the kept set from
+  draining while nodes are spare (F-3). The K x 331 wait can exceed three
+  probe intervals, after which the 2-bit `probe_seq` can hide a request
+  (F-4). The first-grant and 96-cycle probe bounds fail as worded in the
+  cases of F-5 and F-6, and F-7 is wording. A retry's bit is found by the
+  ordinary scan, whose point can pass it during every wait, so under wake
+  traffic each retry can wait a full turn of the scan (F-8).
 - The slot reservations of the fetch-back scanner are a 16 x 1,280-bit RAM
   (4,096 slots of a valid bit and a 4-bit tag), which layout builds tile on
   fakeregfile macros. The scanner has not been synthesized or laid out with
