@@ -1373,6 +1373,21 @@ whole layout took 2 hours 19 minutes of stage time on two cores.
      - 1,336.5 ps
      - 16.2 ps
 
+The rate path was taken to detailed routing with one path::
+
+   make pnr SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f \
+     SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv
+     rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=1" \
+     SYN_CORES=3 CORE_UTILIZATION=30
+
+Synthesis gave 56,411 cells. Placement, clock tree and global routing
+passed, but detailed routing was killed by the system at 15.4 GB, half way
+through its first pass with 2,989 violations, while other jobs held memory.
+Resumed from global routing on four cores, its first pass had reached 20%
+with no violation at 12.1 GB when it was stopped to free memory for a CI
+run. So the unit has no layout result yet, and a full route needs about
+16 GB to itself.
+
 The register unit ``atr_csr`` synthesized to 92,830 cells at 32 flows (16,021
 flops, most of them the profiles and their shadow copies, which do not shrink
 with the flow count). Its layout was stopped at global placement, because a
