@@ -655,10 +655,10 @@ other rows are from the earlier run and were not repeated.
        second reply restores srtt before the next trial. Every offset must be
        hit
      - gap falls in S2 to S4 and after retire
-     - fail (seed 1): in the minimal build 27 of 197 trials, in the default
-       build 13 of 117, all with the write 4 to 2 cycles before the grant;
-       the next grant comes 376 cycles after it, at the old gap. Every other
-       offset passes
+     - pass (seed 1): 152 trials in the minimal build and 240 in the default
+       build, every offset from -8 to 15 hit, worst next grant 4.5 cycles
+       after the new budget x gap (bound 9). An earlier design failed 27 of
+       197 and 13 of 117 trials with the write 4 to 2 cycles before the grant
    * - ``top_grant_bound``
      - review C-3, default build. Flow A has a window of one 4 KB quantum at
        800 Gb/s, so each grant blocks it until an ACK opens its path. Flow B
