@@ -872,32 +872,30 @@ failures.
   paths and 8 + 8 wheel slots with every unit was stopped after 43 minutes,
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
   not been run at these sizes on the RTL either (`make gls-rtl-default`).
-- Coverage and `make pnr` do not run in CI yet. A clean run
-  of `.ci/run` on eight cores took 3,167 s (53 minutes) with 280 tests
-  (278 passed, 2 known failures) and 47 mutant faults, with lint done at
-  21 s, elaboration at 337 s, the mutants at 2,603 s and the tests at
-  3,166 s. That is within ten minutes for lint and elab but over it for the
-  tests, and over the half hour for the whole run. The seeds 2 and 3 of the
-  spill tests added 117 runs. The runs bound it: `spill_traffic` took
-  1,737 s and `top_pacing_1g` 647 s, the wheel random runs about 520 s each,
-  and the four top-level images 540 to 674 s to build. `top_pacing_1g` needs
-  7.9 million cycles for its 10,000 grants, because 256 bytes is the
-  smallest quantum a profile takes. Neither it nor `spill_traffic` is
-  shortened, so lint, test and elab cannot finish within ten minutes. The
-  pacing runs at 10 and 400 Gb/s now use quanta of 256 and 16,384 bytes, which cut them to a quarter
-  of their cycles with the same rates and 10,000 grants each. The largest
-  quantum (64 KiB) is still run at 800 Gb/s. The assertion sampling
-  (`_eval_sample`) used to be built at -O0 with the testbench's initial block.
-  It took 16% of a shortened `spill_traffic` profile and 30% of a
-  `wheel_random` one, with a further 16% and 33% in word accessors and copies
-  that -O1 inlines (18% and a tenth in `top_pacing_1g`). With the sampling at
-  -O1 the RTL evaluation takes 73% of the `spill_traffic` profile, led by the
-  wide flow rows of the event lane (the two `nba_comb` functions of `u_ctx`,
-  24%), and the testbench with its coroutines and containers about a tenth, so
-  a faster run needs a faster model of the event lane. In `wheel_random` the
-  sampled copies of the formal checker's per-flow state (`atr_wheel_sva`) are
-  the largest item. No clean CI run has been made since, so the new total is
-  not known.
+- Coverage and `make pnr` do not run in CI yet. A clean run of `.ci/run` on
+  eight cores took 2,258 s (38 minutes) with 286 tests (282 passed, 4 known
+  failures), the 14 formal tasks and 47 mutant faults. Lint was done at
+  17 s, elaboration at 261 s, formal at 1,370 s, the tests at 2,090 s and
+  the mutants at 2,257 s. That is within ten minutes for lint and elab but
+  over it for the tests, and over the half hour for the whole run. The
+  longest jobs were `spill_traffic` (635 s, 1,737 s before the sampling
+  moved to -O1), `top_pacing_1g` (282 s, 647 s before), the five top-level
+  images (346 to 622 s to build) and the event-lane unit builds (`ctx_paths8`
+  627 s, `ctx_spill` 412 s). Of the formal tasks `grant_failover` took
+  940 s, `grant_probe` 603 s and `grant_progress` 546 s, four at a time
+  beside the tests. `top_pacing_1g` needs 7.9 million cycles for its 10,000
+  grants, because 256 bytes is the smallest quantum a profile takes. The
+  pacing runs at 10 and 400 Gb/s use quanta of 256 and 16,384 bytes, which
+  cut them to a quarter of their cycles with the same rates and 10,000
+  grants each, and the largest quantum (64 KiB) is run at 800 Gb/s. With the
+  sampling at -O1 the RTL evaluation takes 73% of a shortened `spill_traffic`
+  profile, led by the wide flow rows of the event lane (the two `nba_comb`
+  functions of `u_ctx`, 24%), and the testbench about a tenth, so a faster
+  run needs a faster model of the event lane. In `wheel_random` the sampled
+  copies of the formal checker's per-flow state (`atr_wheel_sva`) are the
+  largest item. The testbench of the event lane inlines eight copies of
+  `model_command` into one initial-block function of about 204,000 lines,
+  which is built at -O0 for every ctx test and mutant.
 - Coverage has been measured over 136 of the 277 tests only (the unit tests
   and parts of `top_min`, `top_default` and `spill_default`, see
   `doc/verification.rst`, "Coverage"), because few slots for top-level builds
