@@ -850,9 +850,8 @@ failures.
   `formal-grant_failover` have a 45-minute limit.
   See `doc/formal.rst`.
 - `make formal` runs in CI, but it takes far longer than the few minutes it
-  should. The grant lane tasks took 76 minutes together in their last run,
-  and `formal-grant_failover` alone 23 minutes, so the proofs set the length
-  of a CI run. The grant lane's `WayBack_A`, `Progress_A` and `ProbeProgress_A`
+  should. In the CI run below it finished 1,370 s into the run, four tasks
+  at a time, with `formal-grant_failover` alone at 940 s. The grant lane's `WayBack_A`, `Progress_A` and `ProbeProgress_A`
   and the wheel's `Progress_A` are not run in simulation, because the unit
   tests have no view of the published tables and do not pop in every cycle.
 - No test reaches the saturation of a telemetry bin at 2^32 - 1 counts, so
