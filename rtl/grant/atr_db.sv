@@ -116,6 +116,7 @@ module atr_db
   logic                              install_head_valid;
   db_install_t                       install_head;
   logic                              spill_pending;
+  logic                              spill_go;  // a spill op issues before doorbells
   logic                              issue_evict;
   logic                              issue_install;
   logic                              issue_pass;
@@ -279,12 +280,13 @@ module atr_db
       2'(decide_valid_q && decide_op_q.is_cmd) + 2'(out_push_q);
   assign cmd_credit = (32'(out_count) + 32'(cmd_in_flight)) < OutDepth;
   assign spill_pending = evict_head_valid || install_head_valid;
+  assign spill_go = install_head_valid || evict_go;
   assign evict_go = evict_head_valid && evict_ahead_q == '0;
   assign issue_evict = evict_go && cmd_credit;
   assign issue_install = install_head_valid && !evict_go && cmd_credit;
   assign issue_cmd = cmd_head_valid && !spill_pending && cmd_credit;
   assign issue_pass = issue_evict || issue_install || issue_cmd;
-  assign issue_db = db_head_valid && !install_head_valid && !evict_go && !issue_cmd;
+  assign issue_db = db_head_valid && !spill_go && !issue_cmd;
 
   always_comb begin
     issue_op = '0;
@@ -535,8 +537,7 @@ module atr_db
     if (!rst_ni) begin
       db_wait_q <= 0;
     end else begin
-      db_wait_q <= (db_head_valid && !issue_db && !install_head_valid && !evict_go) ?
-          db_wait_q + 1 : 0;
+      db_wait_q <= (db_head_valid && !issue_db && !spill_go) ? db_wait_q + 1 : 0;
     end
   end
 `endif
@@ -547,7 +548,7 @@ module atr_db
   `ATR_ASSERT(
       NoInputBeforeInit_A,
       !init_done_q |-> !s_db_tready_o && !cmd_ready_o && !evict_ready_o && !install_ready_o && !issue_db && !issue_pass)
-  `ATR_ASSERT(NoDoorbellBesideSpill_A, install_head_valid || evict_go |-> !issue_db)
+  `ATR_ASSERT(NoDoorbellBesideSpill_A, spill_go |-> !issue_db)
   `ATR_ASSERT(HeldCount_A, init_done_q |-> 32'(db_held_q) == 32'(db_head_valid) + 32'(!db_in_ready))
   `ATR_ASSERT(AheadHeld_A, evict_head_valid |-> evict_ahead_q <= db_held_q)
   `ATR_ASSERT(EvictReadsOnly_A, decide_evict |=> !write_dc_q)
