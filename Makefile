@@ -168,8 +168,8 @@ elab-%: FORCE
 # images) and every unit test, by unit, against the exclusions of dv/coverage_exclusions.tsv.
 # The cover points are judged once, over the tests of both builds. COVER_TESTS picks a subset,
 # which leaves units without points. The mutant copies are built without instrumentation.
-TOP_IMAGES_min := top_min host_min
-TOP_IMAGES_default := top_default host_default spill_default
+TOP_IMAGES_min := top_min
+TOP_IMAGES_default := top_default
 TOP_LEVEL_TESTS = $(foreach t,$(TESTS),$(if $(filter $(TOP_IMAGES_$(1)),$($(t)_IMAGE)),$(t)))
 SELFTESTS := model_selftest host_selftest spill_selftest
 UNIT_TESTS = $(filter-out $(SELFTESTS) $(foreach b,$(BUILDS),$(call TOP_LEVEL_TESTS,$(b))),$(TESTS))

@@ -219,11 +219,27 @@ relative error wherever the result is not saturated. The self-test needs
 Top-level testbench
 -------------------
 
-The testbench (``dv/top/tb_atr_top.sv``) takes the build parameters of the
-engine and runs one test per ``+TEST=`` value. ``dv/top/test.mk`` builds it
-twice: ``top_min`` for the minimal build and ``top_default`` for the default
-build (``Paths`` 8, ``FlowSpaceLog2`` 16, spill, path unit and telemetry on,
-``rtl/atr_default.f``). With spill, flow IDs that share their low 12 bits
+The harness (``dv/top/tb_atr_top.sv``) takes the build parameters of the
+engine, instantiates it once and holds one environment for each test area:
+
+- the top-level tests, in its own body and ``dv/top/tb_atr_top_timing.svh``;
+- the host tests, in ``dv/host/tb_atr_host.svh``;
+- the spill tests, in ``dv/spill/tb_atr_spill.svh``, present in builds with
+  spill only.
+
+``+AREA=`` (``host`` or ``spill``, the top-level tests when it is absent)
+chooses the environment that drives the engine and ``+TEST=`` one of its
+tests. The other environments stay idle for the whole run. The environments
+still keep their own bus-functional models, reset and setup, as they had in
+their own testbenches, so every test keeps its stimulus and checks.
+
+``dv/top/test.mk`` builds the harness twice from the same sources
+(``rtl/atr_default.f`` and the testbench files): ``top_min`` with the
+parameters of the minimal build and ``top_default`` with those of the default
+build (``Paths`` 8, ``FlowSpaceLog2`` 16, spill, path unit and telemetry on).
+Every top-level test runs on one of the two. The minimal image compiles the
+spill modules without instantiating them, because the spill environment names
+them. With spill, flow IDs that share their low 12 bits
 share a slot. The suite keeps every flow ID below 4,096, so each flow has a
 slot of its own and nothing spills, and ``top_spill_alias`` puts two flows in
 one slot.
@@ -866,12 +882,12 @@ million cycles. The other pacing targets already use the quantum that keeps
 Host memory and event ring
 --------------------------
 
-The host tests (``dv/host/tb_atr_host.sv``) instantiate the engine with a host
+The host tests (``dv/host/tb_atr_host.svh``) drive the engine with a host
 memory model on the AXI4 master and reuse the AXI4-Lite master, the parser,
 transport and fabric models, the scoreboard and the reference model of the
-top-level testbench. One build serves each build variant: ``host_min`` for the
-minimal build and ``host_default`` for the default build (8 paths, 16-bit flow
-space, spill, path unit and telemetry). Flow IDs stay below 4,096, so spill
+top-level tests. They are the host area of the top-level harness and run on
+its images with ``+AREA=host``: ``host_idle`` on ``top_min`` and the others on
+``top_default`` (8 paths, 16-bit flow space, spill, path unit and telemetry). Flow IDs stay below 4,096, so spill
 never evicts, and the host memory fails any read request. Every test has a cycle watchdog (2,000,000 cycles, 100,000 in
 the self-test).
 
@@ -1033,7 +1049,8 @@ the self-test).
        40,952 dropped for 77,169 samples due
 
 Results are from one run of each test with seed 1 on the shared binaries of
-``make image-host_min`` and ``make image-host_default``, and ``make
+``make image-host_min`` and ``make image-host_default``, the host tests' own
+builds before they moved into the top-level harness, and ``make
 host_selftest`` through the runner. The figures are printed by each test.
 With the spill unit wired into the top (branch ``top`` at 52933d4, before the
 event lane's evict op was merged) the nine ``host_default`` tests passed
@@ -1098,18 +1115,20 @@ Spill tests
 -----------
 
 Results are from one run of each test with seed 1 on the shared binary of
-``make image-spill_default``, and ``make spill_selftest``, with the spill
+``make image-spill_default`` (the spill tests' own build before they moved
+into the top-level harness), and ``make spill_selftest``, with the spill
 unit, the event lane's evict, install and replay ops and the top's merge of
 them in place. Every spill test of the engine except ``spill_traffic``
 also runs with seeds 2 and 3 as ``<test>_seed2`` and ``<test>_seed3``
 (``dv/spill/test.mk``), and every one of them passes in a clean run of
 ``.ci/run``.
 
-The spill tests (``dv/spill/tb_atr_spill.sv``) run on one build of the
-default configuration, ``spill_default`` in ``dv/spill/test.mk``. They were
-written from the specification and the top's ports alone. Every check is made
-at the ports and registers. Only the progress line of the traffic test reads
-the spill block's scan state by hierarchical reference.
+The spill tests (``dv/spill/tb_atr_spill.svh``) are the spill area of the
+top-level harness and run on its default image (``top_default``) with
+``+AREA=spill``. They were written from the specification and the top's ports
+alone. Every check is made at the ports and registers. Only the progress line
+of the traffic test reads the spill block's scan state by hierarchical
+reference.
 
 The reference is ``atr_spill_model``, the spill part of ``atr_model_pkg``. It
 keeps the ID state table (absent, live, failed) and a view of residency by

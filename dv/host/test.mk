@@ -1,23 +1,11 @@
-HOST_TB_SRCS = -f rtl/atr_$(1).f dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv \
-               dv/top/atr_top_if.sv dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv \
-               dv/host/tb_atr_host.sv
-
-# One shared build per build variant. WATCHDOG is in cycles, TIMEOUT in seconds. The
-# testbench mixes 32-bit register values with 64-bit counts, so width warnings are off.
-IMAGES += host_min host_default
-host_min_TOP := tb_atr_host
-host_min_SRCS := $(call HOST_TB_SRCS,min)
-host_min_FLAGS := -Wno-WIDTH
-host_default_TOP := tb_atr_host
-host_default_SRCS := $(call HOST_TB_SRCS,default)
-host_default_FLAGS := -Wno-WIDTH $(addprefix -G,$(PARAMS_default))
-
+# The host tests run on the top-level harness's images with +AREA=host. WATCHDOG is in cycles,
+# TIMEOUT in seconds.
 HOST_MIN_TESTS := host_idle
 HOST_DEFAULT_TESTS := host_order host_sample host_stall host_error host_coal_count host_coal_timer \
                       host_coal_min host_reset host_paths
 TESTS += $(HOST_MIN_TESTS) $(HOST_DEFAULT_TESTS)
-$(foreach t,$(HOST_MIN_TESTS),$(eval $(t)_IMAGE := host_min))
-$(foreach t,$(HOST_DEFAULT_TESTS),$(eval $(t)_IMAGE := host_default))
+$(foreach t,$(HOST_MIN_TESTS),$(eval $(t)_IMAGE := top_min))
+$(foreach t,$(HOST_DEFAULT_TESTS),$(eval $(t)_IMAGE := top_default))
 
 host_idle_PLUSARGS := +TEST=idle
 host_order_PLUSARGS := +TEST=order
@@ -38,6 +26,7 @@ host_reset_PLUSARGS := +TEST=reset
 host_reset_TIMEOUT := 900
 host_paths_PLUSARGS := +TEST=paths
 host_paths_TIMEOUT := 1800
+$(foreach t,$(HOST_MIN_TESTS) $(HOST_DEFAULT_TESTS),$(eval $(t)_PLUSARGS += +AREA=host))
 
 # The host memory and ring models against a scripted master, without the engine.
 TESTS += host_selftest
@@ -52,4 +41,4 @@ host_selftest_FLAGS := -Wno-WIDTH
 # tests only.
 HOST_MODES := aw_after_w w_first fast slow
 HOST_MODE_TESTS := host_stall host_error host_order
-$(foreach m,$(HOST_MODES),$(foreach t,$(HOST_MODE_TESTS),$(eval $(call RERUN_TEST,host_default,$(t),$(t)_$(m)))$(eval $(t)_$(m)_PLUSARGS += +HOST=$(m))))
+$(foreach m,$(HOST_MODES),$(foreach t,$(HOST_MODE_TESTS),$(eval $(call RERUN_TEST,top_default,$(t),$(t)_$(m)))$(eval $(t)_$(m)_PLUSARGS += +HOST=$(m))))

@@ -1,21 +1,11 @@
-SPILL_TB_SRCS := -f rtl/atr_default.f dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv \
-                 dv/top/atr_top_if.sv dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv \
-                 dv/spill/atr_spill_host_pkg.sv \
-                 dv/spill/tb_atr_spill.sv
-
-# One shared build on the default build's parameters. WATCHDOG is in cycles, TIMEOUT in seconds.
-# The testbench mixes 32-bit register values with 64-bit counts, so width warnings are off.
-IMAGES += spill_default
-spill_default_TOP := tb_atr_spill
-spill_default_SRCS := $(SPILL_TB_SRCS)
-spill_default_FLAGS := -Wno-WIDTH +incdir+dv/spill $(addprefix -G,$(PARAMS_default))
-
+# The spill tests run on the top-level harness's default image with +AREA=spill. WATCHDOG is in
+# cycles, TIMEOUT in seconds.
 SPILL_TESTS := spill_idle spill_traffic spill_fetch_back spill_after_reset spill_s1 spill_s2 \
                spill_s3 spill_s4 spill_s5 spill_s6 spill_s7 spill_s9 spill_s10 spill_s11 spill_s13 \
                spill_offchip_cmd spill_reuse spill_held_gen spill_by_id spill_backpressure spill_residency \
                spill_fetch_back_many spill_traffic_small
 TESTS += $(SPILL_TESTS)
-$(foreach t,$(SPILL_TESTS),$(eval $(t)_IMAGE := spill_default))
+$(foreach t,$(SPILL_TESTS),$(eval $(t)_IMAGE := top_default))
 $(foreach t,$(SPILL_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t))))
 
 spill_traffic_PLUSARGS := +TEST=traffic +IDS=65536 +ROUNDS=40000 +WATCHDOG=8000000
@@ -39,35 +29,35 @@ spill_selftest_SRCS := rtl/pkg/atr_pkg.sv dv/unit/common/atr_tb_pkg.sv dv/model/
 spill_selftest_FLAGS := -Wno-WIDTH
 
 # Random traffic over 8,192 IDs, short enough to run in every host memory mode.
-spill_mix_IMAGE := spill_default
+spill_mix_IMAGE := top_default
 spill_mix_PLUSARGS := +TEST=traffic +IDS=8192 +ROUNDS=4000
 spill_mix_TIMEOUT := 900
 TESTS += spill_mix
 
 # Write-backs and ring records in flight together, their responses returned youngest first.
 TESTS += spill_wb_ring
-spill_wb_ring_IMAGE := spill_default
+spill_wb_ring_IMAGE := top_default
 spill_wb_ring_PLUSARGS := +TEST=wb_ring +HOST=reorder
 spill_wb_ring_TIMEOUT := 900
 
 # The same against the plain slave.
 TESTS += spill_wb_ring_plain
-spill_wb_ring_plain_IMAGE := spill_default
+spill_wb_ring_plain_IMAGE := top_default
 spill_wb_ring_plain_PLUSARGS := +TEST=wb_ring +HOST=plain
 spill_wb_ring_plain_TIMEOUT := 900
 
 # The same tests against the other behaviours of the host memory slave (+HOST=).
 SPILL_MODES := aw_after_w w_first fast slow reorder
 SPILL_MODE_TESTS := spill_s3 spill_backpressure spill_mix
-$(foreach m,$(SPILL_MODES),$(foreach t,$(SPILL_MODE_TESTS),$(eval $(call RERUN_TEST,spill_default,$(t),$(t)_$(m)))$(eval $(t)_$(m)_PLUSARGS += +HOST=$(m))))
+$(foreach m,$(SPILL_MODES),$(foreach t,$(SPILL_MODE_TESTS),$(eval $(call RERUN_TEST,top_default,$(t),$(t)_$(m)))$(eval $(t)_$(m)_PLUSARGS += +HOST=$(m))))
 
 # Trace sampling with events parked on misses, and the profile valid bit changed between the
 # command check and the lanes.
 TESTS += spill_sample spill_profile_race
-spill_sample_IMAGE := spill_default
+spill_sample_IMAGE := top_default
 spill_sample_PLUSARGS := +TEST=sample
 spill_sample_TIMEOUT := 900
-spill_profile_race_IMAGE := spill_default
+spill_profile_race_IMAGE := top_default
 spill_profile_race_PLUSARGS := +TEST=profile_race
 
 # Doorbells of a wrong and of an older generation held for a flow in host memory, a create on
@@ -75,10 +65,14 @@ spill_profile_race_PLUSARGS := +TEST=profile_race
 # events of a missing flow are parked.
 SPILL_NEW_TESTS := spill_db_gen spill_create_invalid spill_tel_parked
 TESTS += $(SPILL_NEW_TESTS)
-$(foreach t,$(SPILL_NEW_TESTS),$(eval $(t)_IMAGE := spill_default))
+$(foreach t,$(SPILL_NEW_TESTS),$(eval $(t)_IMAGE := top_default))
 spill_db_gen_PLUSARGS := +TEST=db_gen
 spill_create_invalid_PLUSARGS := +TEST=create_invalid
 spill_tel_parked_PLUSARGS := +TEST=tel_parked
+
+SPILL_ENGINE_TESTS := $(SPILL_TESTS) spill_mix spill_wb_ring spill_wb_ring_plain spill_sample \
+                      spill_profile_race $(SPILL_NEW_TESTS)
+$(foreach t,$(SPILL_ENGINE_TESTS),$(eval $(t)_PLUSARGS += +AREA=spill))
 
 # SEEDS 2 AND 3
 # Every spill test of the engine except spill_traffic runs again with seeds 2 and 3 as
@@ -86,13 +80,13 @@ spill_tel_parked_PLUSARGS := +TEST=tel_parked
 SPILL_SEED_TESTS := $(filter-out spill_traffic,$(SPILL_TESTS)) spill_mix spill_wb_ring \
                     spill_wb_ring_plain \
                     $(foreach m,$(SPILL_MODES),$(foreach t,$(SPILL_MODE_TESTS),$(t)_$(m)))
-$(foreach s,2 3,$(foreach t,$(SPILL_SEED_TESTS),$(eval $(call RERUN_TEST,spill_default,$(t),$(t)_seed$(s)))$(eval $(t)_seed$(s)_SEED := $(s))))
+$(foreach s,2 3,$(foreach t,$(SPILL_SEED_TESTS),$(eval $(call RERUN_TEST,top_default,$(t),$(t)_seed$(s)))$(eval $(t)_seed$(s)_SEED := $(s))))
 
 # Doorbells of a flow around its evict, into its install and into the failure window of its
 # fetch, each against the rules of "Spill" alone.
 SPILL_SPEC_TESTS := spill_spec_db_evict spill_spec_db_install spill_spec_db_fail
 TESTS += $(SPILL_SPEC_TESTS)
-$(foreach t,$(SPILL_SPEC_TESTS),$(eval $(t)_IMAGE := spill_default))
+$(foreach t,$(SPILL_SPEC_TESTS),$(eval $(t)_IMAGE := top_default))
 $(foreach t,$(SPILL_SPEC_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t))))
 spill_spec_db_evict_TIMEOUT := 900
 spill_spec_db_install_TIMEOUT := 900

@@ -1,4 +1,4 @@
-// Top-level tests of the engine against the reference model, one test per +TEST= name.
+// Top-level harness of the engine: one instance with the environment of each test area.
 module tb_atr_top;
 
   import atr_pkg::*;
@@ -114,6 +114,29 @@ module tb_atr_top;
       .m_axi_rlast_i   (bus.m_rlast)
   );
 
+  // TEST AREA
+  // +AREA= chooses the environment that drives the engine (top when absent) and +TEST= one of
+  // its tests. The other environments stay idle for the whole run, and an area the build does
+  // not have stops the run.
+  typedef enum {
+    AreaTop,
+    AreaHost,
+    AreaSpill
+  } area_e;
+
+  function automatic area_e area_of_plusargs();
+    string name;
+    if (!$value$plusargs("AREA=%s", name)) return AreaTop;
+    if (name == "host") return AreaHost;
+    if (name == "spill" && SpillEn) return AreaSpill;
+    $fatal(1, "unknown area %s", name);
+    return AreaTop;
+  endfunction
+
+  area_e area = area_of_plusargs();
+
+  if (1) begin : top_area
+
   // ENVIRONMENT
   atr_model model;
   atr_scoreboard sb;
@@ -139,7 +162,7 @@ module tb_atr_top;
 
   // PUBLISHED TABLE AND WHEEL MONITORS
   // Writes are sampled after the falling edge, so each one is the write at the next rising edge.
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaTop) begin
     #(SampleDelay);
     if (sb != null) sb.now_cycle = cycle;
     if (bus.rst_n && sb != null && first_fb_ready != 0 && first_db_ready != 0) begin
@@ -169,7 +192,7 @@ module tb_atr_top;
   install_rec_t installs[$];
 
   if (SpillEn) begin : gen_install_monitor
-    always @(negedge clk) begin
+    always @(negedge clk) if (area == AreaTop) begin
       #(SampleDelay);
       if (bus.rst_n && u_dut.u_sched.s5_valid_q &&
           u_dut.u_sched.s5_q.kind == atr_sched_pkg::SchedInstall) begin
@@ -217,7 +240,7 @@ module tb_atr_top;
   longint unsigned first_db_ready = 0;
   int unsigned reset_violations = 0;
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaTop) begin
     #(SampleDelay);
     if (!bus.rst_n) begin
       if (bus.fb_ready !== 1'b0 || bus.db_ready !== 1'b0 || bus.gnt_valid !== 1'b0 ||
@@ -241,7 +264,7 @@ module tb_atr_top;
   // FABRIC AND FILLER
   // The filler keeps a beat on the feedback stream every cycle with probe replies for random
   // flows, so the event lane sees one offer per clock.
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaTop) begin
     if (bus.rst_n && fabric != null) begin
       if (fabric_on) fabric.step(bus.time_ns);
       if (filler_on && fb.queue.size() < 2 && filler_flows.size() > 0) begin
@@ -2001,7 +2024,7 @@ module tb_atr_top;
   bit check_timers = 1'b0;
   int unsigned timers_late = 0;
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaTop) begin
     if (check_timers && bus.rst_n && model != null && cycle % 256 == 0) begin
       string err;
       err = model.timer_overdue(bus.time_ns, cycles_to_ns(64'(TimerSlack) + 512));
@@ -2762,7 +2785,7 @@ module tb_atr_top;
   `include "tests_spec.svh"
 
   // WATCHDOG
-  initial begin
+  initial if (area == AreaTop) begin
     longint unsigned limit;
     if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 4_000_000;
     wait (cycle >= limit);
@@ -2770,7 +2793,7 @@ module tb_atr_top;
   end
 
   // MAIN
-  initial begin
+  initial if (area == AreaTop) begin
     string test;
     // Reset falls at 2 ns instead of starting low. With rst_ni low from time 0 the reset
     // synchronizer's own assertions fail in the first cycles.
@@ -2847,6 +2870,18 @@ module tb_atr_top;
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
+  end
+
+  end
+
+  if (1) begin : host_area
+  `include "tb_atr_host.svh"
+  end
+
+  // The spill environment reads the spill block's state by name, so it exists in the builds
+  // with spill only.
+  if (SpillEn) begin : spill_area
+  `include "tb_atr_spill.svh"
   end
 
 endmodule

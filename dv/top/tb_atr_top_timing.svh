@@ -16,7 +16,7 @@
   publish_t path_publish[$];  // every PARAM_PATH write of a watched slot
   bit [ProbeSeqWidth-1:0] seq_seen[int unsigned];
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaTop) begin
     #(SampleDelay);
     if (bus.rst_n && watch.size() > 0) begin
       int unsigned slot;
@@ -50,7 +50,7 @@
 
   insert_rec_t insert_log[int unsigned][$];
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaTop) begin
     #(SampleDelay);
     if (bus.rst_n && watch.size() > 0 && u_dut.whl_ins_valid && u_dut.whl_ins_ready &&
         watch.exists(32'(u_dut.whl_ins_slot))) begin

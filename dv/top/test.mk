@@ -1,9 +1,14 @@
+# One harness for every top-level test, built once per build (top_min and top_default). The host
+# and spill tests include their environments from their own folders and choose them with +AREA=.
 TOP_TB_FILES := dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv dv/top/atr_top_if.sv \
                 dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv \
                 dv/spill/atr_spill_host_pkg.sv dv/top/tb_atr_top.sv
-TOP_TB_SRCS := -f rtl/atr_min.f $(TOP_TB_FILES)
+# Both images compile the default build's file list. The spill environment names spill modules
+# that the minimal list leaves out, and Verilator resolves the names even where the environment
+# is not elaborated.
+TOP_TB_SRCS := -f rtl/atr_default.f $(TOP_TB_FILES)
 # The host memory packages mix 32-bit sizes with 64-bit addresses, so width warnings are off.
-TOP_TB_FLAGS := -Wno-WIDTH +incdir+dv/top
+TOP_TB_FLAGS := -Wno-WIDTH +incdir+dv/top +incdir+dv/host +incdir+dv/spill
 
 # MINIMAL BUILD TESTS
 # Each runs one +TEST= of one shared build. WATCHDOG is in cycles, TIMEOUT in seconds.
@@ -75,7 +80,7 @@ top_gap_fall_TIMEOUT := 900
 # where each ID has a slot of its own, so nothing spills and the ring stays off.
 IMAGES += top_default
 top_default_TOP := tb_atr_top
-top_default_SRCS := -f rtl/atr_default.f $(TOP_TB_FILES)
+top_default_SRCS := $(TOP_TB_SRCS)
 top_default_FLAGS := $(TOP_TB_FLAGS) -GPaths=8 -GFlowSpaceLog2=16 -GSpillEn=1 -GPathEn=1 -GTelEn=1
 
 # Every minimal-build test that applies runs here under the same name with _default.

@@ -1,116 +1,9 @@
-// Host memory, event ring and telemetry tests of the engine top, one test per +TEST= name.
-module tb_atr_host;
-
-  import atr_pkg::*;
-  import atr_model_pkg::*;
-  import atr_tb_pkg::*;
-  import atr_top_tb_pkg::*;
-  import atr_host_tb_pkg::*;
-
-  parameter int unsigned Flows = 4096;
-  parameter int unsigned FlowSpaceLog2 = 12;
-  parameter int unsigned Paths = 1;
-  parameter int unsigned FineSlots = 1024;
-  parameter int unsigned CoarseSlots = 1024;
-  parameter bit SpillEn = 1'b0;
-  parameter bit PathEn = 1'b0;
-  parameter bit TelEn = 1'b0;
+// Host memory, event ring and telemetry tests of tb_atr_top, included in its module body.
 
   localparam longint unsigned InitBound = 2 * Flows + 64;
   localparam logic [31:0] Rate1G = 32'h0020_0000;
   localparam logic [31:0] Rate100M = 32'h0003_3333;
   localparam logic [31:0] Rate800G = 32'h6400_0000;
-
-  // CLOCK, TIME AND RESET
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  atr_top_if bus (.clk(clk));
-
-  longint unsigned time_base = 64'd1_000_000;
-  longint unsigned cycle = 0;
-  longint unsigned reset_release_cycle = 0;
-
-  // Time and the cycle count advance at the falling edge for the next rising edge.
-  always @(negedge clk) begin
-    cycle <= cycle + 1;
-    bus.cycle <= cycle + 1;
-    bus.time_ns <= time_base + cycles_to_ns(cycle + 1);
-  end
-
-  // DEVICE UNDER TEST
-  atr_top #(
-      .Flows        (Flows),
-      .FlowSpaceLog2(FlowSpaceLog2),
-      .Paths        (Paths),
-      .FineSlots    (FineSlots),
-      .CoarseSlots  (CoarseSlots),
-      .SpillEn      (SpillEn),
-      .PathEn       (PathEn),
-      .TelEn        (TelEn)
-  ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (bus.rst_n),
-      .time_ns_i       (bus.time_ns),
-      .irq_o           (bus.irq),
-      .s_axil_awvalid_i(bus.awvalid),
-      .s_axil_awready_o(bus.awready),
-      .s_axil_awaddr_i (bus.awaddr),
-      .s_axil_awprot_i (bus.awprot),
-      .s_axil_wvalid_i (bus.wvalid),
-      .s_axil_wready_o (bus.wready),
-      .s_axil_wdata_i  (bus.wdata),
-      .s_axil_wstrb_i  (bus.wstrb),
-      .s_axil_bvalid_o (bus.bvalid),
-      .s_axil_bready_i (bus.bready),
-      .s_axil_bresp_o  (bus.bresp),
-      .s_axil_arvalid_i(bus.arvalid),
-      .s_axil_arready_o(bus.arready),
-      .s_axil_araddr_i (bus.araddr),
-      .s_axil_arprot_i (bus.arprot),
-      .s_axil_rvalid_o (bus.rvalid),
-      .s_axil_rready_i (bus.rready),
-      .s_axil_rdata_o  (bus.rdata),
-      .s_axil_rresp_o  (bus.rresp),
-      .s_fb_tvalid_i   (bus.fb_valid),
-      .s_fb_tready_o   (bus.fb_ready),
-      .s_fb_tdata_i    (bus.fb_data),
-      .s_db_tvalid_i   (bus.db_valid),
-      .s_db_tready_o   (bus.db_ready),
-      .s_db_tdata_i    (bus.db_data),
-      .m_gnt_tvalid_o  (bus.gnt_valid),
-      .m_gnt_tready_i  (bus.gnt_ready),
-      .m_gnt_tdata_o   (bus.gnt_data),
-      .m_axi_awvalid_o (bus.m_awvalid),
-      .m_axi_awready_i (bus.m_awready),
-      .m_axi_awid_o    (bus.m_awid),
-      .m_axi_awaddr_o  (bus.m_awaddr),
-      .m_axi_awlen_o   (bus.m_awlen),
-      .m_axi_awsize_o  (bus.m_awsize),
-      .m_axi_awburst_o (bus.m_awburst),
-      .m_axi_wvalid_o  (bus.m_wvalid),
-      .m_axi_wready_i  (bus.m_wready),
-      .m_axi_wdata_o   (bus.m_wdata),
-      .m_axi_wstrb_o   (bus.m_wstrb),
-      .m_axi_wlast_o   (bus.m_wlast),
-      .m_axi_bvalid_i  (bus.m_bvalid),
-      .m_axi_bready_o  (bus.m_bready),
-      .m_axi_bid_i     (bus.m_bid),
-      .m_axi_bresp_i   (bus.m_bresp),
-      .m_axi_arvalid_o (bus.m_arvalid),
-      .m_axi_arready_i (bus.m_arready),
-      .m_axi_arid_o    (bus.m_arid),
-      .m_axi_araddr_o  (bus.m_araddr),
-      .m_axi_arlen_o   (bus.m_arlen),
-      .m_axi_arsize_o  (bus.m_arsize),
-      .m_axi_arburst_o (bus.m_arburst),
-      .m_axi_rvalid_i  (bus.m_rvalid),
-      .m_axi_rready_o  (bus.m_rready),
-      .m_axi_rid_i     (bus.m_rid),
-      .m_axi_rdata_i   (bus.m_rdata),
-      .m_axi_rresp_i   (bus.m_rresp),
-      .m_axi_rlast_i   (bus.m_rlast)
-  );
 
   // ENVIRONMENT
   atr_model model;
@@ -143,7 +36,7 @@ module tb_atr_host;
   longint unsigned first_fb_ready = 0;
   int unsigned reset_violations = 0;
   bit check_reset_ready = 1'b0;  // the ready outputs of the master, in the reset test only
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaHost) begin
     #(SampleDelay);
     if (!bus.rst_n) begin
       if (bus.m_awvalid !== 1'b0 || bus.m_wvalid !== 1'b0 || bus.m_arvalid !== 1'b0 ||
@@ -165,7 +58,7 @@ module tb_atr_host;
   end
 
   // FABRIC AND FILLER
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaHost) begin
     if (bus.rst_n && fabric != null) begin
       if (fabric_on) fabric.step(bus.time_ns);
       if (filler_on && fb.queue.size() < 2 && filler_flows.size() > 0) begin
@@ -258,7 +151,7 @@ module tb_atr_host;
     return c;
   endfunction
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaHost) begin
     #(SampleDelay + 1);
     if (bus.rst_n && TelEn && spells.size() > 0) begin
       if (tel_write_pending && bus.bvalid === 1'b1 && bus.bready === 1'b1) begin
@@ -341,7 +234,7 @@ module tb_atr_host;
     index_b_at_rise = 0;
   endfunction
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaHost) begin
     #(SampleDelay + 1);
     if (!bus.rst_n || host == null) begin
       irq_q = 1'b0;
@@ -414,7 +307,7 @@ module tb_atr_host;
   longint unsigned probe_grants = 0;
   longint unsigned data_grants = 0;
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaHost) begin
     if (own_sink) begin
       bus.gnt_ready = $urandom_range(99) < 90;
       #(SampleDelay);
@@ -1200,7 +1093,7 @@ module tb_atr_host;
   endtask
 
   // WATCHDOG
-  initial begin
+  initial if (area == AreaHost) begin
     longint unsigned limit;
     if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 2_000_000;
     wait (cycle >= limit);
@@ -1208,7 +1101,7 @@ module tb_atr_host;
   end
 
   // MAIN
-  initial begin
+  initial if (area == AreaHost) begin
     string test;
     bus.rst_n = 1'b1;
     #2;
@@ -1262,5 +1155,3 @@ module tb_atr_host;
     host.mode_report();
     report();
   end
-
-endmodule

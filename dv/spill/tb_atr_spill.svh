@@ -1,21 +1,4 @@
-// Spill tests of the default build against the reference and spill models, one per +TEST= name.
-module tb_atr_spill;
-
-  import atr_pkg::*;
-  import atr_model_pkg::*;
-  import atr_tb_pkg::*;
-  import atr_top_tb_pkg::*;
-  import atr_host_tb_pkg::*;
-  import atr_spill_host_pkg::*;
-
-  parameter int unsigned Flows = 4096;
-  parameter int unsigned FlowSpaceLog2 = 16;
-  parameter int unsigned Paths = 8;
-  parameter int unsigned FineSlots = 1024;
-  parameter int unsigned CoarseSlots = 1024;
-  parameter bit SpillEn = 1'b1;
-  parameter bit PathEn = 1'b1;
-  parameter bit TelEn = 1'b1;
+// Spill tests of tb_atr_top, included in its module body.
 
   localparam longint unsigned InitBound = 2 * Flows + 64;
   localparam logic [31:0] Rate100M = 32'h0003_3333;
@@ -27,96 +10,6 @@ module tb_atr_spill;
   localparam longint unsigned IndexAddr = 64'h0000_0010_0010_0000;
   localparam int unsigned RingLog2 = 8;
   localparam int unsigned MaxFailures = 400;  // a test stops after this many failed checks
-
-  // CLOCK, TIME AND RESET
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
-
-  atr_top_if bus (.clk(clk));
-
-  longint unsigned time_base = 64'd1_000_000;
-  longint unsigned cycle = 0;
-  longint unsigned reset_release_cycle = 0;
-
-  always @(negedge clk) begin
-    cycle <= cycle + 1;
-    bus.cycle <= cycle + 1;
-    bus.time_ns <= time_base + cycles_to_ns(cycle + 1);
-  end
-
-  // DEVICE UNDER TEST
-  atr_top #(
-      .Flows        (Flows),
-      .FlowSpaceLog2(FlowSpaceLog2),
-      .Paths        (Paths),
-      .FineSlots    (FineSlots),
-      .CoarseSlots  (CoarseSlots),
-      .SpillEn      (SpillEn),
-      .PathEn       (PathEn),
-      .TelEn        (TelEn)
-  ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (bus.rst_n),
-      .time_ns_i       (bus.time_ns),
-      .irq_o           (bus.irq),
-      .s_axil_awvalid_i(bus.awvalid),
-      .s_axil_awready_o(bus.awready),
-      .s_axil_awaddr_i (bus.awaddr),
-      .s_axil_awprot_i (bus.awprot),
-      .s_axil_wvalid_i (bus.wvalid),
-      .s_axil_wready_o (bus.wready),
-      .s_axil_wdata_i  (bus.wdata),
-      .s_axil_wstrb_i  (bus.wstrb),
-      .s_axil_bvalid_o (bus.bvalid),
-      .s_axil_bready_i (bus.bready),
-      .s_axil_bresp_o  (bus.bresp),
-      .s_axil_arvalid_i(bus.arvalid),
-      .s_axil_arready_o(bus.arready),
-      .s_axil_araddr_i (bus.araddr),
-      .s_axil_arprot_i (bus.arprot),
-      .s_axil_rvalid_o (bus.rvalid),
-      .s_axil_rready_i (bus.rready),
-      .s_axil_rdata_o  (bus.rdata),
-      .s_axil_rresp_o  (bus.rresp),
-      .s_fb_tvalid_i   (bus.fb_valid),
-      .s_fb_tready_o   (bus.fb_ready),
-      .s_fb_tdata_i    (bus.fb_data),
-      .s_db_tvalid_i   (bus.db_valid),
-      .s_db_tready_o   (bus.db_ready),
-      .s_db_tdata_i    (bus.db_data),
-      .m_gnt_tvalid_o  (bus.gnt_valid),
-      .m_gnt_tready_i  (bus.gnt_ready),
-      .m_gnt_tdata_o   (bus.gnt_data),
-      .m_axi_awvalid_o (bus.m_awvalid),
-      .m_axi_awready_i (bus.m_awready),
-      .m_axi_awid_o    (bus.m_awid),
-      .m_axi_awaddr_o  (bus.m_awaddr),
-      .m_axi_awlen_o   (bus.m_awlen),
-      .m_axi_awsize_o  (bus.m_awsize),
-      .m_axi_awburst_o (bus.m_awburst),
-      .m_axi_wvalid_o  (bus.m_wvalid),
-      .m_axi_wready_i  (bus.m_wready),
-      .m_axi_wdata_o   (bus.m_wdata),
-      .m_axi_wstrb_o   (bus.m_wstrb),
-      .m_axi_wlast_o   (bus.m_wlast),
-      .m_axi_bvalid_i  (bus.m_bvalid),
-      .m_axi_bready_o  (bus.m_bready),
-      .m_axi_bid_i     (bus.m_bid),
-      .m_axi_bresp_i   (bus.m_bresp),
-      .m_axi_arvalid_o (bus.m_arvalid),
-      .m_axi_arready_i (bus.m_arready),
-      .m_axi_arid_o    (bus.m_arid),
-      .m_axi_araddr_o  (bus.m_araddr),
-      .m_axi_arlen_o   (bus.m_arlen),
-      .m_axi_arsize_o  (bus.m_arsize),
-      .m_axi_arburst_o (bus.m_arburst),
-      .m_axi_rvalid_i  (bus.m_rvalid),
-      .m_axi_rready_o  (bus.m_rready),
-      .m_axi_rid_i     (bus.m_rid),
-      .m_axi_rdata_i   (bus.m_rdata),
-      .m_axi_rresp_i   (bus.m_rresp),
-      .m_axi_rlast_i   (bus.m_rlast)
-  );
 
   // ENVIRONMENT
   atr_model law;
@@ -169,7 +62,7 @@ module tb_atr_spill;
   trace_event_t trace_deferred_event[$];
   longint unsigned fb_taken_cycle[$];
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaSpill) begin
     if (!bus.rst_n) begin
       bus.fb_valid = 1'b0;
       bus.db_valid = 1'b0;
@@ -249,7 +142,7 @@ module tb_atr_spill;
   ack_t acks[$];
   bit [15:0] ack_seq[int unsigned];
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaSpill) begin
     bus.gnt_ready = bus.rst_n && ($urandom_range(99) >= sink_stall_percent);
     #(SampleDelay);
     if (gnt_held && bus.rst_n) begin
@@ -315,7 +208,7 @@ module tb_atr_spill;
   int unsigned reset_violations = 0;
   longint unsigned reads_seen = 0;
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaSpill) begin
     #(SampleDelay);
     if (bus.m_arvalid === 1'b1 && bus.m_arready) reads_seen++;
     if (!bus.rst_n) begin
@@ -348,7 +241,7 @@ module tb_atr_spill;
   int unsigned miss_worst_flow = 0;
   longint unsigned misses_checked = 0;
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaSpill) begin
     if (bus.rst_n && cycle % 16 == 0 && miss_open.size() != 0) begin
       int unsigned done[$];
       foreach (miss_open[f]) begin
@@ -375,7 +268,7 @@ module tb_atr_spill;
 
   // HOST FAILURES
   // The host model reports a transfer whose last try failed, and the model takes it.
-  always @(negedge clk) begin
+  always @(negedge clk) if (area == AreaSpill) begin
     #(SampleDelay + 1);
     while (host != null && host.failures.size() > 0) begin
       int unsigned f;
@@ -2449,7 +2342,7 @@ module tb_atr_spill;
 `include "tests_spec.svh"
 
   // WATCHDOG
-  initial begin
+  initial if (area == AreaSpill) begin
     longint unsigned limit;
     if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 2_000_000;
     wait (cycle >= limit);
@@ -2457,7 +2350,7 @@ module tb_atr_spill;
   end
 
   // MAIN
-  initial begin
+  initial if (area == AreaSpill) begin
     string test;
     bus.rst_n = 1'b1;
     #2;
@@ -2519,5 +2412,3 @@ module tb_atr_spill;
     endcase
     finish_test();
   end
-
-endmodule
