@@ -231,7 +231,9 @@ engine, instantiates it once and holds one environment for each test area:
 chooses the environment that drives the engine and ``+TEST=`` one of its
 tests. The other environments stay idle for the whole run. The environments
 still keep their own bus-functional models, reset and setup, as they had in
-their own testbenches, so every test keeps its stimulus and checks.
+their own testbenches, so every test keeps its stimulus and checks. A new
+test goes in its area's file or in an include file of its own within the
+area, with one line in the area's dispatch on ``+TEST=``.
 
 ``dv/top/test.mk`` builds the harness twice from the same sources
 (``rtl/atr_default.f`` and the testbench files): ``top_min`` with the
