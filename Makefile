@@ -104,6 +104,8 @@ lint-%:
 # and T_TIMEOUT (seconds, default 300). COMMON_TB is the shared check and report package.
 # Tests that differ only in run-time arguments can share one build: IMAGES lists the shared
 # builds, each image I sets I_TOP, I_SRCS and I_FLAGS, and a test names its image in T_IMAGE.
+# An image that holds several test areas lists them in I_AREAS, and each of its tests runs with
+# +AREA= set to T_AREA, or else to the first word of its name (top_regs runs in area top).
 # $(call RERUN_TESTS,I,FROM,TO,LIST) reruns the tests of LIST, all named FROM_*, on image I as
 # TO_*, with the same plusargs, seeds and time limits.
 TESTS :=
@@ -134,11 +136,15 @@ image-$(1):
 endef
 $(foreach i,$(IMAGES),$(eval $(call IMAGE_RULES,$(i))))
 
+test_area = $(or $($(1)_AREA),$(firstword $(subst _, ,$(1))))
+area_arg = $(if $($($(1)_IMAGE)_AREAS),$(if $(filter $(call test_area,$(1)),$($($(1)_IMAGE)_AREAS)),\
+             +AREA=$(call test_area,$(1)),$(error $(1): image $($(1)_IMAGE) has no area $(call test_area,$(1)))))
+
 define TEST_RULES
 .PHONY: $(1)
 $(1): $(if $($(1)_IMAGE),image-$($(1)_IMAGE))
 	@scripts/run_test.sh $(1) $$(or $$($(1)_TOP),$$($$($(1)_IMAGE)_TOP)) $$(or $$($(1)_SEED),1) \
-	  $$(or $$($(1)_TIMEOUT),300) '$$($(1)_PLUSARGS)' '$$($(1)_IMAGE)' -- \
+	  $$(or $$($(1)_TIMEOUT),300) '$$($(1)_PLUSARGS) $$(call area_arg,$(1))' '$$($(1)_IMAGE)' -- \
 	  $(VERILATOR_SIM) $$($(1)_FLAGS) $$($(1)_SRCS) $$(call COVER_SRCS,$$($(1)_SRCS))
 endef
 $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
@@ -249,7 +255,7 @@ pnr:
 
 # GATE-LEVEL SIMULATION
 # gls-B synthesizes the top of build B (min or default) at its layout sizes GLS_PARAMS_B with
-# the flow of make synth. The netlist then takes test GLS_TEST_B of the host testbench in
+# the flow of make synth. The netlist then takes test GLS_TEST_B of the harness's host area in
 # Verilator, through the stand-in top of dv/gls, with each cell replaced by the function of its
 # Liberty view, and the start from X of dv/gls/tb_gls_xstart.sv in Icarus on the ASAP7 cell
 # models of the platform. Both use the macro models of dv/unit/common/macros. gls-rtl-B runs
@@ -270,7 +276,7 @@ GLS_CELL_FILES = $(sort $(wildcard $(GLS_CELLS)/*RVT*.v)) $(GLS_CELLS)/empty.v
 GLS_MACROS := dv/unit/common/macros/atr_macro_census_pkg.sv \
               $(filter-out %_pkg.sv,$(sort $(wildcard dv/unit/common/macros/*.sv)))
 GLS_PKGS := +incdir+rtl/common $(filter %_pkg.sv,$(shell cat rtl/atr_min.f))
-GLS_TB = $(filter-out -f rtl/atr_min.f,$(call HOST_TB_SRCS,min))
+GLS_TB = $(filter-out -f rtl/atr_min.f,$(call HOST_AREA_SRCS,min)) $(HOST_AREA_FLAGS)
 GLS_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
            asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
            asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz \
@@ -297,19 +303,19 @@ gls-synth-%: FORCE
 
 gls-test-%: gls-synth-%
 	@scripts/gls.sh flatten $(GLS_WORK) $(GLS_LIBS)
-	@BUILD_DIR=build/gls/$* scripts/build_image.sh netlist tb_atr_host -- $(VERILATOR_SIM) \
+	@BUILD_DIR=build/gls/$* scripts/build_image.sh netlist tb_atr_top -- $(VERILATOR_SIM) \
 	  $(GLS_FLAGS) $(GLS_PKGS) $(GLS_MACROS) $(GLS_WORK)/atr_top_netlist_flat.v \
 	  dv/gls/atr_top_gls.sv $(GLS_TB)
-	@BUILD_DIR=build/gls/$* scripts/run_test.sh host tb_atr_host 1 $(GLS_TIMEOUT) \
+	@BUILD_DIR=build/gls/$* scripts/run_test.sh host tb_atr_top 1 $(GLS_TIMEOUT) \
 	  '$(GLS_TEST_$*)' netlist --
 
 gls-xstart-%: gls-synth-%
 	@scripts/gls.sh xstart $(GLS_WORK) $(GLS_CELL_FILES) $(GLS_MACROS)
 
 gls-rtl-%: FORCE
-	@BUILD_DIR=build/gls/$* scripts/build_image.sh rtl tb_atr_host -- $(VERILATOR_SIM) \
-	  -Wno-WIDTH $(addprefix -G,$(GLS_PARAMS_$*)) $(call HOST_TB_SRCS,$*)
-	@BUILD_DIR=build/gls/$* scripts/run_test.sh rtl_host tb_atr_host 1 $(GLS_TIMEOUT) \
+	@BUILD_DIR=build/gls/$* scripts/build_image.sh rtl tb_atr_top -- $(VERILATOR_SIM) \
+	  $(HOST_AREA_FLAGS) $(addprefix -G,$(GLS_PARAMS_$*)) $(call HOST_AREA_SRCS,$*)
+	@BUILD_DIR=build/gls/$* scripts/run_test.sh rtl_host tb_atr_top 1 $(GLS_TIMEOUT) \
 	  '$(GLS_TEST_$*)' rtl --
 	@test "$$(cat build/gls/$*/rtl_host/status)" = pass
 

@@ -1,31 +1,10 @@
-// Host memory, event ring and telemetry tests of tb_atr_top, included in its module body.
-
-  localparam longint unsigned InitBound = 2 * Flows + 64;
-  localparam logic [31:0] Rate1G = 32'h0020_0000;
-  localparam logic [31:0] Rate100M = 32'h0003_3333;
-  localparam logic [31:0] Rate800G = 32'h6400_0000;
+// Host memory, event ring and telemetry tests, included in the body of tb_atr_top.
 
   // ENVIRONMENT
-  atr_model model;
-  atr_scoreboard sb;
-  atr_axil_master axil;
-  atr_fb_driver fb;
-  atr_db_driver db;
-  atr_grant_sink sink;
-  atr_fabric fabric;
   atr_host_bfm host;
   atr_ring_model ring;
   atr_ring_consumer consumer;
 
-  typedef struct {
-    cmd_t            cmd;
-    longint unsigned t_push;
-  } pending_cmd_t;
-  pending_cmd_t cmd_pending[$];
-  bit [7:0] flow_gen[int unsigned];
-  bit fabric_on = 1'b0;
-  bit filler_on = 1'b0;
-  int unsigned filler_flows[$];
   bit muted[int unsigned];  // flows the fabric does not answer
   int unsigned muted_fill_per_mille = 1000;  // share of the filler's picks of a muted flow sent
 
@@ -33,8 +12,6 @@
   localparam longint unsigned IndexAddr = 64'h0000_0040_1000_0008;
 
   // RESET AND INIT SWEEP MONITOR
-  longint unsigned first_fb_ready = 0;
-  int unsigned reset_violations = 0;
   bit check_reset_ready = 1'b0;  // the ready outputs of the master, in the reset test only
   always @(negedge clk) if (area == AreaHost) begin
     #(SampleDelay);
@@ -341,55 +318,9 @@
   endfunction
 
   // HELPERS
-  task automatic wait_cycles(longint unsigned n);
-    for (longint unsigned i = 0; i < n; i++) @(negedge clk);
-  endtask
-
-  task automatic rd(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
-    consumer.lock.get(1);
-    axil.read(addr, data, resp);
-    consumer.lock.put(1);
-  endtask
-
-  task automatic wr(bit [15:0] addr, bit [31:0] data, output bit [1:0] resp);
-    consumer.lock.get(1);
-    axil.write(addr, data, resp);
-    consumer.lock.put(1);
-  endtask
-
-  task automatic wr_ok(bit [15:0] addr, bit [31:0] data);
-    bit [1:0] resp;
-    wr(addr, data, resp);
-    check(resp == 2'b00, $sformatf("write %h = %h: response %0d", addr, data, resp));
-  endtask
-
-  task automatic rd_value(bit [15:0] addr, output bit [31:0] data);
-    bit [1:0] resp;
-    rd(addr, data, resp);
-    check(resp == 2'b00, $sformatf("read %h: response %0d", addr, resp));
-  endtask
-
-  task automatic reg_write(bit [15:0] addr, bit [31:0] data);
-    bit [1:0] resp, want;
-    wr(addr, data, resp);
-    want = model.reg_write(addr, data, 4'hF);
-    check(resp == want, $sformatf("write %h: response %0d, expected %0d", addr, resp, want));
-  endtask
-
   task automatic apply_reset(int unsigned cycles);
-    @(negedge clk);
-    bus.rst_n = 1'b0;
-    fb.flush();
-    db.queue.delete();
-    fabric.reset();
-    fabric_on = 1'b0;
-    filler_on = 1'b0;
-    filler_flows.delete();
-    flow_gen.delete();
-    cmd_pending.delete();
+    reset_assert();
     repeat (cycles) @(negedge clk);
-    model.reset();
-    sb.reset();
     ring = new();
     consumer.model = ring;
     consumer.cons = 0;
@@ -400,10 +331,7 @@
     coal_reset();
     host.index_b_cycles.delete();
     host.index_values.delete();
-    first_fb_ready = 0;
-    bus.rst_n = 1'b1;
-    reset_release_cycle = cycle;
-    sb.release_cycle = cycle;
+    reset_release();
   endtask
 
   task automatic wait_init();
@@ -1092,37 +1020,14 @@
     ring_final("reset");
   endtask
 
-  // WATCHDOG
-  initial if (area == AreaHost) begin
-    longint unsigned limit;
-    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 2_000_000;
-    wait (cycle >= limit);
-    watchdog_expired("tb_atr_host", int'(limit));
-  end
-
   // MAIN
   initial if (area == AreaHost) begin
     string test;
-    bus.rst_n = 1'b1;
-    #2;
-    bus.rst_n = 1'b0;
-    bus.time_ns = time_base;
-    bus.cycle = 0;
-    model = new(FlowSpaceLog2, Paths, $clog2(Flows), SpillEn, PathEn, TelEn);
-    sb = new(model, Paths);
-    axil = new(bus);
-    fb = new(bus);
-    db = new(bus);
-    sink = new(bus);
-    fabric = new(fb);
+    power_up();
     host = new(bus);
     ring = new();
     consumer = new(bus, axil, host, ring);
-    fb.sb = sb;
-    db.sb = sb;
-    sink.sb = sb;
-    sink.fabric = fabric;
-    axil.idle();
+    axil_lock = consumer.lock;
     if (!$value$plusargs("TEST=%s", test)) test = "idle";
     own_sink = test == "paths";
     check_reset_ready = test == "reset";

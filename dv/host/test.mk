@@ -1,5 +1,4 @@
-# The host tests run on the top-level harness's images with +AREA=host. WATCHDOG is in cycles,
-# TIMEOUT in seconds.
+# The host area of the top-level harness. WATCHDOG is in cycles, TIMEOUT in seconds.
 HOST_MIN_TESTS := host_idle
 HOST_DEFAULT_TESTS := host_order host_sample host_stall host_error host_coal_count host_coal_timer \
                       host_coal_min host_reset host_paths
@@ -26,7 +25,6 @@ host_reset_PLUSARGS := +TEST=reset
 host_reset_TIMEOUT := 900
 host_paths_PLUSARGS := +TEST=paths
 host_paths_TIMEOUT := 1800
-$(foreach t,$(HOST_MIN_TESTS) $(HOST_DEFAULT_TESTS),$(eval $(t)_PLUSARGS += +AREA=host))
 
 # The host memory and ring models against a scripted master, without the engine.
 TESTS += host_selftest

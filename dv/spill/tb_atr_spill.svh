@@ -1,10 +1,6 @@
-// Spill tests of tb_atr_top, included in its module body.
+// Spill tests, included in the body of tb_atr_top.
 
-  localparam longint unsigned InitBound = 2 * Flows + 64;
-  localparam logic [31:0] Rate100M = 32'h0003_3333;
-  localparam logic [31:0] Rate1G = 32'h0020_0000;
   localparam logic [31:0] Rate100G = 32'h0C80_0000;
-  localparam logic [31:0] Rate800G = 32'h6400_0000;
   localparam longint unsigned SpillBase = 64'h0000_0040_0000_0000;
   localparam longint unsigned RingBase = 64'h0000_0010_0000_0000;
   localparam longint unsigned IndexAddr = 64'h0000_0010_0010_0000;
@@ -12,17 +8,6 @@
   localparam int unsigned MaxFailures = 400;  // a test stops after this many failed checks
 
   // ENVIRONMENT
-  atr_model law;
-  atr_spill_model spill;
-  atr_spill_host host;
-  atr_axil_master axil;
-
-  typedef struct {
-    cmd_t            cmd;
-    longint unsigned t_push;
-  } pending_cmd_t;
-  pending_cmd_t cmd_pending[$];
-  bit [7:0] flow_gen[int unsigned];
   bit cmd_busy[int unsigned];  // a command of the flow is between push and completion
   bit [31:0] args_written[3];  // CMD_ARG1 and CMD_ARG2 are written only when they change
   longint unsigned last_cpl_cycle = 0;
@@ -98,7 +83,7 @@
     parked = spill.misses(int'(d.flow));
     if (parked) begin
       fb_misses++;
-      if (!host.miss_since.exists(int'(d.flow))) host.miss_since[int'(d.flow)] = cycle;
+      if (!spill_host.miss_since.exists(int'(d.flow))) spill_host.miss_since[int'(d.flow)] = cycle;
       if (!miss_open.exists(int'(d.flow))) miss_open[int'(d.flow)] = cycle;
     end
     r = spill.feedback(d, bus.time_ns);
@@ -123,7 +108,7 @@
     db_beats++;
     if (spill.misses(int'(d.flow))) begin
       db_held++;
-      if (!host.miss_since.exists(int'(d.flow))) host.miss_since[int'(d.flow)] = cycle;
+      if (!spill_host.miss_since.exists(int'(d.flow))) spill_host.miss_since[int'(d.flow)] = cycle;
       if (!miss_open.exists(int'(d.flow))) miss_open[int'(d.flow)] = cycle;
     end
     void'(spill.doorbell(d));
@@ -167,7 +152,7 @@
     int unsigned f;
     f = int'(g.flow);
     grants++;
-    err = law.grant(g, bus.time_ns);
+    err = model.grant(g, bus.time_ns);
     check(err == "", $sformatf("cycle %0d grant flow %0d gen %0d path %0d budget %0d: %s", cycle,
                                g.flow, g.gen, g.path, g.budget, err));
     if (!spill.get(f).on_chip && spill.get(f).write_backs > 0 &&
@@ -183,7 +168,7 @@
     last_grant_cycle[f] = cycle;
     last_grant_any = cycle;
     if (!first_grant_after.exists(f) && cycle >= grant_watch_from) first_grant_after[f] = cycle;
-    if (!g.probe && (ack_all || acks_for.exists(f)) && law.flows.exists(f)) begin
+    if (!g.probe && (ack_all || acks_for.exists(f)) && model.flows.exists(f)) begin
       ack_t a;
       a.due = cycle + 64'(ack_delay_cycles);
       a.d = '0;
@@ -194,18 +179,15 @@
       if (!ack_seq.exists(f)) ack_seq[f] = 0;
       ack_seq[f]++;
       a.d.seq = ack_seq[f];
-      a.d.pos = law.flows[f].granted[g.path];
+      a.d.pos = model.flows[f].granted[g.path];
       acks.push_back(a);
     end
   endfunction
 
   // RESET, SWEEP AND HOST PORT MONITOR
-  longint unsigned first_fb_ready = 0;
-  longint unsigned first_db_ready = 0;
   longint unsigned init_done_cycle = 0;
   longint unsigned status_zero_cycle = 0;  // last STATUS read with init_done 0
   longint unsigned first_fb_transfer = 0;
-  int unsigned reset_violations = 0;
   longint unsigned reads_seen = 0;
 
   always @(negedge clk) if (area == AreaSpill) begin
@@ -246,8 +228,8 @@
       int unsigned done[$];
       foreach (miss_open[f]) begin
         longint unsigned lat;
-        if (host.last_r_cycle.exists(f) && host.last_r_cycle[f] >= miss_open[f]) begin
-          lat = host.last_r_cycle[f] - miss_open[f];
+        if (spill_host.last_r_cycle.exists(f) && spill_host.last_r_cycle[f] >= miss_open[f]) begin
+          lat = spill_host.last_r_cycle[f] - miss_open[f];
           misses_checked++;
           if (lat > miss_worst) begin
             miss_worst = lat;
@@ -270,42 +252,30 @@
   // The host model reports a transfer whose last try failed, and the model takes it.
   always @(negedge clk) if (area == AreaSpill) begin
     #(SampleDelay + 1);
-    while (host != null && host.failures.size() > 0) begin
+    while (spill_host != null && spill_host.failures.size() > 0) begin
       int unsigned f;
       bit wb;
-      f = host.failures.pop_front();
-      wb = host.failure_write.pop_front();
+      f = spill_host.failures.pop_front();
+      wb = spill_host.failure_write.pop_front();
       void'(spill.host_failure(f, wb));
     end
   end
 
   // HELPERS
-  task automatic wait_cycles(longint unsigned n);
-    for (longint unsigned i = 0; i < n; i++) @(negedge clk);
-  endtask
-
   task automatic apply_reset(int unsigned low_cycles);
-    @(negedge clk);
-    bus.rst_n = 1'b0;
+    reset_assert();
     fb_queue.delete();
     db_queue.delete();
     acks.delete();
-    flow_gen.delete();
-    cmd_pending.delete();
     cmd_busy.delete();
     acks_for.delete();
     ack_seq.delete();
     miss_open.delete();
     repeat (low_cycles) @(negedge clk);
-    law.reset();
-    spill.reset();
     db_held = 0;
-    first_fb_ready = 0;
-    first_db_ready = 0;
     first_fb_transfer = 0;
     args_written = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
-    bus.rst_n = 1'b1;
-    reset_release_cycle = cycle;
+    reset_release();
   endtask
 
   task automatic wait_init();
@@ -326,13 +296,6 @@
                     first_fb_ready - reset_release_cycle, InitBound));
   endtask
 
-  task automatic reg_write(bit [15:0] addr, bit [31:0] data);
-    bit [1:0] resp, want;
-    axil.write(addr, data, resp);
-    want = law.reg_write(addr, data, 4'hF);
-    check(resp == want, $sformatf("write %h: response %0d, expected %0d", addr, resp, want));
-  endtask
-
   task automatic spill_setup(int unsigned retry_limit = 3);
     axil.write_ok(RegSpillBaseLo, SpillBase[31:0]);
     axil.write_ok(RegSpillBaseHi, SpillBase[63:32]);
@@ -344,11 +307,11 @@
   // A fresh ring model, and the ring and its index as regions of the host memory model
   function automatic void ring_model_setup();
     ring = new();
-    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
-    host.regions.push_back('{base: IndexAddr, size: 64'd32});
-    host.ring_base = RingBase;
-    host.ring_bytes = 64'(32) << RingLog2;
-    host.index_addr = IndexAddr;
+    spill_host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
+    spill_host.regions.push_back('{base: IndexAddr, size: 64'd32});
+    spill_host.ring_base = RingBase;
+    spill_host.ring_bytes = 64'(32) << RingLog2;
+    spill_host.index_addr = IndexAddr;
   endfunction
 
   task automatic ring_setup();
@@ -418,7 +381,7 @@
     for (int k = 0; k < 3; k++) begin
       if (k > 0 && args_written[k] == args[k]) continue;
       axil.write(RegCmdArg0 + 16'(4 * k), args[k], r);
-      void'(law.reg_write(RegCmdArg0 + 16'(4 * k), args[k], 4'hF));
+      void'(model.reg_write(RegCmdArg0 + 16'(4 * k), args[k], 4'hF));
       args_written[k] = args[k];
     end
     cmd_busy[int'(c.flow)] = 1'b1;
@@ -458,7 +421,7 @@
         spill.created_on_chip(int'(pc.cmd.flow));
       end
       if (pc.cmd.op == CmdDestroy) begin
-        law.command_done(int'(pc.cmd.flow));
+        model.command_done(int'(pc.cmd.flow));
         if (r.cpl.status == CplOk) flow_gen.delete(int'(pc.cmd.flow));
       end
       cmd_busy.delete(int'(pc.cmd.flow));
@@ -510,7 +473,7 @@
     fb_desc_t d;
     d = make_cnp(flow);
     d.kind = FbAck;
-    d.pos = law.flows.exists(flow) ? law.flows[flow].granted[0] : 0;
+    d.pos = model.flows.exists(flow) ? model.flows[flow].granted[0] : 0;
     d.ts_echo = bus.time_ns[31:0] - 32'd2000;
     return d;
   endfunction
@@ -538,8 +501,8 @@
     start = cycle;
     at = 0;
     while (cycle - start < limit) begin
-      if (host.last_wb_cycle.exists(flow) && host.last_wb_cycle[flow] > after) begin
-        at = host.last_wb_cycle[flow];
+      if (spill_host.last_wb_cycle.exists(flow) && spill_host.last_wb_cycle[flow] > after) begin
+        at = spill_host.last_wb_cycle[flow];
         return;
       end
       @(negedge clk);
@@ -553,8 +516,8 @@
     start = cycle;
     at = 0;
     while (cycle - start < limit) begin
-      if (host.last_r_cycle.exists(flow) && host.last_r_cycle[flow] > after) begin
-        at = host.last_r_cycle[flow];
+      if (spill_host.last_r_cycle.exists(flow) && spill_host.last_r_cycle[flow] > after) begin
+        at = spill_host.last_r_cycle[flow];
         return;
       end
       @(negedge clk);
@@ -594,20 +557,20 @@
     for (int i = 0; i < 28; i++) begin
       if (i == 23 || i == 24 || (i >= 12 && i < 16)) continue;
       if (db_held != 0 && (i == CntDoorbells || i == CntDoorbellStale)) continue;
-      expect_counter(i, 64'(law.counter_value(i)));
+      expect_counter(i, 64'(model.counter_value(i)));
     end
     if (db_held != 0) begin
       bit [31:0] written, ignored;
       longint unsigned sum;
       read_counter(CntDoorbells, written);
       read_counter(CntDoorbellStale, ignored);
-      sum = law.counter_value(CntDoorbells) + law.counter_value(CntDoorbellStale);
+      sum = model.counter_value(CntDoorbells) + model.counter_value(CntDoorbellStale);
       check(64'(written) + 64'(ignored) <= sum && 64'(written) + 64'(ignored) + db_held >= sum,
             $sformatf("COUNTER[17] + [20] = %0d + %0d, expected %0d less at most %0d held", written,
                       ignored, sum, db_held));
     end
     expect_counter(CntWriteBacks, spill.counter_value(CntWriteBacks));
-    expect_counter(CntHostErrors, host.spill_errors);
+    expect_counter(CntHostErrors, spill_host.spill_errors);
     expect_counter(CntFlowsFailed, spill.counter_value(CntFlowsFailed));
     expect_counter(CntParkedDropped, spill.counter_value(CntParkedDropped));
   endtask
@@ -633,13 +596,13 @@
 
   task automatic finish_test();
     foreach (spill.errors[i]) check(1'b0, spill.errors[i]);
-    check(host.violations == 0, $sformatf("%0d host port violations", host.violations));
-    check(law.ambiguous == 0, $sformatf("%0d events with a verdict open by the create time",
-                                        law.ambiguous));
+    check(spill_host.violations == 0, $sformatf("%0d host port violations", spill_host.violations));
+    check(model.ambiguous == 0, $sformatf("%0d events with a verdict open by the create time",
+                                        model.ambiguous));
     $display("events %0d (misses %0d), doorbells %0d, grants %0d, reads %0d, write-backs %0d, host errors %0d",
-             fb_beats, fb_misses, db_beats, grants, host.spill_reads, host.spill_writes,
-             host.spill_errors);
-    host.mode_report();
+             fb_beats, fb_misses, db_beats, grants, spill_host.spill_reads, spill_host.spill_writes,
+             spill_host.spill_errors);
+    spill_host.mode_report();
     report();
   endtask
 
@@ -682,8 +645,8 @@
     end
     wait_quiet(20000);
     wait_cycles(2000);
-    check(host.spill_reads == 0 && reads_seen == 0, $sformatf("%0d reads issued", reads_seen));
-    check(host.spill_writes == 0, $sformatf("%0d write-backs issued", host.spill_writes));
+    check(spill_host.spill_reads == 0 && reads_seen == 0, $sformatf("%0d reads issued", reads_seen));
+    check(spill_host.spill_writes == 0, $sformatf("%0d write-backs issued", spill_host.spill_writes));
     expect_reg(RegSpillStatus, 32'hFFFF_FFFF, 0, "SPILL_STATUS");
     expect_reg(RegSpillRecorded, 32'hFFFF_FFFF, 0, "SPILL_RECORDED");
     check(grants > 0, $sformatf("%0d grants", grants));
@@ -717,15 +680,15 @@
     bytes = 0;
     recent = 0;
     late = "";
-    foreach (law.flows[f]) begin
-      if (law.backlog(f) > 0) begin
+    foreach (model.flows[f]) begin
+      if (model.backlog(f) > 0) begin
         backlogged++;
-        bytes += law.backlog(f);
+        bytes += model.backlog(f);
         if (spill.get(f).on_chip) begin
           on_chip++;
           if (on_chip <= 3) begin
             atr_model_flow m;
-            m = law.flows[f];
+            m = model.flows[f];
             late = $sformatf("%s [on chip %0d live %0d prod %0d granted %0d win %0d g %0d c %0d rate %0d last grant %0d]",
                              late, f, m.live, m.prod, m.granted_flow, m.window[0], m.granted[0],
                              m.completed[0], m.rate[0],
@@ -733,7 +696,7 @@
           end
         end
       end
-      for (int p = 0; p < 8; p++) if (law.flows[f].granted[p] != law.flows[f].completed[p]) begin
+      for (int p = 0; p < 8; p++) if (model.flows[f].granted[p] != model.flows[f].completed[p]) begin
         inflight++;
         break;
       end
@@ -744,11 +707,11 @@
         if (recent <= 8) begin
           int unsigned fl;
           fl = 0;
-          if (law.flows.exists(f)) for (int p = 0; p < 8; p++)
-            fl += law.flows[f].granted[p] - law.flows[f].completed[p];
+          if (model.flows.exists(f)) for (int p = 0; p < 8; p++)
+            fl += model.flows[f].granted[p] - model.flows[f].completed[p];
           late = $sformatf("%s %0d(slot %0d, n %0d, probes %0d, bl %0d, fl %0d, health %0d)", late,
                            f, f % 4096, grant_count[f], probe_count.exists(f) ? probe_count[f] : 0,
-                           law.backlog(f), fl, law.flows.exists(f) ? int'(law.flows[f].health[0]) : -1);
+                           model.backlog(f), fl, model.flows.exists(f) ? int'(model.flows[f].health[0]) : -1);
         end
       end
     end
@@ -772,8 +735,8 @@
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40000;
     base_setup(3, Rate800G, 12);
     load_profile(1, make_profile(Rate800G, Rate800G, 12));
-    host.read_latency_min = 20;
-    host.read_latency_max = 400;
+    spill_host.read_latency_min = 20;
+    spill_host.read_latency_max = 400;
     sink_stall_percent = 10;
 
     // creates in batches of 16; each one evicts the occupant of its slot
@@ -789,7 +752,7 @@
       collect(batch);
       created += batch;
     end
-    $display("traffic: %0d flows created, %0d write-backs", created, host.spill_writes);
+    $display("traffic: %0d flows created, %0d write-backs", created, spill_host.spill_writes);
 
     // random doorbells and ACKs over every ID
     ack_all = 1'b1;
@@ -801,8 +764,8 @@
       int unsigned f;
       f = $urandom_range(ids - 1);
       if (flow_gen.exists(f) && !cmd_busy.exists(f)) begin
-        ring_db(f, 32'(law.flows[f].prod) + 4096 * $urandom_range(1, 4));
-        if (law.flows[f].granted[0] != law.flows[f].completed[0] || $urandom_range(3) == 0) begin
+        ring_db(f, 32'(model.flows[f].prod) + 4096 * $urandom_range(1, 4));
+        if (model.flows[f].granted[0] != model.flows[f].completed[0] || $urandom_range(3) == 0) begin
           fb_queue.push_back(make_cnp(f));
         end
       end
@@ -859,12 +822,12 @@
       string first;
       stranded = 0;
       first = "";
-      foreach (law.flows[f]) begin
-        if (law.flows[f].live && law.backlog(f) > 0 && spill.get(f).on_chip &&
-            law.flows[f].granted[0] == law.flows[f].completed[0]) begin
+      foreach (model.flows[f]) begin
+        if (model.flows[f].live && model.backlog(f) > 0 && spill.get(f).on_chip &&
+            model.flows[f].granted[0] == model.flows[f].completed[0]) begin
           stranded++;
           if (stranded <= 4) first = $sformatf("%s %0d (backlog %0d, last grant %0d)", first, f,
-                                               law.backlog(f), last_grant_cycle.exists(f) ?
+                                               model.backlog(f), last_grant_cycle.exists(f) ?
                                                last_grant_cycle[f] : 0);
         end
       end
@@ -879,15 +842,15 @@
              fb_misses);
     $display("traffic: %0d flows destroyed and created again under traffic", churned);
     $display("traffic: read latency at the port (address to last beat) mean %0.1f, max %0d cycles over %0d reads",
-             real'(host.fetch_cycles_sum) / real'(host.spill_reads > 0 ? host.spill_reads : 1),
-             host.fetch_cycles_max, host.spill_reads);
+             real'(spill_host.fetch_cycles_sum) / real'(spill_host.spill_reads > 0 ? spill_host.spill_reads : 1),
+             spill_host.fetch_cycles_max, spill_host.spill_reads);
     $display("traffic: miss to read address mean %0.1f, max %0d; miss to last read beat mean %0.1f, max %0d cycles over %0d fetches",
-             real'(host.miss_ar_sum) / real'(host.miss_fetches > 0 ? host.miss_fetches : 1),
-             host.miss_ar_max,
-             real'(host.miss_data_sum) / real'(host.miss_fetches > 0 ? host.miss_fetches : 1),
-             host.miss_data_max, host.miss_fetches);
-    $display("traffic: the longest miss was flow %0d, read done at cycle %0d", host.miss_max_flow,
-             host.miss_max_cycle);
+             real'(spill_host.miss_ar_sum) / real'(spill_host.miss_fetches > 0 ? spill_host.miss_fetches : 1),
+             spill_host.miss_ar_max,
+             real'(spill_host.miss_data_sum) / real'(spill_host.miss_fetches > 0 ? spill_host.miss_fetches : 1),
+             spill_host.miss_data_max, spill_host.miss_fetches);
+    $display("traffic: the longest miss was flow %0d, read done at cycle %0d", spill_host.miss_max_flow,
+             spill_host.miss_max_cycle);
     check(miss_open.size() == 0, $sformatf("%0d misses without their read", miss_open.size()));
     $display("traffic: %0d misses checked, worst miss to read done %0d cycles (flow %0d), bound %0d",
              misses_checked, miss_worst, miss_worst_flow, MissCycles);
@@ -903,7 +866,7 @@
     longint unsigned wb_cycle, fetch_cycle, bound, t0;
     int unsigned budget_cycles;
     base_setup(3, Rate100M, 8);
-    host.read_latency_max = FetchBackReadCycles;
+    spill_host.read_latency_max = FetchBackReadCycles;
     create(FlowB, 7);
     create(FlowA, 1);
     if (!flow_gen.exists(FlowA)) begin
@@ -914,7 +877,7 @@
     ring_db(FlowA, 1 << 20);
     wait_granted(FlowA, 1024, 100000);
     wait_cycles(2 * ack_delay_cycles);
-    check(law.flows[FlowA].granted[0] == law.flows[FlowA].completed[0],
+    check(model.flows[FlowA].granted[0] == model.flows[FlowA].completed[0],
           "flow A has nothing in flight before the evict");
     t0 = cycle;
     fb_queue.push_back(make_cnp(FlowB));
@@ -940,7 +903,7 @@
     // the same with every packet lost: inflight is the work, and the timer was cancelled
     acks_for.delete(FlowA);
     wait_cycles(20000);
-    check(law.flows[FlowA].granted[0] != law.flows[FlowA].completed[0], "flow A has bytes in flight");
+    check(model.flows[FlowA].granted[0] != model.flows[FlowA].completed[0], "flow A has bytes in flight");
     t0 = cycle;
     fb_queue.push_back(make_cnp(FlowB));
     wait_write_back(FlowA, t0, 20000, wb_cycle);
@@ -1016,13 +979,13 @@
   task automatic test_s1();
     longint unsigned wb_cycle, r_cycle, b_cycle;
     base_setup();
-    host.hold_writes_until = '1;
+    spill_host.hold_writes_until = '1;
     evict_a_by_create_b(wb_cycle);
-    host.hold_writes_until = cycle + 2000;
-    b_cycle = host.hold_writes_until;
+    spill_host.hold_writes_until = cycle + 2000;
+    b_cycle = spill_host.hold_writes_until;
     fb_queue.push_back(make_cnp(FlowA));
     wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
-    check(host.last_ar_cycle.exists(FlowA) && host.last_ar_cycle[FlowA] >= b_cycle,
+    check(spill_host.last_ar_cycle.exists(FlowA) && spill_host.last_ar_cycle[FlowA] >= b_cycle,
           "read of flow A after its write-back's response");
     wait_cycles(2000);
     compare_counters();
@@ -1035,10 +998,10 @@
     base_setup();
     reg_write(RegSeqAhead, 32'd1);
     evict_a_by_create_b(wb_cycle);
-    host.hold_reads_until = cycle + 1000;
+    spill_host.hold_reads_until = cycle + 1000;
     send_fb(make_cnp(FlowA));
-    while (cycle < host.hold_reads_until) @(negedge clk);
-    while (!host.last_r_cycle.exists(FlowA) || host.last_r_cycle[FlowA] <= wb_cycle) begin
+    while (cycle < spill_host.hold_reads_until) @(negedge clk);
+    while (!spill_host.last_r_cycle.exists(FlowA) || spill_host.last_r_cycle[FlowA] <= wb_cycle) begin
       @(negedge clk);
       if (cycle > wb_cycle + 30000) break;
     end
@@ -1086,7 +1049,7 @@
     t0 = cycle;
     create(FlowB, 3);
     wait_write_back(FlowA, t0, 20000, wb_cycle);
-    host.hold_reads_until = cycle + 1500;
+    spill_host.hold_reads_until = cycle + 1500;
     ring_db(FlowA, 12288);
     ring_db(FlowA, 8192);
     wait_granted(FlowA, 12288, 100000);
@@ -1100,10 +1063,10 @@
   task automatic test_s5();
     longint unsigned wb_cycle, r_cycle;
     base_setup(3);
-    host.fail_writes[FlowA] = 1;
+    spill_host.fail_writes[FlowA] = 1;
     evict_a_by_create_b(wb_cycle);
     wait_cycles(3000);
-    check(host.spill_writes >= 2, "write-back of flow A tried again");
+    check(spill_host.spill_writes >= 2, "write-back of flow A tried again");
     ring_db(FlowA, 8192);
     fb_queue.push_back(make_ack(FlowA));
     wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
@@ -1120,7 +1083,7 @@
     bit [31:0] prod;
     bit [31:0] words[$][8];
     axil.read_value(RegRingProd, prod);
-    host.ring_records(int'(prod), words);
+    spill_host.ring_records(int'(prod), words);
     found = 1'b0;
     foreach (words[i]) begin
       if (words[i][0][7:0] == 8'(RecordFlowFailed) && words[i][0][31:16] == 16'(flow)) begin
@@ -1135,22 +1098,22 @@
     longint unsigned wb_cycle;
     bit found;
     bit [31:0] w[8];
-    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
-    host.regions.push_back('{base: IndexAddr, size: 64'd32});
-    host.ring_base = RingBase;
-    host.ring_bytes = 64'(32) << RingLog2;
-    host.index_addr = IndexAddr;
+    spill_host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
+    spill_host.regions.push_back('{base: IndexAddr, size: 64'd32});
+    spill_host.ring_base = RingBase;
+    spill_host.ring_bytes = 64'(32) << RingLog2;
+    spill_host.index_addr = IndexAddr;
     base_setup(1);
     ring_setup();
-    host.fail_writes[FlowA] = 2;
-    host.hold_writes_until = '1;
+    spill_host.fail_writes[FlowA] = 2;
+    spill_host.hold_writes_until = '1;
     evict_a_by_create_b(wb_cycle);
     fb_queue.push_back(make_ack(FlowA));
     wait_quiet(2000);
     wait_cycles(200);
-    host.hold_writes_until = 0;
+    spill_host.hold_writes_until = 0;
     wait_cycles(5000);
-    check(!host.last_ar_cycle.exists(FlowA), "no read of flow A's record");
+    check(!spill_host.last_ar_cycle.exists(FlowA), "no read of flow A's record");
     check(spill.state_of(FlowA) == IdFailed, "flow A failed in the model");
     expect_counter(CntParkedDropped, 1);
     expect_counter(CntHostErrors, 2);
@@ -1185,7 +1148,7 @@
     wait_cycles(3000);
     check(granted_of(FlowA) == 4096, $sformatf("new flow A granted %0d, expected 4096",
                                                granted_of(FlowA)));
-    check(host.last_ar_cycle.exists(FlowA) == 0, "no read of flow A's record");
+    check(spill_host.last_ar_cycle.exists(FlowA) == 0, "no read of flow A's record");
     compare_counters();
   endtask
 
@@ -1200,8 +1163,8 @@
     end
     evict_a_by_create_b(wb_cycle);
     wait_cycles(1000);
-    host.fail_reads[FlowA] = 2;
-    host.hold_reads_until = cycle + 500;
+    spill_host.fail_reads[FlowA] = 2;
+    spill_host.hold_reads_until = cycle + 500;
     fb_queue.push_back(make_cnp(FlowA));
     fb_queue.push_back(make_cnp(FlowA));
     foreach (others[i]) ring_db(others[i], 65536);
@@ -1231,13 +1194,13 @@
     base_setup();
     evict_a_by_create_b(wb_cycle);
     wait_cycles(1000);
-    host.hold_reads_until = cycle + 3000;
+    spill_host.hold_reads_until = cycle + 3000;
     fb_queue.push_back(make_cnp(FlowA));
     wait_quiet(2000);
     push_command(make_cmd(CmdDestroy, FlowA, 1, 0), resp);
     check(resp == 2'b00, "destroy pushed");
     collect(1, 20000);
-    check(host.last_r_cycle.exists(FlowA) && host.last_r_cycle[FlowA] < last_cpl_cycle,
+    check(spill_host.last_r_cycle.exists(FlowA) && spill_host.last_r_cycle[FlowA] < last_cpl_cycle,
           "destroy completed after flow A's read data");
     fb_queue.push_back(make_cnp(FlowA));
     fb_queue[$].gen = 8'd1;
@@ -1253,7 +1216,7 @@
     longint unsigned wb_cycle, r_cycle, release_cycle, t0, destroy_cpl;
     bit [1:0] resp;
     base_setup();
-    host.hold_writes_until = '1;
+    spill_host.hold_writes_until = '1;
     evict_a_by_create_b(wb_cycle);
     push_command(make_cmd(CmdDestroy, FlowA, 1, 0), resp);
     check(resp == 2'b00, "destroy pushed");
@@ -1261,7 +1224,7 @@
     check(resp == 2'b00, "create pushed");
     wait_cycles(500);
     release_cycle = cycle + 2000;
-    host.hold_writes_until = release_cycle;
+    spill_host.hold_writes_until = release_cycle;
     collect(1, 50000);
     destroy_cpl = last_cpl_cycle;
     collect(1, 50000);
@@ -1269,7 +1232,7 @@
                                                   destroy_cpl, release_cycle));
     check(last_cpl_cycle >= release_cycle, $sformatf("create completed at %0d, write response held until %0d",
                                                      last_cpl_cycle, release_cycle));
-    check(host.last_r_cycle.exists(FlowA) && host.last_r_cycle[FlowA] > release_cycle,
+    check(spill_host.last_r_cycle.exists(FlowA) && spill_host.last_r_cycle[FlowA] > release_cycle,
           "destroy fetched flow A after the write response");
     granted_bytes.delete(FlowA);
     ring_db(FlowA, 4096);
@@ -1295,16 +1258,16 @@
     create(300 + 4096, 1);
     ring_db(FlowA, 8192);
     wait_granted(FlowA, 4096, 50000);
-    host.hold_writes_until = '1;
-    host.hold_reads_until = '1;
+    spill_host.hold_writes_until = '1;
+    spill_host.hold_reads_until = '1;
     t0 = cycle;
     create(FlowB, 3);
     fb_queue.push_back(make_cnp(300));
     wait_write_back(FlowA, t0, 20000, wb_cycle);
     wait_cycles(500);
     apply_reset(6);
-    host.hold_writes_until = 0;
-    host.hold_reads_until = 0;
+    spill_host.hold_writes_until = 0;
+    spill_host.hold_reads_until = 0;
     wait_init();
     fb_queue.push_back(make_cnp(FlowA));
     fb_queue[0].gen = 8'd1;
@@ -1367,11 +1330,11 @@
     check(resp == 2'b00, "command push accepted");
     if (resp != 2'b00) return;
     collect(1, 50000);
-    check(host.last_r_cycle.exists(FlowA) && host.last_r_cycle[FlowA] > push_cycle &&
-              host.last_r_cycle[FlowA] < last_cpl_cycle,
+    check(spill_host.last_r_cycle.exists(FlowA) && spill_host.last_r_cycle[FlowA] > push_cycle &&
+              spill_host.last_r_cycle[FlowA] < last_cpl_cycle,
           $sformatf("%s of flow A pushed at %0d and completion read at %0d, read data at %0d",
                     c.op.name(), push_cycle, last_cpl_cycle,
-                    host.last_r_cycle.exists(FlowA) ? host.last_r_cycle[FlowA] : 0));
+                    spill_host.last_r_cycle.exists(FlowA) ? spill_host.last_r_cycle[FlowA] : 0));
   endtask
 
   // Modify and destroy of flow A while it is off chip, with the right and a wrong generation.
@@ -1453,7 +1416,7 @@
     fb_queue.push_back(make_cnp(FlowB));
     wait_write_back(FlowA, t0, 20000, wb_cycle);
     wait_quiet(2000);
-    host.hold_reads_until = cycle + 1000;
+    spill_host.hold_reads_until = cycle + 1000;
     old = make_cnp(FlowA);
     old.gen = 8'd1;
     fb_queue.push_back(old);
@@ -1481,7 +1444,7 @@
     create(FlowA, 1);  // evicts B
     wait_write_back(FlowB, t0, 20000, wb_cycle);
     wait_quiet(2000);
-    host.hold_reads_until = cycle + 1500;
+    spill_host.hold_reads_until = cycle + 1500;
     ring_db(FlowB, 8192);
     db_queue.push_back('{reserved: 8'd0, gen: 8'd2, flow: 16'(FlowB), count: 32'd12288});
     wait_granted(FlowB, 8192, 100000);
@@ -1524,8 +1487,8 @@
     wait_quiet(2000);
     wait_cycles(3000);
     check(granted_of(FlowB) == 8192, $sformatf("flow B granted %0d, expected 8192", granted_of(FlowB)));
-    check(reads_seen == 0 && host.spill_writes == 0,
-          $sformatf("%0d reads and %0d write-backs, expected none", reads_seen, host.spill_writes));
+    check(reads_seen == 0 && spill_host.spill_writes == 0,
+          $sformatf("%0d reads and %0d write-backs, expected none", reads_seen, spill_host.spill_writes));
     expect_counter(RejNoFlow, 2);
     compare_counters();
   endtask
@@ -1547,7 +1510,7 @@
     end
     wait_cycles(500);
 
-    host.hold_reads_until = cycle + 4000;
+    spill_host.hold_reads_until = cycle + 4000;
     for (int r = 0; r < 17; r++) for (int i = 0; i < 16; i++) fb_queue.push_back(make_cnp(flows[i]));
     for (int r = 0; r < 7; r++) for (int i = 16; i < 20; i++) fb_queue.push_back(make_cnp(flows[i]));
     wait_cycles(3000);
@@ -1561,7 +1524,7 @@
     read_counter(CntFbHeld, held_cycles);
     check(held_cycles > 0 && 64'(held_cycles) <= fb_ready_low,
           $sformatf("COUNTER[46] = %0d, s_fb_tready_o low in %0d cycles", held_cycles, fb_ready_low));
-    expect_counter(CntEvents, law.counter_value(CntEvents));
+    expect_counter(CntEvents, model.counter_value(CntEvents));
     expect_spill_idle(20000);
     compare_counters();
     $display("backpressure: 300 events, COUNTER[46] %0d, ready low %0d cycles", held_cycles,
@@ -1585,8 +1548,8 @@
     foreach (ids[i]) ring_db(ids[i], 32'h4000_0000);
     wait_cycles(20000);
     foreach (ids[i]) begin
-      read_seen[ids[i]] = host.last_r_cycle.exists(ids[i]) ? host.last_r_cycle[ids[i]] : 0;
-      wb_seen[ids[i]] = host.last_wb_cycle.exists(ids[i]) ? host.last_wb_cycle[ids[i]] : 0;
+      read_seen[ids[i]] = spill_host.last_r_cycle.exists(ids[i]) ? spill_host.last_r_cycle[ids[i]] : 0;
+      wb_seen[ids[i]] = spill_host.last_wb_cycle.exists(ids[i]) ? spill_host.last_wb_cycle[ids[i]] : 0;
       grants0[ids[i]] = grant_count.exists(ids[i]) ? grant_count[ids[i]] : 0;
     end
     start = cycle;
@@ -1597,8 +1560,8 @@
       foreach (ids[i]) begin
         int unsigned f;
         f = ids[i];
-        if (host.last_wb_cycle.exists(f) && host.last_wb_cycle[f] != wb_seen[f]) begin
-          wb_seen[f] = host.last_wb_cycle[f];
+        if (spill_host.last_wb_cycle.exists(f) && spill_host.last_wb_cycle[f] != wb_seen[f]) begin
+          wb_seen[f] = spill_host.last_wb_cycle[f];
           if (read_seen[f] != 0 && read_seen[f] < wb_seen[f]) begin
             swaps++;
             if (wb_seen[f] - read_seen[f] < gap_min) gap_min = wb_seen[f] - read_seen[f];
@@ -1607,7 +1570,7 @@
                             wb_seen[f] - read_seen[f], ResidencyCycles));
           end
         end
-        if (host.last_r_cycle.exists(f)) read_seen[f] = host.last_r_cycle[f];
+        if (spill_host.last_r_cycle.exists(f)) read_seen[f] = spill_host.last_r_cycle[f];
       end
     end
     total = 0;
@@ -1640,8 +1603,8 @@
     p = make_profile(Rate100G, Rate100G, 12);
     p.wnd_init = p.wnd_ceil;
     load_profile(0, p);
-    host.read_latency_min = 20;
-    host.read_latency_max = FetchBackReadCycles;
+    spill_host.read_latency_min = 20;
+    spill_host.read_latency_max = FetchBackReadCycles;
     residency_run(7, 2, 300000);
     residency_run(9, 8, 600000);
     compare_counters();
@@ -1658,8 +1621,8 @@
     bit [1:0] resp;
     bit [31:0] recorded;
     base_setup(3, Rate100M, 8);
-    host.read_latency_min = FetchBackReadCycles;
-    host.read_latency_max = FetchBackReadCycles;
+    spill_host.read_latency_min = FetchBackReadCycles;
+    spill_host.read_latency_max = FetchBackReadCycles;
     for (int unsigned b = 0; b < FetchBackFlows; b += 16) begin
       for (int unsigned f = b; f < b + 16; f++) begin
         push_command(make_cmd(CmdCreate, f, 1, 0), resp);
@@ -1671,7 +1634,7 @@
     wait_quiet(100000);
     wait_cycles(2000);
     start = cycle;
-    host.hold_reads_until = '1;
+    spill_host.hold_reads_until = '1;
     for (int unsigned b = 0; b < FetchBackFlows; b += 16) begin
       for (int unsigned f = b; f < b + 16; f++) begin
         push_command(make_cmd(CmdCreate, f + 4096, 1, 0), resp);
@@ -1690,19 +1653,19 @@
           $sformatf("SPILL_RECORDED %0d when reads are let go, expected %0d less at most %0d taken",
                     recorded, FetchBackFlows, FetchBackMax));
     reads_let_go = cycle;
-    host.hold_reads_until = cycle;
+    spill_host.hold_reads_until = cycle;
     worst = 0;
     sum = 0;
     done = 0;
     while (done < wb_at.size() && cycle - reads_let_go < 4 * FetchBackCycles) begin
       wait_cycles(64);
       done = 0;
-      foreach (wb_at[f]) if (host.last_r_cycle.exists(f) && host.last_r_cycle[f] > wb_at[f]) done++;
+      foreach (wb_at[f]) if (spill_host.last_r_cycle.exists(f) && spill_host.last_r_cycle[f] > wb_at[f]) done++;
     end
     foreach (wb_at[f]) begin
-      if (host.last_r_cycle.exists(f) && host.last_r_cycle[f] > wb_at[f]) begin
+      if (spill_host.last_r_cycle.exists(f) && spill_host.last_r_cycle[f] > wb_at[f]) begin
         longint unsigned lat;
-        lat = host.last_r_cycle[f] - reads_let_go;
+        lat = spill_host.last_r_cycle[f] - reads_let_go;
         sum += lat;
         if (lat > worst) worst = lat;
         check(lat <= FetchBackCycles, $sformatf("flow %0d fetched back %0d cycles after the reads were let go, bound %0d",
@@ -1727,7 +1690,7 @@
   function automatic trace_event_t trace_event_of(fb_desc_t d);
     trace_event_t e;
     atr_model_flow f;
-    f = law.flows[int'(d.flow)];
+    f = model.flows[int'(d.flow)];
     e.gen = d.gen;
     e.path = d.path;
     e.t_ns = bus.time_ns;
@@ -1768,9 +1731,9 @@
       longint unsigned line;
       bit [255:0] rec;
       line = (RingBase + 32 * longint'(ring_cons % (32'd1 << RingLog2))) >> 5;
-      rec = host.mem.exists(line) ? host.mem[line] : '0;
+      rec = spill_host.mem.exists(line) ? spill_host.mem[line] : '0;
       if (rec[7:0] == 8'd5 && !rec[8]) begin
-        ring.take(rec, host.mem_ns.exists(line) ? host.mem_ns[line] : 0);
+        ring.take(rec, spill_host.mem_ns.exists(line) ? spill_host.mem_ns[line] : 0);
       end else if (rec[7:0] == 8'(RecordFlowFailed) && !rec[8]) begin
         int unsigned f;
         f = int'(rec[31:16]);
@@ -1812,7 +1775,7 @@
       create(fail_ids[j], 1);
       ring_db(fail_ids[j], 4096);
     end
-    wb_before = host.spill_writes;
+    wb_before = spill_host.spill_writes;
 
     // A doorbell and four events on a random flow of the pairs in each round, so that the
     // first event misses and evicts the other flow of the pair while the rest hit.
@@ -1821,14 +1784,14 @@
       int unsigned f;
       f = $urandom_range(pairs - 1) + ($urandom_range(1) ? 4096 : 0);
       if (flow_gen.exists(f) && !cmd_busy.exists(f)) begin
-        ring_db(f, 32'(law.flows[f].prod) + 4096);
+        ring_db(f, 32'(model.flows[f].prod) + 4096);
         for (int e = 0; e < 4; e++) fb_queue.push_back(make_cnp(f));
       end
       // the flows that fail are evicted in mid-traffic, every try of their write-back failing
       if (k == rounds / 2) begin
         foreach (fail_ids[j]) begin
           bit [1:0] resp;
-          host.fail_writes[fail_ids[j]] = 2;
+          spill_host.fail_writes[fail_ids[j]] = 2;
           push_command(make_cmd(CmdCreate, fail_ids[j] + 4096, 1, 0), resp);
           check(resp == 2'b00, "create push");
         end
@@ -1858,7 +1821,7 @@
     read_counter(CntRingRecords, delivered);
     traced = 32'(ring.traces);
     $display("wb_ring: %0d write-backs, %0d host errors, %0d write responses and %0d reads answered out of order",
-             host.spill_writes - wb_before, host.spill_errors, host.reordered, host.reads_reordered);
+             spill_host.spill_writes - wb_before, spill_host.spill_errors, spill_host.reordered, spill_host.reads_reordered);
     $display("wb_ring: %0d accepted events, %0d trace records read, %0d dropped, %0d records delivered",
              accepted, traced, dropped, delivered);
     check(ring.mismatches == 0, $sformatf("%0d trace records match no accepted event", ring.mismatches));
@@ -1876,9 +1839,9 @@
     end
     check(failure_records.size() == fail_ids.size(),
           $sformatf("flow-failed records for %0d flows, expected %0d", failure_records.size(), fail_ids.size()));
-    check(host.spill_writes - wb_before > 2 * pairs && traced > 100,
+    check(spill_host.spill_writes - wb_before > 2 * pairs && traced > 100,
           "write-backs and trace records under traffic");
-    if (host.mode == HostReorder) check(host.reordered > 0, "write responses returned out of order");
+    if (spill_host.mode == HostReorder) check(spill_host.reordered > 0, "write responses returned out of order");
     compare_counters();
   endtask
 
@@ -1914,7 +1877,7 @@
   function automatic void sample_note(fb_desc_t d, bit parked);
     sample_event_t x;
     atr_model_flow f;
-    f = law.flows[int'(d.flow)];
+    f = model.flows[int'(d.flow)];
     x.flow = int'(d.flow);
     x.e.gen = d.gen;
     x.e.path = d.path;
@@ -2012,7 +1975,7 @@
 
       // Three events of the flow park behind its miss. Its read data is held until the other
       // events of the round have left, so the parked ones replay alone.
-      host.hold_reads_until = '1;
+      spill_host.hold_reads_until = '1;
       for (int e = 0; e < 3; e++) fb_queue.push_back(numbered_cnp(x));
       writes = $urandom_range(0, 2);
       for (int unsigned w = 0; w < writes; w++) begin
@@ -2022,7 +1985,7 @@
       for (int e = 0; e < 20; e++) fb_queue.push_back(numbered_cnp(hits[$urandom_range(hits.size() - 1)]));
       wait_quiet(20000);
       wait_cycles(100);
-      host.hold_reads_until = cycle;
+      spill_host.hold_reads_until = cycle;
 
       // The parked events replay once the flow is installed, alone in the lane.
       t0 = cycle;
@@ -2077,18 +2040,18 @@
     // valid at the check, invalid at the lanes
     evict_a_by_create_b(wb_cycle);
     wait_cycles(1000);
-    host.hold_reads_until = cycle + 4000;
+    spill_host.hold_reads_until = cycle + 4000;
     fb_queue.push_back(make_cnp(FlowA));
     wait_quiet(2000);
     push_command(make_cmd(CmdCreate, FlowC, 1, 1), resp);
     check(resp == 2'b00, "create of flow C pushed");
     wait_cycles(200);
     load_profile(1, invalid_profile);
-    check(cycle < host.hold_reads_until, "profile 1 made invalid while flow A's read is held");
-    law.active[1].valid = 1'b1;
+    check(cycle < spill_host.hold_reads_until, "profile 1 made invalid while flow A's read is held");
+    model.active[1].valid = 1'b1;
     collect(1, 50000);
-    law.active[1].valid = 1'b0;
-    check(host.last_r_cycle.exists(FlowA) && host.last_r_cycle[FlowA] < last_cpl_cycle,
+    model.active[1].valid = 1'b0;
+    check(spill_host.last_r_cycle.exists(FlowA) && spill_host.last_r_cycle[FlowA] < last_cpl_cycle,
           "create of flow C completed after flow A's read data");
     destroy(FlowC);
     create(FlowC, 2);
@@ -2108,9 +2071,9 @@
     check(data[4:0] == 0, $sformatf("CMD_STATUS %h, expected the create out of the queue", data));
     load_profile(2, valid_profile);
     collect(25, 50000);
-    law.active[2].valid = 1'b0;
+    model.active[2].valid = 1'b0;
     collect(1, 50000);
-    law.active[2].valid = 1'b1;
+    model.active[2].valid = 1'b1;
     create(FlowD, 2, 2);
     destroy(FlowD);
     wait_cycles(1000);
@@ -2150,7 +2113,7 @@
     wait_write_back(FlowA, t0, 20000, wb_cycle);
     wait_granted(FlowB, 4096, 50000);
     wait_quiet(2000);
-    host.hold_reads_until = cycle + 1500;
+    spill_host.hold_reads_until = cycle + 1500;
     ring_db(FlowA, 8192);
     d = '{reserved: 8'd0, gen: 8'd0, flow: 16'(FlowA), count: 32'd16384};
     db_queue.push_back(d);
@@ -2203,7 +2166,7 @@
       load_profile(1, bad, 1'b0);
 
       // a miss on A holds slot's fetch entry while the create of X waits for it
-      host.hold_reads_until = cycle + 1500;
+      spill_host.hold_reads_until = cycle + 1500;
       fb_queue.push_back(make_cnp(a));
       wait_quiet(2000);
       c = make_cmd(CmdCreate, x, 1, 1);
@@ -2211,7 +2174,7 @@
                c.weight};
       for (int w = 0; w < 3; w++) begin
         axil.write(RegCmdArg0 + 16'(4 * w), args[w], resp);
-        void'(law.reg_write(RegCmdArg0 + 16'(4 * w), args[w], 4'hF));
+        void'(model.reg_write(RegCmdArg0 + 16'(4 * w), args[w], 4'hF));
         args_written[w] = args[w];
       end
       push_cycle = cycle;
@@ -2231,12 +2194,12 @@
             $sformatf("offset %0d: completion %h for the create of flow %0d, expected OK or BAD_PROFILE",
                       CreateOffsets[i], data, x));
       if (data[3:1] == 3'(CplBadProfile)) begin
-        void'(law.reg_write(RegProfileCommit, 32'd1 << 1, 4'hF));
+        void'(model.reg_write(RegProfileCommit, 32'd1 << 1, 4'hF));
         r = spill.command(c, bus.time_ns, bus.time_ns);
         refused++;
       end else begin
         r = spill.command(c, bus.time_ns, bus.time_ns);
-        void'(law.reg_write(RegProfileCommit, 32'd1 << 1, 4'hF));
+        void'(model.reg_write(RegProfileCommit, 32'd1 << 1, 4'hF));
         if (r.cpl.status == CplOk) begin
           flow_gen[x] = 8'd1;
           spill.created_on_chip(x);
@@ -2306,14 +2269,14 @@
     wait_cycles(200);
 
     // A's read held while its events park behind its miss
-    host.hold_reads_until = cycle + 3000;
+    spill_host.hold_reads_until = cycle + 3000;
     for (int unsigned k = 0; k < rounds; k++) begin
       fb_queue.push_back(make_cnp((k % 3 == 0) ? FlowA : others[k % others.size()]));
       fb_queue[$].pos = 32'(1000 + k);
     end
     while (fb_queue.size() > 0) @(negedge clk);
     wait_cycles(100);
-    check(cycle < host.hold_reads_until, "tel_parked: every event offered before A's read returns");
+    check(cycle < spill_host.hold_reads_until, "tel_parked: every event offered before A's read returns");
     wait_quiet(20000);
     expect_spill_idle(20000);
     check(trace_deferred.size() == rounds / 3, $sformatf("tel_parked: %0d events of A parked, expected %0d",
@@ -2339,38 +2302,22 @@
     compare_counters();
   endtask
 
-`include "tests_spec.svh"
-
-  // WATCHDOG
-  initial if (area == AreaSpill) begin
-    longint unsigned limit;
-    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 2_000_000;
-    wait (cycle >= limit);
-    watchdog_expired("tb_atr_spill", int'(limit));
-  end
+  `include "spill/tests_spec.svh"
 
   // MAIN
   initial if (area == AreaSpill) begin
     string test;
-    bus.rst_n = 1'b1;
-    #2;
-    bus.rst_n = 1'b0;
-    bus.time_ns = time_base;
-    bus.cycle = 0;
+    power_up();
     bus.fb_valid = 1'b0;
     bus.fb_data = '0;
     bus.db_valid = 1'b0;
     bus.db_data = '0;
-    law = new(FlowSpaceLog2, Paths, $clog2(Flows), SpillEn, PathEn, TelEn);
-    law.swrr_strict = 1'b0;
-    spill = new(law);
-    host = new(bus, spill);
-    host.set_spill_region(SpillBase, 64'(SpillRecordBytes) << FlowSpaceLog2);
-    axil = new(bus);
-    void'($value$plusargs("MAX_MESSAGES=%d", max_messages));
-    axil.idle();
+    model.swrr_strict = 1'b0;
+    spill = new(model);
+    spill_host = new(bus, spill);
+    spill_host.set_spill_region(SpillBase, 64'(SpillRecordBytes) << FlowSpaceLog2);
     fork
-      host.run();
+      spill_host.run();
     join_none
     if (!$value$plusargs("TEST=%s", test)) test = "idle";
     repeat (4) @(negedge clk);

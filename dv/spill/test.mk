@@ -1,5 +1,5 @@
-# The spill tests run on the top-level harness's default image with +AREA=spill. WATCHDOG is in
-# cycles, TIMEOUT in seconds.
+# The spill area of the top-level harness, on its default image. WATCHDOG is in cycles, TIMEOUT
+# in seconds.
 SPILL_TESTS := spill_idle spill_traffic spill_fetch_back spill_after_reset spill_s1 spill_s2 \
                spill_s3 spill_s4 spill_s5 spill_s6 spill_s7 spill_s9 spill_s10 spill_s11 spill_s13 \
                spill_offchip_cmd spill_reuse spill_held_gen spill_by_id spill_backpressure spill_residency \
@@ -69,10 +69,6 @@ $(foreach t,$(SPILL_NEW_TESTS),$(eval $(t)_IMAGE := top_default))
 spill_db_gen_PLUSARGS := +TEST=db_gen
 spill_create_invalid_PLUSARGS := +TEST=create_invalid
 spill_tel_parked_PLUSARGS := +TEST=tel_parked
-
-SPILL_ENGINE_TESTS := $(SPILL_TESTS) spill_mix spill_wb_ring spill_wb_ring_plain spill_sample \
-                      spill_profile_race $(SPILL_NEW_TESTS)
-$(foreach t,$(SPILL_ENGINE_TESTS),$(eval $(t)_PLUSARGS += +AREA=spill))
 
 # SEEDS 2 AND 3
 # Every spill test of the engine except spill_traffic runs again with seeds 2 and 3 as

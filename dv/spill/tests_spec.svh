@@ -22,7 +22,7 @@
   function automatic record_header_t spec_header(int unsigned flow);
     longint unsigned line;
     line = (SpillBase + 64'(SpillRecordBytes) * 64'(flow)) >> 5;
-    return header_of(host.mem.exists(line) ? host.mem[line] : '0);
+    return header_of(spill_host.mem.exists(line) ? spill_host.mem[line] : '0);
   endfunction
 
   function automatic db_desc_t spec_db(int unsigned flow, int unsigned gen, int unsigned count);
@@ -64,8 +64,8 @@
     string lost_list;
     bit [31:0] value;
     base_setup(3, Rate800G, 12);
-    host.read_latency_min = 8;
-    host.read_latency_max = 40;
+    spill_host.read_latency_min = 8;
+    spill_host.read_latency_max = 40;
     ack_delay_cycles = 20;
     acks_for[FlowA] = 1;
     foreach (others[i]) begin
@@ -122,7 +122,7 @@
               $sformatf("iteration %0d: record of flow A holds producer count %0d, doorbells %0d and %0d",
                         iteration, h.producer, count - 256, count));
         if (h.producer == count) in_record++;
-        if (host.last_r_cycle.exists(FlowA) && host.last_r_cycle[FlowA] > wb_a) held++;
+        if (spill_host.last_r_cycle.exists(FlowA) && spill_host.last_r_cycle[FlowA] > wb_a) held++;
 
         // flow A back on chip by a miss of its own, unless its held doorbell fetched it already
         if (!spill.get(FlowA).on_chip) fb_queue.push_back(make_cnp(FlowA));
@@ -135,7 +135,7 @@
                                                lost_list, db_offset, granted_of(FlowA), count, h.producer);
           // the next iteration starts from what the engine holds
           count = 32'(granted_of(FlowA));
-          if (law.flows.exists(FlowA)) law.flows[FlowA].prod = count;
+          if (model.flows.exists(FlowA)) model.flows[FlowA].prod = count;
         end
       end
     end
@@ -162,8 +162,8 @@
     bit [31:0] value;
     string lost_list;
     base_setup(3, Rate800G, 12);
-    host.read_latency_min = 8;
-    host.read_latency_max = 20;
+    spill_host.read_latency_min = 8;
+    spill_host.read_latency_max = 20;
     ack_delay_cycles = 20;
     acks_for[FlowA] = 1;
     acks_for[FlowB] = 1;
@@ -189,7 +189,7 @@
       second_count = count + 8192;
       t0 = cycle;
       hold = cycle + 400;
-      host.hold_reads_until = hold;
+      spill_host.hold_reads_until = hold;
       db_queue.push_back(spec_db(FlowA, 1, first_count));
       while (cycle < hold + offset - 1) @(negedge clk);
       #(SampleDelay + 2);
@@ -207,7 +207,7 @@
       check(spec_db_seen.size() == 2, $sformatf("iteration %0d: %0d doorbells of flow %0d seen", iteration,
                                                 spec_db_seen.size(), FlowA));
       count = 32'(granted_of(FlowA));
-      if (law.flows.exists(FlowA)) law.flows[FlowA].prod = count;
+      if (model.flows.exists(FlowA)) model.flows[FlowA].prod = count;
 
       // flow B comes back by a miss and evicts flow A again
       fb_queue.push_back(make_cnp(FlowB));
@@ -245,15 +245,15 @@
     int unsigned counts[$];
     int unsigned flow_c, flow_d, after, late;
     longint unsigned granted_a;
-    host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
-    host.regions.push_back('{base: IndexAddr, size: 64'd32});
-    host.ring_base = RingBase;
-    host.ring_bytes = 64'(32) << RingLog2;
-    host.index_addr = IndexAddr;
+    spill_host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
+    spill_host.regions.push_back('{base: IndexAddr, size: 64'd32});
+    spill_host.ring_base = RingBase;
+    spill_host.ring_bytes = 64'(32) << RingLog2;
+    spill_host.index_addr = IndexAddr;
     base_setup(1);
     ring_setup();
-    host.read_latency_min = 8;
-    host.read_latency_max = 20;
+    spill_host.read_latency_min = 8;
+    spill_host.read_latency_max = 20;
     evict_a_by_create_b(wb_cycle);
     wait_cycles(2000);
     granted_a = granted_of(FlowA);
@@ -265,9 +265,9 @@
     spec_db_flow = FlowA;
     spec_db_seen.delete();
     spec_db_seen_cycle.delete();
-    host.fail_reads[FlowA] = 2;
+    spill_host.fail_reads[FlowA] = 2;
     hold = cycle + 1500;
-    host.hold_reads_until = hold;
+    spill_host.hold_reads_until = hold;
     for (int i = 0; i < 9; i++) db_queue.push_back(spec_db(FlowA, 1, 8192 + 256 * i));
     wait_cycles(100);
     check(spec_db_seen.size() == 9, $sformatf("%0d of 9 doorbells taken before the failure", spec_db_seen.size()));
@@ -315,9 +315,9 @@
     spec_db_flow = flow_c;
     spec_db_seen.delete();
     spec_db_seen_cycle.delete();
-    host.fail_reads[flow_c] = 2;
+    spill_host.fail_reads[flow_c] = 2;
     hold = cycle + 600;
-    host.hold_reads_until = hold;
+    spill_host.hold_reads_until = hold;
     fail_cycle = 0;
     for (int i = 0; i < 500; i++) begin
       counts.push_back(8192 + 256 * i);

@@ -128,26 +128,33 @@ module tb_atr_top;
     string name;
     if (!$value$plusargs("AREA=%s", name)) return AreaTop;
     if (name == "host") return AreaHost;
+`ifndef ATR_HOST_AREA_ONLY
+    if (name == "top") return AreaTop;
     if (name == "spill" && SpillEn) return AreaSpill;
+`endif
     $fatal(1, "unknown area %s", name);
     return AreaTop;
   endfunction
 
+`ifdef ATR_HOST_AREA_ONLY
+  area_e area = AreaHost;
+`else
   area_e area = area_of_plusargs();
+`endif
 
-  if (1) begin : top_area
-
-  // ENVIRONMENT
+  // SHARED ENVIRONMENT
+  // The spill area drives the feedback and doorbell streams and takes the grants itself, so
+  // fb, db, sink and fabric stay idle there.
   atr_model model;
   atr_scoreboard sb;
   atr_axil_master axil;
   atr_fb_driver fb;
   atr_db_driver db;
   atr_grant_sink sink;
-  atr_host_memory host;
   atr_fabric fabric;
-  atr_spill_model spill;  // spill tests only, with spill_host in place of host
+  atr_spill_model spill;  // spill area and the top area's spill tests
   atr_spill_host spill_host;
+  semaphore axil_lock;  // host area, whose ring consumer reads registers beside the test
 
   typedef struct {
     cmd_t            cmd;
@@ -157,8 +164,112 @@ module tb_atr_top;
   bit [7:0] flow_gen[int unsigned];
   bit fabric_on = 1'b0;
   bit filler_on = 1'b0;
-  int unsigned filler_paths = 1;
   int unsigned filler_flows[$];
+
+  longint unsigned first_fb_ready = 0;
+  longint unsigned first_db_ready = 0;
+  int unsigned reset_violations = 0;
+
+  // Models and drivers are built once, with reset low from 2 ns. With rst_ni low from time 0
+  // the reset synchronizer's own assertions fail in the first cycles.
+  task automatic power_up();
+    bus.rst_n = 1'b1;
+    #2;
+    bus.rst_n = 1'b0;
+    bus.time_ns = time_base;
+    bus.cycle = 0;
+    model = new(FlowSpaceLog2, Paths, $clog2(Flows), SpillEn, PathEn, TelEn);
+    sb = new(model, Paths);
+    axil = new(bus);
+    fb = new(bus);
+    db = new(bus);
+    sink = new(bus);
+    fabric = new(fb);
+    fb.sb = sb;
+    db.sb = sb;
+    sink.sb = sb;
+    sink.fabric = fabric;
+    void'($value$plusargs("MAX_MESSAGES=%d", max_messages));
+    axil.idle();
+  endtask
+
+  // Reset goes low at the next falling edge with every queue of the shared drivers emptied, and
+  // rises with the models reset. An area clears its own state between the two.
+  task automatic reset_assert();
+    @(negedge clk);
+    bus.rst_n = 1'b0;
+    fb.flush();
+    db.queue.delete();
+    fabric.reset();
+    fabric_on = 1'b0;
+    filler_on = 1'b0;
+    filler_flows.delete();
+    flow_gen.delete();
+    cmd_pending.delete();
+  endtask
+
+  task automatic reset_release();
+    model.reset();
+    sb.reset();
+    if (spill != null) spill.reset();
+    first_fb_ready = 0;
+    first_db_ready = 0;
+    bus.rst_n = 1'b1;
+    reset_release_cycle = cycle;
+    sb.release_cycle = cycle;
+  endtask
+
+  // REGISTER ACCESS
+  task automatic wait_cycles(longint unsigned n);
+    for (longint unsigned i = 0; i < n; i++) @(negedge clk);
+  endtask
+
+  task automatic rd(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    if (axil_lock != null) axil_lock.get(1);
+    axil.read(addr, data, resp);
+    if (axil_lock != null) axil_lock.put(1);
+  endtask
+
+  task automatic wr(bit [15:0] addr, bit [31:0] data, output bit [1:0] resp);
+    if (axil_lock != null) axil_lock.get(1);
+    axil.write(addr, data, resp);
+    if (axil_lock != null) axil_lock.put(1);
+  endtask
+
+  task automatic wr_ok(bit [15:0] addr, bit [31:0] data);
+    bit [1:0] resp;
+    wr(addr, data, resp);
+    check(resp == 2'b00, $sformatf("write %h = %h: response %0d", addr, data, resp));
+  endtask
+
+  task automatic rd_value(bit [15:0] addr, output bit [31:0] data);
+    bit [1:0] resp;
+    rd(addr, data, resp);
+    check(resp == 2'b00, $sformatf("read %h: response %0d", addr, resp));
+  endtask
+
+  // Writes a register and checks the response against the model's.
+  task automatic reg_write(bit [15:0] addr, bit [31:0] data);
+    bit [1:0] resp, want;
+    wr(addr, data, resp);
+    want = model.reg_write(addr, data, 4'hF);
+    check(resp == want, $sformatf("write %h: response %0d, expected %0d", addr, resp, want));
+  endtask
+
+  // WATCHDOG
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = (area == AreaTop) ? 4_000_000 : 2_000_000;
+    wait (cycle >= limit);
+    watchdog_expired("tb_atr_top", int'(limit));
+  end
+
+`ifndef ATR_HOST_AREA_ONLY
+  if (1) begin : top_area
+
+  // ENVIRONMENT
+  atr_host_memory host;
+  int unsigned filler_paths = 1;
 
   // PUBLISHED TABLE AND WHEEL MONITORS
   // Writes are sampled after the falling edge, so each one is the write at the next rising edge.
@@ -236,10 +347,6 @@ module tb_atr_top;
 
   // RESET AND INIT SWEEP MONITOR
   bit in_reset_check = 1'b0;
-  longint unsigned first_fb_ready = 0;
-  longint unsigned first_db_ready = 0;
-  int unsigned reset_violations = 0;
-
   always @(negedge clk) if (area == AreaTop) begin
     #(SampleDelay);
     if (!bus.rst_n) begin
@@ -284,33 +391,13 @@ module tb_atr_top;
   end
 
   // HELPERS
-  task automatic wait_cycles(longint unsigned n);
-    for (longint unsigned i = 0; i < n; i++) @(negedge clk);
-  endtask
-
   task automatic apply_reset(int unsigned cycles);
-    @(negedge clk);
-    bus.rst_n = 1'b0;
-    fb.flush();
-    db.queue.delete();
-    fabric.reset();
-    fabric_on = 1'b0;
-    filler_on = 1'b0;
-    filler_flows.delete();
-    flow_gen.delete();
-    cmd_pending.delete();
+    reset_assert();
     sink.stall_from = 0;
     sink.stall_to = 0;
     sink.stall_percent = 0;
     repeat (cycles) @(negedge clk);
-    model.reset();
-    sb.reset();
-    if (spill != null) spill.reset();
-    first_fb_ready = 0;
-    first_db_ready = 0;
-    bus.rst_n = 1'b1;
-    reset_release_cycle = cycle;
-    sb.release_cycle = cycle;
+    reset_release();
   endtask
 
   task automatic wait_init();
@@ -330,13 +417,6 @@ module tb_atr_top;
     check(first_db_ready != 0 && first_db_ready - reset_release_cycle <= InitBound,
           $sformatf("doorbell ready %0d cycles after reset, bound %0d",
                     first_db_ready - reset_release_cycle, InitBound));
-  endtask
-
-  task automatic reg_write(bit [15:0] addr, bit [31:0] data);
-    bit [1:0] resp, want;
-    axil.write(addr, data, resp);
-    want = model.reg_write(addr, data, 4'hF);
-    check(resp == want, $sformatf("write %h: response %0d, expected %0d", addr, resp, want));
   endtask
 
   function automatic profile_t make_profile(int unsigned rate_min, int unsigned rate_max,
@@ -2781,39 +2861,14 @@ module tb_atr_top;
     check(spill_host.violations == 0, $sformatf("%0d host protocol violations",
                                                 spill_host.violations));
   endtask
-  `include "tb_atr_top_timing.svh"
-  `include "tests_spec.svh"
-
-  // WATCHDOG
-  initial if (area == AreaTop) begin
-    longint unsigned limit;
-    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 4_000_000;
-    wait (cycle >= limit);
-    watchdog_expired("tb_atr_top", int'(limit));
-  end
+  `include "top/tb_atr_top_timing.svh"
+  `include "top/tests_spec.svh"
 
   // MAIN
   initial if (area == AreaTop) begin
     string test;
-    // Reset falls at 2 ns instead of starting low. With rst_ni low from time 0 the reset
-    // synchronizer's own assertions fail in the first cycles.
-    bus.rst_n = 1'b1;
-    #2;
-    bus.rst_n = 1'b0;
-    bus.time_ns = time_base;
-    bus.cycle = 0;
-    model = new(FlowSpaceLog2, Paths, $clog2(Flows), SpillEn, PathEn, TelEn);
-    sb = new(model, Paths);
-    axil = new(bus);
-    fb = new(bus);
-    db = new(bus);
-    sink = new(bus);
+    power_up();
     host = new(bus);
-    fabric = new(fb);
-    fb.sb = sb;
-    db.sb = sb;
-    sink.sb = sb;
-    sink.fabric = fabric;
     if (!$value$plusargs("TEST=%s", test)) test = "regs";
     if (SpillEn) sb.slots = Flows;
     if (test == "spill_alias" || test == "spill_scheduled") begin
@@ -2822,10 +2877,8 @@ module tb_atr_top;
     end
     void'($value$plusargs("TRACE_FLOW=%d", sb.trace_flow));
     void'($value$plusargs("INSERT_BOUND=%d", sb.rule_cycles));
-    void'($value$plusargs("MAX_MESSAGES=%d", max_messages));
     void'($value$plusargs("CREDIT_STATES=%d", model.credit_states));
     void'($value$plusargs("PUBLISH_GRACE=%d", model.publish_grace_ns));
-    axil.idle();
     fork
       fb.run();
       db.run();
@@ -2873,15 +2926,18 @@ module tb_atr_top;
   end
 
   end
+`endif
 
   if (1) begin : host_area
-  `include "tb_atr_host.svh"
+  `include "host/tb_atr_host.svh"
   end
 
-  // The spill environment reads the spill block's state by name, so it exists in the builds
-  // with spill only.
+  // The spill area exists in the builds with spill only, because it reads the spill block's
+  // state by name.
+`ifndef ATR_HOST_AREA_ONLY
   if (SpillEn) begin : spill_area
-  `include "tb_atr_spill.svh"
+  `include "spill/tb_atr_spill.svh"
   end
+`endif
 
 endmodule

@@ -1,14 +1,20 @@
-# One harness for every top-level test, built once per build (top_min and top_default). The host
-# and spill tests include their environments from their own folders and choose them with +AREA=.
+# HARNESS
+# One testbench for every top-level test, built once per build as top_min and top_default. The
+# host and spill areas are included from dv/host and dv/spill, and a test picks its area with
+# +AREA= (see I_AREAS in the Makefile). The spill area exists in builds with spill only.
 TOP_TB_FILES := dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv dv/top/atr_top_if.sv \
                 dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv \
                 dv/spill/atr_spill_host_pkg.sv dv/top/tb_atr_top.sv
-# Both images compile the default build's file list. The spill environment names spill modules
-# that the minimal list leaves out, and Verilator resolves the names even where the environment
-# is not elaborated.
+# Both images compile the default build's file list. The spill area names spill modules that
+# the minimal list leaves out, and Verilator resolves the names even where the area is not
+# elaborated.
 TOP_TB_SRCS := -f rtl/atr_default.f $(TOP_TB_FILES)
 # The host memory packages mix 32-bit sizes with 64-bit addresses, so width warnings are off.
-TOP_TB_FLAGS := -Wno-WIDTH +incdir+dv/top +incdir+dv/host +incdir+dv/spill
+TOP_TB_FLAGS := -Wno-WIDTH +incdir+dv
+# The host area alone, without the hierarchical reads of the others, for a netlist in place of
+# the engine (make gls-rtl-B and gls-B).
+HOST_AREA_SRCS = -f rtl/atr_$(1).f $(TOP_TB_FILES)
+HOST_AREA_FLAGS := $(TOP_TB_FLAGS) +define+ATR_HOST_AREA_ONLY
 
 # MINIMAL BUILD TESTS
 # Each runs one +TEST= of one shared build. WATCHDOG is in cycles, TIMEOUT in seconds.
@@ -22,6 +28,7 @@ IMAGES += top_min
 top_min_TOP := tb_atr_top
 top_min_SRCS := $(TOP_TB_SRCS)
 top_min_FLAGS := $(TOP_TB_FLAGS)
+top_min_AREAS := top host
 $(foreach t,$(TOP_TESTS),$(eval $(t)_IMAGE := top_min))
 
 top_regs_PLUSARGS := +TEST=regs
@@ -81,7 +88,8 @@ top_gap_fall_TIMEOUT := 900
 IMAGES += top_default
 top_default_TOP := tb_atr_top
 top_default_SRCS := $(TOP_TB_SRCS)
-top_default_FLAGS := $(TOP_TB_FLAGS) -GPaths=8 -GFlowSpaceLog2=16 -GSpillEn=1 -GPathEn=1 -GTelEn=1
+top_default_FLAGS := $(TOP_TB_FLAGS) $(addprefix -G,$(PARAMS_default))
+top_default_AREAS := top host spill
 
 # Every minimal-build test that applies runs here under the same name with _default.
 DEFAULT_SUITE := top_regs top_reset top_doorbell top_throughput top_incast top_corner top_badfb \
