@@ -107,7 +107,7 @@ lint-%:
 # An image that holds several test areas lists them in I_AREAS, and each of its tests runs with
 # +AREA= set to T_AREA, or else to the first word of its name (top_regs runs in area top).
 # $(call RERUN_TESTS,I,FROM,TO,LIST) reruns the tests of LIST, all named FROM_*, on image I as
-# TO_*, with the same plusargs, seeds and time limits.
+# TO_*, with the same plusargs, seeds, time limits and areas.
 TESTS :=
 IMAGES :=
 COMMON_TB := dv/unit/common/atr_tb_pkg.sv
@@ -115,6 +115,7 @@ COMMON_TB := dv/unit/common/atr_tb_pkg.sv
 define RERUN_TEST
 TESTS += $(3)
 $(3)_IMAGE := $(1)
+$(3)_AREA = $$(call test_area,$(2))
 $(3)_PLUSARGS = $$($(2)_PLUSARGS)
 $(3)_SEED = $$($(2)_SEED)
 $(3)_TIMEOUT = $$($(2)_TIMEOUT)

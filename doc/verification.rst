@@ -219,32 +219,61 @@ relative error wherever the result is not saturated. The self-test needs
 Top-level testbench
 -------------------
 
-The harness (``dv/top/tb_atr_top.sv``) takes the build parameters of the
-engine, instantiates it once and holds one environment for each test area:
+Every test of the engine runs on one harness (``dv/top/tb_atr_top.sv``). It
+takes the build parameters, instantiates the engine once and holds three test
+areas:
 
-- the top-level tests, in its own body and ``dv/top/tb_atr_top_timing.svh``;
+- the top-level tests, in its own body, ``dv/top/tb_atr_top_timing.svh`` and
+  ``dv/top/tests_spec.svh``;
 - the host tests, in ``dv/host/tb_atr_host.svh``;
-- the spill tests, in ``dv/spill/tb_atr_spill.svh``, present in builds with
-  spill only.
+- the spill tests, in ``dv/spill/tb_atr_spill.svh`` and
+  ``dv/spill/tests_spec.svh``, present in builds with spill only.
 
-``+AREA=`` (``host`` or ``spill``, the top-level tests when it is absent)
-chooses the environment that drives the engine and ``+TEST=`` one of its
-tests. The other environments stay idle for the whole run. The environments
-still keep their own bus-functional models, reset and setup, as they had in
-their own testbenches, so every test keeps its stimulus and checks. A new
-test goes in its area's file or in an include file of its own within the
-area, with one line in the area's dispatch on ``+TEST=``.
+``+AREA=`` (``top``, ``host`` or ``spill``, ``top`` when absent) chooses the
+area that drives the engine and ``+TEST=`` one of its tests. The other areas
+stay idle for the whole run.
+
+The areas share one set of models, built once by the harness before any area
+starts. These are the reference model, the scoreboard, the AXI4-Lite master,
+the feedback driver (receive parser), the doorbell driver and grant sink
+(transport), the fabric, and the spill model with its host memory, which the
+spill area and the top area's spill tests both use. The power-up (reset low from 2 ns), the reset sequence that empties the shared
+drivers and resets the models, the register write checked against the model
+and the cycle watchdog (4,000,000 cycles in the top area and 2,000,000 in the
+others unless ``+WATCHDOG=`` is given) are shared as well. Each area adds its
+own state to the reset and keeps its own monitors and command helpers. The
+following are still kept per area:
+
+- the spill area drives the feedback and doorbell streams and takes the grants
+  with its own inline drivers, which feed the spill model, so the shared
+  drivers, sink and fabric stay idle in that area;
+- outside the spill tests the host memory model differs by area. The top
+  area fails any request (``atr_host_memory``) and the host area uses the ring
+  slave ``atr_host_bfm``, of which the shared ``atr_spill_host`` is an
+  extension;
+- profile, command and completion helpers (``make_profile``, ``make_cmd``,
+  ``push_command``, ``collect``) and the wait for ``STATUS.init_done`` differ
+  in their defaults and checks, so each area keeps its own;
+- the reset and init-sweep monitors check different outputs in each area.
+
+A new test goes in its area's file or in an include file of its own within the
+area, with one line in the area's dispatch on ``+TEST=`` and an entry in the
+area's ``test.mk``. A test named ``<area>_*`` runs in that area. Any other name
+sets ``T_AREA``.
 
 ``dv/top/test.mk`` builds the harness twice from the same sources
 (``rtl/atr_default.f`` and the testbench files): ``top_min`` with the
 parameters of the minimal build and ``top_default`` with those of the default
 build (``Paths`` 8, ``FlowSpaceLog2`` 16, spill, path unit and telemetry on).
-Every top-level test runs on one of the two. The minimal image compiles the
-spill modules without instantiating them, because the spill environment names
-them. With spill, flow IDs that share their low 12 bits
-share a slot. The suite keeps every flow ID below 4,096, so each flow has a
-slot of its own and nothing spills, and ``top_spill_alias`` puts two flows in
-one slot.
+Every test of the three areas runs on one of the two. The minimal image
+compiles the spill modules without instantiating them, because the spill area
+names them. The define ``ATR_HOST_AREA_ONLY`` leaves out the top and spill
+areas and their hierarchical reads, so that the host area can run on a netlist
+in place of the engine (``make gls-rtl-min`` and ``make gls-min``).
+
+With spill, flow IDs that share their low 12 bits share a slot. The suite
+keeps every flow ID below 4,096, so each flow has a slot of its own and
+nothing spills, and ``top_spill_alias`` puts two flows in one slot.
 
 The table writes carry a slot and not a flow ID, so the scoreboard assigns
 each write of a shared slot to a flow. An install shows as a lone PARAM_PATH
@@ -885,9 +914,9 @@ Host memory and event ring
 --------------------------
 
 The host tests (``dv/host/tb_atr_host.svh``) drive the engine with a host
-memory model on the AXI4 master and reuse the AXI4-Lite master, the parser,
+memory model on the AXI4 master and share the AXI4-Lite master, the parser,
 transport and fabric models, the scoreboard and the reference model of the
-top-level tests. They are the host area of the top-level harness and run on
+top area. They are the host area of the top-level harness and run on
 its images with ``+AREA=host``: ``host_idle`` on ``top_min`` and the others on
 ``top_default`` (8 paths, 16-bit flow space, spill, path unit and telemetry). Flow IDs stay below 4,096, so spill
 never evicts, and the host memory fails any read request. Every test has a cycle watchdog (2,000,000 cycles, 100,000 in
@@ -1646,8 +1675,8 @@ Line coverage gives a point for each block and one for each arm of every
 ``if``, ``case`` and ``?:``, so the branch figures come from the same build. A
 unit is the file name after ``atr_`` up to the next underscore, and
 ``rtl/common`` is one unit. The minimal build is reported over the unit tests
-and the tests of the images ``top_min`` and ``host_min``, the default build
-over the unit tests and ``top_default``, ``host_default`` and ``spill_default``.
+and the tests of the image ``top_min``, the default build over the unit tests
+and the tests of ``top_default``.
 Unit tests count towards both builds. The reports are
 ``build/coverage_min.txt`` and ``build/coverage_default.txt``, with every
 missed point, and ``build/coverage_points.txt``, which judges the cover points

@@ -177,8 +177,27 @@ sampling (`_eval_sample`), which runs every clock, and it used to be built at
 largest first, so that the longest compiles of an image start first. Output
 files are split at 10,000 statements.
 
+Every test of the engine runs on one testbench, `dv/top/tb_atr_top.sv`, built
+once per build as the image `top_min` or `top_default`, so there are two
+top-level images. The testbench holds three test areas (top, host and spill)
+with one shared set of models, power-up and reset, and a test picks its area
+with `+AREA=`. The Makefile sets it from the first word of the test's name, or
+from `T_AREA` for a name that starts otherwise. A new test is a task in its
+area's file (`dv/top/tb_atr_top.sv`, `dv/host/tb_atr_host.svh`,
+`dv/spill/tb_atr_spill.svh` or an include file of the area), a line in that
+area's dispatch on `+TEST=`, and an entry in the area's `test.mk` that names
+the image of its build:
+
+```
+TESTS += spill_example
+spill_example_IMAGE := top_default
+spill_example_PLUSARGS := +TEST=example
+spill_example_TIMEOUT := 900
+```
+
 A second top-level image reruns the suite with one line in its `test.mk`, for
-example `$(call RERUN_TESTS,top_default,top,top8,$(TOP_TESTS))`. Each test
+example `$(call RERUN_TESTS,top_default,top,top8,$(TOP_TESTS))`, and the
+reruns keep the area of the tests they copy. Each test
 writes its build and run wall times to `build/<test>/time`, and CI prints when
 each target finished and the slowest jobs.
 
@@ -195,7 +214,7 @@ eight cores), so wall times are long and CPU times are the better comparison.
 | `top_pacing_1g`, 300 and 1,300 of its grants | 17 s and 72 s (11,000 cycles/s) | not run | the `top_min` image |
 | `top_pacing_10g`, run | quantum 1,024, 3.1 million cycles, not timed | quantum 256, 0.79 million cycles, 48 s | the `top_min` image with its plusargs |
 | `top_pacing_400g`, run | quantum 65,536, 5.0 million cycles, not timed | quantum 16,384, 1.26 million cycles, 73 s | the `top_min` image with its plusargs |
-| `spill_traffic` with `+ROUNDS=4000` (3.1 million cycles of the full run's 3.17 million), run | 428.6 s CPU | 291.3 s CPU, the same log | the `spill_default` image, sampling at -O0 and at -O1 |
+| `spill_traffic` with `+ROUNDS=4000` (3.1 million cycles of the full run's 3.17 million), run | 428.6 s CPU | 291.3 s CPU, the same log | the `spill_default` image (the spill tests' own, before the shared testbench), sampling at -O0 and at -O1 |
 | `wheel_random`, its first 1.5 million cycles (`+watchdog=1500000`) | 50.2 s CPU | 14.9 s CPU, the same log | the `wheel_4k` image, sampling at -O0 and at -O1 |
 | `top_pacing_1g`, run (7.9 million cycles) | 647 s wall in the last clean CI run (about 11,000 cycles/s) | 368 s wall, 301 s CPU (26,000 cycles/s, load about 11) | `make top_pacing_1g` |
 | mutant M038 (`tel`), build | 35 s wall for the baseline build | 9 s wall, 12 of 13 compiles from ccache | `make tel mutant-M038` |
