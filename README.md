@@ -884,8 +884,9 @@ failures.
   cells, 270 MB of gate-level Verilog) could not end in the time available. A
   trial build of the spill scanner's netlist (59,827 cells) the same way took
   13 minutes. The host test it runs, `+TEST=idle` at 32 flows, passes on the
-  RTL (`make gls-rtl-min`). The top-level and spill testbenches read internal
-  nets of the top, so only the host testbench can run on a netlist.
+  RTL (`make gls-rtl-min`). The top and spill areas of the harness read
+  internal nets of the top, so only the host area, built alone with the
+  define `ATR_HOST_AREA_ONLY`, can run on a netlist.
 - `make gls-default` has not been run. Its synthesis at 4,096 flows, two
   paths and 8 + 8 wheel slots with every unit was stopped after 43 minutes,
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
