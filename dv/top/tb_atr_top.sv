@@ -115,9 +115,10 @@ module tb_atr_top;
   );
 
   // TEST AREA
-  // +AREA= chooses the environment that drives the engine (top when absent) and +TEST= one of
-  // its tests. The other environments stay idle for the whole run, and an area the build does
-  // not have stops the run.
+  // +AREA= chooses the area that drives the engine (top when absent) and +TEST= one of its
+  // tests. The other areas stay idle for the whole run, and an area the build does not have
+  // stops the run. ATR_HOST_AREA_ONLY compiles the host area alone, for a netlist in place of
+  // the engine, which has none of the internal nets the other areas read.
   typedef enum {
     AreaTop,
     AreaHost,
