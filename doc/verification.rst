@@ -271,6 +271,20 @@ names them. The define ``ATR_HOST_AREA_ONLY`` leaves out the top and spill
 areas and their hierarchical reads, so that the host area can run on a netlist
 in place of the engine (``make gls-rtl-min`` and ``make gls-min``).
 
+The harness's 210 tests ran with ``make -j4 -k`` on the two images after
+``make -j4 image-top_min image-top_default`` (305 s and 139 s wall on a loaded
+host, the second with objects from an earlier build in ccache). Of these, 206 passed (host 22 of 22, spill 128 of 129, top 56 of 59). The
+other four are exactly the known failures of ``dv/known_failures.txt``
+(``top_probe_offsets``, ``top_spec_refused``, ``top_spec_refused_4k`` and
+``spill_spec_db_install``), each failing as listed there. ``make
+gls-rtl-min`` builds the host area alone and passes ``+TEST=idle`` at 32
+flows with 159 checks.
+Before the areas were merged, 22 of the tests (top, host and spill, the
+longest ``spill_traffic_small``, ``host_paths`` and ``spill_mix_seed2``) were
+run on the separate testbenches of that time. Every one of them gave the same
+checks passed, the same end time and the same log apart from Verilator's
+timing lines.
+
 With spill, flow IDs that share their low 12 bits share a slot. The suite
 keeps every flow ID below 4,096, so each flow has a slot of its own and
 nothing spills, and ``top_spill_alias`` puts two flows in one slot.
