@@ -273,12 +273,13 @@ in place of the engine (``make gls-rtl-min`` and ``make gls-min``).
 
 The harness's 210 tests ran with ``make -j4 -k`` on the two images after
 ``make -j4 image-top_min image-top_default`` (305 s and 139 s wall on a loaded
-host, the second with objects from an earlier build in ccache). Of these, 206 passed (host 22 of 22, spill 128 of 129, top 56 of 59). The
-other four are exactly the known failures of ``dv/known_failures.txt``
-(``top_probe_offsets``, ``top_spec_refused``, ``top_spec_refused_4k`` and
-``spill_spec_db_install``), each failing as listed there. ``make
-gls-rtl-min`` builds the host area alone and passes ``+TEST=idle`` at 32
-flows with 159 checks.
+host, the second with objects from an earlier build in ccache). Of these, 206
+passed (host 22 of 22, spill 128 of 129, top 56 of 59). The other four are the
+known failures of ``dv/known_failures.txt`` (``top_probe_offsets``,
+``top_spec_refused``, ``top_spec_refused_4k`` and ``spill_spec_db_install``),
+each failing as listed there. ``make gls-rtl-min`` builds the host area alone
+and passes ``+TEST=idle`` at 32 flows with 159 checks.
+
 Before the areas were merged, 22 of the tests (top, host and spill, the
 longest ``spill_traffic_small``, ``host_paths`` and ``spill_mix_seed2``) were
 run on the separate testbenches of that time. Every one of them gave the same
