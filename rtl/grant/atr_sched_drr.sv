@@ -91,20 +91,29 @@ module atr_sched_drr
   // A class that is not ready at a refill drops its credit, so an idle class hoards nothing.
   // Charges arrive several cycles after the pop and may leave a deficit negative, which is
   // carried into the next round.
+  // Wakes are charged too, though class choice never picked them, so a class whose flows are
+  // woken together has no lower bound on its deficit. A charge therefore saturates at the most
+  // negative value instead of wrapping to a large credit.
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
       logic signed [DeficitWidth-1:0] base;
       logic signed [DeficitWidth-1:0] quantum;
+      logic signed [DeficitWidth:0] charged;
 
       quantum = (quantum_i[c] == '0) ? DeficitWidth'(1) : $signed(DeficitWidth'(quantum_i[c]));
       base = deficit_q[c];
       if (refill) begin
         base = ready_i[c] ? deficit_q[c] + quantum : DeficitWidth'(0);
       end
+      charged = {base[DeficitWidth-1], base};
       if (charge_i && charge_class_i == ClassWidth'(c)) begin
-        base = base - $signed(DeficitWidth'(charge_bytes_i));
+        charged = charged - $signed((DeficitWidth + 1)'(charge_bytes_i));
       end
-      deficit_d[c] = base;
+      if (charged[DeficitWidth] != charged[DeficitWidth-1]) begin
+        deficit_d[c] = DeficitFloor;
+      end else begin
+        deficit_d[c] = charged[DeficitWidth-1:0];
+      end
     end
   end
 
@@ -131,10 +140,12 @@ module atr_sched_drr
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [NumClasses-1:0] positive;
+  logic [NumClasses-1:0] bounded;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
       positive[c] = deficit_q[c] > 0;
+      bounded[c]  = deficit_q[c] < $signed(DeficitWidth'(2 ** QuantumWidth));
     end
   end
 `endif
@@ -142,6 +153,6 @@ module atr_sched_drr
   `ATR_ASSERT(PopReady_A, pop_valid_o |-> ready_i[pop_class_o])
   `ATR_ASSERT(CreditMatchesDeficit_A, credit_q == positive)
   `ATR_ASSERT(MasksMatchCurrent_A, from_current_q == NumClasses'('1 << current_q))
-  `ATR_ASSERT(DeficitBounded_A, deficit_q[current_q] > -(2 ** (DeficitWidth - 2)))
+  `ATR_ASSERT(DeficitBounded_A, &bounded)
 
 endmodule

@@ -72,3 +72,15 @@ $(foreach t,$(SCHED_PATH_TESTS),$(eval sched_path8_$(t)_IMAGE := sched_path8))
 $(foreach t,$(SCHED_PATH_TESTS),$(eval sched_path8_$(t)_PLUSARGS := +test=$(t)))
 sched_path8_rate_TIMEOUT := 900
 sched_path8_mix_SEED := 2
+
+# Class choice alone against a model of its rules, with random traffic and with every flow of
+# one class woken while another holds the turn
+IMAGES += sched_drr_unit
+sched_drr_unit_TOP := tb_atr_sched_drr
+sched_drr_unit_SRCS := -f rtl/atr_common.f rtl/pkg/atr_pkg.sv rtl/grant/atr_sched_pkg.sv \
+                       rtl/grant/atr_sched_drr.sv $(COMMON_TB) dv/unit/sched/tb_atr_sched_drr.sv
+TESTS += sched_drr_random sched_drr_wakes
+sched_drr_random_IMAGE := sched_drr_unit
+sched_drr_random_PLUSARGS := +test=random
+sched_drr_wakes_IMAGE := sched_drr_unit
+sched_drr_wakes_PLUSARGS := +test=wakes
