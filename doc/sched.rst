@@ -466,6 +466,14 @@ is popped in the same cycle. A grant charges its budget to its class at retire,
 about 8 cycles after the pop, so a class can overshoot by the grants in flight.
 The overshoot carries into its next round. A quantum of 0 counts as 1.
 
+The grant of a wake is charged too, although class choice did not pick it, and
+any number of flows of one class can be woken between two refills. The rules
+above therefore give the deficit no lower bound. It is kept in 26 bits and a
+charge saturates at -2^25 bytes, so a class charged more than 32 MB past its
+credit is excused the rest. A refill comes only when no ready class has credit,
+so no deficit exceeds the largest quantum. Every deficit thus lies between
+-2^25 and 2^20 - 1 bytes.
+
 The ready bits reach the choice late in the cycle, so the rest of its inputs are
 registered: a credit flag per class and masks of the classes from and after the
 current one. Two priority encoders over the masked and the full ready set take
@@ -606,6 +614,14 @@ Test                      Checks
 ``sched_drr``             byte shares of three classes with quanta 16, 32 and
                           64 KB within 1% of the quantum ratio, grants on at
                           least 95% of cycles
+``sched_drr_random``      ``atr_sched_drr`` alone against a model of the rules
+                          above, every pop and every deficit for 200,000
+                          cycles of random readiness, quanta and charges, with
+                          bursts of 64 KB charges that reach the floor
+``sched_drr_wakes``       640 charges of 64 KB to a ready class while another
+                          holds the turn, as when its flows are woken together:
+                          the deficit stops at the floor and the class gets no
+                          turn from it
 ``sched_gating``          doorbell, window and eligibility gating, a doorbell
                           and an ACK publish raced against the idle and blocked
                           decisions at 12 offsets behind the pop, and at 12

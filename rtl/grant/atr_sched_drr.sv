@@ -105,14 +105,14 @@ module atr_sched_drr
       if (refill) begin
         base = ready_i[c] ? deficit_q[c] + quantum : DeficitWidth'(0);
       end
-      charged = {base[DeficitWidth-1], base};
+      charged = $signed({base[DeficitWidth-1], base});
       if (charge_i && charge_class_i == ClassWidth'(c)) begin
         charged = charged - $signed((DeficitWidth + 1)'(charge_bytes_i));
       end
       if (charged[DeficitWidth] != charged[DeficitWidth-1]) begin
         deficit_d[c] = DeficitFloor;
       end else begin
-        deficit_d[c] = charged[DeficitWidth-1:0];
+        deficit_d[c] = $signed(charged[DeficitWidth-1:0]);
       end
     end
   end
