@@ -905,6 +905,13 @@ than the flow slots without a node. An accepted reschedule makes the old node
 stale, and a stale node never produces a grant. A refused one counts in
 ``COUNTER[24]`` and is kept for a retry ("Refused reschedules").
 
+The wheel frees a stale node when it next reaches it, which can be before its
+due. Its coarse periods are 4,096 cycles, and the nodes due in period k move to
+the fine wheel from the start of period k - 1 on. A stale node due within the
+coarse horizon (4.19 M cycles of its insertion) is thus freed no earlier than
+the start of the period before the one of its due. A node due beyond the
+horizon waits in a nearer coarse slot and can be freed long before its due.
+
 Attention server
 ^^^^^^^^^^^^^^^^
 
