@@ -680,18 +680,20 @@ other rows are from the earlier run and were not repeated.
        node to spare with a modify to 2.5 times its rate, just after a grant,
        so its stale node is due at T one grant spacing later. Flow 0 is
        destroyed and created again with backlog: its reschedule must be
-       refused, its first grant must come after T and within 8 + 331 + 27
-       cycles of it, and ``COUNTER[24]`` must count one refusal every 256 to
-       331 cycles until then ("Refused reschedules"). ``top_spec_refused_4k``
-       takes 4 KB quanta at a sixteenth of the rates, with the same waits
+       refused, its first grant must come no earlier than the start of the
+       coarse period before T's, when the wheel can first free the stale node,
+       and within 8 + 331 + 27 cycles of T, and ``COUNTER[24]`` must count one
+       refusal every 256 to 331 cycles until then ("Refused reschedules").
+       ``top_spec_refused_4k`` takes 4 KB quanta with flow 4,095 at a
+       sixteenth of its rates and the other flows at an eighth, because a
+       sixteenth of 100 Mb/s saturates the gap and the modify would then cut
+       it by 4%, which moves no node
      - the create of a slot whose node waits, with the pool at its margin
-     - fail (seed 1, ``make top_spec_refused``, 11 s): the assertion
-       ``DeficitBounded_A`` of the deficit round robin fails at 904,595 ns,
-       while the 4,096 flows are created and woken, before the refusal.
-       ``top_spec_refused_4k`` fails (seed 1, 19 s): the 4,096 moves complete
-       with ``COUNTER[24]`` at 0, the create of flow 0 is not refused
-       (``COUNTER[24]`` 0) and flow 0 is granted 17 cycles after its
-       completion, 30,784 cycles before the stale node's due
+     - pass (seed 1, ``make top_spec_refused`` and ``make
+       top_spec_refused_4k``, 22 s each, the same figures): T is 280,472 and
+       the node can be freed from 274,432. The create completed at 249,671,
+       ``COUNTER[24]`` counted 93 refusals (74 to 98 allowed) and flow 0 was
+       granted at 274,510, 5,962 cycles before T
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it

@@ -388,27 +388,13 @@ failures.
   that the flow is granted its last count once it is back. It passed with
   seed 1 on the design before the change (`make spill_spec_db_evict`, 55 s):
   none of 106 doorbells was lost and 18 were in the evicted record.
-- `top_spec_refused` fails with seed 1 on an assertion of the grant lane
-  (`DeficitBounded_A` in the deficit round robin) at 904,595 ns, before it
-  reaches the refused reschedule it checks. Its inputs are legal: all 4,096
-  flows of the minimal build, in classes `flow % 8` with the reset quanta of
-  65,536 bytes, are created on a profile of 100 Mb/s with 64 KB quanta and
-  each gets one doorbell of 2^30 bytes. The specification gives no limit on
-  how many flows of one class may be woken together.
-- `top_spec_refused_4k` (the same test with 4 KB quanta and a sixteenth of
-  the rates) fails with seed 1. All 4,096 flows had their first grant by
-  cycle 94,633 and wait about 2 M cycles ahead. 4,095 modifies to twice the
-  rate and one of flow 4,095 to 2.5 times its rate completed with
-  `COUNTER[24]` at 0. By "Probe requests and gap falls" each moved a node
-  and left a stale one, so the pool of 8,192 nodes held 4,096 live and
-  4,096 stale nodes. Flow 0 was then destroyed and created again (pushed at
-  187,675, completed at 187,727) and given a doorbell. Its reschedule had
-  to be refused and its first grant to come between the due of flow 4,095's
-  stale node at 218,528 and 366 cycles later ("Refused reschedules"). It
-  was granted at 187,744 and `COUNTER[24]` stayed at 0. Either a modify's
-  gap fall did not move the node, the pool frees or holds nodes otherwise
-  than the specification counts, or the doorbell woke the new flow past its
-  kept node. The test cannot tell these apart at the ports.
+- A class deficit of the grant lane now saturates at -2^25 bytes instead of
+  wrapping, because the grants of wakes are charged without class choice
+  (see "Class choice" in the grant lane notes). The saturation adds a
+  compare and a select at the end of the path from `cmd_q` into
+  `u_drr.deficit_q`, which was the worst path after buffering in the grant
+  lane's synthesis. Synthesis has not been run since, so its slack is not
+  known.
 - `spill_spec_db_install` (review D-9) fails with seed 1: its watchdog
   expires after 2,000,000 cycles with 2,101 checks passed and none failed,
   so either the test waits for something the specification does not promise
