@@ -60,7 +60,8 @@ package atr_sched_pkg;
   localparam int unsigned QuantumLog2Min = 8;
   localparam int unsigned QuantumLog2Max = 16;
   localparam int unsigned DeficitWidth = QuantumWidth + 6;
-  localparam logic signed [DeficitWidth-1:0] DeficitFloor = $signed({1'b1, {(DeficitWidth - 1) {1'b0}}});
+  localparam logic signed [DeficitWidth-1:0] DeficitFloor =
+      $signed({1'b1, {(DeficitWidth - 1) {1'b0}}});
 
   // PATH CHOICE
   // Effective weights are (w + 1) << score, 1 to 128, and their sum over eight paths is at

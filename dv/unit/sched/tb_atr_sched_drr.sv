@@ -217,7 +217,8 @@ module tb_atr_sched_drr;
     $display("%s: %0d refills, %0d floor hits, deficits %0d to %0d", test, refills, floor_hits,
              lowest_seen, highest_seen);
     check(floor_hits > 0, "some charge reached the floor");
-    check(highest_seen <= Ceiling, $sformatf("deficit at most %0d, got %0d", Ceiling, highest_seen));
+    check(highest_seen <= Ceiling,
+          $sformatf("deficit at most %0d, got %0d", Ceiling, highest_seen));
     report();
   end
 
