@@ -39,7 +39,6 @@ module tb_atr_sched_drr;
   int unsigned current = 0;
   int unsigned floor_hits = 0;
   int unsigned refills = 0;
-  int unsigned pops[NumClasses];
   longint      lowest_seen = 0;
   longint      highest_seen = 0;
   string       phase = "";
@@ -48,7 +47,7 @@ module tb_atr_sched_drr;
     return ready[c] && deficit[c] > 0;
   endfunction
 
-  // Expected pop of this cycle from the inputs now applied, and the state after the edge.
+  // Expected pop of this cycle from the inputs now applied
   task automatic model_cycle(output bit valid, output int unsigned chosen, output bit refill);
     valid  = 1'b0;
     chosen = current;
@@ -92,7 +91,6 @@ module tb_atr_sched_drr;
     if (refill) refills++;
     if (valid) begin
       current = chosen;
-      pops[chosen]++;
     end
   endtask
 
@@ -204,7 +202,6 @@ module tb_atr_sched_drr;
     if (!$value$plusargs("test=%s", test)) test = "random";
     for (int unsigned c = 0; c < NumClasses; c++) begin
       deficit[c] = 0;
-      pops[c] = 0;
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
