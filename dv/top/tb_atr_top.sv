@@ -2760,6 +2760,8 @@ module tb_atr_top;
   endtask
   `include "tb_atr_top_timing.svh"
   `include "tests_spec.svh"
+  `include "tests_spec_sanitize.svh"
+  `include "tests_spec_ring.svh"
 
   // WATCHDOG
   initial begin
@@ -2797,6 +2799,7 @@ module tb_atr_top;
       spill = new(model);
       spill_host = new(bus, spill);
     end
+    if (test == "spec_ring") spec_host = new(bus);
     void'($value$plusargs("TRACE_FLOW=%d", sb.trace_flow));
     void'($value$plusargs("INSERT_BOUND=%d", sb.rule_cycles));
     void'($value$plusargs("MAX_MESSAGES=%d", max_messages));
@@ -2808,6 +2811,7 @@ module tb_atr_top;
       db.run();
       sink.run();
       if (spill_host != null) spill_host.run();
+      else if (spec_host != null) spec_host.run();
       else host.run();
     join_none
     repeat (4) @(negedge clk);
@@ -2844,6 +2848,9 @@ module tb_atr_top;
       "timer_load": test_timer_load();
       "first_probe": test_first_probe();
       "spec_refused": test_spec_refused();
+      "spec_reject": test_spec_reject();
+      "spec_doorbell": test_spec_doorbell();
+      "spec_ring": test_spec_ring();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

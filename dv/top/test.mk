@@ -144,3 +144,18 @@ TESTS += top_spec_refused_4k
 top_spec_refused_4k_IMAGE := top_min
 top_spec_refused_4k_PLUSARGS := +TEST=spec_refused +QLOG=12 +WATCHDOG=3000000
 top_spec_refused_4k_TIMEOUT := 1800
+
+# SANITIZING, DOORBELLS AND THE EVENT RING AT THE PORTS
+# Every reject cause and doorbell counter at its bounds, one beat at a time, on both builds.
+# The ring test runs on the default build only, which has the telemetry and path units.
+SPEC_PORT_TESTS := top_spec_reject top_spec_doorbell
+TESTS += $(SPEC_PORT_TESTS) $(SPEC_PORT_TESTS:%=%_default) top_spec_ring
+$(foreach t,$(SPEC_PORT_TESTS),$(eval $(t)_IMAGE := top_min))
+$(foreach t,$(SPEC_PORT_TESTS),$(eval $(t)_default_IMAGE := top_default))
+top_spec_reject_PLUSARGS := +TEST=spec_reject +MAX_MESSAGES=200
+top_spec_reject_default_PLUSARGS := $(top_spec_reject_PLUSARGS)
+top_spec_doorbell_PLUSARGS := +TEST=spec_doorbell +MAX_MESSAGES=200
+top_spec_doorbell_default_PLUSARGS := $(top_spec_doorbell_PLUSARGS)
+top_spec_ring_IMAGE := top_default
+top_spec_ring_PLUSARGS := +TEST=spec_ring +MAX_MESSAGES=200
+top_spec_ring_TIMEOUT := 600
