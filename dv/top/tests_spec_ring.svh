@@ -218,6 +218,9 @@
     // enabled again: the failed batch from its first record, then the new one
     reg_write(RegIrqStatus, 32'd1 << 3);
     check(bus.irq === 1'b0, "irq_o low once IRQ_STATUS[3] is cleared");
+    // The host model holds every record response since the last index write, so the failed
+    // one must go before the retry or the retry's index write is taken for a violation.
+    spec_host.done_records.delete();
     axil.write_ok(RegRingCtrl, 32'd1);
     spec_reg_is(RegRingStatus, 32'h2, 32'd0, "enable clears RING_STATUS.error");
     spec_consume(SpecQueue + 3, 50000);
