@@ -772,6 +772,57 @@ other rows are from the earlier run and were not repeated.
      - pass (``make top_spill_scheduled``, seed 1; seeds 2 to 4 run by hand):
        the install found the slot scheduled, first grant 189 cycles after the
        doorbell, 32 grants after the install checked
+   * - ``top_spec_reject``, ``top_spec_reject_default``
+     - one event at a time at every bound of the sanitizing table: flow IDs
+       2^FlowSpaceLog2 and 65,535 against the last ID in range, kinds 0, 5
+       and 7 against 1 and 4, path ``Paths`` and the flow's path count
+       against the last path, samples of -1, 0, ``MAX_RTT``, ``MAX_RTT`` + 1,
+       -2^31 and 2^31 - 1 ns timed on the cycle the beat transfers (with
+       retransmitted ACKs, CNPs and NACKs, which take no sample), a flow
+       never created, destroyed or of another generation, sequence numbers
+       ``SEQ_AHEAD`` and ``SEQ_AHEAD`` + 1 ahead, 31 and 32 behind, repeated
+       and past a shift, ``pos`` at G, G + 1, C + 2^31 - 1 and C + 2^31, and
+       a bucket of two tokens before and after a refill. Cases that meet two
+       causes check the order. Each event must move exactly the counter of
+       its cause (or ``COUNTER[16]``) and the model must agree, and every
+       counter is compared with the model at the end
+     - "Sanitizing", causes 0 to 10
+     - pass (seed 1, ``make top_spec_reject``, 2 s): 67 cases, every timed
+       beat on its cycle. Default build (``make top_spec_reject_default``, 8 s):
+       66 cases, with an absent ID in a live flow's slot (cause 5) in place
+       of the flow-range cases, which a 16-bit flow space cannot reach
+   * - ``top_spec_doorbell``, ``top_spec_doorbell_default``
+     - doorbells of flow 2^FlowSpaceLog2 and 65,535 (minimal build) or of an
+       absent ID in a live flow's slot (default build), of a flow that is not
+       live, destroyed or of another generation, with counts 0, equal, 2^31
+       behind and 2^31 - 1 ahead, and with the reserved bits set. Each must
+       move exactly one of ``COUNTER[17]`` to ``COUNTER[20]`` as the model
+       does, and only the live flow is granted
+     - "Doorbells"
+     - pass (seed 1, ``make top_spec_doorbell``, 1 s): 14 cases. Default
+       build (``make top_spec_doorbell_default``, 2 s): 12 cases
+   * - ``top_spec_ring``
+     - default build, ring disabled. With ``TEL_SAMPLE`` 0 two events make no
+       record. With 1, 67 events of the selected flow must leave 64 records
+       in the queue (``COUNTER[35]``, ``RING_STATUS[8:2]``) and 3 drops
+       (``COUNTER[39]``). Both paths of a second flow then time out three
+       times with ``rto_ns`` 5 us, and their failure records must fold into
+       the flag (``COUNTER[36]`` 2, ``RING_STATUS[9]``), while one more trace
+       record is dropped. Enabled, the ring must deliver the 64 trace records
+       in order and then one coalesced record (type 1, flag 1, word 4 0x3,
+       words 5 to 7 zero). A record write answered with SLVERR must then
+       clear ``RING_CTRL.enable``, set ``RING_STATUS.error``,
+       ``IRQ_STATUS[3]``, ``irq_o`` and ``COUNTER[37]`` and hold the index,
+       and enabling again must deliver the failed record and the one made
+       meanwhile
+     - "Full ring and overflow", "Host errors" of the ring, "Telemetry"
+     - not run since its last change. The run before it (seed 1,
+       ``make top_spec_ring``, 5 s) passed every check of the engine, with
+       the coalesced record read as flow 401, generation 6, word 4 0x3, and
+       failed only the host model's rule that no index write follows an error
+       response since the last one, because the model still held the failed
+       record's response at the retry. The test now clears it before the ring
+       is enabled again, as ``host_error`` does
    * - ``top_*_default``
      - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
        ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,

@@ -409,6 +409,16 @@ failures.
   gap fall did not move the node, the pool frees or holds nodes otherwise
   than the specification counts, or the doorbell woke the new flow past its
   kept node. The test cannot tell these apart at the ports.
+- The default build accepts every 16-bit flow ID, so neither an event
+  (cause 0) nor a doorbell (`COUNTER[19]`) can be rejected for flow range
+  there. `top_spec_reject_default` and `top_spec_doorbell_default` send an
+  absent ID in a live flow's slot instead. `top_spec_reject` has no case for
+  cause 11 (spill failed), which needs a record lost to final host errors.
+- The specification does not say whether trace sampling counts the events of
+  flows outside the `TEL_MASK` and `TEL_MATCH` set, nor whether "the ring
+  and the queue full" for a trace record includes a disabled ring with a full
+  queue. `top_spec_ring` sends events of the selected flow only and expects
+  the drop with the ring disabled.
 - `spill_spec_db_install` (review D-9) fails with seed 1: its watchdog
   expires after 2,000,000 cycles with 2,101 checks passed and none failed,
   so either the test waits for something the specification does not promise
