@@ -816,13 +816,11 @@ other rows are from the earlier run and were not repeated.
        and enabling again must deliver the failed record and the one made
        meanwhile
      - "Full ring and overflow", "Host errors" of the ring, "Telemetry"
-     - not run since its last change. The run before it (seed 1,
-       ``make top_spec_ring``, 5 s) passed every check of the engine, with
-       the coalesced record read as flow 401, generation 6, word 4 0x3, and
-       failed only the host model's rule that no index write follows an error
-       response since the last one, because the model still held the failed
-       record's response at the retry. The test now clears it before the ring
-       is enabled again, as ``host_error`` does
+     - pass (seed 1, ``make top_spec_ring``, 4 s): 67 records read, the
+       coalesced record of flow 401 with generation 6 and word 4 0x3, one
+       error response, 74 host writes. The host model holds every record
+       response since the last index write, so the test clears the failed
+       one before it enables the ring again, as ``host_error`` does
    * - ``top_*_default``
      - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
        ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,
