@@ -2864,6 +2864,8 @@ module tb_atr_top;
   endtask
   `include "top/tb_atr_top_timing.svh"
   `include "top/tests_spec.svh"
+  `include "top/tests_spec_sanitize.svh"
+  `include "top/tests_spec_ring.svh"
 
   // MAIN
   initial if (area == AreaTop) begin
@@ -2876,6 +2878,7 @@ module tb_atr_top;
       spill = new(model);
       spill_host = new(bus, spill);
     end
+    if (test == "spec_ring") spec_host = new(bus);
     void'($value$plusargs("TRACE_FLOW=%d", sb.trace_flow));
     void'($value$plusargs("INSERT_BOUND=%d", sb.rule_cycles));
     void'($value$plusargs("CREDIT_STATES=%d", model.credit_states));
@@ -2885,6 +2888,7 @@ module tb_atr_top;
       db.run();
       sink.run();
       if (spill_host != null) spill_host.run();
+      else if (spec_host != null) spec_host.run();
       else host.run();
     join_none
     repeat (4) @(negedge clk);
@@ -2921,6 +2925,9 @@ module tb_atr_top;
       "timer_load": test_timer_load();
       "first_probe": test_first_probe();
       "spec_refused": test_spec_refused();
+      "spec_reject": test_spec_reject();
+      "spec_doorbell": test_spec_doorbell();
+      "spec_ring": test_spec_ring();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
