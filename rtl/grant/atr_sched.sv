@@ -248,7 +248,6 @@ module atr_sched
   logic       [        FlowSlotWidth-1:0] attn_slot;
   logic                                   take_pop;
   logic                                   take_attn;
-  logic                                   skip_attn;
   logic                                   attn_kept;
   logic                                   kept_set;
   logic                                   kept_clear;
@@ -302,7 +301,7 @@ module atr_sched
       .clear_decide_slot_i(s4_q.slot),
       .clear_retire_i     (clear_retire),
       .scan_i             (init_done_q),
-      .served_i           (take_attn || skip_attn),
+      .served_i           (take_attn && !s0_op.kept),
       .served_slot_i      (attn_slot),
       .found_o            (attn_found),
       .found_slot_o       (attn_slot),
@@ -363,7 +362,6 @@ module atr_sched
       .take_cmd_o      (take_cmd),
       .take_pop_o      (take_pop),
       .take_attn_o     (take_attn),
-      .skip_attn_o     (skip_attn),
       .pop_slot_o      (pop_slot),
       .pop_quiet_o     (pop_quiet),
       .whl_ready_i     (whl_ready_i),

@@ -47,7 +47,6 @@ module atr_sched_issue
     output logic                                                     take_cmd_o,
     output logic                                                     take_pop_o,
     output logic                                                     take_attn_o,
-    output logic                                                     skip_attn_o,
     output logic       [        FlowSlotWidth-1:0]                   pop_slot_o,
     output logic                                                     pop_quiet_o,
     // wheel pops
@@ -135,7 +134,7 @@ module atr_sched_issue
 
   // A kept slot goes only as the next retry, once the retry wait is over. One found as the
   // wait began, or before a slot kept ahead of it took over as the target, is passed over with
-  // its bit left set.
+  // its bit left set and the server's pointer left where it was.
   assign attn_skip = attn_found_i && attn_marked_i && look_state_i[1] == RunScheduled &&
                      attn_kept_i && !attn_retry_i;
 
@@ -217,7 +216,6 @@ module atr_sched_issue
   assign take_cmd_o  = take_cmd;
   assign take_pop_o  = take_pop;
   assign take_attn_o = take_attn;
-  assign skip_attn_o = attn_skip;
   assign pop_slot_o  = pop_head_slot;
   assign pop_quiet_o = pop_quiet;
 

@@ -202,17 +202,18 @@ module atr_sched_state
   assign found_retry_o = target_open && look_slot_i[1] == target_slot;
 
   // SERVER
-  // The scan does not see the bits of kept slots, except that of the retry target once the
-  // retry wait is over. The server's own pointer then has no say in which kept slot goes next.
+  // The scan does not see the bits of kept slots. Once the retry wait is over it sees the bit of
+  // the retry target alone, so the retry goes ahead of every other attention bit wherever the
+  // server's pointer stands. A retry does not move that pointer.
   logic [Flows-1:0] target_mask;
   logic [Flows-1:0] scan_bits;
 
   always_comb begin
     target_mask = '0;
-    target_mask[target_slot] = target_open;
+    target_mask[target_slot] = 1'b1;
   end
 
-  assign scan_bits = attn_q & ~(kept_q & ~target_mask);
+  assign scan_bits = attn_q & (target_open ? target_mask : ~kept_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
