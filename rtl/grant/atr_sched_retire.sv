@@ -106,6 +106,7 @@ module atr_sched_retire
   logic                                   head_hold;
   logic                                   head_defer;
   logic                                   fired_q;  // a reschedule left the queue
+  logic                                   refused_last_q;  // the wheel's last answer
 
   // S5 RETIRE
   logic                                   earlier;
@@ -269,12 +270,15 @@ module atr_sched_retire
                         touch_cancel;
   assign head_hold = head_resched && !pop_quiet_i;
 
-  // While any reschedule is kept, or the wheel has yet to answer the one handed over in the
-  // cycle before, a fresh reschedule is kept at once instead of going to the wheel. A node the
-  // wheel frees then goes to a retry. The deferral is made at the same point and with the same
-  // timing as a handover, so its keep looks like a refusal to the kept logic.
+  // While a reschedule is kept and the wheel refused the last one it answered, or while it has
+  // yet to answer the one handed over in the cycle before, a fresh reschedule is kept at once
+  // instead of going to the wheel. A node the wheel frees at its margin then goes to a retry.
+  // Once the wheel takes one, fresh reschedules go to it again, so that a steady stream of them
+  // does not pay for a retry each while the kept ones drain. The deferral is made at the same
+  // point and with the same timing as a handover, so its keep looks like a refusal to the kept
+  // logic.
   assign head_defer = ins_fifo_valid && head_resched && !head_retry && !head_drop && !head_hold &&
-                      (any_kept_i || fired_q);
+                      ((any_kept_i && refused_last_q) || fired_q);
 
   always_comb begin
     if (ins_fifo_valid) begin
@@ -308,8 +312,7 @@ module atr_sched_retire
   // KEPT RESCHEDULES
   // The wheel answers a reschedule in the cycle after it takes it. A refusal keeps the slot's
   // reschedule for a retry and starts the wait, so a full pool costs class choice one short
-  // hold per RetryCycles. Fresh reschedules reach the wheel only while none is kept, so every
-  // refusal is of a retry or of the first reschedule to be kept.
+  // hold per RetryCycles.
   localparam int unsigned RetryCycles = 256;
 
   logic                             deferred_q;
@@ -321,12 +324,18 @@ module atr_sched_retire
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fired_q      <= 1'b0;
-      deferred_q   <= 1'b0;
-      retry_wait_q <= '0;
+      fired_q        <= 1'b0;
+      deferred_q     <= 1'b0;
+      refused_last_q <= 1'b0;
+      retry_wait_q   <= '0;
     end else begin
       fired_q    <= fire;
       deferred_q <= head_defer;
+      if (resched_refused_i) begin
+        refused_last_q <= 1'b1;
+      end else if (kept_clear_o) begin
+        refused_last_q <= 1'b0;
+      end
       if (resched_refused_i) begin
         retry_wait_q <= ($clog2(RetryCycles + 1))'(RetryCycles);
       end else if (retry_wait_q != '0) begin
@@ -461,7 +470,7 @@ module atr_sched_retire
   `ATR_ASSERT(TouchAlone_A, touch_issue_i |-> !touch_busy_q)
   `ATR_ASSERT(RefusalOfReschedule_A, resched_refused_i |-> fired_q && !deferred_q)
   `ATR_ASSERT(FreshNotWhileKept_A, whl_ins_valid_o && whl_ins_resched_o && !head_retry |->
-                                   !any_kept_i && !fired_q)
+                                   !(any_kept_i && refused_last_q) && !fired_q)
   `ATR_ASSERT(ArmWithGranted_A, arm_valid_o |-> arm_written)
   `ATR_ASSERT(ProbeBudgetZero_A,
               m_gnt_tvalid_o && m_gnt_tdata_o.probe |-> m_gnt_tdata_o.budget == '0)
