@@ -913,8 +913,10 @@ order. In every cycle it looks again for the first set bit at or after one
 past the last slot it served, and that bit is its candidate. A bit set
 meanwhile between that point and the candidate therefore becomes the
 candidate and is served first. The server does not see the bits of slots
-with a kept reschedule, which stay set, except the bit of the next retry once
-the retry wait is over ("Refused reschedules").
+with a kept reschedule, which stay set. Once the retry wait is over, the bit of
+the next retry is the only one it sees, so that retry is served ahead of every
+other bit, and serving it does not move the server's point ("Refused
+reschedules").
 
 A command or spill op on a flow that waits in the wheel (an owner op) and an
 attention op on such a flow take turns. While no owner op has issued since the
@@ -938,9 +940,11 @@ its attention op.
 
 A probe request published for a flow that waits in the wheel with ``v >> 24``
 more than 8 cycles ahead has its probe grant on ``m_gnt`` within 96 cycles of
-the publish when the wheel has a node to spare, no reschedule is kept, no
-other attention bit is set, no other flow is due and
-``m_gnt_tready`` is high. With no flow due no pop goes ahead of the attention
+the publish when the wheel has a node to spare as it takes the flow's new node,
+no reschedule is kept, no other attention bit is set, no other flow is due and
+``m_gnt_tready`` is high. The owner op that may go first can take a node of
+its own, so a node to spare at the publish is not enough. Two to spare at the
+publish meet the condition. With no flow due no pop goes ahead of the attention
 op. The parts are 3 cycles for the server's scan, 21 for the one owner op that
 may go first with its pop turn, 7 until the wheel takes the new node, 8 for a
 pop turn, 12 for one more owner op and 19 for the early pop of the new node,
@@ -954,15 +958,18 @@ comes first.
 Refused reschedules
 ^^^^^^^^^^^^^^^^^^^
 
-A reschedule that the wheel refuses is kept for its slot, and the slot's
-attention bit is set. While any reschedule is kept, a fresh reschedule (a
-touch, or the reschedule of a create or install) is not handed to the wheel.
-It is kept at once in the same way, so a node that the wheel frees goes to a
-kept reschedule. The same holds in the cycle after a reschedule is handed to
-the wheel, before its answer is known. A reschedule kept without reaching the
-wheel is not counted in ``COUNTER[24]``. A kept reschedule ends when the wheel
-takes a reschedule of its slot or when the slot's node pops, and the pop is
-then decided as usual.
+An attention op that moves a flow's node to a fresh one (a touch), and the
+reschedule of a create or install, hand the wheel a reschedule. A reschedule
+that the wheel refuses is kept for its slot, and the slot's attention bit is
+set. While any reschedule is kept and the last reschedule the wheel answered
+was refused, a fresh reschedule is not handed to the wheel. It is kept at once
+in the same way, so a node that the wheel frees at its margin goes to a kept
+reschedule. The same holds in the cycle after a reschedule is handed to the
+wheel, before its answer is known. Once the wheel takes a reschedule, fresh
+ones are handed to it again while the kept ones drain. A reschedule kept
+without reaching the wheel is not counted in ``COUNTER[24]``. A kept
+reschedule ends when the wheel takes a reschedule of its slot or when the
+slot's node pops, and the pop is then decided as usual.
 
 Kept reschedules are retried one at a time, in slot order from one past the
 slot of the last retry. Only retries move that point, so no slot is retried
@@ -970,14 +977,15 @@ twice while another stays kept without a retry. A kept slot is therefore
 retried within K retries, where K is the number of slots that hold a kept
 reschedule at some time during its wait, itself included, and K is at most
 ``Flows``. Each refusal by the wheel starts a retry wait of 256 cycles
-(``RetryCycles``). During the wait the attention server does not see the bit of any kept slot. After it, the server sees the bit of
-the next slot in retry order, and that slot's attention op moves its node to
-a fresh one due at once, whatever ``v``, and holds class choice as an
-attention op that moves a node does. Attention ops of other slots are served
-as usual meanwhile and do not change the retry order.
+(``RetryCycles``). During the wait the attention server does not see the bit
+of any kept slot. After it, the next slot in retry order is the server's only
+candidate until its retry issues, whatever other attention bits are set. Its
+attention op moves its node to a fresh one due at once, whatever ``v``, and
+holds class choice as an attention op that moves a node does. Attention ops of
+other slots are served as usual between retries and do not change the retry
+order.
 
-Timing of retries, with a pop every clock, no other attention bit set and no
-owner op going first:
+Timing of retries, with a pop every clock and no owner op going first:
 
 =========================================  =====================================
 Interval                                   Bound
@@ -988,35 +996,47 @@ wheel                                      scan, 64 until the op issues, 7 until
                                            its answer
 a retry taken to the next retry reaching   75 cycles: the same without the wait
 the wheel
+a reschedule kept in the cycle after a     75 cycles from its keep, when it is
+handover that the wheel then takes         the only kept reschedule
 a slot kept to its own retry reaching the  K x 331 cycles, with K as above
 wheel, while the wheel refuses
 =========================================  =====================================
 
-An owner op that goes first adds up to 20 cycles to a retry, and each
-attention op served ahead adds up to 87 ("Attention server"). With 17 slots
-kept and the wheel refusing every retry, each kept slot is retried within
-17 x 331 = 5,627 cycles.
+An owner op that goes first adds up to 20 cycles to a retry, and an attention
+op that the server found before the wait ended adds up to 87 ("Attention
+server"). Other attention bits add nothing. With 17 slots kept and the wheel refusing every
+retry, each kept slot is retried within 17 x 331 = 5,627 cycles.
 
-A node that the wheel frees while reschedules are kept is taken by the next
-retry, because no fresh reschedule reaches the wheel meanwhile. That retry
-comes within 331 cycles of the refusal that last started the wait. The kept
-reschedules therefore take the freed nodes in retry order, one per retry. A
-kept slot whose retry finds the pool at its margin waits for its next turn,
-K retries later. Its kept reschedule ends at the latest when its node pops,
-so the wait never exceeds that node's due.
+A node that the wheel frees at its margin is taken by the next retry, because
+no fresh reschedule reaches the wheel between a refusal and the next take.
+That retry comes within 331 cycles of the refusal that last started the wait.
+The kept reschedules therefore take such nodes in retry order, one per retry.
+A kept slot whose retry finds the pool at its margin waits for its next turn,
+K retries later. Its kept reschedule ends at the latest when its node pops, so
+the wait never exceeds that node's due.
+
+Kept reschedules drain once the wheel has a node to spare for each of them.
+Let the last refusal be at cycle r and let the wheel have a node to spare at
+every retry after it. The first retry is taken by r + 438 (331, 87 and 20
+above), and fresh reschedules are kept only until then. Each later kept slot
+is taken within 95 cycles of the take before (75 and 20), so K slots kept at
+that take are all taken by r + 438 + (K - 1) x 95. No slot is kept after that
+while the wheel takes every reschedule, whatever the rate of moves.
 
 A create or install that finds its slot still holding a node of the previous
 flow reschedules that node to now. Its first grant, for a flow with backlog,
 an open path and ``now >= v >> 24``, follows within the data-grant bound of
 the wheel taking the reschedule, which it does within the op's hold of class
 choice. When the reschedule is kept instead, its retries reach the wheel as
-given above, and the first one that finds a node to spare is taken. When it
-is the only kept reschedule, that is within 331 cycles of the refusal that
-last started the wait once the wheel has a node to spare, if no other
-attention bit is set and no owner op goes first (with the additions above
-otherwise). The first grant then follows as "Data-grant bound" gives from
-that cycle, which is within 19 cycles (27 with attention holds) when no other
-flow is due. In any case it comes within the data-grant bound of the old
+given above, and the first one that finds a node to spare is taken. When the
+wheel has a node to spare from the refusal that last started the wait, that is
+within 331 + 75 x j cycles of that refusal, with j the number of slots kept
+ahead of it in retry order, with no owner op going first and no attention op
+found before the wait ended (with the additions above otherwise). A
+reschedule kept in the cycle after a handover with no other kept is taken
+within 75 cycles of its keep. The first grant then follows as "Data-grant
+bound" gives from that cycle, which is within 19 cycles (27 with attention
+holds) when no other flow is due. In any case it comes within the data-grant bound of the old
 node's due. That due is at most the longest node
 wait, ``budget * gap`` at the smallest ``rate_min`` among the profiles the
 slot's previous flow used, with the largest quantum. It is 2.01 M cycles at
@@ -1407,7 +1427,14 @@ grant lane last sent on it gets a probe grant (the lowest such path), and that
 value becomes ``probe_seq``. The value last sent is 0 at create on every path,
 and an install restores it from the record.
 Requests that reach the grant lane before the first of them is sent make one
-probe grant.
+probe grant. ``probe_seq`` counts modulo 4, so a fourth unsent request brings
+it back to the value last sent and the grant lane then sees no pending probe.
+Every probe request therefore needs a decision of the flow within three probe
+intervals (3 x ``probe_ns``). A flow that waits in the wheel gets one at the
+early pop that the request's touch brings ("Probe requests and gap falls"),
+unless that move is kept ("Refused reschedules"). A kept move can wait up to
+the node's own due, which can exceed three probe intervals, and the probe is
+then lost until the next request.
 
 A decision is made when a live flow pops from the wheel and when an idle or
 blocked flow is woken. In a wake, or a pop at or after ``v >> 24``, the probe
@@ -1692,8 +1719,9 @@ previous occupant left, and the three take their parts in this order:
    it, rescheduled to now, and the pop of that node is decided as any other:
    a data grant when the installed flow is due, else an early pop that sends
    a pending probe grant and reinserts the flow at its own due ("Probe
-   requests and gap falls"). The wheel may refuse the reschedule, as it may
-   any, and the reschedule is then kept and retried ("Refused reschedules").
+   requests and gap falls"). The reschedule is kept and retried when the
+   wheel refuses it, or at once without reaching the wheel while another
+   reschedule is kept after a refusal ("Refused reschedules").
 #. The spill unit takes the install as done only now, and the parked events
    replay in arrival order. The flow's attention bit is set again after the
    last one.
