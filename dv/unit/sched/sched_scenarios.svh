@@ -1762,6 +1762,217 @@ task automatic scenario_refused_busy();
   path_ref[probe_flow].on = 1'b0;
 endtask
 
+// RETRY AHEAD OF THE SCAN
+// Slot 100 holds the only kept reschedule. During its retry wait the server serves a touch of
+// slot 200, and then the bits of the scheduled slots from 201 round to 99 are set, each a
+// touch that moves nothing. Every retry of slot 100 still reaches the wheel within
+// RetryAheadBound of the refusal before it: 331 cycles, 87 for an attention op in progress as
+// the wait ends and 20 for an owner op that goes first.
+localparam longint unsigned RetryAheadBound = 331 + 87 + 20;
+
+// Publish with no table write, which sets attention of a scheduled flow only.
+task automatic attention_only(int unsigned flow);
+  pub_t item;
+  item = '0;
+  item.slot = slot_t'(flow);
+  item.wake = 4'b0010;
+  pub_queue[0].push_back(item);
+endtask
+
+task automatic scenario_refused_scan();
+  int unsigned flow;
+  int unsigned first;
+  int unsigned count_before;
+  int unsigned touches_before;
+  int unsigned ahead[$];
+  longint unsigned old_due;
+  longint unsigned refusal;
+  longint unsigned worst;
+  set_profile(3, rate_profile(Rate1G, 16, 256));
+  set_profile(4, rate_profile(Rate800G, 12, 256));
+  flow = 100;
+  for (int unsigned f = 201; f < FLOWS; f++) ahead.push_back(f);
+  for (int unsigned f = 0; f < flow; f++) ahead.push_back(f);
+
+  // Slow flows wait in the wheel far ahead.
+  command(CmdCreate, flow, 1, 3, 1);
+  doorbell(flow, 1 << 20);
+  command(CmdCreate, 200, 1, 3, 2);
+  doorbell(200, 1 << 20);
+  foreach (ahead[i]) begin
+    command(CmdCreate, ahead[i], 1, 3, ahead[i] % 8);
+    doorbell(ahead[i], 1 << 20);
+  end
+  wait_grants(flow, 1, 4000);
+  wait_grants(200, 1, 4000);
+  foreach (ahead[i]) wait_grants(ahead[i], 1, 4000);
+  tick(50);
+  check(u_dut.u_state.state_q[flow] == RunScheduled && node_due(flow) > cycle + 50000,
+        "slow flow waits in the wheel");
+  foreach (ahead[i]) begin
+    check(u_dut.u_state.state_q[ahead[i]] == RunScheduled && node_due(ahead[i]) > cycle + 50000,
+          $sformatf("flow %0d waits in the wheel", ahead[i]));
+  end
+  old_due = node_due(flow);
+  command(CmdDestroy, flow, 1, 0, 0);
+
+  // The create is refused and kept. The server moves on to 201, and every slot between it and
+  // the kept one wants a touch before the wait is over.
+  refuse_percent = 100;
+  first = refusal_cycles.size();
+  command(CmdCreate, flow, 2, 4, 5);
+  count_before = grants_of[flow].size();
+  doorbell(flow, 16 * 4096);
+  while (refusal_cycles.size() == first) tick();
+  refusal = refusal_cycles[first];
+  check(refusal_slots[first] == flow && u_dut.u_state.kept_q[flow], "the create is kept");
+  touches_before = owner_ops;
+  tick(20);
+  attention_only(200);
+  tick(40);
+  foreach (ahead[i]) attention_only(ahead[i]);
+  tick(int'(8 * RetryAheadBound));
+
+  worst = 0;
+  for (int unsigned i = first + 1; i < refusal_cycles.size(); i++) begin
+    if (refusal_cycles[i] - refusal_cycles[i-1] > worst) begin
+      worst = refusal_cycles[i] - refusal_cycles[i-1];
+    end
+    check(refusal_slots[i] == flow && refusal_cycles[i] - refusal_cycles[i-1] <= RetryAheadBound,
+          $sformatf("retry of slot %0d %0d cycles after the refusal before it", refusal_slots[i],
+                    refusal_cycles[i] - refusal_cycles[i-1]));
+  end
+  $display("refused_scan: %0d touches of other slots, %0d retries, longest refusal to refusal %0d cycles (bound %0d), first retry %0d cycles after the refusal",
+           owner_ops - touches_before - (refusal_cycles.size() - first - 1),
+           refusal_cycles.size() - first - 1, worst, RetryAheadBound,
+           (refusal_cycles.size() > first + 1) ? refusal_cycles[first+1] - refusal : 0);
+  check(refusal_cycles.size() - first >= 4, "the create is retried while the pool stays full");
+  check(owner_ops - touches_before >= 32'(ahead.size()), $sformatf(
+        "%0d touches, expected at least %0d", owner_ops - touches_before, ahead.size()));
+  check(grants_of[flow].size() == count_before, "no grant while the pool stays full");
+
+  refuse_percent = 0;
+  kept_first_grant("refused_scan", flow, count_before, cycle, old_due);
+endtask
+
+// KEPT RESCHEDULES UNDER A STEADY LOAD OF MOVES
+// Sixteen busy flows make the wheel pop every clock, and 32 slow flows in the wheel get a gap
+// fall each, one every 100 cycles, and each a touch that moves a node. The first is refused and
+// kept, and the wheel takes every reschedule after it. Fresh reschedules are kept only until
+// the wheel takes a retry, within 438 cycles of the refusal, so at most five are kept behind
+// the refused one, and each later retry is taken within 95 cycles of the take before. The kept
+// set is therefore empty within LoadDrainBound of the refusal and stays empty while the moves
+// go on. The moves come in bit-reversed slot order, so that each falls between slots moved
+// before it and the scan meets fresh bits between kept ones.
+localparam longint unsigned LoadDrainBound = 438 + 5 * 95;
+localparam int unsigned LoadMovers = 32;
+
+task automatic scenario_refused_load();
+  int unsigned busy[16];
+  int unsigned movers[LoadMovers];
+  longint unsigned published[LoadMovers];
+  longint unsigned latency;
+  longint unsigned worst;
+  int unsigned interval;
+  int unsigned first;
+  int unsigned first_handover;
+  int unsigned kept_now;
+  int unsigned kept_most;
+  int unsigned keeps_after;
+  int unsigned deferred_after;
+  int unsigned moved;
+  longint unsigned taken;
+  longint unsigned start;
+  longint unsigned refusal;
+  longint unsigned drained;
+  set_profile(3, rate_profile(Rate1G, 16, 256));
+  set_profile(5, rate_profile(Rate800G, 8, 256));
+  foreach (busy[i]) busy[i] = 60 + i;
+  foreach (movers[i]) movers[i] = 100 + 2 * int'({<<{5'(i)}});
+  if (!$value$plusargs("move_interval=%d", interval)) interval = 100;
+
+  // Slow flows wait in the wheel far ahead, and the busy flows are due in every cycle.
+  foreach (movers[i]) begin
+    command(CmdCreate, movers[i], 1, 3, i % 8);
+    doorbell(movers[i], 1 << 20);
+  end
+  foreach (movers[i]) wait_grants(movers[i], 1, 4000);
+  foreach (busy[i]) begin
+    command(CmdCreate, busy[i], 1, 5, i % 8);
+    doorbell(busy[i], 1 << 30);
+  end
+  foreach (busy[i]) wait_grants(busy[i], 1, 2000);
+  tick(200);
+  foreach (movers[i]) begin
+    check(u_dut.u_state.state_q[movers[i]] == RunScheduled &&
+          node_due(movers[i]) > cycle + 50000, $sformatf("flow %0d waits in the wheel",
+                                                          movers[i]));
+  end
+
+  // The first move is refused and kept, and the wheel takes every reschedule after it.
+  refuse_percent = 100;
+  first = refusal_cycles.size();
+  first_handover = handover_cycles.size();
+  publish_gap(movers[0], model.flows[movers[0]].gap / 8);
+  start = cycle;
+  published[0] = cycle;
+  while (refusal_cycles.size() == first && cycle - start < 2000) tick();
+  check(refusal_cycles.size() > first && refusal_slots[first] == movers[0],
+        "the first move is refused");
+  refuse_percent = 0;
+  refusal = refusal_cycles[$];
+
+  // A move every 100 cycles, and the kept set counted in every cycle
+  drained = 0;
+  taken = 0;
+  kept_most = 0;
+  keeps_after = 0;
+  deferred_after = 0;
+  for (int unsigned n = 1; n < LoadMovers; n++) begin
+    publish_gap(movers[n], model.flows[movers[n]].gap / 8);
+    published[n] = cycle;
+    for (int unsigned c = 0; c < interval; c++) begin
+      tick();
+      kept_now = $countones(u_dut.u_state.kept_q);
+      if (kept_now > kept_most) kept_most = kept_now;
+      if (kept_now == 0 && drained == 0) drained = cycle;
+      if (drained != 0 && u_dut.u_retire.kept_set_o) keeps_after++;
+      if (taken == 0 && u_dut.u_retire.kept_clear_o) taken = cycle;
+      if (taken != 0 && cycle > taken && u_dut.u_retire.kept_set_o &&
+          u_dut.u_retire.deferred_q) begin
+        deferred_after++;
+      end
+    end
+  end
+  tick(int'(LoadDrainBound));
+  if (drained == 0 && u_dut.u_state.kept_q == '0) drained = cycle;
+  moved = 0;
+  worst = 0;
+  foreach (movers[i]) begin
+    latency = 0;
+    for (int unsigned h = first_handover; h < handover_cycles.size() && latency == 0; h++) begin
+      if (handover_slots[h] == movers[i] && handover_cycles[h] > published[i]) begin
+        latency = handover_cycles[h] - published[i];
+      end
+    end
+    if (latency != 0) moved++;
+    if (latency > worst) worst = latency;
+  end
+  $display("refused_load: worst move %0d cycles from publish to the wheel, first take %0d cycles after the refusal, %0d fresh reschedules kept after it",
+           worst, (taken == 0) ? 0 : taken - refusal, deferred_after);
+  $display("refused_load: %0d refusals, at most %0d slots kept, kept set empty %0d cycles after the refusal (bound %0d), %0d keeps after that, %0d moves handed to the wheel",
+           refusal_cycles.size() - first, kept_most, (drained == 0) ? 0 : drained - refusal,
+           LoadDrainBound, keeps_after, moved);
+  check(refusal_cycles.size() - first == 1, "one refusal");
+  check(drained != 0 && drained - refusal <= LoadDrainBound, $sformatf(
+        "kept set empty %0d cycles after the refusal, %0d slots kept at most",
+        (drained == 0) ? cycle - refusal : drained - refusal, kept_most));
+  check(taken != 0 && deferred_after == 0, $sformatf(
+        "%0d fresh reschedules kept after the first take", deferred_after));
+  check(keeps_after == 0, $sformatf("%0d slots kept after the kept set was empty", keeps_after));
+  check(moved >= LoadMovers, $sformatf("%0d of %0d moves reached the wheel", moved, LoadMovers));
+endtask
+
 // OWNER-OP CHURN
 // Modifies of flows that wait in the wheel come back to back. A probe request of another flow
 // in the wheel still reaches its probe grant within ChurnProbeBound cycles of its publish.
@@ -1844,6 +2055,8 @@ task automatic run_scenario(string name);
     "refused": scenario_refused();
     "refused_stream": scenario_refused_stream();
     "refused_busy": scenario_refused_busy();
+    "refused_scan": scenario_refused_scan();
+    "refused_load": scenario_refused_load();
     "churn": scenario_churn();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase

@@ -54,6 +54,14 @@ TESTS += sched_model_refused_stream
 sched_model_refused_stream_IMAGE := sched_model
 sched_model_refused_stream_PLUSARGS := +test=refused_stream
 
+# The retry goes ahead of the attention scan, and kept slots drain under a steady load of moves
+# (model wheel)
+TESTS += sched_model_refused_scan sched_model_refused_load
+sched_model_refused_scan_IMAGE := sched_model
+sched_model_refused_scan_PLUSARGS := +test=refused_scan
+sched_model_refused_load_IMAGE := sched_model
+sched_model_refused_load_PLUSARGS := +test=refused_load
+
 # Retries while the wheel pops every clock, and a kept touch for a probe request (model wheel)
 TESTS += sched_model_refused_busy
 sched_model_refused_busy_TOP := tb_atr_sched
