@@ -786,8 +786,8 @@ The changed text of "Misses and parking", "Fetch, evict and install",
 "Commands with spill", "Attention server" and "Refused reschedules" was
 reviewed against the requirements and the rest of the specification only.
 Neither the RTL nor the tests were read and nothing was run, so every cycle
-figure below is reasoned from the specification's own numbers. No fix is made
-yet.
+figure below is reasoned from the specification's own numbers. The Fix column
+says what was changed since.
 
 .. list-table::
    :header-rows: 1
@@ -854,11 +854,20 @@ yet.
        nodes to spare throughout. The text does not state that the kept state can
        outlast the refusal that started it.
      - medium
-     - Not fixed. Proposed: keep a fresh reschedule only while the wheel's
-       spare nodes are no more than the kept reschedules (the wheel or the
-       lane would count them), or let the fresh op of a kept slot count as
-       its retry, and state the rate at which kept reschedules drain.
-     - no test
+     - Fixed in the RTL and "Refused reschedules". A fresh reschedule is kept
+       without reaching the wheel only while a reschedule is kept and the
+       wheel's last answer was a refusal (and in the cycle after a handover).
+       Once the wheel takes a retry, fresh ones go to it again. The lane
+       needs no count of the wheel's nodes. With a node to spare at every
+       retry after the last refusal at r, the first retry is taken by r +
+       438 and K slots kept then are all taken by r + 438 + (K - 1) x 95,
+       whatever the rate of moves.
+     - ``sched_model_refused_load`` (one refused gap fall, then one every
+       100 cycles over 32 flows with a pop every clock: kept set empty 416
+       cycles after the refusal, bound 913, no slot kept after). It fails on
+       the RTL before the fix: 14 slots kept, 23 fresh reschedules kept
+       after the first take, kept set not empty 4,014 cycles after the
+       refusal.
    * - F-4
      - K is at most ``Flows``, so the last row of the retry table allows
        4,096 x 331 = 1,355,776 cycles (about 3.5 ms at 384 MHz) while the
@@ -874,10 +883,10 @@ yet.
        request. The node's own due (up to 16.8 M cycles) allows the same
        before this change.
      - medium
-     - Not fixed. Proposed: mark a probe as pending in the grant lane at the
-       publish of each request and clear it at the probe grant, or state the
-       limit (three probe intervals must exceed the longest kept wait) in
-       "Probe grants".
+     - Stated in "Probe grants": ``probe_seq`` counts modulo 4, every request
+       needs a decision of the flow within three probe intervals, and a
+       kept move can exceed that, so a probe can then be lost until the next
+       request. The RTL is unchanged.
      - no test
    * - F-5
      - The first-grant rule gives 331 cycles from the refusal that last
@@ -890,11 +899,13 @@ yet.
        has no refusal to measure from, and no row of the retry table covers
        it.
      - medium
-     - Not fixed. Proposed: bound a kept create or install as 331 cycles
-       after the refusal plus 75 for each kept slot ahead of it in retry
-       order, and add a row for a reschedule kept with no refusal pending
-       (75 cycles from its keep, with no other slot kept).
-     - no test
+     - Stated as proposed in "Refused reschedules": 331 + 75 x j cycles
+       after the refusal, with j the slots kept ahead in retry order, and a
+       row for a reschedule kept in the cycle after a handover (75 cycles
+       from its keep, no other slot kept).
+     - ``sched_model_refused`` (four kept creates in turn) covers j up to 3
+       with the wheel taking every retry. The row without a refusal has no
+       test.
    * - F-6
      - The 96-cycle probe bound requires a node to spare and no kept
        reschedule at the publish, but the owner op that may go first can
@@ -907,9 +918,9 @@ yet.
        cycles after the publish, by 382 when a node frees in time, and
        otherwise at B's own due.
      - medium
-     - Not fixed. Proposed: state the conditions at the move rather than at
-       the publish (a node to spare when the wheel takes B's node), or
-       require two nodes to spare when an owner op may go first.
+     - Stated in "Attention server": the 96-cycle bound needs a node to
+       spare when the wheel takes the flow's new node, which two nodes to
+       spare at the publish ensure.
      - no test
    * - F-7
      - "Refused reschedules" lists a touch among the fresh reschedules, but
@@ -918,9 +929,10 @@ yet.
        wheel refuses it, while "Refused reschedules" now also keeps it
        without reaching the wheel whenever another reschedule is kept.
      - low
-     - Not fixed. Proposed: name the attention op that moves a node instead
-       of a touch, and point step 3 to both ways of keeping.
-     - no test
+     - Fixed as proposed. "Refused reschedules" defines a touch as an
+       attention op that moves a node, and step 3 of "Install sequence"
+       names both ways of keeping.
+     - none
    * - F-8
      - After the wait the retry slot's bit is only made visible to the scan,
        whose point has moved on meanwhile. Let slot 100 be the only kept slot,
@@ -935,8 +947,12 @@ yet.
        cycles), so the node's own due is the only bound left. The table's figures name the condition (no other attention bit)
        but not that one turn of the scan is added per retry.
      - medium
-     - Not fixed. Proposed: once the wait is over, make the next retry the
-       server's candidate ahead of the scan, so a retry waits at most for
-       the op in progress (331 + 20 + 87 cycles), or state the full-turn
-       bound, (Flows - 1) x 87 cycles per retry.
-     - no test
+     - Fixed in the RTL as proposed. Once the wait is over the scan sees the
+       next retry's bit alone, so the retry is the server's next candidate,
+       and it does not move the server's point. A retry reaches the wheel
+       within 331 + 87 + 20 = 438 cycles of the refusal whatever other bits
+       are set.
+     - ``sched_model_refused_scan`` (slot 100 kept, 156 touches of slot 200
+       and of 201 round to 99 meanwhile: every retry 269 cycles after the
+       refusal before it, bound 438). It fails on the RTL before the fix: no
+       retry in the 1,812 cycles after the refusal.

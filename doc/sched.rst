@@ -274,15 +274,23 @@ the slot or a live pop of the slot returns. The refusal comes one cycle after
 the reschedule left the queue, when no pop was in flight, so it never meets a
 pop of the slot.
 
-While any kept bit is set, or in the cycle after a reschedule left the queue
-(``fired_q``), the head of the insertion queue does not hand a fresh
+While any kept bit is set and the wheel refused the last reschedule it
+answered (``refused_last_q``), or in the cycle after a reschedule left the
+queue (``fired_q``), the head of the insertion queue does not hand a fresh
 reschedule to the wheel (``head_defer`` in ``atr_sched_retire``). Each queue
 entry carries a retry flag, set by a touch with ``kept``, and only those
 entries pass. A deferred entry leaves the queue in the cycle a handover would
 have been made and is kept in the next cycle as if the wheel had refused it,
 except that the wait does not restart and ``COUNTER[24]`` does not count it.
-So every refusal is of a retry or of the first reschedule to be kept, and a
-node that the wheel frees goes to a retry.
+So a node that the wheel frees at its margin goes to a retry.
+
+``refused_last_q`` clears when the wheel takes a reschedule. A first version
+deferred every fresh reschedule while any kept bit was set, which costs each
+move a second touch for its retry. Under a steady stream of moves that doubles
+the attention server's work per move, and the kept set grew without bound
+although the wheel took every retry (``sched_model_refused_load`` on that
+version: 14 slots kept and 23 fresh reschedules kept after the first take,
+the kept set still not empty 4,014 cycles after the only refusal).
 
 "Any kept bit" is an OR over 4,096 bits. We split it at the flops: 64 group
 bits (``kept_group_q``) are registered from the next value of the kept bits,
@@ -294,13 +302,19 @@ one past the slot of a retry when the retry issues and is moved by nothing
 else. A second rotating find-first (``u_retry_scan``, the attention server's
 64 x 64 structure) looks for the first kept bit at or after that pointer, and
 its result, three cycles old, is the retry target. The attention scan is given
-the attention bits with those of kept slots masked, except the target's once
-the wait is over (``scan_bits``), so the server's own pointer has no say in
-which kept slot goes next. A kept slot found that is not the target when it
-reaches S0, because the wait began or a slot kept ahead of it took over, is
-passed over (``skip_attn``), which moves the server's pointer without clearing
-the bit. The target's touch carries ``kept`` and moves the node to ``now_i``
-whatever ``v``, holding class choice from S3 as a touch on a far flow does.
+the attention bits with those of kept slots masked (``scan_bits``). Once the
+wait is over it is given the target's bit alone, so the retry is the server's
+next candidate wherever the server's pointer stands, and no other attention
+op issues until the retry has. The retry does not move the server's pointer.
+The first version only unmasked the target's bit, so the scan reached it in
+slot order from the server's pointer and could serve every other set bit
+first, once per retry (``sched_model_refused_scan`` on that version: no retry
+in the 1,812 cycles after the refusal while 126 touches were served). A kept slot
+found that is not the target when it reaches S0, because the wait began or a
+slot kept ahead of it took over, is passed over (``attn_skip``), which leaves
+its bit set and the server's pointer where it was. The target's touch carries
+``kept`` and moves the node to ``now_i`` whatever ``v``, holding class choice
+from S3 as a touch on a far flow does.
 
 Class choice is held (``class_hold``) only for owner ops and for touches that
 move a node. The longest hold is 12 cycles for an owner op (up to three cycles
@@ -357,8 +371,8 @@ G3    The bitmap lets a clear win over a set in the same cycle, but the op that
 G4    The event lane sets attention for a blocked or in-pipeline flow, and the
       compare of G1 applies.
 G5    An attention op issues only when its slot is not in the pipeline. The
-      server waits on such a slot instead of clearing it, and hides only a
-      kept slot during the retry wait. A scheduled slot
+      server waits on such a slot instead of clearing it, hides kept slots,
+      and after the retry wait sees the retry target alone. A scheduled slot
       gets a touch, which writes nothing and moves the node only to ``now_i``.
 G6    Each publisher looks up the run state in its write cycle, and the tables
       are write-first (see "Cancel rule"). ``atr_db`` does so since its
@@ -648,7 +662,14 @@ Test                      Checks
                           granted within 320 of the last refusal, four kept
                           creates in turn, and (``_stream``) a kept create
                           still retried while fresh gap falls are refused
-                          every 200 cycles
+                          every 200 cycles, (``_scan``) a kept create retried
+                          within 438 cycles of each refusal while every other
+                          slot from the server's pointer round to it wants a
+                          touch, and (``_load``) one refused gap fall, then
+                          one every 100 cycles over 32 flows with a pop every
+                          clock: kept set empty within 913 cycles of the
+                          refusal, no fresh reschedule kept after the first
+                          take, every move handed to the wheel
 ``sched_spill``           evict of an idle flow against the reference's
                           record, no grant for the evicted slot with attention
                           and a count ahead, install then evict of a record

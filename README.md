@@ -244,10 +244,12 @@ the target says otherwise.
 | probe request of a flow in the wheel among back-to-back modifies of scheduled flows, to its probe grant | within 96 cycles ("Attention server") | at most 35 cycles over 8 requests | `sched_path8_churn` |
 | install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant, no other flow due | within 331 + 19 = 350 cycles of the last refusal once the wheel has room ("Refused reschedules"); the test checks 320 | 276 cycles for both | `sched_model_refused` |
 | kept create and 16 gap falls kept behind it, every reschedule refused, retry spacing | each retry within 331 + 3 x 67 cycles of the refusal before ("Refused reschedules") | retries 267 cycles apart | `sched_model_refused_stream` |
-| same, retry of every kept slot | within 17 retries and 17 x (331 + 3 x 67) = 9,044 cycles of its keep, no fresh reschedule handed to the wheel while one is kept | at most 5 other retries first, longest wait 1,525 cycles, no fresh handover | `sched_model_refused_stream` |
+| same, retry of every kept slot | within 17 retries and 17 x (331 + 3 x 67) = 9,044 cycles of its keep, no fresh reschedule handed to the wheel while one is kept and the wheel refuses | at most 5 other retries first, longest wait 1,525 cycles, no fresh handover | `sched_model_refused_stream` |
 | same, once the wheel takes reschedules, all kept taken and the create's first grant | all taken within 331 + 16 x 75 = 1,531 cycles of the last refusal, grant within 1,558 | all taken after 508 cycles, first grant after 366 | `sched_model_refused_stream` |
 | kept create retried while the wheel pops every clock (2,964 pops in 3,000 cycles) | each refusal within 331 cycles of the one before, retry taken within 331 cycles of the last refusal | longest 329 cycles, taken after 328 | `sched_model_refused_busy` |
 | probe request of a flow in the wheel whose touch is kept, no flow due, to its probe grant | within 19 cycles of the wheel's take of the retry | 11 cycles | `sched_model_refused_busy` |
+| kept create retried while every other slot from the server's pointer round to it wants a touch (156 touches) | each retry within 331 + 87 + 20 = 438 cycles of the refusal before ("Refused reschedules") | 269 cycles | `sched_model_refused_scan` |
+| one refused gap fall, then one every 100 cycles over 32 flows in the wheel, pop every clock, wheel taking every later reschedule | kept set empty within 438 + 5 x 95 = 913 cycles of the refusal, no slot kept after the first take | empty after 416 cycles, none kept after | `sched_model_refused_load` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
@@ -566,17 +568,23 @@ failures.
   finds its slot scheduled reschedules the old node to now for that reason.
   A reschedule the wheel refuses is kept and retried once 256 cycles have
   passed since the last refusal ("Refused reschedules" in the
-  specification). While any reschedule is kept, fresh ones are kept at once
-  without reaching the wheel, and kept slots are retried in slot order from a
-  pointer that only retries move. The grant lane cannot see the wheel's pool
+  specification). While a reschedule is kept and the wheel's last answer was
+  a refusal, fresh ones are kept at once without reaching the wheel, and kept
+  slots are retried in slot order from a pointer that only retries move. Once
+  the retry wait is over the next retry goes ahead of every other attention
+  bit. The grant lane cannot see the wheel's pool
   margin, so the retry wait stands in for it, and while the pool stays full
   one retry within 331 cycles of the last is refused and counted in
   `COUNTER[24]` (256 to 320 cycles with no flow due). `sched_model_refused` checks the
   bound for an install and a create with the wheel contract model refusing
   (first grant 276 cycles after the last refusal, bound 320) and four kept
   creates retried in turn. `sched_model_refused_stream` checks the retry of
-  every kept slot and that no fresh reschedule reaches the wheel while one is
-  kept. No top-level test fills the real wheel's pool, and a kept touch for a
+  every kept slot and that no fresh reschedule reaches the wheel while the
+  wheel refuses. `sched_model_refused_scan` and `sched_model_refused_load`
+  check the retry ahead of the scan and the drain of kept slots under a
+  steady stream of moves. The limit of three probe intervals against a kept
+  move (`probe_seq` counts modulo 4), the probe bound's node to spare at the
+  move, and a reschedule kept in the cycle after a handover have no test. No top-level test fills the real wheel's pool, and a kept touch for a
   probe request is retried the same way but has no test of its delay.
 - The kept reschedules add a bitmap of one bit per flow slot to
   `atr_sched_state`, with a read at the attention server's candidate, a
