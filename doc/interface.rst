@@ -936,7 +936,9 @@ first the figure is 64. Each bit served ahead of a slot adds up to 87 cycles
 (its own 84 and a scan of 3), and at most one is served for each slot that
 lies between the server's point and the slot at the first find. A bit with d
 such slots therefore waits at most (d + 1) x 87 cycles from its first find to
-its attention op.
+its attention op, plus up to 95 cycles for each retry of a kept reschedule
+served ahead of it ("Refused reschedules"). While K kept slots drain with the
+wheel taking every retry, that is up to K x 95 cycles.
 
 A probe request published for a flow that waits in the wheel with ``v >> 24``
 more than 8 cycles ahead has its probe grant on ``m_gnt`` within 96 cycles of

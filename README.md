@@ -582,7 +582,9 @@ failures.
   every kept slot and that no fresh reschedule reaches the wheel while the
   wheel refuses. `sched_model_refused_scan` and `sched_model_refused_load`
   check the retry ahead of the scan and the drain of kept slots under a
-  steady stream of moves. The limit of three probe intervals against a kept
+  steady stream of moves. Because a retry goes ahead of every other
+  attention bit, K kept slots draining back to back delay every other
+  attention op by up to K x 95 cycles, and no test measures that delay. The limit of three probe intervals against a kept
   move (`probe_seq` counts modulo 4), the probe bound's node to spare at the
   move, and a reschedule kept in the cycle after a handover have no test. No top-level test fills the real wheel's pool, and a kept touch for a
   probe request is retried the same way but has no test of its delay.
