@@ -838,3 +838,18 @@ paths before the path choice was added and has not been repeated on the unit
 since. No synthesis or timing run has been made, so the 2.60 ns budget of the
 new S2 to S4 logic rests on its depth (a 12-bit add in S2, one 12-bit compare
 and an eight-input AND in S3, a 12-bit subtract in S4), not on a timing report.
+
+After the retry went ahead of the attention scan and fresh reschedules were
+kept only after a refusal, all 30 tests of the table passed at their seeds,
+``sched_model_mix`` at 4,096 flows included. In ``sched_model_refused_scan``
+the kept create was retried 269 cycles after each refusal (bound 438) while
+156 touches of other slots were served, and its first grant came 276 cycles
+after the last refusal. In ``sched_model_refused_load`` the first retry was
+taken 277 cycles after the refusal, at most 3 slots were kept, the kept set
+was empty after 416 cycles (bound 913), no slot was kept after that and every
+one of the 32 moves reached the wheel, the slowest 413 cycles after its
+publish. Both tests fail on the RTL before the change, as the review rows F-8
+and F-3 give. ``sched_model_refused_stream`` and ``sched_model_refused_busy``
+gave the same figures as before (retries 267 cycles apart, all kept slots
+taken 508 cycles after the last refusal, 329 cycles refusal to refusal with a
+pop every clock). ``make lint`` and ``make elab`` are clean.
