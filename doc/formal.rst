@@ -457,6 +457,23 @@ in steps 41 and 39 of their 43 and 42.
 The ``ownership`` task also runs the wheel's own checker (``WheelChecks``), with
 the scheduler side of the wheel contract asserted. Depth 32 was not tried.
 
+After the retry went ahead of the attention scan and fresh reschedules were
+kept only after a refusal, ``ownership``, ``progress``, ``probe``,
+``failover`` and ``tight`` were run again, one at a time. The harness still
+reaches no kept reschedule, so these runs show only that the change breaks no
+property. ``wayback``, ``publish``, ``doorbell`` and ``probetight`` were not
+repeated.
+
+===============  =====  ====================================  ======
+Task             Depth  Result                                Solver
+===============  =====  ====================================  ======
+``ownership``    31     pass                                  282 s
+``progress``     43     pass, bound 16                        474 s
+``probe``        42     pass, bound 12                        561 s
+``failover``     44     pass, bound 19                        848 s
+``tight``        34     fails in step 33, as expected         157 s
+===============  =====  ====================================  ======
+
 Failures found and closed
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -473,6 +473,17 @@ choice and the PACE bank address select to a PACE macro address, which one
 AO21x1 gate drives to 12 pins (406 ps). We did not run ``repair_design`` on
 this netlist.
 
+After the retry went ahead of the attention scan (a select on the scan's
+input bits) and fresh reschedules were kept only after a refusal (one flop
+beside the retry wait), ``atr_sched`` was run again with the same command
+except ``SYN_THROUGH``. Yosys took 38 minutes beside other jobs, with a peak
+of 3.1 GB, and gave 337,119 cells, 32,039 flops, 112 macros (the same 64
+fakeregfile 128 x 64 and 48 fakeram7 256 x 256) and 191,219 um^2. The worst
+setup slack is 139.0 ps, so the unit still meets 2.60 ns at full size, and
+the port paths have no negative slack. The worst path is the same as before,
+from the attention scan's found index (``u_state/u_scan/index_o``) to a PACE
+macro address.
+
 The wheel did not finish in this attempt. ``atr_wheel`` (hierarchy kept,
 area script) mapped all its submodules in 17 minutes, and its top module,
 which then held the ticket masks and tickets, was still in ABC after 57

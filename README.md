@@ -273,7 +273,7 @@ the target says otherwise.
 | worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | +172.0 ps, +199.8 ps buffered (428,748 cells, 68,163 flops, 160 macros) | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, spill merge, spill command check and spill scanner alone (default build) | 0 or more at 2.60 ns | +1,336.5 ps, +1,358.5 ps, +1,155.5 ps (4,839, 2,019 and 59,827 cells), unchanged by buffering | `make synth SYN_BLOCK=atr_spill_merge SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8" SYNTH_HIERARCHICAL=1`, likewise `atr_spill_cmd` (`FlowSpaceLog2=16 Paths=8`) and `atr_spill_scan` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
-| worst setup slack at the slow corner, grant lane at full size, default build with the retry scan of kept reschedules | 0 or more at 2.60 ns | +131.3 ps (335,969 cells, 32,038 flops, 112 macros) | `make synth SYN_BLOCK=atr_sched SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 PathEn=1" SYNTH_HIERARCHICAL=1` |
+| worst setup slack at the slow corner, grant lane at full size, default build with the retry ahead of the attention scan | 0 or more at 2.60 ns | +139.0 ps (337,119 cells, 32,039 flops, 112 macros) | `make synth SYN_BLOCK=atr_sched SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, calendar wheel at 4,096 flows, hierarchy kept | 0 or more at 2.60 ns | -2,735.1 ps, missed (102,523 cells, 6,713 flops, 624 macros) | `make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYNTH_HIERARCHICAL=1` |
 | layout of the RTT filter: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +54.4 / +865.1 ps, hold +87.8 / +53.4 ps (WC / BC), 3,915 cells | `make pnr SYN_BLOCK=atr_rtt` (see `doc/synthesis.rst`) |
 | layout of the sanitize unit, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +181.1 / +930.5 ps, hold +88.5 / +53.8 ps (WC / BC), 2,966 cells | `make pnr SYN_BLOCK=atr_sanitize CORE_UTILIZATION=20` (see `doc/synthesis.rst`) |
@@ -561,7 +561,10 @@ failures.
   reschedule, because the harness never fills the wheel's pool. After the
   change to the retry order of kept reschedules (`f53f8a4`), every grant
   task passes again at the same depth, and `tight` and `probetight` fail in
-  steps 33 and 32.
+  steps 33 and 32. After the retry went ahead of the attention scan and
+  fresh reschedules were kept only after a refusal, `ownership`,
+  `progress`, `probe` and `failover` pass again at their depths and `tight`
+  fails in step 33. The other four tasks were not repeated.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
