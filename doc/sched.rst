@@ -852,4 +852,5 @@ publish. Both tests fail on the RTL before the change, as the review rows F-8
 and F-3 give. ``sched_model_refused_stream`` and ``sched_model_refused_busy``
 gave the same figures as before (retries 267 cycles apart, all kept slots
 taken 508 cycles after the last refusal, 329 cycles refusal to refusal with a
-pop every clock). ``make lint`` and ``make elab`` are clean.
+pop every clock). ``make lint`` and ``make elab`` are clean. No top-level test
+was run on this change.
