@@ -263,10 +263,12 @@ the target says otherwise.
 | probe request of a flow in the wheel among back-to-back modifies of scheduled flows, to its probe grant | within 96 cycles ("Attention server") | at most 35 cycles over 8 requests | `sched_path8_churn` |
 | install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant, no other flow due | within 331 + 19 = 350 cycles of the last refusal once the wheel has room ("Refused reschedules"); the test checks 320 | 276 cycles for both | `sched_model_refused` |
 | kept create and 16 gap falls kept behind it, every reschedule refused, retry spacing | each retry within 331 + 3 x 67 cycles of the refusal before ("Refused reschedules") | retries 267 cycles apart | `sched_model_refused_stream` |
-| same, retry of every kept slot | within 17 retries and 17 x (331 + 3 x 67) = 9,044 cycles of its keep, no fresh reschedule handed to the wheel while one is kept | at most 5 other retries first, longest wait 1,525 cycles, no fresh handover | `sched_model_refused_stream` |
+| same, retry of every kept slot | within 17 retries and 17 x (331 + 3 x 67) = 9,044 cycles of its keep, no fresh reschedule handed to the wheel while one is kept and the wheel refuses | at most 5 other retries first, longest wait 1,525 cycles, no fresh handover | `sched_model_refused_stream` |
 | same, once the wheel takes reschedules, all kept taken and the create's first grant | all taken within 331 + 16 x 75 = 1,531 cycles of the last refusal, grant within 1,558 | all taken after 508 cycles, first grant after 366 | `sched_model_refused_stream` |
 | kept create retried while the wheel pops every clock (2,964 pops in 3,000 cycles) | each refusal within 331 cycles of the one before, retry taken within 331 cycles of the last refusal | longest 329 cycles, taken after 328 | `sched_model_refused_busy` |
 | probe request of a flow in the wheel whose touch is kept, no flow due, to its probe grant | within 19 cycles of the wheel's take of the retry | 11 cycles | `sched_model_refused_busy` |
+| kept create retried while every other slot from the server's pointer round to it wants a touch (156 touches) | each retry within 331 + 87 + 20 = 438 cycles of the refusal before ("Refused reschedules") | 269 cycles | `sched_model_refused_scan` |
+| one refused gap fall, then one every 100 cycles over 32 flows in the wheel, pop every clock, wheel taking every later reschedule | kept set empty within 438 + 5 x 95 = 913 cycles of the refusal, no slot kept after the first take | empty after 416 cycles, none kept after | `sched_model_refused_load` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
@@ -290,7 +292,7 @@ the target says otherwise.
 | worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | +172.0 ps, +199.8 ps buffered (428,748 cells, 68,163 flops, 160 macros) | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, spill merge, spill command check and spill scanner alone (default build) | 0 or more at 2.60 ns | +1,336.5 ps, +1,358.5 ps, +1,155.5 ps (4,839, 2,019 and 59,827 cells), unchanged by buffering | `make synth SYN_BLOCK=atr_spill_merge SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8" SYNTH_HIERARCHICAL=1`, likewise `atr_spill_cmd` (`FlowSpaceLog2=16 Paths=8`) and `atr_spill_scan` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
-| worst setup slack at the slow corner, grant lane at full size, default build with the retry scan of kept reschedules | 0 or more at 2.60 ns | +131.3 ps (335,969 cells, 32,038 flops, 112 macros) | `make synth SYN_BLOCK=atr_sched SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 PathEn=1" SYNTH_HIERARCHICAL=1` |
+| worst setup slack at the slow corner, grant lane at full size, default build with the retry ahead of the attention scan | 0 or more at 2.60 ns | +139.0 ps (337,119 cells, 32,039 flops, 112 macros) | `make synth SYN_BLOCK=atr_sched SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, calendar wheel at 4,096 flows, hierarchy kept | 0 or more at 2.60 ns | -2,735.1 ps, missed (102,523 cells, 6,713 flops, 624 macros) | `make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYNTH_HIERARCHICAL=1` |
 | layout of the RTT filter: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +54.4 / +865.1 ps, hold +87.8 / +53.4 ps (WC / BC), 3,915 cells | `make pnr SYN_BLOCK=atr_rtt` (see `doc/synthesis.rst`) |
 | layout of the sanitize unit, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +181.1 / +930.5 ps, hold +88.5 / +53.8 ps (WC / BC), 2,966 cells | `make pnr SYN_BLOCK=atr_sanitize CORE_UTILIZATION=20` (see `doc/synthesis.rst`) |
@@ -574,24 +576,35 @@ failures.
   reschedule, because the harness never fills the wheel's pool. After the
   change to the retry order of kept reschedules (`f53f8a4`), every grant
   task passes again at the same depth, and `tight` and `probetight` fail in
-  steps 33 and 32.
+  steps 33 and 32. After the retry went ahead of the attention scan and
+  fresh reschedules were kept only after a refusal, `ownership`,
+  `progress`, `probe` and `failover` pass again at their depths and `tight`
+  fails in step 33. The other four tasks were not repeated.
 - Attention on a flow that waits in the wheel moves its node to a fresh one
   due at once only when `v >> 24` is more than 8 cycles ahead. This rests on
   the node never being due later than `v >> 24`. A create or install that
   finds its slot scheduled reschedules the old node to now for that reason.
   A reschedule the wheel refuses is kept and retried once 256 cycles have
   passed since the last refusal ("Refused reschedules" in the
-  specification). While any reschedule is kept, fresh ones are kept at once
-  without reaching the wheel, and kept slots are retried in slot order from a
-  pointer that only retries move. The grant lane cannot see the wheel's pool
+  specification). While a reschedule is kept and the wheel's last answer was
+  a refusal, fresh ones are kept at once without reaching the wheel, and kept
+  slots are retried in slot order from a pointer that only retries move. Once
+  the retry wait is over the next retry goes ahead of every other attention
+  bit. The grant lane cannot see the wheel's pool
   margin, so the retry wait stands in for it, and while the pool stays full
   one retry within 331 cycles of the last is refused and counted in
   `COUNTER[24]` (256 to 320 cycles with no flow due). `sched_model_refused` checks the
   bound for an install and a create with the wheel contract model refusing
   (first grant 276 cycles after the last refusal, bound 320) and four kept
   creates retried in turn. `sched_model_refused_stream` checks the retry of
-  every kept slot and that no fresh reschedule reaches the wheel while one is
-  kept. No top-level test fills the real wheel's pool, and a kept touch for a
+  every kept slot and that no fresh reschedule reaches the wheel while the
+  wheel refuses. `sched_model_refused_scan` and `sched_model_refused_load`
+  check the retry ahead of the scan and the drain of kept slots under a
+  steady stream of moves. Because a retry goes ahead of every other
+  attention bit, K kept slots draining back to back delay every other
+  attention op by up to K x 95 cycles, and no test measures that delay. The limit of three probe intervals against a kept
+  move (`probe_seq` counts modulo 4), the probe bound's node to spare at the
+  move, and a reschedule kept in the cycle after a handover have no test. No top-level test fills the real wheel's pool, and a kept touch for a
   probe request is retried the same way but has no test of its delay.
 - The kept reschedules add a bitmap of one bit per flow slot to
   `atr_sched_state`, with a read at the attention server's candidate, a
