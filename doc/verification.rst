@@ -1613,8 +1613,8 @@ tests their verdicts. A make with ``coverage`` among its goals builds every
 test with ``--coverage-line --coverage-user``, each run writes
 ``build/<test>/coverage.dat``, and ``scripts/coverage.py`` merges the files per
 build once the tests are done. Run as ``make test coverage mutants``, no test
-runs twice. CI still runs ``make test mutants`` without coverage, because ten
-cover points are never hit and the target would fail. ``make test`` alone builds the tests without instrumentation,
+runs twice, and this is how ``.ci/run`` runs the suite, so a missed coverage
+target fails CI. ``make test`` alone builds the tests without instrumentation,
 and the mutant copies are always built without it. ``make coverage`` alone runs
 the tests it needs (``COVER_TESTS``, every test but the three self-tests) and
 reports, and ``BUILD_DIR=build/cov`` keeps such a run apart from the plain

@@ -286,7 +286,8 @@ the target says otherwise.
 `make test coverage` builds every test instrumented for Verilator's line,
 branch and cover-point coverage, takes the verdicts and the coverage from the
 same runs, and reports each build by unit in `build/coverage_<build>.txt`. CI
-does not run it yet, because ten cover points are still never hit. The target is 90% of the lines and of the branches of every
+runs the suite this way (`make test coverage mutants` in `.ci/run`), and a
+missed target fails the run. The target is 90% of the lines and of the branches of every
 unit and a hit of every cover point of the test plan. The flow, its cost, the
 cover points, the exclusions (`dv/coverage_exclusions.tsv`) and the results
 are in `doc/verification.rst` ("Coverage").
