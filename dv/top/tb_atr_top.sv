@@ -2760,6 +2760,7 @@ module tb_atr_top;
   endtask
   `include "tb_atr_top_timing.svh"
   `include "tests_spec.svh"
+  `include "tests_cover.svh"
 
   // WATCHDOG
   initial begin
@@ -2844,6 +2845,7 @@ module tb_atr_top;
       "timer_load": test_timer_load();
       "first_probe": test_first_probe();
       "spec_refused": test_spec_refused();
+      "pool_refused": test_pool_refused();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

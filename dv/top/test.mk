@@ -144,3 +144,11 @@ TESTS += top_spec_refused_4k
 top_spec_refused_4k_IMAGE := top_min
 top_spec_refused_4k_PLUSARGS := +TEST=spec_refused +QLOG=12 +WATCHDOG=3000000
 top_spec_refused_4k_TIMEOUT := 1800
+
+# POOL USED UP BY MOVES
+# A quarter of the slots, each moved four times by modifies, leave the wheel no node to spare,
+# so one more move is refused and retried.
+TESTS += top_pool_refused
+top_pool_refused_IMAGE := top_min
+top_pool_refused_PLUSARGS := +TEST=pool_refused +WATCHDOG=2000000
+top_pool_refused_TIMEOUT := 900
