@@ -692,6 +692,22 @@ other rows are from the earlier run and were not repeated.
        with ``COUNTER[24]`` at 0, the create of flow 0 is not refused
        (``COUNTER[24]`` 0) and flow 0 is granted 17 cycles after its
        completion, 30,784 cycles before the stale node's due
+   * - ``top_pool_refused``
+     - minimal build. Flows 0 to 1,023 are created at 0.00195 bytes per ns
+       with 64 KB quanta (about 12.9 million cycles per grant), woken one at
+       a time and granted once, so each waits far ahead in the wheel. Four
+       modifies per flow, each to a profile of twice the rate, move every
+       node earlier. That is 4,096 moves, each leaving a stale node that is
+       not due within the test, so no move may be refused and
+       ``COUNTER[24]`` must read 0. A fifth modify per flow must then be
+       refused, and over the next 40,000 cycles ``COUNTER[24]`` must rise by
+       one refused retry every 256 to 331 cycles ("Refused reschedules"). No
+       flow may have a second data grant before its moved due
+     - the pool used up by moves alone, ``ReschedRefused_C``
+     - pass (seed 1, ``make top_pool_refused``, instrumented, 72 s): first
+       grants of 64 KB, ``COUNTER[24]`` 0 after the 4,096 moves, 72 at the
+       end of the fifth round and 222 after 40,004 more cycles (150 retries,
+       bound 119 to 157)
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it
