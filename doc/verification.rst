@@ -1954,14 +1954,70 @@ hit and 10 were not. All 17 cover macros of the RTL were hit.
        ``TraceDropped_C``
      - 0 (never hit in this run)
 
-The ten points not hit were not hit by the 19 tests of ``top_min`` either,
-including ``top_badfb``, so we do not know yet which test reaches them. The
-flow-range reject cannot happen in the default build, whose flow space covers
-every 16-bit ID. The host tests that did not run may reach the ring's sticky
-flags, write errors and trace drops. No top-level test is known to make the
-wheel refuse a reschedule or to send an event past the sequence window, a
-wrong byte count or one over the event rate at the top level. Until the full
-run shows them hit, the cover-point check fails.
+The flow-range reject cannot happen in the default build, whose flow space
+covers every 16-bit ID. The rejects and the doorbell range are left to the
+specification tests of the reject causes.
+
+Second instrumented run
+~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the suite instrumented again in ``build/cov`` once ``.ci/run`` took
+coverage in, on a host shared with other builds (load 15 to 18 on eight
+cores). It did not finish in the time we had, so it covers 180 of the 284
+tests of ``COVER_TESTS``. The tests ran as two makes at four jobs each,
+``make -k BUILD_DIR=build/cov COVERAGE=1 <tests>``, one for the unit and host
+tests and one for the tests of ``top_min``, ``top_default`` and
+``spill_default``. Make starts the goals of a list in passes, so the host
+tests of the first would have started only after every unit test. We
+stopped it after 45 minutes and ran ``host_idle``, ``host_error`` and
+``host_stall`` on its images with ``scripts/run_test.sh``.
+A third make ran ``host_paths`` the same way and went on with the unit tests
+that had not run. The
+report is ``make coverage-report BUILD_DIR=build/cov COVER_TESTS="<the
+180 tests>"``.
+
+The instrumented images took these wall times to build under that load:
+``top_min`` 1,678 s, ``top_default`` 2,267 s, ``spill_default`` 2,161 s,
+``host_min`` 1,524 s and ``host_default`` 2,051 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point or line
+     - Reached by
+     - Hits
+   * - ``evt_read_hit`` arm of the read mux, minimal build
+     - ``host_idle``, which reads every ring register
+     - 436
+   * - ``ReschedRefused_C``
+     - ``top_pool_refused`` (new)
+     - 222
+   * - ``RingError_C``
+     - ``host_error``, one per error round
+     - 4
+   * - ``TraceDropped_C``
+     - ``host_stall`` and ``host_error``
+     - 1,875 and 153
+   * - ``RingFlagged_C``
+     - ``host_paths``, whose path records find the ring and its queue full
+     - 303
+
+With ``host_idle`` the minimal build's ``top`` unit has 9 of 9 lines and 2
+of 2 branches, so the read arm needs no exclusion. The event ring unit is in
+both builds. Over the 180 tests every unit is at the target except ``tel``
+in the default build (32 of 44 lines, 43 of 48 branches) and ``db`` in the
+minimal build (22 of 26 lines, 39 of 48 branches). Their unit tests
+(``tel``, ``tel_macros``, ``db_alias`` and ``db_direct``) had not run yet,
+and in the run of 136 tests both units were above the target. The minimal
+report also lists ``atr_ctx_spill.sv`` without any point, because only the
+unit test ``ctx_spill`` reaches it in that build.
+
+Of the 57 cover points of the plan, 51 were hit. The six never hit are
+``RejectFlowRange_C``, ``RejectPath_C``, ``RejectSeqWindow_C``,
+``RejectBytes_C``, ``RejectRate_C`` and ``DoorbellRange_C``, so ``make
+coverage`` and with it CI fail until tests of those causes reach them. Four
+cover macros of the telemetry unit were not hit either, because its unit
+tests had not run.
 
 Planned for the default build
 -----------------------------

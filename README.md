@@ -872,8 +872,8 @@ failures.
   paths and 8 + 8 wheel slots with every unit was stopped after 43 minutes,
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
   not been run at these sizes on the RTL either (`make gls-rtl-default`).
-- Coverage and `make pnr` do not run in CI yet. A clean run of `.ci/run` on
-  eight cores took 2,258 s (38 minutes) with 286 tests (282 passed, 4 known
+- `make pnr` does not run in CI. A clean run of `.ci/run` on eight cores,
+  before the tests were instrumented for coverage there, took 2,258 s (38 minutes) with 286 tests (282 passed, 4 known
   failures), the 14 formal tasks and 47 mutant faults. Lint was done at
   17 s, elaboration at 261 s, formal at 1,370 s, the tests at 2,090 s and
   the mutants at 2,257 s. That is within ten minutes for lint and elab but
@@ -896,18 +896,22 @@ failures.
   largest item. The testbench of the event lane inlines eight copies of
   `model_command` into one initial-block function of about 204,000 lines,
   which is built at -O0 for every ctx test and mutant.
-- Coverage has been measured over 136 of the 277 tests only (the unit tests
-  and parts of `top_min`, `top_default` and `spill_default`, see
-  `doc/verification.rst`, "Coverage"), because few slots for top-level builds
-  came free. The minimal build's `top` unit has 8 of 9 lines (88.9%), under
-  the target, with the `evt_read_hit` arm of the read mux missed. Ten
-  cover points of the plan were not hit in that run (`RejectFlowRange_C`,
-  `RejectPath_C`, `RejectSeqWindow_C`, `RejectBytes_C`, `RejectRate_C`,
-  `DoorbellRange_C`, `ReschedRefused_C`, `RingFlagged_C`, `RingError_C`,
-  `TraceDropped_C`), so `make coverage` fails until a full run hits them.
-  Several may need new top-level tests, because none of the 19 `top_min`
-  tests that ran (`top_badfb` among them) reaches them.
-- A CI run with the tests instrumented has not been timed. From the
+- Coverage has not been measured over the full suite. The run of 136 tests
+  (see `doc/verification.rst`, "Coverage") has every unit at the target but
+  the minimal build's `top` unit. A second run of 180 of the 284 tests,
+  stopped for lack of time, adds the host tests and `top_pool_refused`.
+  There `host_idle` reaches the `evt_read_hit` arm, so the minimal build's
+  `top` unit has 9 of 9 lines, and `ReschedRefused_C`, `RingFlagged_C`,
+  `RingError_C` and `TraceDropped_C` are hit. The
+  reject points `RejectFlowRange_C`, `RejectPath_C`, `RejectSeqWindow_C`,
+  `RejectBytes_C` and `RejectRate_C` and `DoorbellRange_C` are still never
+  hit, so `make coverage`, and with it CI, fails until tests of those
+  causes are in. The `tel` unit (default build) and the `db` unit (minimal
+  build) were under the target in the second run only because their unit
+  tests had not run yet.
+- A CI run with the tests instrumented has not been timed. On a host loaded
+  to 15 to 18 by other builds, the five instrumented top-level images took
+  1,524 to 2,267 s each to build. From the
   measurements in `doc/verification.rst` ("Cost of the instrumentation") it
   should take a fifth to a third longer per unit build, up to half longer per
   unit run and about four fifths more CPU per top-level image than the plain
