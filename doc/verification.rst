@@ -1961,8 +1961,8 @@ specification tests of the reject causes.
 Second instrumented run
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran the suite instrumented again in ``build/cov`` once ``.ci/run`` took
-coverage in, on a host shared with other builds (load 15 to 18 on eight
+We ran the suite instrumented again in ``build/cov`` after coverage joined
+``.ci/run``, on a host shared with other builds (load 15 to 18 on eight
 cores). It did not finish in the time we had, so it covers 180 of the 284
 tests of ``COVER_TESTS``. The tests ran as two makes at four jobs each,
 ``make -k BUILD_DIR=build/cov COVERAGE=1 <tests>``, one for the unit and host
@@ -1970,10 +1970,9 @@ tests and one for the tests of ``top_min``, ``top_default`` and
 ``spill_default``. Make starts the goals of a list in passes, so the host
 tests of the first would have started only after every unit test. We
 stopped it after 45 minutes and ran ``host_idle``, ``host_error`` and
-``host_stall`` on its images with ``scripts/run_test.sh``.
-A third make ran ``host_paths`` the same way and went on with the unit tests
-that had not run. The
-report is ``make coverage-report BUILD_DIR=build/cov COVER_TESTS="<the
+``host_stall`` on its images with ``scripts/run_test.sh``. A third make ran
+``host_paths`` the same way and went on with the unit tests that had not run.
+The report is ``make coverage-report BUILD_DIR=build/cov COVER_TESTS="<the
 180 tests>"``.
 
 The instrumented images took these wall times to build under that load:

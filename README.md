@@ -873,8 +873,8 @@ failures.
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
   not been run at these sizes on the RTL either (`make gls-rtl-default`).
 - `make pnr` does not run in CI. A clean run of `.ci/run` on eight cores,
-  before the tests were instrumented for coverage there, took 2,258 s (38 minutes) with 286 tests (282 passed, 4 known
-  failures), the 14 formal tasks and 47 mutant faults. Lint was done at
+  before the tests were instrumented for coverage there, took 2,258 s
+  (38 minutes) with 286 tests (282 passed, 4 known failures), the 14 formal tasks and 47 mutant faults. Lint was done at
   17 s, elaboration at 261 s, formal at 1,370 s, the tests at 2,090 s and
   the mutants at 2,257 s. That is within ten minutes for lint and elab but
   over it for the tests, and over the half hour for the whole run. The
