@@ -2866,6 +2866,7 @@ module tb_atr_top;
   `include "top/tests_spec.svh"
   `include "top/tests_spec_sanitize.svh"
   `include "top/tests_spec_ring.svh"
+  `include "top/tests_cover.svh"
 
   // MAIN
   initial if (area == AreaTop) begin
@@ -2928,6 +2929,7 @@ module tb_atr_top;
       "spec_reject": test_spec_reject();
       "spec_doorbell": test_spec_doorbell();
       "spec_ring": test_spec_ring();
+      "pool_refused": test_pool_refused();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -172,3 +172,11 @@ top_spec_doorbell_default_PLUSARGS := $(top_spec_doorbell_PLUSARGS)
 top_spec_ring_IMAGE := top_default
 top_spec_ring_PLUSARGS := +TEST=spec_ring +MAX_MESSAGES=200
 top_spec_ring_TIMEOUT := 600
+
+# POOL USED UP BY MOVES
+# A quarter of the slots, each moved four times by modifies, leave the wheel no node to spare,
+# so one more move is refused and retried.
+TESTS += top_pool_refused
+top_pool_refused_IMAGE := top_min
+top_pool_refused_PLUSARGS := +TEST=pool_refused +WATCHDOG=2000000
+top_pool_refused_TIMEOUT := 900
