@@ -206,6 +206,9 @@ module atr_spill
   fetch_phase_e                                  fe_phase        [  FetchEntries];
   logic         [               FlowIdWidth-1:0] fe_flow         [  FetchEntries];
   logic         [              FetchEntries-1:0] fe_held;
+  logic         [              FetchEntries-1:0] fe_other_held;
+  logic         [                  PosWidth-1:0] fe_other_count[FetchEntries];
+  logic         [                  GenWidth-1:0] fe_other_gen  [FetchEntries];
   logic         [                  PosWidth-1:0] fe_count        [  FetchEntries];
   logic         [                  GenWidth-1:0] fe_gen          [  FetchEntries];
   logic         [              FetchEntries-1:0] fe_in_phase     [             9];
@@ -345,6 +348,9 @@ module atr_spill
 
   // DOORBELL LOOKUP
   logic                          dbb_merge;
+  logic                          dbb_merge_other;
+  logic                          dbb_release;
+  logic [     FetchIdxWidth-1:0] dbb_release_entry;
   logic [     FetchIdxWidth-1:0] dbb_entry;
   logic [          PosWidth-1:0] dbb_count;
   logic [          GenWidth-1:0] dbb_gen;
@@ -376,13 +382,19 @@ module atr_spill
       .fe_flow_i     (fe_flow),
       .fe_held_i     (fe_held),
       .fe_gen_i      (fe_gen),
+      .fe_other_held_i (fe_other_held),
+      .fe_other_count_i(fe_other_count),
+      .fe_other_gen_i  (fe_other_gen),
       .slot_blocked_i(db_slot_blocked),
       .alloc_req_o   (alloc_db_req),
       .alloc_i       (alloc_db),
       .merge_o       (dbb_merge),
+      .merge_other_o (dbb_merge_other),
       .merge_entry_o (dbb_entry),
       .count_o       (dbb_count),
       .gen_o         (dbb_gen),
+      .release_o      (dbb_release),
+      .release_entry_o(dbb_release_entry),
       .hold_i        (hold_streams),
       .out_count_o   (db_out_count),
       .held_o        (dbb_held),
@@ -440,7 +452,8 @@ module atr_spill
       .used_o            (park_used)
   );
 
-  assign serve_ready = fe_in_phase[FeReplay] | fe_in_phase[FeDrop];
+  // An entry whose second pair has yet to go is kept until it has gone.
+  assign serve_ready = (fe_in_phase[FeReplay] | fe_in_phase[FeDrop]) & ~fe_other_held;
 
   atr_ffs #(
       .WIDTH(FetchEntries)
@@ -588,6 +601,9 @@ module atr_spill
       .fe_held_o      (fe_held),
       .fe_count_o     (fe_count),
       .fe_gen_o       (fe_gen),
+      .fe_other_held_o (fe_other_held),
+      .fe_other_count_o(fe_other_count),
+      .fe_other_gen_o  (fe_other_gen),
       .fe_in_phase_o  (fe_in_phase),
       .used_o         (fetch_used),
       .back_used_o    (back_used),
@@ -603,6 +619,9 @@ module atr_spill
       .merge_index_i  (dbb_entry),
       .merge_count_i  (dbb_count),
       .merge_gen_i    (dbb_gen),
+      .merge_other_i  (dbb_merge_other),
+      .release_i      (dbb_release),
+      .release_index_i(dbb_release_entry),
       .wb_busy_i      (wb_busy),
       .wb_flow_i      (wb_flow),
       .evicted_i      (fe_evicted),

@@ -36,15 +36,23 @@ module atr_spill_db
     input  logic         [ FlowIdWidth-1:0] fe_flow_i     [FetchEntries],
     input  logic         [FetchEntries-1:0] fe_held_i,
     input  logic         [    GenWidth-1:0] fe_gen_i      [FetchEntries],
+    input  logic         [FetchEntries-1:0] fe_other_held_i,
+    input  logic         [    PosWidth-1:0] fe_other_count_i[FetchEntries],
+    input  logic         [    GenWidth-1:0] fe_other_gen_i  [FetchEntries],
     input  logic                            slot_blocked_i,
     output logic                            alloc_req_o,
     input  logic                            alloc_i,
 
     // a doorbell held in the flow's fetch entry
     output logic                     merge_o,
+    output logic                     merge_other_o,  // into the second pair
     output logic [FetchIdxWidth-1:0] merge_entry_o,
     output logic [     PosWidth-1:0] count_o,        // of the held beat
     output logic [     GenWidth-1:0] gen_o,
+
+    // the second pair of an installed or failed entry, passed on as a doorbell
+    output logic                     release_o,
+    output logic [FetchIdxWidth-1:0] release_entry_o,
 
     input  logic                          hold_i,       // drain ahead of an evict
     output logic [SpillOutCountWidth-1:0] out_count_o,
@@ -62,6 +70,9 @@ module atr_spill_db
   spill_res_t dbb_res;
   fe_match_t  dbb_match;
   logic       dbb_gen_other;
+  logic       dbb_gen_third;
+  logic       dbb_merge_other;
+  logic [FetchEntries-1:0] release_ready;
   logic       dbb_pass;
   logic       dbb_not_live;
   logic       dbb_merge;
@@ -79,15 +90,27 @@ module atr_spill_db
 
   assign dbb_match = fe_match(flow_o, fe_valid_i, fe_flow_i);
 
-  // The entry keeps the count of one generation. A doorbell of another generation waits for the
-  // install and then goes to the doorbell path, which judges it against the restored generation.
+  // The entry keeps the counts of two generations. The second pair goes to the doorbell path
+  // after the install, which judges it against the restored generation. Only a doorbell of a
+  // third generation waits in the lookup for that.
   assign dbb_gen_other = fe_held_i[dbb_match.id_index] &&
                          fe_gen_i[dbb_match.id_index] != dbb_item_q.gen;
+  assign dbb_gen_third = dbb_gen_other && fe_other_held_i[dbb_match.id_index] &&
+                         fe_other_gen_i[dbb_match.id_index] != dbb_item_q.gen;
+
+  // A doorbell of the flow waits until the second pair has gone, so that it stays behind it.
+  always_comb begin
+    for (int unsigned e = 0; e < FetchEntries; e++) begin
+      release_ready[e] = fe_valid_i[e] && fe_other_held_i[e] &&
+                         (fe_phase_i[e] == FeReplay || fe_phase_i[e] == FeDrop);
+    end
+  end
 
   always_comb begin
     dbb_pass       = 1'b0;
     dbb_not_live   = 1'b0;
     dbb_merge      = 1'b0;
+    dbb_merge_other = 1'b0;
     dbb_need_alloc = 1'b0;
     dbb_stall      = 1'b0;
     if (!dbb_valid_q) begin
@@ -98,12 +121,15 @@ module atr_spill_db
     end else if (dbb_match.id_hit) begin
       if (fe_phase_i[dbb_match.id_index] == FeInstall) begin
         dbb_stall = 1'b1;
+      end else if (release_ready[dbb_match.id_index]) begin
+        dbb_stall = 1'b1;
       end else if (fe_phase_i[dbb_match.id_index] == FeReplay) begin
         dbb_pass = 1'b1;
-      end else if (dbb_gen_other) begin
+      end else if (dbb_gen_third) begin
         dbb_stall = 1'b1;
       end else begin
-        dbb_merge = 1'b1;
+        dbb_merge       = 1'b1;
+        dbb_merge_other = dbb_gen_other;
       end
     end else if (dbb_res.resident && dbb_res.tag == tag_of(flow_o)) begin
       dbb_pass = 1'b1;
@@ -140,10 +166,35 @@ module atr_spill_db
     end
   end
 
+  // SECOND PAIR RELEASE
+  // Once its entry has installed or failed, the second pair goes out ahead of the lookup. After
+  // a failure it is a doorbell of a failed ID.
+  logic                    release_any;
+  logic [FetchIdxWidth-1:0] release_entry;
+  spill_db_out_t           release_item;
+  logic                    release_go;
+
+  atr_ffs #(
+      .WIDTH(FetchEntries)
+  ) u_release (
+      .bits_i (release_ready),
+      .any_o  (release_any),
+      .index_o(release_entry)
+  );
+
+  always_comb begin
+    release_item            = '0;
+    release_item.not_live   = fe_phase_i[release_entry] == FeDrop;
+    release_item.desc.flow  = fe_flow_i[release_entry];
+    release_item.desc.gen   = fe_other_gen_i[release_entry];
+    release_item.desc.count = fe_other_count_i[release_entry];
+  end
+
   // DOORBELL OUTPUT
   logic db_in_ready;
 
-  assign db_out_room = db_in_ready && !hold_i;
+  assign release_go  = release_any && db_in_ready && !hold_i;
+  assign db_out_room = db_in_ready && !hold_i && !release_any;
 
   atr_fifo #(
       .DEPTH(SpillOutDepth),
@@ -151,9 +202,9 @@ module atr_spill_db
   ) u_db_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (dbb_done && dbb_pass),
+      .in_valid_i (release_go || (dbb_done && dbb_pass)),
       .in_ready_o (db_in_ready),
-      .in_data_i  ({dbb_not_live, dbb_item_q}),
+      .in_data_i  (release_go ? release_item : {dbb_not_live, dbb_item_q}),
       .out_valid_o(db_out_valid_o),
       .out_ready_i(db_out_ready_i),
       .out_data_o (db_out_o),
@@ -161,6 +212,9 @@ module atr_spill_db
   );
 
   assign merge_o       = dbb_valid_q && dbb_merge;
+  assign merge_other_o = dbb_merge_other;
+  assign release_o       = release_go;
+  assign release_entry_o = release_entry;
   assign merge_entry_o = dbb_match.id_index;
   assign count_o       = dbb_item_q.count;
   assign gen_o         = dbb_item_q.gen;
@@ -170,6 +224,10 @@ module atr_spill_db
   // CHECKS
   `ATR_ASSERT(
       MergeOwnGen_A,
-      merge_o |-> !fe_held_i[dbb_match.id_index] || fe_gen_i[dbb_match.id_index] == dbb_item_q.gen)
+      merge_o && !merge_other_o |-> !fe_held_i[dbb_match.id_index] || fe_gen_i[dbb_match.id_index] == dbb_item_q.gen)
+  `ATR_ASSERT(MergeOtherGen_A,
+              merge_o && merge_other_o |-> !fe_other_held_i[dbb_match.id_index] ||
+                                           fe_other_gen_i[dbb_match.id_index] == dbb_item_q.gen)
+  `ATR_ASSERT(OnePush_A, release_go |-> !(dbb_done && dbb_pass))
 
 endmodule

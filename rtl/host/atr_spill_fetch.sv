@@ -18,6 +18,9 @@ module atr_spill_fetch
     output logic         [ FetchEntries-1:0] fe_held_o,
     output logic         [     PosWidth-1:0] fe_count_o   [FetchEntries],
     output logic         [     GenWidth-1:0] fe_gen_o     [FetchEntries],
+    output logic         [ FetchEntries-1:0] fe_other_held_o,               // second held pair
+    output logic         [     PosWidth-1:0] fe_other_count_o[FetchEntries],
+    output logic         [     GenWidth-1:0] fe_other_gen_o  [FetchEntries],
     output logic         [ FetchEntries-1:0] fe_in_phase_o[           9],
     output logic         [  FetchIdxWidth:0] used_o,
     output logic         [  FetchIdxWidth:0] back_used_o,                  // fetch-backs among them
@@ -37,6 +40,9 @@ module atr_spill_fetch
     input logic [FetchIdxWidth-1:0] merge_index_i,
     input logic [     PosWidth-1:0] merge_count_i,
     input logic [     GenWidth-1:0] merge_gen_i,
+    input logic                     merge_other_i,   // into the second pair
+    input logic                     release_i,       // second pair passed on
+    input logic [FetchIdxWidth-1:0] release_index_i,
 
     // write-back entries that hold an ID
     input logic [SpillWbEntries-1:0] wb_busy_i,
@@ -83,6 +89,9 @@ module atr_spill_fetch
   logic         [   FetchEntries-1:0] fe_held_q;
   logic         [       PosWidth-1:0] fe_count_q [FetchEntries];
   logic         [       GenWidth-1:0] fe_gen_q   [FetchEntries];
+  logic         [   FetchEntries-1:0] fe_other_held_q;
+  logic         [       PosWidth-1:0] fe_other_count_q[FetchEntries];
+  logic         [       GenWidth-1:0] fe_other_gen_q  [FetchEntries];
   logic         [     RetryWidth-1:0] fe_tries_q [FetchEntries];
   logic         [   FetchEntries-1:0] fe_error_q;
   logic         [   BeatIdxWidth-1:0] fe_beat_q  [FetchEntries];
@@ -192,11 +201,14 @@ module atr_spill_fetch
       fe_back_q  <= '0;
       fe_held_q  <= '0;
       fe_error_q <= '0;
+      fe_other_held_q <= '0;
       for (int unsigned e = 0; e < FetchEntries; e++) begin
         fe_phase_q[e] <= FeEvict;
         fe_flow_q[e]  <= '0;
         fe_count_q[e] <= '0;
         fe_gen_q[e]   <= '0;
+        fe_other_count_q[e] <= '0;
+        fe_other_gen_q[e]   <= '0;
         fe_tries_q[e] <= '0;
         fe_beat_q[e]  <= '0;
       end
@@ -211,10 +223,19 @@ module atr_spill_fetch
         fe_count_q[free_index] <= alloc_count_i;
         fe_gen_q[free_index]   <= alloc_gen_i;
         fe_tries_q[free_index] <= '0;
+        fe_other_held_q[free_index] <= 1'b0;
       end
 
       // held doorbells keep the later count
-      if (merge_i) begin
+      if (merge_i && merge_other_i) begin
+        if (!fe_other_held_q[merge_index_i] || count_ahead(
+                merge_count_i, fe_other_count_q[merge_index_i]
+            )) begin
+          fe_other_held_q[merge_index_i]  <= 1'b1;
+          fe_other_count_q[merge_index_i] <= merge_count_i;
+          fe_other_gen_q[merge_index_i]   <= merge_gen_i;
+        end
+      end else if (merge_i) begin
         if (!fe_held_q[merge_index_i] || count_ahead(
                 merge_count_i, fe_count_q[merge_index_i]
             )) begin
@@ -270,6 +291,10 @@ module atr_spill_fetch
         fe_held_q[drop_index_i]  <= 1'b0;
       end
 
+      if (release_i) begin
+        fe_other_held_q[release_index_i] <= 1'b0;
+      end
+
       if (done_i) begin
         fe_valid_q[done_index_i] <= 1'b0;
       end
@@ -283,6 +308,9 @@ module atr_spill_fetch
   assign fe_held_o   = fe_held_q;
   assign fe_count_o  = fe_count_q;
   assign fe_gen_o    = fe_gen_q;
+  assign fe_other_held_o  = fe_other_held_q;
+  assign fe_other_count_o = fe_other_count_q;
+  assign fe_other_gen_o   = fe_other_gen_q;
   assign fe_in_phase_o = in_phase;
   assign back_used_o = back_used;
   assign rd_error_o  = rd_error;
@@ -295,5 +323,9 @@ module atr_spill_fetch
   `ATR_ASSERT(RdReqHeld_A, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o
                                                                                               ))
   `ATR_ASSERT(DoneValid_A, done_i |-> fe_valid_q[done_index_i])
+  `ATR_ASSERT(DoneReleased_A, done_i |-> !fe_other_held_q[done_index_i])
+  `ATR_ASSERT(OtherGenDiffers_A,
+              merge_i && merge_other_i |-> fe_held_q[merge_index_i] && fe_gen_q[merge_index_i] != merge_gen_i)
+  `ATR_ASSERT(ReleaseHeld_A, release_i |-> fe_other_held_q[release_index_i])
 
 endmodule

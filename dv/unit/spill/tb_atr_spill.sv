@@ -1937,6 +1937,59 @@ module tb_atr_spill;
     settle();
   endtask
 
+  // A late doorbell of another generation for a flow in host memory whose read is held. It goes
+  // into the entry's second pair, so a doorbell of an on-chip flow behind it passes before the
+  // install, and it is rejected by generation once the flow is back. A doorbell of a third
+  // generation then waits in the lookup until the install, and is rejected as well.
+  localparam logic [15:0] LateTwo = 16'd4476;  // slot 380
+  localparam logic [15:0] OtherTwo = 16'd380;
+  localparam logic [15:0] Bystander = 16'd381;
+
+  task automatic case_other_gen();
+    int unsigned waited;
+    create(LateTwo, 8'd2);
+    destroy(LateTwo);
+    create(LateTwo, 8'd3);
+    create(OtherTwo, 8'd1);  // evicts LateTwo
+    create(Bystander, 8'd1);
+    settle();
+    hold_reads = 1'b1;
+    send_doorbell(LateTwo, 32'd8192);
+    send_doorbell(LateTwo, 32'd12288, 2);
+    send_doorbell(LateTwo, 32'd16384, 2);
+    send_doorbell(Bystander, 32'd4096);
+    waited = 0;
+    while (occ_count[Bystander[11:0]] != 32'd4096 && waited < 300) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(occ_count[Bystander[11:0]] == 32'd4096,
+          $sformatf("doorbell of on-chip flow %0d behind a late doorbell of another generation not passed within 300 cycles (install held)",
+                    Bystander));
+    check(!on_chip(LateTwo), "second pair: flow still in host memory while its read is held");
+
+    // a third generation waits for the install
+    send_doorbell(LateTwo, 32'd20480, 1);
+    send_doorbell(Bystander, 32'd8192);
+    repeat (300) @(posedge clk);
+    check(occ_count[Bystander[11:0]] == 32'd4096,
+          $sformatf("doorbell of flow %0d passed a doorbell of a third generation before the install",
+                    Bystander));
+    hold_reads = 1'b0;
+    settle();
+    check(on_chip(LateTwo) && occ_count[LateTwo[11:0]] == 32'd8192,
+          $sformatf("second pair: flow %0d on chip %0d with count %0d, expected 8192", LateTwo,
+                    on_chip(LateTwo), occ_count[LateTwo[11:0]]));
+    check(occ_count[Bystander[11:0]] == 32'd8192,
+          $sformatf("doorbell of flow %0d after the install: count %0d, expected 8192", Bystander,
+                    occ_count[Bystander[11:0]]));
+    check_flows("second pair");
+    destroy(LateTwo);
+    destroy(OtherTwo);
+    destroy(Bystander);
+    settle();
+  endtask
+
   // An install whose residency mark is made in the first cycle of a period, beside a recorded
   // flow of the same slot. The mark is kept over the bank's clear in that cycle and lasts 2R
   // cycles, so the recorded flow is not fetched back until the first cycle of the period after
@@ -2195,6 +2248,7 @@ module tb_atr_spill;
       case_s11_s12();
       case_fetch_retry();
       case_held_gen();
+      case_other_gen();
       case_turn();
       case_evict_order();
       case_residency_edge();
