@@ -863,12 +863,16 @@ Latency
 
 An event takes effect in the grant lane within 24 cycles. Without a bank
 conflict, the PARAM values an event publishes are written at most 20 cycles
-after its beat transfers, and the grant lane reads PARAM at most 4 cycles
-before it inserts a flow into the wheel. So every insertion of a flow at
-cycle T uses the values of every event of that flow whose beat transferred
-at T - 24 or earlier. A blocked or idle flow woken by an event needs the
-attention server as well, and its wake latency is measured but has no
-figure of its own.
+after its beat transfers, and every decision of the grant lane reads PARAM
+exactly 4 cycles before it retires, because no stage between the read and
+the retire ever stalls. So a decision that retires at cycle T uses the
+values of every event of that flow whose beat transferred at T - 24 or
+earlier. Its grant and its insertion of the flow into the wheel come at T or
+later, because each can wait in its queue behind earlier ones. An insertion
+that reaches the wheel at cycle T has therefore read PARAM at T - 4 or
+earlier, not necessarily at T - 4. A blocked or idle flow woken by an event
+needs the attention server as well, and its wake latency is measured but has
+no figure of its own.
 
 Probe requests and gap falls
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^

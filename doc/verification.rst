@@ -698,22 +698,26 @@ other rows are from the earlier run and were not repeated.
        fails and is then probed every probe interval while path 0 carries the
        data. Each probe request is placed by its PARAM_PATH write against the
        flow's last grant, from 8 cycles before to 15 after it, and every
-       offset must be hit. Each data grant is paired with the wheel insertion
-       of its decision (within 16 cycles). A data grant whose decision
-       inserted the flow 4 or more cycles after the request's write read the
-       request ("Latency"), so it must not leave before the probe grant, and
-       every request needs a probe grant. Requests that wait for the flow's
+       offset must be hit. Each data grant is paired with its decision by
+       the order of the grant queue, and the decision's PARAM read is checked
+       at the read port 4 cycles before its retire ("Latency"). A data grant
+       whose decision read PARAM at or after the request's write read the
+       request, so it must not leave before the probe grant, and every
+       request needs a probe grant. Grants whose wheel insertion came 4 or
+       more cycles after the write are printed. Requests that wait for the flow's
        own due pop are counted by whether a decision of the flow was in
        flight (its insertion at most 4 cycles after the write) or the flow
        was waiting, since the specification does not bound when the
        attention op issues (README, "Known issues")
      - probe requests in S2 to S4 and after retire
-     - fail (seed 1, 74 s): 2,080 requests, 219 binned, every offset hit,
-       every data grant paired (insertion 1 or 0 cycles before it). 3 requests
-       were passed by a data grant whose insertion came exactly 4 cycles after
-       the write. 67 waited for the own due pop: 10 with a decision in flight,
-       57 with the flow in the wheel at least 219 cycles ahead. ``COUNTER[24]``
-       0
+     - pass (seed 1, 66 s, 43,600 checks): 2,080 requests, 219 binned,
+       every offset hit, every data grant paired with its decision, none of
+       a decision that read the request ahead of its probe grant. 3 data
+       grants had their insertion exactly 4 cycles after the write, each of a
+       decision that read PARAM one cycle before it and whose insertion
+       waited a cycle in the queue. 67 requests waited for the own due pop:
+       10 with a decision in flight, 57 with the flow in the wheel at least
+       219 cycles ahead. ``COUNTER[24]`` 0
    * - ``top_timer_load``
      - default build, all 4,096 flows on one path, ``rto_ns`` 250 us, one
        grant of 4 KB each and no ACK, so every timer falls due within about

@@ -61,6 +61,61 @@
     end
   end
 
+  // PARAM READ OF EACH GRANT
+  // Every grant leaves the grant lane's queue in the order its decision retired, so the port's
+  // grants pair with the retires in order. A decision reads PARAM in its S1 stage, which is
+  // checked against the read port four cycles before the retire rather than assumed.
+  typedef struct {
+    longint unsigned retire;
+    longint unsigned read;
+  } decision_t;
+
+  decision_t decision_pending[$];
+  decision_t decision_of[int unsigned][longint unsigned];  // by flow and grant cycle
+  int unsigned read_slot[longint unsigned];
+  int unsigned decision_errors = 0;
+  longint unsigned insert_queued[$];  // retire cycles of the inserts in the insertion queue
+  longint unsigned insert_at_retire[longint unsigned];
+
+  always @(negedge clk) begin
+    #(SampleDelay);
+    if (!bus.rst_n) begin
+      decision_pending.delete();
+      read_slot.delete();
+      insert_queued.delete();
+    end else begin
+      if (u_dut.pp_re) read_slot[cycle] = 32'(u_dut.pp_raddr);
+      if (read_slot.exists(cycle - 8)) read_slot.delete(cycle - 8);
+      if (u_dut.u_sched.s5_valid_q && u_dut.u_sched.s5_result_q.grant) begin
+        decision_t d;
+        if (!read_slot.exists(cycle - 4) || read_slot[cycle-4] != 32'(u_dut.u_sched.s5_q.slot)) begin
+          decision_errors++;
+        end
+        d.retire = cycle;
+        d.read = cycle - 4;
+        decision_pending.push_back(d);
+      end
+      if (u_dut.u_sched.u_retire.insert_direct) insert_at_retire[cycle] = cycle;
+      if (u_dut.u_sched.u_retire.insert_queue) insert_queued.push_back(cycle);
+      if (u_dut.u_sched.u_retire.ins_fifo_valid && insert_queued.size() > 0 &&
+          ((u_dut.whl_ins_valid && u_dut.whl_ins_ready) || u_dut.u_sched.u_retire.head_drop ||
+           u_dut.u_sched.u_retire.head_defer)) begin
+        insert_at_retire[insert_queued.pop_front()] = cycle;
+      end
+      if (bus.gnt_valid && bus.gnt_ready) begin
+        grant_desc_t g;
+        g = grant_desc_t'(bus.gnt_data);
+        if (decision_pending.size() == 0) begin
+          decision_errors++;
+        end else if (watch.exists(32'(g.flow))) begin
+          decision_of[32'(g.flow)][cycle] = decision_pending.pop_front();
+        end else begin
+          void'(decision_pending.pop_front());
+        end
+      end
+    end
+  end
+
   // GRANT LOG SEARCH
   // The last data grant of a flow at or before cycle c, 0 when there is none.
   function automatic longint unsigned data_grant_before(int unsigned flow, longint unsigned c,
@@ -462,9 +517,11 @@
   // the data. The requests fall at every offset around the flow's grants.
   //
   // By "Probe grants" and "Latency" a request published at T reaches the first decision of the
-  // flow that reads PARAM at T or later, and the grant lane reads PARAM at most 4 cycles before
-  // it inserts the flow into the wheel. So a data grant whose decision inserted the flow at T + 4
-  // or later must not leave ahead of the request's probe grant. That is the check. A request
+  // flow that reads PARAM at T or later. So a data grant whose decision read PARAM at T or later
+  // must not leave ahead of the request's probe grant. That is the check, with each grant paired
+  // to its decision's read by the monitor above. The wheel insertion of a decision can wait in
+  // the insertion queue after its retire, so grants whose decision inserted the flow at T + 4 or
+  // later but read PARAM before T are counted and printed, not failed. A request
   // that meets a decision after its PARAM read, or the flow waiting in the wheel, may be moved
   // to a pop due at once by the attention server, but only if v >> 24 is more than 8 cycles
   // ahead when the attention op issues. The specification bounds neither when that op issues
@@ -491,7 +548,8 @@
   task automatic test_probe_offsets();
     profile_t p;
     int unsigned nflows, base, binned, waited, wrong, covered, budget, checked, unpaired;
-    int unsigned waited_reading, waited_waiting;
+    int unsigned waited_reading, waited_waiting, unread, queued_late;
+    decision_t d;
     int unsigned hits[OffsetBins], misses[OffsetBins];
     int unsigned pair_offsets[33];
     int unsigned ids[$];
@@ -534,6 +592,8 @@
     least_ahead = 64'hFFFF_FFFF;
     wrong = 0;
     unpaired = 0;
+    unread = 0;
+    queued_late = 0;
     checked = 0;
     worst = 0;
     start = cycle;
@@ -560,16 +620,29 @@
           ig = insert_of_grant(r.flow, sink.log[i].cycle);
           if (ig.cycle == 0) begin
             unpaired++;
+          end else begin
+            pair_offsets[16+int'(longint'(ig.cycle) - longint'(sink.log[i].cycle))]++;
+          end
+          if (!decision_of.exists(r.flow) || !decision_of[r.flow].exists(sink.log[i].cycle)) begin
+            unread++;
             continue;
           end
-          pair_offsets[16+int'(longint'(ig.cycle) - longint'(sink.log[i].cycle))]++;
-          if (ig.cycle >= r.cycle + 4) begin
+          d = decision_of[r.flow][sink.log[i].cycle];
+          if (d.read >= r.cycle) begin
             late = 1'b1;
             wrong++;
             if (wrong <= 8) begin
-              check(1'b0, $sformatf("flow %0d: probe request of path %0d published at %0d, data grant at %0d of a decision that inserted the flow at %0d, probe grant %0s",
-                                    r.flow, r.path, r.cycle, sink.log[i].cycle, ig.cycle,
+              check(1'b0, $sformatf("flow %0d: probe request of path %0d published at %0d, data grant at %0d of a decision that read PARAM at %0d, probe grant %0s",
+                                    r.flow, r.path, r.cycle, sink.log[i].cycle, d.read,
                                     (pg == 0) ? "never" : $sformatf("at %0d", pg)));
+            end
+          end else if (ig.cycle >= r.cycle + 4) begin
+            // the insertion waited in the queue after the retire
+            queued_late++;
+            if (queued_late <= 8) begin
+              $display("probe_offsets: flow %0d: probe request of path %0d published at %0d, data grant at %0d of a decision that read PARAM at %0d, retired at %0d and inserted the flow at %0d (wheel insertion at %0d)",
+                       r.flow, r.path, r.cycle, sink.log[i].cycle, d.read, d.retire,
+                       insert_at_retire.exists(d.retire) ? insert_at_retire[d.retire] : 0, ig.cycle);
             end
           end
         end
@@ -636,7 +709,12 @@
       check(hits[k] > 0, $sformatf("no probe request published %0d cycles after a grant",
                                    k + OffsetFirst));
     end
+    $display("probe_offsets: %0d data grants inserted the flow 4 or more cycles after the request although their decision read PARAM before it",
+             queued_late);
     check(unpaired == 0, $sformatf("%0d data grants with no insertion within 16 cycles", unpaired));
+    check(unread == 0, $sformatf("%0d data grants with no decision paired", unread));
+    check(decision_errors == 0, $sformatf("%0d grants whose decision did not read PARAM four cycles before its retire, or had none",
+                                          decision_errors));
     check(wrong == 0, $sformatf("%0d probe requests passed by a data grant that read them", wrong));
     check(timers_late == 0, $sformatf("%0d timer deadlines missed by more than TimerSlack",
                                       timers_late));

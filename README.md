@@ -626,28 +626,34 @@ failures.
   run). Run once by hand on the same image with seeds 2 and 3, it passed
   both (833,748 and 832,960 checks, worst miss 3,239 and 3,490 cycles to its
   read against 56,864).
-- `top_probe_offsets` (default build) now checks only what the specification
-  decides. The grant lane reads PARAM at most 4 cycles before it inserts a
-  flow into the wheel ("Latency"), so a data grant whose decision inserted the
-  flow 4 or more cycles after a probe request's PARAM_PATH write has read that
-  request and must not leave ahead of its probe grant, and every request must
-  get one. A request that meets a decision after its PARAM read, or the flow
-  waiting in the wheel, goes to the attention server, which moves the flow to
-  a pop due at once only if `v >> 24` is more than 8 cycles ahead when the op
-  issues. The specification states neither when that op issues after the
-  publish nor which `v` it reads while a decision of the flow is between its
-  PARAM read and its retire, so requests that wait for the flow's own due pop
-  are counted and printed by how they met the flow, but not failed. With seed
-  1 on the earlier criterion, 67 of 2,080 requests waited for the own due pop.
-  With the changed criterion and seed 1 the test fails on 3 of 2,080
-  requests, each passed by a data grant whose decision inserted the flow
-  exactly 4 cycles after the request's write, the edge of the rule, so the
-  sampling edge needs a check as well. Of the 67 requests that waited for the
-  own due pop, 10 met a decision in flight and 57 were published with the flow
-  already in the wheel, its due at least 219 cycles ahead and no reschedule
-  refused. Those 57 are allowed only if the attention op issued more than 211
-  cycles after the publish, which the specification does not exclude but
-  should.
+- `top_probe_offsets` (default build) checks only what the specification
+  decides. A probe request published at cycle T reaches the first decision
+  of the flow that reads PARAM at T or later, so a data grant whose decision
+  read PARAM at T or later must not leave ahead of the request's probe grant,
+  and every request must get one. The test pairs each grant with its
+  decision's PARAM read by the order of the grant queue. It used to judge a
+  decision by its wheel insertion, from the earlier statement in "Latency"
+  that PARAM is read at most 4 cycles before the insertion, and failed on 3
+  of 2,080 requests with seed 1. Traced, each of the three decisions read
+  PARAM one cycle before the request's write and retired 4 cycles after the
+  read, and its insertion then waited one cycle in the insertion queue (for
+  flow 3800, write at 238,473, read at 238,472, retire at 238,476, insertion
+  and grant at 238,477). The RTL reads PARAM exactly 4 cycles before every
+  retire, and "Latency" now says so and that an insertion can come later.
+  With seed 1 the test passes (43,600 checks, `make top_probe_offsets`), and
+  it prints the 3 grants whose insertion came 4 or more cycles after the
+  write. A request that meets a decision after its PARAM read, or the flow
+  waiting in the wheel, goes to the attention server, which moves the flow
+  to a pop due at once only if `v >> 24` is more than 8 cycles ahead when
+  the op issues. The specification states neither when that op issues after
+  the publish nor which `v` it reads while a decision of the flow is between
+  its PARAM read and its retire, so requests that wait for the flow's own
+  due pop are counted and printed by how they met the flow, but not failed.
+  With seed 1, 67 of 2,080 requests waited for the own due pop. 10 met a
+  decision in flight and 57 were published with the flow already in the
+  wheel, its due at least 219 cycles ahead and no reschedule refused. Those
+  57 are allowed only if the attention op issued more than 211 cycles after
+  the publish, which the specification does not exclude but should.
 - New tests from the specification. `spill_db_gen` (review C-2) failed on
   the design before C-2 was fixed (flow 5 granted 4,096 of its 8,192 bytes)
   and passes now. `spill_create_invalid` commits a create's profile invalid
