@@ -585,11 +585,18 @@ down terms. The rows keep the review's numbers.
        ``s_db`` for every flow until that flow's install, while "Doorbells"
        called late doorbells harmless.
      - medium
-     - The wait is bounded in "Misses and parking" (within T_fetch under its
-       conditions, unbounded without them), and "Doorbells" says that a late
-       doorbell never moves the count back and points to the stall.
-       The second held pair of the reviewer's fix is not made.
-     - none
+     - Each fetch entry holds a second count and generation. A doorbell of
+       another generation than the first held count merges into the second,
+       which goes to the doorbell path as an ordinary doorbell once the
+       install has finished step 3, or as a doorbell of a failed ID after a
+       failure. Only a doorbell of a third generation still holds ``s_db``
+       until the install, within T_fetch under the miss bound's conditions
+       ("Misses and parking").
+     - ``spill_cases`` (a doorbell of an on-chip flow behind a late doorbell
+       of another generation passes while the read is held, and one behind
+       a third generation waits), which failed on the design before;
+       ``spill_spec_db_fail``, whose first phase now expects the second
+       count rejected once and the later first-generation doorbells merged
    * - D-12
      - The mark is made up to one install job before the flow can be
        granted, so a residency gives at least R + 1 - J cycles on chip, and

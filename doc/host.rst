@@ -655,7 +655,10 @@ under Verilator 5.052 with assertions on and random initial state.
    * - ``spill_cases``
      - ``atr_spill`` alone, the spill model's cases S1 to S13, a hit run,
        beats of one flow offered in every cycle around its evict and install,
-       a late doorbell of an older generation beside a held count, an install
+       a late doorbell of an older generation beside a held count, a late
+       doorbell of another generation in the second held count with a
+       doorbell of an on-chip flow behind it that must pass while the read is
+       held, then one of a third generation that must hold it, an install
        whose residency mark falls in the first cycle of a period, and two and
        then eight backlogged flows of one slot that only the scanner swaps
    * - ``spill_random``
@@ -745,7 +748,7 @@ a destroy that wait for a write response. The case also reads
      - Make target
    * - miss to install, worst
      - 56,864 cycles
-     - 3,600 cycles (53 misses)
+     - 4,205 cycles (220 misses)
      - ``spill_cases``
    * - miss to install, worst, 2% host errors (288 misses with an error left out)
      - 56,864 cycles
@@ -757,15 +760,15 @@ a destroy that wait for a write response. The case also reads
      - ``spill_random``
    * - two backlogged flows of one slot over 200,000 cycles, shortest install to evict, smallest share on chip
      - 4,096 cycles, 18.15% (floor((T - D) / C) D of T, "Fetch-back")
-     - 8,104 cycles, 48.75%
+     - 8,110 cycles, 48.73%
      - ``spill_cases``
    * - three backlogged flows of one slot over 300,000 cycles, the same
      - 4,096 cycles, 12.10%
-     - 8,107 cycles, 32.50%
+     - 8,104 cycles, 32.53%
      - ``spill_cases``
    * - eight backlogged flows of one slot over 400,000 cycles, the same
      - 4,096 cycles, 4.03%
-     - 8,098 cycles, 12.18%
+     - 8,105 cycles, 12.18%
      - ``spill_cases``
    * - installs of the backlogged flows of one slot (2, 3 and 8 flows)
      - cyclic ID order

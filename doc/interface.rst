@@ -809,9 +809,10 @@ for generation when the flow's slot holds no live flow with this ID or
 count is written only if ``count - P`` read as signed is above 0, and
 ignored (``COUNTER[20]``) if not, so a late or duplicated doorbell never
 moves the count back. A doorbell that writes the count of an idle flow wakes
-it. With the spill unit, a late doorbell of another generation for a flow in
-host memory also holds the doorbell stream until that flow's install (see
-"Misses and parking").
+it. With the spill unit, a doorbell for a flow in host memory is held in the
+flow's fetch entry, which keeps the counts of two generations. Only a
+doorbell of a third generation holds the doorbell stream until that flow's
+install (see "Misses and parking").
 
 Grant decision
 ~~~~~~~~~~~~~~
@@ -1509,27 +1510,36 @@ An event for a live flow that is not on chip is a miss. The event is parked,
 and the flow gets a fetch entry (16 in all) unless it has one already. Parked
 events (256 entries) are kept in one list per fetch entry in arrival order.
 A doorbell for a flow that is not on chip is held in the flow's fetch entry,
-starting a fetch if there is none. The entry holds one count, of the
-generation of the first doorbell it held. A later doorbell of that generation
-that arrives before the install starts merges into it, and the later of the
-two as a signed difference is kept, so a late or duplicated doorbell cannot
-move the held count back. One that arrives after the install has started waits
-as "Install sequence" describes. A doorbell of another generation is not
-merged. It waits at the head of the doorbell stream until the flow's install
-has finished step 3 of "Install sequence", and then goes to the doorbell path
-as an ordinary doorbell, which applies it or rejects it by its generation. If
-the flow fails meanwhile, the doorbell is rejected as one of a failed ID. The
-doorbells of every flow behind it wait with it. Under the conditions below the
-wait ends within T_fetch of the doorbell's arrival, and without them it has no
-bound (a read that is never answered holds it until the fetch fails). A slot
-has at most one fetch entry at a time.
+starting a fetch if there is none. The entry holds two counts, each with a
+generation. The first is of the generation of the first doorbell it held, and
+the second of the first doorbell of any other generation. A later doorbell of
+either generation that arrives before the install starts merges into that
+count, and the later of the two as a signed difference is kept, so a late or
+duplicated doorbell cannot move a held count back. One that arrives after the
+install has started waits as "Install sequence" describes.
+
+The install applies the first count in step 1 of "Install sequence". The
+second count goes to the doorbell path as an ordinary doorbell once the
+install has finished step 3, ahead of every later doorbell of the flow, and
+the doorbell path applies it or rejects it by its generation. If the flow
+fails instead, it is rejected as a doorbell of a failed ID. So a late
+doorbell of another generation holds no other flow's doorbells, and the
+doorbell stream waits for an install only when a doorbell of a third
+generation arrives for a flow whose entry holds both counts. That doorbell
+waits at the head of the stream until the flow's install has finished step 3
+and then goes to the doorbell path, behind the second count. The doorbells of
+every flow behind it wait with it. Under the conditions below the wait ends
+within T_fetch of the doorbell's arrival, and without them it has no bound (a
+read that is never answered holds it until the fetch fails). A slot has at
+most one fetch entry at a time.
 
 Nothing is dropped when an entry is missing. ``s_fb_tready_o`` stays low while
 the event at the head of the stream needs a park entry or a fetch entry and
 none is free, or needs a fetch entry while its slot is being fetched for
 another ID. ``s_db_tready_o`` stays low on the same conditions for a doorbell
-that needs a fetch entry, and while a doorbell of another generation than its
-entry's held count waits for the install. Events and doorbells of other flows
+that needs a fetch entry, while a doorbell of a third generation waits for the
+install, and while a doorbell of a flow waits for its entry's second count to go
+after the install or failure. Events and doorbells of other flows
 behind the held beat wait with it, and the cycles are counted in
 ``COUNTER[46]`` and ``COUNTER[47]``. Back-pressure always ends, because a fetch needs nothing from
 either stream to finish.
@@ -1919,33 +1929,37 @@ A write-back that fails for an ID destroyed meanwhile is counted in
 
 The ID becomes failed a few cycles after its flow-failed record leaves for the
 event ring. An event taken in between is parked and dropped (``COUNTER[45]``).
-A doorbell of the held count's generation taken in between merges into the
-held count and is discarded with it. A doorbell of another generation waits,
-and once the ID is failed it is rejected as one of a failed ID and counts in
-``COUNTER[18]``. Once a beat of the flow has been rejected as failed, every
-later beat is.
+A doorbell of the first held count's generation taken in between merges into
+that count and is discarded with it. The second held count is not discarded.
+Once the ID is failed it goes to the doorbell path as a doorbell of a failed
+ID and counts in ``COUNTER[18]``, and a doorbell of its generation taken
+before then merges into it first. A doorbell of a third generation waits, and
+once the ID is failed it is rejected in the same way. Once a beat of the flow
+has been rejected as failed, every later beat is.
 
 An event for a failed ID is rejected with cause 11 in the place of cause 5, so
 cause 0 to 4 go first and the generation is not checked. After a destroy makes
 the ID absent, its events get cause 5.
 
-The unit does not know the generation of a flow in host memory, so the held
-count may be of a wrong generation. At the install the held count is applied
-once, as one doorbell, and counts in ``COUNTER[17]`` if it writes the count,
-in ``COUNTER[20]`` if it is not ahead, or in ``COUNTER[18]`` if its generation
-differs from the record's. A doorbell merged into a held count counts in none
-of these, and neither does a held count discarded by a failure. A doorbell of
-another generation than the held count waits and then counts in the doorbell
-path like any doorbell, or in ``COUNTER[18]`` if the flow has failed. Its
-waiting cycles count in ``COUNTER[47]``.
+The unit does not know the generation of a flow in host memory, so either
+held count may be of a wrong generation. At the install the first held count
+is applied once, as one doorbell, and counts in ``COUNTER[17]`` if it writes
+the count, in ``COUNTER[20]`` if it is not ahead, or in ``COUNTER[18]`` if its
+generation differs from the record's. The second held count then counts in
+the doorbell path like any doorbell, or in ``COUNTER[18]`` if the flow has
+failed. A doorbell merged into a held count counts in none of these, and
+neither does a first held count discarded by a failure. A doorbell of a third
+generation waits and then counts like the second held count, and its waiting
+cycles count in ``COUNTER[47]``.
 
 For example, let flow 4101 (generation 3) be in host memory with a held count
 of 8,192, and let a late doorbell of generation 2 with a count of 12,288
-arrive. It waits, the install applies 8,192 (``COUNTER[17]``), and the late
-doorbell then reaches the doorbell path and counts in ``COUNTER[18]``. Had
-the generation 2 doorbell come first, it would hold the count, the doorbell
-of generation 3 would wait, the install would reject 12,288 by generation and
-the doorbell path would then apply 8,192.
+arrive. It becomes the second held count and holds no other doorbell. The
+install applies 8,192 (``COUNTER[17]``), and the second count then reaches the
+doorbell path and counts in ``COUNTER[18]``. Had the generation 2 doorbell
+come first, it would be the first held count, the doorbell of generation 3
+would be the second, the install would reject 12,288 by generation and the
+doorbell path would then apply 8,192.
 
 Reset
 ~~~~~

@@ -1386,17 +1386,21 @@ stops after 400 failed checks.
    * - ``spill_spec_db_fail``
      - review D-10. Both reads of flow 5 fail (``SPILL_RETRY`` 1) with the
        data held. Nine doorbells of generation 1 are taken first, then one of
-       generation 2 and twenty of generation 1. The nine merge, the doorbell of
-       generation 2 waits for the failure, and it and the twenty behind it
-       are rejected as beats of a failed ID: ``COUNTER[18]`` rises by exactly
-       21, ``COUNTER[17]`` and ``[20]`` not at all, the flow-failed record
-       carries cause 1, generation 1 and the ninth count, and flow 5 is never
-       granted again. Then flow 6 gets a doorbell of generation 1 every 4
-       cycles across its own failed fetch: ``COUNTER[17]`` and ``[20]`` stay,
-       the record carries a count that was sent, and ``COUNTER[18]`` lies
-       between the doorbells taken 1,000 cycles after the failure and those
-       above the record's count ("Host errors")
-     - not run yet
+       generation 2 and twenty of generation 1, all 30 before the failure.
+       The doorbells of generation 1 merge into the first held count, and the
+       one of generation 2 becomes the second held count, which is rejected
+       as a doorbell of a failed ID: ``COUNTER[18]`` rises by exactly 1,
+       ``COUNTER[17]`` and ``[20]`` not at all, the flow-failed record
+       carries cause 1, generation 1 and the last count of generation 1
+       (15,360), and flow 5 is never granted again. Then flow 6 gets a
+       doorbell of generation 1 every 4 cycles across its own failed fetch:
+       ``COUNTER[17]`` and ``[20]`` stay, the record carries a count that was
+       sent, and ``COUNTER[18]`` lies between the doorbells taken 1,000
+       cycles after the failure and those above the record's count ("Host
+       errors")
+     - pass (seed 1, 2 s, 2,170 checks): ``COUNTER[18]`` +1 and record count
+       15,360 in the first phase, and +331 in the second (332 doorbells
+       after the record's count, 82 late)
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:

@@ -229,11 +229,12 @@
   endtask
 
   // The fetch of flow A fails for good (two tries, SPILL_RETRY 1) with its read data held. Nine
-  // doorbells of generation 1 are taken before the failure, then one of generation 2 and twenty
-  // of generation 1 follow. The first nine merge into the held count, the generation 2 doorbell
-  // waits for the failure, and it and every doorbell behind it are then rejected as beats of FlowA
-  // failed ID ("Host errors"). So COUNTER[18] takes exactly 21, COUNTER[17] and [20] nothing, the
-  // flow-failed record carries the ninth count and A is never granted again.
+  // doorbells of generation 1 are taken, then one of generation 2 and twenty of generation 1,
+  // all before the failure. The generation 1 doorbells merge into the first held count, which
+  // the failure discards, and the generation 2 doorbell becomes the second held count, which is
+  // rejected as a doorbell of a failed ID ("Host errors"). So COUNTER[18] takes exactly 1,
+  // COUNTER[17] and [20] nothing, the flow-failed record carries the last generation 1 count and
+  // A is never granted again.
   // In FlowA second phase flow C has FlowA stream of generation 1 doorbells, one every 4 cycles, across
   // its own failed fetch. Those merged into the held count count nowhere, those taken once the ID
   // is failed count in COUNTER[18], and the record carries FlowA count that was sent.
@@ -283,13 +284,19 @@
     read_counter(CntDoorbellStale, c20);
     check(c17 == c17_0 && c20 == c20_0, $sformatf("COUNTER[17] and [20] rose by %0d and %0d, expected 0 and 0",
                                                   c17 - c17_0, c20 - c20_0));
-    check(c18 - c18_0 == 21, $sformatf("COUNTER[18] rose by %0d, expected 21", c18 - c18_0));
+    begin
+      int unsigned early;
+      early = 0;
+      foreach (spec_db_seen_cycle[i]) if (spec_db_seen_cycle[i] < fail_cycle) early++;
+      check(early == 30, $sformatf("%0d of 30 doorbells taken before the failure", early));
+    end
+    check(c18 - c18_0 == 1, $sformatf("COUNTER[18] rose by %0d, expected 1", c18 - c18_0));
     find_failure_record(FlowA, found, w);
     check(found, "flow-failed record of flow A in the ring");
     if (found) begin
-      check(w[4] == 32'd1 && w[5] == 32'(8192 + 256 * 8) && w[1][7:0] == 8'd1,
+      check(w[4] == 32'd1 && w[5] == 32'(8192 + 256 * 28) && w[1][7:0] == 8'd1,
             $sformatf("flow-failed record cause %0d count %0d gen %0d, expected 1, %0d, 1", w[4], w[5],
-                      w[1][7:0], 8192 + 256 * 8));
+                      w[1][7:0], 8192 + 256 * 28));
     end
     check(granted_of(FlowA) == granted_a, $sformatf("flow A granted %0d bytes after its failure",
                                                     granted_of(FlowA) - granted_a));

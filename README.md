@@ -711,12 +711,12 @@ failures.
   command of its slot is held for the other head's turn is derived only, and
   no test builds that case. C-6 and C-7 are closed by D-4 and D-1.
 - The review of the spill and telemetry changes (rows D-1 to D-14 of the
-  design review) left these open in the spill unit. A late doorbell of
-  another generation for a flow in host memory still holds `s_db` for every
-  flow until that flow's install, within T_fetch under the miss bound's
-  conditions and without a bound otherwise (D-11, stated, the second held
-  pair not built). D-9 and D-10 changed the specification only, and no test
-  sends a doorbell into the install or into the failure window of D-10.
+  design review) left this open in the spill unit. A fetch entry now holds
+  the counts of two generations (D-11), so a late doorbell of another
+  generation for a flow in host memory holds no other flow's doorbells, but a
+  doorbell of a third generation for that flow still holds `s_db` for every
+  flow until the flow's install, within T_fetch under the miss bound's
+  conditions and without a bound otherwise.
 - The review of the evict order, the miss turn and the kept-reschedule order
   (rows F-1 to F-8 of the design review) was made from the specification
   alone. F-1 and F-2 are settled: both stream heads take the turn, with the
