@@ -19,6 +19,42 @@
     if (bus.rst_n && bus.fb_valid && bus.fb_ready && int'(f.flow) == spec_fb_flow) spec_fb_cycle = cycle;
   end
 
+  // With +SPEC_TRACE, the fetch entry phases and doorbell lookups of spec_db_flow are printed.
+  atr_spill_pkg::fetch_phase_e spec_phase_seen[16];
+  bit spec_entry_seen[16];
+  bit spec_lookup_seen = 1'b0;
+
+  always @(negedge clk) begin
+    if (bus.rst_n && spec_db_flow != 32'hFFFF_FFFF && $test$plusargs("SPEC_TRACE")) begin
+      for (int e = 0; e < 16; e++) begin
+        bit here;
+        here = u_dut.gen_spill.u_spill.fe_valid[e] &&
+               int'(u_dut.gen_spill.u_spill.fe_flow[e]) == spec_db_flow;
+        if (here && (!spec_entry_seen[e] || spec_phase_seen[e] != u_dut.gen_spill.u_spill.fe_phase[e])) begin
+          $display("trace %0d: entry %0d of flow %0d in phase %s, held %0d count %0d", cycle, e, spec_db_flow,
+                   u_dut.gen_spill.u_spill.fe_phase[e].name(), u_dut.gen_spill.u_spill.fe_held[e],
+                   u_dut.gen_spill.u_spill.fe_count[e]);
+        end
+        if (!here && spec_entry_seen[e]) $display("trace %0d: entry %0d of flow %0d freed", cycle, e, spec_db_flow);
+        spec_entry_seen[e] = here;
+        spec_phase_seen[e] = u_dut.gen_spill.u_spill.fe_phase[e];
+      end
+      if (u_dut.gen_spill.u_spill.u_db.dbb_valid_q &&
+          int'(u_dut.gen_spill.u_spill.u_db.dbb_item_q.flow) == spec_db_flow) begin
+        if (!spec_lookup_seen || u_dut.gen_spill.u_spill.u_db.dbb_done) begin
+          $display("trace %0d: doorbell of flow %0d count %0d in the lookup: state %s pass %0d merge %0d stall %0d done %0d",
+                   cycle, spec_db_flow, u_dut.gen_spill.u_spill.u_db.dbb_item_q.count,
+                   u_dut.gen_spill.u_spill.u_db.dbb_state.name(), u_dut.gen_spill.u_spill.u_db.dbb_pass,
+                   u_dut.gen_spill.u_spill.u_db.dbb_merge, u_dut.gen_spill.u_spill.u_db.dbb_stall,
+                   u_dut.gen_spill.u_spill.u_db.dbb_done);
+        end
+        spec_lookup_seen = !u_dut.gen_spill.u_spill.u_db.dbb_done;
+      end else begin
+        spec_lookup_seen = 1'b0;
+      end
+    end
+  end
+
   function automatic record_header_t spec_header(int unsigned flow);
     longint unsigned line;
     line = (SpillBase + 64'(SpillRecordBytes) * 64'(flow)) >> 5;
@@ -191,7 +227,9 @@
       hold = cycle + 400;
       host.hold_reads_until = hold;
       db_queue.push_back(spec_db(FlowA, 1, first_count));
-      while (cycle < hold + offset - 1) @(negedge clk);
+      // The offset is signed and the cycles are not, so the compare is made in longint. An
+      // unsigned sum zero-extends a negative offset and waits 2^32 cycles.
+      while (longint'(cycle) < longint'(hold) + longint'(offset) - 1) @(negedge clk);
       #(SampleDelay + 2);
       db_queue.push_back(spec_db(FlowA, 1, second_count));
       wait_fetch(FlowA, t0, 20000, last_beat);
@@ -199,6 +237,8 @@
       wait_quiet(5000);
       wait_cycles(1500);
       db_offset = (spec_db_seen_cycle.size() > 1) ? int'(spec_db_seen_cycle[1]) - int'(last_beat) : 9999;
+      $display("db_install: iteration %0d at cycle %0d: second doorbell %0d cycles after the last read beat at %0d, %0d doorbells seen, granted %0d of %0d",
+               iteration, cycle, db_offset, last_beat, spec_db_seen.size(), granted_of(FlowA), second_count);
       if (granted_of(FlowA) != second_count) begin
         lost++;
         if (lost <= 8) lost_list = $sformatf("%s [second doorbell %0d cycles after the last read beat, granted %0d of %0d]",
