@@ -569,7 +569,9 @@ down terms. The rows keep the review's numbers.
      - A doorbell of the held generation merges only if it arrives before
        the install starts, and later ones wait as "Install sequence" says.
        Specification only.
-     - ``spill_spec_db_install``, not run yet
+     - ``spill_spec_db_install``. Its first runs hung in the test's own wait
+       for the second doorbell (a negative offset zero-extended in an
+       unsigned compare), which is fixed. The fixed test has not been run yet
    * - D-10
      - A doorbell of another generation in the window between a fetch's
        final failure and the ID becoming failed was "held and discarded" in

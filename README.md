@@ -409,10 +409,17 @@ failures.
   gap fall did not move the node, the pool frees or holds nodes otherwise
   than the specification counts, or the doorbell woke the new flow past its
   kept node. The test cannot tell these apart at the ports.
-- `spill_spec_db_install` (review D-9) fails with seed 1: its watchdog
-  expires after 2,000,000 cycles with 2,101 checks passed and none failed,
-  so either the test waits for something the specification does not promise
-  or a flow is left without its install or grants. It has not been traced.
+- `spill_spec_db_install` (review D-9) failed with seed 1: its watchdog
+  expired after 2,000,000 cycles with 2,101 checks passed and none failed.
+  Traced with seed 1 (`+SPEC_TRACE`), the first round's doorbell of 4,096
+  bytes took its fetch entry at cycle 10,723, the read data came at 11,142,
+  the install ran from 11,143 to 11,194 and the entry was freed at 11,196,
+  but the second doorbell was never offered. The round's wait for the
+  second doorbell's cycle compared `cycle` with `hold + offset - 1`, an
+  unsigned sum in which the negative offset of the first round (-8) was
+  zero-extended, so the test waited about 2^32 cycles. Nothing in the RTL or
+  the specification was at fault. The compare is now made in `longint`.
+  The fixed test has not been run yet, so it stays in the known failures.
   `spill_spec_db_fail` (review D-10) passes with seed 1.
 - The specification leaves some points of these tests open, so the tests
   allow for them. It does not say which doorbells of an evicted flow its
