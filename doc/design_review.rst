@@ -571,7 +571,7 @@ down terms. The rows keep the review's numbers.
        Specification only.
      - ``spill_spec_db_install``. Its first runs hung in the test's own wait
        for the second doorbell (a negative offset zero-extended in an
-       unsigned compare), which is fixed. The fixed test has not been run yet
+       unsigned compare). With that fixed it passes
    * - D-10
      - A doorbell of another generation in the window between a fetch's
        final failure and the ID becoming failed was "held and discarded" in

@@ -1382,10 +1382,10 @@ stops after 400 failed checks.
        sequence", so flow 5 must be granted the second count. ``COUNTER[17]``
        takes one or two per round, ``COUNTER[18]`` and ``[20]`` none (review
        D-9)
-     - fail (seed 1): watchdog after 2,000,000 cycles, 2,101 checks passed.
-       The first round never offered its second doorbell, because the wait
-       for H - 9 zero-extended the negative offset. Fixed in the test, not
-       run since
+     - pass (seed 1, 12 s, 2,358 checks): the second doorbell from 27
+       cycles before to 56 after the last read beat, none lost,
+       ``COUNTER[17]`` 66. The test first hung in its own wait for H - 9,
+       which zero-extended the negative offset
    * - ``spill_spec_db_fail``
      - review D-10. Both reads of flow 5 fail (``SPILL_RETRY`` 1) with the
        data held. Nine doorbells of generation 1 are taken first, then one of
