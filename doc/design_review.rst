@@ -577,11 +577,11 @@ down terms. The rows keep the review's numbers.
        final failure and the ID becoming failed was "held and discarded" in
        "Host errors" and counted in ``COUNTER[18]`` in "Misses and parking".
      - medium
-     - "Host errors" says that a doorbell of the held generation is
-       discarded with the held count, and one of another generation waits
-       and counts in ``COUNTER[18]`` once the ID is failed. Specification
-       only, and the RTL was not read against it.
-     - ``spill_spec_db_fail``, not run yet
+     - "Host errors" says that a doorbell of the first held count's
+       generation is discarded with that count, and that the second held
+       count (D-11), or a doorbell of a third generation that waits, counts
+       in ``COUNTER[18]`` once the ID is failed.
+     - ``spill_spec_db_fail``, which passes
    * - D-11
      - A late doorbell of another generation for a flow in host memory holds
        ``s_db`` for every flow until that flow's install, while "Doorbells"
