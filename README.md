@@ -725,7 +725,14 @@ failures.
   generation for a flow in host memory holds no other flow's doorbells, but a
   doorbell of a third generation for that flow still holds `s_db` for every
   flow until the flow's install, within T_fetch under the miss bound's
-  conditions and without a bound otherwise.
+  conditions and without a bound otherwise. The change moved the expected
+  values of the first phase of `spill_spec_db_fail` with the specification:
+  the twenty doorbells of generation 1 behind the one of generation 2 now
+  merge before the failure instead of waiting, so `COUNTER[18]` rises by 1
+  instead of 21 and the flow-failed record carries the last count (15,360)
+  instead of the ninth. `spill_cases` has a case for the stall that failed
+  on the design before (the doorbell of an on-chip flow behind the late one
+  not passed within 300 cycles).
 - The review of the evict order, the miss turn and the kept-reschedule order
   (rows F-1 to F-8 of the design review) was made from the specification
   alone. F-1 and F-2 are settled: both stream heads take the turn, with the
