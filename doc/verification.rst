@@ -710,7 +710,7 @@ other rows are from the earlier run and were not repeated.
        was waiting, since the specification does not bound when the
        attention op issues (README, "Known issues")
      - probe requests in S2 to S4 and after retire
-     - pass (seed 1, 66 s, 43,600 checks): 2,080 requests, 219 binned,
+     - pass (seed 1, 57 s, 43,600 checks): 2,080 requests, 219 binned,
        every offset hit, every data grant paired with its decision, none of
        a decision that read the request ahead of its probe grant. 3 data
        grants had their insertion exactly 4 cycles after the write, each of a
