@@ -427,10 +427,19 @@ failures.
   and the queue full" for a trace record includes a disabled ring with a full
   queue. `top_spec_ring` sends events of the selected flow only and expects
   the drop with the ring disabled.
-- `spill_spec_db_install` (review D-9) fails with seed 1: its watchdog
-  expires after 2,000,000 cycles with 2,101 checks passed and none failed,
-  so either the test waits for something the specification does not promise
-  or a flow is left without its install or grants. It has not been traced.
+- `spill_spec_db_install` (review D-9) failed with seed 1: its watchdog
+  expired after 2,000,000 cycles with 2,101 checks passed and none failed.
+  Traced with seed 1 (`+SPEC_TRACE`), the first round's doorbell of 4,096
+  bytes took its fetch entry at cycle 10,723, the read data came at 11,142,
+  the install ran from 11,143 to 11,194 and the entry was freed at 11,196,
+  but the second doorbell was never offered. The round's wait for the
+  second doorbell's cycle compared `cycle` with `hold + offset - 1`, an
+  unsigned sum in which the negative offset of the first round (-8) was
+  zero-extended, so the test waited about 2^32 cycles. Nothing in the RTL or
+  the specification was at fault. The compare is now made in `longint`, and
+  the test passes with seed 1 (`make spill_spec_db_install`, 2,358 checks):
+  in 41 rounds the second doorbell came from 27 cycles before to 56 cycles
+  after the last read beat, none was lost and `COUNTER[17]` took 66.
   `spill_spec_db_fail` (review D-10) passes with seed 1.
 - The specification leaves some points of these tests open, so the tests
   allow for them. It does not say which doorbells of an evicted flow its
@@ -655,28 +664,34 @@ failures.
   run). Run once by hand on the same image with seeds 2 and 3, it passed
   both (833,748 and 832,960 checks, worst miss 3,239 and 3,490 cycles to its
   read against 56,864).
-- `top_probe_offsets` (default build) now checks only what the specification
-  decides. The grant lane reads PARAM at most 4 cycles before it inserts a
-  flow into the wheel ("Latency"), so a data grant whose decision inserted the
-  flow 4 or more cycles after a probe request's PARAM_PATH write has read that
-  request and must not leave ahead of its probe grant, and every request must
-  get one. A request that meets a decision after its PARAM read, or the flow
-  waiting in the wheel, goes to the attention server, which moves the flow to
-  a pop due at once only if `v >> 24` is more than 8 cycles ahead when the op
-  issues. The specification states neither when that op issues after the
-  publish nor which `v` it reads while a decision of the flow is between its
-  PARAM read and its retire, so requests that wait for the flow's own due pop
-  are counted and printed by how they met the flow, but not failed. With seed
-  1 on the earlier criterion, 67 of 2,080 requests waited for the own due pop.
-  With the changed criterion and seed 1 the test fails on 3 of 2,080
-  requests, each passed by a data grant whose decision inserted the flow
-  exactly 4 cycles after the request's write, the edge of the rule, so the
-  sampling edge needs a check as well. Of the 67 requests that waited for the
-  own due pop, 10 met a decision in flight and 57 were published with the flow
-  already in the wheel, its due at least 219 cycles ahead and no reschedule
-  refused. Those 57 are allowed only if the attention op issued more than 211
-  cycles after the publish, which the specification does not exclude but
-  should.
+- `top_probe_offsets` (default build) checks only what the specification
+  decides. A probe request published at cycle T reaches the first decision
+  of the flow that reads PARAM at T or later, so a data grant whose decision
+  read PARAM at T or later must not leave ahead of the request's probe grant,
+  and every request must get one. The test pairs each grant with its
+  decision's PARAM read by the order of the grant queue. It used to judge a
+  decision by its wheel insertion, from the earlier statement in "Latency"
+  that PARAM is read at most 4 cycles before the insertion, and failed on 3
+  of 2,080 requests with seed 1. Traced, each of the three decisions read
+  PARAM one cycle before the request's write and retired 4 cycles after the
+  read, and its insertion then waited one cycle in the insertion queue (for
+  flow 3800, write at 238,473, read at 238,472, retire at 238,476, insertion
+  and grant at 238,477). The RTL reads PARAM exactly 4 cycles before every
+  retire, and "Latency" now says so and that an insertion can come later.
+  With seed 1 the test passes (43,600 checks, `make top_probe_offsets`), and
+  it prints the 3 grants whose insertion came 4 or more cycles after the
+  write. A request that meets a decision after its PARAM read, or the flow
+  waiting in the wheel, goes to the attention server, which moves the flow
+  to a pop due at once only if `v >> 24` is more than 8 cycles ahead when
+  the op issues. The specification states neither when that op issues after
+  the publish nor which `v` it reads while a decision of the flow is between
+  its PARAM read and its retire, so requests that wait for the flow's own
+  due pop are counted and printed by how they met the flow, but not failed.
+  With seed 1, 67 of 2,080 requests waited for the own due pop. 10 met a
+  decision in flight and 57 were published with the flow already in the
+  wheel, its due at least 219 cycles ahead and no reschedule refused. Those
+  57 are allowed only if the attention op issued more than 211 cycles after
+  the publish, which the specification does not exclude but should.
 - New tests from the specification. `spill_db_gen` (review C-2) failed on
   the design before C-2 was fixed (flow 5 granted 4,096 of its 8,192 bytes)
   and passes now. `spill_create_invalid` commits a create's profile invalid
@@ -734,12 +749,19 @@ failures.
   command of its slot is held for the other head's turn is derived only, and
   no test builds that case. C-6 and C-7 are closed by D-4 and D-1.
 - The review of the spill and telemetry changes (rows D-1 to D-14 of the
-  design review) left these open in the spill unit. A late doorbell of
-  another generation for a flow in host memory still holds `s_db` for every
-  flow until that flow's install, within T_fetch under the miss bound's
-  conditions and without a bound otherwise (D-11, stated, the second held
-  pair not built). D-9 and D-10 changed the specification only, and no test
-  sends a doorbell into the install or into the failure window of D-10.
+  design review) left this open in the spill unit. A fetch entry now holds
+  the counts of two generations (D-11), so a late doorbell of another
+  generation for a flow in host memory holds no other flow's doorbells, but a
+  doorbell of a third generation for that flow still holds `s_db` for every
+  flow until the flow's install, within T_fetch under the miss bound's
+  conditions and without a bound otherwise. The change moved the expected
+  values of the first phase of `spill_spec_db_fail` with the specification:
+  the twenty doorbells of generation 1 behind the one of generation 2 now
+  merge before the failure instead of waiting, so `COUNTER[18]` rises by 1
+  instead of 21 and the flow-failed record carries the last count (15,360)
+  instead of the ninth. `spill_cases` has a case for the stall that failed
+  on the design before (the doorbell of an on-chip flow behind the late one
+  not passed within 300 cycles).
 - The review of the evict order, the miss turn and the kept-reschedule order
   (rows F-1 to F-8 of the design review) was made from the specification
   alone. F-1 and F-2 are settled: both stream heads take the turn, with the
