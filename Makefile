@@ -254,7 +254,8 @@ pnr:
 # Liberty view, and the start from X of dv/gls/tb_gls_xstart.sv in Icarus on the ASAP7 cell
 # models of the platform. Both use the macro models of dv/unit/common/macros. gls-rtl-B runs
 # the same test on the RTL at the same sizes. Synthesis alone takes 40 minutes or more and
-# several GB, so CI runs none of this.
+# several GB, so CI runs none of this. The tests reuse the netlist of an earlier gls-synth-B.
+# The C++ of the netlist image is compiled at GLS_OPT with GLS_JOBS jobs.
 # The spill unit has exactly 4,096 slots and a 16-bit flow space, so the default build keeps
 # both and is cut down in paths and wheel slots only.
 GLS_PARAMS_min := Flows=32 FlowSpaceLog2=12 Paths=1 FineSlots=8 CoarseSlots=8 SpillEn=0 \
@@ -264,6 +265,8 @@ GLS_PARAMS_default := Flows=4096 FlowSpaceLog2=16 Paths=2 FineSlots=8 CoarseSlot
 GLS_TEST_min := +TEST=idle
 GLS_TEST_default := +TEST=reset
 GLS_TIMEOUT ?= 14400
+GLS_OPT ?= -O0
+GLS_JOBS ?= 4
 GLS_WORK = $(CURDIR)/build/gls/$*
 GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_FILES = $(sort $(wildcard $(GLS_CELLS)/*RVT*.v)) $(GLS_CELLS)/empty.v
@@ -281,7 +284,8 @@ GLS_FLAGS = -Wno-WIDTH $(addprefix -G,$(GLS_PARAMS_$*)) \
             $(addprefix +define+ATR_NETLIST_,$(GLS_PARAMS_$*))
 
 .PHONY: gls gls-rtl
-.SECONDARY: $(foreach b,$(BUILDS),gls-synth-$(b) gls-test-$(b) gls-xstart-$(b))
+.SECONDARY: $(foreach b,$(BUILDS),gls-synth-$(b) gls-test-$(b) gls-xstart-$(b) \
+              build/gls/$(b)/netlist.txt build/gls/$(b)/atr_top_netlist_flat.v)
 
 gls: gls-min gls-default
 
@@ -295,15 +299,21 @@ gls-synth-%: FORCE
 	$(SYN_FLOW) SYN_BUILD=$* SYN_PARAMS='$(GLS_PARAMS_$*)' WORK_HOME=$(GLS_WORK)/synth synth
 	@scripts/gls.sh netlist $(GLS_WORK)
 
-gls-test-%: gls-synth-%
+# The netlist checks take the netlist of an earlier gls-synth-B when there is one.
+build/gls/%/netlist.txt:
+	@$(MAKE) --no-print-directory gls-synth-$*
+
+build/gls/%/atr_top_netlist_flat.v: build/gls/%/netlist.txt
 	@scripts/gls.sh flatten $(GLS_WORK) $(GLS_LIBS)
-	@BUILD_DIR=build/gls/$* scripts/build_image.sh netlist tb_atr_host -- $(VERILATOR_SIM) \
+
+gls-test-%: build/gls/%/atr_top_netlist_flat.v
+	@GLS_OPT=$(GLS_OPT) GLS_JOBS=$(GLS_JOBS) scripts/gls.sh image $(GLS_WORK) tb_atr_host $(VERILATOR_SIM) \
 	  $(GLS_FLAGS) $(GLS_PKGS) $(GLS_MACROS) $(GLS_WORK)/atr_top_netlist_flat.v \
 	  dv/gls/atr_top_gls.sv $(GLS_TB)
 	@BUILD_DIR=build/gls/$* scripts/run_test.sh host tb_atr_host 1 $(GLS_TIMEOUT) \
 	  '$(GLS_TEST_$*)' netlist --
 
-gls-xstart-%: gls-synth-%
+gls-xstart-%: build/gls/%/netlist.txt
 	@scripts/gls.sh xstart $(GLS_WORK) $(GLS_CELL_FILES) $(GLS_MACROS)
 
 gls-rtl-%: FORCE

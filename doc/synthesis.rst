@@ -1027,7 +1027,11 @@ the flat netlist in two ways.
   ``atr_top_netlist``. It stops at elaboration when the testbench asks for
   other sizes than those the netlist was built at. Yosys first replaces every
   standard cell by the function of its Liberty view and fails if a cell has
-  none. The test keeps all its checks against the reference model.
+  none. It then drops the nets that only named a cell's pins, which leaves one
+  name for each net. The test keeps all its checks against the reference model.
+  ``scripts/gls.sh image`` builds it and compiles the C++ of the model at
+  ``GLS_OPT`` (``-O0`` unless given) with ``GLS_JOBS`` jobs (4), without
+  ccache.
 * A start from X runs in Icarus (``make gls-xstart-<build>``) on the ASAP7 RVT
   cell models of the platform (``platforms/asap7/verilog/stdcell`` under
   ``FLOW_HOME``, with ``empty.v``). ``dv/gls/tb_gls_xstart.sv`` holds
@@ -1041,8 +1045,10 @@ the flat netlist in two ways.
 The macros of the default build take the behavioural models of
 ``dv/unit/common/macros``, which make their outputs unknown after every cycle
 without a read. ``make gls-rtl-<build>`` runs the same host test on the RTL at
-the same sizes. None of these targets runs in CI, because synthesis of the
-top alone takes 40 minutes or more.
+the same sizes. ``make gls-synth-<build>`` always synthesizes again, while the
+two checks take the netlist of an earlier run when there is one. None of these
+targets runs in CI, because synthesis of the top alone takes 40 minutes or
+more.
 
 .. list-table::
    :header-rows: 1

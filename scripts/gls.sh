@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Usage: gls.sh netlist DIR | gls.sh flatten DIR LIBERTY_FILES... | gls.sh xstart DIR MODEL_FILES...
-#        | gls.sh report DIR
+# Usage: gls.sh netlist DIR | gls.sh flatten DIR LIBERTY_FILES... | gls.sh image DIR TOP ARGS...
+#        | gls.sh xstart DIR MODEL_FILES... | gls.sh report DIR
 # Steps of make gls-B on DIR, which is build/gls/B. netlist renames the module of the flow's
 # netlist and records its figures. flatten replaces each standard cell by the function of its
-# Liberty view, for Verilator, and leaves the macros as instances. xstart runs
-# dv/gls/tb_gls_xstart.sv on the netlist with the cell models in Icarus, and report prints the
-# figures and fails unless the Verilator test and both X-start runs passed.
+# Liberty view, for Verilator, and leaves the macros as instances. image builds the Verilator
+# binary of TOP on the flat netlist into DIR/image-netlist. xstart runs dv/gls/tb_gls_xstart.sv
+# on the netlist with the cell models in Icarus, and report prints the figures and fails unless
+# the Verilator test and both X-start runs passed.
 set -euo pipefail
 
 step=$1
@@ -62,13 +63,45 @@ case $step in
     script+="read_verilog $dir/atr_top_netlist.v
 hierarchy -check -top atr_top_netlist
 flatten
-opt_clean
+opt_clean -purge
 select -assert-none t:*_ASAP7_75t_R
 check -assert
 write_verilog -noattr $dir/atr_top_netlist_flat.v"
     start=$SECONDS
     yosys -q -l "$dir/flatten.log" -p "$script" > /dev/null
-    echo "flatten $((SECONDS - start)) s" >> "$dir/netlist.txt"
+    echo "flatten $((SECONDS - start)) s, $(du -m "$dir/atr_top_netlist_flat.v" | cut -f1) MB" \
+      > "$dir/flatten.txt"
+    ;;
+
+  image)
+    # The C++ of the netlist is compiled at GLS_OPT with GLS_JOBS jobs of its own and without
+    # ccache, whose cache the objects of one netlist would fill for no later use. The generated
+    # C++ and its objects are deleted once the binary is linked.
+    top=$1
+    shift
+    out=$dir/image-netlist
+    mkdir -p "$out"
+    rm -rf "$out/status" "$out/time" "$out/obj"
+    start=$SECONDS
+    status=built
+    if ! verilator "$@" --top-module "$top" -Mdir "$out/obj" -o "V$top" > "$out/build.log" 2>&1
+    then
+      status=build
+    fi
+    verilated=$SECONDS
+    if [[ $status == built ]]; then
+      python3 scripts/arrange_model.py "$out/obj" "V$top" >> "$out/build.log" 2>&1
+      du -sm "$out/obj" | awk '{ print "generated C++", $1, "MB" }' >> "$out/build.log"
+      CCACHE_DISABLE=1 make --no-print-directory -j "${GLS_JOBS:-4}" -C "$out/obj" \
+        -f "V$top.mk" -f "$PWD/scripts/sim.mk" OPT_FAST="${GLS_OPT:--O1}" "V$top" \
+        >> "$out/build.log" 2>&1 || status=build
+      find "$out/obj" -type f ! -name "V$top" -delete
+    fi
+    echo $status > "$out/status"
+    echo "$((verilated - start)) $((SECONDS - verilated))" > "$out/time"
+    if [[ $status != built ]]; then
+      echo "FAIL image netlist (build, see $out/build.log)"
+    fi
     ;;
 
   xstart)
@@ -109,10 +142,10 @@ write_verilog -noattr $dir/atr_top_netlist_flat.v"
 
   report)
     need "$dir/netlist.txt"
-    cat "$dir/netlist.txt"
+    cat "$dir/netlist.txt" "$dir/flatten.txt" 2> /dev/null || true
     status=0
-    read -r image_time _ < "$dir/image-netlist/time" 2> /dev/null || true
-    echo "netlist image built in ${image_time:-?} s"
+    read -r verilate_time compile_time < "$dir/image-netlist/time" 2> /dev/null || true
+    echo "netlist image: Verilator ${verilate_time:-?} s, C++ ${compile_time:-?} s"
     for run in host xstart; do
       result=$(cat "$dir/$run/status" 2> /dev/null || echo missing)
       read -r build_time run_time < "$dir/$run/time" 2> /dev/null || true
