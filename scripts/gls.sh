@@ -90,10 +90,10 @@ write_verilog -noattr $dir/atr_top_netlist_flat.v"
     fi
     verilated=$SECONDS
     if [[ $status == built ]]; then
-      python3 scripts/arrange_model.py "$out/obj" "V$top" >> "$out/build.log" 2>&1
+      python3 scripts/arrange_model.py "$out/obj" "V$top" >> "$out/build.log" 2>&1 || status=build
       du -sm "$out/obj" | awk '{ print "generated C++", $1, "MB" }' >> "$out/build.log"
-      CCACHE_DISABLE=1 make --no-print-directory -j "${GLS_JOBS:-4}" -C "$out/obj" \
-        -f "V$top.mk" -f "$PWD/scripts/sim.mk" OPT_FAST="${GLS_OPT:--O1}" "V$top" \
+      [[ $status == built ]] && CCACHE_DISABLE=1 make --no-print-directory -j "${GLS_JOBS:-4}" -C "$out/obj" \
+        -f "V$top.mk" -f "$PWD/scripts/sim.mk" OPT_FAST="${GLS_OPT:--O0}" "V$top" \
         >> "$out/build.log" 2>&1 || status=build
       find "$out/obj" -type f ! -name "V$top" -delete
     fi
