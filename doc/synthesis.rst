@@ -1080,13 +1080,15 @@ run with 32 flows.
 Netlist results
 ~~~~~~~~~~~~~~~
 
-The minimal build was synthesized with the flow command of
-``make gls-synth-min``, given ``PNR_PARAMS``, which leave the other parameters
-at the same values, on a machine with a load of 20 to 30. Yosys took 70 minutes of wall time (41 minutes of CPU),
-with a peak of 2.1 GB. The netlist has 553,171 cells, 100,537 of them flops
-(18,853 with asynchronous reset), and 79,846 um^2. It holds four fakeregfile
-64 x 64 macros, which hold the event ring queue. Yosys turns it into
-270 MB of gate-level Verilog for Verilator in 333 s, with a peak of 6.6 GB.
+The minimal build was synthesized by ``make gls-synth-min`` on a machine
+with a load of about 17. Yosys took 55 minutes of wall time with a peak of
+2.1 GB. The netlist has 549,851 cells, 100,573 of them flops (18,862 with
+asynchronous reset), and 79,605 um^2. It holds four fakeregfile 64 x 64
+macros, which hold the event ring queue. An earlier run on older sources gave
+553,171 cells and a flat netlist of 270 MB for Verilator, before the pin
+nets were dropped. The register unit ``atr_csr`` at 32 flows, synthesized
+by the same flow (92,830 cells, 16,021 flops), gives a flat netlist of 43 MB
+with them and 18 MB without, written by ``scripts/gls.sh flatten`` in 71 s.
 
 .. list-table::
    :header-rows: 1
@@ -1099,7 +1101,8 @@ with a peak of 2.1 GB. The netlist has 553,171 cells, 100,537 of them flops
      - passed: 7,196 checks in 516 cycles, none failed. With ``rst_ni``
        unknown 442 of 476 checks failed, and the 34 that passed are those
        of ``m_axi_arvalid_o``, which a tie cell holds low in this build.
-       Icarus took 111 s to compile and 323 s for both runs.
+       Icarus took 111 s to compile and 323 s for both runs. These figures
+       are from the earlier netlist of 553,171 cells.
    * - host test on the netlist, minimal build
      - ``make gls-test-min``
      - not run
@@ -1111,13 +1114,18 @@ with a peak of 2.1 GB. The netlist has 553,171 cells, 100,537 of them flops
      - ``make gls-default``
      - not run, synthesis stopped after 43 minutes
 
-The host test has not been run on the netlist, because its Verilator build
-could not end in the time available. A trial build of the spill scanner's
-netlist (59,827 cells) in the same way took 13 minutes on the same machine,
-and the top is about nine times as large. The synthesis of the default build
-was stopped after 43 minutes, still in the memory passes of Yosys, for the
-same reason. Its test, ``+TEST=reset``, has not been run at these sizes on the
-RTL either.
+The host test has not been run on the netlist. Its build was started with
+``make gls-test-min`` on the new netlist but did not get a slot on the
+shared machine in the time available, so neither the flat netlist nor its
+image was built. Verilator took 112 s to read and check the register unit's
+flat netlist alone (``--lint-only``), and the top is about six times as
+large. Icarus is too slow for this test. The X-start runs above took 323 s
+for 552 cycles (about 1.7 cycles per second with idle inputs), and the
+test on the RTL ends at 349 us, which is 34,900 cycles.
+
+The synthesis of the default build was stopped after 43 minutes, still in
+the memory passes of Yosys. Its test, ``+TEST=reset``, has not been run at
+these sizes on the RTL either.
 
 Flops by unit
 -------------
