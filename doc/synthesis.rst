@@ -1101,8 +1101,8 @@ with them and 18 MB without, written by ``scripts/gls.sh flatten`` in 71 s.
      - passed: 7,196 checks in 516 cycles, none failed. With ``rst_ni``
        unknown 442 of 476 checks failed, and the 34 that passed are those
        of ``m_axi_arvalid_o``, which a tie cell holds low in this build.
-       Icarus took 111 s to compile and 323 s for both runs. These figures
-       are from the earlier netlist of 553,171 cells.
+       Icarus took 91 s to compile and 316 s for both runs. The earlier
+       netlist of 553,171 cells gave the same counts.
    * - host test on the netlist, minimal build
      - ``make gls-test-min``
      - not run
@@ -1119,7 +1119,7 @@ The host test has not been run on the netlist. Its build was started with
 shared machine in the time available, so neither the flat netlist nor its
 image was built. Verilator took 112 s to read and check the register unit's
 flat netlist alone (``--lint-only``), and the top is about six times as
-large. Icarus is too slow for this test. The X-start runs above took 323 s
+large. Icarus is too slow for this test. The X-start runs above took 316 s
 for 552 cycles (about 1.7 cycles per second with idle inputs), and the
 test on the RTL ends at 349 us, which is 34,900 cycles.
 
