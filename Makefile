@@ -307,11 +307,12 @@ build/gls/%/atr_top_netlist_flat.v: build/gls/%/netlist.txt
 	@scripts/gls.sh flatten $(GLS_WORK) $(GLS_LIBS)
 
 gls-test-%: build/gls/%/atr_top_netlist_flat.v
-	@GLS_OPT=$(GLS_OPT) GLS_JOBS=$(GLS_JOBS) scripts/gls.sh image $(GLS_WORK) tb_atr_host $(VERILATOR_SIM) \
-	  $(GLS_FLAGS) $(GLS_PKGS) $(GLS_MACROS) $(GLS_WORK)/atr_top_netlist_flat.v \
+	@GLS_OPT=$(GLS_OPT) GLS_JOBS=$(GLS_JOBS) scripts/gls.sh image $(GLS_WORK) tb_atr_host \
+	  $(VERILATOR_SIM) $(GLS_FLAGS) $(GLS_PKGS) $(GLS_MACROS) $(GLS_WORK)/atr_top_netlist_flat.v \
 	  dv/gls/atr_top_gls.sv $(GLS_TB)
 	@BUILD_DIR=build/gls/$* scripts/run_test.sh host tb_atr_host 1 $(GLS_TIMEOUT) \
 	  '$(GLS_TEST_$*)' netlist --
+	@test "$$(cat build/gls/$*/host/status)" = pass
 
 gls-xstart-%: build/gls/%/netlist.txt
 	@scripts/gls.sh xstart $(GLS_WORK) $(GLS_CELL_FILES) $(GLS_MACROS)

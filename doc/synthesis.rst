@@ -1105,7 +1105,9 @@ with them and 18 MB without, written by ``scripts/gls.sh flatten`` in 71 s.
        netlist of 553,171 cells gave the same counts.
    * - host test on the netlist, minimal build
      - ``make gls-test-min``
-     - not run
+     - passed: 159 checks in 34,900 cycles, none failed, with 29,997
+       feedback beats accepted and 30,983 grants checked against the model.
+       The image took 967 s to build and the run 248 s.
    * - host test on the RTL at the same sizes
      - ``make gls-rtl-min``
      - passed: 159 checks, 29,997 feedback beats accepted and 30,983 grants
@@ -1114,14 +1116,13 @@ with them and 18 MB without, written by ``scripts/gls.sh flatten`` in 71 s.
      - ``make gls-default``
      - not run, synthesis stopped after 43 minutes
 
-The host test has not been run on the netlist. Its build was started with
-``make gls-test-min`` on the new netlist but did not get a slot on the
-shared machine in the time available, so neither the flat netlist nor its
-image was built. Verilator took 112 s to read and check the register unit's
-flat netlist alone (``--lint-only``), and the top is about six times as
-large. Icarus is too slow for this test. The X-start runs above took 316 s
-for 552 cycles (about 1.7 cycles per second with idle inputs), and the
-test on the RTL ends at 349 us, which is 34,900 cycles.
+With the pin nets dropped the flat netlist is 90 MB, written in 283 s.
+Verilator took 536 s with a peak of about 6 GB and wrote 215 MB of C++,
+which compiled at ``-O0`` with four jobs in 431 s. The test ran the same
+34,900 cycles as on the RTL (``$finish`` at 349 us) in 248 s, about 141
+cycles per second, on a machine with a load of about 17. Icarus would be
+too slow for it, at the 1.7 cycles per second of the X-start runs with idle
+inputs.
 
 The synthesis of the default build was stopped after 43 minutes, still in
 the memory passes of Yosys. Its test, ``+TEST=reset``, has not been run at

@@ -860,16 +860,11 @@ failures.
   slots take about 20,000 cycles to yield their coalesced records.
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
-- The synthesized top has not passed a top-level test yet. `make gls-test-min`
-  was started on a new netlist of 549,851 cells (`make gls-synth-min`, 55
-  minutes) but did not get a slot on the shared machine in the time
-  available, so its flat netlist and Verilator image were not built. The
-  image is now compiled at `-O0` with its own jobs, and the flat netlist
-  keeps one name per net, which cut the register unit's flat netlist from
-  43 MB to 18 MB. The host test it runs, `+TEST=idle` at 32 flows, passes on the
-  RTL (`make gls-rtl-min`, 34,900 cycles), which is too long for Icarus at
-  about 1.7 cycles per second. The top-level and spill testbenches read
-  internal nets of the top, so only the host testbench can run on a netlist.
+- The synthesized top has passed one host test only. `make gls-test-min` ran
+  `+TEST=idle` at 32 flows on the netlist of 549,851 cells (159 checks, none
+  failed, 30,983 grants checked against the model, 34,900 cycles in 248 s).
+  The top-level and spill testbenches read internal nets of the top, so only
+  the host testbench can run on a netlist.
 - `make gls-default` has not been run. Its synthesis at 4,096 flows, two
   paths and 8 + 8 wheel slots with every unit was stopped after 43 minutes,
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
