@@ -1038,7 +1038,11 @@ the flat netlist in two ways.
   ``atr_top_netlist``. It stops at elaboration when the testbench asks for
   other sizes than those the netlist was built at. Yosys first replaces every
   standard cell by the function of its Liberty view and fails if a cell has
-  none. The test keeps all its checks against the reference model.
+  none. It then drops the nets that only named a cell's pins, which leaves one
+  name for each net. The test keeps all its checks against the reference model.
+  ``scripts/gls.sh image`` builds it and compiles the C++ of the model at
+  ``GLS_OPT`` (``-O0`` unless given) with ``GLS_JOBS`` jobs (4), without
+  ccache.
 * A start from X runs in Icarus (``make gls-xstart-<build>``) on the ASAP7 RVT
   cell models of the platform (``platforms/asap7/verilog/stdcell`` under
   ``FLOW_HOME``, with ``empty.v``). ``dv/gls/tb_gls_xstart.sv`` holds
@@ -1052,8 +1056,10 @@ the flat netlist in two ways.
 The macros of the default build take the behavioural models of
 ``dv/unit/common/macros``, which make their outputs unknown after every cycle
 without a read. ``make gls-rtl-<build>`` runs the same host test on the RTL at
-the same sizes. None of these targets runs in CI, because synthesis of the
-top alone takes 40 minutes or more.
+the same sizes. ``make gls-synth-<build>`` always synthesizes again, while the
+two checks take the netlist of an earlier run when there is one. None of these
+targets runs in CI, because synthesis of the top alone takes 40 minutes or
+more.
 
 .. list-table::
    :header-rows: 1
@@ -1085,13 +1091,15 @@ run with 32 flows.
 Netlist results
 ~~~~~~~~~~~~~~~
 
-The minimal build was synthesized with the flow command of
-``make gls-synth-min``, given ``PNR_PARAMS``, which leave the other parameters
-at the same values, on a machine with a load of 20 to 30. Yosys took 70 minutes of wall time (41 minutes of CPU),
-with a peak of 2.1 GB. The netlist has 553,171 cells, 100,537 of them flops
-(18,853 with asynchronous reset), and 79,846 um^2. It holds four fakeregfile
-64 x 64 macros, which hold the event ring queue. Yosys turns it into
-270 MB of gate-level Verilog for Verilator in 333 s, with a peak of 6.6 GB.
+The minimal build was synthesized by ``make gls-synth-min`` on a machine
+with a load of about 17. Yosys took 55 minutes of wall time with a peak of
+2.1 GB. The netlist has 549,851 cells, 100,573 of them flops (18,862 with
+asynchronous reset), and 79,605 um^2. It holds four fakeregfile 64 x 64
+macros, which hold the event ring queue. An earlier run on older sources gave
+553,171 cells and a flat netlist of 270 MB for Verilator, before the pin
+nets were dropped. The register unit ``atr_csr`` at 32 flows, synthesized
+by the same flow (92,830 cells, 16,021 flops), gives a flat netlist of 43 MB
+with them and 18 MB without, written by ``scripts/gls.sh flatten`` in 71 s.
 
 .. list-table::
    :header-rows: 1
@@ -1104,10 +1112,13 @@ with a peak of 2.1 GB. The netlist has 553,171 cells, 100,537 of them flops
      - passed: 7,196 checks in 516 cycles, none failed. With ``rst_ni``
        unknown 442 of 476 checks failed, and the 34 that passed are those
        of ``m_axi_arvalid_o``, which a tie cell holds low in this build.
-       Icarus took 111 s to compile and 323 s for both runs.
+       Icarus took 91 s to compile and 316 s for both runs. The earlier
+       netlist of 553,171 cells gave the same counts.
    * - host test on the netlist, minimal build
      - ``make gls-test-min``
-     - not run
+     - passed: 159 checks in 34,900 cycles, none failed, with 29,997
+       feedback beats accepted and 30,983 grants checked against the model.
+       The image took 967 s to build and the run 248 s.
    * - host test on the RTL at the same sizes
      - ``make gls-rtl-min``
      - passed: 159 checks, 29,997 feedback beats accepted and 30,983 grants
@@ -1116,13 +1127,17 @@ with a peak of 2.1 GB. The netlist has 553,171 cells, 100,537 of them flops
      - ``make gls-default``
      - not run, synthesis stopped after 43 minutes
 
-The host test has not been run on the netlist, because its Verilator build
-could not end in the time available. A trial build of the spill scanner's
-netlist (59,827 cells) in the same way took 13 minutes on the same machine,
-and the top is about nine times as large. The synthesis of the default build
-was stopped after 43 minutes, still in the memory passes of Yosys, for the
-same reason. Its test, ``+TEST=reset``, has not been run at these sizes on the
-RTL either.
+With the pin nets dropped the flat netlist is 90 MB, written in 283 s.
+Verilator took 536 s with a peak of about 6 GB and wrote 215 MB of C++,
+which compiled at ``-O0`` with four jobs in 431 s. The test ran the same
+34,900 cycles as on the RTL (``$finish`` at 349 us) in 248 s, about 141
+cycles per second, on a machine with a load of about 17. Icarus would be
+too slow for it, at the 1.7 cycles per second of the X-start runs with idle
+inputs.
+
+The synthesis of the default build was stopped after 43 minutes, still in
+the memory passes of Yosys. Its test, ``+TEST=reset``, has not been run at
+these sizes on the RTL either.
 
 Flops by unit
 -------------

@@ -911,14 +911,12 @@ failures.
   slots take about 20,000 cycles to yield their coalesced records.
 - The event lane stalls an epoch op for one cycle when it directly follows an
   op on the same path, rather than the op behind an epoch op.
-- The synthesized top has not passed a top-level test yet. `make gls-test-min`
-  was not run, because the Verilator build of the flat netlist (553,171
-  cells, 270 MB of gate-level Verilog) could not end in the time available. A
-  trial build of the spill scanner's netlist (59,827 cells) the same way took
-  13 minutes. The host test it runs, `+TEST=idle` at 32 flows, passes on the
-  RTL (`make gls-rtl-min`). The top and spill areas of the harness read
-  internal nets of the top, so only the host area, built alone with the
-  define `ATR_HOST_AREA_ONLY`, can run on a netlist.
+- The synthesized top has passed one host test only. `make gls-test-min` ran
+  `+TEST=idle` at 32 flows on the netlist of 549,851 cells (159 checks, none
+  failed, 30,983 grants checked against the model, 34,900 cycles in 248 s).
+  The top and spill areas of the harness read internal nets of the top, so
+  only the host area, built alone with the define `ATR_HOST_AREA_ONLY`, can
+  run on a netlist.
 - `make gls-default` has not been run. Its synthesis at 4,096 flows, two
   paths and 8 + 8 wheel slots with every unit was stopped after 43 minutes,
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
