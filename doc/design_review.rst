@@ -940,3 +940,221 @@ yet.
        the op in progress (331 + 20 + 87 cycles), or state the full-turn
        bound, (Flows - 1) x 87 cycles per retry.
      - no test
+
+Review of the deficit floor, the retry order and the second held count
+----------------------------------------------------------------------
+
+Three changes were reviewed as specification text against the requirements
+and the rest of the specification: the floor of a class deficit ("Class
+choice" in the grant-lane notes and the paragraph on freeing stale nodes in
+"Probe requests and gap falls"), the kept reschedules ("Refused reschedules",
+"Attention server", "Probe grants" and the answers to rows F-3 to F-8), and
+the second held doorbell count with the restated "Latency" ("Doorbells",
+"Misses and parking", "Host errors" and the verification rows that go with
+them). Their diffs against the base were read while they were written, the
+last time at commits fd7d13d, ba4e568 and ba2df10. Neither the
+RTL nor the tests were read and nothing was run, so every cycle and byte
+figure below is reasoned from the specification's own numbers. The requirements
+give no figure for fairness between classes, so the class cases are measured
+against the quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G-1
+     - The requirements ask that an event reach the flow's next wheel
+       insertion within 24 cycles. "Latency" now gives the 24 cycles up to
+       the decision's retire, and says the insertion can come later by a wait
+       in the insertion queue that no section bounds. ``top_probe_offsets``
+       saw that wait: three insertions came 4 cycles after a request's
+       PARAM_PATH write from decisions that read PARAM a cycle before it. So
+       an event whose beat transfers at T - 24 can miss an insertion at T,
+       and the figure that meets the requirement is 24 + q for a queue wait q
+       the text does not give.
+     - high
+     - Not fixed. Proposed: bound the insertion queue's wait under the
+       conditions of "Holds of class choice" (the wheel port low one cycle
+       per coarse period and three after a free, a reschedule waiting for
+       no pop in flight) and state the figure against the requirement as
+       24 + q, with the shortfall in the README's known issues, or re-read
+       PARAM for an insertion that waits.
+     - no test of the bound. ``top_probe_offsets`` prints insertions 4 or
+       more cycles after a write but checks none. Case: an ACK that lowers
+       the gap, its beat 24 cycles before an insertion of its flow that
+       waited one cycle in the queue behind a reschedule
+   * - G-2
+     - Flow 4101 (slot 5, generation 3) is in host memory with a record count
+       of 4,096. A late doorbell of generation 2 (12,288) arrives first and
+       is the first held count, and one of generation 3 (8,192) is the
+       second. Step 1 rejects 12,288 by generation, step 3 ends at cycle c,
+       no event is parked, so the entry ends at c. A doorbell of flow 8197
+       waits at the head of the doorbell stream for an entry on slot 5, takes
+       it at c + 1, and the evict of flow 4101 starts. The text places the
+       second count only after step 3 and ahead of later doorbells of its
+       flow. It does not place it before the entry ends, or ahead of the
+       stream head, or in the doorbell lookup that looks a held doorbell up
+       again after an evict (F-2). If it is passed on after the evict job has
+       read the residency, it is held until the doorbell path takes the
+       evict, then meets a slot without live flow 4101 and is rejected
+       (``COUNTER[18]``). The record is written back with 4,096, and 4,096
+       posted bytes are never granted unless another doorbell comes.
+     - high
+     - Not fixed. Proposed: state that the second count is passed on before
+       the install job ends and the entry is freed, or that it enters the
+       doorbell lookup like a stream beat, so that the F-2 rule sends it to
+       a new fetch entry. Either may be text only if the RTL already does it.
+     - no test; case: the one above, with the evicting doorbell waiting at
+       the stream head before step 3 ends and no parked event
+   * - G-3
+     - While kept slots drain with a node to spare at every retry, the retry
+       is the server's only candidate, so no other attention op issues for K x
+       95 cycles. Let 4,096 flows at 100 Mb/s with 64 KB quanta be granted
+       within 94,000 cycles, so each node waits about 2 M cycles. Two profile
+       switches halve the gap of half of them (group S) twice. Their 4,096
+       moves use every node to spare, and the second round leaves 2,048
+       stale nodes due about 1 M cycles after the grants. A third switch
+       lowers the gap of the other half (group K), and every move of K is now
+       refused or kept at once. The server serves those touches only in the
+       256-cycle waits, about three a wait, so all 2,048 are kept after about
+       230,000 cycles, while their nodes wait until about 2 M. From about 1 M
+       cycles on the wheel frees S's stale nodes about one every 46 cycles,
+       and the drain takes 2,048 x 95 = 194,560 cycles (507 us). A doorbell of
+       an idle flow, an ACK of a blocked one and every probe request wait that
+       long, which hides a probe request (``probe_seq`` counts modulo 4) when
+       ``probe_ns`` is below 169 us. K is bounded only by ``Flows``, which
+       gives 389,120 cycles (1.01 ms). The base design served other bits
+       between retries.
+     - medium
+     - Not fixed. Proposed: let the scan's candidate and the next retry take
+       turns once the wait is over, so a bit waits at most one retry for each
+       op ahead of it, (d + 1) x (87 + 95) cycles, and a drain of K takes K x
+       (95 + 87). Otherwise state the worst drain at ``Flows`` and its effect
+       on probes in "Probe grants".
+     - no test; case: the one above, with one idle flow given a doorbell as
+       the drain starts and its wake timed against the drain
+   * - G-4
+     - "Refused reschedules" says a node freed at the margin goes to the next
+       retry, so the kept reschedules take such nodes one per retry. But any
+       take lets fresh reschedules reach the wheel again. Let slots 10 (a
+       create) and 20 be kept with the pool at its margin. The retry of slot
+       20 is taken at cycle 0, a stale node is freed at 12, and an install
+       on slot 700, whose slot holds a node, issues at 20. Its reschedule
+       reaches the wheel near 32 and takes the node, because the wheel's last
+       answer was a take. The retry of slot 10 reaches the wheel by 95, is
+       refused, restarts the wait and goes to the back of the retry order.
+       Under spill churn (an install every 10 to 20 cycles, as in C-4) every
+       take can let one fresh reschedule in, so the kept slots get as few as
+       one in two of the nodes freed at the margin. E-3's rule that freed
+       nodes go to retries now holds only from a refusal to the next take.
+     - medium
+     - Not fixed. Proposed: state the rule for the span from a refusal to
+       the next take only, and count in a kept slot's wait one node taken by
+       a fresh reschedule after each take. Keeping creates and installs
+       while any slot is kept would restore the rule, but each would then
+       cost a retry of up to 95 cycles, which installs every 10 to 20 cycles
+       outrun.
+     - no test; case: the one above with the wheel contract model freeing
+       one node between a take and the next retry
+   * - G-5
+     - The grant of a wake bypasses class choice, so a class whose grants
+       come from wakes gets the attention server's rate whatever its
+       quantum. Its charges are excused at the floor, and at every refill
+       that finds the class not ready (it drops to 0). Class 0 has
+       ``CLASS_QUANTUM`` 2^20 - 1 and always-due flows with 256-byte
+       budgets. Class 1 has 256 and flows that each post one 64 KB message
+       and go idle. With a pop every clock a wake issues about once in 67
+       cycles (a scan of 3, 63 cycles behind pops and its own), so class 1
+       takes 978 bytes a cycle and class 0 takes 252. That is 80% against a
+       quantum share of 0.02%, for as long as the doorbells come, and the
+       floor makes no difference to it. Give class 1 one always-due flow as
+       well, so it is ready at refills. Its charges reach the floor after
+       about 512 wakes (34,000 cycles), and every later charge is excused,
+       978 bytes a cycle without limit in time. Once the wakes stop, that
+       flow gets no turn for 2^25 / 256 = 131,072 refills of 4,096 pops,
+       about 5.4 x 10^8 cycles (1.4 s), unless the refill rule's "next ready
+       class" pops a class without credit, which the text leaves open. With
+       all 4,096 flows of one class woken together, 224 MB of the 256 MB
+       charged are excused.
+     - medium
+     - Not fixed. Proposed: put a woken flow on its class ready list due at
+       once, so that every data grant goes through class choice and a
+       deficit stays between minus the grants in flight and the largest
+       quantum, with no floor. Otherwise state the share a class can take
+       through wakes and the longest wait of a class at the floor, and say
+       whether a refill pops a ready class without credit.
+     - ``sched_drr_wakes`` shows that the floor holds but measures no share
+       and no wait. No test of the case; case: the two classes above at the
+       unit, with class 1's wakes at the server's rate
+   * - G-6
+     - Whether a data grant may leave before a probe grant is decided by the
+       decision's PARAM read, 4 cycles before its retire, against the
+       request's PARAM_PATH write. Neither is seen at the ports, and a grant
+       leaves "at T or later" with no bound, so from ``m_gnt`` alone a test
+       can check that each request gets one probe grant but never that a data
+       grant came too early. ``top_probe_offsets`` reads the PARAM read port
+       inside the engine.
+     - medium
+     - Not fixed. Proposed: give the delay from a retire to its grant on
+       ``m_gnt`` with ``m_gnt_tready`` high and no grant waiting, and state
+       at the ports the window in which a data grant and the probe grant may
+       come in either order.
+     - ``top_probe_offsets`` (through the internal read port only)
+   * - G-7
+     - "Class choice", its wake charge and the new floor are given only in
+       the grant-lane notes. The interface specification names deficit round
+       robin and ``CLASS_QUANTUM`` but no rule of refill, charge or overshoot,
+       so the shares of G-5 and the floor's effect, which show on ``m_gnt``,
+       cannot be checked from it.
+     - medium
+     - Not fixed. Proposed: move the rules of "Class choice", with the wake
+       charge and the floor, into "Pacing and grants".
+     - no test; ``sched_drr`` and both new benches are unit benches
+   * - G-8
+     - The verification row of ``top_spec_refused`` allows the first grant
+       from the start of the coarse period before T's (274,432 for T =
+       280,472). The interface text says periods are 4,096 cycles but not
+       where they start, so the 274,432 holds only if periods are aligned to
+       multiples of 4,096 of ``now``.
+     - low
+     - Not fixed. Proposed: state that coarse period k spans ``now`` from
+       4,096 k to 4,096 k + 4,095.
+     - ``top_spec_refused``, whose bound depends on that alignment
+   * - G-9
+     - "Host errors" still gives the flow-failed record "the held count" of
+       a failed fetch. With a first count of generation 2 (12,288, late) and a
+       second of generation 3 (8,192, the live flow), the record carries
+       generation 2 and 12,288, and the live count shows only as one more in
+       ``COUNTER[18]``.
+     - low
+     - Not fixed. Proposed: say the record carries the first count and its
+       generation, or carry both.
+     - ``spill_spec_db_fail`` checks the record with the live generation
+       first only. No test; case: the one above
+   * - G-10
+     - The first-grant bound 331 + 75 x j counts the slots kept ahead in retry
+       order without saying when. Fresh touches served during the first wait
+       are kept at once and can land ahead. A create on slot 4,000 refused
+       at cycle 0 with the retry pointer at 0 has j = 0, touches of slots
+       100, 200 and 300 are kept during the wait, and its retry comes near
+       331 + 3 x 75 = 556.
+     - low
+     - Not fixed. Proposed: count j at the first take, or add the touches
+       one wait can serve (at most 3 of 87 cycles in 256).
+     - no test; case: the one above
+   * - G-11
+     - "Probe grants" names a kept move as the way a request can go three
+       probe intervals without a decision. The scan alone also can. A bit
+       with d = 4,095 slots ahead waits up to 4,096 x 87 = 356,352 cycles,
+       more than three intervals for ``probe_ns`` below 309 us, with nothing
+       kept.
+     - low
+     - Not fixed. Proposed: state the limit against the attention server's
+       bound as well, with the drain of G-3.
+     - no test; case: a probing flow idle behind 4,095 set attention bits
+       with ``probe_ns`` 100 us

@@ -724,6 +724,21 @@ failures.
   cases of F-5 and F-6, and F-7 is wording. A retry's bit is found by the
   ordinary scan, whose point can pass it during every wait, so under wake
   traffic each retry can wait a full turn of the scan (F-8).
+- The review of the class deficit's floor, the retry ahead of the attention
+  scan and the second held doorbell count (rows G-1 to G-11 of the design
+  review) was made from the specification alone, and none of its rows is
+  fixed or tested. An insertion can wait in its queue after the decision
+  that read PARAM, so the requirements' 24 cycles from an event to the next
+  insertion is not derived (G-1). The second held count is not ordered
+  before a following evict of its flow, which as worded can lose a doorbell
+  (G-2). A drain of K kept slots holds every other attention op for K x 95
+  cycles, up to 389,120 (G-3), and fresh reschedules can take nodes freed
+  between a take and the next retry (G-4). Wake grants bypass class choice,
+  so a class's share through wakes does not follow its quantum, and a class
+  at the floor can wait 2^25 / quantum refills for a turn (G-5). The probe
+  order against data grants and the class rules cannot be checked at the
+  ports from the interface specification (G-6, G-7). G-8 to G-11 are
+  wording and unstated limits.
 - The slot reservations of the fetch-back scanner are a 16 x 1,280-bit RAM
   (4,096 slots of a valid bit and a 4-bit tag), which layout builds tile on
   fakeregfile macros. The scanner has not been synthesized or laid out with
