@@ -1126,8 +1126,9 @@ against the quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
        4,096 k to 4,096 k + 4,095.
      - ``top_spec_refused``, whose bound depends on that alignment
    * - G-9
-     - "Host errors" still gives the flow-failed record "the held count" of
-       a failed fetch. With a first count of generation 2 (12,288, late) and a
+     - "Host errors" still says a final failure discards "its held doorbell
+       count" and gives the flow-failed record "the held count" of a failed
+       fetch, while an entry now holds two. With a first count of generation 2 (12,288, late) and a
        second of generation 3 (8,192, the live flow), the record carries
        generation 2 and 12,288, and the live count shows only as one more in
        ``COUNTER[18]``.
@@ -1158,3 +1159,15 @@ against the quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
        bound as well, with the drain of G-3.
      - no test; case: a probing flow idle behind 4,095 set attention bits
        with ``probe_ns`` 100 us
+   * - G-12
+     - The measured-results rows of ``sched_model_refused_stream`` still
+       allow each retry 331 + 3 x 67 = 532 cycles after the refusal before,
+       and 17 x 532 = 9,044 for every kept slot, from the time when other
+       attention ops went ahead of a retry. "Refused reschedules" now gives at
+       most 331 + 87 + 20 = 438 per retry and states 17 x 331 = 5,627 for the
+       same 17 slots without those additions. The test's targets are not the
+       specification's figures.
+     - low
+     - Not fixed. Proposed: take both targets from "Refused reschedules",
+       438 per retry and 17 x 438 = 7,446 for every kept slot.
+     - ``sched_model_refused_stream`` (checks 532 and 9,044)

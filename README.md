@@ -725,7 +725,7 @@ failures.
   ordinary scan, whose point can pass it during every wait, so under wake
   traffic each retry can wait a full turn of the scan (F-8).
 - The review of the class deficit's floor, the retry ahead of the attention
-  scan and the second held doorbell count (rows G-1 to G-11 of the design
+  scan and the second held doorbell count (rows G-1 to G-12 of the design
   review) was made from the specification alone, and none of its rows is
   fixed or tested. An insertion can wait in its queue after the decision
   that read PARAM, so the requirements' 24 cycles from an event to the next
@@ -738,7 +738,8 @@ failures.
   at the floor can wait 2^25 / quantum refills for a turn (G-5). The probe
   order against data grants and the class rules cannot be checked at the
   ports from the interface specification (G-6, G-7). G-8 to G-11 are
-  wording and unstated limits.
+  wording and unstated limits, and G-12 finds retry targets in the results
+  table that are not the specification's figures.
 - The slot reservations of the fetch-back scanner are a 16 x 1,280-bit RAM
   (4,096 slots of a valid bit and a 4-bit tag), which layout builds tile on
   fakeregfile macros. The scanner has not been synthesized or laid out with
