@@ -952,7 +952,7 @@ choice" in the grant-lane notes and the paragraph on freeing stale nodes in
 the second held doorbell count with the restated "Latency" ("Doorbells",
 "Misses and parking", "Host errors" and the verification rows that go with
 them). Their diffs against the base were read while they were written, the
-last time at commits fd7d13d, ba4e568 and ba2df10. Neither the
+last time at commits fd7d13d, 0474d77 and c402ff8. Neither the
 RTL nor the tests were read and nothing was run, so every cycle and byte
 figure below is reasoned from the specification's own numbers. The requirements
 give no figure for fairness between classes, so the class cases are measured
