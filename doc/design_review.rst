@@ -1013,23 +1013,25 @@ against the quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
        the stream head before step 3 ends and no parked event
    * - G-3
      - While kept slots drain with a node to spare at every retry, the retry
-       is the server's only candidate, so no other attention op issues for K x
-       95 cycles. Let 4,096 flows at 100 Mb/s with 64 KB quanta be granted
-       within 94,000 cycles, so each node waits about 2 M cycles. Two profile
-       switches halve the gap of half of them (group S) twice. Their 4,096
-       moves use every node to spare, and the second round leaves 2,048
-       stale nodes due about 1 M cycles after the grants. A third switch
-       lowers the gap of the other half (group K), and every move of K is now
-       refused or kept at once. The server serves those touches only in the
-       256-cycle waits, about three a wait, so all 2,048 are kept after about
-       230,000 cycles, while their nodes wait until about 2 M. From about 1 M
-       cycles on the wheel frees S's stale nodes about one every 46 cycles,
-       and the drain takes 2,048 x 95 = 194,560 cycles (507 us). A doorbell of
-       an idle flow, an ACK of a blocked one and every probe request wait that
-       long, which hides a probe request (``probe_seq`` counts modulo 4) when
-       ``probe_ns`` is below 169 us. K is bounded only by ``Flows``, which
-       gives 389,120 cycles (1.01 ms). The base design served other bits
-       between retries.
+       is the server's only candidate, so no other attention op issues for up
+       to K x 95 cycles. Let 1,024 flows at 100 Gb/s with 4 KB budgets keep
+       a pop in every clock. Let 3,072 flows at 100 Mb/s with 64 KB quanta be
+       granted within 94,000 cycles of each other, so each node waits about
+       2 M cycles. Two profile switches halve the gap of 2,048 of them (group
+       S) twice. Their 4,096 moves use every node to spare, and the second
+       round leaves 2,048 stale nodes due about 1 M cycles after the grants.
+       A third switch lowers the gap of the other 1,024 (group K), and every
+       move of K is refused or kept at once. The server serves those touches
+       only in the 256-cycle waits, about three a wait, so all 1,024 are
+       kept after about 113,000 cycles, while their nodes wait until about
+       2 M. From about 1 M cycles on the wheel frees S's stale nodes about
+       one every 46 cycles, and the drain takes 1,024 x 75 = 76,800 cycles
+       (200 us), or 97,280 with an owner op before each retry. A doorbell of
+       an idle flow, an ACK of a blocked one and every probe request wait
+       that long, which hides a probe request (``probe_seq`` counts modulo
+       4) when ``probe_ns`` is below 67 us. K is bounded only by ``Flows``,
+       so the stated K x 95 reaches 389,120 cycles (1.01 ms). The base
+       design served other bits between retries.
      - medium
      - Not fixed. Proposed: let the scan's candidate and the next retry take
        turns once the wait is over, so a bit waits at most one retry for each
