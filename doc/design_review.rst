@@ -945,18 +945,24 @@ Review of the deficit floor, the retry order and the second held count
 ----------------------------------------------------------------------
 
 Three changes were reviewed as specification text against the requirements
-and the rest of the specification: the floor of a class deficit ("Class
-choice" in the grant-lane notes and the paragraph on freeing stale nodes in
-"Probe requests and gap falls"), the kept reschedules ("Refused reschedules",
-"Attention server", "Probe grants" and the answers to rows F-3 to F-8), and
-the second held doorbell count with the restated "Latency" ("Doorbells",
-"Misses and parking", "Host errors" and the verification rows that go with
-them). Their diffs against the base were read while they were written, the
-last time at commits fd7d13d, 0474d77 and c402ff8. Neither the
-RTL nor the tests were read and nothing was run, so every cycle and byte
-figure below is reasoned from the specification's own numbers. The requirements
-give no figure for fairness between classes, so the class cases are measured
-against the quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
+and the rest of the specification:
+
+* the floor of a class deficit ("Class choice" in the grant-lane notes), with
+  the paragraph on freeing stale nodes in "Probe requests and gap falls";
+* the kept reschedules ("Refused reschedules", "Attention server", "Probe
+  grants" and the answers to rows F-3 to F-8);
+* the second held doorbell count ("Doorbells", "Misses and parking", "Host
+  errors") and the restated "Latency", with the verification rows that go
+  with them.
+
+Their diffs against the base were read three times while they were written,
+the last time at commits fd7d13d, b2aa228 and 3ece521. The later readings
+found results and proof runs added but no change to the specification text
+reviewed here. Neither the RTL nor the tests were read, and no test,
+simulation or proof was run, so every cycle and byte figure below is reasoned
+from the specification's own numbers. The requirements give no figure for
+fairness between classes, so the class cases are measured against the
+quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
 
 .. list-table::
    :header-rows: 1
