@@ -732,8 +732,8 @@ failures.
   insertion is not derived (G-1). The second held count is not ordered
   before a following evict of its flow, which as worded can lose a doorbell
   (G-2). A drain of K kept slots holds every other attention op for up to
-  K x 95 cycles, 389,120 at 4,096 slots (G-3), and fresh reschedules can take nodes freed
-  between a take and the next retry (G-4). Wake grants bypass class choice,
+  K x 95 cycles, 389,120 at 4,096 slots (G-3), and fresh reschedules can
+  take nodes freed between a take and the next retry (G-4). Wake grants bypass class choice,
   so a class's share through wakes does not follow its quantum, and a class
   at the floor can wait 2^25 / quantum refills for a turn (G-5). The probe
   order against data grants and the class rules cannot be checked at the
