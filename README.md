@@ -766,15 +766,16 @@ failures.
   (rows F-1 to F-8 of the design review) was made from the specification
   alone. F-1 and F-2 are settled: both stream heads take the turn, with the
   bounds restated, and a doorbell held across an evict is looked up again
-  as off chip, which the RTL already did (`spill_cases`). The others are
-  not fixed or tested. Once one reschedule is kept, every move costs two
-  attention ops, so a steady load of moves can keep the kept set from
-  draining while nodes are spare (F-3). The K x 331 wait can exceed three
-  probe intervals, after which the 2-bit `probe_seq` can hide a request
-  (F-4). The first-grant and 96-cycle probe bounds fail as worded in the
-  cases of F-5 and F-6, and F-7 is wording. A retry's bit is found by the
-  ordinary scan, whose point can pass it during every wait, so under wake
-  traffic each retry can wait a full turn of the scan (F-8).
+  as off chip, which the RTL already did (`spill_cases`). F-3 and F-8 are
+  fixed in the RTL (fresh reschedules go to the wheel again once it takes a
+  retry, and the next retry goes ahead of the scan once its wait is over),
+  with `sched_model_refused_load` and `sched_model_refused_scan`, which fail
+  on the design before. F-4 to F-7 are answered in the specification only:
+  the limit of three probe intervals against a kept move, the bound of a
+  kept create or install (331 + 75 cycles per slot kept ahead of it), the
+  node to spare at the move for the probe bound, and the wording. They have
+  no test of their own, and the later review (G rows) questions parts of
+  these answers.
 - The review of the class deficit's floor, the retry ahead of the attention
   scan and the second held doorbell count (rows G-1 to G-12 of the design
   review) was made from the specification alone, and none of its rows is
