@@ -1419,6 +1419,18 @@ flops, most of them the profiles and their shadow copies, which do not shrink
 with the flow count). Its layout was stopped at global placement, because a
 run of that size does not finish here within the time a run has.
 
+The calendar wheel was taken to global routing at the layout sizes with::
+
+   make pnr SYN_BLOCK=atr_wheel SYN_PARAMS="Flows=32 FineSlots=8 CoarseSlots=8" SYN_CORES=2
+
+Synthesis gave 118,684 cells and 16,536 um^2 at a core utilization of 40%.
+Placement and clock tree synthesis passed, with a worst setup slack of
++79.2 ps at the slow corner after clock tree synthesis. Global routing was
+still in its pin access step after two hours on two cores beside other jobs,
+and the run was stopped there, so the wheel has no routed result. At this
+size a detailed route would need more memory than the machine has beside
+the CI run, going by the rate path (56,411 cells, about 16 GB).
+
 The host memory master ``atr_hmem`` was tried alone with::
 
    make pnr SYN_BLOCK=atr_hmem SYN_FLIST=rtl/atr_common.f \
