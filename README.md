@@ -904,8 +904,11 @@ failures.
   routing with 5,040 violations after four hours while its histograms were
   8,192 flops (61,786 cells). They are now four 128 x 32 RAMs on fakeregfile
   128 x 64 macros, the unit synthesizes to 5,381 cells, and its layout passed
-  in 42 minutes with 7,591 cells (see the synthesis notes). The other units
-  have not been laid out.
+  in 42 minutes with 7,591 cells (see the synthesis notes). The calendar
+  wheel at the layout sizes (118,684 cells) passed placement and clock tree
+  synthesis (+79.2 ps) but was stopped in global routing after about two
+  hours, and a detailed route of that size needs more memory than the
+  machine has beside the CI run. The other units have not been laid out.
 - The proof "inflight never underflows" now covers timeouts, late ACKs,
   probe requests and replies and path failure (`formal-ctx_inflight`,
   k-induction), and probe grants for a flow with every path failed were
