@@ -906,8 +906,8 @@ failures.
   128 x 64 macros, the unit synthesizes to 5,381 cells, and its layout passed
   in 42 minutes with 7,591 cells (see the synthesis notes). The calendar
   wheel at the layout sizes (118,684 cells) passed placement and clock tree
-  synthesis (+79.2 ps) but was stopped in global routing after about two
-  hours, and a detailed route of that size needs more memory than the
+  synthesis (+79.2 ps) but was stopped in global routing after an hour and a
+  half, and a detailed route of that size needs more memory than the
   machine has beside the CI run. The other units have not been laid out.
 - The proof "inflight never underflows" now covers timeouts, late ACKs,
   probe requests and replies and path failure (`formal-ctx_inflight`,
