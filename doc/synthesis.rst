@@ -1427,8 +1427,7 @@ Synthesis gave 118,684 cells and 16,536 um^2 at a core utilization of 40%.
 Placement and clock tree synthesis passed, with a worst setup slack of
 +79.2 ps at the slow corner after clock tree synthesis. Global routing was
 still in its pin access step after an hour and a half on two cores beside
-other jobs,
-and the run was stopped there, so the wheel has no routed result. At this
+other jobs, and the run was stopped there, so the wheel has no routed result. At this
 size a detailed route would need more memory than the machine has beside
 the CI run, going by the rate path (56,411 cells, about 16 GB).
 
