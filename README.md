@@ -301,6 +301,8 @@ the target says otherwise.
 | layout of the telemetry unit: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +762.1 / +1,281.7 ps, hold +30.2 / +10.0 ps (WC / BC), 7,591 cells, 4 macros | `make pnr SYN_BLOCK=atr_tel` (see `doc/synthesis.rst`) |
 | layout of the timer unit at 32 flows, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +379.8 / +1,336.5 ps, hold +24.4 / +16.2 ps (WC / BC), 18,370 cells | `make pnr SYN_BLOCK=atr_rto SYN_PARAMS="Flows=32" CORE_UTILIZATION=11` (see `doc/synthesis.rst`) |
 | control outputs of the synthesized top (32 flows, one path, 8 + 8 slots) from an unknown start in Icarus | valids and readies low in reset, all 14 known for 500 cycles after it | all low and known, 7,196 checks; with `rst_ni` unknown 442 of 476 checks fail | `make gls-xstart-min` |
+| host test `+TEST=idle` on the synthesized top (32 flows, one path, 8 + 8 slots, 549,851 cells) | passes against the model | 159 checks, 30,983 grants checked, 34,900 cycles | `make gls-test-min` |
+| line and branch coverage of every unit, both builds, and cover points of the plan | 90% or more each, every point hit | lowest `evt` 96.8% of branches, all 74 points hit (296 tests) | `make test coverage` |
 
 ## Coverage
 
@@ -941,50 +943,31 @@ failures.
   paths and 8 + 8 wheel slots with every unit was stopped after 43 minutes,
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
   not been run at these sizes on the RTL either (`make gls-rtl-default`).
-- `make pnr` does not run in CI. A clean run of `.ci/run` on eight cores,
-  before the tests were instrumented for coverage there, took 2,258 s
-  (38 minutes) with 286 tests (282 passed, 4 known failures), the 14 formal tasks and 47 mutant faults. Lint was done at
-  17 s, elaboration at 261 s, formal at 1,370 s, the tests at 2,090 s and
-  the mutants at 2,257 s. That is within ten minutes for lint and elab but
-  over it for the tests, and over the half hour for the whole run. The
-  longest jobs were `spill_traffic` (635 s, 1,737 s before the sampling
-  moved to -O1), `top_pacing_1g` (282 s, 647 s before), the five top-level
-  images (346 to 622 s to build) and the event-lane unit builds (`ctx_paths8`
-  627 s, `ctx_spill` 412 s). Of the formal tasks `grant_failover` took
-  940 s, `grant_probe` 603 s and `grant_progress` 546 s, four at a time
-  beside the tests. `top_pacing_1g` needs 7.9 million cycles for its 10,000
-  grants, because 256 bytes is the smallest quantum a profile takes. The
-  pacing runs at 10 and 400 Gb/s use quanta of 256 and 16,384 bytes, which
-  cut them to a quarter of their cycles with the same rates and 10,000
-  grants each, and the largest quantum (64 KiB) is run at 800 Gb/s. With the
-  sampling at -O1 the RTL evaluation takes 73% of a shortened `spill_traffic`
-  profile, led by the wide flow rows of the event lane (the two `nba_comb`
-  functions of `u_ctx`, 24%), and the testbench about a tenth, so a faster
-  run needs a faster model of the event lane. In `wheel_random` the sampled
-  copies of the formal checker's per-flow state (`atr_wheel_sva`) are the
-  largest item. The testbench of the event lane inlines eight copies of
-  `model_command` into one initial-block function of about 204,000 lines,
-  which is built at -O0 for every ctx test and mutant.
-- Coverage has not been measured over the full suite. The run of 136 tests
-  (see `doc/verification.rst`, "Coverage") has every unit at the target but
-  the minimal build's `top` unit. A second run of 180 of the 284 tests,
-  stopped for lack of time, adds the host tests and `top_pool_refused`.
-  There `host_idle` reaches the `evt_read_hit` arm, so the minimal build's
-  `top` unit has 9 of 9 lines, and `ReschedRefused_C`, `RingFlagged_C`,
-  `RingError_C` and `TraceDropped_C` are hit. The
-  reject points `RejectFlowRange_C`, `RejectPath_C`, `RejectSeqWindow_C`,
-  `RejectBytes_C` and `RejectRate_C` and `DoorbellRange_C` are still never
-  hit, so `make coverage`, and with it CI, fails until tests of those
-  causes are in. The `tel` unit (default build) and the `db` unit (minimal
-  build) were under the target in the second run only because their unit
-  tests had not run yet.
-- A CI run with the tests instrumented has not been timed. On a host loaded
-  to 15 to 18 by other builds, the five instrumented top-level images took
-  1,524 to 2,267 s each to build. From the
-  measurements in `doc/verification.rst` ("Cost of the instrumentation") it
-  should take a fifth to a third longer per unit build, up to half longer per
-  unit run and about four fifths more CPU per top-level image than the plain
-  run above, which puts the whole run further over the half hour.
+- `make pnr` does not run in CI. A clean run of `.ci/run` on eight cores
+  with the tests instrumented for coverage took 4,257 s (71 minutes) on a
+  machine shared with a netlist build: 296 tests passed and none failed, the
+  14 formal tasks gave their expected verdicts, 45 of 47 mutant faults were
+  killed and 2 waived, and both builds met the coverage targets with every
+  cover point hit. Lint was done at 22 s, elaboration at 323 s, formal at
+  1,814 s, the mutants at 3,899 s, the tests at 4,227 s and coverage at
+  4,257 s. That misses both time targets (ten minutes for lint, test and
+  elab, half an hour for the whole run). The best plain run, before
+  coverage joined, took 2,258 s. The longest jobs were `spill_traffic`
+  (1,979 s instrumented), the two top-level images (794 and 1,005 s to
+  build), `ctx_paths8` (867 s to build), `top_pacing_1g` (669 s) and
+  `grant_failover` (1,251 s). `top_pacing_1g` needs 7.9 million cycles for
+  its 10,000 grants, because 256 bytes is the smallest quantum a profile
+  takes. The RTL evaluation takes 73% of a shortened `spill_traffic`
+  profile, led by the wide flow rows of the event lane, so a faster run
+  needs a faster model of the event lane. The testbench of the event lane
+  inlines eight copies of `model_command` into one initial-block function
+  of about 204,000 lines, which is built at -O0 for every ctx test and
+  mutant.
+- Coverage is measured over the full suite in CI (see above and
+  `doc/verification.rst`, "Coverage"). In the run above the lowest units are
+  `evt` at 96.8% of branches (both builds) and `spill` at 98.9% of lines and
+  97.7% of branches, and every one of the 74 cover points is hit by some
+  test of either build.
 - Instrumented builds turn off Verilator's UNOPTFLAT warning, because the
   line points split the spill unit's allocation handshake into pieces that
   Verilator takes for a combinational loop. Plain builds keep the warning.
