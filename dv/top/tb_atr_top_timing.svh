@@ -76,9 +76,9 @@
   int unsigned decision_errors = 0;
   longint unsigned insert_queued[$];  // retire cycles of the inserts in the insertion queue
   longint unsigned insert_at_retire[longint unsigned];
-  bit insert_trace = 1'b0;  // keep insert_at_retire, which grows with the run
+  bit decision_trace = 1'b0;  // only the probe test pays for this monitor
 
-  always @(negedge clk) begin
+  always @(negedge clk) if (decision_trace) begin
     #(SampleDelay);
     if (!bus.rst_n) begin
       decision_pending.delete();
@@ -96,14 +96,14 @@
         d.read = cycle - 4;
         decision_pending.push_back(d);
       end
-      if (insert_trace && u_dut.u_sched.u_retire.insert_direct) insert_at_retire[cycle] = cycle;
+      if (u_dut.u_sched.u_retire.insert_direct) insert_at_retire[cycle] = cycle;
       if (u_dut.u_sched.u_retire.insert_queue) insert_queued.push_back(cycle);
       if (u_dut.u_sched.u_retire.ins_fifo_valid && insert_queued.size() > 0 &&
           ((u_dut.whl_ins_valid && u_dut.whl_ins_ready) || u_dut.u_sched.u_retire.head_drop ||
            u_dut.u_sched.u_retire.head_defer)) begin
         longint unsigned retired;
         retired = insert_queued.pop_front();
-        if (insert_trace) insert_at_retire[retired] = cycle;
+        insert_at_retire[retired] = cycle;
       end
       if (bus.gnt_valid && bus.gnt_ready) begin
         grant_desc_t g;
@@ -564,7 +564,7 @@
     if (!$value$plusargs("FLOWS=%d", nflows)) nflows = 32;
     if (!$value$plusargs("LIMIT=%d", limit)) limit = 600000;
     diag = $test$plusargs("DIAG");
-    insert_trace = 1'b1;
+    decision_trace = 1'b1;
     p = make_profile(32'd103_079_215, 32'd103_079_215, 12);
     p.wnd_init = 24'h10_0000;
     p.wnd_floor = 24'h10_0000;
