@@ -719,6 +719,17 @@ module atr_spill
   end
 
   // CHECKS
+  // An evict reads the occupant's DOORBELL entries, so a second count of the occupant that had
+  // not yet left for the doorbell path would miss the record and be rejected later.
+  logic [FetchEntries-1:0] evict_second_held;
+
+  always_comb begin
+    for (int unsigned e = 0; e < FetchEntries; e++) begin
+      evict_second_held[e] = fe_valid[e] && fe_other_held[e] && fe_flow[e] == evict_o.flow;
+    end
+  end
+
+  `ATR_ASSERT(EvictAfterSecond_A, evict_valid_o |-> evict_second_held == '0 && db_out_count == '0)
   `ATR_ASSERT(NoStreamInSweep_A, !init_done_q |-> !ev_ready_o && !db_ready_o)
   `ATR_ASSERT(NoMasterInSweep_A, !init_done_q |-> !rd_req_valid_o && !wr_req_valid_o)
 
