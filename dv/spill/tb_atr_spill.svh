@@ -2355,6 +2355,8 @@
       "spec_db_evict": test_spec_db_evict();
       "spec_db_install": test_spec_db_install();
       "spec_db_fail": test_spec_db_fail();
+      "spec_db_release": test_spec_db_release();
+      "spec_db_fail_late": test_spec_db_fail_late();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -79,10 +79,13 @@ SPILL_SEED_TESTS := $(filter-out spill_traffic,$(SPILL_TESTS)) spill_mix spill_w
 $(foreach s,2 3,$(foreach t,$(SPILL_SEED_TESTS),$(eval $(call RERUN_TEST,top_default,$(t),$(t)_seed$(s)))$(eval $(t)_seed$(s)_SEED := $(s))))
 
 # Doorbells of a flow around its evict, into its install and into the failure window of its
-# fetch, each against the rules of "Spill" alone.
-SPILL_SPEC_TESTS := spill_spec_db_evict spill_spec_db_install spill_spec_db_fail
+# fetch, and a second held count around the install that ends before an evict and around a
+# failure, each against the rules of "Spill" alone.
+SPILL_SPEC_TESTS := spill_spec_db_evict spill_spec_db_install spill_spec_db_fail \
+                    spill_spec_db_release spill_spec_db_fail_late
 TESTS += $(SPILL_SPEC_TESTS)
 $(foreach t,$(SPILL_SPEC_TESTS),$(eval $(t)_IMAGE := top_default))
 $(foreach t,$(SPILL_SPEC_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t))))
 spill_spec_db_evict_TIMEOUT := 900
 spill_spec_db_install_TIMEOUT := 900
+spill_spec_db_release_TIMEOUT := 900

@@ -402,3 +402,218 @@
     $display("db_fail: phase 2 %0d doorbells, failure near cycle %0d, record count %0d, COUNTER[18] +%0d (%0d after the record's count, %0d late)",
              spec_db_seen.size(), fail_cycle, w[5], c18 - c18_0, after, late);
   endtask
+
+  // SECOND HELD COUNT AGAINST AN EVICT
+  // Entry, second count and lookup of the traced flows, seen in the unit.
+  int unsigned spec_second_flow = 32'hFFFF_FFFF;  // flow whose second count is traced
+  int unsigned spec_taker_flow = 32'hFFFF_FFFF;  // flow that takes the slot's next entry
+  longint unsigned spec_release_cycle = 0;
+  longint unsigned spec_free_cycle = 0;
+  longint unsigned spec_take_cycle = 0;
+  bit spec_second_entry = 1'b0;
+
+  always @(negedge clk) begin
+    if (bus.rst_n && spec_second_flow != 32'hFFFF_FFFF) begin
+      bit here, taker;
+      here = 1'b0;
+      taker = 1'b0;
+      for (int e = 0; e < 16; e++) begin
+        if (u_dut.gen_spill.u_spill.fe_valid[e]) begin
+          if (int'(u_dut.gen_spill.u_spill.fe_flow[e]) == spec_second_flow) here = 1'b1;
+          if (int'(u_dut.gen_spill.u_spill.fe_flow[e]) == spec_taker_flow) taker = 1'b1;
+        end
+      end
+      if (u_dut.gen_spill.u_spill.u_db.release_o && spec_release_cycle == 0 &&
+          int'(u_dut.gen_spill.u_spill.fe_flow[u_dut.gen_spill.u_spill.u_db.release_entry_o]) ==
+          spec_second_flow) begin
+        spec_release_cycle = cycle;
+      end
+      if (spec_second_entry && !here && spec_free_cycle == 0) spec_free_cycle = cycle;
+      if (taker && spec_take_cycle == 0) spec_take_cycle = cycle;
+      spec_second_entry = here;
+    end
+  end
+
+  // Whether flow's fetch entry holds exactly these two counts.
+  function automatic bit spec_entry_holds(int unsigned flow, int unsigned gen1, int unsigned count1,
+                                          int unsigned gen2, int unsigned count2);
+    for (int e = 0; e < 16; e++) begin
+      if (u_dut.gen_spill.u_spill.fe_valid[e] && int'(u_dut.gen_spill.u_spill.fe_flow[e]) == flow) begin
+        return u_dut.gen_spill.u_spill.fe_held[e] && int'(u_dut.gen_spill.u_spill.fe_gen[e]) == gen1 &&
+               u_dut.gen_spill.u_spill.fe_count[e] == 32'(count1) &&
+               u_dut.gen_spill.u_spill.fe_other_held[e] &&
+               int'(u_dut.gen_spill.u_spill.fe_other_gen[e]) == gen2 &&
+               u_dut.gen_spill.u_spill.fe_other_count[e] == 32'(count2);
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  localparam int unsigned FlowE = 8197;  // slot 5, tag 2
+
+  // Flow B (slot 5, generation 3) with a record count of 4,096 is fetched by a late doorbell of
+  // generation 2 (12,288), then one of generation 3 (8,192) becomes the second held count, and
+  // the read data is held. The fetch evicts flow E, whose own doorbell then waits at the head of
+  // s_db for an entry on slot 5. No event is parked, so B's entry ends with the install, and E's
+  // entry then evicts B. The second count must leave the unit before the entry ends, so that B's
+  // record carries 8,192. B must be granted all 8,192 bytes the model holds for it, and
+  // COUNTER[18] must take only the late doorbell.
+  task automatic test_spec_db_release();
+    longint unsigned t0, wb_b, wb_e, r_b, wb_again, hold;
+    bit [31:0] c17_0, c18_0, c20_0, c17, c18, c20;
+    bit [31:0] m17_0, m18_0, m20_0;
+    record_header_t h;
+    bit waiting;
+    base_setup(3, Rate800G, 12);
+    spill_host.read_latency_min = 8;
+    spill_host.read_latency_max = 20;
+    ack_delay_cycles = 20;
+    acks_for[FlowB] = 1;
+    acks_for[FlowE] = 1;
+    create(FlowB, 3);
+    ring_db(FlowB, 4096);
+    wait_granted(FlowB, 4096, 50000);
+    wait_cycles(2 * ack_delay_cycles);
+    wait_quiet(10000);
+    t0 = cycle;
+    create(FlowE, 1);
+    wait_write_back(FlowB, t0, 20000, wb_b);
+    wait_cycles(2000);
+    h = spec_header(FlowB);
+    check(h.producer == 4096 && h.gen == 8'd3,
+          $sformatf("record of flow B holds generation %0d count %0d, expected 3 and 4096", h.gen, h.producer));
+    read_counter(CntDoorbells, c17_0);
+    read_counter(CntDoorbellGen, c18_0);
+    read_counter(CntDoorbellStale, c20_0);
+    m17_0 = model.counter_value(CntDoorbells);
+    m18_0 = model.counter_value(CntDoorbellGen);
+    m20_0 = model.counter_value(CntDoorbellStale);
+
+    // both counts held, E's doorbell at the head of the stream
+    spec_second_flow = FlowB;
+    spec_taker_flow = FlowE;
+    hold = cycle + 3000;
+    spill_host.hold_reads_until = hold;
+    t0 = cycle;
+    db_queue.push_back(spec_db(FlowB, 2, 12288));
+    db_queue.push_back(spec_db(FlowB, 3, 8192));
+    wait_write_back(FlowE, t0, 20000, wb_e);
+    wait_cycles(50);
+    db_queue.push_back(spec_db(FlowE, 1, 4096));
+    wait_cycles(100);
+    check(cycle < hold, $sformatf("setup ran to cycle %0d, past the held read data at %0d", cycle, hold));
+    check(spec_entry_holds(FlowB, 2, 12288, 3, 8192),
+          "flow B's entry holds 12288 of generation 2 first and 8192 of generation 3 second");
+    waiting = u_dut.gen_spill.u_spill.u_db.dbb_valid_q && u_dut.gen_spill.u_spill.u_db.dbb_stall &&
+              int'(u_dut.gen_spill.u_spill.u_db.dbb_item_q.flow) == FlowE;
+    check(waiting, "doorbell of flow E waits in the lookup before the install");
+    check(spec_take_cycle == 0, "flow E has no entry before the install");
+
+    // install of B, then E's entry evicts B
+    wait_fetch(FlowB, t0, 20000, r_b);
+    wait_write_back(FlowB, r_b, 30000, wb_again);
+    wait_cycles(500);
+    $display("db_release: B's read data at %0d, second count out at %0d, B's entry freed at %0d, E's entry at %0d, B written back at %0d",
+             r_b, spec_release_cycle, spec_free_cycle, spec_take_cycle, wb_again);
+    check(spec_release_cycle != 0 && spec_free_cycle > spec_release_cycle && spec_take_cycle >= spec_free_cycle,
+          $sformatf("second count out at %0d, entry freed at %0d, E's entry taken at %0d", spec_release_cycle,
+                    spec_free_cycle, spec_take_cycle));
+    h = spec_header(FlowB);
+    check(h.producer == 8192, $sformatf("record of flow B after E's evict holds count %0d, expected 8192", h.producer));
+
+    // B and E come back by fetch-back and are granted
+    wait_granted(FlowB, 8192, 300000);
+    wait_granted(FlowE, 4096, 300000);
+    wait_quiet(20000);
+    wait_cycles(5000);
+    check(model.flows.exists(FlowB) && model.flows[FlowB].prod == 8192,
+          "model holds a producer count of 8192 for flow B");
+    check(granted_of(FlowB) == 8192, $sformatf("flow B granted %0d, expected 8192", granted_of(FlowB)));
+    check(granted_of(FlowE) == 4096, $sformatf("flow E granted %0d, expected 4096", granted_of(FlowE)));
+    read_counter(CntDoorbells, c17);
+    read_counter(CntDoorbellGen, c18);
+    read_counter(CntDoorbellStale, c20);
+    check(c18 - c18_0 == 1 && model.counter_value(CntDoorbellGen) - m18_0 == 1,
+          $sformatf("COUNTER[18] rose by %0d, model by %0d, expected 1", c18 - c18_0,
+                    model.counter_value(CntDoorbellGen) - m18_0));
+    check(c17 - c17_0 == model.counter_value(CntDoorbells) - m17_0 && c17 - c17_0 == 2,
+          $sformatf("COUNTER[17] rose by %0d, model by %0d, expected 2", c17 - c17_0,
+                    model.counter_value(CntDoorbells) - m17_0));
+    check(c20 == c20_0 && model.counter_value(CntDoorbellStale) == m20_0,
+          $sformatf("COUNTER[20] rose by %0d, expected 0", c20 - c20_0));
+    compare_counters();
+    spec_second_flow = 32'hFFFF_FFFF;
+    $display("db_release: flow B granted %0d, flow E %0d, COUNTER[17] +%0d, COUNTER[18] +%0d", granted_of(FlowB),
+             granted_of(FlowE), c17 - c17_0, c18 - c18_0);
+  endtask
+
+  // The fetch of flow B fails for good (two tries, SPILL_RETRY 1) with a late first count of
+  // generation 2 (12,288) and the live second count of generation 3 (8,192). The flow-failed
+  // record carries the first count and its generation, and the second count is rejected as a
+  // doorbell of a failed ID. So COUNTER[18] takes exactly 1, [17] and [20] nothing, and B is
+  // never granted again.
+  task automatic test_spec_db_fail_late();
+    longint unsigned t0, wb_cycle, hold;
+    longint unsigned granted_b;
+    bit found;
+    bit [31:0] w[8];
+    bit [31:0] c17_0, c18_0, c20_0, c17, c18, c20;
+    spill_host.regions.push_back('{base: RingBase, size: 64'(32) << RingLog2});
+    spill_host.regions.push_back('{base: IndexAddr, size: 64'd32});
+    spill_host.ring_base = RingBase;
+    spill_host.ring_bytes = 64'(32) << RingLog2;
+    spill_host.index_addr = IndexAddr;
+    base_setup(1);
+    ring_setup();
+    spill_host.read_latency_min = 8;
+    spill_host.read_latency_max = 20;
+    ack_delay_cycles = 20;
+    acks_for[FlowB] = 1;
+    create(FlowB, 3);
+    ring_db(FlowB, 4096);
+    wait_granted(FlowB, 4096, 50000);
+    wait_cycles(2 * ack_delay_cycles);
+    wait_quiet(10000);
+    t0 = cycle;
+    create(FlowE, 1);
+    wait_write_back(FlowB, t0, 20000, wb_cycle);
+    wait_cycles(2000);
+    granted_b = granted_of(FlowB);
+    read_counter(CntDoorbells, c17_0);
+    read_counter(CntDoorbellGen, c18_0);
+    read_counter(CntDoorbellStale, c20_0);
+
+    spec_db_flow = FlowB;
+    spec_db_seen.delete();
+    spec_db_seen_cycle.delete();
+    spill_host.fail_reads[FlowB] = 2;
+    hold = cycle + 1500;
+    spill_host.hold_reads_until = hold;
+    db_queue.push_back(spec_db(FlowB, 2, 12288));
+    db_queue.push_back(spec_db(FlowB, 3, 8192));
+    wait_cycles(100);
+    check(spec_db_seen.size() == 2, $sformatf("%0d of 2 doorbells taken before the failure", spec_db_seen.size()));
+    check(spec_entry_holds(FlowB, 2, 12288, 3, 8192),
+          "flow B's entry holds 12288 of generation 2 first and 8192 of generation 3 second");
+    while (spill.state_of(FlowB) != IdFailed && cycle < hold + 20000) @(negedge clk);
+    check(spill.state_of(FlowB) == IdFailed, "fetch of flow B failed for good");
+    wait_quiet(20000);
+    wait_cycles(3000);
+    read_counter(CntDoorbells, c17);
+    read_counter(CntDoorbellGen, c18);
+    read_counter(CntDoorbellStale, c20);
+    check(c17 == c17_0 && c20 == c20_0, $sformatf("COUNTER[17] and [20] rose by %0d and %0d, expected 0 and 0",
+                                                  c17 - c17_0, c20 - c20_0));
+    check(c18 - c18_0 == 1, $sformatf("COUNTER[18] rose by %0d, expected 1", c18 - c18_0));
+    find_failure_record(FlowB, found, w);
+    check(found, "flow-failed record of flow B in the ring");
+    if (found) begin
+      check(w[4] == 32'd1 && w[5] == 32'd12288 && w[1][7:0] == 8'd2,
+            $sformatf("flow-failed record cause %0d count %0d gen %0d, expected 1, 12288, 2", w[4], w[5],
+                      w[1][7:0]));
+    end
+    check(granted_of(FlowB) == granted_b, $sformatf("flow B granted %0d bytes after its failure",
+                                                    granted_of(FlowB) - granted_b));
+    $display("db_fail_late: record cause %0d generation %0d count %0d, COUNTER[18] +%0d", w[4], w[1][7:0], w[5],
+             c18 - c18_0);
+  endtask
