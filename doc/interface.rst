@@ -1558,7 +1558,12 @@ The install applies the first count in step 1 of "Install sequence". The
 second count goes to the doorbell path as an ordinary doorbell once the
 install has finished step 3, ahead of every later doorbell of the flow, and
 the doorbell path applies it or rejects it by its generation. If the flow
-fails instead, it is rejected as a doorbell of a failed ID. So a late
+fails instead, it is rejected as a doorbell of a failed ID. The entry is not
+freed until the second count has left the spill unit, so no other entry can
+take the slot and start an evict of the flow before then. An evict that
+follows therefore finds the count applied and writes it into the record
+(step 1 of "Fetch, evict and install"), even when a beat of another ID of
+the slot waits at the head of its stream for the entry. So a late
 doorbell of another generation holds no other flow's doorbells, and the
 doorbell stream waits for an install only when a doorbell of a third
 generation arrives for a flow whose entry holds both counts. That doorbell
@@ -1953,13 +1958,18 @@ OKAY response, so a retry writes the same record. When the last try fails:
 * the ID becomes failed, and its fetch entry is cancelled, including a fetch
   that was waiting for the failed write-back;
 * its parked events are dropped and counted in ``COUNTER[45]``;
-* its held doorbell count is discarded;
-* a flow-failed record (type 3) goes to the event ring with the ID, the
-  generation, the cause and the last producer count the engine holds (the
-  held count for a failed fetch, the record's count for a failed write-back),
-  and ``IRQ_STATUS[4]`` is set;
+* its first held count is discarded (the second is rejected as below);
+* a flow-failed record (type 3) goes to the event ring with the ID, a
+  generation, the cause and a producer count, and ``IRQ_STATUS[4]`` is set;
 * the ID and the direction are kept in ``SPILL_ERROR`` and ``COUNTER[44]``
   counts the flow.
+
+For a failed write-back the record's generation and count are those of the
+evicted record. For a failed fetch they are the first held count and its
+generation, which may be those of a late doorbell, and the second held count
+is not in the record. A fetch without a held count gives a count of 0 and the
+generation of the event that took the entry, or 0 for a fetch-back or a
+command.
 
 A write-back that fails for an ID destroyed meanwhile is counted in
 ``COUNTER[43]`` only, and changes no ID state.
@@ -1996,7 +2006,9 @@ install applies 8,192 (``COUNTER[17]``), and the second count then reaches the
 doorbell path and counts in ``COUNTER[18]``. Had the generation 2 doorbell
 come first, it would be the first held count, the doorbell of generation 3
 would be the second, the install would reject 12,288 by generation and the
-doorbell path would then apply 8,192.
+doorbell path would then apply 8,192. Had that fetch failed for good, the
+flow-failed record would carry generation 2 and 12,288, and the count of
+8,192 would show only in ``COUNTER[18]``.
 
 Reset
 ~~~~~
