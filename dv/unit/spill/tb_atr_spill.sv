@@ -153,6 +153,7 @@ module tb_atr_spill;
   // KNOBS
   int unsigned src_pct = 85;  // valid of the event and doorbell sources
   int unsigned out_pct = 90;  // ready of the lane ports
+  bit          db_out_stop = 1'b0;  // doorbell output held off
   int unsigned host_pct = 80;  // ready of the host request and data ports
   int unsigned read_lat_max = 40;
   int unsigned write_lat_max = 40;
@@ -391,7 +392,7 @@ module tb_atr_spill;
 
   always @(negedge clk) begin
     ev_out_ready  = ($urandom_range(99) < out_pct);
-    db_out_ready  = ($urandom_range(99) < out_pct);
+    db_out_ready  = ($urandom_range(99) < out_pct) && !db_out_stop;
     evict_ready   = ($urandom_range(99) < out_pct);
     install_ready = ($urandom_range(99) < out_pct);
   end
@@ -1990,6 +1991,84 @@ module tb_atr_spill;
     settle();
   endtask
 
+  // A late first count and a live second count for a flow in host memory whose read is held.
+  // The fetch evicts the slot's occupant, whose own doorbell then waits at the head of s_db for
+  // the slot's entry, and no event is parked. The doorbell output is held off with two doorbells
+  // of another flow in it, so the second count cannot leave when the install ends. The entry
+  // must stay until it has left, so that the evict the waiting doorbell starts writes 8,192
+  // into the record.
+  localparam logic [15:0] SecondLive = 16'd4488;  // slot 392
+  localparam logic [15:0] SecondTaker = 16'd8584;  // slot 392
+  localparam logic [15:0] SecondFiller = 16'd393;
+
+  function automatic int spill_entry_of(logic [15:0] flow);
+    for (int e = 0; e < FetchEntries; e++) begin
+      if (u_dut.fe_valid[e] && u_dut.fe_flow[e] == flow) return e;
+    end
+    return -1;
+  endfunction
+
+  task automatic case_second_evict();
+    int unsigned waited;
+    int entry;
+    bit waiting;
+    create(SecondLive, 8'd2);
+    destroy(SecondLive);
+    create(SecondLive, 8'd3);
+    create(SecondFiller, 8'd1);
+    send_doorbell(SecondLive, 32'd4096);
+    settle();
+    create(SecondTaker, 8'd1);  // evicts SecondLive
+    settle();
+    hold_reads = 1'b1;
+    send_doorbell(SecondLive, 32'd12288, 2);
+    send_doorbell(SecondLive, 32'd8192);
+    waited = 0;
+    while (on_chip(SecondTaker) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!on_chip(SecondTaker), "second count: occupant evicted by the held fetch");
+
+    // fill the doorbell output, then the waiting doorbell
+    db_out_stop = 1'b1;
+    send_doorbell(SecondFiller, 32'd4096);
+    send_doorbell(SecondFiller, 32'd8192);
+    send_doorbell(SecondTaker, 32'd4096);
+    repeat (200) @(posedge clk);
+    waiting = u_dut.u_db.dbb_valid_q && u_dut.u_db.dbb_stall &&
+              u_dut.u_db.dbb_item_q.flow == SecondTaker;
+    check(waiting, $sformatf("second count: doorbell of flow %0d not waiting in the lookup before the install",
+                             SecondTaker));
+    check(db_out_valid && u_dut.db_out_count == 2, "second count: doorbell output full before the install");
+
+    // install with the output full
+    hold_reads = 1'b0;
+    entry = spill_entry_of(SecondLive);
+    waited = 0;
+    while (entry >= 0 && u_dut.fe_phase[entry] != FeReplay && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (300) @(posedge clk);
+    entry = spill_entry_of(SecondLive);
+    check(entry >= 0 && u_dut.fe_other_held[entry],
+          "second count: entry freed with its second count not passed on");
+    db_out_stop = 1'b0;
+    settle();
+    check(flow_count(SecondLive) == 32'd8192,
+          $sformatf("second count: flow %0d holds count %0d, expected 8192", SecondLive,
+                    flow_count(SecondLive)));
+    check(flow_count(SecondTaker) == 32'd4096,
+          $sformatf("second count: flow %0d holds count %0d, expected 4096", SecondTaker,
+                    flow_count(SecondTaker)));
+    check_flows("second count before an evict");
+    destroy(SecondLive);
+    destroy(SecondTaker);
+    destroy(SecondFiller);
+    settle();
+  endtask
+
   // An install whose residency mark is made in the first cycle of a period, beside a recorded
   // flow of the same slot. The mark is kept over the bank's clear in that cycle and lasts 2R
   // cycles, so the recorded flow is not fetched back until the first cycle of the period after
@@ -2249,6 +2328,7 @@ module tb_atr_spill;
       case_fetch_retry();
       case_held_gen();
       case_other_gen();
+      case_second_evict();
       case_turn();
       case_evict_order();
       case_residency_edge();
