@@ -1036,12 +1036,22 @@ quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
        (``COUNTER[18]``). The record is written back with 4,096, and 4,096
        posted bytes are never granted unless another doorbell comes.
      - high
-     - Not fixed. Proposed: state that the second count is passed on before
-       the install job ends and the entry is freed, or that it enters the
-       doorbell lookup like a stream beat, so that the F-2 rule sends it to
-       a new fetch entry. Either may be text only if the RTL already does it.
-     - no test; case: the one above, with the evicting doorbell waiting at
-       the stream head before step 3 ends and no parked event
+     - The RTL already kept the entry until the second count had entered the
+       spill unit's doorbell output (the parked-event server skips an entry
+       that still holds one, checked by ``DoneReleased_A``), and the evict
+       job's drain empties that output before the evict. "Misses and
+       parking" now states this. ``EvictAfterSecond_A`` in ``atr_spill``
+       checks that an evict finds no second count of its flow in an entry
+       and the doorbell output empty. RTL unchanged.
+     - ``spill_spec_db_release`` (the case above at the top level: second
+       count out at cycle 13,569, entry freed at 13,572, flow 8197's entry
+       taken at 13,573, record written back with 8,192, flow 4101 granted
+       8,192 as the model holds, ``COUNTER[18]`` +1 and ``COUNTER[17]`` +2 as
+       the model counts). ``spill_cases`` (``case_second_evict``, the same at
+       the unit with the doorbell output full when the install ends). Both
+       pass. With the server's skip removed on a copy of the tree,
+       ``spill_cases`` fails on ``DoneReleased_A``, and with that assertion
+       also removed it fails with a count of 4,096 in the record
    * - G-3
      - While kept slots drain with a node to spare at every retry, the retry
        is the server's only candidate, so no other attention op issues for up
@@ -1166,10 +1176,12 @@ quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
        generation 2 and 12,288, and the live count shows only as one more in
        ``COUNTER[18]``.
      - low
-     - Not fixed. Proposed: say the record carries the first count and its
-       generation, or carry both.
-     - ``spill_spec_db_fail`` checks the record with the live generation
-       first only. No test; case: the one above
+     - "Host errors" now says that the record of a failed fetch carries the
+       first held count and its generation, which may be a late doorbell's,
+       and that the second count is not in it. The example gives the case
+       above. RTL unchanged.
+     - ``spill_spec_db_fail_late`` (the case above: record of generation 2
+       and 12,288, ``COUNTER[18]`` +1, ``COUNTER[17]`` and ``[20]`` +0)
    * - G-10
      - The first-grant bound 331 + 75 x j counts the slots kept ahead in retry
        order without saying when. Fresh touches served during the first wait

@@ -412,6 +412,12 @@ failures.
   that the flow is granted its last count once it is back. It passed with
   seed 1 on the design before the change (`make spill_spec_db_evict`, 55 s):
   none of 106 doorbells was lost and 18 were in the evicted record.
+- A second held count leaves the spill unit before its fetch entry is freed,
+  so an evict that a waiting beat of another ID starts finds it applied. At
+  the top, `spill_spec_db_release` reaches this order only with the doorbell
+  output free when the install ends, and the count leaves three cycles before
+  the entry is freed. The case in which the output is full and the entry must
+  wait for it is built at the unit only (`spill_cases`).
 - A class deficit of the grant lane now saturates at -2^25 bytes instead of
   wrapping, because the grants of wakes are charged without class choice
   (see "Class choice" in the grant lane notes). The saturation adds a
@@ -449,10 +455,10 @@ failures.
   the count before or after the doorbell in the record. It gives no cycle
   bound from a fetch's last failed response to the flow-failed record and to
   the ID becoming failed, so `spill_spec_db_fail` counts as rejected only the
-  doorbells taken 1,000 cycles after the failure. It does not say whether
-  the flow-failed record of a failed fetch carries the held count's
-  generation or another, so the test uses one generation for both. It says
-  that a refused reschedule counts in `COUNTER[24]` but not in so many words
+  doorbells taken 1,000 cycles after the failure. The record of a failed
+  fetch without a held count (a count of 0 and the generation of the event
+  that took the entry, or 0) is read from the RTL and checked by no test. It
+  says that a refused reschedule counts in `COUNTER[24]` but not in so many words
   that each refused retry does, which `top_spec_refused` assumes. The
   84-cycle attention bound and the (d + 1) x 87 figure run from the
   server's find of a bit to the op's issue, which are not seen at the ports,
