@@ -1558,12 +1558,7 @@ The install applies the first count in step 1 of "Install sequence". The
 second count goes to the doorbell path as an ordinary doorbell once the
 install has finished step 3, ahead of every later doorbell of the flow, and
 the doorbell path applies it or rejects it by its generation. If the flow
-fails instead, it is rejected as a doorbell of a failed ID. The entry is not
-freed until the second count has left the spill unit, so no other entry can
-take the slot and start an evict of the flow before then. An evict that
-follows therefore finds the count applied and writes it into the record
-(step 1 of "Fetch, evict and install"), even when a beat of another ID of
-the slot waits at the head of its stream for the entry. So a late
+fails instead, it is rejected as a doorbell of a failed ID. So a late
 doorbell of another generation holds no other flow's doorbells, and the
 doorbell stream waits for an install only when a doorbell of a third
 generation arrives for a flow whose entry holds both counts. That doorbell
@@ -1573,6 +1568,13 @@ every flow behind it wait with it. Under the conditions below the wait ends
 within T_fetch of the doorbell's arrival, and without them it has no bound (a
 read that is never answered holds it until the fetch fails). A slot has at
 most one fetch entry at a time.
+
+An entry is not freed until its second count has entered the spill unit's
+doorbell output, and an evict job empties that output before it issues its
+evict. When a beat of another ID of the slot waits at the head of its stream
+for the entry, the evict that the beat's own entry starts therefore finds the
+count applied and writes it into the record (step 1 of "Fetch, evict and
+install").
 
 Nothing is dropped when an entry is missing. ``s_fb_tready_o`` stays low while
 the event at the head of the stream needs a park entry or a fetch entry and
