@@ -754,8 +754,11 @@ kept, and then buffered with ``syn/synth_buffered.tcl``::
    make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f SYN_CORES=1 \
      SYNTH_HIERARCHICAL=1
 
-Each run took 7 to 12 minutes on one core (4 to 6.5 minutes in Yosys), with
-a peak of 0.5 GB. The table gives the last run, on the current sources.
+Earlier runs took 7 to 12 minutes on one core (4 to 6.5 minutes in Yosys),
+with a peak of 0.5 GB. The last run, on the sources of commit ``693e27d``
+(with the second held count of each fetch entry), took 27 minutes in Yosys on
+a loaded machine, with a peak of 0.8 GB. The table gives it and the run
+before it.
 
 .. list-table::
    :header-rows: 1
@@ -767,13 +770,32 @@ a peak of 0.5 GB. The table gives the last run, on the current sources.
      - Area (um^2)
      - Worst setup slack
      - Buffered
-   * - ``atr_spill``
+   * - ``atr_spill``, last run
+     - 153,412
+     - 18,517
+     - 230
+     - 77,097
+     - -3,770.2 ps
+     - -839.1 ps
+   * - ``atr_spill``, run before
      - 76,486
      - 8,198
      - 202
      - 64,992
      - -2,688.2 ps
      - 324.8 ps
+
+The last run misses 2.60 ns after buffering. Many changes came between the
+two runs (the residency banks, the slot reservations, write-back rotation,
+turns and the second held count), so the difference is not that of the
+second count alone. The scanner now holds 8,522 flops (the two residency
+banks of 4,096 marks) and 68,157 cells with its reservations in 28
+fakeregfile 32 x 46 macros, and the fetch entries hold 1,813 flops in 17,385
+cells. The worst buffered path runs from ``u_ctl.job_flow_q`` through the
+compare with the job flow in the doorbell lookup, the allocation and an
+OAI21x1 in the scanner that drives 38 loads with a slew of 2.5 ns, to the
+write-first register of the record bitmap. We have not changed the RTL for
+it. The rest of this section describes the run before.
 
 Every macro is a fakeregfile 128 x 64. The three copies of the ID state table
 (2,048 rows of 64 bits) take 16 each, the three residency copies (4,096 x 5)

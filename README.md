@@ -547,13 +547,16 @@ failures.
   behind it, and with it the spill unit and, through the fence, possibly the
   event lane. The timer check case has no test at the top and is checked only
   by the install model.
-- `atr_spill` at full size misses 2.60 ns before buffering (-2,688.2 ps,
-  `make synth SYN_BLOCK=atr_spill SYN_FLIST=rtl/atr_default.f
-  SYNTH_HIERARCHICAL=1`), because its table write data and the sequencer's
-  job flow each drive the macros of three table copies from one gate.
-  Buffered by `repair_design` before placement it meets timing with
-  324.8 ps, on the output `attn_valid_o`. No layout has confirmed
-  either figure (`doc/synthesis.rst`, "Spill unit").
+- `atr_spill` at full size misses 2.60 ns before and after buffering
+  (-3,770.2 ps and -839.1 ps, `make synth SYN_BLOCK=atr_spill
+  SYN_FLIST=rtl/atr_default.f SYN_CORES=1 SYNTH_HIERARCHICAL=1`, then
+  `syn/synth_buffered.tcl`), where the run before the residency banks, the
+  slot reservations and the second held count met it with 324.8 ps
+  buffered. The worst path runs from the sequencer's job flow through the
+  doorbell lookup and the allocation to an OAI21x1 of the scanner with 38
+  loads and into the record bitmap. The RTL has not been changed for it, and
+  no layout has confirmed any of these figures (`doc/synthesis.rst`, "Spill
+  unit").
 - The miss bound (56,864 cycles), the command bound (34,656 cycles) and the
   fetch-back bound (149,248 cycles) of the specification assume that every
   spill sequencer job ends within 64 cycles and that one fetch entry's
