@@ -658,7 +658,10 @@ under Verilator 5.052 with assertions on and random initial state.
        a late doorbell of an older generation beside a held count, a late
        doorbell of another generation in the second held count with a
        doorbell of an on-chip flow behind it that must pass while the read is
-       held, then one of a third generation that must hold it, an install
+       held, then one of a third generation that must hold it, a late first
+       count and a live second count whose install ends with the doorbell
+       output full and a doorbell of another ID waiting for the slot (the
+       evict that follows must write the second count), an install
        whose residency mark falls in the first cycle of a period, and two and
        then eight backlogged flows of one slot that only the scanner swaps
    * - ``spill_random``
