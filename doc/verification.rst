@@ -1536,6 +1536,28 @@ stops after 400 failed checks.
      - pass (seed 1, 2 s, 2,170 checks): ``COUNTER[18]`` +1 and record count
        15,360 in the first phase, and +331 in the second (332 doorbells
        after the record's count, 82 late)
+   * - ``spill_spec_db_release``
+     - review G-2. Flow 4,101 (slot 5, generation 3) in host memory with a
+       record count of 4,096 and its read data held. A doorbell of
+       generation 2 (12,288) is the first held count, one of generation 3
+       (8,192) the second. The fetch evicts flow 8,197, whose own doorbell
+       then waits at the head of ``s_db`` for an entry on slot 5, and no
+       event is parked. The second count must leave the spill unit before
+       flow 4,101's entry is freed, the evict that flow 8,197's entry starts
+       must write 8,192 into the record, flow 4,101 must be granted the
+       8,192 bytes the model holds, and ``COUNTER[18]`` must rise by 1 and
+       ``COUNTER[17]`` by 2, as in the model ("Misses and parking")
+     - pass (seed 1, 5 s, 2,177 checks): second count out at cycle 13,569,
+       entry freed at 13,572, flow 8,197's entry taken at 13,573, record of
+       8,192 written back, flows granted 8,192 and 4,096
+   * - ``spill_spec_db_fail_late``
+     - review G-9. Both reads of flow 4,101 (generation 3) fail with the data
+       held, after a doorbell of generation 2 (12,288) and one of generation
+       3 (8,192). The flow-failed record must carry cause 1, generation 2 and
+       12,288, ``COUNTER[18]`` must rise by exactly 1 and ``COUNTER[17]`` and
+       ``[20]`` not at all, and the flow is never granted again ("Host
+       errors")
+     - pass (seed 1, 2 s, 2,124 checks)
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:
