@@ -2303,6 +2303,7 @@
   endtask
 
   `include "spill/tests_spec.svh"
+  `include "spill/tests_spec_review.svh"
 
   // MAIN
   initial if (area == AreaSpill) begin
@@ -2355,6 +2356,7 @@
       "spec_db_evict": test_spec_db_evict();
       "spec_db_install": test_spec_db_install();
       "spec_db_fail": test_spec_db_fail();
+      "spec_db_second": test_spec_db_second();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -86,3 +86,10 @@ $(foreach t,$(SPILL_SPEC_TESTS),$(eval $(t)_IMAGE := top_default))
 $(foreach t,$(SPILL_SPEC_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t))))
 spill_spec_db_evict_TIMEOUT := 900
 spill_spec_db_install_TIMEOUT := 900
+
+# A second held count of the live generation behind a late first one, with a doorbell of
+# another flow of the slot waiting at the head of s_db to evict the flow once it is installed.
+TESTS += spill_spec_db_second
+spill_spec_db_second_IMAGE := top_default
+spill_spec_db_second_PLUSARGS := +TEST=spec_db_second
+spill_spec_db_second_TIMEOUT := 900

@@ -2867,6 +2867,7 @@ module tb_atr_top;
   `include "top/tests_spec_sanitize.svh"
   `include "top/tests_spec_ring.svh"
   `include "top/tests_cover.svh"
+  `include "top/tests_spec_review.svh"
 
   // MAIN
   initial if (area == AreaTop) begin
@@ -2930,6 +2931,8 @@ module tb_atr_top;
       "spec_doorbell": test_spec_doorbell();
       "spec_ring": test_spec_ring();
       "pool_refused": test_pool_refused();
+      "spec_kept_drain": test_spec_kept_drain();
+      "spec_coarse_edge": test_spec_coarse_edge();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
