@@ -183,12 +183,15 @@ top_pool_refused_TIMEOUT := 900
 
 # KEPT RESCHEDULES DRAINING AND A DUE AT A PERIOD EDGE
 # A refused create and 203 touches kept behind it drain as stale nodes are freed, with idle
-# flows rung across the drain, and a refused create whose freeing stale node is due just after
-# a coarse-period edge.
-TESTS += top_spec_kept_drain top_spec_coarse_edge
+# flows rung across the drain, and a refused create whose freeing stale node is due 24 cycles
+# after a coarse-period edge of now, or 40 before one.
+TESTS += top_spec_kept_drain top_spec_coarse_edge top_spec_coarse_edge_before
 top_spec_kept_drain_IMAGE := top_min
 top_spec_kept_drain_PLUSARGS := +TEST=spec_kept_drain +WATCHDOG=3000000
 top_spec_kept_drain_TIMEOUT := 1800
 top_spec_coarse_edge_IMAGE := top_min
 top_spec_coarse_edge_PLUSARGS := +TEST=spec_coarse_edge +EDGE_OFFSET=24 +WATCHDOG=3000000
 top_spec_coarse_edge_TIMEOUT := 1800
+top_spec_coarse_edge_before_IMAGE := top_min
+top_spec_coarse_edge_before_PLUSARGS := +TEST=spec_coarse_edge +EDGE_OFFSET=-40 +WATCHDOG=3000000
+top_spec_coarse_edge_before_TIMEOUT := 1800

@@ -51,8 +51,10 @@
   task automatic review_slow_setup(int unsigned ids[$]);
     int unsigned granted, seen, gap_before;
     bit granted_flow[int unsigned];
+    bit wanted[int unsigned];
     bit [31:0] refused;
     longint unsigned start;
+    foreach (ids[i]) wanted[ids[i]] = 1'b1;
     load_profile(0, spec_slow_profile(SpecRate100M, 0));
     load_profile(1, spec_slow_profile(SpecRate200M, 0));
     sink.record = 1'b1;
@@ -64,7 +66,8 @@
     while (granted < ids.size() && cycle - start < 300000) begin
       @(negedge clk);
       while (seen < sink.log.size()) begin
-        if (!granted_flow.exists(int'(sink.log[seen].g.flow))) begin
+        if (wanted.exists(int'(sink.log[seen].g.flow)) &&
+            !granted_flow.exists(int'(sink.log[seen].g.flow))) begin
           granted_flow[int'(sink.log[seen].g.flow)] = 1'b1;
           granted++;
         end
@@ -271,8 +274,8 @@
   endtask
 
   // DUE AT A COARSE-PERIOD EDGE
-  // As top_spec_refused, with flow X (slot 4,095) rung only once every other slot holds its
-  // stale node, at the cycle that puts X's stale node due +EDGE_OFFSET cycles from a multiple
+  // As top_spec_refused, with flow X (slot 4,095) granted once on the idle engine to measure its
+  // wake latency and rung again only once every other slot holds its stale node, at the cycle that puts X's stale node due +EDGE_OFFSET cycles from a multiple
   // of 4,096 of now. X's first grant and move take the last node to spare, and the recreated
   // flow 0 is refused. Its first grant must come within the window that "Probe requests and
   // gap falls" and "Refused reschedules" give: no earlier than the start of the coarse period
@@ -285,24 +288,35 @@
     int unsigned flow_x, budget, w2_guess;
     int edge_offset;
     longint unsigned edge_now, t_ring, gx, w2, t_x, t_x_now, period_start_now, period_start_tb;
-    longint unsigned t_push, g0;
+    longint unsigned t_push, g0, wake;
     bit [31:0] refused1, refused2;
     flow_x = Flows - 1;
     if (!$value$plusargs("EDGE_OFFSET=%d", edge_offset)) edge_offset = 24;
-    for (int unsigned f = 0; f < Flows - 1; f++) ids.push_back(f);
-    review_slow_setup(ids);
     load_profile(2, spec_slow_profile(SpecRateX));
     load_profile(3, spec_slow_profile(SpecRateXFast));
+    sink.record = 1'b1;
+
+    // wake latency of X on an idle engine, one grant that leaves it idle without a node
     run_command(make_cmd(CmdCreate, flow_x, 1, 2));
+    review_db_watch[flow_x] = 1'b1;
+    ring(flow_x, 32'd1 << 16);
+    wait_data_grant(flow_x, 20000, gx);
+    check(gx != 0 && review_db_cycle.exists(flow_x), "coarse_edge: flow X granted once");
+    wake = (gx != 0 && review_db_cycle.exists(flow_x)) ? gx - review_db_cycle[flow_x] : 0;
+    review_db_cycle.delete(flow_x);
+    for (int unsigned f = 0; f < Flows - 1; f++) ids.push_back(f);
+    review_slow_setup(ids);
 
     // ring X so that its grant plus one spacing lands next to an edge of now
     w2_guess = 32'(((64'd1 << 16) * 64'(model.flows[flow_x].gap) + 64'hFF_FFFF) >> 24);
     edge_now = ((now_of(cycle) + 64'(w2_guess) + 20000) / SpecCoarseCycles + 1) * SpecCoarseCycles;
-    t_ring = edge_now + reset_release_cycle + 3 - 64'(w2_guess) + 64'(longint'(edge_offset)) - 40;
-    while (cycle < t_ring) @(negedge clk);
+    t_ring = edge_now + reset_release_cycle + 3 - 64'(w2_guess) + 64'(longint'(edge_offset)) - wake;
+    while (cycle + 1 < t_ring) @(negedge clk);
     ring(flow_x, 32'd1 << 30);
     wait_data_grant(flow_x, 20000, gx);
     check(gx != 0, "coarse_edge: flow X granted");
+    $display("coarse_edge: wake latency of X %0d cycles idle, %0d at the edge", wake,
+             review_db_cycle.exists(flow_x) ? gx - review_db_cycle[flow_x] : 0);
     w2 = ((64'd1 << 16) * 64'(model.flows[flow_x].gap) + 64'hFF_FFFF) >> 24;
     t_x = gx + w2;
     run_command(make_cmd(CmdModify, flow_x, 1, 3));
