@@ -772,6 +772,44 @@ other rows are from the earlier run and were not repeated.
        grants of 64 KB, ``COUNTER[24]`` 0 after the 4,096 moves, 72 at the
        end of the fifth round and 222 after 40,004 more cycles (150 retries,
        bound 119 to 157)
+   * - ``top_spec_kept_drain``
+     - review G-3, G-10 and G-11, minimal build. 3,764 slow flows hold a
+       stale node each, 32 of them a second one, and 300 flows of group X at
+       about 125 Mb/s with 4 KB quanta each hold a stale node due about
+       100,000 cycles after their first grant, which leaves the pool at its
+       margin with 32 idle slots. Flow 3,000 is destroyed and created again,
+       and its reschedule must be refused (``COUNTER[24]`` 1). Touches of
+       slots 100, 200 and 300 in the first retry wait must be kept without a
+       count, and 200 more touches are kept behind them. While the stale
+       nodes of X are freed, ``COUNTER[24]`` is polled and the 32 idle flows
+       get one doorbell each, 1,500 cycles apart. The first grant of flow
+       3,000 must come within 438 + (K - 1) x 95 + 27 cycles of the last
+       refusal before it, with K = 204, and each woken flow's first grant
+       within 24 + 87 + K x 95 + 27 cycles of its doorbell ("Refused
+       reschedules", "Attention server", with the event figure of "Latency"
+       for the doorbell, which has none of its own)
+     - kept reschedules draining, a wake during the drain
+     - pass (seed 1, ``make top_spec_kept_drain``, 33 s): stale nodes of X
+       due 310,484 to 311,092, last refusal seen at 302,934 of 289 polled,
+       flow 3,000 granted 1,727 cycles after it (bound 19,750). The 32 wakes
+       took 14 cycles each, except 1,767 and 269 for the two rung at 304,475
+       and 305,975, during the drain (bound 19,518)
+   * - ``top_spec_coarse_edge``, ``top_spec_coarse_edge_before``
+     - review G-8, minimal build. As ``top_spec_refused``, with flow 4,095
+       first granted once on the idle engine to measure its wake latency and
+       rung again once every other slot holds its stale node, at the cycle
+       that puts its stale node due 24 cycles after a multiple of 4,096 of
+       ``now`` (``+EDGE_OFFSET=24``), or 40 cycles before one
+       (``+EDGE_OFFSET=-40``). The first grant of the recreated flow 0 must
+       come no earlier than the start of the coarse period before T's, with
+       periods taken at multiples of 4,096 of ``now`` because the
+       specification does not say where they start, and within 8 + 331 + 27
+       cycles of T
+     - a freeing node due next to a period edge
+     - pass (seed 1, 30 s each): wake latency 14 cycles. T was 25 cycles
+       after the edge and flow 0 was granted 25 cycles after the start of the
+       period before. With T 39 cycles before the edge, flow 0 was granted 52
+       cycles after the start of the period before, 8,101 cycles before T
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it
