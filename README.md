@@ -973,3 +973,19 @@ failures.
   Verilator takes for a combinational loop. Plain builds keep the warning.
 - Unit tests count towards both builds, so a branch of one build's parameters
   that a unit test reaches at other parameters counts for both.
+- While kept reschedules drain, the attention server serves nothing but the
+  next retry, so a wake waits behind the retries ahead of it. In
+  `top_spec_kept_drain` an idle flow rung during the drain of 204 kept slots
+  had its first grant 1,767 cycles after its doorbell, against 14 cycles
+  outside the drain. The specification allows up to K x 95 cycles (19,518
+  there), and the test checks that figure only. The doorbell's own latency
+  to the attention bit has no figure, so the test takes the 24 cycles of
+  an event.
+- The specification does not say where coarse periods start. The
+  period-edge tests take them at multiples of 4,096 of `now`, and the first
+  grant of a refused create came 25 and 52 cycles after the start of the
+  period before its freeing node's due, so that lower bound is nearly tight
+  and holds only for that alignment.
+- Probe requests during a drain of kept reschedules, or behind 4,095 set
+  attention bits, are not tested at the ports. They need a probing flow in
+  the default build beside the pool setup of the minimal-build tests.
