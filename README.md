@@ -984,8 +984,8 @@ failures.
 - The specification does not say where coarse periods start. The
   period-edge tests take them at multiples of 4,096 of `now`, and the first
   grant of a refused create came 25 and 52 cycles after the start of the
-  period before its freeing node's due, so that lower bound is nearly tight
-  and holds only for that alignment.
+  period before its freeing node's due. A test that takes periods from an
+  origin more than 25 cycles later would find that grant too early.
 - Probe requests during a drain of kept reschedules, or behind 4,095 set
   attention bits, are not tested at the ports. They need a probing flow in
   the default build beside the pool setup of the minimal-build tests.
