@@ -1574,6 +1574,24 @@ stops after 400 failed checks.
      - pass (seed 1, 2 s, 2,170 checks): ``COUNTER[18]`` +1 and record count
        15,360 in the first phase, and +331 in the second (332 doorbells
        after the record's count, 82 late)
+   * - ``spill_spec_db_second``
+     - review G-2. Flow 4,101 (generation 3) is written back with a record
+       count of 4,096 by the create of flow 8,197 on the same slot. With the
+       read of flow 4,101 held, a doorbell of generation 2 (12,288) and one
+       of generation 3 (8,192) are held, and the fetch writes flow 8,197 back.
+       A doorbell of flow 8,197 then needs the slot's entry, which evicts
+       flow 4,101 again as soon as its install ends, and a doorbell of
+       on-chip flow 100 is offered behind it. Flow 100's doorbell must wait
+       until after the last read beat of flow 4,101, with the cycles in
+       ``COUNTER[47]``. Flow 4,101 must be granted 8,192 bytes in all and flow
+       8,197 4,096, ``COUNTER[18]`` must rise by exactly 1, ``COUNTER[20]``
+       not at all, and the other counters must match the model
+     - the second held count against an evict at the end of the install
+     - pass (seed 1, ``make spill_spec_db_second``, 2 s, 2,216 checks): the
+       doorbell of flow 8,197 transferred at once and the one of flow 100
+       waited 1,444 cycles, until 56 cycles after the last read beat. Flow
+       4,101 was written back again 144 cycles after that beat and granted
+       all 8,192 bytes
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:
