@@ -989,3 +989,8 @@ failures.
 - Probe requests during a drain of kept reschedules, or behind 4,095 set
   attention bits, are not tested at the ports. They need a probing flow in
   the default build beside the pool setup of the minimal-build tests.
+- A doorbell that needs a fetch entry while its slot is fetched for another
+  ID is taken from `s_db` at once and held inside, and `s_db_tready_o` then
+  stays low for the beats behind it (`spill_spec_db_second`). "Misses and
+  parking" says the doorbell waits at the head of the stream with ready low,
+  which reads as the port but holds only for the next beat.
