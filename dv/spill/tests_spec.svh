@@ -275,9 +275,9 @@
   // rejected as a doorbell of a failed ID ("Host errors"). So COUNTER[18] takes exactly 1,
   // COUNTER[17] and [20] nothing, the flow-failed record carries the last generation 1 count and
   // A is never granted again.
-  // In FlowA second phase flow C has FlowA stream of generation 1 doorbells, one every 4 cycles, across
+  // In a second phase flow C has a stream of generation 1 doorbells, one every 4 cycles, across
   // its own failed fetch. Those merged into the held count count nowhere, those taken once the ID
-  // is failed count in COUNTER[18], and the record carries FlowA count that was sent.
+  // is failed count in COUNTER[18], and the record carries a count that was sent.
   task automatic test_spec_db_fail();
     longint unsigned wb_cycle, t0, hold, fail_cycle;
     bit found;
