@@ -2038,6 +2038,138 @@ task automatic scenario_churn();
   path_ref[flow].on = 1'b0;
 endtask
 
+// GRANT LATENCY BOUND
+// One flow in slot 0 under the assumptions of the grant latency proofs: a single create that
+// passes, the grant port ready in every cycle, and doorbells written only while the flow is
+// idle, so each one wakes it. Without path health the paths are published only by the create.
+task automatic scenario_bound();
+  logic [MaxPaths-1:0][WeightWidth-1:0] weight;
+  int unsigned gbps;
+  int unsigned quantum_log2;
+  int unsigned rounds;
+  int unsigned total;
+  logic [31:0] rate;
+  if (!$value$plusargs("rate=%d", gbps)) gbps = 800;
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 200;
+  unique case (gbps)
+    1: rate = Rate1G;
+    10: rate = Rate10G;
+    100: rate = Rate100G;
+    400: rate = Rate400G;
+    default: rate = Rate800G;
+  endcase
+  quantum_log2 = (gbps <= 10) ? 8 : 12;
+  weight = '0;
+  gnt_ready_percent = 100;
+  set_profile(0, rate_profile(rate, quantum_log2, 256));
+  ref_create(0, Paths, 0, weight);
+
+  total = 0;
+  for (int unsigned r = 0; r < rounds; r++) begin
+    int unsigned count;
+    count = $urandom_range(1, 24);
+    settle(0);
+    check(u_dut.u_state.state_q[0] == RunIdle, "flow idle before its doorbell");
+    doorbell(0, count << quantum_log2);
+    total += count;
+    wait_grants(0, total, 64'(count + 4) * ((64'(model.flows[0].gap) << quantum_log2) >> 24) +
+                2000);
+    tick($urandom_range(0, 40));
+  end
+  settle(0);
+  check(grants_of[0].size() == total, $sformatf("%0d of %0d grants", grants_of[0].size(),
+                                                total));
+  $display("bound at %0d Gb/s: %0d grants in %0d rounds, longest grant wait %0d cycles", gbps,
+           total, rounds, grant_wait_max);
+endtask
+
+// With path health, each path with one probe request, and attention on a scheduled flow only from
+// a probe request. In bound_probe path 0 fails while the flow streams data over both paths.
+// bound_blocked changes the paths only while the flow is idle or blocked, so no grant in flight
+// meets a new path view: path 0 fails and comes back, then every path is out with a probe of path
+// 1 pending while the flow is blocked.
+task automatic probe_request(int unsigned p);
+  path_ref[0].eligible[p] = 1'b0;
+  path_ref[0].probing[p] = 1'b1;
+  path_ref[0].probe_seq[p] = path_ref[0].probe_seq[p] + 1'b1;
+  publish_ref(0, 4'b1111);
+endtask
+
+task automatic probe_reply(int unsigned p);
+  path_ref[0].probing[p] = 1'b0;
+  path_ref[0].eligible[p] = 1'b1;
+  publish_ref(0, 4'b1100);
+endtask
+
+task automatic bound_create();
+  logic [MaxPaths-1:0][WeightWidth-1:0] weight;
+  weight = '0;
+  gnt_ready_percent = 100;
+  set_profile(0, rate_profile(Rate800G, 12, 256));
+  ref_create(0, Paths, 0, weight);
+  settle(0);
+endtask
+
+task automatic scenario_bound_probe();
+  int unsigned seen;
+  bound_create();
+  doorbell(0, 32'h0010_0000);
+  tick(1000);
+  seen = data_total(0);
+  probe_request(0);
+  tick(1000);
+  check(probe_total(0) == 1, "probe of the failed path");
+  check(data_total(0) > seen + 20, "data goes on over the other path");
+  $display("bound_probe: %0d data grants, %0d probe grants, longest grant wait %0d cycles",
+           data_total(0), probe_total(0), grant_wait_max);
+endtask
+
+task automatic scenario_bound_blocked();
+  int unsigned seen;
+  int unsigned held;
+  bound_create();
+  doorbell(0, 64 << 12);
+  wait_grants(0, 64, 20000);
+  settle(0);
+
+  // path 0 fails and comes back
+  probe_request(0);
+  tick(200);
+  check(probe_total(0) == 1, "probe of the failed path");
+  settle(0);
+  seen = path_ref[0].data_grants[0];
+  doorbell(0, 64 << 12);
+  wait_grants(0, 128, 20000);
+  settle(0);
+  check(path_ref[0].data_grants[0] == seen, "no data grant on the probing path");
+  probe_reply(0);
+
+  // every path out, then a probe request of path 1 for the blocked flow
+  path_ref[0].eligible = '0;
+  publish_ref(0, 4'b1100);
+  doorbell(0, 64 << 12);
+  wait_state(0, RunBlocked, 2000);
+  seen = data_total(0);
+  held = path_ref[0].data_grants[0];
+  probe_request(1);
+  tick(200);
+  check(probe_total(0) == 2, "probe with every path out");
+  check(data_total(0) == seen, "no data grant with every path out");
+  check(u_dut.u_state.state_q[0] == RunBlocked, "flow stays blocked after its probe");
+  probe_reply(1);
+  wait_grants(0, 192, 20000);
+  settle(0);
+  check(path_ref[0].data_grants[0] == held, "data resumes on the answered path only");
+  path_ref[0].eligible[0] = 1'b1;
+  publish_ref(0, 4'b1100);
+  doorbell(0, 64 << 12);
+  wait_grants(0, 256, 20000);
+  settle(0);
+  check(data_total(0) == 256, $sformatf("%0d of 256 data grants", data_total(0)));
+  $display("bound_blocked: %0d data grants, %0d probe grants, longest waits %0d for a grant and %0d for a probe",
+           data_total(0), probe_total(0), grant_wait_max, probe_wait_max);
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "rate": scenario_rate();
@@ -2058,6 +2190,9 @@ task automatic run_scenario(string name);
     "refused_scan": scenario_refused_scan();
     "refused_load": scenario_refused_load();
     "churn": scenario_churn();
+    "bound": scenario_bound();
+    "bound_probe": scenario_bound_probe();
+    "bound_blocked": scenario_bound_blocked();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask

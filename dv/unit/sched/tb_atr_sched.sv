@@ -4,7 +4,11 @@ module tb_atr_sched #(
     parameter int unsigned POP_LATENCY = 2,
     parameter bit REAL_WHEEL = 1'b0,
     parameter int unsigned PATHS = 1,
-    parameter bit PATH_EN = 1'b0
+    parameter bit PATH_EN = 1'b0,
+    parameter int unsigned FINE_SLOTS = 1024,
+    parameter int unsigned COARSE_SLOTS = 1024,
+    parameter int unsigned PROGRESS_BOUND = 0,  // grant latency check, 0 leaves it out
+    parameter int unsigned PROBE_BOUND = 0  // probe latency check, 0 leaves it out
 );
 
   import atr_pkg::*;
@@ -338,6 +342,59 @@ module tb_atr_sched #(
       .wdata_i(gr_wdata[0])
   );
 
+  // TABLE VIEW
+  // Packed copies of the published tables, written with them, for the table checks.
+  logic [FLOWS-1:0][PosWidth-1:0] doorbell_view = '0;
+  logic [FLOWS-1:0][Paths-1:0] eligible_view = '0;
+  logic [FLOWS-1:0][Paths-1:0][PosWidth-1:0] completed_view = '0;
+  logic [FLOWS-1:0][Paths-1:0][PosWidth-1:0] window_view = '0;
+  logic [FLOWS-1:0][Paths-1:0] probing_view = '0;
+  logic [FLOWS-1:0][Paths-1:0][ProbeSeqWidth-1:0] probe_seq_view = '0;
+
+  always @(posedge clk) begin
+    if (pub_valid_q[0] && pub_q[0].pf_we) begin
+      eligible_view[pub_q[0].slot] <= pub_q[0].pf.eligible[Paths-1:0];
+    end
+    for (int unsigned p = 0; p < Paths; p++) begin
+      if (pub_valid_q[0] && pub_q[0].pp_we[p]) begin
+        completed_view[pub_q[0].slot][p] <= pub_q[0].pp[p].completed;
+        window_view[pub_q[0].slot][p]    <= pub_q[0].pp[p].window;
+        probing_view[pub_q[0].slot][p]   <= pub_q[0].pp[p].probing;
+        probe_seq_view[pub_q[0].slot][p] <= pub_q[0].pp[p].probe_seq;
+      end
+    end
+    if (pub_valid_q[1] && pub_q[1].dc_we) begin
+      doorbell_view[pub_q[1].slot] <= pub_q[1].dc;
+    end
+  end
+
+  // LATENCY CHECK MARGIN
+  // The longest waits counted by the latency checks of u_grant_sva (formal/atr_grant_bind.sv).
+  int unsigned grant_wait_max = 0;
+  int unsigned probe_wait_max = 0;
+
+  if (PROGRESS_BOUND != 0) begin : gen_grant_wait
+    always @(posedge clk) begin
+      for (int unsigned s = 0; s < FLOWS; s++) begin
+        for (int unsigned p = 0; p < Paths; p++) begin
+          if (rst_n && 32'(u_grant_sva.gen_tables.gen_progress.wait_q[s][p]) > grant_wait_max) begin
+            grant_wait_max <= 32'(u_grant_sva.gen_tables.gen_progress.wait_q[s][p]);
+          end
+        end
+      end
+    end
+  end
+
+  if (PROBE_BOUND != 0) begin : gen_probe_wait
+    always @(posedge clk) begin
+      for (int unsigned s = 0; s < FLOWS; s++) begin
+        if (rst_n && 32'(u_grant_sva.gen_tables.gen_probe_progress.probe_wait_q[s]) > probe_wait_max) begin
+          probe_wait_max <= 32'(u_grant_sva.gen_tables.gen_probe_progress.probe_wait_q[s]);
+        end
+      end
+    end
+  end
+
   // WHEEL CONTRACT MODEL
   // Nodes wait until their due cycle plus an optional jitter, then join their class ready
   // list. ready_o is registered, so it falls in the cycle after the pop that empties a list.
@@ -374,7 +431,9 @@ module tb_atr_sched #(
   // contract from the scheduler's side.
   if (REAL_WHEEL) begin : gen_wheel
     atr_wheel #(
-        .Flows(FLOWS)
+        .Flows      (FLOWS),
+        .FineSlots  (FINE_SLOTS),
+        .CoarseSlots(COARSE_SLOTS)
     ) u_wheel (
         .clk_i            (clk),
         .rst_ni           (rst_n),

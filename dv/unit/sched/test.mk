@@ -69,6 +69,38 @@ sched_model_refused_busy_SRCS := $(SCHED_SRCS)
 sched_model_refused_busy_FLAGS := -GFLOWS=256 -GPOP_LATENCY=3 -GPATHS=8 -GPATH_EN=1
 sched_model_refused_busy_PLUSARGS := +test=refused_busy
 
+# Grant and probe latency at the sizes of the proofs (16 flows, 2 paths, 8 + 8 wheel slots), one
+# flow under the proofs' assumptions, each image with the bounds of one proof: progress (16),
+# failover (19, with the probe bound of 12 beside it) and probe (12 alone)
+SCHED_BOUND_FLAGS := -GREAL_WHEEL=1 -GFLOWS=16 -GPATHS=2 -GPATH_EN=1 -GFINE_SLOTS=8 \
+                     -GCOARSE_SLOTS=8
+IMAGES += sched_progress sched_failover sched_probe_bound
+sched_progress_TOP := tb_atr_sched
+sched_progress_SRCS := $(SCHED_SRCS)
+sched_progress_FLAGS := $(SCHED_BOUND_FLAGS) -GPROGRESS_BOUND=16
+sched_failover_TOP := tb_atr_sched
+sched_failover_SRCS := $(SCHED_SRCS)
+sched_failover_FLAGS := $(SCHED_BOUND_FLAGS) -GPROGRESS_BOUND=19 -GPROBE_BOUND=12
+sched_probe_bound_TOP := tb_atr_sched
+sched_probe_bound_SRCS := $(SCHED_SRCS)
+sched_probe_bound_FLAGS := $(SCHED_BOUND_FLAGS) -GPROBE_BOUND=12
+TESTS += sched_progress_fine sched_failover_fine sched_failover_coarse sched_failover_slow \
+         sched_failover_probe sched_failover_blocked sched_probe_bound_blocked
+sched_progress_fine_IMAGE := sched_progress
+sched_progress_fine_PLUSARGS := +test=bound +rate=800
+sched_failover_fine_IMAGE := sched_failover
+sched_failover_fine_PLUSARGS := +test=bound +rate=800
+sched_failover_coarse_IMAGE := sched_failover
+sched_failover_coarse_PLUSARGS := +test=bound +rate=100
+sched_failover_slow_IMAGE := sched_failover
+sched_failover_slow_PLUSARGS := +test=bound +rate=1 +rounds=40
+sched_failover_probe_IMAGE := sched_failover
+sched_failover_probe_PLUSARGS := +test=bound_probe
+sched_failover_blocked_IMAGE := sched_failover
+sched_failover_blocked_PLUSARGS := +test=bound_blocked
+sched_probe_bound_blocked_IMAGE := sched_probe_bound
+sched_probe_bound_blocked_PLUSARGS := +test=bound_blocked
+
 # Default build: eight paths with the path unit, from one image
 SCHED_PATH_TESTS := rate gating commands mix paths probe spill storm late churn
 IMAGES += sched_path8
