@@ -101,13 +101,15 @@ simulation tests, where Verilator runs it with ``--assert``.
 =========================  ============================================================
 Checker                    Tests that run it
 =========================  ============================================================
-``atr_wheel_sva``          the wheel tests (``atr_wheel_bind.sv``)
+``atr_wheel_sva``          the wheel tests (``atr_wheel_bind.sv``), ``Progress_A`` only in
+                           ``wheel_small_progress``
 ``atr_ccu_sva``            ``ccu_ops``, ``ccu_fwd``, ``ccu_fwd_p1``, ``ccu_fwd_p3``,
                            ``ccu_rate``, ``ctx_paths8``, ``ctx_paths1``, ``ctx_spill``
                            (``atr_ccu_bind.sv``)
 ``atr_ctx_modify_sva``,    ``ctx_paths8``, ``ctx_paths1``, ``ctx_spill``
 ``atr_ctx_publish_sva``    (``atr_ctx_bind.sv``)
-``atr_grant_sva``          every scheduler test (``atr_grant_bind.sv``)
+``atr_grant_sva``          every scheduler test (``atr_grant_bind.sv``), ``Progress_A`` and
+                           ``ProbeProgress_A`` only in the latency tests below
 =========================  ============================================================
 
 The timer phase of ``ctx_paths8`` (8 paths with the path unit) sends a
@@ -115,28 +117,91 @@ timeout followed by a late ACK and an ACK past G, fails a path by three
 timeouts, and follows it with a probe request and a probe reply, so the
 inflight properties meet every kind of path op there.
 
-Four properties do not run in simulation. ``WayBack_A``, ``Progress_A`` and
-``ProbeProgress_A`` of the grant lane need the published tables, which the
-scheduler has no view of, so the bind file leaves them out (``CheckTables``
-0). The wheel's ``Progress_A`` is left out (``ProgressBound`` 0) because the
-unit tests do not pop in every cycle.
+Latency checks in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler testbench keeps packed copies of the published tables it
+writes (doorbell counts, eligibility, C, windows and probe fields), and
+``atr_grant_bind.sv`` binds the checker into the testbench with them, so
+``WayBack_A`` runs in every scheduler test. Its proof (``wayback``) allows any
+command, publish and doorbell that follows the writers' attention rules, and
+so does the testbench.
+
+The latency bounds hold only under the assumptions of their proofs, so each is
+compiled into its own image (``PROGRESS_BOUND``, ``PROBE_BOUND``) whose tests
+meet them in every cycle. The images have the proofs' sizes (16 flows, 2
+paths with the path unit, 8 fine and 8 coarse slots). Each test runs flow 0
+alone, with one create that passes, ``m_gnt_tready_i`` high from reset,
+doorbells written only while the flow is idle, attention on a scheduled flow
+only from a probe request, and the real wheel, which refuses nothing here.
+``bound`` publishes nothing after the create. ``bound_probe`` and
+``bound_blocked`` add one probe request per path, and a reply that makes the
+path eligible again. Unlike the proofs, the tests go on for thousands of
+grants, so later grants, nodes in the fine and coarse wheel and pacing at 1 to
+800 Gb/s are reached.
+
+=============================  ===========================  ==================  =====================================
+Test                           Scenario                     Bounds              Result
+=============================  ===========================  ==================  =====================================
+``sched_progress_fine``        ``bound``, 800 Gb/s          grant 16            fails, see below
+``sched_failover_fine``        ``bound``, 800 Gb/s          grant 19, probe 12  pass, longest grant wait 16
+``sched_failover_coarse``      ``bound``, 100 Gb/s          grant 19, probe 12  pass, longest grant wait 16
+``sched_failover_slow``        ``bound``, 1 Gb/s            grant 19, probe 12  pass, longest grant wait 16
+``sched_failover_probe``       ``bound_probe``              grant 19, probe 12  fails, see below
+``sched_failover_blocked``     ``bound_blocked``            grant 19, probe 12  pass, longest waits 16 and 9
+``sched_probe_bound_blocked``  ``bound_blocked``            probe 12            pass, longest probe wait 9
+=============================  ===========================  ==================  =====================================
+
+The wheel's ``Progress_A`` (bound 4) runs in ``wheel_small_progress`` (16
+flows, 8 + 8 slots), which sets ``ATR_WHEEL_PROGRESS`` for ``atr_wheel_bind.sv``.
+Each of its 2,000 rounds starts from a reset, makes at most three insertions
+due from 4 cycles before ``now_i`` to 2 after it, and pops a ready class in
+every cycle, taking the classes in turn. About a quarter of the insertions are
+reschedules of the node inserted just before. The longest wait counted was 4
+cycles, at the bound, and the test passes. Every test reports the longest
+wait its checks counted.
+
+Two latency tests fail, and both stay in the suite as known failures:
+
+* ``sched_progress_fine``: the progress proof's bound of 16 holds only for the
+  first grant, the only one its depth reaches. A later node goes through the
+  fine wheel, which releases it up to 8 cycles after its due, and the grant
+  follows 8 cycles after the pop. At now 568 flow 0 is inserted due at 576. It
+  pops at 584 and its grant is on ``m_gnt`` at 592, a wait of 16. The
+  specification's data-grant bound (19 cycles) is met, and the three
+  ``sched_failover`` data tests pass with that bound.
+* ``sched_failover_probe``: a probe request met by the pop of a flow that came
+  due from the fine wheel costs more than the data-grant bound allows. Flow 0
+  is inserted at now 1039 due at 1042 and pops at 1048, where the request for
+  path 0 is written. The pop sends the probe grant (on ``m_gnt`` at 1056) and
+  puts the flow back due at once. It pops again at 1057, and at 1061 the flow
+  has waited 19 cycles since 1042 with its data grant still in the pipeline.
+  Expected: the data grant within 19 cycles, one probe grant allowed first
+  ("Data-grant bound" in the specification). Seen: 19 cycles reached with the
+  data grant due at about 1065. The failover proof's depth reaches only a
+  flow that became healthy in step 24, whose node is due at once, so it never
+  meets the fine wheel's release lag.
 
 To show that the bound checkers are evaluated, ``scripts/sva_faults.py``
 applies each deliberate test bug of ``dv/sva/faults.tsv`` to a copy of the
 tree and runs the named test, which must stop on the named assertion.
 
-====  ===============================  ==========================================  ========================  ==========================
-Row   Line                             Fault                                       Test                      Stops on
-====  ===============================  ==========================================  ========================  ==========================
-S01   ``atr_wheel_free.sv:137``        ``out_count_q`` drops the fetched node      ``wheel_small_directed``  ``PoolKept_A``
-S02   ``atr_ccu.sv:188``               ``rate_max`` one above the profile's        ``ccu_ops``               ``FlowRateMax_A``
-S03   ``atr_ccu.sv:184``               ``wnd_ceil`` one above the profile's        ``ccu_ops``               ``WindowCeil_A``
-S04   ``atr_ctx_modify.sv:285``        a rejected event writes its flow row        ``ctx_paths8``            ``RejectKeepsRows_A``
-S05   ``atr_ctx_publish.sv:246``       a reject counts as an accepted event        ``ctx_paths8``            ``RejectCountsCause_A``
-S06   ``atr_ctx_modify.sv:193``        a timeout sets C one past G                 ``ctx_paths8``            ``InflightNotNegative_A``
-S07   ``atr_sched_decide.sv:443``      a grant leaves the flow scheduled with no   ``sched_commands``        ``ScheduledOwned_A``
+====  ===============================  ==========================================  =============================  ===============================
+Row   Line                             Fault                                       Test                           Stops on
+====  ===============================  ==========================================  =============================  ===============================
+S01   ``atr_wheel_free.sv:137``        ``out_count_q`` drops the fetched node      ``wheel_small_directed``       ``PoolKept_A``
+S02   ``atr_ccu.sv:188``               ``rate_max`` one above the profile's        ``ccu_ops``                    ``FlowRateMax_A``
+S03   ``atr_ccu.sv:184``               ``wnd_ceil`` one above the profile's        ``ccu_ops``                    ``WindowCeil_A``
+S04   ``atr_ctx_modify.sv:285``        a rejected event writes its flow row        ``ctx_paths8``                 ``RejectKeepsRows_A``
+S05   ``atr_ctx_publish.sv:246``       a reject counts as an accepted event        ``ctx_paths8``                 ``RejectCountsCause_A``
+S06   ``atr_ctx_modify.sv:193``        a timeout sets C one past G                 ``ctx_paths8``                 ``InflightNotNegative_A``
+S07   ``atr_sched_decide.sv:443``      a grant leaves the flow scheduled with no   ``sched_commands``             ``ScheduledOwned_A``
                                        node
-====  ===============================  ==========================================  ========================  ==========================
+S08   ``atr_sched_state.sv:99``        a doorbell sets no attention                ``sched_commands``             ``WayBack_A``
+S09   ``atr_sched_retire.sv:182``      a node is inserted 24 cycles past its due   ``sched_failover_fine``        ``Progress_A`` of the grant lane
+S10   ``atr_sched_decide.sv:361``      no probe is ever chosen                     ``sched_probe_bound_blocked``  ``ProbeProgress_A``
+S11   ``atr_wheel.sv:142``             no insertion goes to a ready list at once   ``wheel_small_progress``       ``Progress_A`` of the wheel
+====  ===============================  ==========================================  =============================  ===============================
 
 Each row was run once with ``make sva-faults`` (``scripts/sva_faults.py``)
 and every test stopped on its named assertion. S06 also breaks

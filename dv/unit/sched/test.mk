@@ -8,7 +8,11 @@ SCHED_SRCS := -f rtl/atr_common.f rtl/pkg/atr_pkg.sv rtl/event/atr_ctx_pkg.sv \
               rtl/grant/atr_wheel_ready.sv rtl/grant/atr_wheel_coarse.sv rtl/grant/atr_wheel.sv \
               +incdir+dv/unit/sched dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv \
               dv/unit/sched/tb_atr_sched.sv \
-              formal/atr_grant_sva.sv formal/atr_grant_bind.sv
+              formal/atr_grant_sva.sv formal/atr_grant_bind.sv \
+              --replication-limit 1048576
+# The table checks keep packed per-flow copies of the tables, up to 4,096 x 32 bits at 4,096
+# flows and 256 x 8 x 32 with eight paths, and a reset of one is a fill of that many bits, above
+# Verilator's default replication limit.
 
 # With the real wheel, from one image
 SCHED_WHEEL_TESTS := rate drr gating stall commands mix reset paths probe spill storm late

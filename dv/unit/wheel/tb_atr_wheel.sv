@@ -107,6 +107,8 @@ module tb_atr_wheel #(
   int max_delay = 0;
   int unsigned valid_count = 0;
   int unsigned slot_load[int unsigned];  // insertions per absolute fine slot
+  bit due_window = 1'b0;  // count insertions due outside now - 8 to now + 2
+  int unsigned due_far = 0;
 
   function automatic bit signed_ge(logic [31:0] a, logic [31:0] b);
     logic [31:0] d;
@@ -320,6 +322,7 @@ module tb_atr_wheel #(
         end
       end
       if (ins_valid && ins_ready) begin
+        if (due_window && (sdiff(ins_due, now) < -8 || sdiff(ins_due, now) > 2)) due_far++;
         pend_ins = 1'b1;
         pend_resched = ins_resched;
         pend_slot = int'(ins_slot);
@@ -338,6 +341,18 @@ module tb_atr_wheel #(
     #0.5;
     if (ins_valid && pend_ins) ins_valid = 1'b0;
   end
+
+  // The longest wait counted by the progress check of u_wheel_sva, in a build with it
+  int unsigned progress_wait_max = 0;
+`ifdef ATR_WHEEL_PROGRESS
+  always @(posedge clk) begin
+    for (int unsigned s = 0; s < Flows; s++) begin
+      if (rst_n && 32'(u_dut.u_wheel_sva.gen_progress.wait_q[s]) > progress_wait_max) begin
+        progress_wait_max <= 32'(u_dut.u_wheel_sva.gen_progress.wait_q[s]);
+      end
+    end
+  end
+`endif
 
   // SCENARIO HELPERS
   task automatic wait_cycles(int unsigned n);
@@ -589,6 +604,53 @@ module tb_atr_wheel #(
     drain("full", 8 * PeriodCycles + 8 * Flows);
   endtask
 
+  // PROGRESS ROUNDS
+  // Each round starts from a reset and inserts at most three nodes, due from 4 cycles back to 2
+  // ahead, while a ready class is popped in every cycle. These are the assumptions of the
+  // wheel's progress proof, under which the bound of atr_wheel_sva holds from each reset.
+  task automatic restart();
+    rst_n = 1'b0;
+    wait_cycles(3);
+    nodes.delete();
+    foreach (slot_ids[s]) slot_ids[s].delete();
+    foreach (valid_id[s]) valid_id[s] = -1;
+    valid_count = 0;
+    slot_load.delete();
+    rst_n = 1'b1;
+    while (!init_done) wait_cycles(1);
+  endtask
+
+  task automatic case_progress(int unsigned rounds);
+    int unsigned req_slot = 0;
+    $display("case progress, %0d rounds, at now %0h", rounds, now);
+    pop_rate = 100;
+    due_window = 1'b1;
+    for (int unsigned r = 0; r < rounds; r++) begin
+      int unsigned count;
+      restart();
+      count = $urandom_range(1, 3);
+      for (int unsigned k = 0; k < count; k++) begin
+        int unsigned cls;
+        cls = $urandom_range(0, NumClasses - 1);
+        // a reschedule follows the insertion before it at once, while its node is still held
+        if (k > 0 && $urandom_range(0, 1) == 0) begin
+          ins(req_slot, now + 32'($urandom_range(0, 4)) - 32'd2, cls, 1'b1, 1'b1, 1'b1);
+        end else begin
+          wait_sent();
+          wait_cycles($urandom_range(0, 6));
+          req_slot = $urandom_range(0, Flows - 1);
+          while (valid_id[req_slot] >= 0) req_slot = (req_slot + 1) % Flows;
+          ins(req_slot, now + 32'($urandom_range(0, 6)) - 32'd4, cls, 1'b0);
+        end
+      end
+      wait_sent();
+      drain("progress", 200);
+    end
+    due_window = 1'b0;
+    $display("progress: longest wait of a due node %0d cycles", progress_wait_max);
+    check(due_far == 0, $sformatf("%0d insertions outside the due window of the proof", due_far));
+  endtask
+
   task automatic case_random(int unsigned rounds);
     $display("case random, %0d rounds, at now %0h", rounds, now);
     for (int unsigned r = 0; r < rounds; r++) begin
@@ -658,6 +720,7 @@ module tb_atr_wheel #(
       end
       "full":   case_full_random();
       "random": case_random(rounds);
+      "progress": case_progress(rounds);
       default:  check(1'b0, {"unknown test ", test});
     endcase
 

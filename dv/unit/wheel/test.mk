@@ -43,3 +43,12 @@ wheel_small_random_SEED := 2
 wheel_directed_TIMEOUT := 900
 wheel_random_TIMEOUT := 900
 wheel_random_wrap_TIMEOUT := 900
+
+# Progress rounds under the assumptions of the progress proof, with its bound of 4 (16 flows)
+IMAGES += wheel_16_progress
+wheel_16_progress_TOP := tb_atr_wheel
+wheel_16_progress_SRCS := $(WHEEL_SRCS)
+wheel_16_progress_FLAGS := $(WHEEL_SMALL) +define+ATR_WHEEL_PROGRESS=4
+TESTS += wheel_small_progress
+wheel_small_progress_IMAGE := wheel_16_progress
+wheel_small_progress_PLUSARGS := +test=progress +rounds=2000

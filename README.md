@@ -924,9 +924,26 @@ failures.
   See `doc/formal.rst`.
 - `make formal` runs in CI, but it takes far longer than the few minutes it
   should. In the CI run below it finished 1,370 s into the run, four tasks
-  at a time, with `formal-grant_failover` alone at 940 s. The grant lane's `WayBack_A`, `Progress_A` and `ProbeProgress_A`
-  and the wheel's `Progress_A` are not run in simulation, because the unit
-  tests have no view of the published tables and do not pop in every cycle.
+  at a time, with `formal-grant_failover` alone at 940 s.
+- `sched_progress_fine` fails on `Progress_A` with the progress proof's bound
+  of 16. The proof reaches only a flow's first grant, due at once. A later
+  grant waits up to 16 cycles after its due, 8 in the fine wheel before the
+  release and 8 from the pop to `m_gnt` (now 568 to 592 in that test). This is
+  within the specification's data-grant bound of 19, which the
+  `sched_failover` data tests check and pass.
+- `sched_failover_probe` fails on `Progress_A` with the failover proof's bound
+  of 19. A probe request met by the pop of a flow that came due from the fine
+  wheel sends the probe first, and the data grant then needs a second trip
+  through the wheel. Flow 0, due at now 1042, popped at 1048 with the request,
+  sent the probe at 1056 and had waited 19 cycles at 1061 with the data grant
+  due at about 1065. The specification gives 19 cycles with one probe grant
+  allowed first, so either the bound or the release of such a flow must
+  change. The failover proof reaches only a flow due at once.
+- The grant lane's latency checks (`Progress_A`, `ProbeProgress_A`) and the
+  wheel's `Progress_A` run only in their own unit tests, one flow or at most
+  three nodes under the assumptions of their proofs (see "Latency checks in
+  simulation" in `doc/formal.rst`). No top-level test runs the grant lane or
+  wheel checkers.
 - No test reaches the saturation of a telemetry bin at 2^32 - 1 counts, so
   it has been reviewed in the RTL only.
 - Sticky flags drain at about one flag every five cycles, so 4,096 flagged
