@@ -123,9 +123,16 @@ Latency checks in simulation
 The scheduler testbench keeps packed copies of the published tables it
 writes (doorbell counts, eligibility, C, windows and probe fields), and
 ``atr_grant_bind.sv`` binds the checker into the testbench with them, so
-``WayBack_A`` runs in every scheduler test. Its proof (``wayback``) allows any
-command, publish and doorbell that follows the writers' attention rules, and
-so does the testbench.
+``WayBack_A`` runs in every scheduler test but ``sched_rate`` and
+``sched_path8_rate``. Its proof (``wayback``) allows any command, publish and
+doorbell that follows the writers' attention rules, and so does the testbench.
+
+The table checks pass over every flow in every cycle. ``sched_mix`` (256
+flows) took 5.6 s with them against 2.9 s without, both binaries run side by
+side on a loaded host. The two rate tests run for millions of cycles, and
+``sched_rate`` did not finish within its 900 s limit with the checks on a host
+with a load of about 25, so both are built without them (``TABLE_CHECKS`` 0),
+which leaves the ownership properties.
 
 The latency bounds hold only under the assumptions of their proofs, so each is
 compiled into its own image (``PROGRESS_BOUND``, ``PROBE_BOUND``) whose tests
@@ -701,9 +708,11 @@ S5 in step 32, so no probe has been taken by then.
 Simulation of the grant lane checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``atr_grant_bind.sv`` binds the checker into every ``atr_sched`` with
-``CheckTables`` off, because the unit has no view of the published tables. The
-ownership properties then run in any test of the scheduler. They were run with
+``atr_grant_bind.sv`` first bound the checker into every ``atr_sched`` with
+``CheckTables`` off, because the unit has no view of the published tables, and
+the ownership properties ran in every test of the scheduler. It now binds the
+checker into the scheduler testbench with the testbench's copies of the tables
+(see "Latency checks in simulation"). The ownership properties were run with
 ``sched_commands`` and ``sched_mix`` (real wheel, 256 flows) and
 ``sched_model_mix`` (contract model, 4,096 flows), and all three passed with the
 checks bound. The latency checks (``Progress_A`` and ``ProbeProgress_A``) are

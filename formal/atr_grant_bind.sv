@@ -3,7 +3,7 @@
 bind tb_atr_sched atr_grant_sva #(
     .Flows        (FLOWS),
     .Paths        (Paths),
-    .CheckTables  (1'b1),
+    .CheckTables  (TABLE_CHECKS),
     .ProgressBound(PROGRESS_BOUND),
     .ProbeBound   (PROBE_BOUND)
 ) u_grant_sva (

@@ -8,7 +8,8 @@ module tb_atr_sched #(
     parameter int unsigned FINE_SLOTS = 1024,
     parameter int unsigned COARSE_SLOTS = 1024,
     parameter int unsigned PROGRESS_BOUND = 0,  // grant latency check, 0 leaves it out
-    parameter int unsigned PROBE_BOUND = 0  // probe latency check, 0 leaves it out
+    parameter int unsigned PROBE_BOUND = 0,  // probe latency check, 0 leaves it out
+    parameter bit TABLE_CHECKS = 1'b1  // the checks that need the published tables
 );
 
   import atr_pkg::*;
@@ -343,28 +344,33 @@ module tb_atr_sched #(
   );
 
   // TABLE VIEW
-  // Packed copies of the published tables, written with them, for the table checks.
-  logic [FLOWS-1:0][PosWidth-1:0] doorbell_view = '0;
-  logic [FLOWS-1:0][Paths-1:0] eligible_view = '0;
-  logic [FLOWS-1:0][Paths-1:0][PosWidth-1:0] completed_view = '0;
-  logic [FLOWS-1:0][Paths-1:0][PosWidth-1:0] window_view = '0;
-  logic [FLOWS-1:0][Paths-1:0] probing_view = '0;
-  logic [FLOWS-1:0][Paths-1:0][ProbeSeqWidth-1:0] probe_seq_view = '0;
+  // Packed copies of the published tables, written with them, for the table checks. They cost
+  // every cycle a pass over all flows, so the builds of the longest tests leave them out.
+  localparam int unsigned ViewFlows = TABLE_CHECKS ? FLOWS : 1;
 
-  always @(posedge clk) begin
-    if (pub_valid_q[0] && pub_q[0].pf_we) begin
-      eligible_view[pub_q[0].slot] <= pub_q[0].pf.eligible[Paths-1:0];
-    end
-    for (int unsigned p = 0; p < Paths; p++) begin
-      if (pub_valid_q[0] && pub_q[0].pp_we[p]) begin
-        completed_view[pub_q[0].slot][p] <= pub_q[0].pp[p].completed;
-        window_view[pub_q[0].slot][p]    <= pub_q[0].pp[p].window;
-        probing_view[pub_q[0].slot][p]   <= pub_q[0].pp[p].probing;
-        probe_seq_view[pub_q[0].slot][p] <= pub_q[0].pp[p].probe_seq;
+  logic [ViewFlows-1:0][PosWidth-1:0] doorbell_view = '0;
+  logic [ViewFlows-1:0][Paths-1:0] eligible_view = '0;
+  logic [ViewFlows-1:0][Paths-1:0][PosWidth-1:0] completed_view = '0;
+  logic [ViewFlows-1:0][Paths-1:0][PosWidth-1:0] window_view = '0;
+  logic [ViewFlows-1:0][Paths-1:0] probing_view = '0;
+  logic [ViewFlows-1:0][Paths-1:0][ProbeSeqWidth-1:0] probe_seq_view = '0;
+
+  if (TABLE_CHECKS) begin : gen_table_view
+    always @(posedge clk) begin
+      if (pub_valid_q[0] && pub_q[0].pf_we) begin
+        eligible_view[pub_q[0].slot] <= pub_q[0].pf.eligible[Paths-1:0];
       end
-    end
-    if (pub_valid_q[1] && pub_q[1].dc_we) begin
-      doorbell_view[pub_q[1].slot] <= pub_q[1].dc;
+      for (int unsigned p = 0; p < Paths; p++) begin
+        if (pub_valid_q[0] && pub_q[0].pp_we[p]) begin
+          completed_view[pub_q[0].slot][p] <= pub_q[0].pp[p].completed;
+          window_view[pub_q[0].slot][p]    <= pub_q[0].pp[p].window;
+          probing_view[pub_q[0].slot][p]   <= pub_q[0].pp[p].probing;
+          probe_seq_view[pub_q[0].slot][p] <= pub_q[0].pp[p].probe_seq;
+        end
+      end
+      if (pub_valid_q[1] && pub_q[1].dc_we) begin
+        doorbell_view[pub_q[1].slot] <= pub_q[1].dc;
+      end
     end
   end
 

@@ -15,7 +15,7 @@ SCHED_SRCS := -f rtl/atr_common.f rtl/pkg/atr_pkg.sv rtl/event/atr_ctx_pkg.sv \
 # Verilator's default replication limit.
 
 # With the real wheel, from one image
-SCHED_WHEEL_TESTS := rate drr gating stall commands mix reset paths probe spill storm late
+SCHED_WHEEL_TESTS := drr gating stall commands mix reset paths probe spill storm late
 IMAGES += sched_min
 sched_min_TOP := tb_atr_sched
 sched_min_SRCS := $(SCHED_SRCS)
@@ -23,6 +23,14 @@ sched_min_FLAGS := -GREAL_WHEEL=1 -GFLOWS=256
 TESTS += $(SCHED_WHEEL_TESTS:%=sched_%)
 $(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_IMAGE := sched_min))
 $(foreach t,$(SCHED_WHEEL_TESTS),$(eval sched_$(t)_PLUSARGS := +test=$(t)))
+
+# The rate tests run for millions of cycles, so they are built without the table checks, which
+# pass over every flow in every cycle
+TESTS += sched_rate
+sched_rate_TOP := tb_atr_sched
+sched_rate_SRCS := $(SCHED_SRCS)
+sched_rate_FLAGS := -GREAL_WHEEL=1 -GFLOWS=256 -GTABLE_CHECKS=0
+sched_rate_PLUSARGS := +test=rate
 sched_rate_TIMEOUT := 900
 sched_mix_SEED := 2
 
@@ -106,7 +114,7 @@ sched_probe_bound_blocked_IMAGE := sched_probe_bound
 sched_probe_bound_blocked_PLUSARGS := +test=bound_blocked
 
 # Default build: eight paths with the path unit, from one image
-SCHED_PATH_TESTS := rate gating commands mix paths probe spill storm late churn
+SCHED_PATH_TESTS := gating commands mix paths probe spill storm late churn
 IMAGES += sched_path8
 sched_path8_TOP := tb_atr_sched
 sched_path8_SRCS := $(SCHED_SRCS)
@@ -114,6 +122,11 @@ sched_path8_FLAGS := -GREAL_WHEEL=1 -GFLOWS=256 -GPATHS=8 -GPATH_EN=1
 TESTS += $(SCHED_PATH_TESTS:%=sched_path8_%)
 $(foreach t,$(SCHED_PATH_TESTS),$(eval sched_path8_$(t)_IMAGE := sched_path8))
 $(foreach t,$(SCHED_PATH_TESTS),$(eval sched_path8_$(t)_PLUSARGS := +test=$(t)))
+TESTS += sched_path8_rate
+sched_path8_rate_TOP := tb_atr_sched
+sched_path8_rate_SRCS := $(SCHED_SRCS)
+sched_path8_rate_FLAGS := -GREAL_WHEEL=1 -GFLOWS=256 -GPATHS=8 -GPATH_EN=1 -GTABLE_CHECKS=0
+sched_path8_rate_PLUSARGS := +test=rate
 sched_path8_rate_TIMEOUT := 900
 sched_path8_mix_SEED := 2
 

@@ -942,8 +942,11 @@ failures.
 - The grant lane's latency checks (`Progress_A`, `ProbeProgress_A`) and the
   wheel's `Progress_A` run only in their own unit tests, one flow or at most
   three nodes under the assumptions of their proofs (see "Latency checks in
-  simulation" in `doc/formal.rst`). No top-level test runs the grant lane or
-  wheel checkers.
+  simulation" in `doc/formal.rst`). `WayBack_A` runs in every scheduler test
+  but `sched_rate` and `sched_path8_rate`, which are built without the table
+  checks because those pass over every flow in every cycle (about twice the
+  run time of `sched_mix`). No top-level test runs the grant lane or wheel
+  checkers.
 - No test reaches the saturation of a telemetry bin at 2^32 - 1 counts, so
   it has been reviewed in the RTL only.
 - Sticky flags drain at about one flag every five cycles, so 4,096 flagged
