@@ -130,9 +130,9 @@ doorbell that follows the writers' attention rules, and so does the testbench.
 The table checks pass over every flow in every cycle. ``sched_mix`` (256
 flows) took 5.6 s with them against 2.9 s without, both binaries run side by
 side on a loaded host. The two rate tests run for millions of cycles, and
-``sched_rate`` did not finish within its 900 s limit with the checks on a host
-with a load of about 25, so both are built without them (``TABLE_CHECKS`` 0),
-which leaves the ownership properties.
+neither finished within its 900 s limit with the checks, on a host with a load
+of about 25, so both are built without them (``TABLE_CHECKS`` 0), which leaves
+the ownership properties.
 
 The latency bounds hold only under the assumptions of their proofs, so each is
 compiled into its own image (``PROGRESS_BOUND``, ``PROBE_BOUND``) whose tests
