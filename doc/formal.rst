@@ -215,6 +215,11 @@ and every test stopped on its named assertion. S06 also breaks
 ``TimeoutClearsInflight_A`` in the same cycle, but the test stops on the
 first failure it reports, which is ``InflightNotNegative_A``.
 
+Rows S08 to S11 were added with the latency checks in simulation and run with
+``scripts/sva_faults.py S08 S09 S10 S11``, and S01 and S07 were run again after
+the bind files changed. Each of these six stopped on its named assertion. S02
+to S06 were not run again, because their tests and checkers did not change.
+
 Calendar wheel
 --------------
 
