@@ -702,6 +702,10 @@ Test                      Checks
                           the gap fall gives
 ``sched_path8_*``         rate, gating, commands, mix, paths, probe, spill,
                           storm and late with eight paths and the path unit
+``sched_progress_fine``,  one flow at 16 flows, two paths and 8 + 8 slots under
+``sched_failover_*``,     the latency proofs' assumptions, with their grant and
+``sched_probe_bound_*``   probe bounds checked in every cycle (see "Latency
+                          checks in simulation" in ``doc/formal.rst``)
 ========================  ======================================================
 
 The path reference in the testbench is written from the specification. It
