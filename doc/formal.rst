@@ -140,12 +140,12 @@ meet them in every cycle. The images have the proofs' sizes (16 flows, 2
 paths with the path unit, 8 fine and 8 coarse slots). Each test runs flow 0
 alone, with one create that passes, ``m_gnt_tready_i`` high from reset,
 doorbells written only while the flow is idle, attention on a scheduled flow
-only from a probe request, and the real wheel, which refuses nothing here.
-``bound`` publishes nothing after the create. ``bound_probe`` and
-``bound_blocked`` add one probe request per path, and a reply that makes the
-path eligible again. Unlike the proofs, the tests go on for thousands of
-grants, so later grants, nodes in the fine and coarse wheel and pacing at 1 to
-800 Gb/s are reached.
+only from a probe request, and the real wheel. A refusal needs every node of
+its pool of 32 held, and one flow holds at most two. ``bound`` publishes
+nothing after the create. ``bound_probe`` and ``bound_blocked`` add one probe
+request per path, and a reply that makes the path eligible again. Unlike the
+proofs, the tests go on for hundreds or thousands of grants, so later grants,
+nodes in the fine and coarse wheel and pacing at 1 to 800 Gb/s are reached.
 
 =============================  ===========================  ==================  =====================================
 Test                           Scenario                     Bounds              Result
