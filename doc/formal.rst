@@ -140,8 +140,9 @@ meet them in every cycle. The images have the proofs' sizes (16 flows, 2
 paths with the path unit, 8 fine and 8 coarse slots). Each test runs flow 0
 alone, with one create that passes, ``m_gnt_tready_i`` high from reset,
 doorbells written only while the flow is idle, attention on a scheduled flow
-only from a probe request, and the real wheel. A refusal needs every node of
-its pool of 32 held, and one flow holds at most two. ``bound`` publishes
+only from a probe request, and the real wheel. The wheel takes every
+reschedule while fewer than 16 stale nodes are held, and these tests make at
+most one reschedule per probe request, so nothing is refused. ``bound`` publishes
 nothing after the create. ``bound_probe`` and ``bound_blocked`` add one probe
 request per path, and a reply that makes the path eligible again. Unlike the
 proofs, the tests go on for hundreds or thousands of grants, so later grants,
