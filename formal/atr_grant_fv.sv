@@ -414,6 +414,8 @@ module atr_grant_fv
       .pf_re_o          (pf_re),
       .pf_addr_o        (pf_addr),
       .pf_rdata_i       (pf_rdata),
+      .pf_we_i          (ev_we),
+      .pf_waddr_i       (ev_slot),
       .pp_re_o          (pp_re),
       .pp_addr_o        (pp_addr),
       .pp_rdata_i       (pp_rdata),

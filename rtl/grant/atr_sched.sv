@@ -39,6 +39,8 @@ module atr_sched
     output logic                                    pf_re_o,
     output logic                [FlowSlotWidth-1:0] pf_addr_o,
     input  param_flow_t                             pf_rdata_i,
+    input  logic                                    pf_we_i,  // the event lane's PARAM_FLOW write
+    input  logic                [FlowSlotWidth-1:0] pf_waddr_i,
     output logic                                    pp_re_o,
     output logic                [FlowSlotWidth-1:0] pp_addr_o,
     input  param_path_t                             pp_rdata_i        [      Paths],
@@ -533,6 +535,8 @@ module atr_sched
       .now_i             (now_i),
       .sweeping_i        (sweeping),
       .sweep_slot_i      (sweep_q[FlowSlotWidth-1:0]),
+      .pf_we_i           (pf_we_i),
+      .pf_waddr_i        (pf_waddr_i),
       .s5_valid_i        (s5_valid_q),
       .s5_op_i           (s5_q),
       .s5_result_i       (s5_result_q),

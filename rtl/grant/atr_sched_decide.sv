@@ -411,8 +411,7 @@ module atr_sched_decide
         if (!pace.flow.live) begin
           s4_result.state = RunIdle;
         end else if (b.early) begin
-          // Retire keeps the earlier of the stored due and the one from the gap read now, and
-          // writes v only when it moved. A pending probe goes out and the node's due stays.
+          // Retire takes the due from the gap read now and writes v. A pending probe goes out.
           s4_result.insert = 1'b1;
           s4_result.recompute = 1'b1;
           s4_result.due = vtime_next[VtimeWidth-1:DueLsb];

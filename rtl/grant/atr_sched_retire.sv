@@ -20,6 +20,8 @@ module atr_sched_retire
     input  logic        [           CycleWidth-1:0] now_i,
     input  logic                                    sweeping_i,
     input  logic        [        FlowSlotWidth-1:0] sweep_slot_i,
+    input  logic                                    pf_we_i,  // PARAM_FLOW write
+    input  logic        [        FlowSlotWidth-1:0] pf_waddr_i,
     // S5
     input  logic                                    s5_valid_i,
     // The op travels whole and retire reads only a few of its fields.
@@ -125,10 +127,11 @@ module atr_sched_retire
   logic                                   pace_we;
   pace_t                                  pace_wdata;
 
-  // An early pop keeps the earlier of its two dues and writes v only when it moved. A touch
-  // moves its node only for a waiting probe or an earlier due, or to retry a kept reschedule.
+  // An early pop takes the due from the gap it read, earlier or later than the stored one, so
+  // that every insertion carries the gap of its own PARAM read. A touch moves its node only for
+  // a waiting probe or an earlier due, or to retry a kept reschedule.
   assign moved_earlier = $signed(s5_result_i.due - s5_result_i.due_before) < 0;
-  assign earlier = s5_result_i.recompute && moved_earlier;
+  assign earlier = s5_result_i.recompute;
   assign touch_move = touch_retire && !touch_cancel &&
                       ((s5_result_i.resched && (s5_result_i.probe_waiting || moved_earlier)) ||
                        s5_op_i.kept);
@@ -173,15 +176,7 @@ module atr_sched_retire
   assign insert_slot  = s5_op_i.slot;
   assign insert_class = s5_result_i.pace.flow.class_id;
 
-  always_comb begin
-    if (resched_now) begin
-      insert_due = now_i;
-    end else if (s5_result_i.recompute && !earlier) begin
-      insert_due = s5_result_i.due_before;
-    end else begin
-      insert_due = s5_result_i.due;
-    end
-  end
+  assign insert_due = resched_now ? now_i : s5_result_i.due;
 
   // TOUCH
   // An attention op on a scheduled flow is a touch. Only one is active at a time, from its
@@ -245,20 +240,94 @@ module atr_sched_retire
   assign insert_queue = insert_now && (ins_fifo_valid || resched_now ||
                                        s5_result_i.recompute || !whl_ins_ready_i);
 
-  atr_fifo #(
-      .DEPTH(InsertDepth),
-      .WIDTH(FlowSlotWidth + CycleWidth + ClassWidth + 2)
-  ) u_ins_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (insert_queue),
-      .in_ready_o (ins_fifo_ready),
-      .in_data_i  ({insert_slot, insert_due, insert_class, s5_op_i.kept, resched_now}),
-      .out_valid_o(ins_fifo_valid),
-      .out_ready_i((whl_ins_valid_o && whl_ins_ready_i) || head_drop || head_defer),
-      .out_data_o (ins_fifo_data),
-      .count_o    (insert_count_o)
-  );
+  // LATE PARAM WRITES
+  // An insertion that reaches the wheel at cycle T must carry the gap of every PARAM_FLOW write
+  // of its slot up to T - 4, and its decision read PARAM four cycles before its retire. A write
+  // of cycle c is compared three cycles later against the entry pushed at retire and the queued
+  // ones, so a write after the read and no later than T - 4 turns a queued insertion into one
+  // due at once. Its pop then reads PARAM again.
+  localparam int unsigned LateWriteCycles = 3;
+
+  logic [LateWriteCycles-1:0] late_we_q;
+  logic [    FlowSlotWidth-1:0] late_addr_q[LateWriteCycles];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_we_q <= '0;
+    end else begin
+      late_we_q <= {late_we_q[LateWriteCycles-2:0], pf_we_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    late_addr_q[0] <= pf_waddr_i;
+    for (int unsigned k = 1; k < LateWriteCycles; k++) begin
+      late_addr_q[k] <= late_addr_q[k-1];
+    end
+  end
+
+  logic                     late_we;
+  logic [FlowSlotWidth-1:0] late_addr;
+
+  assign late_we   = late_we_q[LateWriteCycles-1];
+  assign late_addr = late_addr_q[LateWriteCycles-1];
+
+  // INSERTION QUEUE
+  // Entries hold slot, due, class, the retry flag and the reschedule flag, head first.
+  localparam int unsigned InsPtrWidth = (InsertDepth > 1) ? $clog2(InsertDepth) : 1;
+  localparam int unsigned InsCountWidth = $clog2(InsertDepth + 1);
+  localparam int unsigned DueLow = ClassWidth + 2;
+
+  logic [FlowSlotWidth+CycleWidth+ClassWidth+1:0] ins_entry_q[InsertDepth];
+  logic [FlowSlotWidth+CycleWidth+ClassWidth+1:0] ins_entry_in;
+  logic [InsPtrWidth-1:0] ins_wr_q;
+  logic [InsPtrWidth-1:0] ins_rd_q;
+  logic [InsCountWidth-1:0] ins_count_q;
+  logic ins_push;
+  logic ins_pop;
+  logic push_late;
+
+  assign ins_push = insert_queue && ins_fifo_ready;
+  assign ins_pop = ins_fifo_valid &&
+                   ((whl_ins_valid_o && whl_ins_ready_i) || head_drop || head_defer);
+  assign ins_fifo_valid = ins_count_q != '0;
+  assign ins_fifo_ready = 32'(ins_count_q) < InsertDepth;
+  assign ins_fifo_data = ins_entry_q[ins_rd_q];
+  assign insert_count_o = ins_count_q;
+
+  assign push_late = late_we && late_addr == insert_slot && !resched_now;
+  assign ins_entry_in = {insert_slot, push_late ? now_i : insert_due, insert_class, s5_op_i.kept,
+                         resched_now};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ins_wr_q    <= '0;
+      ins_rd_q    <= '0;
+      ins_count_q <= '0;
+    end else begin
+      if (ins_push) begin
+        ins_wr_q <= (32'(ins_wr_q) == InsertDepth - 1) ? '0 : ins_wr_q + 1'b1;
+      end
+      if (ins_pop) begin
+        ins_rd_q <= (32'(ins_rd_q) == InsertDepth - 1) ? '0 : ins_rd_q + 1'b1;
+      end
+      ins_count_q <= ins_count_q + InsCountWidth'(ins_push) - InsCountWidth'(ins_pop);
+    end
+  end
+
+  // A queued insertion that meets a late write of its slot is made due at once. Reschedules
+  // are due at once already.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < InsertDepth; k++) begin
+      if (ins_push && 32'(ins_wr_q) == k) begin
+        ins_entry_q[k] <= ins_entry_in;
+      end else if (late_we && !ins_entry_q[k][0] &&
+                   ins_entry_q[k][FlowSlotWidth+CycleWidth+ClassWidth+1:CycleWidth+DueLow] ==
+                   late_addr) begin
+        ins_entry_q[k][CycleWidth+DueLow-1:DueLow] <= now_i;
+      end
+    end
+  end
 
   // A reschedule goes to the wheel only while no pop is in flight, so the wheel never judges
   // the old node live before the reschedule and returns it after. Class choice is held
@@ -459,8 +528,11 @@ module atr_sched_retire
   `ATR_ASSERT(GrantHeld_A, m_gnt_tvalid_o && !m_gnt_tready_i |=> m_gnt_tvalid_o && $stable
                            (m_gnt_tdata_o))
   `ATR_ASSERT(CplHeld_A, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o))
+  // A held insertion may only turn due at once, after a late write of its slot.
   `ATR_ASSERT(InsertHeld_A, whl_ins_valid_o && !whl_ins_ready_i |=> whl_ins_valid_o && $stable
-                            ({whl_ins_slot_o, whl_ins_due_o, whl_ins_class_o, whl_ins_resched_o}))
+                            ({whl_ins_slot_o, whl_ins_class_o, whl_ins_resched_o}))
+  `ATR_ASSERT(InsertHeldDue_A, whl_ins_valid_o && !whl_ins_ready_i && !(late_we && late_addr ==
+                               whl_ins_slot_o) |=> $stable(whl_ins_due_o))
   `ATR_ASSERT(GrantQueueRoom_A, s5_valid_i && s5_result_i.grant |-> grant_fifo_ready)
   `ATR_ASSERT(InsertQueueRoom_A, insert_queue |-> ins_fifo_ready)
   `ATR_ASSERT(CplQueueRoom_A, s5_valid_i && s5_result_i.cpl |-> cpl_fifo_ready)

@@ -527,6 +527,8 @@ module atr_top
       .pf_re_o              (pf_re),
       .pf_addr_o            (pf_raddr),
       .pf_rdata_i           (pf_rdata),
+      .pf_we_i              (pf_we),
+      .pf_waddr_i           (pf_addr),
       .pp_re_o              (pp_re),
       .pp_addr_o            (pp_raddr),
       .pp_rdata_i           (pp_rdata),

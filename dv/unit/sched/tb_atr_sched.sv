@@ -88,6 +88,8 @@ module tb_atr_sched #(
   logic                          arm_valid;
   slot_t                         arm_slot;
   logic        [           31:0] arm_time;
+  logic                          pf_we;
+  slot_t                         pf_waddr;
 
   atr_sched #(
       .Flows (FLOWS),
@@ -113,6 +115,8 @@ module tb_atr_sched #(
       .pf_re_o          (pf_re),
       .pf_addr_o        (pf_addr),
       .pf_rdata_i       (pf_rdata),
+      .pf_we_i          (pf_we),
+      .pf_waddr_i       (pf_waddr),
       .pp_re_o          (pp_re),
       .pp_addr_o        (pp_addr),
       .pp_rdata_i       (pp_rdata),
@@ -183,6 +187,9 @@ module tb_atr_sched #(
     assign atn_slot[k]  = pub_q[k].slot;
     assign atn_valid[k] = pub_valid_q[k] && pub_q[k].wake[rs_state[k]];
   end
+
+  assign pf_we    = pub_valid_q[0] && pub_q[0].pf_we;
+  assign pf_waddr = pub_q[0].slot;
 
   // ATTENTION STORM
   // Every op of a storm flow in S4 has a write on storm_port in the next cycle, its retire
@@ -290,8 +297,8 @@ module tb_atr_sched #(
       .re_i   (pf_re),
       .raddr_i(pf_addr),
       .rdata_o(pf_rdata),
-      .we_i   (pub_valid_q[0] && pub_q[0].pf_we),
-      .waddr_i(pub_q[0].slot),
+      .we_i   (pf_we),
+      .waddr_i(pf_waddr),
       .wdata_i(pub_q[0].pf)
   );
 
