@@ -205,15 +205,38 @@ module atr_sched_state
   // The scan does not see the bits of kept slots. Once the retry wait is over it sees the bit of
   // the retry target alone, so the retry goes ahead of every other attention bit wherever the
   // server's pointer stands. A retry does not move that pointer.
+  //
+  // After each retry the scan's own candidate has one turn first, so a drain of many kept slots
+  // lets one other attention op through per retry. The turn ends when that op issues, or when
+  // the scan finds nothing in a result that is at least ScanCycles old.
+  localparam int unsigned ScanCycles = 3;
+
   logic [Flows-1:0] target_mask;
   logic [Flows-1:0] scan_bits;
+  logic             scan_turn_q;  // the scan's candidate goes before the next retry
+  logic [      1:0] turn_age_q;
 
   always_comb begin
     target_mask = '0;
     target_mask[target_slot] = 1'b1;
   end
 
-  assign scan_bits = attn_q & (target_open ? target_mask : ~kept_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_turn_q <= 1'b0;
+      turn_age_q  <= '0;
+    end else if (retry_issue_i) begin
+      scan_turn_q <= 1'b1;
+      turn_age_q  <= '0;
+    end else if (served_i ||
+                 (scan_turn_q && 32'(turn_age_q) == ScanCycles && scan_valid && !found_o)) begin
+      scan_turn_q <= 1'b0;
+    end else if (scan_turn_q && 32'(turn_age_q) != ScanCycles) begin
+      turn_age_q <= turn_age_q + 1'b1;
+    end
+  end
+
+  assign scan_bits = attn_q & ((target_open && !scan_turn_q) ? target_mask : ~kept_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
