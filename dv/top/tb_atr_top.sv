@@ -2921,6 +2921,7 @@ module tb_atr_top;
       "spill_scheduled": test_spill_scheduled();
       "attn_latency": test_attn_latency();
       "gap_fall": test_gap_fall();
+      "insert_latency": test_insert_latency();
       "probe_offsets": test_probe_offsets();
       "grant_bound": test_grant_bound();
       "timer_load": test_timer_load();

@@ -514,6 +514,245 @@
     destroy_all('{flow}, 4);
   endtask
 
+  // INSERTIONS AGAINST THE 24-CYCLE RULE
+  // Every wheel insertion of a watched slot is paired with the decision that made it, and the
+  // gap that decision read from PARAM_FLOW is compared with the reference model's gaps. An
+  // insertion at cycle T must use the gap of the last event whose beat transferred at T - 24 or
+  // earlier, or of a later one. An insertion due within 8 cycles of now, or a reschedule,
+  // carries no gap, because its pop reads PARAM again. Insertions that waited in the queue while
+  // a PARAM_FLOW write of their slot came after their read and by T - 4 are counted, as are
+  // those among them that waited behind a reschedule or a cycle of the wheel port low.
+  typedef struct {
+    longint unsigned retire;
+    longint unsigned read;
+    int unsigned     slot;
+    int unsigned     gap;
+    bit              resched;
+    bit              behind_resched;
+    bit              met_low;
+  } ins_src_t;
+
+  bit rule_on = 1'b0;
+  int unsigned rule_read_slot[longint unsigned];
+  int unsigned rule_read_gap[longint unsigned];
+  ins_src_t rule_queue[$];
+  int unsigned rule_checked = 0;
+  int unsigned rule_at_once = 0;
+  int unsigned rule_failed = 0;
+  int unsigned rule_unpaired = 0;
+  int unsigned rule_late = 0;  // waited, with a write of the slot after the read and by T - 4
+  int unsigned rule_late_resched = 0;
+  int unsigned rule_late_low = 0;
+  int unsigned rule_late_gap = 0;  // of those, a computed due
+
+  function automatic bit rule_late_write(int unsigned slot, longint unsigned read,
+                                         longint unsigned at);
+    foreach (pf_publish[i]) begin
+      if (pf_publish[i].flow == slot && pf_publish[i].cycle > read && pf_publish[i].cycle + 4 <= at)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void rule_check(ins_src_t src, longint unsigned at);
+    int ahead, required;
+    bit fits;
+    string gaps;
+    ahead = int'(32'(u_dut.whl_ins_due) - 32'(cycle - reset_release_cycle - 3));
+    if (src.slot != 32'(u_dut.whl_ins_slot)) begin
+      rule_unpaired++;
+      return;
+    end
+    if (!watch.exists(src.slot)) return;
+    if (at > src.retire && rule_late_write(src.slot, src.read, at)) begin
+      rule_late++;
+      if (src.behind_resched) rule_late_resched++;
+      if (src.met_low) rule_late_low++;
+      if (!src.resched && ahead > 8) rule_late_gap++;
+    end
+    if (src.resched || u_dut.whl_ins_resched || ahead <= 8) begin
+      rule_at_once++;
+      return;
+    end
+    if (!sb.gap_hist.exists(src.slot) || sb.gap_hist[src.slot].size() == 0) return;
+    required = 0;
+    foreach (sb.gap_hist[src.slot][i]) begin
+      if (sb.gap_hist[src.slot][i].due + 24 <= at) required = i;
+    end
+    fits = 1'b0;
+    gaps = "";
+    foreach (sb.gap_hist[src.slot][i]) begin
+      if (i < required || sb.gap_hist[src.slot][i].avail > at) continue;
+      gaps = {gaps, $sformatf(" %0d@%0d", sb.gap_hist[src.slot][i].gap, sb.gap_hist[src.slot][i].due)};
+      if (sb.gap_hist[src.slot][i].gap == src.gap) fits = 1'b1;
+    end
+    rule_checked++;
+    if (!fits) begin
+      rule_failed++;
+      if (rule_failed <= 16) begin
+        check(1'b0, $sformatf("slot %0d: insertion at %0d due %0d ahead uses gap %0d, read at %0d and retired at %0d; gaps allowed by the 24-cycle rule (value@beat):%s",
+                              src.slot, at, ahead, src.gap, src.read, src.retire, gaps));
+      end
+    end
+  endfunction
+
+  always @(negedge clk) if (rule_on) begin
+    #(SampleDelay);
+    if (bus.rst_n) begin
+      ins_src_t src;
+      bit retired;
+      if (u_dut.pf_re) rule_read_slot[cycle] = 32'(u_dut.pf_raddr);
+      if (rule_read_slot.exists(cycle - 1)) rule_read_gap[cycle-1] = 32'(u_dut.pf_rdata.gap);
+      if (rule_read_slot.exists(cycle - 12)) begin
+        rule_read_slot.delete(cycle - 12);
+        if (rule_read_gap.exists(cycle - 12)) rule_read_gap.delete(cycle - 12);
+      end
+
+      // the decision retiring now
+      retired = u_dut.u_sched.u_retire.insert_direct || u_dut.u_sched.u_retire.insert_queue;
+      src = '{retire: cycle, read: cycle - 4, slot: 32'(u_dut.u_sched.s5_q.slot), gap: 0,
+              resched: u_dut.u_sched.u_retire.resched_now, behind_resched: 1'b0, met_low: 1'b0};
+      if (retired) begin
+        if (!rule_read_slot.exists(cycle - 4) || rule_read_slot[cycle-4] != src.slot ||
+            !rule_read_gap.exists(cycle - 4)) begin
+          rule_unpaired++;
+        end else begin
+          src.gap = rule_read_gap[cycle-4];
+        end
+      end
+      if (u_dut.u_sched.u_retire.insert_queue) begin
+        foreach (rule_queue[i]) if (rule_queue[i].resched) src.behind_resched = 1'b1;
+        rule_queue.push_back(src);
+      end
+
+      // the wheel port
+      if (u_dut.whl_ins_valid && !u_dut.whl_ins_ready) begin
+        foreach (rule_queue[i]) rule_queue[i].met_low = 1'b1;
+      end
+      if (u_dut.u_sched.u_retire.ins_fifo_valid) begin
+        if (u_dut.whl_ins_valid && u_dut.whl_ins_ready) begin
+          if (rule_queue.size() == 0) rule_unpaired++;
+          else rule_check(rule_queue.pop_front(), cycle);
+        end else if (u_dut.u_sched.u_retire.head_drop || u_dut.u_sched.u_retire.head_defer) begin
+          if (rule_queue.size() > 0) void'(rule_queue.pop_front());
+        end
+      end else if (u_dut.whl_ins_valid && u_dut.whl_ins_ready) begin
+        if (u_dut.u_sched.u_retire.insert_direct) rule_check(src, cycle);
+        else rule_unpaired++;
+      end
+    end else begin
+      rule_queue.delete();
+      rule_read_slot.delete();
+      rule_read_gap.delete();
+    end
+  end
+
+  // A flow paced by its smoothed RTT, as in the gap-fall test, at about one 4 KB grant every
+  // 300 cycles. Each trial waits for a data grant, then sends a reply that halves srtt, so the
+  // gap falls by half with the flow waiting in the wheel and the attention server moves its
+  // node to now. Its early pop goes through the insertion queue. A second reply, sent 6 to 29
+  // cycles after the first, halves srtt again or doubles it, so that across the trials its
+  // PARAM_FLOW write lands in every stage of that early pop and in the cycles its insertion
+  // waits. Slow flows far ahead in the wheel get a gap fall at a random offset in some trials,
+  // so that their reschedules and early pops share the queue. Every insertion of the flows is
+  // checked by the monitor above.
+  localparam int unsigned RuleSrttNs = 400_000;
+
+  task automatic restore_srtt(int unsigned flow, int unsigned base_ns);
+    longint signed srtt, sample;
+    longint unsigned c_push, published;
+    for (int k = 0; k < 4; k++) begin
+      srtt = longint'(model.flows[flow].rtt[0].srtt);
+      if (srtt == 16 * longint'(base_ns)) break;
+      sample = (2 * 16 * longint'(base_ns) - srtt) / 16;
+      if (sample < 0) sample = 0;
+      @(negedge clk);
+      c_push = cycle;
+      gap_reply(flow, int'(sample));
+      wait_publish(flow, c_push, published);
+    end
+  endtask
+
+  task automatic test_insert_latency();
+    profile_t p, q;
+    int unsigned flow, trials, max_trials, budget, spacing, slow_next;
+    int unsigned slow[$];
+    longint unsigned g0, at, c_push;
+    if (!$value$plusargs("TRIALS=%d", max_trials)) max_trials = 400;
+    p = make_profile(Rate100M, Rate800G, 12);
+    p.srtt_shift = 3'd1;
+    p.wnd_init = 24'h20_0000;
+    p.wnd_floor = 24'h20_0000;
+    p.wnd_ceil = 24'h20_0000;
+    p.init_rtt_ns = 24'(RuleSrttNs);
+    p.rto_ns = 0;
+    load_profile(6, p);
+    q = p;
+    q.init_rtt_ns = 24'(GapSrttNs);
+    load_profile(5, q);
+    reg_write(RegMaxRtt, 32'd16_000_000);
+    flow = 1 + $urandom_range(Flows / 2 - 2);
+    for (int unsigned i = 0; i < 8; i++) slow.push_back(Flows / 2 + 37 * i);
+    create_flows('{flow}, 6, 4);
+    create_flows(slow, 5, 4);
+    watch[flow] = 1'b1;
+    foreach (slow[i]) watch[slow[i]] = 1'b1;
+    rule_on = 1'b1;
+    sink.record = 1'b1;
+    sink.log.delete();
+    ring(flow, 32'h4000_0000);
+    foreach (slow[i]) ring(slow[i], 32'h4000_0000);
+    wait_data_grant(flow, 5000, g0);
+    check(g0 != 0, "first grant of the paced flow");
+    foreach (slow[i]) begin
+      wait_data_grant(slow[i], 20000, at);
+      check(at != 0, $sformatf("first grant of slow flow %0d", slow[i]));
+    end
+    slow_next = 0;
+
+    for (trials = 0; trials < max_trials; trials++) begin
+      int unsigned second, slow_at, s;
+      while (pf_publish.size() > 0 && pf_publish[0].cycle + 2000 < cycle) void'(pf_publish.pop_front());
+      wait_data_grant(flow, 5000, g0);
+      if (g0 == 0) break;
+      void'(data_grant_before(flow, g0, budget));
+      spacing = int'(real'(budget) * real'(model.flows[flow].gap) / 16777216.0);
+      wait_cycles(20 + $urandom_range(spacing / 4));
+      second = 6 + trials % 24;
+      slow_at = (trials % 3 == 0) ? $urandom_range(40) : 1000;
+      s = slow[slow_next];
+      c_push = cycle;
+      gap_reply(flow, 0);
+      for (int unsigned k = 1; k <= 40; k++) begin
+        @(negedge clk);
+        if (k == second) gap_reply(flow, (trials % 2 == 0) ? 0 : 4 * RuleSrttNs);
+        if (k == slow_at) begin
+          gap_reply(s, 0);
+          slow_next = (slow_next + 1) % slow.size();
+        end
+      end
+      wait_cycles(600);
+      restore_srtt(flow, RuleSrttNs);
+      if (slow_at != 1000) restore_srtt(s, GapSrttNs);
+      wait_data_grant(flow, 5000, g0);
+    end
+    $display("insert_latency: %0d trials, %0d insertions checked against the 24-cycle rule, %0d due at once, %0d failed, %0d unpaired",
+             trials, rule_checked, rule_at_once, rule_failed, rule_unpaired);
+    $display("insert_latency: %0d insertions waited in the queue past a PARAM_FLOW write of their slot that came after their read and by T - 4, %0d of them behind a reschedule, %0d past a cycle of the wheel port low, %0d with a computed due",
+             rule_late, rule_late_resched, rule_late_low, rule_late_gap);
+    check(rule_checked >= 100, $sformatf("%0d insertions checked", rule_checked));
+    check(rule_late > 0, "no insertion waited past a late write of its slot");
+    check(rule_unpaired == 0, $sformatf("%0d insertions not paired with a decision", rule_unpaired));
+    check(rule_failed == 0, $sformatf("%0d insertions missed an event 24 or more cycles old",
+                                      rule_failed));
+    rule_on = 1'b0;
+    sink.record = 1'b0;
+    watch.delete();
+    reg_write(RegMaxRtt, 32'd1_000_000);
+    slow.push_back(flow);
+    destroy_all(slow, 4);
+  endtask
+
   // PROBE REQUEST AT EVERY OFFSET
   // Flows with two paths at a fixed 49 Gb/s (a data grant every 256 cycles). Path 1 is down,
   // fails after three timeouts and is then probed every probe interval while path 0 carries

@@ -22,7 +22,7 @@ TOP_TESTS := top_regs top_reset top_doorbell top_throughput top_incast top_corne
              top_race_db top_race_ack top_churn top_doorbell_dup top_profile top_event_lane \
              top_reset_first top_triple top_reset_timers \
              top_pacing_1g top_pacing_10g top_pacing_100g top_pacing_400g top_pacing_400g_4k \
-             top_pacing_800g top_pacing_800g_4k top_attn_latency top_gap_fall
+             top_pacing_800g top_pacing_800g_4k top_attn_latency top_gap_fall top_insert_latency
 TESTS += $(TOP_TESTS)
 IMAGES += top_min
 top_min_TOP := tb_atr_top
@@ -81,6 +81,10 @@ top_attn_latency_PLUSARGS := +TEST=attn_latency
 top_attn_latency_TIMEOUT := 900
 top_gap_fall_PLUSARGS := +TEST=gap_fall
 top_gap_fall_TIMEOUT := 900
+# Every wheel insertion of a paced flow and of slow flows against the 24-cycle rule, with gap
+# changes published in the stages of an early pop and while its insertion waits.
+top_insert_latency_PLUSARGS := +TEST=insert_latency
+top_insert_latency_TIMEOUT := 900
 
 # DEFAULT BUILD TESTS
 # The same testbench on the default build's parameters. The suite keeps flow IDs below 4,096,
