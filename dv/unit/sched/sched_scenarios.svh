@@ -1478,12 +1478,11 @@ endtask
 // A create is refused and kept, then gap falls of 16 flows in the wheel come every 200 cycles,
 // faster than RetryCycles. While a reschedule is kept the fresh ones never reach the wheel and
 // are kept at once, and the 17 kept slots are retried in turn. Retries come within
-// RetryStreamBound of the refusal before: 331 cycles from refusal to retry and up to 67 for
-// each attention op served ahead, at most three here. Each kept slot is retried within
-// KeptSlots retries and KeptSlots x RetryStreamBound cycles of its keep. Once the wheel takes
+// RetryStreamBound of the refusal before, the 438 cycles of "Refused reschedules". Each kept
+// slot is retried within KeptSlots retries and KeptSlots x RetryStreamBound cycles of its keep. Once the wheel takes
 // reschedules, the first retry is taken within 331 cycles of the last refusal and each later
 // one within 75 of the take before.
-localparam longint unsigned RetryStreamBound = 331 + 3 * 67;
+localparam longint unsigned RetryStreamBound = 331 + 87 + 20;
 localparam longint unsigned KeptSlots = 17;
 localparam longint unsigned KeptTakenBound = 331 + (KeptSlots - 1) * 75;
 
@@ -1973,6 +1972,95 @@ task automatic scenario_refused_load();
   check(moved >= LoadMovers, $sformatf("%0d of %0d moves reached the wheel", moved, LoadMovers));
 endtask
 
+// A DRAIN OF MANY KEPT SLOTS AND A WAKE
+// Forty slow flows in the wheel get a gap fall each while the wheel refuses, so all forty are
+// kept. The wheel then takes every reschedule, and an idle flow gets a doorbell at the first
+// take. By "Attention server" its bit, with no other bit set ahead of it, waits at most one
+// retry and one attention op (95 + 87 cycles) after its first find (3), and the wake's grant
+// leaves 6 cycles after the op issues, so the grant comes within DrainWakeBound of the
+// doorbell. Each later kept slot is taken within 95 cycles of the take before, or 95 + 87 when
+// an attention op of another slot takes its turn, so the drain ends within DrainBound of the
+// first take.
+localparam int unsigned DrainSlots = 40;
+localparam longint unsigned DrainWakeBound = 3 + 95 + 87 + 6;
+localparam longint unsigned DrainBound = 64'(DrainSlots - 1) * 95 + 87;
+
+task automatic scenario_refused_drain();
+  int unsigned movers[DrainSlots];
+  int unsigned sleeper;
+  int unsigned first;
+  int unsigned count_before;
+  longint unsigned start;
+  longint unsigned taken;
+  longint unsigned rung;
+  longint unsigned drained;
+  longint unsigned woke;
+  set_profile(3, rate_profile(Rate1G, 16, 256));
+  set_profile(4, rate_profile(Rate800G, 12, 256));
+  foreach (movers[i]) movers[i] = 100 + i;
+  sleeper = 20;
+
+  // Slow flows wait in the wheel far ahead, and the sleeper is idle.
+  foreach (movers[i]) begin
+    command(CmdCreate, movers[i], 1, 3, i % 8);
+    doorbell(movers[i], 1 << 20);
+  end
+  foreach (movers[i]) wait_grants(movers[i], 1, 4000);
+  command(CmdCreate, sleeper, 1, 4, 3);
+  tick(200);
+  foreach (movers[i]) begin
+    check(u_dut.u_state.state_q[movers[i]] == RunScheduled &&
+          node_due(movers[i]) > cycle + 50000, $sformatf("flow %0d waits in the wheel",
+                                                          movers[i]));
+  end
+  check(u_dut.u_state.state_q[sleeper] == RunIdle, "the sleeper is idle");
+
+  // Every move is refused or kept at once.
+  refuse_percent = 100;
+  first = refusal_cycles.size();
+  foreach (movers[i]) begin
+    publish_gap(movers[i], model.flows[movers[i]].gap / 8);
+    tick(4);
+  end
+  start = cycle;
+  while ($countones(u_dut.u_state.kept_q) < DrainSlots && cycle - start < 20000) tick();
+  check($countones(u_dut.u_state.kept_q) == DrainSlots, $sformatf(
+        "%0d of %0d slots kept", $countones(u_dut.u_state.kept_q), DrainSlots));
+
+  // The wheel takes every reschedule from the next retry on, and the sleeper's doorbell comes
+  // at the first take.
+  first = refusal_cycles.size();
+  start = cycle;
+  while (refusal_cycles.size() == first && cycle - start < 2000) tick();
+  refuse_percent = 0;
+  taken = 0;
+  start = cycle;
+  while (taken == 0 && cycle - start < 2000) begin
+    tick();
+    if (u_dut.u_retire.kept_clear_o) taken = cycle;
+  end
+  check(taken != 0, "a retry is taken");
+  count_before = grants_of[sleeper].size();
+  doorbell(sleeper, 4096);
+  rung = cycle;
+  drained = 0;
+  woke = 0;
+  start = cycle;
+  while ((drained == 0 || woke == 0) && cycle - start < 2 * DrainSlots * 200) begin
+    tick();
+    if (drained == 0 && u_dut.u_state.kept_q == '0) drained = cycle;
+    if (woke == 0 && grants_of[sleeper].size() > count_before) woke = grants_of[sleeper][count_before].cycle;
+  end
+  $display("refused_drain: %0d slots kept, drain %0d cycles after the first take (bound %0d), sleeper's grant %0d cycles after its doorbell (bound %0d), %0d before the drain ended",
+           DrainSlots, (drained == 0) ? 0 : drained - taken, DrainBound,
+           (woke == 0) ? 0 : woke - rung, DrainWakeBound,
+           (woke != 0 && drained != 0) ? longint'(drained) - longint'(woke) : 0);
+  check(woke != 0 && woke - rung <= DrainWakeBound, $sformatf(
+        "sleeper's grant %0d cycles after its doorbell", (woke == 0) ? cycle - rung : woke - rung));
+  check(drained != 0 && drained - taken <= DrainBound, $sformatf(
+        "kept set empty %0d cycles after the first take", (drained == 0) ? cycle - taken : drained - taken));
+endtask
+
 // OWNER-OP CHURN
 // Modifies of flows that wait in the wheel come back to back. A probe request of another flow
 // in the wheel still reaches its probe grant within ChurnProbeBound cycles of its publish.
@@ -2057,6 +2145,7 @@ task automatic run_scenario(string name);
     "refused_busy": scenario_refused_busy();
     "refused_scan": scenario_refused_scan();
     "refused_load": scenario_refused_load();
+    "refused_drain": scenario_refused_drain();
     "churn": scenario_churn();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase

@@ -62,6 +62,11 @@ sched_model_refused_scan_PLUSARGS := +test=refused_scan
 sched_model_refused_load_IMAGE := sched_model
 sched_model_refused_load_PLUSARGS := +test=refused_load
 
+# Forty kept slots drain while an idle flow gets a doorbell (model wheel)
+TESTS += sched_model_refused_drain
+sched_model_refused_drain_IMAGE := sched_model
+sched_model_refused_drain_PLUSARGS := +test=refused_drain
+
 # Retries while the wheel pops every clock, and a kept touch for a probe request (model wheel)
 TESTS += sched_model_refused_busy
 sched_model_refused_busy_TOP := tb_atr_sched
