@@ -1009,16 +1009,18 @@ quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
        and the figure that meets the requirement is 24 + q for a queue wait q
        the text does not give.
      - high
-     - Not fixed. Proposed: bound the insertion queue's wait under the
-       conditions of "Holds of class choice" (the wheel port low one cycle
-       per coarse period and three after a free, a reschedule waiting for
-       no pop in flight) and state the figure against the requirement as
-       24 + q, with the shortfall in the README's known issues, or re-read
-       PARAM for an insertion that waits.
-     - no test of the bound. ``top_probe_offsets`` prints insertions 4 or
-       more cycles after a write but checks none. Case: an ACK that lowers
-       the gap, its beat 24 cycles before an insertion of its flow that
-       waited one cycle in the queue behind a reschedule
+     - Fixed in the RTL. The queue compares every PARAM_FLOW write, three
+       cycles late, with its entries, and an entry whose slot is written
+       after its decision's read and by T - 4 is made due at once, so its
+       pop reads PARAM again. An early pop now takes the due of the gap it
+       reads whichever way it moves. "Latency" states the 24 cycles against
+       every insertion with this derivation, and the queue's wait is no
+       longer part of it ("Late writes" in the grant-lane notes).
+     - ``top_insert_latency`` pairs every insertion of the watched slots
+       with its decision's PARAM read and checks the gap read against the
+       reference model's gaps under the 24-cycle rule. Gap changes land in
+       the stages of an early pop and its queue wait, some behind
+       reschedules. Results are in the README
    * - G-2
      - Flow 4101 (slot 5, generation 3) is in host memory with a record count
        of 4,096. A late doorbell of generation 2 (12,288) arrives first and
@@ -1064,13 +1066,14 @@ quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
        so the stated K x 95 reaches 389,120 cycles (1.01 ms). The base
        design served other bits between retries.
      - medium
-     - Not fixed. Proposed: let the scan's candidate and the next retry take
-       turns once the wait is over, so a bit waits at most one retry for each
-       op ahead of it, (d + 1) x (87 + 95) cycles, and a drain of K takes K x
-       (95 + 87). Otherwise state the worst drain at ``Flows`` and its effect
-       on probes in "Probe grants".
-     - no test; case: the one above, with one idle flow given a doorbell as
-       the drain starts and its wake timed against the drain
+     - Fixed as proposed. After each retry the server's own candidate has
+       one turn, so a bit waits at most one retry for each op ahead of it,
+       (d + 1) x (87 + 95) cycles, and K kept slots drain within 438 + (K -
+       1) x 182 of the last refusal. "Attention server", "Refused
+       reschedules" and "Probe grants" state the bounds.
+     - ``sched_model_refused_drain``: 40 kept slots drain while an idle flow
+       gets a doorbell at the first take, its grant within 3 + 95 + 87 + 6 =
+       191 cycles. Results are in the README
    * - G-4
      - "Refused reschedules" says a node freed at the margin goes to the next
        retry, so the kept reschedules take such nodes one per retry. But any
@@ -1201,6 +1204,6 @@ quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
        same 17 slots without those additions. The test's targets are not the
        specification's figures.
      - low
-     - Not fixed. Proposed: take both targets from "Refused reschedules",
-       438 per retry and 17 x 438 = 7,446 for every kept slot.
-     - ``sched_model_refused_stream`` (checks 532 and 9,044)
+     - Fixed as proposed. The test takes 438 per retry and 17 x 438 = 7,446
+       for every kept slot.
+     - ``sched_model_refused_stream`` (checks 438 and 7,446)

@@ -837,9 +837,9 @@ A live flow that pops before ``v >> 24`` (an early pop) gets no data grant,
 whatever its backlog and paths. Such pops follow the moves of "Latency" (a
 flow made due at once to read a new PARAM entry). The pop computes ``v' =
 start_last + budget_last * gap`` from the start and budget of the flow's last data
-grant and the gap it reads, takes ``v = v'`` when ``v' >> 24`` is earlier than
-``v >> 24`` (as a signed difference), and reinserts the flow at the new ``v >>
-24``. It sends a pending probe grant as any decision does.
+grant and the gap it reads, takes ``v = v'`` whether ``v' >> 24`` is earlier or
+later than ``v >> 24``, and reinserts the flow at the new ``v >> 24``. It sends
+a pending probe grant as any decision does.
 
 Virtual time
 ~~~~~~~~~~~~
@@ -862,18 +862,34 @@ the previous one is within 8 cycles of ``budget * gap``.
 Latency
 ~~~~~~~
 
-An event takes effect in the grant lane within 24 cycles. Without a bank
-conflict, the PARAM values an event publishes are written at most 20 cycles
-after its beat transfers, and every decision of the grant lane reads PARAM
-exactly 4 cycles before it retires, because no stage between the read and
-the retire ever stalls. So a decision that retires at cycle T uses the
-values of every event of that flow whose beat transferred at T - 24 or
-earlier. Its grant and its insertion of the flow into the wheel come at T or
-later, because each can wait in its queue behind earlier ones. An insertion
-that reaches the wheel at cycle T has therefore read PARAM at T - 4 or
-earlier, not necessarily at T - 4. A blocked or idle flow woken by an event
-needs the attention server as well, and its wake latency is measured but has
-no figure of its own.
+An event reaches the flow's next wheel insertion within 24 cycles when there
+is no bank conflict or spill miss. Every insertion that reaches the wheel at
+cycle T either carries a due computed from the PARAM values of every event of
+its flow whose beat transferred at T - 24 or earlier, or is due at once. The
+figure is derived as follows:
+
+* the PARAM values an event publishes are written at most 20 cycles after its
+  beat transfers, so the events with beats at T - 24 or earlier are written by
+  T - 4;
+* every decision reads PARAM exactly 4 cycles before it retires, because no
+  stage between the read and the retire ever stalls, and a read in the cycle
+  of a write returns the new entry;
+* an insertion that reaches the wheel in its decision's retire cycle read PARAM
+  at T - 4;
+* an insertion that waits in the insertion queue (behind a reschedule or an
+  early pop, or for a cycle of the wheel's insertion port low) is made due at
+  once when a PARAM_FLOW write of its slot comes after its decision's read and
+  no later than T - 4.
+
+The wait in the queue is therefore not part of the figure and has no bound of
+its own. A node made due at once pops as an early pop, which reads PARAM again,
+issues no data grant and reinserts the flow at the due of the new gap ("Grant
+decision"), so the change costs the flow one extra pass through the lane. An
+insertion due at once carries no gap and meets the rule by itself. The grant of
+a decision that retires at T uses the values of every event whose beat
+transferred at T - 24 or earlier, and it leaves at T or later. A blocked or idle
+flow woken by an event needs the attention server as well, and its wake latency
+is measured but has no figure of its own.
 
 Probe requests and gap falls
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -898,12 +914,13 @@ leaves the flow in the wheel, or waiting   attention server when ``v >> 24`` is 
 =========================================  ===================================================
 
 A pop that comes before ``v >> 24`` (an early pop) issues no data grant. It
-sends a pending probe grant, if there is one, and reinserts the flow at the
-earlier of ``v >> 24`` and ``(start_last + budget_last * gap) >> 24``, with the gap
-it reads and the start and budget of the flow's last data grant, and that
-value becomes ``v``. So a flow waiting in the wheel sends its probe grant
-one round trip after the attention op, and a gap fall moves its due earlier
-as the last grant's start and budget give. Moving a node to a new due takes a
+sends a pending probe grant, if there is one, and reinserts the flow at
+``(start_last + budget_last * gap) >> 24``, with the gap it reads and the start
+and budget of the flow's last data grant, and that value becomes ``v``. So a
+flow waiting in the wheel sends its probe grant one round trip after the
+attention op, and a gap fall moves its due earlier as the last grant's start
+and budget give. A gap rise met by an early pop moves the due later in the same
+way. Moving a node to a new due takes a
 fresh wheel node. The wheel refuses a reschedule only when its pool of ``2 x
 Flows`` nodes has no node to spare, that is when its free nodes are no more
 than the flow slots without a node. An accepted reschedule makes the old node
@@ -925,10 +942,12 @@ order. In every cycle it looks again for the first set bit at or after one
 past the last slot it served, and that bit is its candidate. A bit set
 meanwhile between that point and the candidate therefore becomes the
 candidate and is served first. The server does not see the bits of slots
-with a kept reschedule, which stay set. Once the retry wait is over, the bit of
-the next retry is the only one it sees, so that retry is served ahead of every
-other bit, and serving it does not move the server's point ("Refused
-reschedules").
+with a kept reschedule, which stay set. Once the retry wait is over, the server
+sees the bit of the next retry alone, except that after each retry its own
+candidate among the other bits has one turn first. The turn ends when that
+candidate's attention op issues, or when the scan finds no other bit. So
+retries and other attention ops take turns while kept slots drain, and serving
+a retry does not move the server's point ("Refused reschedules").
 
 A command or spill op on a flow that waits in the wheel (an owner op) and an
 attention op on such a flow take turns. While no owner op has issued since the
@@ -949,8 +968,10 @@ first the figure is 64. Each bit served ahead of a slot adds up to 87 cycles
 lies between the server's point and the slot at the first find. A bit with d
 such slots therefore waits at most (d + 1) x 87 cycles from its first find to
 its attention op, plus up to 95 cycles for each retry of a kept reschedule
-served ahead of it ("Refused reschedules"). While K kept slots drain with the
-wheel taking every retry, that is up to K x 95 cycles.
+served ahead of it ("Refused reschedules"). At most one retry is served ahead of
+each attention op, because the server's candidate takes its turn after every
+retry. So while kept slots drain, a bit with d such slots waits at most (d + 1)
+x (87 + 95) cycles from its first find, whatever the number of kept slots.
 
 A probe request published for a flow that waits in the wheel with ``v >> 24``
 more than 8 cycles ahead has its probe grant on ``m_gnt`` within 96 cycles of
@@ -968,6 +989,11 @@ When the reschedule is kept instead ("Refused reschedules"), the probe grant
 goes out at the early pop of the first retry that the wheel takes, within 19
 cycles of that take when no other flow is due, or at the pop of the node at the flow's own due, whichever
 comes first.
+
+A drain of kept slots holds a probe request of another flow back by at most one
+retry for each attention op ahead of it. Its attention op issues within (d + 1)
+x (87 + 95) cycles of the server's first find of its bit, with d as in
+"Attention server", however many slots are kept.
 
 Refused reschedules
 ^^^^^^^^^^^^^^^^^^^
@@ -993,11 +1019,13 @@ reschedule at some time during its wait, itself included, and K is at most
 ``Flows``. Each refusal by the wheel starts a retry wait of 256 cycles
 (``RetryCycles``). During the wait the attention server does not see the bit
 of any kept slot. After it, the next slot in retry order is the server's only
-candidate until its retry issues, whatever other attention bits are set. Its
-attention op moves its node to a fresh one due at once, whatever ``v``, and
-holds class choice as an attention op that moves a node does. Attention ops of
-other slots are served as usual between retries and do not change the retry
-order.
+candidate until its retry issues. The one exception is the turn that the
+server's own candidate gets after each retry ("Attention server"), in which
+one attention op of another slot may issue first. The retry's attention op
+moves its node to a fresh one due at once, whatever ``v``, and holds class
+choice as an attention op that moves a node does. Attention ops of other slots
+are served as usual during the wait and in those turns, and do not change the
+retry order.
 
 Timing of retries, with a pop every clock and no owner op going first:
 
@@ -1033,9 +1061,11 @@ Kept reschedules drain once the wheel has a node to spare for each of them.
 Let the last refusal be at cycle r and let the wheel have a node to spare at
 every retry after it. The first retry is taken by r + 438 (331, 87 and 20
 above), and fresh reschedules are kept only until then. Each later kept slot
-is taken within 95 cycles of the take before (75 and 20), so K slots kept at
-that take are all taken by r + 438 + (K - 1) x 95. No slot is kept after that
-while the wheel takes every reschedule, whatever the rate of moves.
+is taken within 95 cycles of the take before (75 and 20), and within 95 + 87 =
+182 when an attention op of another slot takes its turn first. So K slots kept
+at that take are all taken by r + 438 + (K - 1) x 182, and by r + 438 + (K - 1)
+x 95 when no other attention bit is set. No slot is kept after that while the
+wheel takes every reschedule, whatever the rate of moves.
 
 A create or install that finds its slot still holding a node of the previous
 flow reschedules that node to now. Its first grant, for a flow with backlog,

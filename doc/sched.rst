@@ -117,10 +117,10 @@ except that it never finds an early node and starts from ``max(v, now)``.
 
 An early pop takes the multiplier operand and the start time of a reschedule:
 ``last_budget`` in S2 and ``last_start`` in S3, so S4 holds ``last_start +
-last_budget x gap`` with the gap just read. Retire compares its integer part
-with the stored due, writes the new ``v`` to PACE only when it is earlier, and
-inserts at the earlier of the two. Early pops go through the insertion queue,
-as reschedules do, to keep that compare off the wheel's input. Whether a pop
+last_budget x gap`` with the gap just read. Retire writes it to PACE as the new
+``v`` and inserts the flow at its integer part, earlier or later than the stored
+due, so that the insertion carries the gap of its own read. Early pops go
+through the insertion queue, as reschedules do. Whether a pop
 is early is known from ``v - now`` in S1 and carried as a flag, which keeps the
 compare off the multiplier's operand path in S2.
 
@@ -215,6 +215,34 @@ instead, and its early pop then kept the earlier of two dues, one of them from
 a gap older than the 24-cycle rule allows. ``top_incast`` failed 15 of 9,551
 insertion checks with it.
 
+Late writes
+~~~~~~~~~~~
+
+An insertion that reaches the wheel at cycle T must carry the gap of every
+PARAM_FLOW write of its slot up to T - 4 ("Latency" in the specification). One
+that goes to the wheel in its retire cycle read PARAM at T - 4. One that waits
+in the insertion queue read it earlier, so the queue watches the PARAM_FLOW
+write port (``pf_we_i`` and ``pf_waddr_i`` from the event lane). A write of
+cycle c is delayed three cycles and then compared with the slot of the entry
+pushed in that cycle and of every queued entry that is not a reschedule. A hit
+sets the entry's due to ``now_i``. A write at c lies after the read of an entry
+pushed at ``c + 3`` or later, and the hit lands by T - 1 exactly when c is at
+most T - 4, so the rule holds for every entry, and a write in the last three
+cycles before T, which the rule does not need, is left alone.
+
+The node made due at once pops early, because ``v`` is still the decision's.
+The early pop reads PARAM again and reinserts the flow at ``last_start +
+last_budget x gap`` with the new gap, which gives the decision's due with the
+gap it should have read. Its own insertion goes through the queue and is
+watched in the same way. A held head may thus change its due while the wheel's
+insertion port is low, which the held-insertion assertion allows only after a
+hit on its slot. The compare is a 12-bit match per entry from flops into the
+entries' due fields, off the wheel's input path.
+
+With the early pop keeping the earlier of the two dues, as in a first version,
+a gap rise met by a waiting insertion would still have reached the wheel with
+the old due, so the early pop now takes the new due whichever way it moves.
+
 Touch
 ~~~~~
 
@@ -304,8 +332,13 @@ else. A second rotating find-first (``u_retry_scan``, the attention server's
 its result, three cycles old, is the retry target. The attention scan is given
 the attention bits with those of kept slots masked (``scan_bits``). Once the
 wait is over it is given the target's bit alone, so the retry is the server's
-next candidate wherever the server's pointer stands, and no other attention
-op issues until the retry has. The retry does not move the server's pointer.
+next candidate wherever the server's pointer stands. The retry does not move
+the server's pointer. After each retry the scan is given the masked bits again
+for one turn (``scan_turn_q``), so that the server's own candidate may issue
+first. The turn ends when an attention op that moves the server's pointer
+issues, or when a scan result taken at least three cycles into the turn finds
+nothing. A drain of K kept slots thus lets one other attention op through per
+retry, where a version without the turn let none through for K x 95 cycles.
 The first version only unmasked the target's bit, so the scan reached it in
 slot order from the server's pointer and could serve every other set bit
 first, once per retry (``sched_model_refused_scan`` on that version: no retry
@@ -590,8 +623,10 @@ The round trip was measured with a lone flow due again at once. With the wheel
 contract model (pop latency 2, insertion to ready 1) it is 8 to 9 cycles.
 
 The event lane writes PARAM at most 20 cycles after an event's beat, and an S1
-read in the write cycle returns the new entry, so an insertion at cycle T
-reflects every event whose beat transferred at T - 24 or earlier.
+read in the write cycle returns the new entry, so an insertion that goes to the
+wheel at its retire (cycle T) reflects every event whose beat transferred at
+T - 24 or earlier. A queued insertion meets the same rule through the late-write
+compare ("Late writes").
 
 Assumptions on neighbours
 -------------------------
@@ -685,7 +720,10 @@ Test                      Checks
                           one every 100 cycles over 32 flows with a pop every
                           clock: kept set empty within 913 cycles of the
                           refusal, no fresh reschedule kept after the first
-                          take, every move handed to the wheel
+                          take, every move handed to the wheel, and
+                          (``_drain``) forty kept slots drained while an idle
+                          flow rung at the first take is granted within 191
+                          cycles
 ``sched_spill``           evict of an idle flow against the reference's
                           record, no grant for the evicted slot with attention
                           and a count ahead, install then evict of a record

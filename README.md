@@ -262,13 +262,14 @@ the target says otherwise.
 | probe request written in S2 to S5 of a decision, to its probe grant | no figure (attention latency and one round trip) | 19 to 21 cycles after that decision's retire | `sched_path8_late` |
 | probe request of a flow in the wheel among back-to-back modifies of scheduled flows, to its probe grant | within 96 cycles ("Attention server") | at most 35 cycles over 8 requests | `sched_path8_churn` |
 | install or create on a scheduled slot whose reschedule the wheel refuses, to its first grant, no other flow due | within 331 + 19 = 350 cycles of the last refusal once the wheel has room ("Refused reschedules"); the test checks 320 | 276 cycles for both | `sched_model_refused` |
-| kept create and 16 gap falls kept behind it, every reschedule refused, retry spacing | each retry within 331 + 3 x 67 cycles of the refusal before ("Refused reschedules") | retries 267 cycles apart | `sched_model_refused_stream` |
-| same, retry of every kept slot | within 17 retries and 17 x (331 + 3 x 67) = 9,044 cycles of its keep, no fresh reschedule handed to the wheel while one is kept and the wheel refuses | at most 5 other retries first, longest wait 1,525 cycles, no fresh handover | `sched_model_refused_stream` |
-| same, once the wheel takes reschedules, all kept taken and the create's first grant | all taken within 331 + 16 x 75 = 1,531 cycles of the last refusal, grant within 1,558 | all taken after 508 cycles, first grant after 366 | `sched_model_refused_stream` |
+| kept create and 16 gap falls kept behind it, every reschedule refused, retry spacing | each retry within 331 + 87 + 20 = 438 cycles of the refusal before ("Refused reschedules") | retries 267 cycles apart | `sched_model_refused_stream` |
+| same, retry of every kept slot | within 17 retries and 17 x 438 = 7,446 cycles of its keep, no fresh reschedule handed to the wheel while one is kept and the wheel refuses | at most 5 other retries first, longest wait 1,525 cycles, no fresh handover | `sched_model_refused_stream` |
+| same, once the wheel takes reschedules, all kept taken and the create's first grant | all taken within 331 + 16 x 75 = 1,531 cycles of the last refusal, grant within 1,558 | all taken after 508 cycles, first grant after 456 | `sched_model_refused_stream` |
 | kept create retried while the wheel pops every clock (2,964 pops in 3,000 cycles) | each refusal within 331 cycles of the one before, retry taken within 331 cycles of the last refusal | longest 329 cycles, taken after 328 | `sched_model_refused_busy` |
 | probe request of a flow in the wheel whose touch is kept, no flow due, to its probe grant | within 19 cycles of the wheel's take of the retry | 11 cycles | `sched_model_refused_busy` |
 | kept create retried while every other slot from the server's pointer round to it wants a touch (156 touches) | each retry within 331 + 87 + 20 = 438 cycles of the refusal before ("Refused reschedules") | 269 cycles | `sched_model_refused_scan` |
-| one refused gap fall, then one every 100 cycles over 32 flows in the wheel, pop every clock, wheel taking every later reschedule | kept set empty within 438 + 5 x 95 = 913 cycles of the refusal, no slot kept after the first take | empty after 416 cycles, none kept after | `sched_model_refused_load` |
+| one refused gap fall, then one every 100 cycles over 32 flows in the wheel, pop every clock, wheel taking every later reschedule | kept set empty within 438 + 5 x 95 = 913 cycles of the refusal, no slot kept after the first take | empty after 540 cycles, none kept after | `sched_model_refused_load` |
+| 40 kept slots draining with the wheel taking every retry, an idle flow rung at the first take, to its grant | within 3 + 95 + 87 + 6 = 191 cycles of the doorbell ("Attention server"), drain within 39 x 95 + 87 = 3,792 cycles of the first take | grant 18 cycles after the doorbell, drain 586 cycles | `sched_model_refused_drain` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
 | steady window, 20% of ACKs dropped, against clean | within 10% | 3.6% above | `top_badfb` |
@@ -780,20 +781,17 @@ failures.
   these answers.
 - The review of the class deficit's floor, the retry ahead of the attention
   scan and the second held doorbell count (rows G-1 to G-12 of the design
-  review) was made from the specification alone, and none of its rows is
-  fixed or tested. An insertion can wait in its queue after the decision
-  that read PARAM, so the requirements' 24 cycles from an event to the next
-  insertion is not derived (G-1). The second held count is not ordered
+  review) was made from the specification alone. G-1, G-3 and G-12 are
+  fixed (see the design review), and the other rows are not. The second
+  held count is not ordered
   before a following evict of its flow, which as worded can lose a doorbell
-  (G-2). A drain of K kept slots holds every other attention op for up to
-  K x 95 cycles, 389,120 at 4,096 slots (G-3), and fresh reschedules can
+  (G-2). Fresh reschedules can
   take nodes freed between a take and the next retry (G-4). Wake grants bypass class choice,
   so a class's share through wakes does not follow its quantum, and a class
   at the floor can wait 2^25 / quantum refills for a turn (G-5). The probe
   order against data grants and the class rules cannot be checked at the
   ports from the interface specification (G-6, G-7). G-8 to G-11 are
-  wording and unstated limits, and G-12 finds retry targets in the results
-  table that are not the specification's figures.
+  wording and unstated limits.
 - The slot reservations of the fetch-back scanner are a 16 x 1,280-bit RAM
   (4,096 slots of a valid bit and a 4-bit tag), which layout builds tile on
   fakeregfile macros. The scanner has not been synthesized or laid out with
