@@ -1281,7 +1281,8 @@ package atr_top_tb_pkg;
       profile_t prof;
       longint signed now, due, lo, hi, burst, start_lo, start_hi;
       int unsigned quantum, required, budget;
-      bit fits, stale_fits, fresh_only;
+      bit fits, stale_fits, fresh_only, alt, alt_only;
+      longint signed alt_lo, alt_hi;
       real product;
       string gaps;
 
@@ -1330,8 +1331,13 @@ package atr_top_tb_pkg;
       end
       lo = due - start_hi - 1;
       hi = due + 1 - start_lo;
-      ins_state[flow] = '{due_lo: due, due_hi: due, start_lo: start_lo, start_hi: start_hi,
-                          budget: budget};
+
+      // After an insertion due at once, a later due may also come from the early pop of that
+      // node, which takes the last grant's start and budget with the gap it reads.
+      alt = !pops_only && st.due_lo != st.due_hi && due > st.due_hi;
+      alt_lo = due - st.start_hi - 1;
+      alt_hi = due + 1 - st.start_lo;
+      alt_only = 1'b0;
 
       // gaps the insertion may use
       required = 0;
@@ -1349,12 +1355,30 @@ package atr_top_tb_pkg;
         if (product >= real'(lo) && product <= real'(hi)) begin
           fits = 1'b1;
           if (i == required) fresh_only = 1'b0;
+        end else if (alt) begin
+          product = real'(st.budget) * real'(gap_hist[flow][i].gap) / 16777216.0;
+          if (product >= real'(alt_lo) && product <= real'(alt_hi)) begin
+            if (!fits) alt_only = 1'b1;
+            fits = 1'b1;
+            if (i == required) fresh_only = 1'b0;
+          end
         end
+      end
+      if (alt_only) begin
+        ins_state[flow] = '{due_lo: due, due_hi: due, start_lo: st.start_lo,
+                            start_hi: st.start_hi, budget: st.budget};
+      end else begin
+        ins_state[flow] = '{due_lo: due, due_hi: due, start_lo: start_lo, start_hi: start_hi,
+                            budget: budget};
       end
       stale_fits = 1'b1;
       if (required > 0) begin
         product = real'(budget) * real'(gap_hist[flow][required-1].gap) / 16777216.0;
         stale_fits = product >= real'(lo) && product <= real'(hi);
+        if (alt && !stale_fits) begin
+          product = real'(st.budget) * real'(gap_hist[flow][required-1].gap) / 16777216.0;
+          stale_fits = product >= real'(alt_lo) && product <= real'(alt_hi);
+        end
       end
       insert_checks++;
       if (fits && !stale_fits) insert_telling++;
