@@ -908,3 +908,28 @@ gave the same figures as before (retries 267 cycles apart, all kept slots
 taken 508 cycles after the last refusal, 329 cycles refusal to refusal with a
 pop every clock). ``make lint`` and ``make elab`` are clean. No top-level test
 was run on this change.
+
+After queued insertions began to watch the PARAM_FLOW writes, early pops began
+to take the new due whichever way it moves, and the attention server began to
+give its own candidate a turn after each retry, these tests passed at their
+seeds: ``sched_rate``, ``sched_gating``, ``sched_commands``, ``sched_mix``,
+``sched_probe``, ``sched_spill``, ``sched_storm``, ``sched_late``,
+``sched_path8_probe``, ``sched_path8_late``, ``sched_path8_churn``,
+``sched_model_mix_lat1``, ``sched_model_gating_lat3`` and the six
+``sched_model_refused*`` tests. The others in the table were not run. The
+rate, spacing and round-trip figures above are unchanged, and ``sched_late``
+gave second grants 1,575 to 1,582 cycles after the first (1,572 expected) and
+probe grants 19 to 21 cycles after the retire, as before. In
+``sched_model_refused_drain`` the forty kept slots drained 586 cycles after the
+first take (bound 3,792) and the idle flow's grant came 18 cycles after its
+doorbell (bound 191). On the RTL before the change (a copy, built once) the
+same test fails: the grant came 596 cycles after the doorbell, 10 cycles after
+the drain ended. ``sched_model_refused_load`` emptied the kept set 540 cycles
+after the refusal (416 before, bound 913), ``sched_model_refused_stream`` kept
+retries 267 cycles apart against its new target of 438 and took its first
+grant 456 cycles after the last refusal (366 before, bound 1,558), and
+``sched_model_refused_scan`` retried 269 cycles after each refusal (bound 438).
+``make lint`` is clean. No synthesis run has been made, so the claim that the
+late-write compare and the turn flop add nothing to the long paths rests on
+their depth (a 12-bit compare per queue entry from flops into the due fields,
+and one flop into the select of the scan's input), not on a timing report.
