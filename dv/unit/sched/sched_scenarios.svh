@@ -1972,6 +1972,48 @@ task automatic scenario_refused_load();
   check(moved >= LoadMovers, $sformatf("%0d of %0d moves reached the wheel", moved, LoadMovers));
 endtask
 
+// GAP WRITES AGAINST QUEUED INSERTIONS
+// A 100 Gb/s flow with a 4 KB quantum waits in the wheel between grants. In each trial a gap
+// fall to half moves its node to now, and its early pop goes through the insertion queue. A
+// second write, 1 to 24 cycles after the first, halves or doubles the gap again, so that it
+// lands in every stage of that early pop and in the cycles its insertion waits. The model wheel
+// holds insertions back on 30% of cycles, so that grant insertions wait as well. Every
+// insertion is checked by the late-write monitor, and some must have waited past a write.
+task automatic scenario_insert_rule();
+  int unsigned flow;
+  int unsigned base_gap;
+  int unsigned trials;
+  set_profile(4, rate_profile(Rate100G, 12, 256));
+  flow = 30;
+  command(CmdCreate, flow, 1, 4, 2);
+  base_gap = model.flows[flow].gap;
+  doorbell(flow, 1 << 30);
+  wait_grants(flow, 1, 2000);
+  ins_ready_percent = 70;
+  rule_on = 1'b1;
+  for (trials = 0; trials < 240; trials++) begin
+    int unsigned count;
+    count = grants_of[flow].size();
+    wait_grants(flow, count + 1, 4000);
+    tick(10 + $urandom_range(30));
+    publish_gap(flow, base_gap / 2);
+    tick(1 + trials % 24);
+    publish_gap(flow, (trials % 2 == 0) ? base_gap / 4 : base_gap);
+    tick(60);
+    publish_gap(flow, base_gap);
+  end
+  tick(500);
+  $display("insert_rule: %0d trials, %0d insertions checked, %0d due at once, %0d waited past a write after their read and by T - 4, %0d failed, %0d unpaired",
+           trials, rule_checked, rule_at_once, rule_late, rule_failed, rule_unpaired);
+  check(rule_checked >= 200, $sformatf("%0d insertions checked", rule_checked));
+  check(rule_late > 0, "no insertion waited past a late write");
+  check(rule_unpaired == 0, $sformatf("%0d insertions not paired", rule_unpaired));
+  check(rule_failed == 0, $sformatf("%0d insertions missed a write 4 or more cycles old",
+                                    rule_failed));
+  rule_on = 1'b0;
+  ins_ready_percent = 100;
+endtask
+
 // A DRAIN OF MANY KEPT SLOTS AND A WAKE
 // Forty slow flows in the wheel get a gap fall each while the wheel refuses, so all forty are
 // kept. The wheel then takes every reschedule, and an idle flow gets a doorbell at the first
@@ -2146,6 +2188,7 @@ task automatic run_scenario(string name);
     "refused_scan": scenario_refused_scan();
     "refused_load": scenario_refused_load();
     "refused_drain": scenario_refused_drain();
+    "insert_rule": scenario_insert_rule();
     "churn": scenario_churn();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase

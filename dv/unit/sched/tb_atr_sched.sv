@@ -474,6 +474,120 @@ module tb_atr_sched #(
     end
   end
 
+  // INSERTIONS AGAINST THE LATE-WRITE RULE
+  // Each wheel insertion is paired with the decision that made it, and the gap that decision
+  // read is compared with the PARAM_FLOW writes of its slot. An insertion in cycle T with a
+  // computed due must use the gap of the last write at T - 4 or earlier, or of a later one. An
+  // insertion due within 8 cycles, or a reschedule, carries no gap.
+  typedef struct {
+    longint unsigned retire;
+    longint unsigned read;
+    int unsigned     slot;
+    int unsigned     gap;
+    bit              resched;
+  } rule_src_t;
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     gap;
+  } rule_write_t;
+
+  bit rule_on = 1'b0;
+  longint unsigned rule_cycle = 0;
+  rule_write_t rule_writes[int unsigned][$];
+  int unsigned rule_read_slot[longint unsigned];
+  int unsigned rule_read_gap[longint unsigned];
+  rule_src_t rule_queue[$];
+  int unsigned rule_checked = 0;
+  int unsigned rule_at_once = 0;
+  int unsigned rule_failed = 0;
+  int unsigned rule_unpaired = 0;
+  int unsigned rule_late = 0;  // waited past a write after the read and by T - 4
+
+  function automatic void rule_check(rule_src_t src, longint unsigned at);
+    int ahead;
+    int required;
+    bit fits;
+    bit late;
+    string gaps;
+    ahead = int'($signed(ins_due - now));
+    if (src.slot != 32'(ins_slot)) begin
+      rule_unpaired++;
+      return;
+    end
+    if (!rule_writes.exists(src.slot)) return;
+    late = 1'b0;
+    foreach (rule_writes[src.slot][i]) begin
+      if (rule_writes[src.slot][i].cycle > src.read && rule_writes[src.slot][i].cycle + 4 <= at)
+        late = 1'b1;
+    end
+    if (late && at > src.retire) rule_late++;
+    if (src.resched || ins_resched || ahead <= 8) begin
+      rule_at_once++;
+      return;
+    end
+    required = -1;
+    foreach (rule_writes[src.slot][i]) begin
+      if (rule_writes[src.slot][i].cycle + 4 <= at) required = i;
+    end
+    if (required < 0) return;
+    fits = 1'b0;
+    gaps = "";
+    foreach (rule_writes[src.slot][i]) begin
+      if (i < required || rule_writes[src.slot][i].cycle > at) continue;
+      gaps = {gaps, $sformatf(" %0d@%0d", rule_writes[src.slot][i].gap,
+                              rule_writes[src.slot][i].cycle)};
+      if (rule_writes[src.slot][i].gap == src.gap) fits = 1'b1;
+    end
+    rule_checked++;
+    if (!fits) begin
+      rule_failed++;
+      if (rule_failed <= 16) begin
+        check(1'b0, $sformatf("slot %0d: insertion at %0d, %0d ahead, uses gap %0d read at %0d and retired at %0d; writes allowed (gap@cycle):%s",
+                              src.slot, at, ahead, src.gap, src.read, src.retire, gaps));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !rule_on) begin
+      rule_queue.delete();
+      rule_read_slot.delete();
+      rule_read_gap.delete();
+    end else begin
+      rule_src_t src;
+      rule_cycle++;
+      if (pf_we) rule_writes[32'(pf_waddr)].push_back('{cycle: rule_cycle, gap: 32'(pub_q[0].pf.gap)});
+      if (pf_re) rule_read_slot[rule_cycle] = 32'(pf_addr);
+      if (rule_read_slot.exists(rule_cycle - 1)) rule_read_gap[rule_cycle-1] = 32'(pf_rdata.gap);
+      if (rule_read_slot.exists(rule_cycle - 12)) begin
+        rule_read_slot.delete(rule_cycle - 12);
+        if (rule_read_gap.exists(rule_cycle - 12)) rule_read_gap.delete(rule_cycle - 12);
+      end
+      src = '{retire: rule_cycle, read: rule_cycle - 4, slot: 32'(u_dut.s5_q.slot), gap: 0,
+              resched: u_dut.u_retire.resched_now};
+      if (u_dut.u_retire.insert_direct || u_dut.u_retire.insert_queue) begin
+        if (!rule_read_slot.exists(rule_cycle - 4) || rule_read_slot[rule_cycle-4] != src.slot ||
+            !rule_read_gap.exists(rule_cycle - 4)) begin
+          rule_unpaired++;
+        end else begin
+          src.gap = rule_read_gap[rule_cycle-4];
+        end
+      end
+      if (u_dut.u_retire.insert_queue) rule_queue.push_back(src);
+      if (u_dut.u_retire.ins_fifo_valid) begin
+        if (ins_valid && ins_ready) begin
+          if (rule_queue.size() == 0) rule_unpaired++;
+          else rule_check(rule_queue.pop_front(), rule_cycle);
+        end else if (u_dut.u_retire.head_drop || u_dut.u_retire.head_defer) begin
+          if (rule_queue.size() > 0) void'(rule_queue.pop_front());
+        end
+      end else if (ins_valid && ins_ready) begin
+        if (u_dut.u_retire.insert_direct) rule_check(src, rule_cycle);
+        else rule_unpaired++;
+      end
+    end
+  end
+
   function automatic void wheel_reset();
     waiting.delete();
     for (int c = 0; c < NumClasses; c++) ready_list[c].delete();

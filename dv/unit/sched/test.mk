@@ -67,6 +67,11 @@ TESTS += sched_model_refused_drain
 sched_model_refused_drain_IMAGE := sched_model
 sched_model_refused_drain_PLUSARGS := +test=refused_drain
 
+# Gap writes in the stages of an early pop and while insertions wait (model wheel)
+TESTS += sched_model_insert_rule
+sched_model_insert_rule_IMAGE := sched_model
+sched_model_insert_rule_PLUSARGS := +test=insert_rule
+
 # Retries while the wheel pops every clock, and a kept touch for a probe request (model wheel)
 TESTS += sched_model_refused_busy
 sched_model_refused_busy_TOP := tb_atr_sched
