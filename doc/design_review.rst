@@ -1016,11 +1016,15 @@ quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
        reads whichever way it moves. "Latency" states the 24 cycles against
        every insertion with this derivation, and the queue's wait is no
        longer part of it ("Late writes" in the grant-lane notes).
-     - ``top_insert_latency`` pairs every insertion of the watched slots
-       with its decision's PARAM read and checks the gap read against the
-       reference model's gaps under the 24-cycle rule. Gap changes land in
-       the stages of an early pop and its queue wait, some behind
-       reschedules. Results are in the README
+     - ``sched_model_insert_rule`` pairs every insertion with its
+       decision's PARAM_FLOW read and checks the gap read against the
+       writes of its slot (the last one at T - 4 or earlier, or a later
+       one), with gap writes placed 1 to 24 cycles after a gap fall that
+       moves the node and the wheel holding insertions back on 30% of
+       cycles. It fails on the RTL before the fix (5 of 559 insertions) and
+       passes after it. ``top_insert_latency`` makes the same check at the
+       top against the reference model's gaps and event beats, and has not
+       been run (README, "Known issues")
    * - G-2
      - Flow 4101 (slot 5, generation 3) is in host memory with a record count
        of 4,096. A late doorbell of generation 2 (12,288) arrives first and

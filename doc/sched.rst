@@ -724,6 +724,11 @@ Test                      Checks
                           (``_drain``) forty kept slots drained while an idle
                           flow rung at the first take is granted within 191
                           cycles
+``sched_model_insert*``   gap writes 1 to 24 cycles after a gap fall that
+                          moves a node, insertions held back on 30% of
+                          cycles: every insertion with a computed due uses
+                          the gap of the last PARAM_FLOW write at T - 4 or
+                          earlier, or of a later one
 ``sched_spill``           evict of an idle flow against the reference's
                           record, no grant for the evicted slot with attention
                           and a count ahead, install then evict of a record
@@ -915,8 +920,8 @@ give its own candidate a turn after each retry, these tests passed at their
 seeds: ``sched_rate``, ``sched_gating``, ``sched_commands``, ``sched_mix``,
 ``sched_probe``, ``sched_spill``, ``sched_storm``, ``sched_late``,
 ``sched_path8_probe``, ``sched_path8_late``, ``sched_path8_churn``,
-``sched_model_mix_lat1``, ``sched_model_gating_lat3`` and the six
-``sched_model_refused*`` tests. The others in the table were not run. The
+``sched_model_mix_lat1``, ``sched_model_gating_lat3``, the six
+``sched_model_refused*`` tests and ``sched_model_insert_rule``. The others in the table were not run. The
 rate, spacing and round-trip figures above are unchanged, and ``sched_late``
 gave second grants 1,575 to 1,582 cycles after the first (1,572 expected) and
 probe grants 19 to 21 cycles after the retire, as before. In
@@ -924,7 +929,11 @@ probe grants 19 to 21 cycles after the retire, as before. In
 first take (bound 3,792) and the idle flow's grant came 18 cycles after its
 doorbell (bound 191). On the RTL before the change (a copy, built once) the
 same test fails: the grant came 596 cycles after the doorbell, 10 cycles after
-the drain ended. ``sched_model_refused_load`` emptied the kept set 540 cycles
+the drain ended. ``sched_model_insert_rule`` checked 555 insertions, 26 of
+which waited in the queue past a write of their slot that came after their read
+and by T - 4, and none failed. The same test on the RTL before the change (a
+copy, built once) fails 5 of 559 insertions, each a queued insertion one cycle
+late with a write one cycle after its read. ``sched_model_refused_load`` emptied the kept set 540 cycles
 after the refusal (416 before, bound 913), ``sched_model_refused_stream`` kept
 retries 267 cycles apart against its new target of 438 and took its first
 grant 456 cycles after the last refusal (366 before, bound 1,558), and

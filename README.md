@@ -269,6 +269,7 @@ the target says otherwise.
 | probe request of a flow in the wheel whose touch is kept, no flow due, to its probe grant | within 19 cycles of the wheel's take of the retry | 11 cycles | `sched_model_refused_busy` |
 | kept create retried while every other slot from the server's pointer round to it wants a touch (156 touches) | each retry within 331 + 87 + 20 = 438 cycles of the refusal before ("Refused reschedules") | 269 cycles | `sched_model_refused_scan` |
 | one refused gap fall, then one every 100 cycles over 32 flows in the wheel, pop every clock, wheel taking every later reschedule | kept set empty within 438 + 5 x 95 = 913 cycles of the refusal, no slot kept after the first take | empty after 540 cycles, none kept after | `sched_model_refused_load` |
+| queued insertion meeting a PARAM_FLOW write of its slot after its decision's read, 240 trials with the second of two gap writes 1 to 24 cycles after the first and insertions held back on 30% of cycles | every insertion with a computed due uses the gap of the last write at T - 4 or earlier, or a later one ("Latency") | 555 insertions checked, 26 of them waited past such a write, 0 failed | `sched_model_insert_rule` |
 | 40 kept slots draining with the wheel taking every retry, an idle flow rung at the first take, to its grant | within 3 + 95 + 87 + 6 = 191 cycles of the doorbell ("Attention server"), drain within 39 x 95 + 87 = 3,792 cycles of the first take | grant 18 cycles after the doorbell, drain 586 cycles | `sched_model_refused_drain` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
 | steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.8% below | `top_badfb` |
