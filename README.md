@@ -780,6 +780,19 @@ failures.
   node to spare at the move for the probe bound, and the wording. They have
   no test of their own, and the later review (G rows) questions parts of
   these answers.
+- Queued wheel insertions watch the PARAM_FLOW writes, early pops take the
+  due of the gap they read whichever way it moves, and the attention server
+  gives its own candidate a turn after each retry (G-1 and G-3 of the design
+  review). The unit tests of the grant lane listed in its notes pass on this
+  RTL, `make lint` is clean, and the proofs `grant_ownership` (depth 31),
+  `grant_probe` (depth 42) and `grant_progress` (depth 43) pass. The new
+  top-level test `top_insert_latency` has not been run, on this RTL or on the
+  one before it, and neither have `top_incast`, `top_probe_offsets`,
+  `top_spec_refused`, `top_pool_refused`, the proofs `grant_failover`,
+  `grant_tight` and `grant_probetight`, or synthesis of `atr_sched`. A node
+  made due at once by a late write costs its flow one early pop, which
+  `top_pacing_*` and `sched_storm` have not measured under a stream of
+  writes.
 - The review of the class deficit's floor, the retry ahead of the attention
   scan and the second held doorbell count (rows G-1 to G-12 of the design
   review) was made from the specification alone. G-1, G-3 and G-12 are
