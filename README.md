@@ -790,9 +790,11 @@ failures.
   one before it, and neither have `top_incast`, `top_probe_offsets`,
   `top_spec_refused`, `top_pool_refused`, the proofs `grant_failover`,
   `grant_tight` and `grant_probetight`, or synthesis of `atr_sched`. A node
-  made due at once by a late write costs its flow one early pop, which
-  `top_pacing_*` and `sched_storm` have not measured under a stream of
-  writes.
+  made due at once by a late write costs its flow one early pop. In
+  `sched_storm`, with a publish in the retire cycle of every op of two busy
+  flows, the four 100 Gb/s flows kept every spacing within 9 cycles of budget
+  x gap (bound 32) and the longest hold of class choice was 4 cycles, as
+  before. `top_pacing_*` were not run on this change.
 - The review of the class deficit's floor, the retry ahead of the attention
   scan and the second held doorbell count (rows G-1 to G-12 of the design
   review) was made from the specification alone. G-1, G-3 and G-12 are
