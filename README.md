@@ -785,11 +785,17 @@ failures.
   gives its own candidate a turn after each retry (G-1 and G-3 of the design
   review). The unit tests of the grant lane listed in its notes pass on this
   RTL, `make lint` is clean, and the proofs `grant_ownership` (depth 31),
-  `grant_probe` (depth 42) and `grant_progress` (depth 43) pass. The new
-  top-level test `top_insert_latency` has not been run, on this RTL or on the
-  one before it, and neither have `top_incast`, `top_probe_offsets`,
-  `top_spec_refused`, `top_pool_refused`, the proofs `grant_failover`,
-  `grant_tight` and `grant_probetight`, or synthesis of `atr_sched`. A node
+  `grant_probe` (depth 42) and `grant_progress` (depth 43) pass.
+  `top_probe_offsets` passes (2,080 requests, no data grant of a decision
+  that read PARAM after a request ahead of its probe grant). The three
+  decisions that used to insert 4 cycles after a request's write now have
+  their insertion made due at once, and the early pop that follows inserts
+  12 to 13 cycles after the grant. The new top-level test
+  `top_insert_latency` has not been run on this RTL, and neither have
+  `top_incast`, `top_spec_refused`, `top_pool_refused`, the proofs
+  `grant_failover`, `grant_tight` and `grant_probetight`, or synthesis of
+  `atr_sched`, because the top-level image of the minimal build could not be
+  built in the time. A node
   made due at once by a late write costs its flow one early pop. In
   `sched_storm`, with a publish in the retire cycle of every op of two busy
   flows, the four 100 Gb/s flows kept every spacing within 9 cycles of budget
