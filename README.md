@@ -795,7 +795,13 @@ failures.
   `top_incast`, `top_spec_refused`, `top_pool_refused`, the proofs
   `grant_failover`, `grant_tight` and `grant_probetight`, or synthesis of
   `atr_sched`, because the top-level image of the minimal build could not be
-  built in the time. A node
+  built in the time. Run once on the RTL before the change (a copy, built
+  once), `top_insert_latency` checked 6,677 insertions in 189 trials with
+  none missing an event, but no insertion waited in the queue past a late
+  write of its slot, so the test does not yet place its second reply where
+  it needs to and fails its own check of that. It is in
+  `dv/known_failures.txt`, and the case is covered at the unit by
+  `sched_model_insert_rule` only. A node
   made due at once by a late write costs its flow one early pop. In
   `sched_storm`, with a publish in the retire cycle of every op of two busy
   flows, the four 100 Gb/s flows kept every spacing within 9 cycles of budget
