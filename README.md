@@ -801,7 +801,9 @@ failures.
   write of its slot, so the test does not yet place its second reply where
   it needs to and fails its own check of that. It is in
   `dv/known_failures.txt`, and the case is covered at the unit by
-  `sched_model_insert_rule` only. A node
+  `sched_model_insert_rule` only. The insertion check of `top_incast` now
+  also takes a later due after one due at once as that node's early pop, and
+  it has not been run since. A node
   made due at once by a late write costs its flow one early pop. In
   `sched_storm`, with a publish in the retire cycle of every op of two busy
   flows, the four 100 Gb/s flows kept every spacing within 9 cycles of budget
