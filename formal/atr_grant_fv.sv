@@ -68,17 +68,23 @@ module atr_grant_fv
   end
 
   // PROFILES AND CLASS QUANTA
-  // Any values, held for the whole run.
+  // Any values, held for the whole run. They are sampled in the reset cycle and kept in flops
+  // rather than assumed equal in every cycle, which spares the solver thousands of equalities
+  // per step.
   profile_t profile_q[NumProfiles];
+  profile_t profile_held[NumProfiles];
   config_t  config_q;
-  logic     settings_held;
+  config_t  config_held;
 
   always_ff @(posedge clk_i) begin
-    profile_q <= profile_i;
-    config_q  <= config_i;
+    if (first_q) begin
+      profile_q <= profile_i;
+      config_q  <= config_i;
+    end
   end
 
-  assign settings_held = first_q || (profile_i == profile_q && config_i == config_q);
+  assign profile_held = first_q ? profile_i : profile_q;
+  assign config_held  = first_q ? config_i : config_q;
 
   // UNIT SIGNALS
   logic m_gnt_tvalid, m_gnt_tready, cmd_ready, cpl_valid;
@@ -365,7 +371,6 @@ module atr_grant_fv
 
   always_comb begin
     if (rst_n) begin
-      SettingsHeld_M : assume (settings_held);
       ProbesLegal_M : assume (!ev_we || probes_legal);
       CommandLegal_M : assume (!cmd_valid || cmd_legal);
       CommandHeld_M : assume (cmd_stable);
@@ -409,8 +414,8 @@ module atr_grant_fv
       .cpl_valid_o      (cpl_valid),
       .cpl_ready_i      (cpl_ready_i),
       .cpl_o            (cpl),
-      .profile_i        (profile_i),
-      .config_i         (config_i),
+      .profile_i        (profile_held),
+      .config_i         (config_held),
       .pf_re_o          (pf_re),
       .pf_addr_o        (pf_addr),
       .pf_rdata_i       (pf_rdata),
