@@ -54,43 +54,42 @@ in their commands and writes (``UsedSlots``), as listed under "Tasks" below.
 ====================  ==================  ================  =======  ==========================  =========
 Task                  Sizes               Mode and depth    Timeout  Result                      Wall time
 ====================  ==================  ================  =======  ==========================  =========
-``wheel_safety``      16 flows, 8 + 8     bounded, 16       900 s    pass                        139 s
+``wheel_safety``      16 flows, 8 + 8     bounded, 16       900 s    pass                        188 s
                       slots
-``wheel_progress``    16 flows, 8 + 8     bounded, 20       900 s    pass, bound 4               144 s
+``wheel_progress``    16 flows, 8 + 8     bounded, 20       900 s    pass, bound 4               234 s
                       slots
-``ccu_bounds``        2 paths             k-induction, 16   900 s    pass                        343 s
-``ctx_reject``        16 flows, 2 paths   unbounded, pdr    600 s    pass                        73 s
-``ctx_inflight``      16 flows, 2 paths   unbounded, pdr    600 s    pass                        50 s
-``grant_ownership``   16 flows, 2 paths,  bounded, 31       900 s    pass                        5.2 min
+``ccu_bounds``        2 paths             k-induction, 16   900 s    pass                        577 s
+``ctx_reject``        16 flows, 2 paths   unbounded, pdr    600 s    pass                        100 s
+``ctx_inflight``      16 flows, 2 paths   unbounded, pdr    600 s    pass                        171 s
+``grant_ownership``   16 flows, 2 paths,  bounded, 31       900 s    pass                        566 s
                       8 + 8 slots
-``grant_wayback``     as above            bounded, 32       900 s    pass                        5.7 min
-``grant_publish``     as above            bounded, 32       900 s    pass                        4.0 min
-``grant_doorbell``    as above            bounded, 34       900 s    pass                        5.0 min
-``grant_progress``    as above            bounded, 43       2,700 s  pass, bound 16              13.5 min
-``grant_tight``       as above            bounded, 34       900 s    fails in step 33, expected  353 s
-``grant_failover``    as above            bounded, 44       2,700 s  pass, bound 19              23.0 min
-``grant_probe``       as above            bounded, 42       2,700 s  pass, bound 12              13.6 min
-``grant_probetight``  as above            bounded, 36       900 s    fails in step 32, expected  314 s
+``grant_wayback``     as above            bounded, 32       900 s    pass                        516 s
+``grant_publish``     as above            bounded, 32       900 s    pass                        499 s
+``grant_doorbell``    as above            bounded, 34       900 s    pass                        447 s
+``grant_progress``    as above            bounded, 43       2,700 s  pass, bound 16              659 s
+``grant_tight``       as above            bounded, 34       900 s    fails in step 33, expected  250 s
+``grant_failover``    as above            bounded, 44       2,700 s  pass, bound 19              1,006 s
+``grant_probe``       as above            bounded, 42       2,700 s  pass, bound 12              542 s
+``grant_probetight``  as above            bounded, 36       900 s    fails in step 32, expected  215 s
 ====================  ==================  ================  =======  ==========================  =========
 
-Every figure was measured by ``make formal-<task>``. The wheel, rate path
-and event lane figures and those of ``tight`` and ``probetight`` are from one
-``make -j4`` of seven tasks on an eight-core host with a load of 7 to 13, and
-``ctx_reject`` and ``ctx_inflight`` ran alone after it. ``scripts/formal_check.py`` judged
-``tight`` and ``probetight`` in that run, each failing on its named assertion
-in its named step. The other grant lane figures are from an earlier run on
-the present grant lane RTL, three tasks at a time while a CI run took the
-other cores, and were not repeated.
+Every figure is from one ``make -j4 formal`` (1,785 s in all) on an
+eight-core host with a load of 15 to 26 from other builds, which slowed every
+task. ``scripts/formal_check.py`` judged ``tight`` and ``probetight`` in that
+run, each failing on its named assertion in its named step.
 
 ``ctx_inflight`` passed in 172 s with smtbmc and yices in an earlier run,
 before ``RejectCountsCause_A`` was added and ``RejectKeepsRows_A`` widened to
 path failure and recovery. With them it timed out at 600 s in that ``make
 -j4``. It now uses ``abc pdr`` too and ran alone after ``ctx_reject``.
 
-The grant tasks take most of the time, about 76 minutes together in the
-earlier run. However many run at a time, ``make formal`` cannot end before
-``failover`` (23 minutes there), which is far above the few minutes it should
-take in CI.
+Run alone, ``make formal-grant_progress`` took 693 s (552 s in the solver)
+before the harness held its profiles in flops and 441 s (282 s) after, both
+on a host with a load of about 20. ``make formal-grant_failover`` took 1,231 s
+before and 1,394 s after (1,040 s in the solver, 790 s of processor time), at
+loads of about 16 and 20 to 24, so any gain there is hidden by the load.
+The last task to start, ``failover`` (1,006 s), still holds ``make -j4
+formal`` near half an hour, far beyond the few minutes a task should take.
 
 Simulation
 ----------
@@ -330,7 +329,10 @@ within the rules of their own documents:
   port in that cycle. The doorbell path sets it for an idle or in-pipeline flow
   and the event lane for a blocked or in-pipeline flow, and for a scheduled
   flow when it chooses to.
-* Profiles and class quanta are free and held for the whole run.
+* Profiles and class quanta are free and held for the whole run. The harness
+  samples them in the reset cycle and keeps them in flops. This gives the same
+  runs as a free input assumed equal in every cycle, without thousands of
+  equalities in every step (see "Results" for the time saved).
 * With ``PathHealth`` set, the event lane also publishes ``probing`` and
   ``probe_seq`` of both paths, and eligibility may change after the create.
   A probing path is not eligible. A path becomes probing only by a probe
@@ -424,6 +426,19 @@ Task             Environment
                  probe requests per path, bound 12
 ``probetight``   as ``probe`` with a bound of 8
 ===============  ===============================================
+
+Most of the solver time of the long tasks goes into the ownership and wake
+properties rather than the latency bounds. On the model of ``progress``,
+``Progress_A`` alone (cut out with ``&cone`` in ABC) was decided to depth 43
+in 15 s, while all nine properties together took 282 s. At depth 37,
+``WayBack_A`` alone took 23 s and each ownership property 10 to 14 s, against
+35 s for all of them at once, so splitting a task by property would cost more
+solver time in all than it saves in its longest part. CaDiCaL and Glucose in
+``bmc3`` (95 s and 57 s at depth 37), ``&dc2`` or ``&fraig`` before it, and an
+assumption that every property held in the earlier steps were each no faster
+than plain ``bmc3``, so the tasks keep it. These figures are from
+``yosys-abc`` runs on ``model/design_aiger.aig`` of
+``make formal-grant_progress``, on a host with a load of about 25.
 
 After the kept reschedules got their own retry order and fresh reschedules
 were kept while any is kept (commit ``f53f8a4``), the grant tasks were run

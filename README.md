@@ -923,8 +923,10 @@ failures.
   `formal-grant_failover` have a 45-minute limit.
   See `doc/formal.rst`.
 - `make formal` runs in CI, but it takes far longer than the few minutes it
-  should. In the CI run below it finished 1,370 s into the run, four tasks
-  at a time, with `formal-grant_failover` alone at 940 s. The grant lane's `WayBack_A`, `Progress_A` and `ProbeProgress_A`
+  should. `make -j4 formal` took 1,785 s on a host with a load of 15 to 26,
+  and `formal-grant_failover` alone took 1,394 s. Most of that time goes into
+  the ownership and wake properties at depth 44, not the latency bound (see
+  `doc/formal.rst`). The grant lane's `WayBack_A`, `Progress_A` and `ProbeProgress_A`
   and the wheel's `Progress_A` are not run in simulation, because the unit
   tests have no view of the published tables and do not pop in every cycle.
 - No test reaches the saturation of a telemetry bin at 2^32 - 1 counts, so
