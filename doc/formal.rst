@@ -88,8 +88,9 @@ before the harness held its profiles in flops and 441 s (282 s) after, both
 on a host with a load of about 20. ``make formal-grant_failover`` took 1,231 s
 before and 1,394 s after (1,040 s in the solver, 790 s of processor time), at
 loads of about 16 and 20 to 24, so any gain there is hidden by the load.
-The last task to start, ``failover`` (1,006 s), still holds ``make -j4
-formal`` near half an hour, far beyond the few minutes a task should take.
+``failover`` (1,006 s), which starts twelfth of the 14 tasks, still holds
+``make -j4 formal`` near half an hour, far beyond the few minutes a task
+should take.
 
 Simulation
 ----------
