@@ -960,8 +960,11 @@ failures.
   `formal-grant_failover` have a 45-minute limit.
   See `doc/formal.rst`.
 - `make formal` runs in CI, but it takes far longer than the few minutes it
-  should. In the CI run below it finished 1,370 s into the run, four tasks
-  at a time, with `formal-grant_failover` alone at 940 s.
+  should. `make -j4 formal` took 1,785 s on a host with a load of 15 to 26,
+  and `formal-grant_failover` alone took 1,394 s. Most of that time goes into
+  the ownership and wake properties at depth 44, not the latency bound (see
+  `doc/formal.rst`). The target was missed after two attempts (the event
+  lane's reject proof restructured, the grant harness's held profiles).
 - `sched_progress_fine` fails on `Progress_A` with the progress proof's bound
   of 16. The proof reaches only a flow's first grant, due at once. A later
   grant waits up to 16 cycles after its due, 8 in the fine wheel before the
