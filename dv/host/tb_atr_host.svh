@@ -1,7 +1,7 @@
 // Host memory, event ring and telemetry tests, included in the body of tb_atr_top.
 
   // ENVIRONMENT
-  atr_host_bfm host;
+  atr_host_memory host;
   atr_ring_model ring;
   atr_ring_consumer consumer;
 
@@ -10,6 +10,7 @@
 
   localparam longint unsigned RingBase = 64'h0000_0040_0000_0000;
   localparam longint unsigned IndexAddr = 64'h0000_0040_1000_0008;
+  localparam int unsigned HostWindow = 262144;  // initial window of every profile
 
   // RESET AND INIT SWEEP MONITOR
   bit check_reset_ready = 1'b0;  // the ready outputs of the master, in the reset test only
@@ -334,122 +335,6 @@
     reset_release();
   endtask
 
-  task automatic wait_init();
-    bit [31:0] status;
-    longint unsigned start;
-    start = cycle;
-    do begin
-      rd_value(RegStatus, status);
-      if (cycle - start > 4 * InitBound + 1000) begin
-        check(1'b0, "STATUS.init_done never set");
-        return;
-      end
-    end while (!status[0]);
-  endtask
-
-  function automatic profile_t make_profile(int unsigned rate_min, int unsigned rate_max,
-                                            int unsigned quantum_log2);
-    profile_t p;
-    p = '0;
-    p.valid = 1'b1;
-    p.mtu_log2 = 4'd12;
-    p.quantum_log2 = 5'(quantum_log2);
-    p.srtt_shift = 3'd3;
-    p.clamp_shift = 3'd2;
-    p.alpha_shift = 4'd4;
-    p.ai = 16'd256;
-    p.beta = 8'd128;
-    p.target_ns = 24'd2000;
-    p.wnd_init = 24'd262144;
-    p.wnd_floor = 24'd256;
-    p.wnd_ceil = 24'd1_048_576;
-    p.init_rtt_ns = 24'd1500;
-    p.rate_min = rate_min;
-    p.rate_max = rate_max;
-    p.min_window_ns = 32'd1_000_000;
-    p.burst_cycles = 24'd1024;
-    p.rto_ns = 32'd1_000_000;
-    return p;
-  endfunction
-
-  task automatic load_profile(int unsigned index, profile_t p);
-    for (int w = 0; w < int'(ProfileWordsMapped); w++) begin
-      reg_write(16'(32'(RegShadowBase) + 64 * index + 4 * w), m_profile_word(p, w));
-    end
-    reg_write(RegProfileCommit, 32'd1 << index);
-  endtask
-
-  function automatic cmd_t make_cmd(cmd_op_e op, int unsigned flow, int unsigned gen,
-                                    int unsigned profile);
-    cmd_t c;
-    c = '0;
-    c.op = op;
-    c.flow = 16'(flow);
-    c.gen = 8'(gen);
-    c.profile = 4'(profile);
-    c.class_id = 3'(flow % 8);
-    c.npaths = 4'd1;
-    c.tag = 8'(flow * 7 + gen);
-    c.entropy = 16'(flow * 131);
-    return c;
-  endfunction
-
-  task automatic push_command(cmd_t c, output bit [1:0] resp);
-    bit [1:0] r;
-    bit [31:0] args[3];
-    args[0] = {1'b0, c.class_id, c.profile, c.gen, c.flow};
-    args[1] = {c.entropy, c.tag, 4'b0, c.npaths};
-    args[2] = c.weight;
-    for (int k = 0; k < 3; k++) begin
-      wr(RegCmdArg0 + 16'(4 * k), args[k], r);
-      void'(model.reg_write(RegCmdArg0 + 16'(4 * k), args[k], 4'hF));
-    end
-    sb.command_start(int'(c.flow));
-    cmd_pending.push_back('{cmd: c, t_push: bus.time_ns});
-    wr(RegCmdPush, 32'(c.op), resp);
-  endtask
-
-  task automatic collect(int unsigned n);
-    bit [31:0] data;
-    longint unsigned start;
-    pending_cmd_t pc;
-    cmd_result_t r;
-    start = cycle;
-    while (n > 0) begin
-      rd_value(RegCplData, data);
-      if (!data[0]) begin
-        if (cycle - start > 20000 + 4 * InitBound) begin
-          check(1'b0, $sformatf("%0d completions missing", n));
-          return;
-        end
-        continue;
-      end
-      pc = cmd_pending.pop_front();
-      r = sb.command_end(pc.cmd, pc.t_push, bus.time_ns);
-      check(data[3:1] == r.cpl.status && data[31:16] == r.cpl.flow,
-            $sformatf("completion %h, model status %0d flow %0d", data, r.cpl.status, r.cpl.flow));
-      if (r.cpl.status == CplOk && pc.cmd.op == CmdCreate) flow_gen[int'(pc.cmd.flow)] = pc.cmd.gen;
-      n--;
-    end
-  endtask
-
-  task automatic create_flows(int unsigned ids[$], int unsigned profile, int unsigned gen);
-    int unsigned done;
-    bit [1:0] resp;
-    done = 0;
-    while (done < ids.size()) begin
-      int unsigned batch;
-      batch = 0;
-      while (batch < 16 && done + batch < ids.size()) begin
-        push_command(make_cmd(CmdCreate, ids[done+batch], gen, profile), resp);
-        check(resp == 2'b00, "create push");
-        batch++;
-      end
-      collect(batch);
-      done += batch;
-    end
-  endtask
-
   function automatic void ring_doorbell(int unsigned flow, int unsigned count);
     db_desc_t d;
     d = '0;
@@ -526,7 +411,7 @@
   task automatic traffic_start(int unsigned n, int unsigned sample);
     int unsigned ids[$];
     pick_ids(n, ids);
-    load_profile(0, make_profile(Rate800G, Rate800G, 12));
+    load_profile(0, make_profile(Rate800G, Rate800G, 12, 32'd1_000_000, HostWindow));
     create_flows(ids, 0, 1);
     wait_cycles(2000);
     foreach (ids[i]) ring_doorbell(ids[i], 32'h4000_0000);
@@ -858,7 +743,7 @@
     int later[int unsigned];
     bit failed_state[int unsigned];
     ring_setup(4, 1, 5_000, 0);
-    p = make_profile(Rate1G * 10, Rate1G * 10, 12);
+    p = make_profile(Rate1G * 10, Rate1G * 10, 12, 32'd1_000_000, HostWindow);
     p.wnd_init = 24'd16384;
     p.rto_ns = 32'd20_000;
     p.probe_ns = 32'd20_000;

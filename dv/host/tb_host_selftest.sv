@@ -20,7 +20,7 @@ module tb_host_selftest;
     bus.time_ns <= 64'd1000 + cycle + 1;
   end
 
-  atr_host_bfm host;
+  atr_host_memory host;
   atr_ring_model ring;
 
   // SCRIPTED MASTER

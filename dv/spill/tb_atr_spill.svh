@@ -14,8 +14,6 @@
 
   // statistics
   longint unsigned fb_beats = 0;
-  longint unsigned fb_offered = 0;
-  longint unsigned fb_ready_low = 0;  // cycles out of reset with s_fb_tready_o low
   longint unsigned fb_taken_cycles = 0;
   longint unsigned fb_misses = 0;
   longint unsigned db_beats = 0;
@@ -33,12 +31,9 @@
   bit ack_all = 1'b0;
   int unsigned ack_delay_cycles = 600;
 
-  // FEEDBACK AND DOORBELL DRIVERS
-  fb_desc_t fb_queue[$];
-  db_desc_t db_queue[$];
-  bit fb_hold = 1'b0;
-  bit fb_moved = 1'b0;
-  bit db_moved = 1'b0;
+  // TRANSFERS OF THE SHARED DRIVERS
+  // The drivers of the harness move the beats, and the spill area takes every transfer into
+  // the spill model instead of the scoreboard.
   fb_desc_t fb_taken[$];
   atr_ring_model ring;  // trace records, in tests wb_ring and tel_parked only
   int unsigned trace_every = 0;  // candidates for trace records: every Nth accepted event, 0 all
@@ -47,34 +42,22 @@
   trace_event_t trace_deferred_event[$];
   longint unsigned fb_taken_cycle[$];
 
-  always @(negedge clk) if (area == AreaSpill) begin
-    if (!bus.rst_n) begin
-      bus.fb_valid = 1'b0;
-      bus.db_valid = 1'b0;
-      fb_moved = 1'b0;
-      db_moved = 1'b0;
-    end else begin
-      if (fb_moved) bus.fb_valid = 1'b0;
-      if (!bus.fb_valid && !fb_hold && fb_queue.size() > 0) begin
-        bus.fb_valid = 1'b1;
-        bus.fb_data = fb_queue.pop_front();
-      end
-      if (db_moved) bus.db_valid = 1'b0;
-      if (!bus.db_valid && db_queue.size() > 0) begin
-        bus.db_valid = 1'b1;
-        bus.db_data = db_queue.pop_front();
-      end
-      #(SampleDelay);
-      if (bus.fb_valid) fb_offered++;
-      if (!bus.fb_ready) fb_ready_low++;
-      fb_moved = bus.fb_valid && bus.fb_ready;
-      db_moved = bus.db_valid && bus.db_ready;
-      if (fb_moved) on_feedback(fb_desc_t'(bus.fb_data));
-      if (db_moved) on_doorbell(db_desc_t'(bus.db_data));
-    end
-  end
+  class spill_listener extends atr_stream_listener;
+    virtual function void on_feedback(fb_desc_t d, longint unsigned time_ns,
+                                      longint unsigned cycle);
+      spill_feedback(d);
+    endfunction
+    virtual function void on_doorbell(db_desc_t d, longint unsigned cycle);
+      spill_doorbell(d);
+    endfunction
+    virtual function void on_grant(grant_desc_t g, longint unsigned time_ns,
+                                   longint unsigned cycle, longint unsigned offer_ns);
+      spill_grant(g);
+    endfunction
+  endclass
+  spill_listener listener;
 
-  function automatic void on_feedback(fb_desc_t d);
+  function automatic void spill_feedback(fb_desc_t d);
     fb_result_t r;
     bit parked;
     if (first_fb_transfer == 0) first_fb_transfer = cycle;
@@ -104,7 +87,7 @@
     end
   endfunction
 
-  function automatic void on_doorbell(db_desc_t d);
+  function automatic void spill_doorbell(db_desc_t d);
     db_beats++;
     if (spill.misses(int'(d.flow))) begin
       db_held++;
@@ -114,12 +97,10 @@
     void'(spill.doorbell(d));
   endfunction
 
-  // GRANT SINK AND ACKER
+  // ACKER
   // Grants are checked against the model. The acker answers every data grant of an answered
-  // flow with an ACK of the path's granted bytes after ack_delay_cycles.
-  int unsigned sink_stall_percent = 0;
-  bit gnt_held = 1'b0;
-  logic [63:0] gnt_held_data;
+  // flow with an ACK of the path's granted bytes after ack_delay_cycles. It runs after the
+  // sink has taken the grants of the cycle.
   typedef struct {
     longint unsigned due;
     fb_desc_t d;
@@ -128,26 +109,19 @@
   bit [15:0] ack_seq[int unsigned];
 
   always @(negedge clk) if (area == AreaSpill) begin
-    bus.gnt_ready = bus.rst_n && ($urandom_range(99) >= sink_stall_percent);
-    #(SampleDelay);
-    if (gnt_held && bus.rst_n) begin
-      check(bus.gnt_valid && bus.gnt_data == gnt_held_data, "grant held stable until transfer");
-    end
-    gnt_held = bus.rst_n && bus.gnt_valid && !bus.gnt_ready;
-    gnt_held_data = bus.gnt_data;
-    if (bus.rst_n && bus.gnt_valid && bus.gnt_ready) on_grant(grant_desc_t'(bus.gnt_data));
+    #(SampleDelay + 1);
     while (acks.size() > 0 && acks[0].due <= cycle) begin
       fb_desc_t d;
       d = acks.pop_front().d;
       d.ts_echo = bus.time_ns[31:0] - 32'(cycles_to_ns(ack_delay_cycles));
       if (flow_gen.exists(int'(d.flow)) && flow_gen[int'(d.flow)] == d.gen &&
           !cmd_busy.exists(int'(d.flow))) begin
-        fb_queue.push_back(d);
+        fb.queue.push_back(d);
       end
     end
   end
 
-  function automatic void on_grant(grant_desc_t g);
+  function automatic void spill_grant(grant_desc_t g);
     string err;
     int unsigned f;
     f = int'(g.flow);
@@ -185,8 +159,6 @@
   endfunction
 
   // RESET, SWEEP AND HOST PORT MONITOR
-  longint unsigned init_done_cycle = 0;
-  longint unsigned status_zero_cycle = 0;  // last STATUS read with init_done 0
   longint unsigned first_fb_transfer = 0;
   longint unsigned reads_seen = 0;
 
@@ -264,8 +236,6 @@
   // HELPERS
   task automatic apply_reset(int unsigned low_cycles);
     reset_assert();
-    fb_queue.delete();
-    db_queue.delete();
     acks.delete();
     cmd_busy.delete();
     acks_for.delete();
@@ -276,24 +246,6 @@
     first_fb_transfer = 0;
     args_written = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
     reset_release();
-  endtask
-
-  task automatic wait_init();
-    bit [31:0] status;
-    longint unsigned start;
-    start = cycle;
-    do begin
-      axil.read_value(RegStatus, status);
-      if (!status[0]) status_zero_cycle = cycle;
-      if (cycle - start > 4 * InitBound + 1000) begin
-        check(1'b0, "STATUS.init_done never set");
-        return;
-      end
-    end while (!status[0]);
-    init_done_cycle = cycle;
-    check(first_fb_ready != 0 && first_fb_ready - reset_release_cycle <= InitBound,
-          $sformatf("feedback ready %0d cycles after reset, bound %0d",
-                    first_fb_ready - reset_release_cycle, InitBound));
   endtask
 
   task automatic spill_setup(int unsigned retry_limit = 3);
@@ -322,54 +274,6 @@
     axil.write_ok(RegRingIndexHi, IndexAddr[63:32]);
     axil.write_ok(RegRingCtrl, 32'd1);
   endtask
-
-  function automatic profile_t make_profile(int unsigned rate_min, int unsigned rate_max,
-                                            int unsigned quantum_log2);
-    profile_t p;
-    p = '0;
-    p.valid = 1'b1;
-    p.mtu_log2 = 4'd12;
-    p.quantum_log2 = 5'(quantum_log2);
-    p.srtt_shift = 3'd3;
-    p.clamp_shift = 3'd2;
-    p.alpha_shift = 4'd4;
-    p.ai = 16'd256;
-    p.beta = 8'd128;
-    p.target_ns = 24'd2000;
-    p.wnd_init = 24'd4096;
-    p.wnd_floor = 24'd256;
-    p.wnd_ceil = 24'd1_048_576;
-    p.init_rtt_ns = 24'd1500;
-    p.rate_min = rate_min;
-    p.rate_max = rate_max;
-    p.min_window_ns = 32'd1_000_000;
-    p.burst_cycles = 24'd1024;
-    p.rto_ns = 32'd0;
-    return p;
-  endfunction
-
-  task automatic load_profile(int unsigned index, profile_t p, bit commit = 1'b1);
-    for (int w = 0; w < int'(ProfileWordsMapped); w++) begin
-      reg_write(16'(32'(RegShadowBase) + 64 * index + 4 * w), m_profile_word(p, w));
-    end
-    if (commit) reg_write(RegProfileCommit, 32'd1 << index);
-  endtask
-
-  function automatic cmd_t make_cmd(cmd_op_e op, int unsigned flow, int unsigned gen,
-                                    int unsigned profile);
-    cmd_t c;
-    c = '0;
-    c.op = op;
-    c.flow = 16'(flow);
-    c.gen = 8'(gen);
-    c.profile = 4'(profile);
-    c.class_id = 3'(flow % 8);
-    c.npaths = 4'd1;
-    c.tag = 8'h5A;
-    c.entropy = 16'h1234;
-    c.weight = '0;
-    return c;
-  endfunction
 
 
   task automatic push_command(cmd_t c, output bit [1:0] resp);
@@ -450,7 +354,7 @@
     d.flow = 16'(flow);
     d.gen = flow_gen.exists(flow) ? flow_gen[flow] : 8'd0;
     d.count = count;
-    db_queue.push_back(d);
+    db.queue.push_back(d);
   endfunction
 
   // A congestion notification: no RTT sample and no bytes check, so it is accepted whenever
@@ -481,13 +385,13 @@
   task automatic send_fb(fb_desc_t d);
     @(negedge clk);
     #(SampleDelay + 2);
-    fb_queue.push_back(d);
+    fb.queue.push_back(d);
   endtask
 
   task automatic wait_quiet(longint unsigned limit);
     longint unsigned start;
     start = cycle;
-    while ((fb_queue.size() > 0 || db_queue.size() > 0 || bus.fb_valid || bus.db_valid) &&
+    while ((fb.queue.size() > 0 || db.queue.size() > 0 || bus.fb_valid || bus.db_valid) &&
            cycle - start < limit) begin
       @(negedge clk);
     end
@@ -613,7 +517,7 @@
   task automatic base_setup(int unsigned retry_limit = 3, int unsigned rate = Rate800G,
                             int unsigned qlog = 12);
     spill_setup(retry_limit);
-    load_profile(0, make_profile(rate, rate, qlog));
+    load_profile(0, make_profile(rate, rate, qlog, 0));
   endtask
 
   // Flow A with an ACK taken on chip, then evicted by the create of flow B.
@@ -635,7 +539,7 @@
   // Every flow below 4,096: the master issues no read and the spill registers stay at 0.
   task automatic test_idle();
     int unsigned ids[$];
-    load_profile(0, make_profile(Rate800G, Rate800G, 12));
+    load_profile(0, make_profile(Rate800G, Rate800G, 12, 0));
     for (int i = 0; i < 64; i++) ids.push_back(i * 61);
     foreach (ids[i]) create(ids[i], 1);
     ack_all = 1'b1;
@@ -656,14 +560,15 @@
   // Takes a flow's queued beats back and waits until none of its beats is offered.
   task automatic quiet_flow(int unsigned flow);
     cmd_busy[flow] = 1'b1;
-    for (int i = fb_queue.size() - 1; i >= 0; i--) if (int'(fb_queue[i].flow) == flow) fb_queue.delete(i);
-    for (int i = db_queue.size() - 1; i >= 0; i--) if (int'(db_queue[i].flow) == flow) db_queue.delete(i);
+    for (int i = fb.queue.size() - 1; i >= 0; i--) if (int'(fb.queue[i].flow) == flow) fb.queue.delete(i);
+    for (int i = db.queue.size() - 1; i >= 0; i--) if (int'(db.queue[i].flow) == flow) db.queue.delete(i);
     forever begin
-      fb_desc_t fb;
-      db_desc_t db;
-      fb = fb_desc_t'(bus.fb_data);
-      db = db_desc_t'(bus.db_data);
-      if (!(bus.fb_valid && int'(fb.flow) == flow) && !(bus.db_valid && int'(db.flow) == flow)) break;
+      fb_desc_t fb_beat;
+      db_desc_t db_beat;
+      fb_beat = fb_desc_t'(bus.fb_data);
+      db_beat = db_desc_t'(bus.db_data);
+      if (!(bus.fb_valid && int'(fb_beat.flow) == flow) &&
+          !(bus.db_valid && int'(db_beat.flow) == flow)) break;
       @(negedge clk);
     end
   endtask
@@ -734,10 +639,10 @@
     if (!$value$plusargs("IDS=%d", ids)) ids = 65536;
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40000;
     base_setup(3, Rate800G, 12);
-    load_profile(1, make_profile(Rate800G, Rate800G, 12));
+    load_profile(1, make_profile(Rate800G, Rate800G, 12, 0));
     spill_host.read_latency_min = 20;
     spill_host.read_latency_max = 400;
-    sink_stall_percent = 10;
+    sink.stall_percent = 10;
 
     // creates in batches of 16; each one evicts the occupant of its slot
     created = 0;
@@ -757,7 +662,7 @@
     // random doorbells and ACKs over every ID
     ack_all = 1'b1;
     churned = 0;
-    offered0 = fb_offered;
+    offered0 = fb.offered_cycles;
     taken0 = fb_taken_cycles;
     start = cycle;
     for (int unsigned k = 0; k < rounds; k++) begin
@@ -766,7 +671,7 @@
       if (flow_gen.exists(f) && !cmd_busy.exists(f)) begin
         ring_db(f, 32'(model.flows[f].prod) + 4096 * $urandom_range(1, 4));
         if (model.flows[f].granted[0] != model.flows[f].completed[0] || $urandom_range(3) == 0) begin
-          fb_queue.push_back(make_cnp(f));
+          fb.queue.push_back(make_cnp(f));
         end
       end
 
@@ -788,17 +693,17 @@
       // profile switch at the middle of the run, with traffic held around the commit
       if (k == rounds / 2) begin
         profile_t p;
-        p = make_profile(Rate800G / 2, Rate800G / 2, 12);
+        p = make_profile(Rate800G / 2, Rate800G / 2, 12, 0);
         load_profile(1, p, 1'b0);
-        fb_hold = 1'b1;
+        fb.enabled = 1'b0;
         while (bus.fb_valid) @(negedge clk);
         wait_cycles(64);
         reg_write(RegProfileCommit, 32'd1 << 1);
         wait_cycles(64);
-        fb_hold = 1'b0;
+        fb.enabled = 1'b1;
       end
-      if (fb_queue.size() > 64 || db_queue.size() > 64) begin
-        while (fb_queue.size() > 16 || db_queue.size() > 16) @(negedge clk);
+      if (fb.queue.size() > 64 || db.queue.size() > 64) begin
+        while (fb.queue.size() > 16 || db.queue.size() > 16) @(negedge clk);
       end
     end
     // Drain with ACKs still on: a flow left with bytes in flight keeps its work, and two such
@@ -808,7 +713,7 @@
       drain_start = cycle;
       if ($test$plusargs("DRAIN_TRACE")) drain_trace();
       while (cycle - drain_start < 1_000_000 &&
-             (fb_queue.size() > 0 || db_queue.size() > 0 || acks.size() > 0 || bus.fb_valid ||
+             (fb.queue.size() > 0 || db.queue.size() > 0 || acks.size() > 0 || bus.fb_valid ||
               bus.db_valid || cycle - last_grant_any < 20000)) begin
         @(negedge clk);
         if ($test$plusargs("DRAIN_TRACE") && (cycle - drain_start) % 50000 == 0) drain_trace();
@@ -855,8 +760,8 @@
     $display("traffic: %0d misses checked, worst miss to read done %0d cycles (flow %0d), bound %0d",
              misses_checked, miss_worst, miss_worst_flow, MissCycles);
     $display("traffic: feedback accepted on %0.2f%% of offered cycles over %0d cycles",
-             100.0 * real'(fb_taken_cycles - taken0) / real'(fb_offered - offered0 > 0 ?
-                                                            fb_offered - offered0 : 1),
+             100.0 * real'(fb_taken_cycles - taken0) / real'(fb.offered_cycles - offered0 > 0 ?
+                                                            fb.offered_cycles - offered0 : 1),
              cycle - start);
   endtask
 
@@ -880,7 +785,7 @@
     check(model.flows[FlowA].granted[0] == model.flows[FlowA].completed[0],
           "flow A has nothing in flight before the evict");
     t0 = cycle;
-    fb_queue.push_back(make_cnp(FlowB));
+    fb.queue.push_back(make_cnp(FlowB));
     wait_write_back(FlowA, t0, 20000, wb_cycle);
     grant_watch_from = wb_cycle + 1;
     first_grant_after.delete(FlowA);
@@ -905,7 +810,7 @@
     wait_cycles(20000);
     check(model.flows[FlowA].granted[0] != model.flows[FlowA].completed[0], "flow A has bytes in flight");
     t0 = cycle;
-    fb_queue.push_back(make_cnp(FlowB));
+    fb.queue.push_back(make_cnp(FlowB));
     wait_write_back(FlowA, t0, 20000, wb_cycle);
     wait_fetch(FlowA, wb_cycle, FetchBackCycles + 1000, fetch_cycle);
     check(fetch_cycle != 0 && fetch_cycle - wb_cycle <= FetchBackCycles,
@@ -939,9 +844,9 @@
     dbl.flow = 16'(FlowA);
     dbl.gen = 8'd1;
     dbl.count = 32'd8192;
-    fb_queue.push_back(make_cnp(FlowA));
-    fb_queue[0].gen = 8'd1;
-    db_queue.push_back(dbl);
+    fb.queue.push_back(make_cnp(FlowA));
+    fb.queue[0].gen = 8'd1;
+    db.queue.push_back(dbl);
 
     // registers from the first cycle after the reset, before the sweep ends
     axil.read_value(RegSpillRetry, value);
@@ -965,7 +870,7 @@
     create(FlowA, 2);
     create(FlowB + 4096, 1);
     late.ts_echo = bus.time_ns[31:0] - 32'd2000;
-    fb_queue.push_back(late);
+    fb.queue.push_back(late);
     wait_quiet(1000);
     wait_cycles(3000);
     check(reads_seen == 0, $sformatf("%0d reads after the reset", reads_seen));
@@ -983,7 +888,7 @@
     evict_a_by_create_b(wb_cycle);
     spill_host.hold_writes_until = cycle + 2000;
     b_cycle = spill_host.hold_writes_until;
-    fb_queue.push_back(make_cnp(FlowA));
+    fb.queue.push_back(make_cnp(FlowA));
     wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
     check(spill_host.last_ar_cycle.exists(FlowA) && spill_host.last_ar_cycle[FlowA] >= b_cycle,
           "read of flow A after its write-back's response");
@@ -1008,7 +913,7 @@
     for (int i = 0; i < 40; i++) begin
       @(negedge clk);
       #(SampleDelay + 2);
-      fb_queue.push_back(make_cnp(FlowA));
+      fb.queue.push_back(make_cnp(FlowA));
     end
     wait_quiet(5000);
     wait_cycles(1000);
@@ -1068,7 +973,7 @@
     wait_cycles(3000);
     check(spill_host.spill_writes >= 2, "write-back of flow A tried again");
     ring_db(FlowA, 8192);
-    fb_queue.push_back(make_ack(FlowA));
+    fb.queue.push_back(make_ack(FlowA));
     wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
     wait_granted(FlowA, 8192, 100000);
     wait_cycles(5000);
@@ -1108,7 +1013,7 @@
     spill_host.fail_writes[FlowA] = 2;
     spill_host.hold_writes_until = '1;
     evict_a_by_create_b(wb_cycle);
-    fb_queue.push_back(make_ack(FlowA));
+    fb.queue.push_back(make_ack(FlowA));
     wait_quiet(2000);
     wait_cycles(200);
     spill_host.hold_writes_until = 0;
@@ -1127,7 +1032,7 @@
             $sformatf("flow-failed record cause %0d count %0d gen %0d, expected 2, 4096, 1", w[4],
                       w[5], w[1][7:0]));
     end
-    fb_queue.push_back(make_cnp(FlowA));
+    fb.queue.push_back(make_cnp(FlowA));
     ring_db(FlowA, 16384);
     wait_quiet(2000);
     wait_cycles(500);
@@ -1136,8 +1041,8 @@
     // the destroy of a failed ID ignores the generation and leaves the ID absent
     reads_seen = 0;
     run_command(make_cmd(CmdDestroy, FlowA, 8'h55, 0));
-    fb_queue.push_back(make_cnp(FlowA));
-    fb_queue[$].gen = 8'd1;
+    fb.queue.push_back(make_cnp(FlowA));
+    fb.queue[$].gen = 8'd1;
     wait_quiet(2000);
     wait_cycles(500);
     expect_counter(RejNoFlow, 1);
@@ -1165,8 +1070,8 @@
     wait_cycles(1000);
     spill_host.fail_reads[FlowA] = 2;
     spill_host.hold_reads_until = cycle + 500;
-    fb_queue.push_back(make_cnp(FlowA));
-    fb_queue.push_back(make_cnp(FlowA));
+    fb.queue.push_back(make_cnp(FlowA));
+    fb.queue.push_back(make_cnp(FlowA));
     foreach (others[i]) ring_db(others[i], 65536);
     wait_quiet(2000);
     wait_cycles(5000);
@@ -1179,7 +1084,7 @@
       check(granted_of(others[i]) == 65536, $sformatf("flow %0d granted %0d of 65536", others[i],
                                                      granted_of(others[i])));
     end
-    fb_queue.push_back(make_cnp(FlowA));
+    fb.queue.push_back(make_cnp(FlowA));
     wait_quiet(2000);
     wait_cycles(500);
     expect_counter(RejSpillFailed, 1);
@@ -1195,15 +1100,15 @@
     evict_a_by_create_b(wb_cycle);
     wait_cycles(1000);
     spill_host.hold_reads_until = cycle + 3000;
-    fb_queue.push_back(make_cnp(FlowA));
+    fb.queue.push_back(make_cnp(FlowA));
     wait_quiet(2000);
     push_command(make_cmd(CmdDestroy, FlowA, 1, 0), resp);
     check(resp == 2'b00, "destroy pushed");
     collect(1, 20000);
     check(spill_host.last_r_cycle.exists(FlowA) && spill_host.last_r_cycle[FlowA] < last_cpl_cycle,
           "destroy completed after flow A's read data");
-    fb_queue.push_back(make_cnp(FlowA));
-    fb_queue[$].gen = 8'd1;
+    fb.queue.push_back(make_cnp(FlowA));
+    fb.queue[$].gen = 8'd1;
     wait_quiet(2000);
     wait_cycles(500);
     expect_counter(RejNoFlow, 1);
@@ -1239,7 +1144,7 @@
     wait_granted(FlowA, 4096, 50000);
     wait_quiet(2000);
     t0 = cycle;
-    fb_queue.push_back(make_cnp(FlowB));
+    fb.queue.push_back(make_cnp(FlowB));
     wait_write_back(FlowA, t0, 20000, wb_cycle);
     ring_db(FlowA, 8192);
     wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
@@ -1262,15 +1167,15 @@
     spill_host.hold_reads_until = '1;
     t0 = cycle;
     create(FlowB, 3);
-    fb_queue.push_back(make_cnp(300));
+    fb.queue.push_back(make_cnp(300));
     wait_write_back(FlowA, t0, 20000, wb_cycle);
     wait_cycles(500);
     apply_reset(6);
     spill_host.hold_writes_until = 0;
     spill_host.hold_reads_until = 0;
     wait_init();
-    fb_queue.push_back(make_cnp(FlowA));
-    fb_queue[0].gen = 8'd1;
+    fb.queue.push_back(make_cnp(FlowA));
+    fb.queue[0].gen = 8'd1;
     wait_quiet(1000);
     wait_cycles(200);
     expect_counter(RejNoFlow, 1);
@@ -1298,9 +1203,9 @@
     wait_cycles(1000);
     destroy(FlowA);
     reads_seen = 0;
-    fb_queue.push_back(make_cnp(FlowA));
-    fb_queue[$].gen = 8'd1;
-    db_queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowA), count: 32'd8192});
+    fb.queue.push_back(make_cnp(FlowA));
+    fb.queue[$].gen = 8'd1;
+    db.queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowA), count: 32'd8192});
     wait_quiet(2000);
     wait_cycles(2000);
     check(reads_seen == 0, $sformatf("%0d reads after the destroy", reads_seen));
@@ -1313,7 +1218,7 @@
   task automatic evict_a_by_miss_b();
     longint unsigned t0, wb_cycle;
     t0 = cycle;
-    fb_queue.push_back(make_cnp(FlowB));
+    fb.queue.push_back(make_cnp(FlowB));
     wait_write_back(FlowA, t0, 20000, wb_cycle);
     wait_quiet(2000);
     wait_cycles(500);
@@ -1345,7 +1250,7 @@
     bit [31:0] miss_before, scan_before, miss_after, scan_after;
     int unsigned misses;
     base_setup();
-    load_profile(1, make_profile(Rate800G, Rate800G, 10));
+    load_profile(1, make_profile(Rate800G, Rate800G, 10, 0));
     evict_a_by_create_b(wb_cycle);
     read_counter(CntMissFetches, miss_before);
     read_counter(CntScanFetches, scan_before);
@@ -1372,9 +1277,9 @@
 
     offchip_command(make_cmd(CmdDestroy, FlowA, 1, 0));
     reads_seen = 0;
-    fb_queue.push_back(make_cnp(FlowA));
-    fb_queue[$].gen = 8'd1;
-    db_queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowA), count: 32'd65536});
+    fb.queue.push_back(make_cnp(FlowA));
+    fb.queue[$].gen = 8'd1;
+    db.queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowA), count: 32'd65536});
     wait_quiet(2000);
     wait_cycles(2000);
     check(reads_seen == 0, $sformatf("%0d reads after the destroy", reads_seen));
@@ -1403,9 +1308,9 @@
     // old generation on chip
     old = make_cnp(FlowA);
     old.gen = 8'd1;
-    fb_queue.push_back(old);
-    fb_queue.push_back(make_cnp(FlowA));
-    db_queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowA), count: 32'd65536});
+    fb.queue.push_back(old);
+    fb.queue.push_back(make_cnp(FlowA));
+    db.queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowA), count: 32'd65536});
     wait_quiet(2000);
     wait_cycles(500);
     expect_counter(RejGen, 1);
@@ -1413,14 +1318,14 @@
 
     // old generation off chip: the event misses and is rejected after the install
     t0 = cycle;
-    fb_queue.push_back(make_cnp(FlowB));
+    fb.queue.push_back(make_cnp(FlowB));
     wait_write_back(FlowA, t0, 20000, wb_cycle);
     wait_quiet(2000);
     spill_host.hold_reads_until = cycle + 1000;
     old = make_cnp(FlowA);
     old.gen = 8'd1;
-    fb_queue.push_back(old);
-    fb_queue.push_back(make_cnp(FlowA));
+    fb.queue.push_back(old);
+    fb.queue.push_back(make_cnp(FlowA));
     wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
     ring_db(FlowA, 8192);
     wait_granted(FlowA, 8192, 100000);
@@ -1446,7 +1351,7 @@
     wait_quiet(2000);
     spill_host.hold_reads_until = cycle + 1500;
     ring_db(FlowB, 8192);
-    db_queue.push_back('{reserved: 8'd0, gen: 8'd2, flow: 16'(FlowB), count: 32'd12288});
+    db.queue.push_back('{reserved: 8'd0, gen: 8'd2, flow: 16'(FlowB), count: 32'd12288});
     wait_granted(FlowB, 8192, 100000);
     wait_quiet(20000);
     wait_cycles(5000);
@@ -1470,8 +1375,8 @@
     run_command(make_cmd(CmdCreate, FlowA, 2, 0));
     d = make_cnp(FlowB);
     d.gen = 8'd1;
-    fb_queue.push_back(d);
-    db_queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowB), count: 32'd65536});
+    fb.queue.push_back(d);
+    db.queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(FlowB), count: 32'd65536});
     wait_quiet(2000);
     wait_cycles(500);
     expect_counter(RejNoFlow, 1);
@@ -1482,7 +1387,7 @@
     ring_db(FlowB, 8192);
     d = make_cnp(FlowA);
     d.gen = 8'd1;
-    fb_queue.push_back(d);
+    fb.queue.push_back(d);
     wait_granted(FlowB, 8192, 50000);
     wait_quiet(2000);
     wait_cycles(3000);
@@ -1511,24 +1416,24 @@
     wait_cycles(500);
 
     spill_host.hold_reads_until = cycle + 4000;
-    for (int r = 0; r < 17; r++) for (int i = 0; i < 16; i++) fb_queue.push_back(make_cnp(flows[i]));
-    for (int r = 0; r < 7; r++) for (int i = 16; i < 20; i++) fb_queue.push_back(make_cnp(flows[i]));
+    for (int r = 0; r < 17; r++) for (int i = 0; i < 16; i++) fb.queue.push_back(make_cnp(flows[i]));
+    for (int r = 0; r < 7; r++) for (int i = 16; i < 20; i++) fb.queue.push_back(make_cnp(flows[i]));
     wait_cycles(3000);
     axil.read_value(RegSpillStatus, status);
     check(status[4:0] == 5'd16 && status[24:16] == 9'd256,
           $sformatf("SPILL_STATUS %h while the reads are held, expected 16 fetch entries and 256 parked events",
                     status));
-    check(fb_queue.size() > 0, "the stream was held while fetch and park entries were exhausted");
+    check(fb.queue.size() > 0, "the stream was held while fetch and park entries were exhausted");
     wait_quiet(50000);
     wait_cycles(3000);
     read_counter(CntFbHeld, held_cycles);
-    check(held_cycles > 0 && 64'(held_cycles) <= fb_ready_low,
-          $sformatf("COUNTER[46] = %0d, s_fb_tready_o low in %0d cycles", held_cycles, fb_ready_low));
+    check(held_cycles > 0 && 64'(held_cycles) <= fb.ready_low_cycles,
+          $sformatf("COUNTER[46] = %0d, s_fb_tready_o low in %0d cycles", held_cycles, fb.ready_low_cycles));
     expect_counter(CntEvents, model.counter_value(CntEvents));
     expect_spill_idle(20000);
     compare_counters();
     $display("backpressure: 300 events, COUNTER[46] %0d, ready low %0d cycles", held_cycles,
-             fb_ready_low);
+             fb.ready_low_cycles);
   endtask
 
   // Backlogged flows of one slot with no ACKs and a window that does not close within the run.
@@ -1600,7 +1505,7 @@
   task automatic test_residency();
     profile_t p;
     spill_setup(3);
-    p = make_profile(Rate100G, Rate100G, 12);
+    p = make_profile(Rate100G, Rate100G, 12, 0);
     p.wnd_init = p.wnd_ceil;
     load_profile(0, p);
     spill_host.read_latency_min = 20;
@@ -1785,7 +1690,7 @@
       f = $urandom_range(pairs - 1) + ($urandom_range(1) ? 4096 : 0);
       if (flow_gen.exists(f) && !cmd_busy.exists(f)) begin
         ring_db(f, 32'(model.flows[f].prod) + 4096);
-        for (int e = 0; e < 4; e++) fb_queue.push_back(make_cnp(f));
+        for (int e = 0; e < 4; e++) fb.queue.push_back(make_cnp(f));
       end
       // the flows that fail are evicted in mid-traffic, every try of their write-back failing
       if (k == rounds / 2) begin
@@ -1797,8 +1702,8 @@
         end
       end
       if (k % 100 == 99) consume_ring();
-      if (fb_queue.size() > 32 || db_queue.size() > 32) begin
-        while (fb_queue.size() > 8 || db_queue.size() > 8) @(negedge clk);
+      if (fb.queue.size() > 32 || db.queue.size() > 32) begin
+        while (fb.queue.size() > 8 || db.queue.size() > 8) @(negedge clk);
       end
     end
     collect(fail_ids.size(), 500000);
@@ -1976,13 +1881,13 @@
       // Three events of the flow park behind its miss. Its read data is held until the other
       // events of the round have left, so the parked ones replay alone.
       spill_host.hold_reads_until = '1;
-      for (int e = 0; e < 3; e++) fb_queue.push_back(numbered_cnp(x));
+      for (int e = 0; e < 3; e++) fb.queue.push_back(numbered_cnp(x));
       writes = $urandom_range(0, 2);
       for (int unsigned w = 0; w < writes; w++) begin
         sample_write($urandom_range(1, 5));
-        for (int e = 0; e < 20; e++) fb_queue.push_back(numbered_cnp(hits[$urandom_range(hits.size() - 1)]));
+        for (int e = 0; e < 20; e++) fb.queue.push_back(numbered_cnp(hits[$urandom_range(hits.size() - 1)]));
       end
-      for (int e = 0; e < 20; e++) fb_queue.push_back(numbered_cnp(hits[$urandom_range(hits.size() - 1)]));
+      for (int e = 0; e < 20; e++) fb.queue.push_back(numbered_cnp(hits[$urandom_range(hits.size() - 1)]));
       wait_quiet(20000);
       wait_cycles(100);
       spill_host.hold_reads_until = cycle;
@@ -2031,7 +1936,7 @@
     profile_t valid_profile, invalid_profile;
     bit [31:0] data;
     base_setup();
-    valid_profile = make_profile(Rate100G, Rate100G, 12);
+    valid_profile = make_profile(Rate100G, Rate100G, 12, 0);
     invalid_profile = valid_profile;
     invalid_profile.valid = 1'b0;
     load_profile(1, valid_profile);
@@ -2041,7 +1946,7 @@
     evict_a_by_create_b(wb_cycle);
     wait_cycles(1000);
     spill_host.hold_reads_until = cycle + 4000;
-    fb_queue.push_back(make_cnp(FlowA));
+    fb.queue.push_back(make_cnp(FlowA));
     wait_quiet(2000);
     push_command(make_cmd(CmdCreate, FlowC, 1, 1), resp);
     check(resp == 2'b00, "create of flow C pushed");
@@ -2099,7 +2004,7 @@
 
     // wrong generation alone
     d = '{reserved: 8'd0, gen: 8'd2, flow: 16'(FlowA), count: 32'd8192};
-    db_queue.push_back(d);
+    db.queue.push_back(d);
     wait_fetch(FlowA, wb_cycle, 20000, r_cycle);
     wait_quiet(2000);
     wait_cycles(3000);
@@ -2116,7 +2021,7 @@
     spill_host.hold_reads_until = cycle + 1500;
     ring_db(FlowA, 8192);
     d = '{reserved: 8'd0, gen: 8'd0, flow: 16'(FlowA), count: 32'd16384};
-    db_queue.push_back(d);
+    db.queue.push_back(d);
     wait_granted(FlowA, 8192, 100000);
     wait_cycles(20000);
     $display("db_gen: flow A granted %0d bytes, producer count of generation 1 is 8192", granted_of(FlowA));
@@ -2147,7 +2052,7 @@
     cmd_result_t r;
     longint unsigned start, wb_cycle, push_cycle;
     base_setup();
-    good = make_profile(Rate800G, Rate800G, 12);
+    good = make_profile(Rate800G, Rate800G, 12, 0);
     bad = good;
     bad.valid = 1'b0;
     refused = 0;
@@ -2167,7 +2072,7 @@
 
       // a miss on A holds slot's fetch entry while the create of X waits for it
       spill_host.hold_reads_until = cycle + 1500;
-      fb_queue.push_back(make_cnp(a));
+      fb.queue.push_back(make_cnp(a));
       wait_quiet(2000);
       c = make_cmd(CmdCreate, x, 1, 1);
       args = '{{1'b0, c.class_id, c.profile, c.gen, c.flow}, {c.entropy, c.tag, 4'b0, c.npaths},
@@ -2213,9 +2118,9 @@
       // what the completion said must hold
       load_profile(1, good);
       if (data[3:1] == 3'(CplBadProfile)) begin
-        fb_queue.push_back(make_cnp(x));
-        fb_queue[$].gen = 8'd1;
-        db_queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(x), count: 32'd4096});
+        fb.queue.push_back(make_cnp(x));
+        fb.queue[$].gen = 8'd1;
+        db.queue.push_back('{reserved: 8'd0, gen: 8'd1, flow: 16'(x), count: 32'd4096});
         wait_quiet(5000);
         wait_cycles(3000);
         check(granted_of(x) == 0, $sformatf("offset %0d: refused flow %0d granted %0d bytes",
@@ -2271,10 +2176,10 @@
     // A's read held while its events park behind its miss
     spill_host.hold_reads_until = cycle + 3000;
     for (int unsigned k = 0; k < rounds; k++) begin
-      fb_queue.push_back(make_cnp((k % 3 == 0) ? FlowA : others[k % others.size()]));
-      fb_queue[$].pos = 32'(1000 + k);
+      fb.queue.push_back(make_cnp((k % 3 == 0) ? FlowA : others[k % others.size()]));
+      fb.queue[$].pos = 32'(1000 + k);
     end
-    while (fb_queue.size() > 0) @(negedge clk);
+    while (fb.queue.size() > 0) @(negedge clk);
     wait_cycles(100);
     check(cycle < spill_host.hold_reads_until, "tel_parked: every event offered before A's read returns");
     wait_quiet(20000);
@@ -2308,15 +2213,22 @@
   initial if (area == AreaSpill) begin
     string test;
     power_up();
-    bus.fb_valid = 1'b0;
-    bus.fb_data = '0;
-    bus.db_valid = 1'b0;
-    bus.db_data = '0;
+    listener = new();
+    fb.listener = listener;
+    db.listener = listener;
+    sink.listener = listener;
+    sink.fabric = null;
+    fb.drop_in_reset = 1'b1;
+    db.drop_in_reset = 1'b1;
+    sink.drop_in_reset = 1'b1;
     model.swrr_strict = 1'b0;
     spill = new(model);
     spill_host = new(bus, spill);
     spill_host.set_spill_region(SpillBase, 64'(SpillRecordBytes) << FlowSpaceLog2);
     fork
+      fb.run();
+      db.run();
+      sink.run();
       spill_host.run();
     join_none
     if (!$value$plusargs("TEST=%s", test)) test = "idle";

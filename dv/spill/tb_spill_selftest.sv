@@ -5,7 +5,7 @@ module tb_spill_selftest;
   import atr_model_pkg::*;
   import atr_tb_pkg::*;
   import atr_top_tb_pkg::*;
-  import atr_spill_host_pkg::*;
+  import atr_host_tb_pkg::*;
 
   localparam longint unsigned SpillBase = 64'h0000_0040_0000_0000;
 
@@ -22,7 +22,7 @@ module tb_spill_selftest;
 
   atr_model law;
   atr_spill_model spill;
-  atr_spill_host host;
+  atr_host_memory host;
 
   // SCRIPTED MASTER
   task automatic idle();

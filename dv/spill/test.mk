@@ -24,7 +24,6 @@ TESTS += spill_selftest
 spill_selftest_TOP := tb_spill_selftest
 spill_selftest_SRCS := rtl/pkg/atr_pkg.sv dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv \
                        dv/top/atr_top_if.sv dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv \
-                       dv/spill/atr_spill_host_pkg.sv \
                        dv/spill/tb_spill_selftest.sv
 spill_selftest_FLAGS := -Wno-WIDTH
 

@@ -80,9 +80,9 @@
     for (int t = first - lead.size(); t <= last; t++) begin
       @(negedge clk);
       #(SampleDelay + 2);
-      if (t == 0) fb_queue.push_back(f);
-      if (t >= offset - lead.size() && t < offset) db_queue.push_back(lead[t-offset+lead.size()]);
-      if (t == offset) db_queue.push_back(d);
+      if (t == 0) fb.queue.push_back(f);
+      if (t >= offset - lead.size() && t < offset) db.queue.push_back(lead[t-offset+lead.size()]);
+      if (t == offset) db.queue.push_back(d);
     end
   endtask
 
@@ -161,7 +161,7 @@
         if (spill_host.last_r_cycle.exists(FlowA) && spill_host.last_r_cycle[FlowA] > wb_a) held++;
 
         // flow A back on chip by a miss of its own, unless its held doorbell fetched it already
-        if (!spill.get(FlowA).on_chip) fb_queue.push_back(make_cnp(FlowA));
+        if (!spill.get(FlowA).on_chip) fb.queue.push_back(make_cnp(FlowA));
         wait_granted(FlowA, count, 40000);
         wait_quiet(5000);
         wait_cycles(1500);
@@ -226,12 +226,12 @@
       t0 = cycle;
       hold = cycle + 400;
       spill_host.hold_reads_until = hold;
-      db_queue.push_back(spec_db(FlowA, 1, first_count));
+      db.queue.push_back(spec_db(FlowA, 1, first_count));
       // The offset is signed and the cycles are not, so the compare is made in longint. An
       // unsigned sum zero-extends a negative offset and waits 2^32 cycles.
       while (longint'(cycle) < longint'(hold) + longint'(offset) - 1) @(negedge clk);
       #(SampleDelay + 2);
-      db_queue.push_back(spec_db(FlowA, 1, second_count));
+      db.queue.push_back(spec_db(FlowA, 1, second_count));
       wait_fetch(FlowA, t0, 20000, last_beat);
       wait_granted(FlowA, second_count, 40000);
       wait_quiet(5000);
@@ -250,7 +250,7 @@
       if (model.flows.exists(FlowA)) model.flows[FlowA].prod = count;
 
       // flow B comes back by a miss and evicts flow A again
-      fb_queue.push_back(make_cnp(FlowB));
+      fb.queue.push_back(make_cnp(FlowB));
       t0 = cycle;
       wait_write_back(FlowA, t0 - 1, 30000, at);
       wait_quiet(5000);
@@ -309,11 +309,11 @@
     spill_host.fail_reads[FlowA] = 2;
     hold = cycle + 1500;
     spill_host.hold_reads_until = hold;
-    for (int i = 0; i < 9; i++) db_queue.push_back(spec_db(FlowA, 1, 8192 + 256 * i));
+    for (int i = 0; i < 9; i++) db.queue.push_back(spec_db(FlowA, 1, 8192 + 256 * i));
     wait_cycles(100);
     check(spec_db_seen.size() == 9, $sformatf("%0d of 9 doorbells taken before the failure", spec_db_seen.size()));
-    db_queue.push_back(spec_db(FlowA, 2, 65536));
-    for (int i = 9; i < 29; i++) db_queue.push_back(spec_db(FlowA, 1, 8192 + 256 * i));
+    db.queue.push_back(spec_db(FlowA, 2, 65536));
+    for (int i = 9; i < 29; i++) db.queue.push_back(spec_db(FlowA, 1, 8192 + 256 * i));
     while (spill.state_of(FlowA) != IdFailed && cycle < hold + 20000) @(negedge clk);
     check(spill.state_of(FlowA) == IdFailed, "fetch of flow A failed for good");
     fail_cycle = cycle;
@@ -368,7 +368,7 @@
     fail_cycle = 0;
     for (int i = 0; i < 500; i++) begin
       counts.push_back(8192 + 256 * i);
-      db_queue.push_back(spec_db(flow_c, 1, 8192 + 256 * i));
+      db.queue.push_back(spec_db(flow_c, 1, 8192 + 256 * i));
       wait_cycles(4);
       if (spill.state_of(flow_c) == IdFailed && fail_cycle == 0) fail_cycle = cycle;
     end

@@ -214,17 +214,34 @@ package atr_top_tb_pkg;
     endtask
   endclass
 
+  // TRANSFER LISTENER
+  // Each driver hands its transfers to the scoreboard, or to a listener where a test area
+  // checks them against a model of its own.
+  virtual class atr_stream_listener;
+    virtual function void on_feedback(fb_desc_t d, longint unsigned time_ns,
+                                      longint unsigned cycle);
+    endfunction
+    virtual function void on_doorbell(db_desc_t d, longint unsigned cycle);
+    endfunction
+    virtual function void on_grant(grant_desc_t g, longint unsigned time_ns,
+                                   longint unsigned cycle, longint unsigned offer_ns);
+    endfunction
+  endclass
+
   // FEEDBACK STREAM (RECEIVE PARSER)
   class atr_fb_driver;
     virtual atr_top_if vif;
     fb_desc_t queue[$];
     int unsigned idle_percent = 0;  // random idle cycles between beats
     bit enabled = 1'b1;
+    bit drop_in_reset = 1'b0;  // valid low and the queued beat dropped while reset is low
     longint unsigned beats = 0;
     longint unsigned ready_cycles = 0;
+    longint unsigned ready_low_cycles = 0;  // out of reset
     longint unsigned offered_cycles = 0;
     // transfer callback target, set by the environment
     atr_scoreboard sb;
+    atr_stream_listener listener;
 
     function new(virtual atr_top_if vif);
       this.vif = vif;
@@ -237,6 +254,11 @@ package atr_top_tb_pkg;
       vif.fb_data = '0;
       forever begin
         @(negedge vif.clk);
+        if (drop_in_reset && !vif.rst_n) begin
+          vif.fb_valid = 1'b0;
+          moved = 1'b0;
+          continue;
+        end
         if (moved) vif.fb_valid = 1'b0;
         if (!vif.fb_valid && enabled && queue.size() > 0 && $urandom_range(99) >= idle_percent)
         begin
@@ -246,10 +268,12 @@ package atr_top_tb_pkg;
         #(SampleDelay);
         if (vif.fb_valid) offered_cycles++;
         if (vif.fb_ready) ready_cycles++;
+        if (vif.rst_n && !vif.fb_ready) ready_low_cycles++;
         moved = vif.fb_valid && vif.fb_ready;
         if (moved) begin
           beats++;
-          sb.on_feedback(fb_desc_t'(vif.fb_data), vif.time_ns, vif.cycle);
+          if (listener != null) listener.on_feedback(fb_desc_t'(vif.fb_data), vif.time_ns, vif.cycle);
+          else sb.on_feedback(fb_desc_t'(vif.fb_data), vif.time_ns, vif.cycle);
         end
       end
     endtask
@@ -264,8 +288,10 @@ package atr_top_tb_pkg;
     virtual atr_top_if vif;
     db_desc_t queue[$];
     int unsigned idle_percent = 0;
+    bit drop_in_reset = 1'b0;
     longint unsigned beats = 0;
     atr_scoreboard sb;
+    atr_stream_listener listener;
 
     function new(virtual atr_top_if vif);
       this.vif = vif;
@@ -278,6 +304,11 @@ package atr_top_tb_pkg;
       vif.db_data = '0;
       forever begin
         @(negedge vif.clk);
+        if (drop_in_reset && !vif.rst_n) begin
+          vif.db_valid = 1'b0;
+          moved = 1'b0;
+          continue;
+        end
         if (moved) vif.db_valid = 1'b0;
         if (!vif.db_valid && queue.size() > 0 && $urandom_range(99) >= idle_percent) begin
           vif.db_valid = 1'b1;
@@ -287,7 +318,8 @@ package atr_top_tb_pkg;
         moved = vif.db_valid && vif.db_ready;
         if (moved) begin
           beats++;
-          sb.on_doorbell(db_desc_t'(vif.db_data), vif.cycle);
+          if (listener != null) listener.on_doorbell(db_desc_t'(vif.db_data), vif.cycle);
+          else sb.on_doorbell(db_desc_t'(vif.db_data), vif.cycle);
         end
       end
     endtask
@@ -311,7 +343,9 @@ package atr_top_tb_pkg;
     bit held = 1'b0;
     logic [63:0] held_data;
     longint unsigned offer_ns = 0;  // time the beat was first presented
+    bit drop_in_reset = 1'b0;  // ready low while reset is low
     atr_scoreboard sb;
+    atr_stream_listener listener;
     atr_fabric fabric;
 
     function new(virtual atr_top_if vif);
@@ -322,15 +356,18 @@ package atr_top_tb_pkg;
       vif.gnt_ready = 1'b0;
       forever begin
         @(negedge vif.clk);
-        vif.gnt_ready = !(vif.cycle >= stall_from && vif.cycle < stall_to) &&
-            ($urandom_range(99) >= stall_percent);
+        if (drop_in_reset && !vif.rst_n) vif.gnt_ready = 1'b0;
+        else begin
+          vif.gnt_ready = !(vif.cycle >= stall_from && vif.cycle < stall_to) &&
+              ($urandom_range(99) >= stall_percent);
+        end
         #(SampleDelay);
         if (held) begin
           check(vif.gnt_valid, "grant valid dropped before the transfer");
           check(vif.gnt_data == held_data, "grant data changed before the transfer");
         end
         if (vif.gnt_valid && !held) offer_ns = vif.time_ns;
-        held = vif.gnt_valid && !vif.gnt_ready;
+        held = vif.rst_n && vif.gnt_valid && !vif.gnt_ready;
         held_data = vif.gnt_data;
         if (vif.gnt_valid && vif.gnt_ready) begin
           grant_desc_t g;
@@ -338,43 +375,9 @@ package atr_top_tb_pkg;
           grants++;
           bytes += 64'(g.budget);
           if (record) log.push_back('{cycle: vif.cycle, g: g});
-          sb.on_grant(g, vif.time_ns, vif.cycle, offer_ns);
+          if (listener != null) listener.on_grant(g, vif.time_ns, vif.cycle, offer_ns);
+          else sb.on_grant(g, vif.time_ns, vif.cycle, offer_ns);
           if (fabric != null) fabric.on_grant(g, vif.time_ns);
-        end
-      end
-    endtask
-  endclass
-
-  // HOST MEMORY
-  // Tests that keep the ring off and give every flow its own slot make no host transfer, so any
-  // valid is an error.
-  class atr_host_memory;
-    virtual atr_top_if vif;
-    longint unsigned requests = 0;
-
-    function new(virtual atr_top_if vif);
-      this.vif = vif;
-    endfunction
-
-    task automatic run();
-      vif.m_awready = 1'b1;
-      vif.m_wready = 1'b1;
-      vif.m_bvalid = 1'b0;
-      vif.m_bid = '0;
-      vif.m_bresp = '0;
-      vif.m_arready = 1'b1;
-      vif.m_rvalid = 1'b0;
-      vif.m_rid = '0;
-      vif.m_rdata = '0;
-      vif.m_rresp = '0;
-      vif.m_rlast = 1'b0;
-      forever begin
-        @(negedge vif.clk);
-        #(SampleDelay);
-        if (vif.rst_n && (vif.m_awvalid === 1'b1 || vif.m_wvalid === 1'b1 ||
-                          vif.m_arvalid === 1'b1)) begin
-          requests++;
-          if (requests <= 3) check(1'b0, "host memory request with the ring off and no flow to spill");
         end
       end
     endtask

@@ -6,7 +6,6 @@ module tb_atr_top;
   import atr_tb_pkg::*;
   import atr_top_tb_pkg::*;
   import atr_host_tb_pkg::*;
-  import atr_spill_host_pkg::*;
 
   parameter int unsigned Flows = 4096;
   parameter int unsigned FlowSpaceLog2 = 12;
@@ -154,7 +153,7 @@ module tb_atr_top;
   atr_grant_sink sink;
   atr_fabric fabric;
   atr_spill_model spill;  // spill area and the top area's spill tests
-  atr_spill_host spill_host;
+  atr_host_memory spill_host;
   semaphore axil_lock;  // host area, whose ring consumer reads registers beside the test
 
   typedef struct {
@@ -255,6 +254,175 @@ module tb_atr_top;
     wr(addr, data, resp);
     want = model.reg_write(addr, data, 4'hF);
     check(resp == want, $sformatf("write %h: response %0d, expected %0d", addr, resp, want));
+  endtask
+
+  // PROFILES, COMMANDS AND INIT
+  longint unsigned init_done_cycle = 0;
+  longint unsigned status_zero_cycle = 0;  // last STATUS read with init_done 0
+
+  // The host area's sweep monitor follows the master alone, and the spill area bounds the
+  // feedback ready only.
+  task automatic wait_init();
+    bit [31:0] status;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      rd_value(RegStatus, status);
+      if (!status[0]) status_zero_cycle = cycle;
+      if (cycle - start > 4 * InitBound + 1000) begin
+        check(1'b0, "STATUS.init_done never set");
+        return;
+      end
+    end while (!status[0]);
+    init_done_cycle = cycle;
+    if (area == AreaHost) return;
+    check(first_fb_ready != 0 && first_fb_ready - reset_release_cycle <= InitBound,
+          $sformatf("feedback ready %0d cycles after reset, bound %0d",
+                    first_fb_ready - reset_release_cycle, InitBound));
+    if (area != AreaTop) return;
+    check(first_db_ready != 0 && first_db_ready - reset_release_cycle <= InitBound,
+          $sformatf("doorbell ready %0d cycles after reset, bound %0d",
+                    first_db_ready - reset_release_cycle, InitBound));
+  endtask
+
+  function automatic profile_t make_profile(int unsigned rate_min, int unsigned rate_max,
+                                            int unsigned quantum_log2,
+                                            int unsigned rto_ns = 1_000_000,
+                                            int unsigned wnd_init = 4096);
+    profile_t p;
+    p = '0;
+    p.valid = 1'b1;
+    p.mtu_log2 = 4'd12;
+    p.quantum_log2 = 5'(quantum_log2);
+    p.srtt_shift = 3'd3;
+    p.clamp_shift = 3'd2;
+    p.alpha_shift = 4'd4;
+    p.ai = 16'd256;
+    p.beta = 8'd128;
+    p.target_ns = 24'd2000;
+    p.wnd_init = 24'(wnd_init);
+    p.wnd_floor = 24'd256;
+    p.wnd_ceil = 24'd1_048_576;
+    p.init_rtt_ns = 24'd1500;
+    p.rate_min = rate_min;
+    p.rate_max = rate_max;
+    p.min_window_ns = 32'd1_000_000;
+    p.burst_cycles = 24'd1024;
+    p.rto_ns = rto_ns;
+    return p;
+  endfunction
+
+  task automatic load_profile(int unsigned index, profile_t p, bit commit = 1'b1);
+    for (int w = 0; w < int'(ProfileWordsMapped); w++) begin
+      reg_write(16'(32'(RegShadowBase) + 64 * index + 4 * w), m_profile_word(p, w));
+    end
+    if (commit) reg_write(RegProfileCommit, 32'd1 << index);
+  endtask
+
+  function automatic cmd_t make_cmd(cmd_op_e op, int unsigned flow, int unsigned gen,
+                                    int unsigned profile, int unsigned npaths = 1);
+    cmd_t c;
+    c = '0;
+    c.op = op;
+    c.flow = 16'(flow);
+    c.gen = 8'(gen);
+    c.profile = 4'(profile);
+    c.class_id = 3'(flow % 8);
+    c.npaths = 4'(npaths);
+    c.tag = 8'(flow * 7 + gen);
+    c.entropy = 16'(flow * 131);
+    c.weight = '0;
+    return c;
+  endfunction
+
+  // Pushes one command; returns the push response.
+  task automatic push_command(cmd_t c, output bit [1:0] resp);
+    bit [1:0] r;
+    bit [31:0] args[3];
+    args[0] = {1'b0, c.class_id, c.profile, c.gen, c.flow};
+    args[1] = {c.entropy, c.tag, 4'b0, c.npaths};
+    args[2] = c.weight;
+    for (int k = 0; k < 3; k++) begin
+      wr(RegCmdArg0 + 16'(4 * k), args[k], r);
+      void'(model.reg_write(RegCmdArg0 + 16'(4 * k), args[k], 4'hF));
+    end
+    sb.command_start(int'(c.flow));
+    cmd_pending.push_back('{cmd: c, t_push: bus.time_ns});
+    wr(RegCmdPush, 32'(c.op), resp);
+    if (resp != 2'b00) begin
+      void'(cmd_pending.pop_back());
+      if (cmd_pending.size() == 0 || !(cmd_pending[$].cmd.flow == c.flow)) begin
+        sb.cmd_busy.delete(int'(c.flow));
+      end
+    end
+  endtask
+
+  // Reads completions until n have been matched against the model, in push order.
+  task automatic collect(int unsigned n);
+    bit [31:0] data;
+    longint unsigned start;
+    pending_cmd_t pc;
+    cmd_result_t r;
+    start = cycle;
+    while (n > 0) begin
+      rd_value(RegCplData, data);
+      if (!data[0]) begin
+        if (cycle - start > 20000 + 4 * InitBound) begin
+          check(1'b0, $sformatf("%0d completions missing", n));
+          return;
+        end
+        continue;
+      end
+      if (cmd_pending.size() == 0) begin
+        check(1'b0, $sformatf("completion %h with no command pending", data));
+        continue;
+      end
+      pc = cmd_pending.pop_front();
+      r = sb.command_end(pc.cmd, pc.t_push, bus.time_ns);
+      check(data[3:1] == r.cpl.status && data[5:4] == r.cpl.op && data[15:8] == r.cpl.tag &&
+            data[31:16] == r.cpl.flow,
+            $sformatf("completion %h, model status %0d op %0d tag %0d flow %0d", data,
+                      r.cpl.status, r.cpl.op, r.cpl.tag, r.cpl.flow));
+      if (r.cpl.status == CplOk && pc.cmd.op == CmdCreate) flow_gen[int'(pc.cmd.flow)] = pc.cmd.gen;
+      if (spill != null && r.cpl.status == CplOk) spill_book(pc.cmd);
+      if (pc.cmd.op == CmdDestroy) model.command_done(int'(pc.cmd.flow));
+      n--;
+    end
+  endtask
+
+  // The ID states of the spill model follow the completions. A create puts its flow on chip.
+  function automatic void spill_book(cmd_t c);
+    atr_spill_id e;
+    e = spill.get(int'(c.flow));
+    if (c.op == CmdCreate) begin
+      e.state = IdLive;
+      e.gen = c.gen;
+      e.written = 1'b0;
+      e.write_backs = 0;
+      e.fetching = 1'b0;
+      spill.created_on_chip(int'(c.flow));
+    end else if (c.op == CmdDestroy) begin
+      e.state = IdAbsent;
+    end
+  endfunction
+
+  // Creates flows in batches of 16.
+  task automatic create_flows(int unsigned ids[$], int unsigned profile, int unsigned gen,
+                              int unsigned npaths = 1);
+    int unsigned done;
+    bit [1:0] resp;
+    done = 0;
+    while (done < ids.size()) begin
+      int unsigned batch;
+      batch = 0;
+      while (batch < 16 && done + batch < ids.size()) begin
+        push_command(make_cmd(CmdCreate, ids[done+batch], gen, profile, npaths), resp);
+        check(resp == 2'b00, "create push");
+        batch++;
+      end
+      collect(batch);
+      done += batch;
+    end
   endtask
 
   // WATCHDOG
@@ -401,170 +569,11 @@ module tb_atr_top;
     reset_release();
   endtask
 
-  task automatic wait_init();
-    bit [31:0] status;
-    longint unsigned start;
-    start = cycle;
-    do begin
-      axil.read_value(RegStatus, status);
-      if (cycle - start > 4 * InitBound + 1000) begin
-        check(1'b0, "STATUS.init_done never set");
-        return;
-      end
-    end while (!status[0]);
-    check(first_fb_ready != 0 && first_fb_ready - reset_release_cycle <= InitBound,
-          $sformatf("feedback ready %0d cycles after reset, bound %0d",
-                    first_fb_ready - reset_release_cycle, InitBound));
-    check(first_db_ready != 0 && first_db_ready - reset_release_cycle <= InitBound,
-          $sformatf("doorbell ready %0d cycles after reset, bound %0d",
-                    first_db_ready - reset_release_cycle, InitBound));
-  endtask
-
-  function automatic profile_t make_profile(int unsigned rate_min, int unsigned rate_max,
-                                            int unsigned quantum_log2);
-    profile_t p;
-    p = '0;
-    p.valid = 1'b1;
-    p.mtu_log2 = 4'd12;
-    p.quantum_log2 = 5'(quantum_log2);
-    p.srtt_shift = 3'd3;
-    p.clamp_shift = 3'd2;
-    p.alpha_shift = 4'd4;
-    p.ai = 16'd256;
-    p.beta = 8'd128;
-    p.target_ns = 24'd2000;
-    p.wnd_init = 24'd4096;
-    p.wnd_floor = 24'd256;
-    p.wnd_ceil = 24'd1_048_576;
-    p.init_rtt_ns = 24'd1500;
-    p.rate_min = rate_min;
-    p.rate_max = rate_max;
-    p.min_window_ns = 32'd1_000_000;
-    p.burst_cycles = 24'd1024;
-    p.tb_depth = 8'd0;
-    p.tb_shift = 5'd0;
-    p.rto_ns = 32'd1_000_000;
-    return p;
-  endfunction
-
-  task automatic load_profile(int unsigned index, profile_t p, bit commit = 1'b1);
-    for (int w = 0; w < int'(ProfileWordsMapped); w++) begin
-      reg_write(16'(32'(RegShadowBase) + 64 * index + 4 * w), m_profile_word(p, w));
-    end
-    if (commit) reg_write(RegProfileCommit, 32'd1 << index);
-  endtask
-
-  function automatic cmd_t make_cmd(cmd_op_e op, int unsigned flow, int unsigned gen,
-                                    int unsigned profile, int unsigned npaths = 1);
-    cmd_t c;
-    c = '0;
-    c.op = op;
-    c.flow = 16'(flow);
-    c.gen = 8'(gen);
-    c.profile = 4'(profile);
-    c.class_id = 3'(flow % 8);
-    c.npaths = 4'(npaths);
-    c.tag = 8'(flow * 7 + gen);
-    c.entropy = 16'(flow * 131);
-    c.weight = '0;
-    return c;
-  endfunction
-
-  // Pushes one command; returns the push response.
-  task automatic push_command(cmd_t c, output bit [1:0] resp);
-    bit [1:0] r;
-    bit [31:0] args[3];
-    args[0] = {1'b0, c.class_id, c.profile, c.gen, c.flow};
-    args[1] = {c.entropy, c.tag, 4'b0, c.npaths};
-    args[2] = c.weight;
-    for (int k = 0; k < 3; k++) begin
-      axil.write(RegCmdArg0 + 16'(4 * k), args[k], r);
-      void'(model.reg_write(RegCmdArg0 + 16'(4 * k), args[k], 4'hF));
-    end
-    sb.command_start(int'(c.flow));
-    cmd_pending.push_back('{cmd: c, t_push: bus.time_ns});
-    axil.write(RegCmdPush, 32'(c.op), resp);
-    if (resp != 2'b00) begin
-      void'(cmd_pending.pop_back());
-      if (cmd_pending.size() == 0 || !(cmd_pending[$].cmd.flow == c.flow)) begin
-        sb.cmd_busy.delete(int'(c.flow));
-      end
-    end
-  endtask
-
-  // Reads completions until n have been matched against the model, in push order.
-  task automatic collect(int unsigned n);
-    bit [31:0] data;
-    longint unsigned start;
-    pending_cmd_t pc;
-    cmd_result_t r;
-    start = cycle;
-    while (n > 0) begin
-      axil.read_value(RegCplData, data);
-      if (!data[0]) begin
-        if (cycle - start > 20000 + 4 * InitBound) begin
-          check(1'b0, $sformatf("%0d completions missing", n));
-          return;
-        end
-        continue;
-      end
-      if (cmd_pending.size() == 0) begin
-        check(1'b0, $sformatf("completion %h with no command pending", data));
-        continue;
-      end
-      pc = cmd_pending.pop_front();
-      r = sb.command_end(pc.cmd, pc.t_push, bus.time_ns);
-      check(data[3:1] == r.cpl.status && data[5:4] == r.cpl.op && data[15:8] == r.cpl.tag &&
-            data[31:16] == r.cpl.flow,
-            $sformatf("completion %h, model status %0d op %0d tag %0d flow %0d", data,
-                      r.cpl.status, r.cpl.op, r.cpl.tag, r.cpl.flow));
-      if (r.cpl.status == CplOk && pc.cmd.op == CmdCreate) flow_gen[int'(pc.cmd.flow)] = pc.cmd.gen;
-      if (spill != null && r.cpl.status == CplOk) spill_book(pc.cmd);
-      if (pc.cmd.op == CmdDestroy) model.command_done(int'(pc.cmd.flow));
-      n--;
-    end
-  endtask
-
-  // The ID states of the spill model follow the completions. A create puts its flow on chip.
-  function automatic void spill_book(cmd_t c);
-    atr_spill_id e;
-    e = spill.get(int'(c.flow));
-    if (c.op == CmdCreate) begin
-      e.state = IdLive;
-      e.gen = c.gen;
-      e.written = 1'b0;
-      e.write_backs = 0;
-      e.fetching = 1'b0;
-      spill.created_on_chip(int'(c.flow));
-    end else if (c.op == CmdDestroy) begin
-      e.state = IdAbsent;
-    end
-  endfunction
-
   task automatic run_command(cmd_t c);
     bit [1:0] resp;
     push_command(c, resp);
     check(resp == 2'b00, "command push accepted");
     collect(1);
-  endtask
-
-  // Creates flows in batches of 16.
-  task automatic create_flows(int unsigned ids[$], int unsigned profile, int unsigned gen,
-                              int unsigned npaths = 1);
-    int unsigned done;
-    bit [1:0] resp;
-    done = 0;
-    while (done < ids.size()) begin
-      int unsigned batch;
-      batch = 0;
-      while (batch < 16 && done + batch < ids.size()) begin
-        push_command(make_cmd(CmdCreate, ids[done+batch], gen, profile, npaths), resp);
-        check(resp == 2'b00, "create push");
-        batch++;
-      end
-      collect(batch);
-      done += batch;
-    end
   endtask
 
   function automatic void ring(int unsigned flow, int unsigned count);
@@ -2873,6 +2882,7 @@ module tb_atr_top;
     string test;
     power_up();
     host = new(bus);
+    host.silent = 1'b1;
     if (!$value$plusargs("TEST=%s", test)) test = "regs";
     if (SpillEn) sb.slots = Flows;
     if (test == "spill_alias" || test == "spill_scheduled") begin

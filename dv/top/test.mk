@@ -3,8 +3,7 @@
 # host and spill areas are included from dv/host and dv/spill, and a test picks its area with
 # +AREA= (see I_AREAS in the Makefile). The spill area exists in builds with spill only.
 TOP_TB_FILES := dv/unit/common/atr_tb_pkg.sv dv/model/atr_model_pkg.sv dv/top/atr_top_if.sv \
-                dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv \
-                dv/spill/atr_spill_host_pkg.sv dv/top/tb_atr_top.sv
+                dv/top/atr_top_tb_pkg.sv dv/host/atr_host_tb_pkg.sv dv/top/tb_atr_top.sv
 # Both images compile the default build's file list. The spill area names spill modules that
 # the minimal list leaves out, and Verilator resolves the names even where the area is not
 # elaborated.

@@ -9,7 +9,7 @@
   localparam int unsigned SpecRingLog2 = 4;
   localparam int unsigned SpecQueue = 64;
 
-  atr_host_bfm spec_host;  // host memory of the ring test, in place of the idle one
+  atr_host_memory spec_host;  // host memory of the ring test, in place of the idle one
   bit [31:0] spec_cons = 0;
   bit [255:0] spec_records[$];
 
