@@ -236,25 +236,39 @@ stay idle for the whole run.
 The areas share one set of models, built once by the harness before any area
 starts. These are the reference model, the scoreboard, the AXI4-Lite master,
 the feedback driver (receive parser), the doorbell driver and grant sink
-(transport), the fabric, and the spill model with its host memory, which the
-spill area and the top area's spill tests both use. The power-up (reset low from 2 ns), the reset sequence that empties the shared
-drivers and resets the models, the register write checked against the model
-and the cycle watchdog (4,000,000 cycles in the top area and 2,000,000 in the
-others unless ``+WATCHDOG=`` is given) are shared as well. Each area adds its
-own state to the reset and keeps its own monitors and command helpers. The
-following are still kept per area:
+(transport), the fabric, the spill model and the host memory model. The power-up
+(reset low from 2 ns), the reset sequence that empties the shared drivers and
+resets the models, the register write checked against the model and the cycle
+watchdog (4,000,000 cycles in the top area and 2,000,000 in the others unless
+``+WATCHDOG=`` is given) are shared as well.
 
-- the spill area drives the feedback and doorbell streams and takes the grants
-  with its own inline drivers, which feed the spill model, so the shared
-  drivers, sink and fabric stay idle in that area;
-- outside the spill tests the host memory model differs by area. The top
-  area fails any request (``atr_host_memory``) and the host area uses the ring
-  slave ``atr_host_bfm``, of which the shared ``atr_spill_host`` is an
-  extension;
-- profile, command and completion helpers (``make_profile``, ``make_cmd``,
-  ``push_command``, ``collect``) and the wait for ``STATUS.init_done`` differ
-  in their defaults and checks, so each area keeps its own;
-- the reset and init-sweep monitors check different outputs in each area.
+Every area drives the streams with the shared drivers. A driver hands each
+transfer to the scoreboard, or to a listener (``atr_stream_listener``) where an
+area checks it against a model of its own. The spill area's listener feeds the
+spill model and the acker, and in that area the drivers drop their valid and
+the sink its ready while reset is low. The fabric stays idle there.
+
+One host memory model (``atr_host_memory`` in ``dv/host/atr_host_tb_pkg.sv``)
+serves every area. It is an AXI4 slave with the modes of ``+HOST=``, random
+readies and latencies, error injection by burst and by ID, and a store of the
+lines written. The ring and its index are write regions, and the spill record
+region adds the read channel and the write-back checks below. With ``silent``
+set it takes every request at once and counts it as an error, which the top
+area uses while the ring is off and no flow shares a slot.
+
+The profile, command and completion helpers (``make_profile``,
+``load_profile``, ``make_cmd``, ``push_command``, ``collect``,
+``create_flows``) and the wait for ``STATUS.init_done`` are kept once, in the
+harness body. The following are still kept per area:
+
+- the spill area keeps its own ``push_command`` and ``collect``, because its
+  completions are judged by the spill model (``atr_spill_model.command``) with
+  a cycle limit per call, and its pushes skip unchanged argument words;
+- ``wait_init`` bounds the feedback and doorbell ready in the top area and the
+  feedback ready alone in the spill area, and checks no bound in the host
+  area, whose sweep monitor follows the master instead;
+- each area adds its own state to the reset (``apply_reset``), and the reset
+  and init-sweep monitors check different outputs in each area.
 
 A new test goes in its area's file or in an include file of its own within the
 area, with one line in the area's dispatch on ``+TEST=`` and an entry in the
@@ -332,8 +346,8 @@ later. Time runs at 384 MHz
      - checks that no request is issued, which holds while the ring is off and
        no flow shares a slot. In the default build ``compare_counters`` also
        requires spill counters 40 to 47 to read 0. ``top_spill_alias`` takes
-       the host memory of the spill testbench (``atr_spill_host_pkg``) with its
-       spill model instead, which serves fetches and write-backs in the record
+       the same host memory model with the spill record region and the spill
+       model instead, which serves fetches and write-backs in the record
        region set through ``SPILL_BASE`` and checks the record header, the
        burst shapes, and that no record is read before its write-back's
        response or without a write-back since the flow's create
@@ -1271,8 +1285,8 @@ We read these points of the specification in a particular way:
 * Events parked when their flow fails never take effect, so they count in
   ``COUNTER[45]`` only.
 
-The host memory (``atr_spill_host_pkg``) extends the write slave of the host
-tests with the read channel and a record region. It checks:
+The host memory model (``atr_host_memory``) adds the read channel for the
+record region to the write slave of the host tests. It checks:
 
 * every read is one INCR burst of 16 beats of 32 bytes at a record boundary
   inside the region, and every write-back the same with ID 0 and every strobe

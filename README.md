@@ -181,7 +181,12 @@ Every test of the engine runs on one testbench, `dv/top/tb_atr_top.sv`, built
 once per build as the image `top_min` or `top_default`, so there are two
 top-level images. The testbench holds three test areas (top, host and spill)
 with one shared set of models, power-up and reset, and a test picks its area
-with `+AREA=`. The Makefile sets it from the first word of the test's name, or
+with `+AREA=`. Every area drives the engine with the same stream drivers,
+AXI4-Lite master, grant sink and host memory model (`atr_host_memory`), and
+uses the same profile, command and init helpers. Only the spill area keeps a
+`push_command` and `collect` of its own, which judge completions with the spill
+model. In a spill test the feedback and doorbell queues are `fb.queue` and
+`db.queue`. The Makefile sets it from the first word of the test's name, or
 from `T_AREA` for a name that starts otherwise. A new test is a task in its
 area's file (`dv/top/tb_atr_top.sv`, `dv/host/tb_atr_host.svh`,
 `dv/spill/tb_atr_spill.svh` or an include file of the area), a line in that
