@@ -300,6 +300,29 @@ run on the separate testbenches of that time. Every one of them gave the same
 checks passed, the same end time and the same log apart from Verilator's
 timing lines.
 
+After the spill area moved onto the shared drivers and every area onto one
+host memory model and one set of helpers, both images were rebuilt (907 s and
+984 s wall on a loaded host) and 198 of the 218 harness tests were run, each
+with its own make target. All 198 passed (top 57 of 65, host 23 of 23, spill
+118 of 130). The 20 not run are ``spill_traffic``, ``spill_traffic_small``,
+``spill_fetch_back_many``, ``spill_wb_ring``, ``spill_wb_ring_plain`` with
+their seed copies, ``top_pacing_1g``, ``top_pacing_400g``,
+``top_pacing_800g_default``, ``top_quiet_path``, ``top_probe_offsets``,
+``top_timer_load``, ``top_spec_refused`` and ``top_spec_refused_4k``.
+``spill_traffic`` was stopped after 50 minutes without a verdict.
+
+We compared the checks passed of 43 of these tests with the same tests on the
+harness before the merge. The 13 top and 6 host tests gave the same counts.
+Of the 24 spill tests, 17 gave the same counts, and ``spill_create_invalid``
+(+5), ``spill_offchip_cmd`` (+12), ``spill_reuse`` (+14), ``spill_s9`` (+1),
+``spill_profile_race`` (-1), ``spill_s10`` (-9) and ``spill_s13`` (-3)
+differ. The spill stimulus changed in three ways. The shared drivers draw a
+random number for every beat they offer, commands carry the tag and entropy
+of the shared ``make_cmd``, so each push writes ``CMD_ARG1``, and the shared
+grant sink checks a held grant's valid and data as two checks. Each completion
+poll is a checked register read, so the count follows the timing. The
+differences were not traced check by check.
+
 With spill, flow IDs that share their low 12 bits share a slot. The suite
 keeps every flow ID below 4,096, so each flow has a slot of its own and
 nothing spills, and ``top_spill_alias`` puts two flows in one slot.
