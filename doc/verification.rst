@@ -302,14 +302,12 @@ timing lines.
 
 After the spill area moved onto the shared drivers and every area onto one
 host memory model and one set of helpers, both images were rebuilt (907 s and
-984 s wall on a loaded host) and 198 of the 218 harness tests were run, each
-with its own make target. All 198 passed (top 57 of 65, host 23 of 23, spill
-118 of 130). The 20 not run are ``spill_traffic``, ``spill_traffic_small``,
-``spill_fetch_back_many``, ``spill_wb_ring``, ``spill_wb_ring_plain`` with
-their seed copies, ``top_pacing_1g``, ``top_pacing_400g``,
-``top_pacing_800g_default``, ``top_quiet_path``, ``top_probe_offsets``,
-``top_timer_load``, ``top_spec_refused`` and ``top_spec_refused_4k``.
-``spill_traffic`` was stopped after 50 minutes without a verdict.
+984 s wall on a loaded host) and 217 of the 218 tests of the three areas (the
+two model self-tests included) were run, each
+with its own make target. All 217 passed (top 65 of 65, host 23 of 23, spill
+129 of 130). ``spill_traffic`` was stopped after 50 minutes without a verdict
+and has not been run to its end on the shared models. ``make gls-rtl-min``
+passes with 159 checks.
 
 We compared the checks passed of 43 of these tests with the same tests on the
 harness before the merge. The 13 top and 6 host tests gave the same counts.

@@ -326,6 +326,9 @@ Each line gives the issue and its reason. Failing tests listed in
 `dv/known_failures.txt` run in `make test` and are reported there as known
 failures.
 
+- `spill_traffic` has not been run to its end since the spill area moved onto
+  the shared drivers. One run was stopped after 50 minutes on a loaded host,
+  so its figures in the results table come from the area's own drivers.
 - In `top_spill_alias`, `top_spill_scheduled` and `top_spec_ring` the top
   area's closing check that the silent host memory saw no request cannot
   fail, because those tests run a host memory model of their own and the
