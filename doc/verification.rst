@@ -302,9 +302,9 @@ timing lines.
 
 After the spill area moved onto the shared drivers and every area onto one
 host memory model and one set of helpers, both images were rebuilt (907 s and
-984 s wall on a loaded host) and 217 of the 218 tests of the three areas (the
-two model self-tests included) were run, each
-with its own make target. All 217 passed (top 65 of 65, host 23 of 23, spill
+984 s wall on a loaded host) and 217 of the 218 tests of the three areas
+(the two model self-tests included) were run, each with its own make target.
+All 217 passed (top 65 of 65, host 23 of 23, spill
 129 of 130). ``spill_traffic`` was stopped after 50 minutes without a verdict
 and has not been run to its end on the shared models. ``make gls-rtl-min``
 passes with 159 checks.
