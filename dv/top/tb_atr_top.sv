@@ -640,7 +640,10 @@ module tb_atr_top;
 
   task automatic finish_test();
     sb.final_check();
-    check(host.requests == 0, "no host memory request");
+    // Tests with a host model of their own leave the silent one unstarted
+    if (spill_host == null && spec_host == null) begin
+      check(host.requests == 0, "no host memory request");
+    end
     $display("events %0d accepted %0d, grants %0d, PARAM_FLOW writes %0d, PARAM_PATH writes %0d",
              sb.events, sb.accepted, sink.grants, sb.pf_writes, sb.pp_writes);
     report();

@@ -331,10 +331,6 @@ failures.
 - `spill_traffic` has not been run to its end since the spill area moved onto
   the shared drivers. One run was stopped after 50 minutes on a loaded host,
   so its figures in the results table come from the area's own drivers.
-- In `top_spill_alias`, `top_spill_scheduled` and `top_spec_ring` the top
-  area's closing check that the silent host memory saw no request cannot
-  fail, because those tests run a host memory model of their own and the
-  silent one is never started. Their own model checks every transfer.
 - The wheel judges a node live while it is the newest node of its flow slot,
   read from three live-node RAMs with three install registers forwarded (see
   the wheel notes). This replaced the tickets and ticket masks. The review of
