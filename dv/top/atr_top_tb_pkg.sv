@@ -660,6 +660,7 @@ package atr_top_tb_pkg;
     longint signed start_lo;  // integer start of the last grant, bounds
     longint signed start_hi;
     int unsigned   budget;
+    bit            reseed;  // the last insertion was made due at once by a late write
   } insert_state_t;
 
   class atr_scoreboard;
@@ -1299,11 +1300,33 @@ package atr_top_tb_pkg;
       // kind of insertion
       if (!ins_state.exists(flow)) begin
         if (due > now + 3) ins_state[flow] = '{due_lo: due, due_hi: due, start_lo: now - 10,
-                                               start_hi: now + 2, budget: quantum};
+                                               start_hi: now + 2, budget: quantum,
+                                               reseed: 1'b0};
         insert_skipped++;
         return;
       end
       st = ins_state[flow];
+
+      // A PARAM_FLOW write after a decision's read makes its queued insertion due at once, and
+      // the decision's own due is lost. Accept that only with a write of the flow in the last 64
+      // cycles, and take v again from the next insertion, which the pop of that node makes.
+      if (pops_only && due <= now + 3 && !st.reseed) begin
+        bit recent;
+        recent = 1'b0;
+        foreach (gap_hist[flow][i]) if (gap_hist[flow][i].avail + 64 >= cycle) recent = 1'b1;
+        if (recent) begin
+          ins_state[flow].reseed = 1'b1;
+          insert_skipped++;
+          return;
+        end
+      end
+      if (st.reseed) begin
+        ins_state[flow].due_lo = due;
+        ins_state[flow].due_hi = due;
+        ins_state[flow].reseed = 1'b0;
+        insert_skipped++;
+        return;
+      end
       if (due == st.due_hi || m.backlog(flow) < 2 * quantum) begin
         insert_skipped++;
         return;
@@ -1369,10 +1392,10 @@ package atr_top_tb_pkg;
       end
       if (alt_only) begin
         ins_state[flow] = '{due_lo: due, due_hi: due, start_lo: st.start_lo,
-                            start_hi: st.start_hi, budget: st.budget};
+                            start_hi: st.start_hi, budget: st.budget, reseed: 1'b0};
       end else begin
         ins_state[flow] = '{due_lo: due, due_hi: due, start_lo: start_lo, start_hi: start_hi,
-                            budget: budget};
+                            budget: budget, reseed: 1'b0};
       end
       stale_fits = 1'b1;
       if (required > 0) begin
