@@ -1453,6 +1453,18 @@ other jobs, and the run was stopped there, so the wheel has no routed result. At
 size a detailed route would need more memory than the machine has beside
 the CI run, going by the rate path (56,411 cells, about 16 GB).
 
+A second run took the wheel at a quarter of those flows::
+
+   make pnr SYN_BLOCK=atr_wheel SYN_PARAMS="Flows=8 FineSlots=8 CoarseSlots=8" SYN_CORES=2
+
+Synthesis gave 41,550 cells and 5,757 um^2, most of them the ready lists and
+coarse slots, which do not shrink with the flow count. Placement, clock tree
+synthesis (+588.8 ps at the slow corner) and global routing (47 minutes,
++415.8 ps, 248,090 um of wire) passed. Detailed routing had reached 30% of
+its first pass with 1,908 violations after 14 minutes at 9.0 GB on two cores,
+when the run was stopped to leave memory for a CI run. So the wheel still has
+no routed result at either size.
+
 The host memory master ``atr_hmem`` was tried alone with::
 
    make pnr SYN_BLOCK=atr_hmem SYN_FLIST=rtl/atr_common.f \

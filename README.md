@@ -955,7 +955,11 @@ failures.
   wheel at the layout sizes (118,684 cells) passed placement and clock tree
   synthesis (+79.2 ps) but was stopped in global routing after an hour and a
   half, and a detailed route of that size needs more memory than the
-  machine has beside the CI run. The other units have not been laid out.
+  machine has beside the CI run. A second run at 8 flows (41,550 cells)
+  passed global routing (+415.8 ps) and was stopped at 30% of the first
+  detailed-routing pass with 1,908 violations at 9.0 GB, again for a CI run,
+  so after two attempts the wheel has no routed layout (best: global route at
+  8 flows). The other units have not been laid out.
 - The proof "inflight never underflows" now covers timeouts, late ACKs,
   probe requests and replies and path failure (`formal-ctx_inflight`,
   k-induction), and probe grants for a flow with every path failed were
