@@ -495,11 +495,11 @@
     hold = cycle + 3000;
     spill_host.hold_reads_until = hold;
     t0 = cycle;
-    db_queue.push_back(spec_db(FlowB, 2, 12288));
-    db_queue.push_back(spec_db(FlowB, 3, 8192));
+    db.queue.push_back(spec_db(FlowB, 2, 12288));
+    db.queue.push_back(spec_db(FlowB, 3, 8192));
     wait_write_back(FlowE, t0, 20000, wb_e);
     wait_cycles(50);
-    db_queue.push_back(spec_db(FlowE, 1, 4096));
+    db.queue.push_back(spec_db(FlowE, 1, 4096));
     wait_cycles(100);
     check(cycle < hold, $sformatf("setup ran to cycle %0d, past the held read data at %0d", cycle, hold));
     check(spec_entry_holds(FlowB, 2, 12288, 3, 8192),
@@ -589,8 +589,8 @@
     spill_host.fail_reads[FlowB] = 2;
     hold = cycle + 1500;
     spill_host.hold_reads_until = hold;
-    db_queue.push_back(spec_db(FlowB, 2, 12288));
-    db_queue.push_back(spec_db(FlowB, 3, 8192));
+    db.queue.push_back(spec_db(FlowB, 2, 12288));
+    db.queue.push_back(spec_db(FlowB, 3, 8192));
     wait_cycles(100);
     check(spec_db_seen.size() == 2, $sformatf("%0d of 2 doorbells taken before the failure", spec_db_seen.size()));
     check(spec_entry_holds(FlowB, 2, 12288, 3, 8192),

@@ -66,8 +66,8 @@
     hold = cycle + 1500;
     spill_host.hold_reads_until = hold;
     t0 = cycle;
-    db_queue.push_back(spec_db(SecondFlow, 2, 12288));
-    db_queue.push_back(spec_db(SecondFlow, 3, 8192));
+    db.queue.push_back(spec_db(SecondFlow, 2, 12288));
+    db.queue.push_back(spec_db(SecondFlow, 3, 8192));
     wait_write_back(SecondEvictor, t0, 1400, wb_evictor);
     check(wb_evictor != 0 && wb_evictor < hold,
           $sformatf("db_second: flow %0d written back at %0d, before the read data at %0d", SecondEvictor,
@@ -75,8 +75,8 @@
     wait_cycles(50);
 
     // the evicting doorbell waits at the head for the slot's entry, and holds the one behind it
-    db_queue.push_back(spec_db(SecondEvictor, 1, 4096));
-    db_queue.push_back(spec_db(SecondBehind, 1, 8192));
+    db.queue.push_back(spec_db(SecondEvictor, 1, 4096));
+    db.queue.push_back(spec_db(SecondBehind, 1, 8192));
     wait_fetch(SecondFlow, t0, 20000, read_second);
     while (second_behind_taken == 0 && cycle < read_second + 20000) @(negedge clk);
     evictor_taken = (spec_db_seen_cycle.size() > 0) ? spec_db_seen_cycle[0] : 0;
