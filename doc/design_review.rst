@@ -1225,3 +1225,249 @@ quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
      - Fixed as proposed. The test takes 438 per retry and 17 x 438 = 7,446
        for every kept slot.
      - ``sched_model_refused_stream`` (checks 438 and 7,446)
+
+Review of the late-write compare, the server's turn and the second count
+-------------------------------------------------------------------------
+
+Three changes made since commit 82a6fc1 were reviewed as specification text
+against the requirements and the rest of the specification:
+
+* the 24-cycle rule from an event to the next wheel insertion ("Latency"),
+  with the late-write compare and the early pop that takes the due of the gap
+  it reads ("Grant decision", "Probe requests and gap falls", and "Late
+  writes" in the grant-lane notes);
+* the turn of the attention server's own candidate after each retry
+  ("Attention server", "Refused reschedules", "Probe grants", and "Kept
+  reschedules" in the grant-lane notes);
+* the release of a fetch entry after its second count and the evict job's
+  drain of the doorbell output ("Misses and parking"), with the flow-failed
+  record of "Host errors".
+
+The diffs of ``doc/interface.rst``, ``doc/sched.rst`` and ``doc/host.rst``
+against that commit were read, and the changed sections were read whole with
+the sections they rely on. Neither the RTL nor the tests were read, and no
+test, simulation or proof was run, so every cycle figure below is reasoned
+from the specification's own numbers (the wheel contract model's pop latency
+of 2 and insertion to ready of 1, a same-flow round trip of 9 to 10 cycles,
+and 384 MHz for times). These cases were worked and hold as written:
+
+* a PARAM_FLOW write in the cycle of a decision's read, which the write-first
+  read returns and which the compare, three cycles later, meets before the
+  decision's entry is pushed;
+* a write to a slot whose queued entry is a reschedule, which is due at once
+  already;
+* a write more than three cycles before the entry leaves the queue, whose hit
+  lands by T - 1, including one in the cycle after the read of an entry that
+  leaves one cycle after its push;
+* a create or install whose PARAM_FLOW write hits a waiting insertion of the
+  slot's previous flow, whose node then pops to a slot with no live flow or is
+  moved by the op's reschedule while pops are stopped;
+* a second count that meets a full doorbell output while a beat of another ID
+  of the slot waits, because the entry is held until the count is out (on the
+  order of drain and residency read that H-4 asks the text to state).
+
+No fix is made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H-1
+     - A node made due at once by the late-write compare is said to pop as an
+       early pop because ``v`` is still the decision's. That holds only while
+       ``v >> 24`` is still after ``now`` in the pop's S1. Let decision D of a
+       flow read PARAM at cycle 106 and retire at 110 with start 100 and
+       ``budget x gap`` of 16 cycles, so ``v >> 24`` is 116. An event whose
+       beat transferred at 87 doubles the gap, written at 107. D's insertion
+       waits behind another flow's reschedule and reaches the wheel at T = 114,
+       so T - 24 = 90 and the rule needs the new gap. The compare hits at 110
+       and the entry is due at once. The node is ready at 115 and reaches S1 at
+       118 at the earliest, where ``v - now`` is negative, so the pop is an
+       ordinary one. With ``burst_cycles`` of 2 or more it grants with start
+       116 and sets ``v >> 24`` to 148, where the new gap gives no grant before
+       132. The grant is paced by a gap older than the 24-cycle rule allows,
+       and the flow keeps the 16 cycles it gained. A flow catching up within
+       ``burst_cycles``, whose computed due is already before ``now``, meets
+       the same case whatever the compare does, because its insertion counts as
+       due at once.
+     - high
+     - Not fixed. Proposed: let a hit also set a flag of the slot that the
+       pop's S1 reads beside ``v - now``, so that the pop of a hit node is
+       decided as an early pop whatever ``v``, reinserts at
+       ``last_start + last_budget x gap`` and clears the flag, and a data grant
+       comes only from a pop without it. "Latency" should then state that the
+       pop of a node due at once is decided on the gap it reads.
+     - no test. ``sched_model_insert_rule`` checks the gap of insertions with a
+       computed due only. Case: the one above at the unit, with the decision's
+       due 0 to 8 cycles after the hit
+   * - H-2
+     - "Latency" says that a node made due at once costs its flow one extra
+       pass through the lane. Every accepted event writes PARAM_FLOW, changed
+       gap or not (one PARAM write per op in the event-lane notes), and the
+       early pop's own insertion goes through the queue, and when it spends a
+       cycle there a write one cycle after its read hits it again. At 800 Gb/s
+       with 260-byte packets a flow gets an ACK every cycle, the rate the
+       requirements give. Let one of its insertions wait a cycle, as in the
+       cycle of each coarse period when the wheel's insertion port is low. From
+       then on every pass of the flow is hit and pops again due at once, one
+       round trip apart, until a pass reaches S1 at or after ``v >> 24``. With
+       a round trip of 10 to 11 cycles (9 to 10 and the cycle in the queue that
+       the hit needs) and one cycle from a pop to S1, a pass one cycle short of
+       the due puts the granting pop 8 to 9 cycles after it, where "Virtual
+       time" allows 8 and the requirements ask for every gap within one fine
+       slot. A flow whose due lies X cycles after the first hit makes about X /
+       10 early pops, lane cycles that no stated figure counts, and "Holds of
+       class choice" still prices a publish after a decision's read at one
+       attention op.
+     - medium
+     - Not fixed. Proposed: with the flag of H-1, let a hit that finds the
+       decision's due within one round trip of ``now`` set the flag and leave
+       the due alone, so that the loop ends at the due. Then state the number
+       of passes a stream of writes can cost and derive the lone-flow spacing
+       with it.
+     - no test forces the loop. Case: one flow with an ACK in every cycle and
+       the wheel's insertion port low one cycle in 16, checking each spacing
+       against 8 cycles of ``budget x gap``
+   * - H-3
+     - The turn's attention op can be a touch that moves a node (a probe
+       request or a gap fall on a flow more than 8 cycles ahead). The wheel's
+       last answer was a take, so the move is handed to the wheel and needs a
+       node as a retry does, while the drain bound asks for a node to spare at
+       every retry only. Let 40 slots be kept at the first take, let the wheel
+       free a node at its margin a few cycles before each retry reaches it and
+       at no other time, and let gap falls on far flows keep a move among the
+       attention bits (one every 100 cycles over 32 flows, as in
+       ``sched_model_refused_load``). Each retry is taken, the turn's move
+       reaches the wheel within about 95 cycles of the retry and is refused,
+       counted in ``COUNTER[24]`` and kept, and the refusal restarts the
+       256-cycle wait. One slot leaves the kept set and one joins it in each
+       round of at most 438 + 95 = 533 cycles, so the set stays at 40 while the
+       moves come, and each kept slot waits for its own node's due, up to 2.01
+       M cycles at 100 Mb/s with a 64 KB quantum. Without the turn a node freed
+       before each retry drained all 40 by r + 438 + 39 x 95 = r + 4,143. "Kept
+       reschedules drain once the wheel has a node to spare for each of them"
+       no longer holds, and r + 438 + (K - 1) x 182 holds only because every
+       refused move moves r.
+     - medium
+     - Not fixed. Proposed: keep a turn's move that the wheel refuses in retry
+       order without restarting the wait, and state the drain with a node to
+       spare for every retry and for every move that a turn hands to the wheel.
+     - no test. ``sched_model_refused_drain`` serves a wake in the turns, and
+       the wheel never refuses the insertion of a wake. Case: the one above at
+       the unit with the wheel contract model freeing one node before each
+       retry
+   * - H-4
+     - "Misses and parking" now has every evict job empty the spill unit's
+       doorbell output before it issues its evict. "Fetch, evict and install"
+       says that once the job has read the occupant's residency the unit passes
+       no doorbell on until the doorbell path has taken the evict. No order is
+       given between the residency read and the drain. Let the second count of
+       flow 4101 (slot 5) enter the output at cycle c, which frees the entry,
+       and let a doorbell of flow 8197 take the slot's entry at c + 1. If the
+       job reads the residency while the count is still in the output and
+       passing on covers the output's transfer to the doorbell path, the count
+       stays there, the job waits for it, and the doorbell path never gets the
+       evict. The sequencer and ``s_db_tready_o`` then stay held, against
+       "Back-pressure always ends". If the drain comes first, the output
+       empties only when no doorbell enters it meanwhile, and one doorbell a
+       cycle for flows on chip keeps it from emptying, because such a hold is
+       not among the conditions listed for ``s_db_tready_o``. The output's
+       depth is not given, and the drain is not part of J = 64.
+     - medium
+     - Not fixed. Proposed: state that the job first stops doorbells from
+       entering the output, waits until it is empty and then reads the
+       residency, and that the output drains to the doorbell path throughout.
+       List that hold among the conditions of ``s_db_tready_o``, give the
+       output's depth and count the drain in J.
+     - ``spill_spec_db_release`` and ``spill_cases`` (``case_second_evict``)
+       pass on the order the RTL uses, as G-2 records, and the text does not
+       give it. No test runs a doorbell stream of flows on chip during an evict
+       job's drain
+   * - H-5
+     - "Host errors" cancels the fetch entry of a fetch that fails for good.
+       "Misses and parking" frees no entry until its second count has entered
+       the doorbell output, which for a failed flow happens only once the ID is
+       failed, a few cycles after the flow-failed record leaves. Let the read
+       of flow 4101 (slot 5), with a first count of generation 3 and a second
+       of generation 2, fail for good at cycle f while a doorbell of flow 8197
+       waits for the slot's entry. The text does not say whether 8197 takes an
+       entry at f + 1 or waits for the count, nor where the count is held once
+       the entry is gone.
+     - low
+     - Not fixed. Proposed: say that a cancelled entry stays taken, holding
+       only its second count, until the count has entered the doorbell output.
+     - ``spill_spec_db_fail_late`` checks the record and the counters of a
+       failed fetch with two counts, and no test places a beat of another ID of
+       the slot behind it
+   * - H-6
+     - Flow 4101 (generation 3) is evicted with a count of 8,192, and a
+       doorbell of generation 3 with 12,288 arrives while the write-back waits
+       for its response. It takes a fetch entry, which waits for the
+       write-back, as its first held count. The write-back fails for good. The
+       flow-failed record carries 8,192, the count of the evicted record, and
+       the held 12,288 is discarded and counted in no counter, so a doorbell
+       that the engine took leaves no trace. A failed fetch of the same flow
+       would carry 12,288.
+     - low
+     - Not fixed. Proposed: for a failed write-back with a waiting fetch, carry
+       the first held count when it is of the record's generation and ahead of
+       the record's count, or count a discarded held count.
+     - no test; case: the one above
+   * - H-7
+     - In the example of "Host errors" a late doorbell of generation 2 comes
+       first and the live flow is generation 3. If the fetch fails for good,
+       the only flow-failed record of flow 4101 names generation 2, that of a
+       destroyed flow. Software that passes over ring records of generations it
+       has destroyed, as it may for late records of a reused ID, misses the
+       failure of the live flow, which then shows only in ``SPILL_ERROR`` and
+       ``COUNTER[44]``.
+     - low
+     - Not fixed. Proposed: state that a flow-failed record is matched to its
+       flow by ID alone.
+     - ``spill_spec_db_fail_late`` checks the record as worded
+   * - H-8
+     - Three places still keep the old due at an early pop. The table of
+       decision forms in the grant-lane notes reinserts "at the earlier of
+       ``v >> 24`` and the due from the gap read now", and "Probe grants" in
+       both documents says an early pop sends the probe and keeps its due. With
+       the gap doubled as in H-1 and a probe request, those texts give 116,
+       while "Grant decision" and "Late writes" give 132.
+     - low
+     - Not fixed. Proposed: word all three as "Grant decision" does.
+     - wording only
+   * - H-9
+     - "Late writes" says that a write at cycle c lies after the read of an
+       entry pushed at c + 3 or later. An entry pushed at p read PARAM at p -
+       4, so the write lies after its read exactly when p is at most c + 3, and
+       an entry pushed at c + 4 read in cycle c and saw the write. The compare
+       itself matches the entries pushed by c + 3.
+     - low
+     - Not fixed. Proposed: read "at c + 3 or earlier".
+     - wording only
+   * - H-10
+     - "Probe grants" now gives (d + 1) x (87 + 95) cycles to the attention op
+       of a probing flow during a drain, but not that this can pass three probe
+       intervals. With d = 4,095 it is 4,096 x 182 = 745,472 cycles (1.94 ms),
+       more than three intervals for ``probe_ns`` below 647 us, and a fourth
+       request then hides the first. G-11 gave 356,352 for the scan alone.
+     - low
+     - Not fixed. Proposed: state the limit beside the bound, with the one G-11
+       asks for.
+     - no test; case: a probing flow behind 4,095 set attention bits during a
+       drain, with ``probe_ns`` 500 us
+   * - H-11
+     - ``sched_model_refused_drain`` checks the idle flow's grant against 191 =
+       3 + 95 + 87 + 6 cycles and the drain of 40 slots against 3,792 cycles
+       after the first take, which is 39 x 95 + 87. The specification gives no
+       figure from a wake's attention op to its grant ("Latency" says the wake
+       latency has none), so the 6 is not its figure, and for a drain with
+       other attention bits it states 39 x 182 = 7,098.
+     - low
+     - Not fixed. Proposed: give the two figures in "Attention server" and
+       "Refused reschedules", or check the test against the stated ones.
+     - ``sched_model_refused_drain`` (against figures the text does not give)

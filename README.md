@@ -831,6 +831,18 @@ failures.
   order against data grants and the class rules cannot be checked at the
   ports from the interface specification (G-6, G-7). G-8 to G-11 are
   wording and unstated limits.
+- A node made due at once by the late-write compare is decided as an
+  ordinary pop once its due has come, so its grant is paced by the old gap
+  (H-1 in the design review, reasoned from the specification, not run).
+- A stream of PARAM_FLOW writes can hit every early pop of a flow, which
+  costs more than the one extra pass "Latency" states and can put the
+  granting pop 9 cycles after its due (H-2).
+- The move of the attention server's turn after a retry needs a wheel node,
+  so a drain with one spare node per retry can keep its kept set full while
+  moves come (H-3).
+- The evict job's drain of the spill unit's doorbell output has no stated
+  order against the residency read and no bound, and as worded can deadlock
+  (H-4).
 - The slot reservations of the fetch-back scanner are a 16 x 1,280-bit RAM
   (4,096 slots of a valid bit and a 4-bit tag), which layout builds tile on
   fakeregfile macros. The scanner has not been synthesized or laid out with
