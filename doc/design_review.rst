@@ -1320,9 +1320,9 @@ No fix is made.
        the hit needs) and one cycle from a pop to S1, a pass one cycle short of
        the due puts the granting pop 8 to 9 cycles after it, where "Virtual
        time" allows 8 and the requirements ask for every gap within one fine
-       slot. A flow whose due lies X cycles after the first hit makes about X /
-       10 early pops, lane cycles that no stated figure counts, and "Holds of
-       class choice" still prices a publish after a decision's read at one
+       slot. A flow whose due lies X cycles after the first hit makes about
+       X / 10 early pops, lane cycles that no stated figure counts, and "Holds
+       of class choice" still prices a publish after a decision's read at one
        attention op.
      - medium
      - Not fixed. Proposed: with the flag of H-1, let a hit that finds the
@@ -1347,12 +1347,12 @@ No fix is made.
        counted in ``COUNTER[24]`` and kept, and the refusal restarts the
        256-cycle wait. One slot leaves the kept set and one joins it in each
        round of at most 438 + 95 = 533 cycles, so the set stays at 40 while the
-       moves come, and each kept slot waits for its own node's due, up to 2.01
-       M cycles at 100 Mb/s with a 64 KB quantum. Without the turn a node freed
-       before each retry drained all 40 by r + 438 + 39 x 95 = r + 4,143. "Kept
-       reschedules drain once the wheel has a node to spare for each of them"
-       no longer holds, and r + 438 + (K - 1) x 182 holds only because every
-       refused move moves r.
+       moves come, and each kept slot waits for its own node's due, up to
+       2.01 M cycles at 100 Mb/s with a 64 KB quantum. Without the turn a node
+       freed before each retry drained all 40 by r + 438 + 39 x 95 = r + 4,143.
+       "Kept reschedules drain once the wheel has a node to spare for each of
+       them" no longer holds, and r + 438 + (K - 1) x 182 holds only because
+       every refused move moves r.
      - medium
      - Not fixed. Proposed: keep a turn's move that the wheel refuses in retry
        order without restarting the wait, and state the drain with a node to
