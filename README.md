@@ -841,7 +841,10 @@ failures.
   wording and unstated limits.
 - A node made due at once by the late-write compare is decided as an
   ordinary pop once its due has come, so its grant is paced by the old gap
-  (H-1 in the design review, reasoned from the specification, not run).
+  and the requirements' 24 cycles from an event to the insertion that uses
+  it still fail in that case (H-1 in the design review, high, reasoned from
+  the specification, not run). It blocks the release with G-1, which the
+  late-write compare fixes only for a node still ahead of its due.
 - A stream of PARAM_FLOW writes can hit every early pop of a flow, which
   costs more than the one extra pass "Latency" states and can put the
   granting pop 9 cycles after its due (H-2).
