@@ -1465,6 +1465,20 @@ its first pass with 1,908 violations after 14 minutes at 9.0 GB on two cores,
 when the run was stopped to leave memory for a CI run. So the wheel still has
 no routed result at either size.
 
+The path choice of the path unit was taken to detailed routing at 32 flows
+and eight paths with::
+
+   make pnr SYN_BLOCK=atr_path_choose SYN_FLIST=rtl/atr_default.f \
+     SYN_PARAMS="Flows=32 Paths=8" SYN_CORES=1
+
+Synthesis gave 24,627 cells and 3,383 um^2. Placement, clock tree synthesis
+(+665.1 ps at the slow corner) and global routing (+576.6 ps, 143,454 um of
+wire) passed. The first detailed-routing pass ended with 5,891 violations
+after 77 minutes on one core at 7.4 GB, and the run was stopped early in the
+second pass to leave the machine to a CI run. The per-flow choice rows
+(score-weighted round robin state of eight paths) are flops at this size,
+which is where we would look first for the congestion.
+
 The host memory master ``atr_hmem`` was tried alone with::
 
    make pnr SYN_BLOCK=atr_hmem SYN_FLIST=rtl/atr_common.f \

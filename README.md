@@ -974,7 +974,10 @@ failures.
   passed global routing (+415.8 ps) and was stopped at 30% of the first
   detailed-routing pass with 1,908 violations at 9.0 GB, again for a CI run,
   so after two attempts the wheel has no routed layout (best: global route at
-  8 flows). The other units have not been laid out.
+  8 flows). The path choice `atr_path_choose` (32 flows, eight paths,
+  24,627 cells) passed global routing (+576.6 ps) and ended its first
+  detailed-routing pass with 5,891 violations in 77 minutes; it was stopped
+  in the second pass for a CI run. The other units have not been laid out.
 - The proof "inflight never underflows" now covers timeouts, late ACKs,
   probe requests and replies and path failure (`formal-ctx_inflight`,
   k-induction), and probe grants for a flow with every path failed were
