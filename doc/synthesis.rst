@@ -1475,9 +1475,8 @@ Synthesis gave 24,627 cells and 3,383 um^2. Placement, clock tree synthesis
 (+665.1 ps at the slow corner) and global routing (+576.6 ps, 143,454 um of
 wire) passed. The first detailed-routing pass ended with 5,891 violations
 after 77 minutes on one core at 7.4 GB, and the run was stopped early in the
-second pass to leave the machine to a CI run. The per-flow choice rows
-(score-weighted round robin state of eight paths) are flops at this size,
-which is where we would look first for the congestion.
+second pass to leave the machine to a CI run. Where the violations
+cluster was not looked at.
 
 The host memory master ``atr_hmem`` was tried alone with::
 
