@@ -309,7 +309,7 @@ the target says otherwise.
 | layout of the timer unit at 32 flows, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +379.8 / +1,336.5 ps, hold +24.4 / +16.2 ps (WC / BC), 18,370 cells | `make pnr SYN_BLOCK=atr_rto SYN_PARAMS="Flows=32" CORE_UTILIZATION=11` (see `doc/synthesis.rst`) |
 | control outputs of the synthesized top (32 flows, one path, 8 + 8 slots) from an unknown start in Icarus | valids and readies low in reset, all 14 known for 500 cycles after it | all low and known, 7,196 checks; with `rst_ni` unknown 442 of 476 checks fail | `make gls-xstart-min` |
 | host test `+TEST=idle` on the synthesized top (32 flows, one path, 8 + 8 slots, 549,851 cells) | passes against the model | 159 checks, 30,983 grants checked, 34,900 cycles | `make gls-test-min` |
-| line and branch coverage of every unit, both builds, and cover points of the plan | 90% or more each, every point hit | lowest `evt` 96.8% of branches, all 74 points hit (296 tests) | `make test coverage` |
+| line and branch coverage of every unit, both builds, and cover points of the plan | 90% or more each, every point hit | lowest `evt` 96.8% of branches, all 74 points hit (310 tests) | `make test coverage` |
 
 ## Coverage
 
@@ -328,9 +328,11 @@ Each line gives the issue and its reason. Failing tests listed in
 `dv/known_failures.txt` run in `make test` and are reported there as known
 failures.
 
-- `spill_traffic` has not been run to its end since the spill area moved onto
-  the shared drivers. One run was stopped after 50 minutes on a loaded host,
-  so its figures in the results table come from the area's own drivers.
+- `spill_traffic` on the shared drivers (seed 1, in the CI run below) passes
+  with 782,437 checks, 109,683 events, hit rate 91.27%, the worst miss 3,407
+  cycles to its read over 29,753 misses and feedback accepted on 11.42% of
+  offered cycles over 3,159,835 cycles. The results table's figures come
+  from the area's own drivers, whose random stimulus differed.
 - The wheel judges a node live while it is the newest node of its flow slot,
   read from three live-node RAMs with three install registers forwarded (see
   the wheel notes). This replaced the tickets and ticket masks. The review of
@@ -1034,18 +1036,18 @@ failures.
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
   not been run at these sizes on the RTL either (`make gls-rtl-default`).
 - `make pnr` does not run in CI. A clean run of `.ci/run` on eight cores
-  with the tests instrumented for coverage took 4,257 s (71 minutes) on a
-  machine shared with a netlist build: 296 tests passed and none failed, the
-  14 formal tasks gave their expected verdicts, 45 of 47 mutant faults were
-  killed and 2 waived, and both builds met the coverage targets with every
-  cover point hit. Lint was done at 22 s, elaboration at 323 s, formal at
-  1,814 s, the mutants at 3,899 s, the tests at 4,227 s and coverage at
-  4,257 s. That misses both time targets (ten minutes for lint, test and
-  elab, half an hour for the whole run). The best plain run, before
-  coverage joined, took 2,258 s. The longest jobs were `spill_traffic`
-  (1,979 s instrumented), the two top-level images (794 and 1,005 s to
-  build), `ctx_paths8` (867 s to build), `top_pacing_1g` (669 s) and
-  `grant_failover` (1,251 s). `top_pacing_1g` needs 7.9 million cycles for
+  with the tests instrumented for coverage took 4,277 s (71 minutes) on a
+  machine shared with a layout and formal runs: 310 tests passed, the 3
+  known failures failed as listed, the 14 formal tasks gave their expected
+  verdicts, 45 of 47 mutant faults were killed and 2 waived, and both builds
+  met the coverage targets with every cover point hit. Lint was done at 30 s,
+  elaboration at 367 s, formal at 1,912 s, the tests at 4,189 s, coverage at
+  4,225 s and the mutants at 4,276 s. That misses both time targets (ten
+  minutes for lint, test and elab, half an hour for the whole run), after
+  two attempts at them. The best plain run, before coverage joined, took
+  2,258 s. The longest jobs were `spill_traffic` (1,441 s instrumented),
+  the two top-level images (1,044 and 1,325 s to build), `top_pacing_1g`
+  (772 s) and `grant_failover` (1,268 s). `top_pacing_1g` needs 7.9 million cycles for
   its 10,000 grants, because 256 bytes is the smallest quantum a profile
   takes. The RTL evaluation takes 73% of a shortened `spill_traffic`
   profile, led by the wide flow rows of the event lane, so a faster run
@@ -1055,7 +1057,7 @@ failures.
   mutant.
 - Coverage is measured over the full suite in CI (see above and
   `doc/verification.rst`, "Coverage"). In the run above the lowest units are
-  `evt` at 96.8% of branches (both builds) and `spill` at 98.9% of lines and
+  `evt` at 96.8% of branches (both builds) and `spill` at 99.0% of lines and
   97.7% of branches, and every one of the 74 cover points is hit by some
   test of either build.
 - Instrumented builds turn off Verilator's UNOPTFLAT warning, because the
