@@ -231,9 +231,17 @@ module atr_sched_retire
   // WHEEL INSERTION
   // Reschedules and early pops always go through the queue, so the compare that picks the due
   // stays off the wheel's input path.
-  logic                                         ins_fifo_valid;
-  logic                                         ins_fifo_ready;
-  logic [FlowSlotWidth+CycleWidth+ClassWidth+1:0] ins_fifo_data;
+  typedef struct packed {
+    logic [FlowSlotWidth-1:0] slot;
+    logic [CycleWidth-1:0]    due;
+    logic [ClassWidth-1:0]    class_id;
+    logic                     retry;
+    logic                     resched;
+  } ins_entry_t;
+
+  logic       ins_fifo_valid;
+  logic       ins_fifo_ready;
+  ins_entry_t ins_fifo_data;
 
   assign insert_direct = s5_valid_i && s5_result_i.insert && !s5_result_i.recompute &&
                          !ins_fifo_valid;
@@ -276,10 +284,9 @@ module atr_sched_retire
   // Entries hold slot, due, class, the retry flag and the reschedule flag, head first.
   localparam int unsigned InsPtrWidth = (InsertDepth > 1) ? $clog2(InsertDepth) : 1;
   localparam int unsigned InsCountWidth = $clog2(InsertDepth + 1);
-  localparam int unsigned DueLow = ClassWidth + 2;
 
-  logic [FlowSlotWidth+CycleWidth+ClassWidth+1:0] ins_entry_q[InsertDepth];
-  logic [FlowSlotWidth+CycleWidth+ClassWidth+1:0] ins_entry_in;
+  ins_entry_t ins_entry_q[InsertDepth];
+  ins_entry_t ins_entry_in;
   logic [InsPtrWidth-1:0] ins_wr_q;
   logic [InsPtrWidth-1:0] ins_rd_q;
   logic [InsCountWidth-1:0] ins_count_q;
@@ -296,8 +303,8 @@ module atr_sched_retire
   assign insert_count_o = ins_count_q;
 
   assign push_late = late_we && late_addr == insert_slot && !resched_now;
-  assign ins_entry_in = {insert_slot, push_late ? now_i : insert_due, insert_class, s5_op_i.kept,
-                         resched_now};
+  assign ins_entry_in = '{slot: insert_slot, due: push_late ? now_i : insert_due,
+                          class_id: insert_class, retry: s5_op_i.kept, resched: resched_now};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,10 +328,8 @@ module atr_sched_retire
     for (int unsigned k = 0; k < InsertDepth; k++) begin
       if (ins_push && 32'(ins_wr_q) == k) begin
         ins_entry_q[k] <= ins_entry_in;
-      end else if (late_we && !ins_entry_q[k][0] &&
-                   ins_entry_q[k][FlowSlotWidth+CycleWidth+ClassWidth+1:CycleWidth+DueLow] ==
-                   late_addr) begin
-        ins_entry_q[k][CycleWidth+DueLow-1:DueLow] <= now_i;
+      end else if (late_we && !ins_entry_q[k].resched && ins_entry_q[k].slot == late_addr) begin
+        ins_entry_q[k].due <= now_i;
       end
     end
   end
@@ -332,9 +337,9 @@ module atr_sched_retire
   // A reschedule goes to the wheel only while no pop is in flight, so the wheel never judges
   // the old node live before the reschedule and returns it after. Class choice is held
   // meanwhile. A touch whose node has been popped in the meantime is dropped instead.
-  assign head_resched = ins_fifo_data[0];
-  assign head_retry = ins_fifo_data[1];
-  assign head_slot = ins_fifo_data[FlowSlotWidth+CycleWidth+ClassWidth+1:CycleWidth+ClassWidth+2];
+  assign head_resched = ins_fifo_data.resched;
+  assign head_retry = ins_fifo_data.retry;
+  assign head_slot = ins_fifo_data.slot;
   assign head_drop    = ins_fifo_valid && head_resched && touch_queued_q && head_slot == touch_slot_q &&
                         touch_cancel;
   assign head_hold = head_resched && !pop_quiet_i;
@@ -352,8 +357,9 @@ module atr_sched_retire
   always_comb begin
     if (ins_fifo_valid) begin
       whl_ins_valid_o = !head_drop && !head_hold && !head_defer;
-      {whl_ins_slot_o, whl_ins_due_o, whl_ins_class_o} =
-          ins_fifo_data[FlowSlotWidth+CycleWidth+ClassWidth+1:2];
+      whl_ins_slot_o = ins_fifo_data.slot;
+      whl_ins_due_o = ins_fifo_data.due;
+      whl_ins_class_o = ins_fifo_data.class_id;
       whl_ins_resched_o = head_resched;
     end else begin
       whl_ins_valid_o   = insert_direct;
