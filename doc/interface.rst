@@ -125,7 +125,7 @@ bitmaps. It takes at most 2 x ``Flows`` + 64 cycles. Until it ends:
   ``m_axi_*`` valid stay low;
 * the AXI4-Lite slave is already served, so registers can be read and written
   from the first cycle after reset, and ``STATUS.init_done`` reads 0;
-* a command pushed during the sweep waits in the command queue.
+* a command pushed during the sweep is kept and runs after it.
 
 A reset asserted in mid-traffic drops every event, doorbell, command, grant
 and completion in flight. After it, no flow exists.
@@ -243,7 +243,9 @@ multiple of 4 is unmapped. A read of a write-only register returns 0 with
 OKAY and has no effect. Reads and writes are served one at a time. A write is
 pending from its address handshake, and a read that arrives with or after it
 waits for the write, so the read returns the new value. ``awprot`` and
-``arprot`` are ignored.
+``arprot`` are ignored. Bits that the tables do not list in an RW register
+read 0 and ignore writes, and so do bits called ignored (``RING_BASE_LO[4:0]``,
+``RING_INDEX_ADDR_LO[1:0]``). ``CMD_ARG2`` and ``TEL_SAMPLE`` keep all 32 bits.
 
 .. list-table::
    :header-rows: 1
@@ -329,7 +331,7 @@ waits for the write, so the read returns the new value. ``awprot`` and
      - ``CMD_STATUS``
      - RO
      - 0
-     - [4:0] commands queued, [8] queue full
+     - [4:0] commands in the command queue, [8] queue full
    * - 0x0120
      - ``CPL_DATA``
      - RO, pops
@@ -382,6 +384,11 @@ push order, in a 16-entry completion queue. A read of ``CPL_DATA`` returns the
 oldest completion with bit 0 set and removes it, or returns 0 when the queue is
 empty. Pushing a completion sets ``IRQ_STATUS[0]``. While the completion queue
 is full, commands wait.
+
+``CMD_STATUS[4:0]`` counts the commands in the 16-entry command queue. The
+lanes take commands from it as they can, also during the init sweep and while
+the completion queue is full, and how many more commands the lanes hold
+beyond the queue is free.
 
 .. list-table::
    :header-rows: 1
@@ -477,11 +484,10 @@ valid.
    * - 0x34
      - ``probe_ns``, 0 means ``rto_ns``
 
-Word offsets 0x38 to 0x3C of a profile are unmapped. Bits not listed read 0
-and ignore writes. The lanes use effective values: ``mtu_log2`` is clamped to
-8..13, ``quantum_log2`` to 8..16, ``srtt_shift`` and ``alpha_shift`` of 0 act
-as 1. A rate of 100 Mb/s is 0.0125 bytes per ns (0x00033333) and 800 Gb/s is
-100 bytes per ns (0x64000000).
+Word offsets 0x38 to 0x3C of a profile are unmapped. The lanes use effective
+values: ``mtu_log2`` is clamped to 8..13, ``quantum_log2`` to 8..16,
+``srtt_shift`` and ``alpha_shift`` of 0 act as 1. A rate of 100 Mb/s is 0.0125
+bytes per ns (0x00033333) and 800 Gb/s is 100 bytes per ns (0x64000000).
 
 Counters
 ~~~~~~~~
@@ -890,6 +896,10 @@ a decision that retires at T uses the values of every event whose beat
 transferred at T - 24 or earlier, and it leaves at T or later. A blocked or idle
 flow woken by an event needs the attention server as well, and its wake latency
 is measured but has no figure of its own.
+
+With bank conflicts or spill ops a publish has no bound of its own, because an
+event waits behind the events of its bank and behind a beat held at the head
+of the feedback stream, including the few beats already taken from ``s_fb``.
 
 Probe requests and gap falls
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1982,10 +1992,11 @@ T_cmd.
 Host errors
 ~~~~~~~~~~~
 
-A read or write response other than OKAY is an error and counts in
-``COUNTER[43]``. The transfer is issued again, up to ``SPILL_RETRY.limit``
-times after the first. Write-back data stays in its buffer entry until an
-OKAY response, so a retry writes the same record. When the last try fails:
+A read or write response other than OKAY is an error. Each failed try counts
+once in ``COUNTER[43]``, however many beats of a fetch carry an error. The
+transfer is issued again, up to ``SPILL_RETRY.limit`` times after the first.
+Write-back data stays in its buffer entry until an OKAY response, so a retry
+writes the same record. When the last try fails:
 
 * the ID becomes failed, and its fetch entry is cancelled, including a fetch
   that was waiting for the failed write-back;
@@ -2121,7 +2132,7 @@ Counters 32 to 63 sit at ``0x0500 + 4(i - 32)``, follow the rules of
    * - 42
      - write-backs (evicts)
    * - 43
-     - host error responses, tries included
+     - failed tries of fetches and write-backs
    * - 44
      - flows failed
    * - 45
@@ -2177,8 +2188,8 @@ Records
      - flow failed (spill)
      - word 4 cause (1 fetch, 2 write-back), word 5 last producer count
    * - 4
-     - host error
-     - word 4 [1:0] AXI response, [7:4] source, word 5 low address
+     - reserved, never made
+     -
    * - 5
      - trace
      - telemetry sample (see "Telemetry")
@@ -2188,13 +2199,13 @@ the notification was presented.
 
 A coalesced record (flag 1) stands for one or more records of one flow that
 found the ring and the overflow queue full. Its type is 1 and word 4 [7:0]
-holds the paths whose latest lost record was a failure, [15:8] the paths
-whose latest lost record was a recovery. Word 4 [16] is set when a flow-failed
-record was among them and [17] when a host-error record was, and words 5 to 7
-are 0. Its time is the time it was made, and it stands for exactly the records
-of its flow slot that were folded into the flag before that time. Flow slots
-are shared with spill, so the record names the flow ID and generation of the
-latest record folded into its slot, and path is 0.
+holds the paths whose latest lost record was a failure, [15:8] the paths whose
+latest lost record was a recovery. Word 4 [16] is set when a flow-failed record
+was among them, and word 4 [31:17] and words 5 to 7 are 0. Its time is the time
+it was made, and it stands for exactly the records of its flow slot that were
+folded into the flag before that time. Flow slots are shared with spill, so the
+record names the flow ID and generation of the latest record folded into its
+slot, and path is 0.
 
 Ring, batches and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
