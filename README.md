@@ -326,7 +326,11 @@ are in `doc/verification.rst` ("Coverage").
 
 Each line gives the issue and its reason. Failing tests listed in
 `dv/known_failures.txt` run in `make test` and are reported there as known
-failures.
+failures. Each entry names the check that is expected to fail, as a pattern
+of the failure line in the test's log, and the test is a known failure only
+when it ends with the status fail and every failed check matches that
+pattern. A time-out, a crash or any other failed check fails the run. The
+format is given at the top of the file.
 
 - `spill_traffic` on the shared drivers (seed 1, in the CI run below) passes
   with 782,437 checks, 109,683 events, hit rate 91.27%, the worst miss 3,407
