@@ -1023,10 +1023,10 @@ quantum ratio that ``sched_drr`` checks to 1%. No fix is made.
        moves the node and the wheel holding insertions back on 30% of
        cycles. It fails on the RTL before the fix (5 of 559 insertions) and
        passes after it. ``top_insert_latency`` makes the same check at the
-       top against the reference model's gaps and event beats. On the RTL
-       before the fix it found no failure and reached no queued insertion
-       past a late write, so it does not yet force the case, and it has not
-       been run on the fixed RTL (README, "Known issues")
+       top against the reference model's gaps and event beats. On the fixed
+       RTL it passes, with 4,257 insertions checked over 400 trials and 17
+       early pops made due at once by a late write of their slot (README,
+       "Known issues")
    * - G-2
      - Flow 4101 (slot 5, generation 3) is in host memory with a record count
        of 4,096. A late doorbell of generation 2 (12,288) arrives first and

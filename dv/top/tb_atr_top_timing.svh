@@ -519,9 +519,10 @@
   // gap that decision read from PARAM_FLOW is compared with the reference model's gaps. An
   // insertion at cycle T must use the gap of the last event whose beat transferred at T - 24 or
   // earlier, or of a later one. An insertion due within 8 cycles of now, or a reschedule,
-  // carries no gap, because its pop reads PARAM again. Insertions that waited in the queue while
-  // a PARAM_FLOW write of their slot came after their read and by T - 4 are counted, as are
-  // those among them that waited behind a reschedule or a cycle of the wheel port low.
+  // carries no gap, because its pop reads PARAM again. Insertions other than reschedules that
+  // waited in the queue while a PARAM_FLOW write of their slot came after their read and by
+  // T - 4 are counted, as are those among them that waited behind a reschedule or a cycle of the
+  // wheel port low. A reschedule is left out there because a late write does not change it.
   typedef struct {
     longint unsigned retire;
     longint unsigned read;
@@ -540,10 +541,11 @@
   int unsigned rule_at_once = 0;
   int unsigned rule_failed = 0;
   int unsigned rule_unpaired = 0;
-  int unsigned rule_late = 0;  // waited, with a write of the slot after the read and by T - 4
+  int unsigned rule_late = 0;  // not a reschedule, waited past a write of its slot by T - 4
   int unsigned rule_late_resched = 0;
   int unsigned rule_late_low = 0;
   int unsigned rule_late_gap = 0;  // of those, a computed due
+  longint unsigned rule_wait_worst = 0;  // cycles from retire to the wheel
 
   function automatic bit rule_late_write(int unsigned slot, longint unsigned read,
                                          longint unsigned at);
@@ -564,11 +566,12 @@
       return;
     end
     if (!watch.exists(src.slot)) return;
-    if (at > src.retire && rule_late_write(src.slot, src.read, at)) begin
+    if (at - src.retire > rule_wait_worst) rule_wait_worst = at - src.retire;
+    if (at > src.retire && !src.resched && rule_late_write(src.slot, src.read, at)) begin
       rule_late++;
       if (src.behind_resched) rule_late_resched++;
       if (src.met_low) rule_late_low++;
-      if (!src.resched && ahead > 8) rule_late_gap++;
+      if (ahead > 8) rule_late_gap++;
     end
     if (src.resched || u_dut.whl_ins_resched || ahead <= 8) begin
       rule_at_once++;
@@ -655,7 +658,8 @@
   // PARAM_FLOW write lands in every stage of that early pop and in the cycles its insertion
   // waits. Slow flows far ahead in the wheel get a gap fall at a random offset in some trials,
   // so that their reschedules and early pops share the queue. Every insertion of the flows is
-  // checked by the monitor above.
+  // checked by the monitor above. The replies complete no bytes, so each trial ends with an ACK
+  // of the paced flow's bytes to keep its 2 MiB window open.
   localparam int unsigned RuleSrttNs = 400_000;
 
   task automatic restore_srtt(int unsigned flow, int unsigned base_ns);
@@ -673,17 +677,29 @@
     end
   endtask
 
+  // An ACK of the flow's bytes on path 0 granted at least 16 cycles ago, so that the event
+  // lane's mirror of G has them, marked as a retransmission so that srtt keeps its value.
+  task automatic ack_settled(int unsigned flow);
+    fb_desc_t d;
+    d = make_ack_retx(flow);
+    for (int i = sink.log.size() - 1; i >= 0 && sink.log[i].cycle + 16 > cycle; i--) begin
+      if (int'(sink.log[i].g.flow) == flow && !sink.log[i].g.probe)
+        d.pos -= 32'(sink.log[i].g.budget);
+    end
+    fb_send(d);
+  endtask
+
   task automatic test_insert_latency();
     profile_t p, q;
     int unsigned flow, trials, max_trials, budget, spacing, slow_next;
     int unsigned slow[$];
-    longint unsigned g0, at, c_push;
+    longint unsigned g0, at, c_push, c_wait, grant_wait;
     if (!$value$plusargs("TRIALS=%d", max_trials)) max_trials = 400;
     p = make_profile(Rate100M, Rate800G, 12);
     p.srtt_shift = 3'd1;
-    p.wnd_init = 24'h20_0000;
-    p.wnd_floor = 24'h20_0000;
-    p.wnd_ceil = 24'h20_0000;
+    p.wnd_init = 24'h2_0000;
+    p.wnd_floor = 24'h2_0000;
+    p.wnd_ceil = 24'h2_0000;
     p.init_rtt_ns = 24'(RuleSrttNs);
     p.rto_ns = 0;
     load_profile(6, p);
@@ -709,12 +725,18 @@
       check(at != 0, $sformatf("first grant of slow flow %0d", slow[i]));
     end
     slow_next = 0;
+    grant_wait = 0;
 
     for (trials = 0; trials < max_trials; trials++) begin
       int unsigned second, slow_at, s;
       while (pf_publish.size() > 0 && pf_publish[0].cycle + 2000 < cycle) void'(pf_publish.pop_front());
+      c_wait = cycle;
       wait_data_grant(flow, 5000, g0);
-      if (g0 == 0) break;
+      if (g0 == 0) begin
+        check(1'b0, $sformatf("trial %0d: no data grant of the paced flow in 5,000 cycles", trials));
+        break;
+      end
+      if (g0 - c_wait > grant_wait) grant_wait = g0 - c_wait;
       void'(data_grant_before(flow, g0, budget));
       spacing = int'(real'(budget) * real'(model.flows[flow].gap) / 16777216.0);
       wait_cycles(20 + $urandom_range(spacing / 4));
@@ -734,12 +756,21 @@
       wait_cycles(600);
       restore_srtt(flow, RuleSrttNs);
       if (slow_at != 1000) restore_srtt(s, GapSrttNs);
+      ack_settled(flow);
+      c_wait = cycle;
       wait_data_grant(flow, 5000, g0);
+      if (g0 == 0) begin
+        check(1'b0, $sformatf("trial %0d: no data grant of the paced flow in 5,000 cycles after the restore", trials));
+        break;
+      end
+      if (g0 - c_wait > grant_wait) grant_wait = g0 - c_wait;
     end
     $display("insert_latency: %0d trials, %0d insertions checked against the 24-cycle rule, %0d due at once, %0d failed, %0d unpaired",
              trials, rule_checked, rule_at_once, rule_failed, rule_unpaired);
-    $display("insert_latency: %0d insertions waited in the queue past a PARAM_FLOW write of their slot that came after their read and by T - 4, %0d of them behind a reschedule, %0d past a cycle of the wheel port low, %0d with a computed due",
+    $display("insert_latency: %0d insertions other than reschedules waited in the queue past a PARAM_FLOW write of their slot that came after their read and by T - 4, %0d of them behind a reschedule, %0d past a cycle of the wheel port low, %0d with a computed due",
              rule_late, rule_late_resched, rule_late_low, rule_late_gap);
+    $display("insert_latency: longest queue wait %0d cycles, longest wait for a data grant of the paced flow %0d cycles, %0d bytes granted and %0d completed",
+             rule_wait_worst, grant_wait, model.flows[flow].granted[0], model.flows[flow].completed[0]);
     check(rule_checked >= 100, $sformatf("%0d insertions checked", rule_checked));
     check(rule_late > 0, "no insertion waited past a late write of its slot");
     check(rule_unpaired == 0, $sformatf("%0d insertions not paired with a decision", rule_unpaired));

@@ -820,12 +820,13 @@ format is given at the top of the file.
   PARAM_FLOW write of an unchanged gap; the check now takes such an
   insertion when a write of the flow came in the last 64 cycles and takes v
   again from the next one (20,135 insertions checked, 7,632 skipped, grants
-  on 99.36% of cycles). `top_insert_latency` checks 6,677 insertions in 189
-  trials with none missing an event (5,327 due at once), but no insertion
-  waited in the queue past a late write of its slot, so the test does not
-  yet place its second reply where it needs to and fails its own check of
-  that. It is in `dv/known_failures.txt`, and the case is covered at the
-  unit by `sched_model_insert_rule` only. Synthesis of `atr_sched` was not
+  on 99.36% of cycles). `top_insert_latency` runs 400 trials
+  and checks 4,257 insertions with none missing an event (997 due at once).
+  In 17 of them an early pop waited in the queue past a late write of its
+  slot and was made due at once (`make top_insert_latency`, seed 1). No
+  insertion waited there for more than one cycle, so a late write to an
+  insertion held behind a reschedule or by the wheel port is reached only
+  by `sched_model_insert_rule`, whose wheel holds insertions back. Synthesis of `atr_sched` was not
   run on this change. A node
   made due at once by a late write costs its flow one early pop. In
   `sched_storm`, with a publish in the retire cycle of every op of two busy
