@@ -449,7 +449,11 @@
 
       // aim the fall at an offset around the next data grant
       wait_data_grant(flow, 5000, g0);
-      if (g0 == 0) break;
+      if (g0 == 0) begin
+        check(1'b0, $sformatf("trial %0d: no data grant of the gap-fall flow in 5,000 cycles",
+                              trials));
+        break;
+      end
       void'(data_grant_before(flow, g0, budget));
       slow = real'(budget) * real'(model.flows[flow].gap) / 16777216.0;
       target = OffsetFirst + int'(trials % OffsetBins) + $urandom_range(4) - 2;
