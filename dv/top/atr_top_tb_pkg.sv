@@ -427,8 +427,12 @@ package atr_top_tb_pkg;
     int unsigned inflate_per_mille = 0;
     int unsigned junk_percent = 0;
     bit junk_replace = 1'b0;  // a bad event takes the place of the good one
+    bit junk_acks = 1'b0;  // only ACKs are replaced, by a kind 0, old sequence or repeat
     int unsigned max_rtt_ns = 1_000_000;
     fb_desc_t recent[$];
+    fb_desc_t last_ack[int unsigned];  // per flow
+    bit spared[int unsigned];  // flows whose feedback is never made bad
+    int unsigned link_of[int unsigned];  // bottleneck of a flow, in place of its path
     longint unsigned dropped = 0;
     longint unsigned inflated = 0;
     longint unsigned inflated_stale = 0;  // inflated past MAX_RTT, so rejected as stale
@@ -453,6 +457,9 @@ package atr_top_tb_pkg;
       acked.delete();
       seq.delete();
       recent.delete();
+      last_ack.delete();
+      spared.delete();
+      link_of.delete();
       mute.delete();
       for (int p = 0; p < 8; p++) begin
         link_free_ns[p] = 0.0;
@@ -467,9 +474,10 @@ package atr_top_tb_pkg;
     function void on_grant(grant_desc_t g, longint unsigned t);
       packet_t pk;
       real start, backlog_bytes;
-      int unsigned k, p;
+      int unsigned k, p, l;
       p = int'(g.path);
       k = key(int'(g.flow), p);
+      l = link_of.exists(int'(g.flow)) ? link_of[int'(g.flow)] : p;
       if (g.probe) begin
         probes++;
         if (down[p]) return;
@@ -481,15 +489,15 @@ package atr_top_tb_pkg;
       end
       if (!position.exists(k)) position[k] = 0;
       position[k] += 32'(g.budget);
-      start = (real'(t) > link_free_ns[p]) ? real'(t) : link_free_ns[p];
-      backlog_bytes = (link_free_ns[p] - real'(t)) * link_bytes_per_ns[p];
-      link_free_ns[p] = start + real'(g.budget) / link_bytes_per_ns[p];
+      start = (real'(t) > link_free_ns[l]) ? real'(t) : link_free_ns[l];
+      backlog_bytes = (link_free_ns[l] - real'(t)) * link_bytes_per_ns[l];
+      link_free_ns[l] = start + real'(g.budget) / link_bytes_per_ns[l];
       pk.flow = int'(g.flow);
       pk.gen = int'(g.gen);
       pk.path = p;
       pk.end_pos = position[k];
       pk.send_t32 = t[31:0];
-      pk.arrive_ns = longint'(link_free_ns[p]) + delay_ns + path_delay_ns[p];
+      pk.arrive_ns = longint'(link_free_ns[l]) + delay_ns + path_delay_ns[p];
       pk.marked = backlog_bytes > ecn_threshold_bytes;
       pk.lost = $urandom_range(999) < loss_per_mille;
       pk.dropped = down[p];
@@ -526,13 +534,30 @@ package atr_top_tb_pkg;
       return j;
     endfunction
 
+    // The ACK forms of a bad beat: a malformed kind, the same ACK with a sequence number out of
+    // the window behind, or the flow's last ACK again. Before the flow's first good ACK the
+    // sequence window is not set, so an old number would pass, and a bad kind is sent instead.
+    function fb_desc_t junk_ack(fb_desc_t d);
+      fb_desc_t j;
+      int unsigned form;
+      j = d;
+      form = $urandom_range(2);
+      if (!last_ack.exists(int'(d.flow))) form = 0;
+      case (form)
+        0: j.kind = 3'd0;
+        1: j.seq = d.seq - 16'($urandom_range(900, 40));
+        default: j = last_ack[int'(d.flow)];
+      endcase
+      return j;
+    endfunction
+
     // Delivers every packet whose ACK is due by time now.
     function void step(longint unsigned now);
       while (flight.size() > 0 && flight[0].arrive_ns <= now) begin
         packet_t pk;
         fb_desc_t d;
         int unsigned k;
-        bit stale;
+        bit stale, bad;
         pk = flight.pop_front();
         k = key(pk.flow, pk.path);
         if (pk.dropped || (pk.probe && mute.exists(pk.flow))) continue;
@@ -560,24 +585,27 @@ package atr_top_tb_pkg;
         d.pos = pk.end_pos;
         d.ts_echo = pk.send_t32;
         stale = 1'b0;
-        if (inflate_per_mille > 0 && d.kind == FbAck && $urandom_range(999) < inflate_per_mille)
-        begin
+        bad = !spared.exists(pk.flow);
+        if (bad && inflate_per_mille > 0 && d.kind == FbAck &&
+            $urandom_range(999) < inflate_per_mille) begin
           d.ts_echo = now[31:0] - (now[31:0] - pk.send_t32) * $urandom_range(100, 2);
           inflated++;
           stale = now[31:0] - d.ts_echo > 32'(max_rtt_ns);
         end
-        if (drop_percent > 0 && d.kind == FbAck && $urandom_range(99) < drop_percent) begin
+        if (bad && drop_percent > 0 && d.kind == FbAck && $urandom_range(99) < drop_percent) begin
           dropped++;
-        end else if (junk_replace && junk_percent > 0 && $urandom_range(99) < junk_percent) begin
-          fb.queue.push_back(junk_event(d, now));
+        end else if (bad && junk_replace && junk_percent > 0 && (!junk_acks || d.kind == FbAck) &&
+                     $urandom_range(99) < junk_percent) begin
+          fb.queue.push_back(junk_acks ? junk_ack(d) : junk_event(d, now));
           junk++;
         end else begin
           if (stale) inflated_stale++;
           fb.queue.push_back(d);
           recent.push_back(d);
           if (recent.size() > 64) void'(recent.pop_front());
+          if (d.kind == FbAck) last_ack[pk.flow] = d;
         end
-        if (!junk_replace && junk_percent > 0 && $urandom_range(99) < junk_percent) begin
+        if (bad && !junk_replace && junk_percent > 0 && $urandom_range(99) < junk_percent) begin
           fb.queue.push_back(junk_event(d, now));
           junk++;
         end

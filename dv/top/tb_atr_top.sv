@@ -984,14 +984,52 @@ module tb_atr_top;
 
   // BAD FEEDBACK
   // The forms of a phase: clean, bad events added beside the clean stream (25 per 100 good
-  // ones, so 20% of all events), 20% of ACKs dropped, and 20% of events replaced by bad ones.
-  // Both forms with bad events also inflate 1% of RTT samples.
+  // ones, so 20% of all events), 20% of ACKs dropped, 20% of events replaced by bad ones, and
+  // 20% of ACKs replaced by a malformed beat, an old sequence number or the last ACK again.
+  // Every form with bad events also inflates 1% of RTT samples.
   typedef enum int unsigned {
     BadClean,
     BadAdded,
     BadDropped,
-    BadReplaced
+    BadReplaced,
+    BadAckReplaced
   } bad_form_e;
+
+  // Sets the fabric up for one form, on every flow not spared.
+  function automatic void bad_form(bad_form_e form);
+    fabric.drop_percent = (form == BadDropped) ? 20 : 0;
+    fabric.inflate_per_mille = (form inside {BadAdded, BadReplaced, BadAckReplaced}) ? 10 : 0;
+    fabric.junk_percent = (form == BadAdded) ? 25 : (form inside {BadReplaced, BadAckReplaced}) ?
+                          20 : 0;
+    fabric.junk_replace = form inside {BadReplaced, BadAckReplaced};
+    fabric.junk_acks = form == BadAckReplaced;
+    fabric.max_rtt_ns = int'(model.cfg.max_rtt_ns);
+    fabric.dropped = 0;
+    fabric.inflated = 0;
+    fabric.inflated_stale = 0;
+    fabric.junk = 0;
+  endfunction
+
+  function automatic void bad_form_off();
+    fabric.drop_percent = 0;
+    fabric.inflate_per_mille = 0;
+    fabric.junk_percent = 0;
+    fabric.junk_replace = 1'b0;
+    fabric.junk_acks = 1'b0;
+  endfunction
+
+  // A flow whose completed count has not moved since it was taken, while bytes are in flight,
+  // has stalled.
+  function automatic int unsigned stalled_flows(int unsigned ids[$], int unsigned completed[$]);
+    int unsigned stalled;
+    stalled = 0;
+    foreach (ids[i]) begin
+      if (model.flows[ids[i]].completed[0] == completed[i] &&
+          model.flows[ids[i]].granted[0] != model.flows[ids[i]].completed[0])
+        stalled++;
+    end
+    return stalled;
+  endfunction
 
   // Returns the mean published window of the flows over the second half of the run.
   task automatic bad_phase(int unsigned ids[$], bad_form_e form, longint unsigned run,
@@ -1011,15 +1049,7 @@ module tb_atr_top;
     fabric.ecn_threshold_bytes = 65536.0;
     fabric.delay_ns = 3000;
     fabric.cnp_every = 0;
-    fabric.drop_percent = (form == BadDropped) ? 20 : 0;
-    fabric.inflate_per_mille = (form inside {BadAdded, BadReplaced}) ? 10 : 0;
-    fabric.junk_percent = (form == BadAdded) ? 25 : (form == BadReplaced) ? 20 : 0;
-    fabric.junk_replace = form == BadReplaced;
-    fabric.max_rtt_ns = int'(model.cfg.max_rtt_ns);
-    fabric.dropped = 0;
-    fabric.inflated = 0;
-    fabric.inflated_stale = 0;
-    fabric.junk = 0;
+    bad_form(form);
     events0 = sb.events;
     accepted0 = sb.accepted;
     fabric_on = 1'b1;
@@ -1037,14 +1067,8 @@ module tb_atr_top;
     end
     mean = sum / real'(samples);
 
-    // A flow that took no accepted ACK in the second half while bytes were in flight has
-    // stalled, and the other flows share its bandwidth.
-    stalled = 0;
-    foreach (ids[i]) begin
-      if (model.flows[ids[i]].completed[0] == half_completed[i] &&
-          model.flows[ids[i]].granted[0] != model.flows[ids[i]].completed[0])
-        stalled++;
-    end
+    // A stalled flow leaves its bandwidth to the others.
+    stalled = stalled_flows(ids, half_completed);
     check(stalled == 0, $sformatf("%s: %0d flows stalled with bytes in flight", form.name(),
                                   stalled));
     check(sb.write_errors == 0, $sformatf("%s: %0d PARAM writes differ from the model",
@@ -1059,29 +1083,111 @@ module tb_atr_top;
     $display("bad feedback %s: %0d dropped, %0d inflated (%0d stale), %0d bad, %0d rejected",
              form.name(), fabric.dropped, fabric.inflated, fabric.inflated_stale, fabric.junk,
              rejects);
-    fabric.drop_percent = 0;
-    fabric.inflate_per_mille = 0;
-    fabric.junk_percent = 0;
-    fabric.junk_replace = 1'b0;
+    bad_form_off();
+  endtask
+
+  // Two groups of 16 flows at small windows, each group on a 400 Gb/s bottleneck of its own
+  // with 600 cycles of propagation and marks above 400 cycles of queue. Group 1 has 20% of its
+  // ACKs replaced by bad beats and 1% of its samples inflated. Returns the mean window of each
+  // group in packets over cycles 80,000 to 120,000 of the traffic.
+  task automatic bad_groups(output real clean, output real bad);
+    int unsigned ids[$], completed[$], stalled;
+    real sum[2];
+    longint unsigned samples, events0, accepted0, rejects;
+    profile_t p;
+    apply_reset(8);
+    wait_init();
+    p = make_profile(Rate100M, Rate800G, 12);
+    p.ai = 16'd128;
+    p.beta = 8'd200;
+    p.target_ns = 24'd1500;
+    p.clamp_shift = 3'd3;
+    p.wnd_floor = 24'd256;
+    p.wnd_init = 24'd4096;
+    p.wnd_ceil = 24'd65536;
+    p.init_rtt_ns = 24'd3000;
+    p.min_window_ns = 32'd200_000;
+    p.burst_cycles = 24'd256;
+    load_profile(1, p);
+    void'(rand_ids(32, ids));
+    create_flows(ids, 1, 7);
+    // The first ACKs then come well after init_rtt_ns, so their epoch verdict does not hang on
+    // the create times the model cannot see.
+    wait_cycles(2000);
+    foreach (ids[i]) begin
+      fabric.link_of[ids[i]] = i / 16;
+      if (i < 16) fabric.spared[ids[i]] = 1'b1;
+    end
+    fabric.link_bytes_per_ns[0] = 50.0;
+    fabric.link_bytes_per_ns[1] = 50.0;
+    fabric.ecn_threshold_bytes = 50.0 * 400.0 * 125.0 / 48.0;
+    fabric.delay_ns = cycles_to_ns(600);
+    fabric.cnp_every = 0;
+    bad_form(BadAckReplaced);
+    events0 = sb.events;
+    accepted0 = sb.accepted;
+    fabric_on = 1'b1;
+    foreach (ids[i]) ring(ids[i], 32'h7000_0000);
+    wait_cycles(80000);
+    foreach (ids[i]) completed.push_back(model.flows[ids[i]].completed[0]);
+    sum = '{0.0, 0.0};
+    samples = 0;
+    for (int unsigned c = 0; c < 40000; c += 100) begin
+      wait_cycles(100);
+      foreach (ids[i]) sum[i/16] += real'(model.flows[ids[i]].window[0]);
+      samples++;
+    end
+    clean = sum[0] / real'(samples * 16 * 4096);
+    bad = sum[1] / real'(samples * 16 * 4096);
+
+    stalled = stalled_flows(ids, completed);
+    check(stalled == 0, $sformatf("groups: %0d flows stalled with bytes in flight", stalled));
+    check(sb.write_errors == 0, $sformatf("groups: %0d PARAM writes differ from the model",
+                                          sb.write_errors));
+    drain(400000);
+    compare_counters();
+    rejects = (sb.events - events0) - (sb.accepted - accepted0);
+    check(rejects == fabric.junk + fabric.inflated_stale,
+          $sformatf("groups: %0d events rejected, %0d bad events and %0d stale samples sent",
+                    rejects, fabric.junk, fabric.inflated_stale));
+    $display("bad feedback groups: mean window %0.3f packets clean, %0.3f with ACKs replaced",
+             clean, bad);
+    $display("bad feedback groups: %0d inflated (%0d stale), %0d bad, %0d rejected",
+             fabric.inflated, fabric.inflated_stale, fabric.junk, rejects);
+    bad_form_off();
   endtask
 
   task automatic test_badfb();
     int unsigned ids[$];
-    real clean, added, dropped, replaced;
+    real clean, added, dropped, replaced, acks_replaced, group_clean, group_bad;
     longint unsigned run;
+    string which;
     if (!$value$plusargs("CYCLES=%d", run)) run = 200000;
-    void'(rand_ids(8, ids));
-    bad_phase(ids, BadClean, run, clean);
-    bad_phase(ids, BadAdded, run, added);
-    bad_phase(ids, BadDropped, run, dropped);
-    bad_phase(ids, BadReplaced, run, replaced);
-    check(added >= 0.9 * clean && added <= 1.1 * clean,
-          $sformatf("window with bad events added %0.0f, clean %0.0f", added, clean));
-    check(dropped >= 0.9 * clean && dropped <= 1.1 * clean,
-          $sformatf("window with 20%% of ACKs dropped %0.0f, clean %0.0f", dropped, clean));
-    check(replaced >= 0.9 * clean && replaced <= 1.1 * clean,
-          $sformatf("window with 20%% of events replaced by bad ones %0.0f, clean %0.0f", replaced,
-                    clean));
+    if (!$value$plusargs("CASE=%s", which)) which = "all";
+    if (which == "all" || which == "phases") begin
+      void'(rand_ids(8, ids));
+      bad_phase(ids, BadClean, run, clean);
+      bad_phase(ids, BadAdded, run, added);
+      bad_phase(ids, BadDropped, run, dropped);
+      bad_phase(ids, BadReplaced, run, replaced);
+      bad_phase(ids, BadAckReplaced, run, acks_replaced);
+      check(added >= 0.9 * clean && added <= 1.1 * clean,
+            $sformatf("window with bad events added %0.0f, clean %0.0f", added, clean));
+      check(dropped >= 0.9 * clean && dropped <= 1.1 * clean,
+            $sformatf("window with 20%% of ACKs dropped %0.0f, clean %0.0f", dropped, clean));
+      check(replaced >= 0.9 * clean && replaced <= 1.1 * clean,
+            $sformatf("window with 20%% of events replaced by bad ones %0.0f, clean %0.0f",
+                      replaced, clean));
+      check(acks_replaced >= 0.9 * clean && acks_replaced <= 1.1 * clean,
+            $sformatf("window with 20%% of ACKs replaced by bad ones %0.0f, clean %0.0f",
+                      acks_replaced, clean));
+    end
+    if (which == "all" || which == "groups") begin
+      bad_groups(group_clean, group_bad);
+      check(group_bad >= 0.9 * group_clean && group_bad <= 1.1 * group_clean,
+            $sformatf("small windows with 20%% of ACKs replaced %0.3f packets, clean group %0.3f",
+                      group_bad, group_clean));
+    end
   endtask
 
   // DOORBELLS

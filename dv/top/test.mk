@@ -39,6 +39,9 @@ top_incast_PLUSARGS := +TEST=incast
 top_incast_TIMEOUT := 600
 top_corner_PLUSARGS := +TEST=corner
 top_corner_TIMEOUT := 600
+# Use case 3 on an 8-flow bottleneck, then at small windows with two groups of 16 flows on
+# bottlenecks of their own, the ACKs of one group replaced by bad beats. +CASE=phases or
+# +CASE=groups runs one of the two.
 top_badfb_PLUSARGS := +TEST=badfb
 top_badfb_TIMEOUT := 900
 top_badfb_SEED := 3
