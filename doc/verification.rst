@@ -490,7 +490,9 @@ and the path unit; ``top_regs``, ``top_reset``, ``top_reset_first``,
 ``top_badfb`` were run again after the specification fixed the profile window,
 the values a create and a destroy publish, and the AXI4-Lite rules for
 misaligned addresses, write-only reads and a read beside a pending write. The
-other rows are from the earlier run and were not repeated.
+``top_badfb`` row is from a later run that has its replaced-ACK and
+small-window cases. The other rows are from the earlier run and were not
+repeated.
 
 .. list-table::
    :header-rows: 1
@@ -586,18 +588,32 @@ other rows are from the earlier run and were not repeated.
    * - ``top_badfb``
      - the same 8-flow bottleneck run clean, with 1% of RTT samples inflated up to
        100 times and 25 extra malformed, stale, future or duplicated events per
-       100 good ones, with 20% of ACKs dropped, and with 1% of samples inflated
-       and 20% of events replaced by bad ones; mean published window of each run
-       against the clean one, no flow stalled with bytes in flight, and every bad
-       event rejected
+       100 good ones, with 20% of ACKs dropped, with 1% of samples inflated
+       and 20% of events replaced by bad ones, and with 1% of samples inflated
+       and 20% of ACKs replaced by a kind 0 beat, the same ACK 40 to 900
+       sequence numbers behind or the flow's previous ACK; mean published
+       window of each run against the clean one. Then two groups of 16 flows
+       at small windows, each on a 400 Gb/s bottleneck of its own (600 cycles
+       of propagation, marks above 400 cycles of queue, ``ai`` half a packet,
+       ``beta`` 200, ``target_ns`` 1,500, window 1 to 256 packets from 16),
+       with 20% of group 1's ACKs replaced as above and 1% of its samples
+       inflated; mean window of each group over cycles 80,000 to 120,000 of
+       the traffic. Every run checks that no flow stalled with bytes in
+       flight and that every bad event was rejected
      - use case 3, within 10%; review R2-2
-     - pass (48,901 passed, 0 failed): mean window 27,994 bytes clean, 27,770
-       with bad events added (0.8% below), 29,013 with 20% of ACKs dropped
-       (3.6% above), 29,494 with 20% of events replaced (5.4% above). Seeds 1,
-       2 and 4 of the same image also pass, 3.5% to 6.0% above clean in the
-       replaced form. A repeat-type bad event that finds no earlier event to
-       repeat is sent as a malformed kind, because a copy of the event it
-       replaces would be that flow's first event and rightly accepted
+     - fail (72,219 passed, 2 failed). The 8-flow runs pass: mean window
+       27,878 bytes clean, 28,004 with bad events added (0.5% above), 29,037
+       with 20% of ACKs dropped (4.2% above), 29,715 with 20% of events
+       replaced (6.6% above) and 29,437 with 20% of ACKs replaced (5.6%
+       above). The groups fail: 3.124 packets against 2.599 for the clean
+       group (20.2% above), with 5 flows of group 1 stalled. Seeds 1, 2 and 4
+       to 9 of the groups alone (``+CASE=groups``) give 15.2% to 34.3% above
+       with 4 to 9 flows stalled. A lost tail of ACKs leaves such a flow's
+       window closed with nothing more to come until ``rto_ns`` (1 ms), and
+       the other flows of its group take its share.
+       A repeat-type bad event that finds no earlier event to repeat is sent
+       as a malformed kind, because a copy of the event it replaces would be
+       that flow's first event and rightly accepted
    * - ``top_race_db``
      - one flow per round with a window of one budget at 300 Gb/s (about 42
        cycles per grant). 32 rounds with a second doorbell 0 to 31 cycles after
@@ -985,7 +1001,7 @@ other rows are from the earlier run and were not repeated.
        ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
        ``top_pacing_800g`` on the default build, flows on one path
      - both builds
-     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes
+     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes. ``top_badfb_default`` with its replaced-ACK and small-window cases fails like ``top_badfb`` (80,428 passed, 2 failed): its 8-flow runs pass (0.1%, 4.3%, 4.8% and 6.5% above clean) and the groups give 3.062 against 2.631 packets (16.4% above) with 4 flows stalled
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each
