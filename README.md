@@ -916,9 +916,23 @@ format is given at the top of the file.
   as well, feedback is only sure of one slot in `Paths` + 3 (49.4% in
   `rto_paths8` at one create in 150 cycles). Use case 1 has no such
   backlog, and `top_throughput` and `top_paths_throughput` are the check.
-- A stalled path in `top_badfb` would be cleared by a timeout, but the test
-  profile's `rto_ns` (1 ms) is longer than its 200,000-cycle runs. Seeds 1 to
-  4 show no stall.
+- Use case 3 is missed at small windows when ACKs are replaced rather than
+  added (`top_badfb`, `top_badfb_default`, listed as known failures). At 1 to
+  3 packets a flow whose last ACKs are all lost keeps its window closed until
+  `rto_ns` (1 ms in the test, longer than the run), because no event reaches
+  it, and the other flows of its bottleneck take its share with larger
+  windows. Group 1 holds 3.124 packets against the clean group's 2.599
+  (20.2% above, 5 flows stalled, seed 3) and 3.062 against 2.631 in the
+  default build, against 10%; seeds 1 to 9 of the minimal build give 15.2% to
+  34.3% with 4 to 9 flows stalled. Every accepted update matches the
+  control law, so the law cannot reopen such a window. With `rto_ns` 20 us
+  the flows recover through timeouts and group 1 is still 13.4% and 18.2%
+  above (two seeds), because a timer check may come up to `TimerSlack` after
+  its deadline. A mend needs a faster recovery of a lost tail of ACKs, such
+  as one grant past a window that has stayed closed for a few smoothed RTTs,
+  which the engine does not have. The feature line on repaired ACKs holds
+  only when a later ACK arrives. At the test's present operating point (8
+  flows) every variant passes, 20% of ACKs replaced at 5.6% above.
 - The flow row of the event lane grew from 452 to 1,013 bits when the per-path
   completed bytes, progress times, timeout counts and health moved into it,
   and `atr_rto` adds 8,192 flops. Every field of the event lane's side band
