@@ -44,6 +44,11 @@ module atr_csr
     output logic                       cmd_valid_o,
     input  logic                       cmd_ready_i,
     output cmd_t                       cmd_o,
+    // beats at the stream ports and their decisions at the spill lookups (SpillEn)
+    input  logic                       fb_beat_i,
+    input  logic                       fb_decided_i,
+    input  logic                       db_beat_i,
+    input  logic                       db_decided_i,
     input  logic                       cpl_valid_i,
     output logic                       cpl_ready_o,
     input  cpl_t                       cpl_i,
@@ -130,6 +135,8 @@ module atr_csr
   logic cmd_push;
   logic cmd_push_ready;
   cmd_t cmd_push_data;
+  logic cmd_head_valid;
+  logic cmd_head_open;
   logic [QueueCountWidth-1:0] cmd_count;
   logic cpl_head_valid;
   cpl_t cpl_head;
@@ -370,11 +377,95 @@ module atr_csr
       .in_valid_i (cmd_push),
       .in_ready_o (cmd_push_ready),
       .in_data_i  (cmd_push_data),
-      .out_valid_o(cmd_valid_o),
-      .out_ready_i(cmd_ready_i),
+      .out_valid_o(cmd_head_valid),
+      .out_ready_i(cmd_valid_o && cmd_ready_i),
       .out_data_o (cmd_o),
       .count_o    (cmd_count)
   );
+
+  assign cmd_valid_o = cmd_head_valid && cmd_head_open;
+
+  // COMMANDS AFTER EARLIER BEATS
+  // With the spill unit a command leaves the queue only once every feedback and doorbell beat
+  // that transferred up to the address handshake of its push has been decided by the unit's
+  // lookups. Each entry counts down the beats it still waits for. Beats are decided in port
+  // order, so every entry counts down with each decision, and the count taken at the address
+  // handshake is the number of beats then between the port and the decision.
+  if (SpillEn) begin : gen_push_order
+    localparam int unsigned OpenWidth = 3;  // at most 4 feedback and 2 doorbell beats open
+    localparam int unsigned QueueIdxWidth = $clog2(QueueDepth);
+
+    typedef struct packed {
+      logic [OpenWidth-1:0] fb;
+      logic [OpenWidth-1:0] db;
+    } open_t;
+
+    open_t open_q;  // beats transferred and not yet decided
+    open_t open_next;
+    open_t aw_open_q;  // the same at the pending write's address handshake
+    open_t entry_open_q[QueueDepth];
+    logic [QueueIdxWidth-1:0] head_q;
+    logic [QueueIdxWidth-1:0] tail_q;
+    logic aw_take;
+
+    function automatic open_t decide(open_t open, logic fb, logic db);
+      open_t left;
+      left.fb = (fb && open.fb != '0) ? open.fb - 1'b1 : open.fb;
+      left.db = (db && open.db != '0) ? open.db - 1'b1 : open.db;
+      return left;
+    endfunction
+
+    assign aw_take      = s_axil_awvalid_i && s_axil_awready_o;
+    assign open_next.fb = open_q.fb + OpenWidth'(fb_beat_i) - OpenWidth'(fb_decided_i);
+    assign open_next.db = open_q.db + OpenWidth'(db_beat_i) - OpenWidth'(db_decided_i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_q    <= '0;
+        aw_open_q <= '0;
+        head_q    <= '0;
+        tail_q    <= '0;
+        for (int unsigned i = 0; i < QueueDepth; i++) begin
+          entry_open_q[i] <= '0;
+        end
+      end else begin
+        open_q <= open_next;
+        if (aw_take) begin
+          aw_open_q <= open_next;
+        end else begin
+          aw_open_q <= decide(aw_open_q, fb_decided_i, db_decided_i);
+        end
+        for (int unsigned i = 0; i < QueueDepth; i++) begin
+          entry_open_q[i] <= decide(entry_open_q[i], fb_decided_i, db_decided_i);
+        end
+        if (cmd_push) begin
+          entry_open_q[tail_q] <= decide(aw_open_q, fb_decided_i, db_decided_i);
+          tail_q               <= tail_q + 1'b1;
+        end
+        if (cmd_valid_o && cmd_ready_i) begin
+          head_q <= head_q + 1'b1;
+        end
+      end
+    end
+
+    assign cmd_head_open = entry_open_q[head_q] == '0;
+
+    `ATR_ASSERT(FbOpenBound_A, open_q.fb <= OpenWidth'(4))
+    `ATR_ASSERT(DbOpenBound_A, open_q.db <= OpenWidth'(2))
+    `ATR_ASSERT(FbDecisionOpened_A, fb_decided_i |-> open_q.fb != '0)
+    `ATR_ASSERT(DbDecisionOpened_A, db_decided_i |-> open_q.db != '0)
+    logic [QueueIdxWidth-1:0] queued;  // entries by the pointers, 0 for a full queue
+
+    assign queued = tail_q - head_q;
+
+    `ATR_ASSERT(QueueAligned_A, cmd_count == QueueCountWidth'(queued) ||
+                                (cmd_count == QueueCountWidth'(QueueDepth) && queued == '0))
+  end else begin : gen_push_free
+    assign cmd_head_open = 1'b1;
+
+    logic unused_beats;
+    assign unused_beats = ^{fb_beat_i, fb_decided_i, db_beat_i, db_decided_i};
+  end
 
   // COMPLETION QUEUE
   assign cpl_push = cpl_valid_i && cpl_ready_o;

@@ -111,6 +111,9 @@ module atr_db
   logic        [    FlowIdWidth-1:0] evict_head_flow;
   logic        [EvictEntryWidth-1:0] evict_head_entry;
   logic        [                1:0] evict_ahead_q;  // doorbells that go before the evict
+  logic                              cmd_seen_q;  // the head command has counted its doorbells
+  logic        [                1:0] cmd_ahead_q;
+  logic        [                1:0] cmd_ahead;  // doorbells that go before the head command
   logic                              evict_go;
   logic                              install_in_ready;
   logic                              install_head_valid;
@@ -255,6 +258,23 @@ module atr_db
     end
   end
 
+  // COMMAND HEAD
+  // A command at the head goes behind every doorbell already in the input buffer, so it never
+  // passes a doorbell that transferred before its push.
+  assign cmd_ahead = cmd_seen_q ? cmd_ahead_q : db_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_seen_q  <= 1'b0;
+      cmd_ahead_q <= '0;
+    end else if (issue_cmd) begin
+      cmd_seen_q <= 1'b0;
+    end else if (cmd_head_valid) begin
+      cmd_seen_q  <= 1'b1;
+      cmd_ahead_q <= cmd_ahead - 2'(issue_db && cmd_ahead != '0);
+    end
+  end
+
   atr_skid #(
       .WIDTH($bits(db_install_t))
   ) u_install_skid (
@@ -284,7 +304,7 @@ module atr_db
   assign evict_go = evict_head_valid && evict_ahead_q == '0;
   assign issue_evict = evict_go && cmd_credit;
   assign issue_install = install_head_valid && !evict_go && cmd_credit;
-  assign issue_cmd = cmd_head_valid && !spill_pending && cmd_credit;
+  assign issue_cmd = cmd_head_valid && !spill_pending && cmd_credit && cmd_ahead == '0;
   assign issue_pass = issue_evict || issue_install || issue_cmd;
   assign issue_db = db_head_valid && !spill_go && !issue_cmd;
 
@@ -544,6 +564,7 @@ module atr_db
 
   `ATR_ASSERT(DoorbellWaitBound_A, db_wait_q <= OutDepth)
   `ATR_ASSERT(OutRoom_A, out_push_q |-> out_ready)
+  `ATR_ASSERT(CmdAheadHeld_A, cmd_ahead != '0 |-> db_head_valid && cmd_ahead <= db_held_q)
   `ATR_ASSERT(OneIssue_A, $onehot0({issue_db, issue_cmd, issue_evict, issue_install}))
   `ATR_ASSERT(
       NoInputBeforeInit_A,

@@ -26,11 +26,14 @@ module atr_spill
     input  logic          db_out_ready_i,
     output spill_db_out_t db_out_o,
 
-    // commands, answered by the handshake
+    // commands, answered by the handshake and held until their completion
     input  logic       cmd_valid_i,
     output logic       cmd_ready_o,
     input  spill_cmd_t cmd_i,
     output spill_cmd_e cmd_verdict_o,
+    input  logic       cmd_cpl_i,      // the oldest answered command completes
+    output logic       ev_decided_o,   // a beat leaves the event lookup, passed or parked
+    output logic       db_decided_o,   // a beat leaves the doorbell lookup
 
     // evict op to the lanes and the rows they return
     output logic              evict_valid_o,
@@ -240,6 +243,8 @@ module atr_spill
   logic                                          ev_turn_q;
   logic                                          db_turn_q;
   logic                                          cmd_hold;
+  logic         [                  CmdHolds-1:0] hold_valid_q;
+  logic         [                 SlotWidth-1:0] hold_slot_q     [      CmdHolds];
   logic         [               FlowIdWidth-1:0] scan_flow;
   logic                                          scan_cand;
   logic                                          scan_skip;
@@ -275,6 +280,8 @@ module atr_spill
       .ctl_reserve_i    (ctl_reserve),
       .cmd_active_i     (ctl_cmd_active),
       .cmd_slot_i       (cmd_slot),
+      .hold_valid_i     (hold_valid_q),
+      .hold_slot_i      (hold_slot_q),
       .ev_turn_i        (ev_turn_q),
       .db_turn_i        (db_turn_q),
       .ctl_grant_o      (alloc_ctl),
@@ -301,6 +308,7 @@ module atr_spill
   spill_event_t                          evb_item;
   logic                                  evb_held;
   logic                                  evb_wait;
+  logic                                  evb_done;
   logic                                  park_free;
   logic                                  hold_streams;
   logic                                  replay_valid;
@@ -343,7 +351,8 @@ module atr_spill
       .hold_i        (hold_streams),
       .out_count_o   (ev_out_count),
       .held_o        (evb_held),
-      .entry_wait_o  (evb_wait)
+      .entry_wait_o  (evb_wait),
+      .done_o        (evb_done)
   );
 
   // DOORBELL LOOKUP
@@ -356,6 +365,7 @@ module atr_spill
   logic [          GenWidth-1:0] dbb_gen;
   logic                          dbb_held;
   logic                          dbb_wait;
+  logic                          dbb_done;
   logic [SpillOutCountWidth-1:0] db_out_count;
 
   atr_spill_db u_db (
@@ -398,29 +408,95 @@ module atr_spill
       .hold_i        (hold_streams),
       .out_count_o   (db_out_count),
       .held_o        (dbb_held),
-      .entry_wait_o  (dbb_wait)
+      .entry_wait_o  (dbb_wait),
+      .done_o        (dbb_done)
   );
+
+  // COMMAND HOLDS
+  // An answered command keeps its slot held until its completion, and completions come in the
+  // order of the answers. A command waits without being taken up while one of its slot is
+  // still held, so each slot has at most one command past the check.
+  logic                       cmd_done;
+  logic [CmdHoldIdxWidth-1:0] hold_head_q;
+  logic [CmdHoldIdxWidth-1:0] hold_tail_q;
+  logic [SlotWidth-1:0]       release_slot;
+  logic [CmdHoldIdxWidth-1:0] hold_head_next;
+  logic [CmdHoldIdxWidth-1:0] hold_tail_next;
+  logic                       cmd_slot_held;
+  logic                       holds_full;
+
+  assign cmd_done       = cmd_valid_i && cmd_ready_o;
+  assign release_slot   = hold_slot_q[hold_head_q];
+  assign holds_full     = hold_valid_q[hold_tail_q];
+  assign hold_head_next = (hold_head_q == CmdHoldIdxWidth'(CmdHolds - 1)) ? '0 : hold_head_q + 1'b1;
+  assign hold_tail_next = (hold_tail_q == CmdHoldIdxWidth'(CmdHolds - 1)) ? '0 : hold_tail_q + 1'b1;
+
+  always_comb begin
+    cmd_slot_held = 1'b0;
+    for (int unsigned h = 0; h < CmdHolds; h++) begin
+      cmd_slot_held |= hold_valid_q[h] && hold_slot_q[h] == cmd_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= '0;
+      hold_head_q  <= '0;
+      hold_tail_q  <= '0;
+    end else begin
+      if (cmd_cpl_i) begin
+        hold_valid_q[hold_head_q] <= 1'b0;
+        hold_head_q               <= hold_head_next;
+      end
+      if (cmd_done) begin
+        hold_valid_q[hold_tail_q] <= 1'b1;
+        hold_tail_q               <= hold_tail_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_done) begin
+      hold_slot_q[hold_tail_q] <= cmd_slot;
+    end
+  end
 
   // TURNS OF WAITING BEATS
   // A command that completes while a stream's head beat waits for a fetch entry on its slot
   // gives that beat a turn. Until the beat stops waiting, a command of the slot is not picked
   // and the beat is not blocked by it, so back to back commands of one slot cannot hold a
   // miss for longer than one command.
-  logic cmd_done;
-
-  assign cmd_done = cmd_valid_i && cmd_ready_o;
   assign cmd_hold = (ev_turn_q && slot_of(ev_flow) == cmd_slot) ||
-                    (db_turn_q && slot_of(db_flow) == cmd_slot);
+                    (db_turn_q && slot_of(db_flow) == cmd_slot) || cmd_slot_held || holds_full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ev_turn_q <= 1'b0;
       db_turn_q <= 1'b0;
     end else begin
-      ev_turn_q <= evb_wait && (ev_turn_q || (cmd_done && slot_of(ev_flow) == cmd_slot));
-      db_turn_q <= dbb_wait && (db_turn_q || (cmd_done && slot_of(db_flow) == cmd_slot));
+      ev_turn_q <= evb_wait && (ev_turn_q || (cmd_cpl_i && slot_of(ev_flow) == release_slot));
+      db_turn_q <= dbb_wait && (db_turn_q || (cmd_cpl_i && slot_of(db_flow) == release_slot));
     end
   end
+
+  // LOOKUP DECISIONS
+  // The register block holds a pushed command until every beat that transferred before its
+  // push has been decided here. The pulses leave a register, so it sees each a cycle late.
+  logic ev_decided_q;
+  logic db_decided_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_decided_q <= 1'b0;
+      db_decided_q <= 1'b0;
+    end else begin
+      ev_decided_q <= evb_done;
+      db_decided_q <= dbb_done;
+    end
+  end
+
+  assign ev_decided_o = ev_decided_q;
+  assign db_decided_o = db_decided_q;
 
   // PARKED EVENTS
   logic                     serve_start;
@@ -719,6 +795,17 @@ module atr_spill
   end
 
   // CHECKS
+  // A beat with a turn never meets a held command of its slot.
+  logic turn_held;
+
+  always_comb begin
+    turn_held = 1'b0;
+    for (int unsigned h = 0; h < CmdHolds; h++) begin
+      turn_held |= hold_valid_q[h] && ((ev_turn_q && hold_slot_q[h] == slot_of(ev_flow)) ||
+                                       (db_turn_q && hold_slot_q[h] == slot_of(db_flow)));
+    end
+  end
+
   // An evict reads the occupant's DOORBELL entries, so a second count of the occupant that had
   // not yet left for the doorbell path would miss the record and be rejected later.
   logic [FetchEntries-1:0] evict_second_held;
@@ -730,6 +817,12 @@ module atr_spill
   end
 
   `ATR_ASSERT(EvictAfterSecond_A, evict_valid_o |-> evict_second_held == '0 && db_out_count == '0)
+  `ATR_ASSERT(AnswerAfterOutputs_A, cmd_ready_o |-> !ev_out_valid_o && !db_out_valid_o)
+  `ATR_ASSERT(CplAnswered_A, cmd_cpl_i |-> hold_valid_q[hold_head_q])
+  `ATR_ASSERT(HoldRoom_A, cmd_done |-> !holds_full)
+  `ATR_ASSERT(HoldPointers_A, 32'(hold_head_q) < CmdHolds && 32'(hold_tail_q) < CmdHolds)
+  `ATR_ASSERT(OneHoldPerSlot_A, cmd_done |-> !cmd_slot_held)
+  `ATR_ASSERT(TurnOnlyUnheld_A, !turn_held)
   `ATR_ASSERT(NoStreamInSweep_A, !init_done_q |-> !ev_ready_o && !db_ready_o)
   `ATR_ASSERT(NoMasterInSweep_A, !init_done_q |-> !rd_req_valid_o && !wr_req_valid_o)
 

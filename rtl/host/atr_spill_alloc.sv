@@ -30,6 +30,8 @@ module atr_spill_alloc
     input  logic                   ctl_reserve_i,
     input  logic                   cmd_active_i,
     input  logic [  SlotWidth-1:0] cmd_slot_i,
+    input  logic [   CmdHolds-1:0] hold_valid_i,  // answered commands not yet completed
+    input  logic [  SlotWidth-1:0] hold_slot_i   [CmdHolds],
     input  logic                   ev_turn_i,     // the event beat passes the command's hold
     input  logic                   db_turn_i,     // the doorbell beat passes the command's hold
     output logic                   ctl_grant_o,
@@ -66,26 +68,43 @@ module atr_spill_alloc
     return hit;
   endfunction
 
+  function automatic logic held(logic [FlowIdWidth-1:0] flow, logic [CmdHolds-1:0] valid,
+                                logic [SlotWidth-1:0] slots[CmdHolds]);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned h = 0; h < CmdHolds; h++) begin
+      hit |= valid[h] && slots[h] == slot_of(flow);
+    end
+    return hit;
+  endfunction
+
   // ALLOCATION
   // One fetch entry is taken per cycle: a command first, then the event stream, doorbells and
-  // the scanner. A pending command keeps other takes off its slot, and a command that found
-  // no free entry keeps the next one for itself.
+  // the scanner. A command keeps other takes off its slot from its arrival to its completion,
+  // and a command that found no free entry keeps the next one for itself. A beat with the
+  // slot's turn passes only the command that is still waiting to be taken up.
   logic alloc_scan_req;
   logic scan_slot_blocked;
 
   assign ev_blocked_o = (cmd_active_i && !ev_turn_i && slot_of(
       ev_flow_i
-  ) == cmd_slot_i) || unsettled(
+  ) == cmd_slot_i) || held(
+      ev_flow_i, hold_valid_i, hold_slot_i
+  ) || unsettled(
       ev_flow_i, wb_unsettled_i, wb_flow_i
   );
   assign db_blocked_o = (cmd_active_i && !db_turn_i && slot_of(
       db_flow_i
-  ) == cmd_slot_i) || unsettled(
+  ) == cmd_slot_i) || held(
+      db_flow_i, hold_valid_i, hold_slot_i
+  ) || unsettled(
       db_flow_i, wb_unsettled_i, wb_flow_i
   );
   assign scan_slot_blocked = (cmd_active_i && slot_of(
       scan_flow_i
-  ) == cmd_slot_i) || unsettled(
+  ) == cmd_slot_i) || held(
+      scan_flow_i, hold_valid_i, hold_slot_i
+  ) || unsettled(
       scan_flow_i, wb_unsettled_i, wb_flow_i
   );
 

@@ -36,7 +36,7 @@ module atr_spill_ctl
     output logic       cmd_ready_o,
     input  spill_cmd_t cmd_i,
     output spill_cmd_e cmd_verdict_o,
-    input  logic       cmd_hold_i,     // the command waits for a miss's turn
+    input  logic       cmd_hold_i,     // the command may not be taken up yet
 
     // table reads and writes of the job's flow
     output logic                         read_o,
@@ -56,7 +56,7 @@ module atr_spill_ctl
     // streams and allocation
     output logic cmd_active_o,  // no other fetch entry is taken on the command's slot
     output logic [SlotWidth-1:0] cmd_slot_o,
-    output logic hold_o,  // stream outputs drain ahead of an evict
+    output logic hold_o,  // stream outputs drain ahead of an evict or an answer
     input logic outputs_empty_i,
     output logic fetch_req_o,  // a modify or destroy of a flow in host memory fetches it
     output logic reserve_o,  // no other fetch entry is taken until the command has its own
@@ -200,7 +200,7 @@ module atr_spill_ctl
   assign job_on_chip = job_res_q.resident && job_res_q.tag == tag_of(job_flow_q);
   assign ctl_read = (ctl_q == CtlRead);
   assign ctl_cmd_active = cmd_valid_i;
-  assign hold_streams = (ctl_q == CtlDrain) || (ctl_q == CtlEvict);
+  assign hold_streams = (ctl_q == CtlDrain) || (ctl_q == CtlEvict) || (ctl_q == CtlDone);
   assign evict_valid_o = (ctl_q == CtlEvict);
   assign evict_o = '{flow : occupant, entry: job_wb_q};
   assign evict_done = evict_valid_o && evict_ready_i;
@@ -209,7 +209,7 @@ module atr_spill_ctl
   assign note_valid_o = fail_note;
   assign ctl_clear_req = (ctl_q == CtlClear);
   assign alloc_ctl_req = (ctl_q == CtlFetch) && !cancel_match.slot_other;
-  assign cmd_ready_o = (ctl_q == CtlDone);
+  assign cmd_ready_o = (ctl_q == CtlDone) && outputs_empty_i;
   assign cmd_verdict_o = job_verdict_q;
 
   always_comb begin
@@ -555,7 +555,13 @@ module atr_spill_ctl
         // The command is picked again once its fetch entry has installed and replayed.
         CtlFetch: ctl_q <= CtlIdle;
 
-        CtlDone: ctl_q <= CtlIdle;
+        // The answer waits until the stream outputs hold no beat passed before it, so the
+        // lanes have every earlier beat in their inputs when the command reaches them.
+        CtlDone: begin
+          if (outputs_empty_i) begin
+            ctl_q <= CtlIdle;
+          end
+        end
 
         default: ctl_q <= CtlIdle;
       endcase

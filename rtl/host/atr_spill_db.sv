@@ -57,7 +57,8 @@ module atr_spill_db
     input  logic                          hold_i,       // drain ahead of an evict
     output logic [SpillOutCountWidth-1:0] out_count_o,
     output logic                          held_o,       // counts in COUNTER[47]
-    output logic                          entry_wait_o  // held for a fetch entry
+    output logic                          entry_wait_o, // held for a fetch entry
+    output logic                          done_o        // the beat is passed, merged or has its entry
 );
 
   // DOORBELL LOOKUP
@@ -220,6 +221,7 @@ module atr_spill_db
   assign gen_o         = dbb_item_q.gen;
   assign held_o        = dbb_valid_q && dbb_stall;
   assign entry_wait_o  = dbb_valid_q && dbb_stall && !dbb_match.id_hit;
+  assign done_o        = dbb_done;
 
   // CHECKS
   `ATR_ASSERT(

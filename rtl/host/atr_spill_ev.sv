@@ -51,7 +51,8 @@ module atr_spill_ev
     input  logic                                  hold_i,
     output logic         [SpillOutCountWidth-1:0] out_count_o,
     output logic                                  held_o,          // counts in COUNTER[46]
-    output logic                                  entry_wait_o     // held for a fetch entry
+    output logic                                  entry_wait_o,    // held for a fetch entry
+    output logic                                  done_o           // the beat is passed or parked
 );
 
   // EVENT LOOKUP
@@ -186,6 +187,7 @@ module atr_spill_ev
   assign item_o         = evb_item_q;
   assign held_o         = evb_valid_q && evb_stall;
   assign entry_wait_o   = evb_valid_q && evb_stall && !evb_match.id_hit;
+  assign done_o         = evb_done;
 
   // CHECKS
   `ATR_ASSERT(EvOutNoOverflow_A, ev_push |-> ev_in_ready)

@@ -25,6 +25,10 @@ package atr_spill_pkg;
   localparam int unsigned RetryWidth = 4;
   localparam int unsigned SpillOutDepth = 2;  // stream output queues
   localparam int unsigned SpillOutCountWidth = 2;
+  // Answered commands keep their slots held until they complete. The command check holds at most
+  // one in its result stage and the rest in its order queue.
+  localparam int unsigned CmdHolds = 9;
+  localparam int unsigned CmdHoldIdxWidth = 4;
 
   // RECORD BITMAP
   localparam int unsigned BitmapWords = 256;

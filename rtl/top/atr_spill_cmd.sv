@@ -22,6 +22,7 @@ module atr_spill_cmd
     input  logic       spill_ready_i,
     output spill_cmd_t spill_o,
     input  spill_cmd_e spill_verdict_i,
+    output logic       spill_cpl_o,      // the oldest command the unit answered completes
 
     // commands for the lanes
     output logic lane_valid_o,
@@ -38,12 +39,14 @@ module atr_spill_cmd
     output cpl_t cpl_o
 );
 
-  localparam int unsigned OrderDepth = 8;
+  localparam int unsigned OrderDepth = CmdHolds - 1;
   localparam int unsigned OrderCountWidth = $clog2(OrderDepth + 1);
 
   // One entry per command past the check, oldest first. A local entry holds its own completion,
-  // a lane entry waits for the completion of the lanes.
+  // a lane entry waits for the completion of the lanes. An asked entry was answered by the
+  // spill unit, which holds the command's slot until the completion leaves.
   typedef struct packed {
+    logic asked;
     logic local_cpl;
     cpl_t cpl;
   } order_t;
@@ -66,6 +69,7 @@ module atr_spill_cmd
   cmd_t       check_q;
   logic       result_valid_q;
   logic       result_bad_profile_q;
+  logic       result_asked_q;
   cmd_t       result_q;
   spill_cmd_e verdict_q;
   logic       check_done;
@@ -103,6 +107,7 @@ module atr_spill_cmd
     if (check_done) begin
       result_q             <= check_q;
       result_bad_profile_q <= check_bad_profile_q;
+      result_asked_q       <= check_ask_q;
       verdict_q            <= check_ask_q ? spill_verdict_i : SpillCmdGo;
     end
   end
@@ -122,6 +127,7 @@ module atr_spill_cmd
 
   always_comb begin
     order_in           = '0;
+    order_in.asked     = result_asked_q;
     order_in.local_cpl = !result_go;
     order_in.cpl.op    = result_q.op;
     order_in.cpl.tag   = result_q.tag;
@@ -153,6 +159,7 @@ module atr_spill_cmd
   assign cpl_o            = order_head.local_cpl ? order_head.cpl : lane_cpl_i;
   assign lane_cpl_ready_o = order_head_valid && !order_head.local_cpl && cpl_ready_i;
   assign order_pop        = cpl_valid_o && cpl_ready_i;
+  assign spill_cpl_o      = order_pop && order_head.asked;
 
   logic unused_count;
   assign unused_count = ^order_count;

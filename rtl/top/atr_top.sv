@@ -178,6 +178,8 @@ module atr_top
   logic [1:0] sched_atn_valid;
   logic [FlowSlotWidth-1:0] sched_atn_slot[2];
   logic [NumCounters-1:0] spill_cnt_inc;
+  logic spill_ev_decided;
+  logic spill_db_decided;
   logic spill_irq_error;
   logic spill_write_hit;
   logic spill_read_hit;
@@ -347,6 +349,10 @@ module atr_top
       .cmd_valid_o     (csr_cmd_valid),
       .cmd_ready_i     (csr_cmd_ready),
       .cmd_o           (csr_cmd),
+      .fb_beat_i       (s_fb_tvalid_i && s_fb_tready_o),
+      .fb_decided_i    (spill_ev_decided),
+      .db_beat_i       (s_db_tvalid_i && s_db_tready_o),
+      .db_decided_i    (spill_db_decided),
       .cpl_valid_i     (cpl_valid),
       .cpl_ready_o     (cpl_ready),
       .cpl_i           (cpl),
@@ -774,6 +780,7 @@ module atr_top
     atr_spill_pkg::spill_cmd_e                              spill_verdict;
     logic                                                   spill_cmd_valid;
     logic                                                   spill_cmd_ready;
+    logic                                                   spill_cmd_cpl;
     logic                                                   spill_evict_valid;
     logic                                                   spill_evict_ready;
     atr_spill_pkg::spill_evict_t                            spill_evict;
@@ -812,6 +819,9 @@ module atr_top
         .cmd_ready_o       (spill_cmd_ready),
         .cmd_i             (spill_cmd),
         .cmd_verdict_o     (spill_verdict),
+        .cmd_cpl_i         (spill_cmd_cpl),
+        .ev_decided_o      (spill_ev_decided),
+        .db_decided_o      (spill_db_decided),
         .evict_valid_o     (spill_evict_valid),
         .evict_ready_i     (spill_evict_ready),
         .evict_o           (spill_evict),
@@ -868,6 +878,7 @@ module atr_top
         .spill_ready_i     (spill_cmd_ready),
         .spill_o           (spill_cmd),
         .spill_verdict_i   (spill_verdict),
+        .spill_cpl_o       (spill_cmd_cpl),
         .lane_valid_o      (lane_cmd_valid),
         .lane_ready_i      (lane_cmd_ready),
         .lane_o            (lane_cmd),
@@ -962,6 +973,8 @@ module atr_top
     assign sched_atn_slot                     = atn_slot;
 
     assign spill_cnt_inc                      = '0;
+    assign spill_ev_decided                   = 1'b0;
+    assign spill_db_decided                   = 1'b0;
     assign spill_irq_error                    = 1'b0;
     assign spill_write_hit                    = 1'b0;
     assign spill_read_hit                     = 1'b0;
