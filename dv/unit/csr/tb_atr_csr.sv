@@ -122,6 +122,10 @@ module tb_atr_csr #(
   logic [31:0] timeout_bytes = '0;
   logic [4:0] irq_set = '0;
   logic irq;
+  logic fb_beat = 1'b0;
+  logic fb_decided = 1'b0;
+  logic db_beat = 1'b0;
+  logic db_decided = 1'b0;
 
   // EVENT RING
   // The ring is present in both builds and answers the ring registers through the hook.
@@ -178,6 +182,10 @@ module tb_atr_csr #(
       .cmd_valid_o     (cmd_valid),
       .cmd_ready_i     (cmd_ready),
       .cmd_o           (cmd),
+      .fb_beat_i       (fb_beat),
+      .fb_decided_i    (fb_decided),
+      .db_beat_i       (db_beat),
+      .db_decided_i    (db_decided),
       .cpl_valid_i     (cpl_valid),
       .cpl_ready_o     (cpl_ready),
       .cpl_i           (cpl),
@@ -790,6 +798,77 @@ module tb_atr_csr #(
     wr(16'h0080, 32'h2);
     rd_check(16'h0080, 32'h0, "overflow cleared");
     rd(16'h0000, data);
+  endtask
+
+  // COMMANDS AFTER EARLIER BEATS (SpillEn)
+  // "Ordering where requests meet": a command leaves the queue only once every event and
+  // doorbell that transferred up to the address handshake of its push has been looked up. The
+  // testbench plays the ports and the lookups with one-cycle pulses.
+  typedef enum int {
+    FbBeat,
+    FbDecided,
+    DbBeat,
+    DbDecided
+  } pulse_e;
+
+  task automatic pulse(pulse_e which, int unsigned n);
+    repeat (n) begin
+      align();
+      case (which)
+        FbBeat:    fb_beat = 1'b1;
+        FbDecided: fb_decided = 1'b1;
+        DbBeat:    db_beat = 1'b1;
+        default:   db_decided = 1'b1;
+      endcase
+      step();
+      {fb_beat, fb_decided, db_beat, db_decided} = '0;
+      step();
+    end
+  endtask
+
+  task automatic push_order_command(logic [15:0] flow, int unsigned fb_after);
+    logic [1:0] resp;
+    wr(16'h0100, 32'(flow));
+    fork
+      send_aw(16'h010C, 0);
+    join
+    pulse(FbBeat, fb_after);  // after the address handshake, not waited for
+    send_w(32'h2, 4'hF, 0);
+    wait_b(resp);
+    check(resp == Okay, "ordered push accepted");
+  endtask
+
+  task automatic expect_out(int unsigned count, string what);
+    repeat (4) step();
+    check(got_cmds.size() == count, $sformatf("%s: %0d commands out, %0d expected", what,
+                                             got_cmds.size(), count));
+  endtask
+
+  task automatic test_push_order();
+    cmd_ready = 1'b1;
+    got_cmds.delete();
+    pulse(FbBeat, 2);
+    pulse(DbBeat, 1);
+    push_order_command(16'd11, 2);
+    expect_out(0, "two events and a doorbell open at the push");
+    pulse(FbDecided, 2);
+    expect_out(0, "a doorbell open at the push");
+    pulse(DbDecided, 1);
+    expect_out(1, "every beat before the push decided");
+    check(got_cmds.size() == 1 && got_cmds[0].flow == 16'd11, "ordered command out");
+
+    // the two events after the first push are before the second one
+    push_order_command(16'd12, 0);
+    expect_out(1, "two events open at the second push");
+    pulse(FbDecided, 1);
+    expect_out(1, "one event open at the second push");
+    pulse(FbDecided, 1);
+    expect_out(2, "every beat before the second push decided");
+
+    // with nothing open the command goes at once
+    push_order_command(16'd13, 0);
+    expect_out(3, "nothing open at the push");
+    cmd_ready = 1'b0;
   endtask
 
   task automatic test_completions();
@@ -1419,6 +1498,10 @@ module tb_atr_csr #(
     test_profiles();
     $display("%0t test_commands", $time);
     test_commands();
+    if (SpillEn) begin
+      $display("%0t test_push_order", $time);
+      test_push_order();
+    end
     $display("%0t test_completions", $time);
     test_completions();
     $display("%0t test_completion_race", $time);

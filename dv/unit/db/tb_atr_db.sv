@@ -127,6 +127,9 @@ module tb_atr_db #(
   int unsigned held_applied = 0;
   longint unsigned db_sent_cycle[$];
   longint unsigned cmd_sent_cycle[$];
+  int unsigned cmd_after[$];  // doorbells taken up to each command's handshake
+  int unsigned cmd_order_checks = 0;
+  int unsigned cmd_behind_db = 0;  // commands taken with an earlier doorbell still to issue
   longint unsigned cycle = 0;
   int unsigned db_wait_max = 0;
   int unsigned cmd_wait_max = 0;
@@ -244,6 +247,7 @@ module tb_atr_db #(
     installs_issued = 0;
     db_sent_cycle.delete();
     cmd_sent_cycle.delete();
+    cmd_after.delete();
   endfunction
 
   // STIMULUS
@@ -468,6 +472,13 @@ module tb_atr_db #(
       if (cmd_sent.size() == 0) begin
         check(0, "command issued that was never sent");
       end else begin
+        int unsigned ahead = cmd_after.pop_front();
+        // "Ordering where requests meet": a doorbell taken before the command must not be
+        // passed by it.
+        check(db_issued_total >= ahead, $sformatf(
+              "command issued after %0d doorbells, %0d reached the path before it",
+              db_issued_total, ahead));
+        cmd_order_checks++;
         void'(cmd_sent_cycle.pop_front());
         ref_command(cmd_sent.pop_front());
       end
@@ -493,6 +504,8 @@ module tb_atr_db #(
     if (cmd_taken) begin
       cmd_sent.push_back(cmd_in);
       cmd_sent_cycle.push_back(cycle);
+      cmd_after.push_back(db_taken_total);
+      if (db_taken_total > db_issued_total) cmd_behind_db++;
     end
 
     // outputs
@@ -781,8 +794,9 @@ module tb_atr_db #(
       end
       run(1);
     end
+    // The generator has already taken the queued commands into its state, so they are
+    // drained rather than dropped.
     db_queue.delete();
-    cmd_queue.delete();
     drain();
   endtask
 
@@ -942,7 +956,6 @@ module tb_atr_db #(
       run(1);
     end
     db_queue.delete();
-    cmd_queue.delete();
     drain();
     check(db_wait_max <= DoorbellWaitLimit, $sformatf("doorbell wait %0d cycles", db_wait_max));
     check(cmd_count - commands_before > 300, $sformatf(
@@ -965,6 +978,11 @@ module tb_atr_db #(
     spill_rate = 5;
     test_random(RandomCycles, 3);
     check(evict_order_checks == evict_count, "every evict checked against the doorbells ahead");
+    check(cmd_behind_db > 100, $sformatf(
+          "%0d commands checked against the doorbells ahead, %0d taken behind one",
+          cmd_order_checks, cmd_behind_db));
+    $display("commands: %0d checked against the doorbells ahead, %0d taken behind one",
+             cmd_order_checks, cmd_behind_db);
     check(evict_count > 50 && held_applied > 10, $sformatf(
           "%0d evicts and %0d held counts applied", evict_count, held_applied));
     check(tally[CntDoorbells] > RandomCycles / 20, $sformatf(

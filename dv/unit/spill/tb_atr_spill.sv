@@ -26,7 +26,7 @@ module tb_atr_spill;
   localparam int unsigned FetchBackBound = 149248;  // 2R + P(1,024)
   localparam int unsigned ResidencyCycles = 4096;
   localparam int unsigned MissCycles = 56864;  // miss beat to its install
-  localparam int unsigned CommandCycles = 34656;  // modify or destroy to its verdict
+  localparam int unsigned CommandCycles = 34656;  // modify or destroy to its completion
   localparam int unsigned JobCycles = 64;
   localparam int unsigned ReadCycles = 448;
   localparam int unsigned RingCycles = 256;
@@ -53,6 +53,9 @@ module tb_atr_spill;
   logic                cmd_ready;
   spill_cmd_t          cmd = '0;
   spill_cmd_e          cmd_verdict;
+  logic                cmd_cpl = 1'b0;
+  logic                ev_decided;
+  logic                db_decided;
   logic                evict_valid;
   logic                evict_ready = 1'b0;
   spill_evict_t        evict;
@@ -111,6 +114,9 @@ module tb_atr_spill;
       .cmd_ready_o       (cmd_ready),
       .cmd_i             (cmd),
       .cmd_verdict_o     (cmd_verdict),
+      .cmd_cpl_i         (cmd_cpl),
+      .ev_decided_o      (ev_decided),
+      .db_decided_o      (db_decided),
       .evict_valid_o     (evict_valid),
       .evict_ready_i     (evict_ready),
       .evict_o           (evict),
@@ -849,18 +855,69 @@ module tb_atr_spill;
 
   task automatic command(cmd_op_e op, logic [15:0] flow, logic [7:0] gen, output spill_cmd_e verdict);
     int unsigned start;
+    int unsigned answer;
     @(negedge clk);
     start = cycle;
     cmd_valid = 1'b1;
     cmd.op = op;
     cmd.flow = flow;
     cmd.gen = gen;
+    answer = answers;
     do @(posedge clk); while (!cmd_ready);
     verdict = cmd_verdict;
-    if (cycle - start > cmd_wait_max) cmd_wait_max = cycle - start;
     @(negedge clk);
     cmd_valid = 1'b0;
+    while (completions <= answer) @(posedge clk);
+    if (cycle - start > cmd_wait_max) cmd_wait_max = cycle - start;
   endtask
+
+  // COMPLETIONS OF THE LANES
+  // Each answered command completes in the lanes some cycles later, in answer order, and the
+  // unit keeps its slot held until then.
+  int unsigned cpl_lat_min = 1;
+  int unsigned cpl_lat_max = 40;
+  int unsigned cpl_due[$];
+  int unsigned cpl_last_due = 0;
+  int unsigned answers = 0;  // commands answered and completed since reset
+  int unsigned completions = 0;
+  int unsigned ev_looked = 0;
+  int unsigned ev_decisions = 0;
+  int unsigned db_looked = 0;
+  int unsigned db_decisions = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_due.delete();
+      cpl_last_due = 0;
+      answers = 0;
+      completions = 0;
+      cmd_cpl <= 1'b0;
+      ev_looked = 0;
+      ev_decisions = 0;
+      db_looked = 0;
+      db_decisions = 0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        int unsigned due;
+        due = cycle + $urandom_range(cpl_lat_min, cpl_lat_max);
+        if (due <= cpl_last_due) due = cpl_last_due + 1;
+        cpl_due.push_back(due);
+        cpl_last_due = due;
+        answers++;
+      end
+      if (cpl_due.size() != 0 && cpl_due[0] <= cycle) begin
+        void'(cpl_due.pop_front());
+        cmd_cpl <= 1'b1;
+        completions++;
+      end else begin
+        cmd_cpl <= 1'b0;
+      end
+      if (ev_valid && ev_ready) ev_looked++;
+      if (db_valid && db_ready) db_looked++;
+      if (ev_decided) ev_decisions++;
+      if (db_decided) db_decisions++;
+    end
+  end
 
   function automatic bit on_chip(logic [15:0] flow);
     return occupied[flow[11:0]] && occ_flow[flow[11:0]] == flow;
@@ -988,7 +1045,23 @@ module tb_atr_spill;
           !db_out_valid && !note_valid) begin
         logic [31:0] recorded;
         read_reg(ARecorded, recorded);
-        if (recorded == 0) break;
+        if (recorded == 0) begin
+          // A beat may still wait in a lookup stage for its slot's entry. Decisions are
+          // reported a cycle late, so the counts are compared once both stages have been
+          // empty for three cycles.
+          int unsigned empty_for;
+          empty_for = 0;
+          repeat (4) begin
+            @(posedge clk);
+            empty_for = (!u_dut.u_ev.evb_valid_q && !u_dut.u_db.dbb_valid_q) ? empty_for + 1 : 0;
+          end
+          if (empty_for >= 3) begin
+            check(ev_decisions == ev_looked && db_decisions == db_looked, $sformatf(
+                  "lookup decisions: %0d of %0d events and %0d of %0d doorbells reported",
+                  ev_decisions, ev_looked, db_decisions, db_looked));
+          end
+          break;
+        end
       end
       if (cycle - start > limit) begin
         check(1'b0, $sformatf("not settled after %0d cycles (status %h)", limit, status));
@@ -1684,8 +1757,8 @@ module tb_atr_spill;
                   "turn: modify %0d of flow %0d verdict %0d, on chip %0d", completed, TurnBusy,
                   cmd_verdict, on_chip(TurnBusy)));
             completed++;
-            if (miss_at.exists(TurnWaiting)) during_miss++;
           end
+          if (cmd_cpl && miss_at.exists(TurnWaiting)) during_miss++;
         end
         @(negedge clk);
         cmd_valid = 1'b0;
@@ -1778,10 +1851,10 @@ module tb_atr_spill;
                   "turn, both heads: modify %0d completed %0d cycles after it was offered, bound %0d",
                   completed, cycle - offered_at, HeldCommandCycles));
             completed++;
-            if (miss_at.exists(TurnWaiting)) during_event++;
-            if (miss_at.exists(TurnOther)) during_doorbell++;
             offered_at = cycle + 1;
           end
+          if (cmd_cpl && miss_at.exists(TurnWaiting)) during_event++;
+          if (cmd_cpl && miss_at.exists(TurnOther)) during_doorbell++;
         end
         @(negedge clk);
         cmd_valid = 1'b0;
@@ -1863,6 +1936,71 @@ module tb_atr_spill;
     head = memory[record_addr(flow)][127:0];
     return head.count;
   endfunction
+
+  // COMMAND HOLD
+  // A modify of an on-chip flow is answered and then completes in the lanes 500 cycles later.
+  // An event and then a doorbell of another flow of the slot, in host memory, arrive just
+  // after the answer. Neither may take a fetch entry on the slot, which evicts the modified
+  // flow, before the modify's completion.
+  localparam logic [15:0] HoldBusy = 16'd600;
+  localparam logic [15:0] HoldWaiting = 16'd4696;  // slot 600, in host memory
+  localparam int unsigned HoldCplCycles = 500;
+
+  int unsigned hold_cpl_at = 0;
+  int unsigned hold_evict_at = 0;
+  bit          hold_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && hold_watch) begin
+      if (cmd_cpl && hold_cpl_at == 0) hold_cpl_at = cycle;
+      if (evict_valid && evict_ready && evict.flow == HoldBusy && hold_evict_at == 0) begin
+        hold_evict_at = cycle;
+      end
+    end
+  end
+
+  task automatic case_hold_one(bit doorbell);
+    spill_cmd_e verdict;
+    string      kind;
+    kind = doorbell ? "doorbell" : "event";
+    if (!on_chip(HoldBusy)) begin
+      send_event(HoldBusy);  // fetches it back and evicts the waiting flow
+      settle();
+    end
+    check(!on_chip(HoldWaiting) && on_chip(HoldBusy), $sformatf("hold, %s: flows placed", kind));
+    cpl_lat_min = HoldCplCycles;
+    cpl_lat_max = HoldCplCycles;
+    hold_cpl_at = 0;
+    hold_evict_at = 0;
+    hold_watch = 1'b1;
+    command(CmdModify, HoldBusy, gen_of[HoldBusy], verdict);
+    check(verdict == SpillCmdGo, $sformatf("hold, %s: modify of flow %0d verdict %0d", kind, HoldBusy,
+                                          verdict));
+    if (doorbell) begin
+      send_doorbell(HoldWaiting, 32'd4096);
+    end else begin
+      send_event(HoldWaiting);
+    end
+    while (hold_evict_at == 0) @(posedge clk);
+    hold_watch = 1'b0;
+    cpl_lat_min = 1;
+    cpl_lat_max = 40;
+    $display("hold, %s: modify completed at %0d, flow %0d evicted at %0d", kind, hold_cpl_at,
+             HoldBusy, hold_evict_at);
+    check(hold_cpl_at != 0 && hold_evict_at > hold_cpl_at, $sformatf(
+          "hold, %s: flow %0d evicted at %0d for a miss on its slot before its modify completed (%0d)",
+          kind, HoldBusy, hold_evict_at, hold_cpl_at));
+    settle();
+  endtask
+
+  task automatic case_hold();
+    create(HoldWaiting, 8'd41);
+    create(HoldBusy, 8'd42);  // evicts the waiting flow, which has no work
+    settle();
+    case_hold_one(1'b0);
+    case_hold_one(1'b1);
+    check_flows("hold");
+  endtask
 
   task automatic case_evict_order();
     logic [15:0] occupant;
@@ -2330,6 +2468,7 @@ module tb_atr_spill;
       case_other_gen();
       case_second_evict();
       case_turn();
+      case_hold();
       case_evict_order();
       case_residency_edge();
       check_misses("cases");
