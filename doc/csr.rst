@@ -83,6 +83,16 @@ the next read. The opcode field of a command is copied from ``CMD_PUSH[1:0]``
 without a check, because opcode 0 must reach the event lane to come back as
 BAD_ARG.
 
+With the spill unit the head of the command queue is held until the unit's
+lookups have decided every ``s_fb`` and ``s_db`` beat that transferred up to
+the address handshake of its ``CMD_PUSH`` write. Two counters keep the beats
+that have transferred and are not yet decided (at most four events and two
+doorbells, counting the register on the decision pulses). The pending write
+takes their values at its address handshake, each queue entry takes the pending
+write's values at the push, and every decision counts down each of them by
+one, down to zero. Beats are decided in port order, so an entry at zero has had
+every earlier beat decided, and ``cmd_o`` is offered only then.
+
 Profiles
 ~~~~~~~~
 
@@ -130,7 +140,9 @@ issue and in the 4-entry output queue against its depth, so the pipeline never
 stalls and the command output never holds up a doorbell. The same credit bounds
 the doorbell wait: after four commands in a row the credit is spent until the
 oldest one leaves the queue, and the doorbell takes the free cycle. A command
-waits only while the output queue is full.
+at the head also waits for the doorbells that were already in the doorbell
+buffer when it reached the head, so it never passes a doorbell that
+transferred before its push.
 
 Pipeline
 ~~~~~~~~

@@ -442,8 +442,9 @@ write of ``MAX_RTT`` while a beat waits at ``ing_o``, and the beat itself is hel
 with cause 5 and 11, unless ``early_reject`` is set, in which case the stateless cause stands.
 Held ops and replays both count in ``COUNTER[23]``. When they meet in one cycle, a small count
 carries the second one to the next cycle without a count. A command waits for the items
-already taken into the residency register, not for beats inside the spill unit, because a
-parked beat may wait for a fetch or never come back.
+already taken into the residency register. The beats before its push are in that register or
+behind the lane by then, because the command queue holds a command until the spill unit has
+looked up every such beat, and the unit answers a command only with its outputs empty.
 
 Op order
 ~~~~~~~~

@@ -201,6 +201,14 @@ Ports
      - in
      - ``spill_cmd_t``, ``spill_cmd_e``
      - command check by ID and generation, answered in the handshake cycle
+   * - ``cmd_cpl_i``
+     - in
+     - 1
+     - the oldest command answered by the unit has completed
+   * - ``ev_decided_o``, ``db_decided_o``
+     - out
+     - 1
+     - a beat has left the event or doorbell lookup, one cycle late
    * - ``evict_valid_o``, ``evict_ready_i``, ``evict_o``
      - out
      - ``spill_evict_t``
@@ -283,8 +291,9 @@ through its two-entry output queue and leaves two cycles after its beat.
 A beat that needs a fetch entry is also held while its flow has a write-back
 entry whose rows have not all returned, or whose bitmap bit has not been set
 yet. The bit is cleared when the fetch entry is taken, so it must not be set
-after that. It is held as well while a command is in the sequencer for its
-slot, or waits there for its own fetch. A beat that is held keeps its stream
+after that. It is held as well from the arrival of a command of its slot
+until the command's completion (``cmd_cpl_i``), unless it has the slot's turn
+and the command has not been taken up yet. A beat that is held keeps its stream
 waiting. The cycles are counted in
 counter 46 for events and 47 for doorbells, and they include cycles in which
 no park entry or fetch entry is free. An event that the ingress has already
@@ -365,8 +374,15 @@ job (``cmd_turn_q``).
   bit a destroy clears is not set again.
 * A modify or destroy of a live flow in host memory takes a fetch entry and
   is picked again once the flow is installed and replayed. Counters 40 and 41
-  do not count this fetch. While the command is offered, no other fetch entry
-  is taken on its slot, so the flow stays on chip once fetched. A command
+  do not count this fetch. From the command's arrival until its completion
+  no other fetch entry is taken on its slot, so the flow stays on chip once
+  fetched and until the lanes have carried the command out. Answered commands
+  keep their slots in an 8-entry table, popped by ``cmd_cpl_i`` in answer
+  order, and a command waits while its slot is in the table or the table is
+  full.
+* A command is answered from ``CtlDone`` only once the event and doorbell
+  outputs are empty, and the streams are held there as for an evict, so the
+  lanes already hold every beat passed before the answer. A command
   takes a fetch entry ahead of both streams and the scanner, and one that
   found none sets ``cmd_reserve_q``, which keeps every other take off until
   the command has its entry.
@@ -599,7 +615,9 @@ lanes without the unit, so a failed command changes no ID state.
 Completions leave in command order. Every command past the check takes an
 entry of an 8-entry order queue, which holds the completion itself for a
 command answered at once, or waits for the lanes' completion otherwise. While
-the queue is full, commands wait in the check stage.
+the queue is full, commands wait in the check stage. When the completion of a
+command that the unit answered leaves, ``spill_cpl_o`` tells the unit, which
+then releases the command's slot.
 
 The profile valid bit is read once, when the command enters the check stage.
 The reading travels with the command to the event lane
@@ -662,8 +680,10 @@ under Verilator 5.052 with assertions on and random initial state.
        count and a live second count whose install ends with the doorbell
        output full and a doorbell of another ID waiting for the slot (the
        evict that follows must write the second count), an install
-       whose residency mark falls in the first cycle of a period, and two and
-       then eight backlogged flows of one slot that only the scanner swaps
+       whose residency mark falls in the first cycle of a period, a miss on
+       the slot of a modify that completes 500 cycles after its answer, and
+       two and then eight backlogged flows of one slot that only the scanner
+       swaps
    * - ``spill_random``
      - ``atr_spill`` alone, 20,000 beats on 200 flows that share 48 slots,
        with 2% host errors and ``SPILL_RETRY`` 2, and modify commands among
@@ -701,7 +721,8 @@ cycle after it.
 The spill testbench drives ``atr_spill`` through its own ports. A lane
 stand-in keeps one copy of each slot: it applies passed and replayed events
 and doorbells to it, returns the slot's record at an evict after a random
-delay, and takes the record back at an install. A host memory model answers
+delay, takes the record back at an install, and completes each answered
+command 1 to 40 cycles after its answer, in order. A host memory model answers
 the read and write sources with random latency and back-pressure, returns read
 data of different IDs interleaved and out of order, and injects SLVERR and
 DECERR, at random or on command for one record. A reference written from the
@@ -722,7 +743,8 @@ while it was live and the latest of its doorbells. It checks that:
   events seen, and counters 40 and 41 the installs and failed fetches;
 * every miss without a host error is installed within the bound of "Misses
   and parking", every modify completes within the bound of "Commands with
-  spill", and no flow is evicted by the scanner within its residency.
+  spill", and no flow is evicted by the scanner within its residency;
+* every beat taken by a lookup is reported decided once traffic has settled.
 
 Events and doorbells taken after a flow-failed record and before the first
 rejected beat of that flow may be parked and dropped or rejected, as the

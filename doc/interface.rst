@@ -1141,10 +1141,16 @@ Ordering where requests meet
   Events of many flows of one bank issued back to back can fill the bank's
   write buffer, and the lane then takes at least one event every two cycles.
 * A command and events of the same flow are ordered at the event lane's
-  arbiter. For events whose beats transfer between the ``CMD_PUSH`` write and
-  the command's completion, the order is free. Events before the push and
-  after the completion are ordered before and after the command.
+  arbiter. The push of a command is the cycle of the address handshake of its
+  ``CMD_PUSH`` write. Events whose beats transfer in that cycle or earlier are
+  ordered before the command, and events whose beats transfer after its
+  completion are ordered after it. For events whose beats transfer in
+  between, the order is free.
 * Doorbells and commands meet in the doorbell path with the same rule.
+* With spill, a command leaves the command queue only once the spill unit has
+  looked up every event and doorbell that transferred up to its push, so a
+  beat held at the head of its stream ("Misses and parking") also holds the
+  commands pushed after it.
 * A timer op and an event of the same flow meet at the event lane's arbiter
   in either order. The timer op works on the state that every op issued
   before it left.
@@ -1628,8 +1634,9 @@ We bound the time from a miss to its install under these conditions:
 * the host answers every read within L = 448 cycles (address to last beat)
   and every write-back within L (last data beat to response), with no error,
   and takes a write beat in every cycle;
-* every job ends within J = 64 cycles, and the lanes return an evicted record
-  within J of its evict op;
+* every job ends within J = 64 cycles, where a command's last job counts
+  until the command completes in the lanes, and the lanes return an evicted
+  record within J of its evict op;
 * the parked events of one entry replay within 512 cycles.
 
 An entry taken for a miss reaches the end of its install within T_fetch:
@@ -1961,6 +1968,10 @@ it waiting:
   beat that has the slot's turn ("Misses and parking"). A command of that slot
   waits without being taken up until the beat no longer waits, and then holds
   the slot as above.
+* A command also waits without being taken up while an earlier command of its
+  slot has not completed, and while eight earlier commands that the unit has
+  answered have not completed. So each slot is held for one command at a
+  time, and a turn begins only at a completion.
 * In the sequencer, a command that can go takes the next job whenever an
   install or an evict has gone since its own last job.
 * A modify or destroy that finds no free fetch entry keeps the next one to
@@ -1969,10 +1980,11 @@ it waiting:
 
 Under the conditions of "Misses and parking" a modify or destroy of a flow in
 host memory completes within T_cmd = 2 T_turn + T_fetch + 512 + 9 J = 34,656
-cycles of reaching the spill unit. Its slot's fetch entry, if any, ends within
-one T_turn, a free entry appears within another, its own fetch takes T_fetch
-and its replays 512, and it takes three jobs, each within two jobs of being
-due. A command held for a turn first waits until every beat with the turn
+cycles of reaching the spill unit. Its slot's fetch entry or the earlier
+command of its slot, if any, ends within one T_turn, a free entry appears
+within another, its own fetch takes T_fetch and its replays 512, and it takes
+three jobs, each within two jobs of being due. Its last job ends at its
+completion in the lanes, so the bound runs to the completion. A command held for a turn first waits until every beat with the turn
 has taken its entry. That is one T_turn for the first head and one more for
 the second, which waits for the first one's entry on the slot, so a held
 command, and every command behind it, completes within T_cmd + 2 T_turn =

@@ -484,10 +484,14 @@ failures.
   the top's beat merge finds by comparing C and G of the merged record. A
   failed path that is not yet probing does not set the flag, as the
   specification lists only probing paths.
-- With `SpillEn` a command waits only for the events already taken into the
-  event lane's residency register, because a beat inside the spill unit may
-  be parked or dropped. Order between a command and an event still inside
-  the ingress or the spill unit is left to the spill unit's command check.
+- With `SpillEn` a command leaves the command queue only once the spill
+  unit's lookups have decided every event and doorbell that transferred up
+  to the address handshake of its push, the unit answers it only with its
+  stream outputs empty, and the event lane and the doorbell path then put it
+  behind the beats already in their inputs. A beat held at the head of its
+  stream for a fetch entry therefore also holds every command pushed after
+  it, and the event and doorbell outputs are held while a command is
+  answered, as for an evict.
 - The formal task `ctx_reject` (`make formal-ctx_reject`) was undecided: at
   depth 4 its base case ran past 900 s beside a CI run, and at depth 2 with the
   new `RejectCountsCause_A` it timed out at 600 s on a host with a load of
