@@ -377,7 +377,7 @@ job (``cmd_turn_q``).
   do not count this fetch. From the command's arrival until its completion
   no other fetch entry is taken on its slot, so the flow stays on chip once
   fetched and until the lanes have carried the command out. Answered commands
-  keep their slots in an 8-entry table, popped by ``cmd_cpl_i`` in answer
+  keep their slots in a 9-entry table, popped by ``cmd_cpl_i`` in answer
   order, and a command waits while its slot is in the table or the table is
   full.
 * A command is answered from ``CtlDone`` only once the event and doorbell

@@ -1969,9 +1969,8 @@ it waiting:
   waits without being taken up until the beat no longer waits, and then holds
   the slot as above.
 * A command also waits without being taken up while an earlier command of its
-  slot has not completed, and while eight earlier commands that the unit has
-  answered have not completed. So each slot is held for one command at a
-  time, and a turn begins only at a completion.
+  slot has not completed. So each slot is held for one command at a time, and
+  a turn begins only at a completion.
 * In the sequencer, a command that can go takes the next job whenever an
   install or an evict has gone since its own last job.
 * A modify or destroy that finds no free fetch entry keeps the next one to
