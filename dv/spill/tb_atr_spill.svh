@@ -2209,6 +2209,7 @@
 
   `include "spill/tests_spec.svh"
   `include "spill/tests_spec_review.svh"
+  `include "spill/tests_spec_order.svh"
 
   // MAIN
   initial if (area == AreaSpill) begin
@@ -2271,6 +2272,11 @@
       "spec_db_release": test_spec_db_release();
       "spec_db_fail_late": test_spec_db_fail_late();
       "spec_db_second": test_spec_db_second();
+      "order_ack_destroy": test_order_ack(CmdDestroy);
+      "order_ack_modify": test_order_ack(CmdModify);
+      "order_modify_evict": test_order_modify_evict();
+      "order_destroy_evict": test_order_destroy_evict();
+      "order_stall_entropy": test_order_stall_entropy();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -95,3 +95,20 @@ TESTS += spill_spec_db_second
 spill_spec_db_second_IMAGE := top_default
 spill_spec_db_second_PLUSARGS := +TEST=spec_db_second
 spill_spec_db_second_TIMEOUT := 900
+
+# Feedback taken at the port before a destroy or modify of its flow, and a modify, a destroy
+# and a grant held on m_gnt against a slot-mate's miss, each against the order rules of
+# "Spill" and "Ordering where requests meet".
+SPILL_ORDER_TESTS := spill_order_ack_destroy spill_order_ack_modify spill_order_modify_evict \
+                     spill_order_destroy_evict spill_order_stall_entropy
+TESTS += $(SPILL_ORDER_TESTS)
+$(foreach t,$(SPILL_ORDER_TESTS),$(eval $(t)_IMAGE := top_default))
+$(foreach t,$(SPILL_ORDER_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t))))
+spill_order_ack_destroy_PLUSARGS += +WATCHDOG=400000
+spill_order_ack_modify_PLUSARGS += +WATCHDOG=400000
+spill_order_modify_evict_PLUSARGS += +WATCHDOG=2500000
+spill_order_modify_evict_TIMEOUT := 900
+spill_order_destroy_evict_PLUSARGS += +WATCHDOG=1500000
+spill_order_destroy_evict_TIMEOUT := 900
+spill_order_stall_entropy_PLUSARGS += +WATCHDOG=2500000
+spill_order_stall_entropy_TIMEOUT := 900
