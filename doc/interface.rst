@@ -1983,9 +1983,10 @@ cycles of reaching the spill unit. Its slot's fetch entry or the earlier
 command of its slot, if any, ends within one T_turn, a free entry appears
 within another, its own fetch takes T_fetch and its replays 512, and it takes
 three jobs, each within two jobs of being due. Its last job ends at its
-completion in the lanes, so the bound runs to the completion. A command held for a turn first waits until every beat with the turn
-has taken its entry. That is one T_turn for the first head and one more for
-the second, which waits for the first one's entry on the slot, so a held
+completion in the lanes, so the bound runs to the completion. A command held
+for a turn first waits until every beat with the turn has taken its entry.
+That is one T_turn for the first head and one more for the second, which
+waits for the first one's entry on the slot, so a held
 command, and every command behind it, completes within T_cmd + 2 T_turn =
 57,376 cycles. ``make spill_random`` checks every modify among misses against
 T_cmd.
