@@ -773,27 +773,27 @@ a destroy that wait for a write response. The case also reads
      - Make target
    * - miss to install, worst
      - 56,864 cycles
-     - 4,205 cycles (220 misses)
+     - 3,656 cycles (224 misses)
      - ``spill_cases``
-   * - miss to install, worst, 2% host errors (288 misses with an error left out)
+   * - miss to install, worst, 2% host errors (302 misses with an error left out)
      - 56,864 cycles
-     - 1,907 cycles (14,147 misses)
+     - 1,966 cycles (14,219 misses)
      - ``spill_random``
-   * - modify among misses, longest wait
+   * - modify among misses, longest wait to its completion
      - 34,656 cycles
-     - 1,269 cycles (1,081 modifies)
+     - 1,115 cycles (1,065 modifies)
      - ``spill_random``
    * - two backlogged flows of one slot over 200,000 cycles, shortest install to evict, smallest share on chip
      - 4,096 cycles, 18.15% (floor((T - D) / C) D of T, "Fetch-back")
-     - 8,110 cycles, 48.73%
+     - 8,110 cycles, 48.77%
      - ``spill_cases``
    * - three backlogged flows of one slot over 300,000 cycles, the same
      - 4,096 cycles, 12.10%
-     - 8,104 cycles, 32.53%
+     - 8,105 cycles, 32.51%
      - ``spill_cases``
    * - eight backlogged flows of one slot over 400,000 cycles, the same
      - 4,096 cycles, 4.03%
-     - 8,105 cycles, 12.18%
+     - 8,101 cycles, 12.18%
      - ``spill_cases``
    * - installs of the backlogged flows of one slot (2, 3 and 8 flows)
      - cyclic ID order

@@ -853,7 +853,8 @@ module tb_atr_spill;
   bit          cmd_concurrent = 1'b0;  // events of the flow may still be on their way to the lane
   int unsigned cmd_wait_max = 0;
 
-  task automatic command(cmd_op_e op, logic [15:0] flow, logic [7:0] gen, output spill_cmd_e verdict);
+  task automatic command(cmd_op_e op, logic [15:0] flow, logic [7:0] gen, output spill_cmd_e verdict,
+                         input bit wait_cpl = 1'b1);
     int unsigned start;
     int unsigned answer;
     @(negedge clk);
@@ -867,8 +868,10 @@ module tb_atr_spill;
     verdict = cmd_verdict;
     @(negedge clk);
     cmd_valid = 1'b0;
-    while (completions <= answer) @(posedge clk);
-    if (cycle - start > cmd_wait_max) cmd_wait_max = cycle - start;
+    if (wait_cpl) begin
+      while (completions <= answer) @(posedge clk);
+      if (cycle - start > cmd_wait_max) cmd_wait_max = cycle - start;
+    end
   endtask
 
   // COMPLETIONS OF THE LANES
@@ -1968,14 +1971,17 @@ module tb_atr_spill;
       settle();
     end
     check(!on_chip(HoldWaiting) && on_chip(HoldBusy), $sformatf("hold, %s: flows placed", kind));
+    while (completions != answers) @(posedge clk);
+    repeat (2) @(posedge clk);  // the last completion's pulse
     cpl_lat_min = HoldCplCycles;
     cpl_lat_max = HoldCplCycles;
     hold_cpl_at = 0;
     hold_evict_at = 0;
     hold_watch = 1'b1;
-    command(CmdModify, HoldBusy, gen_of[HoldBusy], verdict);
+    command(CmdModify, HoldBusy, gen_of[HoldBusy], verdict, 1'b0);
     check(verdict == SpillCmdGo, $sformatf("hold, %s: modify of flow %0d verdict %0d", kind, HoldBusy,
                                           verdict));
+    check(hold_cpl_at == 0, $sformatf("hold, %s: modify completed before the miss was sent", kind));
     if (doorbell) begin
       send_doorbell(HoldWaiting, 32'd4096);
     end else begin

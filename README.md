@@ -282,16 +282,16 @@ the target says otherwise.
 | steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 5.4% above | `top_badfb` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,996 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 100.00% and grants on 97.87% of the 100,000 cycles | `host_stall` |
-| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 110,111 events and 100,072 grants match the model, hit rate 91.14%, no flow left with work after the drain | `spill_traffic` |
+| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 109,776 events and 99,790 grants match the model, hit rate 91.16%, no flow left with work after the drain | `spill_traffic` |
 | evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 149,248 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 8,003 | `spill_fetch_back` |
 | 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 149,248 cycles | 114,161 cycles at most, 57,085 mean | `spill_fetch_back_many` |
 | two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share of every flow at least 18.82% with two flows and 4.03% with eight over the run | 7,790 and 7,772 cycles at least, smallest share 49.21% and 12.16% | `spill_residency` |
-| two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 18.15%, 12.10% and 4.03% of the run, installs in cyclic ID order | 48.75%, 32.50% and 12.18%, in order | `spill_cases` |
-| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 1,907 cycles (seed 3) | `spill_random` |
-| modify of a flow among misses, command to verdict at the spill unit | within 34,656 cycles | 1,269 cycles over 1,081 modifies (seed 3) | `spill_random` |
+| two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 18.15%, 12.10% and 4.03% of the run, installs in cyclic ID order | 48.77%, 32.51% and 12.18%, in order | `spill_cases` |
+| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 1,966 cycles (seed 3) | `spill_random` |
+| modify of a flow among misses, command at the spill unit to its completion (1 to 40 cycles after the answer) | within 34,656 cycles | 1,115 cycles over 1,065 modifies (seed 3) | `spill_random` |
 | modifies of a miss's slot offered back to back at the spill unit, completed while the miss waits | at most 1 ("Misses and parking") | 1 of 200 | `spill_cases` |
-| the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 57,376 cycles, installs within 56,864 and 68,224 cycles | 1 and 1 of 200, held modify 220 cycles, installs 65 and 147 cycles | `spill_cases` |
-| last doorbell of the occupant offered at every offset from 6 cycles before to 40 after a miss's beat on its slot (94 rounds) | count kept in the evicted record or in the flow after its fetch-back | 0 lost, 2 found on chip at the evict job's residency read, 2 held across the evict | `spill_cases` |
+| the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 57,376 cycles, installs within 56,864 and 68,224 cycles | 1 and 1 of 200, held modify 233 cycles, installs 84 and 149 cycles | `spill_cases` |
+| last doorbell of the occupant offered at every offset from 6 cycles before to 40 after a miss's beat on its slot (94 rounds) | count kept in the evicted record or in the flow after its fetch-back | 0 lost, 2 found on chip at the evict job's residency read, 3 held across the evict | `spill_cases` |
 | doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (222 and 74 evicts) | `db_alias`, `db_direct` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
