@@ -754,7 +754,7 @@ be rejected or not.
 
 ``make spill_cases`` measures the hit rate: 4,000 events and 4,000 doorbells
 for resident flows pass in 4,000 cycles, one beat per clock on each stream.
-Its S8 case measures a fetch-back 8,144 cycles after the eviction, with one
+Its S8 case measures a fetch-back 5,468 cycles after the eviction, with one
 flow recorded, because the flow that evicted it is within its residency. Its command case checks modify and destroy of a flow in host memory
 with the right and a wrong generation (answered once the flow is back and its
 parked events have replayed, with counters 40 and 41 unchanged), a destroy of
