@@ -88,9 +88,10 @@ lookups have decided every ``s_fb`` and ``s_db`` beat that transferred up to
 the address handshake of its ``CMD_PUSH`` write. Two counters keep the beats
 that have transferred and are not yet decided (at most four events and two
 doorbells, counting the register on the decision pulses). The pending write
-takes their values at its address handshake, each queue entry takes the pending
-write's values at the push, and every decision counts down each of them by
-one, down to zero. Beats are decided in port order, so an entry at zero has had
+takes their values as they stand after the cycle of its address handshake, with
+that cycle's beat and decision counted, each queue entry takes the pending
+write's values after the push cycle, with that cycle's decision counted, and
+every decision counts down each of them by one, down to zero. Beats are decided in port order, so an entry at zero has had
 every earlier beat decided, and ``cmd_o`` is offered only then.
 
 Profiles
