@@ -1615,13 +1615,17 @@ install").
 Nothing is dropped when an entry is missing. ``s_fb_tready_o`` stays low while
 the event at the head of the stream needs a park entry or a fetch entry and
 none is free, or needs a fetch entry while its slot is being fetched for
-another ID. ``s_db_tready_o`` stays low on the same conditions for a doorbell
+another ID or is held for a command ("Commands with spill").
+``s_db_tready_o`` stays low on the same conditions for a doorbell
 that needs a fetch entry, while a doorbell of a third generation waits for the
 install, and while a doorbell of a flow waits for its entry's second count to go
 after the install or failure. Events and doorbells of other flows
 behind the held beat wait with it, and the cycles are counted in
 ``COUNTER[46]`` and ``COUNTER[47]``. Back-pressure always ends, because a fetch needs nothing from
-either stream to finish.
+either stream to finish and a command completes without them. A command
+completes only when its completion enters the completion queue, so while
+software leaves that queue full, a beat held for a command's slot holds its
+stream until ``CPL_DATA`` is read.
 
 The spill unit's sequencer runs one job at a time: a failure, an install, an
 evict or a command. Failures go first and installs go ahead of evicts. Installs
