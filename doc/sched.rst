@@ -66,7 +66,8 @@ Decision pipeline
 Stage  Work
 =====  ===================================================================
 S0     op choice, PACE and DOORBELL_COUNT reads, run state set to in
-       pipeline, ``now`` and ``time_ns[31:0]`` sampled
+       pipeline, ``now`` (two cycles back for a wake) and ``time_ns[31:0]``
+       sampled
 S1     PACE merged with the write buffer, profile index taken, backlog
        ``P - Gf``, ``v - now`` on the integer parts, PARAM_FLOW,
        PARAM_PATH and path-choice reads
@@ -101,9 +102,9 @@ A decision takes one of these forms:
 Found                               Result
 ==================================  ===============================================
 slot not live                       idle, dropped
-pop with ``v`` ahead of ``now``     early pop: pending probe sent, reinserted at
-                                    the earlier of ``v >> 24`` and the due from
-                                    the gap read now (see below)
+pop or wake with ``v`` ahead of      early pop: no data grant, pending probe
+``now``                             sent, reinserted at the due from the gap
+                                    read now (see below)
 probe request not yet sent          probe grant, then reinserted at ``now`` if
                                     data or another probe waits, else idle or
                                     blocked as below
@@ -112,15 +113,22 @@ no open path                        blocked
 otherwise                           grant, reinserted at ``v >> 24`` of the new v
 ==================================  ===============================================
 
-An attention op on an idle or blocked flow (a wake) decides the same way
-except that it never finds an early node and starts from ``max(v, now)``.
+An attention op on an idle or blocked flow (a wake) decides the same way,
+early case included, except that it starts from ``max(v, now)`` without the
+burst allowance. A wake takes as its ``now`` the cycle two cycles before its
+issue (``PopLatency``, the wheel's pop latency), which is where a pop issuing
+in the same cycle left the wheel. The wake's start and the due of the flow's
+next pop are then spaced as two pops are, and the first spacing after a wake
+stays within the 8 cycles of the wheel's release. A wake finds ``v`` ahead
+only after an install that found no node in its slot, because an idle or
+blocked flow was last decided by a pop or wake that was not early.
 
 An early pop takes the multiplier operand and the start time of a reschedule:
 ``last_budget`` in S2 and ``last_start`` in S3, so S4 holds ``last_start +
 last_budget x gap`` with the gap just read. Retire writes it to PACE as the new
 ``v`` and inserts the flow at its integer part, earlier or later than the stored
 due, so that the insertion carries the gap of its own read. Early pops go
-through the insertion queue, as reschedules do. Whether a pop
+through the insertion queue, as reschedules do. Whether a pop or wake
 is early is known from ``v - now`` in S1 and carried as a flag, which keeps the
 compare off the multiplier's operand path in S2.
 
@@ -556,7 +564,8 @@ Install beats are taken from ``install_*`` into a restore register
 (``sched_restore_t``) while it is free. The install op issues once the last
 beat is in and the event lane has published the same install
 (``event_installed_i``, one pulse per install, kept in a flag until the op
-issues). Its attention may grant at once, and a grant reads PARAM_FLOW and
+issues). Its attention wakes the flow, which is granted at once when it is due
+and otherwise inserted at its due, and a grant reads PARAM_FLOW and
 PARAM_PATH, which hold the previous occupant's values until that publish. At
 retire it writes PACE, every GRANTED entry of the build and the path-choice row
 as plain writes, frees the register, sets the slot's attention bit, so the
@@ -743,8 +752,21 @@ Test                      Checks
                           retire (64 for S5), the data grant kept at its due,
                           and the next data grant within 24 cycles of the due
                           the gap fall gives
+``sched_wake_spacing``    a lone 800 Gb/s flow with 64 KB budgets woken 64
+                          times from idle by a doorbell of two quanta, at
+                          random offsets from the fine slots: the wake's
+                          grant and the next within 8 cycles of budget x gap
+``sched_evict_churn``     a 10 Gb/s flow with backlog evicted 24 times while
+                          it waits in the wheel, its node taken by a create
+                          and evict of the slot's next flow, and installed
+                          again 50 to 600 cycles later: no spacing below
+                          budget x gap less 8 cycles, the first grant after
+                          an install that found the due 100 or more cycles
+                          ahead within 19 cycles after that due, and 40
+                          grants paced after the last install
 ``sched_path8_*``         rate, gating, commands, mix, paths, probe, spill,
-                          storm and late with eight paths and the path unit
+                          storm, late, wake spacing and evict churn with eight
+                          paths and the path unit
 ``sched_progress_fine``,  one flow at 16 flows, two paths and 8 + 8 slots under
 ``sched_failover_*``,     the latency proofs' assumptions, with their grant and
 ``sched_probe_bound_*``   probe bounds checked in every cycle (see "Latency
@@ -758,9 +780,9 @@ grants arm the timer. Without the path unit it expects path 0 and no probe
 grant, so ``sched_probe`` checks there that a probe request is ignored.
 
 Concurrent assertions in the RTL cover the AXI4-Stream rules on ``m_gnt``,
-held completions and insertions, a slot in the pipeline at most once except
-beside a touch, pops only of scheduled slots or of a slot held by a touch, no
-pop beside an owner op, no pop request while a reschedule is queued, a
+held completions and insertions, no data grant before ``v >> 24``, a slot
+in the pipeline at most once except beside a touch, pops only of scheduled
+slots or of a slot held by a touch, no pop beside an owner op, no pop request while a reschedule is queued, a
 reschedule handed to the wheel only with no pop in flight, one touch at a time
 and no write by a touch, an attention clear at retire only for an op
 that leaves its slot scheduled and never beside the op's own set, the budget within the backlog, no data grant on

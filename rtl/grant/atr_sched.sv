@@ -95,6 +95,7 @@ module atr_sched
   localparam int unsigned InsertDepth = 8;
   localparam int unsigned CplDepth = 4;
   localparam int unsigned RowWidth = FlowSlotWidth - 2;
+  localparam int unsigned PopLatency = 2;  // atr_wheel, pop request to result
 
   `ATR_STATIC_ASSERT(PathCount_A, Paths >= 1 && Paths <= MaxPaths)
   `ATR_STATIC_ASSERT(PathUnit_A, !PathEn || Paths >= 2)
@@ -407,6 +408,12 @@ module atr_sched
       s0_op.slot  = attn_slot;
       s0_op.found = look_state[1];
       s0_op.kept  = attn_kept && look_state[1] == RunScheduled;
+      // A pop that issues now left the wheel PopLatency cycles ago, no earlier than its due.
+      // The wake takes that cycle as its time, so that its start and the due of its next pop
+      // are spaced as two pops are.
+      if (look_state[1] != RunScheduled) begin
+        s0_op.now = now_i - CycleWidth'(PopLatency);
+      end
     end
     s0_op.attn_hit = s0_op.attn_hit || attn_seen(s0_op.slot, atn_valid_i, atn_slot_i);
   end

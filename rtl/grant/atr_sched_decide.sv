@@ -74,7 +74,7 @@ module atr_sched_decide
     logic [ProfileWidth-1:0] profile;
     logic [PosWidth-1:0]     backlog;
     logic [CycleWidth-1:0]   vdiff;    // v - now, integer parts
-    logic                    early;    // a pop that comes before v
+    logic                    early;    // a pop or wake that comes before v
     logic                    ahead;    // v more than TouchLeadCycles ahead
   } read_t;
 
@@ -198,7 +198,8 @@ module atr_sched_decide
     s1_read.profile = pace.flow.profile;
     s1_read.backlog = dc_rdata_i - pace.flow.granted;
     s1_read.vdiff = pace.flow.vtime[VtimeWidth-1:DueLsb] - s1_op_i.now;
-    s1_read.early = s1_op_i.kind == SchedPop && $signed(s1_read.vdiff) > 0;
+    s1_read.early = (s1_op_i.kind == SchedPop || s1_op_i.kind == SchedWake) &&
+        $signed(s1_read.vdiff) > 0;
     s1_read.ahead = pace.flow.live &&
         $signed(s1_read.vdiff) > $signed(CycleWidth'(TouchLeadCycles));
     for (int unsigned p = 0; p < Paths; p++) begin
@@ -411,7 +412,8 @@ module atr_sched_decide
         if (!pace.flow.live) begin
           s4_result.state = RunIdle;
         end else if (b.early) begin
-          // Retire takes the due from the gap read now and writes v. A pending probe goes out.
+          // No data grant before v. Retire takes the due from the gap read now and writes v. A
+          // pending probe goes out.
           s4_result.insert = 1'b1;
           s4_result.recompute = 1'b1;
           s4_result.due = vtime_next[VtimeWidth-1:DueLsb];
@@ -579,8 +581,12 @@ module atr_sched_decide
   logic probe_requested;
   logic probe_leaves_pace;
   logic arm_on_empty;
+  logic grant_at_due;
 
   assign data_grant = s4_result.grant && !s4_result.desc.probe;
+  assign grant_at_due = $signed(
+      s4_op_i.now - s4_budget_q.pace.flow.vtime[VtimeWidth-1:DueLsb]
+  ) >= 0;
   assign budget_in_backlog = s4_result.desc.budget != '0 &&
       PosWidth'(s4_result.desc.budget) <= s4_budget_q.backlog;
   assign data_path_open = s4_budget_q.open[s4_budget_q.path] &&
@@ -594,6 +600,7 @@ module atr_sched_decide
 
   `ATR_ASSERT(BudgetWithinBacklog_A, s4_valid_i && data_grant |-> budget_in_backlog)
   `ATR_ASSERT(GrantOnOpenPath_A, s4_valid_i && data_grant |-> data_path_open)
+  `ATR_ASSERT(GrantAtDue_A, s4_valid_i && data_grant |-> grant_at_due)
   `ATR_ASSERT(OnePathPicked_A, s4_valid_i |-> $onehot0(s4_budget_q.paths.pick))
   `ATR_ASSERT(PickIsOpen_A, s4_valid_i |-> (s4_budget_q.paths.pick & ~s4_budget_q.open) == '0)
   `ATR_ASSERT(ProbeBudgetZero_A,

@@ -2300,6 +2300,153 @@ task automatic scenario_bound_blocked();
            data_total(0), probe_total(0), grant_wait_max, probe_wait_max);
 endtask
 
+// WAKE SPACING
+// A lone flow at 800 Gb/s with 64 KB budgets settles idle and is woken by a doorbell of two
+// quanta, at random offsets from the fine slots. The wake's grant and the next one, from the
+// wheel, must be spaced within 8 cycles of budget x gap, as two pops are.
+task automatic scenario_wake_spacing();
+  int unsigned flow;
+  int unsigned gap;
+  int unsigned bad;
+  int unsigned wakes;
+  real expected;
+  real worst;
+  real least;
+  flow = 21;
+  set_profile(5, rate_profile(Rate800G, 16, 256));
+  command(CmdCreate, flow, 1, 5, 0);
+  gap = model.flows[flow].gap;
+  expected = 65536.0 * real'(gap) / 16777216.0;
+  bad = 0;
+  wakes = 0;
+  worst = 0.0;
+  least = 1.0e9;
+  for (int unsigned i = 0; i < 64; i++) begin
+    int unsigned count_before;
+    real spacing;
+    tick($urandom_range(30, 93));
+    count_before = grants_of[flow].size();
+    doorbell(flow, 2 * 65536);
+    wait_grants(flow, count_before + 2, 4000);
+    settle(flow);
+    if (grants_of[flow].size() == count_before + 2) begin
+      wakes++;
+      spacing = real'(grants_of[flow][count_before+1].cycle -
+                     grants_of[flow][count_before].cycle);
+      if (spacing > worst) worst = spacing;
+      if (spacing < least) least = spacing;
+      if (spacing > expected + 8.0 || spacing < expected - 8.0) begin
+        bad++;
+        if (bad <= 4) begin
+          check(1'b0, $sformatf("wake %0d: grants %0.0f cycles apart, budget x gap %0.2f", i,
+                                spacing, expected));
+        end
+      end
+    end
+  end
+  $display("wake spacing: %0d wakes, spacing %0.0f to %0.0f cycles against budget x gap %0.2f",
+           wakes, least, worst, expected);
+  check(wakes == 64, $sformatf("%0d of 64 wakes gave exactly two grants", wakes));
+  check(bad == 0, $sformatf("%0d of %0d spacings after a wake off by more than 8 cycles", bad,
+                            wakes));
+  command(CmdDestroy, flow, 1, 0, 0);
+endtask
+
+// EVICTS AND FETCH-BACKS OF A FLOW WITH BACKLOG
+// A 10 Gb/s flow with 4 KB budgets and a large backlog is evicted while it waits in the wheel.
+// A create and evict of the slot's next flow then take its node, as a flow of another ID in the
+// same slot does, and the record is installed again 50 to 600 cycles later, mostly before its
+// due. No grant may come before the flow's due, the first grant after an install that found
+// the due ahead comes at that due, and the flow keeps its rate to the end.
+localparam int unsigned ChurnRounds = 24;
+
+task automatic scenario_evict_churn();
+  int unsigned flow;
+  int unsigned gen;
+  int unsigned gap;
+  int unsigned ahead;
+  int unsigned early;
+  int unsigned late;
+  int unsigned short_spacings;
+  int unsigned held;
+  real expected;
+  grant_rec_t list[$];
+  flow = 23;
+  gen = 1;
+  set_profile(6, rate_profile(Rate10G, 12, 256));
+  command(CmdCreate, flow, gen, 6, 2);
+  gap = model.flows[flow].gap;
+  expected = 4096.0 * real'(gap) / 16777216.0;
+  doorbell(flow, 1 << 22);
+  ahead = 0;
+  early = 0;
+  late = 0;
+  for (int unsigned r = 0; r < ChurnRounds; r++) begin
+    spill_record_t saved;
+    spill_record_t other;
+    logic [31:0] due;
+    logic [31:0] install_now;
+    int unsigned count_before;
+    wait_grants(flow, grants_of[flow].size() + 2, 4 * 64'($rtoi(expected)) + 2000);
+    tick($urandom_range(10, 300));
+    wait_state(flow, RunScheduled, 100);
+    check_evict(flow, 3'(r % 8), saved);
+    due = saved.body.pace.vtime[VtimeWidth-1:FracWidth];
+
+    // The next flow of the slot is created on the evicted flow's node, settles idle and is
+    // evicted in turn. It publishes the same flow and path values as the evicted flow.
+    command(CmdCreate, flow, gen + 1, 6, 2);
+    wait_state(flow, RunIdle, 2000);
+    check_evict(flow, 3'((r + 4) % 8), other);
+    tick($urandom_range(50, 600));
+
+    // Fetch-back
+    model.flows[flow].gen = 8'(gen);
+    restore_reference(flow, saved, saved.head.count);
+    count_before = grants_of[flow].size();
+    install_now = now;
+    spill_install(flow, saved);
+    wait_grants(flow, count_before + 1, 64'($rtoi(expected)) + 4000);
+    if (grants_of[flow].size() > count_before) begin
+      grant_rec_t first;
+      first = grants_of[flow][count_before];
+      if ($signed(first.now - due) < 0) begin
+        early++;
+        check(1'b0, $sformatf("round %0d: first grant at now %0d, due %0d, install at %0d", r,
+                              first.now, due, install_now));
+      end
+      if ($signed(due - install_now) >= 100) begin
+        ahead++;
+        if ($signed(first.now - due) > 19) begin
+          late++;
+          check(1'b0, $sformatf("round %0d: first grant at now %0d, %0d after its due", r,
+                                first.now, first.now - due));
+        end
+      end
+    end
+  end
+
+  // The flow keeps its pace after the last fetch-back.
+  held = grants_of[flow].size();
+  wait_grants(flow, held + 40, 48 * 64'($rtoi(expected)) + 4000);
+  void'(flow_grants(flow, list));
+  short_spacings = 0;
+  for (int unsigned i = 1; i < list.size(); i++) begin
+    if (real'(list[i].cycle - list[i-1].cycle) < expected - 8.0) short_spacings++;
+  end
+  $display("evict churn: %0d rounds, %0d installs ahead of the due, %0d grants, %0d spacings short of budget x gap %0.1f",
+           ChurnRounds, ahead, list.size(), short_spacings, expected);
+  check(short_spacings == 0, $sformatf("%0d grant spacings shorter than budget x gap - 8",
+                                       short_spacings));
+  check(early == 0 && late == 0, $sformatf(
+        "first grant after an install: %0d before the due, %0d late", early, late));
+  check(ahead >= ChurnRounds / 4, $sformatf("only %0d installs found the due ahead", ahead));
+  for (int unsigned i = 0; i < 40; i++) void'(list.pop_front());
+  while (list.size() > 40) void'(list.pop_front());
+  check_pacing("10G after the fetch-backs", list, 0, gap);
+  command(CmdDestroy, flow, gen, 0, 0);
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "rate": scenario_rate();
@@ -2325,6 +2472,8 @@ task automatic run_scenario(string name);
     "bound": scenario_bound();
     "bound_probe": scenario_bound_probe();
     "bound_blocked": scenario_bound_blocked();
+    "wake_spacing": scenario_wake_spacing();
+    "evict_churn": scenario_evict_churn();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask

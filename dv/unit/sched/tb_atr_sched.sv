@@ -759,6 +759,7 @@ module tb_atr_sched #(
     int unsigned flow;
     int unsigned gen;
     int unsigned budget;
+    logic [31:0] now;
   } grant_rec_t;
 
   grant_rec_t grants[$];
@@ -963,6 +964,7 @@ module tb_atr_sched #(
       r.flow = 32'(gnt_data.flow);
       r.gen = 32'(gnt_data.gen);
       r.budget = 32'(gnt_data.budget);
+      r.now = now;
       grants.push_back(r);
       if (r.flow < FLOWS) grants_of[r.flow].push_back(r);
       if (race_debug) $display("grant flow %0d budget %0d at %0d", r.flow, r.budget, cycle);
