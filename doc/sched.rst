@@ -546,6 +546,16 @@ node in place, so a destroyed scheduled slot stays scheduled until the node
 pops and is judged. A create on such a slot keeps it scheduled for the same
 reason. Completions leave through a four-entry queue in command order.
 
+A destroy's completion must not be readable while a grant of the destroyed
+generation still waits in the grant queue (8 entries) for ``m_gnt``. Each
+completion entry therefore holds a count of the grants queued ahead of it,
+taken at its retire for a destroy that passed and 0 otherwise, and every grant
+taken on ``m_gnt`` lowers every nonzero count by one. The head leaves only
+with a count of 0. The retiring destroy pushes no grant and no grant of its
+flow is decided after it, so the count covers every grant of the generation.
+The hold costs a destroy at most the eight grants ahead of it, and the
+completions behind it wait in order.
+
 Spill ops
 ---------
 
@@ -764,9 +774,17 @@ Test                      Checks
                           an install that found the due 100 or more cycles
                           ahead within 19 cycles after that due, and 40
                           grants paced after the last install
+``sched_destroy_held``    48 flows at 800 Gb/s keep ``m_gnt`` busy while a
+                          flow with 256-byte budgets in a class of its own is
+                          created, rung and destroyed 80 times, with ``m_gnt``
+                          stalled for 5 to 400 cycles and then throttled, or
+                          throttled to 5% to 40% of cycles: no grant of the
+                          destroyed generation taken after its completion
+                          left the lane, and at least 8 destroys with such a
+                          grant taken after the destroy retired
 ``sched_path8_*``         rate, gating, commands, mix, paths, probe, spill,
-                          storm, late, wake spacing and evict churn with eight
-                          paths and the path unit
+                          storm, late, wake spacing, evict churn and destroy
+                          held with eight paths and the path unit
 ``sched_progress_fine``,  one flow at 16 flows, two paths and 8 + 8 slots under
 ``sched_failover_*``,     the latency proofs' assumptions, with their grant and
 ``sched_probe_bound_*``   probe bounds checked in every cycle (see "Latency
@@ -780,7 +798,9 @@ grants arm the timer. Without the path unit it expects path 0 and no probe
 grant, so ``sched_probe`` checks there that a probe request is ignored.
 
 Concurrent assertions in the RTL cover the AXI4-Stream rules on ``m_gnt``,
-held completions and insertions, no data grant before ``v >> 24``, a slot
+held completions and insertions, no data grant before ``v >> 24``, a
+destroy's count of grants ahead never above the grants queued, no grant of a
+destroyed generation on ``m_gnt`` while its completion is presented, a slot
 in the pipeline at most once except beside a touch, pops only of scheduled
 slots or of a slot held by a touch, no pop beside an owner op, no pop request while a reschedule is queued, a
 reschedule handed to the wheel only with no pop in flight, one touch at a time

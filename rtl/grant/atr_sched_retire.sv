@@ -489,22 +489,69 @@ module atr_sched_retire
   assign stall_o = stall_q;
 
   // COMPLETIONS
-  logic cpl_fifo_ready;
+  // A destroy's completion leaves the queue only once every grant queued ahead of it at its
+  // retire has been taken on m_gnt, so that no grant of the destroyed generation follows the
+  // completion. Each entry counts those grants down as they are taken. Completions leave in
+  // order, so the ones behind a held destroy wait with it.
+  localparam int unsigned CplPtrWidth = (CplDepth > 1) ? $clog2(CplDepth) : 1;
+  localparam int unsigned CplCountWidth = $clog2(CplDepth + 1);
+  localparam int unsigned AheadWidth = $clog2(GrantDepth + 1);
 
-  atr_fifo #(
-      .DEPTH(CplDepth),
-      .WIDTH($bits(cpl_t))
-  ) u_cpl_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s5_valid_i && s5_result_i.cpl),
-      .in_ready_o (cpl_fifo_ready),
-      .in_data_i  (s5_result_i.cpl_data),
-      .out_valid_o(cpl_valid_o),
-      .out_ready_i(cpl_ready_i),
-      .out_data_o (cpl_o),
-      .count_o    (cpl_count_o)
-  );
+  cpl_t                     cpl_data_q     [CplDepth];
+  logic [   AheadWidth-1:0] cpl_ahead_q    [CplDepth];  // grants still ahead of the entry
+  logic [  CplPtrWidth-1:0] cpl_wr_q;
+  logic [  CplPtrWidth-1:0] cpl_rd_q;
+  logic [CplCountWidth-1:0] cpl_count_q;
+  logic                     cpl_fifo_ready;
+  logic                     cpl_push;
+  logic                     cpl_pop;
+  logic                     cpl_destroy;
+  logic [   AheadWidth-1:0] cpl_ahead_in;
+
+  assign cpl_fifo_ready = 32'(cpl_count_q) < CplDepth;
+  assign cpl_push = s5_valid_i && s5_result_i.cpl && cpl_fifo_ready;
+  assign cpl_destroy = s5_result_i.cpl_data.op == CmdDestroy &&
+                       s5_result_i.cpl_data.status == CplOk;
+
+  // The retiring destroy pushes no grant, so the queue holds every grant decided before it.
+  assign cpl_ahead_in = cpl_destroy ? grant_count_o - AheadWidth'(grant_accept) : '0;
+
+  assign cpl_valid_o = cpl_count_q != '0 && cpl_ahead_q[cpl_rd_q] == '0;
+  assign cpl_o = cpl_data_q[cpl_rd_q];
+  assign cpl_pop = cpl_valid_o && cpl_ready_i;
+  assign cpl_count_o = cpl_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_wr_q    <= '0;
+      cpl_rd_q    <= '0;
+      cpl_count_q <= '0;
+      for (int unsigned k = 0; k < CplDepth; k++) begin
+        cpl_ahead_q[k] <= '0;
+      end
+    end else begin
+      if (cpl_push) begin
+        cpl_wr_q <= (32'(cpl_wr_q) == CplDepth - 1) ? '0 : cpl_wr_q + 1'b1;
+      end
+      if (cpl_pop) begin
+        cpl_rd_q <= (32'(cpl_rd_q) == CplDepth - 1) ? '0 : cpl_rd_q + 1'b1;
+      end
+      cpl_count_q <= cpl_count_q + CplCountWidth'(cpl_push) - CplCountWidth'(cpl_pop);
+      for (int unsigned k = 0; k < CplDepth; k++) begin
+        if (cpl_push && 32'(cpl_wr_q) == k) begin
+          cpl_ahead_q[k] <= cpl_ahead_in;
+        end else if (grant_accept && cpl_ahead_q[k] != '0) begin
+          cpl_ahead_q[k] <= cpl_ahead_q[k] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_push) begin
+      cpl_data_q[cpl_wr_q] <= s5_result_i.cpl_data;
+    end
+  end
 
   // COUNTERS
   always_comb begin
@@ -518,7 +565,46 @@ module atr_sched_retire
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic arm_written;
+  logic                   arm_written;
+
+  // The generation each destroy completion names, and whether a grant of that generation was
+  // queued after the destroy (a create of the same flow and generation), which the check of
+  // the grant on m_gnt then leaves alone.
+  logic [FlowIdWidth-1:0] cpl_gone_flow_q    [CplDepth];
+  logic [   GenWidth-1:0] cpl_gone_gen_q     [CplDepth];
+  logic [   CplDepth-1:0] cpl_gone_q;
+  logic [   CplDepth-1:0] cpl_reborn_q;
+  logic                   cpl_destroyed_head;
+  logic                   grant_of_destroyed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_gone_q   <= '0;
+      cpl_reborn_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < CplDepth; k++) begin
+        if (cpl_push && 32'(cpl_wr_q) == k) begin
+          cpl_gone_q[k]   <= cpl_destroy;
+          cpl_reborn_q[k] <= 1'b0;
+        end else if (s5_valid_i && s5_result_i.grant &&
+                     s5_result_i.desc.flow == cpl_gone_flow_q[k] &&
+                     s5_result_i.desc.gen == cpl_gone_gen_q[k]) begin
+          cpl_reborn_q[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_push) begin
+      cpl_gone_flow_q[cpl_wr_q] <= s5_result_i.cpl_data.flow;
+      cpl_gone_gen_q[cpl_wr_q]  <= s5_op_i.cmd.cmd.gen;
+    end
+  end
+
+  assign cpl_destroyed_head = cpl_gone_q[cpl_rd_q] && !cpl_reborn_q[cpl_rd_q];
+  assign grant_of_destroyed = m_gnt_tvalid_o && m_gnt_tdata_o.flow == cpl_gone_flow_q[cpl_rd_q] &&
+                              m_gnt_tdata_o.gen == cpl_gone_gen_q[cpl_rd_q];
 
   always_comb begin
     arm_written = 1'b0;
@@ -542,6 +628,8 @@ module atr_sched_retire
   `ATR_ASSERT(GrantQueueRoom_A, s5_valid_i && s5_result_i.grant |-> grant_fifo_ready)
   `ATR_ASSERT(InsertQueueRoom_A, insert_queue |-> ins_fifo_ready)
   `ATR_ASSERT(CplQueueRoom_A, s5_valid_i && s5_result_i.cpl |-> cpl_fifo_ready)
+  `ATR_ASSERT(CplAheadQueued_A, cpl_count_q != '0 |-> cpl_ahead_q[cpl_rd_q] <= grant_count_o)
+  `ATR_ASSERT(CplAfterGrants_A, cpl_valid_o && cpl_destroyed_head |-> !grant_of_destroyed)
   `ATR_ASSERT(ReschedWhenQuiet_A, whl_ins_valid_o && whl_ins_resched_o |-> pop_quiet_i)
   `ATR_ASSERT(TouchWritesNothing_A,
               touch_retire |-> !pace_we && gr_we_o == '0 && !s5_result_i.grant && !s5_result_i.cpl)

@@ -2447,6 +2447,67 @@ task automatic scenario_evict_churn();
   command(CmdDestroy, flow, gen, 0, 0);
 endtask
 
+// DESTROY WITH GRANTS QUEUED
+// 48 flows at 800 Gb/s keep the grant port busy, and a flow with 256-byte budgets, alone in its
+// class, has a grant in the grant queue most of the time. It is created, rung and destroyed 80
+// times while m_gnt is stalled for 5 to 400 cycles and then throttled, or throttled to 5% to 40%
+// of cycles. No grant of the destroyed generation may be taken after its completion has left
+// the lane.
+task automatic scenario_destroy_held();
+  int unsigned flow;
+  int unsigned late;
+  int unsigned reached;
+  flow = 100;
+  set_profile(7, rate_profile(Rate800G, 12, 256));
+  set_profile(8, rate_profile(Rate800G, 8, 256));
+  for (int unsigned f = 40; f < 88; f++) begin
+    command(CmdCreate, f, 1, 7, 0);
+    doorbell(f, 32'h4000_0000);
+  end
+  late = 0;
+  reached = 0;
+  for (int unsigned g = 1; g <= 80; g++) begin
+    longint unsigned retired;
+    longint unsigned done;
+    command(CmdCreate, flow, g, 8, 1);
+    doorbell(flow, 1 << 20);
+    tick($urandom_range(20, 400));
+    if (g % 2 == 0) begin
+      gnt_stall = 1'b1;
+      command(CmdDestroy, flow, g, 0, 1, 1'b0);
+      tick($urandom_range(5, 400));
+      gnt_ready_percent = $urandom_range(5, 40);
+      gnt_stall = 1'b0;
+    end else begin
+      gnt_ready_percent = $urandom_range(5, 40);
+      tick($urandom_range(0, 50));
+      command(CmdDestroy, flow, g, 0, 1, 1'b0);
+    end
+    wait_cpl();
+    gnt_ready_percent = 100;
+    tick(64);
+    retired = destroy_retire_cycle;
+    done = destroy_cpl_cycle[flow];
+    foreach (grants_of[flow][i]) begin
+      if (grants_of[flow][i].gen == g && grants_of[flow][i].cycle > done) begin
+        late++;
+        if (late <= 4) begin
+          check(1'b0, $sformatf("gen %0d: grant taken at %0d, completion left the lane at %0d", g,
+                                grants_of[flow][i].cycle, done));
+        end
+      end
+    end
+    if (grants_of[flow].size() > 0 && grants_of[flow][grants_of[flow].size()-1].gen == g &&
+        grants_of[flow][grants_of[flow].size()-1].cycle > retired) begin
+      reached++;
+    end
+  end
+  $display("destroy held: 80 destroys, %0d with a grant of the destroyed generation taken after the destroy retired, %0d taken after the completion",
+           reached, late);
+  check(late == 0, $sformatf("%0d grants of a destroyed generation after its completion", late));
+  check(reached >= 8, $sformatf("only %0d destroys met a queued grant of their flow", reached));
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "rate": scenario_rate();
@@ -2474,6 +2535,7 @@ task automatic run_scenario(string name);
     "bound_blocked": scenario_bound_blocked();
     "wake_spacing": scenario_wake_spacing();
     "evict_churn": scenario_evict_churn();
+    "destroy_held": scenario_destroy_held();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask

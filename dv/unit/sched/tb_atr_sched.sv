@@ -1049,8 +1049,15 @@ module tb_atr_sched #(
   cpl_t cpl_expect[$];
   int unsigned cpl_seen = 0;
   int unsigned cpl_ready_percent = 100;
+  longint unsigned destroy_cpl_cycle[FLOWS];  // the lane's last destroy completion of a slot
+
+  longint unsigned destroy_retire_cycle = 0;  // the lane's last destroy retire
 
   always @(posedge clk) begin
+    if (rst_n && u_dut.s5_valid_q && u_dut.s5_q.kind == SchedCommand &&
+        u_dut.s5_q.cmd.cmd.op == CmdDestroy) begin
+      destroy_retire_cycle = cycle;
+    end
     if (!rst_n) begin
       cmd_valid <= 1'b0;
     end else if (!cmd_valid || cmd_ready) begin
@@ -1071,7 +1078,10 @@ module tb_atr_sched #(
         cpl_t e;
         e = cpl_expect.pop_front();
         check(cpl_data == e, $sformatf("completion %p, expected %p", cpl_data, e));
-        if (e.op == CmdDestroy && e.status == CplOk) model.command_done(32'(e.flow));
+        if (e.op == CmdDestroy && e.status == CplOk) begin
+          model.command_done(32'(e.flow));
+          if (32'(e.flow) < FLOWS) destroy_cpl_cycle[32'(e.flow)] = cycle;
+        end
       end
     end
   end
@@ -1367,6 +1377,7 @@ module tb_atr_sched #(
     for (int s = 0; s < FLOWS; s++) begin
       last_pop_cycle[s] = 0;
       modify_until[s]   = 0;
+      destroy_cpl_cycle[s] = 0;
     end
     for (int c = 0; c < NumClasses; c++) granted_bytes_class[c] = 0;
     gnt_stall = 1'b0;

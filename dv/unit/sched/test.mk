@@ -16,7 +16,7 @@ SCHED_SRCS := -f rtl/atr_common.f rtl/pkg/atr_pkg.sv rtl/event/atr_ctx_pkg.sv \
 
 # With the real wheel, from one image
 SCHED_WHEEL_TESTS := drr gating stall commands mix reset paths probe spill storm late wake_spacing \
-                     evict_churn
+                     evict_churn destroy_held
 IMAGES += sched_min
 sched_min_TOP := tb_atr_sched
 sched_min_SRCS := $(SCHED_SRCS)
@@ -126,7 +126,7 @@ sched_probe_bound_blocked_PLUSARGS := +test=bound_blocked
 
 # Default build: eight paths with the path unit, from one image
 SCHED_PATH_TESTS := gating commands mix paths probe spill storm late churn wake_spacing \
-                    evict_churn
+                    evict_churn destroy_held
 IMAGES += sched_path8
 sched_path8_TOP := tb_atr_sched
 sched_path8_SRCS := $(SCHED_SRCS)
