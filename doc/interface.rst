@@ -847,8 +847,8 @@ Virtual time
 For each grant, with ``start`` the virtual time used for it:
 
 * a flow woken from idle or blocked uses ``start = max(v, now << 24)``, but a
-  wake that finds ``v >> 24`` ahead of ``now`` issues no data grant and
-  inserts the flow at its due, as an early pop does;
+  wake of a flow with backlog that finds ``v >> 24`` ahead of ``now`` issues
+  no data grant and inserts the flow at its due, as an early pop does;
 * a flow that comes due from the wheel uses ``start = max(v, (now -
   burst_cycles) << 24)``, so a stall never releases more than
   ``burst_cycles`` of backlog at once;

@@ -102,8 +102,8 @@ A decision takes one of these forms:
 Found                               Result
 ==================================  ===============================================
 slot not live                       idle, dropped
-pop or wake with ``v`` ahead of      early pop: no data grant, pending probe
-``now``                             sent, reinserted at the due from the gap
+pop, or wake with backlog, with     early pop: no data grant, pending probe
+``v`` ahead of ``now``              sent, reinserted at the due from the gap
                                     read now (see below)
 probe request not yet sent          probe grant, then reinserted at ``now`` if
                                     data or another probe waits, else idle or
@@ -115,7 +115,8 @@ otherwise                           grant, reinserted at ``v >> 24`` of the new 
 
 An attention op on an idle or blocked flow (a wake) decides the same way,
 early case included, except that it starts from ``max(v, now)`` without the
-burst allowance. A wake takes as its ``now`` the cycle two cycles before its
+burst allowance and that a wake without backlog is never early. Such a wake
+goes idle, or sends a pending probe, and leaves ``v`` as it was. A wake takes as its ``now`` the cycle two cycles before its
 issue (``PopLatency``, the wheel's pop latency), which is where a pop issuing
 in the same cycle left the wheel. The wake's start and the due of the flow's
 next pop are then spaced as two pops are, and the first spacing after a wake
@@ -129,7 +130,7 @@ last_budget x gap`` with the gap just read. Retire writes it to PACE as the new
 ``v`` and inserts the flow at its integer part, earlier or later than the stored
 due, so that the insertion carries the gap of its own read. Early pops go
 through the insertion queue, as reschedules do. Whether a pop or wake
-is early is known from ``v - now`` in S1 and carried as a flag, which keeps the
+is early is known from ``v - now`` and the backlog in S1 and carried as a flag, which keeps the
 compare off the multiplier's operand path in S2.
 
 Path choice

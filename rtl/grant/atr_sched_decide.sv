@@ -74,7 +74,7 @@ module atr_sched_decide
     logic [ProfileWidth-1:0] profile;
     logic [PosWidth-1:0]     backlog;
     logic [CycleWidth-1:0]   vdiff;    // v - now, integer parts
-    logic                    early;    // a pop or wake that comes before v
+    logic                    early;    // a pop, or a wake with backlog, that comes before v
     logic                    ahead;    // v more than TouchLeadCycles ahead
   } read_t;
 
@@ -198,7 +198,9 @@ module atr_sched_decide
     s1_read.profile = pace.flow.profile;
     s1_read.backlog = dc_rdata_i - pace.flow.granted;
     s1_read.vdiff = pace.flow.vtime[VtimeWidth-1:DueLsb] - s1_op_i.now;
-    s1_read.early = (s1_op_i.kind == SchedPop || s1_op_i.kind == SchedWake) &&
+    // A wake without backlog goes idle, or sends a pending probe, and leaves v alone.
+    s1_read.early = (s1_op_i.kind == SchedPop ||
+                     (s1_op_i.kind == SchedWake && dc_rdata_i != pace.flow.granted)) &&
         $signed(s1_read.vdiff) > 0;
     s1_read.ahead = pace.flow.live &&
         $signed(s1_read.vdiff) > $signed(CycleWidth'(TouchLeadCycles));
