@@ -2880,6 +2880,7 @@ module tb_atr_top;
   `include "top/tests_spec_ring.svh"
   `include "top/tests_cover.svh"
   `include "top/tests_spec_review.svh"
+  `include "top/tests_spec_grant.svh"
 
   // MAIN
   initial if (area == AreaTop) begin
@@ -2947,6 +2948,7 @@ module tb_atr_top;
       "pool_refused": test_pool_refused();
       "spec_kept_drain": test_spec_kept_drain();
       "spec_coarse_edge": test_spec_coarse_edge();
+      "spec_wake": test_spec_wake();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

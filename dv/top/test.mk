@@ -198,3 +198,12 @@ top_spec_coarse_edge_TIMEOUT := 1800
 top_spec_coarse_edge_before_IMAGE := top_min
 top_spec_coarse_edge_before_PLUSARGS := +TEST=spec_coarse_edge +EDGE_OFFSET=-40 +WATCHDOG=3000000
 top_spec_coarse_edge_before_TIMEOUT := 1800
+
+# GRANT SPACING AFTER A WAKE
+# A lone 800 Gb/s flow woken 64 times with two quanta, on both builds.
+SPEC_GRANT_TESTS := top_spec_wake
+TESTS += $(SPEC_GRANT_TESTS) $(SPEC_GRANT_TESTS:%=%_default)
+$(foreach t,$(SPEC_GRANT_TESTS),$(eval $(t)_IMAGE := top_min))
+$(foreach t,$(SPEC_GRANT_TESTS),$(eval $(t)_default_IMAGE := top_default))
+top_spec_wake_PLUSARGS := +TEST=spec_wake +WATCHDOG=300000
+top_spec_wake_default_PLUSARGS := $(top_spec_wake_PLUSARGS)
