@@ -2949,6 +2949,7 @@ module tb_atr_top;
       "spec_kept_drain": test_spec_kept_drain();
       "spec_coarse_edge": test_spec_coarse_edge();
       "spec_wake": test_spec_wake();
+      "spec_destroy_stall": test_spec_destroy_stall();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -199,11 +199,16 @@ top_spec_coarse_edge_before_IMAGE := top_min
 top_spec_coarse_edge_before_PLUSARGS := +TEST=spec_coarse_edge +EDGE_OFFSET=-40 +WATCHDOG=3000000
 top_spec_coarse_edge_before_TIMEOUT := 1800
 
-# GRANT SPACING AFTER A WAKE
-# A lone 800 Gb/s flow woken 64 times with two quanta, on both builds.
-SPEC_GRANT_TESTS := top_spec_wake
+# GRANT SPACING AFTER A WAKE AND DESTROYS WITH GRANTS QUEUED
+# A lone 800 Gb/s flow woken 64 times with two quanta, and 200 destroys of a backlogged flow
+# beside 48 busy flows with m_gnt stalled or throttled, on both builds.
+SPEC_GRANT_TESTS := top_spec_wake top_spec_destroy_stall
 TESTS += $(SPEC_GRANT_TESTS) $(SPEC_GRANT_TESTS:%=%_default)
 $(foreach t,$(SPEC_GRANT_TESTS),$(eval $(t)_IMAGE := top_min))
 $(foreach t,$(SPEC_GRANT_TESTS),$(eval $(t)_default_IMAGE := top_default))
 top_spec_wake_PLUSARGS := +TEST=spec_wake +WATCHDOG=300000
 top_spec_wake_default_PLUSARGS := $(top_spec_wake_PLUSARGS)
+top_spec_destroy_stall_PLUSARGS := +TEST=spec_destroy_stall +WATCHDOG=800000
+top_spec_destroy_stall_TIMEOUT := 900
+top_spec_destroy_stall_default_PLUSARGS := $(top_spec_destroy_stall_PLUSARGS)
+top_spec_destroy_stall_default_TIMEOUT := 900
