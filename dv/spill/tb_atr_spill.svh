@@ -2209,6 +2209,7 @@
 
   `include "spill/tests_spec.svh"
   `include "spill/tests_spec_review.svh"
+  `include "spill/tests_spec_grant.svh"
 
   // MAIN
   initial if (area == AreaSpill) begin
@@ -2271,6 +2272,7 @@
       "spec_db_release": test_spec_db_release();
       "spec_db_fail_late": test_spec_db_fail_late();
       "spec_db_second": test_spec_db_second();
+      "spec_install_due": test_spec_install_due();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

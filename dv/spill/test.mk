@@ -95,3 +95,11 @@ TESTS += spill_spec_db_second
 spill_spec_db_second_IMAGE := top_default
 spill_spec_db_second_PLUSARGS := +TEST=spec_db_second
 spill_spec_db_second_TIMEOUT := 900
+
+# Pacing of one flow across evicts and installs: an install into a slot left without a node,
+# against the due the record restores.
+SPILL_GRANT_TESTS := spill_spec_install_due
+TESTS += $(SPILL_GRANT_TESTS)
+$(foreach t,$(SPILL_GRANT_TESTS),$(eval $(t)_IMAGE := top_default))
+spill_spec_install_due_PLUSARGS := +TEST=spec_install_due +WATCHDOG=500000
+spill_spec_install_due_TIMEOUT := 900
