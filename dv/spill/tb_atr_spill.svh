@@ -2273,6 +2273,7 @@
       "spec_db_fail_late": test_spec_db_fail_late();
       "spec_db_second": test_spec_db_second();
       "spec_install_due": test_spec_install_due();
+      "spec_churn": test_spec_churn();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -97,9 +97,11 @@ spill_spec_db_second_PLUSARGS := +TEST=spec_db_second
 spill_spec_db_second_TIMEOUT := 900
 
 # Pacing of one flow across evicts and installs: an install into a slot left without a node,
-# against the due the record restores.
-SPILL_GRANT_TESTS := spill_spec_install_due
+# against the due the record restores, and repeated evicts and fetch-backs against the rate.
+SPILL_GRANT_TESTS := spill_spec_install_due spill_spec_churn
 TESTS += $(SPILL_GRANT_TESTS)
 $(foreach t,$(SPILL_GRANT_TESTS),$(eval $(t)_IMAGE := top_default))
 spill_spec_install_due_PLUSARGS := +TEST=spec_install_due +WATCHDOG=500000
 spill_spec_install_due_TIMEOUT := 900
+spill_spec_churn_PLUSARGS := +TEST=spec_churn +WATCHDOG=1000000
+spill_spec_churn_TIMEOUT := 900

@@ -159,3 +159,125 @@
     wait_quiet(5000);
     compare_counters();
   endtask
+
+  // REPEATED EVICTS AND FETCH-BACKS
+  // F and its idle slot-mate G take turns on the slot: an event of G misses and evicts F, and a
+  // doorbell of F then misses and fetches it back, ROUNDS times with 100 to 400 cycles between
+  // the moves. Starts keep the spacing of "Virtual time" whatever the path to a grant, so over
+  // the churn F's bytes may not exceed its rate over the window, plus the burst_cycles of a
+  // late pop, 8 cycles of wheel lateness and the budget of the last grant. After the churn F
+  // stays on chip, and its next grant must come within budget x gap + 8 of its previous one or
+  // InstallSlack of the last read, whichever is later. Its following GRANTS grants must each
+  // keep the spacing and their long-run rate must be within 0.1% of the programmed one.
+  task automatic test_spec_churn();
+    int unsigned rounds, grants_after, mate, done, first, last, bad, k;
+    longint unsigned t0, wb, rd, churn_from, churn_to, bytes, limit, from_cycle, to_cycle;
+    real ideal, allowed, rate, err, worst;
+    bit ok;
+    int prev, next;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
+    if (!$value$plusargs("GRANTS=%d", grants_after)) grants_after = 200;
+    paced_setup();
+    mate = PacedFlow + 4096;
+    create(mate, 1);
+    create(PacedFlow, 1);
+    ring_db(PacedFlow, 32'h4000_0000);
+    paced_wait_grants(PacedFlow, 3, 100000, ok);
+    check(ok, "churn: flow F granted three times on chip");
+    if (!ok) return;
+
+    // the churn
+    churn_from = cycle;
+    rd = cycle;
+    done = 0;
+    for (int unsigned r = 0; r < rounds; r++) begin
+      wait_cycles(64'($urandom_range(100, 400)));
+      t0 = cycle;
+      fb.queue.push_back(make_cnp(mate));
+      wait_write_back(PacedFlow, t0, 20000, wb);
+      if (wb == 0) break;
+      wait_cycles(64'($urandom_range(100, 400)));
+      ring_db(PacedFlow, 32'h4000_0000);
+      wait_fetch(PacedFlow, wb, 20000, rd);
+      if (rd == 0) break;
+      done++;
+    end
+    churn_to = rd;
+    check(done == rounds, $sformatf("churn: %0d of %0d evicts and fetch-backs of flow F", done,
+                                    rounds));
+    bytes = 0;
+    first = 0;
+    foreach (sink.log[i]) begin
+      if (int'(sink.log[i].g.flow) == PacedFlow && sink.log[i].cycle > churn_from &&
+          sink.log[i].cycle <= churn_to) begin
+        bytes += 64'(sink.log[i].g.budget);
+        first++;
+      end
+    end
+    ideal = paced_cycles(PacedFlow, 32'd1 << paced_qlog);
+    allowed = real'(churn_to - churn_from + 64 + 8) / (ideal / real'(32'd1 << paced_qlog)) +
+              real'(32'd1 << paced_qlog);
+    $display("churn: %0d rounds over %0d cycles, flow F granted %0d bytes in %0d grants, at most %0.0f allowed",
+             done, churn_to - churn_from, bytes, first, allowed);
+    check(real'(bytes) <= allowed, $sformatf("churn: flow F granted %0d bytes in %0d cycles of evicts and fetch-backs, its rate allows %0.0f",
+                                             bytes, churn_to - churn_from, allowed));
+
+    // F alone on chip after the churn
+    prev = paced_last(PacedFlow, churn_to);
+    limit = churn_to + InstallSlack;
+    if (prev >= 0 && sink.log[prev].cycle + longint'(ideal) + 9 > limit) begin
+      limit = sink.log[prev].cycle + longint'(ideal) + 9;
+    end
+    while (cycle <= limit + 20) @(negedge clk);
+    next = paced_next(PacedFlow, churn_to);
+    check(next >= 0 && sink.log[next].cycle <= limit,
+          $sformatf("churn: flow F not granted from its last fetch-back at %0d to %0d, next grant at %0d",
+                    churn_to, limit, next >= 0 ? sink.log[next].cycle : 0));
+    t0 = cycle;
+    while (paced_count(PacedFlow, (next >= 0) ? next : sink.log.size()) < grants_after + 1 &&
+           cycle - t0 < longint'(ideal * real'(grants_after + 2)) + 20000) begin
+      wait_cycles(100);
+    end
+    if (next < 0) next = paced_next(PacedFlow, churn_to);
+    if (next < 0) return;
+    bad = 0;
+    worst = 0.0;
+    bytes = 0;
+    k = 0;
+    last = next;
+    from_cycle = sink.log[next].cycle;
+    to_cycle = from_cycle;
+    for (int unsigned i = next + 1; i < sink.log.size() && k < grants_after; i++) begin
+      real spacing, want;
+      if (int'(sink.log[i].g.flow) != PacedFlow) continue;
+      want = paced_cycles(PacedFlow, int'(sink.log[last].g.budget));
+      spacing = real'(sink.log[i].cycle - sink.log[last].cycle);
+      if (spacing - want > worst || want - spacing > worst) begin
+        worst = (spacing > want) ? spacing - want : want - spacing;
+      end
+      if (spacing - want > 8.0 || want - spacing > 8.0) begin
+        bad++;
+        if (bad <= 5) begin
+          check(1'b0, $sformatf("churn: grant %0d after the churn at %0d, %0.0f cycles after the one before, budget x gap %0.2f",
+                                k + 1, sink.log[i].cycle, spacing, want));
+        end
+      end
+      bytes += 64'(sink.log[last].g.budget);
+      to_cycle = sink.log[i].cycle;
+      last = i;
+      k++;
+    end
+    check(k == grants_after, $sformatf("churn: flow F granted %0d times in %0d cycles after the churn, %0d expected",
+                                       k + 1, cycle - sink.log[next].cycle, grants_after + 1));
+    if (k > 0) begin
+      rate = real'(bytes) / real'(to_cycle - from_cycle);
+      err = (rate - 1.0 / (ideal / real'(32'd1 << paced_qlog))) /
+            (1.0 / (ideal / real'(32'd1 << paced_qlog)));
+      $display("churn: after it, first grant %0d cycles after the last fetch-back, %0d grants, rate error %0.4f%%, worst spacing error %0.2f cycles, %0d out of bound",
+               sink.log[next].cycle - churn_to, k, 100.0 * err, worst, bad);
+      check(err <= 0.001 && err >= -0.001, $sformatf("churn: long-run rate error %0.4f%% after the churn",
+                                                      100.0 * err));
+    end
+    check(bad == 0, $sformatf("churn: %0d spacings after the churn beyond 8 cycles", bad));
+    compare_counters();
+  endtask
