@@ -845,6 +845,33 @@ other rows are from the earlier run and were not repeated.
        after the edge and flow 0 was granted 25 cycles after the start of the
        period before. With T 39 cycles before the edge, flow 0 was granted 52
        cycles after the start of the period before, 8,101 cycles before T
+   * - ``top_spec_wake``, ``top_spec_wake_default``
+     - a lone idle flow at 800 Gb/s (``rate_min`` = ``rate_max`` =
+       0x64000000) with 64 KB quanta and an open window is rung with two
+       more quanta 64 times, each doorbell 300 to 315 cycles after the last
+       grant, so the flow is past its due and the wakes fall at every phase
+       of the fine slots. The grant from the wheel must follow the wake's
+       grant within 8 cycles of budget x gap (251.66 cycles, "Virtual
+       time"), and every wake must be measured
+     - the spacing after a wake
+     - fail (seed 1, 3 s and 6 s): 16 of 64 spacings are 260 or 261 cycles,
+       9.34 over, in both builds, with a period of 8 in the wake offset
+   * - ``top_spec_destroy_stall``, ``top_spec_destroy_stall_default``
+     - 48 flows at 800 Gb/s with 4 KB quanta in classes 0 to 6 keep
+       ``m_gnt`` busy, with every class quantum at 4,096. In 200 rounds a
+       flow of class 7 is created, rung, granted twice and destroyed while
+       ``m_gnt_tready`` is held low for 5 to 400 cycles from 0 to 60 cycles
+       after the ``CMD_PUSH`` write, or high on 5% to 40% of cycles, and
+       ``CPL_STATUS`` is polled until it holds the completion. No grant that
+       names the destroyed generation may be first presented on ``m_gnt``
+       after that poll ("Ordering where requests meet"). A quarter of the
+       rounds must have a beat waiting on ``m_gnt`` as the poll returns
+     - a destroy's completion against grants still queued
+     - fail (seed 1, 7 s and 25 s): such a grant in 5 rounds (minimal build,
+       up to 68 cycles after the poll) and 8 rounds (default build, up to 53),
+       all throttled. 93 and 92 rounds had a beat waiting. With ``m_gnt``
+       held low the completion was seen only 10 to 20 cycles after the
+       stall ended
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it
@@ -1006,6 +1033,19 @@ what the engine did. They stand in the known-issues list until fixed.
   ``ecn_seen`` for every accepted NACK ("Selective NACK"), so the next epoch
   cuts the window further. We did not trace which NACK comes first in these
   two flows. ``COUNTER[30]`` stays 0 in ``top_triple``.
+* Both builds, grant spacing after a wake: ``top_spec_wake`` (seed 1) sees
+  the grant from the wheel 260 or 261 cycles after a wake's grant at 800
+  Gb/s, where "Virtual time" allows 251.66 + 8.
+* Default build, install into a slot without a node: ``spill_spec_install_due``
+  (seed 1) sees the first grant after the install 287 to 675 cycles after the
+  grant before the evict, where "Virtual time" asks for 1,258.27 within 8.
+  ``spill_spec_churn`` sees a grant at every install of a churned flow, 1.9
+  times its rate, and then a wait of 27,098 cycles.
+* Both builds, destroy completion: ``top_spec_destroy_stall`` (seed 1) sees a
+  grant of the destroyed generation first presented on ``m_gnt`` up to 68
+  cycles (minimal) and 53 cycles (default) after a poll of ``CPL_STATUS``
+  found the completion, in 5 and 8 of 200 destroys with ``m_gnt`` throttled
+  ("Ordering where requests meet").
 
 Runtime
 -------
@@ -1648,6 +1688,33 @@ stops after 400 failed checks.
        waited 1,444 cycles, until 56 cycles after the last read beat. Flow
        4,101 was written back again 144 cycles after that beat and granted
        all 8,192 bytes
+   * - ``spill_spec_install_due``
+     - flow 21 at 10 Gb/s (``rate_min`` = ``rate_max``) with 4 KB quanta, an
+       open window and backlog, nothing acknowledged. In 12 rounds, just after
+       a grant of flow 21, the create of an idle flow of its slot evicts it,
+       and the create's reschedule of its node pops with that flow idle, so
+       the slot is left without a node. 50 to 600 cycles later a doorbell of
+       flow 21 misses and fetches it back. The first grant after the install
+       must come within 8 cycles of budget x gap (1,258.27 cycles) of the
+       grant before the evict ("Virtual time"). The upper side is checked in
+       rounds whose read ends 256 cycles or more before the due, and half of
+       the rounds must be such rounds
+     - fail (seed 1, 16 s): all 12 rounds ahead of the due, every first
+       grant early, 287 to 675 cycles after the grant before
+   * - ``spill_spec_churn``
+     - flow 21 as above with an idle slot-mate. In 40 rounds a congestion
+       notification of the mate evicts flow 21 and a doorbell of flow 21
+       fetches it back, 100 to 400 cycles apart. Over the churn flow 21 may
+       not be granted more than its rate allows over the window, plus 64
+       cycles of ``burst_cycles``, 8 of wheel lateness and one budget. After
+       it the flow stays on chip, its next grant must come within budget x
+       gap + 8 of the grant before or 256 cycles of the last read, and the
+       200 grants after that must each keep the spacing within 8 cycles and
+       their rate within 0.1%
+     - fail (seed 1, 31 s): 159,744 bytes in 24,432 cycles of churn where
+       83,863 are allowed (a grant at every install), then a wait of 27,098
+       cycles after the churn and a rate error of -9.40% over the next 198
+       grants
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:
