@@ -854,8 +854,8 @@ other rows are from the earlier run and were not repeated.
        grant within 8 cycles of budget x gap (251.66 cycles, "Virtual
        time"), and every wake must be measured
      - the spacing after a wake
-     - fail (seed 1, 3 s and 6 s): 16 of 64 spacings are 260 or 261 cycles,
-       9.34 over, in both builds, with a period of 8 in the wake offset
+     - pass (seed 1, 1 s and 2 s): every spacing 252 to 259 cycles in both
+       builds, at most 7.34 over
    * - ``top_spec_destroy_stall``, ``top_spec_destroy_stall_default``
      - 48 flows at 800 Gb/s with 4 KB quanta in classes 0 to 6 keep
        ``m_gnt`` busy, with every class quantum at 4,096. In 200 rounds a
@@ -867,11 +867,9 @@ other rows are from the earlier run and were not repeated.
        after that poll ("Ordering where requests meet"). A quarter of the
        rounds must have a beat waiting on ``m_gnt`` as the poll returns
      - a destroy's completion against grants still queued
-     - fail (seed 1, 7 s and 25 s): such a grant in 5 rounds (minimal build,
-       up to 68 cycles after the poll) and 8 rounds (default build, up to 53),
-       all throttled. 93 and 92 rounds had a beat waiting. With ``m_gnt``
-       held low the completion was seen only 10 to 20 cycles after the
-       stall ended
+     - pass (seed 1, 5 s and 8 s): no such grant in either build. 82 and 86
+       rounds had a beat waiting (4 and 8 of them stalled), and 210 and 257
+       grants of a destroyed generation were first presented before the poll
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it
@@ -1033,19 +1031,6 @@ what the engine did. They stand in the known-issues list until fixed.
   ``ecn_seen`` for every accepted NACK ("Selective NACK"), so the next epoch
   cuts the window further. We did not trace which NACK comes first in these
   two flows. ``COUNTER[30]`` stays 0 in ``top_triple``.
-* Both builds, grant spacing after a wake: ``top_spec_wake`` (seed 1) sees
-  the grant from the wheel 260 or 261 cycles after a wake's grant at 800
-  Gb/s, where "Virtual time" allows 251.66 + 8.
-* Default build, install into a slot without a node: ``spill_spec_install_due``
-  (seed 1) sees the first grant after the install 287 to 675 cycles after the
-  grant before the evict, where "Virtual time" asks for 1,258.27 within 8.
-  ``spill_spec_churn`` sees a grant at every install of a churned flow, 1.9
-  times its rate, and then a wait of 27,098 cycles.
-* Both builds, destroy completion: ``top_spec_destroy_stall`` (seed 1) sees a
-  grant of the destroyed generation first presented on ``m_gnt`` up to 68
-  cycles (minimal) and 53 cycles (default) after a poll of ``CPL_STATUS``
-  found the completion, in 5 and 8 of 200 destroys with ``m_gnt`` throttled
-  ("Ordering where requests meet").
 
 Runtime
 -------
@@ -1699,8 +1684,8 @@ stops after 400 failed checks.
        grant before the evict ("Virtual time"). The upper side is checked in
        rounds whose read ends 256 cycles or more before the due, and half of
        the rounds must be such rounds
-     - fail (seed 1, 16 s): all 12 rounds ahead of the due, every first
-       grant early, 287 to 675 cycles after the grant before
+     - pass (seed 1, 4 s): all 12 rounds ahead of the due, no first grant
+       early or late, every first spacing within 6.73 cycles
    * - ``spill_spec_churn``
      - flow 21 as above with an idle slot-mate. In 40 rounds a congestion
        notification of the mate evicts flow 21 and a doorbell of flow 21
@@ -1711,10 +1696,10 @@ stops after 400 failed checks.
        gap + 8 of the grant before or 256 cycles of the last read, and the
        200 grants after that must each keep the spacing within 8 cycles and
        their rate within 0.1%
-     - fail (seed 1, 31 s): 159,744 bytes in 24,432 cycles of churn where
-       83,863 are allowed (a grant at every install), then a wait of 27,098
-       cycles after the churn and a rate error of -9.40% over the next 198
-       grants
+     - pass (seed 1, 11 s): 69,632 bytes in 17 grants over 24,432 cycles of
+       churn (83,863 allowed), the first grant after it 897 cycles after the
+       last fetch-back, then 200 grants with every spacing within 5.73 cycles
+       and a rate error of -0.0002%
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:
