@@ -174,19 +174,20 @@ Two latency tests fail, and both stay in the suite as known failures:
 * ``sched_progress_fine``: the progress proof's bound of 16 holds only for the
   first grant, the only one its depth reaches. A later node goes through the
   fine wheel, which releases it up to 8 cycles after its due, and the grant
-  follows 8 cycles after the pop. At now 568 flow 0 is inserted due at 576. It
-  pops at 584 and its grant is on ``m_gnt`` at 592, a wait of 16. The
+  follows 8 cycles after the pop. At now 120 flow 0 is inserted due at 128. It
+  pops at 136 and its grant is on ``m_gnt`` at 144, a wait of 16. The
   specification's data-grant bound (19 cycles) is met, and the three
   ``sched_failover`` data tests pass with that bound.
 * ``sched_failover_probe``: a probe request met by the pop of a flow that came
   due from the fine wheel costs more than the data-grant bound allows. Flow 0
-  is inserted at now 1039 due at 1042 and pops at 1048, where the request for
-  path 0 is written. The pop sends the probe grant (on ``m_gnt`` at 1056) and
-  puts the flow back due at once. It pops again at 1057, and at 1061 the flow
-  has waited 19 cycles since 1042 with its data grant still in the pipeline.
-  Expected: the data grant within 19 cycles, one probe grant allowed first
-  ("Data-grant bound" in the specification). Seen: 19 cycles reached with the
-  data grant due at about 1065. The failover proof's depth reaches only a
+  is inserted at now 1048 due at 1056, and the request for path 0 is written
+  while it waits (its touch at 1052 leaves the node, 4 cycles ahead). The
+  flow pops at 1064, and the pop sends the probe grant (on ``m_gnt`` at 1072)
+  and puts the flow back due at once. It pops again at 1073, and at 1075 the
+  flow has waited 19 cycles since 1056 with its data grant still in the
+  pipeline. Expected: the data grant within 19 cycles, one probe grant allowed
+  first ("Data-grant bound" in the specification). Seen: 19 cycles reached
+  with the data grant on ``m_gnt`` at about 1081. The failover proof's depth reaches only a
   flow that became healthy in step 24, whose node is due at once, so it never
   meets the fine wheel's release lag.
 
