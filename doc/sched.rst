@@ -1001,7 +1001,8 @@ spacings of 252 to 259 cycles after a wake against 251.66, where the RTL
 before the change gave 254 to 261, 11 of 64 more than 8 cycles over.
 ``sched_evict_churn`` found all 24 installs ahead of the due and no spacing
 short of budget x gap less 8 cycles, where the RTL before the change granted
-at every install, 346 to 985 cycles before the due. ``sched_destroy_held``
+at every install and had 24 spacings short of that (the 20 reported first
+grants came 346 to 985 cycles before the due). ``sched_destroy_held``
 saw 20 of its 80 destroys with a grant of the destroyed generation taken after
 the destroy retired and none after its completion, where the RTL before the
 change let 16 such grants follow the completion. ``make formal-grant_progress``
