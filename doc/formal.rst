@@ -204,11 +204,11 @@ S03   ``atr_ccu.sv:184``               ``wnd_ceil`` one above the profile's     
 S04   ``atr_ctx_modify.sv:285``        a rejected event writes its flow row        ``ctx_paths8``                 ``RejectKeepsRows_A``
 S05   ``atr_ctx_publish.sv:246``       a reject counts as an accepted event        ``ctx_paths8``                 ``RejectCountsCause_A``
 S06   ``atr_ctx_modify.sv:193``        a timeout sets C one past G                 ``ctx_paths8``                 ``InflightNotNegative_A``
-S07   ``atr_sched_decide.sv:443``      a grant leaves the flow scheduled with no   ``sched_commands``             ``ScheduledOwned_A``
+S07   ``atr_sched_decide.sv:446``      a grant leaves the flow scheduled with no   ``sched_commands``             ``ScheduledOwned_A``
                                        node
 S08   ``atr_sched_state.sv:99``        a doorbell sets no attention                ``sched_commands``             ``WayBack_A``
 S09   ``atr_sched_retire.sv:182``      a node is inserted 24 cycles past its due   ``sched_failover_fine``        ``Progress_A`` of the grant lane
-S10   ``atr_sched_decide.sv:361``      no probe is ever chosen                     ``sched_probe_bound_blocked``  ``ProbeProgress_A``
+S10   ``atr_sched_decide.sv:364``      no probe is ever chosen                     ``sched_probe_bound_blocked``  ``ProbeProgress_A``
 S11   ``atr_wheel.sv:142``             no insertion goes to a ready list at once   ``wheel_small_progress``       ``Progress_A`` of the wheel
 ====  ===============================  ==========================================  =============================  ===============================
 
@@ -221,6 +221,11 @@ Rows S08 to S11 were added with the latency checks in simulation and run with
 ``scripts/sva_faults.py S08 S09 S10 S11``, and S01 and S07 were run again after
 the bind files changed. Each of these six stopped on its named assertion. S02
 to S06 were not run again, because their tests and checkers did not change.
+S07 and S10 were moved to the lines that hold their text after the wake
+change of the grant lane and run again with ``scripts/sva_faults.py S07
+S10``, and both stopped on their named assertions. S09 names a line of
+``atr_sched_retire.sv`` that no longer holds its text, so the script reports
+it as gone.
 
 Calendar wheel
 --------------
