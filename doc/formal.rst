@@ -224,8 +224,8 @@ to S06 were not run again, because their tests and checkers did not change.
 S07 and S10 were moved to the lines that hold their text after the wake
 change of the grant lane and run again with ``scripts/sva_faults.py S07
 S10``, and both stopped on their named assertions. S09 names a line of
-``atr_sched_retire.sv`` that no longer holds its text, so the script reports
-it as gone.
+``atr_sched_retire.sv`` that no longer holds its text, and
+``scripts/sva_faults.py S09`` reports it as a line gone.
 
 Calendar wheel
 --------------
