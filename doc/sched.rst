@@ -124,6 +124,11 @@ stays within the 8 cycles of the wheel's release. A wake finds ``v`` ahead
 only after an install that found no node in its slot, because an idle or
 blocked flow was last decided by a pop or wake that was not early.
 
+A ``v`` that reads 2^25 cycles or more ahead of the op's ``now``
+(``LeadLimitLog2``) is one left behind by more than 2^31 cycles, because
+``budget x gap`` is below 2^24 cycles. S1 flags it (``stale``), and the op
+is then not early and starts from its floor, as for a ``v`` behind ``now``.
+
 An early pop takes the multiplier operand and the start time of a reschedule:
 ``last_budget`` in S2 and ``last_start`` in S3, so S4 holds ``last_start +
 last_budget x gap`` with the gap just read. Retire writes it to PACE as the new
@@ -551,11 +556,15 @@ A destroy's completion must not be readable while a grant of the destroyed
 generation still waits in the grant queue (8 entries) for ``m_gnt``. Each
 completion entry therefore holds a count of the grants queued ahead of it,
 taken at its retire for a destroy that passed and 0 otherwise, and every grant
-taken on ``m_gnt`` lowers every nonzero count by one. The head leaves only
+taken on ``m_gnt`` lowers every nonzero count by one. The count taken at the
+retire leaves out a grant taken in that same cycle. The head leaves only
 with a count of 0. The retiring destroy pushes no grant and no grant of its
 flow is decided after it, so the count covers every grant of the generation.
 The hold costs a destroy at most the eight grants ahead of it, and the
-completions behind it wait in order.
+completions behind it wait in order. A destroy of a failed ID, which the spill
+unit completes without the lanes, takes no count. A grant of that generation
+decided before the flow's evict and still queued behind an ``m_gnt`` stall
+that outlasts the failed write-back can therefore follow its completion.
 
 Spill ops
 ---------

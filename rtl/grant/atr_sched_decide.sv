@@ -58,6 +58,9 @@ module atr_sched_decide
   localparam int unsigned HighWidth = VtimeWidth - LowWidth;
   localparam logic [PosWidth+1:0] Wrap = (PosWidth + 2)'(1) << PosWidth;
   localparam int unsigned TouchLeadCycles = 8;
+  // budget x gap is below 2^24 cycles, so v is never this far ahead of now. A v farther ahead
+  // is left from before now wrapped and counts as behind.
+  localparam int unsigned LeadLimitLog2 = 25;
 
   // TYPES
   typedef struct packed {
@@ -76,6 +79,7 @@ module atr_sched_decide
     logic [CycleWidth-1:0]   vdiff;    // v - now, integer parts
     logic                    early;    // a pop, or a wake with backlog, that comes before v
     logic                    ahead;    // v more than TouchLeadCycles ahead
+    logic                    stale;    // v 2^LeadLimitLog2 or more ahead
   } read_t;
 
   typedef struct packed {
@@ -94,6 +98,7 @@ module atr_sched_decide
     logic [CycleWidth-1:0]              floor_diff;    // v - floor, integer parts
     logic                               early;
     logic                               ahead;
+    logic                               stale;
   } gate_t;
 
   typedef struct packed {
@@ -198,10 +203,11 @@ module atr_sched_decide
     s1_read.profile = pace.flow.profile;
     s1_read.backlog = dc_rdata_i - pace.flow.granted;
     s1_read.vdiff = pace.flow.vtime[VtimeWidth-1:DueLsb] - s1_op_i.now;
+    s1_read.stale = !s1_read.vdiff[CycleWidth-1] && s1_read.vdiff[CycleWidth-2:LeadLimitLog2] != '0;
     // A wake without backlog goes idle, or sends a pending probe, and leaves v alone.
     s1_read.early = (s1_op_i.kind == SchedPop ||
                      (s1_op_i.kind == SchedWake && dc_rdata_i != pace.flow.granted)) &&
-        $signed(s1_read.vdiff) > 0;
+        $signed(s1_read.vdiff) > 0 && !s1_read.stale;
     s1_read.ahead = pace.flow.live &&
         $signed(s1_read.vdiff) > $signed(CycleWidth'(TouchLeadCycles));
     for (int unsigned p = 0; p < Paths; p++) begin
@@ -234,6 +240,7 @@ module atr_sched_decide
     s2_gate.backlog = r.backlog;
     s2_gate.early = r.early;
     s2_gate.ahead = r.ahead;
+    s2_gate.stale = r.stale;
     // Inflight G - C below the window W, without a subtract ahead of the compare. The excess
     // G - C - W is exact in 34 bits, and when C is ahead of G the inflight count has wrapped
     // by 2^32.
@@ -324,7 +331,7 @@ module atr_sched_decide
     end
     if (g.early || s3_op_i.kind == SchedResched) begin
       s3_budget.start = g.pace.flow.last_start;
-    end else if ($signed(g.floor_diff) < 0) begin
+    end else if ($signed(g.floor_diff) < 0 || g.stale) begin
       s3_budget.start = {g.floor, FracWidth'(0)};
     end else begin
       s3_budget.start = g.pace.flow.vtime;
@@ -584,11 +591,11 @@ module atr_sched_decide
   logic probe_leaves_pace;
   logic arm_on_empty;
   logic grant_at_due;
+  logic [CycleWidth-1:0] grant_lead;  // v - now, integer parts
 
   assign data_grant = s4_result.grant && !s4_result.desc.probe;
-  assign grant_at_due = $signed(
-      s4_op_i.now - s4_budget_q.pace.flow.vtime[VtimeWidth-1:DueLsb]
-  ) >= 0;
+  assign grant_lead = s4_budget_q.pace.flow.vtime[VtimeWidth-1:DueLsb] - s4_op_i.now;
+  assign grant_at_due = $signed(grant_lead) <= 0 || grant_lead[CycleWidth-2:LeadLimitLog2] != '0;
   assign budget_in_backlog = s4_result.desc.budget != '0 &&
       PosWidth'(s4_result.desc.budget) <= s4_budget_q.backlog;
   assign data_path_open = s4_budget_q.open[s4_budget_q.path] &&

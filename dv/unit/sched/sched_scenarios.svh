@@ -2444,6 +2444,37 @@ task automatic scenario_evict_churn();
   for (int unsigned i = 0; i < 40; i++) void'(list.pop_front());
   while (list.size() > 40) void'(list.pop_front());
   check_pacing("10G after the fetch-backs", list, 0, gap);
+
+  // A record whose last grant lies 2^31 + 5,000 cycles back, as after that long an idle or off
+  // chip, reads as 2^31 - 5,000 cycles ahead in 32 bits. It must be granted at once.
+  begin
+    spill_record_t saved;
+    spill_record_t other;
+    longint unsigned start;
+    int unsigned count_before;
+    logic [VtimeWidth-1:0] back;
+    wait_state(flow, RunScheduled, 100);
+    check_evict(flow, 3'd1, saved);
+    command(CmdCreate, flow, gen + 1, 6, 2);
+    wait_state(flow, RunIdle, 2000);
+    check_evict(flow, 3'd2, other);
+    back = VtimeWidth'(64'd2147488648 + 64'(saved.body.pace.vtime[VtimeWidth-1:FracWidth] - now))
+        << FracWidth;
+    saved.body.pace.vtime -= back;
+    saved.body.pace.last_start -= back;
+    model.flows[flow].gen = 8'(gen);
+    restore_reference(flow, saved, saved.head.count);
+    count_before = grants_of[flow].size();
+    start = cycle;
+    spill_install(flow, saved);
+    wait_grants(flow, count_before + 1, 2000);
+    $display("evict churn: record 2^31 + 5,000 cycles old, first grant %0d cycles after the install",
+             grants_of[flow].size() > count_before ?
+             grants_of[flow][count_before].cycle - start : 0);
+    check(grants_of[flow].size() > count_before &&
+              grants_of[flow][count_before].cycle - start <= 100,
+          "a record 2^31 cycles old is granted within 100 cycles of its install");
+  end
   command(CmdDestroy, flow, gen, 0, 0);
 endtask
 
