@@ -999,9 +999,10 @@ late-write compare and the turn flop add nothing to the long paths rests on
 their depth (a 12-bit compare per queue entry from flops into the due fields,
 and one flop into the select of the scan's input), not on a timing report.
 
-After wakes took the early path and their ``now`` two cycles back, and
-destroy completions began to wait for the grants queued ahead of them, all 47
-tests of ``dv/unit/sched/test.mk`` were run at their seeds. 45 passed and
+After wakes took the early path and their ``now`` two cycles back, destroy
+completions began to wait for the grants queued ahead of them and a ``v``
+2^25 cycles or more ahead began to count as behind, all 47 tests of
+``dv/unit/sched/test.mk`` were run at their seeds. 45 passed and
 ``sched_progress_fine`` and ``sched_failover_probe`` failed on ``Progress_A``
 as before, at a different grant (see "Latency checks in simulation" in
 ``doc/formal.rst``). The rate, spacing and round-trip figures above are
@@ -1011,12 +1012,15 @@ before the change gave 254 to 261, 11 of 64 more than 8 cycles over.
 ``sched_evict_churn`` found all 24 installs ahead of the due and no spacing
 short of budget x gap less 8 cycles, where the RTL before the change granted
 at every install and had 24 spacings short of that (the 20 reported first
-grants came 346 to 985 cycles before the due). ``sched_destroy_held``
+grants came 346 to 985 cycles before the due). Its last install, of a record
+whose last grant lies 2^31 + 5,000 cycles back, was granted 32 cycles later,
+where the RTL without the stale test gave no grant in 2,000 cycles. ``sched_destroy_held``
 saw 20 of its 80 destroys with a grant of the destroyed generation taken after
 the destroy retired and none after its completion, where the RTL before the
 change let 16 such grants follow the completion. ``make formal-grant_progress``
-passed at depth 43 (760 s) on the change before a wake without backlog was
-kept from the early path, and was not repeated. ``make lint``, ``make
+passed at depth 43 (760 s) on the first version of the change, before a wake
+without backlog was kept from the early path and before the stale test, and
+was not repeated. ``make lint``, ``make
 elab-min`` and ``make elab-default`` are clean. No synthesis run has been
 made, so the claim that the new compare in S1 (DOORBELL_COUNT against Gf)
 and the completion counts add nothing to the long paths rests on their depth,
