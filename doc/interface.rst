@@ -859,9 +859,9 @@ For each grant, with ``start`` the virtual time used for it:
 a ``v >> 24`` that reads 2^25 cycles or more ahead of ``now`` counts as behind
 it, here and in the early test of a pop or wake. No flow runs that far ahead,
 because ``budget * gap`` is below 2^24 cycles, so such a ``v`` was left behind
-by more than 2^31 cycles. A ``v`` left behind by 2^32 - 2^25 cycles or more
-(11.1 s at 384 MHz) reads as less than 2^25 cycles ahead again and holds the
-flow until that due. The wheel
+by more than 2^31 cycles. A ``v`` left behind by 2^32 - 2^25 to 2^32 cycles
+(11.10 to 11.18 s at 384 MHz), modulo 2^32, reads as less than 2^25 cycles
+ahead again and holds the flow until that due. The wheel
 releases a due flow no earlier than its due cycle and, unless other flows or
 backpressure delay it, within 8 cycles after it. So over many grants a lone
 flow sends ``1/gap`` bytes per cycle exactly, and each grant's spacing from
