@@ -113,16 +113,17 @@ no open path                        blocked
 otherwise                           grant, reinserted at ``v >> 24`` of the new v
 ==================================  ===============================================
 
-An attention op on an idle or blocked flow (a wake) decides the same way,
-early case included, except that it starts from ``max(v, now)`` without the
-burst allowance and that a wake without backlog is never early. Such a wake
-goes idle, or sends a pending probe, and leaves ``v`` as it was. A wake takes as its ``now`` the cycle two cycles before its
-issue (``PopLatency``, the wheel's pop latency), which is where a pop issuing
-in the same cycle left the wheel. The wake's start and the due of the flow's
-next pop are then spaced as two pops are, and the first spacing after a wake
-stays within the 8 cycles of the wheel's release. A wake finds ``v`` ahead
-only after an install that found no node in its slot, because an idle or
-blocked flow was last decided by a pop or wake that was not early.
+An attention op on an idle or blocked flow (a wake) decides the same way, early
+case included, except that it starts from ``max(v, now)`` without the burst
+allowance and that a wake without backlog is never early. Such a wake goes
+idle, or sends a pending probe, and leaves ``v`` as it was. A wake takes as its
+``now`` the cycle two cycles before its issue (``PopLatency``, the wheel's pop
+latency), which is where a pop issuing in the same cycle left the wheel. The
+wake's start and the due of the flow's next pop are then spaced as two pops
+are, and the first spacing after a wake stays within the 8 cycles of the
+wheel's release. A wake finds ``v`` ahead only after an install that found no
+node in its slot, because an idle or blocked flow was last decided by a pop or
+wake that was not early.
 
 A ``v`` that reads 2^25 cycles or more ahead of the op's ``now``
 (``LeadLimitLog2``) is one left behind by more than 2^31 cycles, because
@@ -132,11 +133,11 @@ is then not early and starts from its floor, as for a ``v`` behind ``now``.
 An early pop takes the multiplier operand and the start time of a reschedule:
 ``last_budget`` in S2 and ``last_start`` in S3, so S4 holds ``last_start +
 last_budget x gap`` with the gap just read. Retire writes it to PACE as the new
-``v`` and inserts the flow at its integer part, earlier or later than the stored
-due, so that the insertion carries the gap of its own read. Early pops go
-through the insertion queue, as reschedules do. Whether a pop or wake
-is early is known from ``v - now`` and the backlog in S1 and carried as a flag, which keeps the
-compare off the multiplier's operand path in S2.
+``v`` and inserts the flow at its integer part, earlier or later than the
+stored due, so that the insertion carries the gap of its own read. Early pops
+go through the insertion queue, as reschedules do. Whether a pop or wake is
+early is known from ``v - now`` and the backlog in S1 and carried as a flag,
+which keeps the compare off the multiplier's operand path in S2.
 
 Path choice
 ~~~~~~~~~~~
@@ -782,8 +783,10 @@ Test                      Checks
                           again 50 to 600 cycles later: no spacing below
                           budget x gap less 8 cycles, the first grant after
                           an install that found the due 100 or more cycles
-                          ahead within 19 cycles after that due, and 40
-                          grants paced after the last install
+                          ahead within 19 cycles after that due, 40 grants
+                          paced after the last install, and a record whose
+                          last grant lies 2^31 + 5,000 cycles back granted
+                          within 100 cycles of its install
 ``sched_destroy_held``    48 flows at 800 Gb/s keep ``m_gnt`` busy while a
                           flow with 256-byte budgets in a class of its own is
                           created, rung and destroyed 80 times, with ``m_gnt``
@@ -807,22 +810,22 @@ predicts the path of every data grant, the path of every probe grant and which
 grants arm the timer. Without the path unit it expects path 0 and no probe
 grant, so ``sched_probe`` checks there that a probe request is ignored.
 
-Concurrent assertions in the RTL cover the AXI4-Stream rules on ``m_gnt``,
-held completions and insertions, no data grant before ``v >> 24``, a
-destroy's count of grants ahead never above the grants queued, no grant of a
-destroyed generation on ``m_gnt`` while its completion is presented, a slot
-in the pipeline at most once except beside a touch, pops only of scheduled
-slots or of a slot held by a touch, no pop beside an owner op, no pop request while a reschedule is queued, a
-reschedule handed to the wheel only with no pop in flight, one touch at a time
-and no write by a touch, an attention clear at retire only for an op
-that leaves its slot scheduled and never beside the op's own set, the budget within the backlog, no data grant on
-a closed path, exactly one path chosen among the open ones, a probe grant only
-for a request not yet sent, with budget 0, recorded as sent and leaving PACE and
-GRANTED alone, and an arm request only with the GRANTED start-time write of an
-empty path. For the spill ops they cover evict beats held under back-pressure,
-one evicted record at a time, no grant, insertion or GRANTED write from an
-evict, an install op only once all its beats are in, and the last flag on the
-16th beat.
+Concurrent assertions in the RTL cover the AXI4-Stream rules on ``m_gnt``, held
+completions and insertions, no data grant before ``v >> 24``, a destroy's count
+of grants ahead never above the grants queued, no grant of a destroyed
+generation on ``m_gnt`` while its completion is presented, a slot in the
+pipeline at most once except beside a touch, pops only of scheduled slots or of
+a slot held by a touch, no pop beside an owner op, no pop request while a
+reschedule is queued, a reschedule handed to the wheel only with no pop in
+flight, one touch at a time and no write by a touch, an attention clear at
+retire only for an op that leaves its slot scheduled and never beside the op's
+own set, the budget within the backlog, no data grant on a closed path, exactly
+one path chosen among the open ones, a probe grant only for a request not yet
+sent, with budget 0, recorded as sent and leaving PACE and GRANTED alone, and
+an arm request only with the GRANTED start-time write of an empty path. For the
+spill ops they cover evict beats held under back-pressure, one evicted record
+at a time, no grant, insertion or GRANTED write from an evict, an install op
+only once all its beats are in, and the last flag on the 16th beat.
 
 The spill test plays the doorbell path's side of an evict (the generation and
 count it found) and of an install (the restored count, with the held count
