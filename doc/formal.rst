@@ -174,19 +174,20 @@ Two latency tests fail, and both stay in the suite as known failures:
 * ``sched_progress_fine``: the progress proof's bound of 16 holds only for the
   first grant, the only one its depth reaches. A later node goes through the
   fine wheel, which releases it up to 8 cycles after its due, and the grant
-  follows 8 cycles after the pop. At now 568 flow 0 is inserted due at 576. It
-  pops at 584 and its grant is on ``m_gnt`` at 592, a wait of 16. The
+  follows 8 cycles after the pop. At now 120 flow 0 is inserted due at 128. It
+  pops at 136 and its grant is on ``m_gnt`` at 144, a wait of 16. The
   specification's data-grant bound (19 cycles) is met, and the three
   ``sched_failover`` data tests pass with that bound.
 * ``sched_failover_probe``: a probe request met by the pop of a flow that came
   due from the fine wheel costs more than the data-grant bound allows. Flow 0
-  is inserted at now 1039 due at 1042 and pops at 1048, where the request for
-  path 0 is written. The pop sends the probe grant (on ``m_gnt`` at 1056) and
-  puts the flow back due at once. It pops again at 1057, and at 1061 the flow
-  has waited 19 cycles since 1042 with its data grant still in the pipeline.
-  Expected: the data grant within 19 cycles, one probe grant allowed first
-  ("Data-grant bound" in the specification). Seen: 19 cycles reached with the
-  data grant due at about 1065. The failover proof's depth reaches only a
+  is inserted at now 1048 due at 1056, and the request for path 0 is written
+  while it waits (its touch at 1052 leaves the node, 4 cycles ahead). The
+  flow pops at 1064, and the pop sends the probe grant (on ``m_gnt`` at 1072)
+  and puts the flow back due at once. It pops again at 1073, and at 1075 the
+  flow has waited 19 cycles since 1056 with its data grant still in the
+  pipeline. Expected: the data grant within 19 cycles, one probe grant allowed
+  first ("Data-grant bound" in the specification). Seen: 19 cycles reached
+  with the data grant on ``m_gnt`` at about 1081. The failover proof's depth reaches only a
   flow that became healthy in step 24, whose node is due at once, so it never
   meets the fine wheel's release lag.
 
@@ -203,11 +204,11 @@ S03   ``atr_ccu.sv:184``               ``wnd_ceil`` one above the profile's     
 S04   ``atr_ctx_modify.sv:285``        a rejected event writes its flow row        ``ctx_paths8``                 ``RejectKeepsRows_A``
 S05   ``atr_ctx_publish.sv:246``       a reject counts as an accepted event        ``ctx_paths8``                 ``RejectCountsCause_A``
 S06   ``atr_ctx_modify.sv:193``        a timeout sets C one past G                 ``ctx_paths8``                 ``InflightNotNegative_A``
-S07   ``atr_sched_decide.sv:443``      a grant leaves the flow scheduled with no   ``sched_commands``             ``ScheduledOwned_A``
+S07   ``atr_sched_decide.sv:446``      a grant leaves the flow scheduled with no   ``sched_commands``             ``ScheduledOwned_A``
                                        node
 S08   ``atr_sched_state.sv:99``        a doorbell sets no attention                ``sched_commands``             ``WayBack_A``
 S09   ``atr_sched_retire.sv:182``      a node is inserted 24 cycles past its due   ``sched_failover_fine``        ``Progress_A`` of the grant lane
-S10   ``atr_sched_decide.sv:361``      no probe is ever chosen                     ``sched_probe_bound_blocked``  ``ProbeProgress_A``
+S10   ``atr_sched_decide.sv:364``      no probe is ever chosen                     ``sched_probe_bound_blocked``  ``ProbeProgress_A``
 S11   ``atr_wheel.sv:142``             no insertion goes to a ready list at once   ``wheel_small_progress``       ``Progress_A`` of the wheel
 ====  ===============================  ==========================================  =============================  ===============================
 
@@ -220,6 +221,11 @@ Rows S08 to S11 were added with the latency checks in simulation and run with
 ``scripts/sva_faults.py S08 S09 S10 S11``, and S01 and S07 were run again after
 the bind files changed. Each of these six stopped on its named assertion. S02
 to S06 were not run again, because their tests and checkers did not change.
+S07 and S10 were moved to the lines that hold their text after the wake
+change of the grant lane and run again with ``scripts/sva_faults.py S07
+S10``, and both stopped on their named assertions. S09 names a line of
+``atr_sched_retire.sv`` that no longer holds its text, and
+``scripts/sva_faults.py S09`` reports it as a line gone.
 
 Calendar wheel
 --------------

@@ -852,14 +852,22 @@ Virtual time
 
 For each grant, with ``start`` the virtual time used for it:
 
-* a flow woken from idle or blocked uses ``start = max(v, now << 24)``;
+* a flow woken from idle or blocked uses ``start = max(v, now << 24)``, but a
+  wake of a flow with backlog that finds ``v >> 24`` ahead of ``now`` issues
+  no data grant and inserts the flow at its due, as an early pop does;
 * a flow that comes due from the wheel uses ``start = max(v, (now -
   burst_cycles) << 24)``, so a stall never releases more than
   ``burst_cycles`` of backlog at once;
 * then ``v = start + budget * gap`` and, if backlog remains, the flow is due
   at cycle ``v >> 24``.
 
-"Max" compares the 32-bit integer parts as a signed difference. The wheel
+"Max" compares the 32-bit integer parts as a signed difference, except that
+a ``v >> 24`` that reads 2^25 cycles or more ahead of ``now`` counts as behind
+it, here and in the early test of a pop or wake. No flow runs that far ahead,
+because ``budget * gap`` is below 2^24 cycles, so such a ``v`` was left behind
+by more than 2^31 cycles. A ``v`` left behind by 2^32 - 2^25 to 2^32 cycles
+(11.10 to 11.18 s at 384 MHz), modulo 2^32, reads as less than 2^25 cycles
+ahead again and holds the flow until that due. The wheel
 releases a due flow no earlier than its due cycle and, unless other flows or
 backpressure delay it, within 8 cycles after it. So over many grants a lone
 flow sends ``1/gap`` bytes per cycle exactly, and each grant's spacing from

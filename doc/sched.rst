@@ -66,7 +66,8 @@ Decision pipeline
 Stage  Work
 =====  ===================================================================
 S0     op choice, PACE and DOORBELL_COUNT reads, run state set to in
-       pipeline, ``now`` and ``time_ns[31:0]`` sampled
+       pipeline, ``now`` (two cycles back for a wake) and ``time_ns[31:0]``
+       sampled
 S1     PACE merged with the write buffer, profile index taken, backlog
        ``P - Gf``, ``v - now`` on the integer parts, PARAM_FLOW,
        PARAM_PATH and path-choice reads
@@ -101,9 +102,9 @@ A decision takes one of these forms:
 Found                               Result
 ==================================  ===============================================
 slot not live                       idle, dropped
-pop with ``v`` ahead of ``now``     early pop: pending probe sent, reinserted at
-                                    the earlier of ``v >> 24`` and the due from
-                                    the gap read now (see below)
+pop, or wake with backlog, with     early pop: no data grant, pending probe
+``v`` ahead of ``now``              sent, reinserted at the due from the gap
+                                    read now (see below)
 probe request not yet sent          probe grant, then reinserted at ``now`` if
                                     data or another probe waits, else idle or
                                     blocked as below
@@ -112,17 +113,31 @@ no open path                        blocked
 otherwise                           grant, reinserted at ``v >> 24`` of the new v
 ==================================  ===============================================
 
-An attention op on an idle or blocked flow (a wake) decides the same way
-except that it never finds an early node and starts from ``max(v, now)``.
+An attention op on an idle or blocked flow (a wake) decides the same way, early
+case included, except that it starts from ``max(v, now)`` without the burst
+allowance and that a wake without backlog is never early. Such a wake goes
+idle, or sends a pending probe, and leaves ``v`` as it was. A wake takes as its
+``now`` the cycle two cycles before its issue (``PopLatency``, the wheel's pop
+latency), which is where a pop issuing in the same cycle left the wheel. The
+wake's start and the due of the flow's next pop are then spaced as two pops
+are, and the first spacing after a wake stays within the 8 cycles of the
+wheel's release. A wake finds ``v`` ahead only after an install that found no
+node in its slot, because an idle or blocked flow was last decided by a pop or
+wake that was not early.
+
+A ``v`` that reads 2^25 cycles or more ahead of the op's ``now``
+(``LeadLimitLog2``) is one left behind by more than 2^31 cycles, because
+``budget x gap`` is below 2^24 cycles. S1 flags it (``stale``), and the op
+is then not early and starts from its floor, as for a ``v`` behind ``now``.
 
 An early pop takes the multiplier operand and the start time of a reschedule:
 ``last_budget`` in S2 and ``last_start`` in S3, so S4 holds ``last_start +
 last_budget x gap`` with the gap just read. Retire writes it to PACE as the new
-``v`` and inserts the flow at its integer part, earlier or later than the stored
-due, so that the insertion carries the gap of its own read. Early pops go
-through the insertion queue, as reschedules do. Whether a pop
-is early is known from ``v - now`` in S1 and carried as a flag, which keeps the
-compare off the multiplier's operand path in S2.
+``v`` and inserts the flow at its integer part, earlier or later than the
+stored due, so that the insertion carries the gap of its own read. Early pops
+go through the insertion queue, as reschedules do. Whether a pop or wake is
+early is known from ``v - now`` and the backlog in S1 and carried as a flag,
+which keeps the compare off the multiplier's operand path in S2.
 
 Path choice
 ~~~~~~~~~~~
@@ -538,6 +553,20 @@ node in place, so a destroyed scheduled slot stays scheduled until the node
 pops and is judged. A create on such a slot keeps it scheduled for the same
 reason. Completions leave through a four-entry queue in command order.
 
+A destroy's completion must not be readable while a grant of the destroyed
+generation still waits in the grant queue (8 entries) for ``m_gnt``. Each
+completion entry therefore holds a count of the grants queued ahead of it,
+taken at its retire for a destroy that passed and 0 otherwise, and every grant
+taken on ``m_gnt`` lowers every nonzero count by one. The count taken at the
+retire leaves out a grant taken in that same cycle. The head leaves only
+with a count of 0. The retiring destroy pushes no grant and no grant of its
+flow is decided after it, so the count covers every grant of the generation.
+The hold costs a destroy at most the eight grants ahead of it, and the
+completions behind it wait in order. A destroy of a failed ID, which the spill
+unit completes without the lanes, takes no count. A grant of that generation
+decided before the flow's evict and still queued behind an ``m_gnt`` stall
+that outlasts the failed write-back can therefore follow its completion.
+
 Spill ops
 ---------
 
@@ -556,7 +585,8 @@ Install beats are taken from ``install_*`` into a restore register
 (``sched_restore_t``) while it is free. The install op issues once the last
 beat is in and the event lane has published the same install
 (``event_installed_i``, one pulse per install, kept in a flag until the op
-issues). Its attention may grant at once, and a grant reads PARAM_FLOW and
+issues). Its attention wakes the flow, which is granted at once when it is due
+and otherwise inserted at its due, and a grant reads PARAM_FLOW and
 PARAM_PATH, which hold the previous occupant's values until that publish. At
 retire it writes PACE, every GRANTED entry of the build and the path-choice row
 as plain writes, frees the register, sets the slot's attention bit, so the
@@ -743,8 +773,31 @@ Test                      Checks
                           retire (64 for S5), the data grant kept at its due,
                           and the next data grant within 24 cycles of the due
                           the gap fall gives
+``sched_wake_spacing``    a lone 800 Gb/s flow with 64 KB budgets woken 64
+                          times from idle by a doorbell of two quanta, at
+                          random offsets from the fine slots: the wake's
+                          grant and the next within 8 cycles of budget x gap
+``sched_evict_churn``     a 10 Gb/s flow with backlog evicted 24 times while
+                          it waits in the wheel, its node taken by a create
+                          and evict of the slot's next flow, and installed
+                          again 50 to 600 cycles later: no spacing below
+                          budget x gap less 8 cycles, the first grant after
+                          an install that found the due 100 or more cycles
+                          ahead within 19 cycles after that due, 40 grants
+                          paced after the last install, and a record whose
+                          last grant lies 2^31 + 5,000 cycles back granted
+                          within 100 cycles of its install
+``sched_destroy_held``    48 flows at 800 Gb/s keep ``m_gnt`` busy while a
+                          flow with 256-byte budgets in a class of its own is
+                          created, rung and destroyed 80 times, with ``m_gnt``
+                          stalled for 5 to 400 cycles and then throttled, or
+                          throttled to 5% to 40% of cycles: no grant of the
+                          destroyed generation taken after its completion
+                          left the lane, and at least 8 destroys with such a
+                          grant taken after the destroy retired
 ``sched_path8_*``         rate, gating, commands, mix, paths, probe, spill,
-                          storm and late with eight paths and the path unit
+                          storm, late, wake spacing, evict churn and destroy
+                          held with eight paths and the path unit
 ``sched_progress_fine``,  one flow at 16 flows, two paths and 8 + 8 slots under
 ``sched_failover_*``,     the latency proofs' assumptions, with their grant and
 ``sched_probe_bound_*``   probe bounds checked in every cycle (see "Latency
@@ -757,20 +810,22 @@ predicts the path of every data grant, the path of every probe grant and which
 grants arm the timer. Without the path unit it expects path 0 and no probe
 grant, so ``sched_probe`` checks there that a probe request is ignored.
 
-Concurrent assertions in the RTL cover the AXI4-Stream rules on ``m_gnt``,
-held completions and insertions, a slot in the pipeline at most once except
-beside a touch, pops only of scheduled slots or of a slot held by a touch, no
-pop beside an owner op, no pop request while a reschedule is queued, a
-reschedule handed to the wheel only with no pop in flight, one touch at a time
-and no write by a touch, an attention clear at retire only for an op
-that leaves its slot scheduled and never beside the op's own set, the budget within the backlog, no data grant on
-a closed path, exactly one path chosen among the open ones, a probe grant only
-for a request not yet sent, with budget 0, recorded as sent and leaving PACE and
-GRANTED alone, and an arm request only with the GRANTED start-time write of an
-empty path. For the spill ops they cover evict beats held under back-pressure,
-one evicted record at a time, no grant, insertion or GRANTED write from an
-evict, an install op only once all its beats are in, and the last flag on the
-16th beat.
+Concurrent assertions in the RTL cover the AXI4-Stream rules on ``m_gnt``, held
+completions and insertions, no data grant before ``v >> 24``, a destroy's count
+of grants ahead never above the grants queued, no grant of a destroyed
+generation on ``m_gnt`` while its completion is presented, a slot in the
+pipeline at most once except beside a touch, pops only of scheduled slots or of
+a slot held by a touch, no pop beside an owner op, no pop request while a
+reschedule is queued, a reschedule handed to the wheel only with no pop in
+flight, one touch at a time and no write by a touch, an attention clear at
+retire only for an op that leaves its slot scheduled and never beside the op's
+own set, the budget within the backlog, no data grant on a closed path, exactly
+one path chosen among the open ones, a probe grant only for a request not yet
+sent, with budget 0, recorded as sent and leaving PACE and GRANTED alone, and
+an arm request only with the GRANTED start-time write of an empty path. For the
+spill ops they cover evict beats held under back-pressure, one evicted record
+at a time, no grant, insertion or GRANTED write from an evict, an install op
+only once all its beats are in, and the last flag on the 16th beat.
 
 The spill test plays the doorbell path's side of an evict (the generation and
 count it found) and of an install (the restored count, with the held count
@@ -946,3 +1001,30 @@ grant 456 cycles after the last refusal (366 before, bound 1,558), and
 late-write compare and the turn flop add nothing to the long paths rests on
 their depth (a 12-bit compare per queue entry from flops into the due fields,
 and one flop into the select of the scan's input), not on a timing report.
+
+After wakes took the early path and their ``now`` two cycles back, destroy
+completions began to wait for the grants queued ahead of them and a ``v``
+2^25 cycles or more ahead began to count as behind, all 47 tests of
+``dv/unit/sched/test.mk`` were run at their seeds. 45 passed and
+``sched_progress_fine`` and ``sched_failover_probe`` failed on ``Progress_A``
+as before, at a different grant (see "Latency checks in simulation" in
+``doc/formal.rst``). The rate, spacing and round-trip figures above are
+unchanged. ``sched_wake_spacing`` and ``sched_path8_wake_spacing`` gave
+spacings of 252 to 259 cycles after a wake against 251.66, where the RTL
+before the change gave 254 to 261, 11 of 64 more than 8 cycles over.
+``sched_evict_churn`` found all 24 installs ahead of the due and no spacing
+short of budget x gap less 8 cycles, where the RTL before the change granted
+at every install and had 24 spacings short of that (the 20 reported first
+grants came 346 to 985 cycles before the due). Its last install, of a record
+whose last grant lies 2^31 + 5,000 cycles back, was granted 32 cycles later,
+where the RTL without the stale test gave no grant in 2,000 cycles. ``sched_destroy_held``
+saw 20 of its 80 destroys with a grant of the destroyed generation taken after
+the destroy retired and none after its completion, where the RTL before the
+change let 16 such grants follow the completion. ``make formal-grant_progress``
+passed at depth 43 (760 s) on the first version of the change, before a wake
+without backlog was kept from the early path and before the stale test, and
+was not repeated. ``make lint``, ``make
+elab-min`` and ``make elab-default`` are clean. No synthesis run has been
+made, so the claim that the new compare in S1 (DOORBELL_COUNT against Gf)
+and the completion counts add nothing to the long paths rests on their depth,
+not on a timing report.

@@ -861,6 +861,31 @@ repeated.
        after the edge and flow 0 was granted 25 cycles after the start of the
        period before. With T 39 cycles before the edge, flow 0 was granted 52
        cycles after the start of the period before, 8,101 cycles before T
+   * - ``top_spec_wake``, ``top_spec_wake_default``
+     - a lone idle flow at 800 Gb/s (``rate_min`` = ``rate_max`` =
+       0x64000000) with 64 KB quanta and an open window is rung with two
+       more quanta 64 times, each doorbell 300 to 315 cycles after the last
+       grant, so the flow is past its due and the wakes fall at every phase
+       of the fine slots. The grant from the wheel must follow the wake's
+       grant within 8 cycles of budget x gap (251.66 cycles, "Virtual
+       time"), and every wake must be measured
+     - the spacing after a wake
+     - pass (seed 1, 1 s and 2 s): every spacing 252 to 259 cycles in both
+       builds, at most 7.34 over
+   * - ``top_spec_destroy_stall``, ``top_spec_destroy_stall_default``
+     - 48 flows at 800 Gb/s with 4 KB quanta in classes 0 to 6 keep
+       ``m_gnt`` busy, with every class quantum at 4,096. In 200 rounds a
+       flow of class 7 is created, rung, granted twice and destroyed while
+       ``m_gnt_tready`` is held low for 5 to 400 cycles from 0 to 60 cycles
+       after the ``CMD_PUSH`` write, or high on 5% to 40% of cycles, and
+       ``CPL_STATUS`` is polled until it holds the completion. No grant that
+       names the destroyed generation may be first presented on ``m_gnt``
+       after that poll ("Ordering where requests meet"). A quarter of the
+       rounds must have a beat waiting on ``m_gnt`` as the poll returns
+     - a destroy's completion against grants still queued
+     - pass (seed 1, 5 s and 8 s): no such grant in either build. 82 and 86
+       rounds had a beat waiting (4 and 8 of them stalled), and 210 and 257
+       grants of a destroyed generation were first presented before the poll
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it
@@ -1729,6 +1754,33 @@ stops after 400 failed checks.
        case, and in each the first grant after the stall is of flow 1,700
        with flow 5,796's value, for example ``grant of flow 1700 gen 1 on
        path 3 carries entropy 7703, the flow published 1103``
+   * - ``spill_spec_install_due``
+     - flow 21 at 10 Gb/s (``rate_min`` = ``rate_max``) with 4 KB quanta, an
+       open window and backlog, nothing acknowledged. In 12 rounds, just after
+       a grant of flow 21, the create of an idle flow of its slot evicts it,
+       and the create's reschedule of its node pops with that flow idle, so
+       the slot is left without a node. 50 to 600 cycles later a doorbell of
+       flow 21 misses and fetches it back. The first grant after the install
+       must come within 8 cycles of budget x gap (1,258.27 cycles) of the
+       grant before the evict ("Virtual time"). The upper side is checked in
+       rounds whose read ends 256 cycles or more before the due, and half of
+       the rounds must be such rounds
+     - pass (seed 1, 4 s): all 12 rounds ahead of the due, no first grant
+       early or late, every first spacing within 6.73 cycles
+   * - ``spill_spec_churn``
+     - flow 21 as above with an idle slot-mate. In 40 rounds a congestion
+       notification of the mate evicts flow 21 and a doorbell of flow 21
+       fetches it back, 100 to 400 cycles apart. Over the churn flow 21 may
+       not be granted more than its rate allows over the window, plus 64
+       cycles of ``burst_cycles``, 8 of wheel lateness and one budget. After
+       it the flow stays on chip, its next grant must come within budget x
+       gap + 8 of the grant before or 256 cycles of the last read, and the
+       200 grants after that must each keep the spacing within 8 cycles and
+       their rate within 0.1%
+     - pass (seed 1, 11 s): 69,632 bytes in 17 grants over 24,432 cycles of
+       churn (83,863 allowed), the first grant after it 897 cycles after the
+       last fetch-back, then 200 grants with every spacing within 5.73 cycles
+       and a rate error of -0.0002%
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:

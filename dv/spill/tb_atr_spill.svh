@@ -2210,6 +2210,7 @@
   `include "spill/tests_spec.svh"
   `include "spill/tests_spec_review.svh"
   `include "spill/tests_spec_order.svh"
+  `include "spill/tests_spec_grant.svh"
 
   // MAIN
   initial if (area == AreaSpill) begin
@@ -2277,6 +2278,8 @@
       "order_modify_evict": test_order_modify_evict();
       "order_destroy_evict": test_order_destroy_evict();
       "order_stall_entropy": test_order_stall_entropy();
+      "spec_install_due": test_spec_install_due();
+      "spec_churn": test_spec_churn();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
