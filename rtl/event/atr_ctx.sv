@@ -52,6 +52,7 @@ module atr_ctx
     output logic cmd_valid_o,
     input logic cmd_ready_i,
     output cmd_pass_t cmd_o,
+    output logic cmd_evict_o,  // the head of the command output is an evict's place (SpillEn)
     // timer ops and the results of timer checks
     input logic tmr_valid_i,
     output logic tmr_ready_o,
@@ -609,6 +610,7 @@ module atr_ctx
       .Flows     (Flows),
       .Paths     (Paths),
       .PathEn    (PathEn),
+      .SpillEn   (SpillEn),
       .CmdDepth  (CmdDepth),
       .SweepWidth(SweepWidth)
   ) u_publish (
@@ -654,7 +656,8 @@ module atr_ctx
       .cmd_queued_o   (cmd_queued),
       .cmd_valid_o    (cmd_valid_o),
       .cmd_ready_i    (cmd_ready_i),
-      .cmd_o          (cmd_o)
+      .cmd_o          (cmd_o),
+      .cmd_evict_o    (cmd_evict_o)
   );
 
   // ASSERTIONS

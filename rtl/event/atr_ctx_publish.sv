@@ -8,6 +8,7 @@ module atr_ctx_publish
     parameter int unsigned Flows = 4096,
     parameter int unsigned Paths = 1,
     parameter bit PathEn = 1'b0,
+    parameter bit SpillEn = 1'b0,
     parameter int unsigned CmdDepth = 4,
     parameter int unsigned SweepWidth = 13,
     localparam int unsigned FlowSlotWidth = $clog2(Flows),
@@ -64,7 +65,8 @@ module atr_ctx_publish
     output logic [CmdCountWidth-1:0] cmd_queued_o,
     output logic cmd_valid_o,
     input logic cmd_ready_i,
-    output cmd_pass_t cmd_o
+    output cmd_pass_t cmd_o,
+    output logic cmd_evict_o  // the head is an evict's place among the commands
 );
 
   // FINAL ROW
@@ -182,27 +184,61 @@ module atr_ctx_publish
   end
 
   // COMMANDS OUT
-  cmd_pass_t cmd_pass;
-  logic      cmd_fifo_ready;
+  // The last micro-op of an evict leaves a mark in the queue, so the doorbell path issues the
+  // evict behind every command published before it. The doorbell path holds one evict at a
+  // time and drops its mark when the evict issues, so one spare entry takes the marks, and
+  // the command credit counts commands only.
+  localparam int unsigned QueueDepth = CmdDepth + 32'(SpillEn);
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
 
-  assign cmd_push_o      = pub_i.valid && pub_i.op.is_cmd && pub_i.op.last;
-  assign cmd_pass.cmd    = pub_i.op.cmd;
-  assign cmd_pass.status = pub_verdict_i.status;
+  cmd_pass_t                       cmd_pass;
+  logic                            evict_mark;
+  logic                            queue_push;
+  logic                            queue_ready;
+  logic                            queue_pop;
+  logic      [QueueCountWidth-1:0] queue_count;
+  logic                            mark_queued_q;
+
+  assign cmd_push_o = pub_i.valid && pub_i.op.is_cmd && pub_i.op.last;
+  assign evict_mark = SpillEn && pub_i.valid && (pub_i.op.spill == SpillEvict) && pub_i.op.last;
+  assign queue_push = cmd_push_o || evict_mark;
+  assign queue_pop  = cmd_valid_o && cmd_ready_i;
+
+  always_comb begin
+    cmd_pass.cmd    = pub_i.op.cmd;
+    cmd_pass.status = pub_verdict_i.status;
+    if (evict_mark) begin
+      cmd_pass          = '0;
+      cmd_pass.cmd.flow = pub_i.op.flow;
+    end
+  end
 
   atr_fifo #(
-      .DEPTH(CmdDepth),
-      .WIDTH($bits(cmd_pass_t))
+      .DEPTH(QueueDepth),
+      .WIDTH($bits(cmd_pass_t) + 1)
   ) u_cmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cmd_push_o),
-      .in_ready_o (cmd_fifo_ready),
-      .in_data_i  (cmd_pass),
+      .in_valid_i (queue_push),
+      .in_ready_o (queue_ready),
+      .in_data_i  ({evict_mark, cmd_pass}),
       .out_valid_o(cmd_valid_o),
       .out_ready_i(cmd_ready_i),
-      .out_data_o (cmd_o),
-      .count_o    (cmd_queued_o)
+      .out_data_o ({cmd_evict_o, cmd_o}),
+      .count_o    (queue_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_queued_q <= 1'b0;
+    end else if (evict_mark) begin
+      mark_queued_q <= 1'b1;
+    end else if (queue_pop && cmd_evict_o) begin
+      mark_queued_q <= 1'b0;
+    end
+  end
+
+  assign cmd_queued_o = CmdCountWidth'(queue_count - QueueCountWidth'(mark_queued_q));
 
   // REPLAY COUNT
   // Held ops and replayed events both count in COUNTER[23] and can meet in one cycle, so a
@@ -320,7 +356,10 @@ module atr_ctx_publish
   `ATR_ASSERT(
       RejectWritesNothing_A,
       pub_i.valid && !pub_verdict_i.accept |-> !pf_we_o && (pp_we_o == '0) && !flow_write_o && !path_write_o)
-  `ATR_ASSERT(CmdFifoRoom_A, cmd_push_o |-> cmd_fifo_ready)
+  `ATR_ASSERT(CmdFifoRoom_A, queue_push |-> queue_ready)
+  `ATR_ASSERT(OneEvictMark_A, evict_mark |-> !mark_queued_q || (queue_pop && cmd_evict_o))
+  `ATR_ASSERT(MarkCounted_A, cmd_valid_o && cmd_evict_o |-> mark_queued_q)
+  `ATR_ASSERT(CmdOrMark_A, !(cmd_push_o && evict_mark))
   `ATR_ASSERT(ReplayOwedBound_A, replay_owed_q < ReplayWidth'(4))
   `ATR_ASSERT(RatePathInStep_A, ccu_valid_i == (pub_i.valid && live))
   `ATR_ASSERT(CmdOutHeld_A, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))

@@ -18,6 +18,7 @@ module atr_db
     input  logic                              cmd_valid_i,
     output logic                              cmd_ready_o,
     input  cmd_pass_t                         cmd_i,
+    input  logic                              cmd_evict_i,      // an evict's place, not a command
     output logic                              cmd_valid_o,
     input  logic                              cmd_ready_i,
     output cmd_pass_t                         cmd_o,
@@ -98,6 +99,7 @@ module atr_db
   logic                              cmd_in_ready;
   logic                              cmd_head_valid;
   cmd_pass_t                         cmd_head;
+  logic                              cmd_head_evict;
   logic        [  OutCountWidth-1:0] out_count;
   logic        [                1:0] cmd_in_flight;
   logic                              cmd_credit;
@@ -115,7 +117,8 @@ module atr_db
   logic                              install_in_ready;
   logic                              install_head_valid;
   db_install_t                       install_head;
-  logic                              spill_pending;
+  logic                              evict_waits_db;  // doorbells ahead of the evict remain
+  logic                              evict_placed;  // the evict's place heads the commands
   logic                              spill_go;  // a spill op issues before doorbells
   logic                              issue_evict;
   logic                              issue_install;
@@ -207,16 +210,16 @@ module atr_db
   );
 
   atr_skid #(
-      .WIDTH($bits(cmd_pass_t))
+      .WIDTH($bits(cmd_pass_t) + 1)
   ) u_cmd_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (cmd_valid_i && init_done_q),
       .in_ready_o (cmd_in_ready),
-      .in_data_i  (cmd_i),
+      .in_data_i  ({cmd_evict_i, cmd_i}),
       .out_valid_o(cmd_head_valid),
-      .out_ready_i(issue_cmd),
-      .out_data_o (cmd_head)
+      .out_ready_i(issue_cmd || issue_evict),
+      .out_data_o ({cmd_head_evict, cmd_head})
   );
 
   // EVICT REGISTER
@@ -273,18 +276,24 @@ module atr_db
   // has room for it and for every such op behind issue, so the pipeline never stalls on the
   // output. The same credit bounds the doorbell wait: after OutDepth commands in a row the
   // credit is spent until the oldest one leaves the queue, and the doorbell takes that cycle.
-  // Doorbells wait while an install waits, so that it takes effect before every doorbell
-  // accepted after it, and while an evict whose doorbells ahead have issued waits. An evict
-  // still waiting for doorbells ahead lets a waiting install go first.
+  // An evict issues once the doorbells ahead of it have issued and its place, which the event
+  // lane sends after the commands it published earlier, heads the command input. Commands
+  // ahead of the place go first. Doorbells wait while an install waits, so that it takes
+  // effect before every doorbell accepted after it, and while an evict that is ready waits.
+  // A doorbell passed on after the evict was taken is never of the evicted slot, because the
+  // spill unit reads the slot as not resident from that cycle, so it need not wait for the
+  // event lane. An evict still waiting lets a waiting install go first.
   assign cmd_in_flight = 2'(read_valid_q && read_op_q.is_cmd) +
       2'(decide_valid_q && decide_op_q.is_cmd) + 2'(out_push_q);
   assign cmd_credit = (32'(out_count) + 32'(cmd_in_flight)) < OutDepth;
-  assign spill_pending = evict_head_valid || install_head_valid;
+  assign evict_waits_db = evict_head_valid && evict_ahead_q != '0;
+  assign evict_placed = cmd_head_valid && cmd_head_evict;
+  assign evict_go = evict_head_valid && evict_ahead_q == '0 && evict_placed;
   assign spill_go = install_head_valid || evict_go;
-  assign evict_go = evict_head_valid && evict_ahead_q == '0;
   assign issue_evict = evict_go && cmd_credit;
   assign issue_install = install_head_valid && !evict_go && cmd_credit;
-  assign issue_cmd = cmd_head_valid && !spill_pending && cmd_credit;
+  assign issue_cmd = cmd_head_valid && !cmd_head_evict && !install_head_valid && !evict_waits_db &&
+      cmd_credit;
   assign issue_pass = issue_evict || issue_install || issue_cmd;
   assign issue_db = db_head_valid && !spill_go && !issue_cmd;
 
@@ -551,6 +560,10 @@ module atr_db
   `ATR_ASSERT(NoDoorbellBesideSpill_A, spill_go |-> !issue_db)
   `ATR_ASSERT(HeldCount_A, init_done_q |-> 32'(db_held_q) == 32'(db_head_valid) + 32'(!db_in_ready))
   `ATR_ASSERT(AheadHeld_A, evict_head_valid |-> evict_ahead_q <= db_held_q)
+  `ATR_ASSERT(PlaceAfterEvict_A,
+              cmd_head_valid && cmd_head_evict |-> evict_head_valid && cmd_head.cmd.flow == evict_head_flow)
+  `ATR_ASSERT(EvictAtPlace_A, issue_evict |-> cmd_head_valid && cmd_head_evict)
+  `ATR_ASSERT(NoCommandPastPlace_A, issue_cmd |-> !cmd_head_evict)
   `ATR_ASSERT(EvictReadsOnly_A, decide_evict |=> !write_dc_q)
   `ATR_ASSERT(OneCount_A, $onehot0(cnt_inc_o))
   `ATR_ASSERT(DoorbellCounted_A, decide_valid_q && !decide_op_q.is_cmd |=> $onehot(cnt_inc_o))

@@ -45,6 +45,7 @@ module atr_spill_pick
   logic evict_found;
   logic cmd_wb_busy;
   logic cmd_wb_unsettled;
+  logic cmd_slot_unsettled;
   fe_match_t cmd_match;
 
   atr_ffs #(
@@ -59,6 +60,34 @@ module atr_spill_pick
   logic cmd_reserve_q;  // the next free fetch entry is kept for the command
   logic [FetchEntries-1:0] unused_install_grant;
   logic [FetchEntries-1:0] unused_evict_grant;
+  logic [FetchEntries-1:0] slot_unsettled;
+  logic [FetchEntries-1:0] slot_unsettled_q;
+  logic [FetchEntries-1:0] install_ready;
+
+  // SLOT SETTLED
+  // An install waits until the lanes have returned every evicted record of its slot, so that
+  // no lane still holds an op of the previous occupant when the install writes. The grant
+  // lane returns its beats only from its evict op, which can wait behind a stalled grant
+  // port. The compare is registered. A fetch entry reaches FeReady only after its read, well
+  // over a cycle after the handshake of any evict of its slot.
+  always_comb begin
+    for (int unsigned e = 0; e < FetchEntries; e++) begin
+      slot_unsettled[e] = 1'b0;
+      for (int unsigned w = 0; w < SpillWbEntries; w++) begin
+        slot_unsettled[e] |= wb_unsettled_i[w] && slot_of(wb_flow_i[w]) == slot_of(fe_flow_i[e]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_unsettled_q <= '0;
+    end else begin
+      slot_unsettled_q <= slot_unsettled;
+    end
+  end
+
+  assign install_ready = fe_ready_i & ~slot_unsettled_q;
 
   // Installs and evicts each rotate over the fetch entries, so no entry waits behind a
   // stream of others of lower index.
@@ -67,7 +96,7 @@ module atr_spill_pick
   ) u_install_pick (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (fe_ready_i),
+      .req_i      (install_ready),
       .ready_i    (pick_install_o),
       .valid_o    (install_found),
       .grant_o    (unused_install_grant),
@@ -87,19 +116,23 @@ module atr_spill_pick
   );
 
   always_comb begin
-    cmd_wb_busy      = 1'b0;
-    cmd_wb_unsettled = 1'b0;
+    cmd_wb_busy        = 1'b0;
+    cmd_wb_unsettled   = 1'b0;
+    cmd_slot_unsettled = 1'b0;
     for (int unsigned w = 0; w < SpillWbEntries; w++) begin
       cmd_wb_busy |= wb_busy_i[w] && (wb_flow_i[w] == cmd_flow_i);
       cmd_wb_unsettled |= wb_unsettled_i[w] && (wb_flow_i[w] == cmd_flow_i);
+      cmd_slot_unsettled |= wb_unsettled_i[w] && slot_of(wb_flow_i[w]) == slot_of(cmd_flow_i);
     end
   end
 
-  // A create needs its slot and its ID free of fetches and write-backs, a destroy or modify
-  // needs its slot free of fetches and its ID's evicted rows and bitmap bit settled.
+  // A create needs its slot and its ID free of fetches and write-backs and the slot's evicted
+  // rows settled, as an install does. A destroy or modify needs its slot free of fetches and
+  // its ID's evicted rows and bitmap bit settled.
   assign cmd_match = fe_match(cmd_flow_i, fe_valid_i, fe_flow_i);
   assign cmd_clear_o = (cmd_op_i == CmdCreate) ?
-      (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_busy && wb_free_any_i) :
+      (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_busy && !cmd_slot_unsettled &&
+       wb_free_any_i) :
       (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_unsettled);
 
   // PICK
@@ -141,6 +174,7 @@ module atr_spill_pick
   assign unused_match = ^cmd_match.id_index;
 
   // CHECKS
+  `ATR_ASSERT(InstallSettled_A, pick_install_o |-> !slot_unsettled[install_index_o])
   `ATR_ASSERT(OneJob_A, $onehot0({pick_wb_fail_o, pick_fetch_fail_o, pick_install_o, pick_evict_o,
                                   pick_cmd_o}))
 

@@ -123,6 +123,7 @@ module atr_top
   logic ctx_cmd_valid;
   logic ctx_cmd_ready;
   cmd_pass_t ctx_cmd;
+  logic ctx_cmd_evict;
   logic db_cmd_valid;
   logic db_cmd_ready;
   cmd_pass_t db_cmd;
@@ -403,6 +404,7 @@ module atr_top
       .cmd_valid_o       (ctx_cmd_valid),
       .cmd_ready_i       (ctx_cmd_ready),
       .cmd_o             (ctx_cmd),
+      .cmd_evict_o       (ctx_cmd_evict),
       .tmr_valid_i       (tmr_valid),
       .tmr_ready_o       (tmr_ready),
       .tmr_check_i       (tmr_check),
@@ -480,6 +482,7 @@ module atr_top
       .cmd_valid_i    (ctx_cmd_valid),
       .cmd_ready_o    (ctx_cmd_ready),
       .cmd_i          (ctx_cmd),
+      .cmd_evict_i    (ctx_cmd_evict),
       .cmd_valid_o    (db_cmd_valid),
       .cmd_ready_i    (db_cmd_ready),
       .cmd_o          (db_cmd),
