@@ -341,7 +341,8 @@ verdict of the first. A failed command writes nothing.
 Only the last micro-op of a create writes PARAM_FLOW. Every micro-op writes its path's
 PARAM_PATH entry. Modify and destroy write PARAM_FLOW only. The last op of each command pushes
 ``cmd_o`` with its status into a four-entry queue, and a command only starts when the queue
-has room for it and for every command still in the pipeline.
+has room for it and for every command still in the pipeline. With ``SpillEn`` the queue has a
+fifth entry for an evict's place (below), which the command credit does not count.
 
 The create time ``t32`` is the time of the first micro-op's issue. The profile of an op is
 sampled in the read stage, two cycles after issue, because the profile index of an event is a
@@ -422,6 +423,10 @@ decode stage feeds the residency stage directly and every port below stays idle.
      - in
      - ``logic``
      - the grant lane's install has retired, which ends the slot fence
+   * - ``cmd_evict_o``
+     - out
+     - ``logic``
+     - beside ``cmd_o``: the entry is an evict's place, not a command
 
 ``lane_ready_o`` is high when the residency register is empty or its op issues in the cycle,
 and after the init sweep. ``evict_ready_o`` is low from an evict's handshake until its beat 15
@@ -458,6 +463,12 @@ kinds issue one micro-op per path of the build, path 0 first, back to back.
   flow row of micro-op 0 (with ``live`` set) and the path row of every micro-op into the record
   at bits 1140:128 and 1341 + 227p, and the beats then leave at one per handshake. ``work`` is
   set on beat 15 when a path of the build is probing.
+* The last evict micro-op also pushes the evict's place into the command queue, an entry with
+  ``cmd_evict_o`` set and the evicted flow ID in ``cmd_o.cmd.flow``. The doorbell path took the
+  evict from the spill unit in the same cycle as this lane and issues it only when the place
+  heads its command input, so every command that this lane published before the evict reaches
+  the doorbell path and the grant lane ahead of it. The doorbell path holds one evict at a time
+  and drops the place when the evict issues, so at most one place is queued.
 * An install collects the 16 beats first. An evict still waiting to issue goes ahead of it.
   Micro-op 0 then waits in the issue register until no op of its slot is in flight from read
   to publish. The micro-ops take the record's rows as their base in the issue cycle and read

@@ -352,6 +352,13 @@ job (``cmd_turn_q``).
 * An evict first holds both stream outputs until they have drained, so every
   beat of the occupant that passed the lookup reaches its lane ahead of the
   evict op. The residency is cleared in the handshake cycle.
+* An install waits until its slot is free: no write-back entry of a flow of the
+  slot may still wait for rows or for its bitmap bit (``wb_unsettled``). The
+  lanes return the rows only from their evict ops, and the grant lane's can
+  wait behind a stalled ``m_gnt``, so every lane has taken the slot's last
+  evict before the install writes. The compare of the slots is registered in
+  ``atr_spill_pick``, which is safe because an entry reaches ``FeReady`` only
+  after its read, many cycles after any evict of its slot.
 * An install streams the 16 beats of the record from the fetch buffer, with the
   held count, and sets the residency. The fetch entry then replays its list
   through the list engine, and the slot gets attention when the last replay
@@ -360,7 +367,9 @@ job (``cmd_turn_q``).
   flow-failed record, sets ``SPILL_ERROR`` and cancels the ID's fetch entry,
   whose parked events the list engine then drops one per cycle.
 * A create waits until its slot has no fetch entry and its ID no write-back,
-  and evicts the occupant first. A modify or destroy waits until the ID has no
+  and evicts the occupant first. The evict is a job of its own, and the create
+  is picked again once the slot is free as above, so it reaches the lanes
+  after every lane has taken the evict. A modify or destroy waits until the ID has no
   fetch entry and its evicted rows and bitmap bit have settled, so that the
   bit a destroy clears is not set again.
 * A modify or destroy of a live flow in host memory takes a fetch entry and
@@ -512,8 +521,10 @@ command queue, in order with commands (``spill_op_t`` beside the command).
      - Doorbell path (``atr_db``)
      - Grant lane (``atr_sched``)
    * - evict
-     - reads both DOORBELL entries behind every older doorbell and command,
-       clears the live bit, and passes the generation and count on
+     - taken with the event lane's, issued once the doorbells ahead have
+       issued and the evict's place from the event lane heads the command
+       input, so behind every older doorbell and command; reads both DOORBELL
+       entries, clears the live bit, and passes the generation and count on
      - runs as a command op behind every op of the slot, returns the record
        beats, clears ``live`` in PACE and leaves the slot idle, or scheduled
        with its node until the node pops and is freed
@@ -524,9 +535,14 @@ command queue, in order with commands (``spill_op_t`` beside the command).
      - waits for all 16 beats, writes PACE, every GRANTED entry and the
        path-choice row, and sets the slot's attention bit
 
-Spill ops go ahead of commands and doorbells in the doorbell path, and no
-doorbell issues while a spill op waits, so an install takes effect before every
-doorbell accepted after it. Only one evict is in the grant lane at a time, from
+An install goes ahead of commands and doorbells in the doorbell path, and no
+doorbell issues while it waits, so an install takes effect before every
+doorbell accepted after it. An evict goes ahead of commands once its place has
+come, and no doorbell issues while it waits with its doorbells ahead done and
+its place at the head. While it waits for the place, the commands ahead of the
+place issue, and doorbells taken after the evict may issue too, because the
+spill unit passes on no doorbell of the evicted slot as on chip after the
+handshake. Only one evict is in the grant lane at a time, from
 issue until its 16th beat has left. The grant lane takes the next install's
 beats once the previous install op has read its fields.
 
@@ -560,6 +576,8 @@ ties the same wires to their idle values and has none of the logic below.
 
 * ``evict_o`` goes to the event lane and to ``atr_db``, and each side sees
   the op only while the other is ready, so both take it in the same cycle.
+  ``atr_db`` issues it at the evict's place in the event lane's command
+  stream (``cmd_evict_o`` of the event lane).
 * Evict beat k passes to the unit once both lanes present beat k. Its data is
   the OR of theirs, and the beat is registered once, which the unit allows
   because the beat stream has no ready. On the last beat the work flag is the
@@ -661,7 +679,9 @@ under Verilator 5.052 with assertions on and random initial state.
        held, then one of a third generation that must hold it, a late first
        count and a live second count whose install ends with the doorbell
        output full and a doorbell of another ID waiting for the slot (the
-       evict that follows must write the second count), an install
+       evict that follows must write the second count), evicted records
+       that the lanes hold for 1,500 cycles ahead of an install and a create
+       of their slot, an install
        whose residency mark falls in the first cycle of a period, and two and
        then eight backlogged flows of one slot that only the scanner swaps
    * - ``spill_random``
@@ -713,6 +733,9 @@ while it was live and the latest of its doorbells. It checks that:
 * an install brings the record of the flow's current lifetime as last written
   back (header, version and every beat), and an evict names the slot's
   occupant;
+* no install starts, and no create goes to the lanes, while the lanes still
+  hold an evicted record of its slot (the stand-in has not returned its last
+  beat);
 * no read is issued for an ID with an unanswered write-back, for an ID that
   is not live, or for a record not written in the flow's current lifetime, and
   a retried write-back writes the same record;
@@ -732,7 +755,7 @@ be rejected or not.
 
 ``make spill_cases`` measures the hit rate: 4,000 events and 4,000 doorbells
 for resident flows pass in 4,000 cycles, one beat per clock on each stream.
-Its S8 case measures a fetch-back 8,144 cycles after the eviction, with one
+Its S8 case measures a fetch-back 7,907 cycles after the eviction, with one
 flow recorded, because the flow that evicted it is within its residency. Its command case checks modify and destroy of a flow in host memory
 with the right and a wrong generation (answered once the flow is back and its
 parked events have replayed, with counters 40 and 41 unchanged), a destroy of
@@ -751,27 +774,27 @@ a destroy that wait for a write response. The case also reads
      - Make target
    * - miss to install, worst
      - 56,864 cycles
-     - 4,205 cycles (220 misses)
+     - 3,600 cycles (223 misses)
      - ``spill_cases``
-   * - miss to install, worst, 2% host errors (288 misses with an error left out)
+   * - miss to install, worst, 2% host errors (300 misses with an error left out)
      - 56,864 cycles
-     - 1,907 cycles (14,147 misses)
+     - 2,293 cycles (14,233 misses)
      - ``spill_random``
    * - modify among misses, longest wait
      - 34,656 cycles
-     - 1,269 cycles (1,081 modifies)
+     - 1,172 cycles (1,114 modifies)
      - ``spill_random``
    * - two backlogged flows of one slot over 200,000 cycles, shortest install to evict, smallest share on chip
      - 4,096 cycles, 18.15% (floor((T - D) / C) D of T, "Fetch-back")
-     - 8,110 cycles, 48.73%
+     - 8,109 cycles, 48.74%
      - ``spill_cases``
    * - three backlogged flows of one slot over 300,000 cycles, the same
      - 4,096 cycles, 12.10%
-     - 8,104 cycles, 32.53%
+     - 8,105 cycles, 32.51%
      - ``spill_cases``
    * - eight backlogged flows of one slot over 400,000 cycles, the same
      - 4,096 cycles, 4.03%
-     - 8,105 cycles, 12.18%
+     - 8,106 cycles, 12.18%
      - ``spill_cases``
    * - installs of the backlogged flows of one slot (2, 3 and 8 flows)
      - cyclic ID order

@@ -1676,6 +1676,12 @@ beat each ("Ring, batches and interrupt"), so the allowance of 16 ring beats
 per write-back burst also covers up to 15 idle cycles between the two bursts
 of a turn.
 
+The install also waits for its slot to be free (step 3 of "Fetch, evict and
+install"). Every evict of the slot was made before the entry's read was
+issued, and the lanes return its record within J of it. J is less than the
+read's 32 + L, so that wait ends within the read step and adds nothing to
+T_fetch.
+
 A command keeps every fetch entry off its slot until it completes (see
 "Commands with spill"). When a command completes, the event and the doorbell
 at the heads of their streams each have the slot's turn if they wait for a
@@ -1723,20 +1729,35 @@ A fetch entry moves through these steps:
    parked events are still replaying is not evicted until they are done.
    Every doorbell of the occupant that the spill unit has passed on is
    applied before the evict reads the DOORBELL entries, so its count is in
-   the evicted record.
+   the evicted record. A lane has taken the evict once it has returned its
+   part of the record, and the grant lane can hold an evict as long as the
+   grant port is stalled.
 #. The read is issued once the flow has no write-back without its response.
    AXI does not order a read after a write, so a read issued earlier could
    return the record as it was before the write-back.
 #. When the read data has arrived and the slot is free, the flow is installed
-   as "Install sequence" describes. Doorbells for the flow go straight to the
+   as "Install sequence" describes. The slot is free once every lane has
+   returned the whole record of every evict of the slot and the bit of an
+   evicted flow with work is set, so no lane still holds an op of the
+   previous occupant when the install writes. Doorbells for the flow go straight to the
    doorbell tables from the end of step 3 of "Install sequence" on.
+
+The event lane and the doorbell path take the evict in the same cycle, and
+the grant lane takes it from the doorbell path, behind the commands and spill
+ops the doorbell path has passed on before it. Commands reach the doorbell
+path from the event lane, so the doorbell path issues the evict only after
+every command that the event lane passed before the evict's own ops. The
+event lane marks that point in its stream of commands, and commands behind
+the mark wait for the evict.
 
 The doorbell order around an evict is kept in two places. Once the evict job
 has read the occupant's residency, the spill unit passes no doorbell on until
 the doorbell path has taken the evict. The doorbell path issues the evict
 only after every doorbell that reached its input in the same cycle as the
 evict or earlier, and these doorbells go ahead of commands waiting there. A
-doorbell passed on after the evict was taken is issued after it.
+doorbell passed on after the evict was taken is not of the evicted slot,
+which reads as not resident by then (see below), so it may issue ahead of
+the evict while the evict waits for the commands ahead of it.
 
 A doorbell held in the doorbell lookup takes its flow's residency again in
 every cycle, including the residency write of that cycle. A doorbell of the
@@ -1938,7 +1959,8 @@ The command rules of "Commands" apply by ID rather than by slot:
 * Create of an absent ID whose slot holds another flow evicts that flow
   first. A create waits while its slot has a fetch entry and while its own ID
   has a write-back without its response, so two write-backs of one ID are
-  never in flight together.
+  never in flight together. Like an install, it goes to the lanes only once
+  the slot is free ("Fetch, evict and install").
 * Modify and destroy of a live ID check the generation against the flow's
   own, which for a flow that is not on chip sits in its record. Such a
   command therefore takes a fetch entry as a miss would, waits until the flow

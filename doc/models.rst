@@ -361,20 +361,24 @@ Install order model
 ``model/install.m`` checks the order of one install across the lanes, which
 the spill model takes as one step. Like the spill model it is not cycle by
 cycle: each rule is one step of one lane, and any delay between the lanes is
-explored. It starts from a slot whose occupant has just been evicted from all
-three lanes, and the installed flow's record reaches them. The start state
-chooses whether the evicted flow's wheel node still waits, whether a stale
-attention bit is set, whether the installed flow has backlog from a held
+explored. It starts from a slot whose occupant has just been evicted from the
+event lane and the doorbell path, and the installed flow's record reaches the
+lanes. The start state chooses whether the grant lane still holds the evict,
+with the previous flow live and backlogged in the wheel (a stalled grant port
+holds it there), whether the evicted flow's wheel node still waits, whether a
+stale attention bit is set, whether the installed flow has backlog from a held
 doorbell, a parked ACK, or a doorbell that arrives after the last beat. Each of
-the 32 starts runs to the end and restarts.
+the 64 starts runs to the end and restarts.
 
 Steps:
 
 * the event lane issues and publishes two install micro-ops in order. The
   first writes PARAM_PATH, the last writes PARAM_FLOW and may make a timer
   check due at once;
+* the grant lane's evict, when it still waits, clears ``live`` in PACE on a
+  slot no other grant-lane op holds, and leaves the node to pop;
 * the grant lane's install op issues and retires, writing PACE, GRANTED and
-  attention, on a slot no other grant-lane op holds;
+  attention, on a slot no other grant-lane op holds, behind the evict;
 * a pop of the wheel node or an attention op issues, reads PACE, then reads
   PARAM, then decides (grant, idle or back to the wheel, with the cancel rule
   of the grant lane model);
@@ -385,7 +389,8 @@ Steps:
   for an idle flow or one in the pipeline.
 
 It checks that every grant of the installed flow reads PARAM_PATH and
-PARAM_FLOW that the flow published, that replays and timer checks read the
+PARAM_FLOW that the flow published, that every grant of the previous flow reads
+the previous flow's, that replays and timer checks read the
 restored GRANTED entries, that a flow with backlog left idle after its install
 has a wake under way, and that nothing deadlocks.
 
@@ -416,8 +421,16 @@ Design choices and their counterexamples, each run by ``model/run.sh``:
   evict must also come after the installed flow's attention, which the model
   does not cover.
 
-With all three cleared the model fails on the parked ACK first. The checked
-model passes with all three set.
+``INSTALL_AFTER_EVICT``
+  Cleared, as the RTL first had it: the spill unit takes the evict as done at
+  its handshake, the record's beats go out while the grant lane still holds
+  the evict, the event lane publishes the installed flow's PARAM_PATH, and a
+  pop of the previous flow, still live in PACE, reads it. The previous flow's
+  grant carries the installed flow's entropy. The unit test is the slow-lanes
+  case of ``spill_cases``.
+
+With the first three cleared the model fails on the parked ACK first. The
+checked model passes with all four set.
 
 Spill protocol model
 --------------------
@@ -542,7 +555,10 @@ What it leaves out
 
 * Timing. The lanes are atomic here: an evict, an install and a replay are
   one step each, and the evict ops in the three lanes are one step. Their
-  order inside the pipelines is the lane models' job.
+  order inside the pipelines is the lane models' job. The RTL holds the one
+  step for the install's part by starting an install, or a create of the
+  slot, only once every lane has returned the evicted record, which the
+  install model checks.
 * Generations and DOORBELL_GEN. An event with an old generation for a live ID
   behaves as any other event here, and its rejection happens after install.
 * Inflight, timers and probing paths. Work is backlog only.

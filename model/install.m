@@ -6,11 +6,12 @@ const
   DUE_AT_INSTALL : true;           -- the last install op may re-arm a path that is already due
 
 -- DESIGN CHOICES
--- The checked configuration has all three set. Clearing them gives the
+-- The checked configuration has all four set. Clearing them gives the
 -- orders whose counterexamples doc/models.rst lists.
   GRANT_WAITS_FOR_PUBLISH : true;  -- the grant lane's install op issues after the event lane's last install op has published
   SLOT_FENCE              : true;  -- other event-lane ops of the slot wait until the grant lane's install has retired
   REPLAY_AFTER_INSTALL    : true;  -- the spill unit starts the replays once the grant lane's install has retired
+  INSTALL_AFTER_EVICT     : true;  -- the record's beats go out once the grant lane has returned the evicted record
 
 type
   owner_t : enum { PREVIOUS, INSTALLED };
@@ -24,6 +25,7 @@ type
     kind  : kind_t;
     found : run_t;                 -- run state at issue
     live  : boolean;               -- PACE as read at issue
+    owner : owner_t;               -- the flow PACE held, when live
     read  : boolean;               -- PARAM read
     path  : owner_t;               -- PARAM_PATH as read
     flow  : owner_t;               -- PARAM_FLOW as read
@@ -46,6 +48,7 @@ var
   fence       : boolean;
 
   -- grant lane
+  prev_live   : boolean;           -- PACE still holds the previous flow, whose evict waits
   pace_live   : boolean;           -- PACE holds the installed flow
   granted_row : owner_t;           -- GRANTED as the event lane reads it
   installed   : boolean;           -- the grant lane's install op has retired
@@ -62,6 +65,7 @@ begin
   undefine op.kind;
   undefine op.found;
   undefine op.live;
+  undefine op.owner;
   undefine op.read;
   undefine op.path;
   undefine op.flow;
@@ -73,18 +77,21 @@ begin
   op.valid := true;
   op.kind := kind;
   op.found := run;
-  op.live := pace_live;
+  op.live := pace_live | prev_live;
+  op.owner := prev_live ? PREVIOUS : INSTALLED;
   op.read := false;
   op.hit := false;
   run := IN_PIPELINE;
 end;
 
--- The previous flow has been evicted from every lane. Its wheel node may still wait, its
--- attention bit may still be set, and the installed flow may bring backlog, a parked ACK and a
--- doorbell that arrives after the install.
+-- The previous flow has been evicted from the event lane and the doorbell path. The grant
+-- lane may still hold its evict, behind a stalled grant port, with the flow backlogged in the
+-- wheel. Otherwise its wheel node may still wait, its attention bit may still be set, and the
+-- installed flow may bring backlog, a parked ACK and a doorbell that arrives after the install.
 procedure reset(kept_node : boolean; stale_attn : boolean; held : boolean; parked : boolean;
-                late_db : boolean);
+                late_db : boolean; evict_waits : boolean);
 begin
+  prev_live := evict_waits;
   beats := false;
   replay := parked;
   unit_attn := false;
@@ -98,8 +105,8 @@ begin
   pace_live := false;
   granted_row := PREVIOUS;
   installed := false;
-  node := kept_node;
-  run := kept_node ? SCHEDULED : IDLE;
+  node := kept_node | evict_waits;
+  run := (kept_node | evict_waits) ? SCHEDULED : IDLE;
   attention := stale_attn;
   backlog := held;
   clear_op();
@@ -114,22 +121,22 @@ end;
 
 function finished() : boolean;
 begin
-  return beats & published = EVENT_OPS & installed & !replay & !unit_attn & !doorbell
+  return beats & published = EVENT_OPS & installed & !prev_live & !replay & !unit_attn & !doorbell
          & !timer_due & !op.valid & !backlog & !attention & !node & run = IDLE;
 end;
 
 ruleset kept_node : boolean; stale_attn : boolean; held : boolean; parked : boolean;
-        late_db : boolean do
+        late_db : boolean; evict_waits : boolean do
   startstate "evicted slot"
   begin
-    reset(kept_node, stale_attn, held, parked, late_db);
+    reset(kept_node, stale_attn, held, parked, late_db, evict_waits);
   end;
 
   rule "next run"
     finished()
   ==>
   begin
-    reset(kept_node, stale_attn, held, parked, late_db);
+    reset(kept_node, stale_attn, held, parked, late_db, evict_waits);
   end;
 end;
 
@@ -137,7 +144,7 @@ end;
 -- The beats reach the event lane, the grant lane and the doorbell path together, and the
 -- doorbell path has written DOORBELL_COUNT with the held count.
 rule "last beat"
-  !beats
+  !beats & (!INSTALL_AFTER_EVICT | !prev_live)
 ==>
 begin
   beats := true;
@@ -204,8 +211,17 @@ begin
 end;
 
 -- GRANT LANE
+-- The evict is a command op, alone on the slot. It returns the record and clears live in
+-- PACE, and leaves the node to pop. The install is behind it in the command queue.
+rule "evict"
+  prev_live & !op.valid
+==>
+begin
+  prev_live := false;
+end;
+
 rule "install issue"
-  beats & !installed & !op.valid & (!GRANT_WAITS_FOR_PUBLISH | published = EVENT_OPS)
+  beats & !installed & !prev_live & !op.valid & (!GRANT_WAITS_FOR_PUBLISH | published = EVENT_OPS)
 ==>
 begin
   start(INSTALL);
@@ -256,6 +272,12 @@ begin
   if !op.live then
     run := IDLE;
     attention := false;
+  elsif op.owner = PREVIOUS then
+    if op.path != PREVIOUS | op.flow != PREVIOUS then
+      error "a grant of the previous flow was decided on the installed flow's PARAM";
+    endif;
+    node := true;
+    run := SCHEDULED;
   elsif backlog then
     if op.path != INSTALLED | op.flow != INSTALLED then
       error "a grant of the installed flow was decided on the previous flow's PARAM";

@@ -126,6 +126,8 @@ mutant install_no_fence "$install" "$(off SLOT_FENCE)" &&
 mutant install_replay_early "$install" "$(off SLOT_FENCE)" "$(off REPLAY_AFTER_INSTALL)" \
   "$(off DUE_AT_INSTALL)" &&
   run install_replay_early "$out/install_replay_early.m" "parked ACK read GRANTED"
+mutant install_before_evict "$install" "$(off INSTALL_AFTER_EVICT)" &&
+  run install_before_evict "$out/install_before_evict.m" "previous flow was decided on the installed flow's PARAM"
 mutant install_old_order "$install" "$(off SLOT_FENCE)" "$(off GRANT_WAITS_FOR_PUBLISH)" \
   "$(off REPLAY_AFTER_INSTALL)" &&
   run install_old_order "$out/install_old_order.m" "PARAM|GRANTED"

@@ -48,6 +48,7 @@ module tb_atr_ctx #(
   logic                          cmd_out_valid;
   logic                          cmd_out_ready = 1'b1;
   cmd_pass_t                     cmd_out;
+  logic                          cmd_out_evict;
   profile_t                      profiles             [NumProfiles];
   config_t                       cfg;
   logic                          pf_we;
@@ -132,6 +133,7 @@ module tb_atr_ctx #(
       .cmd_valid_o  (cmd_out_valid),
       .cmd_ready_i  (cmd_out_ready),
       .cmd_o        (cmd_out),
+      .cmd_evict_o  (cmd_out_evict),
       .tmr_valid_i  (tmr_valid),
       .tmr_ready_o  (tmr_ready),
       .tmr_check_i  (tmr_check),
@@ -773,6 +775,9 @@ module tb_atr_ctx #(
   beat_t deferred[$];
   timer_t timer_sent[$];
   int unsigned timer_ops = 0;
+  logic [FlowIdWidth:0] lane_order[$];  // place flag and flow of each op that leaves on cmd_o
+  logic [FlowIdWidth:0] out_log[$];
+  int unsigned places_seen = 0;
 
   always @(posedge clk) begin
     if (rst_n && tmr_valid && tmr_ready) begin
@@ -929,11 +934,31 @@ module tb_atr_ctx #(
       end
       if (cnt_inc[CntNackBytes]) seen_nack_bytes += 32'(nack_bytes);
     end
+    // Commands and evict places leave in the order the lane issued their last micro-ops.
+    if (rst_n && u_dut.iss_go && u_dut.iss.valid && u_dut.iss.op.last &&
+        (u_dut.iss.op.is_cmd || u_dut.iss.op.spill == atr_ctx_pkg::SpillEvict)) begin
+      lane_order.push_back({!u_dut.iss.op.is_cmd, u_dut.iss.op.flow});
+    end
     if (rst_n && cmd_out_valid && cmd_out_ready) begin
-      cpl_status_e want;
-      want = (expected_status.size() != 0) ? expected_status.pop_front() : CplOk;
-      check(cmd_out.status == want, $sformatf(
-            "command flow %0d status %0d expected %0d", cmd_out.cmd.flow, cmd_out.status, want));
+      logic [FlowIdWidth:0] want_pass;
+      out_log.push_back({cmd_out_evict, cmd_out.cmd.flow});
+      if (lane_order.size() == 0) begin
+        check(1'b0, $sformatf("command output flow %0d place %0b not issued", cmd_out.cmd.flow,
+                              cmd_out_evict));
+      end else begin
+        want_pass = lane_order.pop_front();
+        check({cmd_out_evict, cmd_out.cmd.flow} == want_pass, $sformatf(
+              "command output flow %0d place %0b, expected flow %0d place %0b in issue order",
+              cmd_out.cmd.flow, cmd_out_evict, want_pass[FlowIdWidth-1:0], want_pass[FlowIdWidth]));
+      end
+      if (cmd_out_evict) begin
+        places_seen++;
+      end else begin
+        cpl_status_e want;
+        want = (expected_status.size() != 0) ? expected_status.pop_front() : CplOk;
+        check(cmd_out.status == want, $sformatf(
+              "command flow %0d status %0d expected %0d", cmd_out.cmd.flow, cmd_out.status, want));
+      end
     end
     if (cycle > 64'(Watchdog)) begin
       watchdog_expired("tb_atr_ctx", Watchdog);
@@ -1820,6 +1845,48 @@ module tb_atr_ctx #(
     drain();
     check_published("spill, other flow");
     check_counters("spill, other flow");
+
+    // A modify that waits in the command queue when an evict of its flow arrives leaves
+    // ahead of the evict's place, which carries the flow and follows the evict's micro-ops.
+    begin
+      cmd_t m;
+      spill_record_t rec_c;
+      int unsigned places_base;
+      m = '0;
+      m.op = CmdModify;
+      m.flow = FlowIdWidth'(c);
+      m.gen = gen_of[c];
+      m.profile = 4'd2;
+      m.class_id = 3'd4;
+      m.weight = '1;
+      places_base = places_seen;
+      out_log.delete();
+      cmd_out_ready = 1'b0;
+      fork
+        command(m);
+        begin
+          @(posedge clk);
+          while (!(cmd_valid && cmd_ready)) @(posedge clk);
+          evict_flow(c, 3'd2, rec_c);
+          repeat (20) @(posedge clk);
+          check(!cmd_out_evict || !cmd_out_valid, "place behind the queued modify");
+          cmd_out_ready = 1'b1;
+        end
+      join
+      drain();
+      check(out_log.size() == 2 && out_log[0] == {1'b0, FlowIdWidth'(c)} &&
+            out_log[1] == {1'b1, FlowIdWidth'(c)},
+            $sformatf("modify then the evict's place of flow %0d on cmd_o, %0d entries seen",
+                      c, out_log.size()));
+      check(places_seen - places_base == 1, "one place per evict");
+      check_record(c, rec_c);
+      install_flow(c, rec_c);
+      live_flows = '{a, b, c};
+      spill_stream(live_flows, 40);
+      drain();
+      check_published("spill, modify ahead of an evict");
+      check_counters("spill, modify ahead of an evict");
+    end
 
     // rejects decided by the spill unit, and a stateless cause ahead of them
     id_mark[200] = IdAbsent;

@@ -25,6 +25,7 @@ module tb_atr_db #(
   logic                         cmd_in_valid = 1'b0;
   logic                         cmd_in_ready;
   cmd_pass_t                    cmd_in = '0;
+  logic                         cmd_in_evict = 1'b0;
   logic                         cmd_out_valid;
   logic                         cmd_out_ready = 1'b0;
   cmd_pass_t                    cmd_out;
@@ -61,6 +62,7 @@ module tb_atr_db #(
       .cmd_valid_i  (cmd_in_valid),
       .cmd_ready_o  (cmd_in_ready),
       .cmd_i        (cmd_in),
+      .cmd_evict_i  (cmd_in_evict),
       .cmd_valid_o  (cmd_out_valid),
       .cmd_ready_i  (cmd_out_ready),
       .cmd_o        (cmd_out),
@@ -110,11 +112,18 @@ module tb_atr_db #(
   dc_write_t expect_dc[$];
   logic [SlotWidth-1:0] expect_atn[$];
   pass_t expect_cmd[$];
+  pass_t out_log[$];  // ops as they left, for the directed order checks
   int unsigned count_slots[$];  // slot of each doorbell waiting for its count
 
   db_desc_t db_sent[$];  // handshaken, not yet issued
   int unsigned db_sent_installs[$];  // installs handshaken before each doorbell
   cmd_pass_t cmd_sent[$];
+  bit cmd_sent_place[$];  // the entry is an evict's place
+  logic [FlowIdWidth-1:0] place_queue[$];  // evicts taken, places still to be offered
+  longint unsigned place_due[$];
+  int unsigned place_delay_max = 24;
+  int unsigned place_checks = 0;
+  int unsigned db_past_evict = 0;  // doorbells taken after an evict and issued ahead of it
   logic [FlowIdWidth+2:0] evict_sent[$];  // flow and entry
   db_install_t install_sent[$];
   int unsigned installs_taken = 0;
@@ -235,6 +244,9 @@ module tb_atr_db #(
     db_sent.delete();
     db_sent_installs.delete();
     cmd_sent.delete();
+    cmd_sent_place.delete();
+    place_queue.delete();
+    place_due.delete();
     evict_sent.delete();
     evict_after.delete();
     db_taken_total = 0;
@@ -449,10 +461,25 @@ module tb_atr_db #(
         check(0, "evict issued that was never sent");
       end else begin
         int unsigned ahead = evict_after.pop_front();
+        logic [FlowIdWidth+2:0] sent = evict_sent[0];
         check(db_issued_total >= ahead, $sformatf(
               "evict issued after %0d doorbells, %0d reached the path with it or before it",
               db_issued_total, ahead));
+        db_past_evict += db_issued_total - ahead;
         evict_order_checks++;
+        // every command that reached the input ahead of the evict's place has issued
+        if (cmd_sent.size() == 0 || !cmd_sent_place[0]) begin
+          check(0, $sformatf("evict of flow %0d issued ahead of its place among the commands",
+                             sent[FlowIdWidth+2:3]));
+        end else begin
+          check(cmd_sent[0].cmd.flow == sent[FlowIdWidth+2:3], $sformatf(
+                "evict of flow %0d issued at the place of flow %0d", sent[FlowIdWidth+2:3],
+                cmd_sent[0].cmd.flow));
+          void'(cmd_sent.pop_front());
+          void'(cmd_sent_place.pop_front());
+          void'(cmd_sent_cycle.pop_front());
+          place_checks++;
+        end
         ref_evict(evict_sent.pop_front());
       end
     end
@@ -467,8 +494,12 @@ module tb_atr_db #(
     if (rst_n && u_dut.issue_cmd) begin
       if (cmd_sent.size() == 0) begin
         check(0, "command issued that was never sent");
+      end else if (cmd_sent_place[0]) begin
+        check(0, $sformatf("command of flow %0d issued past the place of an evict of flow %0d",
+                           u_dut.cmd_head.cmd.flow, cmd_sent[0].cmd.flow));
       end else begin
         void'(cmd_sent_cycle.pop_front());
+        void'(cmd_sent_place.pop_front());
         ref_command(cmd_sent.pop_front());
       end
     end
@@ -478,7 +509,11 @@ module tb_atr_db #(
     cmd_taken = rst_n && cmd_in_valid && cmd_in_ready;
     evict_taken = rst_n && evict_valid && evict_ready;
     install_taken = rst_n && install_valid && install_ready;
-    if (evict_taken) evict_sent.push_back({evict_flow, evict_entry});
+    if (evict_taken) begin
+      evict_sent.push_back({evict_flow, evict_entry});
+      place_queue.push_back(evict_flow);
+      place_due.push_back(cycle + longint'($urandom_range(0, place_delay_max)));
+    end
     if (install_taken) begin
       install_sent.push_back(install_data);
       installs_taken++;
@@ -492,6 +527,7 @@ module tb_atr_db #(
     if (evict_taken) evict_after.push_back(db_taken_total);
     if (cmd_taken) begin
       cmd_sent.push_back(cmd_in);
+      cmd_sent_place.push_back(cmd_in_evict);
       cmd_sent_cycle.push_back(cycle);
     end
 
@@ -538,6 +574,7 @@ module tb_atr_db #(
     end
     if (cmd_out_valid && cmd_out_ready) begin
       cmd_count++;
+      out_log.push_back('{cmd: cmd_out, spill: cmd_out_spill});
       if (expect_cmd.size() == 0) begin
         check(0, "unexpected command out");
       end else begin
@@ -569,9 +606,20 @@ module tb_atr_db #(
       db_valid = 1'b1;
       db_data  = db_queue.pop_front();
     end
-    if (cmd_taken) cmd_in_valid = 1'b0;
-    if (!cmd_in_valid && cmd_queue.size() > 0 && !spill_pending() &&
-        $urandom_range(1, 100) <= cmd_rate) begin
+    // The event lane sends an evict's place after its last micro-op, behind the commands it
+    // published earlier.
+    if (cmd_taken) begin
+      cmd_in_valid = 1'b0;
+      cmd_in_evict = 1'b0;
+    end
+    if (!cmd_in_valid && place_queue.size() > 0 && cycle >= place_due[0]) begin
+      cmd_in_valid = 1'b1;
+      cmd_in_evict = 1'b1;
+      cmd_in = '0;
+      cmd_in.cmd.flow = place_queue.pop_front();
+      void'(place_due.pop_front());
+    end else if (!cmd_in_valid && cmd_queue.size() > 0 && !spill_pending() &&
+                 $urandom_range(1, 100) <= cmd_rate) begin
       cmd_in_valid = 1'b1;
       cmd_in = cmd_queue.pop_front();
     end
@@ -629,7 +677,7 @@ module tb_atr_db #(
     int unsigned waited = 0;
     while (db_queue.size() > 0 || cmd_queue.size() > 0 || db_valid || cmd_in_valid ||
            evict_queue.size() > 0 || install_queue.size() > 0 || evict_valid || install_valid ||
-           evict_sent.size() > 0 || install_sent.size() > 0 ||
+           evict_sent.size() > 0 || install_sent.size() > 0 || place_queue.size() > 0 ||
            db_sent.size() > 0 || cmd_sent.size() > 0 || expect_cnt.size() > 0 ||
            expect_cmd.size() > 0) begin
       run(1);
@@ -649,6 +697,7 @@ module tb_atr_db #(
     rst_n = 1'b0;
     db_valid = 1'b0;
     cmd_in_valid = 1'b0;
+    cmd_in_evict = 1'b0;
     evict_valid = 1'b0;
     install_valid = 1'b0;
     db_taken = 1'b0;
@@ -927,6 +976,72 @@ module tb_atr_db #(
     change_run_state = 1'b1;
   endtask
 
+  // A modify of a flow reaches the input ahead of the evict's place while the output is held,
+  // so the evict, although taken before the modify has been taken, leaves behind it and the
+  // commands of another flow ahead of it. Doorbells of a third flow taken after the evict are applied
+  // while it waits for its place.
+  task automatic test_evict_place();
+    logic [15:0] a = 16'd20;
+    logic [15:0] other = 16'd21;
+    logic [15:0] d = 16'd22;
+    int unsigned first;
+    pass_t want[$];
+    for (int s = 0; s < Flows; s++) run_state[s] = RunIdle;
+    change_run_state = 1'b0;
+    db_rate = 100;
+    cmd_rate = 100;
+    out_rate = 100;
+    cmd_queue.push_back(make_command(CmdCreate, a, 8'd7, CplOk));
+    cmd_queue.push_back(make_command(CmdCreate, d, 8'd3, CplOk));
+    drain();
+    push_db(a, 8'd7, 32'd100);
+    drain();
+
+    // six commands fill the output queue and the input buffer, and the modify waits at the input
+    out_rate = 0;
+    for (int k = 0; k < 6; k++) cmd_queue.push_back(make_command(CmdModify, other, 8'd0, CplNoFlow));
+    cmd_queue.push_back(make_command(CmdModify, a, 8'd7, CplOk));
+    first = out_log.size();
+    while (cmd_queue.size() > 0) run(1);
+    run(4);
+    place_delay_max = 0;
+    evict_valid = 1'b1;
+    evict_flow  = a;
+    evict_entry = 3'd3;
+    run(1);
+    while (evict_valid) run(1);
+    place_delay_max = 24;
+    push_db(d, 8'd3, 32'd200);
+    push_db(d, 8'd3, 32'd300);
+    run(40);
+    check(evict_sent.size() == 1, "evict waits behind the commands ahead of its place");
+    check(ref_count[d] == 32'd300, $sformatf(
+          "doorbells taken after the evict applied while it waits, count %0d", ref_count[d]));
+    out_rate = 100;
+    drain();
+
+    for (int k = 0; k < 6; k++) want.push_back('{cmd: make_command(CmdModify, other, 8'd0, CplNoFlow), spill: '0});
+    want.push_back('{cmd: make_command(CmdModify, a, 8'd7, CplOk), spill: '0});
+    check(out_log.size() - first == 8, $sformatf("%0d ops out, expected 8", out_log.size() - first));
+    for (int k = 0; k < 8 && first + k < out_log.size(); k++) begin
+      pass_t got = out_log[first+k];
+      if (k < 7) begin
+        check(got.spill.kind == LaneCommand && got.cmd.cmd.op == want[k].cmd.cmd.op &&
+              got.cmd.cmd.flow == want[k].cmd.cmd.flow, $sformatf(
+              "op %0d out: kind %0d flow %0d, expected command of flow %0d", k, got.spill.kind,
+              got.cmd.cmd.flow, want[k].cmd.cmd.flow));
+      end else begin
+        check(got.spill.kind == LaneEvict && got.cmd.cmd.flow == a && got.spill.count == 32'd100 &&
+              got.spill.gen == 8'd7, $sformatf(
+              "op %0d out: kind %0d flow %0d count %0d, expected the evict of flow %0d last", k,
+              got.spill.kind, got.cmd.cmd.flow, got.spill.count, a));
+      end
+    end
+    push_install(a, 8'd7, 32'd100, 1'b0, 8'd0, 32'd0);
+    drain();
+    change_run_state = 1'b1;
+  endtask
+
   // Commands offered every cycle with the output always ready: doorbells still get through
   // within a bound, and so do the commands.
   task automatic test_bounded_wait();
@@ -961,10 +1076,12 @@ module tb_atr_db #(
     test_directed();
     test_spill_directed();
     test_evict_order();
+    test_evict_place();
     test_bounded_wait();
     spill_rate = 5;
     test_random(RandomCycles, 3);
     check(evict_order_checks == evict_count, "every evict checked against the doorbells ahead");
+    check(place_checks == evict_count, "every evict checked against the commands ahead");
     check(evict_count > 50 && held_applied > 10, $sformatf(
           "%0d evicts and %0d held counts applied", evict_count, held_applied));
     check(tally[CntDoorbells] > RandomCycles / 20, $sformatf(
@@ -979,6 +1096,8 @@ module tb_atr_db #(
         tally[CntDoorbells], tally[CntDoorbellStale], tally[CntDoorbellGen],
         tally[CntDoorbellRange], atn_count, cmd_count, create_count, evict_count, held_applied,
         db_wait_max);
+    $display("evicts: %0d issued at their place, %0d doorbells taken after an evict issued ahead of it",
+             place_checks, db_past_evict);
     report();
   end
 

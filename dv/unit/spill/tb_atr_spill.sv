@@ -160,6 +160,8 @@ module tb_atr_spill;
   int unsigned read_err_pct = 0;
   int unsigned write_err_pct = 0;
   int unsigned evict_lat_max = 8;
+  int unsigned evict_lat_min = 1;
+  int unsigned settled_checks = 0;  // installs and creates checked against records still in the lanes
   int unsigned grant_period = 8;
   bit          hold_writes = 1'b0;  // write responses wait while set
   bit          hold_reads = 1'b0;  // read data waits while set
@@ -525,12 +527,21 @@ module tb_atr_spill;
   // EVICT AND INSTALL
   typedef struct {
     int unsigned due;
+    logic [11:0] slot;
     logic [2:0] entry;
     logic [4095:0] beats;
     bit work;
   } evict_job_t;
 
   evict_job_t evict_jobs[$];
+
+  // The lanes have taken an evict once they have returned its last beat.
+  function automatic bit evict_in_lanes(logic [11:0] slot);
+    foreach (evict_jobs[i]) begin
+      if (evict_jobs[i].slot == slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
   int unsigned evict_beat_index = 0;
   logic [255:0] install_beats[16];
 
@@ -559,7 +570,8 @@ module tb_atr_spill;
       for (int b = 2; b < 16; b++) job.beats[256*b+:256] = pattern(flow, occ_life[slot], b);
       job.work = occ_count[slot] != occ_granted[slot];
       job.entry = evict.entry;
-      job.due = cycle + $urandom_range(1, evict_lat_max);
+      job.slot = slot;
+      job.due = cycle + $urandom_range(evict_lat_min, evict_lat_max);
       evicted_version[flow] = occ_version[slot];
       evicted_at[flow] = cycle;
       if (residency_watch) residency_evict(flow);
@@ -570,6 +582,12 @@ module tb_atr_spill;
     end
 
     if (rst_n && install_valid && install_ready) begin
+      if (install.beat == 0) begin
+        check(!evict_in_lanes(install.flow[11:0]), $sformatf(
+              "install of flow %0d started while an evicted record of its slot is still in the lanes",
+              install.flow));
+        settled_checks++;
+      end
       install_beats[install.beat] = install.data;
       if (install.last) begin
         spill_head_t head;
@@ -876,6 +894,9 @@ module tb_atr_spill;
       return;
     end
     check(verdict == SpillCmdGo, $sformatf("create of flow %0d: verdict %0d, expected go", flow, verdict));
+    check(!evict_in_lanes(flow[11:0]), $sformatf(
+          "create of flow %0d went to the lanes while an evicted record of its slot is still there", flow));
+    settled_checks++;
     check(!occupied[flow[11:0]], $sformatf("create of flow %0d into a slot held by %0d", flow, occ_flow[flow[11:0]]));
     rstate[flow] = RLive;
     failing[flow] = 1'b0;
@@ -1614,6 +1635,46 @@ module tb_atr_spill;
     destroy(16'd4116);
   endtask
 
+  // The grant lane can hold an evict behind a stalled grant port. The install of the slot's
+  // next flow, and a create that evicts the occupant, wait until the lanes have returned the
+  // whole evicted record, however soon the read data arrives.
+  task automatic case_slow_lanes();
+    localparam int unsigned Stall = 1500;
+    logic [15:0] slow_a;
+    logic [15:0] slow_b;
+    logic [15:0] slow_c;
+    int unsigned start;
+    slow_a = 16'd40;
+    slow_b = 16'd4136;  // slot 40
+    slow_c = 16'd8232;  // slot 40
+    create(slow_a, 8'd1);
+    send_event(slow_a);
+    settle();
+    create(slow_b, 8'd2);  // evicts A
+    send_event(slow_b);
+    settle();
+    evict_lat_min = Stall;
+    evict_lat_max = Stall;
+    send_event(slow_a);  // misses and evicts B
+    settle();
+    check(install_at[slow_a] >= evicted_at[slow_b] + Stall, $sformatf(
+          "slow lanes: install of flow %0d %0d cycles after the evict of flow %0d, its record took %0d",
+          slow_a, install_at[slow_a] - evicted_at[slow_b], slow_b, Stall));
+    $display("slow lanes: install %0d cycles after the evict, record returned after %0d",
+             install_at[slow_a] - evicted_at[slow_b], Stall);
+    start = cycle;
+    create(slow_c, 8'd3);  // evicts A
+    check(cycle - start >= Stall, $sformatf(
+          "slow lanes: create of flow %0d answered %0d cycles after it was offered, the evicted record took %0d",
+          slow_c, cycle - start, Stall));
+    $display("slow lanes: create answered after %0d cycles", cycle - start);
+    evict_lat_min = 1;
+    evict_lat_max = 8;
+    send_event(slow_b);
+    settle();
+    check_flows("slow lanes");
+  endtask
+
   // Resident flows take one event and one doorbell per cycle.
   task automatic case_hits();
     int unsigned start;
@@ -2331,6 +2392,7 @@ module tb_atr_spill;
       case_second_evict();
       case_turn();
       case_evict_order();
+      case_slow_lanes();
       case_residency_edge();
       check_misses("cases");
       case_residency(12'd300, 2, 200_000);
@@ -2347,6 +2409,8 @@ module tb_atr_spill;
     $display("counters 40 to 47: %0d %0d %0d %0d %0d %0d %0d %0d", cnt[40], cnt[41], cnt[42], cnt[43],
              cnt[44], cnt[45], cnt[46], cnt[47]);
     $display("beat numbers checked on %0d items leaving the unit", order_checks);
+    $display("installs and creates checked against evicted records in the lanes: %0d", settled_checks);
+    check(settled_checks > 20, "installs and creates checked against evicted records in the lanes");
     check(order_checks > 1000, "beat numbers checked");
     report();
   end
