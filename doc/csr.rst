@@ -130,7 +130,16 @@ issue and in the 4-entry output queue against its depth, so the pipeline never
 stalls and the command output never holds up a doorbell. The same credit bounds
 the doorbell wait: after four commands in a row the credit is spent until the
 oldest one leaves the queue, and the doorbell takes the free cycle. A command
-waits only while the output queue is full.
+waits only while the output queue is full, or while a spill op goes first.
+
+With the spill unit the command input also carries the place of each evict
+(``cmd_evict_i``), which the event lane sends after the evict's last micro-op.
+The evict itself is taken from the spill unit at once and waits in a register
+with the number of doorbells that reached the input with it or before it. It
+issues once those doorbells have issued and its place heads the command input,
+and it drops the place as it issues. Commands ahead of the place issue while
+it waits, and commands behind it wait. An install goes ahead of commands and
+doorbells.
 
 Pipeline
 ~~~~~~~~
@@ -227,10 +236,10 @@ pass under Verilator 5.052 with assertions on and random initial state.
      - 8,425
    * - ``db_alias``
      - 64 slots, 128 flow IDs, 40,000 random cycles
-     - 135,575
+     - 136,697
    * - ``db_direct``
      - 256 slots, 256 flow IDs, 20,000 random cycles
-     - 78,003
+     - 77,676
 
 The register test covers every register's reset value, read and write masks,
 read-only and write-only behaviour, unmapped offsets, partial strobes, profile
@@ -243,9 +252,9 @@ build only, because the testbench has no ``atr_tel``. A small C file
 includes ``include/atr_regs.h`` through DPI-C. Its offsets, fields, counter
 indices and codes are compared with ``atr_pkg`` and used for bus accesses.
 
-The two doorbell runs were repeated after the spill ops were added, and their
-check counts above are from that run (``db_alias``: 287 evicts and 49 held
-counts applied, ``db_direct``: 101 and 19). The register runs were not
+The check counts of the two doorbell runs above are from the run with evict
+places (``db_alias``: 303 evicts and 50 held counts applied, ``db_direct``: 104
+and 22). The register runs were not
 repeated, because nothing they build changed.
 
 The doorbell test drives directed and random doorbells and commands, with
@@ -256,7 +265,14 @@ held counts ahead, behind and of another generation, and offers an install and
 a doorbell of the same flow in one cycle. A reference written from the doorbell
 and spill rules predicts every counter pulse, DOORBELL_COUNT write, attention
 and passed op, including the entries that an evict passes on, and checks that
-no doorbell accepted after an install issues before it.
+no doorbell accepted after an install issues before it. A stand-in of the event
+lane sends each evict's place 0 to 24 cycles after the evict, and the bench
+checks that every evict issues at its place, after every command that reached
+the input ahead of the place, and that no command passes a place. A directed
+case holds the output with six commands of another flow and a modify of the
+evicted flow ahead of the place, and expects the modify to leave before the
+evict and doorbells of a third flow taken after the evict to be applied while
+it waits.
 
 Some timing references come from the design, and we record them here:
 

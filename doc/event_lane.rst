@@ -507,7 +507,9 @@ evict's micro-ops in flight. Every evicted record is compared field by field
 with the reference model, every later PARAM write and counter with the model that never
 evicted, and the timer results with the bench's timer rules. Absent and failed IDs are
 rejected with cause 5 and 11 and a stateless cause before them wins. ``COUNTER[23]`` must
-rise by the held ops plus the replays.
+rise by the held ops plus the replays. A modify of a flow whose output waits on ``cmd_o``
+when the flow's evict arrives must leave ahead of the evict's place, and in every test the
+commands and places leave ``cmd_o`` in the order the lane issued their last micro-ops.
 
 Verification
 ------------

@@ -77,8 +77,8 @@ threads.
      - 6 s
    * - ``install``
      - no error
-     - 1,010
-     - 2,371
+     - 1,058
+     - 2,467
      - 0 s
    * - 12 lane mutants
      - each fails with its expected message
@@ -90,14 +90,14 @@ threads.
      -
      -
      - 1 s or less each
-   * - 4 install mutants
+   * - 5 install mutants
      - each fails with its expected message
      -
      -
      - 0 s each
 
-The ``install`` rows come from a later ``make model`` run on a less loaded
-host, in which every other row passed as well (``event_lane`` in 83 s).
+The ``install`` rows come from a separate ``make model`` run, in which every
+other row passed as well (``event_lane`` in 154 s).
 
 Event lane model
 ----------------

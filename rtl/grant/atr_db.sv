@@ -117,8 +117,8 @@ module atr_db
   logic                              install_in_ready;
   logic                              install_head_valid;
   db_install_t                       install_head;
-  logic                              evict_waits_db;  // doorbells ahead of the evict remain
-  logic                              evict_placed;  // the evict's place heads the commands
+  logic                              evict_waits_db;  // doorbells ahead remain
+  logic                              evict_placed;  // its place heads the commands
   logic                              spill_go;  // a spill op issues before doorbells
   logic                              issue_evict;
   logic                              issue_install;
@@ -560,8 +560,9 @@ module atr_db
   `ATR_ASSERT(NoDoorbellBesideSpill_A, spill_go |-> !issue_db)
   `ATR_ASSERT(HeldCount_A, init_done_q |-> 32'(db_held_q) == 32'(db_head_valid) + 32'(!db_in_ready))
   `ATR_ASSERT(AheadHeld_A, evict_head_valid |-> evict_ahead_q <= db_held_q)
-  `ATR_ASSERT(PlaceAfterEvict_A,
-              cmd_head_valid && cmd_head_evict |-> evict_head_valid && cmd_head.cmd.flow == evict_head_flow)
+  `ATR_ASSERT(
+      PlaceAfterEvict_A,
+      cmd_head_valid && cmd_head_evict |-> evict_head_valid && cmd_head.cmd.flow == evict_head_flow)
   `ATR_ASSERT(EvictAtPlace_A, issue_evict |-> cmd_head_valid && cmd_head_evict)
   `ATR_ASSERT(NoCommandPastPlace_A, issue_cmd |-> !cmd_head_evict)
   `ATR_ASSERT(EvictReadsOnly_A, decide_evict |=> !write_dc_q)

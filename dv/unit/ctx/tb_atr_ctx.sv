@@ -1861,7 +1861,7 @@ module tb_atr_ctx #(
       m.weight = '1;
       places_base = places_seen;
       out_log.delete();
-      cmd_out_ready = 1'b0;
+      cmd_out_ready <= 1'b0;
       fork
         command(m);
         begin
@@ -1870,7 +1870,7 @@ module tb_atr_ctx #(
           evict_flow(c, 3'd2, rec_c);
           repeat (20) @(posedge clk);
           check(!cmd_out_evict || !cmd_out_valid, "place behind the queued modify");
-          cmd_out_ready = 1'b1;
+          cmd_out_ready <= 1'b1;
         end
       join
       drain();
