@@ -1739,8 +1739,9 @@ A fetch entry moves through these steps:
    as "Install sequence" describes. The slot is free once every lane has
    returned the whole record of every evict of the slot and the bit of an
    evicted flow with work is set, so no lane still holds an op of the
-   previous occupant when the install writes. Doorbells for the flow go straight to the
-   doorbell tables from the end of step 3 of "Install sequence" on.
+   previous occupant when the install writes. Doorbells for the flow go
+   straight to the doorbell tables from the end of step 3 of "Install
+   sequence" on.
 
 The event lane and the doorbell path take the evict in the same cycle, and
 the grant lane takes it from the doorbell path, behind the commands and spill

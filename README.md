@@ -292,7 +292,9 @@ the target says otherwise.
 | modifies of a miss's slot offered back to back at the spill unit, completed while the miss waits | at most 1 ("Misses and parking") | 1 of 200 | `spill_cases` |
 | the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 57,376 cycles, installs within 56,864 and 68,224 cycles | 1 and 1 of 200, held modify 211 cycles, installs 62 and 152 cycles | `spill_cases` |
 | last doorbell of the occupant offered at every offset from 6 cycles before to 40 after a miss's beat on its slot (94 rounds) | count kept in the evicted record or in the flow after its fetch-back | 0 lost, 2 found on chip at the evict job's residency read, 3 held across the evict | `spill_cases` |
-| doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (222 and 74 evicts) | `db_alias`, `db_direct` |
+| doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (303 and 104 evicts) | `db_alias`, `db_direct` |
+| evict in the doorbell path and the grant lane behind every command the event lane passed before it, place sent 0 to 24 cycles after the evict | every evict at its place, a modify of the evicted flow held at the input leaves first | 303 and 104 evicts at their places, the modify first, 2,025 and 697 doorbells taken after an evict applied ahead of it | `db_alias`, `db_direct` |
+| install and create of a slot while the lanes hold its evicted record 1,500 cycles (a stalled grant port) | not before the record is back ("Fetch, evict and install") | install 1,538 cycles after the evict, create answered after 1,526, 523 installs and creates checked | `spill_cases` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
