@@ -367,9 +367,9 @@ job (``cmd_turn_q``).
   flow-failed record, sets ``SPILL_ERROR`` and cancels the ID's fetch entry,
   whose parked events the list engine then drops one per cycle.
 * A create waits until its slot has no fetch entry and its ID no write-back,
-  and evicts the occupant first. The evict is a job of its own, and the create
-  is picked again once the slot is free as above, so it reaches the lanes
-  after every lane has taken the evict. A modify or destroy waits until the ID has no
+  and evicts the occupant first. The event lane holds the create at its
+  command input until that evict has left the lanes (see the event lane's
+  notes). A modify or destroy waits until the ID has no
   fetch entry and its evicted rows and bitmap bit have settled, so that the
   bit a destroy clears is not set again.
 * A modify or destroy of a live flow in host memory takes a fetch entry and
@@ -679,9 +679,9 @@ under Verilator 5.052 with assertions on and random initial state.
        held, then one of a third generation that must hold it, a late first
        count and a live second count whose install ends with the doorbell
        output full and a doorbell of another ID waiting for the slot (the
-       evict that follows must write the second count), evicted records
-       that the lanes hold for 1,500 cycles ahead of an install and a create
-       of their slot, an install
+       evict that follows must write the second count), an evicted record
+       that the lanes hold for 1,500 cycles ahead of an install of its slot,
+       an install
        whose residency mark falls in the first cycle of a period, and two and
        then eight backlogged flows of one slot that only the scanner swaps
    * - ``spill_random``
@@ -733,9 +733,8 @@ while it was live and the latest of its doorbells. It checks that:
 * an install brings the record of the flow's current lifetime as last written
   back (header, version and every beat), and an evict names the slot's
   occupant;
-* no install starts, and no create goes to the lanes, while the lanes still
-  hold an evicted record of its slot (the stand-in has not returned its last
-  beat);
+* no install starts while the lanes still hold an evicted record of its slot
+  (the stand-in has not returned its last beat);
 * no read is issued for an ID with an unanswered write-back, for an ID that
   is not live, or for a record not written in the flow's current lifetime, and
   a retried write-back writes the same record;
@@ -755,7 +754,7 @@ be rejected or not.
 
 ``make spill_cases`` measures the hit rate: 4,000 events and 4,000 doorbells
 for resident flows pass in 4,000 cycles, one beat per clock on each stream.
-Its S8 case measures a fetch-back 7,907 cycles after the eviction, with one
+Its S8 case measures a fetch-back 8,230 cycles after the eviction, with one
 flow recorded, because the flow that evicted it is within its residency. Its command case checks modify and destroy of a flow in host memory
 with the right and a wrong generation (answered once the flow is back and its
 parked events have replayed, with counters 40 and 41 unchanged), a destroy of
@@ -774,27 +773,27 @@ a destroy that wait for a write response. The case also reads
      - Make target
    * - miss to install, worst
      - 56,864 cycles
-     - 3,600 cycles (223 misses)
+     - 4,251 cycles (223 misses)
      - ``spill_cases``
-   * - miss to install, worst, 2% host errors (300 misses with an error left out)
+   * - miss to install, worst, 2% host errors (261 misses with an error left out)
      - 56,864 cycles
-     - 2,293 cycles (14,233 misses)
+     - 1,840 cycles (14,166 misses)
      - ``spill_random``
    * - modify among misses, longest wait
      - 34,656 cycles
-     - 1,172 cycles (1,114 modifies)
+     - 1,173 cycles (1,165 modifies)
      - ``spill_random``
    * - two backlogged flows of one slot over 200,000 cycles, shortest install to evict, smallest share on chip
      - 4,096 cycles, 18.15% (floor((T - D) / C) D of T, "Fetch-back")
-     - 8,109 cycles, 48.74%
+     - 8,104 cycles, 48.76%
      - ``spill_cases``
    * - three backlogged flows of one slot over 300,000 cycles, the same
      - 4,096 cycles, 12.10%
-     - 8,105 cycles, 32.51%
+     - 8,106 cycles, 32.51%
      - ``spill_cases``
    * - eight backlogged flows of one slot over 400,000 cycles, the same
      - 4,096 cycles, 4.03%
-     - 8,106 cycles, 12.18%
+     - 8,100 cycles, 12.19%
      - ``spill_cases``
    * - installs of the backlogged flows of one slot (2, 3 and 8 flows)
      - cyclic ID order

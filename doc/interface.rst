@@ -1903,6 +1903,11 @@ cycles:
 * the read of the last flow takes L, and each of the 256 words is looked at
   once more (512).
 
+An install's wait for its slot to be free ends within J of its evict op, which
+is within the read of its flow for the last flow of a pass. For the other
+flows the sequencer runs the next take's evict job meanwhile, so the wait adds
+nothing to P(m).
+
 A residency lasts more than R, and from one install of the slot to the next
 at most 2R + P(m) cycles pass (the mark, then one pass to a recorded flow of
 the slot and its fetch). With n backlogged flows on a slot, each flow is
@@ -1960,8 +1965,9 @@ The command rules of "Commands" apply by ID rather than by slot:
 * Create of an absent ID whose slot holds another flow evicts that flow
   first. A create waits while its slot has a fetch entry and while its own ID
   has a write-back without its response, so two write-backs of one ID are
-  never in flight together. Like an install, it goes to the lanes only once
-  the slot is free ("Fetch, evict and install").
+  never in flight together. The created flow's PARAM writes come only after
+  every lane has taken that evict, so no decision of the evicted flow reads
+  them.
 * Modify and destroy of a live ID check the generation against the flow's
   own, which for a flow that is not on chip sits in its record. Such a
   command therefore takes a fetch entry as a miss would, waits until the flow

@@ -238,6 +238,7 @@ module atr_ctx
   logic [CmdCountWidth-1:0] cmd_queued;
   logic                     cmd_bad_profile;
   logic                     install_hold;
+  logic                     create_hold;
   logic                     spill_valid;
   logic                     spill_ready;
   op_t                      spill_op;
@@ -278,6 +279,7 @@ module atr_ctx
       .cmd_ready_o      (cmd_ready_o),
       .cmd_i            (cmd_i),
       .cmd_bad_profile_i(cmd_bad_profile),
+      .cmd_block_i      (create_hold),
       .tmr_valid_i      (tmr_valid_i),
       .tmr_ready_o      (tmr_ready_o),
       .tmr_check_i      (tmr_check_i),
@@ -359,6 +361,10 @@ module atr_ctx
   logic      [FlowIdWidth-1:0] fence_flow;  // the fence is by slot
   // verilator lint_on UNUSEDSIGNAL
   logic                        fence_hold;
+  logic                        evict_busy;
+  // verilator lint_off UNUSEDSIGNAL
+  logic      [FlowIdWidth-1:0] evict_flow;  // compared by slot
+  // verilator lint_on UNUSEDSIGNAL
 
   assign fence_hold = iss.valid && iss.ctx && (iss.op.spill == SpillNone) && fence && (slot_of(
       iss
@@ -366,6 +372,13 @@ module atr_ctx
   assign install_hold = (iss.valid && (iss.op.spill == SpillInstall) && (iss.op.path == '0) &&
                          (iss_flow_busy || pub_flow)) || fence_hold;
   assign rd_install = rd_q.valid && (rd_q.op.spill == SpillInstall);
+
+  // A create into the slot of an evict still in the lane waits at the command input until the
+  // evict's last beat has left. The beats leave only beside the grant lane's, so the grant
+  // lane has taken the evict by then, and no decision of the evicted flow can read the PARAM
+  // entries that the create writes.
+  assign create_hold = evict_busy && cmd_valid_i && (cmd_i.op == CmdCreate) &&
+      (cmd_i.flow[FlowSlotWidth-1:0] == evict_flow[FlowSlotWidth-1:0]);
 
   if (SpillEn) begin : gen_spill
     atr_ctx_spill #(
@@ -399,6 +412,8 @@ module atr_ctx
         .grant_installed_i (grant_installed_i),
         .fence_o           (fence),
         .fence_flow_o      (fence_flow),
+        .evict_busy_o      (evict_busy),
+        .evict_flow_o      (evict_flow),
         .pub_i             (pub),
         .pub_img_i         (pub_img)
     );
@@ -410,6 +425,8 @@ module atr_ctx
     assign install_done_o     = 1'b0;
     assign fence              = 1'b0;
     assign fence_flow         = '0;
+    assign evict_busy         = 1'b0;
+    assign evict_flow         = '0;
     assign spill_valid        = 1'b0;
     assign spill_op           = '0;
     assign inst_flow          = '0;

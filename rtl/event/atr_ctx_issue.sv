@@ -18,7 +18,7 @@ module atr_ctx_issue
     input  logic                       enable_i,
     input  logic   [      TsWidth-1:0] t32_i,
     // feedback from ingress
-    input  logic                       fb_beat_i,        // s_fb handshake
+    input  logic                       fb_beat_i,          // s_fb handshake
     input  logic                       fb_valid_i,
     output logic                       fb_ready_o,
     input  op_t                        fb_op_i,
@@ -27,6 +27,7 @@ module atr_ctx_issue
     output logic                       cmd_ready_o,
     input  cmd_t                       cmd_i,
     input  logic                       cmd_bad_profile_i,  // the valid bit as read once
+    input  logic                       cmd_block_i,        // the command may not start yet
     // timer ops
     input  logic                       tmr_valid_i,
     output logic                       tmr_ready_o,
@@ -42,7 +43,7 @@ module atr_ctx_issue
     input  logic                       cmd_push_i,
     input  logic   [CmdCountWidth-1:0] cmd_queued_i,
     // issue register
-    input  logic                       hold_i,           // the op may not leave this cycle
+    input  logic                       hold_i,             // the op may not leave this cycle
     output stage_t                     iss_o,
     output logic                       iss_go_o
 );
@@ -85,7 +86,8 @@ module atr_ctx_issue
   // not split.
   assign cmd_last = (cmd_i.op != CmdCreate) || (32'(cmd_index_q) == Paths - 1);
   assign cmd_start_ok = (cmd_index_q != '0) || (32'(cmd_queued_i) + 32'(cmd_inflight_q) < CmdDepth);
-  assign cmd_req = enable_i && cmd_valid_i && cmd_start_ok && cmd_seen_q && (cmd_wait_q == '0);
+  assign cmd_req = enable_i && cmd_valid_i && cmd_start_ok && cmd_seen_q && (cmd_wait_q == '0) &&
+      ((cmd_index_q != '0) || !cmd_block_i);
   assign tmr_due = (tmr_age_q == TimerAgeWidth'(TimerShare - 1)) ||
       (tmr_late_i && tmr_age_q >= TimerAgeWidth'(TimerShareLate - 1));
   assign pick_spill = enable_i && spill_valid_i && (cmd_index_q == '0);
@@ -236,6 +238,8 @@ module atr_ctx_issue
   `ATR_ASSERT(
       TimerNotStarved_A,
       enable_i && tmr_valid_i && iss_load && tmr_due && cmd_index_q == '0 && !spill_valid_i |-> tmr_ready_o)
+  `ATR_ASSERT(BlockedNotStarted_A,
+              cmd_block_i && cmd_index_q == '0 |-> !cmd_ready_o && !(iss_load && pick_cmd))
   `ATR_ASSERT(CmdInflightBound_A, 32'(cmd_inflight_q) + 32'(cmd_queued_i) <= CmdDepth)
 
 endmodule

@@ -516,11 +516,10 @@ module atr_spill_ctl
           end
         end
 
-        // A create is picked again once the lanes have returned the evicted record.
         CtlEvict: begin
           if (evict_ready_i) begin
             job_res_q.resident <= 1'b0;
-            ctl_q <= CtlIdle;
+            ctl_q <= job_cmd_q ? CtlWrite : CtlIdle;
           end
         end
 

@@ -45,7 +45,6 @@ module atr_spill_pick
   logic evict_found;
   logic cmd_wb_busy;
   logic cmd_wb_unsettled;
-  logic cmd_slot_unsettled;
   fe_match_t cmd_match;
 
   atr_ffs #(
@@ -116,23 +115,19 @@ module atr_spill_pick
   );
 
   always_comb begin
-    cmd_wb_busy        = 1'b0;
-    cmd_wb_unsettled   = 1'b0;
-    cmd_slot_unsettled = 1'b0;
+    cmd_wb_busy      = 1'b0;
+    cmd_wb_unsettled = 1'b0;
     for (int unsigned w = 0; w < SpillWbEntries; w++) begin
       cmd_wb_busy |= wb_busy_i[w] && (wb_flow_i[w] == cmd_flow_i);
       cmd_wb_unsettled |= wb_unsettled_i[w] && (wb_flow_i[w] == cmd_flow_i);
-      cmd_slot_unsettled |= wb_unsettled_i[w] && slot_of(wb_flow_i[w]) == slot_of(cmd_flow_i);
     end
   end
 
-  // A create needs its slot and its ID free of fetches and write-backs and the slot's evicted
-  // rows settled, as an install does. A destroy or modify needs its slot free of fetches and
-  // its ID's evicted rows and bitmap bit settled.
+  // A create needs its slot and its ID free of fetches and write-backs, a destroy or modify
+  // needs its slot free of fetches and its ID's evicted rows and bitmap bit settled.
   assign cmd_match = fe_match(cmd_flow_i, fe_valid_i, fe_flow_i);
   assign cmd_clear_o = (cmd_op_i == CmdCreate) ?
-      (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_busy && !cmd_slot_unsettled &&
-       wb_free_any_i) :
+      (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_busy && wb_free_any_i) :
       (!cmd_match.id_hit && !cmd_match.slot_other && !cmd_wb_unsettled);
 
   // PICK

@@ -1503,6 +1503,21 @@ module tb_atr_ctx #(
 
   slot_state_t saved[int unsigned];
   logic evict_taken = 1'b0;
+  bit hold_beats = 1'b0;  // the grant lane has not taken the evict
+  int unsigned create_watch = 0;
+  longint unsigned create_issue_at = 0;  // first micro-op of the watched create
+  longint unsigned last_beat_at = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.iss_go && u_dut.iss.valid && u_dut.iss.op.is_cmd &&
+        u_dut.iss.op.cmd.op == CmdCreate && 32'(u_dut.iss.op.flow) == create_watch &&
+        create_issue_at == 0) begin
+      create_issue_at = cycle;
+    end
+    if (rst_n && evict_beat_valid && evict_beat_ready && evict_beat.beat == 4'd15) begin
+      last_beat_at = cycle;
+    end
+  end
   int unsigned wb_starts = 0;
 
   always @(posedge clk) begin
@@ -1513,7 +1528,7 @@ module tb_atr_ctx #(
     if (SPILL) begin
       forever begin
         @(posedge clk);
-        evict_beat_ready <= ($urandom_range(0, 2) != 0);
+        evict_beat_ready <= !hold_beats && ($urandom_range(0, 2) != 0);
       end
     end
   end
@@ -1916,6 +1931,43 @@ module tb_atr_ctx #(
           $sformatf("COUNTER[23] rose by %0d for %0d held ops and %0d replays",
                     seen_counts[CntReplays] - replays_base, wb_starts - wb_base,
                     replays_sent - lane_base));
+
+    // A create into the slot of an evict whose beats are held (the grant lane has not taken the
+    // evict) waits at the command input. Its first micro-op issues only after the evict's last
+    // beat has left.
+    begin
+      spill_record_t rec_c;
+      int unsigned y;
+      y = c + FLOWS;
+      create_watch = y;
+      create_issue_at = 0;
+      last_beat_at = 0;
+      evict_taken = 1'b0;
+      hold_beats = 1'b1;
+      fork
+        evict_flow(c, 3'd4, rec_c);
+        begin
+          // the lane has taken the evict, so the reference treats the slot as free
+          while (!evict_taken) @(posedge clk);
+          evicted[c] = 1'b1;
+          create(y, PATHS, 1);
+        end
+        begin
+          while (!evict_taken) @(posedge clk);
+          repeat (200) @(posedge clk);
+          check(create_issue_at == 0, "create into the evicted slot held while the evict's beats wait");
+          hold_beats = 1'b0;
+        end
+      join
+      drain();
+      check(create_issue_at > last_beat_at && last_beat_at != 0, $sformatf(
+            "create of flow %0d issued at cycle %0d, the evict's last beat left at %0d", y,
+            create_issue_at, last_beat_at));
+      $display("create into an evicted slot: first micro-op %0d cycles after the evict's last beat",
+               create_issue_at - last_beat_at);
+      check_published("spill, create behind an evict");
+      check_counters("spill, create behind an evict");
+    end
   endtask
 
   initial begin

@@ -161,7 +161,7 @@ module tb_atr_spill;
   int unsigned write_err_pct = 0;
   int unsigned evict_lat_max = 8;
   int unsigned evict_lat_min = 1;
-  int unsigned settled_checks = 0;  // installs and creates checked against records still in the lanes
+  int unsigned settled_checks = 0;  // installs checked against records still in the lanes
   int unsigned grant_period = 8;
   bit          hold_writes = 1'b0;  // write responses wait while set
   bit          hold_reads = 1'b0;  // read data waits while set
@@ -894,9 +894,6 @@ module tb_atr_spill;
       return;
     end
     check(verdict == SpillCmdGo, $sformatf("create of flow %0d: verdict %0d, expected go", flow, verdict));
-    check(!evict_in_lanes(flow[11:0]), $sformatf(
-          "create of flow %0d went to the lanes while an evicted record of its slot is still there", flow));
-    settled_checks++;
     check(!occupied[flow[11:0]], $sformatf("create of flow %0d into a slot held by %0d", flow, occ_flow[flow[11:0]]));
     rstate[flow] = RLive;
     failing[flow] = 1'b0;
@@ -1636,17 +1633,14 @@ module tb_atr_spill;
   endtask
 
   // The grant lane can hold an evict behind a stalled grant port. The install of the slot's
-  // next flow, and a create that evicts the occupant, wait until the lanes have returned the
-  // whole evicted record, however soon the read data arrives.
+  // next flow waits until the lanes have returned the whole evicted record, however soon the
+  // read data arrives.
   task automatic case_slow_lanes();
     localparam int unsigned Stall = 1500;
     logic [15:0] slow_a;
     logic [15:0] slow_b;
-    logic [15:0] slow_c;
-    int unsigned start;
     slow_a = 16'd40;
     slow_b = 16'd4136;  // slot 40
-    slow_c = 16'd8232;  // slot 40
     create(slow_a, 8'd1);
     send_event(slow_a);
     settle();
@@ -1662,12 +1656,6 @@ module tb_atr_spill;
           slow_a, install_at[slow_a] - evicted_at[slow_b], slow_b, Stall));
     $display("slow lanes: install %0d cycles after the evict, record returned after %0d",
              install_at[slow_a] - evicted_at[slow_b], Stall);
-    start = cycle;
-    create(slow_c, 8'd3);  // evicts A
-    check(cycle - start >= Stall, $sformatf(
-          "slow lanes: create of flow %0d answered %0d cycles after it was offered, the evicted record took %0d",
-          slow_c, cycle - start, Stall));
-    $display("slow lanes: create answered after %0d cycles", cycle - start);
     evict_lat_min = 1;
     evict_lat_max = 8;
     send_event(slow_b);
@@ -2409,8 +2397,8 @@ module tb_atr_spill;
     $display("counters 40 to 47: %0d %0d %0d %0d %0d %0d %0d %0d", cnt[40], cnt[41], cnt[42], cnt[43],
              cnt[44], cnt[45], cnt[46], cnt[47]);
     $display("beat numbers checked on %0d items leaving the unit", order_checks);
-    $display("installs and creates checked against evicted records in the lanes: %0d", settled_checks);
-    check(settled_checks > 20, "installs and creates checked against evicted records in the lanes");
+    $display("installs checked against evicted records in the lanes: %0d", settled_checks);
+    check(settled_checks > 20, "installs checked against evicted records in the lanes");
     check(order_checks > 1000, "beat numbers checked");
     report();
   end

@@ -286,15 +286,16 @@ the target says otherwise.
 | evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 149,248 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 8,003 | `spill_fetch_back` |
 | 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 149,248 cycles | 114,161 cycles at most, 57,085 mean | `spill_fetch_back_many` |
 | two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share of every flow at least 18.82% with two flows and 4.03% with eight over the run | 7,790 and 7,772 cycles at least, smallest share 49.21% and 12.16% | `spill_residency` |
-| two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 18.15%, 12.10% and 4.03% of the run, installs in cyclic ID order | 48.74%, 32.51% and 12.18%, in order | `spill_cases` |
-| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 2,293 cycles (seed 3) | `spill_random` |
-| modify of a flow among misses, command to verdict at the spill unit | within 34,656 cycles | 1,172 cycles over 1,114 modifies (seed 3) | `spill_random` |
+| two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 18.15%, 12.10% and 4.03% of the run, installs in cyclic ID order | 48.76%, 32.51% and 12.19%, in order | `spill_cases` |
+| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 1,840 cycles (seed 3) | `spill_random` |
+| modify of a flow among misses, command to verdict at the spill unit | within 34,656 cycles | 1,173 cycles over 1,165 modifies (seed 3) | `spill_random` |
 | modifies of a miss's slot offered back to back at the spill unit, completed while the miss waits | at most 1 ("Misses and parking") | 1 of 200 | `spill_cases` |
-| the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 57,376 cycles, installs within 56,864 and 68,224 cycles | 1 and 1 of 200, held modify 211 cycles, installs 62 and 152 cycles | `spill_cases` |
-| last doorbell of the occupant offered at every offset from 6 cycles before to 40 after a miss's beat on its slot (94 rounds) | count kept in the evicted record or in the flow after its fetch-back | 0 lost, 2 found on chip at the evict job's residency read, 3 held across the evict | `spill_cases` |
+| the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 57,376 cycles, installs within 56,864 and 68,224 cycles | 1 and 1 of 200, held modify 267 cycles, installs 68 and 168 cycles | `spill_cases` |
+| last doorbell of the occupant offered at every offset from 6 cycles before to 40 after a miss's beat on its slot (94 rounds) | count kept in the evicted record or in the flow after its fetch-back | 0 lost, 2 found on chip at the evict job's residency read, 2 held across the evict | `spill_cases` |
 | doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (303 and 104 evicts) | `db_alias`, `db_direct` |
 | evict in the doorbell path and the grant lane behind every command the event lane passed before it, place sent 0 to 24 cycles after the evict | every evict at its place, a modify of the evicted flow held at the input leaves first | 303 and 104 evicts at their places, the modify first, 2,025 and 697 doorbells taken after an evict applied ahead of it | `db_alias`, `db_direct` |
-| install and create of a slot while the lanes hold its evicted record 1,500 cycles (a stalled grant port) | not before the record is back ("Fetch, evict and install") | install 1,538 cycles after the evict, create answered after 1,526, 523 installs and creates checked | `spill_cases` |
+| install of a slot while the lanes hold its evicted record 1,500 cycles (a stalled grant port) | not before the record is back ("Fetch, evict and install") | install 1,539 cycles after the evict, 402 installs checked against records in the lanes | `spill_cases` |
+| create into the slot of an evict whose beats the grant lane has not matched | its PARAM writes after the grant lane has taken the evict ("Commands with spill") | first micro-op 2 cycles after the evict's last beat | `ctx_spill` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
