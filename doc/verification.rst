@@ -1682,11 +1682,10 @@ stops after 400 failed checks.
        give four grants of the modified quantum ("Commands", "Fetch, evict
        and install"). At least four notifications must be offered between
        the push and the completion. The class is not checked (see below)
-     - fails (seed 1, 3,384 checks, 68 failed): at d = 4, 8, 12 and 16 every
-       grant after the fetch-back has the old quantum, for example ``flow
-       300 granted 16 times after its doorbell of 4 x 4096 bytes, 16 not of
-       4096 bytes``. The other 27 rounds pass, 11 notifications fell between
-       push and completion
+     - pass (seed 1, 3,433 checks): 31 rounds with the modified quantum, 11
+       notifications between push and completion. The design before the
+       evict waited for its place in the doorbell path failed at d = 4, 8, 12
+       and 16, every grant after the fetch-back with the old quantum
    * - ``spill_order_destroy_evict``
      - the same pair with a destroy of flow 300 while it is granting, and
        the notification at d from -20 to 100 in steps of 8. From the
@@ -1697,7 +1696,7 @@ stops after 400 failed checks.
        of the next generation must complete with OK and grant its own
        quantum. At least three notifications must be offered between push
        and completion
-     - pass (seed 1, 3,238 checks): 6 of 16 notifications between push and
+     - pass (seed 1, 3,414 checks): 6 of 16 notifications between push and
        completion
    * - ``spill_order_stall_entropy``
      - flow 1,700 (4 paths, entropy seed 0x1100, 100 Gb/s, 256-byte quanta)
@@ -1709,10 +1708,10 @@ stops after 400 failed checks.
        "Commands"), and at least half of the rounds must have the read data
        of flow 5,796 arrive during the stall with a grant of flow 1,700 held
        on ``m_gnt``
-     - fails (seed 1, 143,925 checks, 54 failed): all 27 rounds reach the
-       case, and in each the first grant after the stall is of flow 1,700
-       with flow 5,796's value, for example ``grant of flow 1700 gen 1 on
-       path 3 carries entropy 7703, the flow published 1103``
+     - pass (seed 1, 143,963 checks): all 27 rounds reach the case, 6,912
+       grants checked, none with another flow's entropy. The design before
+       the install waited for the evicted record failed every round, the
+       first grant after the stall of flow 1,700 with flow 5,796's value
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:
