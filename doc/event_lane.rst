@@ -470,9 +470,9 @@ kinds issue one micro-op per path of the build, path 0 first, back to back.
   the doorbell path and the grant lane ahead of it. The doorbell path holds one evict at a time
   and drops the place when the evict issues, so at most one place is queued.
 * A create into the slot of the evict in the lane waits at the command input until the
-  evict's last beat has left. Beats leave only beside the grant lane's, which it sends from its
-  own evict op, so no decision of the evicted flow can read the PARAM entries of the create.
-  Feedback keeps issuing meanwhile.
+  evict's first beat has left. Beats leave only beside the grant lane's, which it sends once its
+  own evict op has retired, so no decision of the evicted flow can read the PARAM entries of
+  the create. Feedback keeps issuing meanwhile.
 * An install collects the 16 beats first. An evict still waiting to issue goes ahead of it.
   Micro-op 0 then waits in the issue register until no op of its slot is in flight from read
   to publish. The micro-ops take the record's rows as their base in the issue cycle and read
@@ -514,7 +514,7 @@ rejected with cause 5 and 11 and a stateless cause before them wins. ``COUNTER[2
 rise by the held ops plus the replays. A modify of a flow whose output waits on ``cmd_o``
 when the flow's evict arrives must leave ahead of the evict's place, and in every test the
 commands and places leave ``cmd_o`` in the order the lane issued their last micro-ops. A
-create into the slot of an evict whose beats are held must not issue until the last beat has
+create into the slot of an evict whose beats are held must not issue until the first beat has
 left.
 
 Verification

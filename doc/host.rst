@@ -368,8 +368,8 @@ job (``cmd_turn_q``).
   whose parked events the list engine then drops one per cycle.
 * A create waits until its slot has no fetch entry and its ID no write-back,
   and evicts the occupant first. The event lane holds the create at its
-  command input until that evict has left the lanes (see the event lane's
-  notes). A modify or destroy waits until the ID has no
+  command input until the grant lane has taken that evict (see the event
+  lane's notes). A modify or destroy waits until the ID has no
   fetch entry and its evicted rows and bitmap bit have settled, so that the
   bit a destroy clears is not set again.
 * A modify or destroy of a live flow in host memory takes a fetch entry and

@@ -361,7 +361,7 @@ module atr_ctx
   logic      [FlowIdWidth-1:0] fence_flow;  // the fence is by slot
   // verilator lint_on UNUSEDSIGNAL
   logic                        fence_hold;
-  logic                        evict_busy;
+  logic                        evict_open;
   // verilator lint_off UNUSEDSIGNAL
   logic      [FlowIdWidth-1:0] evict_flow;  // compared by slot
   // verilator lint_on UNUSEDSIGNAL
@@ -374,10 +374,10 @@ module atr_ctx
   assign rd_install = rd_q.valid && (rd_q.op.spill == SpillInstall);
 
   // A create into the slot of an evict still in the lane waits at the command input until the
-  // evict's last beat has left. The beats leave only beside the grant lane's, so the grant
-  // lane has taken the evict by then, and no decision of the evicted flow can read the PARAM
+  // evict's first beat has left. The beats leave only beside the grant lane's, which that lane
+  // sends once its evict op has retired, so no decision of the evicted flow can read the PARAM
   // entries that the create writes.
-  assign create_hold = evict_busy && cmd_valid_i && (cmd_i.op == CmdCreate) &&
+  assign create_hold = evict_open && cmd_valid_i && (cmd_i.op == CmdCreate) &&
       (cmd_i.flow[FlowSlotWidth-1:0] == evict_flow[FlowSlotWidth-1:0]);
 
   if (SpillEn) begin : gen_spill
@@ -412,7 +412,7 @@ module atr_ctx
         .grant_installed_i (grant_installed_i),
         .fence_o           (fence),
         .fence_flow_o      (fence_flow),
-        .evict_busy_o      (evict_busy),
+        .evict_open_o      (evict_open),
         .evict_flow_o      (evict_flow),
         .pub_i             (pub),
         .pub_img_i         (pub_img)
@@ -425,7 +425,7 @@ module atr_ctx
     assign install_done_o     = 1'b0;
     assign fence              = 1'b0;
     assign fence_flow         = '0;
-    assign evict_busy         = 1'b0;
+    assign evict_open         = 1'b0;
     assign evict_flow         = '0;
     assign spill_valid        = 1'b0;
     assign spill_op           = '0;

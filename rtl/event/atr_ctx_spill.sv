@@ -47,7 +47,7 @@ module atr_ctx_spill
     input logic grant_installed_i,  // the grant lane's install has retired
     output logic fence_o,
     output logic [FlowIdWidth-1:0] fence_flow_o,
-    output logic evict_busy_o,  // an evict is in the lane until its last beat has left
+    output logic evict_open_o,  // the lane holds an evict none of whose beats has left
     output logic [FlowIdWidth-1:0] evict_flow_o,
     // publish
     // verilator lint_off UNUSEDSIGNAL
@@ -248,7 +248,7 @@ module atr_ctx_spill
 
   assign fence_o      = fence_q;
   assign fence_flow_o = install_flow_q;
-  assign evict_busy_o = evict_busy_q;
+  assign evict_open_o = evict_busy_q && (beat_q == '0);
   assign evict_flow_o = evict_flow_q;
 
   // MICRO-OPS

@@ -1506,7 +1506,7 @@ module tb_atr_ctx #(
   bit hold_beats = 1'b0;  // the grant lane has not taken the evict
   int unsigned create_watch = 0;
   longint unsigned create_issue_at = 0;  // first micro-op of the watched create
-  longint unsigned last_beat_at = 0;
+  longint unsigned first_beat_at = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.iss_go && u_dut.iss.valid && u_dut.iss.op.is_cmd &&
@@ -1514,8 +1514,8 @@ module tb_atr_ctx #(
         create_issue_at == 0) begin
       create_issue_at = cycle;
     end
-    if (rst_n && evict_beat_valid && evict_beat_ready && evict_beat.beat == 4'd15) begin
-      last_beat_at = cycle;
+    if (rst_n && evict_beat_valid && evict_beat_ready && evict_beat.beat == 4'd0) begin
+      first_beat_at = cycle;
     end
   end
   int unsigned wb_starts = 0;
@@ -1933,15 +1933,15 @@ module tb_atr_ctx #(
                     replays_sent - lane_base));
 
     // A create into the slot of an evict whose beats are held (the grant lane has not taken the
-    // evict) waits at the command input. Its first micro-op issues only after the evict's last
-    // beat has left.
+    // evict) waits at the command input. Its first micro-op issues only after the evict's first
+    // beat has left beside the grant lane's.
     begin
       spill_record_t rec_c;
       int unsigned y;
       y = c + FLOWS;
       create_watch = y;
       create_issue_at = 0;
-      last_beat_at = 0;
+      first_beat_at = 0;
       evict_taken = 1'b0;
       hold_beats = 1'b1;
       fork
@@ -1960,11 +1960,11 @@ module tb_atr_ctx #(
         end
       join
       drain();
-      check(create_issue_at > last_beat_at && last_beat_at != 0, $sformatf(
-            "create of flow %0d issued at cycle %0d, the evict's last beat left at %0d", y,
-            create_issue_at, last_beat_at));
-      $display("create into an evicted slot: first micro-op %0d cycles after the evict's last beat",
-               create_issue_at - last_beat_at);
+      check(create_issue_at > first_beat_at && first_beat_at != 0, $sformatf(
+            "create of flow %0d issued at cycle %0d, the evict's first beat left at %0d", y,
+            create_issue_at, first_beat_at));
+      $display("create into an evicted slot: first micro-op %0d cycles after the evict's first beat",
+               create_issue_at - first_beat_at);
       check_published("spill, create behind an evict");
       check_counters("spill, create behind an evict");
     end

@@ -295,7 +295,7 @@ the target says otherwise.
 | doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (303 and 104 evicts) | `db_alias`, `db_direct` |
 | evict in the doorbell path and the grant lane behind every command the event lane passed before it, place sent 0 to 24 cycles after the evict | every evict at its place, a modify of the evicted flow held at the input leaves first | 303 and 104 evicts at their places, the modify first, 2,025 and 697 doorbells taken after an evict applied ahead of it | `db_alias`, `db_direct` |
 | install of a slot while the lanes hold its evicted record 1,500 cycles (a stalled grant port) | not before the record is back ("Fetch, evict and install") | install 1,539 cycles after the evict, 402 installs checked against records in the lanes | `spill_cases` |
-| create into the slot of an evict whose beats the grant lane has not matched | its PARAM writes after the grant lane has taken the evict ("Commands with spill") | first micro-op 2 cycles after the evict's last beat | `ctx_spill` |
+| create into the slot of an evict whose beats the grant lane has not matched | its PARAM writes after the grant lane has taken the evict ("Commands with spill") | first micro-op after the evict's first beat | `ctx_spill` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
