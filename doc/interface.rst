@@ -1614,8 +1614,17 @@ that needs a fetch entry, while a doorbell of a third generation waits for the
 install, and while a doorbell of a flow waits for its entry's second count to go
 after the install or failure. Events and doorbells of other flows
 behind the held beat wait with it, and the cycles are counted in
-``COUNTER[46]`` and ``COUNTER[47]``. Back-pressure always ends, because a fetch needs nothing from
-either stream to finish.
+``COUNTER[46]`` and ``COUNTER[47]``. Back-pressure always ends once
+``m_gnt_tready_i`` is high again, because a fetch needs nothing from either
+stream to finish.
+
+The grant lane takes an evict, and so returns its part of the record, only
+while it issues ops, and it issues nothing while grants wait on a low
+``m_gnt_tready_i``. While the grant port is stalled, an install waits for the
+slot's evicted record (step 3 of "Fetch, evict and install"), the next evict
+waits for the lanes to take it, and the evict job holds both stream outputs
+meanwhile, so ``s_fb_tready_o`` and ``s_db_tready_o`` can stay low for as long
+as the grant port is stalled once a beat needs an evict.
 
 The spill unit's sequencer runs one job at a time: a failure, an install, an
 evict or a command. Failures go first and installs go ahead of evicts. Installs
@@ -1629,7 +1638,7 @@ We bound the time from a miss to its install under these conditions:
   and every write-back within L (last data beat to response), with no error,
   and takes a write beat in every cycle;
 * every job ends within J = 64 cycles, and the lanes return an evicted record
-  within J of its evict op;
+  within J of its evict op, which needs ``m_gnt_tready_i`` high;
 * the parked events of one entry replay within 512 cycles.
 
 An entry taken for a miss reaches the end of its install within T_fetch:
