@@ -30,6 +30,7 @@ module tb_atr_ctx_standin #(
   logic                          cmd_out_valid;
   logic                          cmd_out_ready = 1'b1;
   cmd_pass_t                     cmd_out;
+  logic                          cmd_out_evict;
   profile_t                      profiles             [NumProfiles];
   config_t                       cfg;
   logic                          pf_we;
@@ -96,6 +97,7 @@ module tb_atr_ctx_standin #(
       .cmd_valid_o  (cmd_out_valid),
       .cmd_ready_i  (cmd_out_ready),
       .cmd_o        (cmd_out),
+      .cmd_evict_o  (cmd_out_evict),
       .tmr_valid_i  (tmr_valid),
       .tmr_ready_o  (tmr_ready),
       .tmr_check_i  (tmr_check),
@@ -546,6 +548,7 @@ module tb_atr_ctx_standin #(
     end
     if (rst_n && cmd_out_valid && cmd_out_ready) begin
       cpl_status_e want;
+      check(!cmd_out_evict, "no evict place without the spill unit");
       want = (expected_status.size() != 0) ? expected_status.pop_front() : CplOk;
       check(cmd_out.status == want, $sformatf(
             "command flow %0d status %0d expected %0d", cmd_out.cmd.flow, cmd_out.status, want));
