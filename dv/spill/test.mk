@@ -104,11 +104,8 @@ SPILL_ORDER_TESTS := spill_order_ack_destroy spill_order_ack_modify spill_order_
 TESTS += $(SPILL_ORDER_TESTS)
 $(foreach t,$(SPILL_ORDER_TESTS),$(eval $(t)_IMAGE := top_default))
 $(foreach t,$(SPILL_ORDER_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t))))
-spill_order_ack_destroy_PLUSARGS += +WATCHDOG=400000
-spill_order_ack_modify_PLUSARGS += +WATCHDOG=400000
-spill_order_modify_evict_PLUSARGS += +WATCHDOG=2500000
-spill_order_modify_evict_TIMEOUT := 900
-spill_order_destroy_evict_PLUSARGS += +WATCHDOG=1500000
-spill_order_destroy_evict_TIMEOUT := 900
-spill_order_stall_entropy_PLUSARGS += +WATCHDOG=2500000
-spill_order_stall_entropy_TIMEOUT := 900
+spill_order_ack_destroy_PLUSARGS += +WATCHDOG=200000
+spill_order_ack_modify_PLUSARGS += +WATCHDOG=200000
+spill_order_modify_evict_PLUSARGS += +WATCHDOG=300000
+spill_order_destroy_evict_PLUSARGS += +WATCHDOG=1000000
+spill_order_stall_entropy_PLUSARGS += +WATCHDOG=1500000

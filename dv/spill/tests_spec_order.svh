@@ -101,15 +101,15 @@
   // entry stays open. A CNP of Z then needs a fetch entry on the slot while it is fetched for
   // X, so the spill unit holds it, and one to three ACKs of X offered behind it transfer at the
   // port and wait behind it. Four rejected CNPs of an on-chip flow follow, and those still at
-  // the port at the push show that the stream was held. The destroy or modify of X is pushed 1 to 7 cycles after the
-  // last ACK of X has transferred, and the read is released 100 cycles after the push. A round
-  // whose ACKs do not all transfer while the read is held releases it first and does not count.
-  // By "Ordering where requests meet" every ACK of X that transferred before the push is
-  // decided before the command, with the old profile. The model applies each event as it
-  // transfers and the command at its completion. The modify moves X to a profile whose
-  // event-rate bucket is empty for X (depth 1, one token per 2^31 ns, and X was created with
-  // depth 0 and so 0 tokens), so an ACK decided after the modify is rejected with cause 10, and
-  // one decided after a destroy with cause 5.
+  // the port at the push show that the stream was held. The destroy or modify of X is pushed 1
+  // to 7 cycles after the last ACK of X has transferred, and the read is released 100 cycles
+  // after the push. A round whose ACKs do not all transfer while the read is held releases it
+  // first and does not count. By "Ordering where requests meet" every ACK of X that transferred
+  // before the push is decided before the command, with the old profile. The model applies
+  // each event as it transfers and the command at its completion. The modify moves X to a
+  // profile whose event-rate bucket is empty for X (depth 1, one token per 2^31 ns, and X was
+  // created with depth 0 and so 0 tokens), so an ACK decided after the modify is rejected with
+  // cause 10, and one decided after a destroy with cause 5.
   localparam int unsigned OrderAckSlot = 200;
   localparam int unsigned OrderPlugFlow = 60;
   localparam int unsigned OrderAckCounters[4] = '{5, 6, 10, 16};
@@ -184,7 +184,7 @@
               $sformatf("%s: read of flow %0d issued after its ACK missed", name, x));
         wait_cycles(20);
 
-        // Z held at the unit, the ACKs of X behind it, the plug behind them
+        // Z held at the unit, the ACKs of X behind it, the rejected beats behind them
         order_watch.delete();
         order_watch[x] = 1'b1;
         order_watch[OrderPlugFlow] = 1'b1;
