@@ -1650,69 +1650,67 @@ stops after 400 failed checks.
        all 8,192 bytes
    * - ``spill_order_ack_destroy``
      - twelve rounds, each on a slot of its own with flow X = s + 4,096 and
-       flow Z = s + 8,192 in host memory and flow s on chip. An ACK of X
-       misses with its read held, a congestion notification of Z waits for
-       the slot's fetch entry, one to three ACKs of X transfer behind it and
-       four rejected beats of an on-chip flow follow. The destroy of X is
-       pushed 1 to 7 cycles after the last ACK of X, and the read is released
-       100 cycles after the push. Every ACK that transferred before the push
-       must be decided before the destroy ("Ordering where requests meet"),
-       so ``COUNTER[5]``, ``[6]``, ``[10]`` and ``[16]`` must rise as in the
-       model in every round. At least four rounds must have every ACK taken
-       before the push with the read still held
-     - fails (seed 1, 3,761 checks, 18 failed): in all 8 rounds that reach
-       the case the ACKs behind the held beat are rejected as no flow, for
-       example ``COUNTER[5] rose by 1, model 0`` with the ACK at cycle
+       flow Z = s + 8,192 in host memory and flow s on chip. An ACK of X misses
+       with its read held, a congestion notification of Z waits for the slot's
+       fetch entry, one to three ACKs of X transfer behind it and four rejected
+       beats of an on-chip flow follow. The destroy of X is pushed 1 to 7
+       cycles after the last ACK of X, and the read is released 100 cycles
+       after the push. Every ACK that transferred before the push must be
+       decided before the destroy ("Ordering where requests meet"), so
+       ``COUNTER[5]``, ``[6]``, ``[10]`` and ``[16]`` must rise as in the model
+       in every round. At least four rounds must have every ACK taken before
+       the push with the read still held
+     - fails (seed 1, 3,761 checks passed and 18 failed): in all 8 rounds that
+       reach the case the ACKs behind the held beat are rejected as no flow,
+       for example ``COUNTER[5] rose by 1, model 0`` with the ACK at cycle
        11,027 and the push at 11,029. The rounds with three ACKs pass and do
-       not count, because the third ACK is held at the port until the read
-       is released
+       not count, because the third ACK is held at the port until the read is
+       released
    * - ``spill_order_ack_modify``
      - ``spill_order_ack_destroy`` with a modify of X to a profile whose
        event-rate bucket is empty for X (depth 1, one token per 2^31 ns, X
        created with depth 0), so an ACK decided after the modify is rejected
        with cause 10 and one decided before it is accepted
-     - fails (seed 1, 3,754 checks, 18 failed): the same 8 rounds, for
-       example ``COUNTER[10] rose by 2, model 0`` for two ACKs
+     - fails (seed 1, 3,754 checks passed and 18 failed): the same 8 rounds,
+       for example ``COUNTER[10] rose by 2, model 0`` for two ACKs
    * - ``spill_order_modify_evict``
-     - flow 300 on chip and flow 4,396 (same slot) in host memory. A modify
-       of flow 300 between profiles of 1 KB (class 0) and 4 KB quanta (class
-       4) is pushed at T and a congestion notification of flow 4,396 offered
-       at T + d, d from -20 to 100 in steps of 4. Its miss evicts flow 300,
-       which a doorbell then fetches back, and a doorbell of four quanta must
-       give four grants of the modified quantum ("Commands", "Fetch, evict
-       and install"). At least four notifications must be offered between
-       the push and the completion. The class is not checked (see below)
-     - fails (seed 1, 3,384 checks, 68 failed): at d = 4, 8, 12 and 16 every
-       grant after the fetch-back has the old quantum, for example ``flow
-       300 granted 16 times after its doorbell of 4 x 4096 bytes, 16 not of
-       4096 bytes``. The other 27 rounds pass, 11 notifications fell between
+     - flow 300 on chip and flow 4,396 (same slot) in host memory. A modify of
+       flow 300 between profiles of 1 KB (class 0) and 4 KB quanta (class 4) is
+       pushed at T and a congestion notification of flow 4,396 offered at
+       T + d, d from -20 to 100 in steps of 4. Its miss evicts flow 300, which a
+       doorbell then fetches back, and a doorbell of four quanta must give four
+       grants of the modified quantum ("Commands", "Fetch, evict and install").
+       At least four notifications must be offered between the push and the
+       completion. The class is not checked (see below)
+     - fails (seed 1, 3,384 checks passed and 68 failed): at d = 4, 8, 12 and
+       16 every grant after the fetch-back has the old quantum, for example
+       ``flow 300 granted 16 times after its doorbell of 4 x 4096 bytes, 16 not
+       of 4096 bytes``. The other 27 rounds pass, 11 notifications fell between
        push and completion
    * - ``spill_order_destroy_evict``
-     - the same pair with a destroy of flow 300 while it is granting, and
-       the notification at d from -20 to 100 in steps of 8. From the
-       completion on no grant may name the destroyed generation, no read of
-       its record may be issued and ``SPILL_RECORDED`` must read 0 after
-       12,288 cycles, a notification and a doorbell of the old generation
-       must count as the model gives (cause 5, ``COUNTER[18]``), and a create
-       of the next generation must complete with OK and grant its own
-       quantum. At least three notifications must be offered between push
-       and completion
+     - the same pair with a destroy of flow 300 while it is granting, and the
+       notification at d from -20 to 100 in steps of 8. From the completion on
+       no grant may name the destroyed generation, no read of its record may be
+       issued and ``SPILL_RECORDED`` must read 0 after 12,288 cycles, a
+       notification and a doorbell of the old generation must count as the
+       model gives (cause 5, ``COUNTER[18]``), and a create of the next
+       generation must complete with OK and grant its own quantum. At least
+       three notifications must be offered between push and completion
      - pass (seed 1, 3,238 checks): 6 of 16 notifications between push and
        completion
    * - ``spill_order_stall_entropy``
-     - flow 1,700 (4 paths, entropy seed 0x1100, 100 Gb/s, 256-byte quanta)
-       on chip with 64 KB of backlog and flow 5,796 (seed 0x7700, same slot)
-       in host memory. ``m_gnt_tready_i`` is held low for 2,500 cycles from
-       the cycle after a grant of flow 1,700, and a congestion notification of
-       flow 5,796 is offered 4 to 204 cycles into the stall (27 rounds). Every
-       grant must carry seed + path of its own flow ("Install sequence",
-       "Commands"), and at least half of the rounds must have the read data
-       of flow 5,796 arrive during the stall with a grant of flow 1,700 held
-       on ``m_gnt``
-     - fails (seed 1, 143,925 checks, 54 failed): all 27 rounds reach the
-       case, and in each the first grant after the stall is of flow 1,700
-       with flow 5,796's value, for example ``grant of flow 1700 gen 1 on
-       path 3 carries entropy 7703, the flow published 1103``
+     - flow 1,700 (4 paths, entropy seed 0x1100, 100 Gb/s, 256-byte quanta) on
+       chip with 64 KB of backlog and flow 5,796 (seed 0x7700, same slot) in
+       host memory. ``m_gnt_tready_i`` is held low for 2,500 cycles from the
+       cycle after a grant of flow 1,700, and a congestion notification of flow
+       5,796 is offered 4 to 204 cycles into the stall (27 rounds). Every grant
+       must carry seed + path of its own flow ("Install sequence", "Commands"),
+       and at least half of the rounds must have the read data of flow 5,796
+       arrive during the stall with a grant of flow 1,700 held on ``m_gnt``
+     - fails (seed 1, 143,925 checks passed and 54 failed): all 27 rounds reach
+       the case, and in each the first grant after the stall is of flow 1,700
+       with flow 5,796's value, for example ``grant of flow 1700 gen 1 on path
+       3 carries entropy 7703, the flow published 1103``
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:
