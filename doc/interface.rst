@@ -1639,11 +1639,20 @@ that needs a fetch entry, while a doorbell of a third generation waits for the
 install, and while a doorbell of a flow waits for its entry's second count to go
 after the install or failure. Events and doorbells of other flows
 behind the held beat wait with it, and the cycles are counted in
-``COUNTER[46]`` and ``COUNTER[47]``. Back-pressure always ends, because a fetch needs nothing from
-either stream to finish and a command completes without them. A command
-completes only when its completion enters the completion queue, so while
-software leaves that queue full, a beat held for a command's slot holds its
-stream until ``CPL_DATA`` is read.
+``COUNTER[46]`` and ``COUNTER[47]``. Back-pressure always ends once
+``m_gnt_tready_i`` is high again and ``CPL_DATA`` has room, because a fetch
+needs nothing from either stream to finish and a command completes without
+them. A command completes only when its completion enters the completion
+queue, so while software leaves that queue full, a beat held for a command's
+slot holds its stream until ``CPL_DATA`` is read.
+
+The grant lane takes an evict, and so returns its part of the record, only
+while it issues ops, and it issues nothing while grants wait on a low
+``m_gnt_tready_i``. While the grant port is stalled, an install waits for the
+slot's evicted record (step 3 of "Fetch, evict and install"), the next evict
+waits for the lanes to take it, and the evict job holds both stream outputs
+meanwhile, so ``s_fb_tready_o`` and ``s_db_tready_o`` can stay low for as long
+as the grant port is stalled once a beat needs an evict.
 
 The spill unit's sequencer runs one job at a time: a failure, an install, an
 evict or a command. Failures go first and installs go ahead of evicts. Installs
@@ -1658,7 +1667,7 @@ We bound the time from a miss to its install under these conditions:
   and takes a write beat in every cycle;
 * every job ends within J = 64 cycles, where a command's last job counts
   until the command completes in the lanes, and the lanes return an evicted
-  record within J of its evict op;
+  record within J of its evict op, which needs ``m_gnt_tready_i`` high;
 * the parked events of one entry replay within 512 cycles.
 
 An entry taken for a miss reaches the end of its install within T_fetch:
@@ -1704,6 +1713,12 @@ one sent. So W = 8 (16 + 16) = 256 cycles. Ring and trace bursts are one
 beat each ("Ring, batches and interrupt"), so the allowance of 16 ring beats
 per write-back burst also covers up to 15 idle cycles between the two bursts
 of a turn.
+
+The install also waits for its slot to be free (step 3 of "Fetch, evict and
+install"). Every evict of the slot was made before the entry's read was
+issued, and the lanes return its record within J of it. J is less than the
+read's 32 + L, so that wait ends within the read step and adds nothing to
+T_fetch.
 
 A command keeps every fetch entry off its slot until it completes (see
 "Commands with spill"). When a command completes, the event and the doorbell
@@ -1752,20 +1767,36 @@ A fetch entry moves through these steps:
    parked events are still replaying is not evicted until they are done.
    Every doorbell of the occupant that the spill unit has passed on is
    applied before the evict reads the DOORBELL entries, so its count is in
-   the evicted record.
+   the evicted record. A lane has taken the evict once it has returned its
+   part of the record, and the grant lane can hold an evict as long as the
+   grant port is stalled.
 #. The read is issued once the flow has no write-back without its response.
    AXI does not order a read after a write, so a read issued earlier could
    return the record as it was before the write-back.
 #. When the read data has arrived and the slot is free, the flow is installed
-   as "Install sequence" describes. Doorbells for the flow go straight to the
-   doorbell tables from the end of step 3 of "Install sequence" on.
+   as "Install sequence" describes. The slot is free once every lane has
+   returned the whole record of every evict of the slot and the bit of an
+   evicted flow with work is set, so no lane still holds an op of the
+   previous occupant when the install writes. Doorbells for the flow go
+   straight to the doorbell tables from the end of step 3 of "Install
+   sequence" on.
+
+The event lane and the doorbell path take the evict in the same cycle, and
+the grant lane takes it from the doorbell path, behind the commands and spill
+ops the doorbell path has passed on before it. Commands reach the doorbell
+path from the event lane, so the doorbell path issues the evict only after
+every command that the event lane passed before the evict's own ops. The
+event lane marks that point in its stream of commands, and commands behind
+the mark wait for the evict.
 
 The doorbell order around an evict is kept in two places. Once the evict job
 has read the occupant's residency, the spill unit passes no doorbell on until
 the doorbell path has taken the evict. The doorbell path issues the evict
 only after every doorbell that reached its input in the same cycle as the
 evict or earlier, and these doorbells go ahead of commands waiting there. A
-doorbell passed on after the evict was taken is issued after it.
+doorbell passed on after the evict was taken is not of the evicted slot,
+which reads as not resident by then (see below), so it may issue ahead of
+the evict while the evict waits for the commands ahead of it.
 
 A doorbell held in the doorbell lookup takes its flow's residency again in
 every cycle, including the residency write of that cycle. A doorbell of the
@@ -1910,6 +1941,11 @@ cycles:
 * the read of the last flow takes L, and each of the 256 words is looked at
   once more (512).
 
+An install's wait for its slot to be free ends within J of its evict op, which
+is within the read of its flow for the last flow of a pass. For the other
+flows the sequencer runs the next take's evict job meanwhile, so the wait adds
+nothing to P(m).
+
 A residency lasts more than R, and from one install of the slot to the next
 at most 2R + P(m) cycles pass (the mark, then one pass to a recorded flow of
 the slot and its fetch). With n backlogged flows on a slot, each flow is
@@ -1967,7 +2003,9 @@ The command rules of "Commands" apply by ID rather than by slot:
 * Create of an absent ID whose slot holds another flow evicts that flow
   first. A create waits while its slot has a fetch entry and while its own ID
   has a write-back without its response, so two write-backs of one ID are
-  never in flight together.
+  never in flight together. The created flow's PARAM writes come only after
+  every lane has taken that evict, so no decision of the evicted flow reads
+  them.
 * Modify and destroy of a live ID check the generation against the flow's
   own, which for a flow that is not on chip sits in its record. Such a
   command therefore takes a fetch entry as a miss would, waits until the flow

@@ -59,6 +59,34 @@ module atr_spill_pick
   logic cmd_reserve_q;  // the next free fetch entry is kept for the command
   logic [FetchEntries-1:0] unused_install_grant;
   logic [FetchEntries-1:0] unused_evict_grant;
+  logic [FetchEntries-1:0] slot_unsettled;
+  logic [FetchEntries-1:0] slot_unsettled_q;
+  logic [FetchEntries-1:0] install_ready;
+
+  // SLOT SETTLED
+  // An install waits until the lanes have returned every evicted record of its slot, so that
+  // no lane still holds an op of the previous occupant when the install writes. The grant
+  // lane returns its beats only from its evict op, which can wait behind a stalled grant
+  // port. The compare is registered. A fetch entry reaches FeReady only after its read, well
+  // over a cycle after the handshake of any evict of its slot.
+  always_comb begin
+    for (int unsigned e = 0; e < FetchEntries; e++) begin
+      slot_unsettled[e] = 1'b0;
+      for (int unsigned w = 0; w < SpillWbEntries; w++) begin
+        slot_unsettled[e] |= wb_unsettled_i[w] && slot_of(wb_flow_i[w]) == slot_of(fe_flow_i[e]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_unsettled_q <= '0;
+    end else begin
+      slot_unsettled_q <= slot_unsettled;
+    end
+  end
+
+  assign install_ready = fe_ready_i & ~slot_unsettled_q;
 
   // Installs and evicts each rotate over the fetch entries, so no entry waits behind a
   // stream of others of lower index.
@@ -67,7 +95,7 @@ module atr_spill_pick
   ) u_install_pick (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (fe_ready_i),
+      .req_i      (install_ready),
       .ready_i    (pick_install_o),
       .valid_o    (install_found),
       .grant_o    (unused_install_grant),
@@ -141,6 +169,7 @@ module atr_spill_pick
   assign unused_match = ^cmd_match.id_index;
 
   // CHECKS
+  `ATR_ASSERT(InstallSettled_A, pick_install_o |-> !slot_unsettled[install_index_o])
   `ATR_ASSERT(OneJob_A, $onehot0({pick_wb_fail_o, pick_fetch_fail_o, pick_install_o, pick_evict_o,
                                   pick_cmd_o}))
 
