@@ -1471,3 +1471,243 @@ No fix is made.
      - Not fixed. Proposed: give the two figures in "Attention server" and
        "Refused reschedules", or check the test against the stated ones.
      - ``sched_model_refused_drain`` (against figures the text does not give)
+
+Review of the wake, destroy-hold, evict-order and command-hold changes
+----------------------------------------------------------------------
+
+Four changes were reviewed as specification text against the requirements and
+the rest of the specification:
+
+* a wake that finds the flow's due ahead of ``now`` issues no data grant and
+  inserts the flow at its due, and a wake is timed like a pop ("Virtual time",
+  and "Decision pipeline" in the grant-lane notes);
+* a destroy's completion is held until the grants queued ahead of it have left
+  on ``m_gnt`` ("Commands" in the grant-lane notes);
+* an evict is placed behind every earlier op of the occupant in all three
+  lanes through the event lane's command stream, an install starts only once
+  every lane has returned the evicted record, and a create of the slot waits
+  in the event lane until then ("Fetch, evict and install", "Commands with
+  spill", and the doorbell path, event lane and spill notes);
+* the spill unit holds a command's slot until the command's completion, and a
+  command leaves the command queue only once every feedback and doorbell beat
+  that transferred up to its push has been decided ("Ordering where requests
+  meet", "Commands with spill", and the register and spill notes).
+
+The diffs against commit f25b73d were read while they were written, the last
+time at commits e258322, f5a8e3f and b57635e, together with the sections they
+rely on. The RTL was opened only to pin down six terms: the cycle in which the
+spill unit releases a command's slot, what the fetch-back scanner does at a
+held slot, how the doorbell path counts the doorbells ahead of its head,
+whether an evict job that waits for its handshake holds the streams, which
+beats a command waits for in the event lane with the spill unit, and the cycle
+in which two new counts are loaded (J-7). No test, simulation or proof was
+run, so every cycle figure below is reasoned from the specification's own
+numbers, at 384 MHz for times. These cases were worked and hold as written:
+
+* a command pushed while a miss of a slot-mate is held at the head of
+  ``s_fb``, with all fetch entries in use, and whose install needs the
+  command's slot: the command waits in the command queue until the miss has
+  its entry, and then waits for that entry as any command does, so nothing
+  waits in a circle;
+* a command that reaches the event lane while a slot-mate's miss, whose beat
+  transferred after the push, is held by the command's own slot hold: with
+  the spill unit the lane waits only for the items already in its residency
+  register, never for a beat inside the unit, so the command completes and
+  the miss then takes its turn;
+* an evict behind a command that waits for the evict: a create of the slot
+  waits at the event lane's command input behind the evict's place, which is
+  already queued, and a modify or destroy of the occupant holds the slot
+  against the miss that would evict it, so no command that waits for the
+  evict is ahead of its place;
+* the spacing after a wake that is not early, with ``now`` two cycles back:
+  the next pop's grant follows within ``budget x gap`` plus the wheel's 8
+  cycles of release;
+* T_fetch = 10,848, T_turn = 11,360, T_cmd = 34,656, 56,864, 57,376 and
+  68,224 recomputed from their terms under the stated conditions;
+* a reset in mid-operation, which drops the held counts, the places, the
+  hold table and the destroy's count with everything else.
+
+Each row gives the case as the text stood when it was found. By the last
+reading the text stated the same-cycle loads of J-7 and a limit on the lead
+of J-2, which leaves J-8, and it stated the waits of J-1, J-3 and J-4 as
+behaviour. No fix is made, and the fix column is left for the designers'
+results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J-1
+     - The slot of a command is released when its completion leaves the spill
+       unit's order queue, which needs room in the completion queue. Slot 7
+       holds flow 7 on chip and flow 4,103 is live in host memory. Software
+       pushes 16 creates and reads no completion, so the completion queue is
+       full by cycle 2,000. A modify of flow 7 pushed at 2,100 is answered at
+       about 2,102 and carried out by the lanes by 2,160, but its completion
+       cannot leave, so slot 7 stays held. An ACK of flow 4,103 reaching the
+       lookup at 2,200 needs an entry on slot 7 and is held, and
+       ``s_fb_tready_o`` stays low for every flow until software reads
+       ``CPL_DATA``. A driver that services the ring before the completions
+       hangs the engine. The same hold follows a stall of ``m_gnt``, because
+       the grant lane issues nothing in the cycle after a grant waited and a
+       destroy's completion waits for up to 8 transfers. The scanner neither
+       takes nor skips a recorded flow of a held slot, so fetch-backs stop
+       for the hold as well. The miss bound's J, which now runs to the
+       completion, depends on both and neither is among its conditions.
+       "Misses and parking" now states the wait on ``CPL_DATA``, but the
+       requirements do not let feedback wait on the host, and its
+       "Back-pressure always ends" then holds only while software reads.
+     - high
+     - Not fixed. Proposed: release the slot when the grant lane retires the
+       command, or when the lanes' completion is written into the command's
+       order-queue entry, never on the completion's departure to the
+       completion queue, and keep the destroy's hold on ``m_gnt`` out of the
+       release.
+     - no test; case: completion queue full, an answered modify and a miss of
+       a slot-mate, at the top level
+   * - J-2
+     - "Max" compares the integer parts of ``v`` and ``now`` as a signed
+       32-bit difference, so after 2^31 idle cycles (5.59 s) an old ``v``
+       reads as ahead. A flow at 100 Gb/s with 4 KB budgets (``budget x gap``
+       125.8 cycles) goes idle at its pop at cycle 10,125 with ``v >> 24`` at
+       10,125. A doorbell wakes it at cycle 2,147,498,773, whose ``now`` is
+       2,147,498,771, and ``v - now`` is 2,147,478,650, which is positive.
+       The wake has backlog, so it is early, issues no data grant and inserts
+       the flow at 10,125, which the lane reads as 5.59 s ahead. The flow gets
+       no data grant for 5.59 s with backlog and open paths. A flow blocked
+       that long with all paths failed, and a flow without work left in host
+       memory that long and then installed, meet the same early decision. The
+       notes' statement that a wake finds ``v`` ahead only after an install
+       that found no node is therefore not true. Before the change such a wake
+       granted once and then waited as long.
+     - high
+     - Not fixed. Proposed: count ``v`` as ahead on a wake, and on the pop of
+       an install's kept node, only when ``v - now`` is between 1 and 2^25
+       cycles, which covers the longest node wait of 16.8 M cycles, and start
+       from ``now`` otherwise.
+     - no test; case: PACE preloaded so that ``v - now`` is 2^31 - 5,000 at a
+       wake, first grant against the data-grant bound
+   * - J-3
+     - The count that holds a destroy's completion lives in the grant lane's
+       completion queue, but the spill unit answers some destroys itself. Flow
+       A (generation 5, slot 9) has a grant eighth in the grant queue. A miss
+       of a slot-mate evicts A, and with ``m_gnt_tready`` high only in cycle
+       5,000 the evict issues at 5,001 and its beats leave by 5,022. The
+       write-back fails at about 5,300 with ``SPILL_RETRY.limit`` 0, and A is
+       failed. A destroy of A pushed at 5,500 is answered by the unit with OK
+       and never reaches the grant lane, so its completion is readable at
+       about 5,510 with no count. ``m_gnt`` resumes at 7,000 and A's
+       generation-5 grant is presented after the completion. A destroy whose
+       fetch fails for good completes the same way. The grant-lane notes now
+       state this case, while "Ordering where requests meet" still says that
+       such a grant never follows the completion.
+     - medium
+     - Not fixed. Proposed: give a destroy that the unit answers the grant
+       lane's count of queued grants at its answer, lowered by every transfer
+       on ``m_gnt`` as in the lane, before its completion leaves.
+     - no test; case: write-back error of an evicted flow with grants queued
+       and ``m_gnt`` stalled, then its destroy
+   * - J-4
+     - An install now waits for the grant lane's evict, which "can be held as
+       long as the grant port is stalled", but the miss bound's conditions do
+       not name ``m_gnt`` and the ``s_fb_tready_o`` rules do not say that a
+       stall of ``m_gnt`` holds the stream. With ``m_gnt_tready`` low from
+       20,000 to 30,000 and grants queued, a miss at 20,010 evicts its slot's
+       occupant, its read returns by about 20,500 and its install waits until
+       after 30,000. The event lane takes no second evict before the first
+       one's beat 15, so the next miss that needs an evict leaves the
+       sequencer waiting in that evict's job, which holds both stream
+       outputs, and ``s_fb_tready_o`` is low from a few beats later until the
+       stall ends. The stop at the second evict was there before the change,
+       which adds the install's own wait and states the grant lane's hold
+       without carrying it to the ports or the bound. A transport
+       that takes grants only as ACKs free its buffers deadlocks. ``make
+       spill_traffic`` checks the end of each miss's read, which no longer
+       marks its install.
+     - medium
+     - Not fixed. Proposed: add ``m_gnt_tready`` high to the conditions of
+       the miss bound, list the wait among the causes of ``s_fb``
+       back-pressure in "Misses and parking", and check the install's end
+       in ``spill_traffic``.
+     - ``spill_traffic`` checks the read end only; no test of a stalled
+       ``m_gnt`` during a miss
+   * - J-5
+     - J = 64 is not met by the lanes under their own rules with
+       ``m_gnt_tready`` high. Nine modifies of backlogged flows are answered
+       about 3 cycles apart. Each is an owner op, and eight other scheduled
+       flows have attention set, so a found touch goes between every two.
+       After every hold, class choice runs 8 cycles before the next, so two
+       owner ops with a touch between are at least 1 + 8 + 3 + 8 = 20 cycles
+       apart, and the ninth modify completes at least 8 x 20 - 24 = 136
+       cycles after its answer. An evict's place queued behind 4 commands in
+       the event lane, 4 in the doorbell output queue and 1 in the hold
+       register returns its record at least 9 x 20 + 5 + 16 = 201 cycles
+       after the handshake. J stands for that return in the three (L + J +
+       W) terms of T_fetch, so T_fetch grows by 3 x 137 = 411 cycles and the
+       miss bound, which holds T_fetch five times, by 2,055. The spill unit
+       bench completes commands 1 to 40 cycles after their answer and cannot
+       show it.
+     - medium
+     - Not fixed. Proposed: keep J for the sequencer's jobs, derive the
+       lanes' return and completion figure from the lanes' rules, and
+       recompute the bounds with it.
+     - no test; case: nine modifies of backlogged flows among touches, and an
+       evict behind them
+   * - J-6
+     - The doorbell path's two rules for its command head do not say how an
+       evict's place and the command behind it count the doorbells ahead. If
+       the place counts them like a command, an evict whose doorbells ahead
+       are done and whose place heads the input stops every doorbell, while
+       the place waits for a doorbell taken after the evict, and the doorbell
+       path hangs. If the count is kept across the place, as the doorbell path's
+       count is (it is cleared only when a command issues), a place that
+       arrives with 2 doorbells buffered leaves a count of 2 when the evict
+       issues, those doorbells issue while no head counts them down, and a
+       command reaching the head later waits for 2 doorbells that are gone.
+       With ``s_db`` idle it never issues.
+     - medium
+     - Not fixed. Proposed: state that the place takes no count and that a
+       command counts the buffered doorbells when it reaches the head, and
+       clear the count when the place leaves.
+     - no test; case: a place arriving with two doorbells buffered, then a
+       command with ``s_db`` idle
+   * - J-7
+     - Two new counts are loaded in a cycle in which they may also count
+       down, and the text does not say which comes first: a command's count
+       of undecided beats, taken at the address handshake and at the push
+       while a beat may be decided in the same cycle, and a destroy's count of
+       queued grants, taken at its retire while a grant may leave on ``m_gnt``.
+       If the loaded value is the one before that cycle's decision or
+       transfer, a destroy that retires as the last queued grant leaves keeps
+       a count of 1 with the grant queue empty. With no further grant its
+       completion, and every completion behind it, never leaves. The same
+       reading leaves a command waiting for a beat that was decided in its
+       push cycle until another beat arrives.
+     - low
+     - Not fixed. Proposed: state that the loaded value already takes the
+       decision or transfer of its own cycle, as the RTL does.
+     - no test; the RTL assertions that a count is never above what is
+       queued or open
+   * - J-8
+     - A ``v >> 24`` that reads 2^25 cycles or more ahead now counts as
+       behind, but one left behind by 2^32 - 2^25 to 2^32 cycles still reads
+       as up to 2^25 cycles ahead, and "Virtual time" accepts that the flow is
+       then held until that due. The flow of J-2, idle from cycle 10,125, is
+       woken at 4,278,200,205. Its ``now`` is 4,278,200,203, so ``v - now``
+       is 16,777,218, which is below 2^25. The wake is early and the flow gets
+       no data grant for 43.7 ms with backlog and open paths, and up to 87.4
+       ms for other idle times in that window, which recurs every 11.18 s of
+       idle time. A record left in host memory that long is installed with the
+       same ``v``.
+     - medium
+     - Not fixed. Proposed: bound the age of ``v`` rather than read it
+       modulo 2^32, with a sweep that moves ``v`` of idle and blocked flows up
+       to ``now`` well before it can wrap, and the same at an install from a
+       write-back cycle kept in the record.
+     - no test; case: PACE preloaded so that ``v - now`` is 2^24 + 2 at a
+       wake, first grant against the data-grant bound
