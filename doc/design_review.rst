@@ -1530,8 +1530,7 @@ numbers, at 384 MHz for times. These cases were worked and hold as written:
 Each row gives the case as the text stood when it was found. By the last
 reading the text stated the same-cycle loads of J-7 and a limit on the lead
 of J-2, which leaves J-8, and it stated the waits of J-1, J-3 and J-4 as
-behaviour. No fix is made, and the fix column is left for the designers'
-results.
+behaviour. The Fix column says what was changed since.
 
 .. list-table::
    :header-rows: 1
@@ -1563,11 +1562,10 @@ results.
        requirements do not let feedback wait on the host, and its
        "Back-pressure always ends" then holds only while software reads.
      - high
-     - Not fixed. Proposed: release the slot when the grant lane retires the
-       command, or when the lanes' completion is written into the command's
-       order-queue entry, never on the completion's departure to the
-       completion queue, and keep the destroy's hold on ``m_gnt`` out of the
-       release.
+     - Not fixed. With the completion queue full the lanes take no further
+       command, so a release at the grant lane's retire would not end the
+       hold either. "Misses and parking" states the wait on ``CPL_DATA``, and
+       the case is in the README's known issues.
      - no test; case: completion queue full, an answered modify and a miss of
        a slot-mate, at the top level
    * - J-2
@@ -1586,12 +1584,11 @@ results.
        that found no node is therefore not true. Before the change such a wake
        granted once and then waited as long.
      - high
-     - Not fixed. Proposed: count ``v`` as ahead on a wake, and on the pop of
-       an install's kept node, only when ``v - now`` is between 1 and 2^25
-       cycles, which covers the longest node wait of 16.8 M cycles, and start
-       from ``now`` otherwise.
-     - no test; case: PACE preloaded so that ``v - now`` is 2^31 - 5,000 at a
-       wake, first grant against the data-grant bound
+     - Fixed as proposed: a ``v`` that reads 2^25 cycles or more ahead of
+       ``now`` counts as behind, in the early test and in the start time
+       ("Virtual time"). J-8 is what remains.
+     - ``sched_evict_churn`` (a stale record installed, first grant within
+       2,000 cycles), which fails without the fix
    * - J-3
      - The count that holds a destroy's completion lives in the grant lane's
        completion queue, but the spill unit answers some destroys itself. Flow
@@ -1607,9 +1604,10 @@ results.
        state this case, while "Ordering where requests meet" still says that
        such a grant never follows the completion.
      - medium
-     - Not fixed. Proposed: give a destroy that the unit answers the grant
-       lane's count of queued grants at its answer, lowered by every transfer
-       on ``m_gnt`` as in the lane, before its completion leaves.
+     - Not fixed, and in the README's known issues. Proposed: give a destroy
+       that the unit answers the grant lane's count of queued grants at its
+       answer, lowered by every transfer on ``m_gnt`` as in the lane, before
+       its completion leaves.
      - no test; case: write-back error of an evicted flow with grants queued
        and ``m_gnt`` stalled, then its destroy
    * - J-4
@@ -1630,10 +1628,11 @@ results.
        spill_traffic`` checks the end of each miss's read, which no longer
        marks its install.
      - medium
-     - Not fixed. Proposed: add ``m_gnt_tready`` high to the conditions of
-       the miss bound, list the wait among the causes of ``s_fb``
-       back-pressure in "Misses and parking", and check the install's end
-       in ``spill_traffic``.
+     - Fixed in the text: the miss bound's conditions need
+       ``m_gnt_tready_i`` high for the lanes' return, and "Misses and
+       parking" states that a stalled grant port holds installs and, through
+       the evict job, both streams. ``spill_traffic`` still checks the read
+       end, and the install's wait itself is kept.
      - ``spill_traffic`` checks the read end only; no test of a stalled
        ``m_gnt`` during a miss
    * - J-5
@@ -1653,9 +1652,9 @@ results.
        bench completes commands 1 to 40 cycles after their answer and cannot
        show it.
      - medium
-     - Not fixed. Proposed: keep J for the sequencer's jobs, derive the
-       lanes' return and completion figure from the lanes' rules, and
-       recompute the bounds with it.
+     - Not fixed, and in the README's known issues. Proposed: keep J for
+       the sequencer's jobs, derive the lanes' return and completion figure
+       from the lanes' rules, and recompute the bounds with it.
      - no test; case: nine modifies of backlogged flows among touches, and an
        evict behind them
    * - J-6
@@ -1671,11 +1670,12 @@ results.
        command reaching the head later waits for 2 doorbells that are gone.
        With ``s_db`` idle it never issues.
      - medium
-     - Not fixed. Proposed: state that the place takes no count and that a
-       command counts the buffered doorbells when it reaches the head, and
-       clear the count when the place leaves.
-     - no test; case: a place arriving with two doorbells buffered, then a
-       command with ``s_db`` idle
+     - Fixed as proposed when the two changes were merged: a place takes no
+       count and the count clears when the place leaves, as when a command
+       issues (doorbell path notes, "Arbitration").
+     - ``db_alias`` and ``db_direct`` run places, commands and doorbells
+       together in their random phases and check that every command issues;
+       the case itself is not built directly
    * - J-7
      - Two new counts are loaded in a cycle in which they may also count
        down, and the text does not say which comes first: a command's count
@@ -1689,8 +1689,9 @@ results.
        reading leaves a command waiting for a beat that was decided in its
        push cycle until another beat arrives.
      - low
-     - Not fixed. Proposed: state that the loaded value already takes the
-       decision or transfer of its own cycle, as the RTL does.
+     - Fixed in the text: both counts take the decision or transfer of
+       their own cycle (register notes and grant-lane notes), as the RTL
+       does.
      - no test; the RTL assertions that a count is never above what is
        queued or open
    * - J-8
@@ -1705,9 +1706,10 @@ results.
        idle time. A record left in host memory that long is installed with the
        same ``v``.
      - medium
-     - Not fixed. Proposed: bound the age of ``v`` rather than read it
-       modulo 2^32, with a sweep that moves ``v`` of idle and blocked flows up
-       to ``now`` well before it can wrap, and the same at an install from a
-       write-back cycle kept in the record.
+     - Not fixed, and in the README's known issues. Proposed: bound the age
+       of ``v`` rather than read it modulo 2^32, with a sweep that moves
+       ``v`` of idle and blocked flows up to ``now`` well before it can wrap,
+       and the same at an install from a write-back cycle kept in the
+       record.
      - no test; case: PACE preloaded so that ``v - now`` is 2^24 + 2 at a
        wake, first grant against the data-grant bound

@@ -1028,15 +1028,16 @@ format is given at the top of the file.
 - `sched_progress_fine` fails on `Progress_A` with the progress proof's bound
   of 16. The proof reaches only a flow's first grant, due at once. A later
   grant waits up to 16 cycles after its due, 8 in the fine wheel before the
-  release and 8 from the pop to `m_gnt` (now 568 to 592 in that test). This is
+  release and 8 from the pop to `m_gnt` (due at now 128, granted at 144 in
+  that test). This is
   within the specification's data-grant bound of 19, which the
   `sched_failover` data tests check and pass.
 - `sched_failover_probe` fails on `Progress_A` with the failover proof's bound
   of 19. A probe request met by the pop of a flow that came due from the fine
   wheel sends the probe first, and the data grant then needs a second trip
-  through the wheel. Flow 0, due at now 1042, popped at 1048 with the request,
-  sent the probe at 1056 and had waited 19 cycles at 1061 with the data grant
-  due at about 1065. The specification gives 19 cycles with one probe grant
+  through the wheel. Flow 0, due at now 1056, sent the probe on `m_gnt` at
+  1072 and had waited 19 cycles at 1075 without its data grant. The
+  specification gives 19 cycles with one probe grant
   allowed first, so either the bound or the release of such a flow must
   change. The failover proof reaches only a flow due at once.
 - The grant lane's latency checks (`Progress_A`, `ProbeProgress_A`) and the
@@ -1114,3 +1115,55 @@ format is given at the top of the file.
   stays low for the beats behind it (`spill_spec_db_second`). "Misses and
   parking" says the doorbell waits at the head of the stream with ready low,
   which reads as the port but holds only for the next beat.
+- With the spill unit a command keeps its slot from the fetch entries until
+  its completion enters the completion queue. While software leaves that
+  queue full, a miss on the slot of an answered command holds `s_fb` or
+  `s_db`, and every flow behind it, until `CPL_DATA` is read, and a stall of
+  `m_gnt` lengthens the hold the same way (J-1 in the design review). A
+  release at the grant lane's retire would not end it, because the lanes
+  take no further command while the completion queue is full. No top-level
+  test builds the case.
+- A destroy of a failed ID is completed by the spill unit without the lanes,
+  so it takes no count of the grants queued on `m_gnt`, and a grant of that
+  generation held behind a stall can follow its completion, against
+  "Ordering where requests meet" (J-3). No test builds it.
+- The miss bound takes a command's last job, and the lanes' return of an
+  evicted record, within J = 64 cycles. The lanes can need longer with
+  `m_gnt` ready: a command completes at least 136 cycles after its answer
+  behind owner-op turns, and an evict's place queued behind nine commands
+  returns its record at least 201 cycles after the handshake, which would
+  add up to 2,055 cycles to the 56,864 (J-5, reasoned, not measured). A
+  destroy's completion also waits for up to 8 grant transfers, which T_cmd
+  does not count.
+- A `v` left 2^32 - 2^25 to 2^32 cycles behind `now` (an idle time of 11.10
+  to 11.18 s, modulo 2^32 cycles) reads as up to 2^25 cycles ahead, and a
+  wake or install then holds the flow until that due, up to 87 ms (J-8). The
+  specification states the limit.
+- A stalled grant port holds installs, creates into an evicted slot and,
+  through the evict job, both streams for as long as it lasts, because the
+  grant lane takes an evict only while it issues ops. The specification
+  states it. Only `ctx_spill` covers a create into an occupied slot with the
+  grant lane slow, no top-level test with `m_gnt` stalled.
+- A command waits in the command queue while any beat that transferred
+  before its push is held at the spill lookup, so commands of other slots
+  wait on that miss, and the spill unit holds its stream outputs for at
+  least one cycle for every command it answers. The cost in feedback
+  throughput under a stream of commands is not measured.
+- `spill_traffic` is slower since the evict waits for its place in the
+  doorbell path and the install for the evicted record (see "Measured
+  results"), and its cycle watchdog was raised from 8 to 12 million cycles.
+- Synthesis has not been run on `atr_db`, `atr_ctx`, `atr_csr`,
+  `atr_spill`, `atr_spill_pick` or `atr_sched_retire` since the evict place,
+  the install wait, the command holds, the command queue's beat counts and
+  the destroy's grant count were added. The spill unit's allocation path,
+  which gained nine 12-bit slot compares, already missed 2.60 ns.
+- The Murphi spill model runs commands atomically and does not hold a
+  command's slot until its completion.
+- A flow's class made no difference at the grant port in two trial setups
+  at the ports (three flows on a port ready on 2% of cycles, nine flows at
+  full rate), where "Data-grant bound" suggests a lone class takes turns of
+  its own. The trials were not kept and no test covers class shares at the
+  top level, so `spill_order_modify_evict` checks the modified quantum but
+  not the class.
+- Deliberate SVA fault S09 names a line of `atr_sched_retire.sv` that no
+  longer holds its text, and `make sva-faults` reports it as a line gone.
