@@ -133,6 +133,7 @@ module tb_atr_rto #(
       .cmd_ready_o    (cmd_ready),
       .cmd_i          (cmd),
       .cmd_bad_profile_i(1'b0),
+      .cmd_block_i    (1'b0),
       .tmr_valid_i    (op_valid),
       .tmr_ready_o    (op_ready),
       .tmr_check_i    (op_check),
