@@ -135,7 +135,11 @@ waived, with its reason in the row. M053 (the path-choice row written at every
 retire) survived `sched_path8_paths` and is waived as reasoned equivalent, with
 the reasoning in its row and no eqy proof, so two rows are waived. M054 first
 named `sched_path8_paths`, which sends no probe grant, and survived it. Its row
-names `sched_path8_probe`, which kills it. A later unit adds its rows with `scripts/mutants.py
+names `sched_path8_probe`, which kills it. M030 (the grant lane's own
+attention set inverted) named `sched_gating` and survived it once a wake
+before the flow's due no longer grants, because the spurious wakes it makes
+then only reinsert their flows. Its row names `sched_mix`, which kills it
+(flows left idle in the pipeline state). A later unit adds its rows with `scripts/mutants.py
 draw`, which takes a `--unit` and `--glob` pair for each unit and draws over all
 of them with one shuf. A row whose line has moved within its file is found by its
 text. When a file is split, a row whose line leaves it moves to the same line in
