@@ -775,7 +775,7 @@ be rejected or not.
 
 ``make spill_cases`` measures the hit rate: 4,000 events and 4,000 doorbells
 for resident flows pass in 4,000 cycles, one beat per clock on each stream.
-Its S8 case measures a fetch-back 5,468 cycles after the eviction, with one
+Its S8 case measures a fetch-back 6,816 cycles after the eviction, with one
 flow recorded, because the flow that evicted it is within its residency. Its command case checks modify and destroy of a flow in host memory
 with the right and a wrong generation (answered once the flow is back and its
 parked events have replayed, with counters 40 and 41 unchanged), a destroy of
@@ -794,27 +794,27 @@ a destroy that wait for a write response. The case also reads
      - Make target
    * - miss to install, worst
      - 56,864 cycles
-     - 3,656 cycles (224 misses)
+     - 3,592 cycles (225 misses)
      - ``spill_cases``
-   * - miss to install, worst, 2% host errors (302 misses with an error left out)
+   * - miss to install, worst, 2% host errors (292 misses with an error left out)
      - 56,864 cycles
-     - 1,966 cycles (14,219 misses)
+     - 1,847 cycles (14,132 misses)
      - ``spill_random``
    * - modify among misses, longest wait to its completion
      - 34,656 cycles
-     - 1,115 cycles (1,065 modifies)
+     - 1,234 cycles (1,072 modifies)
      - ``spill_random``
    * - two backlogged flows of one slot over 200,000 cycles, shortest install to evict, smallest share on chip
      - 4,096 cycles, 18.15% (floor((T - D) / C) D of T, "Fetch-back")
-     - 8,110 cycles, 48.77%
+     - 8,109 cycles, 48.77%
      - ``spill_cases``
    * - three backlogged flows of one slot over 300,000 cycles, the same
      - 4,096 cycles, 12.10%
-     - 8,105 cycles, 32.51%
+     - 8,103 cycles, 32.49%
      - ``spill_cases``
    * - eight backlogged flows of one slot over 400,000 cycles, the same
      - 4,096 cycles, 4.03%
-     - 8,101 cycles, 12.18%
+     - 8,099 cycles, 12.18%
      - ``spill_cases``
    * - installs of the backlogged flows of one slot (2, 3 and 8 flows)
      - cyclic ID order

@@ -1701,19 +1701,19 @@ stops after 400 failed checks.
        ``COUNTER[5]``, ``[6]``, ``[10]`` and ``[16]`` must rise as in the model
        in every round. At least four rounds must have every ACK taken before
        the push with the read still held
-     - fails (seed 1, 3,761 checks passed and 18 failed): in all 8 rounds that
-       reach the case the ACKs behind the held beat are rejected as no flow,
-       for example ``COUNTER[5] rose by 1, model 0`` with the ACK at cycle
-       11,027 and the push at 11,029. The rounds with three ACKs pass and do
-       not count, because the third ACK is held at the port until the read is
-       released
+     - pass (seed 1, 4,417 checks passed and 0 failed): 8 of 12 rounds had
+       every ACK taken before the push with the read held. The design before
+       a command waited for the beats of its push failed all 8, the ACKs
+       behind the held beat rejected as no flow (``COUNTER[5] rose by 1,
+       model 0``)
    * - ``spill_order_ack_modify``
      - ``spill_order_ack_destroy`` with a modify of X to a profile whose
        event-rate bucket is empty for X (depth 1, one token per 2^31 ns, X
        created with depth 0), so an ACK decided after the modify is rejected
        with cause 10 and one decided before it is accepted
-     - fails (seed 1, 3,754 checks passed and 18 failed): the same 8 rounds,
-       for example ``COUNTER[10] rose by 2, model 0`` for two ACKs
+     - pass (seed 1, 4,415 checks passed and 0 failed): the same 8 rounds.
+       The design before failed them, for example ``COUNTER[10] rose by 2,
+       model 0`` for two ACKs
    * - ``spill_order_modify_evict``
      - flow 300 on chip and flow 4,396 (same slot) in host memory. A modify of
        flow 300 between profiles of 1 KB (class 0) and 4 KB quanta (class 4) is

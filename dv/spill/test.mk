@@ -8,7 +8,7 @@ TESTS += $(SPILL_TESTS)
 $(foreach t,$(SPILL_TESTS),$(eval $(t)_IMAGE := top_default))
 $(foreach t,$(SPILL_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t))))
 
-spill_traffic_PLUSARGS := +TEST=traffic +IDS=65536 +ROUNDS=40000 +WATCHDOG=12000000
+spill_traffic_PLUSARGS := +TEST=traffic +IDS=65536 +ROUNDS=40000 +WATCHDOG=8000000
 spill_traffic_TIMEOUT := 3600
 spill_traffic_small_PLUSARGS := +TEST=traffic +IDS=16384 +ROUNDS=10000 +WATCHDOG=4000000
 spill_traffic_small_TIMEOUT := 900

@@ -288,20 +288,20 @@ the target says otherwise.
 | the same at small windows, two groups of 16 flows each on a 400 Gb/s bottleneck of its own, group 1 against the clean group over cycles 80,000 to 120,000 | within 10% | 20.2% above (3.124 against 2.599 packets), 5 flows of group 1 stalled | `top_badfb` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,996 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 100.00% and grants on 97.87% of the 100,000 cycles | `host_stall` |
-| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 109,867 events and 99,804 grants match the model, hit rate 91.16%, no flow left with work after the drain | `spill_traffic` |
+| 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 109,738 events and 99,687 grants match the model, hit rate 91.15%, no flow left with work after the drain | `spill_traffic` |
 | evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 149,248 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 8,003 | `spill_fetch_back` |
 | 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 149,248 cycles | 114,161 cycles at most, 57,085 mean | `spill_fetch_back_many` |
 | two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share of every flow at least 18.82% with two flows and 4.03% with eight over the run | 7,790 and 7,772 cycles at least, smallest share 49.21% and 12.16% | `spill_residency` |
-| two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 18.15%, 12.10% and 4.03% of the run, installs in cyclic ID order | 48.76%, 32.51% and 12.19%, in order | `spill_cases` |
-| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 1,840 cycles (seed 3) | `spill_random` |
-| modify of a flow among misses, command at the spill unit to its completion (1 to 40 cycles after the answer) | within 34,656 cycles | 1,115 cycles over 1,065 modifies (seed 3) | `spill_random` |
+| two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 18.15%, 12.10% and 4.03% of the run, installs in cyclic ID order | 48.77%, 32.49% and 12.18%, in order | `spill_cases` |
+| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 1,847 cycles (seed 3) | `spill_random` |
+| modify of a flow among misses, command at the spill unit to its completion (1 to 40 cycles after the answer) | within 34,656 cycles | 1,234 cycles over 1,072 modifies (seed 3) | `spill_random` |
 | modifies of a miss's slot offered back to back at the spill unit, completed while the miss waits | at most 1 ("Misses and parking") | 1 of 200 | `spill_cases` |
-| the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 57,376 cycles, installs within 56,864 and 68,224 cycles | 1 and 1 of 200, held modify 267 cycles, installs 68 and 168 cycles | `spill_cases` |
-| last doorbell of the occupant offered at every offset from 6 cycles before to 40 after a miss's beat on its slot (94 rounds) | count kept in the evicted record or in the flow after its fetch-back | 0 lost, 2 found on chip at the evict job's residency read, 2 held across the evict | `spill_cases` |
-| doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (303 and 104 evicts) | `db_alias`, `db_direct` |
-| evict in the doorbell path and the grant lane behind every command the event lane passed before it, place sent 0 to 24 cycles after the evict | every evict at its place, a modify of the evicted flow held at the input leaves first | 303 and 104 evicts at their places, the modify first, 2,025 and 697 doorbells taken after an evict applied ahead of it | `db_alias`, `db_direct` |
-| install of a slot while the lanes hold its evicted record 1,500 cycles (a stalled grant port) | not before the record is back ("Fetch, evict and install") | install 1,539 cycles after the evict, 402 installs checked against records in the lanes | `spill_cases` |
-| create into the slot of an evict whose beats the grant lane has not matched | its PARAM writes after the grant lane has taken the evict ("Commands with spill") | first micro-op after the evict's first beat | `ctx_spill` |
+| the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 57,376 cycles, installs within 56,864 and 68,224 cycles | 1 and 1 of 200, held modify 256 cycles, installs 102 and 163 cycles | `spill_cases` |
+| last doorbell of the occupant offered at every offset from 6 cycles before to 40 after a miss's beat on its slot (94 rounds) | count kept in the evicted record or in the flow after its fetch-back | 0 lost, 2 found on chip at the evict job's residency read, 4 held across the evict | `spill_cases` |
+| doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (234 and 82 evicts) | `db_alias`, `db_direct` |
+| evict in the doorbell path and the grant lane behind every command the event lane passed before it, place sent 0 to 24 cycles after the evict | every evict at its place, a modify of the evicted flow held at the input leaves first | 234 and 82 evicts at their places, the modify first, 1,541 and 422 doorbells taken after an evict applied ahead of it | `db_alias`, `db_direct` |
+| install of a slot while the lanes hold its evicted record 1,500 cycles (a stalled grant port) | not before the record is back ("Fetch, evict and install") | install 1,540 cycles after the evict, 405 installs checked against records in the lanes | `spill_cases` |
+| create into the slot of an evict whose beats the grant lane has not matched | its PARAM writes after the grant lane has taken the evict ("Commands with spill") | first micro-op 2 cycles after the evict's first beat | `ctx_spill` |
 | worst setup slack at the slow corner, synthesis at Flows 32, Paths 1, 8 slots | 0 or more at 2.60 ns | +572 ps (489,034 cells) | `make pnr` (synthesis step) |
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
@@ -341,11 +341,10 @@ when it ends with the status fail and every failed check matches that
 pattern. A time-out, a crash or any other failed check fails the run. The
 format is given at the top of the file.
 
-- `spill_traffic` on the shared drivers (seed 1, in the CI run below) passes
-  with 782,437 checks, 109,683 events, hit rate 91.27%, the worst miss 3,407
-  cycles to its read over 29,753 misses and feedback accepted on 11.42% of
-  offered cycles over 3,159,835 cycles. The results table's figures come
-  from the area's own drivers, whose random stimulus differed.
+- `spill_traffic` on the shared drivers (seed 1) passes with 994,087
+  checks, 109,738 events, hit rate 91.15%, the worst miss 3,464 cycles to
+  its read over 29,844 misses and feedback accepted on 10.16% of offered
+  cycles over 3,444,281 cycles.
 - The wheel judges a node live while it is the newest node of its flow slot,
   read from three live-node RAMs with three install registers forwarded (see
   the wheel notes). This replaced the tickets and ticket masks. The review of
@@ -391,8 +390,8 @@ format is given at the top of the file.
   in the lane, so the top-level check sees their place in the count only
   there. Where a replay falls among other events is checked at the unit
   (`tel`) against a lane model, not against the RTL of the spill unit.
-- In `spill_traffic` (use case 5, spill part) feedback is accepted on 11.3%
-  of offered cycles, with 8.9% of events missing and about 1,350 cycles from
+- In `spill_traffic` (use case 5, spill part) feedback is accepted on 10.2%
+  of offered cycles, with 8.8% of events missing and about 1,490 cycles from
   a miss to its last read beat on average, which is what 16 fetch entries
   allow. Use case 5 gives no acceptance figure for spill. A miss once took
   141,355 cycles to its read, before the spill sequencer picked installs and
@@ -1154,8 +1153,10 @@ format is given at the top of the file.
   least one cycle for every command it answers. The cost in feedback
   throughput under a stream of commands is not measured.
 - `spill_traffic` is slower since the evict waits for its place in the
-  doorbell path and the install for the evicted record (see "Measured
-  results"), and its cycle watchdog was raised from 8 to 12 million cycles.
+  doorbell path and the install for the evicted record. It ends after 7.0
+  million of its 8 million watchdog cycles (5.9 million before), and its
+  traffic phase accepts feedback on 10.16% of offered cycles over 3,444,281
+  cycles (11.42% over 3,159,835 before).
 - Synthesis has not been run on `atr_db`, `atr_ctx`, `atr_csr`,
   `atr_spill`, `atr_spill_pick` or `atr_sched_retire` since the evict place,
   the install wait, the command holds, the command queue's beat counts and
