@@ -318,7 +318,7 @@ the target says otherwise.
 | layout of the timer unit at 32 flows, one path: unrouted nets, DRC, setup and hold slack at both corners | 0, 0, 0 or more | 0, 0; setup +379.8 / +1,336.5 ps, hold +24.4 / +16.2 ps (WC / BC), 18,370 cells | `make pnr SYN_BLOCK=atr_rto SYN_PARAMS="Flows=32" CORE_UTILIZATION=11` (see `doc/synthesis.rst`) |
 | control outputs of the synthesized top (32 flows, one path, 8 + 8 slots) from an unknown start in Icarus | valids and readies low in reset, all 14 known for 500 cycles after it | all low and known, 7,196 checks; with `rst_ni` unknown 442 of 476 checks fail | `make gls-xstart-min` |
 | host test `+TEST=idle` on the synthesized top (32 flows, one path, 8 + 8 slots, 549,851 cells) | passes against the model | 159 checks, 30,983 grants checked, 34,900 cycles | `make gls-test-min` |
-| line and branch coverage of every unit, both builds, and cover points of the plan | 90% or more each, every point hit | lowest `evt` 96.8% of branches, all 74 points hit (310 tests) | `make test coverage` |
+| line and branch coverage of every unit, both builds, and cover points of the plan | 90% or more each, every point hit | lowest `evt` 96.8% of branches, all 74 points hit (326 tests) | `make test coverage` |
 
 ## Coverage
 
@@ -1068,21 +1068,19 @@ format is given at the top of the file.
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
   not been run at these sizes on the RTL either (`make gls-rtl-default`).
 - `make pnr` does not run in CI. A clean run of `.ci/run` on eight cores
-  with the tests instrumented for coverage took 4,277 s (71 minutes) on a
-  machine shared with a layout and formal runs: 310 tests passed, the 3
-  known failures failed as listed, the 14 formal tasks gave their expected
-  verdicts, 45 of 47 mutant faults were killed and 2 waived, and both builds
-  met the coverage targets with every cover point hit. Lint was done at 30 s,
-  elaboration at 367 s, formal at 1,912 s, the tests at 4,189 s, coverage at
-  4,225 s and the mutants at 4,276 s. That misses both time targets (ten
-  minutes for lint, test and elab, half an hour for the whole run), after
-  two attempts at them. The best plain run, before coverage joined, took
-  2,258 s. The longest jobs were `spill_traffic` (1,441 s instrumented),
-  the two top-level images (1,044 and 1,325 s to build), `top_pacing_1g`
-  (772 s) and `grant_failover` (1,268 s). `top_pacing_1g` needs 7.9 million cycles for
-  its 10,000 grants, because 256 bytes is the smallest quantum a profile
-  takes. The RTL evaluation takes 73% of a shortened `spill_traffic`
-  profile, led by the wide flow rows of the event lane, so a faster run
+  with the tests instrumented for coverage took 1,625 s (27 minutes): 326
+  tests passed, the 4 known failures failed as listed, the 14 formal tasks
+  gave their expected verdicts, 45 of 47 mutant faults were killed and 2
+  waived, and both builds met the coverage targets with every cover point
+  hit. Lint was done at 9 s, elaboration at 85 s, formal at 704 s, the tests
+  at 1,572 s, coverage at 1,593 s and the mutants at 1,624 s. The whole run
+  meets its half-hour target, but lint, test and elaboration together still
+  miss ten minutes. The longest jobs were `spill_traffic` (675 s
+  instrumented), the two top-level images (325 and 413 s to build),
+  `ctx_paths8` (415 s to build) and `top_pacing_1g` (301 s).
+  `top_pacing_1g` needs 7.9 million cycles for its 10,000 grants, because
+  256 bytes is the smallest quantum a profile takes. The RTL evaluation
+  takes 73% of a shortened `spill_traffic` profile, led by the wide flow rows of the event lane, so a faster run
   needs a faster model of the event lane. The testbench of the event lane
   inlines eight copies of `model_command` into one initial-block function
   of about 204,000 lines, which is built at -O0 for every ctx test and
@@ -1090,7 +1088,7 @@ format is given at the top of the file.
 - Coverage is measured over the full suite in CI (see above and
   `doc/verification.rst`, "Coverage"). In the run above the lowest units are
   `evt` at 96.8% of branches (both builds) and `spill` at 99.0% of lines and
-  97.7% of branches, and every one of the 74 cover points is hit by some
+  97.9% of branches, and every one of the 74 cover points is hit by some
   test of either build.
 - Instrumented builds turn off Verilator's UNOPTFLAT warning, because the
   line points split the spill unit's allocation handshake into pieces that
