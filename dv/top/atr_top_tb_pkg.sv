@@ -484,7 +484,7 @@ package atr_top_tb_pkg;
         pk = '{flow: int'(g.flow), gen: int'(g.gen), path: p, end_pos: 0, send_t32: t[31:0],
                arrive_ns: t + delay_ns + path_delay_ns[p], marked: 1'b0, lost: 1'b0,
                dropped: 1'b0, probe: 1'b1};
-        flight.push_back(pk);
+        enqueue(pk);
         return;
       end
       if (!position.exists(k)) position[k] = 0;
@@ -506,7 +506,16 @@ package atr_top_tb_pkg;
       path_packets[p]++;
       if (pk.marked) marked_packets++;
       if (pk.lost) lost_packets++;
-      flight.push_back(pk);
+      enqueue(pk);
+    endfunction
+
+    // Links, path delays and probes each arrive in their own order, so flight is kept sorted by
+    // arrival (ties in grant order) and no ACK waits behind one that is due later.
+    function void enqueue(packet_t pk);
+      int i;
+      i = flight.size();
+      while (i > 0 && flight[i - 1].arrive_ns > pk.arrive_ns) i--;
+      flight.insert(i, pk);
     endfunction
 
     function bit [15:0] next_seq(int unsigned flow);
