@@ -110,6 +110,9 @@ $(foreach t,$(DEFAULT_TESTS),$(eval $(t)_IMAGE := top_default))
 $(foreach t,$(DEFAULT_SUITE),$(eval $(t)_default_PLUSARGS := $$($(t)_PLUSARGS)))
 $(foreach t,$(DEFAULT_SUITE),$(eval $(t)_default_TIMEOUT := $$($(t)_TIMEOUT)))
 $(foreach t,$(DEFAULT_SUITE),$(eval $(t)_default_SEED := $$($(t)_SEED)))
+# Path failures on four paths under grant backpressure leave over a hundred credit states that
+# fit one grant, and the true one must not be dropped.
+top_reset_timers_default_PLUSARGS += +CREDIT_STATES=4096
 
 # PATHS
 # Timeouts of several paths within the publish lag leave many credit states that fit the grants.
