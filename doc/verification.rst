@@ -362,7 +362,10 @@ later. Time runs at 384 MHz
        path that is up; one ACK per packet (a NACK when lost)
        with the cumulative position and the echoed send time, and a CNP every
        n-th marked packet; on demand it drops ACKs, inflates RTT samples up to
-       100 times and injects malformed, stale, future and duplicated events
+       100 times and injects malformed, stale, future and duplicated events.
+       Replies are returned in order of arrival time (ties in grant order), so
+       a reply does not wait behind one that is due later on a busier link or
+       a longer path
    * - host memory
      - checks that no request is issued, which holds while the ring is off and
        no flow shares a slot. In the default build ``compare_counters`` also
@@ -601,16 +604,18 @@ repeated.
        the traffic. Every run checks that no flow stalled with bytes in
        flight and that every bad event was rejected
      - use case 3, within 10%; review R2-2
-     - fail (72,219 passed, 2 failed). The 8-flow runs pass: mean window
-       27,878 bytes clean, 28,004 with bad events added (0.5% above), 29,037
-       with 20% of ACKs dropped (4.2% above), 29,715 with 20% of events
-       replaced (6.6% above) and 29,437 with 20% of ACKs replaced (5.6%
-       above). The groups fail: 3.124 packets against 2.599 for the clean
-       group (20.2% above), with 5 flows of group 1 stalled. Seeds 1, 2 and 4
-       to 9 of the groups alone (``+CASE=groups``) give 15.2% to 34.3% above
-       with 4 to 9 flows stalled. A lost tail of ACKs leaves such a flow's
-       window closed with nothing more to come until ``rto_ns`` (1 ms), and
-       the other flows of its group take its share.
+     - fail (``make top_badfb``, 73,151 passed, 2 failed). The 8-flow runs
+       pass: mean window 28,000 bytes clean, 28,325 with bad events added
+       (1.2% above), 29,505 with 20% of ACKs dropped (5.4% above), 29,264
+       with 20% of events replaced (4.5% above) and 29,220 with 20% of ACKs
+       replaced (4.4% above). The groups fail: 3.066 packets against 2.490
+       for the clean group (23.1% above), with 7 flows of group 1 stalled,
+       and 3.261 against 2.446 (33.3% above) with 8 stalled in
+       ``top_badfb_default``. Seeds 1 to 9 of the groups alone
+       (``+CASE=groups``) give 18.3% to 45.3% above with 5 to 9 flows
+       stalled. A lost tail of ACKs leaves such a flow's window closed with
+       nothing more to come until ``rto_ns`` (1 ms), and the other flows of
+       its group take its share.
        A repeat-type bad event that finds no earlier event to repeat is sent
        as a malformed kind, because a copy of the event it replaces would be
        that flow's first event and rightly accepted
@@ -683,10 +688,11 @@ repeated.
        reset, counters against the model
      - reset with timers armed, first-cycle access
      - pass in the minimal build in the last CI run. Default build passes
-       (``make top_reset_timers_default``): 480 timeouts and 588 probe requests
-       before the reset, 12,761 data-grant paths checked, 4,656 of them against
-       an uncertain view and 12,078 with only one possible path, 32 grants
-       after which credit states were dropped beyond 32, no mismatch
+       (``make top_reset_timers_default``): 480 timeouts and 625 probe requests
+       before the reset, 13,004 data-grant paths checked, 5,768 of them against
+       an uncertain view and 11,890 with only one possible path, up to 157
+       credit states fitting one grant and none dropped (4,096 kept), no
+       mismatch
    * - ``top_paths_fail``
      - default build, one flow with 4 paths at 25 B/ns each, 3 us delay,
        ``rto_ns`` and ``probe_ns`` 20 us, path 2 down. The path must fail
@@ -700,12 +706,13 @@ repeated.
      - use case 4
      - pass (``make top_paths_fail``): timeouts at 1,046,601, 1,067,934 and
        1,089,268 ns, failed at the third. Four probe requests 21,333 ns apart
-       (``probe_ns`` 20,000), each with its probe grant 11 cycles later, no
-       data grant on the path while down. Probe to active 2,012 cycles
-       (5,239 ns), heal to active 9,292 ns, then 171 data grants on the path
-       in 40,000 cycles. Of 5,400 data-grant paths, 5,060 were checked
-       against an uncertain view and 1,782 had only one possible path, with
-       up to 1,622 credit states fitting one grant and none dropped
+       (``probe_ns`` 20,000), each with its probe grant 13 to 21 cycles
+       later, no data grant on the path while down. Probe to active 1,154
+       cycles (3,005 ns), heal to active 7,037 ns, then 447 data grants on the
+       path in 40,000 cycles. Of 5,631 data-grant paths, 5,567 were checked
+       against an uncertain view and 1,090 had only one possible path, with
+       up to 5,260 credit states fitting one grant, so 8 grants dropped
+       states beyond 4,096, and no mismatch
    * - ``top_paths_all_fail``
      - default build, one flow with 8 paths, every path down. Every path must
        fail, then over four probe intervals the flow gets probe grants only (at
@@ -733,7 +740,7 @@ repeated.
        fabric ACKs on all of them and timers armed (``rto_ns`` 1 ms), with the
        timer deadline watch on
      - use case 1 with 8 paths, review row 9
-     - pass: feedback accepted on 99.99% of cycles, grants on 98.92%
+     - pass: feedback accepted on 99.98% of cycles, grants on 98.88%
    * - ``top_swrr``
      - default build, one flow with 4 paths of weights 0, 2, 5, 11 at equal
        rates (feedback dropped, so the rates stay as created), window at the
@@ -904,14 +911,14 @@ repeated.
        was waiting, since the specification does not bound when the
        attention op issues (README, "Known issues")
      - probe requests in S2 to S4 and after retire
-     - pass (seed 1, 57 s, 43,600 checks): 2,080 requests, 219 binned,
-       every offset hit, every data grant paired with its decision, none of
-       a decision that read the request ahead of its probe grant. 3 data
-       grants had their insertion exactly 4 cycles after the write, each of a
-       decision that read PARAM one cycle before it and whose insertion
-       waited a cycle in the queue. 67 requests waited for the own due pop:
-       10 with a decision in flight, 57 with the flow in the wheel at least
-       219 cycles ahead. ``COUNTER[24]`` 0
+     - pass (``make top_probe_offsets``, seed 1, 45 s, 37,614 checks): 1,760
+       requests, 182 binned, every offset hit, every data grant paired with
+       its decision, none of a decision that read the request ahead of its
+       probe grant. 3 data grants had their insertion exactly 4 cycles after
+       the write, each of a decision that read PARAM one cycle before it and
+       whose insertion waited a cycle in the queue. 50 requests waited for
+       the own due pop: 1 with a decision in flight, 49 with the flow in the
+       wheel at least 220 cycles ahead. ``COUNTER[24]`` 0
    * - ``top_timer_load``
      - default build, all 4,096 flows on one path, ``rto_ns`` 250 us, one
        grant of 4 KB each and no ACK, so every timer falls due within about
@@ -1026,7 +1033,7 @@ repeated.
        ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
        ``top_pacing_800g`` on the default build, flows on one path
      - both builds
-     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes. ``top_badfb_default`` with its replaced-ACK and small-window cases fails like ``top_badfb`` (80,428 passed, 2 failed): its 8-flow runs pass (0.1%, 4.3%, 4.8% and 6.5% above clean) and the groups give 3.062 against 2.631 packets (16.4% above) with 4 flows stalled
+     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes. ``top_badfb_default`` with its replaced-ACK and small-window cases fails like ``top_badfb`` (``make top_badfb_default``, 80,692 passed, 2 failed): its 8-flow runs pass (0.3%, 5.6%, 6.1% and 5.0% above clean) and the groups give 3.261 against 2.446 packets (33.3% above) with 8 flows stalled
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each
@@ -2499,21 +2506,21 @@ Not covered
   timeout or probe request made up to the publish latency before its deadline
   passes. ``COUNTER[32]`` (timer checks) has no model value.
 * The published values that a grant was decided on are not visible, so the
-  path choice and the open set are checked against the states published in
-  the last 100 ns, and the GRANTED start against the values of the last
-  100 ns (400 ns for a window). The parts of one decision (``PARAM_FLOW`` and
-  each ``PARAM_PATH`` entry) may come from different states. Where more than
-  one credit state fits the grants so far, at most 32 are kept (4,096 in
-  ``top_paths_fail`` and ``top_paths_all_fail``, set by ``+CREDIT_STATES``),
-  and every test prints how often states were dropped and for how many
-  grants only one path was possible. A dropped state can turn into a false
-  mismatch later, never into a missed one. The more states fit, the more
-  paths a grant may take and pass, so the check is weakest right after
-  timeouts of several paths. A modify's new weights are offered only from
-  its completion on, although the engine may use them from its
-  ``PARAM_FLOW`` write. States older than 400 ns are dropped (the last two
-  always stay), so a multipath grant held by backpressure for longer than
-  that is judged on a base state that can be too new, and may fail falsely.
+  path choice and the open set are checked against the states published in the
+  last 100 ns, and the GRANTED start against the values of the last 100 ns
+  (400 ns for a window). The parts of one decision (``PARAM_FLOW`` and each
+  ``PARAM_PATH`` entry) may come from different states. Where more than one
+  credit state fits the grants so far, at most 32 are kept (4,096 in
+  ``top_paths_fail``, ``top_paths_all_fail`` and ``top_reset_timers_default``,
+  set by ``+CREDIT_STATES``), and every test prints how often states were
+  dropped and for how many grants only one path was possible. A dropped state
+  can turn into a false mismatch later, never into a missed one. The more
+  states fit, the more paths a grant may take and pass, so the check is
+  weakest right after timeouts of several paths. A modify's new weights are
+  offered only from its completion on, although the engine may use them from
+  its ``PARAM_FLOW`` write. States older than 400 ns are dropped (the last two
+  always stay), so a multipath grant held by backpressure for longer than that
+  is judged on a base state that can be too new, and may fail falsely.
 * Inside a profile commit window, the events of the flow under test are sent
   6 to 16 cycles apart, so that few histories are open at once. A command on a
   flow while it has more than one history is not supported, and a grant of

@@ -247,15 +247,15 @@ the target says otherwise.
 |---|---|---|---|
 | feedback accepted, 4,096 random flows | at least 95% of cycles | 100.00% | `top_throughput` |
 | grants issued, same run | at least 95% of cycles | 99.36% | `top_throughput` |
-| feedback accepted, 4,096 random flows on 8 paths, timers armed (default build) | at least 95% of cycles | 100.00% | `top_paths_throughput` |
-| grants issued, same run | at least 95% of cycles | 99.32% | `top_paths_throughput` |
+| feedback accepted, 4,096 random flows on 8 paths, timers armed (default build) | at least 95% of cycles | 99.98% | `top_paths_throughput` |
+| grants issued, same run | at least 95% of cycles | 98.88% | `top_paths_throughput` |
 | lone-flow rate error and spacing, default build, 100 and 800 Gb/s | within 0.1%, within 8 cycles | at most 0.00089%, at most 5.83 cycles | `top_pacing_100g_default`, `top_pacing_800g_default` |
 | timer ops' share of event-lane slots, 4,096 flows, 8 paths, all armed | fits the 5% slack | 1.06% | `rto_paths8` |
 | timer check and timeout after the deadline, 4,096 flows due together, 8 paths all timed out, full feedback load (unit) | within `TimerBound`, 78,336 cycles | check 74,109, timeout 74,142 cycles; feedback kept 52.3% of slots meanwhile | `rto_paths8` |
 | the same, 1,024 flows, 1 path | within `TimerBound`, 5,632 cycles | check 4,486, timeout 4,506 cycles | `rto_paths1` |
 | timer check and timeout after the deadline, 4,096 flows due together, 8 paths, a create waiting from every 150 cycles (unit) | within 82,172 cycles (`TimerBound` plus 7 cycles per create) | check 77,624, timeout 77,665 cycles; feedback kept 49.4% of slots meanwhile | `rto_paths8` |
 | the same, 1,024 flows, 1 path | within `TimerBound`, 5,632 cycles | check 4,485, timeout 4,505 cycles | `rto_paths1` |
-| failed path (use case 4): timeouts to quarantine, data on the path while down, probe to active (default build) | failed at the third timeout, none, returns on a successful probe | third timeout, 0 data grants, 2,128 cycles after the answered probe | `top_paths_fail` |
+| failed path (use case 4): timeouts to quarantine, data on the path while down, probe to active (default build) | failed at the third timeout, none, returns on a successful probe | third timeout, 0 data grants, 1,154 cycles after the answered probe | `top_paths_fail` |
 | all eight paths failed (default build) | probe grants only, no hang, data resumes on the healed path | 47 probe grants and 0 data grants in 47,104 cycles; healed path active 7,309 cycles after healing | `top_paths_all_fail` |
 | timeout after its deadline, 4,096 flows due together under a probe reply every cycle (default build) | within `TimerBound`, 78,336 cycles | at most 8,499 cycles, all 4,096 checks in time | `top_timer_load` |
 | first probe after a path fails, `rto_ns` 50 us, `probe_ns` 10 us and 80 us (default build) | one probe interval plus `TimerSlack` | 10.7 us and 85.3 us | `top_first_probe_short`, `top_first_probe_long` |
@@ -281,11 +281,11 @@ the target says otherwise.
 | queued insertion meeting a PARAM_FLOW write of its slot after its decision's read, 240 trials with the second of two gap writes 1 to 24 cycles after the first and insertions held back on 30% of cycles | every insertion with a computed due uses the gap of the last write at T - 4 or earlier, or a later one ("Latency") | 555 insertions checked, 26 of them waited past such a write, 0 failed | `sched_model_insert_rule` |
 | 40 kept slots draining with the wheel taking every retry, an idle flow rung at the first take, to its grant | within 3 + 95 + 87 + 6 = 191 cycles of the doorbell ("Attention server"), drain within 39 x 95 + 87 = 3,792 cycles of the first take | grant 18 cycles after the doorbell, drain 586 cycles | `sched_model_refused_drain` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
-| steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.5% above | `top_badfb` |
-| steady window, 20% of ACKs dropped, against clean | within 10% | 4.2% above | `top_badfb` |
-| steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 6.6% above | `top_badfb` |
-| steady window, 1% RTT inflated and 20% of ACKs replaced by a malformed beat, an old sequence number or the previous ACK, against clean | within 10% | 5.6% above | `top_badfb` |
-| the same at small windows, two groups of 16 flows each on a 400 Gb/s bottleneck of its own, group 1 against the clean group over cycles 80,000 to 120,000 | within 10% | 20.2% above (3.124 against 2.599 packets), 5 flows of group 1 stalled | `top_badfb` |
+| steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 1.2% above | `top_badfb` |
+| steady window, 20% of ACKs dropped, against clean | within 10% | 5.4% above | `top_badfb` |
+| steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 4.5% above | `top_badfb` |
+| steady window, 1% RTT inflated and 20% of ACKs replaced by a malformed beat, an old sequence number or the previous ACK, against clean | within 10% | 4.4% above | `top_badfb` |
+| the same at small windows, two groups of 16 flows each on a 400 Gb/s bottleneck of its own, group 1 against the clean group over cycles 80,000 to 120,000 | within 10% | 23.1% above (3.066 against 2.490 packets), 7 flows of group 1 stalled | `top_badfb` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,996 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 100.00% and grants on 97.87% of the 100,000 cycles | `host_stall` |
 | 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 109,738 events and 99,687 grants match the model, hit rate 91.15%, no flow left with work after the drain | `spill_traffic` |
@@ -356,11 +356,11 @@ format is given at the top of the file.
   reads is checked only in simulation (`wheel_*` tests).
 - The top-level path-choice check cannot see which published values a grant
   was decided on. The model keeps every credit state that some recent view of
-  the open set, scores and weights explains (32, or 4,096 in `top_paths_fail`
-  and `top_paths_all_fail`), so after timeouts of several paths within the
-  publish lag a grant may take any of several paths and pass. Each test
-  prints how many grants had only one possible path. A modify's new weights
-  are offered to the check only from its completion on.
+  the open set, scores and weights explains (32, or 4,096 in `top_paths_fail`,
+  `top_paths_all_fail` and `top_reset_timers_default`), so after timeouts of
+  several paths within the publish lag a grant may take any of several paths
+  and pass. Each test prints how many grants had only one possible path. A
+  modify's new weights are offered to the check only from its completion on.
 - Host tests at the top level: the ring model checks which accepted event
   each trace record samples, but for the events between two `TEL_SAMPLE`
   writes less than 64 cycles apart it accepts any of the three counts the
@@ -717,7 +717,7 @@ format is given at the top of the file.
   flow 3800, write at 238,473, read at 238,472, retire at 238,476, insertion
   and grant at 238,477). The RTL reads PARAM exactly 4 cycles before every
   retire, and "Latency" now says so and that an insertion can come later.
-  With seed 1 the test passes (43,600 checks, `make top_probe_offsets`), and
+  With seed 1 the test passes (37,614 checks, `make top_probe_offsets`), and
   it prints the 3 grants whose insertion came 4 or more cycles after the
   write. A request that meets a decision after its PARAM read, or the flow
   waiting in the wheel, goes to the attention server, which moves the flow
@@ -726,10 +726,10 @@ format is given at the top of the file.
   the publish nor which `v` it reads while a decision of the flow is between
   its PARAM read and its retire, so requests that wait for the flow's own
   due pop are counted and printed by how they met the flow, but not failed.
-  With seed 1, 67 of 2,080 requests waited for the own due pop. 10 met a
-  decision in flight and 57 were published with the flow already in the
-  wheel, its due at least 219 cycles ahead and no reschedule refused. Those
-  57 are allowed only if the attention op issued more than 211 cycles after
+  With seed 1, 50 of 1,760 requests waited for the own due pop. One met a
+  decision in flight and 49 were published with the flow already in the
+  wheel, its due at least 220 cycles ahead and no reschedule refused. Those
+  49 are allowed only if the attention op issued more than 212 cycles after
   the publish, which the specification does not exclude but should.
 - New tests from the specification. `spill_db_gen` (review C-2) failed on
   the design before C-2 was fixed (flow 5 granted 4,096 of its 8,192 bytes)
@@ -931,18 +931,20 @@ format is given at the top of the file.
   3 packets a flow whose last ACKs are all lost keeps its window closed until
   `rto_ns` (1 ms in the test, longer than the run), because no event reaches
   it, and the other flows of its bottleneck take its share with larger
-  windows. Group 1 holds 3.124 packets against the clean group's 2.599
-  (20.2% above, 5 flows stalled, seed 3) and 3.062 against 2.631 in the
-  default build, against 10%; seeds 1 to 9 of the minimal build give 15.2% to
-  34.3% with 4 to 9 flows stalled. Every accepted update matches the
-  control law, so the law cannot reopen such a window. With `rto_ns` 20 us
-  the flows recover through timeouts and group 1 is still 13.4% and 18.2%
-  above (two seeds), because a timer check may come up to `TimerSlack` after
-  its deadline. A mend needs a faster recovery of a lost tail of ACKs, such
-  as one grant past a window that has stayed closed for a few smoothed RTTs,
-  which the engine does not have. The feature line on repaired ACKs holds
-  only when a later ACK arrives. At the test's present operating point (8
-  flows) every variant passes, 20% of ACKs replaced at 5.6% above.
+  windows. Group 1 holds 3.066 packets against the clean group's 2.490 (23.1%
+  above, 7 flows stalled, seed 3) and 3.261 against 2.446 (33.3% above, 8
+  flows stalled) in the default build, against 10%. Seeds 1 to 9 of the groups
+  alone (`+CASE=groups`) in the minimal build give 18.3% to 45.3% with 5 to 9
+  flows stalled. Every accepted update matches the control law, so the law
+  cannot reopen such a window. With `rto_ns` 20 us in the groups' profile (a
+  copy of the testbench, run by hand) the flows recover through timeouts and
+  no flow stalls, but group 1 is still 11.3% to 16.5% above over the same nine
+  seeds, because a timer check may come up to `TimerSlack` after its deadline.
+  A mend needs a faster recovery of a lost tail of ACKs, such as one grant
+  past a window that has stayed closed for a few smoothed RTTs, which the
+  engine does not have. The feature line on repaired ACKs holds only when a
+  later ACK arrives. At the test's present operating point (8 flows) every
+  variant passes, 20% of ACKs replaced at 4.4% above.
 - The flow row of the event lane grew from 452 to 1,013 bits when the per-path
   completed bytes, progress times, timeout counts and health moved into it,
   and `atr_rto` adds 8,192 flops. Every field of the event lane's side band
