@@ -471,6 +471,14 @@ package atr_top_tb_pkg;
       return flow * 8 + path;
     endfunction
 
+    // Bytes of the flow's path delivered in order at the receiver, whether or not their ACK
+    // reached the engine.
+    function int unsigned receiver_position(int unsigned flow, int unsigned path);
+      int unsigned k;
+      k = key(flow, path);
+      return acked.exists(k) ? acked[k] : 0;
+    endfunction
+
     function void on_grant(grant_desc_t g, longint unsigned t);
       packet_t pk;
       real start, backlog_bytes;
@@ -616,6 +624,57 @@ package atr_top_tb_pkg;
           fb.queue.push_back(d);
         end
       end
+    endfunction
+  endclass
+
+  // GROUP SAMPLES
+  // Sums over 100-cycle samples of two groups of 16 flows. Windows are in packets. The stall,
+  // window split and ACK debt sums cover group 1 only.
+  class atr_groups_tally;
+    real window[2] = '{0.0, 0.0};
+    longint unsigned samples = 0;
+    longint unsigned stalled = 0;  // flow samples
+    real stalled_window = 0.0;
+    real active_window = 0.0;
+    real debt = 0.0;  // receiver position less completed count, packets
+    longint unsigned timeouts = 0;
+    longint unsigned window_timeouts = 0;  // over the sampled cycles
+    longint unsigned path_failures = 0;
+
+    function void add(atr_groups_tally t);
+      window[0] += t.window[0];
+      window[1] += t.window[1];
+      samples += t.samples;
+      stalled += t.stalled;
+      stalled_window += t.stalled_window;
+      active_window += t.active_window;
+      debt += t.debt;
+      timeouts += t.timeouts;
+      window_timeouts += t.window_timeouts;
+      path_failures += t.path_failures;
+    endfunction
+
+    function real mean(int unsigned group);
+      return (samples == 0) ? 0.0 : window[group] / real'(samples * 16);
+    endfunction
+
+    function real above();
+      return (mean(0) == 0.0) ? 0.0 : 100.0 * (mean(1) / mean(0) - 1.0);
+    endfunction
+
+    function void print(string label);
+      real flow_samples;
+      flow_samples = real'(samples * 16);
+      $display("%s: clean group %0.3f packets, group 1 %0.3f (%0.1f%% %s)", label, mean(0),
+               mean(1), (above() < 0.0) ? -above() : above(), (above() < 0.0) ? "below" : "above");
+      $display("%s: group 1 stalled in %0.1f%% of samples, window %0.3f stalled and %0.3f active, ACK debt %0.3f packets per flow",
+               label, (samples == 0) ? 0.0 : 100.0 * real'(stalled) / flow_samples,
+               (stalled == 0) ? 0.0 : stalled_window / real'(stalled),
+               (flow_samples == real'(stalled)) ? 0.0 :
+                 active_window / (flow_samples - real'(stalled)),
+               (samples == 0) ? 0.0 : debt / flow_samples);
+      $display("%s: %0d timeouts, %0d of them in the sampled cycles, %0d path failures", label,
+               timeouts, window_timeouts, path_failures);
     endfunction
   endclass
 

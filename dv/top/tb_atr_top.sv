@@ -1086,18 +1086,9 @@ module tb_atr_top;
     bad_form_off();
   endtask
 
-  // Two groups of 16 flows at small windows, each group on a 400 Gb/s bottleneck of its own
-  // with 600 cycles of propagation and marks above 400 cycles of queue. Group 1 has 20% of its
-  // ACKs replaced by bad beats and 1% of its samples inflated. Returns the mean window of each
-  // group in packets over cycles 80,000 to 120,000 of the traffic.
-  task automatic bad_groups(output real clean, output real bad);
-    int unsigned ids[$], completed[$], stalled;
-    real sum[2];
-    longint unsigned samples, events0, accepted0, rejects;
+  function automatic profile_t groups_profile(int unsigned rto_ns);
     profile_t p;
-    apply_reset(8);
-    wait_init();
-    p = make_profile(Rate100M, Rate800G, 12);
+    p = make_profile(Rate100M, Rate800G, 12, rto_ns);
     p.ai = 16'd128;
     p.beta = 8'd200;
     p.target_ns = 24'd1500;
@@ -1108,12 +1099,10 @@ module tb_atr_top;
     p.init_rtt_ns = 24'd3000;
     p.min_window_ns = 32'd200_000;
     p.burst_cycles = 24'd256;
-    load_profile(1, p);
-    void'(rand_ids(32, ids));
-    create_flows(ids, 1, 7);
-    // The first ACKs then come well after init_rtt_ns, so their epoch verdict does not hang on
-    // the create times the model cannot see.
-    wait_cycles(2000);
+    return p;
+  endfunction
+
+  function automatic void groups_fabric(int unsigned ids[$]);
     foreach (ids[i]) begin
       fabric.link_of[ids[i]] = i / 16;
       if (i < 16) fabric.spared[ids[i]] = 1'b1;
@@ -1123,6 +1112,25 @@ module tb_atr_top;
     fabric.ecn_threshold_bytes = 50.0 * 400.0 * 125.0 / 48.0;
     fabric.delay_ns = cycles_to_ns(600);
     fabric.cnp_every = 0;
+  endfunction
+
+  // Two groups of 16 flows at small windows, each group on a 400 Gb/s bottleneck of its own
+  // with 600 cycles of propagation and marks above 400 cycles of queue. Group 1 has 20% of its
+  // ACKs replaced by bad beats and 1% of its samples inflated. Returns the mean window of each
+  // group in packets over cycles 80,000 to 120,000 of the traffic.
+  task automatic bad_groups(output real clean, output real bad);
+    int unsigned ids[$], completed[$], stalled;
+    real sum[2];
+    longint unsigned samples, events0, accepted0, rejects;
+    apply_reset(8);
+    wait_init();
+    load_profile(1, groups_profile(1_000_000));
+    void'(rand_ids(32, ids));
+    create_flows(ids, 1, 7);
+    // The first ACKs then come well after init_rtt_ns, so their epoch verdict does not hang on
+    // the create times the model cannot see.
+    wait_cycles(2000);
+    groups_fabric(ids);
     bad_form(BadAckReplaced);
     events0 = sb.events;
     accepted0 = sb.accepted;
@@ -1157,6 +1165,117 @@ module tb_atr_top;
     bad_form_off();
   endtask
 
+  // One run of the groups with a retransmit timeout of about two round trips, from reset and
+  // with new flow IDs. Group 1 has its ACKs replaced as in bad_groups, or is left clean as a
+  // control. A group-1 flow is stalled in a sample when it has bytes in flight and its
+  // completed count has not moved for 5,000 cycles.
+  task automatic timer_groups_run(string label, bit replace_acks, output atr_groups_tally tally);
+    int unsigned ids[$], completed[$], last_completed[$], stalled;
+    longint unsigned last_progress[$];
+    longint unsigned events0, accepted0, rejects, timeouts0, errors0;
+    tally = new();
+    apply_reset(8);
+    wait_init();
+    load_profile(1, groups_profile(10_000));
+    void'(rand_ids(32, ids));
+    create_flows(ids, 1, 7);
+    wait_cycles(2000);
+    groups_fabric(ids);
+    bad_form(replace_acks ? BadAckReplaced : BadClean);
+    events0 = sb.events;
+    accepted0 = sb.accepted;
+    errors0 = sb.write_errors;
+    fabric_on = 1'b1;
+    foreach (ids[i]) ring(ids[i], 32'h7000_0000);
+    foreach (ids[i]) begin
+      last_completed.push_back(model.flows[ids[i]].completed[0]);
+      last_progress.push_back(cycle);
+    end
+    timeouts0 = 0;
+
+    // samples over cycles 80,000 to 120,000
+    for (int unsigned c = 100; c <= 120000; c += 100) begin
+      wait_cycles(100);
+      if (c == 80000) begin
+        foreach (ids[i]) completed.push_back(model.flows[ids[i]].completed[0]);
+        timeouts0 = model.counter[CntTimeouts];
+      end
+      for (int i = 16; i < 32; i++) begin
+        if (model.flows[ids[i]].completed[0] != last_completed[i]) begin
+          last_completed[i] = model.flows[ids[i]].completed[0];
+          last_progress[i] = cycle;
+        end
+      end
+      if (c <= 80000) continue;
+      foreach (ids[i]) begin
+        atr_model_flow f;
+        real window;
+        f = model.flows[ids[i]];
+        window = real'(f.window[0]) / 4096.0;
+        tally.window[i/16] += window;
+        if (i < 16) continue;
+        if (f.granted[0] != f.completed[0] && cycle - last_progress[i] >= 5000) begin
+          tally.stalled++;
+          tally.stalled_window += window;
+        end else begin
+          tally.active_window += window;
+        end
+        tally.debt += real'(int'(fabric.receiver_position(ids[i], 0) - f.completed[0])) / 4096.0;
+      end
+      tally.samples++;
+    end
+    tally.timeouts = model.counter[CntTimeouts];
+    tally.window_timeouts = tally.timeouts - timeouts0;
+    tally.path_failures = model.counter[CntPathFailures];
+    stalled = stalled_flows(ids, completed);
+    check(stalled == 0, $sformatf("%s: %0d flows stalled with bytes in flight", label, stalled));
+
+    // A flow with bytes in flight keeps timing out and granting once the fabric stops, so the
+    // timers are turned off by a commit before the drain. Destroying the flows instead races
+    // their timeouts, which the scoreboard cannot place between a destroy's push and its
+    // completion.
+    bad_form_off();
+    load_profile(1, groups_profile(0));
+    drain(400000);
+    check(sb.write_errors == errors0, $sformatf("%s: %0d PARAM writes differ from the model",
+                                                label, sb.write_errors - errors0));
+    compare_counters();
+    rejects = (sb.events - events0) - (sb.accepted - accepted0);
+    check(rejects == fabric.junk + fabric.inflated_stale,
+          $sformatf("%s: %0d events rejected, %0d bad events and %0d stale samples sent",
+                    label, rejects, fabric.junk, fabric.inflated_stale));
+    $display("%s: %0d inflated (%0d stale), %0d bad, %0d rejected", label, fabric.inflated,
+             fabric.inflated_stale, fabric.junk, rejects);
+  endtask
+
+  // Four runs with group 1's ACKs replaced and four with both groups clean, each set checked on
+  // its means over the four runs.
+  task automatic timer_groups();
+    atr_groups_tally total[2];
+    string name[2];
+    name = '{"timer", "timer control"};
+    for (int set = 0; set < 2; set++) begin
+      total[set] = new();
+      for (int r = 1; r <= 4; r++) begin
+        atr_groups_tally run;
+        string label;
+        label = $sformatf("%s run %0d", name[set], r);
+        timer_groups_run(label, set == 0, run);
+        run.print(label);
+        total[set].add(run);
+      end
+      total[set].print($sformatf("%s over 4 runs", name[set]));
+    end
+    check(total[0].mean(1) >= 0.9 * total[0].mean(0) &&
+          total[0].mean(1) <= 1.1 * total[0].mean(0),
+          $sformatf("timer: small windows with 20%% of ACKs replaced %0.3f packets, clean group %0.3f",
+                    total[0].mean(1), total[0].mean(0)));
+    check(total[1].mean(1) >= 0.9 * total[1].mean(0) &&
+          total[1].mean(1) <= 1.1 * total[1].mean(0),
+          $sformatf("timer control: group 1 clean %0.3f packets, group 0 %0.3f",
+                    total[1].mean(1), total[1].mean(0)));
+  endtask
+
   task automatic test_badfb();
     int unsigned ids[$];
     real clean, added, dropped, replaced, acks_replaced, group_clean, group_bad;
@@ -1182,6 +1301,7 @@ module tb_atr_top;
             $sformatf("window with 20%% of ACKs replaced by bad ones %0.0f, clean %0.0f",
                       acks_replaced, clean));
     end
+    if (which == "timer") timer_groups();
     if (which == "all" || which == "groups") begin
       bad_groups(group_clean, group_bad);
       check(group_bad >= 0.9 * group_clean && group_bad <= 1.1 * group_clean,

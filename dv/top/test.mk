@@ -18,8 +18,8 @@ HOST_AREA_FLAGS := $(TOP_TB_FLAGS) +define+ATR_HOST_AREA_ONLY
 # MINIMAL BUILD TESTS
 # Each runs one +TEST= of one shared build. WATCHDOG is in cycles, TIMEOUT in seconds.
 TOP_TESTS := top_regs top_reset top_doorbell top_throughput top_incast top_corner top_badfb \
-             top_race_db top_race_ack top_churn top_doorbell_dup top_profile top_event_lane \
-             top_reset_first top_triple top_reset_timers \
+             top_badfb_timer top_race_db top_race_ack top_churn top_doorbell_dup top_profile \
+             top_event_lane top_reset_first top_triple top_reset_timers \
              top_pacing_1g top_pacing_10g top_pacing_100g top_pacing_400g top_pacing_400g_4k \
              top_pacing_800g top_pacing_800g_4k top_attn_latency top_gap_fall top_insert_latency
 TESTS += $(TOP_TESTS)
@@ -45,6 +45,11 @@ top_corner_TIMEOUT := 600
 top_badfb_PLUSARGS := +TEST=badfb
 top_badfb_TIMEOUT := 900
 top_badfb_SEED := 3
+# The groups again with rto_ns 10 us, four runs with group 1's ACKs replaced and four with
+# both groups clean.
+top_badfb_timer_PLUSARGS := +TEST=badfb +CASE=timer
+top_badfb_timer_TIMEOUT := 600
+top_badfb_timer_SEED := 3
 
 # Quanta are chosen so that 10,000 grants fit the run time. At 1 and 10 Gb/s they are the
 # smallest a profile takes (256 bytes), which at 1 Gb/s is still 7.9 million cycles. The largest
@@ -99,9 +104,9 @@ top_default_AREAS := top host spill
 
 # Every minimal-build test that applies runs here under the same name with _default.
 DEFAULT_SUITE := top_regs top_reset top_doorbell top_throughput top_incast top_corner top_badfb \
-                 top_race_db top_race_ack top_churn top_doorbell_dup top_profile top_event_lane \
-                 top_reset_first top_triple top_reset_timers top_pacing_100g top_pacing_800g \
-                 top_attn_latency top_gap_fall
+                 top_badfb_timer top_race_db top_race_ack top_churn top_doorbell_dup top_profile \
+                 top_event_lane top_reset_first top_triple top_reset_timers top_pacing_100g \
+                 top_pacing_800g top_attn_latency top_gap_fall
 DEFAULT_TESTS := $(DEFAULT_SUITE:%=%_default) top_paths_fail top_paths_all_fail top_quiet_path \
                  top_paths_throughput top_swrr top_spill_alias top_spill_scheduled \
                  top_probe_offsets top_timer_load top_first_probe_short top_first_probe_long
