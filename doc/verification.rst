@@ -613,7 +613,36 @@ repeated.
        the other flows of its group take its share.
        A repeat-type bad event that finds no earlier event to repeat is sent
        as a malformed kind, because a copy of the event it replaces would be
-       that flow's first event and rightly accepted
+       that flow's first event and rightly accepted. Run again at 3001479
+       (seed 3), it still fails on the groups alone (72,571 passed, 2
+       failed): 3.361 packets against 2.520 (33.4% above) with 6 flows
+       stalled, and the 8-flow runs at 1.2%, 5.4%, 4.5% and 4.4% above a
+       clean 28,000 bytes
+   * - ``top_badfb_timer``
+     - the groups of ``top_badfb`` with ``rto_ns`` 10 us (about two round
+       trips at the target delay), run four times from reset with new flow
+       IDs. Four more runs with group 1 clean as well are the control. Every
+       run prints both group means, the share of group-1 samples stalled
+       (bytes in flight and no progress for 5,000 cycles), the mean window of
+       stalled and of active flows, the ACK debt per flow (the fabric's
+       receiver position less the model's completed count) and the timeouts.
+       Group 1 over the four runs is checked against the clean group over
+       the same runs, and the control in the same way. Each run checks that
+       no flow went the whole sampled span without progress, and ends with
+       the counters, the rejects against the bad events sent and the PARAM
+       writes checked against the model. The drain is preceded by a profile
+       commit with ``rto_ns`` 0, because a flow with bytes in flight keeps
+       timing out and granting once the fabric stops
+     - use case 3, within 10%, and the control within the same 10%
+     - pass (seed 3, 110,699 passed). Group 1 2.936 packets against 2.679
+       (9.6% above), with runs at 6.9%, 15.1%, 9.2% and 7.2%. 1.4% of
+       group-1 samples stalled (1.93 packets stalled, 2.95 active), ACK debt
+       0.336 packets, 104 timeouts of which 43 fell in the sampled cycles.
+       The control gives 3.188 against 2.920 (9.2% above), with runs at
+       13.6%, 8.1%, 8.8% and 6.3%. With no bad event at all group 1 ends
+       above group 0 in seven of the eight control runs of both builds, so
+       much of the 9.6% is the testbench's own bias and the margin of both
+       checks is small
    * - ``top_race_db``
      - one flow per round with a window of one budget at 300 Gb/s (about 42
        cycles per grant). 32 rounds with a second doorbell 0 to 31 cycles after
@@ -1021,12 +1050,18 @@ repeated.
        one before it enables the ring again, as ``host_error`` does
    * - ``top_*_default``
      - ``top_regs``, ``top_reset``, ``top_doorbell``, ``top_throughput``,
-       ``top_incast``, ``top_corner``, ``top_badfb``, ``top_race_db``,
-       ``top_race_ack``, ``top_churn``, ``top_doorbell_dup``, ``top_profile``,
-       ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
+       ``top_incast``, ``top_corner``, ``top_badfb``, ``top_badfb_timer``,
+       ``top_race_db``, ``top_race_ack``, ``top_churn``, ``top_doorbell_dup``,
+       ``top_profile``, ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
        ``top_pacing_800g`` on the default build, flows on one path
      - both builds
-     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes. ``top_badfb_default`` with its replaced-ACK and small-window cases fails like ``top_badfb`` (80,428 passed, 2 failed): its 8-flow runs pass (0.1%, 4.3%, 4.8% and 6.5% above clean) and the groups give 3.062 against 2.631 packets (16.4% above) with 4 flows stalled
+     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes. ``top_badfb_default`` with its replaced-ACK and small-window cases fails like ``top_badfb`` (80,428 passed, 2 failed): its 8-flow runs pass (0.1%, 4.3%, 4.8% and 6.5% above clean) and the groups give 3.062 against 2.631 packets (16.4% above) with 4 flows stalled. ``top_badfb_timer_default`` passes (seed 3, run at 3001479, 122,475
+       passed): group 1 2.877 packets against 2.654 (8.4% above, runs at
+       4.5%, 16.7%, 7.8% and 5.2%), 1.4% of samples stalled, ACK debt 0.343
+       packets, 84 timeouts and 3 path failures, and the control 3.109
+       against 2.939 (5.8% above, runs at 12.9%, 5.6%, 3.9% below and 8.5%).
+       ``top_badfb_default`` at 3001479 gives 3.636 against 2.600 packets
+       (39.8% above) with 7 flows stalled
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each

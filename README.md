@@ -281,11 +281,13 @@ the target says otherwise.
 | queued insertion meeting a PARAM_FLOW write of its slot after its decision's read, 240 trials with the second of two gap writes 1 to 24 cycles after the first and insertions held back on 30% of cycles | every insertion with a computed due uses the gap of the last write at T - 4 or earlier, or a later one ("Latency") | 555 insertions checked, 26 of them waited past such a write, 0 failed | `sched_model_insert_rule` |
 | 40 kept slots draining with the wheel taking every retry, an idle flow rung at the first take, to its grant | within 3 + 95 + 87 + 6 = 191 cycles of the doorbell ("Attention server"), drain within 39 x 95 + 87 = 3,792 cycles of the first take | grant 18 cycles after the doorbell, drain 586 cycles | `sched_model_refused_drain` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
-| steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.5% above | `top_badfb` |
-| steady window, 20% of ACKs dropped, against clean | within 10% | 4.2% above | `top_badfb` |
-| steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 6.6% above | `top_badfb` |
-| steady window, 1% RTT inflated and 20% of ACKs replaced by a malformed beat, an old sequence number or the previous ACK, against clean | within 10% | 5.6% above | `top_badfb` |
-| the same at small windows, two groups of 16 flows each on a 400 Gb/s bottleneck of its own, group 1 against the clean group over cycles 80,000 to 120,000 | within 10% | 20.2% above (3.124 against 2.599 packets), 5 flows of group 1 stalled | `top_badfb` |
+| steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 1.2% above | `top_badfb` |
+| steady window, 20% of ACKs dropped, against clean | within 10% | 5.4% above | `top_badfb` |
+| steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 4.5% above | `top_badfb` |
+| steady window, 1% RTT inflated and 20% of ACKs replaced by a malformed beat, an old sequence number or the previous ACK, against clean | within 10% | 4.4% above | `top_badfb` |
+| the same at small windows, two groups of 16 flows each on a 400 Gb/s bottleneck of its own, group 1 against the clean group over cycles 80,000 to 120,000 | within 10% | 33.4% above (3.361 against 2.520 packets), 6 flows of group 1 stalled | `top_badfb` |
+| the same with `rto_ns` 10 us, group 1 against the clean group, each the mean of four runs from reset | within 10% | 9.6% above (2.936 against 2.679 packets), 1.4% of group-1 samples stalled; default build 8.4% above | `top_badfb_timer`, `top_badfb_timer_default` |
+| control of that measurement, both groups clean, group 1 against group 0 over four runs | within 10% | 9.2% above (3.188 against 2.920 packets); default build 5.8% above | `top_badfb_timer`, `top_badfb_timer_default` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,996 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 100.00% and grants on 97.87% of the 100,000 cycles | `host_stall` |
 | 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 109,738 events and 99,687 grants match the model, hit rate 91.15%, no flow left with work after the drain | `spill_traffic` |
@@ -931,10 +933,11 @@ format is given at the top of the file.
   3 packets a flow whose last ACKs are all lost keeps its window closed until
   `rto_ns` (1 ms in the test, longer than the run), because no event reaches
   it, and the other flows of its bottleneck take its share with larger
-  windows. Group 1 holds 3.124 packets against the clean group's 2.599
-  (20.2% above, 5 flows stalled, seed 3) and 3.062 against 2.631 in the
-  default build, against 10%; seeds 1 to 9 of the minimal build give 15.2% to
-  34.3% with 4 to 9 flows stalled. Every accepted update matches the
+  windows. Group 1 holds 3.361 packets against the clean group's 2.520
+  (33.4% above, 6 flows stalled, seed 3) and 3.636 against 2.600 in the
+  default build (39.8% above, 7 flows stalled), against 10%. Earlier runs of
+  seeds 1 to 9 of the minimal build gave 15.2% to 34.3% with 4 to 9 flows
+  stalled. Every accepted update matches the
   control law, so the law cannot reopen such a window. With `rto_ns` 20 us
   the flows recover through timeouts and group 1 is still 13.4% and 18.2%
   above (two seeds), because a timer check may come up to `TimerSlack` after
@@ -942,7 +945,25 @@ format is given at the top of the file.
   as one grant past a window that has stayed closed for a few smoothed RTTs,
   which the engine does not have. The feature line on repaired ACKs holds
   only when a later ACK arrives. At the test's present operating point (8
-  flows) every variant passes, 20% of ACKs replaced at 5.6% above.
+  flows) every variant passes, 20% of ACKs replaced at 4.4% above.
+- With `rto_ns` 10 us (`top_badfb_timer`, `top_badfb_timer_default`) the same
+  groups pass with little margin: 9.6% and 8.4% above over four runs, with
+  single runs from 4.5% to 16.7%. The control of that test, run with both
+  groups clean, puts group 1 9.2% and 5.8% above group 0, and group 1 ends
+  above in seven of its eight runs. Much of the passing figure is then a
+  bias of the testbench rather than of the bad events. The fabric returns the
+  ACKs of both links through one queue in grant order, which is the likely
+  cause but was not isolated. A seed or fabric change can move either check
+  past 10%.
+- A timeout that falls due while a destroy of the same flow is between its
+  push and its completion is not modelled. A first form of
+  `top_badfb_timer` that destroyed its flows after stopping the fabric failed
+  with a grant on a closed path, a PARAM_FLOW write of the timeout compared
+  against the destroy's values and `COUNTER[28]` one above the model, because
+  the scoreboard compares a command's writes at its completion and has no
+  place for a timer op before them. Whether the engine's order is allowed
+  was not decided, and no test drives that race. `top_badfb_timer` now turns
+  the timers off by a profile commit before its drain.
 - The flow row of the event lane grew from 452 to 1,013 bits when the per-path
   completed bytes, progress times, timeout counts and health moved into it,
   and `atr_rto` adds 8,192 flops. Every field of the event lane's side band
