@@ -162,7 +162,7 @@ says so.
      - Feedback carries a cumulative per-path byte position. C moves to it,
        never backward and never past G, so the next ACK repairs a lost one.
      - ``top_badfb`` (20% of ACKs dropped: the window stays open and ends
-       4.5% above the clean run; a lost tail of ACKs still needs the timers, a
+       5.4% above the clean run; a lost tail of ACKs still needs the timers, a
        known issue)
    * - R2-3
      - A path quiet for one RTO gets a grant, and the next timer op sees a

@@ -1172,6 +1172,9 @@ Ordering where requests meet
 * A timer op and an event of the same flow meet at the event lane's arbiter
   in either order. The timer op works on the state that every op issued
   before it left.
+* A timer op and a command of the same flow meet there in the same way, so
+  a timeout may be applied between a destroy's push and its completion, and a
+  timer op issued after the destroy does nothing.
 * An arm from the grant lane and the re-arm of a timer check of the same flow
   in one cycle: the re-arm is kept.
 * Grants issued after a destroy's completion never name the destroyed

@@ -618,11 +618,7 @@ repeated.
        its group take its share.
        A repeat-type bad event that finds no earlier event to repeat is sent
        as a malformed kind, because a copy of the event it replaces would be
-       that flow's first event and rightly accepted. Run again at 3001479
-       (seed 3), it still fails on the groups alone (72,571 passed, 2
-       failed): 3.361 packets against 2.520 (33.4% above) with 6 flows
-       stalled, and the 8-flow runs at 1.2%, 5.4%, 4.5% and 4.4% above a
-       clean 28,000 bytes
+       that flow's first event and rightly accepted.
    * - ``top_badfb_timer``
      - the groups of ``top_badfb`` with ``rto_ns`` 10 us (about two round
        trips at the target delay), run four times from reset with new flow
@@ -639,15 +635,12 @@ repeated.
        commit with ``rto_ns`` 0, because a flow with bytes in flight keeps
        timing out and granting once the fabric stops
      - use case 3, within 10%, and the control within the same 10%
-     - pass (seed 3, 110,699 passed). Group 1 2.936 packets against 2.679
-       (9.6% above), with runs at 6.9%, 15.1%, 9.2% and 7.2%. 1.4% of
-       group-1 samples stalled (1.93 packets stalled, 2.95 active), ACK debt
-       0.336 packets, 104 timeouts of which 43 fell in the sampled cycles.
-       The control gives 3.188 against 2.920 (9.2% above), with runs at
-       13.6%, 8.1%, 8.8% and 6.3%. With no bad event at all group 1 ends
-       above group 0 in seven of the eight control runs of both builds, so
-       much of the 9.6% is the testbench's own bias and the margin of both
-       checks is small
+     - fail (``make top_badfb_timer``, seed 3, 114,086 passed, 1 failed).
+       Group 1 2.726 packets against 2.453 (11.1% above), with runs at 10.5%,
+       10.7%, 11.4% and 11.9%. 1.7% of group-1 samples stalled (2.15 packets
+       stalled, 2.74 active), ACK debt 0.340 packets, 88 timeouts of which 35
+       fell in the sampled cycles. The control passes: 2.453 against 2.431
+       (0.9% above), with runs at 1.5%, 1.5%, 0.7% and 0.0%
    * - ``top_race_db``
      - one flow per round with a window of one budget at 300 Gb/s (about 42
        cycles per grant). 32 rounds with a second doorbell 0 to 31 cycles after
@@ -1062,11 +1055,7 @@ repeated.
        ``top_profile``, ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
        ``top_pacing_800g`` on the default build, flows on one path
      - both builds
-     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes. ``top_badfb_default`` with its replaced-ACK and small-window cases fails like ``top_badfb`` (``make top_badfb_default``, 80,692 passed, 2 failed): its 8-flow runs pass (0.3%, 5.6%, 6.1% and 5.0% above clean) and the groups give 3.261 against 2.446 packets (33.3% above) with 8 flows stalled. ``top_badfb_timer_default`` passes (seed 3, run at 3001479, 122,475
-       passed): group 1 2.877 packets against 2.654 (8.4% above, runs at
-       4.5%, 16.7%, 7.8% and 5.2%), 1.4% of samples stalled, ACK debt 0.343
-       packets, 84 timeouts and 3 path failures, and the control 3.109
-       against 2.939 (5.8% above, runs at 12.9%, 5.6%, 3.9% below and 8.5%).
+     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes. ``top_badfb_default`` with its replaced-ACK and small-window cases fails like ``top_badfb`` (``make top_badfb_default``, 80,692 passed, 2 failed): its 8-flow runs pass (0.3%, 5.6%, 6.1% and 5.0% above clean) and the groups give 3.261 against 2.446 packets (33.3% above) with 8 flows stalled. ``top_badfb_timer_default`` fails the same way (``make top_badfb_timer_default``, 125,294 passed, 1 failed): group 1 2.687 packets against 2.442 (10.1% above, runs at 11.2%, 6.5%, 12.6% and 9.9%), 1.5% of samples stalled, ACK debt 0.343 packets, 84 timeouts and 3 path failures, and the control 2.461 against 2.472 (0.5% below)
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each

@@ -286,8 +286,8 @@ the target says otherwise.
 | steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 4.5% above | `top_badfb` |
 | steady window, 1% RTT inflated and 20% of ACKs replaced by a malformed beat, an old sequence number or the previous ACK, against clean | within 10% | 4.4% above | `top_badfb` |
 | the same at small windows, two groups of 16 flows each on a 400 Gb/s bottleneck of its own, group 1 against the clean group over cycles 80,000 to 120,000 | within 10% | 23.1% above (3.066 against 2.490 packets), 7 flows of group 1 stalled | `top_badfb` |
-| the same with `rto_ns` 10 us, group 1 against the clean group, each the mean of four runs from reset | within 10% | 9.6% above (2.936 against 2.679 packets), 1.4% of group-1 samples stalled; default build 8.4% above | `top_badfb_timer`, `top_badfb_timer_default` |
-| control of that measurement, both groups clean, group 1 against group 0 over four runs | within 10% | 9.2% above (3.188 against 2.920 packets); default build 5.8% above | `top_badfb_timer`, `top_badfb_timer_default` |
+| the same with `rto_ns` 10 us, group 1 against the clean group, each the mean of four runs from reset | within 10% | 11.1% above (2.726 against 2.453 packets, runs 10.5% to 11.9%), 1.7% of group-1 samples stalled; default build 10.1% above | `top_badfb_timer`, `top_badfb_timer_default` |
+| control of that measurement, both groups clean, group 1 against group 0 over four runs | within 10% | 0.9% above (2.453 against 2.431 packets); default build 0.5% below | `top_badfb_timer`, `top_badfb_timer_default` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,996 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 100.00% and grants on 97.87% of the 100,000 cycles | `host_stall` |
 | 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 109,738 events and 99,687 grants match the model, hit rate 91.15%, no flow left with work after the drain | `spill_traffic` |
@@ -929,42 +929,37 @@ format is given at the top of the file.
   `rto_paths8` at one create in 150 cycles). Use case 1 has no such
   backlog, and `top_throughput` and `top_paths_throughput` are the check.
 - Use case 3 is missed at small windows when ACKs are replaced rather than
-  added (`top_badfb`, `top_badfb_default`, listed as known failures). At 1 to
-  3 packets a flow whose last ACKs are all lost keeps its window closed until
-  `rto_ns` (1 ms in the test, longer than the run), because no event reaches
-  it, and the other flows of its bottleneck take its share with larger
-  windows. Group 1 holds 3.066 packets against the clean group's 2.490 (23.1%
-  above, 7 flows stalled, seed 3) and 3.261 against 2.446 (33.3% above, 8
-  flows stalled) in the default build, against 10%. Seeds 1 to 9 of the groups
-  alone (`+CASE=groups`) in the minimal build give 18.3% to 45.3% with 5 to 9
-  flows stalled. Every accepted update matches the control law, so the law
-  cannot reopen such a window. With `rto_ns` 20 us in the groups' profile (a
-  copy of the testbench, run by hand) the flows recover through timeouts and
-  no flow stalls, but group 1 is still 11.3% to 16.5% above over the same nine
-  seeds, because a timer check may come up to `TimerSlack` after its deadline.
-  A mend needs a faster recovery of a lost tail of ACKs, such as one grant
-  past a window that has stayed closed for a few smoothed RTTs, which the
-  engine does not have. The feature line on repaired ACKs holds only when a
+  added (`top_badfb`, `top_badfb_timer` and their default-build runs, listed
+  as known failures). Two groups of 16 flows hold 1 to 3 packets each on
+  400 Gb/s links of their own, and group 1 has 20% of its ACKs replaced. With
+  `rto_ns` 1 ms group 1 holds 3.066 packets against the clean group's 2.490
+  (23.1% above, 7 flows stalled, seed 3), and 3.261 against 2.446 (33.3%
+  above, 8 flows stalled) in the default build, against 10%. Seeds 1 to 9 of
+  the groups alone (`+CASE=groups`) give 18.3% to 45.3% with 5 to 9 flows
+  stalled. A flow whose ACKs for every packet in flight are lost keeps its
+  window closed until `rto_ns`, because no event reaches it, and the other
+  flows of its link take its share with larger windows. With `rto_ns` 10 us
+  the timeouts reopen such flows (1.7% of group-1 samples stalled), and group
+  1 is 11.1% above over four runs (10.5% to 11.9%), 10.1% in the default
+  build, while the same runs with both groups clean agree within 0.9% and
+  0.5%. Most of the rest comes from ACKs lost before the tail. About 0.34
+  packets per flow have been delivered but not yet acknowledged, so the window
+  holds that much less of the data really in flight, and the law settles at a
+  larger window for the same rate. The 1% of inflated samples lower the pacing
+  rate for a few round trips and the window grows to make up for it, and an
+  epoch with fewer ACKs is less likely to see a mark ("Window update"). Every
+  accepted update matches the control law. A mend needs a faster recovery of
+  a lost tail than `rto_ns` or a window test that allows for lost ACKs, and
+  the engine has neither. The feature line on repaired ACKs holds only when a
   later ACK arrives. At the test's present operating point (8 flows) every
   variant passes, 20% of ACKs replaced at 4.4% above.
-- With `rto_ns` 10 us (`top_badfb_timer`, `top_badfb_timer_default`) the same
-  groups pass with little margin: 9.6% and 8.4% above over four runs, with
-  single runs from 4.5% to 16.7%. The control of that test, run with both
-  groups clean, puts group 1 9.2% and 5.8% above group 0, and group 1 ends
-  above in seven of its eight runs. Much of the passing figure is then a
-  bias of the testbench rather than of the bad events. The fabric returns the
-  ACKs of both links through one queue in grant order, which is the likely
-  cause but was not isolated. A seed or fabric change can move either check
-  past 10%.
-- A timeout that falls due while a destroy of the same flow is between its
-  push and its completion is not modelled. A first form of
-  `top_badfb_timer` that destroyed its flows after stopping the fabric failed
-  with a grant on a closed path, a PARAM_FLOW write of the timeout compared
-  against the destroy's values and `COUNTER[28]` one above the model, because
-  the scoreboard compares a command's writes at its completion and has no
-  place for a timer op before them. Whether the engine's order is allowed
-  was not decided, and no test drives that race. `top_badfb_timer` now turns
-  the timers off by a profile commit before its drain.
+- The top-level scoreboard cannot place a timer op between a destroy's push
+  and its completion, which the specification allows. It compares a command's
+  writes at its completion, so a timeout there shows as a grant on a path the
+  model holds closed, a PARAM_FLOW write compared against the destroy's and
+  `COUNTER[28]` one above the model. No test drives that race, and
+  `top_badfb_timer` turns the timers off by a profile commit before its
+  drain.
 - The flow row of the event lane grew from 452 to 1,013 bits when the per-path
   completed bytes, progress times, timeout counts and health moved into it,
   and `atr_rto` adds 8,192 flops. Every field of the event lane's side band
