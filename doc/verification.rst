@@ -950,13 +950,11 @@ repeated.
        cycles: 0 before the first deadline and at least 4,096 by the last
        deadline plus ``TimerBound``
      - timer lateness under full feedback load
-     - fail (seed 1): deadlines between 1,484,904 and 1,513,560 ns, 1,502
-       timeouts beyond ``TimerBound``, the worst 122,328 cycles late, 3,894
-       later than ``TimerSlack``, ``COUNTER[32]`` 2,727 at the last deadline
-       plus ``TimerBound``, no check before the first deadline, 53 event-lane
-       replays while the timers were due. ``TimerBound`` is a bound proposed
-       for "Retransmit timeout" and not yet in it, which gives no figure above
-       256 timer ops in 8,192 cycles
+     - pass (``make top_timer_load``, seed 1): deadlines between 1,484,904
+       and 1,515,672 ns, 4,096 timeouts in 174,460 cycles, the worst 7,688
+       cycles after its deadline, none later than ``TimerSlack``, 4,096
+       checks by the last deadline plus ``TimerBound``, no check before the
+       first deadline, 44 event-lane replays while the timers were due
    * - ``top_first_probe_short``, ``top_first_probe_long``
      - default build, one flow with two paths, ``rto_ns`` 50 us and
        ``probe_ns`` 10 us (short) or 80 us (long), path 1 down until it
@@ -964,10 +962,11 @@ repeated.
        ``TimerSlack`` + 512 cycles after the failure or the previous request,
        each with its probe grant before the next
      - first probe for a ``probe_ns`` below and above ``rto_ns``
-     - long passes (seed 1): three requests 85,333 ns apart, the first
-       85,333 ns after the failure, each probe grant 11 cycles after its
-       request. Short fails (seed 1): the first request comes 53,333 ns after
-       the failure, where the bound is 32,666 ns
+     - pass (``make top_first_probe_short top_first_probe_long``, seed 1).
+       Short: the first request 10,666 ns after the failure against a bound
+       of 32,666 ns, the later ones 10,666 to 10,667 ns apart, each probe
+       grant 13 to 22 cycles after its request. Long: the first request
+       85,333 ns after the failure against 102,666 ns
    * - ``top_spill_alias``
      - default build, a low flow and a flow 4,096 x k above it in the same
        slot, 4 paths each, timeouts off. The two take turns, and each turn

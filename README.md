@@ -1085,16 +1085,16 @@ format is given at the top of the file.
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
   not been run at these sizes on the RTL either (`make gls-rtl-default`).
 - `make pnr` does not run in CI. A clean run of `.ci/run` on eight cores
-  with the tests instrumented for coverage took 1,625 s (27 minutes): 326
-  tests passed, the 4 known failures failed as listed, the 14 formal tasks
+  with the tests instrumented for coverage took 2,193 s (37 minutes): 326
+  tests passed, the 6 known failures failed as listed, the 14 formal tasks
   gave their expected verdicts, 45 of 47 mutant faults were killed and 2
   waived, and both builds met the coverage targets with every cover point
-  hit. Lint was done at 9 s, elaboration at 85 s, formal at 704 s, the tests
-  at 1,572 s, coverage at 1,593 s and the mutants at 1,624 s. The whole run
-  meets its half-hour target, but lint, test and elaboration together still
-  miss ten minutes. The longest jobs were `spill_traffic` (675 s
-  instrumented), the two top-level images (325 and 413 s to build),
-  `ctx_paths8` (415 s to build) and `top_pacing_1g` (301 s).
+  hit. Lint was done at 13 s, elaboration at 104 s, formal at 1,058 s, the
+  tests at 2,157 s, coverage at 2,180 s and the mutants at 2,192 s. The run
+  misses its half-hour target, as lint, test and elaboration together miss
+  ten minutes. The longest jobs were `spill_traffic` (833 s instrumented),
+  `grant_failover` (804 s), the two top-level images (445 and 562 s to
+  build), `ctx_paths8` (549 s to build) and `top_pacing_1g` (369 s).
   `top_pacing_1g` needs 7.9 million cycles for its 10,000 grants, because
   256 bytes is the smallest quantum a profile takes. The RTL evaluation
   takes 73% of a shortened `spill_traffic` profile, led by the wide flow rows of the event lane, so a faster run
