@@ -1114,6 +1114,28 @@ module tb_atr_top;
     fabric.cnp_every = 0;
   endfunction
 
+  // Starts the groups from reset with new flow IDs and a backlog on every flow, and returns the
+  // counts the end-of-run checks are taken against.
+  task automatic groups_start(int unsigned rto_ns, bad_form_e form, output int unsigned ids[$],
+                              output longint unsigned events0, output longint unsigned accepted0,
+                              output longint unsigned errors0);
+    apply_reset(8);
+    wait_init();
+    load_profile(1, groups_profile(rto_ns));
+    void'(rand_ids(32, ids));
+    create_flows(ids, 1, 7);
+    // The first ACKs then come well after init_rtt_ns, so their epoch verdict does not hang on
+    // the create times the model cannot see.
+    wait_cycles(2000);
+    groups_fabric(ids);
+    bad_form(form);
+    events0 = sb.events;
+    accepted0 = sb.accepted;
+    errors0 = sb.write_errors;
+    fabric_on = 1'b1;
+    foreach (ids[i]) ring(ids[i], 32'h7000_0000);
+  endtask
+
   // Two groups of 16 flows at small windows, each group on a 400 Gb/s bottleneck of its own
   // with 600 cycles of propagation and marks above 400 cycles of queue. Group 1 has 20% of its
   // ACKs replaced by bad beats and 1% of its samples inflated. Returns the mean window of each
@@ -1121,21 +1143,8 @@ module tb_atr_top;
   task automatic bad_groups(output real clean, output real bad);
     int unsigned ids[$], completed[$], stalled;
     real sum[2];
-    longint unsigned samples, events0, accepted0, rejects;
-    apply_reset(8);
-    wait_init();
-    load_profile(1, groups_profile(1_000_000));
-    void'(rand_ids(32, ids));
-    create_flows(ids, 1, 7);
-    // The first ACKs then come well after init_rtt_ns, so their epoch verdict does not hang on
-    // the create times the model cannot see.
-    wait_cycles(2000);
-    groups_fabric(ids);
-    bad_form(BadAckReplaced);
-    events0 = sb.events;
-    accepted0 = sb.accepted;
-    fabric_on = 1'b1;
-    foreach (ids[i]) ring(ids[i], 32'h7000_0000);
+    longint unsigned samples, events0, accepted0, errors0, rejects;
+    groups_start(1_000_000, BadAckReplaced, ids, events0, accepted0, errors0);
     wait_cycles(80000);
     foreach (ids[i]) completed.push_back(model.flows[ids[i]].completed[0]);
     sum = '{0.0, 0.0};
@@ -1174,19 +1183,8 @@ module tb_atr_top;
     longint unsigned last_progress[$];
     longint unsigned events0, accepted0, rejects, timeouts0, errors0;
     tally = new();
-    apply_reset(8);
-    wait_init();
-    load_profile(1, groups_profile(10_000));
-    void'(rand_ids(32, ids));
-    create_flows(ids, 1, 7);
-    wait_cycles(2000);
-    groups_fabric(ids);
-    bad_form(replace_acks ? BadAckReplaced : BadClean);
-    events0 = sb.events;
-    accepted0 = sb.accepted;
-    errors0 = sb.write_errors;
-    fabric_on = 1'b1;
-    foreach (ids[i]) ring(ids[i], 32'h7000_0000);
+    groups_start(10_000, replace_acks ? BadAckReplaced : BadClean, ids, events0, accepted0,
+                 errors0);
     foreach (ids[i]) begin
       last_completed.push_back(model.flows[ids[i]].completed[0]);
       last_progress.push_back(cycle);
