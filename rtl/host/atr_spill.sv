@@ -26,12 +26,12 @@ module atr_spill
     input  logic          db_out_ready_i,
     output spill_db_out_t db_out_o,
 
-    // commands, answered by the handshake and held until their completion
+    // commands, answered by the handshake and held until carried out
     input  logic       cmd_valid_i,
     output logic       cmd_ready_o,
     input  spill_cmd_t cmd_i,
     output spill_cmd_e cmd_verdict_o,
-    input  logic       cmd_cpl_i,      // the oldest answered command completes
+    input  logic       cmd_cpl_i,      // the oldest answered command has been carried out
     output logic       ev_decided_o,   // a beat leaves the event lookup, passed or parked
     output logic       db_decided_o,   // a beat leaves the doorbell lookup
 
@@ -413,9 +413,9 @@ module atr_spill
   );
 
   // COMMAND HOLDS
-  // An answered command keeps its slot held until its completion, and completions come in the
-  // order of the answers. A command waits without being taken up while one of its slot is
-  // still held, so each slot has at most one command past the check.
+  // An answered command keeps its slot held until the command check reports it carried out,
+  // which it does in the order of the answers. A command waits without being taken up while
+  // one of its slot is still held, so each slot has at most one command held.
   logic                       cmd_done;
   logic [CmdHoldIdxWidth-1:0] hold_head_q;
   logic [CmdHoldIdxWidth-1:0] hold_tail_q;

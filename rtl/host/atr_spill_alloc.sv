@@ -30,7 +30,7 @@ module atr_spill_alloc
     input  logic                   ctl_reserve_i,
     input  logic                   cmd_active_i,
     input  logic [  SlotWidth-1:0] cmd_slot_i,
-    input  logic [   CmdHolds-1:0] hold_valid_i,  // answered commands not yet completed
+    input  logic [   CmdHolds-1:0] hold_valid_i,  // answered commands not yet carried out
     input  logic [  SlotWidth-1:0] hold_slot_i   [CmdHolds],
     input  logic                   ev_turn_i,     // the event beat passes the command's hold
     input  logic                   db_turn_i,     // the doorbell beat passes the command's hold
@@ -80,9 +80,9 @@ module atr_spill_alloc
 
   // ALLOCATION
   // One fetch entry is taken per cycle: a command first, then the event stream, doorbells and
-  // the scanner. A command keeps other takes off its slot from its arrival to its completion,
-  // and a command that found no free entry keeps the next one for itself. A beat with the
-  // slot's turn passes only the command that is still waiting to be taken up.
+  // the scanner. A command keeps other takes off its slot from its arrival until it has been
+  // carried out, and a command that found no free entry keeps the next one for itself. A beat
+  // with the slot's turn passes only the command that is still waiting to be taken up.
   logic alloc_scan_req;
   logic scan_slot_blocked;
 

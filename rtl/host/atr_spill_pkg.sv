@@ -25,8 +25,8 @@ package atr_spill_pkg;
   localparam int unsigned RetryWidth = 4;
   localparam int unsigned SpillOutDepth = 2;  // stream output queues
   localparam int unsigned SpillOutCountWidth = 2;
-  // Answered commands keep their slots held until they complete. The command check holds at most
-  // one in its result stage and the rest in its order queue.
+  // Answered commands keep their slots held until they have been carried out. The command check
+  // puts a command to the unit only with one of its order entries free for it.
   localparam int unsigned CmdHolds = 9;
   localparam int unsigned CmdHoldIdxWidth = 4;
 

@@ -22,7 +22,7 @@ module atr_spill_cmd
     input  logic       spill_ready_i,
     output spill_cmd_t spill_o,
     input  spill_cmd_e spill_verdict_i,
-    output logic       spill_cpl_o,      // the oldest command the unit answered completes
+    output logic       spill_cpl_o,      // the oldest command the unit answered is carried out
 
     // commands for the lanes
     output logic lane_valid_o,
@@ -39,12 +39,13 @@ module atr_spill_cmd
     output cpl_t cpl_o
 );
 
-  localparam int unsigned OrderDepth = CmdHolds - 1;
+  localparam int unsigned OrderDepth = CmdHolds;
+  localparam int unsigned OrderIdxWidth = CmdHoldIdxWidth;
   localparam int unsigned OrderCountWidth = $clog2(OrderDepth + 1);
 
   // One entry per command past the check, oldest first. A local entry holds its own completion,
   // a lane entry waits for the completion of the lanes. An asked entry was answered by the
-  // spill unit, which holds the command's slot until the completion leaves.
+  // spill unit, which holds the command's slot until the entry is released.
   typedef struct packed {
     logic asked;
     logic local_cpl;
@@ -77,7 +78,9 @@ module atr_spill_cmd
   logic       result_go;
   logic       order_ready;
 
-  assign spill_valid_o = check_valid_q && check_ask_q && !result_valid_q;
+  // A command is put to the unit only with an order entry free for it, so once answered it
+  // never waits for room behind the completion queue.
+  assign spill_valid_o = check_valid_q && check_ask_q && !result_valid_q && order_ready;
   assign spill_o = '{op: check_q.op, flow: check_q.flow, gen: check_q.gen};
   assign check_done    = check_valid_q && !result_valid_q && (!check_ask_q || spill_ready_i);
   assign cmd_ready_o   = !check_valid_q || check_done;
@@ -114,10 +117,6 @@ module atr_spill_cmd
 
   // RESULT STAGE
   order_t order_in;
-  logic order_head_valid;
-  order_t order_head;
-  logic order_pop;
-  logic [OrderCountWidth-1:0] order_count;
 
   assign result_go    = verdict_q == SpillCmdGo;
   assign lane_valid_o = result_valid_q && result_go && order_ready;
@@ -140,35 +139,88 @@ module atr_spill_cmd
   end
 
   // COMPLETION ORDER
-  atr_fifo #(
-      .DEPTH(OrderDepth),
-      .WIDTH($bits(order_t))
-  ) u_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (result_done),
-      .in_ready_o (order_ready),
-      .in_data_i  (order_in),
-      .out_valid_o(order_head_valid),
-      .out_ready_i(order_pop),
-      .out_data_o (order_head),
-      .count_o    (order_count)
-  );
+  // Entries are released in order, a local entry as it comes up and a lane entry when the
+  // lanes return its completion, which is written into the entry. Releases never wait for the
+  // completion queue, so the lanes never wait on software and the unit's hold of a command ends
+  // once the command and every one before it have been carried out. Released entries leave
+  // for the completion queue from the head.
+  order_t                       order_q         [OrderDepth];
+  logic   [  OrderIdxWidth-1:0] order_head_q;  // next to leave
+  logic   [  OrderIdxWidth-1:0] order_release_q;  // next to release
+  logic   [  OrderIdxWidth-1:0] order_tail_q;
+  logic   [OrderCountWidth-1:0] order_used_q;
+  logic   [OrderCountWidth-1:0] order_released_q;  // released and not yet left
+  order_t                       order_next;
+  logic                         order_waiting;
+  logic                         order_push;
+  logic                         order_release;
+  logic                         order_pop;
+  logic                         lane_cpl_take;
 
-  assign cpl_valid_o      = order_head_valid && (order_head.local_cpl || lane_cpl_valid_i);
-  assign cpl_o            = order_head.local_cpl ? order_head.cpl : lane_cpl_i;
-  assign lane_cpl_ready_o = order_head_valid && !order_head.local_cpl && cpl_ready_i;
+  function automatic logic [OrderIdxWidth-1:0] order_step(logic [OrderIdxWidth-1:0] index);
+    return (index == OrderIdxWidth'(OrderDepth - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  assign order_ready      = order_used_q != OrderCountWidth'(OrderDepth);
+  assign order_push       = result_done;
+  assign order_next       = order_q[order_release_q];
+  assign order_waiting    = order_used_q != order_released_q;
+  assign lane_cpl_ready_o = order_waiting && !order_next.local_cpl;
+  assign lane_cpl_take    = lane_cpl_valid_i && lane_cpl_ready_o;
+  assign order_release    = order_waiting && (order_next.local_cpl || lane_cpl_valid_i);
+  assign spill_cpl_o      = order_release && order_next.asked;
+
+  assign cpl_valid_o      = order_released_q != '0;
+  assign cpl_o            = order_q[order_head_q].cpl;
   assign order_pop        = cpl_valid_o && cpl_ready_i;
-  assign spill_cpl_o      = order_pop && order_head.asked;
 
-  logic unused_count;
-  assign unused_count = ^order_count;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_head_q     <= '0;
+      order_release_q  <= '0;
+      order_tail_q     <= '0;
+      order_used_q     <= '0;
+      order_released_q <= '0;
+    end else begin
+      if (order_push) begin
+        order_tail_q <= order_step(order_tail_q);
+      end
+      if (order_release) begin
+        order_release_q <= order_step(order_release_q);
+      end
+      if (order_pop) begin
+        order_head_q <= order_step(order_head_q);
+      end
+      order_used_q <= order_used_q + OrderCountWidth'(order_push) - OrderCountWidth'(order_pop);
+      order_released_q <= order_released_q + OrderCountWidth'(order_release) -
+                          OrderCountWidth'(order_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (order_push) begin
+      order_q[order_tail_q] <= order_in;
+    end
+    if (lane_cpl_take) begin
+      order_q[order_release_q].cpl <= lane_cpl_i;
+    end
+  end
 
   // ASSERTIONS
-  `ATR_ASSERT(LaneCplExpected_A, lane_cpl_valid_i |-> order_head_valid)
+  `ATR_ASSERT(LaneCplExpected_A, lane_cpl_valid_i |-> order_waiting)
   `ATR_ASSERT(
       LaneCplMatches_A,
-      lane_cpl_valid_i && lane_cpl_ready_o |-> lane_cpl_i.tag == order_head.cpl.tag && lane_cpl_i.flow == order_head.cpl.flow)
+      lane_cpl_take |-> lane_cpl_i.tag == order_next.cpl.tag && lane_cpl_i.flow == order_next.cpl.flow)
+  `ATR_ASSERT(AnsweredHasEntry_A, result_valid_q && result_asked_q |-> order_ready)
+  `ATR_ASSERT(OrderCounts_A,
+              order_released_q <= order_used_q && order_used_q <= OrderCountWidth'(OrderDepth))
+  `ATR_ASSERT(
+      OrderPointers_A,
+      32'(order_head_q) < OrderDepth && 32'(order_release_q) < OrderDepth && 32'(order_tail_q) < OrderDepth)
+  `ATR_ASSERT(OrderReleaseGap_A,
+              32'(order_release_q) == (32'(order_head_q) + 32'(order_released_q)) % OrderDepth)
+  `ATR_ASSERT(OrderTailGap_A,
+              32'(order_tail_q) == (32'(order_head_q) + 32'(order_used_q)) % OrderDepth)
   `ATR_ASSERT(SpillHeld_A, spill_valid_o && !spill_ready_i |=> spill_valid_o && $stable(spill_o))
   `ATR_ASSERT(LaneHeld_A, lane_valid_o && !lane_ready_i |=> lane_valid_o && $stable(lane_o) &&
                           $stable(lane_bad_profile_o))
