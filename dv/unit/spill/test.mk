@@ -25,3 +25,12 @@ spill_random_IMAGE := spill_unit
 spill_random_PLUSARGS := +test=random
 spill_random_SEED := 3
 spill_random_TIMEOUT := 900
+
+# The command check with the completion queue held full: every hold ends once its command is
+# carried out, and completions then leave in push order.
+TESTS += spill_cmd_hold
+spill_cmd_hold_TOP := tb_atr_spill_cmd
+spill_cmd_hold_SRCS := rtl/pkg/atr_pkg.sv -f rtl/atr_common.f rtl/event/atr_ctx_pkg.sv \
+                       rtl/grant/atr_sched_pkg.sv rtl/host/atr_host_pkg.sv \
+                       rtl/host/atr_spill_pkg.sv rtl/top/atr_spill_cmd.sv $(COMMON_TB) \
+                       dv/unit/spill/tb_atr_spill_cmd.sv
