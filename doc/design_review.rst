@@ -1562,12 +1562,17 @@ behaviour. The Fix column says what was changed since.
        requirements do not let feedback wait on the host, and its
        "Back-pressure always ends" then holds only while software reads.
      - high
-     - Not fixed. With the completion queue full the lanes take no further
-       command, so a release at the grant lane's retire would not end the
-       hold either. "Misses and parking" states the wait on ``CPL_DATA``, and
-       the case is in the README's known issues.
-     - no test; case: completion queue full, an answered modify and a miss of
-       a slot-mate, at the top level
+     - Fixed. A command is put to the spill unit only while the command
+       check's 9-entry order queue has an entry free for it. The lanes'
+       completions are written into their entries, which are released in
+       order without waiting for the completion queue, and the release of a
+       command's entry ends its hold. With the completion queue full,
+       commands wait before the unit and hold no slot, and "Misses and
+       parking" no longer names ``CPL_DATA``. A stalled ``m_gnt`` still holds
+       the slot of a command in the grant lane, as the README's known issues
+       state.
+     - ``spill_cmd_hold`` at the command check, which fails without the fix;
+       no top-level test
    * - J-2
      - "Max" compares the integer parts of ``v`` and ``now`` as a signed
        32-bit difference, so after 2^31 idle cycles (5.59 s) an old ``v``

@@ -204,7 +204,7 @@ Ports
    * - ``cmd_cpl_i``
      - in
      - 1
-     - the oldest command answered by the unit has completed
+     - the oldest command answered by the unit has been carried out
    * - ``ev_decided_o``, ``db_decided_o``
      - out
      - 1
@@ -292,8 +292,8 @@ A beat that needs a fetch entry is also held while its flow has a write-back
 entry whose rows have not all returned, or whose bitmap bit has not been set
 yet. The bit is cleared when the fetch entry is taken, so it must not be set
 after that. It is held as well from the arrival of a command of its slot
-until the command's completion (``cmd_cpl_i``), unless it has the slot's turn
-and the command has not been taken up yet. A beat that is held keeps its stream
+until the command has been carried out (``cmd_cpl_i``), unless it has the
+slot's turn and the command has not been taken up yet. A beat that is held keeps its stream
 waiting. The cycles are counted in
 counter 46 for events and 47 for doorbells, and they include cycles in which
 no park entry or fetch entry is free. An event that the ingress has already
@@ -381,14 +381,14 @@ job (``cmd_turn_q``).
   lane's notes). A modify or destroy waits until the ID has no
   fetch entry and its evicted rows and bitmap bit have settled, so that the
   bit a destroy clears is not set again.
-* A modify or destroy of a live flow in host memory takes a fetch entry and
-  is picked again once the flow is installed and replayed. Counters 40 and 41
-  do not count this fetch. From the command's arrival until its completion
-  no other fetch entry is taken on its slot, so the flow stays on chip once
-  fetched and until the lanes have carried the command out. Answered commands
-  keep their slots in a 9-entry table, popped by ``cmd_cpl_i`` in answer
-  order, and a command waits while its slot is in the table or the table is
-  full.
+* A modify or destroy of a live flow in host memory takes a fetch entry and is
+  picked again once the flow is installed and replayed. Counters 40 and 41 do
+  not count this fetch. From the command's arrival until it has been carried
+  out no other fetch entry is taken on its slot, so the flow stays on chip
+  once fetched and until the lanes have carried the command out. Answered
+  commands keep their slots in a 9-entry table, popped by ``cmd_cpl_i`` in
+  answer order, and a command waits while its slot is in the table or the
+  table is full.
 * A command is answered from ``CtlDone`` only once the event and doorbell
   outputs are empty, and the streams are held there as for an evict, so the
   lanes already hold every beat passed before the answer. A command
@@ -630,12 +630,23 @@ lanes without the unit, so a failed command changes no ID state.
      - destroy of a failed ID, completes at once with OK, and the contexts are
        not touched
 
-Completions leave in command order. Every command past the check takes an
-entry of an 8-entry order queue, which holds the completion itself for a
-command answered at once, or waits for the lanes' completion otherwise. While
-the queue is full, commands wait in the check stage. When the completion of a
-command that the unit answered leaves, ``spill_cpl_o`` tells the unit, which
-then releases the command's slot.
+Completions leave in command order. Every command past the result stage
+takes an entry of a 9-entry order queue, which holds the completion itself for
+a command answered at once, or waits for the lanes' completion otherwise. A
+command is put to the unit only while an entry is free, and nothing else takes
+one until it has left the result stage, so every command that the unit
+answered has an entry for its completion. Other commands wait in the check or
+result stage while the queue is full.
+
+Entries are released in order, one per cycle at most, by a pointer between the
+head and the tail. A local entry is released as the pointer reaches it. A lane
+entry takes the lanes' completion into the entry at its release, so
+``lane_cpl_ready_o`` is high whenever the pointer stands on a lane entry, and
+the lanes never wait for the completion queue. Releasing an entry of a command
+that the unit answered raises ``spill_cpl_o``, and the unit ends the command's
+hold. Released entries leave from the head while the completion queue has
+room, so while the completion queue is full later commands wait before the
+unit without holding a slot.
 
 The profile valid bit is read once, when the command enters the check stage.
 The reading travels with the command to the event lane
@@ -707,6 +718,16 @@ under Verilator 5.052 with assertions on and random initial state.
      - ``atr_spill`` alone, 20,000 beats on 200 flows that share 48 slots,
        with 2% host errors and ``SPILL_RETRY`` 2, and modify commands among
        them, a quarter with a wrong generation
+   * - ``spill_cmd_hold``
+     - ``atr_spill_cmd`` alone, behind a unit stand-in that answers after 0 to
+       40 cycles with random verdicts and lanes that complete in order 1 to 30
+       cycles after taking a command. Rounds of 3,000 cycles alternate between
+       a completion queue that is never read and one read at random. Every
+       hold must end in answer order and not before the lanes complete its
+       command, no lane completion may wait more than 10 cycles, every full
+       round must end with no hold left, 9 to 11 commands past the queue and
+       one waiting, and completions must leave in push order with the status
+       of the verdict or the lanes
 
 The ``hmem_*`` tests share one build and differ in the slave's mode. Each
 source makes random bursts (16-beat spill bursts with ID 0, one-beat records

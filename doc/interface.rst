@@ -1643,11 +1643,9 @@ install, and while a doorbell of a flow waits for its entry's second count to go
 after the install or failure. Events and doorbells of other flows
 behind the held beat wait with it, and the cycles are counted in
 ``COUNTER[46]`` and ``COUNTER[47]``. Back-pressure always ends once
-``m_gnt_tready_i`` is high again and ``CPL_DATA`` has room, because a fetch
-needs nothing from either stream to finish and a command completes without
-them. A command completes only when its completion enters the completion
-queue, so while software leaves that queue full, a beat held for a command's
-slot holds its stream until ``CPL_DATA`` is read.
+``m_gnt_tready_i`` is high again, because a fetch needs nothing from either
+stream to finish and the hold of a command's slot ends without them ("Commands
+with spill").
 
 The grant lane takes an evict, and so returns its part of the record, only
 while it issues ops, and it issues nothing while grants wait on a low
@@ -1723,15 +1721,15 @@ issued, and the lanes return its record within J of it. J is less than the
 read's 32 + L, so that wait ends within the read step and adds nothing to
 T_fetch.
 
-A command keeps every fetch entry off its slot until it completes (see
-"Commands with spill"). When a command completes, the event and the doorbell
-at the heads of their streams each have the slot's turn if they wait for a
+A command keeps every fetch entry off its slot until its hold ends (see
+"Commands with spill"). When the hold ends, the event and the doorbell at
+the heads of their streams each have the slot's turn if they wait for a
 fetch entry on the command's slot, so both heads can have it at once. Until
 no beat with the turn waits, which is when each has taken its entry or has
 left the head of its stream, the next command of the slot is not taken up
-and keeps no entry off the slot from those beats. So at most one command of
-a beat's own slot completes while the beat waits for its fetch entry,
-however many follow back to back. Commands are taken up in order, so
+and keeps no entry off the slot from those beats. So at most one hold of a
+beat's own slot ends while the beat waits for its fetch entry, however many
+commands follow back to back. Commands are taken up in order, so
 commands of other slots behind a held command wait with it.
 
 An entry is free again within T_turn = T_fetch + 512 = 11,360 cycles of its
@@ -2023,36 +2021,48 @@ The command rules of "Commands" apply by ID rather than by slot:
   is taken up again: the destroy completes with OK and makes the ID absent,
   the modify completes with NO_FLOW.
 
+A command holds its slot while the unit and the lanes work on it:
+
+* A command reaches the spill unit only once the command check has room for
+  its completion ahead of the completion queue. That room is kept until the
+  completion has entered the completion queue, so while software leaves the
+  queue full, later commands wait before they reach the unit and hold no
+  slot.
+* The hold begins in the cycle the command reaches the spill unit. It ends
+  when the lanes return the command's completion, or for a command that the
+  unit answers itself (EXISTS, NO_FLOW, or OK for a failed ID) after its
+  answer, and in either case not before the hold of every command answered
+  earlier has ended. Holds end in answer order, one per cycle at most, and
+  never wait for room in the completion queue.
+* While the hold lasts, no event, doorbell or fetch-back takes a fetch entry
+  on the command's slot. The exception is a beat that has the slot's turn
+  ("Misses and parking"). A command of that slot waits without being taken
+  up until the beat no longer waits, and then holds the slot as above.
+* A command also waits without being taken up while the hold of an earlier
+  command of its slot has not ended. So each slot is held for one command at
+  a time, and a turn begins only when a hold ends.
+
 A command holds a turn at the fetch entries, so a stream of misses cannot keep
 it waiting:
 
-* From the cycle a command reaches the spill unit until it completes, no event,
-  doorbell or fetch-back takes a fetch entry on its slot. The exception is a
-  beat that has the slot's turn ("Misses and parking"). A command of that slot
-  waits without being taken up until the beat no longer waits, and then holds
-  the slot as above.
-* A command also waits without being taken up while an earlier command of its
-  slot has not completed. So each slot is held for one command at a time, and
-  a turn begins only at a completion.
 * In the sequencer, a command that can go takes the next job whenever an
   install or an evict has gone since its own last job.
 * A modify or destroy that finds no free fetch entry keeps the next one to
   become free, and no event, doorbell or fetch-back takes an entry until the
   command has its own.
 
-Under the conditions of "Misses and parking" a modify or destroy of a flow in
-host memory completes within T_cmd = 2 T_turn + T_fetch + 512 + 9 J = 34,656
-cycles of reaching the spill unit. Its slot's fetch entry or the earlier
-command of its slot, if any, ends within one T_turn, a free entry appears
-within another, its own fetch takes T_fetch and its replays 512, and it takes
-three jobs, each within two jobs of being due. Its last job ends at its
-completion in the lanes, so the bound runs to the completion. A command held
-for a turn first waits until every beat with the turn has taken its entry.
-That is one T_turn for the first head and one more for the second, which
-waits for the first one's entry on the slot, so a held
-command, and every command behind it, completes within T_cmd + 2 T_turn =
-57,376 cycles. ``make spill_random`` checks every modify among misses against
-T_cmd.
+Under the conditions of "Misses and parking" the hold of a modify or destroy
+of a flow in host memory ends within T_cmd = 2 T_turn + T_fetch + 512 + 9 J =
+34,656 cycles of its reaching the spill unit. Its slot's fetch entry or the
+earlier command of its slot, if any, ends within one T_turn, a free entry
+appears within another, its own fetch takes T_fetch and its replays 512, and
+it takes three jobs, each within two jobs of being due. Its last job ends when
+the lanes return its completion, so the bound runs to the end of its hold. A
+command held for a turn first waits until every beat with the turn has taken
+its entry. That is one T_turn for the first head and one more for the second,
+which waits for the first one's entry on the slot, so the hold of a held
+command, and of every command behind it, ends within T_cmd + 2 T_turn = 57,376
+cycles. ``make spill_random`` checks every modify among misses against T_cmd.
 
 Host errors
 ~~~~~~~~~~~

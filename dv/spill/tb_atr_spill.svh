@@ -1963,8 +1963,8 @@
     destroy(FlowC);
 
     // Invalid at the check, valid at the lanes. Modifies of absent IDs, answered by the spill
-    // unit, fill the completion queue (16) and the order queue (8), and the 25th waits in the
-    // result stage, so the create waits in the check stage with its reading taken.
+    // unit, fill the completion queue (16) and the order queue (9), so the create waits in the
+    // result stage with its reading taken.
     for (int unsigned i = 0; i < 25; i++) begin
       push_command(make_cmd(CmdModify, 30000 + i, 1, 0), resp);
       check(resp == 2'b00, "modify pushed");

@@ -524,7 +524,7 @@ format is given at the top of the file.
   from that reading. `spill_profile_race` holds a create at the spill unit
   behind a held read while a commit clears the valid bit, and holds another
   behind a full completion queue while a commit sets it. The second case
-  relies on the completion queue (16) and the order queue (8) to keep the
+  relies on the completion queue (16) and the order queue (9) to keep the
   create before the lanes, and the test only checks that it has left the
   command queue. The test has not been run on the design before this
   change, where by reading the RTL both cases would fail. A create that passes on a profile committed invalid before
@@ -568,15 +568,12 @@ format is given at the top of the file.
   2.60 ns before wires. The doorbell path's part was not synthesized with
   these runs.
 - The install order costs time that has not been measured. The spill unit's
-  sequencer and the installing flow's doorbells wait from the last record beat
-  until the grant lane has retired the install (the event lane's install ops
-  and the grant lane's op, about 30 cycles by reading the RTL), and a timer
-  check of the slot made due by the re-arm holds every op behind it in the
-  event lane for the same time. If software leaves the completion queue full,
-  a command waiting for completion room in the grant lane holds an install
-  behind it, and with it the spill unit and, through the fence, possibly the
-  event lane. The timer check case has no test at the top and is checked only
-  by the install model.
+  sequencer and the installing flow's doorbells wait from the last record
+  beat until the grant lane has retired the install (the event lane's
+  install ops and the grant lane's op, about 30 cycles by reading the RTL),
+  and a timer check of the slot made due by the re-arm holds every op behind
+  it in the event lane for the same time. The timer check case has no test
+  at the top and is checked only by the install model.
 - `atr_spill` at full size misses 2.60 ns before and after buffering
   (-3,770.2 ps and -839.1 ps, `make synth SYN_BLOCK=atr_spill
   SYN_FLIST=rtl/atr_default.f SYN_CORES=1 SYNTH_HIERARCHICAL=1`, then
@@ -1133,14 +1130,6 @@ format is given at the top of the file.
   stays low for the beats behind it (`spill_spec_db_second`). "Misses and
   parking" says the doorbell waits at the head of the stream with ready low,
   which reads as the port but holds only for the next beat.
-- With the spill unit a command keeps its slot from the fetch entries until
-  its completion enters the completion queue. While software leaves that
-  queue full, a miss on the slot of an answered command holds `s_fb` or
-  `s_db`, and every flow behind it, until `CPL_DATA` is read, and a stall of
-  `m_gnt` lengthens the hold the same way (J-1 in the design review). A
-  release at the grant lane's retire would not end it, because the lanes
-  take no further command while the completion queue is full. No top-level
-  test builds the case.
 - A destroy of a failed ID is completed by the spill unit without the lanes,
   so it takes no count of the grants queued on `m_gnt`, and a grant of that
   generation held behind a stall can follow its completion, against
@@ -1160,8 +1149,10 @@ format is given at the top of the file.
 - A stalled grant port holds installs, creates into an evicted slot and,
   through the evict job, both streams for as long as it lasts, because the
   grant lane takes an evict only while it issues ops. The specification
-  states it. Only `ctx_spill` covers a create into an occupied slot with the
-  grant lane slow, no top-level test with `m_gnt` stalled.
+  states it. The same stall holds the slot of a command in the grant lane,
+  whose completion waits for the lane to issue again. Only `ctx_spill`
+  covers a create into an occupied slot with the grant lane slow, no
+  top-level test with `m_gnt` stalled.
 - A command waits in the command queue while any beat that transferred
   before its push is held at the spill lookup, so commands of other slots
   wait on that miss, and the spill unit holds its stream outputs for at
@@ -1172,13 +1163,15 @@ format is given at the top of the file.
   million of its 8 million watchdog cycles (5.9 million before), and its
   traffic phase accepts feedback on 10.16% of offered cycles over 3,444,281
   cycles (11.42% over 3,159,835 before).
-- Synthesis has not been run on `atr_db`, `atr_ctx`, `atr_csr`,
-  `atr_spill`, `atr_spill_pick` or `atr_sched_retire` since the evict place,
-  the install wait, the command holds, the command queue's beat counts and
-  the destroy's grant count were added. The spill unit's allocation path,
-  which gained nine 12-bit slot compares, already missed 2.60 ns.
+- Synthesis has not been run on `atr_db`, `atr_ctx`, `atr_csr`, `atr_spill`,
+  `atr_spill_pick` or `atr_sched_retire` since the evict place, the install
+  wait, the command holds, the command queue's beat counts and the destroy's
+  grant count were added, nor on `atr_spill_cmd` since its order queue
+  releases the holds ahead of the completion queue. The spill unit's
+  allocation path, which gained nine 12-bit slot compares, already missed
+  2.60 ns.
 - The Murphi spill model runs commands atomically and does not hold a
-  command's slot until its completion.
+  command's slot until the lanes have carried it out.
 - A flow's class made no difference at the grant port in two trial setups
   at the ports (three flows on a port ready on 2% of cycles, nine flows at
   full rate), where "Data-grant bound" suggests a lone class takes turns of
