@@ -1808,6 +1808,34 @@ stops after 400 failed checks.
        churn (83,863 allowed), the first grant after it 897 cycles after the
        last fetch-back, then 200 grants with every spacing within 5.73 cycles
        and a rate error of -0.0002%
+   * - ``spill_spec_cpl_full``
+     - use case 5 and the rule of the requirements that feedback never waits
+       on the host. Flow 4,103 is in host memory, flow 7 of its slot and
+       flows 20 to 27 are on chip. Sixteen creates fill the completion queue
+       (``CPL_STATUS`` 16) and are not read, and a modify of flow 7 is pushed
+       behind them. A congestion notification of flow 4,103 is offered on
+       ``s_fb`` with 64 of flows 20 to 27 behind it, and no completion is
+       read for at least 20,000 cycles. Every beat must transfer within
+       46,146 cycles of the burst (the miss bound of "Misses and parking"
+       less T_fetch, plus two cycles a beat), flow 4,103 must be installed
+       within 56,864 cycles of its beat and ``CPL_STATUS`` must still read
+       16. Then the 17 completions must come out in push order with the
+       model's status, and ``COUNTER[16]`` must rise by the 65 events
+       ("Commands", "Misses and parking")
+     - fail (seed 1, ``make spill_spec_cpl_full``, 7 s, 2,358 checks passed
+       and 3 failed): 3 of 65 beats taken, ``s_fb_tready_o`` low with a beat
+       offered for 46,143 cycles from cycle 9,423, and flow 4,103 neither
+       read nor installed within 56,864 cycles of its beat. Once ``CPL_DATA``
+       is read the beats transfer, and the completions and counters match
+       the model
+   * - ``spill_spec_cpl_full_db``
+     - the same with a doorbell of flow 4,103 (4,096 bytes) on ``s_db`` and
+       64 doorbells of flows 20 to 27 behind it. Flow 4,103 must then be
+       granted its 4,096 bytes and flows 20 to 27 all of their backlog
+     - fail (seed 1, ``make spill_spec_cpl_full_db``, 8 s, 2,421 checks
+       passed and 3 failed): 1 of 65 doorbells taken, ``s_db_tready_o`` low
+       with a beat offered for 46,145 cycles from cycle 9,421, and the same
+       miss checks fail. The rest passes after the first ``CPL_DATA`` read
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:

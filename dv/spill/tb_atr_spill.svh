@@ -2211,6 +2211,7 @@
   `include "spill/tests_spec_review.svh"
   `include "spill/tests_spec_order.svh"
   `include "spill/tests_spec_grant.svh"
+  `include "spill/tests_spec_cpl.svh"
 
   // MAIN
   initial if (area == AreaSpill) begin
@@ -2280,6 +2281,8 @@
       "order_stall_entropy": test_order_stall_entropy();
       "spec_install_due": test_spec_install_due();
       "spec_churn": test_spec_churn();
+      "spec_cpl_full": test_spec_cpl_full(1'b0);
+      "spec_cpl_full_db": test_spec_cpl_full(1'b1);
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

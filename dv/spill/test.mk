@@ -122,3 +122,11 @@ spill_spec_install_due_PLUSARGS := +TEST=spec_install_due +WATCHDOG=500000
 spill_spec_install_due_TIMEOUT := 900
 spill_spec_churn_PLUSARGS := +TEST=spec_churn +WATCHDOG=1000000
 spill_spec_churn_TIMEOUT := 900
+
+# A miss of a flow in host memory, by a CNP and by a doorbell, on the slot of a modify whose
+# completion waits behind a full completion queue, with beats of flows on chip behind it.
+# Every beat must transfer while no completion is read ("Misses and parking", "Commands").
+SPILL_CPL_TESTS := spill_spec_cpl_full spill_spec_cpl_full_db
+TESTS += $(SPILL_CPL_TESTS)
+$(foreach t,$(SPILL_CPL_TESTS),$(eval $(t)_IMAGE := top_default))
+$(foreach t,$(SPILL_CPL_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t)) +WATCHDOG=400000))
