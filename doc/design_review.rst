@@ -1571,8 +1571,9 @@ behaviour. The Fix column says what was changed since.
        parking" no longer names ``CPL_DATA``. A stalled ``m_gnt`` still holds
        the slot of a command in the grant lane, as the README's known issues
        state.
-     - ``spill_cmd_hold`` at the command check, which fails without the fix;
-       no top-level test
+     - ``spill_cmd_hold`` at the command check, and ``spill_spec_cpl_full``
+       and ``spill_spec_cpl_full_db`` at the ports, which fail without the
+       fix
    * - J-2
      - "Max" compares the integer parts of ``v`` and ``now`` as a signed
        32-bit difference, so after 2^31 idle cycles (5.59 s) an old ``v``

@@ -1822,20 +1822,17 @@ stops after 400 failed checks.
        16. Then the 17 completions must come out in push order with the
        model's status, and ``COUNTER[16]`` must rise by the 65 events
        ("Commands", "Misses and parking")
-     - fail (seed 1, ``make spill_spec_cpl_full``, 7 s, 2,358 checks passed
-       and 3 failed): 3 of 65 beats taken, ``s_fb_tready_o`` low with a beat
-       offered for 46,143 cycles from cycle 9,423, and flow 4,103 neither
-       read nor installed within 56,864 cycles of its beat. Once ``CPL_DATA``
-       is read the beats transfer, and the completions and counters match
-       the model
+     - pass (seed 1, ``make spill_spec_cpl_full``, 2,361 checks): the 65 beats
+       transfer in cycles 9,424 to 9,496 of a burst queued at 9,423, with no
+       stall longer than 6 cycles, and flow 4,103 is on chip within the
+       20,004 cycles in which no completion is read
    * - ``spill_spec_cpl_full_db``
      - the same with a doorbell of flow 4,103 (4,096 bytes) on ``s_db`` and
        64 doorbells of flows 20 to 27 behind it. Flow 4,103 must then be
        granted its 4,096 bytes and flows 20 to 27 all of their backlog
-     - fail (seed 1, ``make spill_spec_cpl_full_db``, 8 s, 2,421 checks
-       passed and 3 failed): 1 of 65 doorbells taken, ``s_db_tready_o`` low
-       with a beat offered for 46,145 cycles from cycle 9,421, and the same
-       miss checks fail. The rest passes after the first ``CPL_DATA`` read
+     - pass (seed 1, ``make spill_spec_cpl_full_db``, 2,424 checks): the 65
+       doorbells transfer in cycles 9,424 to 9,492, with no stall longer than
+       3 cycles
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:
