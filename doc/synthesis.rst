@@ -857,9 +857,11 @@ read the whole default list, so they need no ``SYN_FILES``::
    make synth SYN_BLOCK=atr_spill_scan SYN_FLIST=rtl/atr_default.f \
      SYN_PARAMS= SYNTH_HIERARCHICAL=1 SYN_CORES=2
 
-The sources were those of commit ``88a25a8``. The merge and the command
-check took about a minute each and the scanner 9 minutes, with peaks of 0.6 GB
-or less. Buffering changed no slack.
+The sources were those of commit ``88a25a8``, except that ``atr_spill_cmd``
+was synthesized again, unbuffered, after its order queue came to release the
+command holds ahead of the completion queue. The merge and the command check
+took about a minute each and the scanner 9 minutes, with peaks of 0.6 GB or
+less. Buffering changed no slack.
 
 .. list-table::
    :header-rows: 1
@@ -879,12 +881,12 @@ or less. Buffering changed no slack.
      - 1,336.5 ps
      - 1,336.5 ps
    * - ``atr_spill_cmd``
-     - 2,019
-     - 434
+     - 2,947
+     - 493
      - 0
-     - 299
-     - 1,358.5 ps
-     - 1,358.5 ps
+     - 396
+     - 1,335.4 ps
+     - not run
    * - ``atr_spill_scan``
      - 59,827
      - 8,780
@@ -907,8 +909,7 @@ The worst path of each block is port to port or ends at a port.
   ``atn_slot_i``. The worst path into a flop starts
   at ``sched_beat_valid_i`` and has 1,764.3 ps.
 * In ``atr_spill_cmd`` it runs from ``spill_ready_i`` to ``cmd_ready_o``
-  (201.5 ps after the input). The worst path into a flop runs from ``cmd_i``
-  into ``check_ask_q`` (1,744.6 ps).
+  (224.6 ps after the input).
 * In ``atr_spill_scan`` it runs from a bitmap macro output through the mark
   mask and the first-set-bit search to ``cand_flow_o`` (924.5 ps). Of the
   8,780 flops, 8,192 are the residency marks (``young_q``). The worst path

@@ -308,7 +308,7 @@ the target says otherwise.
 | worst setup slack at the slow corner, rate path alone | 0 or more at 2.60 ns | +634 ps | `make synth SYN_BLOCK=atr_ccu` |
 | worst setup slack at the slow corner, rate path alone at eight paths | 0 or more at 2.60 ns | +620.5 ps (67,979 cells); flow rate sum into `rate_sum_q` +712.4 ps | `make synth SYN_BLOCK=atr_ccu SYN_FLIST=rtl/atr_common.f SYN_FILES="rtl/pkg/atr_pkg.sv rtl/event/atr_ccu_match.sv rtl/event/atr_ccu_gap.sv rtl/event/atr_ccu_delay.sv rtl/event/atr_ccu.sv" SYN_PARAMS="Paths=8" SYN_CORES=2` |
 | worst setup slack at the slow corner, event lane at full size, default build with the spill ops | 0 or more at 2.60 ns | +172.0 ps, +199.8 ps buffered (428,748 cells, 68,163 flops, 160 macros) | `make synth SYN_BLOCK=atr_ctx SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 FlowSpaceLog2=16 SpillEn=1 PathEn=1" SYNTH_HIERARCHICAL=1` |
-| worst setup slack at the slow corner, spill merge, spill command check and spill scanner alone (default build) | 0 or more at 2.60 ns | +1,336.5 ps, +1,358.5 ps, +1,155.5 ps (4,839, 2,019 and 59,827 cells), unchanged by buffering | `make synth SYN_BLOCK=atr_spill_merge SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8" SYNTH_HIERARCHICAL=1`, likewise `atr_spill_cmd` (`FlowSpaceLog2=16 Paths=8`) and `atr_spill_scan` |
+| worst setup slack at the slow corner, spill merge, spill command check and spill scanner alone (default build) | 0 or more at 2.60 ns | +1,336.5 ps, +1,335.4 ps, +1,155.5 ps (4,839, 2,947 and 59,827 cells), the merge and the scanner unchanged by buffering | `make synth SYN_BLOCK=atr_spill_merge SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8" SYNTH_HIERARCHICAL=1`, likewise `atr_spill_cmd` (`FlowSpaceLog2=16 Paths=8`) and `atr_spill_scan` |
 | worst setup slack at the slow corner, run-state block at 4,096 flows | 0 or more at 2.60 ns | +850.5 ps (167,394 cells) | `make synth SYN_BLOCK=atr_sched_state` |
 | worst setup slack at the slow corner, grant lane at full size, default build with the retry ahead of the attention scan | 0 or more at 2.60 ns | +139.0 ps (337,119 cells, 32,039 flops, 112 macros) | `make synth SYN_BLOCK=atr_sched SYN_FLIST=rtl/atr_default.f SYN_PARAMS="Paths=8 PathEn=1" SYNTH_HIERARCHICAL=1` |
 | worst setup slack at the slow corner, calendar wheel at 4,096 flows, hierarchy kept | 0 or more at 2.60 ns | -2,735.1 ps, missed (102,523 cells, 6,713 flops, 624 macros) | `make synth SYN_BLOCK=atr_wheel SYN_FLIST=rtl/atr_min.f SYNTH_HIERARCHICAL=1` |
@@ -1166,10 +1166,8 @@ format is given at the top of the file.
 - Synthesis has not been run on `atr_db`, `atr_ctx`, `atr_csr`, `atr_spill`,
   `atr_spill_pick` or `atr_sched_retire` since the evict place, the install
   wait, the command holds, the command queue's beat counts and the destroy's
-  grant count were added, nor on `atr_spill_cmd` since its order queue
-  releases the holds ahead of the completion queue. The spill unit's
-  allocation path, which gained nine 12-bit slot compares, already missed
-  2.60 ns.
+  grant count were added. The spill unit's allocation path, which gained
+  nine 12-bit slot compares, already missed 2.60 ns.
 - The Murphi spill model runs commands atomically and does not hold a
   command's slot until the lanes have carried it out.
 - A flow's class made no difference at the grant port in two trial setups
