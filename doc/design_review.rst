@@ -1658,9 +1658,14 @@ behaviour. The Fix column says what was changed since.
        bench completes commands 1 to 40 cycles after their answer and cannot
        show it.
      - medium
-     - Not fixed, and in the README's known issues. Proposed: keep J for
-       the sequencer's jobs, derive the lanes' return and completion figure
-       from the lanes' rules, and recompute the bounds with it.
+     - Fixed in the specification. J now covers the sequencer's own work
+       only. "Misses and parking" derives the grant lane's op spacing (99
+       cycles), the lanes' return of a record (1,747) and a command's
+       completion (1,838) from the lanes' rules, counts the lanes' waits of
+       every job by the ops the grant lane must finish meanwhile, and
+       restates T_fetch (51,376), T_turn (51,888), T_cmd (162,019) and the
+       bounds of 265,283, 265,795 and 317,171 cycles. The fetch-back bound
+       was not restated (README known issues).
      - no test; case: nine modifies of backlogged flows among touches, and an
        evict behind them
    * - J-6

@@ -814,15 +814,15 @@ a destroy that wait for a write response. The case also reads
      - Measured
      - Make target
    * - miss to install, worst
-     - 56,864 cycles
+     - 265,283 cycles, checked against 56,864
      - 3,592 cycles (225 misses)
      - ``spill_cases``
    * - miss to install, worst, 2% host errors (292 misses with an error left out)
-     - 56,864 cycles
+     - 265,283 cycles, checked against 56,864
      - 1,847 cycles (14,132 misses)
      - ``spill_random``
    * - modify among misses, longest wait to its completion
-     - 34,656 cycles
+     - 162,019 cycles, checked against 34,656
      - 1,234 cycles (1,072 modifies)
      - ``spill_random``
    * - two backlogged flows of one slot over 200,000 cycles, shortest install to evict, smallest share on chip

@@ -1666,10 +1666,60 @@ We bound the time from a miss to its install under these conditions:
 * the host answers every read within L = 448 cycles (address to last beat)
   and every write-back within L (last data beat to response), with no error,
   and takes a write beat in every cycle;
-* every job ends within J = 64 cycles, where a command's last job counts
-  until the command completes in the lanes, and the lanes return an evicted
-  record within J of its evict op, which needs ``m_gnt_tready_i`` high;
+* every job of the spill unit's sequencer takes at most J = 64 cycles of its
+  own, leaving out its waits on the lanes below;
+* ``m_gnt_tready_i`` stays high and the wheel takes every insertion and
+  reschedule, as "Holds of class choice" assumes;
 * the parked events of one entry replay within 512 cycles.
+
+The lanes pass every command and spill op to the grant lane's one-entry hold
+register in the order the doorbell path issues them, and the grant lane runs
+them one at a time. The hold of class choice of each op there ends within
+A = 99 cycles of the end of the hold before it, or of its own arrival when no
+op is before it: 8 cycles of class choice after the earlier hold, 64 until an
+attention op found in those cycles issues (63 cycles of pops and its own,
+"Attention server"), 7 until that op's hold ends, 8 more of class choice and
+the op's own hold of 12 ("Holds of class choice"). An op of a slot that is
+not scheduled takes no hold and ends sooner. An op reaches the hold register
+within E = 48 cycles of its hand-over to the lanes when none is ahead of it:
+up to 18 cycles before the event lane issues it (the rest of a create, the
+micro-ops of one spill op, a feedback event and a timer op), 20 until the
+event lane publishes it, 6 in the doorbell path and 1 into the register. An
+install's op waits instead for its 16 beats and the event lane's publish of
+the install, which takes less. A command's completion leaves at its retire,
+within its hold, and a destroy's after at most 8 more grants. An evict's
+record leaves in 16 beats after its retire.
+
+The lanes hold at most 9 commands, one for each entry of the command check's
+order queue, one evict, because the next evict waits until the lanes have
+returned the record of the one before, and one install, because the spill
+unit takes an install as done only once the grant lane has finished it. The
+doorbell path puts an install ahead of commands, so an install can pass a
+command waiting at its input. The next install arrives only after the grant
+lane has finished that one, and by then the command at the head of the
+input has taken the room in the output queue that the install left, so at
+most one install passes for each command that leaves the input first. At
+most 5 commands wait at the doorbell path's input ahead of another command
+and 6 ahead of an evict's place (two in its input buffer and four in the
+event lane's output queue), and an evict whose place heads the input goes ahead of an
+install. So ahead of an evict in the hold register come at most 9 commands
+and 7 installs, and ahead of a command at most 8 commands, 2 evicts (the one
+in the lanes and one that the event lane issues ahead of it while it waits
+there) and 7 installs. Hence the lanes return an evicted record within
+R_L = E + 17 A + 16 = 1,747 cycles of the evict's handshake, and complete a
+command within K_L = E + 18 A + 8 = 1,838 cycles of its answer.
+
+A job waits on the lanes only until the grant lane has finished an op: an
+evict's handshake waits for the record of the evict before it, an install
+for its own op, and a drain of the stream outputs for an install whose fence
+holds the event lane's input. A job has at most two such waits. During a
+wait the grant lane works through the ops ahead of the one waited for, one
+within A of another, and is idle for at most E before that op arrives. So
+over a run of jobs the waits add up to at most A for each op that is in the
+lanes at the run's start or that its jobs hand over, 2 E for each job, 16
+for each evicted record waited for, and L + W for each 8 evicts that must
+find a free write-back entry. A command may be a create whose slot holds
+another flow, and then its job hands over an evict as well.
 
 An entry taken for a miss reaches the end of its install within T_fetch:
 
@@ -1680,28 +1730,36 @@ An entry taken for a miss reaches the end of its install within T_fetch:
      - Cycles
      - Reason
    * - wait for the evict job
-     - 92 J + 2 (L + J + W)
-     - the job running at the take, 15 evicts of other entries and 30 installs
-       (each other entry once before its evict and once after) go first, a
-       command may follow each of these 46 jobs, and 15 evicts use up the 8
-       write-back entries at most twice
+     - 92 J + 148 A + 184 E + 992 + 8 (L + W) = 35,996
+     - the job running at the take, 15 evicts of other entries and 30
+       installs (each other entry once before its evict and once after) go
+       first, and a command may follow each of these 46 jobs. The lanes hold
+       11 ops at the take and the jobs hand over 137 more, with 62 evicted
+       records and 61 evicts for the 8 write-back entries
    * - evict job
-     - J
-     -
+     - J + 2 E + 16
+     - its drain and its handshake, which waits for the record of the evict
+       before it
    * - the flow's own write-back, if one is open
-     - L + J + W
-     - rows, the write channel and the response
+     - L + W
+     - the write channel and the response, its rows being back
    * - read
      - 32 + L
      - one read is issued every two cycles
+   * - wait for the slot to be free
+     - R_L - 32 - L
+     - the lanes return the slot's record within R_L of its evict, and the
+       read takes 32 + L of that
    * - wait for the install job
-     - 32 J
-     - the running job and 15 installs, each maybe followed by a command
+     - 32 J + 58 A + 64 E + 272 + 2 (L + W) = 12,542
+     - the running job and 15 installs, each maybe followed by a command.
+       The lanes hold 11 ops and the jobs hand over 47 more, with 17 evicted
+       records and 16 evicts for the write-back entries
    * - install job
-     - J
-     -
+     - J + E + A
+     - it ends once the grant lane has finished the install
    * - T_fetch
-     - 129 J + 4 L + 3 W + 32 = 10,848
+     - 126 J + 207 A + 251 E + 11 (L + W) + R_L + 1,280 = 51,376
      -
 
 W is the time from a write-back's rows to its last data beat. The write-back
@@ -1715,11 +1773,9 @@ beat each ("Ring, batches and interrupt"), so the allowance of 16 ring beats
 per write-back burst also covers up to 15 idle cycles between the two bursts
 of a turn.
 
-The install also waits for its slot to be free (step 3 of "Fetch, evict and
-install"). Every evict of the slot was made before the entry's read was
-issued, and the lanes return its record within J of it. J is less than the
-read's 32 + L, so that wait ends within the read step and adds nothing to
-T_fetch.
+The slot is free once the lanes have returned the record of every evict of
+the slot (step 3 of "Fetch, evict and install"), and every such evict was
+made before the entry's read was issued.
 
 A command keeps every fetch entry off its slot until its hold ends (see
 "Commands with spill"). When the hold ends, the event and the doorbell at
@@ -1732,25 +1788,28 @@ beat's own slot ends while the beat waits for its fetch entry, however many
 commands follow back to back. Commands are taken up in order, so
 commands of other slots behind a held command wait with it.
 
-An entry is free again within T_turn = T_fetch + 512 = 11,360 cycles of its
+An entry is free again within T_turn = T_fetch + 512 = 51,888 cycles of its
 take. A beat that misses can wait for a command of its own slot (at most
-T_cmd = 34,656 cycles, see "Commands with spill"), then for a free entry (at
+T_cmd = 162,019 cycles, see "Commands with spill"), then for a free entry (at
 most T_turn, because every entry in use ends within it), and then for its own
-fetch. So a miss is installed within T_cmd + T_turn + T_fetch = 56,864 cycles
-of its beat, when no command of another slot reaches the spill unit while the
+fetch. So a miss is installed within T_cmd + T_turn + T_fetch = 265,283
+cycles of its beat, when no command of another slot reaches the spill unit while the
 beat waits. Each such command adds one T_turn, because it may keep the next
 free entry. With a host error, each try adds L plus a read pick.
 
 Two heads that miss on one slot for different flows take its fetch entries
 one after the other. The second waits for the first one's entry to end, so
-it is installed within T_cmd + 2 T_turn + T_fetch = 68,224 cycles of its
+it is installed within T_cmd + 2 T_turn + T_fetch = 317,171 cycles of its
 beat. The same bound holds for a beat that reaches the head of its stream
 while a command of its slot is held for the other head's turn, because the
 hold ends within one T_turn of that beat.
 
-``make spill_cases`` and ``make spill_random`` check every miss against
-56,864 cycles at the unit, and ``make spill_traffic`` checks the end of each
-miss's read (the install follows it) in the default build. ``make
+These bounds count every op the lanes can hold or be handed as running
+behind all the others, so they lie far above what the tests see. ``make
+spill_cases`` and ``make spill_random`` check every miss against 56,864
+cycles at the unit, whose stand-in lanes complete a command within 40 cycles,
+and ``make spill_traffic`` checks the end of each miss's read (the install
+follows it) against the same figure in the default build. ``make
 spill_cases`` also checks the second of two heads missing on one slot
 against 68,224 cycles and its held command against 57,376.
 
@@ -2052,17 +2111,21 @@ it waiting:
   command has its own.
 
 Under the conditions of "Misses and parking" the hold of a modify or destroy
-of a flow in host memory ends within T_cmd = 2 T_turn + T_fetch + 512 + 9 J =
-34,656 cycles of its reaching the spill unit. Its slot's fetch entry or the
-earlier command of its slot, if any, ends within one T_turn, a free entry
-appears within another, its own fetch takes T_fetch and its replays 512, and
-it takes three jobs, each within two jobs of being due. Its last job ends when
-the lanes return its completion, so the bound runs to the end of its hold. A
-command held for a turn first waits until every beat with the turn has taken
-its entry. That is one T_turn for the first head and one more for the second,
-which waits for the first one's entry on the slot, so the hold of a held
-command, and of every command behind it, ends within T_cmd + 2 T_turn = 57,376
-cycles. ``make spill_random`` checks every modify among misses against T_cmd.
+of a flow in host memory ends within T_cmd = 2 T_turn + T_fetch + 512 + 9 J
++ 23 A + 18 E + 96 + L + W + K_L = 162,019 cycles of its reaching the spill
+unit. Its slot's fetch entry or the earlier command of its slot, if any,
+ends within one T_turn, a free entry appears within another, its own fetch
+takes T_fetch and its replays 512. It takes three jobs, each within two jobs
+of being due, and the six jobs ahead of them hand the lanes at most 12 ops
+beside the 11 the lanes may hold, with 6 evicted records and one turn of
+the write-back entries. Its hold ends when the lanes return its
+completion, within K_L of its answer. A command held for a turn first waits
+until every beat with the turn has taken its entry. That is one T_turn for
+the first head and one more for the second, which waits for the first one's
+entry on the slot, so the hold of a held command, and of every command
+behind it, ends within T_cmd + 2 T_turn = 265,795 cycles. ``make
+spill_random`` checks every modify among misses against 34,656 cycles at the
+unit, whose stand-in lanes complete a command within 40 cycles.
 
 Host errors
 ~~~~~~~~~~~

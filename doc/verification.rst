@@ -1816,9 +1816,9 @@ stops after 400 failed checks.
        behind them. A congestion notification of flow 4,103 is offered on
        ``s_fb`` with 64 of flows 20 to 27 behind it, and no completion is
        read for at least 20,000 cycles. Every beat must transfer within
-       46,146 cycles of the burst (the miss bound of "Misses and parking"
-       less T_fetch, plus two cycles a beat), flow 4,103 must be installed
-       within 56,864 cycles of its beat and ``CPL_STATUS`` must still read
+       46,146 cycles of the burst and flow 4,103 must be installed within
+       56,864 cycles of its beat, both well inside the miss bound of
+       "Misses and parking", and ``CPL_STATUS`` must still read
        16. Then the 17 completions must come out in push order with the
        model's status, and ``COUNTER[16]`` must rise by the 65 events
        ("Commands", "Misses and parking")

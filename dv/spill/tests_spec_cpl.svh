@@ -7,13 +7,13 @@
   // By "Commands" only commands may wait for room in the completion queue, so both streams
   // must keep moving.
   //
-  // The bound on the burst comes from "Misses and parking". The head beat waits for a command
-  // of its slot (T_cmd) and then for a free fetch entry (T_turn), which is the miss bound
-  // without the beat's own T_fetch, 56,864 - 10,848 = 46,016 cycles. The 64 beats behind it are
-  // of flows on chip and need nothing from the spill unit. The event lane takes at least one
-  // event every two cycles ("Ordering where requests meet"), and we allow the doorbell path
-  // the same, so every beat of the burst must have transferred within 46,016 + 2 x 65 cycles of
-  // the burst being queued.
+  // The head beat may wait for a command of its slot and then for a free fetch entry. We allow
+  // it 46,016 cycles, far inside the miss bound of "Misses and parking" without the beat's own
+  // T_fetch, because only one command and one miss compete here. The 64 beats behind it are of
+  // flows on chip and need nothing from the spill unit. The event lane takes at least one event
+  // every two cycles ("Ordering where requests meet"), and we allow the doorbell path the same,
+  // so every beat of the burst must have transferred within 46,016 + 2 x 65 cycles of the burst
+  // being queued.
   localparam int unsigned CplFullMate = 7;  // on chip, modified
   localparam int unsigned CplFullMiss = 4103;  // slot 7, in host memory
   localparam int unsigned CplFullOther = 20;  // flows 20 to 27, on chip

@@ -295,10 +295,10 @@ the target says otherwise.
 | 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 149,248 cycles | 114,161 cycles at most, 57,085 mean | `spill_fetch_back_many` |
 | two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share of every flow at least 18.82% with two flows and 4.03% with eight over the run | 7,790 and 7,772 cycles at least, smallest share 49.21% and 12.16% | `spill_residency` |
 | two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 18.15%, 12.10% and 4.03% of the run, installs in cyclic ID order | 48.77%, 32.49% and 12.18%, in order | `spill_cases` |
-| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 56,864 cycles | 1,847 cycles (seed 3) | `spill_random` |
-| modify of a flow among misses, command at the spill unit to its completion (1 to 40 cycles after the answer) | within 34,656 cycles | 1,234 cycles over 1,072 modifies (seed 3) | `spill_random` |
+| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 265,283 cycles, checked against 56,864 | 1,847 cycles (seed 3) | `spill_random` |
+| modify of a flow among misses, command at the spill unit to its completion (1 to 40 cycles after the answer) | within 162,019 cycles, checked against 34,656 | 1,234 cycles over 1,072 modifies (seed 3) | `spill_random` |
 | modifies of a miss's slot offered back to back at the spill unit, completed while the miss waits | at most 1 ("Misses and parking") | 1 of 200 | `spill_cases` |
-| the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 57,376 cycles, installs within 56,864 and 68,224 cycles | 1 and 1 of 200, held modify 256 cycles, installs 102 and 163 cycles | `spill_cases` |
+| the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 265,795 cycles, installs within 265,283 and 317,171 cycles, checked against 57,376, 56,864 and 68,224 | 1 and 1 of 200, held modify 256 cycles, installs 102 and 163 cycles | `spill_cases` |
 | last doorbell of the occupant offered at every offset from 6 cycles before to 40 after a miss's beat on its slot (94 rounds) | count kept in the evicted record or in the flow after its fetch-back | 0 lost, 2 found on chip at the evict job's residency read, 4 held across the evict | `spill_cases` |
 | doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (234 and 82 evicts) | `db_alias`, `db_direct` |
 | evict in the doorbell path and the grant lane behind every command the event lane passed before it, place sent 0 to 24 cycles after the evict | every evict at its place, a modify of the evicted flow held at the input leaves first | 234 and 82 evicts at their places, the modify first, 1,541 and 422 doorbells taken after an evict applied ahead of it | `db_alias`, `db_direct` |
@@ -584,13 +584,21 @@ format is given at the top of the file.
   loads and into the record bitmap. The RTL has not been changed for it, and
   no layout has confirmed any of these figures (`doc/synthesis.rst`, "Spill
   unit").
-- The miss bound (56,864 cycles), the command bound (34,656 cycles) and the
-  fetch-back bound (149,248 cycles) of the specification assume that every
-  spill sequencer job ends within 64 cycles and that one fetch entry's
-  parked events replay within 512 cycles. Neither figure is checked on its
-  own, only the bounds end to end. The miss bound also grows by one fetch
-  entry's turn (11,360 cycles) for each further command of another slot that
-  arrives while the miss waits.
+- The miss bound (265,283 cycles) and the command bound (162,019 cycles) of
+  the specification take every job of the spill sequencer within 64 cycles
+  of its own and one fetch entry's replays within 512 cycles, and derive the
+  lanes' part from the lanes' rules (an op of the grant lane's hold register
+  every 99 cycles, an evicted record back within 1,747 cycles of its
+  handshake and a command completed within 1,838 cycles of its answer). None
+  of these figures is checked on its own. The tests check the misses and
+  commands against the earlier, tighter figures (56,864, 34,656, 57,376 and
+  68,224 cycles) and meet them, because the bounds let every op the lanes
+  can hold run behind all the others. The miss bound also grows by one fetch
+  entry's turn (51,888 cycles) for each further command of another slot
+  that arrives while the miss waits. The fetch-back bound (149,248 cycles)
+  and the share of a slot's flows on chip still take the lanes' waits of an
+  evict job and an install job inside 64 cycles, which the lanes do not
+  meet, and have not been derived again with the lane figures.
 - The residency marks of the spill unit are 8,192 flops with a decoder per
   bank and a 16-to-1 word select in the scanner's look stage. The scanner
   synthesized alone at full size (`make synth SYN_BLOCK=atr_spill_scan`)
@@ -782,10 +790,10 @@ format is given at the top of the file.
   slot. Commands of other slots are not bounded in number by the turn: each
   may still keep the next free entry and add one T_turn to a miss. Both
   stream heads take the turn when both wait on the slot, which `spill_cases`
-  builds with an event and a doorbell of two flows in host memory. The
-  68,224-cycle bound of a beat that reaches the head of its stream while a
-  command of its slot is held for the other head's turn is derived only, and
-  no test builds that case. C-6 and C-7 are closed by D-4 and D-1.
+  builds with an event and a doorbell of two flows in host memory. The bound
+  of a beat that reaches the head of its stream while a command of its slot
+  is held for the other head's turn (317,171 cycles) is derived only, and no
+  test builds that case. C-6 and C-7 are closed by D-4 and D-1.
 - The review of the spill and telemetry changes (rows D-1 to D-14 of the
   design review) left this open in the spill unit. A fetch entry now holds
   the counts of two generations (D-11), so a late doorbell of another
@@ -1134,14 +1142,6 @@ format is given at the top of the file.
   so it takes no count of the grants queued on `m_gnt`, and a grant of that
   generation held behind a stall can follow its completion, against
   "Ordering where requests meet" (J-3). No test builds it.
-- The miss bound takes a command's last job, and the lanes' return of an
-  evicted record, within J = 64 cycles. The lanes can need longer with
-  `m_gnt` ready: a command completes at least 136 cycles after its answer
-  behind owner-op turns, and an evict's place queued behind nine commands
-  returns its record at least 201 cycles after the handshake, which would
-  add up to 2,055 cycles to the 56,864 (J-5, reasoned, not measured). A
-  destroy's completion also waits for up to 8 grant transfers, which T_cmd
-  does not count.
 - A `v` left 2^32 - 2^25 to 2^32 cycles behind `now` (an idle time of 11.10
   to 11.18 s, modulo 2^32 cycles) reads as up to 2^25 cycles ahead, and a
   wake or install then holds the flow until that due, up to 87 ms (J-8). The
