@@ -1130,20 +1130,23 @@ package atr_model_pkg;
       else if (!(f.views[$] inside {vs})) vs.push_back(f.views[$]);
     endfunction
 
-    // A path is open when it is eligible and G - C < W, with G the grant lane's own count.
-    // open_now is the open set of the latest view, and a path that another view sets the other
-    // way is uncertain.
+    // A path is open when it is eligible and G - C < W + MTU, with G the grant lane's own
+    // count. open_now is the open set of the latest view, and a path that another view sets the
+    // other way is uncertain.
     function void open_sets(atr_model_flow f, ref view_t vs[$], output bit [7:0] open_now,
                             output bit [7:0] unsure);
       view_t latest;
       bit open;
+      int unsigned mtu;
       latest = f.views.size() > 0 ? f.views[$] : vs[0];
+      mtu = 32'd1 << m_mtu_log2_eff(active[f.profile]);
       open_now = '0;
       unsure = '0;
       for (int q = 0; q < int'(f.npaths); q++) begin
-        open_now[q] = latest.eligible[q] && f.granted[q] - latest.completed[q] < latest.window[q];
+        open_now[q] = latest.eligible[q] &&
+                      f.granted[q] - latest.completed[q] < latest.window[q] + mtu;
         foreach (vs[i]) begin
-          open = vs[i].eligible[q] && f.granted[q] - vs[i].completed[q] < vs[i].window[q];
+          open = vs[i].eligible[q] && f.granted[q] - vs[i].completed[q] < vs[i].window[q] + mtu;
           if (open != open_now[q]) unsure[q] = 1'b1;
         end
       end
@@ -1358,7 +1361,7 @@ package atr_model_pkg;
       window = f.window[p];
       if (t - f.window_ns[p] < 64'(window_grace_ns) && f.window_prev[p] > window)
         window = f.window_prev[p];
-      if (used >= window)
+      if (used >= window + (32'd1 << m_mtu_log2_eff(prof)))
         return $sformatf("grant on a closed path: outstanding %0d, window %0d", used, window);
       // A wrong path choice is reported and the grant still booked, so that the model keeps
       // following the engine's counts.

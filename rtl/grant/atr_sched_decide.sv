@@ -221,12 +221,13 @@ module atr_sched_decide
   logic [31:0] product_high;
 
   always_comb begin
-    // Only part of PACE, and of the profile only the quantum and the burst allowance, are used
+    // Only part of PACE, and of the profile only the quantum, MTU and burst allowance, are used
     // here.
     /* verilator lint_off UNUSEDSIGNAL */
     read_t    r;
     profile_t profile;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [PosWidth+1:0] mtu;
 
     r = s2_read_q;
     profile = profile_i[r.profile];
@@ -241,16 +242,18 @@ module atr_sched_decide
     s2_gate.early = r.early;
     s2_gate.ahead = r.ahead;
     s2_gate.stale = r.stale;
-    // Inflight G - C below the window W, without a subtract ahead of the compare. The excess
-    // G - C - W is exact in 34 bits, and when C is ahead of G the inflight count has wrapped
-    // by 2^32.
+    // Inflight G - C below the window W plus one packet, without a subtract ahead of the
+    // compare. The packet covers one lost ACK, whose delivered bytes stay in G - C until the
+    // next ACK. The excess G - C - W - MTU is exact in 34 bits, and when C is ahead of G the
+    // inflight count has wrapped by 2^32.
+    mtu = (PosWidth + 2)'(1'b1) << mtu_log2_eff(profile.mtu_log2);
     for (int unsigned p = 0; p < Paths; p++) begin
       logic                granted_behind;
       logic [PosWidth+1:0] excess;
 
       granted_behind = r.pace.granted[p] < pp_rdata_i[p].completed;
       excess = (PosWidth + 2)'(r.pace.granted[p]) - (PosWidth + 2)'(pp_rdata_i[p].completed) -
-               (PosWidth + 2)'(pp_rdata_i[p].window);
+               (PosWidth + 2)'(pp_rdata_i[p].window) - mtu;
       s2_gate.open[p] = pf_rdata_i.eligible[p] && r.enabled[p] &&
           (granted_behind ? $signed(excess) < -$signed(Wrap) : excess[PosWidth+1]);
       s2_gate.empty[p] = r.pace.granted[p] == pp_rdata_i[p].completed;
