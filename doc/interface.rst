@@ -824,16 +824,24 @@ Grant decision
 ~~~~~~~~~~~~~~
 
 When a live flow comes due, the grant lane computes its backlog ``B = P -
-Gf``. Path p is open when it is eligible and ``G[p] - C[p] < W[p]``
-(unsigned), with C and W the values published by the event lane.
+Gf``. Path p is open when it is eligible and ``G[p] - C[p] < W[p] +
+2^mtu_log2`` (unsigned), with C and W the values published by the event lane
+and the effective ``mtu_log2`` of the flow's profile.
+
+The packet above the window covers one lost ACK. Bytes that were delivered
+but whose ACK was lost or rejected stay in ``G - C`` until the next accepted
+ACK, because ``pos`` is cumulative. Without the allowance such a flow would
+be closed for that time with less data in flight than its window, and at a
+window of a few packets the law would settle at a larger window than under
+a clean stream for the same rate (use case 3).
 
 * ``B = 0``: the flow goes idle and issues nothing.
 * No open path: the flow is blocked and issues nothing. A later event that
   advances C, raises a window, changes eligibility or lowers the gap wakes
   it.
 * Otherwise a grant goes out on the chosen open path with ``budget =
-  min(2^quantum_log2, B)``. A grant may overshoot the window by less than one
-  budget. Then ``G[p] += budget`` and ``Gf += budget``.
+  min(2^quantum_log2, B)``. ``G - C`` may then exceed ``W + 2^mtu_log2`` by
+  less than one budget. Then ``G[p] += budget`` and ``Gf += budget``.
 
 Path choice among open paths follows "Path choice (path unit)"; without the
 path unit every grant uses path 0. A pending probe request takes the place of
