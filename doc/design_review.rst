@@ -1718,3 +1718,243 @@ behaviour. The Fix column says what was changed since.
        record.
      - no test; case: PACE preloaded so that ``v - now`` is 2^24 + 2 at a
        wake, first grant against the data-grant bound
+
+Review of the lost-ACK allowance and the end of a command's hold
+----------------------------------------------------------------
+
+Two changes made since commit 29b5ae3 were reviewed as specification text
+against the requirements and the rest of the specification:
+
+* the open test of "Grant decision", which keeps a path open while ``G[p] -
+  C[p] < W[p] + 2^mtu_log2``, so that one lost ACK does not close it;
+* the end of a command's slot hold, which now comes when the lanes return the
+  command's completion, or after the unit's own answer, with a command put to
+  the spill unit only once the command check has room for its completion
+  ("Commands with spill", "Misses and parking", and the spill notes).
+
+The diffs of ``doc/interface.rst``, ``doc/host.rst``, ``doc/verification.rst``,
+``README.md`` and this document against that commit were read, with the
+sections they rely on. We then searched every document for the rules the
+changes replace (``G - C`` below the window, the overshoot of one budget, a
+hold until the command completes, the wait on ``CPL_DATA``) and read the
+sections that state them. The review read specification text only. Neither
+the RTL nor the sources of the tests and models were read, and no test,
+simulation, proof or model was run, so every figure below is reasoned from the
+specification's own numbers. These cases were worked and hold as written:
+
+* inflight never underflows, because the allowance only lets G grow, and C
+  still moves only by accepted ACKs and NACKs within the bytes check and by a
+  timeout's ``C = G``, so the induction of ``InflightNotNegative_A`` is not
+  touched;
+* ``W + 2^mtu_log2`` is at most 2^29 + 2^13 and does not wrap, and the largest
+  inflight of a path stays below 2^29 + 2^13 + 2^16, far from 2^31, so the
+  unsigned ``G - C`` is never a wrapped count;
+* a profile with ``mtu_log2`` 3 or 15 takes the effective 8 or 13, an
+  allowance of 256 or 8,192 bytes;
+* a dead path (use case 4) is still quarantined at its third timeout, because
+  each timeout sets ``C = G`` and the count of timeouts does not depend on
+  bytes, and a failed path is not eligible and gets no data grant whatever its
+  window. Only the bytes granted into the dead path in each timeout round
+  grow, from 4 KB to 8 KB at a floor of one 4 KB packet with budgets of one
+  packet;
+* ``W`` is still the law's window. The rate and the gap come from ``cwnd`` as
+  before, and only the grant lane's test reads the allowance. The paths of a
+  flow share its profile and so its ``mtu_log2``, apart from the case of K-5;
+* a full completion queue with 9 commands answered, whose holds end as the
+  lanes return them, while the tenth command waits in the check or result
+  stage with no hold, so a miss on its slot takes its fetch entry as if there
+  were no command;
+* a modify whose completion the lanes return while the completion queue is
+  full, followed by a miss of a slot-mate that evicts the modified flow. The
+  evict is placed behind the modify's ops in every lane through the event
+  lane's command stream, so the record holds the modify, and the completion
+  is read later in push order;
+* a destroy whose completion waits in the grant lane for grants queued behind
+  a stall of ``m_gnt``. Its hold, and the holds of the commands answered after
+  it, last until those grants have left, which "Misses and parking" covers by
+  its condition on ``m_gnt_tready_i``;
+* completions read late, because local and lane entries are released by one
+  pointer in command order and leave from the head, so push order holds;
+* "Ordering where requests meet", which reads a completion as its push into
+  the completion queue. That push now comes at or after the lanes' return, so
+  a grant after a destroy's completion and an event after a command's
+  completion keep their rules, and J-3 is unchanged.
+
+No fix is made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K-1
+     - Only "Grant decision" states the new open test. The grant-lane notes
+       still give the S2 test as ``G - C`` below the window and say that the
+       34-bit excess ``G - C - W`` gives ``(G - C) mod 2^32 < W``. The
+       verification notes quote the old sentence as the open set the model
+       follows. The grant-lane model of the models document still checks that
+       grants never exceed the window, and its rules for the RTL block a flow
+       with backlog and no room in the old sense. The note on
+       ``host_coal_count`` calls a path with 57,344 bytes outstanding against a
+       window of 56,544 closed, which is open under the new test with 4 KB
+       packets (limit 60,640). Let a path have W = 16,384, ``mtu_log2`` 12
+       and ``G - C`` = 18,432 with backlog. "Grant decision" grants, while a
+       model or checker written from the grant-lane notes blocks the flow and
+       reports the grant as one on a closed path.
+     - medium
+     - Not fixed. Proposed: keep the rule in "Grant decision" alone, and let
+       the grant-lane notes give the S2 compare as the excess ``G - C - W -
+       2^mtu_log2`` with the stage timing it needs, the models document say
+       which rule its model checks, and the verification notes quote the new
+       sentence.
+     - no test; case: the path above at the grant lane's unit bench, with the
+       expected grant from the reference model
+   * - K-2
+     - The grant-lane proofs still call a path healthy (``Progress_A``) and
+       open (``WayBack_A``) when ``G - C`` is below the window, and the results
+       table gives no run after the change. The band from W to W +
+       2^mtu_log2 is then outside both properties. A copy of the decision that
+       kept the old compare would block the flow of K-1 and block it again
+       after every wake, and neither property would fail, because both call
+       that path closed. The expected failing steps of ``grant_tight`` (33)
+       and ``grant_probetight`` (32) and the bounds 16, 19 and 12 were found
+       under the old test.
+     - medium
+     - Not fixed. Proposed: state healthy and open in the checker with W +
+       2^mtu_log2, taking ``mtu_log2`` from the harness's held profile, run
+       ``make formal`` again and give the new table.
+     - no test; case: the grant tasks on a copy whose decision drops the
+       allowance, which must fail ``WayBack_A`` or ``Progress_A``
+   * - K-3
+     - The grant-lane model's directed cases start from a window of one
+       budget, in which the first grant fills the window, so that a pop four
+       cycles later finds backlog and no room (case G4). With the allowance,
+       ``G - C`` is W after that grant, which is below W + 2^mtu_log2 for any
+       window, so the pop grants again instead of blocking. ``top_race_db``
+       runs a window of one budget, and ``top_race_ack`` builds G4 with a
+       backlog of two budgets. If its window is one budget, its second budget
+       now leaves at its paced due without waiting for the ACK, no decision
+       goes blocked, and the test reports none stranded without building the
+       race it is listed for.
+     - medium
+     - Not fixed. Proposed: give the race tests a window of at most one
+       budget less 2^mtu_log2 (4 KB windows with 8 KB budgets and 4 KB
+       packets), and let each round count the blocked decisions it means to
+       build and fail when there are none.
+     - no test; case: a ``top_race_ack`` round with the window and budget
+       above, expecting one blocked decision before each ACK
+   * - K-4
+     - The allowance also applies on a clean stream, and at small windows it
+       is large next to the window. With W = 64 KB (one budget), 4 KB packets
+       and ``quantum_log2`` 16, two budgets leave from ``G = C`` before any
+       ACK (``G - C`` = 131,072), where the old test stopped at 65,536, and
+       the largest inflight is W + 2^mtu_log2 + budget - 1 = 135,167 bytes. In
+       a 64-to-1 incast at a floor of one 4 KB packet with 4 KB budgets, each
+       flow can hold two packets instead of one, so the bottleneck can hold 512
+       KB instead of 256 KB, and at any budget the bound on the incast's data in
+       flight grows by 64 x 4 KB. A window of 0, from ``wnd_ceil`` 0 or from a
+       floor of 0 after a timeout, keeps the path open while ``G - C`` is below
+       2^mtu_log2. A zero window no longer stops a path, and the least cap a
+       profile can set rises from 0 to 2^mtu_log2 + budget - 1 bytes. The text
+       gives the allowance only as cover for a lost ACK.
+     - medium
+     - Not fixed. Proposed: decide whether the allowance is meant on clean
+       streams. If it is, state in "Grant decision" the inflight bound, that a
+       window of 0 no longer closes a path and what ``wnd_floor`` and
+       ``wnd_ceil`` then bound, and measure the incast's peak bytes in flight.
+       If not, make the allowance a profile field that 0 turns off.
+     - no test; case: one flow with W = 64 KB, 4 KB packets and 64 KB budgets,
+       every ACK held back in the fabric, bytes granted before the first ACK
+       (131,072 by the text), and the same with ``wnd_ceil`` 0
+   * - K-5
+     - The open test reads ``mtu_log2`` in the grant lane, but "Profiles" names
+       only the quantum and the burst allowance as what the grant lane
+       samples, and W carries the ``mtu_log2`` of the path's last event. Let a
+       flow be blocked with W = 16,384 (``mtu_log2`` 12) and ``G - C`` =
+       20,480, at the limit. A ``PROFILE_COMMIT`` that raises ``mtu_log2`` to
+       13 moves the limit to 24,576 and opens the path, but a commit is none
+       of the wakes of "Grant decision", so the flow stays blocked with an
+       open path until its next ACK. A ``WayBack_A`` stated with the new test
+       then fails in a top test that switches profiles mid-run (use case 5).
+       After a modify to a profile with another ``mtu_log2``, a path with no
+       event since keeps a window of the old packet size against an allowance
+       of the new one.
+     - low
+     - Not fixed. Proposed: let the event lane publish the allowance with W
+       (``W + 2^mtu_log2`` as one value, or the ``mtu_log2`` it used), so both
+       terms come from one op and a change reaches the grant lane at the
+       path's next event, which already wakes the flow. Otherwise add
+       ``mtu_log2`` to the grant lane's sampling rule and the commit to the
+       wakes.
+     - no test; case: the blocked flow above, a commit raising ``mtu_log2``,
+       no feedback for 10,000 cycles, and the first grant's cycle against the
+       model
+   * - K-6
+     - The change is made for use case 3 at windows of 2 to 3 packets, but no
+       document names a run with it. The README's results for ``top_badfb``
+       and ``top_badfb_timer`` (23.1% and 11.1% above the clean group), its
+       known issue on use case 3 and the entries of ``dv/known_failures.txt``
+       give figures from before the change, which moves the clean group's
+       windows as well as group 1's (K-4). No run after it is given for
+       ``top_incast`` either, and no test is named for the open band itself.
+     - medium
+     - Not fixed. Proposed: run ``top_badfb``, ``top_badfb_timer`` and
+       ``top_incast`` in both builds, give the README rows, the known issue
+       and the known failures what they measure, and add a directed test of
+       the band (the case of K-1).
+     - ``make top_badfb top_badfb_timer`` in both builds, group 1 against the
+       clean group within 10%
+   * - K-7
+     - J-1 now says that no top-level test covers it, while "Spill tests"
+       lists ``spill_spec_cpl_full`` and ``spill_spec_cpl_full_db``, which
+       build J-1's case at the ports (16 unread completions, a modify of flow
+       7, a miss of flow 4,103 with 64 beats behind it). Their rows give the
+       failure found before the hold change (3 of 65 beats taken,
+       ``s_fb_tready_o`` low for 46,143 cycles), neither test is in
+       ``dv/known_failures.txt``, and nothing says they were run after the
+       change. Either they pass and both documents are stale, or they fail in
+       CI unlisted. ``spill_profile_race`` rests on the order queue depth that
+       the change moved from 8 to 9 and gives a result from before it as well.
+     - medium
+     - Not fixed. Proposed: run the two tests and ``spill_profile_race`` on the
+       changed design, give their results, and name the two tests in J-1's
+       Covered by column.
+     - ``make spill_spec_cpl_full spill_spec_cpl_full_db`` (every beat within
+       46,146 cycles with ``CPL_STATUS`` at 16)
+   * - K-8
+     - A command now has two ends: its return from the lanes, which ends its
+       hold, and the push of its completion into the completion queue, which
+       can come any time later with up to 9 commands between. The text calls
+       both completion ("until the command completes in the lanes", "the
+       lanes return its completion", and the push of "Commands"), and
+       ``COUNTER[25]`` counts commands completed without saying at which end.
+       With the completion queue full and 9 commands carried out,
+       ``COUNTER[25]`` can read n or n + 9, and a test that checks it against
+       the ``CPL_DATA`` reads cannot be written from the text.
+     - low
+     - Not fixed. Proposed: keep "completion" for the push into the
+       completion queue, say "carried out" for the end in the lanes as the
+       spill notes do, and give the end that ``COUNTER[25]`` counts.
+     - no test; case: 16 unread completions, 9 modifies carried out,
+       ``COUNTER[25]`` read before and after the first ``CPL_DATA`` read
+   * - K-9
+     - The order queue now holds completions of commands that the lanes have
+       carried out and whose holds have ended, with nothing at the ports to
+       show them. The reset rule drops them, but no test resets the engine in
+       that state, and the requirements ask for a reset in mid-traffic with an
+       access in the first cycle after it. A release pointer or hold table
+       left over from before the reset would push completions of dropped
+       commands or hold a slot against the first miss after the sweep.
+     - low
+     - Not fixed. Proposed: add the case below at the top level.
+     - no test; case: 16 unread completions, 9 modifies carried out, a
+       command in the check stage and a miss of its slot-mate offered, then
+       ``rst_ni`` low for three cycles. In the first cycle after reset
+       ``CPL_STATUS`` and ``CPL_DATA`` read 0, no completion appears before a
+       new push, a create pushed during the sweep gives exactly one
+       completion, and a miss on the slot after the sweep waits for no
+       command
