@@ -521,7 +521,7 @@ in the same cycle leave it at 0.
    * - 24
      - reschedules refused by the wheel
    * - 25
-     - commands completed
+     - completions pushed into the completion queue
    * - 26
      - granted bytes (wraps instead of saturating)
    * - 27
@@ -833,7 +833,12 @@ but whose ACK was lost or rejected stay in ``G - C`` until the next accepted
 ACK, because ``pos`` is cumulative. Without the allowance such a flow would
 be closed for that time with less data in flight than its window, and at a
 window of a few packets the law would settle at a larger window than under
-a clean stream for the same rate (use case 3).
+a clean stream for the same rate (use case 3). The engine cannot tell a lost
+ACK from one still on its way, so the allowance holds on clean streams too,
+and a path at a window floor of one packet can have two in flight. The
+decision reads ``mtu_log2`` from the active profile as it is then. A profile
+commit wakes no flow, so a blocked flow that a commit raising ``mtu_log2``
+would open stays blocked until its next event.
 
 * ``B = 0``: the flow goes idle and issues nothing.
 * No open path: the flow is blocked and issues nothing. A later event that
