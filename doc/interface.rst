@@ -443,8 +443,8 @@ beat transfers more than 32 cycles before the ``PROFILE_COMMIT`` write's
 address handshake uses the old values, one that transfers more than 32 cycles
 after the write response uses the new values, and one in between uses either
 set whole, because an event samples its profile several cycles after its beat
-transfers. The grant lane follows the same rule for the quantum and burst
-allowance of a grant. Apart from the command check and the timer's
+transfers. The grant lane follows the same rule for the quantum, the
+``mtu_log2`` of the open test and the burst allowance of a grant. Apart from the command check and the timer's
 ``cap`` ("Retransmit timeout"), nothing reads ``valid``, so every op of a live
 flow uses the active copy's fields as they are, whether or not the profile is
 valid.
@@ -835,9 +835,8 @@ be closed for that time with less data in flight than its window, and at a
 window of a few packets the law would settle at a larger window than under
 a clean stream for the same rate (use case 3). The engine cannot tell a lost
 ACK from one still on its way, so the allowance holds on clean streams too,
-and a path at a window floor of one packet can have two in flight. The
-decision reads ``mtu_log2`` from the active profile as it is then. A profile
-commit wakes no flow, so a blocked flow that a commit raising ``mtu_log2``
+and a path at a window floor of one packet can have two in flight. A
+profile commit wakes no flow, so a blocked flow that a commit raising ``mtu_log2``
 would open stays blocked until its next event.
 
 * ``B = 0``: the flow goes idle and issues nothing.
