@@ -56,7 +56,8 @@ module atr_sched_decide
   localparam int unsigned DueLsb = FracWidth;
   localparam int unsigned LowWidth = VtimeWidth / 2;  // v + budget x gap, first half in S3
   localparam int unsigned HighWidth = VtimeWidth - LowWidth;
-  localparam logic [PosWidth+1:0] Wrap = (PosWidth + 2)'(1) << PosWidth;
+  localparam int unsigned ExcessWidth = PosWidth + 3;  // G - C - W - MTU, exact
+  localparam logic [ExcessWidth-1:0] Wrap = ExcessWidth'(1) << PosWidth;
   localparam int unsigned TouchLeadCycles = 8;
   // budget x gap is below 2^24 cycles, so v is never this far ahead of now. A v farther ahead
   // is left from before now wrapped and counts as behind.
@@ -227,7 +228,7 @@ module atr_sched_decide
     read_t    r;
     profile_t profile;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [PosWidth+1:0] mtu;
+    logic [ExcessWidth-1:0] mtu;
 
     r = s2_read_q;
     profile = profile_i[r.profile];
@@ -242,20 +243,43 @@ module atr_sched_decide
     s2_gate.early = r.early;
     s2_gate.ahead = r.ahead;
     s2_gate.stale = r.stale;
-    // Inflight G - C below the window W plus one packet, without a subtract ahead of the
-    // compare. The packet covers one lost ACK, whose delivered bytes stay in G - C until the
-    // next ACK. The excess G - C - W - MTU is exact in 34 bits, and when C is ahead of G the
-    // inflight count has wrapped by 2^32.
-    mtu = (PosWidth + 2)'(1'b1) << mtu_log2_eff(profile.mtu_log2);
+    // Inflight G - C below the window W plus one packet, which covers the bytes of one lost
+    // ACK. The excess G - C - W - MTU is exact in 35 bits for any W. It is formed as
+    // G + ~C + ~W + ~MTU + 3, with the four words reduced to two in carry-save form so that
+    // one carry chain comes ahead of the compare. When C is ahead of G the inflight count has
+    // wrapped by 2^32.
+    mtu = ExcessWidth'(1'b1) << mtu_log2_eff(profile.mtu_log2);
     for (int unsigned p = 0; p < Paths; p++) begin
-      logic                granted_behind;
-      logic [PosWidth+1:0] excess;
+      logic                   granted_behind;
+      logic [ExcessWidth-1:0] granted;
+      logic [ExcessWidth-1:0] completed_inv;
+      logic [ExcessWidth-1:0] window_inv;
+      logic [ExcessWidth-1:0] mtu_inv;
+      logic [ExcessWidth-1:0] sum_first;
+      logic [ExcessWidth-1:0] carry_first;
+      logic [ExcessWidth-1:0] sum_second;
+      logic [ExcessWidth-1:0] carry_second;
+      logic [ExcessWidth-1:0] excess;
 
       granted_behind = r.pace.granted[p] < pp_rdata_i[p].completed;
-      excess = (PosWidth + 2)'(r.pace.granted[p]) - (PosWidth + 2)'(pp_rdata_i[p].completed) -
-               (PosWidth + 2)'(pp_rdata_i[p].window) - mtu;
+      granted = ExcessWidth'(r.pace.granted[p]);
+      completed_inv = ~ExcessWidth'(pp_rdata_i[p].completed);
+      window_inv = ~ExcessWidth'(pp_rdata_i[p].window);
+      mtu_inv = ~mtu;
+
+      // two of the three ones enter as the low carry bits
+      sum_first = granted ^ completed_inv ^ window_inv;
+      carry_first = {(granted[ExcessWidth-2:0] & completed_inv[ExcessWidth-2:0]) |
+                     (granted[ExcessWidth-2:0] & window_inv[ExcessWidth-2:0]) |
+                     (completed_inv[ExcessWidth-2:0] & window_inv[ExcessWidth-2:0]), 1'b1};
+      sum_second = sum_first ^ carry_first ^ mtu_inv;
+      carry_second = {(sum_first[ExcessWidth-2:0] & carry_first[ExcessWidth-2:0]) |
+                      (sum_first[ExcessWidth-2:0] & mtu_inv[ExcessWidth-2:0]) |
+                      (carry_first[ExcessWidth-2:0] & mtu_inv[ExcessWidth-2:0]), 1'b1};
+      excess = sum_second + carry_second + ExcessWidth'(1'b1);
+
       s2_gate.open[p] = pf_rdata_i.eligible[p] && r.enabled[p] &&
-          (granted_behind ? $signed(excess) < -$signed(Wrap) : excess[PosWidth+1]);
+          (granted_behind ? $signed(excess) < -$signed(Wrap) : excess[ExcessWidth-1]);
       s2_gate.empty[p] = r.pace.granted[p] == pp_rdata_i[p].completed;
     end
     s2_gate.big  = (r.backlog >> s2_gate.quantum_log2) != '0;
