@@ -434,8 +434,9 @@ wheel ports. A slot owns a node from the retire that queues its first
 insertion. The node is pending until the wheel takes the insertion and
 outstanding until a live pop returns it. A reschedule leaves the slot with one
 live node whether or not the wheel refuses it. For the flow conditions the
-checker keeps a copy of the PACE fields it needs (live, npaths, Gf, G per path
-and the integer part of v), taken from the PACE writes at retire.
+checker keeps a copy of the PACE fields it needs (live, npaths, profile, Gf, G
+per path and the integer part of v), taken from the PACE writes at retire, and
+it reads the profiles the scheduler is given.
 
 The checker reads these internal signals of ``atr_sched``: ``u_state.state_q``,
 ``u_state.attn_q``, ``u_retire.touch_busy_q``, ``u_retire.touch_slot_q``,
@@ -464,7 +465,8 @@ Property                   Meaning
 
 Path p of a flow is healthy when the flow is live, its backlog ``P - Gf`` is
 above 0, p is one of its first ``npaths`` paths, eligible and with ``G - C``
-below the window, its v has come (``now - v`` not negative) and
+below the window plus one packet (``W + 2^mtu_log2``, with the effective
+``mtu_log2`` of the flow's profile and the sum taken without wrap), its v has come (``now - v`` not negative) and
 ``m_gnt_tready_i`` is high. Each path keeps its own count, which restarts when
 the path stops being healthy or a data grant for the flow is taken on
 ``m_gnt``. The other path may fail, probe and recover while the count runs.

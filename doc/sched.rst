@@ -71,8 +71,9 @@ S0     op choice, PACE and DOORBELL_COUNT reads, run state set to in
 S1     PACE merged with the write buffer, profile index taken, backlog
        ``P - Gf``, ``v - now`` on the integer parts, PARAM_FLOW,
        PARAM_PATH and path-choice reads
-S2     profile sampled (quantum, burst allowance), open paths (inflight
-       ``G - C`` below the window), backlog against the quantum, the floor
+S2     profile sampled (quantum, MTU, burst allowance), open paths
+       (inflight ``G - C`` below the window plus one packet), backlog
+       against the quantum, the floor
        of the start time (``now`` on a wake, ``now - burst_cycles`` on a
        pop), two 16x16 partial products of the multiplier operand and the
        gap, credits raised by the effective weights, pending probes
@@ -91,10 +92,13 @@ last budget on a reschedule. A budget of a whole quantum, or a last budget of
 64 KB, multiplies by a shift instead. The gap enters the multiplier straight
 from the PARAM_FLOW output, which makes it the first path to check in S2.
 
-S2 forms the open test without a subtract ahead of the compare. It takes the
-excess ``G - C - W`` exactly in 34 bits, and when C is ahead of G (the inflight
-count has wrapped) the path is open only if the excess is below ``-2^32``. The
-result equals ``(G - C) mod 2^32 < W``.
+S2 forms the open test without a subtract ahead of the compare. With ``M =
+2^mtu_log2`` from the flow's profile, it takes the excess ``G - C - W - M``
+exactly in 35 bits as ``G + ~C + ~W + ~M + 3``. The four words are reduced to
+two in carry-save form, so one carry chain comes ahead of the compare. When C
+is ahead of G (the inflight count has wrapped) the path is open only if the
+excess is below ``-2^32``. The result equals ``(G - C) mod 2^32 < W + M`` with
+the sum taken without wrap, for any 32-bit W.
 
 A decision takes one of these forms:
 
@@ -723,8 +727,8 @@ Test                      Checks
                           every path against the weighted round robin of the
                           testbench, shares within 0.005 of ``e / sum(e)``, then
                           two paths leaving and rejoining the eligible set, a
-                          window with room for two grants, every path closed
-                          and reopened by a wake
+                          window with room for two grants and one packet,
+                          every path closed and reopened by a wake
 ``sched_probe``           twelve requests on a flow due again at once, each
                           answered by exactly one probe grant, every path failed
                           on an idle and on a blocked flow (probes only, the

@@ -35,5 +35,6 @@ bind tb_atr_sched atr_grant_sva #(
     .completed_i      (completed_view),
     .window_i         (window_view),
     .probing_i        (probing_view),
-    .probe_seq_i      (probe_seq_view)
+    .probe_seq_i      (probe_seq_view),
+    .profile_i        (profiles)
 );

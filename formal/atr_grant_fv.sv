@@ -525,7 +525,8 @@ module atr_grant_fv
       .completed_i      (completed_q[TableFlows-1:0]),
       .window_i         (window_q[TableFlows-1:0]),
       .probing_i        (probing_q[TableFlows-1:0]),
-      .probe_seq_i      (probe_seq_q[TableFlows-1:0])
+      .probe_seq_i      (probe_seq_q[TableFlows-1:0]),
+      .profile_i        (profile_held)
   );
 
   // The wheel's own node accounting can run beside, with the scheduler side asserted.

@@ -43,7 +43,8 @@ module atr_grant_sva
     input logic        [TableFlows-1:0][Paths-1:0][PosWidth-1:0] completed_i,
     input logic        [TableFlows-1:0][Paths-1:0][PosWidth-1:0] window_i,
     input logic        [TableFlows-1:0][   Paths-1:0] probing_i,
-    input logic        [TableFlows-1:0][Paths-1:0][ProbeSeqWidth-1:0] probe_seq_i
+    input logic        [TableFlows-1:0][Paths-1:0][ProbeSeqWidth-1:0] probe_seq_i,
+    input profile_t                              profile_i [NumProfiles]
 );
 
   // NODE TRACKING
@@ -98,6 +99,7 @@ module atr_grant_sva
     // The checker keeps its own copy of the PACE fields it needs, taken from the writes.
     logic [Flows-1:0] live_q;
     logic [Flows-1:0][3:0] npaths_q;
+    logic [Flows-1:0][ProfileWidth-1:0] profile_q;
     logic [Flows-1:0][PosWidth-1:0] flow_granted_q;
     logic [Flows-1:0][Paths-1:0][PosWidth-1:0] path_granted_q;
     logic [Flows-1:0][CycleWidth-1:0] due_q;
@@ -115,12 +117,14 @@ module atr_grant_sva
       if (!rst_ni) begin
         live_q         <= '0;
         npaths_q       <= '0;
+        profile_q      <= '0;
         flow_granted_q <= '0;
         path_granted_q <= '0;
         due_q          <= '0;
       end else if (pace_we_i) begin
         live_q[retire_slot_i]         <= pace_flow_i.live;
         npaths_q[retire_slot_i]       <= pace_flow_i.npaths;
+        profile_q[retire_slot_i]      <= pace_flow_i.profile;
         flow_granted_q[retire_slot_i] <= pace_flow_i.granted;
         path_granted_q[retire_slot_i] <= pace_granted_i;
         due_q[retire_slot_i]          <= pace_flow_i.vtime[VtimeWidth-1:FracWidth];
@@ -148,16 +152,30 @@ module atr_grant_sva
     logic [Flows-1:0][Paths-1:0] open, healthy;
     logic [Flows-1:0] all_failed, probe_pending, probe_due, probed_now;
 
+    // A path is open while G - C is below its window plus one packet of the flow's profile,
+    // with the sum taken without wrap.
     always_comb begin
       for (int unsigned s = 0; s < Flows; s++) begin
         logic [PosWidth-1:0] backlog;
         logic [CycleWidth-1:0] lag;
+        logic [3:0] mtu_log2;
 
         backlog = doorbell_i[s] - flow_granted_q[s];
         backlogged[s] = live_q[s] && backlog != '0 && !backlog[PosWidth-1];
+        mtu_log2 = profile_i[profile_q[s]].mtu_log2;
+        if (mtu_log2 < 4'd8) begin
+          mtu_log2 = 4'd8;
+        end else if (mtu_log2 > 4'd13) begin
+          mtu_log2 = 4'd13;
+        end
         for (int unsigned p = 0; p < Paths; p++) begin
+          logic [PosWidth-1:0] inflight;
+          logic [PosWidth:0]   allowance;
+
+          inflight = path_granted_q[s][p] - completed_i[s][p];
+          allowance = (PosWidth + 1)'(window_i[s][p]) + ((PosWidth + 1)'(1'b1) << mtu_log2);
           open[s][p] = eligible_i[s][p] && p < 32'(npaths_q[s]) &&
-                       path_granted_q[s][p] - completed_i[s][p] < window_i[s][p];
+                       (PosWidth + 1)'(inflight) < allowance;
         end
         path_open[s] = open[s] != '0;
         stuck[s] = backlogged[s] && !attn_i[s] &&

@@ -136,15 +136,15 @@ task automatic scenario_gating();
   publish_path(flow, 0, 8192);
   drain_publishers();
   doorbell(flow, 1 << 20);
-  wait_grants(flow, 2, 2000);
-  wait_state(flow, RunBlocked, 2000);
-  tick(500);
-  check(flow_grants(flow, list) == 2, "two grants into an 8192-byte window");
-  publish_path(flow, 4096, 8192);
   wait_grants(flow, 3, 2000);
   wait_state(flow, RunBlocked, 2000);
+  tick(500);
+  check(flow_grants(flow, list) == 3, "three grants into an 8192-byte window and one packet");
+  publish_path(flow, 4096, 8192);
+  wait_grants(flow, 4, 2000);
+  wait_state(flow, RunBlocked, 2000);
   tick(200);
-  check(flow_grants(flow, list) == 3, "one more grant after 4096 bytes complete");
+  check(flow_grants(flow, list) == 4, "one more grant after 4096 bytes complete");
 
   // eligibility gating
   begin
@@ -191,15 +191,16 @@ task automatic scenario_gating();
   race_in_pipeline = 0;
 
   // ACK publish racing the blocked decision. Each publish is armed once the grant opened by
-  // the one count_before is seen, so it catches the pop that follows that grant.
+  // the one count_before is seen, so it catches the pop that follows that grant. A window of 0
+  // leaves room for one 4096-byte packet, so every ACK opens exactly one grant.
   flow = 6;
   command(CmdCreate, flow, 1, 1, 0);
-  publish_path(flow, 0, 4096);
+  publish_path(flow, 0, 0);
   drain_publishers();
   race_fired = 0;
   race_countdown = 0;
   completed = 4096;
-  publish_path(flow, completed, 4096, 1'b1);
+  publish_path(flow, completed, 0, 1'b1);
   doorbell(flow, 1 << 24);
   for (int unsigned offset = 0; offset < 12; offset++) begin
     int unsigned n;
@@ -220,7 +221,7 @@ task automatic scenario_gating();
     if (offset < 11) begin
       race_countdown = offset + 1;
       completed += 4096;
-      publish_path(flow, completed, 4096, 1'b1);
+      publish_path(flow, completed, 0, 1'b1);
     end
   end
   wait_grants(flow, 13, 2000);
@@ -257,13 +258,13 @@ task automatic scenario_gating();
 
   flow = 8;
   command(CmdCreate, flow, 1, 1, 0);
-  publish_path(flow, 0, 4096);
+  publish_path(flow, 0, 0);
   drain_publishers();
   race_at_issue = 0;
   race_fired = 0;
   race_countdown = 0;
   completed = 4096;
-  publish_path(flow, completed, 4096, 1'b1);
+  publish_path(flow, completed, 0, 1'b1);
   doorbell(flow, 1 << 24);
   for (int unsigned offset = 0; offset < 12; offset++) begin
     int unsigned n;
@@ -283,7 +284,7 @@ task automatic scenario_gating();
     if (offset < 11) begin
       race_countdown = offset + 1;
       completed += 4096;
-      publish_path(flow, completed, 4096, 1'b1);
+      publish_path(flow, completed, 0, 1'b1);
     end
   end
   wait_grants(flow, 13, 2000);
@@ -737,29 +738,31 @@ task automatic scenario_paths();
     grant_batch(flow, 600);
   end
 
-  // Path 0 with room for two grants.
+  // Path 0 with room for three grants, two quanta of window and one packet.
   path_ref[flow].completed[0] = path_ref[flow].granted[0];
   path_ref[flow].window[0] = 8192;
   publish_ref(flow, 4'b0000);
   held[0] = path_ref[flow].data_grants[0];
   if (Paths > 1) begin
     grant_batch(flow, 600);
-    check(path_ref[flow].data_grants[0] == held[0] + 2, $sformatf(
-          "path 0 took %0d grants into two quanta of window", path_ref[flow].data_grants[0] -
-          held[0]));
+    check(path_ref[flow].data_grants[0] == held[0] + 3, $sformatf(
+          "path 0 took %0d grants into two quanta of window and one packet",
+          path_ref[flow].data_grants[0] - held[0]));
   end else begin
-    grant_batch(flow, 2);
+    grant_batch(flow, 3);
   end
 
-  // Every path closed: the flow blocks, and a window opened by the event lane wakes it.
-  for (int unsigned p = 0; p < Paths; p++) begin
-    path_ref[flow].completed[p] = path_ref[flow].granted[p];
-    path_ref[flow].window[p] = 0;
-  end
+  // Every path closed: the flow blocks, and an ACK in full with a window opened by the event
+  // lane wakes it. A path with nothing in flight is open at any window, so the window of 0 is
+  // published while every path still holds the grants of the batches above.
+  for (int unsigned p = 0; p < Paths; p++) path_ref[flow].window[p] = 0;
   publish_ref(flow, 4'b0000);
   doorbell(flow, 100 * 4096);
   wait_state(flow, RunBlocked, 2000);
-  for (int unsigned p = 0; p < Paths; p++) path_ref[flow].window[p] = BigWindow;
+  for (int unsigned p = 0; p < Paths; p++) begin
+    path_ref[flow].completed[p] = path_ref[flow].granted[p];
+    path_ref[flow].window[p] = BigWindow;
+  end
   publish_ref(flow, 4'b1100);
   wait_grants(flow, grants_of[flow].size() + 100, 10000);
   settle(flow);

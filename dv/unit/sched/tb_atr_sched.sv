@@ -814,9 +814,14 @@ module tb_atr_sched #(
   int unsigned probes_from_resched = 0;
   int unsigned owner_ops = 0;  // attention ops issued on a scheduled flow
 
+  // Open below the window plus one packet of the flow's profile, with the sum taken without wrap
   function automatic bit path_open(int unsigned flow, int unsigned p);
-    return path_ref[flow].eligible[p] && p < path_ref[flow].npaths &&
-        path_ref[flow].granted[p] - path_ref[flow].completed[p] < path_ref[flow].window[p];
+    int unsigned inflight;
+    longint unsigned allowance;
+    inflight = path_ref[flow].granted[p] - path_ref[flow].completed[p];
+    allowance = 64'(path_ref[flow].window[p]) +
+                (64'd1 << m_mtu_log2_eff(model.active[model.flows[flow].profile]));
+    return path_ref[flow].eligible[p] && p < path_ref[flow].npaths && 64'(inflight) < allowance;
   endfunction
 
   function automatic int credit_clamp(int x);
