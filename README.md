@@ -343,6 +343,16 @@ when it ends with the status fail and every failed check matches that
 pattern. A time-out, a crash or any other failed check fails the run. The
 format is given at the top of the file.
 
+- A profile commit that raises `mtu_log2` widens the open test of every flow
+  on that profile at once but sets no attention, so a flow that was blocked
+  stays blocked until the next event on one of its paths wakes it. The wake
+  list of "Grant decision" in the specification does not name a commit. This
+  was found by reasoning. No test commits a new `mtu_log2` under a blocked
+  flow, and `WayBack_A` in the scheduler tests would fire on one.
+- The reference model adds the window and the packet of the open test in 32
+  bits, so it would close a path with a window of `2^32 - 2^mtu_log2` or more,
+  which the RTL and the unit checks keep open. The event lane never publishes
+  such a window (at most `(2^24 - 1) << 5` bytes), so no test reaches it.
 - `spill_traffic` on the shared drivers (seed 1) passes with 994,087
   checks, 109,738 events, hit rate 91.15%, the worst miss 3,464 cycles to
   its read over 29,844 misses and feedback accepted on 10.16% of offered
