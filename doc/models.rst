@@ -209,7 +209,8 @@ Size and timing
 ~~~~~~~~~~~~~~~
 
 Two flows, each with up to three doorbells of one byte budget per run, a window
-of one budget and one path. The grant pipeline has a pop (or attention serve)
+of one budget and one path. The window stands for the open test's bound
+``W + 2^mtu_log2`` ("Grant decision"), which the model does not split. The grant pipeline has a pop (or attention serve)
 cycle, a read one cycle later and the decision two cycles after that, so the
 same-flow round trip is four cycles. Ready-list pops, attention serves and the
 wheel delay are chosen freely every cycle, which covers any priority between

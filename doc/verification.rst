@@ -144,8 +144,9 @@ below. Each point names the sentence that decides it.
   saturates before the pick, and the subtract saturates again. The model
   wrapped at 12 bits before. The model self-test checks both saturations.
 * The open set: "Path p is open when it is eligible and ``G[p] - C[p] <
-  W[p]`` (unsigned), with C and W the values published by the event lane".
-  G is the grant lane's own count, so it is exact in the model, and only
+  W[p] + 2^mtu_log2`` (unsigned), with C and W the values published by the
+  event lane and the effective ``mtu_log2`` of the flow's profile". G is the
+  grant lane's own count, so it is exact in the model, and only
   eligibility, C and W lag. Before, a path that was not eligible counted as
   uncertain whenever its window had room.
 * Paths outside O: "Credits of paths outside O are kept".
