@@ -345,10 +345,9 @@ format is given at the top of the file.
 
 - A profile commit that raises `mtu_log2` widens the open test of every flow
   on that profile at once but sets no attention, so a flow that was blocked
-  stays blocked until the next event on one of its paths wakes it. The wake
-  list of "Grant decision" in the specification does not name a commit. This
-  was found by reasoning. No test commits a new `mtu_log2` under a blocked
-  flow, and `WayBack_A` in the scheduler tests would fire on one.
+  stays blocked until the next event on one of its paths wakes it, as "Grant
+  decision" states. No test commits a new `mtu_log2` under a blocked flow,
+  and `WayBack_A` in the scheduler tests would fire on one.
 - The reference model adds the window and the packet of the open test in 32
   bits, so it would close a path with a window of `2^32 - 2^mtu_log2` or more,
   which the RTL and the unit checks keep open. The event lane never publishes
@@ -1176,7 +1175,8 @@ format is given at the top of the file.
 - Synthesis has not been run on `atr_db`, `atr_ctx`, `atr_csr`, `atr_spill`,
   `atr_spill_pick` or `atr_sched_retire` since the evict place, the install
   wait, the command holds, the command queue's beat counts and the destroy's
-  grant count were added. The spill unit's allocation path, which gained
+  grant count were added, nor on `atr_sched_decide` since its open test took
+  the packet allowance in carry-save form. The spill unit's allocation path, which gained
   nine 12-bit slot compares, already missed 2.60 ns.
 - The Murphi spill model runs commands atomically and does not hold a
   command's slot until the lanes have carried it out.
