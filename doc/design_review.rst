@@ -1957,10 +1957,9 @@ No fix is made.
        commands or hold a slot against the first miss after the sweep.
      - low
      - Not fixed. Proposed: add the case below at the top level.
-     - no test; case: 16 unread completions, 9 modifies carried out, a
-       command in the check stage and a miss of its slot-mate offered, then
-       ``rst_ni`` low for three cycles. In the first cycle after reset
-       ``CPL_STATUS`` and ``CPL_DATA`` read 0, no completion appears before a
-       new push, a create pushed during the sweep gives exactly one
-       completion, and a miss on the slot after the sweep waits for no
-       command
+     - ``make spill_spec_cpl_reset``, with twelve modifies and creates
+       behind the 16 unread completions and the miss of the tenth command's
+       slot-mate offered before the reset. The host port shows four of the
+       commands carried out (two fetches and two write-backs), and the
+       others on chip are not seen. A create pushed during the sweep is not
+       part of it, because the test reads ``CPL_STATUS`` 0 after the sweep

@@ -1834,6 +1834,33 @@ stops after 400 failed checks.
      - pass (seed 1, ``make spill_spec_cpl_full_db``, 2,424 checks): the 65
        doorbells transfer in cycles 9,424 to 9,492, with no stall longer than
        3 cycles
+   * - ``spill_spec_cpl_reset``
+     - review K-9 and the reset in mid-traffic of the requirements. Flows
+       4,103 to 4,107 are in host memory with flows 7 to 11 of their slots on
+       chip, and flows 20 to 27 take doorbells and ACKs throughout. With 16
+       completions unread, twelve commands follow: modifies of flows on chip
+       and in host memory, creates into free slots, creates that evict flows
+       30 and 31 and a create of flow 4,103, which is live in host memory.
+       Once the modify of flow 4,104 has fetched it and the create of flow
+       4,126 has written flow 30 back, with ``CPL_STATUS`` still at 16, a
+       congestion notification of flow 4,107 is offered and ``rst_ni`` is
+       held low for three cycles. ``CPL_STATUS`` is read in the first cycle
+       after the reset, and ``CPL_STATUS``, ``CPL_DATA``, ``CMD_STATUS`` and
+       ``IRQ_STATUS[1:0]`` must read 0 during the sweep, after it and for
+       4,000 cycles more. A beat offered on each stream across the reset must
+       be rejected. The flows are then created again with generation 2,
+       misses on slots 7 to 11 must be installed within 56,864 cycles, and
+       twelve new commands on the same IDs and slots must complete in push
+       order with the model's status and tag, with ``CPL_STATUS`` never above
+       12. Flows 20 to 27 must be granted their doorbells and the counters
+       must match the model ("Reset and initialization", "Commands with
+       spill")
+     - pass (seed 1, ``make spill_spec_cpl_reset``, 3 s, 5,414 checks): the
+       reset came at cycle 10,768 with ``CMD_STATUS`` at 2, flows 4,104 and
+       4,105 fetched and flows 30 and 31 written back for their commands, and
+       279 grants and 137 events taken since the queue was filled. After the
+       sweep the five misses were installed within 385 cycles and all 12
+       completions were queued 564 cycles after the pushes
 
 The tests differ from the cases below in a few points, because only the
 ports are seen:

@@ -294,8 +294,9 @@
     if (resp != 2'b00) void'(cmd_pending.pop_back());
   endtask
 
-  // Reads completions until n have been matched against the model, in push order.
-  task automatic collect(int unsigned n, longint unsigned limit = 200000);
+  // Reads completions until n have been matched against the model, in push order. With
+  // with_tag set the tag is compared as well.
+  task automatic collect(int unsigned n, longint unsigned limit = 200000, bit with_tag = 1'b0);
     bit [31:0] data;
     longint unsigned start;
     pending_cmd_t pc;
@@ -317,9 +318,10 @@
       end
       pc = cmd_pending.pop_front();
       r = spill.command(pc.cmd, pc.t_push, bus.time_ns);
-      check(data[3:1] == r.cpl.status && data[5:4] == r.cpl.op && data[31:16] == r.cpl.flow,
-            $sformatf("completion %h, model status %0d op %0d flow %0d", data, r.cpl.status,
-                      r.cpl.op, r.cpl.flow));
+      check(data[3:1] == r.cpl.status && data[5:4] == r.cpl.op && data[31:16] == r.cpl.flow &&
+            (!with_tag || data[15:8] == r.cpl.tag),
+            $sformatf("completion %h, model status %0d op %0d tag %0d flow %0d", data, r.cpl.status,
+                      r.cpl.op, r.cpl.tag, r.cpl.flow));
       if (r.cpl.status == CplOk && pc.cmd.op == CmdCreate) begin
         flow_gen[int'(pc.cmd.flow)] = pc.cmd.gen;
         spill.created_on_chip(int'(pc.cmd.flow));
@@ -2283,6 +2285,7 @@
       "spec_churn": test_spec_churn();
       "spec_cpl_full": test_spec_cpl_full(1'b0);
       "spec_cpl_full_db": test_spec_cpl_full(1'b1);
+      "spec_cpl_reset": test_spec_cpl_reset();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -130,3 +130,11 @@ SPILL_CPL_TESTS := spill_spec_cpl_full spill_spec_cpl_full_db
 TESTS += $(SPILL_CPL_TESTS)
 $(foreach t,$(SPILL_CPL_TESTS),$(eval $(t)_IMAGE := top_default))
 $(foreach t,$(SPILL_CPL_TESTS),$(eval $(t)_PLUSARGS := +TEST=$(patsubst spill_%,%,$(t)) +WATCHDOG=400000))
+
+# A reset with 16 completions unread, commands carried out with their completions held inside
+# and more behind them, then the same slots used again after the sweep ("Reset and
+# initialization", "Commands with spill").
+TESTS += spill_spec_cpl_reset
+spill_spec_cpl_reset_IMAGE := top_default
+spill_spec_cpl_reset_PLUSARGS := +TEST=spec_cpl_reset +WATCHDOG=1000000
+spill_spec_cpl_reset_TIMEOUT := 900

@@ -164,3 +164,243 @@
     end
     compare_counters();
   endtask
+
+  // RESET WITH COMPLETIONS HELD INSIDE
+  // Flows 4103 to 4107 are in host memory with flows 7 to 11 of their slots on chip, and flows
+  // 20 to 27 take doorbells and ACKs throughout. With 16 completions unread, twelve commands are
+  // pushed: modifies of flows on chip and in host memory, creates into free slots, creates that
+  // evict flows 30 and 31, and a create of a live ID in host memory. The lanes can hold nine of
+  // them with their completions kept inside, the modify of flow 11 is tenth, and a miss of its
+  // slot-mate 4107 is offered just before rst_ni goes low for three cycles. By "Reset and
+  // initialization" every command and completion in flight is dropped and no flow exists
+  // after it, so nothing from before the reset may come out of CPL_DATA. After the sweep the
+  // same slots are used again, so a hold or fetch entry left over from before the reset would
+  // stall the misses on slots 7 to 11 or the creates into slots 30 and 31.
+  localparam int unsigned CplResetMate = 7;  // flows 7 to 11 on chip, 4103 to 4107 in host memory
+  localparam int unsigned CplResetSlots = 5;
+  localparam int unsigned CplResetOther = 20;  // flows 20 to 27, with traffic
+  localparam int unsigned CplResetEvicted = 30;  // flows 30 and 31, evicted by creates
+  localparam int unsigned CplResetNew = 1100;  // creates into free slots
+  localparam int unsigned CplResetCommands = 12;
+  localparam int unsigned CplResetQuiet = 4000;  // cycles after the sweep with no completion
+
+  // Flows 7 to 11 evict their slot-mates of 4096 above, then 20 to 27 are created.
+  task automatic cpl_reset_layout(int unsigned gen);
+    longint unsigned t0, at;
+    for (int unsigned s = CplResetMate; s < CplResetMate + CplResetSlots; s++) begin
+      create(s + 4096, gen);
+      t0 = cycle;
+      create(s, gen);
+      wait_write_back(s + 4096, t0, 20000, at);
+    end
+    for (int unsigned f = CplResetOther; f < CplResetOther + 8; f++) begin
+      create(f, gen);
+      acks_for[f] = 1;
+    end
+  endtask
+
+  task automatic test_spec_cpl_reset();
+    string name;
+    bit [1:0] resp;
+    bit [31:0] value;
+    cmd_t batch[$];
+    fb_desc_t late_fb;
+    db_desc_t late_db;
+    longint unsigned start, at, grants_from, beats_from, accepted_from, nonzero;
+    name = "spec_cpl_reset";
+    base_setup(3, Rate800G, 12);
+    spill_host.read_latency_min = 8;
+    spill_host.read_latency_max = 40;
+
+    // flows in host memory and on chip
+    cpl_reset_layout(1);
+    create(CplResetEvicted, 1);
+    create(CplResetEvicted + 1, 1);
+    wait_quiet(5000);
+    expect_spill_idle(20000);
+    for (int unsigned s = CplResetMate; s < CplResetMate + CplResetSlots; s++) begin
+      check(!spill.get(s + 4096).on_chip && spill.get(s + 4096).written && spill.get(s).on_chip,
+            $sformatf("%s: flow %0d in host memory and flow %0d on chip after the creates", name,
+                      s + 4096, s));
+    end
+
+    // traffic on flows 20 to 27
+    for (int unsigned f = CplResetOther; f < CplResetOther + 8; f++) ring_db(f, 32'h0100_0000);
+    wait_granted(CplResetOther, 4096, 20000);
+    grants_from = grants;
+    beats_from = fb_beats;
+
+    // completion queue full
+    for (int unsigned i = 0; i < CplFullDepth; i++) begin
+      push_command(make_cmd(CmdCreate, CplFullFill + i, 1, 0), resp);
+      check(resp == 2'b00, $sformatf("%s: create of flow %0d pushed", name, CplFullFill + i));
+    end
+    start = cycle;
+    do begin
+      axil.read_value(RegCplStatus, value);
+    end while (value[4:0] != 5'(CplFullDepth) && cycle - start < 5000);
+    check(value[4:0] == 5'(CplFullDepth), $sformatf("%s: CPL_STATUS reads %0d after %0d creates, expected %0d",
+                                                    name, value[4:0], CplFullDepth, CplFullDepth));
+
+    // twelve commands behind it
+    batch.push_back(make_cmd(CmdModify, CplResetMate, 1, 0));
+    batch.push_back(make_cmd(CmdCreate, CplResetNew, 1, 0));
+    batch.push_back(make_cmd(CmdModify, CplResetMate + 4097, 1, 0));
+    batch.push_back(make_cmd(CmdCreate, CplResetEvicted + 4096, 1, 0));
+    batch.push_back(make_cmd(CmdCreate, CplResetMate + 4096, 1, 0));
+    batch.push_back(make_cmd(CmdModify, CplResetMate + 2, 1, 0));
+    batch.push_back(make_cmd(CmdCreate, CplResetNew + 1, 1, 0));
+    batch.push_back(make_cmd(CmdModify, CplResetMate + 4098, 1, 0));
+    batch.push_back(make_cmd(CmdCreate, CplResetEvicted + 4097, 1, 0));
+    batch.push_back(make_cmd(CmdModify, CplResetMate + 4, 1, 0));
+    batch.push_back(make_cmd(CmdCreate, CplResetNew + 2, 1, 0));
+    batch.push_back(make_cmd(CmdModify, CplResetMate + 4099, 1, 0));
+    start = cycle;
+    foreach (batch[i]) begin
+      push_command(batch[i], resp);
+      check(resp == 2'b00, $sformatf("%s: %s of flow %0d pushed", name, batch[i].op.name(), batch[i].flow));
+    end
+
+    // carried out, with the completions kept inside
+    wait_fetch(CplResetMate + 4097, start, 20000, at);
+    $display("%s: commands pushed from cycle %0d, flow %0d fetched for its modify at %0d", name, start,
+             CplResetMate + 4097, at);
+    wait_write_back(CplResetEvicted, start, 20000, at);
+    $display("%s: flow %0d written back for the create of flow %0d at %0d", name, CplResetEvicted,
+             CplResetEvicted + 4096, at);
+    wait_cycles(500);
+    axil.read_value(RegCplStatus, value);
+    check(value[4:0] == 5'(CplFullDepth), $sformatf("%s: CPL_STATUS reads %0d with the commands carried out, expected %0d",
+                                                    name, value[4:0], CplFullDepth));
+    axil.read_value(RegCmdStatus, value);
+    $display("%s: CMD_STATUS %0d at %0d, flow %0d read %0d, flow %0d written back %0d, flow %0d read %0d",
+             name, value[4:0], cycle, CplResetMate + 4098,
+             spill_host.last_r_cycle.exists(CplResetMate + 4098) && spill_host.last_r_cycle[CplResetMate + 4098] > start,
+             CplResetEvicted + 1,
+             spill_host.last_wb_cycle.exists(CplResetEvicted + 1) && spill_host.last_wb_cycle[CplResetEvicted + 1] > start,
+             CplResetMate + 4099,
+             spill_host.last_r_cycle.exists(CplResetMate + 4099) && spill_host.last_r_cycle[CplResetMate + 4099] > start);
+
+    // a miss on the slot of the tenth command, then the reset
+    fb.queue.push_back(make_cnp(CplResetMate + 4100));
+    wait_cycles(40);
+    check(grants > grants_from && fb_beats > beats_from,
+          $sformatf("%s: %0d grants and %0d events while the completions were held", name,
+                    grants - grants_from, fb_beats - beats_from));
+    $display("%s: reset at cycle %0d, %0d grants and %0d events since the queue was filled", name, cycle,
+             grants - grants_from, fb_beats - beats_from);
+    apply_reset(3);
+    granted_bytes.delete();
+
+    // a beat on both streams and a register access in the first cycle after the reset
+    late_fb = '0;
+    late_fb.kind = FbCnp;
+    late_fb.flow = 16'(CplResetOther);
+    late_fb.gen = 8'd1;
+    late_fb.seq = 16'd1;
+    fb.queue.push_back(late_fb);
+    late_db = '0;
+    late_db.flow = 16'(CplResetOther);
+    late_db.gen = 8'd1;
+    late_db.count = 32'd4096;
+    db.queue.push_back(late_db);
+    axil.read(RegCplStatus, value, resp, 1'b1);
+    check(resp == 2'b00 && value == 0,
+          $sformatf("%s: CPL_STATUS reads %h (response %0d) in the first cycle after the reset", name,
+                    value, resp));
+    expect_reg(RegCplData, 32'hFFFF_FFFF, 0, "CPL_DATA during the sweep");
+    expect_reg(RegCmdStatus, 32'hFFFF_FFFF, 0, "CMD_STATUS during the sweep");
+    expect_reg(RegIrqStatus, 32'h3, 0, "IRQ_STATUS[1:0] during the sweep");
+    expect_reg(RegStatus, 32'h1, 0, "STATUS.init_done after the first accesses");
+
+    // nothing from before the reset after the sweep
+    wait_init();
+    wait_quiet(1000);
+    expect_reg(RegCplStatus, 32'hFFFF_FFFF, 0, "CPL_STATUS after the sweep");
+    expect_reg(RegCmdStatus, 32'hFFFF_FFFF, 0, "CMD_STATUS after the sweep");
+    expect_reg(RegIrqStatus, 32'h3, 0, "IRQ_STATUS[1:0] after the sweep");
+    start = cycle;
+    nonzero = 0;
+    while (cycle - start < CplResetQuiet) begin
+      axil.read_value(RegCplStatus, value);
+      if (value[4:0] != 0) nonzero++;
+      wait_cycles(100);
+    end
+    check(nonzero == 0, $sformatf("%s: CPL_STATUS read nonzero %0d times in %0d cycles after the sweep", name,
+                                  nonzero, CplResetQuiet));
+    expect_reg(RegCplData, 32'hFFFF_FFFF, 0, "CPL_DATA after the sweep");
+    expect_counter(RejNoFlow, 1);
+    expect_counter(CntDoorbellGen, 1);
+
+    // the same slots again, generation 2
+    base_setup(3, Rate800G, 12);
+    cpl_reset_layout(2);
+    wait_quiet(5000);
+    expect_spill_idle(20000);
+
+    // misses on slots 7 to 11
+    for (int unsigned s = CplResetMate; s < CplResetMate + CplResetSlots; s++) begin
+      fb.queue.push_back(make_cnp(s + 4096));
+    end
+    start = cycle;
+    for (int unsigned s = CplResetMate; s < CplResetMate + CplResetSlots; s++) begin
+      while (!spill.get(s + 4096).on_chip && cycle - start < MissCycles) @(negedge clk);
+      check(spill.get(s + 4096).on_chip, $sformatf("%s: flow %0d installed within %0d cycles of its miss at %0d",
+                                                   name, s + 4096, MissCycles, start));
+    end
+    $display("%s: misses on slots %0d to %0d offered at %0d, all installed by %0d", name, CplResetMate,
+             CplResetMate + CplResetSlots - 1, start, cycle);
+
+    // feedback and doorbells of flows 20 to 27
+    grants_from = grants;
+    accepted_from = model.counter_value(CntEvents);
+    for (int unsigned f = CplResetOther; f < CplResetOther + 8; f++) begin
+      ring_db(f, 65536);
+      fb.queue.push_back(make_cnp(f));
+    end
+
+    // new commands, read once all have completed
+    batch.delete();
+    batch.push_back(make_cmd(CmdModify, CplResetMate, 2, 0));
+    batch.push_back(make_cmd(CmdModify, CplResetMate + 4097, 2, 0));
+    batch.push_back(make_cmd(CmdCreate, CplResetEvicted + 4096, 2, 0));
+    batch.push_back(make_cmd(CmdCreate, CplResetEvicted + 4097, 2, 0));
+    batch.push_back(make_cmd(CmdCreate, CplResetNew, 2, 0));
+    batch.push_back(make_cmd(CmdCreate, CplResetMate + 4096, 2, 0));
+    batch.push_back(make_cmd(CmdModify, CplResetMate + 2, 2, 0));
+    batch.push_back(make_cmd(CmdDestroy, CplFullFill, 2, 0));
+    batch.push_back(make_cmd(CmdModify, CplResetNew + 1, 2, 0));
+    batch.push_back(make_cmd(CmdCreate, CplFullFill, 2, 0));
+    batch.push_back(make_cmd(CmdDestroy, CplResetEvicted + 4097, 2, 0));
+    batch.push_back(make_cmd(CmdModify, CplResetMate + 4, 2, 0));
+    start = cycle;
+    foreach (batch[i]) begin
+      push_command(batch[i], resp);
+      check(resp == 2'b00, $sformatf("%s: %s of flow %0d pushed after the reset", name, batch[i].op.name(),
+                                     batch[i].flow));
+    end
+    do begin
+      axil.read_value(RegCplStatus, value);
+      check(value[4:0] <= 5'(CplResetCommands), $sformatf("%s: CPL_STATUS reads %0d with %0d commands pushed",
+                                                          name, value[4:0], CplResetCommands));
+      if (value[4:0] < 5'(CplResetCommands)) wait_cycles(100);
+    end while (value[4:0] < 5'(CplResetCommands) && cycle - start < 200000);
+    check(value[4:0] == 5'(CplResetCommands), $sformatf("%s: CPL_STATUS reads %0d within %0d cycles, expected %0d",
+                                                        name, value[4:0], cycle - start, CplResetCommands));
+    $display("%s: %0d commands pushed at %0d, CPL_STATUS %0d at %0d", name, CplResetCommands, start,
+             value[4:0], cycle);
+    collect(CplResetCommands, 20000, 1'b1);
+    expect_reg(RegCplData, 32'hFFFF_FFFF, 0, "CPL_DATA after the new completions");
+
+    // traffic drained
+    for (int unsigned f = CplResetOther; f < CplResetOther + 8; f++) order_wait_backlog(f, 50000, name);
+    wait_cycles(2 * ack_delay_cycles);
+    wait_quiet(20000);
+    expect_spill_idle(60000);
+    check(grants > grants_from, $sformatf("%s: %0d grants after the reset", name, grants - grants_from));
+    check(model.counter_value(CntEvents) - accepted_from >= 8,
+          $sformatf("%s: the model accepted %0d events after the commands", name,
+                    model.counter_value(CntEvents) - accepted_from));
+    check(reset_violations == 0, $sformatf("%s: %0d outputs active in reset or the sweep", name, reset_violations));
+    compare_counters();
+  endtask
