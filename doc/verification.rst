@@ -144,10 +144,12 @@ below. Each point names the sentence that decides it.
   saturates before the pick, and the subtract saturates again. The model
   wrapped at 12 bits before. The model self-test checks both saturations.
 * The open set: "Path p is open when it is eligible and ``G[p] - C[p] <
-  W[p]`` (unsigned), with C and W the values published by the event lane".
-  G is the grant lane's own count, so it is exact in the model, and only
-  eligibility, C and W lag. Before, a path that was not eligible counted as
-  uncertain whenever its window had room.
+  W[p] + 2^mtu_log2`` (unsigned), with C and W the values published by the
+  event lane and the effective ``mtu_log2`` of the flow's profile". G is the
+  grant lane's own count, so it is exact in the model, and only
+  eligibility, C and W lag. The model takes ``mtu_log2`` from the active
+  copy of the flow's profile when it checks the grant. Before, a path that
+  was not eligible counted as uncertain whenever its window had room.
 * Paths outside O: "Credits of paths outside O are kept".
 * Probe grants: "A probe grant leaves the credits as they are", and a pending
   probe takes the place of the data grant, so no step is made.
@@ -198,7 +200,9 @@ the specification: RECIP of 0, 1, 2, 3, 2^31 and all ones, the gaps at 1, 10,
 100, 400 and 800 Gb/s (64,424 for 800 Gb/s, which is 0.00384 cycles per byte),
 the effective profile values, one RTT sample, ECN cut, additive increase, outlier
 clamp and delay cut, the sequence map including a wrap of ``seq_hi``, the reject
-order, the bytes check, doorbells, command statuses, a create of two paths on
+order, the bytes check, the open test at ``G - C`` of W, W + 2^mtu_log2 - 1
+and W + 2^mtu_log2 (grants at the first two, a closed path at the third),
+doorbells, command statuses, a create of two paths on
 a build of eight (every path published with the 65,536-byte create window and
 C = 0, only two eligible), the destroy gap against 30.72 cycles per byte for
 ``rate_min`` 100 Mb/s within 0.2%, and a token-bucket run. A two-path flow of
@@ -495,7 +499,12 @@ the values a create and a destroy publish, and the AXI4-Lite rules for
 misaligned addresses, write-only reads and a read beside a pending write. The
 ``top_badfb`` row is from a later run that has its replaced-ACK and
 small-window cases. The other rows are from the earlier run and were not
-repeated.
+repeated. The rows of ``model_selftest``, ``top_badfb``, ``top_badfb_timer``,
+``top_race_db``, ``top_race_ack``, ``top_grant_bound``,
+``top_paths_all_fail`` and ``top_spec_open`` and the ``top_badfb`` figures of
+the default-build row are
+from a run after the open test took its allowance of one packet above the
+window.
 
 .. list-table::
    :header-rows: 1
@@ -508,7 +517,7 @@ repeated.
    * - ``model_selftest``
      - worked examples, Python cross-check, NumPy bound
      - control law, sanitizing, the 0.2% rate bound
-     - pass (117 passed, 0 failed)
+     - pass (121 passed, 0 failed)
    * - ``top_regs``
      - reset value of every register and profile word, read-back with reserved
        bits, SLVERR for strobes, read-only and unmapped addresses, every
@@ -604,18 +613,17 @@ repeated.
        the traffic. Every run checks that no flow stalled with bytes in
        flight and that every bad event was rejected
      - use case 3, within 10%; review R2-2
-     - fail (``make top_badfb``, 73,151 passed, 2 failed). The 8-flow runs
-       pass: mean window 28,000 bytes clean, 28,325 with bad events added
-       (1.2% above), 29,505 with 20% of ACKs dropped (5.4% above), 29,264
-       with 20% of events replaced (4.5% above) and 29,220 with 20% of ACKs
-       replaced (4.4% above). The groups fail: 3.066 packets against 2.490
-       for the clean group (23.1% above), with 7 flows of group 1 stalled,
-       and 3.261 against 2.446 (33.3% above) with 8 stalled in
-       ``top_badfb_default``. Seeds 1 to 9 of the groups alone
-       (``+CASE=groups``) give 18.3% to 45.3% above with 5 to 9 flows
-       stalled. A lost tail of ACKs leaves such a flow's window closed with
-       nothing more to come until ``rto_ns`` (1 ms), and the other flows of
-       its group take its share.
+     - fail (``make top_badfb``, seed 3, 71,128 passed, 1 failed). The
+       8-flow runs pass: mean window 27,043 bytes clean, 27,241 with bad
+       events added (0.7% above), 27,969 with 20% of ACKs dropped (3.4%
+       above), 28,281 with 20% of events replaced (4.6% above) and 28,197
+       with 20% of ACKs replaced (4.3% above). The groups are within 10%:
+       2.631 packets against 2.602 for the clean group (1.1% above), and
+       2.714 against 2.564 (5.9% above) in ``top_badfb_default``. The stall
+       check fails with 3 flows (2 in ``top_badfb_default``) that made no
+       progress over cycles 80,000 to 120,000 with bytes in flight. A flow
+       whose ACKs for all its data in flight are lost gets no event until
+       ``rto_ns`` (1 ms).
        A repeat-type bad event that finds no earlier event to repeat is sent
        as a malformed kind, because a copy of the event it replaces would be
        that flow's first event and rightly accepted.
@@ -635,14 +643,16 @@ repeated.
        commit with ``rto_ns`` 0, because a flow with bytes in flight keeps
        timing out and granting once the fabric stops
      - use case 3, within 10%, and the control within the same 10%
-     - fail (``make top_badfb_timer``, seed 3, 114,086 passed, 1 failed).
-       Group 1 2.726 packets against 2.453 (11.1% above), with runs at 10.5%,
-       10.7%, 11.4% and 11.9%. 1.7% of group-1 samples stalled (2.15 packets
-       stalled, 2.74 active), ACK debt 0.340 packets, 88 timeouts of which 35
-       fell in the sampled cycles. The control passes: 2.453 against 2.431
-       (0.9% above), with runs at 1.5%, 1.5%, 0.7% and 0.0%
+     - pass (``make top_badfb_timer``, seed 3, 108,278 passed, 0 failed).
+       Group 1 2.531 packets against 2.587 (2.2% below), with runs at 3.7%,
+       2.5% and 2.8% below and 0.3% above. 1.2% of group-1 samples stalled
+       (1.320 packets stalled, 2.546 active), ACK debt 0.272 packets, 31
+       timeouts of which 13 fell in the sampled cycles, no path failure. The
+       control gives 2.578 against 2.588 (0.4% below), with runs at 0.1% and
+       1.1% above and 1.2% and 1.7% below
    * - ``top_race_db``
-     - one flow per round with a window of one budget at 300 Gb/s (about 42
+     - one flow per round at 300 Gb/s with a window of 0, so the allowance of
+       one packet admits one budget and each grant closes the path (about 42
        cycles per grant). 32 rounds with a second doorbell 0 to 31 cycles after
        the first, and 320 rounds with a doorbell 0 to 63 cycles after the first
        grant followed by the ACK 0, 1, 3, 6 or 10 cycles later (never earlier
@@ -741,13 +751,14 @@ repeated.
        least two on every path), so nothing hangs. Path 5 heals, comes back,
        and takes data grants, and the paths still down take none
      - corner case: all eight paths failed
-     - pass (``make top_paths_all_fail``): every path failed by cycle 38,402
-       after 24 timeouts, then 47 probe grants and no data grant in 47,104
-       cycles, path 5 active 7,317 cycles after the fabric healed, then 459
-       data grants on path 5 and none on the others in 40,000 cycles. Of 604
-       data-grant paths, 592 had only one possible path. Up to 61,301 credit
-       states fitted one grant after the timeouts of all eight paths, so two
-       grants dropped states beyond 4,096
+     - pass (``make top_paths_all_fail``, seed 1, 3,318 passed, 0 failed):
+       every path failed by cycle 38,410 after 24 timeouts, then 46 probe
+       grants and no data grant in 47,104 cycles, path 5 active 7,300 cycles
+       after the fabric healed, then 463 data grants on path 5 and none on
+       the others in 40,000 cycles. Of 632 data-grant paths, 612 had only one
+       possible path. Up to 42,443 credit states fitted one grant after the
+       timeouts of all eight paths and none was dropped. With 4,096 kept one
+       grant dropped states and two grants failed the path choice
    * - ``top_quiet_path``
      - default build, ``rto_ns`` 1 ms, ``init_rtt_ns`` 20 us, 4 paths with
        weights 15, 0, 0, 15 so that the first grant takes path 0 and the
@@ -802,8 +813,9 @@ repeated.
        after the new budget x gap (bound 9). An earlier design failed 27 of
        197 and 13 of 117 trials with the write 4 to 2 cycles before the grant
    * - ``top_grant_bound``
-     - review C-3, default build. Flow A has a window of one 4 KB quantum at
-       800 Gb/s, so each grant blocks it until an ACK opens its path. Flow B
+     - review C-3, default build. Flow A has a window of 0 at 800 Gb/s, so
+       the allowance admits one 4 KB quantum and each grant blocks it until an
+       ACK opens its path. Flow B
        is paced by an srtt of 8 ms with 64 KB quanta and waits about 6,000
        cycles in the wheel. In 123 trials a probe reply that halves B's gap
        is offered from 20 beats before to 20 beats after A's ACK. A's data
@@ -812,7 +824,7 @@ repeated.
        another flow), and at least one trial must see B's node moved while A
        waits
      - gap fall of a waiting flow beside a flow that becomes grantable
-     - pass (seed 1, ``make top_grant_bound``, 51 s): opening to data grant
+     - pass (seed 1, ``make top_grant_bound``, 38 s): opening to data grant
        8 to 11 cycles in all 123 trials (bound 27), B's gap fall published
        within A's wait in 54 trials and B's node moved within it in 24
    * - ``top_spec_refused``
@@ -915,6 +927,20 @@ repeated.
      - pass (seed 1, 5 s and 8 s): no such grant in either build. 82 and 86
        rounds had a beat waiting (4 and 8 of them stalled), and 210 and 257
        grants of a destroyed generation were first presented before the poll
+   * - ``top_spec_open``, ``top_spec_open_default``
+     - six flows at a fixed 800 Gb/s with fixed windows and no timeouts, each
+       rung with 16 MiB and given no ACK: ``mtu_log2`` 12, 10, 15 (13
+       effective) and 4 (8 effective), quanta of 256 and 4,096 bytes, windows
+       of 0 to 8,192 bytes, one of them not a multiple of the quantum. Each
+       must be granted in whole budgets while ``G - C`` is below ``W +
+       2^mtu_log2`` and then nothing for 2,000 cycles, and again after an ACK
+       that completes one budget ("Grant decision"). The expected counts are
+       computed from the specification's formulas in the test
+     - the open test and its allowance
+     - pass (seed 1, 2 s and 4 s): the same counts in both builds, for
+       example 8,192 bytes for a 4,096-byte window, 12,288 for 6,144 bytes
+       (2,048 over the bound, less than one budget), 1,280 for 1,024 bytes at
+       ``mtu_log2`` 4 and 4,096 for a window of 0
    * - ``top_probe_offsets``
      - default build, 32 flows with two paths at a fixed 49 Gb/s (a grant
        every 256 cycles), ``rto_ns`` and ``probe_ns`` 4 us, path 1 down, so it
@@ -1054,7 +1080,7 @@ repeated.
        ``top_profile``, ``top_event_lane``, ``top_reset_first``, ``top_pacing_100g`` and
        ``top_pacing_800g`` on the default build, flows on one path
      - both builds
-     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes. ``top_badfb_default`` with its replaced-ACK and small-window cases fails like ``top_badfb`` (``make top_badfb_default``, 80,692 passed, 2 failed): its 8-flow runs pass (0.3%, 5.6%, 6.1% and 5.0% above clean) and the groups give 3.261 against 2.446 packets (33.3% above) with 8 flows stalled. ``top_badfb_timer_default`` fails the same way (``make top_badfb_timer_default``, 125,294 passed, 1 failed): group 1 2.687 packets against 2.442 (10.1% above, runs at 11.2%, 6.5%, 12.6% and 9.9%), 1.5% of samples stalled, ACK debt 0.343 packets, 84 timeouts and 3 path failures, and the control 2.461 against 2.472 (0.5% below)
+     - pass in the last CI run, every test of the default-build suite: ``top_pacing_100g_default`` rate error 0.00026% and spacing within 5.83 cycles, ``top_pacing_800g_default`` 0.00089% and 4.34 cycles. With the spill unit in the top (branch ``top`` at 1655c55, seed 1, one run each) every test of the suite passes again except ``top_incast_default``: 4 of 9,572 insertions missed an event 24 or 25 cycles old. ``top_reset_timers_default`` passes only since the model keeps the view in force before a burst of publishes (31 path-choice mismatches before, 0 after). ``top_incast_default``, ``top_reset_timers_default`` and ``top_spill_alias`` were run again at 95d0ca2 with the same outcomes. ``top_badfb_default`` fails like ``top_badfb`` (``make top_badfb_default``, seed 3, 78,849 passed, 1 failed): its 8-flow runs pass (26,865 bytes clean, then 1.1%, 4.4%, 4.5% and 5.4% above), the groups give 2.714 against 2.564 packets (5.9% above), and the stall check fails with 2 flows stalled. ``top_badfb_timer_default`` passes (``make top_badfb_timer_default``, seed 3, 119,870 passed, 0 failed): group 1 2.535 packets against 2.588 (2.1% below, runs at 4.6%, 1.0%, 2.3% and 0.3% below), 0.6% of samples stalled (2.046 packets stalled, 2.538 active), ACK debt 0.291 packets, 31 timeouts of which 15 fell in the sampled cycles, no path failure, and the control 2.588 against 2.591 (0.1% below)
 
 The grant-lane and event-lane cases are the counterexamples of the lane
 pipeline models. At the ports their cycle alignment cannot be forced, so each
@@ -2532,10 +2558,11 @@ Not covered
   (400 ns for a window). The parts of one decision (``PARAM_FLOW`` and each
   ``PARAM_PATH`` entry) may come from different states. Where more than one
   credit state fits the grants so far, at most 32 are kept (4,096 in
-  ``top_paths_fail``, ``top_paths_all_fail`` and ``top_reset_timers_default``,
-  set by ``+CREDIT_STATES``), and every test prints how often states were
-  dropped and for how many grants only one path was possible. A dropped state
-  can turn into a false mismatch later, never into a missed one. The more
+  ``top_paths_fail`` and ``top_reset_timers_default`` and 65,536 in
+  ``top_paths_all_fail``, set by ``+CREDIT_STATES``), and every test prints
+  how often states were dropped and for how many grants only one path was
+  possible. A dropped state can turn into a false mismatch later, never into
+  a missed one. The more
   states fit, the more paths a grant may take and pass, so the check is
   weakest right after timeouts of several paths. A modify's new weights are
   offered only from its completion on, although the engine may use them from

@@ -1687,17 +1687,18 @@ module tb_atr_top;
   endtask
 
   // GRANT LANE RACES
-  // One flow with a window of one budget at a fixed 300 Gb/s, so a grant closes the path and
-  // the next pop comes about 42 cycles later. Every round starts idle with nothing in flight.
+  // One flow at a fixed 300 Gb/s with a window of 0, so the one-packet allowance of the open
+  // test admits one budget, a grant closes the path and the next pop comes about 42 cycles
+  // later. Every round starts idle with nothing in flight.
   localparam int unsigned RaceBudget = 4096;
 
   // A fresh flow for every round, so one lost wakeup does not strand the rounds after it.
   task automatic race_setup(int unsigned first, int unsigned count, ref int unsigned ids[$]);
     profile_t p;
     p = make_profile(300 * 32'h0020_0000, 300 * 32'h0020_0000, 12);
-    p.wnd_init = 24'd256;
-    p.wnd_floor = 24'd256;
-    p.wnd_ceil = 24'd256;
+    p.wnd_init = 24'd0;
+    p.wnd_floor = 24'd0;
+    p.wnd_ceil = 24'd0;
     load_profile(10, p);
     ids.delete();
     for (int unsigned i = 0; i < count; i++) ids.push_back(first + i);
@@ -3173,6 +3174,7 @@ module tb_atr_top;
       "spec_kept_drain": test_spec_kept_drain();
       "spec_coarse_edge": test_spec_coarse_edge();
       "spec_wake": test_spec_wake();
+      "spec_open": test_spec_open();
       "spec_destroy_stall": test_spec_destroy_stall();
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase

@@ -1003,13 +1003,14 @@
   endtask
 
   // DATA-GRANT BOUND BESIDE A GAP FALL
-  // Flow A has a fixed window of one quantum, so each grant blocks it until an ACK of the
-  // granted bytes opens the path. Flow B is paced by srtt alone and waits in the wheel about
-  // 6,000 cycles ahead, and a probe reply that halves its gap is placed at offsets around the
-  // ACK of A. B's attention op may then hold class choice during A's wait. By "Data-grant
-  // bound" A's data grant must be on m_gnt within 27 cycles (GRANT_BOUND) of the PARAM_PATH
-  // write that opened its path, since only these two flows exist, no command runs and
-  // m_gnt_tready stays high. A second reply brings B's srtt back after each trial.
+  // Flow A has a fixed window of 0, so the one-packet allowance admits one quantum and each
+  // grant blocks it until an ACK of the granted bytes opens the path. Flow B is paced by srtt
+  // alone and waits in the wheel about 6,000 cycles ahead, and a probe reply that halves its
+  // gap is placed at offsets around the ACK of A. B's attention op may then hold class choice
+  // during A's wait. By "Data-grant bound" A's data grant must be on m_gnt within 27 cycles
+  // (GRANT_BOUND) of the PARAM_PATH write that opened its path, since only these two flows
+  // exist, no command runs and m_gnt_tready stays high. A second reply brings B's srtt back
+  // after each trial.
   task automatic test_grant_bound();
     profile_t pa, pb;
     int unsigned a, b, bound, max_trials, trials, bad, near, moved, restore_ns;
@@ -1019,11 +1020,11 @@
     if (!$value$plusargs("GRANT_BOUND=%d", bound)) bound = 27;
     if (!$value$plusargs("TRIALS=%d", max_trials)) max_trials = 123;
 
-    // A: 800 Gb/s, window of one 4 KB quantum, no timeouts
+    // A: 800 Gb/s, room for one 4 KB quantum, no timeouts
     pa = make_profile(Rate800G, Rate800G, 12);
-    pa.wnd_init = 24'd256;
-    pa.wnd_floor = 24'd256;
-    pa.wnd_ceil = 24'd256;
+    pa.wnd_init = 24'd0;
+    pa.wnd_floor = 24'd0;
+    pa.wnd_ceil = 24'd0;
     pa.rto_ns = 0;
     load_profile(9, pa);
 

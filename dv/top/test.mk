@@ -121,9 +121,10 @@ top_reset_timers_default_PLUSARGS += +CREDIT_STATES=4096
 
 # PATHS
 # Timeouts of several paths within the publish lag leave many credit states that fit the grants.
+# With every path down, up to 42,443 of them fit one grant of top_paths_all_fail.
 top_paths_fail_PLUSARGS := +TEST=paths_fail +WATCHDOG=1500000 +CREDIT_STATES=4096
 top_paths_fail_TIMEOUT := 600
-top_paths_all_fail_PLUSARGS := +TEST=paths_all_fail +WATCHDOG=1500000 +CREDIT_STATES=4096
+top_paths_all_fail_PLUSARGS := +TEST=paths_all_fail +WATCHDOG=1500000 +CREDIT_STATES=65536
 top_paths_all_fail_TIMEOUT := 600
 top_quiet_path_PLUSARGS := +TEST=quiet_path +WATCHDOG=1200000
 top_quiet_path_TIMEOUT := 1800
@@ -210,10 +211,11 @@ top_spec_coarse_edge_before_IMAGE := top_min
 top_spec_coarse_edge_before_PLUSARGS := +TEST=spec_coarse_edge +EDGE_OFFSET=-40 +WATCHDOG=3000000
 top_spec_coarse_edge_before_TIMEOUT := 1800
 
-# GRANT SPACING AFTER A WAKE AND DESTROYS WITH GRANTS QUEUED
-# A lone 800 Gb/s flow woken 64 times with two quanta, and 200 destroys of a backlogged flow
-# beside 48 busy flows with m_gnt stalled or throttled, on both builds.
-SPEC_GRANT_TESTS := top_spec_wake top_spec_destroy_stall
+# GRANT SPACING AFTER A WAKE, DESTROYS WITH GRANTS QUEUED AND THE OPEN TEST
+# A lone 800 Gb/s flow woken 64 times with two quanta, 200 destroys of a backlogged flow
+# beside 48 busy flows with m_gnt stalled or throttled, and fixed windows filled without ACKs
+# up to the open test's bound for six profiles, on both builds.
+SPEC_GRANT_TESTS := top_spec_wake top_spec_destroy_stall top_spec_open
 TESTS += $(SPEC_GRANT_TESTS) $(SPEC_GRANT_TESTS:%=%_default)
 $(foreach t,$(SPEC_GRANT_TESTS),$(eval $(t)_IMAGE := top_min))
 $(foreach t,$(SPEC_GRANT_TESTS),$(eval $(t)_default_IMAGE := top_default))
@@ -223,3 +225,5 @@ top_spec_destroy_stall_PLUSARGS := +TEST=spec_destroy_stall +WATCHDOG=800000
 top_spec_destroy_stall_TIMEOUT := 900
 top_spec_destroy_stall_default_PLUSARGS := $(top_spec_destroy_stall_PLUSARGS)
 top_spec_destroy_stall_default_TIMEOUT := 900
+top_spec_open_PLUSARGS := +TEST=spec_open
+top_spec_open_default_PLUSARGS := $(top_spec_open_PLUSARGS)

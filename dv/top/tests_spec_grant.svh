@@ -77,6 +77,79 @@
     compare_counters();
   endtask
 
+  // OPEN TEST
+  // One flow per case at a fixed 800 Gb/s with a fixed window (wnd_init = wnd_floor = wnd_ceil)
+  // and no timeouts is rung with far more than its window, and no ACK comes. By "Grant
+  // decision" it is granted in whole budgets while G - C < W + 2^mtu_log2 and then blocks, with
+  // W = (cwnd << mtu_log2) >> 8 and the effective mtu_log2 and quantum_log2 of "Profiles". An
+  // ACK then completes one budget, and the flow must be granted up to the same bound again.
+  typedef struct {
+    int unsigned mtu_log2;
+    int unsigned quantum_log2;
+    int unsigned cwnd;
+  } open_case_t;
+
+  // Bytes granted from g on, in budgets of q, before G - C reaches W + 2^mtu_log2.
+  function automatic int unsigned open_bound(int unsigned g, int unsigned c, int unsigned w,
+                                             int unsigned mtu, int unsigned q);
+    while (g - c < w + mtu) g += q;
+    return g;
+  endfunction
+
+  task automatic open_settle(int unsigned flow, int unsigned want, string what);
+    bit ok;
+    wait_granted(flow, want, 20000, ok);
+    wait_cycles(2000);
+    check(model.flows[flow].granted_flow == want,
+          $sformatf("%s: granted %0d bytes, expected %0d (G - C below W + 2^mtu_log2)", what,
+                    model.flows[flow].granted_flow, want));
+  endtask
+
+  task automatic test_spec_open();
+    open_case_t cases[6] = '{'{12, 12, 256}, '{12, 12, 384}, '{10, 8, 512}, '{15, 12, 256},
+                             '{4, 8, 1024}, '{12, 12, 0}};
+    profile_t p;
+    fb_desc_t d;
+    int unsigned flow, mtu_eff, q_eff, w, want, completed;
+    foreach (cases[i]) begin
+      string what;
+      mtu_eff = cases[i].mtu_log2 < 8 ? 8 : (cases[i].mtu_log2 > 13 ? 13 : cases[i].mtu_log2);
+      q_eff = cases[i].quantum_log2 < 8 ? 8 : (cases[i].quantum_log2 > 16 ? 16 :
+                                               cases[i].quantum_log2);
+      w = (cases[i].cwnd << mtu_eff) >> 8;
+      what = $sformatf("mtu_log2 %0d, quantum_log2 %0d, cwnd %0d (W %0d)", cases[i].mtu_log2,
+                       cases[i].quantum_log2, cases[i].cwnd, w);
+      p = make_profile(Rate800G, Rate800G, cases[i].quantum_log2, 0);
+      p.mtu_log2 = 4'(cases[i].mtu_log2);
+      p.wnd_init = 24'(cases[i].cwnd);
+      p.wnd_floor = 24'(cases[i].cwnd);
+      p.wnd_ceil = 24'(cases[i].cwnd);
+      load_profile(2 + i, p);
+      flow = 200 + 8 * i;
+      create_flows('{flow}, 2 + i, 1);
+      check(model.flows[flow].window[0] == w,
+            $sformatf("%s: model window %0d", what, model.flows[flow].window[0]));
+      ring(flow, 1 << 24);
+
+      // blocked with nothing completed
+      want = open_bound(0, 0, w, 1 << mtu_eff, 1 << q_eff);
+      open_settle(flow, want, what);
+
+      // reopened by an ACK of one budget
+      completed = 1 << q_eff;
+      d = make_ack(flow, 0);
+      d.retx = 1'b1;
+      d.pos = completed;
+      fb_send(d);
+      want = open_bound(want, completed, w, 1 << mtu_eff, 1 << q_eff);
+      open_settle(flow, want, {what, ", after an ACK"});
+      $display("spec_open: %s, allowance %0d, %0d bytes granted before the ACK, %0d after it",
+               what, 1 << mtu_eff, open_bound(0, 0, w, 1 << mtu_eff, 1 << q_eff), want);
+    end
+    drain(100000);
+    compare_counters();
+  endtask
+
   // DESTROY WITH GRANTS QUEUED
   // 48 flows at 800 Gb/s with 4 KB budgets in classes 0 to 6 keep m_gnt busy, so due flows wait
   // in their class lists. Each round creates a flow F of class 7 with backlog, lets it be

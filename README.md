@@ -281,13 +281,13 @@ the target says otherwise.
 | queued insertion meeting a PARAM_FLOW write of its slot after its decision's read, 240 trials with the second of two gap writes 1 to 24 cycles after the first and insertions held back on 30% of cycles | every insertion with a computed due uses the gap of the last write at T - 4 or earlier, or a later one ("Latency") | 555 insertions checked, 26 of them waited past such a write, 0 failed | `sched_model_insert_rule` |
 | 40 kept slots draining with the wheel taking every retry, an idle flow rung at the first take, to its grant | within 3 + 95 + 87 + 6 = 191 cycles of the doorbell ("Attention server"), drain within 39 x 95 + 87 = 3,792 cycles of the first take | grant 18 cycles after the doorbell, drain 586 cycles | `sched_model_refused_drain` |
 | RTL rate and gap against the floating-point model | at most 0.2% | at most 0.023% | `ccu_rate` |
-| steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 1.2% above | `top_badfb` |
-| steady window, 20% of ACKs dropped, against clean | within 10% | 5.4% above | `top_badfb` |
-| steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 4.5% above | `top_badfb` |
-| steady window, 1% RTT inflated and 20% of ACKs replaced by a malformed beat, an old sequence number or the previous ACK, against clean | within 10% | 4.4% above | `top_badfb` |
-| the same at small windows, two groups of 16 flows each on a 400 Gb/s bottleneck of its own, group 1 against the clean group over cycles 80,000 to 120,000 | within 10% | 23.1% above (3.066 against 2.490 packets), 7 flows of group 1 stalled | `top_badfb` |
-| the same with `rto_ns` 10 us, group 1 against the clean group, each the mean of four runs from reset | within 10% | 11.1% above (2.726 against 2.453 packets, runs 10.5% to 11.9%), 1.7% of group-1 samples stalled; default build 10.1% above | `top_badfb_timer`, `top_badfb_timer_default` |
-| control of that measurement, both groups clean, group 1 against group 0 over four runs | within 10% | 0.9% above (2.453 against 2.431 packets); default build 0.5% below | `top_badfb_timer`, `top_badfb_timer_default` |
+| steady window, 1% RTT inflated and 20% bad events added, against clean | within 10% | 0.7% above | `top_badfb` |
+| steady window, 20% of ACKs dropped, against clean | within 10% | 3.4% above | `top_badfb` |
+| steady window, 1% RTT inflated and 20% of events replaced by bad ones, against clean | within 10% | 4.6% above | `top_badfb` |
+| steady window, 1% RTT inflated and 20% of ACKs replaced by a malformed beat, an old sequence number or the previous ACK, against clean | within 10% | 4.3% above | `top_badfb` |
+| the same at small windows, two groups of 16 flows each on a 400 Gb/s bottleneck of its own, group 1 against the clean group over cycles 80,000 to 120,000 | within 10% | 1.1% above (2.631 against 2.602 packets), 3 flows stalled; default build 5.9% above (2.714 against 2.564), 2 stalled | `top_badfb`, `top_badfb_default` |
+| the same with `rto_ns` 10 us, group 1 against the clean group, each the mean of four runs from reset | within 10% | 2.2% below (2.531 against 2.587 packets, runs 3.7% below to 0.3% above), 1.2% of group-1 samples stalled; default build 2.1% below | `top_badfb_timer`, `top_badfb_timer_default` |
+| control of that measurement, both groups clean, group 1 against group 0 over four runs | within 10% | 0.4% below (2.578 against 2.588 packets); default build 0.1% below | `top_badfb_timer`, `top_badfb_timer_default` |
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,996 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 100.00% and grants on 97.87% of the 100,000 cycles | `host_stall` |
 | 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 109,738 events and 99,687 grants match the model, hit rate 91.15%, no flow left with work after the drain | `spill_traffic` |
