@@ -504,7 +504,14 @@ repeated. The rows of ``model_selftest``, ``top_badfb``, ``top_badfb_timer``,
 ``top_paths_all_fail`` and ``top_spec_open`` and the ``top_badfb`` figures of
 the default-build row are
 from a run after the open test took its allowance of one packet above the
-window.
+window. In that run (seeds as in the makefiles, ``make -j2`` per image) every
+other test of ``TOP_TESTS`` and ``DEFAULT_TESTS``, the spec port tests, the
+host tests of both images and 44 spill tests, ``spill_traffic`` included,
+passed. ``top_spec_refused``, ``top_spec_refused_4k``, ``top_pool_refused``,
+``top_spec_kept_drain``, both ``top_spec_coarse_edge`` tests,
+``top_spec_wake`` and ``top_spec_destroy_stall`` (both builds), and the
+reruns of the spill and host tests with other seeds and host memory modes
+were not run.
 
 .. list-table::
    :header-rows: 1
