@@ -1786,7 +1786,7 @@ specification's own numbers. These cases were worked and hold as written:
   a grant after a destroy's completion and an event after a command's
   completion keep their rules, and J-3 is unchanged.
 
-No fix is made.
+The fixes below were made after the review, and each row says which.
 
 .. list-table::
    :header-rows: 1
@@ -1812,11 +1812,12 @@ No fix is made.
        model or checker written from the grant-lane notes blocks the flow and
        reports the grant as one on a closed path.
      - medium
-     - Not fixed. Proposed: keep the rule in "Grant decision" alone, and let
-       the grant-lane notes give the S2 compare as the excess ``G - C - W -
-       2^mtu_log2`` with the stage timing it needs, the models document say
-       which rule its model checks, and the verification notes quote the new
-       sentence.
+     - Fixed as proposed. The grant-lane notes give the S2 compare as the
+       35-bit excess ``G - C - W - 2^mtu_log2`` in carry-save form, the
+       models document says that the grant-lane model's window stands for
+       ``W + 2^mtu_log2``, and the verification notes quote the new
+       sentence. The ``host_coal_count`` note describes a run made before
+       the change and was not run again.
      - no test; case: the path above at the grant lane's unit bench, with the
        expected grant from the reference model
    * - K-2
@@ -1830,9 +1831,11 @@ No fix is made.
        and ``grant_probetight`` (32) and the bounds 16, 19 and 12 were found
        under the old test.
      - medium
-     - Not fixed. Proposed: state healthy and open in the checker with W +
-       2^mtu_log2, taking ``mtu_log2`` from the harness's held profile, run
-       ``make formal`` again and give the new table.
+     - Fixed as proposed. The checker keeps each slot's profile from the
+       PACE writes and judges open and healthy paths with W + 2^mtu_log2. The
+       nine grant tasks were run again with the same outcomes, and the
+       deliberate test bug M057, which drops the allowance, is killed by
+       ``sched_gating`` through ``WayBack_A``.
      - no test; case: the grant tasks on a copy whose decision drops the
        allowance, which must fail ``WayBack_A`` or ``Progress_A``
    * - K-3
@@ -1847,10 +1850,11 @@ No fix is made.
        goes blocked, and the test reports none stranded without building the
        race it is listed for.
      - medium
-     - Not fixed. Proposed: give the race tests a window of at most one
-       budget less 2^mtu_log2 (4 KB windows with 8 KB budgets and 4 KB
-       packets), and let each round count the blocked decisions it means to
-       build and fail when there are none.
+     - Fixed in part. The race tests and flow A of ``top_grant_bound`` take
+       a window of 0, so the allowance admits one budget and a grant closes
+       the path again, and the scheduler bench's ACK races publish a window
+       of 0 for the same reason. The rounds do not count the blocked
+       decisions they build.
      - no test; case: a ``top_race_ack`` round with the window and budget
        above, expecting one blocked decision before each ACK
    * - K-4
@@ -1868,11 +1872,11 @@ No fix is made.
        profile can set rises from 0 to 2^mtu_log2 + budget - 1 bytes. The text
        gives the allowance only as cover for a lost ACK.
      - medium
-     - Not fixed. Proposed: decide whether the allowance is meant on clean
-       streams. If it is, state in "Grant decision" the inflight bound, that a
-       window of 0 no longer closes a path and what ``wnd_floor`` and
-       ``wnd_ceil`` then bound, and measure the incast's peak bytes in flight.
-       If not, make the allowance a profile field that 0 turns off.
+     - Decided: the allowance holds on clean streams, because the engine
+       cannot tell a lost ACK from a late one. "Grant decision" states that,
+       the bound on ``G - C``, the two packets at a floor of one and that a
+       window of 0 still admits one budget. The incast's peak bytes in flight
+       were not measured.
      - no test; case: one flow with W = 64 KB, 4 KB packets and 64 KB budgets,
        every ACK held back in the fabric, bytes granted before the first ACK
        (131,072 by the text), and the same with ``wnd_ceil`` 0
@@ -1890,12 +1894,10 @@ No fix is made.
        event since keeps a window of the old packet size against an allowance
        of the new one.
      - low
-     - Not fixed. Proposed: let the event lane publish the allowance with W
-       (``W + 2^mtu_log2`` as one value, or the ``mtu_log2`` it used), so both
-       terms come from one op and a change reaches the grant lane at the
-       path's next event, which already wakes the flow. Otherwise add
-       ``mtu_log2`` to the grant lane's sampling rule and the commit to the
-       wakes.
+     - Fixed in the text only. "Profiles" names ``mtu_log2`` among the
+       fields the grant lane samples per decision, and "Grant decision" says
+       that a commit wakes no flow, so the flow waits for its next event. The
+       README lists the case.
      - no test; case: the blocked flow above, a commit raising ``mtu_log2``,
        no feedback for 10,000 cycles, and the first grant's cycle against the
        model
@@ -1908,10 +1910,10 @@ No fix is made.
        windows as well as group 1's (K-4). No run after it is given for
        ``top_incast`` either, and no test is named for the open band itself.
      - medium
-     - Not fixed. Proposed: run ``top_badfb``, ``top_badfb_timer`` and
-       ``top_incast`` in both builds, give the README rows, the known issue
-       and the known failures what they measure, and add a directed test of
-       the band (the case of K-1).
+     - Fixed. The suites of both builds were run with the change, the
+       README rows, the known issue and the known failures give what they
+       measured, and ``top_spec_open`` fills fixed windows without ACKs for
+       six profiles and checks the granted bytes against W + 2^mtu_log2.
      - ``make top_badfb top_badfb_timer`` in both builds, group 1 against the
        clean group within 10%
    * - K-7
@@ -1926,9 +1928,8 @@ No fix is made.
        CI unlisted. ``spill_profile_race`` rests on the order queue depth that
        the change moved from 8 to 9 and gives a result from before it as well.
      - medium
-     - Not fixed. Proposed: run the two tests and ``spill_profile_race`` on the
-       changed design, give their results, and name the two tests in J-1's
-       Covered by column.
+     - Fixed as proposed. Both tests pass on the changed design, J-1 names
+       them, and ``spill_profile_race`` passes with the order queue of 9.
      - ``make spill_spec_cpl_full spill_spec_cpl_full_db`` (every beat within
        46,146 cycles with ``CPL_STATUS`` at 16)
    * - K-8
@@ -1942,9 +1943,9 @@ No fix is made.
        ``COUNTER[25]`` can read n or n + 9, and a test that checks it against
        the ``CPL_DATA`` reads cannot be written from the text.
      - low
-     - Not fixed. Proposed: keep "completion" for the push into the
-       completion queue, say "carried out" for the end in the lanes as the
-       spill notes do, and give the end that ``COUNTER[25]`` counts.
+     - Fixed in part. ``COUNTER[25]`` counts completions pushed into the
+       completion queue. "Commands with spill" still calls the lanes' end
+       the return of the command's completion.
      - no test; case: 16 unread completions, 9 modifies carried out,
        ``COUNTER[25]`` read before and after the first ``CPL_DATA`` read
    * - K-9
@@ -1956,7 +1957,8 @@ No fix is made.
        left over from before the reset would push completions of dropped
        commands or hold a slot against the first miss after the sweep.
      - low
-     - Not fixed. Proposed: add the case below at the top level.
+     - Test added: ``spill_spec_cpl_reset`` passes, with the parts of the
+       case the ports can show.
      - ``make spill_spec_cpl_reset``, with twelve modifies and creates
        behind the 16 unread completions and the miss of the tenth command's
        slot-mate offered before the reset. The host port shows four of the

@@ -646,6 +646,8 @@ package atr_top_tb_pkg;
     real stalled_window = 0.0;
     real active_window = 0.0;
     real debt = 0.0;  // receiver position less completed count, packets
+    real delivered[2] = '{0.0, 0.0};  // completed bytes over the sampled cycles
+    real link_bytes = 0.0;  // what one group's link carries over the same cycles
     longint unsigned timeouts = 0;
     longint unsigned window_timeouts = 0;  // over the sampled cycles
     longint unsigned path_failures = 0;
@@ -658,6 +660,9 @@ package atr_top_tb_pkg;
       stalled_window += t.stalled_window;
       active_window += t.active_window;
       debt += t.debt;
+      delivered[0] += t.delivered[0];
+      delivered[1] += t.delivered[1];
+      link_bytes += t.link_bytes;
       timeouts += t.timeouts;
       window_timeouts += t.window_timeouts;
       path_failures += t.path_failures;
@@ -684,6 +689,9 @@ package atr_top_tb_pkg;
                (samples == 0) ? 0.0 : debt / flow_samples);
       $display("%s: %0d timeouts, %0d of them in the sampled cycles, %0d path failures", label,
                timeouts, window_timeouts, path_failures);
+      $display("%s: completed bytes %0.1f%% of the link in the clean group, %0.1f%% in group 1",
+               label, (link_bytes == 0.0) ? 0.0 : 100.0 * delivered[0] / link_bytes,
+               (link_bytes == 0.0) ? 0.0 : 100.0 * delivered[1] / link_bytes);
     endfunction
   endclass
 

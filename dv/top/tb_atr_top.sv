@@ -1222,6 +1222,10 @@ module tb_atr_top;
       end
       tally.samples++;
     end
+    foreach (ids[i]) begin
+      tally.delivered[i/16] += real'(model.flows[ids[i]].completed[0] - completed[i]);
+    end
+    tally.link_bytes = fabric.link_bytes_per_ns[0] * real'(cycles_to_ns(40000));
     tally.timeouts = model.counter[CntTimeouts];
     tally.window_timeouts = tally.timeouts - timeouts0;
     tally.path_failures = model.counter[CntPathFailures];
