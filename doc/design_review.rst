@@ -1875,7 +1875,7 @@ The fixes below were made after the review, and each row says which.
      - Decided: the allowance holds on clean streams, because the engine
        cannot tell a lost ACK from a late one. "Grant decision" states that,
        the bound on ``G - C``, the two packets at a floor of one and that a
-       window of 0 still admits one budget. The incast's peak bytes in flight
+       window of 0 keeps a path open below one packet in flight. The incast's peak bytes in flight
        were not measured.
      - no test; case: one flow with W = 64 KB, 4 KB packets and 64 KB budgets,
        every ACK held back in the fabric, bytes granted before the first ACK

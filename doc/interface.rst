@@ -836,7 +836,8 @@ window of a few packets the law would settle at a larger window than under
 a clean stream for the same rate (use case 3). The engine cannot tell a lost
 ACK from one still on its way, so the allowance holds on clean streams too,
 and a path at a window floor of one packet can have two in flight. A
-window of 0 still admits one budget. A profile commit wakes no flow, so a blocked flow that a commit raising ``mtu_log2``
+window of 0 keeps a path open while ``G - C`` is below ``2^mtu_log2``. A
+profile commit wakes no flow, so a blocked flow that a commit raising ``mtu_log2``
 would open stays blocked until its next event.
 
 * ``B = 0``: the flow goes idle and issues nothing.
