@@ -504,7 +504,10 @@ repeated. The rows of ``model_selftest``, ``top_badfb``, ``top_badfb_timer``,
 ``top_paths_all_fail`` and ``top_spec_open`` and the ``top_badfb`` figures of
 the default-build row are
 from a run after the open test took its allowance of one packet above the
-window.
+window. In that run (seeds as in the makefiles, ``make -j2`` per image) every
+other test of ``dv/top/test.mk`` in both builds, the host tests of both
+images and 44 spill tests, ``spill_traffic`` included, passed. The reruns of
+the spill and host tests with other seeds and host memory modes were not run.
 
 .. list-table::
    :header-rows: 1
