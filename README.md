@@ -38,7 +38,9 @@ ports and registers is specified in `doc/interface.rst`.
 ## Features
 
 - Feedback descriptors carry a cumulative per-path byte position, so a lost
-  or rejected ACK is repaired by the next accepted one.
+  or rejected ACK is repaired by the next accepted one, and a path stays open
+  for one packet beyond its window, so the bytes of a lost ACK do not close
+  it meanwhile.
 - Sanitizing by flow range, kind, path, future and stale timestamps, live
   flow, generation, sequence window and duplicates, bytes past the granted
   count and a per-flow event-rate bucket. Each reject is counted by cause and
@@ -367,8 +369,9 @@ format is given at the top of the file.
   reads is checked only in simulation (`wheel_*` tests).
 - The top-level path-choice check cannot see which published values a grant
   was decided on. The model keeps every credit state that some recent view of
-  the open set, scores and weights explains (32, or 4,096 in `top_paths_fail`,
-  `top_paths_all_fail` and `top_reset_timers_default`), so after timeouts of
+  the open set, scores and weights explains (32, 4,096 in `top_paths_fail`
+  and `top_reset_timers_default`, 65,536 in `top_paths_all_fail`), so after
+  timeouts of
   several paths within the publish lag a grant may take any of several paths
   and pass. Each test prints how many grants had only one possible path. A
   modify's new weights are offered to the check only from its completion on.
@@ -388,7 +391,9 @@ format is given at the top of the file.
   model's window of 56,544 at cycle 544,794. They fall one flow per cycle,
   about 1 ms after the fabric stopped, where the timeouts are due, and a
   timeout opens the path, so the model departs there and not the engine
-  (`COUNTER[28]` was not read to confirm the timeouts). On the
+  (`COUNTER[28]` was not read to confirm the timeouts). That run was made
+  before the open test took its packet above the window, under which that
+  example is open, and the slower link has not been run since. On the
   default link no grant meets the check.
 - Telemetry counts an event that the spill unit parked when it replays,
   behind later events of other flows, under the `TEL_SAMPLE` value of its
@@ -942,31 +947,25 @@ format is given at the top of the file.
   as well, feedback is only sure of one slot in `Paths` + 3 (49.4% in
   `rto_paths8` at one create in 150 cycles). Use case 1 has no such
   backlog, and `top_throughput` and `top_paths_throughput` are the check.
-- Use case 3 is missed at small windows when ACKs are replaced rather than
-  added (`top_badfb`, `top_badfb_timer` and their default-build runs, listed
-  as known failures). Two groups of 16 flows hold 1 to 3 packets each on
-  400 Gb/s links of their own, and group 1 has 20% of its ACKs replaced. With
-  `rto_ns` 1 ms group 1 holds 3.066 packets against the clean group's 2.490
-  (23.1% above, 7 flows stalled, seed 3), and 3.261 against 2.446 (33.3%
-  above, 8 flows stalled) in the default build, against 10%. Seeds 1 to 9 of
-  the groups alone (`+CASE=groups`) give 18.3% to 45.3% with 5 to 9 flows
-  stalled. A flow whose ACKs for every packet in flight are lost keeps its
-  window closed until `rto_ns`, because no event reaches it, and the other
-  flows of its link take its share with larger windows. With `rto_ns` 10 us
-  the timeouts reopen such flows (1.7% of group-1 samples stalled), and group
-  1 is 11.1% above over four runs (10.5% to 11.9%), 10.1% in the default
-  build, while the same runs with both groups clean agree within 0.9% and
-  0.5%. Most of the rest comes from ACKs lost before the tail. About 0.34
-  packets per flow have been delivered but not yet acknowledged, so the window
-  holds that much less of the data really in flight, and the law settles at a
-  larger window for the same rate. The 1% of inflated samples lower the pacing
-  rate for a few round trips and the window grows to make up for it, and an
-  epoch with fewer ACKs is less likely to see a mark ("Window update"). Every
-  accepted update matches the control law. A mend needs a faster recovery of
-  a lost tail than `rto_ns` or a window test that allows for lost ACKs, and
-  the engine has neither. The feature line on repaired ACKs holds only when a
-  later ACK arrives. At the test's present operating point (8 flows) every
-  variant passes, 20% of ACKs replaced at 4.4% above.
+- `top_badfb` and `top_badfb_default` fail their stall check and are listed
+  as known failures, although their small-window groups meet use case 3
+  (group 1 1.1% and 5.9% above the clean group, seed 3). Over cycles 80,000
+  to 120,000, 3 flows of group 1 (2 in the default build) have bytes in
+  flight and make no progress, because their ACKs for every packet in flight
+  were lost and no event reaches them until `rto_ns` (1 ms in the test). The
+  engine recovers a lost tail only by the retransmit timeout. With `rto_ns`
+  10 us (`top_badfb_timer`) such flows reopen, 1.2% of group-1 samples are
+  stalled and the groups pass. A tail probe at a few round trips would need
+  a timer check of every flow with bytes in flight at that interval, and
+  the timers' share of the event lane carries about 256 checks in 8,192
+  cycles.
+- The open test's packet above the window holds on clean streams too, so at
+  windows of two to three packets the flows are paced by their rate more
+  than clocked by their ACKs. With both groups clean, the links of
+  `top_badfb_timer` carry 92.0% of their capacity in completed bytes over the
+  sampled cycles (control runs), and a flow at a floor of one packet can
+  have two in flight, which adds one packet per flow to an incast's queue.
+  The incast's peak bytes in flight have not been measured.
 - The top-level scoreboard cannot place a timer op between a destroy's push
   and its completion, which the specification allows. It compares a command's
   writes at its completion, so a timeout there shows as a grant on a path the
