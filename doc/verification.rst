@@ -637,8 +637,9 @@ the spill and host tests with other seeds and host memory modes were not run.
        run prints both group means, the share of group-1 samples stalled
        (bytes in flight and no progress for 5,000 cycles), the mean window of
        stalled and of active flows, the ACK debt per flow (the fabric's
-       receiver position less the model's completed count) and the timeouts.
-       Group 1 over the four runs is checked against the clean group over
+       receiver position less the model's completed count), the timeouts
+       and the completed bytes of each group against what its link carries
+       over the sampled cycles. Group 1 over the four runs is checked against the clean group over
        the same runs, and the control in the same way. Each run checks that
        no flow went the whole sampled span without progress, and ends with
        the counters, the rejects against the bad events sent and the PARAM
@@ -652,7 +653,9 @@ the spill and host tests with other seeds and host memory modes were not run.
        (1.320 packets stalled, 2.546 active), ACK debt 0.272 packets, 31
        timeouts of which 13 fell in the sampled cycles, no path failure. The
        control gives 2.578 against 2.588 (0.4% below), with runs at 0.1% and
-       1.1% above and 1.2% and 1.7% below
+       1.1% above and 1.2% and 1.7% below. Completed bytes are 92.3% of the
+       link in the clean group and 94.1% in group 1, and 92.0% in both
+       groups of the control
    * - ``top_race_db``
      - one flow per round at 300 Gb/s with a window of 0, so the allowance of
        one packet admits one budget and each grant closes the path (about 42
