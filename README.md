@@ -371,9 +371,8 @@ format is given at the top of the file.
   was decided on. The model keeps every credit state that some recent view of
   the open set, scores and weights explains (32, 4,096 in `top_paths_fail`
   and `top_reset_timers_default`, 65,536 in `top_paths_all_fail`), so after
-  timeouts of
-  several paths within the publish lag a grant may take any of several paths
-  and pass. Each test prints how many grants had only one possible path. A
+  timeouts of several paths within the publish lag a grant may take any of
+  several paths and pass. Each test prints how many grants had only one possible path. A
   modify's new weights are offered to the check only from its completion on.
 - Host tests at the top level: the ring model checks which accepted event
   each trace record samples, but for the events between two `TEL_SAMPLE`
