@@ -444,8 +444,9 @@ address handshake uses the old values, one that transfers more than 32 cycles
 after the write response uses the new values, and one in between uses either
 set whole, because an event samples its profile several cycles after its beat
 transfers. The grant lane follows the same rule for the quantum, the
-``mtu_log2`` of the open test and the burst allowance of a grant. Apart from the command check and the timer's
-``cap`` ("Retransmit timeout"), nothing reads ``valid``, so every op of a live
+``mtu_log2`` of the open test and the burst allowance of a grant. Apart from
+the command check and the timer's ``cap`` ("Retransmit timeout"), nothing
+reads ``valid``, so every op of a live
 flow uses the active copy's fields as they are, whether or not the profile is
 valid.
 
@@ -837,8 +838,8 @@ a clean stream for the same rate (use case 3). The engine cannot tell a lost
 ACK from one still on its way, so the allowance holds on clean streams too,
 and a path at a window floor of one packet can have two in flight. A
 window of 0 keeps a path open while ``G - C`` is below ``2^mtu_log2``. A
-profile commit wakes no flow, so a blocked flow that a commit raising ``mtu_log2``
-would open stays blocked until its next event.
+profile commit wakes no flow, so a blocked flow that a commit raising
+``mtu_log2`` would open stays blocked until its next event.
 
 * ``B = 0``: the flow goes idle and issues nothing.
 * No open path: the flow is blocked and issues nothing. A later event that
@@ -1714,8 +1715,8 @@ input has taken the room in the output queue that the install left, so at
 most one install passes for each command that leaves the input first. At
 most 5 commands wait at the doorbell path's input ahead of another command
 and 6 ahead of an evict's place (two in its input buffer and four in the
-event lane's output queue), and an evict whose place heads the input goes ahead of an
-install. So ahead of an evict in the hold register come at most 9 commands
+event lane's output queue), and an evict whose place heads the input goes
+ahead of an install. So ahead of an evict in the hold register come at most 9 commands
 and 7 installs, and ahead of a command at most 8 commands, 2 evicts (the one
 in the lanes and one that the event lane issues ahead of it while it waits
 there) and 7 installs. Hence the lanes return an evicted record within
