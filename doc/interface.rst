@@ -446,9 +446,8 @@ set whole, because an event samples its profile several cycles after its beat
 transfers. The grant lane follows the same rule for the quantum, the
 ``mtu_log2`` of the open test and the burst allowance of a grant. Apart from
 the command check and the timer's ``cap`` ("Retransmit timeout"), nothing
-reads ``valid``, so every op of a live
-flow uses the active copy's fields as they are, whether or not the profile is
-valid.
+reads ``valid``, so every op of a live flow uses the active copy's fields as
+they are, whether or not the profile is valid.
 
 .. list-table::
    :header-rows: 1
