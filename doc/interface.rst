@@ -1805,8 +1805,8 @@ An entry is free again within T_turn = T_fetch + 512 = 51,888 cycles of its
 take. A beat that misses can wait for a command of its own slot (at most
 T_cmd = 162,019 cycles, see "Commands with spill"), then for a free entry (at
 most T_turn, because every entry in use ends within it), and then for its own
-fetch. So a miss is installed within T_cmd + T_turn + T_fetch = 265,283
-cycles of its beat, when no command of another slot reaches the spill unit while the
+fetch. So a miss is installed within T_cmd + T_turn + T_fetch = 265,283 cycles
+of its beat, when no command of another slot reaches the spill unit while the
 beat waits. Each such command adds one T_turn, because it may keep the next
 free entry. With a host error, each try adds L plus a read pick.
 
@@ -2124,9 +2124,9 @@ it waiting:
   command has its own.
 
 Under the conditions of "Misses and parking" the hold of a modify or destroy
-of a flow in host memory ends within T_cmd = 2 T_turn + T_fetch + 512 + 9 J
-+ 23 A + 18 E + 96 + L + W + K_L = 162,019 cycles of its reaching the spill
-unit. Its slot's fetch entry or the earlier command of its slot, if any,
+of a flow in host memory ends within T_cmd = 2 T_turn + T_fetch + 512 +
+9 J + 23 A + 18 E + 96 + L + W + K_L = 162,019 cycles of its reaching the
+spill unit. Its slot's fetch entry or the earlier command of its slot, if any,
 ends within one T_turn, a free entry appears within another, its own fetch
 takes T_fetch and its replays 512. It takes three jobs, each within two jobs
 of being due, and the six jobs ahead of them hand the lanes at most 12 ops
