@@ -227,7 +227,7 @@ eight cores), so wall times are long and CPU times are the better comparison.
 | `top_pacing_400g`, run | quantum 65,536, 5.0 million cycles, not timed | quantum 16,384, 1.26 million cycles, 73 s | the `top_min` image with its plusargs |
 | `spill_traffic` with `+ROUNDS=4000` (3.1 million cycles of the full run's 3.17 million), run | 428.6 s CPU | 291.3 s CPU, the same log | the `spill_default` image (the spill tests' own, before the shared testbench), sampling at -O0 and at -O1 |
 | `wheel_random`, its first 1.5 million cycles (`+watchdog=1500000`) | 50.2 s CPU | 14.9 s CPU, the same log | the `wheel_4k` image, sampling at -O0 and at -O1 |
-| `top_pacing_1g`, run (7.9 million cycles) | 647 s wall in the last clean CI run (about 11,000 cycles/s) | 368 s wall, 301 s CPU (26,000 cycles/s, load about 11) | `make top_pacing_1g` |
+| `top_pacing_1g`, run (7.9 million cycles) | 662 s wall in the last clean CI run (about 12,000 cycles/s) | 368 s wall, 301 s CPU (26,000 cycles/s, load about 11) | `make top_pacing_1g` |
 | mutant M038 (`tel`), build | 35 s wall for the baseline build | 9 s wall, 12 of 13 compiles from ccache | `make tel mutant-M038` |
 | mutant M029 (`sched_mix`), build of `sched_min` | 8 s wall for the cached baseline | 64 s wall, 28 of 56 compiles from ccache | `make sched_mix mutant-M029` |
 
@@ -1097,16 +1097,16 @@ format is given at the top of the file.
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
   not been run at these sizes on the RTL either (`make gls-rtl-default`).
 - `make pnr` does not run in CI. A clean run of `.ci/run` on eight cores
-  with the tests instrumented for coverage took 2,193 s (37 minutes): 326
-  tests passed, the 6 known failures failed as listed, the 14 formal tasks
-  gave their expected verdicts, 45 of 47 mutant faults were killed and 2
+  with the tests instrumented for coverage took 3,658 s (61 minutes): 334
+  tests passed, the 4 known failures failed as listed, the 14 formal tasks
+  gave their expected verdicts, 46 of 48 mutant faults were killed and 2
   waived, and both builds met the coverage targets with every cover point
-  hit. Lint was done at 13 s, elaboration at 104 s, formal at 1,058 s, the
-  tests at 2,157 s, coverage at 2,180 s and the mutants at 2,192 s. The run
+  hit. Lint was done at 21 s, elaboration at 256 s, formal at 1,665 s, the
+  tests at 3,600 s, coverage at 3,649 s and the mutants at 3,657 s. The run
   misses its half-hour target, as lint, test and elaboration together miss
-  ten minutes. The longest jobs were `spill_traffic` (833 s instrumented),
-  `grant_failover` (804 s), the two top-level images (445 and 562 s to
-  build), `ctx_paths8` (549 s to build) and `top_pacing_1g` (369 s).
+  ten minutes. The longest jobs were `spill_traffic` (1,334 s instrumented),
+  `grant_failover` (1,257 s), the two top-level images (668 and 871 s to
+  build), `ctx_paths8` (908 s to build) and `top_pacing_1g` (662 s).
   `top_pacing_1g` needs 7.9 million cycles for its 10,000 grants, because
   256 bytes is the smallest quantum a profile takes. The RTL evaluation
   takes 73% of a shortened `spill_traffic` profile, led by the wide flow rows of the event lane, so a faster run
