@@ -502,9 +502,8 @@ small-window cases. The other rows are from the earlier run and were not
 repeated. The rows of ``model_selftest``, ``top_badfb``, ``top_badfb_timer``,
 ``top_race_db``, ``top_race_ack``, ``top_grant_bound``,
 ``top_paths_all_fail`` and ``top_spec_open`` and the ``top_badfb`` figures of
-the default-build row are
-from a run after the open test took its allowance of one packet above the
-window. In that run (seeds as in the makefiles, ``make -j2`` per image) every
+the default-build row are from a run after the open test took its allowance
+of one packet above the window. In that run (seeds as in the makefiles, ``make -j2`` per image) every
 other test of ``dv/top/test.mk`` in both builds, the host tests of both
 images and 44 spill tests, ``spill_traffic`` included, passed. The reruns of
 the spill and host tests with other seeds and host memory modes were not run.
@@ -639,8 +638,8 @@ the spill and host tests with other seeds and host memory modes were not run.
        stalled and of active flows, the ACK debt per flow (the fabric's
        receiver position less the model's completed count), the timeouts
        and the completed bytes of each group against what its link carries
-       over the sampled cycles. Group 1 over the four runs is checked against the clean group over
-       the same runs, and the control in the same way. Each run checks that
+       over the sampled cycles. Group 1 over the four runs is checked
+       against the clean group over the same runs, and the control in the same way. Each run checks that
        no flow went the whole sampled span without progress, and ends with
        the counters, the rejects against the bad events sent and the PARAM
        writes checked against the model. The drain is preceded by a profile
