@@ -199,8 +199,8 @@ tree and runs the named test, which must stop on the named assertion.
 Row   Line                             Fault                                       Test                           Stops on
 ====  ===============================  ==========================================  =============================  ===============================
 S01   ``atr_wheel_free.sv:137``        ``out_count_q`` drops the fetched node      ``wheel_small_directed``       ``PoolKept_A``
-S02   ``atr_ccu.sv:188``               ``rate_max`` one above the profile's        ``ccu_ops``                    ``FlowRateMax_A``
-S03   ``atr_ccu.sv:184``               ``wnd_ceil`` one above the profile's        ``ccu_ops``                    ``WindowCeil_A``
+S02   ``atr_ccu.sv:187``               ``rate_max`` one above the profile's        ``ccu_ops``                    ``FlowRateMax_A``
+S03   ``atr_ccu.sv:183``               ``wnd_ceil`` one above the profile's        ``ccu_ops``                    ``WindowCeil_A``
 S04   ``atr_ctx_modify.sv:285``        a rejected event writes its flow row        ``ctx_paths8``                 ``RejectKeepsRows_A``
 S05   ``atr_ctx_publish.sv:246``       a reject counts as an accepted event        ``ctx_paths8``                 ``RejectCountsCause_A``
 S06   ``atr_ctx_modify.sv:193``        a timeout sets C one past G                 ``ctx_paths8``                 ``InflightNotNegative_A``

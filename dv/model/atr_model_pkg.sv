@@ -16,6 +16,11 @@ package atr_model_pkg;
     return int'(prof.quantum_log2);
   endfunction
 
+  // A path is open while G - C is below this bound ("Grant decision").
+  function automatic int unsigned m_open_limit(input int unsigned window, input profile_t prof);
+    return window + (32'd1 << m_mtu_log2_eff(prof));
+  endfunction
+
   function automatic int unsigned m_srtt_shift_eff(input profile_t prof);
     return (prof.srtt_shift == 0) ? 1 : int'(prof.srtt_shift);
   endfunction
@@ -1137,16 +1142,17 @@ package atr_model_pkg;
                             output bit [7:0] unsure);
       view_t latest;
       bit open;
-      int unsigned mtu;
+      profile_t prof;
       latest = f.views.size() > 0 ? f.views[$] : vs[0];
-      mtu = 32'd1 << m_mtu_log2_eff(active[f.profile]);
+      prof = active[f.profile];
       open_now = '0;
       unsure = '0;
       for (int q = 0; q < int'(f.npaths); q++) begin
         open_now[q] = latest.eligible[q] &&
-                      f.granted[q] - latest.completed[q] < latest.window[q] + mtu;
+                      f.granted[q] - latest.completed[q] < m_open_limit(latest.window[q], prof);
         foreach (vs[i]) begin
-          open = vs[i].eligible[q] && f.granted[q] - vs[i].completed[q] < vs[i].window[q] + mtu;
+          open = vs[i].eligible[q] &&
+                 f.granted[q] - vs[i].completed[q] < m_open_limit(vs[i].window[q], prof);
           if (open != open_now[q]) unsure[q] = 1'b1;
         end
       end
@@ -1361,7 +1367,7 @@ package atr_model_pkg;
       window = f.window[p];
       if (t - f.window_ns[p] < 64'(window_grace_ns) && f.window_prev[p] > window)
         window = f.window_prev[p];
-      if (used >= window + (32'd1 << m_mtu_log2_eff(prof)))
+      if (used >= m_open_limit(window, prof))
         return $sformatf("grant on a closed path: outstanding %0d, window %0d", used, window);
       // A wrong path choice is reported and the grant still booked, so that the model keeps
       // following the engine's counts.

@@ -1024,8 +1024,8 @@ package atr_top_tb_pkg;
       f = m.flows[flow];
       if (f.prod - f.granted_flow == 0) return 1'b0;
       for (int p = 0; p < f.npaths; p++) begin
-        if (f.eligible[p] && f.granted[p] - f.completed[p] <
-            f.window[p] + (32'd1 << m_mtu_log2_eff(m.active[f.profile])))
+        if (f.eligible[p] &&
+            f.granted[p] - f.completed[p] < m_open_limit(f.window[p], m.active[f.profile]))
           return 1'b0;
       end
       return 1'b1;

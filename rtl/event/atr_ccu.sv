@@ -168,8 +168,7 @@ module atr_ccu
   logic      [          31:0] clock_scale_q[1:10];
   logic      [           3:0] mtu_in;
 
-  assign mtu_in = (in_i.profile.mtu_log2 < 4'd8) ? 4'd8 :
-                  (in_i.profile.mtu_log2 > 4'd13) ? 4'd13 : in_i.profile.mtu_log2;
+  assign mtu_in = mtu_log2_eff(in_i.profile.mtu_log2);
 
   always_ff @(posedge clk_i) begin
     cwnd_in_q[1]     <= in_i.cwnd;

@@ -59,8 +59,6 @@ package atr_sched_pkg;
   // LIMITS
   localparam int unsigned QuantumLog2Min = 8;
   localparam int unsigned QuantumLog2Max = 16;
-  localparam int unsigned MtuLog2Min = 8;
-  localparam int unsigned MtuLog2Max = 13;
   localparam int unsigned DeficitWidth = QuantumWidth + 6;
   localparam logic signed [DeficitWidth-1:0] DeficitFloor =
       $signed({1'b1, {(DeficitWidth - 1) {1'b0}}});
@@ -118,15 +116,6 @@ package atr_sched_pkg;
       return 5'(QuantumLog2Min);
     end else if (raw > 5'(QuantumLog2Max)) begin
       return 5'(QuantumLog2Max);
-    end
-    return raw;
-  endfunction
-
-  function automatic logic [3:0] mtu_log2_eff(logic [3:0] raw);
-    if (raw < 4'(MtuLog2Min)) begin
-      return 4'(MtuLog2Min);
-    end else if (raw > 4'(MtuLog2Max)) begin
-      return 4'(MtuLog2Max);
     end
     return raw;
   endfunction

@@ -176,6 +176,19 @@ package atr_pkg;
     logic [31:0]           probe_ns;       // 0 means rto_ns
   } profile_t;
 
+  // Both lanes take the packet size clamped to 8..13.
+  localparam int unsigned MtuLog2Min = 8;
+  localparam int unsigned MtuLog2Max = 13;
+
+  function automatic logic [3:0] mtu_log2_eff(logic [3:0] raw);
+    if (raw < 4'(MtuLog2Min)) begin
+      return 4'(MtuLog2Min);
+    end else if (raw > 4'(MtuLog2Max)) begin
+      return 4'(MtuLog2Max);
+    end
+    return raw;
+  endfunction
+
   // GLOBAL CONFIGURATION
   typedef struct packed {
     logic [31:0]                             clock_scale;    // UQ8.24 cycles per ns
