@@ -1659,13 +1659,13 @@ behaviour. The Fix column says what was changed since.
        show it.
      - medium
      - Fixed in the specification. J now covers the sequencer's own work
-       only. "Misses and parking" derives the grant lane's op spacing (99
-       cycles), the lanes' return of a record (1,747) and a command's
-       completion (1,838) from the lanes' rules, counts the lanes' waits of
+       only. "Misses and parking" derives the grant lane's op spacing, an
+       op's transit through the lanes, the lanes' return of a record and a
+       command's completion from the lanes' rules, counts the lanes' waits of
        every job by the ops the grant lane must finish meanwhile, and
-       restates T_fetch (51,376), T_turn (51,888), T_cmd (162,019) and the
-       bounds of 265,283, 265,795 and 317,171 cycles. The fetch-back bound
-       was not restated (README known issues).
+       restates T_fetch, T_turn, T_cmd and the miss bounds with them.
+       "Fetch-back" restates the scanner pass, the residency's time on chip,
+       the shares and the fetch-back bound in the same way.
      - no test; case: nine modifies of backlogged flows among touches, and an
        evict behind them
    * - J-6

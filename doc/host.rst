@@ -814,27 +814,28 @@ a destroy that wait for a write response. The case also reads
      - Measured
      - Make target
    * - miss to install, worst
-     - 265,283 cycles, checked against 56,864
+     - 348,418 cycles, checked against 56,864
      - 3,592 cycles (225 misses)
      - ``spill_cases``
    * - miss to install, worst, 2% host errors (292 misses with an error left out)
-     - 265,283 cycles, checked against 56,864
+     - 348,418 cycles, checked against 56,864
      - 1,847 cycles (14,132 misses)
      - ``spill_random``
    * - modify among misses, longest wait to its completion
-     - 162,019 cycles, checked against 34,656
+     - 212,394 cycles, checked against 34,656
      - 1,234 cycles (1,072 modifies)
      - ``spill_random``
    * - two backlogged flows of one slot over 200,000 cycles, shortest install to evict, smallest share on chip
-     - 4,096 cycles, 18.15% (floor((T - D) / C) D of T, "Fetch-back")
+     - 4,096 cycles, 16.75% (floor((T - D) / C) D of T, "Fetch-back"),
+       checked against 18.15%
      - 8,109 cycles, 48.77%
      - ``spill_cases``
    * - three backlogged flows of one slot over 300,000 cycles, the same
-     - 4,096 cycles, 12.10%
+     - 4,096 cycles, 9.93%, checked against 12.10%
      - 8,103 cycles, 32.49%
      - ``spill_cases``
    * - eight backlogged flows of one slot over 400,000 cycles, the same
-     - 4,096 cycles, 4.03%
+     - 4,096 cycles, 2.79%, checked against 4.03%
      - 8,099 cycles, 12.18%
      - ``spill_cases``
    * - installs of the backlogged flows of one slot (2, 3 and 8 flows)

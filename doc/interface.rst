@@ -1693,15 +1693,81 @@ op is before it: 8 cycles of class choice after the earlier hold, 64 until an
 attention op found in those cycles issues (63 cycles of pops and its own,
 "Attention server"), 7 until that op's hold ends, 8 more of class choice and
 the op's own hold of 12 ("Holds of class choice"). An op of a slot that is
-not scheduled takes no hold and ends sooner. An op reaches the hold register
-within E = 48 cycles of its hand-over to the lanes when none is ahead of it:
-up to 18 cycles before the event lane issues it (the rest of a create, the
-micro-ops of one spill op, a feedback event and a timer op), 20 until the
-event lane publishes it, 6 in the doorbell path and 1 into the register. An
-install's op waits instead for its 16 beats and the event lane's publish of
-the install, which takes less. A command's completion leaves at its retire,
-within its hold, and a destroy's after at most 8 more grants. An evict's
-record leaves in 16 beats after its retire.
+not scheduled takes no hold and ends sooner. A command's completion leaves at
+its retire, within its hold, and a destroy's after at most 8 more grants. An
+evict's record leaves in 16 beats after its retire.
+
+An op reaches the hold register within E = 113 cycles of its hand-over to the
+lanes when no op of the grant lane's order is ahead of it. A command is
+counted from the spill unit's answer and an evict from its handshake. An
+install's op waits in the hold register from its first record beat on, and
+it is counted from the hand-over of its last beat until it may issue. A
+create, an evict and an install each issue one micro-op per path in the event
+lane, 8 in the default build. The parts are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Command
+     - Evict
+     - Install
+   * - until its first micro-op is in the event lane's issue register
+     - 3
+     - 2
+     - 2
+   * - ops of the event lane that may issue first
+     - 5
+     - 2
+     - 19
+   * - its further micro-ops
+     - 7
+     - 7
+     - 7
+   * - holds of the issue register
+     - 38
+     - 34
+     - 68
+   * - until its last micro-op publishes
+     - 16
+     - 16
+     - 16
+   * - after the publish
+     - 9
+     - 7
+     - 1
+   * - total
+     - 78
+     - 68
+     - 113
+
+Ahead of a command may issue the 2 feedback events that reached the event
+lane before it, with 3 timer ops between them. An evict waits for the
+feedback event that reached the lane before it, and a timer op can go before
+that event. An install's micro-ops can find the evict of the previous job
+still in the event lane, waiting for its feedback event behind a timer op, a
+create and another timer op, and the evict's 8 micro-ops then go first as
+well. After its publish a command passes the doorbell path in 9 cycles, 2 of
+them for the doorbells ahead of it, and an evict in 7. An install's op may
+issue a cycle after the install's publish.
+
+The issue register holds an op for a cycle when a write buffer that the op
+must read is full. A buffer drains an entry in every cycle in which it is not
+read, and a full buffer is not read, so it is full only in a cycle after one
+in which an op published into it. An op publishes 16 cycles after it leaves
+the issue register, so these holds number at most 17 plus the ops that leave
+the register from the hand-over until the last micro-op has left, the op in
+it at the hand-over included (31 for a command, 28 for an evict and 45 for
+an install). The register also holds a cycle for each feedback event that the
+rate path refuses directly behind an op of its path, at most one for each
+event among the 4 ops past the issue register at the hand-over and the events
+that issue first (6, 5 and 5), and a cycle for an event behind a command of
+its slot (1, 1 and 2). An install's first micro-op also waits up to 16 cycles
+for older ops of its slot. An op of the grant lane's order that is ahead in
+the event lane delays an op there by at most 32 cycles (an install's 8
+micro-ops with a hold cycle each and its wait of 16), less than the A it is
+counted with, so E and an A for each op ahead cover the transit in every
+case.
 
 The lanes hold at most 9 commands, one for each entry of the command check's
 order queue, one evict, because the next evict waits until the lanes have
@@ -1719,8 +1785,10 @@ ahead of an install. So ahead of an evict in the hold register come at most 9 co
 and 7 installs, and ahead of a command at most 8 commands, 2 evicts (the one
 in the lanes and one that the event lane issues ahead of it while it waits
 there) and 7 installs. Hence the lanes return an evicted record within
-R_L = E + 17 A + 16 = 1,747 cycles of the evict's handshake, and complete a
-command within K_L = E + 18 A + 8 = 1,838 cycles of its answer.
+R_L = E + 17 A + 16 = 1,812 cycles of the evict's handshake, and complete a
+command within K_L = E + 18 A + 8 = 1,903 cycles of its answer. A create into
+the slot of an evict still in the lanes waits at the event lane's input until
+that evict's first record beat has left, and then takes up to E more.
 
 A job waits on the lanes only until the grant lane has finished an op: an
 evict's handshake waits for the record of the evict before it, an install
@@ -1743,7 +1811,7 @@ An entry taken for a miss reaches the end of its install within T_fetch:
      - Cycles
      - Reason
    * - wait for the evict job
-     - 92 J + 148 A + 184 E + 992 + 8 (L + W) = 35,996
+     - 92 J + 148 A + 184 E + 992 + 8 (L + W) = 47,956
      - the job running at the take, 15 evicts of other entries and 30
        installs (each other entry once before its evict and once after) go
        first, and a command may follow each of these 46 jobs. The lanes hold
@@ -1764,7 +1832,7 @@ An entry taken for a miss reaches the end of its install within T_fetch:
      - the lanes return the slot's record within R_L of its evict, and the
        read takes 32 + L of that
    * - wait for the install job
-     - 32 J + 58 A + 64 E + 272 + 2 (L + W) = 12,542
+     - 32 J + 58 A + 64 E + 272 + 2 (L + W) = 16,702
      - the running job and 15 installs, each maybe followed by a command.
        The lanes hold 11 ops and the jobs hand over 47 more, with 17 evicted
        records and 16 evicts for the write-back entries
@@ -1772,7 +1840,7 @@ An entry taken for a miss reaches the end of its install within T_fetch:
      - J + E + A
      - it ends once the grant lane has finished the install
    * - T_fetch
-     - 126 J + 207 A + 251 E + 11 (L + W) + R_L + 1,280 = 51,376
+     - 126 J + 207 A + 251 E + 11 (L + W) + R_L + 1,280 = 67,756
      -
 
 W is the time from a write-back's rows to its last data beat. The write-back
@@ -1801,18 +1869,18 @@ beat's own slot ends while the beat waits for its fetch entry, however many
 commands follow back to back. Commands are taken up in order, so
 commands of other slots behind a held command wait with it.
 
-An entry is free again within T_turn = T_fetch + 512 = 51,888 cycles of its
+An entry is free again within T_turn = T_fetch + 512 = 68,268 cycles of its
 take. A beat that misses can wait for a command of its own slot (at most
-T_cmd = 162,019 cycles, see "Commands with spill"), then for a free entry (at
+T_cmd = 212,394 cycles, see "Commands with spill"), then for a free entry (at
 most T_turn, because every entry in use ends within it), and then for its own
-fetch. So a miss is installed within T_cmd + T_turn + T_fetch = 265,283 cycles
+fetch. So a miss is installed within T_cmd + T_turn + T_fetch = 348,418 cycles
 of its beat, when no command of another slot reaches the spill unit while the
 beat waits. Each such command adds one T_turn, because it may keep the next
 free entry. With a host error, each try adds L plus a read pick.
 
 Two heads that miss on one slot for different flows take its fetch entries
 one after the other. The second waits for the first one's entry to end, so
-it is installed within T_cmd + 2 T_turn + T_fetch = 317,171 cycles of its
+it is installed within T_cmd + 2 T_turn + T_fetch = 416,686 cycles of its
 beat. The same bound holds for a beat that reaches the head of its stream
 while a command of its slot is held for the other head's turn, because the
 hold ends within one T_turn of that beat.
@@ -1996,38 +2064,64 @@ so the recorded flows of one slot are taken in cyclic ID order and the
 backlogged flows of a slot take turns.
 
 The share and the fetch-back bound are stated under these conditions: no
-miss or command competes for the sequencer, and the host answers every read
-and every write-back within L = 448 cycles. With m flows recorded in all, a
-pass of the scanner takes at most P(m) = (2J + 8) m + 2J + W + 2L + 512
+miss or command competes for the sequencer, the host answers every read and
+every write-back within L = 448 cycles, and ``m_gnt_tready_i`` stays high and
+the wheel takes every insertion and reschedule, as "Holds of class choice"
+assumes. When the conditions begin, the lanes hold at most 11 ops of earlier
+jobs and the job then running hands over at most 2 more ("Misses and
+parking"). The lanes finish them within J + E + 13 A + 16 = 1,480 cycles, and
+from then on they hold only ops of the scanner's jobs.
+
+In a pass the lanes' part of these jobs follows from the rules of "Misses and
+parking":
+
+* the sequencer runs one job at a time, and an install job ends only once
+  the grant lane has finished the install. At an evict's handshake the
+  record of the evict before it is back and no install is in the lanes, so
+  no op is ahead of the evict. The install of the next job can pass it in
+  the doorbell path and then waits in the hold register until its op may
+  issue, so the lanes return the evicted record within
+  R_P = J + E + 2 A + 16 = 391 cycles of the handshake;
+* an install's op has at most the last evict ahead of it, so an install job
+  takes at most J + E + 2 A = 375 cycles;
+* an evict job's drain finds no install fence, because the install before
+  it has ended, so its only wait on the lanes is its handshake, for the
+  record of the evict before it.
+
+Over the evict job and the install job of one flow the lanes therefore add
+the hold of each op (2 A), the transit of each (2 E) and the 16 beats of one
+record. With m flows recorded in all, a pass of the scanner takes at most
+P(m) = (2J + 2A + 2E + 24) m + 2J + E + 2A + W + 2L + 528 = 576 m + 2,119
 cycles:
 
-* every take costs an evict job and an install job, and the sequencer runs
-  one job at a time (2J per flow);
+* every take costs an evict job and an install job, run one at a time with
+  the lanes' part above (2J + 2A + 2E + 16 per flow);
 * every flow costs at most two looks of two cycles and two bitmap updates
   (its take, and the set for the flow that its take evicts). An update costs
   the scanner two cycles at most, its own and a look that it forces to be
   made again (8 per flow);
 * an evict waits for a free write-back entry only at the start of the pass,
-  for one entry's turn of 2J + W + L = 832 cycles (evict job, rows, write
-  burst and response), because later evicts come no faster than one per
-  2J + 8 cycles and 8 entries are released faster than that;
+  for one entry's turn of J + R_P + W + L = 1,159 cycles (evict job, the
+  record's return, write burst and response). The turn is shorter than 8
+  takes at the pace above (8 x 576 = 4,608 cycles), so a later evict that
+  finds every entry busy still keeps that pace;
 * the read of the last flow takes L, and each of the 256 words is looked at
   once more (512).
 
-An install's wait for its slot to be free ends within J of its evict op, which
-is within the read of its flow for the last flow of a pass. For the other
-flows the sequencer runs the next take's evict job meanwhile, so the wait adds
-nothing to P(m).
+An install's wait for its slot to be free ends within R_P of its evict's
+handshake, which is within the read of its flow for the last flow of a pass.
+For the other flows the sequencer runs the next take's evict job meanwhile,
+so the wait adds nothing to P(m).
 
 A residency lasts more than R, and from one install of the slot to the next
 at most 2R + P(m) cycles pass (the mark, then one pass to a recorded flow of
 the slot and its fetch). With n backlogged flows on a slot, each flow is
 installed again within C = n (2R + P(m)) cycles, and each residency gives it
-at least D = R + 1 - J cycles on chip, because the mark is made up to one
-install job before the flow can be granted. Over any T cycles each flow is
-therefore on chip for at least floor((T - D) / C) D cycles, which tends to a
-share of D / C. With equal rates its share of the slot's grants has the same
-bound.
+at least D = R + 1 - (J + E + 2 A) = 3,722 cycles on chip, because the mark
+is made up to one install job before the flow can be granted. Over any T
+cycles each flow is therefore on chip for at least floor((T - D) / C) D
+cycles, which tends to a share of D / C. With equal rates its share of the
+slot's grants has the same bound.
 
 .. list-table::
    :header-rows: 1
@@ -2039,32 +2133,32 @@ bound.
      - D / C
    * - 2
      - 1
-     - 1,928
-     - 20,240
-     - 19.9%
+     - 2,695
+     - 21,774
+     - 17.1%
    * - 3
      - 2
-     - 2,064
-     - 30,768
-     - 13.1%
+     - 3,271
+     - 34,389
+     - 10.8%
    * - 8
      - 7
-     - 2,744
-     - 87,488
-     - 4.6%
+     - 6,151
+     - 114,744
+     - 3.2%
    * - 2
      - 2,123
-     - 290,520
-     - 597,424
-     - 0.68%
+     - 1,224,967
+     - 2,466,318
+     - 0.15%
 
 Under the same conditions, a recorded flow is fetched back within
 k (2R + P(m)) cycles of its eviction or of the install that evicted it,
 whichever is later, where k is the number of recorded flows of its slot, the
 flow itself included. For a flow that is alone in its slot's rotation among at
-most 1,024 recorded flows this is 2R + P(1,024) = 149,248 cycles. Nothing is
-lost with more recorded flows, and a pass grows by 2J + 8 = 136 cycles per
-flow.
+most 1,024 recorded flows this is 2R + P(1,024) = 600,135 cycles. Nothing is
+lost with more recorded flows, and a pass grows by 2J + 2A + 2E + 24 = 576
+cycles per flow.
 
 Commands with spill
 ~~~~~~~~~~~~~~~~~~~
@@ -2125,7 +2219,7 @@ it waiting:
 
 Under the conditions of "Misses and parking" the hold of a modify or destroy
 of a flow in host memory ends within T_cmd = 2 T_turn + T_fetch + 512 +
-9 J + 23 A + 18 E + 96 + L + W + K_L = 162,019 cycles of its reaching the
+9 J + 23 A + 18 E + 96 + L + W + K_L = 212,394 cycles of its reaching the
 spill unit. Its slot's fetch entry or the earlier command of its slot, if any,
 ends within one T_turn, a free entry appears within another, its own fetch
 takes T_fetch and its replays 512. It takes three jobs, each within two jobs
@@ -2136,7 +2230,7 @@ completion, within K_L of its answer. A command held for a turn first waits
 until every beat with the turn has taken its entry. That is one T_turn for
 the first head and one more for the second, which waits for the first one's
 entry on the slot, so the hold of a held command, and of every command
-behind it, ends within T_cmd + 2 T_turn = 265,795 cycles. ``make
+behind it, ends within T_cmd + 2 T_turn = 348,930 cycles. ``make
 spill_random`` checks every modify among misses against 34,656 cycles at the
 unit, whose stand-in lanes complete a command within 40 cycles.
 

@@ -1531,11 +1531,12 @@ stops after 400 failed checks.
    * - ``spill_fetch_back``
      - review R2-1 and S8
      - pass: flow 5 written back at cycle 33,292, its read done at 41,233
-       (7,941 cycles later, bound 149,248, most of it the residency of flow
+       (7,941 cycles later, checked against 149,248, most of it the residency of flow
        4,101) and granted again at 41,295 with no event or doorbell of its
        own. The part with bytes in flight passes as well
    * - ``spill_fetch_back_many``
-     - the fetch-back bound: flows 0 to 1,023 with backlog are evicted by
+     - the fetch-back bound with the lanes' part taken inside 64 cycles per
+       job: flows 0 to 1,023 with backlog are evicted by
        creates of flows 4,096 to 5,119 while read data is held back, then
        the host answers every read in 448 cycles. Every read must end within
        149,248 cycles of the release, and ``SPILL_RECORDED`` must read 0 after
@@ -1547,12 +1548,13 @@ stops after 400 failed checks.
        window that stays open, swapped only by the scanner. Every write-back
        of one of them must come at least 4,096 cycles after its read, and
        each flow must get at least floor((T - D) / C) D / T of the grants,
-       the minimum time on chip of "Fetch-back" over the run
+       with C and D taking the lanes' part inside 64 cycles per job, which
+       lies above the minimum that "Fetch-back" states
      - pass: two flows in 300,000 cycles, 37 swaps, at least 7,790 cycles
        from a read to the next write-back, smallest share 49.21% of 2,333
-       grants (bound 18.82%). Eight flows in 600,000 cycles, 73 swaps, at
-       least 7,772 cycles, smallest share 12.16% of 4,646 grants (bound
-       4.03%)
+       grants (checked against 18.82%, stated minimum 16.13%). Eight flows
+       in 600,000 cycles, 73 swaps, at least 7,772 cycles, smallest share
+       12.16% of 4,646 grants (checked against 4.03%, stated minimum 3.10%)
    * - ``spill_after_reset``
      - review R2-5 and S12, and ``SPILL_RETRY``, ``SPILL_STATUS``,
        ``SPILL_RECORDED`` and ``SPILL_ERROR`` read at their reset values and a

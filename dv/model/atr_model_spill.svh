@@ -26,21 +26,23 @@
   localparam int unsigned RecordHostError = 4;
 
   // The bound of "Fetch-back" holds while at most this many flows are recorded and the host
-  // answers every read and write-back within FetchBackReadCycles. It is 2R + P(1,024) for a
-  // flow alone in its slot's rotation.
+  // answers every read and write-back within FetchBackReadCycles. The checks use 2R + P(1,024)
+  // with every job, its waits on the lanes included, within JobCycles, which is tighter than
+  // the bound stated.
   localparam int unsigned FetchBackCycles = 149248;
   localparam int unsigned FetchBackFlows = 1024;
   localparam int unsigned FetchBackReadCycles = 448;
   localparam int unsigned FetchBackMax = 8;  // fetch entries the scanner may hold
 
-  // Residency and the bounds of "Misses and parking" and "Commands with spill"
+  // Residency and the bounds of "Misses and parking" and "Commands with spill", in the same
+  // tighter form
   localparam int unsigned ResidencyCycles = 4096;
   localparam int unsigned MissCycles = 56864;  // miss beat to its install
   localparam int unsigned CommandCycles = 34656;  // off-chip modify or destroy to completion
   localparam int unsigned JobCycles = 64;
   localparam int unsigned RingCycles = 256;  // W, rows to the last write beat
 
-  // Scanner pass over m recorded flows with nothing competing ("Fetch-back").
+  // Scanner pass over m recorded flows with nothing competing, the lanes' part inside JobCycles
   function automatic int unsigned scan_pass(int unsigned m);
     return (2 * JobCycles + 8) * m + 2 * JobCycles + RingCycles + 2 * FetchBackReadCycles + 512;
   endfunction

@@ -1484,7 +1484,8 @@
     foreach (ids[i]) if (!grant_count.exists(ids[i])) grant_count[ids[i]] = 0;
     foreach (ids[i]) total += grant_count[ids[i]] - grants0[ids[i]];
     // Each flow is on chip for at least floor((T - D) / C) residencies of D cycles, and with
-    // equal rates its share of the grants is at least that part of the run.
+    // equal rates its share of the grants is at least that part of the run. C and D take the
+    // lanes' part inside JobCycles, as scan_pass does.
     rotation = n * (2 * ResidencyCycles + scan_pass(n - 1));
     held_min = ResidencyCycles + 1 - JobCycles;
     bound_share = real'(((run_cycles - held_min) / rotation) * held_min) / real'(run_cycles);

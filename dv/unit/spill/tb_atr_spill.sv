@@ -23,6 +23,10 @@ module tb_atr_spill;
   localparam logic [15:0] ARecorded = 16'h0390;
   localparam logic [15:0] AError = 16'h0394;
   localparam int unsigned InitBound = 2 * 4096 + 64;
+
+  // The miss, command and fetch-back bounds and the residency minimum are checked with every
+  // spill job, its waits on the lanes included, within JobCycles, which is tighter than the
+  // bounds stated.
   localparam int unsigned FetchBackBound = 149248;  // 2R + P(1,024)
   localparam int unsigned ResidencyCycles = 4096;
   localparam int unsigned MissCycles = 56864;  // miss beat to its install
@@ -2361,15 +2365,15 @@ module tb_atr_spill;
     settle();
   endtask
 
-  // Scanner pass over m recorded flows with nothing competing ("Fetch-back").
+  // Scanner pass over m recorded flows with nothing competing, the lanes' part inside JobCycles
   function automatic int unsigned scan_pass(int unsigned m);
     return (2 * JobCycles + 8) * m + 2 * ReadCycles + 2 * JobCycles + RingCycles + 512;
   endfunction
 
   // Backlogged flows of one slot with the lane granting nothing, so each keeps its work and only
-  // the fetch-back scanner swaps them. Each flow must be on chip for at least the specification's
-  // minimum over the run, floor((T - D) / C) residencies of D = R + 1 - J cycles, where
-  // C = n (2R + P(n - 1)) bounds the time between two installs of one flow.
+  // the fetch-back scanner swaps them. Each flow must be on chip for at least the minimum over
+  // the run with the lanes' part inside J, floor((T - D) / C) residencies of D = R + 1 - J
+  // cycles, where C = n (2R + P(n - 1)) bounds the time between two installs of one flow.
   task automatic case_residency(logic [11:0] slot, int unsigned n, int unsigned run);
     logic [15:0] ids[$];
     real bound_share, share_min;

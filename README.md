@@ -293,14 +293,14 @@ the target says otherwise.
 | event ring held full for 100,000 cycles (unit test, 64 flow slots) | no record lost or duplicated | none: 43,123 notifications, 2,020 delivered alone, 29,134 in 24 coalesced records, 11,969 trace records dropped and counted | `evt_small` |
 | event ring not consumed for 100,000 cycles under feedback, 512 flows (default build) | no event lost or duplicated | none: `COUNTER[16]` equals the model's 124,996 accepted events, 623 trace records read once and 1,876 dropped and counted for 2,499 samples due, 64 records through the overflow queue; feedback accepted on 100.00% and grants on 97.87% of the 100,000 cycles | `host_stall` |
 | 65,536 flows spilled under traffic with churn and a profile switch (use case 5, default build) | no event lost or duplicated | none: 109,738 events and 99,687 grants match the model, hit rate 91.15%, no flow left with work after the drain | `spill_traffic` |
-| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 149,248 cycles | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 8,003 | `spill_fetch_back` |
-| 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 149,248 cycles | 114,161 cycles at most, 57,085 mean | `spill_fetch_back_many` |
-| two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share of every flow at least 18.82% with two flows and 4.03% with eight over the run | 7,790 and 7,772 cycles at least, smallest share 49.21% and 12.16% | `spill_residency` |
-| two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 18.15%, 12.10% and 4.03% of the run, installs in cyclic ID order | 48.77%, 32.49% and 12.18%, in order | `spill_cases` |
-| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 265,283 cycles, checked against 56,864 | 1,847 cycles (seed 3) | `spill_random` |
-| modify of a flow among misses, command at the spill unit to its completion (1 to 40 cycles after the answer) | within 162,019 cycles, checked against 34,656 | 1,234 cycles over 1,072 modifies (seed 3) | `spill_random` |
+| evicted flow with backlog and nothing in flight fetched back (review R2-1) | within 600,135 cycles, checked against 149,248 | read done 7,941 cycles after its write-back (the evicting flow's residency), next grant after 8,003 | `spill_fetch_back` |
+| 1,024 recorded flows fetched back, reads of 448 cycles (default build) | within 600,135 cycles, checked against 149,248 | 114,161 cycles at most, 57,085 mean | `spill_fetch_back_many` |
+| two, then eight backlogged flows of one slot swapped by the scanner (default build) | no swap within 4,096 cycles of a read, grant share of every flow at least 16.13% with two flows and 3.10% with eight over the run, checked against 18.82% and 4.03% | 7,790 and 7,772 cycles at least, smallest share 49.21% and 12.16% | `spill_residency` |
+| two, three and eight backlogged flows of one slot at the spill unit | time on chip of every flow at least 16.75%, 9.93% and 2.79% of the run, checked against 18.15%, 12.10% and 4.03%, installs in cyclic ID order | 48.77%, 32.49% and 12.18%, in order | `spill_cases` |
+| miss to install at the spill unit, 2% host errors (misses with an error left out) | within 348,418 cycles, checked against 56,864 | 1,847 cycles (seed 3) | `spill_random` |
+| modify of a flow among misses, command at the spill unit to its completion (1 to 40 cycles after the answer) | within 212,394 cycles, checked against 34,656 | 1,234 cycles over 1,072 modifies (seed 3) | `spill_random` |
 | modifies of a miss's slot offered back to back at the spill unit, completed while the miss waits | at most 1 ("Misses and parking") | 1 of 200 | `spill_cases` |
-| the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 265,795 cycles, installs within 265,283 and 317,171 cycles, checked against 57,376, 56,864 and 68,224 | 1 and 1 of 200, held modify 256 cycles, installs 102 and 163 cycles | `spill_cases` |
+| the same with an event and a doorbell of two other flows waiting on the slot | at most 1 each, held modify within 348,930 cycles, installs within 348,418 and 416,686 cycles, checked against 57,376, 56,864 and 68,224 | 1 and 1 of 200, held modify 256 cycles, installs 102 and 163 cycles | `spill_cases` |
 | last doorbell of the occupant offered at every offset from 6 cycles before to 40 after a miss's beat on its slot (94 rounds) | count kept in the evicted record or in the flow after its fetch-back | 0 lost, 2 found on chip at the evict job's residency read, 4 held across the evict | `spill_cases` |
 | doorbell 0 to 3 cycles ahead of an evict in the doorbell path, behind commands of another flow | applied before the evict reads the entries | all four applied, and every evict of the random phase after the doorbells ahead of it (234 and 82 evicts) | `db_alias`, `db_direct` |
 | evict in the doorbell path and the grant lane behind every command the event lane passed before it, place sent 0 to 24 cycles after the evict | every evict at its place, a modify of the evicted flow held at the input leaves first | 234 and 82 evicts at their places, the modify first, 1,541 and 422 doorbells taken after an evict applied ahead of it | `db_alias`, `db_direct` |
@@ -597,21 +597,22 @@ format is given at the top of the file.
   loads and into the record bitmap. The RTL has not been changed for it, and
   no layout has confirmed any of these figures (`doc/synthesis.rst`, "Spill
   unit").
-- The miss bound (265,283 cycles) and the command bound (162,019 cycles) of
-  the specification take every job of the spill sequencer within 64 cycles
-  of its own and one fetch entry's replays within 512 cycles, and derive the
-  lanes' part from the lanes' rules (an op of the grant lane's hold register
-  every 99 cycles, an evicted record back within 1,747 cycles of its
-  handshake and a command completed within 1,838 cycles of its answer). None
-  of these figures is checked on its own. The tests check the misses and
-  commands against the earlier, tighter figures (56,864, 34,656, 57,376 and
-  68,224 cycles) and meet them, because the bounds let every op the lanes
-  can hold run behind all the others. The miss bound also grows by one fetch
-  entry's turn (51,888 cycles) for each further command of another slot
-  that arrives while the miss waits. The fetch-back bound (149,248 cycles)
-  and the share of a slot's flows on chip still take the lanes' waits of an
-  evict job and an install job inside 64 cycles, which the lanes do not
-  meet, and have not been derived again with the lane figures.
+- The miss bound (348,418 cycles), the command bound (212,394 cycles), the
+  fetch-back bound (600,135 cycles) and the shares of a slot's flows on chip
+  take every job of the spill sequencer within 64 cycles of its own and one
+  fetch entry's replays within 512 cycles, and derive the lanes' part from
+  the lanes' rules (an op of the grant lane's hold register every 99 cycles,
+  an op's transit through the lanes within 113 cycles, an evicted record back
+  within 1,812 cycles of its handshake and a command completed within 1,903
+  cycles of its answer). None of these figures is checked on its own. The
+  tests check against tighter figures, which take the lanes' part inside 64
+  cycles per job (56,864, 34,656, 57,376 and 68,224 cycles for misses and
+  commands, 149,248 for a fetch-back, shares of 18.15%, 12.10% and 4.03% at
+  the unit and 18.82% and 4.03% at the top), and meet them, because the
+  bounds let every op the lanes can hold run behind all the others and count
+  every hold of the event lane's issue register that its rules allow. The
+  miss bound also grows by one fetch entry's turn (68,268 cycles) for each
+  further command of another slot that arrives while the miss waits.
 - The residency marks of the spill unit are 8,192 flops with a decoder per
   bank and a 16-to-1 word select in the scanner's look stage. The scanner
   synthesized alone at full size (`make synth SYN_BLOCK=atr_spill_scan`)
@@ -805,7 +806,7 @@ format is given at the top of the file.
   stream heads take the turn when both wait on the slot, which `spill_cases`
   builds with an event and a doorbell of two flows in host memory. The bound
   of a beat that reaches the head of its stream while a command of its slot
-  is held for the other head's turn (317,171 cycles) is derived only, and no
+  is held for the other head's turn (416,686 cycles) is derived only, and no
   test builds that case. C-6 and C-7 are closed by D-4 and D-1.
 - The review of the spill and telemetry changes (rows D-1 to D-14 of the
   design review) left this open in the spill unit. A fetch entry now holds
@@ -905,9 +906,9 @@ format is given at the top of the file.
   the old bound of 81,920 the test failed there. The likely cause is the
   install order, which holds the sequencer from an install's last record beat
   until the grant lane retires it, about 111 cycles per fetched-back flow in
-  all against 63 before. This was not traced further. The bound of 149,248
-  cycles counts two sequencer jobs per flow, as the review found it must
-  (D-2), and the test passes against it.
+  all against 63 before. This was not traced further. The test checks the
+  earlier bound of 149,248 cycles, which counts two sequencer jobs per flow
+  (D-2) but not the lanes' part, and passes against it.
 - No test holds one write-back entry behind others that refill, so the
   rotating write-back pick (D-4) is checked only through the miss bounds of
   `spill_cases` and `spill_random`, which no run comes near.
