@@ -1531,15 +1531,15 @@ stops after 400 failed checks.
    * - ``spill_fetch_back``
      - review R2-1 and S8
      - pass: flow 5 written back at cycle 33,292, its read done at 41,233
-       (7,941 cycles later, checked against 149,248, most of it the residency of flow
-       4,101) and granted again at 41,295 with no event or doorbell of its
-       own. The part with bytes in flight passes as well
+       (7,941 cycles later, checked against 149,248, most of it the
+       residency of flow 4,101) and granted again at 41,295 with no event or
+       doorbell of its own. The part with bytes in flight passes as well
    * - ``spill_fetch_back_many``
      - the fetch-back bound with the lanes' part taken inside 64 cycles per
-       job: flows 0 to 1,023 with backlog are evicted by
-       creates of flows 4,096 to 5,119 while read data is held back, then
-       the host answers every read in 448 cycles. Every read must end within
-       149,248 cycles of the release, and ``SPILL_RECORDED`` must read 0 after
+       job: flows 0 to 1,023 with backlog are evicted by creates of flows
+       4,096 to 5,119 while read data is held back, then the host answers
+       every read in 448 cycles. Every read must end within 149,248 cycles
+       of the release, and ``SPILL_RECORDED`` must read 0 after
      - pass (30,479 checks): 1,016 flows recorded and 8 in fetch entries at
        the release, reads done 57,085 cycles after it on average and 114,161
        at most
