@@ -1098,16 +1098,16 @@ format is given at the top of the file.
   still in the memory passes of Yosys, and its host test (`+TEST=reset`) has
   not been run at these sizes on the RTL either (`make gls-rtl-default`).
 - `make pnr` does not run in CI. A clean run of `.ci/run` on eight cores
-  with the tests instrumented for coverage took 3,658 s (61 minutes): 334
+  with the tests instrumented for coverage took 1,952 s (33 minutes): 334
   tests passed, the 4 known failures failed as listed, the 14 formal tasks
   gave their expected verdicts, 46 of 48 mutant faults were killed and 2
   waived, and both builds met the coverage targets with every cover point
-  hit. Lint was done at 21 s, elaboration at 256 s, formal at 1,665 s, the
-  tests at 3,600 s, coverage at 3,649 s and the mutants at 3,657 s. The run
+  hit. Lint was done at 9 s, elaboration at 99 s, formal at 822 s, the
+  tests at 1,910 s, coverage at 1,936 s and the mutants at 1,951 s. The run
   misses its half-hour target, as lint, test and elaboration together miss
-  ten minutes. The longest jobs were `spill_traffic` (1,334 s instrumented),
-  `grant_failover` (1,257 s), the two top-level images (668 and 871 s to
-  build), `ctx_paths8` (908 s to build) and `top_pacing_1g` (662 s).
+  ten minutes. The longest jobs were `spill_traffic` (853 s instrumented),
+  `grant_failover` (590 s), the two top-level images (364 and 499 s to
+  build), `ctx_paths8` (429 s to build) and `top_pacing_1g` (413 s).
   `top_pacing_1g` needs 7.9 million cycles for its 10,000 grants, because
   256 bytes is the smallest quantum a profile takes. The RTL evaluation
   takes 73% of a shortened `spill_traffic` profile, led by the wide flow rows of the event lane, so a faster run
